@@ -1,0 +1,168 @@
+Microarchitecture
+=================
+
+This chapter describes the units inside ``mdk_top`` and the signals between
+them. What is visible at the ports and registers is specified in
+``interface.rst``. Widths, fields and encodings named here are the
+localparams of ``rtl/include``.
+
+Every unit runs on ``clk`` with the synchronized active-low reset. A record
+moves through the units in ingress order and is never reordered. Beats travel
+as 32 lanes of 9 bits, lane ``i`` in bits ``9*i+8:9*i``, with the byte in the
+low 8 bits and its odd parity bit on top (the parity bit is the inverse of the
+XOR of the byte, so an all-zero byte has parity 1).
+
+Units
+-----
+
+========= ==========================================================
+unit      function
+========= ==========================================================
+mdk_ing   stream port, header and length checks, parity generation
+mdk_rbuf  record store ring and queue of stored records
+mdk_prs   segment extraction at ingress and on the read pass
+mdk_adp   adapter finder on template reads
+mdk_bcm   half-key barcode tables, verification, ambiguity
+mdk_pair  pair table, sample and profile
+mdk_act   profile tests, rewrite, compaction, header
+mdk_ctx   commit schedule, chunk contexts, free-chunk prefetch
+mdk_cnt   counters, events, space-saving table
+mdk_axw   write buffer, AXI4 manager, burst tracker
+mdk_rng   completion and event rings, interrupt
+mdk_csr   registers, table windows, interlocks, error log
+========= ==========================================================
+
+Ingress beats
+-------------
+
+``mdk_ing`` registers each accepted stream beat, adds the parity lanes and
+presents it on ``ing_beat_*`` one cycle later. The beat stream carries no
+backpressure. ``mdk_rbuf`` drives ``rbuf_in_ready`` from registered state and
+asserts it only when it can take every beat that ``mdk_ing`` may present in
+the next two cycles, and ``mdk_ing`` accepts a stream beat only while it is
+asserted.
+
+A record is a run of beats from one with ``ing_beat_sop`` to one with
+``ing_beat_eop``. ``ing_beat_num`` counts beats from 0. A beat with
+``ing_beat_eop`` ends a good record, and ``ing_rec_seq`` then holds the
+record's sequence number (good records counted from reset, wrapping).
+``ing_rec_abort`` is a single-cycle pulse with ``ing_beat_valid`` low. It
+discards every beat of the current record that was presented so far and may
+come after any beat of the record, or with no beat of it presented. No beat of
+an aborted record follows its abort. ``ing_rec_in`` pulses once per record
+that ends at ingress, good or malformed, and ``ing_rec_malformed`` pulses with
+it for a malformed one.
+
+Every consumer of the beat stream (``mdk_rbuf``, ``mdk_prs``) handles one beat
+per cycle with no dead cycle between records, and releases the results of a
+record a fixed number of cycles after its eop beat, without waiting for a
+later beat.
+
+Records in flight
+-----------------
+
+At most ``MDK_INFLIGHT`` (16) good records are stored in ``mdk_rbuf`` and not
+yet started on the read pass. ``mdk_rbuf`` stops accepting the first beat of
+a record while that many are stored. Every per-record result FIFO in front of
+``mdk_act`` therefore holds 16 entries and cannot overflow, which its checker
+asserts.
+
+Read pass
+---------
+
+``mdk_rbuf`` shows the oldest stored record on ``rbuf_hd_valid`` with its
+length in ``rbuf_hd_beats``. A one-cycle ``act_rd_start`` starts it, and the
+record's beats then come out on ``rbuf_rd_*`` one per cycle without a gap,
+starting at most two cycles after the start. ``act_rd_start`` may be asserted
+in the cycle in which the previous record's last row is read, so records
+follow each other with no gap. ``mdk_act`` starts a record only when its
+decision and adapter results are present and the write buffer has room for
+the whole record.
+
+``mdk_prs`` registers the read-pass beats and adds a tag and a base position
+per lane (``prs_rp_tag``, ``prs_rp_pos``, encodings ``MDK_TAG_*``). The
+position is the base index within the lane's segment. At a fixed latency after
+the eop beat it presents ``prs_st_*`` once: for each template read the quality
+sum and no-call count over its first ``min(K, length)`` bases, where ``K`` is
+``act_prs_k``, and the UMI bytes with their parity in segment order, packed
+from UMI byte 0, with unused bytes zero (parity 1). ``act_prs_k`` is held
+from the record's start until ``prs_st_valid``.
+
+Index halves and decisions
+--------------------------
+
+At a fixed latency after each good eop, ``mdk_prs`` presents
+``prs_idx_*`` once. ``prs_idx_half`` holds four 12-bit keys in the order of
+``MDK_TBL_BC1A`` to ``MDK_TBL_BC2B``, each the half's bases at 2 bits,
+first base in the low bits, zero above the half's length. ``prs_idx_half_nc``
+marks no-call bases the same way (bit ``j`` of the half's 6-bit field is base
+``j``). A half of an absent index read is zero. Index read ``r`` of length
+``L`` has half A of ``ceil(L/2)`` bases and half B of the rest.
+``prs_idx_perr`` reports a parity error on any index byte.
+
+``mdk_bcm`` accepts one ``prs_idx_valid`` per 4 cycles at most, which the
+4-beat minimum record guarantees, and presents ``bcm_res_*`` once per record
+at a fixed latency. ``mdk_pair`` does the same with ``pair_res_*``.
+``pair_res_ctx`` is the destination context before profile tests
+(sample, ``MDK_CTX_UNDET`` or ``MDK_CTX_QUAR``), ``pair_res_route`` tells why,
+and ``pair_res_profile`` is the sample's profile or, for undetermined records,
+``csr_undet_profile``. ``*_key`` carries the four halves unchanged for the
+space-saving table. Any ``*_perr`` sends the record to quarantine in
+``mdk_act``.
+
+``mdk_adp`` takes the template beats that ``mdk_prs`` presents on
+``prs_adp_*`` (the ingress beats delayed, with ``prs_adp_pos0`` giving, for
+each template read, the signed base index of lane 0 within that read) and
+presents ``adp_res_*`` once per good record at a fixed latency after its eop.
+``adp_res_len`` is each template read's length after trimming (its full
+length when no adapter matched) and ``adp_res_trimmed`` marks the trimmed
+ones. ``prs_adp_abort`` discards the record in progress.
+
+Write buffer and commit
+-----------------------
+
+``mdk_act`` writes output rows into the write buffer inside ``mdk_axw``
+through ``act_wb_*``, a plain RAM write port. ``mdk_act`` owns the write
+pointer and ``mdk_axw`` returns its read pointer on ``axw_wb_rptr`` (one wrap
+bit above the row index), advanced as rows are sent on W or released. A
+record's rows are contiguous modulo 64, body rows first and the header row,
+at the record's first row, written after them. After the header row is
+written, ``mdk_act`` presents the commit request on ``act_cmt_*`` with a
+valid/ready handshake. ``act_cmt_row`` is the first row, ``act_cmt_beats``
+the output length in beats and ``act_cmt_outcome`` the outcome byte of the
+header.
+
+``mdk_ctx`` starts at most one commit every 4 cycles and shares the schedule
+with ``mdk_cnt`` through ``ctx_cnt_*`` and ``cnt_ctx_*``. For every record,
+dropped ones included, it sends one command on ``ctx_cmd_*`` in commit order:
+``MDK_CMD_WRITE`` with the host address, or ``MDK_CMD_RELEASE`` for a record
+that is not written. A chunk close sends ``MDK_CMD_CPL`` after the chunk's
+last write. ``ctx_cmd_ctx`` and ``ctx_cmd_outcome`` are the final context and
+outcome byte, which ``mdk_axw`` merges into header bytes 12 to 14 (with fresh
+parity) as the header row leaves the write buffer, because commit can still
+move a record to quarantine.
+
+Manager and rings
+-----------------
+
+``mdk_axw`` splits a write at a 4 KiB boundary into two bursts, places every
+burst and every completion in the burst tracker in command order and presents
+a completion on ``axw_cpl_*`` when every entry before it has its response.
+``mdk_rng`` formats ring entries, writes them through ``rng_wr_*`` (two
+entries may share one beat, with ``rng_wr_strb`` marking the written
+halves) and advances a producer index when ``axw_rwr_done`` reports that
+entry's response. Entries of the tracker are reserved for completion-ring
+writes, and event-ring writes take entries from the common pool, so a full
+completion ring cannot block event writes from freeing the tracker or the
+other way round. Free-ring reads from ``mdk_ctx`` go through ``ctx_rd_*`` and
+come back on ``axw_rdat_*``.
+
+Status and errors
+-----------------
+
+Each unit reports ``*_idle`` when it holds no record. ``mdk_csr`` combines
+them into the idle status, and adds ``axw_idle``, ``rng_idle`` and
+``ctx_quiet`` for the quiescent status. Units that own RAMs clear them after
+reset and report ``*_sweep_done``. Parity and protocol errors are reported
+on ``*_err_*`` as single-cycle pulses with a source, an index (bucket, row or
+context) and the record's sequence number, and ``mdk_csr`` logs them.

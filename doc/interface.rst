@@ -1,0 +1,634 @@
+Medick-DEMUX interface specification
+====================================
+
+Medick-DEMUX sorts sequencer reads by sample. Records arrive from the base
+caller on an AXI4-Stream port, one 256-bit beat per clock. For each record the
+block matches its index reads against the barcode tables at Hamming distance
+one, resolves the barcode pair to a sample and its filter profile, finds and
+trims adapters, tests the profile, rewrites the record and writes it into the
+open chunk of its context in host memory through an AXI4 manager port. Full
+chunks are reported on a completion ring, counter overflows and errors on an
+event ring. An AXI4-Lite port holds the configuration, the table windows and
+the ring pointers.
+
+::
+
+   s_axis --> mdk_ing --> mdk_rbuf ----------------> mdk_act --> mdk_axw --> m_axi
+                 |            (read pass, mdk_prs)      ^  |        ^  |
+                 +--> mdk_prs --> mdk_bcm --> mdk_pair -+  v        |  v
+                 |        \                             |  mdk_ctx -+  mdk_rng
+                 |         +--> mdk_adp ----------------+  mdk_cnt ----^
+   s_axil --> mdk_csr (configuration, tables, status, error log)      irq
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, specified at 384 MHz, and one active-low
+asynchronous reset, ``rst_n``. Reset is released inside the block through a
+two-flop synchronizer, so the block leaves reset two clock edges after
+``rst_n`` rises. The block has a single reset domain, and a reset resets all
+of it.
+
+While reset is asserted, and until the synchronized reset is released, no
+ready or valid output is asserted on any port and ``irq`` is low. Bursts that
+are outstanding on the host port when reset is asserted are abandoned, so the
+interconnect of the host port must be reset together with the block. Records
+partly received on the stream port are discarded.
+
+After reset, hardware sweeps clear every barcode bucket, pair bucket, context
+entry and counter row. The sweeps take at most 4,200 cycles in the full build.
+Until the sweeps are done (``STATUS.SWEEP_DONE``) the stream port is not
+ready, and table window commands, commands and ``CTRL`` writes are refused
+with SLVERR. Register reads and the other configuration writes are accepted
+from the first cycle after reset.
+
+Ports
+-----
+
+=================== === ======= ==========================================
+signal              dir width   description
+=================== === ======= ==========================================
+clk                 in  1       clock
+rst_n               in  1       asynchronous reset, active low
+s_axis_tvalid       in  1       record beat valid
+s_axis_tready       out 1       record beat accepted
+s_axis_tdata        in  256     record bytes, byte 0 in bits 7:0
+s_axis_tkeep        in  32      must be all ones
+s_axis_tlast        in  1       last beat of a record
+m_axi_aw*           out         write address: awaddr 48, awlen 8, awsize 3,
+                                awburst 2, awcache 4, awprot 3
+m_axi_w*            out         wdata 256, wstrb 32, wuser 32, wlast
+m_axi_b*            in          bvalid, bresp 2 (bready out)
+m_axi_ar*           out         read address: araddr 48, arlen 8, arsize 3,
+                                arburst 2, arcache 4, arprot 3
+m_axi_r*            in          rvalid, rdata 256, rresp 2, rlast (rready
+                                out)
+s_axil_*            in/ AXI4-Lite subordinate, 16-bit address, 32-bit data
+                    out
+irq                 out 1       level interrupt, active high
+=================== === ======= ==========================================
+
+The host port has no ID signals and uses one ID, so write responses return in
+the order of the write addresses. Every burst is INCR with 32-byte beats
+(``awsize`` and ``arsize`` 5), ``awcache`` and ``arcache`` are 0011 and
+``awprot`` and ``arprot`` are 000. ``m_axi_wuser`` bit ``i`` is the odd parity
+bit of ``m_axi_wdata`` byte ``i``, so the XOR of each byte with its user bit
+is 1. No burst crosses a 4 KiB boundary. The block keeps up to 256 write
+bursts outstanding and accepts every write response at once (``bready`` is
+high after reset).
+
+Record format
+-------------
+
+A record is a 32-byte header followed by one byte per base call, padded with
+zero bytes to a multiple of 32 bytes. A base call byte holds the quality in
+bits 7:2 and the base in bits 1:0 (A, C, G, T as 0 to 3). Quality 0 marks a
+no-call. A record is 4 to 32 beats (128 to 1,024 bytes). Body base ``j`` is
+in beat ``1 + j/32``, byte ``j mod 32``.
+
+Input header
+~~~~~~~~~~~~
+
+===== ===== =================================================
+byte  size  field
+===== ===== =================================================
+0     1     magic, 0x4D
+1     1     version, 0x01
+2     2     base count, little-endian
+4     8     read identifier from the base caller
+12    20    ignored, overwritten on output
+===== ===== =================================================
+
+Output header
+~~~~~~~~~~~~~
+
+The block rewrites the header of every record it writes to host memory.
+
+===== ===== =================================================
+byte  size  field
+===== ===== =================================================
+0     1     magic, unchanged
+1     1     version, unchanged
+2     2     body length in bytes before padding, little-endian
+4     8     read identifier, unchanged
+12    2     context the record was written to, little-endian
+14    1     outcome byte
+15    1     profile byte
+16    2     delivered length of template read 0
+18    2     delivered length of template read 1
+20    12    UMI bytes in segment order, zero when unused
+===== ===== =================================================
+
+The outcome byte holds the outcome in bits 1:0 (0 delivered, 1 delivered
+flagged, 2 dropped, 3 quarantined), the route in bits 4:2 (0 assigned to a
+sample, 1 no barcode match, 2 ambiguous barcode, 3 unknown barcode pair,
+4 failed the profile and sent to undetermined), bit 5 set when a barcode was
+matched at distance one, bit 6 set when a template read was trimmed, and bit 7
+set when a parity error quarantined the record.
+
+The profile byte holds the profile number in bits 3:0, and bits 4, 5 and 6
+are set when the mean quality, no-call or length test failed. Bit 7 is 0.
+
+The delivered length of a template read is its length after adapter trimming,
+which is the number of its bases that carry data in the output. In mask mode
+the bases behind it are still present as no-calls. The length is 0 for a
+template read that the read structure does not have.
+
+Read structure
+--------------
+
+The read structure (``RS_COUNT`` and ``RS_SEG0`` to ``RS_SEG7``) divides the
+body into up to 8 segments in order, each a type and a length in bases.
+
+==== ======== =======================================================
+type name     on output
+==== ======== =======================================================
+0    template kept, trimmed against an adapter and tested by the profile
+1    index    kept unchanged, matched against the barcode tables
+2    UMI      moved into header bytes 20 to 31
+3    skip     removed
+==== ======== =======================================================
+
+Template segments are numbered 0 and 1 in body order, and index segments are
+index read 1 and index read 2. Software must keep these rules, which the
+hardware does not check: at most 2 template, 2 index and 2 UMI segments,
+index reads of 6 to 12 bases, at most 12 UMI bases in all, and 65 to 992
+bases in all. A record is malformed unless its header's base count equals the
+sum of the segment lengths.
+
+Record output
+~~~~~~~~~~~~~
+
+The output body holds the kept bases in input order: template bases and index
+bases. Trimmed template bases are removed in cut mode and replaced by
+no-calls (byte 0x00) in mask mode. The body is padded with zero bytes to 32
+bytes. A record never grows, and it occupies ``1 + ceil(body length / 32)``
+beats in host memory.
+
+Barcode matching
+----------------
+
+Each index read of length ``L`` is split into half A, its first
+``ceil(L/2)`` bases, and half B, the remaining ``floor(L/2)`` bases. The key
+of a half is its bases at 2 bits each, first base in bits 1:0, zero-extended
+to 12 bits. A read within distance one of a barcode equals it exactly in at
+least one half.
+
+Each half has its own table (four tables: 1A, 1B, 2A, 2B) of 1,024 buckets of
+4 slots (64 buckets in the reduced build). Each key has two candidate
+buckets, one per mix:
+
+* mix 0: ``x = (key * 0x9E3) mod 4096``, then ``x = x XOR (x >> 6)``
+* mix 1: ``x = (key * 0x5A7) mod 4096``, then ``x = x XOR (x >> 6)``
+
+The bucket is the low 10 bits of ``x`` (6 bits in the reduced build) and the
+quotient is the remaining high bits. Both mixes are invertible, so
+``(bucket, quotient)`` identifies the key.
+
+A slot holds the following data bits, low bit first. ``Q`` is the quotient
+width (2, or 6 in the reduced build) and ``I`` the barcode ID width (11, or 7
+in the reduced build).
+
+========== ======= ===================================================
+bits       field   meaning
+========== ======= ===================================================
+0          valid   slot in use
+1          choice  mix that placed the barcode (0 or 1)
+2 .. Q+1   quot    quotient of the half under that mix
+Q+2 ..     other   the barcode's other half, 2 bits per base, first
+Q+13               base low, zero-extended to 12 bits
+Q+14 ..    id      barcode ID
+Q+13+I
+========== ======= ===================================================
+
+A slot has 27 data bits in both builds. A barcode of index read ``r`` is
+stored twice: in table ``rA`` under its half A (with its half B as other),
+and in table ``rB`` under its half B (with its half A as other), each time in
+one of its key's two buckets with the matching choice bit.
+
+Lookup. For each half of the read that contains no no-call, both candidate
+buckets of its table are read. A slot hits when it is valid and its choice and
+quotient equal the mix and quotient of the read's key for that bucket. For
+each hit, ``d`` is the Hamming distance between the slot's other half and the
+read's other half, where a no-call base of the read counts as a mismatch. The
+number of barcodes within distance one is the number of hits in table A with
+``d`` at most 1 plus the number of hits in table B with ``d`` equal to 1.
+Exactly one is a match, two or more are ambiguous and none is no match. A
+match at ``d`` equal to 1 is a one-mismatch match. A half with a no-call is
+not looked up, so a read with no-calls in both halves has no match.
+
+Capacity. A key reaches only its two buckets, so at most 8 barcodes of one
+index read can share a half value. Software places barcodes with cuckoo
+relocation and must reject a set that it cannot place. A set of barcodes
+closer than distance three gives ambiguity for the reads between them, never a
+guess, because both barcodes are counted.
+
+Pair table
+----------
+
+The pair key is ``{ID1, ID2}`` (22 bits, 14 in the reduced build) with ID1 in
+the high bits and ID2 zero when the run has one index read. The table has
+1,024 buckets of 7 slots (64 in the reduced build) and two mixes:
+
+* mix 0: ``x = (key * 0x2C9277) mod 2^22``, then ``x = x XOR (x >> 11)``
+* mix 1: ``x = (key * 0x1A3E5B) mod 2^22``, then ``x = x XOR (x >> 11)``
+
+In the reduced build the constants are taken modulo ``2^14`` and the shift is
+7. The bucket is the low 10 bits (6) and the quotient the remaining 12 bits
+(8). A slot holds valid (bit 0), choice (bit 1), quotient, the sample number
+(12 bits, 8 in the reduced build) and the profile number (4 bits), low bit
+first, 30 data bits (22 in the reduced build). A slot hits when valid, choice
+and quotient match.
+
+Routing is decided in this order:
+
+#. a parity error in any bucket read for the record, or in the record's index
+   bytes, sends it to the quarantine context;
+#. an ambiguous index read sends it to undetermined, route ambiguous;
+#. an index read with no match, or a run with no index read, sends it to
+   undetermined, route no match;
+#. exactly one pair hit assigns it to the slot's sample and profile;
+#. otherwise it goes to undetermined, route unknown pair.
+
+Records sent to undetermined are tested with the profile in
+``UNDET_PROFILE``.
+
+Profiles and adapters
+---------------------
+
+There are 16 profiles. Each has ``K`` (0 to 64), a mean quality threshold
+``Qm``, a no-call limit, a minimum length, a trim mode (cut or mask) and a
+fail action (drop, flag, or send to undetermined). For each template read of
+length ``N`` with ``K' = min(K, N)``:
+
+* the quality test passes when the sum of the qualities of its first ``K'``
+  bases is at least ``Qm * K'``;
+* the no-call test passes when at most the no-call limit of its first ``K'``
+  bases are no-calls;
+* the length test passes when its delivered length is at least the minimum
+  length.
+
+``K`` equal to 0 makes the first two tests pass. A record fails when any test
+fails for any template read.
+
+Each template read is tested against one of two adapters (``ADAPTER_SEL`` bit
+``r`` selects the adapter of template read ``r``). An adapter has up to 24
+bases, a minimum overlap and a mismatch rate in mismatches per 256 bases. At
+start position ``p`` of a read of length ``N``, the overlap is
+``L = min(A, N - p)`` for an adapter of ``A`` bases. Start ``p`` matches when
+``L`` is at least the minimum overlap (and at least 1) and the number of
+positions ``i < L`` where read base ``p + i`` differs from adapter base ``i``
+is at most ``floor(L * rate / 256)``. A no-call base always counts as a
+mismatch. The earliest matching start is the read's delivered length. With no
+match, the read keeps its full length. An adapter of length 0 never matches.
+
+Outcomes and counting
+---------------------
+
+Every record that passes the ingress checks has exactly one outcome and is
+counted in exactly one context. Contexts 0 to 4,095 (0 to 255 in the reduced
+build) are samples, context 4,096 (256) is undetermined and context 4,097
+(257) is quarantine.
+
+============ ========================= ================ ================
+outcome      when                      written to       counted as
+============ ========================= ================ ================
+delivered    profile passed            routed context   passing
+flagged      failed, action flag       routed context   failing
+flagged      failed, action            undetermined     failing
+             undetermined              (route 4)
+dropped      failed, action drop       not written      failing, in the
+                                                        routed context
+quarantined  parity error before or    quarantine       passing, in
+             at commit                                  quarantine
+============ ========================= ================ ================
+
+A record that fails keeps the trim mode of the profile that tested it. A
+record quarantined before its rewrite is neither tested nor trimmed.
+Quarantine overrides every other outcome.
+
+Each context has six counters: reads passing, reads failing, one-mismatch
+reads and trimmed reads (10 bits each), and Q30 bases and yield bases
+(14 bits each). Yield counts the delivered template bases of a record that is
+written (bases in front of the delivered length), and Q30 those of them with
+quality 30 or more. A dropped record adds nothing to either.
+
+When a counter reaches half its range (512 or 8,192) after an update, the
+context's six counters are posted to the event ring and cleared together.
+Host software adds the posted values. A drain command posts every non-zero
+row and then a drain-done event.
+
+The global counters obey ``RECORDS_IN = MALFORMED + DELIVERED + DROPPED +
+QUARANTINED`` once the block is idle, where ``DELIVERED`` counts delivered and
+flagged records. Summed over all contexts and all posted events, passing plus
+failing equals ``RECORDS_IN - MALFORMED``.
+
+Chunks
+------
+
+Every context owns at most one open chunk. A chunk is a region of host memory
+of ``CHUNK_SIZE`` (4, 16 or 64 KiB), aligned to its size, taken from the
+free-chunk ring. Records are packed into the open chunk at 32-byte
+granularity in the order they commit, so a context's records appear in its
+chunks in ingress order, and a record never spans two chunks.
+
+* A record that fits is written at the chunk's fill offset.
+* A record that does not fit closes the chunk and opens the next free chunk.
+* A chunk that becomes exactly full closes at once.
+* A record written across a 4 KiB boundary is written as two bursts.
+
+When the free-chunk prefetch is empty, commit stalls and the stall backs up to
+the stream port. No record is dropped for lack of a chunk.
+
+A closed chunk is reported by a completion entry once every write to it has
+its response. A completion never precedes any write response of its chunk,
+and completions appear in the completion ring in the order of the chunks'
+closes.
+
+Rings
+-----
+
+The block uses three rings in host memory. Each has a base address, a size of
+``2^SIZE`` entries (``SIZE`` 1 to 15), a producer index and a consumer index.
+Indices are free-running 16-bit counts, and entry ``n`` is at slot
+``n mod 2^SIZE``. A ring is full when ``producer - consumer`` equals its size.
+
+=========== ======= ========== ============= =============
+ring        entry   written by producer      consumer
+=========== ======= ========== ============= =============
+completion  16 B    block      block         host
+event       16 B    block      block         host
+free chunk  8 B     host       host          block
+=========== ======= ========== ============= =============
+
+The block writes completion and event entries with a phase bit, bit 31 of
+word 0, which is 1 on the first pass through the ring, 0 on the second and so
+on. Host software clears a ring to zero before it is used and sees an entry
+as new when its phase bit has the expected value. The block advances its
+producer index past an entry only after that entry's own write response. A
+full completion or event ring stalls its producer. Two entries that are ready
+together may be written in one beat.
+
+Completion entry, four little-endian 32-bit words:
+
+==== ====== ===============================================
+word bits   field
+==== ====== ===============================================
+0    15:0   context
+0    23:16  flags: 0 corrupt context, 1 write error, 2 returned
+            unused by a flush, 3 data parity error after commit
+0    31     phase
+1    31:0   chunk address, bits 31:0
+2    15:0   chunk address, bits 47:32
+2    31:16  records in the chunk
+3    16:0   bytes used in the chunk
+==== ====== ===============================================
+
+Event entry: word 0 holds the type in bits 7:0, the context in bits 23:8 and
+the phase in bit 31.
+
+==== =================== ==============================================
+type name                words 1 to 3
+==== =================== ==============================================
+1    counters            w1: passing 9:0, failing 19:10, one-mismatch
+                         29:20; w2: trimmed 9:0, Q30 23:10; w3: yield
+                         13:0
+2    counters suspect    the counter row as read, low bits first
+3    drain done          none
+4    write error         w1: address 31:0; w2: address 47:32 in 15:0,
+                         bit 16 set for a data parity error
+5    free chunk corrupt  w1, w2: prefetch row as read
+6    free entry bad      w1, w2: the free-ring entry
+==== =================== ==============================================
+
+Free-chunk ring entries are 8 bytes holding a chunk address. An entry with
+bits 63:48 set or not aligned to the chunk size is skipped, logged and posted
+as a free-entry-bad event. The block reads the free ring whenever the host's
+producer index is ahead and its 256-entry prefetch FIFO has room, and
+advances the free ring's consumer index as entries arrive.
+
+Registers
+---------
+
+Registers are 32-bit words at the byte offsets below. A register or field
+that is not listed reads 0. Writes to an unmapped offset get SLVERR. Reset
+values are 0 unless the table says otherwise.
+
+====== ================= ====== ===============================================
+offset name              access description
+====== ================= ====== ===============================================
+0x000  ID                RO     0x4D444B01
+0x004  BUILD             RO     15:0 samples/16, 23:16 log2 barcode buckets,
+                                31:24 log2 record-store rows
+0x008  CTRL              RW (S) bit 0 RUN
+0x00C  STATUS            RO     0 sweeps done, 1 idle, 2 quiescent, 3 delivery
+                                stopped, 4 prefetch stopped, 5 drain busy,
+                                6 flush busy, 7 table window busy
+0x010  CMD               WO (S) 0 drain, 1 chunk flush, 2 resume, 3 clear
+                                space-saving table
+0x014  CHUNK_SIZE        RW (Q) 1:0: 0 4 KiB, 1 16 KiB, 2 64 KiB
+0x018  UNDET_PROFILE     RW (I) 3:0 profile for undetermined records
+0x01C  ADAPTER_SEL       RW (I) bit r: adapter of template read r
+0x020  IRQ_STATUS        W1C    interrupt causes, see Interrupts
+0x024  IRQ_ENABLE        RW     5:0
+0x028  IRQ_COUNT         RW     15:0 entries per coalesced interrupt
+0x02C  IRQ_TIMEOUT       RW     15:0 cycles, 0 disables the timeout
+0x040  RS_COUNT          RW (I) 3:0 number of segments, 0 to 8
+0x044  RS_SEG0..7        RW (I) 9:0 length, 13:12 type; 4 bytes apart
+0x080  PROFILE0..15      RW (I) two words per profile, 8 bytes apart:
+                                w0 6:0 K, 13:8 Qm, 22:16 no-call limit;
+                                w1 9:0 minimum length, 16 mask, 25:24 action
+                                (0 drop, 1 flag, 2 undetermined)
+0x100  ADAPTER0..1       RW (I) three words per adapter, 16 bytes apart:
+                                w0 bases 0 to 15, w1 bases 16 to 23, w2 4:0
+                                length, 12:8 minimum overlap, 23:16 rate
+0x140  CPL_BASE_LO/HI    RW (Q) completion ring base, 16-byte aligned
+0x148  CPL_SIZE          RW (Q) 3:0 log2 entries
+0x14C  CPL_PROD          RO     producer index
+0x150  CPL_CONS          RW     consumer index
+0x160  EVT_BASE_LO/HI    RW (Q) event ring base, 16-byte aligned
+0x168  EVT_SIZE          RW (Q) 3:0 log2 entries
+0x16C  EVT_PROD          RO     producer index
+0x170  EVT_CONS          RW     consumer index
+0x180  FREE_BASE_LO/HI   RW (Q) free ring base, 8-byte aligned
+0x188  FREE_SIZE         RW (Q) 3:0 log2 entries
+0x18C  FREE_PROD         RW     producer index, written by the host
+0x190  FREE_CONS         RO     consumer index
+0x1A0  RECORDS_IN        RO     records ended at the stream port
+0x1A4  MALFORMED         RO     malformed records dropped at ingress
+0x1A8  DELIVERED         RO     records written, flagged ones included
+0x1AC  DROPPED           RO     records dropped by a profile
+0x1B0  QUARANTINED       RO     records written to quarantine
+0x1C0  ERRLOG_STATUS     RO     4:0 entries, 31:16 overflow count
+0x1C4  ERRLOG_ENTRY      RO     head entry: 3:0 source, 31:16 index
+0x1C8  ERRLOG_SEQ        RO     head entry: 15:0 record sequence
+0x1CC  ERRLOG_POP        WO     any write removes the head entry
+0x1D0  WRITE_ERROR_ADDR  RO     address of the last failed write burst
+0x200  TBL_SEL           RW     2:0 table: 0 to 3 barcode 1A, 1B, 2A, 2B,
+                                4 pair, 5 space-saving
+0x204  TBL_INDEX         RW     9:0 bucket
+0x208  TBL_CMD           WO (S) 1 read, 2 write
+0x20C  TBL_STATUS        RO     0 busy, 1 parity error on the last read
+0x220  TBL_DATA0..7      RW     one word per slot, data bits only
+====== ================= ====== ===============================================
+
+Access classes: (S) is refused until the sweeps are done, (I) is accepted only
+while the block is idle, and (Q) only while it is quiescent. A refused write
+gets SLVERR and changes nothing. A field value outside its range (a ``K``
+above 64, a chunk size of 3, a ring size of 0, a fail action of 3, an adapter
+length above 24, a segment count above 8) is also refused with SLVERR. Table
+window writes (``TBL_CMD`` 2) are accepted only while idle, and any window
+command is refused while the window is busy.
+
+The block is idle when the sweeps are done, ``RUN`` is clear and no record is
+between the stream port and commit. It is quiescent when it is idle, no burst,
+completion or event is outstanding, no chunk is open and the prefetch FIFO is
+empty.
+
+Table window. Software writes ``TBL_SEL``, ``TBL_INDEX`` and, for a write,
+the slot words in ``TBL_DATA0`` onward (slot ``s`` in word ``s``, data bits
+as in the slot tables above), then ``TBL_CMD``. ``TBL_STATUS.BUSY`` clears
+when the command is done, and a read's slot words are then in ``TBL_DATA``.
+Parity is generated by the block on every table write. A read reports a
+parity error in ``TBL_STATUS`` and returns the stored data bits.
+
+Commands
+--------
+
+==== ================ ========================================================
+bit  command          action
+==== ================ ========================================================
+0    drain            posts every non-zero counter row, then a drain-done event
+1    chunk flush      only with ``RUN`` clear: closes every open chunk and
+                      returns every prefetched chunk in a completion of zero
+                      records with the returned flag
+2    resume           restarts delivery after a write error and prefetch after
+                      a read error
+3    clear            empties the space-saving table
+==== ================ ========================================================
+
+Interrupts
+----------
+
+``IRQ_STATUS`` has six causes. ``irq`` is high while any cause that is set is
+also enabled in ``IRQ_ENABLE``.
+
+==== ============ ===========================================================
+bit  cause        set when
+==== ============ ===========================================================
+0    completion   ``IRQ_COUNT`` completions were written since the last one
+                  (0 counts as 1), or ``IRQ_TIMEOUT`` cycles passed since the
+                  first completion not yet signalled
+1    event        as completion, for event entries
+2    error log    the error log is not empty (cleared only once it is empty)
+3    write error  a write response was an error
+4    read error   a free-ring read response was an error
+5    malformed    a malformed record was dropped
+==== ============ ===========================================================
+
+Writing 1 to a status bit clears it.
+
+Errors
+------
+
+================================= ============================================
+case                              action
+================================= ============================================
+bad magic, version or base count  record dropped, MALFORMED counted, beats
+                                  discarded up to tlast
+keep not all ones, tlast early or record dropped as malformed
+late
+parity error in index or template record quarantined, logged
+bytes, record store or rewrite
+parity error in a barcode or pair every record whose lookup reads the bucket
+bucket                            is quarantined and the error logged; the
+                                  bucket stays as stored until software
+                                  rewrites it
+parity error in a context entry   record quarantined; an open chunk is closed
+                                  with the entry as read and the corrupt flag;
+                                  entry reinitialized; logged
+parity error in a counter row     record quarantined; row posted as counters
+                                  suspect; row cleared; logged
+parity error in a prefetch row    row discarded, posted as free chunk corrupt,
+                                  logged; the next row is used
+free-ring entry misaligned or     entry skipped, logged, posted as free entry
+above 48 bits                     bad
+parity error after commit (write  logged; write error event with bit 16 set
+buffer, tracker)                  for the chunk
+write response error              logged, write-error interrupt, delivery
+                                  stops at a record boundary; a write error
+                                  event names the context and address; the
+                                  chunk's completion carries the write error
+                                  flag if it is queued behind the burst;
+                                  resume restarts
+read response error on the free   logged, read-error interrupt, prefetch stops
+ring                              until resume
+================================= ============================================
+
+The error log holds 16 entries of source, index and record sequence. A report
+that finds the log full increments the overflow count instead.
+
+====== ========================== =============================
+source location                   index
+====== ========================== =============================
+1      record store               row
+2      index bytes                beat
+3      template bytes             beat
+4      barcode bucket             table in 11:10, bucket
+5      pair bucket                bucket
+6      rewrite output             write buffer row
+7      context entry              context
+8      counter row                context
+9      write buffer               row
+10     burst tracker              entry
+11     prefetch FIFO              row
+12     free-ring entry            ring slot
+13     write response             tracker entry
+14     read response              ring slot
+15     space-saving table         entry
+====== ========================== =============================
+
+Integrity
+---------
+
+Every byte carries an odd parity bit from the stream port to the W channel.
+Bytes that the block moves keep their parity, and bytes that it computes get
+parity from the values that produce them. Parity is checked at the record
+store output, on index and template bytes, at the rewrite output and on the W
+channel. Every barcode, pair, context, counter, tracker and prefetch entry is
+stored with one parity bit per byte of data. An error found before commit
+quarantines the record. An error found after commit is logged and reported.
+
+Ordering and conflicts
+----------------------
+
+Records are never reordered. A context's records land in its chunks in
+ingress order, and completions are written in close order. Where two requests
+meet on one resource, the outcome is as follows.
+
+================================== ==========================================
+requests                           outcome
+================================== ==========================================
+table window write and a lookup    cannot meet: window writes are accepted
+                                   only while idle
+table window read and a lookup     the read uses a spare RAM slot and returns
+                                   the bucket as stored; the lookup is not
+                                   delayed
+two records to one context         the second sees the first's update, also
+                                   while its chunk closes with writes
+                                   outstanding
+drain and a record update          the drain reads each row in a spare slot
+                                   after every earlier record update to it;
+                                   a record committed later is counted in the
+                                   next post or drain
+flush and a record                 cannot meet: flush is accepted only with
+                                   ``RUN`` clear and runs after the last
+                                   record commits
+host window read and the sweep     the read is refused until the sweeps end
+full completion ring and event     independent: completion-ring writes have
+writes                             tracker entries reserved for them
+CHUNK_SIZE or ring geometry write  refused unless quiescent
+and open chunks
+``RUN`` cleared in mid-record      the record completes; the port stops after
+                                   its tlast
+================================== ==========================================

@@ -1,0 +1,203 @@
+module mdk_ram_1r1w #(
+    parameter integer WIDTH = 288,
+    parameter integer DEPTH = 256,
+    parameter integer ADDR_W = 8,
+    parameter [8*24-1:0] MACRO = "fakeregfile_128x64"
+) (
+    input  wire              clk,
+    input  wire              ram_wen,
+    input  wire [ADDR_W-1:0] ram_waddr,
+    input  wire [ WIDTH-1:0] ram_wdata,
+    input  wire              ram_ren,
+    input  wire [ADDR_W-1:0] ram_raddr,
+    output wire [ WIDTH-1:0] ram_rdata
+);
+
+  // macro geometry
+  localparam integer MACRO_WIDTH =
+      (MACRO == "fakeregfile_128x64") ? 64 :
+      (MACRO == "fakeregfile_64x64") ? 64 : 0;
+  localparam integer MACRO_ADDR_W =
+      (MACRO == "fakeregfile_128x64") ? 7 :
+      (MACRO == "fakeregfile_64x64") ? 6 : 0;
+
+`ifndef MDK_SYNTH_MACROS
+
+  reg [WIDTH-1:0] mem          [0:DEPTH-1];
+  reg [WIDTH-1:0] ram_rdata_s1;
+
+  // write port
+  always @(posedge clk) begin
+    if (ram_wen) mem[ram_waddr] <= ram_wdata;
+  end
+
+  // Reading the row that is written on the same edge returns noise, so a
+  // caller that needs the new data must bypass around the RAM.
+  always @(posedge clk) begin
+    if (ram_ren) begin
+      if (ram_wen && ram_raddr == ram_waddr) begin
+`ifndef SYNTHESIS
+        ram_rdata_s1 <= scramble(mem[ram_raddr]);
+`endif
+      end else begin
+        ram_rdata_s1 <= mem[ram_raddr];
+      end
+    end
+  end
+
+  assign ram_rdata = ram_rdata_s1;
+
+`ifndef SYNTHESIS
+  integer init_word;
+
+  // Every bit is flipped with probability one half, which gives random data
+  // whatever the input.
+  function [WIDTH-1:0] scramble(input [WIDTH-1:0] data);
+    integer             draw_bit;
+    reg     [     31:0] draw;
+    reg     [WIDTH-1:0] word;
+    begin
+      draw = 32'd0;
+      for (draw_bit = 0; draw_bit < WIDTH; draw_bit = draw_bit + 1) begin
+        if (draw_bit[4:0] == 5'd0) draw = $urandom;
+        word[draw_bit] = data[draw_bit] ^ draw[draw_bit[4:0]];
+      end
+      scramble = word;
+    end
+  endfunction
+
+  // parameter checks and random contents
+  initial begin
+    if (MACRO_WIDTH == 0 || MACRO_ADDR_W == 0) $fatal(1, "%m: unknown macro %0s", MACRO);
+    if (DEPTH > 1 && ADDR_W != $clog2(DEPTH))
+      $fatal(1, "%m: ADDR_W %0d for depth %0d", ADDR_W, DEPTH);
+    for (init_word = 0; init_word < DEPTH; init_word = init_word + 1) begin
+      mem[init_word] = scramble({WIDTH{1'b0}});
+    end
+  end
+
+  // test hooks
+  task flip_bit(input integer addr, input integer bit_index);
+    begin
+      if (addr < 0 || addr >= DEPTH || bit_index < 0 || bit_index >= WIDTH) begin
+        $fatal(1, "%m: flip_bit(%0d, %0d) out of range", addr, bit_index);
+      end
+      mem[addr][bit_index] = ~mem[addr][bit_index];
+    end
+  endtask
+
+  task poke(input integer addr, input [WIDTH-1:0] data);
+    begin
+      if (addr < 0 || addr >= DEPTH) $fatal(1, "%m: poke(%0d) out of range", addr);
+      mem[addr] = data;
+    end
+  endtask
+
+  function [WIDTH-1:0] peek(input integer addr);
+    begin
+      if (addr < 0 || addr >= DEPTH) $fatal(1, "%m: peek(%0d) out of range", addr);
+      peek = mem[addr];
+    end
+  endfunction
+`endif
+
+`else
+
+  // tiling
+  localparam integer MACRO_DEPTH = 1 << MACRO_ADDR_W;
+  localparam integer COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam integer PAD_W = COLUMNS * MACRO_WIDTH;
+  localparam integer BANK_W = (ROWS > 1) ? ADDR_W - MACRO_ADDR_W : 1;
+
+  wire [MACRO_ADDR_W-1:0] ram_row_waddr;
+  wire [MACRO_ADDR_W-1:0] ram_row_raddr;
+  wire [      BANK_W-1:0] ram_wbank;
+  wire [      BANK_W-1:0] ram_rbank;
+  reg  [      BANK_W-1:0] ram_rbank_s1;
+  wire [       PAD_W-1:0] ram_wdata_pad;
+  wire [       PAD_W-1:0] ram_rdata_pad;
+  wire [       PAD_W-1:0] row_rdata     [0:ROWS-1];
+
+  // address split
+  generate
+    if (ROWS > 1) begin : gen_bank
+      assign ram_row_waddr = ram_waddr[MACRO_ADDR_W-1:0];
+      assign ram_row_raddr = ram_raddr[MACRO_ADDR_W-1:0];
+      assign ram_wbank     = ram_waddr[ADDR_W-1:MACRO_ADDR_W];
+      assign ram_rbank     = ram_raddr[ADDR_W-1:MACRO_ADDR_W];
+    end else if (ADDR_W < MACRO_ADDR_W) begin : gen_short
+      assign ram_row_waddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, ram_waddr};
+      assign ram_row_raddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, ram_raddr};
+      assign ram_wbank     = 1'b0;
+      assign ram_rbank     = 1'b0;
+    end else begin : gen_exact
+      assign ram_row_waddr = ram_waddr;
+      assign ram_row_raddr = ram_raddr;
+      assign ram_wbank     = 1'b0;
+      assign ram_rbank     = 1'b0;
+    end
+  endgenerate
+
+  // unused data columns are tied low
+  generate
+    if (PAD_W > WIDTH) begin : gen_pad
+      assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
+    end else begin : gen_nopad
+      assign ram_wdata_pad = ram_wdata;
+    end
+  endgenerate
+
+  // bank of the last read
+  always @(posedge clk) begin
+    if (ram_ren) ram_rbank_s1 <= ram_rbank;
+  end
+
+  // macro array
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : gen_row
+      wire row_wen;
+      wire row_ren;
+
+      assign row_wen = ram_wen && (ram_wbank == row);
+      assign row_ren = ram_ren && (ram_rbank == row);
+
+      for (col = 0; col < COLUMNS; col = col + 1) begin : gen_col
+        if (MACRO == "fakeregfile_128x64") begin : gen_macro
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_ren),
+              .wen_in   (row_wen),
+              .raddr_in (ram_row_raddr),
+              .waddr_in (ram_row_waddr),
+              .wdata_in (ram_wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == "fakeregfile_64x64") begin : gen_macro
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_ren),
+              .wen_in   (row_wen),
+              .raddr_in (ram_row_raddr),
+              .waddr_in (ram_row_waddr),
+              .wdata_in (ram_wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  // read mux
+  assign ram_rdata_pad = row_rdata[ram_rbank_s1];
+  assign ram_rdata     = ram_rdata_pad[WIDTH-1:0];
+
+`endif
+
+endmodule

@@ -1,0 +1,22 @@
+module mdk_rst_sync (
+    input  wire clk,
+    input  wire rst_n_in,
+    output wire rst_n_out
+);
+
+  reg rst_meta_s1;
+  reg rst_sync_s2;
+
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      rst_meta_s1 <= 1'b0;
+      rst_sync_s2 <= 1'b0;
+    end else begin
+      rst_meta_s1 <= 1'b1;
+      rst_sync_s2 <= rst_meta_s1;
+    end
+  end
+
+  assign rst_n_out = rst_sync_s2;
+
+endmodule

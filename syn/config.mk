@@ -1,0 +1,43 @@
+export PLATFORM = asap7
+export DESIGN_NAME = mdk_top
+
+# build selection
+MDK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+MDK_BUILD ?= full
+MDK_FILELIST ?= $(MDK_ROOT)/rtl/$(MDK_BUILD).f
+export DESIGN_NICKNAME = mdk_$(MDK_BUILD)
+
+# sources, include directories and defines from the file list
+mdk_entries := $(shell cd $(MDK_ROOT) && awk -f syn/filelist.awk $(MDK_FILELIST))
+export VERILOG_FILES = $(addprefix $(MDK_ROOT)/,$(filter %.v %.sv,$(mdk_entries)))
+export VERILOG_INCLUDE_DIRS = \
+	$(addprefix $(MDK_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(mdk_entries))))
+export VERILOG_DEFINES = -D MDK_SYNTH_MACROS \
+	$(patsubst +define+%,-D %,$(filter +define+%,$(mdk_entries)))
+export SDC_FILE = $(MDK_ROOT)/syn/constraints.sdc
+
+# front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# An empty adder map keeps the generic parallel-prefix adders instead of
+# ripple chains of full-adder cells.
+export ADDER_MAP_FILE =
+
+# memory macros
+MDK_MACROS = fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
+	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MDK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MDK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
