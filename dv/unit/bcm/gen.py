@@ -1,0 +1,483 @@
+#!/usr/bin/env python3
+"""Script for the barcode match testbench.
+
+Expected matches come from comparing each read with the whole barcode set, not
+from a walk of the tables.
+"""
+
+import argparse
+import random
+
+import numpy as np
+
+SLOTS = 4
+TABLES = 4
+HALF_MAX = 6
+KEY_W = 12
+DATA_W = 27
+PAR_W = 4
+SLOT_W = DATA_W + PAR_W
+MULT = (0x9E3, 0x5A7)
+INDEX_SEG = 1
+TEMPLATE_SEG = 0
+
+MATCH_NONE, MATCH_ONE, MATCH_AMBIGUOUS, MATCH_UNUSED = 0, 1, 2, 3
+
+
+class Build:
+    def __init__(self, reduced):
+        self.bkt_w = 6 if reduced else 10
+        self.id_w = 7 if reduced else 11
+        self.buckets = 1 << self.bkt_w
+        self.quot_w = KEY_W - self.bkt_w
+        self.max_barcodes = 128 if reduced else 2048
+
+    def mix(self, choice, key):
+        x = (key * MULT[choice]) & 0xFFF
+        x ^= x >> 6
+        return x & (self.buckets - 1), x >> self.bkt_w
+
+    def slot_data(self, choice, quot, other, ident):
+        return (1 | (choice << 1) | (quot << 2) | (other << (2 + self.quot_w))
+                | (ident << (14 + self.quot_w)))
+
+
+def parity_bits(data):
+    bits = 0
+    for group in range(PAR_W):
+        byte = (data >> (8 * group)) & 0xFF
+        bits |= (1 - (bin(byte).count("1") & 1)) << group
+    return bits
+
+
+def slot_bad(stored):
+    data = stored & ((1 << DATA_W) - 1)
+    return parity_bits(data) != (stored >> DATA_W)
+
+
+def half_key(bases):
+    key = 0
+    for pos, base in enumerate(bases):
+        key |= int(base) << (2 * pos)
+    return key
+
+
+def split(length):
+    return (length + 1) // 2
+
+
+class Table:
+    """One half table: bucket rows of stored slots (data and parity)."""
+
+    def __init__(self, build, rng):
+        self.build = build
+        self.rng = rng
+        self.entries = [[None] * SLOTS for _ in range(build.buckets)]
+        empty = parity_bits(0) << DATA_W
+        self.stored = [[empty] * SLOTS for _ in range(build.buckets)]
+
+    def insert(self, key, other, ident):
+        """Cuckoo insertion; on failure every move is undone."""
+        item = (key, other, ident)
+        moves = []
+        choice = self.rng.randrange(2)
+        for _ in range(400):
+            for attempt in (choice, 1 - choice):
+                bucket, _ = self.build.mix(attempt, item[0])
+                row = self.entries[bucket]
+                if None in row:
+                    slot = row.index(None)
+                    moves.append((bucket, slot, None))
+                    row[slot] = (attempt, item)
+                    return True
+            choice = self.rng.randrange(2)
+            bucket, _ = self.build.mix(choice, item[0])
+            victim = self.rng.randrange(SLOTS)
+            old = self.entries[bucket][victim]
+            moves.append((bucket, victim, old))
+            self.entries[bucket][victim] = (choice, item)
+            item = old[1]
+            choice = 1 - old[0]
+        for bucket, slot, old in reversed(moves):
+            self.entries[bucket][slot] = old
+        return False
+
+    def remove(self, ident):
+        for row in self.entries:
+            for slot, entry in enumerate(row):
+                if entry is not None and entry[1][2] == ident:
+                    row[slot] = None
+                    return
+
+    def freeze(self):
+        for bucket, row in enumerate(self.entries):
+            for slot, entry in enumerate(row):
+                if entry is None:
+                    data = 0
+                else:
+                    choice, (key, other, ident) = entry
+                    _, quot = self.build.mix(choice, key)
+                    data = self.build.slot_data(choice, quot, other, ident)
+                self.stored[bucket][slot] = data | (parity_bits(data) << DATA_W)
+
+    def row_data(self, bucket):
+        return [s & ((1 << DATA_W) - 1) for s in self.stored[bucket]]
+
+    def row_bad(self, bucket):
+        return any(slot_bad(s) for s in self.stored[bucket])
+
+
+class Run:
+    """Barcode sets and tables for one read structure."""
+
+    def __init__(self, build, rng, lengths, counts, close):
+        self.build = build
+        self.rng = rng
+        self.lengths = lengths
+        self.sets = []
+        self.tables = [Table(build, rng) for _ in range(TABLES)]
+        for read, length in enumerate(lengths):
+            self.sets.append(self.make_set(length, counts[read], close))
+        self.place()
+
+    def make_set(self, length, count, close):
+        seen = set()
+        codes = []
+        while len(codes) < count:
+            if codes and self.rng.random() < close:
+                # a neighbour at distance 1 or 2 of an existing barcode
+                code = list(self.rng.choice(codes))
+                for pos in self.rng.sample(range(length), self.rng.choice((1, 2))):
+                    code[pos] = (code[pos] + self.rng.randrange(1, 4)) % 4
+                code = tuple(code)
+            else:
+                code = tuple(self.rng.randrange(4) for _ in range(length))
+            if code in seen:
+                continue
+            seen.add(code)
+            codes.append(code)
+        return codes
+
+    def place(self):
+        # A barcode that does not fit is left out of both tables of its read,
+        # as host software would reject it, and IDs stay dense.
+        for read, codes in enumerate(self.sets):
+            cut = split(self.lengths[read])
+            kept = []
+            for code in codes:
+                ident = len(kept)
+                key_a = half_key(code[:cut])
+                key_b = half_key(code[cut:])
+                if not self.tables[2 * read].insert(key_a, key_b, ident):
+                    continue
+                if not self.tables[2 * read + 1].insert(key_b, key_a, ident):
+                    self.tables[2 * read].remove(ident)
+                    continue
+                kept.append(code)
+            if len(kept) < len(codes):
+                print("gen: %d of %d barcodes of a %d-base read did not fit"
+                      % (len(codes) - len(kept), len(codes), self.lengths[read]))
+            self.sets[read] = kept
+        for table in self.tables:
+            table.freeze()
+        self.arrays = [np.array(codes, dtype=np.int8).reshape(len(codes), length)
+                       for codes, length in zip(self.sets, self.lengths)]
+
+
+def near(codes, bases, nocall):
+    """(ID, distance) of every barcode within distance one of the read."""
+    if len(codes) == 0:
+        return []
+    mismatch = (codes != np.array(bases, dtype=np.int8)) | np.array(nocall, dtype=bool)
+    dist = np.count_nonzero(mismatch, axis=1)
+    return [(int(ident), int(dist[ident])) for ident in np.nonzero(dist <= 1)[0]]
+
+
+class Writer:
+    def __init__(self, build, path):
+        self.build = build
+        self.out = open(path, "w")
+        self.records = 0
+        self.seq = 0
+
+    def line(self, *fields):
+        self.out.write(" ".join(fields) + "\n")
+
+    def config(self, reads):
+        # read structure: template, index reads, template
+        types = [TEMPLATE_SEG] + [INDEX_SEG] * reads + [TEMPLATE_SEG]
+        word = 0
+        for seg, kind in enumerate(types):
+            word |= kind << (2 * seg)
+        self.line("C", "%x" % len(types), "%x" % word)
+
+    def write_rows(self, run, only_used=True):
+        for tbl, table in enumerate(run.tables):
+            for bucket in range(self.build.buckets):
+                data = table.row_data(bucket)
+                if only_used and not any(data):
+                    continue
+                self.line("W", "%x" % tbl, "%x" % bucket, *("%x" % d for d in data))
+
+    def read_row(self, run, tbl, bucket):
+        table = run.tables[tbl]
+        self.line("R", "%x" % tbl, "%x" % bucket, *("%x" % d for d in table.row_data(bucket)),
+                  "%x" % int(table.row_bad(bucket)))
+
+    def lookup(self, run, reads, idx_perr):
+        """reads: per index read (bases, nocall) or None when absent."""
+        halves = [0] * TABLES
+        masks = [0] * TABLES
+        expect = []
+        table_perr = False
+        err_index = 0
+        for read in range(2):
+            if read >= len(run.lengths):
+                expect.append((MATCH_UNUSED, 0, 0))
+                continue
+            bases, nocall = reads[read]
+            cut = split(len(bases))
+            halves[2 * read] = half_key(bases[:cut])
+            halves[2 * read + 1] = half_key(bases[cut:])
+            masks[2 * read] = sum(1 << p for p in range(cut) if nocall[p])
+            masks[2 * read + 1] = sum(1 << p for p in range(len(bases) - cut) if nocall[cut + p])
+            found = near(run.arrays[read], bases, nocall)
+            if len(found) == 1:
+                expect.append((MATCH_ONE, found[0][0], int(found[0][1] == 1)))
+            elif found:
+                expect.append((MATCH_AMBIGUOUS, 0, 0))
+            else:
+                expect.append((MATCH_NONE, 0, 0))
+
+        # buckets read for the record and their parity
+        for tbl in range(TABLES):
+            if tbl // 2 >= len(run.lengths) or masks[tbl]:
+                continue
+            for choice in range(2):
+                bucket, _ = self.build.mix(choice, halves[tbl])
+                if run.tables[tbl].row_bad(bucket):
+                    if not table_perr:
+                        err_index = (tbl << 10) | bucket
+                    table_perr = True
+
+        check = 0 if table_perr else 1
+        self.seq = (self.seq + 1) & 0xFFFF
+        fields = ["L"] + ["%x" % h for h in halves] + ["%x" % m for m in masks]
+        fields += ["%x" % int(idx_perr), "%x" % self.seq]
+        fields += ["%x" % check]
+        fields += ["%x" % e[0] for e in expect] + ["%x" % e[1] for e in expect]
+        fields += ["%x" % e[2] for e in expect]
+        fields += ["%x" % int(idx_perr or table_perr), "%x" % int(table_perr), "%x" % err_index]
+        self.line(*fields)
+        self.records += 1
+        return expect
+
+
+def close_pairs(codes):
+    """Pairs of barcodes at distance 1 or 2."""
+    if len(codes) < 2:
+        return []
+    table = np.array(codes, dtype=np.int8)
+    pairs = []
+    for first in range(len(codes)):
+        dist = np.count_nonzero(table[first + 1:] != table[first], axis=1)
+        for second in np.nonzero(dist <= 2)[0]:
+            pairs.append((first, first + 1 + int(second)))
+    return pairs
+
+
+def make_read(rng, length, codes, pairs, kind):
+    nocall = [0] * length
+    if not codes or kind == "random":
+        return [rng.randrange(4) for _ in range(length)], nocall
+    code = list(rng.choice(codes))
+    if kind == "sub1":
+        pos = rng.randrange(length)
+        code[pos] = (code[pos] + rng.randrange(1, 4)) % 4
+    elif kind == "nc1":
+        nocall[rng.randrange(length)] = 1
+    elif kind == "sub2":
+        for pos in rng.sample(range(length), 2):
+            code[pos] = (code[pos] + rng.randrange(1, 4)) % 4
+    elif kind == "nc2":
+        for pos in rng.sample(range(length), 2):
+            nocall[pos] = 1
+    elif kind == "subnc":
+        pos_sub, pos_nc = rng.sample(range(length), 2)
+        code[pos_sub] = (code[pos_sub] + rng.randrange(1, 4)) % 4
+        nocall[pos_nc] = 1
+    elif kind == "between" and pairs:
+        # between two close barcodes, within distance one of both
+        first, second = rng.choice(pairs)
+        code = list(codes[first])
+        diff = [p for p in range(length) if codes[second][p] != code[p]]
+        pos = rng.choice(diff)
+        code[pos] = codes[second][pos]
+    # the base bits under a no-call are arbitrary
+    for pos in range(length):
+        if nocall[pos]:
+            code[pos] = rng.randrange(4)
+    return code, nocall
+
+
+KINDS = ["exact", "sub1", "nc1", "sub2", "nc2", "subnc", "between", "random"]
+WEIGHTS = [25, 25, 12, 8, 6, 6, 10, 8]
+
+
+def traffic(rng, writer, run, count, source=None, window_reads=0.0):
+    """Records of random kinds; reads are drawn from source's barcodes."""
+    source = source or run
+    pairs = [close_pairs(codes) for codes in source.sets]
+    stats = np.zeros((2, 4), dtype=np.int64)
+    for _ in range(count):
+        reads = []
+        for read, length in enumerate(run.lengths):
+            kind = rng.choices(KINDS, WEIGHTS)[0]
+            reads.append(make_read(rng, length, source.sets[read], pairs[read], kind))
+        expect = writer.lookup(run, reads, rng.random() < 0.02)
+        for read, (match, _, _) in enumerate(expect):
+            stats[read, match] += 1
+        if window_reads and rng.random() < window_reads:
+            writer.read_row(run, rng.randrange(TABLES), rng.randrange(writer.build.buckets))
+    return stats
+
+
+def directed(rng, writer, run):
+    """Corner cases of the matching rule, checked against the rule itself."""
+    codes = run.arrays[0]
+    length = run.lengths[0]
+    dist = np.array([np.count_nonzero(codes != code, axis=1) for code in codes])
+    np.fill_diagonal(dist, length)
+    alone = [i for i in range(len(codes)) if dist[i].min() >= 3]
+    other = [(list(run.sets[1][0]), [0] * run.lengths[1])]
+    cases = 0
+    for ident in rng.sample(alone, min(20, len(alone))):
+        code = list(run.sets[0][ident])
+        first, second = rng.sample(range(length), 2)
+        one_nc = [int(p == first) for p in range(length)]
+        two_nc = [int(p in (first, second)) for p in range(length)]
+        sub = list(code)
+        sub[first] = (sub[first] + 1) % 4
+        for bases, nocall, want in ((code, [0] * length, (MATCH_ONE, ident, 0)),
+                                    (code, one_nc, (MATCH_ONE, ident, 1)),
+                                    (sub, [0] * length, (MATCH_ONE, ident, 1)),
+                                    (code, two_nc, (MATCH_NONE, 0, 0)),
+                                    (sub, [int(p == second) for p in range(length)],
+                                     (MATCH_NONE, 0, 0))):
+            got = writer.lookup(run, [(bases, nocall)] + other, False)
+            assert got[0] == want, (got, want)
+            cases += 1
+    for first, second in rng.sample(close_pairs(run.sets[0]), 20):
+        code = list(run.sets[0][first])
+        diff = [p for p in range(length) if run.sets[0][second][p] != code[p]]
+        code[diff[0]] = run.sets[0][second][diff[0]]
+        got = writer.lookup(run, [(code, [0] * length)] + other, False)
+        assert got[0][0] == MATCH_AMBIGUOUS, got
+        cases += 1
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reduced", action="store_true")
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    build = Build(args.reduced)
+    writer = Writer(build, args.out)
+    full = build.max_barcodes
+    totals = np.zeros((2, 4), dtype=np.int64)
+
+    # empty tables after the sweep, first and last rows included
+    writer.config(2)
+    empty = Run(build, rng, [8, 8], [0, 0], 0.0)
+    for tbl in range(TABLES):
+        for bucket in (0, build.buckets - 1):
+            writer.read_row(empty, tbl, bucket)
+    totals += traffic(rng, writer, Run(build, rng, [8, 8], [0, 0], 0.0), 40)
+    writer.line("S")
+
+    # two index reads of 10 and 8 bases, full sets with close neighbours
+    run = Run(build, rng, [10, 8], [full, full * 3 // 4], 0.15)
+    writer.write_rows(run)
+    writer.line("S")
+    for tbl in range(TABLES):
+        for bucket in rng.sample(range(build.buckets), 8):
+            writer.read_row(run, tbl, bucket)
+    writer.line("S")
+    print("gen: %d directed records" % directed(rng, writer, run))
+    writer.line("S")
+    totals += traffic(rng, writer, run, 3000, window_reads=0.05)
+    writer.line("S")
+
+    # upsets in stored slots, found by lookups and window reads, then repaired
+    hot = []
+    for _ in range(6):
+        read = rng.randrange(2)
+        code = rng.choice(run.sets[read])
+        half = rng.randrange(2)
+        cut = split(run.lengths[read])
+        key = half_key(code[:cut] if half == 0 else code[cut:])
+        tbl = 2 * read + half
+        bucket, _ = build.mix(rng.randrange(2), key)
+        bit = rng.randrange(SLOTS * SLOT_W)
+        slot, offset = divmod(bit, SLOT_W)
+        run.tables[tbl].stored[bucket][slot] ^= 1 << offset
+        writer.line("F", "%x" % tbl, "%x" % bucket, "%x" % bit)
+        hot.append((tbl, bucket))
+    writer.line("S")
+    totals += traffic(rng, writer, run, 600, window_reads=0.02)
+    for tbl, bucket in hot:
+        writer.read_row(run, tbl, bucket)
+    writer.line("S")
+    for tbl, bucket in hot:
+        run.tables[tbl].freeze()
+        data = run.tables[tbl].row_data(bucket)
+        writer.line("W", "%x" % tbl, "%x" % bucket, *("%x" % d for d in data))
+        writer.read_row(run, tbl, bucket)
+    writer.line("S")
+    totals += traffic(rng, writer, run, 400)
+
+    # reset with records in flight; the sweep leaves every table empty
+    writer.line("Z")
+    swept = Run(build, rng, [10, 8], [0, 0], 0.0)
+    writer.config(2)
+    for tbl in range(TABLES):
+        for bucket in [0, build.buckets - 1] + rng.sample(range(build.buckets), 4):
+            writer.read_row(swept, tbl, bucket)
+    writer.line("S")
+    totals += traffic(rng, writer, swept, 200, source=run)
+    writer.line("S")
+
+    # one index read of 7 bases, closer sets
+    run = Run(build, rng, [7], [min(full, 900)], 0.35)
+    writer.config(1)
+    writer.write_rows(run)
+    writer.line("S")
+    totals += traffic(rng, writer, run, 1500, window_reads=0.03)
+    writer.line("S")
+
+    # shortest and longest index reads, every row rewritten
+    run = Run(build, rng, [6, 12], [min(full, 300), full], 0.25)
+    writer.config(2)
+    writer.write_rows(run, only_used=False)
+    writer.line("S")
+    totals += traffic(rng, writer, run, 2000, window_reads=0.02)
+    writer.line("S")
+
+    # no index read
+    writer.config(0)
+    totals += traffic(rng, writer, Run(build, rng, [], [], 0.0), 50)
+    writer.line("S")
+    writer.line("E")
+    writer.out.close()
+
+    print("gen: %d records, per index read (none, one, ambiguous, unused):" % writer.records)
+    for read in range(2):
+        print("gen:   read %d %s" % (read + 1, totals[read].tolist()))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,428 @@
+module tb_bcm;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+
+  localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
+  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
+  localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
+  localparam longint WATCHDOG = 2000000;
+  localparam integer WINDOW_TIMEOUT = 40;
+
+  typedef struct {
+    logic [HALVES_W-1:0]        half;
+    logic [MDK_SEQ_W-1:0]       seq;
+    bit                         check_match;
+    logic [2*MDK_MATCH_W-1:0]   match;
+    logic [2*MDK_BC_ID_W-1:0]   id;
+    logic [1:0]                 one_mm;
+    bit                         perr;
+    bit                         err;
+    logic [MDK_ERR_INDEX_W-1:0] err_index;
+    longint                     issued;
+  } expect_t;
+
+  typedef struct {
+    int                                     table_sel;
+    int                                     bucket;
+    logic [MDK_BC_SLOTS*MDK_CSR_DATA_W-1:0] data;
+    bit                                     perr;
+  } window_read_t;
+
+  reg                        clk;
+  reg                        rst_n;
+  reg  [                3:0] csr_rs_count;
+  reg  [      RS_TYPE_W-1:0] csr_rs_type;
+  reg                        csr_tbl_req;
+  reg                        csr_tbl_we;
+  reg  [  MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  reg  [   MDK_BC_BKT_W-1:0] csr_tbl_index;
+  reg  [     TBL_DATA_W-1:0] csr_tbl_wdata;
+  wire                       bcm_tbl_ack;
+  wire [     TBL_DATA_W-1:0] bcm_tbl_rdata;
+  wire                       bcm_tbl_perr;
+  reg                        prs_idx_valid;
+  reg  [       HALVES_W-1:0] prs_idx_half;
+  reg  [    HALVES_NC_W-1:0] prs_idx_half_nc;
+  reg  [      MDK_SEQ_W-1:0] prs_idx_seq;
+  reg                        prs_idx_perr;
+  wire                       bcm_res_valid;
+  wire [  2*MDK_MATCH_W-1:0] bcm_res_match;
+  wire [  2*MDK_BC_ID_W-1:0] bcm_res_id;
+  wire [                1:0] bcm_res_one_mm;
+  wire                       bcm_res_perr;
+  wire [      MDK_SEQ_W-1:0] bcm_res_seq;
+  wire [       HALVES_W-1:0] bcm_res_key;
+  wire                       bcm_err_valid;
+  wire [  MDK_ERR_SRC_W-1:0] bcm_err_src;
+  wire [MDK_ERR_INDEX_W-1:0] bcm_err_index;
+  wire [      MDK_SEQ_W-1:0] bcm_err_seq;
+  wire                       bcm_idle;
+  wire                       bcm_sweep_done;
+
+  mdk_bcm u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_rs_count   (csr_rs_count),
+      .csr_rs_type    (csr_rs_type),
+      .csr_tbl_req    (csr_tbl_req),
+      .csr_tbl_we     (csr_tbl_we),
+      .csr_tbl_sel    (csr_tbl_sel),
+      .csr_tbl_index  (csr_tbl_index),
+      .csr_tbl_wdata  (csr_tbl_wdata),
+      .bcm_tbl_ack    (bcm_tbl_ack),
+      .bcm_tbl_rdata  (bcm_tbl_rdata),
+      .bcm_tbl_perr   (bcm_tbl_perr),
+      .prs_idx_valid  (prs_idx_valid),
+      .prs_idx_half   (prs_idx_half),
+      .prs_idx_half_nc(prs_idx_half_nc),
+      .prs_idx_seq    (prs_idx_seq),
+      .prs_idx_perr   (prs_idx_perr),
+      .bcm_res_valid  (bcm_res_valid),
+      .bcm_res_match  (bcm_res_match),
+      .bcm_res_id     (bcm_res_id),
+      .bcm_res_one_mm (bcm_res_one_mm),
+      .bcm_res_perr   (bcm_res_perr),
+      .bcm_res_seq    (bcm_res_seq),
+      .bcm_res_key    (bcm_res_key),
+      .bcm_err_valid  (bcm_err_valid),
+      .bcm_err_src    (bcm_err_src),
+      .bcm_err_index  (bcm_err_index),
+      .bcm_err_seq    (bcm_err_seq),
+      .bcm_idle       (bcm_idle),
+      .bcm_sweep_done (bcm_sweep_done)
+  );
+
+  expect_t      expected      [$];
+  window_read_t window_reads  [$];
+  bit           window_busy;
+  bit           in_reset;
+  longint       cycle;
+  longint       last_issue;
+  longint       latency;
+  int           records;
+  int           results;
+  int           window_checks;
+  int           match_counts  [4];
+  int           errors_seen;
+  int           resets;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "tb_bcm: watchdog expired at cycle %0d", cycle);
+  end
+
+  task automatic idle_inputs();
+    prs_idx_valid   = 1'b0;
+    prs_idx_half    = '0;
+    prs_idx_half_nc = '0;
+    prs_idx_seq     = '0;
+    prs_idx_perr    = 1'b0;
+    csr_tbl_req     = 1'b0;
+    csr_tbl_we      = 1'b0;
+    csr_tbl_sel     = '0;
+    csr_tbl_index   = '0;
+    csr_tbl_wdata   = '0;
+  endtask
+
+  // Records go out at least 4 cycles apart, most of them exactly 4.
+  task automatic issue_lookup(input expect_t item, input logic [HALVES_NC_W-1:0] nc,
+                              input bit idx_perr);
+    longint gap;
+    gap = ($urandom_range(99) < 60) ? 0 : longint'($urandom_range(12, 1));
+    while (cycle - last_issue < 4 + gap) @(negedge clk);
+    prs_idx_valid   = 1'b1;
+    prs_idx_half    = item.half;
+    prs_idx_half_nc = nc;
+    prs_idx_seq     = item.seq;
+    prs_idx_perr    = idx_perr;
+    item.issued     = cycle;
+    last_issue      = cycle;
+    expected.push_back(item);
+    records++;
+    @(negedge clk);
+    prs_idx_valid   = 1'b0;
+    prs_idx_half    = {HALVES_W{1'bx}};
+    prs_idx_half_nc = {HALVES_NC_W{1'bx}};
+    prs_idx_perr    = 1'bx;
+  endtask
+
+  // result check against the model's expectation
+  always @(negedge clk) begin
+    if (!in_reset && bcm_res_valid) begin
+      expect_t item;
+      if (expected.size() == 0) $fatal(1, "tb_bcm: result with no record in flight");
+      item = expected.pop_front();
+      results++;
+      if (latency < 0) latency = cycle - item.issued;
+      if (cycle - item.issued != latency) begin
+        $fatal(1, "tb_bcm: seq %0d latency %0d, earlier records %0d", item.seq,
+               cycle - item.issued, latency);
+      end
+      if (bcm_res_seq !== item.seq || bcm_res_key !== item.half) begin
+        $fatal(1, "tb_bcm: seq %0d came back as seq %0d key %h", item.seq, bcm_res_seq,
+               bcm_res_key);
+      end
+      if (bcm_res_perr !== item.perr) begin
+        $fatal(1, "tb_bcm: seq %0d perr %0b, expected %0b", item.seq, bcm_res_perr, item.perr);
+      end
+      if (item.check_match) begin
+        if (bcm_res_match !== item.match || bcm_res_id !== item.id ||
+            bcm_res_one_mm !== item.one_mm) begin
+          $fatal(1, "tb_bcm: seq %0d match %h id %h mm %b, expected match %h id %h mm %b", item.seq,
+                 bcm_res_match, bcm_res_id, bcm_res_one_mm, item.match, item.id, item.one_mm);
+        end
+        for (int read = 0; read < 2; read++) match_counts[item.match[2*read+:2]]++;
+      end
+      if (bcm_err_valid !== item.err) begin
+        $fatal(1, "tb_bcm: seq %0d error pulse %0b, expected %0b", item.seq, bcm_err_valid,
+               item.err);
+      end
+      if (item.err) begin
+        errors_seen++;
+        if (bcm_err_src !== MDK_ERR_BC_TABLE || bcm_err_index !== item.err_index ||
+            bcm_err_seq !== item.seq) begin
+          $fatal(1, "tb_bcm: seq %0d error src %0d index %h seq %0d, expected index %h", item.seq,
+                 bcm_err_src, bcm_err_index, bcm_err_seq, item.err_index);
+        end
+      end
+    end else if (!in_reset && bcm_err_valid) begin
+      $fatal(1, "tb_bcm: error pulse without a result");
+    end
+  end
+
+  // one window command, as the register block issues it
+  task automatic window_access(input bit write, input int table_sel, input int bucket,
+                               input logic [TBL_DATA_W-1:0] data,
+                               output logic [TBL_DATA_W-1:0] rdata, output bit perr);
+    int waited;
+    csr_tbl_req   = 1'b1;
+    csr_tbl_we    = write;
+    csr_tbl_sel   = MDK_TBL_SEL_W'(table_sel);
+    csr_tbl_index = MDK_BC_BKT_W'(bucket);
+    csr_tbl_wdata = data;
+    @(negedge clk);
+    csr_tbl_req = 1'b0;
+    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
+    waited = 0;
+    while (!bcm_tbl_ack) begin
+      if (++waited > WINDOW_TIMEOUT)
+        $fatal(1, "tb_bcm: no window ack for table %0d bucket %0d", table_sel, bucket);
+      @(negedge clk);
+    end
+    rdata = bcm_tbl_rdata;
+    perr  = bcm_tbl_perr;
+    @(negedge clk);
+    if (bcm_tbl_ack) $fatal(1, "tb_bcm: window ack longer than one cycle");
+  endtask
+
+  // Window reads run beside the record stream.
+  initial begin
+    window_read_t                  item;
+    logic         [TBL_DATA_W-1:0] rdata;
+    bit                            perr;
+    window_busy = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (window_reads.size() != 0 && !in_reset) begin
+        window_busy = 1'b1;
+        item = window_reads.pop_front();
+        repeat ($urandom_range(3)) @(negedge clk);
+        window_access(1'b0, item.table_sel, item.bucket, '0, rdata, perr);
+        if (rdata !== {{(TBL_DATA_W - MDK_BC_SLOTS * MDK_CSR_DATA_W) {1'b0}}, item.data} ||
+            perr !== item.perr) begin
+          $fatal(1, "tb_bcm: window read table %0d bucket %0d gave %h perr %0b, expected %h %0b",
+                 item.table_sel, item.bucket, rdata, perr, item.data, item.perr);
+        end
+        window_checks++;
+        window_busy = 1'b0;
+      end
+    end
+  end
+
+  task automatic wait_drained();
+    int waited;
+    waited = 0;
+    while (expected.size() != 0 || window_reads.size() != 0 || window_busy) begin
+      if (++waited > 10000) $fatal(1, "tb_bcm: records or window reads stuck");
+      @(negedge clk);
+    end
+    @(negedge clk);
+    if (!bcm_idle) $fatal(1, "tb_bcm: not idle with nothing in flight");
+  endtask
+
+  task automatic wait_sweep();
+    int waited;
+    waited = 0;
+    while (!bcm_sweep_done) begin
+      if (++waited > MDK_BC_BUCKETS + 64) $fatal(1, "tb_bcm: sweep did not finish");
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic flip(input int table_sel, input int bucket, input int bit_index);
+    case (table_sel)
+      0: u_dut.gen_table[0].u_table.u_ram.flip_bit(bucket, bit_index);
+      1: u_dut.gen_table[1].u_table.u_ram.flip_bit(bucket, bit_index);
+      2: u_dut.gen_table[2].u_table.u_ram.flip_bit(bucket, bit_index);
+      default: u_dut.gen_table[3].u_table.u_ram.flip_bit(bucket, bit_index);
+    endcase
+  endtask
+
+  // Reset lands while records are in flight. The first window request goes
+  // out in the first cycle after reset and must still be answered.
+  task automatic reset_in_traffic();
+    logic [TBL_DATA_W-1:0] rdata;
+    bit                    perr;
+    repeat ($urandom_range(4, 1)) @(negedge clk);
+    #2;
+    if (expected.size() == 0) $fatal(1, "tb_bcm: reset test has no record in flight");
+    rst_n    = 1'b0;
+    in_reset = 1'b1;
+    expected.delete();
+    idle_inputs();
+    @(negedge clk);
+    if (bcm_res_valid || bcm_err_valid || bcm_tbl_ack || bcm_sweep_done || !bcm_idle) begin
+      $fatal(1, "tb_bcm: outputs active in reset");
+    end
+    repeat (3) @(negedge clk);
+    rst_n    = 1'b1;
+    in_reset = 1'b0;
+    resets++;
+    window_access(1'b0, $urandom_range(3), $urandom_range(MDK_BC_BUCKETS - 1), '0, rdata, perr);
+    wait_sweep();
+    last_issue = cycle;
+  endtask
+
+  // script from the model
+  initial begin
+    string                          path;
+    string                          command;
+    int                             file;
+    int                             fields;
+    int                             table_sel;
+    int                             bucket;
+    int                             bit_index;
+    logic         [           31:0] words     [ 4];
+    logic         [HALVES_NC_W-1:0] nc;
+    logic         [           31:0] value     [20];
+    logic         [ TBL_DATA_W-1:0] data;
+    logic         [ TBL_DATA_W-1:0] rdata;
+    bit                             perr;
+    expect_t                        item;
+    window_read_t                   read_item;
+
+    cycle         = 0;
+    last_issue    = 0;
+    latency       = -1;
+    records       = 0;
+    results       = 0;
+    window_checks = 0;
+    errors_seen   = 0;
+    resets        = 0;
+    match_counts  = '{default: 0};
+    in_reset      = 1'b1;
+    csr_rs_count  = '0;
+    csr_rs_type   = '0;
+    idle_inputs();
+    rst_n = 1'b0;
+    if (!$value$plusargs("script=%s", path)) $fatal(1, "tb_bcm: no +script=");
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "tb_bcm: cannot open %s", path);
+    repeat (4) @(negedge clk);
+    rst_n    = 1'b1;
+    in_reset = 1'b0;
+    wait_sweep();
+
+    forever begin
+      fields = $fscanf(file, "%s", command);
+      if (fields != 1) $fatal(1, "tb_bcm: script ends without E");
+      case (command)
+        "C": begin
+          wait_drained();
+          fields = $fscanf(file, "%h %h", value[0], value[1]);
+          csr_rs_count = value[0][3:0];
+          csr_rs_type = value[1][RS_TYPE_W-1:0];
+          repeat (2) @(negedge clk);
+        end
+        "W": begin
+          wait_drained();
+          fields = $fscanf(file, "%h %h %h %h %h %h", table_sel, bucket, words[0], words[1],
+                           words[2], words[3]);
+          data = '0;
+          for (int slot = 0; slot < 4; slot++) data[32*slot+:32] = words[slot];
+          window_access(1'b1, table_sel, bucket, data, rdata, perr);
+        end
+        "R": begin
+          fields = $fscanf(
+              file,
+              "%h %h %h %h %h %h %h",
+              table_sel,
+              bucket,
+              words[0],
+              words[1],
+              words[2],
+              words[3],
+              value[0]
+          );
+          read_item.table_sel = table_sel;
+          read_item.bucket = bucket;
+          for (int slot = 0; slot < 4; slot++) read_item.data[32*slot+:32] = words[slot];
+          read_item.perr = value[0][0];
+          window_reads.push_back(read_item);
+        end
+        "F": begin
+          wait_drained();
+          fields = $fscanf(file, "%h %h %h", table_sel, bucket, bit_index);
+          flip(table_sel, bucket, bit_index);
+        end
+        "L": begin
+          for (int field = 0; field < 20; field++) fields = $fscanf(file, "%h", value[field]);
+          for (int tbl = 0; tbl < 4; tbl++) begin
+            item.half[MDK_HALF_KEY_W*tbl+:MDK_HALF_KEY_W] = value[tbl][MDK_HALF_KEY_W-1:0];
+            nc[MDK_HALF_MAX*tbl+:MDK_HALF_MAX] = value[4+tbl][MDK_HALF_MAX-1:0];
+          end
+          perr             = value[8][0];
+          item.seq         = value[9][MDK_SEQ_W-1:0];
+          item.check_match = value[10][0];
+          for (int read = 0; read < 2; read++) begin
+            item.match[MDK_MATCH_W*read+:MDK_MATCH_W] = value[11+read][MDK_MATCH_W-1:0];
+            item.id[MDK_BC_ID_W*read+:MDK_BC_ID_W]    = value[13+read][MDK_BC_ID_W-1:0];
+            item.one_mm[read]                         = value[15+read][0];
+          end
+          item.perr      = value[17][0];
+          item.err       = value[18][0];
+          item.err_index = value[19][MDK_ERR_INDEX_W-1:0];
+          issue_lookup(item, nc, perr);
+        end
+        "S": wait_drained();
+        "Z": reset_in_traffic();
+        "E": begin
+          wait_drained();
+          $display("tb_bcm: %0d records, %0d results, latency %0d, %0d window reads checked",
+                   records, results, latency, window_checks);
+          $display(
+              "tb_bcm: match_counts none %0d one %0d ambiguous %0d unused %0d, %0d table errors, %0d resets",
+              match_counts[0], match_counts[1], match_counts[2], match_counts[3], errors_seen,
+              resets);
+          if (results == 0 || window_checks == 0 || errors_seen == 0 || resets == 0 ||
+              match_counts[1] == 0 || match_counts[2] == 0) begin
+            $fatal(1, "tb_bcm: a case class was never exercised");
+          end
+          $display("TEST PASSED");
+          $finish;
+        end
+        default: $fatal(1, "tb_bcm: unknown script command %s", command);
+      endcase
+    end
+  end
+
+endmodule

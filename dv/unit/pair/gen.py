@@ -1,0 +1,336 @@
+#!/usr/bin/env python3
+"""Script for the pair table testbench.
+
+Expected samples come from a dictionary of the placed pairs, not from a walk
+of the buckets.
+"""
+
+import argparse
+import random
+
+SLOTS = 7
+TEMPLATE_SEG = 0
+INDEX_SEG = 1
+
+MATCH_NONE, MATCH_ONE, MATCH_AMBIGUOUS, MATCH_UNUSED = 0, 1, 2, 3
+ROUTE_SAMPLE, ROUTE_NO_MATCH, ROUTE_AMBIGUOUS, ROUTE_UNKNOWN_PAIR = 0, 1, 2, 3
+
+
+class Build:
+    def __init__(self, reduced):
+        self.id_w = 7 if reduced else 11
+        self.key_w = 2 * self.id_w
+        self.bkt_w = 6 if reduced else 10
+        self.buckets = 1 << self.bkt_w
+        self.sample_w = 8 if reduced else 12
+        self.samples = 1 << self.sample_w
+        self.quot_w = self.key_w - self.bkt_w
+        self.data_w = 2 + self.quot_w + self.sample_w + 4
+        self.par_w = (self.data_w + 7) // 8
+        self.slot_w = self.data_w + self.par_w
+        mask = (1 << self.key_w) - 1
+        self.mult = (0x2C9277 & mask, 0x1A3E5B & mask)
+        self.ctx_undet = self.samples
+        self.ctx_quar = self.samples + 1
+
+    def mix(self, choice, key):
+        mask = (1 << self.key_w) - 1
+        x = (key * self.mult[choice]) & mask
+        x ^= x >> (self.key_w // 2)
+        return x & (self.buckets - 1), x >> self.bkt_w
+
+    def slot_data(self, choice, quot, sample, profile):
+        return (1 | (choice << 1) | (quot << 2) | (sample << (2 + self.quot_w))
+                | (profile << (2 + self.quot_w + self.sample_w)))
+
+    def parity_bits(self, data):
+        bits = 0
+        for group in range(self.par_w):
+            byte = (data >> (8 * group)) & 0xFF
+            bits |= (1 - (bin(byte).count("1") & 1)) << group
+        return bits
+
+    def slot_bad(self, stored):
+        data = stored & ((1 << self.data_w) - 1)
+        return self.parity_bits(data) != (stored >> self.data_w)
+
+
+class PairTable:
+    def __init__(self, build, rng):
+        self.build = build
+        self.rng = rng
+        self.entries = [[None] * SLOTS for _ in range(build.buckets)]
+        self.stored = None
+        self.samples = {}
+
+    def insert(self, key, sample, profile):
+        """Cuckoo insertion; on failure every move is undone."""
+        item = (key, sample, profile)
+        moves = []
+        choice = self.rng.randrange(2)
+        for _ in range(500):
+            for attempt in (choice, 1 - choice):
+                bucket, _ = self.build.mix(attempt, item[0])
+                row = self.entries[bucket]
+                if None in row:
+                    slot = row.index(None)
+                    moves.append((bucket, slot, None))
+                    row[slot] = (attempt, item)
+                    return True
+            choice = self.rng.randrange(2)
+            bucket, _ = self.build.mix(choice, item[0])
+            victim = self.rng.randrange(SLOTS)
+            old = self.entries[bucket][victim]
+            moves.append((bucket, victim, old))
+            self.entries[bucket][victim] = (choice, item)
+            item = old[1]
+            choice = 1 - old[0]
+        for bucket, slot, old in reversed(moves):
+            self.entries[bucket][slot] = old
+        return False
+
+    def freeze(self):
+        build = self.build
+        self.stored = []
+        self.samples = {}
+        for row in self.entries:
+            stored_row = []
+            for entry in row:
+                if entry is None:
+                    data = 0
+                else:
+                    choice, (key, sample, profile) = entry
+                    _, quot = build.mix(choice, key)
+                    data = build.slot_data(choice, quot, sample, profile)
+                    self.samples.setdefault(key, []).append((sample, profile))
+                stored_row.append(data | (build.parity_bits(data) << build.data_w))
+            self.stored.append(stored_row)
+
+    def row_data(self, bucket):
+        return [s & ((1 << self.build.data_w) - 1) for s in self.stored[bucket]]
+
+    def row_bad(self, bucket):
+        return any(self.build.slot_bad(s) for s in self.stored[bucket])
+
+
+class Writer:
+    def __init__(self, build, path, rng):
+        self.build = build
+        self.rng = rng
+        self.out = open(path, "w")
+        self.records = 0
+        self.seq = 0
+        self.reads = 2
+        self.undet_profile = 0
+
+    def line(self, *fields):
+        self.out.write(" ".join(fields) + "\n")
+
+    def config(self, reads, undet_profile):
+        self.reads = reads
+        self.undet_profile = undet_profile
+        types = [TEMPLATE_SEG] + [INDEX_SEG] * reads + [TEMPLATE_SEG]
+        word = 0
+        for seg, kind in enumerate(types):
+            word |= kind << (2 * seg)
+        self.line("C", "%x" % len(types), "%x" % word, "%x" % undet_profile)
+
+    def write_rows(self, table, only_used=True):
+        for bucket in range(self.build.buckets):
+            data = table.row_data(bucket)
+            if only_used and not any(data):
+                continue
+            self.line("W", "%x" % bucket, *("%x" % d for d in data))
+
+    def read_row(self, table, bucket):
+        self.line("R", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)),
+                  "%x" % int(table.row_bad(bucket)))
+
+    def record(self, table, matches, ids, one_mm, bcm_perr):
+        build = self.build
+        key = (ids[0] << build.id_w) | (ids[1] if self.reads == 2 else 0)
+        table_perr = False
+        err_index = 0
+        for choice in range(2):
+            bucket, _ = build.mix(choice, key)
+            if table.row_bad(bucket) and not table_perr:
+                table_perr = True
+                err_index = bucket
+        used = [m for m in matches if m != MATCH_UNUSED]
+        hits = table.samples.get(key, [])
+        if MATCH_AMBIGUOUS in used:
+            route = ROUTE_AMBIGUOUS
+        elif MATCH_NONE in used or not used:
+            route = ROUTE_NO_MATCH
+        elif len(hits) == 1:
+            route = ROUTE_SAMPLE
+        else:
+            route = ROUTE_UNKNOWN_PAIR
+        # pair buckets count only when both index reads matched
+        lookup = route in (ROUTE_SAMPLE, ROUTE_UNKNOWN_PAIR)
+        table_perr = table_perr and lookup
+        err_index = err_index if table_perr else 0
+        perr = bcm_perr or table_perr
+        if perr:
+            ctx, profile = build.ctx_quar, self.undet_profile
+        elif route == ROUTE_SAMPLE:
+            ctx, profile = hits[0]
+        else:
+            ctx, profile = build.ctx_undet, self.undet_profile
+        mm = int(route == ROUTE_SAMPLE and any(one_mm))
+        halves = self.rng.getrandbits(48)
+        self.seq = (self.seq + 1) & 0xFFFF
+        # with a table parity error the hit count is not defined
+        check_route = 0 if table_perr else 1
+        fields = ["P"] + ["%x" % m for m in matches] + ["%x" % i for i in ids]
+        fields += ["%x" % b for b in one_mm]
+        fields += ["%x" % int(bcm_perr), "%x" % self.seq, "%012x" % halves]
+        fields += ["%x" % check_route, "%x" % ctx, "%x" % profile, "%x" % route, "%x" % mm]
+        fields += ["%x" % int(perr), "%x" % int(table_perr), "%x" % err_index]
+        self.line(*fields)
+        self.records += 1
+        return route
+
+
+def make_pairs(build, rng, reads, count):
+    pairs = set()
+    while len(pairs) < count:
+        id1 = rng.randrange(1 << build.id_w)
+        id2 = rng.randrange(1 << build.id_w) if reads == 2 else 0
+        pairs.add((id1 << build.id_w) | id2)
+    return sorted(pairs, key=lambda _: rng.random())
+
+
+def load(build, rng, reads, count, duplicates):
+    table = PairTable(build, rng)
+    keys = []
+    for key in make_pairs(build, rng, reads, count):
+        if table.insert(key, rng.randrange(build.samples), rng.randrange(16)):
+            keys.append(key)
+    # a pair stored twice is found twice, which is an unknown pair
+    for key in rng.sample(keys, duplicates):
+        table.insert(key, rng.randrange(build.samples), rng.randrange(16))
+    table.freeze()
+    return table, keys
+
+
+def traffic(rng, writer, table, keys, count, window_reads=0.0):
+    build = writer.build
+    routes = [0] * 4
+    for _ in range(count):
+        pick = rng.random()
+        if writer.reads == 0:
+            matches = [MATCH_UNUSED, MATCH_UNUSED]
+            ids = [0, 0]
+        else:
+            if pick < 0.6 and keys:
+                key = rng.choice(keys)
+            else:
+                key = rng.getrandbits(build.key_w)
+            ids = [key >> build.id_w, key & ((1 << build.id_w) - 1)]
+            matches = [MATCH_ONE, MATCH_ONE]
+            if rng.random() < 0.2:
+                matches[rng.randrange(writer.reads)] = rng.choice((MATCH_NONE, MATCH_AMBIGUOUS))
+            if rng.random() < 0.1:
+                # both reads fail; ambiguity is reported ahead of no match
+                matches = rng.sample((MATCH_NONE, MATCH_AMBIGUOUS), 2)
+            if writer.reads == 1:
+                matches[1] = MATCH_UNUSED
+                ids[1] = rng.getrandbits(build.id_w) if rng.random() < 0.3 else 0
+        for read in range(2):
+            if matches[read] != MATCH_ONE:
+                ids[read] = 0 if rng.random() < 0.7 else ids[read]
+        one_mm = [int(m == MATCH_ONE and rng.random() < 0.25) for m in matches]
+        route = writer.record(table, matches, ids, one_mm, rng.random() < 0.02)
+        routes[route] += 1
+        if window_reads and rng.random() < window_reads:
+            writer.read_row(table, rng.randrange(build.buckets))
+    return routes
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reduced", action="store_true")
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    build = Build(args.reduced)
+    writer = Writer(build, args.out, rng)
+    capacity = build.buckets * SLOTS
+    routes = [0] * 4
+
+    def add(counts):
+        for route in range(4):
+            routes[route] += counts[route]
+
+    # empty table after the sweep
+    writer.config(2, 5)
+    empty, _ = load(build, rng, 2, 0, 0)
+    for bucket in (0, build.buckets - 1):
+        writer.read_row(empty, bucket)
+    add(traffic(rng, writer, empty, [], 40))
+    writer.line("S")
+
+    # two index reads, table at about 60 percent
+    table, keys = load(build, rng, 2, capacity * 6 // 10, 20)
+    writer.write_rows(table)
+    writer.line("S")
+    for bucket in rng.sample(range(build.buckets), 16):
+        writer.read_row(table, bucket)
+    writer.line("S")
+    add(traffic(rng, writer, table, keys, 3000, window_reads=0.05))
+    writer.line("S")
+
+    # upsets, found by lookups and window reads, then repaired
+    hot = []
+    for _ in range(6):
+        key = rng.choice(keys)
+        bucket, _ = build.mix(rng.randrange(2), key)
+        bit = rng.randrange(SLOTS * build.slot_w)
+        slot, offset = divmod(bit, build.slot_w)
+        table.stored[bucket][slot] ^= 1 << offset
+        writer.line("F", "%x" % bucket, "%x" % bit)
+        hot.append(bucket)
+    writer.line("S")
+    add(traffic(rng, writer, table, keys, 600, window_reads=0.02))
+    for bucket in hot:
+        writer.read_row(table, bucket)
+    writer.line("S")
+    table.freeze()
+    for bucket in hot:
+        writer.line("W", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)))
+        writer.read_row(table, bucket)
+    writer.line("S")
+    add(traffic(rng, writer, table, keys, 400))
+
+    # reset with records in flight; the sweep leaves the table empty
+    writer.line("Z")
+    writer.config(2, 9)
+    for bucket in [0, build.buckets - 1] + rng.sample(range(build.buckets), 8):
+        writer.read_row(empty, bucket)
+    writer.line("S")
+    add(traffic(rng, writer, empty, keys, 200))
+    writer.line("S")
+
+    # one index read, every row rewritten
+    table, keys = load(build, rng, 1, min(capacity // 2, 1 << build.id_w), 4)
+    writer.config(1, 3)
+    writer.write_rows(table, only_used=False)
+    writer.line("S")
+    add(traffic(rng, writer, table, keys, 1500, window_reads=0.03))
+    writer.line("S")
+
+    # no index read
+    writer.config(0, 12)
+    add(traffic(rng, writer, table, keys, 100))
+    writer.line("S")
+    writer.line("E")
+    writer.out.close()
+    print("gen: %d records, routes (sample, no match, ambiguous, unknown pair): %s"
+          % (writer.records, routes))
+
+
+if __name__ == "__main__":
+    main()

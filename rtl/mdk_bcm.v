@@ -1,0 +1,470 @@
+module mdk_bcm (
+    clk,
+    rst_n,
+    csr_rs_count,
+    csr_rs_type,
+    csr_tbl_req,
+    csr_tbl_we,
+    csr_tbl_sel,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    bcm_tbl_ack,
+    bcm_tbl_rdata,
+    bcm_tbl_perr,
+    prs_idx_valid,
+    prs_idx_half,
+    prs_idx_half_nc,
+    prs_idx_seq,
+    prs_idx_perr,
+    bcm_res_valid,
+    bcm_res_match,
+    bcm_res_id,
+    bcm_res_one_mm,
+    bcm_res_perr,
+    bcm_res_seq,
+    bcm_res_key,
+    bcm_err_valid,
+    bcm_err_src,
+    bcm_err_index,
+    bcm_err_seq,
+    bcm_idle,
+    bcm_sweep_done
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+
+  localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
+  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
+  localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
+  localparam integer ROW_DATA_W = MDK_BC_SLOTS * MDK_BCS_DATA_W;
+  localparam integer INDEX_READS = 2;
+  localparam integer TABLE_W = 2;
+  localparam integer ERR_TABLE_LSB = 10;
+  localparam integer LAST_BUCKET = MDK_BC_BUCKETS - 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // configuration
+  input wire [3:0] csr_rs_count;
+  input wire [RS_TYPE_W-1:0] csr_rs_type;
+
+  // table window
+  input wire csr_tbl_req;
+  input wire csr_tbl_we;
+  input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
+  input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
+  output reg bcm_tbl_ack;
+  output wire [TBL_DATA_W-1:0] bcm_tbl_rdata;
+  output reg bcm_tbl_perr;
+
+  // index halves
+  input wire prs_idx_valid;
+  input wire [HALVES_W-1:0] prs_idx_half;
+  input wire [HALVES_NC_W-1:0] prs_idx_half_nc;
+  input wire [MDK_SEQ_W-1:0] prs_idx_seq;
+  input wire prs_idx_perr;
+
+  // results
+  output reg bcm_res_valid;
+  output reg [INDEX_READS*MDK_MATCH_W-1:0] bcm_res_match;
+  output reg [INDEX_READS*MDK_BC_ID_W-1:0] bcm_res_id;
+  output reg [INDEX_READS-1:0] bcm_res_one_mm;
+  output reg bcm_res_perr;
+  output wire [MDK_SEQ_W-1:0] bcm_res_seq;
+  output wire [HALVES_W-1:0] bcm_res_key;
+
+  // errors and status
+  output reg bcm_err_valid;
+  output wire [MDK_ERR_SRC_W-1:0] bcm_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] bcm_err_index;
+  output wire [MDK_SEQ_W-1:0] bcm_err_seq;
+  output wire bcm_idle;
+  output reg bcm_sweep_done;
+
+  // index reads present
+  reg     [               INDEX_READS-1:0] bcm_present;
+  reg     [               INDEX_READS-1:0] bcm_present_next;
+  integer                                  seg;
+  integer                                  index_count;
+
+  // record stages
+  reg                                      bcm_v_s1;
+  reg                                      bcm_v_s2;
+  reg                                      bcm_v_s3;
+  reg                                      bcm_v_s4;
+  reg                                      bcm_v_s5;
+  reg     [                  HALVES_W-1:0] bcm_half_s1;
+  reg     [               HALVES_NC_W-1:0] bcm_nc_s1;
+  reg     [             MDK_BC_TABLES-1:0] bcm_lookup_s1;
+  reg     [               INDEX_READS-1:0] bcm_present_s1;
+  reg     [                 MDK_SEQ_W-1:0] bcm_seq_s1;
+  reg                                      bcm_perr_s1;
+  reg     [                  HALVES_W-1:0] bcm_half_s5;
+  reg     [               INDEX_READS-1:0] bcm_present_s5;
+  reg     [                 MDK_SEQ_W-1:0] bcm_seq_s5;
+  reg                                      bcm_perr_s5;
+  wire    [             MDK_BC_TABLES-1:0] bcm_lookup_in;
+
+  // window and sweep
+  reg                                      bcm_win_pend;
+  reg                                      bcm_win_we;
+  reg     [                   TABLE_W-1:0] bcm_win_table;
+  reg     [              MDK_BC_BKT_W-1:0] bcm_win_index;
+  reg     [                ROW_DATA_W-1:0] bcm_win_data;
+  reg                                      bcm_win_rd_s1;
+  reg                                      bcm_win_ack_s1;
+  reg     [              MDK_BC_BKT_W-1:0] bcm_sweep_row;
+  wire                                     bcm_win_sel;
+  wire                                     bcm_frame_busy;
+  wire                                     bcm_win_go;
+  wire                                     bcm_sweep_go;
+  wire                                     bcm_spare_we;
+  wire    [              MDK_BC_BKT_W-1:0] bcm_spare_addr;
+  reg     [              MDK_BC_ROW_W-1:0] bcm_spare_wdata;
+  wire    [             MDK_BC_TABLES-1:0] bcm_spare_ce;
+
+  // per-table results
+  wire    [  MDK_BC_TABLES*ROW_DATA_W-1:0] bcm_row_data;
+  wire    [             MDK_BC_TABLES-1:0] bcm_row_perr;
+  wire    [MDK_BC_TABLES*MDK_BC_BKT_W-1:0] bcm_bucket0_s2;
+  wire    [MDK_BC_TABLES*MDK_BC_BKT_W-1:0] bcm_bucket1_s2;
+  wire    [             MDK_BC_TABLES-1:0] bcm_any0_s4;
+  wire    [             MDK_BC_TABLES-1:0] bcm_many0_s4;
+  wire    [             MDK_BC_TABLES-1:0] bcm_mm0_s4;
+  wire    [             MDK_BC_TABLES-1:0] bcm_perr0_s4;
+  wire    [ MDK_BC_TABLES*MDK_BC_ID_W-1:0] bcm_id0_s4;
+  wire    [             MDK_BC_TABLES-1:0] bcm_any1_s5;
+  wire    [             MDK_BC_TABLES-1:0] bcm_many1_s5;
+  wire    [             MDK_BC_TABLES-1:0] bcm_mm1_s5;
+  wire    [             MDK_BC_TABLES-1:0] bcm_perr1_s5;
+  wire    [ MDK_BC_TABLES*MDK_BC_ID_W-1:0] bcm_id1_s5;
+
+  // combine
+  reg     [   INDEX_READS*MDK_MATCH_W-1:0] bcm_match_s5;
+  reg     [   INDEX_READS*MDK_BC_ID_W-1:0] bcm_id_s5;
+  reg     [               INDEX_READS-1:0] bcm_one_mm_s5;
+  reg                                      bcm_table_perr_s5;
+  reg     [           MDK_ERR_INDEX_W-1:0] bcm_err_index_s5;
+  integer                                  read;
+  integer                                  bucket_read;
+  integer                                  half;
+  integer                                  half_table;
+  integer                                  table_id;
+  integer                                  win_slot;
+  integer                                  wr_slot;
+  reg     [                           3:0] hits;
+  reg     [                           3:0] several;
+  reg     [                           3:0] mm;
+  reg     [               MDK_BC_ID_W-1:0] ids               [0:3];
+  reg                                      any_hit;
+  reg                                      many_hits;
+  reg                                      one_mm;
+  reg     [               MDK_BC_ID_W-1:0] hit_id;
+  reg                                      err_found;
+
+  function [MDK_BCS_PAR_W-1:0] slot_parity;
+    input [MDK_BCS_DATA_W-1:0] data;
+    integer group;
+    integer bit_index;
+    begin
+      slot_parity = {MDK_BCS_PAR_W{1'b1}};
+      for (group = 0; group < MDK_BCS_PAR_W; group = group + 1) begin
+        for (bit_index = 8 * group; bit_index < 8 * group + 8; bit_index = bit_index + 1) begin
+          if (bit_index < MDK_BCS_DATA_W) slot_parity[group] = slot_parity[group] ^ data[bit_index];
+        end
+      end
+    end
+  endfunction
+
+  // index reads of the run
+  always @(*) begin
+    index_count = 0;
+    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
+      if (seg < csr_rs_count && csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_INDEX) begin
+        index_count = index_count + 1;
+      end
+    end
+    bcm_present_next = {(index_count >= 2), (index_count >= 1)};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcm_present <= {INDEX_READS{1'b0}};
+    else bcm_present <= bcm_present_next;
+  end
+
+  // lookup enables
+  genvar tbl;
+  generate
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_lookup
+      assign bcm_lookup_in[tbl] = bcm_present[tbl/2] &&
+          (prs_idx_half_nc[tbl*MDK_HALF_MAX+:MDK_HALF_MAX] == {MDK_HALF_MAX{1'b0}});
+    end
+  endgenerate
+
+  // stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcm_v_s1      <= 1'b0;
+      bcm_v_s2      <= 1'b0;
+      bcm_v_s3      <= 1'b0;
+      bcm_v_s4      <= 1'b0;
+      bcm_v_s5      <= 1'b0;
+      bcm_res_valid <= 1'b0;
+    end else begin
+      bcm_v_s1      <= prs_idx_valid;
+      bcm_v_s2      <= bcm_v_s1;
+      bcm_v_s3      <= bcm_v_s2;
+      bcm_v_s4      <= bcm_v_s3;
+      bcm_v_s5      <= bcm_v_s4;
+      bcm_res_valid <= bcm_v_s5;
+    end
+  end
+
+  // The s1 copy is held until the next record, at least four cycles, which
+  // covers both bucket checks in s3 and s4.
+  always @(posedge clk) begin
+    if (prs_idx_valid) begin
+      bcm_half_s1    <= prs_idx_half;
+      bcm_nc_s1      <= prs_idx_half_nc;
+      bcm_lookup_s1  <= bcm_lookup_in;
+      bcm_present_s1 <= bcm_present;
+      bcm_seq_s1     <= prs_idx_seq;
+      bcm_perr_s1    <= prs_idx_perr;
+    end
+    if (bcm_v_s4) begin
+      bcm_half_s5    <= bcm_half_s1;
+      bcm_present_s5 <= bcm_present_s1;
+      bcm_seq_s5     <= bcm_seq_s1;
+      bcm_perr_s5    <= bcm_perr_s1;
+    end
+  end
+
+  // tables
+  generate
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_table
+      mdk_bcm_table #(
+          .HALF_A(((tbl % 2) == 0) ? 1 : 0)
+      ) u_table (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .bcm_v_s1       (bcm_v_s1),
+          .bcm_v_s2       (bcm_v_s2),
+          .bcm_v_s3       (bcm_v_s3),
+          .bcm_v_s4       (bcm_v_s4),
+          .bcm_key_s1     (bcm_half_s1[tbl*MDK_HALF_KEY_W+:MDK_HALF_KEY_W]),
+          .bcm_other_s1   (bcm_half_s1[(tbl^1)*MDK_HALF_KEY_W+:MDK_HALF_KEY_W]),
+          .bcm_other_nc_s1(bcm_nc_s1[(tbl^1)*MDK_HALF_MAX+:MDK_HALF_MAX]),
+          .bcm_lookup_s1  (bcm_lookup_s1[tbl]),
+          .bcm_spare_ce   (bcm_spare_ce[tbl]),
+          .bcm_spare_we   (bcm_spare_we),
+          .bcm_spare_addr (bcm_spare_addr),
+          .bcm_spare_wdata(bcm_spare_wdata),
+          .bcm_row_data   (bcm_row_data[tbl*ROW_DATA_W+:ROW_DATA_W]),
+          .bcm_row_perr   (bcm_row_perr[tbl]),
+          .bcm_bucket0_s2 (bcm_bucket0_s2[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W]),
+          .bcm_bucket1_s2 (bcm_bucket1_s2[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W]),
+          .bcm_any0_s4    (bcm_any0_s4[tbl]),
+          .bcm_many0_s4   (bcm_many0_s4[tbl]),
+          .bcm_mm0_s4     (bcm_mm0_s4[tbl]),
+          .bcm_perr0_s4   (bcm_perr0_s4[tbl]),
+          .bcm_id0_s4     (bcm_id0_s4[tbl*MDK_BC_ID_W+:MDK_BC_ID_W]),
+          .bcm_any1_s5    (bcm_any1_s5[tbl]),
+          .bcm_many1_s5   (bcm_many1_s5[tbl]),
+          .bcm_mm1_s5     (bcm_mm1_s5[tbl]),
+          .bcm_perr1_s5   (bcm_perr1_s5[tbl]),
+          .bcm_id1_s5     (bcm_id1_s5[tbl*MDK_BC_ID_W+:MDK_BC_ID_W])
+      );
+    end
+  endgenerate
+
+  // window request
+  assign bcm_win_sel = (csr_tbl_sel == MDK_TBL_BC1A) || (csr_tbl_sel == MDK_TBL_BC1B) ||
+      (csr_tbl_sel == MDK_TBL_BC2A) || (csr_tbl_sel == MDK_TBL_BC2B);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcm_win_pend <= 1'b0;
+    end else if (csr_tbl_req && bcm_win_sel) begin
+      bcm_win_pend <= 1'b1;
+    end else if (bcm_win_go) begin
+      bcm_win_pend <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (csr_tbl_req && bcm_win_sel) begin
+      bcm_win_we    <= csr_tbl_we;
+      bcm_win_table <= csr_tbl_sel[TABLE_W-1:0];
+      bcm_win_index <= csr_tbl_index;
+    end
+
+    // One register holds the slots to write and then the slots read, because
+    // the next request waits for the ack.
+    if (csr_tbl_req && bcm_win_sel && csr_tbl_we) begin
+      for (win_slot = 0; win_slot < MDK_BC_SLOTS; win_slot = win_slot + 1) begin
+        bcm_win_data[win_slot*MDK_BCS_DATA_W+:MDK_BCS_DATA_W] <=
+            csr_tbl_wdata[win_slot*MDK_CSR_DATA_W+:MDK_BCS_DATA_W];
+      end
+    end else if (bcm_win_rd_s1) begin
+      bcm_win_data <= bcm_row_data[bcm_win_table*ROW_DATA_W+:ROW_DATA_W];
+      bcm_tbl_perr <= bcm_row_perr[bcm_win_table];
+    end
+  end
+
+  // Each record owns the RAM cycles of its s2 and s3 reads. Every other cycle
+  // is a spare slot, which goes to the window first and then to the sweep.
+  assign bcm_frame_busy = bcm_v_s2 || bcm_v_s3;
+  assign bcm_win_go = bcm_win_pend && !bcm_frame_busy;
+  assign bcm_sweep_go = !bcm_sweep_done && !bcm_frame_busy && !bcm_win_go;
+
+  generate
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_spare
+      assign bcm_spare_ce[tbl] = bcm_sweep_go || (bcm_win_go && (bcm_win_table == tbl));
+    end
+  endgenerate
+
+  assign bcm_spare_we   = bcm_win_go ? bcm_win_we : 1'b1;
+  assign bcm_spare_addr = bcm_win_go ? bcm_win_index : bcm_sweep_row;
+
+  // The sweep writes data zero, whose parity bits are all ones.
+  always @(*) begin
+    for (wr_slot = 0; wr_slot < MDK_BC_SLOTS; wr_slot = wr_slot + 1) begin
+      bcm_spare_wdata[wr_slot*MDK_BCS_W+:MDK_BCS_W] = bcm_win_go ?
+          {slot_parity(bcm_win_data[wr_slot*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]),
+           bcm_win_data[wr_slot*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]} : {{MDK_BCS_PAR_W{1'b1}},
+                                                                    {MDK_BCS_DATA_W{1'b0}}};
+    end
+  end
+
+  // reset sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcm_sweep_row  <= {MDK_BC_BKT_W{1'b0}};
+      bcm_sweep_done <= 1'b0;
+    end else if (bcm_sweep_go) begin
+      bcm_sweep_row <= bcm_sweep_row + 1'b1;
+      if (bcm_sweep_row == LAST_BUCKET[MDK_BC_BKT_W-1:0]) bcm_sweep_done <= 1'b1;
+    end
+  end
+
+  // window answer, two cycles after the access
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcm_win_rd_s1  <= 1'b0;
+      bcm_win_ack_s1 <= 1'b0;
+      bcm_tbl_ack    <= 1'b0;
+    end else begin
+      bcm_win_rd_s1  <= bcm_win_go && !bcm_win_we;
+      bcm_win_ack_s1 <= bcm_win_go;
+      bcm_tbl_ack    <= bcm_win_ack_s1;
+    end
+  end
+
+  generate
+    for (tbl = 0; tbl < MDK_TBL_WORDS; tbl = tbl + 1) begin : gen_rdata
+      if (tbl < MDK_BC_SLOTS) begin : gen_slot
+        assign bcm_tbl_rdata[tbl*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {
+          {(MDK_CSR_DATA_W - MDK_BCS_DATA_W) {1'b0}},
+          bcm_win_data[tbl*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]
+        };
+      end else begin : gen_zero
+        assign bcm_tbl_rdata[tbl*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {MDK_CSR_DATA_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // The candidates of an index read are the table A hits within distance one
+  // and the table B hits at distance one. A bucket row reports none, one or
+  // several of them.
+  always @(*) begin
+    for (read = 0; read < INDEX_READS; read = read + 1) begin
+      for (half = 0; half < 2; half = half + 1) begin
+        half_table        = 2 * read + half;
+        hits[2*half]      = bcm_any0_s4[half_table];
+        several[2*half]   = bcm_many0_s4[half_table];
+        mm[2*half]        = bcm_mm0_s4[half_table];
+        ids[2*half]       = bcm_id0_s4[half_table*MDK_BC_ID_W+:MDK_BC_ID_W];
+        hits[2*half+1]    = bcm_any1_s5[half_table];
+        several[2*half+1] = bcm_many1_s5[half_table];
+        mm[2*half+1]      = bcm_mm1_s5[half_table];
+        ids[2*half+1]     = bcm_id1_s5[half_table*MDK_BC_ID_W+:MDK_BC_ID_W];
+      end
+
+      any_hit   = 1'b0;
+      many_hits = 1'b0;
+      one_mm    = 1'b0;
+      hit_id    = {MDK_BC_ID_W{1'b0}};
+      for (bucket_read = 0; bucket_read < 4; bucket_read = bucket_read + 1) begin
+        many_hits = many_hits || several[bucket_read] || (any_hit && hits[bucket_read]);
+        any_hit   = any_hit || hits[bucket_read];
+        if (hits[bucket_read]) begin
+          one_mm = one_mm || mm[bucket_read];
+          hit_id = hit_id | ids[bucket_read];
+        end
+      end
+
+      if (!bcm_present_s5[read]) begin
+        bcm_match_s5[read*MDK_MATCH_W+:MDK_MATCH_W] = MDK_MATCH_UNUSED;
+      end else if (many_hits) begin
+        bcm_match_s5[read*MDK_MATCH_W+:MDK_MATCH_W] = MDK_MATCH_AMBIGUOUS;
+      end else if (any_hit) begin
+        bcm_match_s5[read*MDK_MATCH_W+:MDK_MATCH_W] = MDK_MATCH_ONE;
+      end else begin
+        bcm_match_s5[read*MDK_MATCH_W+:MDK_MATCH_W] = MDK_MATCH_NONE;
+      end
+      bcm_one_mm_s5[read] = bcm_present_s5[read] && any_hit && !many_hits && one_mm;
+      bcm_id_s5[read*MDK_BC_ID_W+:MDK_BC_ID_W] =
+          (bcm_present_s5[read] && any_hit && !many_hits) ? hit_id : {MDK_BC_ID_W{1'b0}};
+    end
+  end
+
+  // first failing bucket read, table 1A choice 0 first
+  always @(*) begin
+    bcm_table_perr_s5 = |{bcm_perr0_s4, bcm_perr1_s5};
+    bcm_err_index_s5  = {MDK_ERR_INDEX_W{1'b0}};
+    err_found         = 1'b0;
+    for (table_id = 0; table_id < MDK_BC_TABLES; table_id = table_id + 1) begin
+      if (!err_found && bcm_perr0_s4[table_id]) begin
+        err_found = 1'b1;
+        bcm_err_index_s5[ERR_TABLE_LSB+:TABLE_W] = table_id[TABLE_W-1:0];
+        bcm_err_index_s5[MDK_BC_BKT_W-1:0] = bcm_bucket0_s2[table_id*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+      end
+      if (!err_found && bcm_perr1_s5[table_id]) begin
+        err_found = 1'b1;
+        bcm_err_index_s5[ERR_TABLE_LSB+:TABLE_W] = table_id[TABLE_W-1:0];
+        bcm_err_index_s5[MDK_BC_BKT_W-1:0] = bcm_bucket1_s2[table_id*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+      end
+    end
+  end
+
+  // result registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bcm_err_valid <= 1'b0;
+    else bcm_err_valid <= bcm_v_s5 && bcm_table_perr_s5;
+  end
+
+  always @(posedge clk) begin
+    if (bcm_v_s5) begin
+      bcm_res_match  <= bcm_match_s5;
+      bcm_res_id     <= bcm_id_s5;
+      bcm_res_one_mm <= bcm_one_mm_s5;
+      bcm_res_perr   <= bcm_perr_s5 || bcm_table_perr_s5;
+      bcm_err_index  <= bcm_err_index_s5;
+    end
+  end
+
+  assign bcm_err_src = MDK_ERR_BC_TABLE;
+  // The s5 copy holds until the next record reaches s4, past the result.
+  assign bcm_res_seq = bcm_seq_s5;
+  assign bcm_res_key = bcm_half_s5;
+  assign bcm_err_seq = bcm_seq_s5;
+  assign bcm_idle = !(bcm_v_s1 || bcm_v_s2 || bcm_v_s3 || bcm_v_s4 || bcm_v_s5 || bcm_res_valid);
+
+endmodule

@@ -1,0 +1,524 @@
+module mdk_pair (
+    clk,
+    rst_n,
+    csr_rs_count,
+    csr_rs_type,
+    csr_undet_profile,
+    csr_tbl_req,
+    csr_tbl_we,
+    csr_tbl_sel,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    pair_tbl_ack,
+    pair_tbl_rdata,
+    pair_tbl_perr,
+    bcm_res_valid,
+    bcm_res_match,
+    bcm_res_id,
+    bcm_res_one_mm,
+    bcm_res_perr,
+    bcm_res_seq,
+    bcm_res_key,
+    pair_res_valid,
+    pair_res_ctx,
+    pair_res_profile,
+    pair_res_route,
+    pair_res_one_mm,
+    pair_res_perr,
+    pair_res_seq,
+    pair_res_key,
+    pair_err_valid,
+    pair_err_src,
+    pair_err_index,
+    pair_err_seq,
+    pair_idle,
+    pair_sweep_done
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+
+  localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
+  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
+  localparam integer ROW_DATA_W = MDK_PAIR_SLOTS * MDK_PS_DATA_W;
+  localparam integer INDEX_READS = 2;
+  localparam integer HIGH_W = MDK_PAIR_KEY_W - MDK_PAIR_SHIFT;
+  localparam integer CLASS_W = 3 + MDK_SAMPLE_W + MDK_PROFILE_W;
+  localparam integer LAST_BUCKET = MDK_PAIR_BUCKETS - 1;
+  localparam [MDK_PAIR_KEY_W-1:0] MULT0 = MDK_PAIR_MULT0[MDK_PAIR_KEY_W-1:0];
+  localparam [MDK_PAIR_KEY_W-1:0] MULT1 = MDK_PAIR_MULT1[MDK_PAIR_KEY_W-1:0];
+  localparam [MDK_PAIR_SHIFT-1:0] MULT0_LOW = MULT0[MDK_PAIR_SHIFT-1:0];
+  localparam [MDK_PAIR_SHIFT-1:0] MULT1_LOW = MULT1[MDK_PAIR_SHIFT-1:0];
+  localparam [HIGH_W-1:0] MULT0_HIGH = MULT0[MDK_PAIR_KEY_W-1:MDK_PAIR_SHIFT];
+  localparam [HIGH_W-1:0] MULT1_HIGH = MULT1[MDK_PAIR_KEY_W-1:MDK_PAIR_SHIFT];
+`ifdef MDK_REDUCED
+  localparam [8*24-1:0] MACRO = "fakeram7_64x256";
+`else
+  localparam [8*24-1:0] MACRO = "fakeram7_256x256";
+`endif
+
+  input wire clk;
+  input wire rst_n;
+
+  // configuration
+  input wire [3:0] csr_rs_count;
+  input wire [RS_TYPE_W-1:0] csr_rs_type;
+  input wire [MDK_PROFILE_W-1:0] csr_undet_profile;
+
+  // table window
+  input wire csr_tbl_req;
+  input wire csr_tbl_we;
+  input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
+  input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
+  output reg pair_tbl_ack;
+  output wire [TBL_DATA_W-1:0] pair_tbl_rdata;
+  output reg pair_tbl_perr;
+
+  // barcode results
+  input wire bcm_res_valid;
+  input wire [INDEX_READS*MDK_MATCH_W-1:0] bcm_res_match;
+  input wire [INDEX_READS*MDK_BC_ID_W-1:0] bcm_res_id;
+  input wire [INDEX_READS-1:0] bcm_res_one_mm;
+  input wire bcm_res_perr;
+  input wire [MDK_SEQ_W-1:0] bcm_res_seq;
+  input wire [HALVES_W-1:0] bcm_res_key;
+
+  // results
+  output reg pair_res_valid;
+  output reg [MDK_CTX_W-1:0] pair_res_ctx;
+  output reg [MDK_PROFILE_W-1:0] pair_res_profile;
+  output reg [MDK_ROUTE_W-1:0] pair_res_route;
+  output reg pair_res_one_mm;
+  output reg pair_res_perr;
+  output wire [MDK_SEQ_W-1:0] pair_res_seq;
+  output wire [HALVES_W-1:0] pair_res_key;
+
+  // errors and status
+  output reg pair_err_valid;
+  output wire [MDK_ERR_SRC_W-1:0] pair_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] pair_err_index;
+  output wire [MDK_SEQ_W-1:0] pair_err_seq;
+  output wire pair_idle;
+  output reg pair_sweep_done;
+
+  // index reads present
+  reg                           pair_two_reads;
+  reg                           pair_two_reads_next;
+  integer                       seg;
+  integer                       index_count;
+
+  // record stages
+  reg                           pair_v_s1;
+  reg                           pair_v_s2;
+  reg                           pair_v_s3;
+  reg                           pair_v_s4;
+  reg                           pair_v_s5;
+  reg                           pair_v_s6;
+  wire    [    MDK_MATCH_W-1:0] pair_match1_in;
+  wire    [    MDK_MATCH_W-1:0] pair_match2_in;
+  wire    [ MDK_PAIR_KEY_W-1:0] pair_key_in;
+  reg     [ MDK_PAIR_KEY_W-1:0] pair_key_s1;
+  reg                           pair_bperr_s1;
+  reg                           pair_amb_s1;
+  reg                           pair_none_s1;
+  reg                           pair_mm_s1;
+  reg     [      MDK_SEQ_W-1:0] pair_seq_s1;
+  reg     [       HALVES_W-1:0] pair_half_s1;
+  reg                           pair_bperr_s4;
+  reg                           pair_amb_s4;
+  reg                           pair_none_s4;
+  reg                           pair_mm_s4;
+  reg     [      MDK_SEQ_W-1:0] pair_seq_s4;
+  reg     [       HALVES_W-1:0] pair_half_s4;
+
+  // mixes
+  reg     [ MDK_PAIR_KEY_W-1:0] pair_low0_s2;
+  reg     [ MDK_PAIR_KEY_W-1:0] pair_low1_s2;
+  reg     [         HIGH_W-1:0] pair_high0_s2;
+  reg     [         HIGH_W-1:0] pair_high1_s2;
+  wire    [ MDK_PAIR_KEY_W-1:0] pair_mix0_s2;
+  wire    [ MDK_PAIR_KEY_W-1:0] pair_mix1_s2;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_bucket0_s3;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_bucket1_s3;
+  reg     [MDK_PAIR_QUOT_W-1:0] pair_quot0_s3;
+  reg     [MDK_PAIR_QUOT_W-1:0] pair_quot1_s3;
+
+  // RAM
+  wire                          pair_ram_ce;
+  wire                          pair_ram_we;
+  wire    [ MDK_PAIR_BKT_W-1:0] pair_ram_addr;
+  reg     [ MDK_PAIR_ROW_W-1:0] pair_ram_wdata;
+  wire    [ MDK_PAIR_ROW_W-1:0] pair_ram_rdata;
+  wire    [MDK_PAIR_QUOT_W-1:0] pair_quot_rd;
+  wire    [        CLASS_W-1:0] pair_class_rd;
+  reg     [     ROW_DATA_W-1:0] pair_row_data;
+  integer                       rd_slot;
+  integer                       wr_slot;
+  integer                       win_slot;
+
+  // bucket results
+  reg                           pair_any0_s5;
+  reg                           pair_many0_s5;
+  reg                           pair_perr0_s5;
+  reg     [   MDK_SAMPLE_W-1:0] pair_sample0_s5;
+  reg     [  MDK_PROFILE_W-1:0] pair_profile0_s5;
+  reg                           pair_any1_s6;
+  reg                           pair_many1_s6;
+  reg                           pair_perr1_s6;
+  reg     [   MDK_SAMPLE_W-1:0] pair_sample1_s6;
+  reg     [  MDK_PROFILE_W-1:0] pair_profile1_s6;
+
+  // routing
+  wire                          pair_one_s6;
+  wire                          pair_perr_s6;
+  wire                          pair_lookup_perr_s6;
+  reg     [    MDK_ROUTE_W-1:0] pair_route_s6;
+  wire    [   MDK_SAMPLE_W-1:0] pair_sample_s6;
+  wire    [  MDK_PROFILE_W-1:0] pair_profile_s6;
+
+  // window and sweep
+  reg                           pair_win_pend;
+  reg                           pair_win_we;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_win_index;
+  reg     [     ROW_DATA_W-1:0] pair_win_data;
+  reg                           pair_win_rd_s1;
+  reg                           pair_win_ack_s1;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_sweep_row;
+  wire                          pair_frame_busy;
+  wire                          pair_win_go;
+  wire                          pair_sweep_go;
+
+  function [MDK_PS_PAR_W-1:0] slot_parity;
+    input [MDK_PS_DATA_W-1:0] data;
+    integer group;
+    integer bit_index;
+    begin
+      slot_parity = {MDK_PS_PAR_W{1'b1}};
+      for (group = 0; group < MDK_PS_PAR_W; group = group + 1) begin
+        for (bit_index = 8 * group; bit_index < 8 * group + 8; bit_index = bit_index + 1) begin
+          if (bit_index < MDK_PS_DATA_W) slot_parity[group] = slot_parity[group] ^ data[bit_index];
+        end
+      end
+    end
+  endfunction
+
+  // bucket row check, {any, many, parity error, sample, profile}
+  function [CLASS_W-1:0] classify;
+    input [MDK_PAIR_ROW_W-1:0] row;
+    input choice;
+    input [MDK_PAIR_QUOT_W-1:0] quot;
+    integer slot;
+    reg [MDK_PS_W-1:0] entry;
+    reg hit;
+    reg any;
+    reg many;
+    reg perr;
+    reg [MDK_SAMPLE_W-1:0] sample;
+    reg [MDK_PROFILE_W-1:0] profile;
+    begin
+      any = 1'b0;
+      many = 1'b0;
+      perr = 1'b0;
+      sample = {MDK_SAMPLE_W{1'b0}};
+      profile = {MDK_PROFILE_W{1'b0}};
+      for (slot = 0; slot < MDK_PAIR_SLOTS; slot = slot + 1) begin
+        entry = row[slot*MDK_PS_W+:MDK_PS_W];
+        hit = entry[MDK_PS_VALID] && (entry[MDK_PS_CHOICE] == choice) &&
+            (entry[MDK_PS_QUOT+:MDK_PAIR_QUOT_W] == quot);
+        many = many || (any && hit);
+        any = any || hit;
+        if (hit) begin
+          sample  = sample | entry[MDK_PS_SAMPLE+:MDK_SAMPLE_W];
+          profile = profile | entry[MDK_PS_PROFILE+:MDK_PROFILE_W];
+        end
+        if (slot_parity(entry[MDK_PS_DATA_W-1:0]) != entry[MDK_PS_W-1:MDK_PS_DATA_W]) begin
+          perr = 1'b1;
+        end
+      end
+      classify = {any, many, perr, sample, profile};
+    end
+  endfunction
+
+  // index reads of the run
+  always @(*) begin
+    index_count = 0;
+    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
+      if (seg < csr_rs_count && csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_INDEX) begin
+        index_count = index_count + 1;
+      end
+    end
+    pair_two_reads_next = (index_count >= 2);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_two_reads <= 1'b0;
+    else pair_two_reads <= pair_two_reads_next;
+  end
+
+  // stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_v_s1      <= 1'b0;
+      pair_v_s2      <= 1'b0;
+      pair_v_s3      <= 1'b0;
+      pair_v_s4      <= 1'b0;
+      pair_v_s5      <= 1'b0;
+      pair_v_s6      <= 1'b0;
+      pair_res_valid <= 1'b0;
+    end else begin
+      pair_v_s1      <= bcm_res_valid;
+      pair_v_s2      <= pair_v_s1;
+      pair_v_s3      <= pair_v_s2;
+      pair_v_s4      <= pair_v_s3;
+      pair_v_s5      <= pair_v_s4;
+      pair_v_s6      <= pair_v_s5;
+      pair_res_valid <= pair_v_s6;
+    end
+  end
+
+  // pair key and barcode summary
+  assign pair_match1_in = bcm_res_match[0+:MDK_MATCH_W];
+  assign pair_match2_in = bcm_res_match[MDK_MATCH_W+:MDK_MATCH_W];
+  assign pair_key_in = {
+    bcm_res_id[0+:MDK_BC_ID_W],
+    pair_two_reads ? bcm_res_id[MDK_BC_ID_W+:MDK_BC_ID_W] : {MDK_BC_ID_W{1'b0}}
+  };
+
+  // The s1 copy is held until the next record, at least four cycles, and is
+  // moved to s4 before it can be overwritten.
+  always @(posedge clk) begin
+    if (bcm_res_valid) begin
+      pair_key_s1 <= pair_key_in;
+      pair_bperr_s1 <= bcm_res_perr;
+      pair_amb_s1   <= (pair_match1_in == MDK_MATCH_AMBIGUOUS) ||
+          (pair_match2_in == MDK_MATCH_AMBIGUOUS);
+      pair_none_s1  <= (pair_match1_in == MDK_MATCH_NONE) || (pair_match2_in == MDK_MATCH_NONE) ||
+          ((pair_match1_in == MDK_MATCH_UNUSED) && (pair_match2_in == MDK_MATCH_UNUSED));
+      pair_mm_s1 <= |bcm_res_one_mm;
+      pair_seq_s1 <= bcm_res_seq;
+      pair_half_s1 <= bcm_res_key;
+    end
+    if (pair_v_s3) begin
+      pair_bperr_s4 <= pair_bperr_s1;
+      pair_amb_s4   <= pair_amb_s1;
+      pair_none_s4  <= pair_none_s1;
+      pair_mm_s4    <= pair_mm_s1;
+      pair_seq_s4   <= pair_seq_s1;
+      pair_half_s4  <= pair_half_s1;
+    end
+  end
+
+  // Each mix is split at the shift point into two partial products, and
+  // their sum is formed in the next stage.
+  always @(posedge clk) begin
+    if (pair_v_s1) begin
+      pair_low0_s2  <= pair_key_s1 * MULT0_LOW;
+      pair_low1_s2  <= pair_key_s1 * MULT1_LOW;
+      pair_high0_s2 <= pair_key_s1[HIGH_W-1:0] * MULT0_HIGH;
+      pair_high1_s2 <= pair_key_s1[HIGH_W-1:0] * MULT1_HIGH;
+    end
+  end
+
+  assign pair_mix0_s2 = pair_low0_s2 + {pair_high0_s2, {MDK_PAIR_SHIFT{1'b0}}};
+  assign pair_mix1_s2 = pair_low1_s2 + {pair_high1_s2, {MDK_PAIR_SHIFT{1'b0}}};
+
+  always @(posedge clk) begin
+    if (pair_v_s2) begin
+      {pair_quot0_s3, pair_bucket0_s3} <= pair_mix0_s2 ^ (pair_mix0_s2 >> MDK_PAIR_SHIFT);
+      {pair_quot1_s3, pair_bucket1_s3} <= pair_mix1_s2 ^ (pair_mix1_s2 >> MDK_PAIR_SHIFT);
+    end
+  end
+
+  // window request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_win_pend <= 1'b0;
+    end else if (csr_tbl_req && csr_tbl_sel == MDK_TBL_PAIR) begin
+      pair_win_pend <= 1'b1;
+    end else if (pair_win_go) begin
+      pair_win_pend <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (csr_tbl_req && csr_tbl_sel == MDK_TBL_PAIR) begin
+      pair_win_we    <= csr_tbl_we;
+      pair_win_index <= csr_tbl_index[MDK_PAIR_BKT_W-1:0];
+    end
+
+    // One register holds the slots to write and then the slots read, because
+    // the next request waits for the ack.
+    if (csr_tbl_req && csr_tbl_sel == MDK_TBL_PAIR && csr_tbl_we) begin
+      for (win_slot = 0; win_slot < MDK_PAIR_SLOTS; win_slot = win_slot + 1) begin
+        pair_win_data[win_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W] <=
+            csr_tbl_wdata[win_slot*MDK_CSR_DATA_W+:MDK_PS_DATA_W];
+      end
+    end else if (pair_win_rd_s1) begin
+      pair_win_data <= pair_row_data;
+      pair_tbl_perr <= pair_class_rd[CLASS_W-3];
+    end
+  end
+
+  // Each record owns the RAM cycles of its s3 and s4 reads. Every other cycle
+  // is a spare slot, which goes to the window first and then to the sweep.
+  assign pair_frame_busy = pair_v_s3 || pair_v_s4;
+  assign pair_win_go = pair_win_pend && !pair_frame_busy;
+  assign pair_sweep_go = !pair_sweep_done && !pair_frame_busy && !pair_win_go;
+
+  assign pair_ram_ce = pair_frame_busy || pair_win_go || pair_sweep_go;
+  assign pair_ram_we = !pair_frame_busy && (pair_win_go ? pair_win_we : 1'b1);
+  assign pair_ram_addr = pair_v_s3 ? pair_bucket0_s3 : pair_v_s4 ? pair_bucket1_s3 :
+      pair_win_go ? pair_win_index : pair_sweep_row;
+
+  // The sweep writes data zero, whose parity bits are all ones.
+  always @(*) begin
+    for (wr_slot = 0; wr_slot < MDK_PAIR_SLOTS; wr_slot = wr_slot + 1) begin
+      pair_ram_wdata[wr_slot*MDK_PS_W+:MDK_PS_W] = pair_win_go ?
+          {slot_parity(pair_win_data[wr_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W]), pair_win_data[
+           wr_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W]} : {{MDK_PS_PAR_W{1'b1}}, {MDK_PS_DATA_W{1'b0}}};
+    end
+  end
+
+  mdk_ram_sp #(
+      .WIDTH (MDK_PAIR_ROW_W),
+      .DEPTH (MDK_PAIR_BUCKETS),
+      .ADDR_W(MDK_PAIR_BKT_W),
+      .MACRO (MACRO)
+  ) u_ram (
+      .clk      (clk),
+      .ram_ce   (pair_ram_ce),
+      .ram_we   (pair_ram_we),
+      .ram_addr (pair_ram_addr),
+      .ram_wdata(pair_ram_wdata),
+      .ram_rdata(pair_ram_rdata)
+  );
+
+  // reset sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_sweep_row  <= {MDK_PAIR_BKT_W{1'b0}};
+      pair_sweep_done <= 1'b0;
+    end else if (pair_sweep_go) begin
+      pair_sweep_row <= pair_sweep_row + 1'b1;
+      if (pair_sweep_row == LAST_BUCKET[MDK_PAIR_BKT_W-1:0]) pair_sweep_done <= 1'b1;
+    end
+  end
+
+  // row check, choice 1 in s5
+  assign pair_quot_rd  = pair_v_s5 ? pair_quot1_s3 : pair_quot0_s3;
+  assign pair_class_rd = classify(pair_ram_rdata, pair_v_s5, pair_quot_rd);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_any0_s5  <= 1'b0;
+      pair_many0_s5 <= 1'b0;
+      pair_perr0_s5 <= 1'b0;
+      pair_any1_s6  <= 1'b0;
+      pair_many1_s6 <= 1'b0;
+      pair_perr1_s6 <= 1'b0;
+    end else begin
+      if (pair_v_s4)
+        {pair_any0_s5, pair_many0_s5, pair_perr0_s5} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
+      if (pair_v_s5)
+        {pair_any1_s6, pair_many1_s6, pair_perr1_s6} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pair_v_s4) {pair_sample0_s5, pair_profile0_s5} <= pair_class_rd[CLASS_W-4:0];
+    if (pair_v_s5) {pair_sample1_s6, pair_profile1_s6} <= pair_class_rd[CLASS_W-4:0];
+  end
+
+  // routing
+  assign pair_one_s6 = (pair_any0_s5 ^ pair_any1_s6) && !pair_many0_s5 && !pair_many1_s6;
+  // pair buckets matter only when both index reads matched, so the key-0 lookup
+  // of an unmatched record can never quarantine it
+  assign pair_lookup_perr_s6 = !pair_amb_s4 && !pair_none_s4 && (pair_perr0_s5 || pair_perr1_s6);
+  assign pair_perr_s6 = pair_bperr_s4 || pair_lookup_perr_s6;
+  assign pair_sample_s6 = pair_any0_s5 ? pair_sample0_s5 : pair_sample1_s6;
+  assign pair_profile_s6 = pair_any0_s5 ? pair_profile0_s5 : pair_profile1_s6;
+
+  always @(*) begin
+    if (pair_amb_s4) pair_route_s6 = MDK_ROUTE_AMBIGUOUS;
+    else if (pair_none_s4) pair_route_s6 = MDK_ROUTE_NO_MATCH;
+    else if (pair_one_s6) pair_route_s6 = MDK_ROUTE_SAMPLE;
+    else pair_route_s6 = MDK_ROUTE_UNKNOWN_PAIR;
+  end
+
+  // result registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_err_valid <= 1'b0;
+    else pair_err_valid <= pair_v_s6 && pair_lookup_perr_s6;
+  end
+
+  always @(posedge clk) begin
+    if (pair_v_s6) begin
+      if (pair_perr_s6) begin
+        pair_res_ctx     <= MDK_CTX_QUAR[MDK_CTX_W-1:0];
+        pair_res_profile <= csr_undet_profile;
+      end else if (pair_route_s6 == MDK_ROUTE_SAMPLE) begin
+        pair_res_ctx     <= {1'b0, pair_sample_s6};
+        pair_res_profile <= pair_profile_s6;
+      end else begin
+        pair_res_ctx     <= MDK_CTX_UNDET[MDK_CTX_W-1:0];
+        pair_res_profile <= csr_undet_profile;
+      end
+      pair_res_route <= pair_route_s6;
+      pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4;
+      pair_res_perr <= pair_perr_s6;
+      pair_err_index <= {
+        {(MDK_ERR_INDEX_W - MDK_PAIR_BKT_W) {1'b0}},
+        pair_perr0_s5 ? pair_bucket0_s3 : pair_bucket1_s3
+      };
+    end
+  end
+
+  // window answer, two cycles after the access
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_win_rd_s1  <= 1'b0;
+      pair_win_ack_s1 <= 1'b0;
+      pair_tbl_ack    <= 1'b0;
+    end else begin
+      pair_win_rd_s1  <= pair_win_go && !pair_win_we;
+      pair_win_ack_s1 <= pair_win_go;
+      pair_tbl_ack    <= pair_win_ack_s1;
+    end
+  end
+
+  always @(*) begin
+    for (rd_slot = 0; rd_slot < MDK_PAIR_SLOTS; rd_slot = rd_slot + 1) begin
+      pair_row_data[rd_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W] =
+          pair_ram_rdata[rd_slot*MDK_PS_W+:MDK_PS_DATA_W];
+    end
+  end
+
+
+  genvar word;
+  generate
+    for (word = 0; word < MDK_TBL_WORDS; word = word + 1) begin : gen_rdata
+      if (word < MDK_PAIR_SLOTS) begin : gen_slot
+        assign pair_tbl_rdata[word*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {
+          {(MDK_CSR_DATA_W - MDK_PS_DATA_W) {1'b0}},
+          pair_win_data[word*MDK_PS_DATA_W+:MDK_PS_DATA_W]
+        };
+      end else begin : gen_zero
+        assign pair_tbl_rdata[word*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {MDK_CSR_DATA_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign pair_err_src = MDK_ERR_PAIR_TABLE;
+  // The s4 copy holds until the next record reaches s3, past the result.
+  assign pair_res_seq = pair_seq_s4;
+  assign pair_res_key = pair_half_s4;
+  assign pair_err_seq = pair_seq_s4;
+  assign pair_idle = !(pair_v_s1 || pair_v_s2 || pair_v_s3 || pair_v_s4 || pair_v_s5 || pair_v_s6 ||
+      pair_res_valid);
+
+endmodule
