@@ -122,8 +122,8 @@ byte  size  field
 The outcome byte holds the outcome in bits 1:0 (0 delivered, 1 delivered
 flagged, 2 dropped, 3 quarantined), the route in bits 4:2 (0 assigned to a
 sample, 1 no barcode match, 2 ambiguous barcode, 3 unknown barcode pair,
-4 failed the profile and sent to undetermined), bit 5 set when a barcode was
-matched at distance one, bit 6 set when a template read was trimmed, and bit 7
+4 failed the profile and sent to undetermined), bit 5 set when the record was
+assigned to a sample and a barcode of it matched at distance one, bit 6 set when a template read was trimmed, and bit 7
 set when a parity error quarantined the record.
 
 The profile byte holds the profile number in bits 3:0, and bits 4, 5 and 6
@@ -242,8 +242,9 @@ and quotient match.
 
 Routing is decided in this order:
 
-#. a parity error in any bucket read for the record, or in the record's index
-   bytes, sends it to the quarantine context;
+#. a parity error in the record's index bytes, in a barcode bucket read for
+   it, or in a pair bucket when both index reads matched, sends it to the
+   quarantine context;
 #. an ambiguous index read sends it to undetermined, route ambiguous;
 #. an index read with no match, or a run with no index read, sends it to
    undetermined, route no match;
@@ -296,14 +297,17 @@ outcome      when                      written to       counted as
 delivered    profile passed            routed context   passing
 flagged      failed, action flag       routed context   failing
 flagged      failed, action            undetermined     failing
-             undetermined              (route 4)
+             undetermined              (route 4 for a
+                                       sample record)
 dropped      failed, action drop       not written      failing, in the
                                                         routed context
 quarantined  parity error before or    quarantine       passing, in
              at commit                                  quarantine
 ============ ========================= ================ ================
 
-A record that fails keeps the trim mode of the profile that tested it. A
+A record that fails keeps the trim mode of the profile that tested it. An
+undetermined record that fails with the action undetermined stays in
+undetermined, flagged, and keeps its route. A
 record quarantined before its rewrite is neither tested nor trimmed.
 Quarantine overrides every other outcome.
 

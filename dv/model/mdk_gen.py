@@ -1,0 +1,771 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+from mdk_model import (FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile, RunConfig,
+                       with_phase)
+from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
+                      neighbour, random_barcodes, record_beats, build_body)
+from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
+
+KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
+         "rings", "reset", "throughput12", "throughput4")
+RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
+               "bresp_err_at", "cons_delay", "watchdog")
+CHUNK_CODES = {4: 0, 16: 1, 64: 2}
+
+MIXED_CASES = {"exact": 0.82, "mismatch_a": 0.04, "mismatch_b": 0.04, "nocall_a": 0.03,
+               "nocall_b": 0.03, "two_mismatches": 0.02, "random": 0.02}
+MATCH_CASES = {"exact": 0.22, "mismatch_a": 0.12, "mismatch_b": 0.12, "nocall_a": 0.1,
+               "nocall_b": 0.1, "nocalls_same_half": 0.07, "nocalls_both_halves": 0.07,
+               "two_mismatches": 0.08, "random": 0.04, "halfway": 0.04, "close": 0.04}
+
+
+# register map
+
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_CHUNK_SIZE = 0x014
+REG_UNDET_PROFILE = 0x018
+REG_ADAPTER_SEL = 0x01C
+REG_IRQ_ENABLE = 0x024
+REG_IRQ_COUNT = 0x028
+REG_IRQ_TIMEOUT = 0x02C
+REG_RS_COUNT = 0x040
+REG_RS_SEG0 = 0x044
+REG_PROFILE0 = 0x080
+REG_ADAPTER0 = 0x100
+REG_CPL_RING = 0x140
+REG_EVT_RING = 0x160
+REG_FREE_RING = 0x180
+REG_TBL_SEL = 0x200
+REG_TBL_INDEX = 0x204
+REG_TBL_CMD = 0x208
+REG_TBL_STATUS = 0x20C
+REG_TBL_DATA0 = 0x220
+ID_VALUE = 0x4D444B01
+UNMAPPED = 0x030
+
+
+def profile_words(profile):
+    return (profile.k | (profile.qmean << 8) | (profile.nocall_limit << 16),
+            profile.min_length | (int(profile.mask) << 16) | (profile.action << 24))
+
+
+def adapter_words(adapter):
+    packed = pack_bases(adapter.bases) if adapter.bases else 0
+    return (packed & 0xFFFFFFFF, packed >> 32,
+            len(adapter.bases) | (adapter.min_overlap << 8) | (adapter.rate << 16))
+
+
+def config_registers(config):
+    writes = [(REG_CHUNK_SIZE, CHUNK_CODES[config.chunk_kib]),
+              (REG_UNDET_PROFILE, config.undet_profile),
+              (REG_ADAPTER_SEL, config.adapter_sel),
+              (REG_IRQ_COUNT, 8),
+              (REG_IRQ_TIMEOUT, 0x400),
+              (REG_IRQ_ENABLE, 0x3F),
+              (REG_RS_COUNT, len(config.segments))]
+    for number, (kind, length) in enumerate(config.segments):
+        writes.append((REG_RS_SEG0 + 4 * number, length | (kind << 12)))
+    for number, profile in enumerate(config.profiles):
+        first, second = profile_words(profile)
+        writes += [(REG_PROFILE0 + 8 * number, first), (REG_PROFILE0 + 8 * number + 4, second)]
+    for number, adapter in enumerate(config.adapters):
+        for word_number, word in enumerate(adapter_words(adapter)):
+            writes.append((REG_ADAPTER0 + 16 * number + 4 * word_number, word))
+    for offset, base, log2_size in ((REG_CPL_RING, config.cpl_base, config.cpl_log2),
+                                    (REG_EVT_RING, config.evt_base, config.evt_log2),
+                                    (REG_FREE_RING, config.free_base, config.free_log2)):
+        writes += [(offset, base & 0xFFFFFFFF), (offset + 4, base >> 32), (offset + 8, log2_size)]
+    return writes
+
+
+def refused_writes():
+    return [(REG_CHUNK_SIZE, 3), (REG_PROFILE0, 65), (REG_PROFILE0 + 4, 3 << 24),
+            (REG_ADAPTER0 + 8, 25), (REG_RS_COUNT, 9), (REG_CPL_RING + 8, 0),
+            (REG_FREE_RING + 8, 0), (UNMAPPED, 0)]
+
+
+def table_loads(barcodes, pairs):
+    loads = []
+    words = barcodes.words()
+    for select, table in enumerate(barcodes.tables):
+        for bucket in table.occupied():
+            loads.append((select, bucket, words[select][bucket]))
+    pair_words = pairs.words()
+    for bucket in pairs.table.occupied():
+        loads.append((4, bucket, pair_words[bucket]))
+    return loads
+
+
+def csr_script(config, barcodes, pairs, checks):
+    lines = ["# reset sweeps and identification",
+             "P %03x 1 1" % REG_STATUS,
+             "R %03x %08x" % (REG_ID, ID_VALUE),
+             "R %03x %08x" % (REG_BUILD, config.build.build_register()),
+             "P %03x 7 7" % REG_STATUS]
+    writes = config_registers(config)
+    current = dict(writes)
+    lines.append("# configuration")
+    lines += ["W %03x %08x" % write for write in writes]
+    lines += ["R %03x %08x" % write for write in writes]
+    if checks:
+        lines.append("# refused writes leave the registers unchanged")
+        for offset, value in refused_writes():
+            lines.append("E %03x %08x" % (offset, value))
+            lines.append("R %03x %08x" % (offset, current.get(offset, 0)))
+        lines.append("W %03x %08x" % (REG_UNDET_PROFILE, 0xA5A5A5A0 | config.undet_profile))
+        lines.append("R %03x %08x" % (REG_UNDET_PROFILE, config.undet_profile))
+    loads = table_loads(barcodes, pairs)
+    lines.append("# tables")
+    select = None
+    for table, bucket, slots in loads:
+        if table != select:
+            lines.append("W %03x %08x" % (REG_TBL_SEL, table))
+            select = table
+        lines.append("W %03x %08x" % (REG_TBL_INDEX, bucket))
+        lines += ["W %03x %08x" % (REG_TBL_DATA0 + 4 * slot, word)
+                  for slot, word in enumerate(slots)]
+        lines.append("W %03x %08x" % (REG_TBL_CMD, 2))
+        lines.append("P %03x 1 0" % REG_TBL_STATUS)
+    if checks and loads:
+        lines.append("# table window read back")
+        for table, bucket, slots in (loads[0], loads[-1]):
+            lines += window_read(table, bucket, slots)
+    lines.append("# run")
+    lines.append("W %03x %08x" % (REG_CTRL, 1))
+    if checks:
+        lines.append("# idle and quiescent registers are locked while running")
+        lines.append("E %03x %08x" % (REG_UNDET_PROFILE, (config.undet_profile + 1) & 15))
+        lines.append("R %03x %08x" % (REG_UNDET_PROFILE, config.undet_profile))
+        lines.append("E %03x %08x" % (REG_CHUNK_SIZE, (CHUNK_CODES[config.chunk_kib] + 1) % 3))
+        lines.append("R %03x %08x" % (REG_CHUNK_SIZE, CHUNK_CODES[config.chunk_kib]))
+        if loads:
+            table, bucket, slots = loads[0]
+            lines.append("W %03x %08x" % (REG_TBL_SEL, table))
+            lines.append("W %03x %08x" % (REG_TBL_INDEX, bucket))
+            lines.append("W %03x %08x" % (REG_TBL_DATA0, slots[0] ^ 0x5A5A5A5))
+            lines.append("E %03x %08x" % (REG_TBL_CMD, 2))
+            lines += window_read(table, bucket, slots)[2:]
+    return lines
+
+
+def window_read(table, bucket, slots):
+    lines = ["W %03x %08x" % (REG_TBL_SEL, table),
+             "W %03x %08x" % (REG_TBL_INDEX, bucket),
+             "W %03x %08x" % (REG_TBL_CMD, 1),
+             "P %03x 1 0" % REG_TBL_STATUS,
+             "R %03x %08x" % (REG_TBL_STATUS, 0)]
+    lines += ["R %03x %08x" % (REG_TBL_DATA0 + 4 * slot, word) for slot, word in enumerate(slots)]
+    return lines
+
+
+# scenario
+
+class Scenario:
+    def __init__(self, seed, build, phase=0):
+        self.seed = seed
+        self.build = build
+        self.phase = phase
+        self.rng = np.random.default_rng([seed, phase])
+        self.config = None
+        self.barcode_sets = [[], []]
+        self.barcode_maps = [{}, {}]
+        self.case_tables = {}
+        self.pair_list = []
+        self.beats = []
+        self.record_count = 0
+        self.run = {"wlat_min": 1, "wlat_max": 40, "rlat_min": 1, "rlat_max": 40,
+                    "ready_pct": 100, "gap_pct": 0, "bresp_err_at": -1, "cons_delay": 0}
+        self.extra_run = {}
+        self.checks = False
+        self.bad_free = []
+        self.free_spare = 4
+        self.read_id_base = int(self.rng.integers(1 << 40)) << 20
+        self.barcodes = None
+        self.pairs = None
+        self.block = None
+        self.free_entries = []
+
+    # configuration
+
+    def configure(self, segments, chunk_kib=4, cpl_log2=6, evt_log2=5, free_log2=None):
+        self.config = RunConfig(self.build, segments, chunk_kib=chunk_kib, cpl_log2=cpl_log2,
+                                evt_log2=evt_log2, free_log2=free_log2 or 1)
+        ring_area = (0x7F0 + self.phase) << 36
+        self.config.cpl_base = ring_area
+        self.config.evt_base = ring_area + 0x100000
+        self.config.free_base = ring_area + 0x200008
+        self.chunk_area = (0x123 + 0x40 * self.phase) << 36
+        self.config.check()
+        return self.config
+
+    def index_count(self):
+        return self.config.count(INDEX)
+
+    def template_lengths(self):
+        return [length for kind, length in self.config.segments if kind == TEMPLATE]
+
+    # barcodes and pairs
+
+    def new_ids(self, count):
+        return [int(value) for value in
+                self.rng.choice(1 << self.build.barcode_id_bits, count, replace=False)]
+
+    def set_barcodes(self, index_read, sequences):
+        ids = self.new_ids(len(sequences))
+        self.barcode_sets[index_read] = list(zip(ids, sequences))
+        self.barcode_maps[index_read] = dict(self.barcode_sets[index_read])
+
+    def barcode(self, index_read, barcode_id):
+        return self.barcode_maps[index_read][barcode_id]
+
+    def assign_pairs(self, fraction, samples, profiles):
+        ids1 = [barcode_id for barcode_id, _ in self.barcode_sets[0]]
+        ids2 = [barcode_id for barcode_id, _ in self.barcode_sets[1]] or [0]
+        combos = [(id1, id2) for id1 in ids1 for id2 in ids2]
+        wanted = max(1, int(round(fraction * len(combos))))
+        # stay near half load so that placement never runs out of moves
+        capacity = (PAIR_SLOTS << self.build.pair_bucket_bits) * 6 // 10
+        if fraction == 1.0 and wanted > capacity:
+            raise ValueError("%d pairs do not fit the %s build" % (wanted, self.build.name))
+        chosen = self.rng.permutation(len(combos))[:min(wanted, capacity)]
+        self.pair_list = []
+        for number, combo in enumerate(chosen):
+            id1, id2 = combos[combo]
+            sample = int(samples[number % len(samples)])
+            profile = int(profiles[int(self.rng.integers(len(profiles)))])
+            self.pair_list.append((id1, id2, sample, profile))
+        assigned = {(id1, id2) for id1, id2, _, _ in self.pair_list}
+        self.unassigned = [combo for combo in combos if combo not in assigned]
+
+    def place_tables(self):
+        self.barcodes = BarcodeTables(self.build, self.rng)
+        for index_read in range(2):
+            self.barcodes.load(index_read, self.barcode_sets[index_read])
+        self.pairs = PairTable(self.build, self.rng)
+        self.pairs.load(self.pair_list)
+
+    # records
+
+    def new_read_id(self):
+        return self.read_id_base + len(self.beats)
+
+    def add_record(self, indexes, plans):
+        body = build_body(self.rng, self.config, indexes, plans)
+        beats = record_beats(header_bytes(self.rng, len(body), self.new_read_id()), body)
+        self.add_beats(beats)
+        return beats
+
+    def add_beats(self, beats):
+        self.beats += beats
+        self.record_count += 1
+
+    def pick_case(self, weights):
+        key = tuple(weights.items())
+        if key not in self.case_tables:
+            names = list(weights)
+            cumulative = np.cumsum([weights[name] for name in names])
+            self.case_tables[key] = (names, cumulative / cumulative[-1])
+        names, cumulative = self.case_tables[key]
+        return names[int(np.searchsorted(cumulative, self.rng.random(), side="right"))]
+
+    def indexes_for(self, pair, cases):
+        reads = []
+        for index_read in range(self.index_count()):
+            bases = self.barcode(index_read, pair[index_read])
+            reads.append(index_calls(self.rng, bases, cases[index_read]))
+        return reads
+
+    def pick_pair(self, unknown_rate=0.0):
+        if self.unassigned and self.rng.random() < unknown_rate:
+            return self.unassigned[int(self.rng.integers(len(self.unassigned)))]
+        id1, id2, _, _ = self.pair_list[int(self.rng.integers(len(self.pair_list)))]
+        return id1, id2
+
+    def mixed_record(self, weights=MIXED_CASES, plans=None, unknown_rate=0.03, pair=None):
+        pair = pair or self.pick_pair(unknown_rate)
+        cases = [self.pick_case(weights) for _ in range(self.index_count())]
+        plans = plans or [ReadPlan() for _ in self.template_lengths()]
+        return self.add_record(self.indexes_for(pair, cases), plans)
+
+    # model run
+
+    def chunk_pool(self, count):
+        slots = (1 << 32) // self.config.chunk_bytes
+        picks = self.rng.choice(slots, count, replace=False)
+        return [self.chunk_area + int(pick) * self.config.chunk_bytes for pick in picks]
+
+    def simulate(self):
+        self.place_tables()
+        pool = self.chunk_pool(self.record_count + 2 * self.free_spare + 8)
+        for position, entry in sorted(self.bad_free):
+            pool.insert(position, entry)
+        block = Block(self.config, self.barcodes, self.pairs, pool).run(self.beats)
+        used = block.delivery.next_free
+        keep = used + self.free_spare
+        keep = max(keep, max((position + 1 for position, _ in self.bad_free), default=0))
+        self.free_entries = pool[:keep]
+        block.free_entries = self.free_entries
+        block.check_invariants()
+        if self.config.free_log2 < 1 or len(self.free_entries) > (1 << self.config.free_log2):
+            self.config.free_log2 = max(1, (len(self.free_entries) - 1).bit_length())
+        self.block = block
+        return block
+
+
+# expected results and files
+
+def hex_line(words):
+    return " ".join("%08x" % word for word in words)
+
+
+def write_lines(path, lines):
+    with open(path, "w") as handle:
+        for line in lines:
+            handle.write(line)
+            handle.write("\n")
+
+
+def watchdog(scenario, block):
+    run = scenario.run
+    per_beat = 8 * 100 // run["ready_pct"] * 100 // (100 - run["gap_pct"])
+    entries = len(block.completions()) + len(block.events())
+    return (200000 + per_beat * len(scenario.beats)
+            + (run["cons_delay"] + 2 * run["wlat_max"]) * entries)
+
+
+def write_test(scenario, out):
+    block = scenario.block
+    config = scenario.config
+    os.makedirs(out, exist_ok=True)
+    write_lines(os.path.join(out, "csr.txt"),
+                csr_script(config, scenario.barcodes, scenario.pairs, scenario.checks))
+    write_lines(os.path.join(out, "free.txt"), ["%016x" % entry for entry in scenario.free_entries])
+    write_lines(os.path.join(out, "stim.txt"),
+                ("%d %08x %s" % (beat.last, beat.keep, beat.data[::-1].hex())
+                 for beat in scenario.beats))
+    memory = block.delivery.memory
+    write_lines(os.path.join(out, "expect_mem.txt"),
+                ("%012x %s" % (address, memory[address][::-1].hex()) for address in sorted(memory)))
+    completions = with_phase(block.completions(), config.cpl_log2)
+    events = with_phase(block.events(), config.evt_log2)
+    write_lines(os.path.join(out, "expect_cpl.txt"), (hex_line(words) for words in completions))
+    write_lines(os.path.join(out, "expect_evt.txt"), (hex_line(words) for words in events))
+    counts = ["C %d %s" % (context, " ".join(str(value) for value in row))
+              for context, row in block.counters.residual().items()]
+    totals = block.totals
+    counts += ["G RECORDS_IN %d" % totals.records_in, "G MALFORMED %d" % totals.malformed,
+               "G DELIVERED %d" % totals.delivered, "G DROPPED %d" % totals.dropped,
+               "G QUARANTINED %d" % totals.quarantined]
+    write_lines(os.path.join(out, "expect_cnt.txt"), counts)
+    misc = ["# counts in hex",
+            "free_cons %x" % len(scenario.free_entries),
+            "cpl_prod %x" % (len(completions) & 0xFFFF),
+            "evt_prod %x" % (len(events) & 0xFFFF),
+            "# chunks left open: context address bytes records"]
+    misc += ["open %x %012x %x %x" % (chunk.context, chunk.address, chunk.fill, chunk.records)
+             for chunk in sorted(block.delivery.open.values(), key=lambda chunk: chunk.context)]
+    write_lines(os.path.join(out, "expect_misc.txt"), misc)
+    log = ["# record read_id context outcome profile lengths address"]
+    for record in block.records:
+        if record.malformed:
+            log.append("%d %016x malformed" % (record.sequence, record.read_id))
+            continue
+        address = "-" if record.address is None else "%012x" % record.address
+        log.append("%d %016x %d %02x %02x %s %s" % (
+            record.sequence, record.read_id, record.context, record.outcome, record.profile,
+            ",".join(str(length) for length in record.lengths), address))
+    write_lines(os.path.join(out, "records.txt"), log)
+    run = dict(scenario.run)
+    run["watchdog"] = watchdog(scenario, block)
+    lines = ["# decimal: %s; hex: the rest" % " ".join(RUN_DECIMAL),
+             "records %x" % scenario.record_count]
+    lines += ["%s %d" % (key, run[key]) for key in RUN_DECIMAL]
+    lines += ["free_base %012x" % config.free_base, "free_log2 %x" % config.free_log2,
+              "cpl_base %012x" % config.cpl_base, "cpl_log2 %x" % config.cpl_log2,
+              "evt_base %012x" % config.evt_base, "evt_log2 %x" % config.evt_log2]
+    lines += ["%s %x" % item for item in scenario.extra_run.items()]
+    write_lines(os.path.join(out, "run.txt"), lines)
+
+
+# configuration helpers
+
+def random_structure(rng, max_bases=480, index_count=None):
+    templates = int(rng.integers(1, 3))
+    indexes = int(rng.integers(1, 3)) if index_count is None else index_count
+    umis = int(rng.integers(0, 3))
+    skips = int(rng.integers(0, min(2, 8 - templates - indexes - umis) + 1))
+    segments = [(INDEX, int(rng.integers(6, 13))) for _ in range(indexes)]
+    umi_total = int(rng.integers(umis, 13)) if umis else 0
+    if umis == 2:
+        first = int(rng.integers(1, umi_total))
+        segments += [(UMI, first), (UMI, umi_total - first)]
+    elif umis == 1:
+        segments.append((UMI, umi_total))
+    segments += [(SKIP, int(rng.integers(1, 25))) for _ in range(skips)]
+    fixed = sum(length for _, length in segments)
+    total = int(rng.integers(max(65, fixed + 40), max_bases + 1))
+    first = int(rng.integers(20, total - fixed - 19)) if templates == 2 else total - fixed
+    segments.append((TEMPLATE, first))
+    if templates == 2:
+        segments.append((TEMPLATE, total - fixed - first))
+    order = rng.permutation(len(segments))
+    return [segments[number] for number in order]
+
+
+def random_adapter(rng, min_overlap_high=8):
+    length = int(rng.integers(8, 25))
+    return Adapter(tuple(int(base) for base in rng.integers(0, 4, length)),
+                   int(rng.integers(1, min(min_overlap_high, length) + 1)),
+                   int(rng.integers(0, 41)))
+
+
+def random_profiles(rng, template_lengths):
+    shortest = min(template_lengths) if template_lengths else 0
+    profiles = []
+    for number in range(16):
+        strict = number % 2 == 1
+        profiles.append(Profile(
+            k=int(rng.choice([0, 1, 8, 25, 50, 64])),
+            qmean=int(rng.integers(18, 34)) if strict else int(rng.integers(5, 20)),
+            nocall_limit=int(rng.integers(0, 3)) if strict else int(rng.integers(2, 10)),
+            min_length=int(rng.integers(max(0, shortest - 15), shortest + 1)) if strict
+            else int(rng.integers(0, 20)),
+            mask=bool(rng.integers(2)),
+            action=int(rng.integers(3))))
+    return profiles
+
+
+def varied_plan(rng, length, adapter_rate=0.4, beat_offset=None):
+    level = int(rng.integers(3))
+    low, high = ((2, 28), (15, 38), (28, 41))[level]
+    plan = ReadPlan(low, high, float(rng.choice([0.0, 0.0, 0.01, 0.05])))
+    if rng.random() < adapter_rate:
+        where = int(rng.integers(3))
+        if where == 0 or beat_offset is None:
+            plan.adapter_start = int(rng.integers(0, length))
+        elif where == 1:
+            # a start in the last three lanes of some beat
+            ends = [start for start in range(length) if (beat_offset + start) % 32 >= 29]
+            plan.adapter_start = int(rng.choice(ends)) if ends else None
+        else:
+            plan.adapter_start = length - int(rng.integers(1, 4))
+        plan.adapter_mismatches = int(rng.choice([0, 0, 1, 2]))
+    return plan
+
+
+def template_offsets(config):
+    return [start for kind, start, _, _ in config.layout() if kind == TEMPLATE]
+
+
+# test kinds
+
+def kind_smoke(scenario):
+    rng = scenario.rng
+    scenario.checks = True
+    scenario.configure([(TEMPLATE, 64), (INDEX, 8), (INDEX, 8), (TEMPLATE, 64)])
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 8, 4))
+    samples = rng.choice(scenario.build.samples, 16, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    for _ in range(16):
+        scenario.mixed_record({"exact": 1.0}, unknown_rate=0.0)
+
+
+def kind_match(scenario):
+    rng = scenario.rng
+    lengths = [int(rng.integers(6, 13)), int(rng.integers(6, 13))]
+    scenario.configure([(TEMPLATE, 60), (INDEX, lengths[0]), (INDEX, lengths[1]), (TEMPLATE, 40)])
+    close = {}
+    for index_read, length in enumerate(lengths):
+        base = random_barcodes(rng, length, 24)
+        near = []
+        for changes in (1, 1, 2, 2, 2):
+            parent = base[int(rng.integers(len(base)))]
+            candidate = neighbour(rng, parent, changes)
+            if candidate not in base and candidate not in near:
+                near.append(candidate)
+                close.setdefault(index_read, []).append((parent, candidate))
+        scenario.set_barcodes(index_read, base + near)
+    samples = rng.choice(scenario.build.samples, 64, replace=False)
+    scenario.assign_pairs(0.7, samples, [0, 1])
+    scenario.config.profiles[1] = Profile(mask=True)
+    for _ in range(500):
+        id1, id2 = scenario.pick_pair(0.15)
+        reads = []
+        for index_read, barcode_id in enumerate((id1, id2)):
+            case = scenario.pick_case(MATCH_CASES)
+            if case in ("halfway", "close"):
+                parent, other = close[index_read][int(rng.integers(len(close[index_read])))]
+                target = halfway(rng, parent, other) if case == "halfway" else other
+                reads.append(index_calls(rng, target, "exact"))
+            else:
+                reads.append(index_calls(rng, scenario.barcode(index_read, barcode_id), case))
+        scenario.add_record(reads, [ReadPlan(), ReadPlan()])
+
+
+ACTION_SHAPES = (
+    [(UMI, 8), (TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (SKIP, 3), (TEMPLATE, 97)],
+    [(TEMPLATE, 120), (INDEX, 10), (UMI, 4), (SKIP, 7), (TEMPLATE, 151)],
+    [(INDEX, 6), (INDEX, 12), (TEMPLATE, 200), (UMI, 5), (SKIP, 9), (UMI, 7), (TEMPLATE, 81)],
+)
+
+
+def kind_actions(scenario):
+    rng = scenario.rng
+    scenario.checks = True
+    config = scenario.configure(ACTION_SHAPES[scenario.seed % len(ACTION_SHAPES)])
+    for index_read, (kind, length) in enumerate(
+            [segment for segment in config.segments if segment[0] == INDEX]):
+        scenario.set_barcodes(index_read, random_barcodes(rng, length, 12))
+    config.profiles = random_profiles(rng, scenario.template_lengths())
+    config.profiles[0] = Profile(mask=False)
+    config.profiles[1].k = 64
+    # adapter 1 takes an overlap of one base, so a start on the last base can match
+    config.adapters = [random_adapter(rng), random_adapter(rng, 1)]
+    config.adapter_sel = int(rng.integers(4)) | 2
+    config.undet_profile = int(rng.integers(16))
+    samples = rng.choice(scenario.build.samples, 40, replace=False)
+    scenario.assign_pairs(0.9, samples, list(range(16)))
+    offsets = template_offsets(config)
+    lengths = scenario.template_lengths()
+    weights = dict(MIXED_CASES, exact=0.6)
+    for _ in range(450):
+        plans = [varied_plan(rng, length, 0.6, offset) for offset, length in zip(offsets, lengths)]
+        scenario.mixed_record(weights, plans, unknown_rate=0.05)
+
+
+def kind_chunks(scenario, chunk_kib):
+    rng = scenario.rng
+    config = scenario.configure([(TEMPLATE, 476), (INDEX, 10), (INDEX, 10), (SKIP, 20),
+                                 (TEMPLATE, 476)], chunk_kib=chunk_kib)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    config.profiles[0] = Profile(mask=True)
+    config.profiles[1] = Profile(mask=False)
+    config.profiles[2] = Profile(k=32, qmean=30, mask=False, action=FLAG)
+    config.adapters = [Adapter(tuple(int(base) for base in rng.integers(0, 4, 16)), 4, 16),
+                       Adapter()]
+    samples = rng.choice(scenario.build.samples, 3, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    for number, pair in enumerate(scenario.pair_list):
+        id1, id2, sample, _ = pair
+        scenario.pair_list[number] = (id1, id2, sample, [0, 1, 2][list(samples).index(sample)])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    records = 12 * chunk_kib
+    while scenario.record_count < records:
+        sample = samples[int(rng.choice(3, p=[0.5, 0.3, 0.2]))]
+        for _ in range(int(rng.integers(4, 31))):
+            pairs = by_sample[sample]
+            plans = [ReadPlan(adapter_start=int(rng.integers(0, 476)) if rng.random() < 0.4
+                              else None) for _ in range(2)]
+            scenario.mixed_record({"exact": 1.0}, plans, pair=pairs[int(rng.integers(len(pairs)))])
+
+
+def kind_mixed(scenario, records, structure=None):
+    rng = scenario.rng
+    config = scenario.configure(structure or random_structure(rng))
+    for index_read, (kind, length) in enumerate(
+            [segment for segment in config.segments if segment[0] == INDEX]):
+        scenario.set_barcodes(index_read, random_barcodes(rng, length, 16))
+    config.profiles = random_profiles(rng, scenario.template_lengths())
+    config.adapters = [random_adapter(rng), random_adapter(rng)]
+    config.adapter_sel = int(rng.integers(4))
+    config.undet_profile = int(rng.integers(16))
+    samples = rng.choice(scenario.build.samples, 48, replace=False)
+    scenario.assign_pairs(0.8, samples, list(range(16)))
+    offsets = template_offsets(config)
+    lengths = scenario.template_lengths()
+    for _ in range(records):
+        plans = [varied_plan(rng, length, 0.3, offset) for offset, length in zip(offsets, lengths)]
+        scenario.mixed_record(plans=plans, unknown_rate=0.05)
+
+
+def kind_backpressure(scenario):
+    kind_mixed(scenario, 300)
+    scenario.run.update(wlat_min=1, wlat_max=768, rlat_min=1, rlat_max=768, ready_pct=45,
+                        gap_pct=20, cons_delay=400)
+
+
+def kind_malformed(scenario):
+    rng = scenario.rng
+    kind_mixed(scenario, 0)
+    offsets = template_offsets(scenario.config)
+    lengths = scenario.template_lengths()
+    kinds = list(MALFORMED_KINDS)
+    for number in range(260):
+        plans = [varied_plan(rng, length, 0.3, offset) for offset, length in zip(offsets, lengths)]
+        if rng.random() < 0.35 or number < len(kinds):
+            good = build_good(scenario, plans)
+            kind = kinds[number] if number < len(kinds) else kinds[int(rng.integers(len(kinds)))]
+            scenario.add_beats(corrupt(rng, good, kind))
+        else:
+            scenario.mixed_record(plans=plans, unknown_rate=0.05)
+
+
+def build_good(scenario, plans):
+    pair = scenario.pick_pair()
+    reads = scenario.indexes_for(pair, ["exact"] * scenario.index_count())
+    body = build_body(scenario.rng, scenario.config, reads, plans)
+    return record_beats(header_bytes(scenario.rng, len(body), scenario.new_read_id()), body)
+
+
+def kind_freering(scenario):
+    rng = scenario.rng
+    config = scenario.configure([(TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (TEMPLATE, 100)],
+                                free_log2=4)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 8, 2))
+    samples = rng.choice(scenario.build.samples, 4, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    # counter posts would interleave with free-entry events in timing order, so
+    # every sample stays below half range
+    for number in range(120):
+        pairs = by_sample[samples[number % 4]]
+        scenario.mixed_record({"exact": 1.0}, pair=pairs[int(rng.integers(len(pairs)))])
+    chunk = config.chunk_bytes
+    area = scenario.chunk_area + (1 << 33)
+    scenario.bad_free = [(1, area + chunk // 2),
+                         (3, (0x8001 << 48) | (area + 2 * chunk)),
+                         (8, area + 4 * chunk + 32),
+                         (10, (1 << 63) | (area + 6 * chunk))]
+    scenario.free_spare = 1
+    block = scenario.simulate()
+    good = [position for position, entry in enumerate(scenario.free_entries)
+            if entry % chunk == 0 and entry >> 48 == 0]
+    initial = good[4] + 1
+    first_stall = next(record.sequence for record in block.records
+                       if record.address is not None
+                       and scenario.free_entries.index(chunk_base(record.address, chunk))
+                       >= initial)
+    scenario.extra_run = {"refill_after_records": first_stall + 2,
+                          "refill_entries": len(scenario.free_entries) - initial}
+
+
+def chunk_base(address, chunk_bytes):
+    return address - address % chunk_bytes
+
+
+def kind_rings(scenario):
+    rng = scenario.rng
+    config = scenario.configure([(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)],
+                                cpl_log2=1 + scenario.seed % 2, evt_log2=2 - scenario.seed % 2)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 3))
+    config.adapters = [Adapter(tuple(int(base) for base in rng.integers(0, 4, 12)), 6, 0),
+                       Adapter()]
+    samples = rng.choice(scenario.build.samples, 9, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    busy = scenario.pair_list[:2]
+    for number in range(1300):
+        if number % 10 < 8:
+            id1, id2, _, _ = busy[number % 2]
+            case = "mismatch_b" if number % 2 else "exact"
+            plans = [ReadPlan(adapter_start=int(rng.integers(0, 38)) if rng.random() < 0.3
+                              else None) for _ in range(2)]
+            scenario.add_record(scenario.indexes_for((id1, id2), [case, "exact"]), plans)
+        else:
+            scenario.mixed_record(unknown_rate=0.1)
+    scenario.run.update(cons_delay=3000, wlat_max=100, rlat_max=100)
+
+
+def kind_throughput(scenario, segments):
+    rng = scenario.rng
+    config = scenario.configure(segments, cpl_log2=13, evt_log2=10)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 64))
+    config.profiles = [Profile(mask=bool(number % 2)) for number in range(16)]
+    config.adapters = [Adapter(tuple(int(base) for base in rng.integers(0, 4, 20)), 8, 25),
+                       Adapter(tuple(int(base) for base in rng.integers(0, 4, 20)), 8, 25)]
+    config.adapter_sel = 2
+    samples = rng.permutation(scenario.build.samples)
+    scenario.assign_pairs(1.0, samples, list(range(16)))
+    lengths = scenario.template_lengths()
+    weights = {"exact": 0.97, "mismatch_a": 0.01, "mismatch_b": 0.01, "nocall_a": 0.005,
+               "random": 0.005}
+    for _ in range(20000):
+        plans = [ReadPlan(adapter_start=int(rng.integers(0, length)) if rng.random() < 0.1
+                          else None) for length in lengths]
+        scenario.mixed_record(weights, plans, unknown_rate=0.0)
+    scenario.free_spare = 16
+    scenario.run.update(wlat_min=200, wlat_max=768, rlat_min=200, rlat_max=768)
+
+
+# driver
+
+def generate_kind(kind, seed, build, out, chunk_kib=None):
+    if kind == "reset":
+        first = Scenario(seed, build, 0)
+        kind_mixed(first, 160)
+        first.run.update(wlat_max=768, rlat_max=300, ready_pct=70, gap_pct=10)
+        first.simulate()
+        first.extra_run["reset_after_beats"] = reset_point(first)
+        write_test(first, out)
+        second = Scenario(seed, build, 1)
+        second.checks = True
+        kind_mixed(second, 160)
+        second.simulate()
+        write_test(second, os.path.join(out, "phase2"))
+        return
+    scenario = Scenario(seed, build)
+    if kind == "smoke":
+        kind_smoke(scenario)
+    elif kind == "match":
+        kind_match(scenario)
+    elif kind == "actions":
+        kind_actions(scenario)
+    elif kind == "chunks":
+        kind_chunks(scenario, chunk_kib or (16 if seed % 2 == 0 else 64))
+    elif kind == "backpressure":
+        kind_backpressure(scenario)
+    elif kind == "malformed":
+        kind_malformed(scenario)
+    elif kind == "freering":
+        kind_freering(scenario)
+    elif kind == "rings":
+        kind_rings(scenario)
+    elif kind == "throughput12":
+        kind_throughput(scenario, [(TEMPLATE, 151), (INDEX, 10), (INDEX, 10), (TEMPLATE, 151)])
+    elif kind == "throughput4":
+        kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
+    else:
+        raise ValueError("unknown test kind %s" % kind)
+    if scenario.block is None:
+        scenario.simulate()
+    write_test(scenario, out)
+
+
+def reset_point(scenario):
+    target = len(scenario.beats) // 2
+    while scenario.beats[target].last or scenario.beats[target - 1].last:
+        target += 1
+    return target
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate one top-level test folder.")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--test", required=True, choices=KINDS)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", default="full", choices=sorted(BUILDS))
+    parser.add_argument("--chunk-kib", type=int, choices=(4, 16, 64))
+    args = parser.parse_args()
+    generate_kind(args.test, args.seed, BUILDS[args.build], args.out, args.chunk_kib)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,429 @@
+import os
+import tempfile
+import unittest
+
+import numpy as np
+
+import mdk_gen
+from mdk_model import (DROP, FLAG, INDEX, OUT_DELIVERED, OUT_DROPPED, OUT_FLAGGED, ROUTE_AMBIGUOUS,
+                       ROUTE_FAILED, ROUTE_NO_MATCH, ROUTE_SAMPLE, ROUTE_UNKNOWN_PAIR, SKIP,
+                       TEMPLATE, UMI, Adapter, Block, Counters, Delivery, Profile, RunConfig,
+                       counter_event, delivered_length, profile_failures, with_phase)
+from mdk_stim import (MALFORMED_KINDS, calls, corrupt, header_bytes, neighbour, random_barcodes,
+                      record_beats)
+from mdk_tables import (BARCODE_MULTS, FULL, PAIR_MULTS, REDUCED, BarcodeTables, PairTable,
+                        PlacementError, brute_force_index, lookup_index, mix, unmix)
+
+
+def bits_of(word, low, width):
+    return (word >> low) & ((1 << width) - 1)
+
+
+def good_calls(bases, quality=35):
+    return calls(bases, [quality] * len(bases))
+
+
+def nocall(read, position):
+    read = read.copy()
+    read[position] &= 3
+    return read
+
+
+class MixTest(unittest.TestCase):
+    def test_hand_worked_bucket(self):
+        # key 1 under mix 0: 0x9e3, then 0x9e3 ^ 0x27 = 0x9c4
+        self.assertEqual(mix(1, 0x9E3, 12), 0x9C4)
+        self.assertEqual(0x9C4 & 0x3FF, 0x1C4)
+        self.assertEqual(0x9C4 >> 10, 2)
+
+    def test_barcode_mixes_invertible(self):
+        for multiplier in BARCODE_MULTS:
+            values = [mix(key, multiplier, 12) for key in range(4096)]
+            self.assertEqual(len(set(values)), 4096)
+            self.assertTrue(all(unmix(value, multiplier, 12) == key
+                                for key, value in enumerate(values)))
+
+    def test_pair_mixes_invertible(self):
+        keys = np.arange(1 << 22, dtype=np.int64)
+        for multiplier in PAIR_MULTS:
+            values = (keys * multiplier) & ((1 << 22) - 1)
+            values ^= values >> 11
+            self.assertEqual(len(np.unique(values)), 1 << 22)
+            for key in np.random.default_rng(1).integers(0, 1 << 22, 2000):
+                self.assertEqual(mix(int(key), multiplier, 22), int(values[key]))
+                self.assertEqual(unmix(int(values[key]), multiplier, 22), int(key))
+
+    def test_reduced_pair_mixes_invertible(self):
+        for multiplier in PAIR_MULTS:
+            values = [mix(key, multiplier, 14) for key in range(1 << 14)]
+            self.assertEqual(len(set(values)), 1 << 14)
+            self.assertEqual(mix(3, multiplier, 14), mix(3, multiplier % (1 << 14), 14))
+
+
+class PlacementTest(unittest.TestCase):
+    def decode_barcodes(self, build, tables, index_read, length):
+        quotient_bits = 12 - build.barcode_bucket_bits
+        found = []
+        for half in (0, 1):
+            table = tables.tables[2 * index_read + half]
+            for bucket, row in enumerate(tables.words()[2 * index_read + half]):
+                for word in row:
+                    if not word & 1:
+                        continue
+                    self.assertLess(word, 1 << 27)
+                    choice = bits_of(word, 1, 1)
+                    quotient = bits_of(word, 2, quotient_bits)
+                    other = bits_of(word, 2 + quotient_bits, 12)
+                    barcode_id = bits_of(word, 14 + quotient_bits, build.barcode_id_bits)
+                    x = (quotient << build.barcode_bucket_bits) | bucket
+                    key = unmix(x, BARCODE_MULTS[choice], 12)
+                    self.assertEqual(table.candidate(key, choice), (bucket, quotient))
+                    length_a = (length + 1) // 2
+                    half_a, half_b = (key, other) if half == 0 else (other, key)
+                    bases = tuple(bits_of(half_a, 2 * i, 2) for i in range(length_a))
+                    bases += tuple(bits_of(half_b, 2 * i, 2) for i in range(length - length_a))
+                    found.append((half, barcode_id, bases))
+        return found
+
+    def round_trip(self, build, count, length):
+        rng = np.random.default_rng(5)
+        sequences = set()
+        while len(sequences) < count:
+            sequences.add(tuple(int(base) for base in rng.integers(0, 4, length)))
+        ids = rng.choice(1 << build.barcode_id_bits, count, replace=False)
+        barcodes = [(int(barcode_id), bases) for barcode_id, bases in zip(ids, sorted(sequences))]
+        tables = BarcodeTables(build, rng)
+        tables.load(0, barcodes)
+        found = self.decode_barcodes(build, tables, 0, length)
+        for half in (0, 1):
+            self.assertEqual(sorted((i, b) for h, i, b in found if h == half), sorted(barcodes))
+
+    def test_full_barcode_round_trip(self):
+        self.round_trip(FULL, 2048, 12)
+
+    def test_reduced_barcode_round_trip(self):
+        self.round_trip(REDUCED, 128, 10)
+
+    def pair_round_trip(self, build, ids):
+        rng = np.random.default_rng(9)
+        pairs = [(id1, id2, int(rng.integers(build.samples)), int(rng.integers(16)))
+                 for id1 in ids for id2 in ids]
+        table = PairTable(build, rng)
+        table.load(pairs)
+        quotient_bits = build.pair_key_bits - build.pair_bucket_bits
+        found = []
+        for bucket, row in enumerate(table.words()):
+            for word in row:
+                if not word & 1:
+                    continue
+                self.assertLess(word, 1 << (2 + quotient_bits + build.sample_bits + 4))
+                choice = bits_of(word, 1, 1)
+                x = (bits_of(word, 2, quotient_bits) << build.pair_bucket_bits) | bucket
+                key = unmix(x, PAIR_MULTS[choice], build.pair_key_bits)
+                found.append((key >> build.barcode_id_bits,
+                              key & ((1 << build.barcode_id_bits) - 1),
+                              bits_of(word, 2 + quotient_bits, build.sample_bits),
+                              bits_of(word, 2 + quotient_bits + build.sample_bits, 4)))
+        self.assertEqual(sorted(found), sorted(pairs))
+
+    def test_full_pair_round_trip(self):
+        ids = [int(value) for value in np.random.default_rng(2).choice(2048, 64, replace=False)]
+        self.pair_round_trip(FULL, ids)
+
+    def test_reduced_pair_round_trip(self):
+        self.pair_round_trip(REDUCED, list(range(0, 128, 8)))
+
+    def test_over_capacity_rejected(self):
+        # nine barcodes with one half A reach only two buckets of four slots
+        barcodes = [(number, (0, 1, 2, 3) + tuple((number >> (2 * i)) & 3 for i in range(4)))
+                    for number in range(9)]
+        with self.assertRaises(PlacementError):
+            BarcodeTables(FULL, np.random.default_rng(1)).load(0, barcodes)
+        BarcodeTables(FULL, np.random.default_rng(1)).load(0, barcodes[:8])
+
+    def test_duplicate_rejected(self):
+        with self.assertRaises(PlacementError):
+            BarcodeTables(FULL, np.random.default_rng(1)).load(
+                0, [(1, (0,) * 8), (2, (0,) * 8)])
+
+
+class LookupTest(unittest.TestCase):
+    def setUp(self):
+        self.rng = np.random.default_rng(3)
+        base = random_barcodes(self.rng, 9, 40)
+        close = [neighbour(self.rng, base[0], 1), neighbour(self.rng, base[1], 2),
+                 neighbour(self.rng, base[2], 2)]
+        self.barcodes = [(10 + number, bases) for number, bases in enumerate(base + close)]
+        self.tables = BarcodeTables(FULL, self.rng)
+        self.tables.load(1, self.barcodes)
+
+    def lookup(self, read):
+        return lookup_index(self.tables, 1, tuple(int(v) & 3 for v in read),
+                            tuple(int(v) < 4 for v in read))
+
+    def test_agrees_with_brute_force(self):
+        for _ in range(3000):
+            _, bases = self.barcodes[int(self.rng.integers(len(self.barcodes)))]
+            read = good_calls(bases)
+            for position in self.rng.choice(9, int(self.rng.integers(0, 3)), replace=False):
+                if self.rng.integers(2):
+                    read = nocall(read, position)
+                else:
+                    read[position] = (read[position] & 0xFC) | ((read[position] + 1) & 3)
+            expected = brute_force_index(self.barcodes, tuple(int(v) & 3 for v in read),
+                                         tuple(int(v) < 4 for v in read))
+            self.assertEqual(self.lookup(read), expected)
+
+    def test_one_nocall_matches(self):
+        barcode_id, bases = self.barcodes[5]
+        for position in range(9):
+            match = self.lookup(nocall(good_calls(bases), position))
+            self.assertEqual((match.status, match.barcode_id, match.distance),
+                             ("one", barcode_id, 1))
+
+    def test_two_nocalls_do_not_match(self):
+        _, bases = self.barcodes[5]
+        for first, second in ((0, 1), (0, 7), (6, 8)):
+            read = nocall(nocall(good_calls(bases), first), second)
+            self.assertEqual(self.lookup(read).status, "none")
+
+    def test_close_barcodes_are_ambiguous(self):
+        _, parent = self.barcodes[0]
+        self.assertEqual(self.lookup(good_calls(parent)).status, "ambiguous")
+        _, first = self.barcodes[1]
+        _, second = self.barcodes[41]
+        position = next(i for i in range(9) if first[i] != second[i])
+        between = list(first)
+        between[position] = second[position]
+        self.assertEqual(self.lookup(good_calls(between)).status, "ambiguous")
+
+
+class AdapterTest(unittest.TestCase):
+    adapter = (0, 1, 2, 3, 0, 1, 2, 3)
+
+    def read_with(self, placements, length=40):
+        bases = [0] * length
+        for start, sequence in placements:
+            for offset, base in enumerate(sequence[:length - start]):
+                bases[start + offset] = base
+        return good_calls(bases)
+
+    def test_hand_worked_starts(self):
+        exact = Adapter(self.adapter, 3, 0)
+        self.assertEqual(delivered_length(self.read_with([(30, self.adapter)]), exact), 30)
+        self.assertEqual(delivered_length(self.read_with([(10, self.adapter),
+                                                          (20, self.adapter)]), exact), 10)
+        self.assertEqual(delivered_length(self.read_with([(37, self.adapter)]), exact), 37)
+        self.assertEqual(delivered_length(self.read_with([(37, self.adapter)]),
+                                          Adapter(self.adapter, 4, 0)), 40)
+        self.assertEqual(delivered_length(self.read_with([(30, self.adapter)]), Adapter()), 40)
+
+    def test_rate_and_nocalls(self):
+        adapter = tuple(range(4)) * 6
+        rate = Adapter(adapter, 5, 11)
+        one_off = list(adapter)
+        one_off[7] ^= 1
+        two_off = list(one_off)
+        two_off[15] ^= 2
+        self.assertEqual(delivered_length(self.read_with([(10, one_off)], 60), rate), 10)
+        self.assertEqual(delivered_length(self.read_with([(10, two_off)], 60), rate), 60)
+        read = nocall(self.read_with([(10, adapter)], 60), 12)
+        self.assertEqual(delivered_length(read, Adapter(adapter, 5, 0)), 60)
+
+    def test_agrees_with_plain_loop(self):
+        rng = np.random.default_rng(4)
+        for _ in range(400):
+            length = int(rng.integers(1, 200))
+            adapter = Adapter(tuple(int(b) for b in rng.integers(0, 4, int(rng.integers(0, 25)))),
+                              int(rng.integers(0, 8)), int(rng.integers(0, 120)))
+            read = calls(rng.integers(0, 4, length), rng.integers(0, 5, length))
+            self.assertEqual(delivered_length(read, adapter), plain_adapter(read, adapter))
+
+
+def plain_adapter(read, adapter):
+    count = len(adapter.bases)
+    for start in range(len(read)):
+        overlap = min(count, len(read) - start)
+        if overlap < max(adapter.min_overlap, 1):
+            continue
+        mismatches = sum(1 for i in range(overlap)
+                         if read[start + i] < 4 or (read[start + i] & 3) != adapter.bases[i])
+        if mismatches <= overlap * adapter.rate // 256:
+            return start
+    return len(read)
+
+
+class ProfileTest(unittest.TestCase):
+    def test_hand_worked(self):
+        profile = Profile(k=4, qmean=30, nocall_limit=1, min_length=10)
+        low = calls([0] * 20, [30, 30, 30, 29] + [40] * 16)
+        self.assertEqual(profile_failures(profile, [(low, 20)]), (True, False, False))
+        even = calls([0] * 20, [30] * 4 + [0] * 16)
+        self.assertEqual(profile_failures(profile, [(even, 20)]), (False, False, False))
+        two = calls([0] * 20, [40, 0, 0, 40] + [40] * 16)
+        self.assertEqual(profile_failures(profile, [(two, 9)]), (True, True, True))
+        short = calls([0] * 3, [30, 30, 30])
+        self.assertEqual(profile_failures(Profile(k=64, qmean=30), [(short, 3)]),
+                         (False, False, False))
+        self.assertEqual(profile_failures(Profile(k=0, qmean=63), [(two, 20)]),
+                         (False, False, False))
+
+
+class CounterTest(unittest.TestCase):
+    def test_half_range_posts(self):
+        counters = Counters()
+        for _ in range(511):
+            counters.add(7, (1, 0, 1, 0, 10, 10))
+        self.assertEqual(counters.events, [])
+        counters.add(7, (1, 0, 0, 0, 0, 0))
+        self.assertEqual(counters.events, [counter_event(7, [512, 0, 511, 0, 5110, 5110])])
+        self.assertEqual(counters.residual(), {})
+        counters.add(9, (0, 1, 0, 1, 8191, 8192))
+        self.assertEqual(counters.events[-1], (0x901, 1 << 10, 1 | (8191 << 10), 8192))
+
+    def test_phase(self):
+        words = with_phase([(1, 0, 0, 0)] * 5, 1)
+        self.assertEqual([entry[0] >> 31 for entry in words], [1, 1, 0, 0, 1])
+
+
+class ChunkTest(unittest.TestCase):
+    def test_packing(self):
+        bad = [0x1000 + 0x800, 0x3 << 48]
+        delivery = Delivery(4096, [bad[0], 0x10000, bad[1], 0x20000, 0x30000])
+        for _ in range(4):
+            delivery.commit(5, bytes(1024))
+        self.assertEqual(delivery.completions, [(5, 0x10000, 4 << 16, 4096)])
+        self.assertNotIn(5, delivery.open)
+        for _ in range(5):
+            delivery.commit(6, bytes(992))
+        self.assertEqual(delivery.completions[-1], (6, 0x20000, 4 << 16, 3968))
+        self.assertEqual(delivery.open[6].address, 0x30000)
+        self.assertEqual(delivery.open[6].fill, 992)
+        self.assertEqual(delivery.next_free, 5)
+
+
+class BlockTest(unittest.TestCase):
+
+    def setUp(self):
+        self.rng = np.random.default_rng(11)
+        self.config = RunConfig(FULL, [(UMI, 4), (TEMPLATE, 70), (SKIP, 5), (INDEX, 8),
+                                       (INDEX, 7), (TEMPLATE, 30)])
+        self.index1 = [(3, (0, 0, 0, 0, 0, 0, 0, 0)), (4, (1, 1, 1, 1, 1, 1, 1, 1)),
+                       (5, (1, 1, 1, 1, 1, 1, 2, 2))]
+        self.index2 = [(7, (2, 2, 2, 2, 2, 2, 2)), (8, (3, 3, 3, 3, 3, 3, 3))]
+        self.barcodes = BarcodeTables(FULL, self.rng)
+        self.barcodes.load(0, self.index1)
+        self.barcodes.load(1, self.index2)
+        self.pairs = PairTable(FULL, self.rng)
+        self.pairs.load([(3, 7, 100, 0), (4, 7, 200, 1), (5, 7, 300, 0)])
+
+    def record(self, index1, index2, templates=None, umi=(1, 2, 3, 4)):
+        templates = templates or [good_calls([1] * 70), good_calls([2] * 30)]
+        body = np.concatenate([good_calls(umi, 20), templates[0], good_calls([3] * 5),
+                               index1, index2, templates[1]]).astype(np.uint8)
+        return record_beats(header_bytes(self.rng, len(body), 0x1122334455667788), body), body
+
+    def run_records(self, records, free=(0x40000, 0x50000, 0x60000)):
+        beats = [beat for record in records for beat in record]
+        return Block(self.config, self.barcodes, self.pairs, free).run(beats)
+
+    def test_exact_and_one_nocall(self):
+        exact, body = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))
+        one = self.record(nocall(good_calls(self.index1[0][1]), 2),
+                          good_calls(self.index2[0][1]))[0]
+        two = self.record(nocall(nocall(good_calls(self.index1[0][1]), 2), 6),
+                          good_calls(self.index2[0][1]))[0]
+        block = self.run_records([exact, one, two])
+        first, second, third = block.records
+        self.assertEqual((first.context, first.outcome), (100, 0))
+        self.assertEqual((second.context, second.outcome), (100, 1 << 5))
+        self.assertEqual((third.context, third.outcome),
+                         (FULL.undetermined, ROUTE_NO_MATCH << 2))
+        # the rewritten record, laid out by hand
+        header = exact[0].data
+        out_body = bytes(body[4:74]) + bytes(body[79:87]) + bytes(body[87:94]) + bytes(body[94:124])
+        expected = bytearray(header[:12])
+        expected[2:4] = len(out_body).to_bytes(2, "little")
+        expected += (100).to_bytes(2, "little") + bytes([0, 0])
+        expected += (70).to_bytes(2, "little") + (30).to_bytes(2, "little")
+        expected += bytes(body[0:4]) + bytes(8) + out_body
+        expected += bytes(-len(expected) % 32)
+        self.assertEqual(first.data, bytes(expected))
+        self.assertEqual(block.delivery.memory[0x40000], bytes(expected[:32]))
+        self.assertEqual(block.counters.rows[100], [2, 0, 1, 0, 200, 200])
+        self.assertEqual(block.counters.rows[FULL.undetermined], [1, 0, 0, 0, 100, 100])
+
+    def test_ambiguous_and_unknown_pair(self):
+        ambiguous = self.record(good_calls((1, 1, 1, 1, 1, 1, 1, 2)),
+                                good_calls(self.index2[0][1]))[0]
+        unknown = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[1][1]))[0]
+        either = self.record(good_calls(self.index1[2][1]), good_calls((2, 2, 2, 3, 3, 3, 3)))[0]
+        block = self.run_records([ambiguous, unknown, either])
+        routes = [(record.context, (record.outcome >> 2) & 7) for record in block.records]
+        self.assertEqual(routes, [(FULL.undetermined, ROUTE_AMBIGUOUS),
+                                  (FULL.undetermined, ROUTE_UNKNOWN_PAIR),
+                                  (FULL.undetermined, ROUTE_NO_MATCH)])
+
+    def test_trim_mask_and_actions(self):
+        adapter = (0, 1, 2, 3, 3, 2, 1, 0, 0, 1)
+        self.config.adapters = [Adapter(adapter, 4, 0), Adapter()]
+        self.config.profiles[0] = Profile(min_length=50, mask=True, action=FLAG)
+        self.config.profiles[1] = Profile(min_length=50, mask=False, action=DROP)
+        self.config.profiles[2] = Profile(mask=False)
+        self.config.undet_profile = 2
+        template = good_calls([1] * 40 + list(adapter) + [1] * 20)
+        masked = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]),
+                             [template, good_calls([2] * 30)])[0]
+        dropped = self.record(good_calls(self.index1[1][1]), good_calls(self.index2[0][1]),
+                              [template, good_calls([2] * 30)])[0]
+        self.config.profiles[0] = Profile(min_length=50, mask=True, action=2)
+        block = self.run_records([masked, dropped])
+        first, second = block.records
+        self.assertEqual(first.lengths, (40, 30))
+        self.assertEqual(first.outcome, OUT_FLAGGED | (1 << 6) | (ROUTE_FAILED << 2))
+        self.assertEqual(first.profile, 0 | (1 << 6))
+        self.assertEqual(first.context, FULL.undetermined)
+        self.assertEqual(first.data[32 + 40:32 + 70], bytes(30))
+        self.assertEqual(int.from_bytes(first.data[2:4], "little"), 70 + 15 + 30)
+        self.assertEqual(second.outcome, OUT_DROPPED | (1 << 6))
+        self.assertIsNone(second.address)
+        self.assertEqual(block.counters.rows[FULL.undetermined], [0, 1, 0, 1, 70, 70])
+        self.assertEqual(block.counters.rows[200], [0, 1, 0, 1, 0, 0])
+        self.assertEqual((block.totals.delivered, block.totals.dropped), (1, 1))
+
+    def test_malformed_records(self):
+        good, _ = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))
+        records = [corrupt(self.rng, good, kind) for kind in MALFORMED_KINDS] + [good]
+        block = self.run_records(records)
+        self.assertEqual([record.malformed for record in block.records],
+                         [True] * len(MALFORMED_KINDS) + [False])
+        self.assertEqual((block.totals.records_in, block.totals.malformed),
+                         (len(MALFORMED_KINDS) + 1, len(MALFORMED_KINDS)))
+        self.assertEqual(block.records[-1].outcome, OUT_DELIVERED | (ROUTE_SAMPLE << 2))
+
+
+class GeneratorTest(unittest.TestCase):
+    def test_kinds_write_complete_folders(self):
+        files = ("run.txt", "csr.txt", "free.txt", "stim.txt", "expect_mem.txt", "expect_cpl.txt",
+                 "expect_evt.txt", "expect_cnt.txt", "expect_misc.txt")
+        with tempfile.TemporaryDirectory() as folder:
+            for kind in ("smoke", "freering", "reset"):
+                out = os.path.join(folder, kind)
+                mdk_gen.generate_kind(kind, 2, FULL, out)
+                for name in files:
+                    self.assertTrue(os.path.exists(os.path.join(out, name)), name)
+            self.assertTrue(os.path.exists(os.path.join(folder, "reset", "phase2", "stim.txt")))
+            with open(os.path.join(folder, "freering", "run.txt")) as handle:
+                run = dict(line.split() for line in handle if not line.startswith("#"))
+            self.assertIn("refill_after_records", run)
+
+    def test_reduced_build(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("match", 3, REDUCED, folder)
+            with open(os.path.join(folder, "csr.txt")) as handle:
+                lines = handle.read().splitlines()
+            self.assertIn("R 004 06060010", lines)
+
+
+if __name__ == "__main__":
+    unittest.main()
