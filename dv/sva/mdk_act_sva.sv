@@ -1,0 +1,369 @@
+module mdk_act_sva #(
+    parameter integer SLOTS = 8,
+    parameter integer SLOT_W = 3,
+    parameter integer PTR_W = 4,
+    parameter integer OCC_W = 9,
+    parameter integer FIFO_CNT_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                  pair_res_valid,
+    input wire                  adp_res_valid,
+    input wire                  pair_full,
+    input wire                  adp_full,
+    input wire                  pair_empty,
+    input wire                  adp_empty,
+    input wire [FIFO_CNT_W-1:0] pair_count,
+    input wire [FIFO_CNT_W-1:0] adp_count,
+    input wire                  start,
+    input wire                  rbuf_hd_valid,
+    input wire [           5:0] rbuf_hd_beats,
+    input wire                  act_rd_start,
+    input wire [           6:0] act_prs_k,
+    input wire                  prs_rp_valid,
+    input wire                  prs_rp_sop,
+    input wire                  prs_st_valid,
+    input wire [     PTR_W-1:0] start_ptr,
+    input wire [     PTR_W-1:0] rp_ptr,
+    input wire [     PTR_W-1:0] st_ptr,
+    input wire [     PTR_W-1:0] hdr_ptr,
+    input wire [     PTR_W-1:0] cmt_ptr,
+    input wire                  acc_alloc,
+    input wire                  acc_close,
+    input wire [    SLOT_W-1:0] acc_close_slot,
+    input wire                  lane_valid_s3,
+    input wire                  lane_sop_s3,
+    input wire                  flush_due,
+    input wire                  skid_valid,
+    input wire                  wb_hdr,
+    input wire [    SLOT_W-1:0] wb_slot,
+    input wire [    SLOT_W-1:0] acc_alloc_slot,
+    input wire                  to_skid,
+    input wire [           8:0] room_need,
+    input wire [          15:0] head_seq,
+    input wire [           6:0] acc_wptr,
+    input wire [           6:0] axw_wb_rptr,
+    input wire [     OCC_W-1:0] reserved,
+    input wire [           5:0] acc_open_rows,
+    input wire                  act_wb_we,
+    input wire [           5:0] act_wb_addr,
+    input wire                  hdr_wr_valid,
+    input wire                  hdr_wr_take,
+    input wire                  cmt_load,
+    input wire [     SLOTS-1:0] slot_body_done,
+    input wire [     SLOTS-1:0] slot_hdr_done,
+    input wire                  act_cmt_valid,
+    input wire                  ctx_cmt_ready,
+    input wire [          12:0] act_cmt_ctx,
+    input wire [           7:0] act_cmt_outcome,
+    input wire [           5:0] act_cmt_beats,
+    input wire [           5:0] act_cmt_row,
+    input wire                  act_cmt_inc_pass,
+    input wire                  act_cmt_inc_fail,
+    input wire                  act_cmt_inc_one_mm,
+    input wire                  act_cmt_inc_trim,
+    input wire [           9:0] act_cmt_q30,
+    input wire [           9:0] act_cmt_yield,
+    input wire                  act_cmt_ss_valid,
+    input wire [          47:0] act_cmt_ss_key,
+    input wire [          15:0] act_cmt_seq,
+    input wire                  act_err_valid,
+    input wire [           3:0] act_err_src,
+    input wire                  act_idle
+);
+
+  localparam integer WB_ROWS = 64;
+  localparam integer MIN_BEATS = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // result queues
+  a_pair_no_overflow :
+  assert property (!(pair_res_valid && pair_full && !start))
+  else $error("%m: decision queue overflow");
+
+  a_adp_no_overflow :
+  assert property (!(adp_res_valid && adp_full && !start))
+  else $error("%m: adapter result queue overflow");
+
+  a_start_has_results :
+  assert property (start |-> !pair_empty && !adp_empty && rbuf_hd_valid);
+
+  a_queues_in_step :
+  assert property (int'(pair_count) <= 16 && int'(adp_count) <= 16);
+
+  // read pass
+  a_start_pulse_follows :
+  assert property (start |=> act_rd_start);
+
+  logic [6:0] since_start;
+  logic [5:0] last_beats;
+  logic       started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start <= '0;
+      last_beats  <= '0;
+      started     <= 1'b0;
+    end else if (start) begin
+      since_start <= 7'd1;
+      last_beats  <= rbuf_hd_beats;
+      started     <= 1'b1;
+    end else if (since_start != '1) begin
+      since_start <= since_start + 1'b1;
+    end
+  end
+
+  a_start_spacing :
+  assert property (start && started |-> since_start >= 7'(last_beats))
+  else $error("%m: start %0d cycles after a %0d-beat record", since_start, last_beats);
+
+  a_start_min_gap :
+  assert property (start |=> !start [* MIN_BEATS - 1]);
+
+  a_prs_k_held :
+  assert property (!start |=> $stable(act_prs_k));
+
+  a_sop_for_started :
+  assert property (prs_rp_valid && prs_rp_sop |-> rp_ptr != start_ptr)
+  else $error("%m: read-pass beat of a record that was never started");
+
+  a_stats_for_started :
+  assert property (prs_st_valid |-> st_ptr != start_ptr)
+  else $error("%m: statistics for a record that was never started");
+
+  a_stats_after_sop :
+  assert property (prs_st_valid |-> st_ptr != rp_ptr || (prs_rp_valid && prs_rp_sop));
+
+  // slot pointers stay in order
+  a_slots_bounded :
+  assert property (PTR_W'(start_ptr - cmt_ptr) <= PTR_W'(SLOTS));
+
+  a_hdr_behind_start :
+  assert property (PTR_W'(hdr_ptr - cmt_ptr) <= PTR_W'(start_ptr - cmt_ptr));
+
+  a_rp_behind_start :
+  assert property (PTR_W'(rp_ptr - cmt_ptr) <= PTR_W'(start_ptr - cmt_ptr));
+
+  a_st_behind_rp :
+  assert property (PTR_W'(st_ptr - cmt_ptr) <= PTR_W'(rp_ptr - cmt_ptr));
+
+  a_cmt_behind_hdr :
+  assert property (cmt_load |-> cmt_ptr != hdr_ptr);
+
+  a_close_once :
+  assert property (acc_close |-> !slot_body_done[acc_close_slot]);
+
+  a_skid_drains :
+  assert property (skid_valid && !(lane_valid_s3 && !lane_sop_s3) && !flush_due |=> !skid_valid)
+  else $error("%m: skid row not written in an idle cycle");
+
+  // accumulator
+  a_no_body_during_flush :
+  assert property (flush_due |-> !(lane_valid_s3 && !lane_sop_s3))
+  else $error("%m: body beat arrived while a flush row was pending");
+
+  a_alloc_not_twice :
+  assert property (acc_alloc |=> !acc_alloc);
+
+  a_open_rows_bounded :
+  assert property (int'(acc_open_rows) <= 32);
+
+  // write buffer rows
+  a_rows_in_buffer :
+  assert property (int'(7'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
+  else $error("%m: write pointer ran past the released rows");
+
+  a_write_inside_window :
+  assert property (act_wb_we |-> {1'b0, 6'(act_wb_addr - axw_wb_rptr[5:0])} <
+      7'(acc_wptr - axw_wb_rptr))
+  else $error("%m: write to row %0d outside the allocated window", act_wb_addr);
+
+  a_reserved_fits :
+  assert property (int'(7'(acc_wptr - axw_wb_rptr)) + int'(reserved) - int'(acc_open_rows)
+      <= WB_ROWS);
+
+  // the header row is the last row written for its record
+  logic [SLOTS-1:0] header_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_written <= '0;
+    end else begin
+      if (act_wb_we && wb_hdr) header_written[wb_slot] <= 1'b1;
+      if (acc_alloc) header_written[acc_alloc_slot] <= 1'b0;
+    end
+  end
+
+  a_body_before_header :
+  assert property (act_wb_we && !wb_hdr |-> !header_written[wb_slot])
+  else $error("%m: body row of slot %0d written after its header", wb_slot);
+
+  a_one_header :
+  assert property (act_wb_we && wb_hdr |-> !header_written[wb_slot]);
+
+  a_header_slot_free :
+  assert property (hdr_wr_take |-> hdr_wr_valid);
+
+  a_header_row_held :
+  assert property (hdr_wr_valid && !hdr_wr_take |=> hdr_wr_valid);
+
+  // commit handshake
+  a_cmt_stable :
+  assert property (act_cmt_valid && !ctx_cmt_ready |=> act_cmt_valid && $stable(
+      {
+        act_cmt_ctx,
+        act_cmt_outcome,
+        act_cmt_beats,
+        act_cmt_row,
+        act_cmt_inc_pass,
+        act_cmt_inc_fail,
+        act_cmt_inc_one_mm,
+        act_cmt_inc_trim,
+        act_cmt_q30,
+        act_cmt_yield,
+        act_cmt_ss_valid,
+        act_cmt_ss_key,
+        act_cmt_seq
+      }
+  ))
+  else $error("%m: commit request changed while not accepted");
+
+  a_cmt_one_count :
+  assert property (act_cmt_valid |-> act_cmt_inc_pass != act_cmt_inc_fail);
+
+  a_cmt_needs_header :
+  assert property (cmt_load |-> slot_hdr_done[cmt_ptr[SLOT_W-1:0]]);
+
+  a_cmt_beats_range :
+  assert property (act_cmt_valid |-> act_cmt_beats >= 6'd1 && act_cmt_beats <= 6'd32);
+
+  a_cmt_quarantine_ctx :
+  assert property (act_cmt_valid && act_cmt_outcome[1:0] == 2'd3 |->
+      act_cmt_outcome[7] && !act_cmt_ss_valid && act_cmt_inc_pass);
+
+  a_cmt_dropped_adds_nothing :
+  assert property (act_cmt_valid && act_cmt_outcome[1:0] == 2'd2 |->
+      act_cmt_q30 == 10'd0 && act_cmt_yield == 10'd0 && act_cmt_inc_fail);
+
+  a_cmt_q30_within_yield :
+  assert property (act_cmt_valid |-> act_cmt_q30 <= act_cmt_yield);
+
+  // one commit per started record, in start order
+  logic [15:0] seq_queue[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_queue.delete();
+    end else begin
+      if (act_cmt_valid && ctx_cmt_ready) begin
+        a_cmt_order :
+        assert (seq_queue.size() > 0 && seq_queue[0] == act_cmt_seq)
+        else $error("%m: commit of sequence %0h out of start order", act_cmt_seq);
+        if (seq_queue.size() > 0) void'(seq_queue.pop_front());
+      end
+      if (start) seq_queue.push_back(head_seq);
+    end
+  end
+
+  // errors and status
+  a_err_source :
+  assert property (act_err_valid |-> act_err_src == 4'd6);
+
+  a_idle_means_empty :
+  assert property (act_idle |-> !act_cmt_valid && start_ptr == cmt_ptr && !act_wb_we);
+
+  c_slots_full :
+  cover property (PTR_W'(start_ptr - cmt_ptr) == PTR_W'(SLOTS));
+  c_cmt_backpressure :
+  cover property (act_cmt_valid && !ctx_cmt_ready);
+  c_header_waits :
+  cover property (hdr_wr_valid && !hdr_wr_take);
+  c_header_first :
+  cover property (hdr_wr_take && to_skid);
+  c_flush_with_alloc :
+  cover property (flush_due && acc_alloc);
+  c_room_stall :
+  cover property (rbuf_hd_valid && !pair_empty && !adp_empty && int'(room_need) > WB_ROWS);
+  c_queue_full :
+  cover property (pair_full);
+
+endmodule
+
+bind mdk_act mdk_act_sva #(
+    .SLOTS     (SLOTS),
+    .SLOT_W    (SLOT_W),
+    .PTR_W     (PTR_W),
+    .OCC_W     (OCC_W),
+    .FIFO_CNT_W(FIFO_CNT_W)
+) u_mdk_act_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pair_res_valid    (pair_res_valid),
+    .adp_res_valid     (adp_res_valid),
+    .pair_full         (pair_full),
+    .adp_full          (adp_full),
+    .pair_empty        (pair_empty),
+    .adp_empty         (adp_empty),
+    .pair_count        (pair_count),
+    .adp_count         (adp_count),
+    .start             (start),
+    .rbuf_hd_valid     (rbuf_hd_valid),
+    .rbuf_hd_beats     (rbuf_hd_beats),
+    .act_rd_start      (act_rd_start),
+    .act_prs_k         (act_prs_k),
+    .prs_rp_valid      (prs_rp_valid),
+    .prs_rp_sop        (prs_rp_sop),
+    .prs_st_valid      (prs_st_valid),
+    .start_ptr         (start_ptr),
+    .rp_ptr            (rp_ptr),
+    .st_ptr            (st_ptr),
+    .hdr_ptr           (hdr_ptr),
+    .cmt_ptr           (cmt_ptr),
+    .acc_alloc         (acc_alloc),
+    .acc_close         (acc_close),
+    .acc_close_slot    (acc_close_slot),
+    .lane_valid_s3     (lane_valid_s3),
+    .lane_sop_s3       (lane_sop_s3),
+    .flush_due         (u_acc.flush_due),
+    .skid_valid        (u_acc.skid_valid),
+    .wb_hdr            (wb_hdr),
+    .wb_slot           (wb_slot),
+    .acc_alloc_slot    (acc_alloc_slot),
+    .to_skid           (u_acc.to_skid),
+    .room_need         (room_need),
+    .head_seq          (head_seq),
+    .acc_wptr          (acc_wptr),
+    .axw_wb_rptr       (axw_wb_rptr),
+    .reserved          (reserved),
+    .acc_open_rows     (acc_open_rows),
+    .act_wb_we         (act_wb_we),
+    .act_wb_addr       (act_wb_addr),
+    .hdr_wr_valid      (hdr_wr_valid),
+    .hdr_wr_take       (hdr_wr_take),
+    .cmt_load          (cmt_load),
+    .slot_body_done    (slot_body_done),
+    .slot_hdr_done     (slot_hdr_done),
+    .act_cmt_valid     (act_cmt_valid),
+    .ctx_cmt_ready     (ctx_cmt_ready),
+    .act_cmt_ctx       (act_cmt_ctx),
+    .act_cmt_outcome   (act_cmt_outcome),
+    .act_cmt_beats     (act_cmt_beats),
+    .act_cmt_row       (act_cmt_row),
+    .act_cmt_inc_pass  (act_cmt_inc_pass),
+    .act_cmt_inc_fail  (act_cmt_inc_fail),
+    .act_cmt_inc_one_mm(act_cmt_inc_one_mm),
+    .act_cmt_inc_trim  (act_cmt_inc_trim),
+    .act_cmt_q30       (act_cmt_q30),
+    .act_cmt_yield     (act_cmt_yield),
+    .act_cmt_ss_valid  (act_cmt_ss_valid),
+    .act_cmt_ss_key    (act_cmt_ss_key),
+    .act_cmt_seq       (act_cmt_seq),
+    .act_err_valid     (act_err_valid),
+    .act_err_src       (act_err_src),
+    .act_idle          (act_idle)
+);

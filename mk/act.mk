@@ -1,0 +1,23 @@
+# rewrite unit test
+
+UNIT_TESTS += test-act
+
+MDK_ACT_SEED ?= 1
+MDK_ACT_DIR = $(MDK_BUILD_DIR)/act
+MDK_ACT_RTL = rtl/lib/mdk_fifo.v $(wildcard rtl/mdk_act_*.v) rtl/mdk_act.v
+MDK_ACT_DV = dv/sva/mdk_fifo_sva.sv dv/sva/mdk_act_sva.sv dv/unit/act/tb_mdk_act.sv
+MDK_ACT_SIM = $(MDK_ACT_DIR)/Vtb_mdk_act +verilator+rand+reset+2 \
+	+verilator+seed+$(MDK_ACT_SEED) +data=$(MDK_ACT_DIR)/data
+
+# The second run returns the parser statistics after the next record has started.
+.PHONY: test-act
+
+test-act:
+	mkdir -p $(MDK_ACT_DIR)
+	python3 dv/unit/act/act_model.py --seed $(MDK_ACT_SEED) --out $(MDK_ACT_DIR)/data
+	$(VERILATOR) $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include -Mdir $(MDK_ACT_DIR) \
+		--top-module tb_mdk_act $(MDK_ACT_RTL) $(MDK_ACT_DV) > $(MDK_ACT_DIR)/build.log 2>&1
+	$(MDK_ACT_SIM) +rp_lat=3 +st_lat=2 | tee $(MDK_ACT_DIR)/fast.log
+	grep -q "TEST PASSED" $(MDK_ACT_DIR)/fast.log
+	$(MDK_ACT_SIM) +rp_lat=2 +st_lat=14 | tee $(MDK_ACT_DIR)/slow.log
+	grep -q "TEST PASSED" $(MDK_ACT_DIR)/slow.log

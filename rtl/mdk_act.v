@@ -1,0 +1,725 @@
+module mdk_act (
+    clk,
+    rst_n,
+    csr_rs_count,
+    csr_rs_type,
+    csr_rs_len,
+    csr_prof_k,
+    csr_prof_qmean,
+    csr_prof_nocall,
+    csr_prof_minlen,
+    csr_prof_mask,
+    csr_prof_action,
+    pair_res_valid,
+    pair_res_ctx,
+    pair_res_profile,
+    pair_res_route,
+    pair_res_one_mm,
+    pair_res_perr,
+    pair_res_seq,
+    pair_res_key,
+    adp_res_valid,
+    adp_res_len,
+    adp_res_trimmed,
+    adp_res_perr,
+    rbuf_hd_valid,
+    rbuf_hd_beats,
+    act_rd_start,
+    act_prs_k,
+    prs_rp_valid,
+    prs_rp_data,
+    prs_rp_sop,
+    prs_rp_eop,
+    prs_rp_tag,
+    prs_rp_pos,
+    prs_st_valid,
+    prs_st_qsum,
+    prs_st_nocall,
+    prs_st_umi,
+    prs_st_perr,
+    act_wb_we,
+    act_wb_addr,
+    act_wb_data,
+    axw_wb_rptr,
+    act_cmt_valid,
+    ctx_cmt_ready,
+    act_cmt_ctx,
+    act_cmt_outcome,
+    act_cmt_beats,
+    act_cmt_row,
+    act_cmt_inc_pass,
+    act_cmt_inc_fail,
+    act_cmt_inc_one_mm,
+    act_cmt_inc_trim,
+    act_cmt_q30,
+    act_cmt_yield,
+    act_cmt_ss_valid,
+    act_cmt_ss_key,
+    act_cmt_seq,
+    act_err_valid,
+    act_err_src,
+    act_err_index,
+    act_err_seq,
+    act_idle
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+
+  localparam integer RS_COUNT_W = MDK_SEG_IDX_W + 1;
+  localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
+  localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
+  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
+  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
+  localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
+  localparam integer OUTB_W = 8;
+  localparam integer READS = 2;
+  localparam integer NEED_W = MDK_QUAL_W + MDK_K_W;
+  localparam integer COUNT_W = 6;
+  localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
+  localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
+  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + MDK_SEQ_W + HALVES_W;
+  localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
+  localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
+
+  // Eight records may sit between start and commit. That covers the
+  // start-to-commit latency of back-to-back 4-beat records.
+  localparam integer SLOTS = 8;
+  localparam integer SLOT_W = 3;
+  localparam integer PTR_W = SLOT_W + 1;
+  localparam integer OCC_W = 9;
+  localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
+  localparam [PTR_W-1:0] SLOTS_FULL = SLOTS[PTR_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // configuration
+  input wire [RS_COUNT_W-1:0] csr_rs_count;
+  input wire [RS_TYPE_W-1:0] csr_rs_type;
+  input wire [RS_LEN_W-1:0] csr_rs_len;
+  input wire [MDK_PROFILES*MDK_K_W-1:0] csr_prof_k;
+  input wire [MDK_PROFILES*MDK_QUAL_W-1:0] csr_prof_qmean;
+  input wire [MDK_PROFILES*MDK_NOCALL_W-1:0] csr_prof_nocall;
+  input wire [MDK_PROFILES*MDK_POS_W-1:0] csr_prof_minlen;
+  input wire [MDK_PROFILES-1:0] csr_prof_mask;
+  input wire [MDK_PROFILES*MDK_ACTION_W-1:0] csr_prof_action;
+
+  // decisions
+  input wire pair_res_valid;
+  input wire [MDK_CTX_W-1:0] pair_res_ctx;
+  input wire [MDK_PROFILE_W-1:0] pair_res_profile;
+  input wire [MDK_ROUTE_W-1:0] pair_res_route;
+  input wire pair_res_one_mm;
+  input wire pair_res_perr;
+  input wire [MDK_SEQ_W-1:0] pair_res_seq;
+  input wire [HALVES_W-1:0] pair_res_key;
+
+  // adapter results
+  input wire adp_res_valid;
+  input wire [READS*MDK_POS_W-1:0] adp_res_len;
+  input wire [READS-1:0] adp_res_trimmed;
+  input wire adp_res_perr;
+
+  // read pass
+  input wire rbuf_hd_valid;
+  input wire [MDK_BEATS_W-1:0] rbuf_hd_beats;
+  output reg act_rd_start;
+  output reg [MDK_K_W-1:0] act_prs_k;
+  input wire prs_rp_valid;
+  input wire [MDK_BEAT_W-1:0] prs_rp_data;
+  input wire prs_rp_sop;
+  input wire prs_rp_eop;
+  input wire [TAGS_W-1:0] prs_rp_tag;
+  input wire [POSS_W-1:0] prs_rp_pos;
+  input wire prs_st_valid;
+  input wire [READS*MDK_QSUM_W-1:0] prs_st_qsum;
+  input wire [READS*MDK_NOCALL_W-1:0] prs_st_nocall;
+  input wire [UMI_W-1:0] prs_st_umi;
+  input wire prs_st_perr;
+
+  // write buffer
+  output wire act_wb_we;
+  output wire [MDK_WB_ROW_W-1:0] act_wb_addr;
+  output wire [MDK_BEAT_W-1:0] act_wb_data;
+  input wire [MDK_WB_ROW_W:0] axw_wb_rptr;
+
+  // commit request
+  output wire act_cmt_valid;
+  input wire ctx_cmt_ready;
+  output wire [MDK_CTX_W-1:0] act_cmt_ctx;
+  output wire [OUTB_W-1:0] act_cmt_outcome;
+  output wire [MDK_BEATS_W-1:0] act_cmt_beats;
+  output wire [MDK_WB_ROW_W-1:0] act_cmt_row;
+  output wire act_cmt_inc_pass;
+  output wire act_cmt_inc_fail;
+  output wire act_cmt_inc_one_mm;
+  output wire act_cmt_inc_trim;
+  output wire [MDK_POS_W-1:0] act_cmt_q30;
+  output wire [MDK_POS_W-1:0] act_cmt_yield;
+  output wire act_cmt_ss_valid;
+  output wire [HALVES_W-1:0] act_cmt_ss_key;
+  output wire [MDK_SEQ_W-1:0] act_cmt_seq;
+
+  // error report and status
+  output reg act_err_valid;
+  output wire [MDK_ERR_SRC_W-1:0] act_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] act_err_index;
+  output reg [MDK_SEQ_W-1:0] act_err_seq;
+  output wire act_idle;
+
+  // template reads of the read structure
+  reg     [    READS-1:0] cfg_present;
+  reg     [MDK_POS_W-1:0] cfg_len0;
+  reg     [MDK_POS_W-1:0] cfg_len1;
+  reg     [    READS-1:0] rs_present;
+  reg     [MDK_POS_W-1:0] rs_len0;
+  reg     [MDK_POS_W-1:0] rs_len1;
+  integer                 seg;
+
+  always @* begin
+    rs_present = {READS{1'b0}};
+    rs_len0    = {MDK_POS_W{1'b0}};
+    rs_len1    = {MDK_POS_W{1'b0}};
+    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
+      if (seg < csr_rs_count &&
+          csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE) begin
+        if (!rs_present[0]) begin
+          rs_present[0] = 1'b1;
+          rs_len0       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+        end else if (!rs_present[1]) begin
+          rs_present[1] = 1'b1;
+          rs_len1       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_present <= {READS{1'b0}};
+      cfg_len0    <= {MDK_POS_W{1'b0}};
+      cfg_len1    <= {MDK_POS_W{1'b0}};
+    end else begin
+      cfg_present <= rs_present;
+      cfg_len0    <= rs_len0;
+      cfg_len1    <= rs_len1;
+    end
+  end
+
+  // result queues
+  wire                  start;
+  wire                  pair_empty;
+  wire [    PAIR_W-1:0] pair_head;
+  wire                  adp_empty;
+  wire [     ADP_W-1:0] adp_head;
+
+  // The queue levels are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  pair_full;
+  wire [FIFO_CNT_W-1:0] pair_count;
+  wire                  adp_full;
+  wire [FIFO_CNT_W-1:0] adp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [    PAIR_W-1:0] pair_word;
+
+  assign pair_word = {
+    pair_res_ctx,
+    pair_res_profile,
+    pair_res_route,
+    pair_res_one_mm,
+    pair_res_perr,
+    pair_res_seq,
+    pair_res_key
+  };
+
+  mdk_fifo #(
+      .WIDTH(PAIR_W),
+      .DEPTH(MDK_INFLIGHT),
+      .CNT_W(FIFO_CNT_W)
+  ) u_pair_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(pair_res_valid),
+      .fifo_wdata(pair_word),
+      .fifo_full(pair_full),
+      .fifo_pop(start),
+      .fifo_rdata(pair_head),
+      .fifo_empty(pair_empty),
+      .fifo_count(pair_count)
+  );
+
+  mdk_fifo #(
+      .WIDTH(ADP_W),
+      .DEPTH(MDK_INFLIGHT),
+      .CNT_W(FIFO_CNT_W)
+  ) u_adp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (adp_res_valid),
+      .fifo_wdata({adp_res_len, adp_res_trimmed, adp_res_perr}),
+      .fifo_full (adp_full),
+      .fifo_pop  (start),
+      .fifo_rdata(adp_head),
+      .fifo_empty(adp_empty),
+      .fifo_count(adp_count)
+  );
+
+  wire [      MDK_CTX_W-1:0] head_ctx;
+  wire [  MDK_PROFILE_W-1:0] head_profile;
+  wire [    MDK_ROUTE_W-1:0] head_route;
+  wire                       head_one_mm;
+  wire                       head_pair_perr;
+  wire [      MDK_SEQ_W-1:0] head_seq;
+  wire [       HALVES_W-1:0] head_key;
+  wire [READS*MDK_POS_W-1:0] head_len;
+  wire [          READS-1:0] head_trimmed;
+  wire                       head_adp_perr;
+
+  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr, head_seq, head_key} =
+      pair_head;
+  assign {head_len, head_trimmed, head_adp_perr} = adp_head;
+
+  // profile of the head record
+  wire [     MDK_K_W-1:0] head_k;
+  wire [  MDK_QUAL_W-1:0] head_qmean;
+  wire [MDK_NOCALL_W-1:0] head_nocall_max;
+  wire [   MDK_POS_W-1:0] head_minlen;
+  wire                    head_mask;
+  wire [MDK_ACTION_W-1:0] head_action;
+  wire                    head_quar;
+  wire [   MDK_POS_W-1:0] head_trim0;
+  wire [   MDK_POS_W-1:0] head_trim1;
+  wire                    head_trimmed_any;
+
+  assign head_k = csr_prof_k[head_profile*MDK_K_W+:MDK_K_W];
+  assign head_qmean = csr_prof_qmean[head_profile*MDK_QUAL_W+:MDK_QUAL_W];
+  assign head_nocall_max = csr_prof_nocall[head_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
+  assign head_minlen = csr_prof_minlen[head_profile*MDK_POS_W+:MDK_POS_W];
+  assign head_mask = csr_prof_mask[head_profile];
+  assign head_action = csr_prof_action[head_profile*MDK_ACTION_W+:MDK_ACTION_W];
+
+  // A record quarantined at start keeps every base.
+  assign head_quar = head_pair_perr || head_adp_perr;
+  assign head_trim0 = !cfg_present[0] ? {MDK_POS_W{1'b0}} :
+      head_quar ? cfg_len0 : head_len[0+:MDK_POS_W];
+  assign head_trim1 = !cfg_present[1] ? {MDK_POS_W{1'b0}} :
+      head_quar ? cfg_len1 : head_len[MDK_POS_W+:MDK_POS_W];
+  assign head_trimmed_any = !head_quar && |(head_trimmed & cfg_present);
+
+  // slot pointers
+  reg  [PTR_W-1:0] start_ptr;
+  reg  [PTR_W-1:0] rp_ptr;
+  reg  [PTR_W-1:0] st_ptr;
+  reg  [PTR_W-1:0] hdr_ptr;
+  reg  [PTR_W-1:0] cmt_ptr;
+  wire [PTR_W-1:0] slots_used;
+
+  assign slots_used = start_ptr - cmt_ptr;
+
+  // start
+  reg  [MDK_BEATS_W-1:0] rd_left;
+  reg  [      OCC_W-1:0] occupied;
+  reg  [      OCC_W-1:0] reserved;
+  wire [      OCC_W-1:0] room_need;
+
+  assign room_need = occupied + {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats};
+  assign start = !pair_empty && !adp_empty && rbuf_hd_valid &&
+      (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) && (room_need <= WB_ROWS);
+
+  // accumulator interface
+  wire                          acc_alloc;
+  wire [            SLOT_W-1:0] acc_alloc_slot;
+  wire [      MDK_WB_ROW_W-1:0] acc_alloc_row;
+  wire                          acc_close;
+  wire [            SLOT_W-1:0] acc_close_slot;
+  wire [         MDK_POS_W-1:0] acc_close_bytes;
+  wire [         MDK_POS_W-1:0] acc_close_yield;
+  wire [         MDK_POS_W-1:0] acc_close_q30;
+  wire [        MDK_WB_ROW_W:0] acc_wptr;
+  wire [           COUNT_W-1:0] acc_open_rows;
+  wire [            SLOT_W-1:0] wb_slot;
+  wire                          wb_hdr;
+  wire                          wb_bad;
+
+  // slot storage
+  reg  [         MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
+  reg  [     MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
+  reg  [       MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
+  reg                           ring_one_mm     [0:SLOTS-1];
+  reg  [         MDK_SEQ_W-1:0] ring_seq        [0:SLOTS-1];
+  reg  [          HALVES_W-1:0] ring_key        [0:SLOTS-1];
+  reg                           ring_quar       [0:SLOTS-1];
+  reg  [         MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
+  reg  [         MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
+  reg                           ring_trimmed    [0:SLOTS-1];
+  reg                           ring_mask       [0:SLOTS-1];
+  reg  [      MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
+  reg  [      MDK_NOCALL_W-1:0] ring_nocall_max [0:SLOTS-1];
+  reg  [         MDK_POS_W-1:0] ring_minlen     [0:SLOTS-1];
+  reg  [       MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
+  reg  [      READS*NEED_W-1:0] ring_qual_need  [0:SLOTS-1];
+  reg  [            COPY_W-1:0] ring_lanes      [0:SLOTS-1];
+  reg  [      MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
+  reg  [         MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
+  reg  [         MDK_POS_W-1:0] ring_yield      [0:SLOTS-1];
+  reg  [         MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
+  reg  [  READS*MDK_QSUM_W-1:0] ring_qsum       [0:SLOTS-1];
+  reg  [READS*MDK_NOCALL_W-1:0] ring_nocall     [0:SLOTS-1];
+  reg  [             UMI_W-1:0] ring_umi        [0:SLOTS-1];
+  reg                           ring_st_perr    [0:SLOTS-1];
+  reg  [            OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
+  reg  [         MDK_CTX_W-1:0] ring_ctx_pre    [0:SLOTS-1];
+
+  reg  [             SLOTS-1:0] slot_body_done;
+  reg  [             SLOTS-1:0] slot_st_done;
+  reg  [             SLOTS-1:0] slot_hdr_done;
+  reg  [             SLOTS-1:0] slot_out_perr;
+
+  wire [            SLOT_W-1:0] start_slot;
+  wire [            SLOT_W-1:0] rp_slot;
+  wire [            SLOT_W-1:0] st_slot;
+  wire [            SLOT_W-1:0] hdr_slot;
+  wire [            SLOT_W-1:0] cmt_slot;
+  wire                          rp_take;
+  wire                          hdr_load;
+  wire                          pre_we;
+  wire [            SLOT_W-1:0] pre_slot;
+  wire [            OUTB_W-1:0] pre_outcome;
+  wire [         MDK_CTX_W-1:0] pre_ctx;
+  wire                          cmt_load;
+
+  assign start_slot = start_ptr[SLOT_W-1:0];
+  assign rp_slot = rp_ptr[SLOT_W-1:0];
+  assign st_slot = st_ptr[SLOT_W-1:0];
+  assign hdr_slot = hdr_ptr[SLOT_W-1:0];
+  assign cmt_slot = cmt_ptr[SLOT_W-1:0];
+  assign rp_take = prs_rp_valid && prs_rp_sop;
+
+  // profile thresholds, one cycle after start
+  reg                   need_valid;
+  reg  [    SLOT_W-1:0] need_slot;
+  reg  [   MDK_K_W-1:0] need_k;
+  reg  [MDK_QUAL_W-1:0] need_qmean;
+  wire [    NEED_W-1:0] need_k_wide;
+  wire [    NEED_W-1:0] need_k0;
+  wire [    NEED_W-1:0] need_k1;
+  wire [    NEED_W-1:0] need_qmean_wide;
+
+  assign need_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, need_k};
+  assign need_k0 = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, need_k} < cfg_len0) ? need_k_wide :
+      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]};
+  assign need_k1 = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, need_k} < cfg_len1) ? need_k_wide :
+      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]};
+  assign need_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, need_qmean};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_valid <= 1'b0;
+    end else begin
+      need_valid <= start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      need_slot  <= start_slot;
+      need_k     <= head_k;
+      need_qmean <= head_qmean;
+    end
+  end
+
+  // record fields
+  always @(posedge clk) begin
+    if (start) begin
+      ring_ctx[start_slot]        <= head_ctx;
+      ring_profile[start_slot]    <= head_profile;
+      ring_route[start_slot]      <= head_route;
+      ring_one_mm[start_slot]     <= head_one_mm;
+      ring_seq[start_slot]        <= head_seq;
+      ring_key[start_slot]        <= head_key;
+      ring_quar[start_slot]       <= head_quar;
+      ring_trim0[start_slot]      <= head_trim0;
+      ring_trim1[start_slot]      <= head_trim1;
+      ring_trimmed[start_slot]    <= head_trimmed_any;
+      ring_mask[start_slot]       <= head_mask;
+      ring_action[start_slot]     <= head_action;
+      ring_nocall_max[start_slot] <= head_nocall_max;
+      ring_minlen[start_slot]     <= head_minlen;
+      ring_beats[start_slot]      <= rbuf_hd_beats;
+    end
+
+    if (need_valid) begin
+      ring_qual_need[need_slot] <= {need_qmean_wide * need_k1, need_qmean_wide * need_k0};
+    end
+
+    // read identifier and the two leading bytes of the input header
+    if (rp_take) begin
+      ring_lanes[rp_slot] <= {
+        prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
+        prs_rp_data[0+:2*MDK_LANE_W]
+      };
+    end
+
+    if (acc_alloc) ring_row[acc_alloc_slot] <= acc_alloc_row;
+
+    if (acc_close) begin
+      ring_bytes[acc_close_slot] <= acc_close_bytes;
+      ring_yield[acc_close_slot] <= acc_close_yield;
+      ring_q30[acc_close_slot]   <= acc_close_q30;
+    end
+
+    if (prs_st_valid) begin
+      ring_qsum[st_slot]    <= prs_st_qsum;
+      ring_nocall[st_slot]  <= prs_st_nocall;
+      ring_umi[st_slot]     <= prs_st_umi;
+      ring_st_perr[st_slot] <= prs_st_perr;
+    end
+
+    if (pre_we) begin
+      ring_outcome[pre_slot] <= pre_outcome;
+      ring_ctx_pre[pre_slot] <= pre_ctx;
+    end
+  end
+
+  // slot progress
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_body_done <= {SLOTS{1'b0}};
+      slot_st_done   <= {SLOTS{1'b0}};
+      slot_hdr_done  <= {SLOTS{1'b0}};
+      slot_out_perr  <= {SLOTS{1'b0}};
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (cmt_load && cmt_slot == slot[SLOT_W-1:0]) begin
+          slot_body_done[slot] <= 1'b0;
+          slot_st_done[slot]   <= 1'b0;
+          slot_hdr_done[slot]  <= 1'b0;
+          slot_out_perr[slot]  <= 1'b0;
+        end else begin
+          if (acc_close && acc_close_slot == slot[SLOT_W-1:0]) slot_body_done[slot] <= 1'b1;
+          if (prs_st_valid && st_slot == slot[SLOT_W-1:0]) slot_st_done[slot] <= 1'b1;
+          if (act_wb_we && wb_hdr && wb_slot == slot[SLOT_W-1:0]) slot_hdr_done[slot] <= 1'b1;
+          if (wb_bad && wb_slot == slot[SLOT_W-1:0]) slot_out_perr[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // pointers, read pass spacing and write-buffer room
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ptr    <= {PTR_W{1'b0}};
+      rp_ptr       <= {PTR_W{1'b0}};
+      st_ptr       <= {PTR_W{1'b0}};
+      hdr_ptr      <= {PTR_W{1'b0}};
+      cmt_ptr      <= {PTR_W{1'b0}};
+      act_rd_start <= 1'b0;
+      act_prs_k    <= {MDK_K_W{1'b0}};
+      rd_left      <= {MDK_BEATS_W{1'b0}};
+      reserved     <= {OCC_W{1'b0}};
+      occupied     <= {OCC_W{1'b0}};
+    end else begin
+      if (start) start_ptr <= start_ptr + 1'b1;
+      if (rp_take) rp_ptr <= rp_ptr + 1'b1;
+      if (prs_st_valid) st_ptr <= st_ptr + 1'b1;
+      if (hdr_load) hdr_ptr <= hdr_ptr + 1'b1;
+      if (cmt_load) cmt_ptr <= cmt_ptr + 1'b1;
+
+      act_rd_start <= start;
+      if (start) act_prs_k <= head_k;
+
+      // The next record may start in the cycle its predecessor's last row is read.
+      if (start) rd_left <= rbuf_hd_beats - 1'b1;
+      else if (rd_left != {MDK_BEATS_W{1'b0}}) rd_left <= rd_left - 1'b1;
+
+      reserved <= reserved + (start ? {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats} :
+          {OCC_W{1'b0}}) - (acc_close ? {{(OCC_W - MDK_BEATS_W) {1'b0}},
+          ring_beats[acc_close_slot]} : {OCC_W{1'b0}});
+
+      // The room figure lags by a cycle, which is safe because starts are at
+      // least four cycles apart and every other change only frees rows.
+      occupied <= {{(OCC_W - MDK_WB_ROW_W - 1) {1'b0}}, acc_wptr - axw_wb_rptr} + reserved -
+          {{(OCC_W - COUNT_W) {1'b0}}, acc_open_rows};
+    end
+  end
+
+  // lane pipeline
+  wire                  lane_valid_s3;
+  wire                  lane_sop_s3;
+  wire                  lane_eop_s3;
+  wire [MDK_BEAT_W-1:0] lane_comp_s3;
+  wire [   COUNT_W-1:0] lane_kept_s3;
+  wire [   COUNT_W-1:0] lane_yield_s3;
+  wire [   COUNT_W-1:0] lane_q30_s3;
+
+  mdk_act_lane u_lane (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .prs_rp_valid(prs_rp_valid),
+      .prs_rp_data (prs_rp_data),
+      .prs_rp_sop  (prs_rp_sop),
+      .prs_rp_eop  (prs_rp_eop),
+      .prs_rp_tag  (prs_rp_tag),
+      .prs_rp_pos  (prs_rp_pos),
+      .act_rp_trim0(ring_trim0[rp_slot]),
+      .act_rp_trim1(ring_trim1[rp_slot]),
+      .act_rp_mask (ring_mask[rp_slot]),
+      .act_valid_s3(lane_valid_s3),
+      .act_sop_s3  (lane_sop_s3),
+      .act_eop_s3  (lane_eop_s3),
+      .act_comp_s3 (lane_comp_s3),
+      .act_kept_s3 (lane_kept_s3),
+      .act_yield_s3(lane_yield_s3),
+      .act_q30_s3  (lane_q30_s3)
+  );
+
+  // header builder
+  wire                    hdr_wr_valid;
+  wire [MDK_WB_ROW_W-1:0] hdr_wr_addr;
+  wire [  MDK_BEAT_W-1:0] hdr_wr_data;
+  wire [      SLOT_W-1:0] hdr_wr_slot;
+  wire                    hdr_wr_take;
+  wire                    hdr_ready;
+
+  assign hdr_ready = (hdr_ptr != start_ptr) && slot_body_done[hdr_slot] && slot_st_done[hdr_slot];
+
+  mdk_act_hdr #(
+      .SLOT_W(SLOT_W)
+  ) u_hdr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_present       (cfg_present),
+      .act_hdr_ready     (hdr_ready),
+      .act_hdr_slot      (hdr_slot),
+      .act_hdr_quar      (ring_quar[hdr_slot]),
+      .act_hdr_st_perr   (ring_st_perr[hdr_slot]),
+      .act_hdr_trimmed   (ring_trimmed[hdr_slot]),
+      .act_hdr_one_mm    (ring_one_mm[hdr_slot]),
+      .act_hdr_route     (ring_route[hdr_slot]),
+      .act_hdr_ctx       (ring_ctx[hdr_slot]),
+      .act_hdr_profile   (ring_profile[hdr_slot]),
+      .act_hdr_action    (ring_action[hdr_slot]),
+      .act_hdr_nocall_max(ring_nocall_max[hdr_slot]),
+      .act_hdr_minlen    (ring_minlen[hdr_slot]),
+      .act_hdr_trim      ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
+      .act_hdr_qual_need (ring_qual_need[hdr_slot]),
+      .act_hdr_qsum      (ring_qsum[hdr_slot]),
+      .act_hdr_nocall    (ring_nocall[hdr_slot]),
+      .act_hdr_bytes     (ring_bytes[hdr_slot]),
+      .act_hdr_row       (ring_row[hdr_slot]),
+      .act_hdr_lanes     (ring_lanes[hdr_slot]),
+      .act_hdr_umi       (ring_umi[hdr_slot]),
+      .act_hdr_load      (hdr_load),
+      .act_hdr_wr_valid  (hdr_wr_valid),
+      .act_hdr_wr_addr   (hdr_wr_addr),
+      .act_hdr_wr_data   (hdr_wr_data),
+      .act_hdr_wr_slot   (hdr_wr_slot),
+      .act_hdr_wr_take   (hdr_wr_take),
+      .act_pre_we        (pre_we),
+      .act_pre_slot      (pre_slot),
+      .act_pre_outcome   (pre_outcome),
+      .act_pre_ctx       (pre_ctx)
+  );
+
+  // accumulator and write port
+  mdk_act_acc #(
+      .SLOT_W(SLOT_W)
+  ) u_acc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .act_valid_s3    (lane_valid_s3),
+      .act_sop_s3      (lane_sop_s3),
+      .act_eop_s3      (lane_eop_s3),
+      .act_comp_s3     (lane_comp_s3),
+      .act_kept_s3     (lane_kept_s3),
+      .act_yield_s3    (lane_yield_s3),
+      .act_q30_s3      (lane_q30_s3),
+      .act_hdr_wr_valid(hdr_wr_valid),
+      .act_hdr_wr_addr (hdr_wr_addr),
+      .act_hdr_wr_data (hdr_wr_data),
+      .act_hdr_wr_slot (hdr_wr_slot),
+      .act_hdr_wr_take (hdr_wr_take),
+      .act_alloc       (acc_alloc),
+      .act_alloc_slot  (acc_alloc_slot),
+      .act_alloc_row   (acc_alloc_row),
+      .act_close       (acc_close),
+      .act_close_slot  (acc_close_slot),
+      .act_close_bytes (acc_close_bytes),
+      .act_close_yield (acc_close_yield),
+      .act_close_q30   (acc_close_q30),
+      .act_wptr        (acc_wptr),
+      .act_open_rows   (acc_open_rows),
+      .act_wb_we       (act_wb_we),
+      .act_wb_addr     (act_wb_addr),
+      .act_wb_data     (act_wb_data),
+      .act_wb_slot     (wb_slot),
+      .act_wb_hdr      (wb_hdr),
+      .act_wb_bad      (wb_bad)
+  );
+
+  // output parity errors
+  assign act_err_src = MDK_ERR_ACT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_err_valid <= 1'b0;
+    end else begin
+      act_err_valid <= wb_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_bad) begin
+      act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
+      act_err_seq   <= ring_seq[wb_slot];
+    end
+  end
+
+  // commit request
+  wire cmt_ready;
+
+  assign cmt_ready = (cmt_ptr != start_ptr) && slot_hdr_done[cmt_slot];
+
+  mdk_act_cmt u_cmt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .act_cmt_ready     (cmt_ready),
+      .act_cmt_pre       (ring_outcome[cmt_slot]),
+      .act_cmt_ctx_pre   (ring_ctx_pre[cmt_slot]),
+      .act_cmt_route_in  (ring_route[cmt_slot]),
+      .act_cmt_out_perr  (slot_out_perr[cmt_slot]),
+      .act_cmt_bytes     (ring_bytes[cmt_slot]),
+      .act_cmt_row_in    (ring_row[cmt_slot]),
+      .act_cmt_q30_in    (ring_q30[cmt_slot]),
+      .act_cmt_yield_in  (ring_yield[cmt_slot]),
+      .act_cmt_key       (ring_key[cmt_slot]),
+      .act_cmt_seq_in    (ring_seq[cmt_slot]),
+      .act_cmt_load      (cmt_load),
+      .act_cmt_valid     (act_cmt_valid),
+      .ctx_cmt_ready     (ctx_cmt_ready),
+      .act_cmt_ctx       (act_cmt_ctx),
+      .act_cmt_outcome   (act_cmt_outcome),
+      .act_cmt_beats     (act_cmt_beats),
+      .act_cmt_row       (act_cmt_row),
+      .act_cmt_inc_pass  (act_cmt_inc_pass),
+      .act_cmt_inc_fail  (act_cmt_inc_fail),
+      .act_cmt_inc_one_mm(act_cmt_inc_one_mm),
+      .act_cmt_inc_trim  (act_cmt_inc_trim),
+      .act_cmt_q30       (act_cmt_q30),
+      .act_cmt_yield     (act_cmt_yield),
+      .act_cmt_ss_valid  (act_cmt_ss_valid),
+      .act_cmt_ss_key    (act_cmt_ss_key),
+      .act_cmt_seq       (act_cmt_seq)
+  );
+
+  // status
+  assign act_idle = (start_ptr == cmt_ptr) && !act_cmt_valid && pair_empty && adp_empty;
+
+endmodule

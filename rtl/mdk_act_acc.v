@@ -1,0 +1,266 @@
+module mdk_act_acc (
+    clk,
+    rst_n,
+    act_valid_s3,
+    act_sop_s3,
+    act_eop_s3,
+    act_comp_s3,
+    act_kept_s3,
+    act_yield_s3,
+    act_q30_s3,
+    act_hdr_wr_valid,
+    act_hdr_wr_addr,
+    act_hdr_wr_data,
+    act_hdr_wr_slot,
+    act_hdr_wr_take,
+    act_alloc,
+    act_alloc_slot,
+    act_alloc_row,
+    act_close,
+    act_close_slot,
+    act_close_bytes,
+    act_close_yield,
+    act_close_q30,
+    act_wptr,
+    act_open_rows,
+    act_wb_we,
+    act_wb_addr,
+    act_wb_data,
+    act_wb_slot,
+    act_wb_hdr,
+    act_wb_bad
+);
+
+  parameter integer SLOT_W = 3;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+
+  localparam integer COUNT_W = 6;
+  localparam integer FILL_W = 5;
+  localparam [MDK_LANE_W-1:0] PAD_LANE = {1'b1, 8'h00};
+
+  input wire clk;
+  input wire rst_n;
+
+  // compacted beats
+  input wire act_valid_s3;
+  input wire act_sop_s3;
+  input wire act_eop_s3;
+  input wire [MDK_BEAT_W-1:0] act_comp_s3;
+  input wire [COUNT_W-1:0] act_kept_s3;
+  input wire [COUNT_W-1:0] act_yield_s3;
+  input wire [COUNT_W-1:0] act_q30_s3;
+
+  // header rows
+  input wire act_hdr_wr_valid;
+  input wire [MDK_WB_ROW_W-1:0] act_hdr_wr_addr;
+  input wire [MDK_BEAT_W-1:0] act_hdr_wr_data;
+  input wire [SLOT_W-1:0] act_hdr_wr_slot;
+  output wire act_hdr_wr_take;
+
+  // record events
+  output wire act_alloc;
+  output wire [SLOT_W-1:0] act_alloc_slot;
+  output wire [MDK_WB_ROW_W-1:0] act_alloc_row;
+  output wire act_close;
+  output wire [SLOT_W-1:0] act_close_slot;
+  output wire [MDK_POS_W-1:0] act_close_bytes;
+  output wire [MDK_POS_W-1:0] act_close_yield;
+  output wire [MDK_POS_W-1:0] act_close_q30;
+  output reg [MDK_WB_ROW_W:0] act_wptr;
+  output reg [COUNT_W-1:0] act_open_rows;
+
+  // write port
+  output reg act_wb_we;
+  output reg [MDK_WB_ROW_W-1:0] act_wb_addr;
+  output reg [MDK_BEAT_W-1:0] act_wb_data;
+  output reg [SLOT_W-1:0] act_wb_slot;
+  output reg act_wb_hdr;
+  output wire act_wb_bad;
+
+  // accumulator state
+  reg  [    FILL_W-1:0] fill;
+  reg  [MDK_BEAT_W-1:0] part;
+  reg                   flush_due;
+  reg  [    SLOT_W-1:0] rec_slot;
+  reg  [    SLOT_W-1:0] next_slot;
+  reg  [ MDK_POS_W-1:0] rec_bytes;
+  reg  [ MDK_POS_W-1:0] rec_yield;
+  reg  [ MDK_POS_W-1:0] rec_q30;
+
+  // rotate the beat up by the fill count
+  wire [MDK_BEAT_W-1:0] rotated   [0:FILL_W];
+
+  assign rotated[0] = act_comp_s3;
+
+  genvar level;
+  generate
+    for (level = 0; level < FILL_W; level = level + 1) begin : gen_rot
+      localparam integer STEP_W = (1 << level) * MDK_LANE_W;
+      assign rotated[level+1] = fill[level] ?
+          {rotated[level][MDK_BEAT_W-STEP_W-1:0], rotated[level][MDK_BEAT_W-1-:STEP_W]} :
+          rotated[level];
+    end
+  endgenerate
+
+  // merge below the fill count
+  wire [MDK_BEAT_W-1:0] merged;
+  wire [MDK_BEAT_W-1:0] padded;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_merge
+      wire below;
+
+      assign below = lane < fill;
+      assign merged[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
+          part[lane*MDK_LANE_W+:MDK_LANE_W] : rotated[FILL_W][lane*MDK_LANE_W+:MDK_LANE_W];
+      assign padded[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
+          part[lane*MDK_LANE_W+:MDK_LANE_W] : PAD_LANE;
+    end
+  endgenerate
+
+  // row decisions
+  wire [COUNT_W-1:0] sum;
+  wire               body;
+  wire               full;
+  wire               rest_zero;
+  wire               flush_now;
+  wire               flush_later;
+  wire               emit;
+
+  assign sum = {1'b0, fill} + act_kept_s3;
+  assign body = act_valid_s3 && !act_sop_s3;
+  assign full = sum[FILL_W];
+  assign rest_zero = (sum[FILL_W-1:0] == {FILL_W{1'b0}});
+  assign flush_now = body && act_eop_s3 && !full && !rest_zero;
+  assign flush_later = body && act_eop_s3 && full && !rest_zero;
+  assign emit = (body && full) || flush_now || flush_due;
+
+  // record events
+  wire [MDK_POS_W-1:0] beat_bytes;
+  wire [MDK_POS_W-1:0] beat_yield;
+  wire [MDK_POS_W-1:0] beat_q30;
+
+  assign beat_bytes = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_kept_s3};
+  assign beat_yield = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_yield_s3};
+  assign beat_q30 = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_q30_s3};
+  assign act_alloc = act_valid_s3 && act_sop_s3;
+  assign act_alloc_slot = next_slot;
+  assign act_alloc_row = act_wptr[MDK_WB_ROW_W-1:0] + {{(MDK_WB_ROW_W - 1) {1'b0}}, emit};
+  assign act_close = (body && act_eop_s3 && !flush_later) || flush_due;
+  assign act_close_slot = rec_slot;
+  assign act_close_bytes = flush_due ? rec_bytes : rec_bytes + beat_bytes;
+  assign act_close_yield = flush_due ? rec_yield : rec_yield + beat_yield;
+  assign act_close_q30 = flush_due ? rec_q30 : rec_q30 + beat_q30;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill          <= {FILL_W{1'b0}};
+      flush_due     <= 1'b0;
+      rec_slot      <= {SLOT_W{1'b0}};
+      next_slot     <= {SLOT_W{1'b0}};
+      act_wptr      <= {(MDK_WB_ROW_W + 1) {1'b0}};
+      act_open_rows <= {COUNT_W{1'b0}};
+    end else begin
+      act_wptr <= act_wptr + {{MDK_WB_ROW_W{1'b0}}, emit} + {{MDK_WB_ROW_W{1'b0}}, act_alloc};
+
+      if (act_alloc) begin
+        rec_slot      <= next_slot;
+        next_slot     <= next_slot + 1'b1;
+        act_open_rows <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (act_close) begin
+        act_open_rows <= {COUNT_W{1'b0}};
+      end else if (emit) begin
+        act_open_rows <= act_open_rows + 1'b1;
+      end
+
+      if (flush_due) begin
+        fill      <= {FILL_W{1'b0}};
+        flush_due <= 1'b0;
+      end else if (body) begin
+        fill      <= (act_eop_s3 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
+        flush_due <= flush_later;
+      end
+    end
+  end
+
+  // partial row and record sums
+  always @(posedge clk) begin
+    if (body) part <= full ? rotated[FILL_W] : merged;
+
+    if (act_alloc) begin
+      rec_bytes <= {MDK_POS_W{1'b0}};
+      rec_yield <= {MDK_POS_W{1'b0}};
+      rec_q30   <= {MDK_POS_W{1'b0}};
+    end else if (body) begin
+      rec_bytes <= rec_bytes + beat_bytes;
+      rec_yield <= rec_yield + beat_yield;
+      rec_q30   <= rec_q30 + beat_q30;
+    end
+  end
+
+  // write port
+  // A ready header takes the port at once and a body row emitted in the same
+  // cycle waits one cycle in the skid row. Without it a header could wait a
+  // whole record behind body rows, holding its record's rows longer. A
+  // record's last row can still be in the skid when it closes, but its header
+  // is built a cycle later and cannot pass it.
+  reg                     skid_valid;
+  reg  [MDK_WB_ROW_W-1:0] skid_addr;
+  reg  [  MDK_BEAT_W-1:0] skid_data;
+  reg  [      SLOT_W-1:0] skid_slot;
+  wire [  MDK_BEAT_W-1:0] emit_data;
+  wire                    to_skid;
+
+  assign emit_data = flush_due ? padded : merged;
+  assign act_hdr_wr_take = act_hdr_wr_valid && !skid_valid;
+  assign to_skid = emit && (skid_valid || act_hdr_wr_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+      act_wb_we  <= 1'b0;
+      act_wb_hdr <= 1'b0;
+    end else begin
+      skid_valid <= to_skid;
+      act_wb_we  <= emit || act_hdr_wr_valid || skid_valid;
+      act_wb_hdr <= act_hdr_wr_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (to_skid) begin
+      skid_addr <= act_wptr[MDK_WB_ROW_W-1:0];
+      skid_data <= emit_data;
+      skid_slot <= rec_slot;
+    end
+
+    if (skid_valid) begin
+      act_wb_addr <= skid_addr;
+      act_wb_data <= skid_data;
+      act_wb_slot <= skid_slot;
+    end else if (act_hdr_wr_valid) begin
+      act_wb_addr <= act_hdr_wr_addr;
+      act_wb_data <= act_hdr_wr_data;
+      act_wb_slot <= act_hdr_wr_slot;
+    end else begin
+      act_wb_addr <= act_wptr[MDK_WB_ROW_W-1:0];
+      act_wb_data <= emit_data;
+      act_wb_slot <= rec_slot;
+    end
+  end
+
+  // output parity check
+  wire [MDK_LANES-1:0] lane_bad;
+
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_check
+      assign lane_bad[lane] = ~^act_wb_data[lane*MDK_LANE_W+:MDK_LANE_W];
+    end
+  endgenerate
+
+  assign act_wb_bad = act_wb_we && |lane_bad;
+
+endmodule

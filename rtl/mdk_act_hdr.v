@@ -1,0 +1,197 @@
+module mdk_act_hdr (
+    clk,
+    rst_n,
+    cfg_present,
+    act_hdr_ready,
+    act_hdr_slot,
+    act_hdr_quar,
+    act_hdr_st_perr,
+    act_hdr_trimmed,
+    act_hdr_one_mm,
+    act_hdr_route,
+    act_hdr_ctx,
+    act_hdr_profile,
+    act_hdr_action,
+    act_hdr_nocall_max,
+    act_hdr_minlen,
+    act_hdr_trim,
+    act_hdr_qual_need,
+    act_hdr_qsum,
+    act_hdr_nocall,
+    act_hdr_bytes,
+    act_hdr_row,
+    act_hdr_lanes,
+    act_hdr_umi,
+    act_hdr_load,
+    act_hdr_wr_valid,
+    act_hdr_wr_addr,
+    act_hdr_wr_data,
+    act_hdr_wr_slot,
+    act_hdr_wr_take,
+    act_pre_we,
+    act_pre_slot,
+    act_pre_outcome,
+    act_pre_ctx
+);
+
+  parameter integer SLOT_W = 3;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+
+  localparam integer READS = 2;
+  localparam integer NEED_W = MDK_QUAL_W + MDK_K_W;
+  localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
+  localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
+  localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
+  localparam integer OUTB_W = 8;
+  localparam integer BYTE_W = 8;
+  localparam integer FIELD_W = 16;
+  localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
+  localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [READS-1:0] cfg_present;
+
+  // record fields of the next header
+  input wire act_hdr_ready;
+  input wire [SLOT_W-1:0] act_hdr_slot;
+  input wire act_hdr_quar;
+  input wire act_hdr_st_perr;
+  input wire act_hdr_trimmed;
+  input wire act_hdr_one_mm;
+  input wire [MDK_ROUTE_W-1:0] act_hdr_route;
+  input wire [MDK_CTX_W-1:0] act_hdr_ctx;
+  input wire [MDK_PROFILE_W-1:0] act_hdr_profile;
+  input wire [MDK_ACTION_W-1:0] act_hdr_action;
+  input wire [MDK_NOCALL_W-1:0] act_hdr_nocall_max;
+  input wire [MDK_POS_W-1:0] act_hdr_minlen;
+  input wire [READS*MDK_POS_W-1:0] act_hdr_trim;
+  input wire [READS*NEED_W-1:0] act_hdr_qual_need;
+  input wire [READS*MDK_QSUM_W-1:0] act_hdr_qsum;
+  input wire [READS*MDK_NOCALL_W-1:0] act_hdr_nocall;
+  input wire [MDK_POS_W-1:0] act_hdr_bytes;
+  input wire [MDK_WB_ROW_W-1:0] act_hdr_row;
+  input wire [COPY_W-1:0] act_hdr_lanes;
+  input wire [UMI_W-1:0] act_hdr_umi;
+  output wire act_hdr_load;
+
+  // header row to the write port
+  output reg act_hdr_wr_valid;
+  output reg [MDK_WB_ROW_W-1:0] act_hdr_wr_addr;
+  output reg [MDK_BEAT_W-1:0] act_hdr_wr_data;
+  output reg [SLOT_W-1:0] act_hdr_wr_slot;
+  input wire act_hdr_wr_take;
+
+  // outcome before the output check
+  output wire act_pre_we;
+  output wire [SLOT_W-1:0] act_pre_slot;
+  output wire [OUTB_W-1:0] act_pre_outcome;
+  output wire [MDK_CTX_W-1:0] act_pre_ctx;
+
+  // The fields are read from the slot ring and the row is built in one cycle.
+  assign act_hdr_load = act_hdr_ready && (!act_hdr_wr_valid || act_hdr_wr_take);
+
+  // profile tests
+  // K of 0 needs no special case: its threshold and counts are zero.
+  wire [READS-1:0] qual_fail;
+  wire [READS-1:0] nocall_fail;
+  wire [READS-1:0] len_fail;
+
+  genvar read;
+  generate
+    for (read = 0; read < READS; read = read + 1) begin : gen_test
+      wire tested;
+      wire [NEED_W-1:0] qsum;
+
+      assign tested = cfg_present[read] && !act_hdr_quar;
+      assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, act_hdr_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
+      assign qual_fail[read] = tested && (qsum < act_hdr_qual_need[read*NEED_W+:NEED_W]);
+      assign nocall_fail[read] = tested &&
+          (act_hdr_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > act_hdr_nocall_max);
+      assign len_fail[read] = tested && (act_hdr_trim[read*MDK_POS_W+:MDK_POS_W] < act_hdr_minlen);
+    end
+  endgenerate
+
+  // outcome
+  wire                     quar;
+  wire                     fail;
+  wire                     to_undet;
+  wire [MDK_OUTCOME_W-1:0] outcome;
+  wire [  MDK_ROUTE_W-1:0] route;
+  wire [       OUTB_W-1:0] outcome_byte;
+  wire [       OUTB_W-1:0] profile_byte;
+  wire [    MDK_CTX_W-1:0] ctx;
+
+  assign quar = act_hdr_quar || act_hdr_st_perr;
+  assign fail = |{qual_fail, nocall_fail, len_fail};
+  assign to_undet = fail && (act_hdr_action == MDK_ACT_UNDET);
+  assign outcome = quar ? MDK_OUT_QUARANTINED :
+      !fail ? MDK_OUT_DELIVERED :
+      (act_hdr_action == MDK_ACT_FLAG || to_undet) ? MDK_OUT_FLAGGED : MDK_OUT_DROPPED;
+  assign route = (!quar && to_undet && act_hdr_route == MDK_ROUTE_SAMPLE) ?
+      MDK_ROUTE_FAILED : act_hdr_route;
+  assign ctx = quar ? CTX_QUAR : to_undet ? CTX_UNDET : act_hdr_ctx;
+  assign outcome_byte = {quar, act_hdr_trimmed, act_hdr_one_mm, route, outcome};
+  assign profile_byte = {1'b0, |len_fail, |nocall_fail, |qual_fail, act_hdr_profile};
+
+  assign act_pre_we = act_hdr_load;
+  assign act_pre_slot = act_hdr_slot;
+  assign act_pre_outcome = outcome_byte;
+  assign act_pre_ctx = ctx;
+
+  // header row
+  wire [FIELD_W-1:0] bytes_field;
+  wire [FIELD_W-1:0] ctx_field;
+  wire [FIELD_W-1:0] trim0_field;
+  wire [FIELD_W-1:0] trim1_field;
+  wire [MDK_BEAT_W-1:0] row;
+
+  assign bytes_field = {{(FIELD_W - MDK_POS_W) {1'b0}}, act_hdr_bytes};
+  assign ctx_field = {{(FIELD_W - MDK_CTX_W) {1'b0}}, ctx};
+  assign trim0_field = {{(FIELD_W - MDK_POS_W) {1'b0}}, act_hdr_trim[0+:MDK_POS_W]};
+  assign trim1_field = {{(FIELD_W - MDK_POS_W) {1'b0}}, act_hdr_trim[MDK_POS_W+:MDK_POS_W]};
+
+  assign row[0+:2*MDK_LANE_W] = act_hdr_lanes[0+:2*MDK_LANE_W];
+  assign row[MDK_HDR_BASES*MDK_LANE_W+:MDK_LANE_W] = lane_of(bytes_field[0+:BYTE_W]);
+  assign row[(MDK_HDR_BASES+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(bytes_field[BYTE_W+:BYTE_W]);
+  assign row[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W] =
+      act_hdr_lanes[2*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W];
+  assign row[MDK_HDR_CTX*MDK_LANE_W+:MDK_LANE_W] = lane_of(ctx_field[0+:BYTE_W]);
+  assign row[(MDK_HDR_CTX+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(ctx_field[BYTE_W+:BYTE_W]);
+  assign row[MDK_HDR_OUTCOME*MDK_LANE_W+:MDK_LANE_W] = lane_of(outcome_byte);
+  assign row[MDK_HDR_PROFILE*MDK_LANE_W+:MDK_LANE_W] = lane_of(profile_byte);
+  assign row[MDK_HDR_LEN0*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim0_field[0+:BYTE_W]);
+  assign row[(MDK_HDR_LEN0+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim0_field[BYTE_W+:BYTE_W]);
+  assign row[MDK_HDR_LEN1*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim1_field[0+:BYTE_W]);
+  assign row[(MDK_HDR_LEN1+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim1_field[BYTE_W+:BYTE_W]);
+  assign row[MDK_HDR_UMI*MDK_LANE_W+:UMI_W] = act_hdr_umi;
+
+  function [MDK_LANE_W-1:0] lane_of;
+    input [BYTE_W-1:0] value;
+    begin
+      lane_of = {~^value, value};
+    end
+  endfunction
+
+  // row waiting for the write port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_hdr_wr_valid <= 1'b0;
+    end else if (act_hdr_load) begin
+      act_hdr_wr_valid <= 1'b1;
+    end else if (act_hdr_wr_take) begin
+      act_hdr_wr_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act_hdr_load) begin
+      act_hdr_wr_addr <= act_hdr_row;
+      act_hdr_wr_data <= row;
+      act_hdr_wr_slot <= act_hdr_slot;
+    end
+  end
+
+endmodule

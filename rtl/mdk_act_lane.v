@@ -1,0 +1,356 @@
+module mdk_act_lane (
+    clk,
+    rst_n,
+    prs_rp_valid,
+    prs_rp_data,
+    prs_rp_sop,
+    prs_rp_eop,
+    prs_rp_tag,
+    prs_rp_pos,
+    act_rp_trim0,
+    act_rp_trim1,
+    act_rp_mask,
+    act_valid_s3,
+    act_sop_s3,
+    act_eop_s3,
+    act_comp_s3,
+    act_kept_s3,
+    act_yield_s3,
+    act_q30_s3
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+
+  localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
+  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
+  localparam integer COUNT_W = 6;
+  localparam integer SHIFT_W = 5;
+  localparam integer SHIFTS_W = MDK_LANES * SHIFT_W;
+  localparam integer GROUPS = 4;
+  localparam integer GROUP_W = 4;
+  localparam integer GROUP_LANES = MDK_LANES / GROUPS;
+  localparam integer GROUPS_W = GROUPS * GROUP_W;
+  localparam integer PREFIX3_W = MDK_LANES * GROUP_W;
+  localparam [MDK_LANE_W-1:0] NOCALL_LANE = {~^MDK_NOCALL_BYTE, MDK_NOCALL_BYTE};
+  localparam [MDK_LANE_W-1:0] PAD_LANE = {1'b1, 8'h00};
+  localparam [COUNT_W-1:0] LANE_COUNT = MDK_LANES[COUNT_W-1:0];
+  localparam [MDK_QUAL_W-1:0] Q30_QUAL = MDK_Q30[MDK_QUAL_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // tagged read pass
+  input wire prs_rp_valid;
+  input wire [MDK_BEAT_W-1:0] prs_rp_data;
+  input wire prs_rp_sop;
+  input wire prs_rp_eop;
+  input wire [TAGS_W-1:0] prs_rp_tag;
+  input wire [POSS_W-1:0] prs_rp_pos;
+
+  // trim settings of the record that starts on the read pass
+  input wire [MDK_POS_W-1:0] act_rp_trim0;
+  input wire [MDK_POS_W-1:0] act_rp_trim1;
+  input wire act_rp_mask;
+
+  // compacted beats
+  output reg act_valid_s3;
+  output reg act_sop_s3;
+  output reg act_eop_s3;
+  output reg [MDK_BEAT_W-1:0] act_comp_s3;
+  output reg [COUNT_W-1:0] act_kept_s3;
+  output reg [COUNT_W-1:0] act_yield_s3;
+  output reg [COUNT_W-1:0] act_q30_s3;
+
+  // record settings
+  reg [MDK_POS_W-1:0] cur_trim0;
+  reg [MDK_POS_W-1:0] cur_trim1;
+  reg                 cur_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_trim0 <= {MDK_POS_W{1'b0}};
+      cur_trim1 <= {MDK_POS_W{1'b0}};
+      cur_mask  <= 1'b0;
+    end else if (prs_rp_valid && prs_rp_sop) begin
+      cur_trim0 <= act_rp_trim0;
+      cur_trim1 <= act_rp_trim1;
+      cur_mask  <= act_rp_mask;
+    end
+  end
+
+  // lane classes
+  wire [MDK_BEAT_W-1:0] class_data;
+  wire [ MDK_LANES-1:0] class_keep;
+  wire [ MDK_LANES-1:0] class_delivered;
+  wire [ MDK_LANES-1:0] class_q30;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_class
+      wire [MDK_TAG_W-1:0] tag;
+      wire [MDK_POS_W-1:0] pos;
+      wire [MDK_LANE_W-1:0] data;
+      wire is_template;
+      wire in_trim;
+
+      assign tag = prs_rp_tag[lane*MDK_TAG_W+:MDK_TAG_W];
+      assign pos = prs_rp_pos[lane*MDK_POS_W+:MDK_POS_W];
+      assign data = prs_rp_data[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign is_template = (tag == MDK_TAG_TEMPLATE0) || (tag == MDK_TAG_TEMPLATE1);
+      assign in_trim = pos < ((tag == MDK_TAG_TEMPLATE1) ? cur_trim1 : cur_trim0);
+
+      assign class_delivered[lane] = is_template && in_trim && !prs_rp_sop;
+      assign class_keep[lane] = !prs_rp_sop &&
+          ((is_template && (in_trim || cur_mask)) || (tag == MDK_TAG_INDEX));
+      assign class_q30[lane] = data[MDK_LANE_W-2:MDK_BASE_W] >= Q30_QUAL;
+      assign class_data[lane*MDK_LANE_W+:MDK_LANE_W] = (is_template && !in_trim) ?
+          NOCALL_LANE : data;
+    end
+  endgenerate
+
+  wire [MDK_LANES-1:0] keep_in;
+  wire [MDK_LANES-1:0] delivered_in;
+  wire [MDK_LANES-1:0] q30_in;
+
+  assign keep_in = class_keep & {MDK_LANES{prs_rp_valid}};
+  assign delivered_in = class_delivered & {MDK_LANES{prs_rp_valid}};
+  assign q30_in = class_q30 & delivered_in;
+
+  // dropped-lane prefix count, first three levels
+  wire [  MDK_LANES-1:0] drop_in;
+  wire [2*MDK_LANES-1:0] prefix1;
+  wire [3*MDK_LANES-1:0] prefix2;
+  wire [  PREFIX3_W-1:0] prefix3;
+
+  assign drop_in = ~keep_in;
+
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_low
+      if (lane >= 1) begin : gen_l1
+        assign prefix1[lane*2+:2] = {1'b0, drop_in[lane]} + {1'b0, drop_in[lane-1]};
+      end else begin : gen_l1_edge
+        assign prefix1[lane*2+:2] = {1'b0, drop_in[lane]};
+      end
+      if (lane >= 2) begin : gen_l2
+        assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]} + {1'b0, prefix1[(lane-2)*2+:2]};
+      end else begin : gen_l2_edge
+        assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]};
+      end
+      if (lane >= 4) begin : gen_l3
+        assign prefix3[lane*GROUP_W+:GROUP_W] = {1'b0, prefix2[lane*3+:3]} +
+            {1'b0, prefix2[(lane-4)*3+:3]};
+      end else begin : gen_l3_edge
+        assign prefix3[lane*GROUP_W+:GROUP_W] = {1'b0, prefix2[lane*3+:3]};
+      end
+    end
+  endgenerate
+
+  // delivered and Q30 counts per group of eight lanes
+  wire [GROUPS_W-1:0] delivered_group;
+  wire [GROUPS_W-1:0] q30_group;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : gen_group
+      wire [GROUP_LANES-1:0] delivered;
+      wire [GROUP_LANES-1:0] q30;
+
+      assign delivered = delivered_in[group*GROUP_LANES+:GROUP_LANES];
+      assign q30 = q30_in[group*GROUP_LANES+:GROUP_LANES];
+      assign delivered_group[group*GROUP_W+:GROUP_W] = count8(delivered);
+      assign q30_group[group*GROUP_W+:GROUP_W] = count8(q30);
+    end
+  endgenerate
+
+  function [GROUP_W-1:0] count8;
+    input [GROUP_LANES-1:0] bits;
+    reg [2:0] low;
+    reg [2:0] high;
+    begin
+      low    = ({2'b00, bits[0]} + {2'b00, bits[1]}) + ({2'b00, bits[2]} + {2'b00, bits[3]});
+      high   = ({2'b00, bits[4]} + {2'b00, bits[5]}) + ({2'b00, bits[6]} + {2'b00, bits[7]});
+      count8 = {1'b0, low} + {1'b0, high};
+    end
+  endfunction
+
+  // stage 1
+  reg                  act_valid_s1;
+  reg                  act_sop_s1;
+  reg                  act_eop_s1;
+  reg [MDK_BEAT_W-1:0] act_data_s1;
+  reg [ MDK_LANES-1:0] act_keep_s1;
+  reg [ PREFIX3_W-1:0] act_prefix_s1;
+  reg [  GROUPS_W-1:0] act_delivered_s1;
+  reg [  GROUPS_W-1:0] act_q30_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_s1 <= 1'b0;
+      act_sop_s1   <= 1'b0;
+      act_eop_s1   <= 1'b0;
+    end else begin
+      act_valid_s1 <= prs_rp_valid;
+      act_sop_s1   <= prs_rp_valid && prs_rp_sop;
+      act_eop_s1   <= prs_rp_valid && prs_rp_eop;
+    end
+  end
+
+  always @(posedge clk) begin
+    act_data_s1   <= class_data;
+    act_keep_s1   <= keep_in;
+    act_prefix_s1 <= prefix3;
+    act_delivered_s1 <= delivered_group;
+    act_q30_s1    <= q30_group;
+  end
+
+  // prefix count, last two levels
+  wire [5*MDK_LANES-1:0] prefix4;
+  wire [5*MDK_LANES-6:0] prefix5;
+  wire [   SHIFTS_W-1:0] shift_calc;
+  wire [    COUNT_W-1:0] kept_calc;
+  wire [    COUNT_W-1:0] yield_calc;
+  wire [    COUNT_W-1:0] q30_calc;
+
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_high
+      if (lane >= 8) begin : gen_l4
+        assign prefix4[lane*5+:5] = {1'b0, act_prefix_s1[lane*GROUP_W+:GROUP_W]} +
+            {1'b0, act_prefix_s1[(lane-8)*GROUP_W+:GROUP_W]};
+      end else begin : gen_l4_edge
+        assign prefix4[lane*5+:5] = {1'b0, act_prefix_s1[lane*GROUP_W+:GROUP_W]};
+      end
+    end
+
+    // the top lane needs only the total
+    for (lane = 0; lane < MDK_LANES - 1; lane = lane + 1) begin : gen_prefix_last
+      if (lane >= 16) begin : gen_l5
+        assign prefix5[lane*5+:5] = prefix4[lane*5+:5] + prefix4[(lane-16)*5+:5];
+      end else begin : gen_l5_edge
+        assign prefix5[lane*5+:5] = prefix4[lane*5+:5];
+      end
+    end
+
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_shift_lane
+      // A kept lane moves down by the number of dropped lanes below it.
+      if (lane >= 1) begin : gen_shift
+        assign shift_calc[lane*SHIFT_W+:SHIFT_W] = prefix5[(lane-1)*5+:SHIFT_W];
+      end else begin : gen_shift_edge
+        assign shift_calc[lane*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign kept_calc = LANE_COUNT - ({1'b0, prefix4[(MDK_LANES-1)*5+:5]} +
+      {1'b0, prefix4[(MDK_LANES-17)*5+:5]});
+  assign yield_calc = sum4(act_delivered_s1);
+  assign q30_calc = sum4(act_q30_s1);
+
+  function [COUNT_W-1:0] sum4;
+    input [GROUPS_W-1:0] groups;
+    begin
+      sum4 = ({2'b00, groups[0+:GROUP_W]} + {2'b00, groups[GROUP_W+:GROUP_W]}) +
+          ({2'b00, groups[2*GROUP_W+:GROUP_W]} + {2'b00, groups[3*GROUP_W+:GROUP_W]});
+    end
+  endfunction
+
+  // stage 2
+  reg                  act_valid_s2;
+  reg                  act_sop_s2;
+  reg                  act_eop_s2;
+  reg [MDK_BEAT_W-1:0] act_data_s2;
+  reg [ MDK_LANES-1:0] act_keep_s2;
+  reg [  SHIFTS_W-1:0] act_shift_s2;
+  reg [   COUNT_W-1:0] act_kept_s2;
+  reg [   COUNT_W-1:0] act_yield_s2;
+  reg [   COUNT_W-1:0] act_q30_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_s2 <= 1'b0;
+      act_sop_s2   <= 1'b0;
+      act_eop_s2   <= 1'b0;
+    end else begin
+      act_valid_s2 <= act_valid_s1;
+      act_sop_s2   <= act_sop_s1;
+      act_eop_s2   <= act_eop_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    act_data_s2  <= act_data_s1;
+    act_keep_s2  <= act_keep_s1;
+    act_shift_s2 <= shift_calc;
+    act_kept_s2  <= kept_calc;
+    act_yield_s2 <= yield_calc;
+    act_q30_s2   <= q30_calc;
+  end
+
+  // Compaction network. Level b moves a lane down by 2^b when bit b of its
+  // shift is set. Shifts never decrease from lane to lane, so taking the low
+  // bit first never lands two lanes on one slot.
+  wire [ MDK_LANES-1:0] net_valid [0:SHIFT_W];
+  wire [MDK_BEAT_W-1:0] net_data  [0:SHIFT_W];
+  wire [  SHIFTS_W-1:0] net_shift [0:SHIFT_W];
+  wire [MDK_BEAT_W-1:0] comp_calc;
+
+  assign net_valid[0] = act_keep_s2;
+  assign net_data[0]  = act_data_s2;
+  assign net_shift[0] = act_shift_s2;
+
+  genvar level;
+  generate
+    for (level = 0; level < SHIFT_W; level = level + 1) begin : gen_level
+      localparam integer STEP = 1 << level;
+      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_lane
+        wire stay;
+        wire arrive;
+
+        assign stay = net_valid[level][lane] && !net_shift[level][lane*SHIFT_W+level];
+        if (lane + STEP < MDK_LANES) begin : gen_upper
+          assign arrive = net_valid[level][lane+STEP] &&
+              net_shift[level][(lane+STEP)*SHIFT_W+level];
+          assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
+              net_data[level][(lane+STEP)*MDK_LANE_W+:MDK_LANE_W] :
+              net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
+          assign net_shift[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
+              net_shift[level][(lane+STEP)*SHIFT_W+:SHIFT_W] :
+              net_shift[level][lane*SHIFT_W+:SHIFT_W];
+        end else begin : gen_top
+          assign arrive = 1'b0;
+          assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] =
+              net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
+          assign net_shift[level+1][lane*SHIFT_W+:SHIFT_W] =
+              net_shift[level][lane*SHIFT_W+:SHIFT_W];
+        end
+        assign net_valid[level+1][lane] = arrive || stay;
+      end
+    end
+
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_comp
+      assign comp_calc[lane*MDK_LANE_W+:MDK_LANE_W] = net_valid[SHIFT_W][lane] ?
+          net_data[SHIFT_W][lane*MDK_LANE_W+:MDK_LANE_W] : PAD_LANE;
+    end
+  endgenerate
+
+  // stage 3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_s3 <= 1'b0;
+      act_sop_s3   <= 1'b0;
+      act_eop_s3   <= 1'b0;
+    end else begin
+      act_valid_s3 <= act_valid_s2;
+      act_sop_s3   <= act_sop_s2;
+      act_eop_s3   <= act_eop_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    act_comp_s3  <= comp_calc;
+    act_kept_s3  <= act_kept_s2;
+    act_yield_s3 <= act_yield_s2;
+    act_q30_s3   <= act_q30_s2;
+  end
+
+endmodule
