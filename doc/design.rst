@@ -85,8 +85,10 @@ position is the base index within the lane's segment. At a fixed latency after
 the eop beat it presents ``prs_st_*`` once: for each template read the quality
 sum and no-call count over its first ``min(K, length)`` bases, where ``K`` is
 ``act_prs_k``, and the UMI bytes with their parity in segment order, packed
-from UMI byte 0, with unused bytes zero (parity 1). ``act_prs_k`` is held
-from the record's start until ``prs_st_valid``.
+from UMI byte 0, with unused bytes zero (parity 1). ``act_prs_k`` changes
+with ``act_rd_start`` and is sampled by ``mdk_prs`` with the record's first
+read-pass beat. ``act_rd_start`` pulses are at least the previous record's
+length in beats apart.
 
 Index halves and decisions
 --------------------------
@@ -103,7 +105,9 @@ marks no-call bases the same way (bit ``j`` of the half's 6-bit field is base
 ``mdk_bcm`` accepts one ``prs_idx_valid`` per 4 cycles at most, which the
 4-beat minimum record guarantees, and presents ``bcm_res_*`` once per record
 at a fixed latency. ``mdk_pair`` does the same with ``pair_res_*``.
-``pair_res_ctx`` is the destination context before profile tests
+In ``bcm_res_*`` index read 1 is in the low bits, and the ID and
+one-mismatch bit of an index read are zero unless it matched exactly one
+barcode. ``pair_res_ctx`` is the destination context before profile tests
 (sample, ``MDK_CTX_UNDET`` or ``MDK_CTX_QUAR``), ``pair_res_route`` tells why,
 and ``pair_res_profile`` is the sample's profile or, for undetermined records,
 ``csr_undet_profile``. ``*_key`` carries the four halves unchanged for the
