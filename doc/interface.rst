@@ -38,9 +38,13 @@ partly received on the stream port are discarded.
 After reset, hardware sweeps clear every barcode bucket, pair bucket, context
 entry and counter row. The sweeps take at most 4,200 cycles in the full build.
 Until the sweeps are done (``STATUS.SWEEP_DONE``) the stream port is not
-ready, and table window commands, commands and ``CTRL`` writes are refused
-with SLVERR. Register reads and the other configuration writes are accepted
-from the first cycle after reset.
+ready, and table window commands, commands, ``CTRL`` writes and the idle and
+quiescent register classes are refused with SLVERR, because the block is not
+idle before the sweeps end. Register reads, the interrupt registers, the ring
+indices and the table window staging registers are accepted from the first
+cycle after reset. The register port's ready outputs rise one cycle after
+reset ends, so an access presented in that cycle completes one cycle
+later.
 
 Ports
 -----
@@ -414,9 +418,10 @@ advances the free ring's consumer index as entries arrive.
 Registers
 ---------
 
-Registers are 32-bit words at the byte offsets below. A register or field
-that is not listed reads 0. Writes to an unmapped offset get SLVERR. Reset
-values are 0 unless the table says otherwise.
+Registers are 32-bit words at the byte offsets below. Bits that a register
+does not list read 0. A read of an unmapped offset returns 0 with SLVERR,
+and a write to one gets SLVERR. Reset values are 0 unless the table says
+otherwise.
 
 ====== ================= ====== ===============================================
 offset name              access description
@@ -478,7 +483,13 @@ offset name              access description
 
 Access classes: (S) is refused until the sweeps are done, (I) is accepted only
 while the block is idle, and (Q) only while it is quiescent. A refused write
-gets SLVERR and changes nothing. A field value outside its range (a ``K``
+gets SLVERR and changes nothing. Writes to read-only registers get SLVERR. A
+write with all strobes low gets OKAY and changes nothing. Write-only registers
+read 0. The low address bits that a ring base's alignment requires are read
+back as zero. ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA`` writes are refused
+while the window is busy, and a ``TBL_CMD`` write is refused for a command
+other than 1 or 2, a select above 5, or an index at or above the table's
+bucket count. A field value outside its range (a ``K``
 above 64, a chunk size of 3, a ring size of 0, a fail action of 3, an adapter
 length above 24, a segment count above 8) is also refused with SLVERR. Table
 window writes (``TBL_CMD`` 2) are accepted only while idle, and any window
@@ -569,8 +580,12 @@ read response error on the free   logged, read-error interrupt, prefetch stops
 ring                              until resume
 ================================= ============================================
 
-The error log holds 16 entries of source, index and record sequence. A report
-that finds the log full increments the overflow count instead.
+The error log holds 16 entries of source, index and record sequence, in
+arrival order. Reports in one cycle enter in the order of the sources' units
+(record store, parser, adapter finder, barcode match, pair table, rewrite,
+contexts, counters, manager) within 9 cycles. A report that cannot enter,
+because the log is full or its unit still has a report waiting, increments
+the overflow count instead.
 
 ====== ========================== =============================
 source location                   index

@@ -120,7 +120,8 @@ def csr_script(config, barcodes, pairs, checks):
         lines.append("# refused writes leave the registers unchanged")
         for offset, value in refused_writes():
             lines.append("E %03x %08x" % (offset, value))
-            lines.append("R %03x %08x" % (offset, current.get(offset, 0)))
+            kind = "X" if offset == UNMAPPED else "R"
+            lines.append("%s %03x %08x" % (kind, offset, current.get(offset, 0)))
         lines.append("W %03x %08x" % (REG_UNDET_PROFILE, 0xA5A5A5A0 | config.undet_profile))
         lines.append("R %03x %08x" % (REG_UNDET_PROFILE, config.undet_profile))
     loads = table_loads(barcodes, pairs)

@@ -1,0 +1,607 @@
+`timescale 1ns / 1ps
+
+module tb_mdk_adp;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_ring.vh"
+
+  localparam integer READS = 2;
+  localparam integer POS0_W = MDK_POS_W + 1;
+  localparam integer LATENCY = 5;
+  localparam integer WATCHDOG = 400000;
+  localparam integer REC_BYTES = MDK_REC_MAX_BEATS * MDK_LANES;
+
+  // clock and reset
+  reg clk = 1'b0;
+  reg rst_n = 1'b1;
+  always #1.3 clk = ~clk;
+
+  // configuration
+  reg [3:0] csr_rs_count;
+  reg [MDK_SEGS*MDK_SEG_TYPE_W-1:0] csr_rs_type;
+  reg [MDK_SEGS*MDK_SEG_LEN_W-1:0] csr_rs_len;
+  reg [MDK_ADAPTERS*MDK_ADP_MAX*MDK_BASE_W-1:0] csr_adp_bases;
+  reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] csr_adp_len;
+  reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] csr_adp_minov;
+  reg [MDK_ADAPTERS*MDK_ADP_RATE_W-1:0] csr_adp_rate;
+  reg [READS-1:0] csr_adp_sel;
+
+  // template beats
+  reg prs_adp_valid;
+  reg [MDK_BEAT_W-1:0] prs_adp_data;
+  reg prs_adp_sop;
+  reg prs_adp_eop;
+  reg prs_adp_abort;
+  reg [READS*POS0_W-1:0] prs_adp_pos0;
+
+  // results
+  wire adp_res_valid;
+  wire [READS*MDK_POS_W-1:0] adp_res_len;
+  wire [READS-1:0] adp_res_trimmed;
+  wire adp_res_perr;
+  wire adp_err_valid;
+  wire [MDK_ERR_SRC_W-1:0] adp_err_src;
+  wire [MDK_ERR_INDEX_W-1:0] adp_err_index;
+  wire [MDK_SEQ_W-1:0] adp_err_seq;
+  wire adp_idle;
+
+  mdk_adp dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_rs_count   (csr_rs_count),
+      .csr_rs_type    (csr_rs_type),
+      .csr_rs_len     (csr_rs_len),
+      .csr_adp_bases  (csr_adp_bases),
+      .csr_adp_len    (csr_adp_len),
+      .csr_adp_minov  (csr_adp_minov),
+      .csr_adp_rate   (csr_adp_rate),
+      .csr_adp_sel    (csr_adp_sel),
+      .prs_adp_valid  (prs_adp_valid),
+      .prs_adp_data   (prs_adp_data),
+      .prs_adp_sop    (prs_adp_sop),
+      .prs_adp_eop    (prs_adp_eop),
+      .prs_adp_abort  (prs_adp_abort),
+      .prs_adp_pos0   (prs_adp_pos0),
+      .adp_res_valid  (adp_res_valid),
+      .adp_res_len    (adp_res_len),
+      .adp_res_trimmed(adp_res_trimmed),
+      .adp_res_perr   (adp_res_perr),
+      .adp_err_valid  (adp_err_valid),
+      .adp_err_src    (adp_err_src),
+      .adp_err_index  (adp_err_index),
+      .adp_err_seq    (adp_err_seq),
+      .adp_idle       (adp_idle)
+  );
+
+  // run description kept by the bench
+  int seg_count;
+  int seg_type[MDK_SEGS];
+  int seg_len[MDK_SEGS];
+  int tmpl_len[READS];
+  int tmpl_off[READS];
+  int body_bases;
+  int adp_len[MDK_ADAPTERS];
+  int adp_minov[MDK_ADAPTERS];
+  int adp_rate[MDK_ADAPTERS];
+  int adp_base[MDK_ADAPTERS][MDK_ADP_MAX];
+  int adp_sel[READS];
+
+  // record under construction
+  byte unsigned rec_byte[REC_BYTES];
+  bit rec_flip[REC_BYTES];
+  int rec_beats;
+
+  typedef struct {
+    int len[READS];
+    bit trimmed[READS];
+    bit perr;
+    int eop_cycle;
+  } result_t;
+
+  typedef struct {
+    int beat;
+    int seq;
+  } report_t;
+
+  result_t exp_results[$];
+  report_t exp_reports[$];
+  int cycle = 0;
+  int good_seq = 0;
+  int records_checked = 0;
+  int reports_checked = 0;
+  int trims_seen = 0;
+  int tail_trims = 0;
+  int edge_trims = 0;
+  int records_sent = 0;
+  int aborts_sent = 0;
+  int resets_done = 0;
+  bit start_now = 1'b0;
+
+  always @(negedge clk) cycle <= cycle + 1;
+
+  // reference model: the earliest start whose overlap passes the rule
+  function automatic int model_trim(int read, int adapter);
+    int n;
+    int a;
+    int min_overlap;
+    int overlap;
+    int miss;
+    byte unsigned call;
+    n = tmpl_len[read];
+    a = adp_len[adapter];
+    min_overlap = (adp_minov[adapter] < 1) ? 1 : adp_minov[adapter];
+    for (int p = 0; p < n; p++) begin
+      overlap = (a < n - p) ? a : n - p;
+      if (overlap < min_overlap) continue;
+      miss = 0;
+      for (int i = 0; i < overlap; i++) begin
+        call = rec_byte[MDK_HDR_BYTES+tmpl_off[read]+p+i];
+        if ((call >> 2) == 0 || (call & 3) != adp_base[adapter][i]) miss++;
+      end
+      if (miss <= (overlap * adp_rate[adapter]) / 256) return p;
+    end
+    return n;
+  endfunction
+
+  // configuration
+  task automatic apply_config();
+    csr_rs_count = seg_count[3:0];
+    csr_rs_type  = '0;
+    csr_rs_len   = '0;
+    for (int s = 0; s < MDK_SEGS; s++) begin
+      csr_rs_type[MDK_SEG_TYPE_W*s+:MDK_SEG_TYPE_W] = seg_type[s][1:0];
+      csr_rs_len[MDK_SEG_LEN_W*s+:MDK_SEG_LEN_W] = seg_len[s][9:0];
+    end
+    for (int a = 0; a < MDK_ADAPTERS; a++) begin
+      csr_adp_len[MDK_ADP_LEN_W*a+:MDK_ADP_LEN_W] = adp_len[a][4:0];
+      csr_adp_minov[MDK_ADP_LEN_W*a+:MDK_ADP_LEN_W] = adp_minov[a][4:0];
+      csr_adp_rate[MDK_ADP_RATE_W*a+:MDK_ADP_RATE_W] = adp_rate[a][7:0];
+      for (int i = 0; i < MDK_ADP_MAX; i++)
+      csr_adp_bases[MDK_ADP_MAX*MDK_BASE_W*a+MDK_BASE_W*i+:MDK_BASE_W] = adp_base[a][i][1:0];
+    end
+    csr_adp_sel = {adp_sel[1][0], adp_sel[0][0]};
+    tmpl_len = '{0, 0};
+    tmpl_off = '{0, 0};
+    body_bases = 0;
+    begin
+      int found;
+      found = 0;
+      for (int s = 0; s < seg_count; s++) begin
+        if (seg_type[s] == MDK_SEG_TEMPLATE && found < READS) begin
+          tmpl_len[found] = seg_len[s];
+          tmpl_off[found] = body_bases;
+          found++;
+        end
+        body_bases += seg_len[s];
+      end
+    end
+  endtask
+
+  // A random read structure of 65 to 992 bases with up to two templates.
+  task automatic random_structure();
+    int total;
+    int templates;
+    int budget;
+    do begin
+      seg_count = $urandom_range(1, MDK_SEGS);
+      total = 0;
+      templates = 0;
+      for (int s = 0; s < MDK_SEGS; s++) begin
+        seg_type[s] = 0;
+        seg_len[s]  = 0;
+      end
+      for (int s = 0; s < seg_count; s++) begin
+        seg_type[s] = $urandom_range(0, 3);
+        if (seg_type[s] == MDK_SEG_TEMPLATE) begin
+          if (templates == READS) seg_type[s] = MDK_SEG_SKIP;
+          else templates++;
+        end
+        case (seg_type[s])
+          MDK_SEG_TEMPLATE: begin
+            budget = $urandom_range(0, 3);
+            seg_len[s] = (budget == 0) ? $urandom_range(1, 40) : $urandom_range(20, 480);
+          end
+          MDK_SEG_INDEX: seg_len[s] = $urandom_range(MDK_INDEX_MIN, MDK_INDEX_MAX);
+          MDK_SEG_UMI: seg_len[s] = $urandom_range(1, 6);
+          default: seg_len[s] = $urandom_range(1, 40);
+        endcase
+        total += seg_len[s];
+      end
+    end while (total < 65 || total > MDK_MAX_BASES);
+  endtask
+
+  task automatic random_adapters();
+    for (int a = 0; a < MDK_ADAPTERS; a++) begin
+      case ($urandom_range(
+          0, 5
+      ))
+        0: adp_len[a] = 0;
+        1: adp_len[a] = $urandom_range(1, 4);
+        2: adp_len[a] = MDK_ADP_MAX;
+        default: adp_len[a] = $urandom_range(1, MDK_ADP_MAX);
+      endcase
+      adp_minov[a] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(0, 8);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: adp_rate[a] = 0;
+        1: adp_rate[a] = 255;
+        default: adp_rate[a] = $urandom_range(0, 80);
+      endcase
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+    end
+    adp_sel[0] = $urandom_range(0, 1);
+    adp_sel[1] = $urandom_range(0, 1);
+  endtask
+
+  // Places a copy of the adapter, cut at the read's end, with a few errors.
+  task automatic plant(int read, int start, int errors);
+    int a;
+    int at;
+    a = adp_sel[read];
+    for (int i = 0; i < adp_len[a] && start + i < tmpl_len[read]; i++) begin
+      at = MDK_HDR_BYTES + tmpl_off[read] + start + i;
+      rec_byte[at] = {6'($urandom_range(1, 63)), 2'(adp_base[a][i])};
+    end
+    for (int e = 0; e < errors; e++) begin
+      if (adp_len[a] == 0) break;
+      at = $urandom_range(0, adp_len[a] - 1);
+      if (start + at >= tmpl_len[read]) continue;
+      at = MDK_HDR_BYTES + tmpl_off[read] + start + at;
+      if ($urandom_range(0, 3) == 0) rec_byte[at] = {6'd0, 2'($urandom_range(0, 3))};
+      else rec_byte[at] = {6'($urandom_range(1, 63)), 2'($urandom_range(0, 3))};
+    end
+  endtask
+
+  // A start whose byte sits in the last lanes of a beat, or the last bases of
+  // the read, is chosen often.
+  function automatic int pick_start(int read, int mode);
+    int n;
+    int lane;
+    int start;
+    n = tmpl_len[read];
+    case (mode)
+      0: return $urandom_range(0, n - 1);
+      1: begin
+        for (int tries = 0; tries < 64; tries++) begin
+          start = $urandom_range(0, n - 1);
+          lane  = (MDK_HDR_BYTES + tmpl_off[read] + start) % MDK_LANES;
+          if (lane >= MDK_LANES - 4) return start;
+        end
+        return $urandom_range(0, n - 1);
+      end
+      default:
+      return (n > MDK_ADP_MAX) ? $urandom_range(n - MDK_ADP_MAX, n - 1) : $urandom_range(0, n - 1);
+    endcase
+  endfunction
+
+  // record contents
+  task automatic build_record(int plant_mode, int nocall_pct, int flip_count);
+    int bytes;
+    int start;
+    bytes = MDK_HDR_BYTES + body_bases;
+    rec_beats = (bytes + MDK_LANES - 1) / MDK_LANES;
+    for (int b = 0; b < REC_BYTES; b++) begin
+      rec_flip[b] = 1'b0;
+      if (b < MDK_HDR_BYTES) rec_byte[b] = 8'($urandom);
+      else if (b < bytes) begin
+        if ($urandom_range(0, 99) < nocall_pct) rec_byte[b] = {6'd0, 2'($urandom_range(0, 3))};
+        else rec_byte[b] = {6'($urandom_range(1, 63)), 2'($urandom_range(0, 3))};
+      end else rec_byte[b] = 8'h00;
+    end
+    for (int r = 0; r < READS; r++) begin
+      if (tmpl_len[r] == 0 || plant_mode == 0) continue;
+      for (int copies = $urandom_range(0, 2); copies > 0; copies--) begin
+        start = pick_start(r, $urandom_range(0, 2));
+        plant(r, start, $urandom_range(0, 3));
+      end
+    end
+    for (int f = 0; f < flip_count; f++) rec_flip[$urandom_range(0, rec_beats*MDK_LANES-1)] = 1'b1;
+  endtask
+
+  function automatic bit is_template_byte(int b);
+    for (int r = 0; r < READS; r++) begin
+      if (b >= MDK_HDR_BYTES + tmpl_off[r] && b < MDK_HDR_BYTES + tmpl_off[r] + tmpl_len[r])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // expected parity report of one beat
+  bit rec_perr;
+
+  task automatic expect_beat(int beat);
+    report_t rep;
+    bit beat_bad;
+    beat_bad = 1'b0;
+    for (int lane = 0; lane < MDK_LANES; lane++) begin
+      if (rec_flip[beat*MDK_LANES+lane] && is_template_byte(beat * MDK_LANES + lane))
+        beat_bad = 1'b1;
+    end
+    if (beat == 0) rec_perr = 1'b0;
+    if (beat_bad) begin
+      rep.beat = beat;
+      rep.seq  = good_seq;
+      exp_reports.push_back(rep);
+      rec_perr = 1'b1;
+    end
+  endtask
+
+  // expected result of a good record
+  task automatic expect_record(int eop_cycle);
+    result_t res;
+    int got;
+    for (int r = 0; r < READS; r++) begin
+      got = (tmpl_len[r] == 0) ? 0 : model_trim(r, adp_sel[r]);
+      res.len[r] = got;
+      res.trimmed[r] = (got < tmpl_len[r]);
+      if (res.trimmed[r]) begin
+        trims_seen++;
+        if (got > tmpl_len[r] - adp_len[adp_sel[r]]) tail_trims++;
+        if ((MDK_HDR_BYTES + tmpl_off[r] + got) % MDK_LANES >= MDK_LANES - 4) edge_trims++;
+      end
+    end
+    res.perr = rec_perr;
+    res.eop_cycle = eop_cycle;
+    exp_results.push_back(res);
+  endtask
+
+  // beat driver
+  task automatic idle_inputs();
+    prs_adp_valid = 1'b0;
+    prs_adp_sop   = 1'b0;
+    prs_adp_eop   = 1'b0;
+    prs_adp_abort = 1'b0;
+    prs_adp_data  = {MDK_BEAT_W{1'bx}};
+    prs_adp_pos0  = {READS * POS0_W{1'bx}};
+  endtask
+
+  task automatic drive_beat(int beat);
+    int b;
+    int pos0;
+    prs_adp_valid = 1'b1;
+    prs_adp_sop   = (beat == 0);
+    prs_adp_eop   = (beat == rec_beats - 1);
+    prs_adp_abort = 1'b0;
+    for (int lane = 0; lane < MDK_LANES; lane++) begin
+      b = beat * MDK_LANES + lane;
+      prs_adp_data[MDK_LANE_W*lane+:MDK_LANE_W] = {~^rec_byte[b] ^ rec_flip[b], rec_byte[b]};
+    end
+    for (int r = 0; r < READS; r++) begin
+      pos0 = beat * MDK_LANES - MDK_HDR_BYTES - tmpl_off[r];
+      if (tmpl_len[r] == 0) prs_adp_pos0[POS0_W*r+:POS0_W] = POS0_W'($urandom);
+      else prs_adp_pos0[POS0_W*r+:POS0_W] = POS0_W'(pos0);
+    end
+  endtask
+
+  task automatic gap_cycles(int count);
+    repeat (count) begin
+      @(negedge clk);
+      idle_inputs();
+    end
+  endtask
+
+  // Sends one record with random gaps. An abort after some beats discards
+  // it. A reset after some beats starts the block afresh.
+  task automatic send_record(int gap_pct, int abort_after, int reset_after);
+    for (int beat = 0; beat < rec_beats; beat++) begin
+      if (beat == abort_after) begin
+        @(negedge clk);
+        idle_inputs();
+        prs_adp_abort = 1'b1;
+        aborts_sent++;
+        return;
+      end
+      if (beat == reset_after) begin
+        do_reset();
+        return;
+      end
+      if (!start_now) begin
+        while ($urandom_range(
+            0, 99
+        ) < gap_pct) begin
+          @(negedge clk);
+          idle_inputs();
+        end
+        @(negedge clk);
+      end
+      start_now = 1'b0;
+      drive_beat(beat);
+      expect_beat(beat);
+      if (beat == rec_beats - 1) begin
+        expect_record(cycle);
+        good_seq++;
+      end
+    end
+    records_sent++;
+  endtask
+
+  // Reset in mid-traffic drops every record in flight, and a new record
+  // starts in the first cycle after reset.
+  task automatic do_reset();
+    @(negedge clk);
+    #0.2;
+    idle_inputs();
+    rst_n = 1'b0;
+    exp_results.delete();
+    exp_reports.delete();
+    good_seq = 0;
+    resets_done++;
+    repeat ($urandom_range(1, 4)) @(negedge clk);
+    #0.2;
+    rst_n = 1'b1;
+    start_now = 1'b1;
+  endtask
+
+  // result checks
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (adp_res_valid) begin
+        result_t res;
+        if (exp_results.size() == 0) $fatal(1, "unexpected result at cycle %0d", cycle);
+        res = exp_results.pop_front();
+        if (cycle - res.eop_cycle != LATENCY)
+          $fatal(1, "result latency %0d, expected %0d", cycle - res.eop_cycle, LATENCY);
+        for (int r = 0; r < READS; r++) begin
+          if (adp_res_len[MDK_POS_W*r+:MDK_POS_W] != res.len[r][MDK_POS_W-1:0] ||
+              adp_res_trimmed[r] != res.trimmed[r])
+            $fatal(
+                1,
+                "read %0d: length %0d trimmed %0d, expected %0d %0d (N %0d, seq %0d)",
+                r,
+                adp_res_len[MDK_POS_W*r+:MDK_POS_W],
+                adp_res_trimmed[r],
+                res.len[r],
+                res.trimmed[r],
+                tmpl_len[r],
+                records_checked
+            );
+        end
+        if (adp_res_perr != res.perr)
+          $fatal(1, "parity flag %0d, expected %0d", adp_res_perr, res.perr);
+        records_checked++;
+      end
+      if (adp_err_valid) begin
+        report_t rep;
+        if (exp_reports.size() == 0) $fatal(1, "unexpected parity report at cycle %0d", cycle);
+        rep = exp_reports.pop_front();
+        if (adp_err_src != MDK_ERR_ADP || adp_err_index != 16'(rep.beat) ||
+            adp_err_seq != 16'(rep.seq))
+          $fatal(
+              1,
+              "report src %0d index %0d seq %0d, expected %0d %0d %0d",
+              adp_err_src,
+              adp_err_index,
+              adp_err_seq,
+              MDK_ERR_ADP,
+              rep.beat,
+              rep.seq
+          );
+        reports_checked++;
+      end
+    end
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  task automatic drain();
+    start_now = 1'b0;
+    gap_cycles(LATENCY + 2);
+    if (exp_results.size() != 0 || exp_reports.size() != 0)
+      $fatal(1, "%0d results and %0d reports missing", exp_results.size(), exp_reports.size());
+    if (!adp_idle) $fatal(1, "not idle after the last result");
+  endtask
+
+  // directed: adapter in the last bases of the final beat, then silence
+  task automatic directed_final_edge();
+    seg_count = 3;
+    seg_type  = '{MDK_SEG_INDEX, MDK_SEG_TEMPLATE, MDK_SEG_TEMPLATE, 0, 0, 0, 0, 0};
+    seg_len   = '{8, 100, 84, 0, 0, 0, 0, 0};
+    adp_len   = '{12, 12};
+    adp_minov = '{3, 1};
+    adp_rate  = '{0, 0};
+    adp_sel   = '{0, 1};
+    for (int a = 0; a < MDK_ADAPTERS; a++)
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = (i * 7 + a) % 4;
+    apply_config();
+    gap_cycles(3);
+    // body ends at byte 224, lanes 29 to 31 of the last beat hold read 1's last bases
+    for (int tail = 1; tail <= 5; tail++) begin
+      build_record(0, 0, 0);
+      plant(1, tmpl_len[1] - tail, 0);
+      plant(0, tmpl_len[0] - 3, 0);
+      send_record(0, -1, -1);
+      gap_cycles(12);
+      if (exp_results.size() != 0) $fatal(1, "final-edge result waited for a later beat");
+    end
+    // a start in lane 31 of a middle beat, crossing into the next beat
+    for (int lane = 28; lane < MDK_LANES; lane++) begin
+      build_record(0, 0, 0);
+      plant(0, lane + 2 * MDK_LANES - MDK_HDR_BYTES - tmpl_off[0], 0);
+      send_record(0, -1, -1);
+    end
+    drain();
+  endtask
+
+  // directed: a short record of 4 beats sent back to back, with no gaps
+  task automatic directed_back_to_back();
+    seg_count = 2;
+    seg_type  = '{MDK_SEG_TEMPLATE, MDK_SEG_TEMPLATE, 0, 0, 0, 0, 0, 0};
+    seg_len   = '{40, 56, 0, 0, 0, 0, 0, 0};
+    adp_len   = '{MDK_ADP_MAX, 6};
+    adp_minov = '{5, 2};
+    adp_rate  = '{26, 0};
+    adp_sel   = '{0, 1};
+    for (int a = 0; a < MDK_ADAPTERS; a++)
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+    apply_config();
+    gap_cycles(3);
+    for (int rec = 0; rec < 200; rec++) begin
+      build_record(1, 3, (rec % 17 == 0) ? 2 : 0);
+      send_record(0, -1, -1);
+    end
+    drain();
+  endtask
+
+  // random runs with gaps, aborts and resets
+  task automatic random_runs(int runs, int records);
+    int abort_after;
+    int reset_after;
+    for (int run = 0; run < runs; run++) begin
+      random_structure();
+      random_adapters();
+      apply_config();
+      gap_cycles(3);
+      for (int rec = 0; rec < records; rec++) begin
+        build_record($urandom_range(0, 4) != 0, $urandom_range(0, 1) * $urandom_range(0, 15),
+                     ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : 0);
+        abort_after = -1;
+        reset_after = -1;
+        if ($urandom_range(0, 19) == 0) begin
+          // parity errors in an aborted record are not checked
+          for (int b = 0; b < REC_BYTES; b++) rec_flip[b] = 1'b0;
+          abort_after = $urandom_range(0, rec_beats - 1);
+        end else if ($urandom_range(0, 149) == 0) begin
+          reset_after = $urandom_range(1, rec_beats - 1);
+        end
+        send_record((run % 3 == 0) ? 0 : $urandom_range(0, 40), abort_after, reset_after);
+      end
+      drain();
+    end
+  endtask
+
+  initial begin
+    #0.5 rst_n = 1'b0;
+    idle_inputs();
+    csr_rs_count = '0;
+    csr_rs_type = '0;
+    csr_rs_len = '0;
+    csr_adp_bases = '0;
+    csr_adp_len = '0;
+    csr_adp_minov = '0;
+    csr_adp_rate = '0;
+    csr_adp_sel = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    directed_final_edge();
+    directed_back_to_back();
+    random_runs(100, 60);
+
+    if (trims_seen < 200 || tail_trims < 20 || edge_trims < 20 || resets_done == 0)
+      $fatal(
+          1,
+          "weak stimulus: %0d trims, %0d tail, %0d beat edge, %0d resets",
+          trims_seen,
+          tail_trims,
+          edge_trims,
+          resets_done
+      );
+    $display("tb_mdk_adp: %0d records, %0d parity reports, %0d trims (%0d tail, %0d beat edge)",
+             records_checked, reports_checked, trims_seen, tail_trims, edge_trims);
+    $display("tb_mdk_adp: %0d aborts, %0d resets, %0d cycles", aborts_sent, resets_done, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

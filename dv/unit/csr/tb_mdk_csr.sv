@@ -1,0 +1,1193 @@
+`timescale 1ns / 1ps
+
+module tb_mdk_csr;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+
+  localparam integer TBL_DATA_W = MDK_TBL_WORDS * 32;
+  localparam integer SOURCES = 9;
+  localparam integer WATCHDOG = 2000000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // clock and reset
+  reg clk = 1'b0;
+  reg rst_n = 1'b1;
+  always #1.3 clk = ~clk;
+
+  // register port
+  reg s_axil_awvalid;
+  wire s_axil_awready;
+  reg [15:0] s_axil_awaddr;
+  reg s_axil_wvalid;
+  wire s_axil_wready;
+  reg [31:0] s_axil_wdata;
+  reg [3:0] s_axil_wstrb;
+  wire s_axil_bvalid;
+  reg s_axil_bready;
+  wire [1:0] s_axil_bresp;
+  reg s_axil_arvalid;
+  wire s_axil_arready;
+  reg [15:0] s_axil_araddr;
+  wire s_axil_rvalid;
+  reg s_axil_rready;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+
+  // configuration outputs
+  wire csr_run;
+  wire csr_sweeps_done;
+  wire [3:0] csr_rs_count;
+  wire [MDK_SEGS*MDK_SEG_TYPE_W-1:0] csr_rs_type;
+  wire [MDK_SEGS*MDK_SEG_LEN_W-1:0] csr_rs_len;
+  wire [MDK_POS_W-1:0] csr_rs_bases;
+  wire [MDK_PROFILES*MDK_K_W-1:0] csr_prof_k;
+  wire [MDK_PROFILES*MDK_QUAL_W-1:0] csr_prof_qmean;
+  wire [MDK_PROFILES*MDK_NOCALL_W-1:0] csr_prof_nocall;
+  wire [MDK_PROFILES*MDK_POS_W-1:0] csr_prof_minlen;
+  wire [MDK_PROFILES-1:0] csr_prof_mask;
+  wire [MDK_PROFILES*MDK_ACTION_W-1:0] csr_prof_action;
+  wire [MDK_PROFILE_W-1:0] csr_undet_profile;
+  wire [MDK_ADAPTERS*MDK_ADP_MAX*MDK_BASE_W-1:0] csr_adp_bases;
+  wire [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] csr_adp_len;
+  wire [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] csr_adp_minov;
+  wire [MDK_ADAPTERS*MDK_ADP_RATE_W-1:0] csr_adp_rate;
+  wire [1:0] csr_adp_sel;
+  wire [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
+  wire [MDK_ADDR_W-1:0] csr_cpl_base;
+  wire [MDK_RING_LOG2_W-1:0] csr_cpl_log2;
+  wire [MDK_RING_IDX_W-1:0] csr_cpl_cons;
+  wire [MDK_ADDR_W-1:0] csr_evt_base;
+  wire [MDK_RING_LOG2_W-1:0] csr_evt_log2;
+  wire [MDK_RING_IDX_W-1:0] csr_evt_cons;
+  wire [MDK_ADDR_W-1:0] csr_free_base;
+  wire [MDK_RING_LOG2_W-1:0] csr_free_log2;
+  wire [MDK_RING_IDX_W-1:0] csr_free_prod;
+  wire csr_cmd_drain;
+  wire csr_cmd_flush;
+  wire csr_cmd_resume;
+  wire csr_cmd_ss_clear;
+  wire [MDK_IRQ_W-1:0] csr_irq_enable;
+  wire [MDK_IRQ_W-1:0] csr_irq_clear;
+  wire [15:0] csr_irq_count;
+  wire [15:0] csr_irq_timeout;
+  wire csr_errlog_pending;
+
+  // table window
+  wire csr_tbl_req;
+  wire csr_tbl_we;
+  wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
+  wire [TBL_DATA_W-1:0] csr_tbl_wdata;
+  reg bcm_tbl_ack;
+  reg [TBL_DATA_W-1:0] bcm_tbl_rdata;
+  reg bcm_tbl_perr;
+  reg pair_tbl_ack;
+  reg [TBL_DATA_W-1:0] pair_tbl_rdata;
+  reg pair_tbl_perr;
+  reg cnt_tbl_ack;
+  reg [TBL_DATA_W-1:0] cnt_tbl_rdata;
+  reg cnt_tbl_perr;
+
+  // unit status driven by the bench
+  reg [3:0] sweep_done;
+  reg [8:0] unit_idle;
+  reg ctx_quiet;
+  reg axw_idle;
+  reg rng_idle;
+  reg ctx_flush_busy;
+  reg ctx_pf_stopped;
+  reg cnt_drain_busy;
+  reg axw_stopped;
+  reg [MDK_ADDR_W-1:0] axw_werr_addr;
+  reg [15:0] ctx_free_cons;
+  reg [15:0] rng_cpl_prod;
+  reg [15:0] rng_evt_prod;
+  reg [MDK_IRQ_W-1:0] rng_irq_status;
+  reg [4:0] rec_pulse;
+
+  // error reports
+  reg [SOURCES-1:0] err_valid;
+  reg [SOURCES*4-1:0] err_src;
+  reg [SOURCES*16-1:0] err_index;
+  reg [SOURCES*16-1:0] err_seq;
+
+  mdk_csr dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .csr_run            (csr_run),
+      .csr_sweeps_done    (csr_sweeps_done),
+      .csr_rs_count       (csr_rs_count),
+      .csr_rs_type        (csr_rs_type),
+      .csr_rs_len         (csr_rs_len),
+      .csr_rs_bases       (csr_rs_bases),
+      .csr_prof_k         (csr_prof_k),
+      .csr_prof_qmean     (csr_prof_qmean),
+      .csr_prof_nocall    (csr_prof_nocall),
+      .csr_prof_minlen    (csr_prof_minlen),
+      .csr_prof_mask      (csr_prof_mask),
+      .csr_prof_action    (csr_prof_action),
+      .csr_undet_profile  (csr_undet_profile),
+      .csr_adp_bases      (csr_adp_bases),
+      .csr_adp_len        (csr_adp_len),
+      .csr_adp_minov      (csr_adp_minov),
+      .csr_adp_rate       (csr_adp_rate),
+      .csr_adp_sel        (csr_adp_sel),
+      .csr_chunk_size     (csr_chunk_size),
+      .csr_cpl_base       (csr_cpl_base),
+      .csr_cpl_log2       (csr_cpl_log2),
+      .csr_cpl_cons       (csr_cpl_cons),
+      .csr_evt_base       (csr_evt_base),
+      .csr_evt_log2       (csr_evt_log2),
+      .csr_evt_cons       (csr_evt_cons),
+      .csr_free_base      (csr_free_base),
+      .csr_free_log2      (csr_free_log2),
+      .csr_free_prod      (csr_free_prod),
+      .csr_cmd_drain      (csr_cmd_drain),
+      .csr_cmd_flush      (csr_cmd_flush),
+      .csr_cmd_resume     (csr_cmd_resume),
+      .csr_cmd_ss_clear   (csr_cmd_ss_clear),
+      .csr_irq_enable     (csr_irq_enable),
+      .csr_irq_clear      (csr_irq_clear),
+      .csr_irq_count      (csr_irq_count),
+      .csr_irq_timeout    (csr_irq_timeout),
+      .csr_errlog_pending (csr_errlog_pending),
+      .csr_tbl_req        (csr_tbl_req),
+      .csr_tbl_we         (csr_tbl_we),
+      .csr_tbl_sel        (csr_tbl_sel),
+      .csr_tbl_index      (csr_tbl_index),
+      .csr_tbl_wdata      (csr_tbl_wdata),
+      .bcm_tbl_ack        (bcm_tbl_ack),
+      .bcm_tbl_rdata      (bcm_tbl_rdata),
+      .bcm_tbl_perr       (bcm_tbl_perr),
+      .pair_tbl_ack       (pair_tbl_ack),
+      .pair_tbl_rdata     (pair_tbl_rdata),
+      .pair_tbl_perr      (pair_tbl_perr),
+      .cnt_tbl_ack        (cnt_tbl_ack),
+      .cnt_tbl_rdata      (cnt_tbl_rdata),
+      .cnt_tbl_perr       (cnt_tbl_perr),
+      .bcm_sweep_done     (sweep_done[0]),
+      .pair_sweep_done    (sweep_done[1]),
+      .ctx_sweep_done     (sweep_done[2]),
+      .cnt_sweep_done     (sweep_done[3]),
+      .ing_idle           (unit_idle[0]),
+      .rbuf_idle          (unit_idle[1]),
+      .prs_idle           (unit_idle[2]),
+      .adp_idle           (unit_idle[3]),
+      .bcm_idle           (unit_idle[4]),
+      .pair_idle          (unit_idle[5]),
+      .act_idle           (unit_idle[6]),
+      .ctx_idle           (unit_idle[7]),
+      .cnt_idle           (unit_idle[8]),
+      .ctx_quiet          (ctx_quiet),
+      .axw_idle           (axw_idle),
+      .rng_idle           (rng_idle),
+      .ctx_flush_busy     (ctx_flush_busy),
+      .ctx_pf_stopped     (ctx_pf_stopped),
+      .cnt_drain_busy     (cnt_drain_busy),
+      .axw_stopped        (axw_stopped),
+      .axw_werr_addr      (axw_werr_addr),
+      .ctx_free_cons      (ctx_free_cons),
+      .rng_cpl_prod       (rng_cpl_prod),
+      .rng_evt_prod       (rng_evt_prod),
+      .rng_irq_status     (rng_irq_status),
+      .ing_rec_in         (rec_pulse[0]),
+      .ing_rec_malformed  (rec_pulse[1]),
+      .ctx_rec_delivered  (rec_pulse[2]),
+      .ctx_rec_dropped    (rec_pulse[3]),
+      .ctx_rec_quarantined(rec_pulse[4]),
+      .rbuf_err_valid     (err_valid[0]),
+      .rbuf_err_src       (err_src[0+:4]),
+      .rbuf_err_index     (err_index[0+:16]),
+      .rbuf_err_seq       (err_seq[0+:16]),
+      .prs_err_valid      (err_valid[1]),
+      .prs_err_src        (err_src[4+:4]),
+      .prs_err_index      (err_index[16+:16]),
+      .prs_err_seq        (err_seq[16+:16]),
+      .adp_err_valid      (err_valid[2]),
+      .adp_err_src        (err_src[8+:4]),
+      .adp_err_index      (err_index[32+:16]),
+      .adp_err_seq        (err_seq[32+:16]),
+      .bcm_err_valid      (err_valid[3]),
+      .bcm_err_src        (err_src[12+:4]),
+      .bcm_err_index      (err_index[48+:16]),
+      .bcm_err_seq        (err_seq[48+:16]),
+      .pair_err_valid     (err_valid[4]),
+      .pair_err_src       (err_src[16+:4]),
+      .pair_err_index     (err_index[64+:16]),
+      .pair_err_seq       (err_seq[64+:16]),
+      .act_err_valid      (err_valid[5]),
+      .act_err_src        (err_src[20+:4]),
+      .act_err_index      (err_index[80+:16]),
+      .act_err_seq        (err_seq[80+:16]),
+      .ctx_err_valid      (err_valid[6]),
+      .ctx_err_src        (err_src[24+:4]),
+      .ctx_err_index      (err_index[96+:16]),
+      .ctx_err_seq        (err_seq[96+:16]),
+      .cnt_err_valid      (err_valid[7]),
+      .cnt_err_src        (err_src[28+:4]),
+      .cnt_err_index      (err_index[112+:16]),
+      .cnt_err_seq        (err_seq[112+:16]),
+      .axw_err_valid      (err_valid[8]),
+      .axw_err_src        (err_src[32+:4]),
+      .axw_err_index      (err_index[128+:16]),
+      .axw_err_seq        (err_seq[128+:16])
+  );
+
+  int cycle = 0;
+  int checks = 0;
+  int writes_done = 0;
+  int reads_done = 0;
+  int refusals = 0;
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  // handshakes seen at the clock edge
+  reg aw_fire;
+  reg w_fire;
+  reg b_fire;
+  reg ar_fire;
+  reg r_fire;
+  reg [1:0] b_resp_q;
+  reg [31:0] r_data_q;
+  reg [1:0] r_resp_q;
+  always @(posedge clk) begin
+    aw_fire <= s_axil_awvalid && s_axil_awready;
+    w_fire  <= s_axil_wvalid && s_axil_wready;
+    b_fire  <= s_axil_bvalid && s_axil_bready;
+    ar_fire <= s_axil_arvalid && s_axil_arready;
+    r_fire  <= s_axil_rvalid && s_axil_rready;
+    if (s_axil_bvalid && s_axil_bready) b_resp_q <= s_axil_bresp;
+    if (s_axil_rvalid && s_axil_rready) begin
+      r_data_q <= s_axil_rdata;
+      r_resp_q <= s_axil_rresp;
+    end
+  end
+
+  // register model, written from the register table
+
+  bit [31:0] mreg[bit [15:0]];
+  bit m_sweeps;
+  bit m_run;
+  bit m_units_idle;
+  bit m_quiet_units;
+  bit m_tbl_busy;
+  bit m_tbl_perr;
+  bit [31:0] m_counter[5];
+  int m_cmd_pulses[4];
+  int m_irq_clears[MDK_IRQ_W];
+  bit [TBL_DATA_W-1:0] tbl_mem[5][1024];
+
+  function automatic bit m_idle();
+    return m_sweeps && !m_run && m_units_idle;
+  endfunction
+
+  function automatic bit m_quiet();
+    return m_idle() && m_quiet_units;
+  endfunction
+
+  // 0 unmapped, 1 read-write, 2 read-only, 3 write-only, 4 read and write-1 pulse
+  typedef struct {
+    int kind;
+    bit [31:0] mask;
+    int access;  // 0 any, 1 sweeps, 2 idle, 3 quiescent
+  } reg_info_t;
+
+  function automatic reg_info_t reg_info(bit [15:0] addr);
+    reg_info_t info;
+    int ring;
+    int word;
+    info.kind   = 0;
+    info.mask   = 0;
+    info.access = 0;
+    if (addr[1:0] != 0) return info;
+    if (addr >= 16'h044 && addr < 16'h064) begin
+      info = '{1, 32'h0000_33ff, 2};
+      return info;
+    end
+    if (addr >= 16'h080 && addr < 16'h100) begin
+      if (addr[2] == 0) info = '{1, 32'h007f_3f7f, 2};
+      else info = '{1, 32'h0301_03ff, 2};
+      return info;
+    end
+    if (addr >= 16'h100 && addr < 16'h120) begin
+      word = (addr >> 2) & 3;
+      case (word)
+        0: info = '{1, 32'hffff_ffff, 2};
+        1: info = '{1, 32'h0000_ffff, 2};
+        2: info = '{1, 32'h00ff_1f1f, 2};
+        default: info.kind = 0;
+      endcase
+      return info;
+    end
+    if (addr >= 16'h140 && addr < 16'h1a0) begin
+      ring = (addr - 16'h140) >> 5;
+      word = ((addr - 16'h140) >> 2) & 7;
+      case (word)
+        0: info = '{1, (ring == 2) ? 32'hffff_fff8 : 32'hffff_fff0, 3};
+        1: info = '{1, 32'h0000_ffff, 3};
+        2: info = '{1, 32'h0000_000f, 3};
+        3: info = (ring == 2) ? '{1, 32'h0000_ffff, 0} : '{2, 32'h0, 0};
+        4: info = (ring == 2) ? '{2, 32'h0, 0} : '{1, 32'h0000_ffff, 0};
+        default: info.kind = 0;
+      endcase
+      return info;
+    end
+    if (addr >= 16'h220 && addr < 16'h240) begin
+      info = '{1, 32'hffff_ffff, 0};
+      return info;
+    end
+    case (addr)
+      16'h000, 16'h004, 16'h00c, 16'h1a0, 16'h1a4, 16'h1a8, 16'h1ac, 16'h1b0, 16'h1c0, 16'h1c4,
+          16'h1c8, 16'h1d0, 16'h1d4, 16'h20c:
+      info = '{2, 32'h0, 0};
+      16'h008: info = '{1, 32'h1, 1};
+      16'h010: info = '{3, 32'hf, 1};
+      16'h014: info = '{1, 32'h3, 3};
+      16'h018: info = '{1, 32'hf, 2};
+      16'h01c: info = '{1, 32'h3, 2};
+      16'h020: info = '{4, 32'h3f, 0};
+      16'h024: info = '{1, 32'h3f, 0};
+      16'h028, 16'h02c: info = '{1, 32'hffff, 0};
+      16'h040: info = '{1, 32'hf, 2};
+      16'h1cc: info = '{3, 32'h0, 0};
+      16'h200: info = '{1, 32'h7, 0};
+      16'h204: info = '{1, 32'h3ff, 0};
+      16'h208: info = '{3, 32'h3, 1};
+      default: info.kind = 0;
+    endcase
+    return info;
+  endfunction
+
+  // value refused by range
+  function automatic bit value_bad(bit [15:0] addr, bit [31:0] data);
+    if (addr == 16'h040) return data[3:0] > 8;
+    if (addr == 16'h014) return data[1:0] == 3;
+    if (addr >= 16'h080 && addr < 16'h100)
+      return (addr[2] == 0) ? (data[6:0] > 64) : (data[25:24] == 3);
+    if (addr >= 16'h100 && addr < 16'h120 && ((addr >> 2) & 3) == 2) return data[4:0] > 24;
+    if (addr >= 16'h140 && addr < 16'h1a0 && (((addr - 16'h140) >> 2) & 7) == 2)
+      return data[3:0] == 0;
+    if (addr == 16'h010) return data[1] && m_run;
+    return 1'b0;
+  endfunction
+
+  function automatic int tbl_limit(int sel);
+    if (sel <= 4) return (sel == 4) ? MDK_PAIR_BUCKETS : MDK_BC_BUCKETS;
+    return 0;
+  endfunction
+
+  // expected response of a write, and its effect on the model
+  function automatic bit [1:0] model_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                                           output bit tbl_start);
+    reg_info_t info;
+    bit refuse;
+    tbl_start = 1'b0;
+    info = reg_info(addr);
+    if (strb == 0) return OKAY;
+    if (info.kind == 0 || info.kind == 2) return SLVERR;
+    case (info.access)
+      1: refuse = !m_sweeps;
+      2: refuse = !m_idle();
+      3: refuse = !m_quiet();
+      default: refuse = 1'b0;
+    endcase
+    refuse |= value_bad(addr, data);
+    if ((addr == 16'h200 || addr == 16'h204 || (addr >= 16'h220 && addr < 16'h240)) && m_tbl_busy)
+      refuse = 1'b1;
+    if (addr == 16'h208) begin
+      if (m_tbl_busy || (data != 1 && data != 2)) refuse = 1'b1;
+      if (mreg[16'h200] > 4 || mreg[16'h204] >= tbl_limit(mreg[16'h200])) refuse = 1'b1;
+      if (data == 2 && !m_idle()) refuse = 1'b1;
+    end
+    if (refuse) return SLVERR;
+    case (addr)
+      16'h008: m_run = data[0];
+      16'h010: for (int b = 0; b < 4; b++) if (data[b]) m_cmd_pulses[b]++;
+      16'h020: for (int b = 0; b < MDK_IRQ_W; b++) if (data[b]) m_irq_clears[b]++;
+      16'h1cc: if (log_q.size() != 0) void'(log_q.pop_front());
+      16'h208: tbl_start = 1'b1;
+      default: if (info.kind == 1) mreg[addr] = data & info.mask;
+    endcase
+    return OKAY;
+  endfunction
+
+  // expected read data
+  function automatic bit [31:0] model_read(bit [15:0] addr, output bit [1:0] resp);
+    reg_info_t info;
+    int ring;
+    int word;
+    info = reg_info(addr);
+    resp = (info.kind == 0) ? SLVERR : OKAY;
+    if (info.kind == 0 || info.kind == 3) return 32'h0;
+    case (addr)
+      16'h000: return 32'h4d44_4b01;
+      16'h004: return {8'(MDK_RBUF_ROW_W), 8'(MDK_BC_BKT_W), 16'(MDK_SAMPLES / 16)};
+      16'h008: return {31'b0, m_run};
+      16'h00c:
+      return {
+        24'b0,
+        m_tbl_busy,
+        ctx_flush_busy,
+        cnt_drain_busy,
+        ctx_pf_stopped,
+        axw_stopped,
+        m_quiet(),
+        m_idle(),
+        m_sweeps
+      };
+      16'h020: return {26'b0, rng_irq_status};
+      16'h1a0, 16'h1a4, 16'h1a8, 16'h1ac, 16'h1b0: return m_counter[(addr-16'h1a0)>>2];
+      16'h1c0: return {m_overflow, 11'b0, 5'(log_q.size())};
+      16'h1c4: return (log_q.size() == 0) ? 0 : {log_q[0].index, 12'b0, log_q[0].src};
+      16'h1c8: return (log_q.size() == 0) ? 0 : {16'b0, log_q[0].seq};
+      16'h1d0: return axw_werr_addr[31:0];
+      16'h1d4: return {16'b0, axw_werr_addr[47:32]};
+      16'h20c: return {30'b0, m_tbl_perr, m_tbl_busy};
+      default: ;
+    endcase
+    if (addr >= 16'h140 && addr < 16'h1a0) begin
+      ring = (addr - 16'h140) >> 5;
+      word = ((addr - 16'h140) >> 2) & 7;
+      if (word == 3 && ring != 2) return {16'b0, (ring == 0) ? rng_cpl_prod : rng_evt_prod};
+      if (word == 4 && ring == 2) return {16'b0, ctx_free_cons};
+    end
+    return mreg.exists(addr) ? mreg[addr] : 32'h0;
+  endfunction
+
+  // error log model: per-unit staging, oldest first into 16 entries
+
+  typedef struct {
+    bit [3:0] src;
+    bit [15:0] index;
+    bit [15:0] seq;
+    int unit;
+  } entry_t;
+
+  entry_t log_q[$];
+  entry_t stage_q[$];
+  bit [15:0] m_overflow;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_q.delete();
+      stage_q.delete();
+      m_overflow = 0;
+    end else begin
+      int drained_unit;
+      bit busy_unit;
+      entry_t e;
+      drained_unit = -1;
+      if (stage_q.size() != 0 && log_q.size() < MDK_ERRLOG_DEPTH) begin
+        e = stage_q.pop_front();
+        drained_unit = e.unit;
+        log_q.push_back(e);
+      end
+      for (int u = 0; u < SOURCES; u++) begin
+        if (!err_valid[u]) continue;
+        busy_unit = 1'b0;
+        foreach (stage_q[k]) if (stage_q[k].unit == u) busy_unit = 1'b1;
+        if (busy_unit || log_q.size() + stage_q.size() >= MDK_ERRLOG_DEPTH) begin
+          if (m_overflow != 16'hffff) m_overflow++;
+        end else begin
+          e.src   = err_src[4*u+:4];
+          e.index = err_index[16*u+:16];
+          e.seq   = err_seq[16*u+:16];
+          e.unit  = u;
+          stage_q.push_back(e);
+        end
+      end
+    end
+  end
+
+  // counters and pulses seen at the outputs
+  int seen_cmd[4];
+  int seen_irq[MDK_IRQ_W];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (csr_cmd_drain) seen_cmd[0]++;
+      if (csr_cmd_flush) seen_cmd[1]++;
+      if (csr_cmd_resume) seen_cmd[2]++;
+      if (csr_cmd_ss_clear) seen_cmd[3]++;
+      for (int b = 0; b < MDK_IRQ_W; b++) if (csr_irq_clear[b]) seen_irq[b]++;
+      for (int c = 0; c < 5; c++) if (rec_pulse[c]) m_counter[c]++;
+    end
+  end
+
+  // table responder for the barcode and pair tables
+
+  int resp_delay_max = 12;
+  int tbl_requests = 0;
+  bit tbl_expect = 1'b0;
+  bit tbl_hold = 1'b0;
+
+  // The request is sampled at the clock edge, the acknowledge is driven for
+  // one cycle after a random delay.
+  task automatic table_responder();
+    int sel;
+    int index;
+    bit we;
+    bit [TBL_DATA_W-1:0] wdata;
+    bit perr;
+    bit aborted;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !csr_tbl_req) continue;
+      if (!tbl_expect) $fatal(1, "table request that the bench did not start");
+      sel = csr_tbl_sel;
+      index = csr_tbl_index;
+      we = csr_tbl_we;
+      wdata = csr_tbl_wdata;
+      if (sel > 4 || sel != mreg[16'h200] || index != mreg[16'h204])
+        $fatal(
+            1,
+            "table request sel %0d index %0d, expected %0d %0d",
+            sel,
+            index,
+            mreg[16'h200],
+            mreg[16'h204]
+        );
+      if (we && wdata != tbl_expected_wdata()) $fatal(1, "table write data differs from TBL_DATA");
+      aborted = 1'b0;
+      @(negedge clk);
+      if (csr_tbl_req) $fatal(1, "table request longer than one cycle");
+      for (int d = $urandom_range(0, resp_delay_max); d > 0 || tbl_hold; d--) begin
+        @(negedge clk);
+        if (!rst_n) begin
+          aborted = 1'b1;
+          break;
+        end
+        if (csr_tbl_sel != sel || csr_tbl_index != index || csr_tbl_we != we ||
+            csr_tbl_wdata != wdata)
+          $fatal(1, "table request changed before its acknowledge");
+      end
+      if (aborted) continue;
+      perr = ($urandom_range(0, 3) == 0);
+      if (we) tbl_mem[sel][index] = wdata;
+      if (sel == 4) begin
+        pair_tbl_ack   = 1'b1;
+        pair_tbl_rdata = tbl_mem[sel][index];
+        pair_tbl_perr  = perr;
+      end else begin
+        bcm_tbl_ack   = 1'b1;
+        bcm_tbl_rdata = tbl_mem[sel][index];
+        bcm_tbl_perr  = perr;
+      end
+      if (!we) begin
+        for (int w = 0; w < MDK_TBL_WORDS; w++) mreg[16'h220+4*w] = tbl_mem[sel][index][32*w+:32];
+        m_tbl_perr = perr;
+      end
+      tbl_requests++;
+      @(negedge clk);
+      bcm_tbl_ack = 1'b0;
+      pair_tbl_ack = 1'b0;
+      bcm_tbl_rdata = {TBL_DATA_W{1'bx}};
+      pair_tbl_rdata = {TBL_DATA_W{1'bx}};
+      m_tbl_busy = 1'b0;
+      tbl_expect = 1'b0;
+    end
+  endtask
+
+  function automatic bit [TBL_DATA_W-1:0] tbl_expected_wdata();
+    bit [TBL_DATA_W-1:0] data;
+    for (int w = 0; w < MDK_TBL_WORDS; w++) data[32*w+:32] = mreg[16'h220+4*w];
+    return data;
+  endfunction
+
+  // register driver
+
+  bit ready_random = 1'b1;
+
+  task automatic axil_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                            output bit [1:0] resp);
+    fork
+      begin
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr  = addr;
+        do @(negedge clk); while (!aw_fire);
+        s_axil_awvalid = 1'b0;
+        s_axil_awaddr  = 16'hxxxx;
+      end
+      begin
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+        s_axil_wvalid = 1'b1;
+        s_axil_wdata  = data;
+        s_axil_wstrb  = strb;
+        do @(negedge clk); while (!w_fire);
+        s_axil_wvalid = 1'b0;
+        s_axil_wdata  = 32'hxxxx_xxxx;
+      end
+    join
+    do begin
+      s_axil_bready = ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+      @(negedge clk);
+    end while (!b_fire);
+    s_axil_bready = 1'b0;
+    resp = b_resp_q;
+    writes_done++;
+  endtask
+
+  task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    repeat ($urandom_range(0, 1)) @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    do @(negedge clk); while (!ar_fire);
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = 16'hxxxx;
+    do begin
+      s_axil_rready = ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+      @(negedge clk);
+    end while (!r_fire);
+    s_axil_rready = 1'b0;
+    data = r_data_q;
+    resp = r_resp_q;
+    reads_done++;
+  endtask
+
+  // write checked against the model
+  task automatic wr(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+    bit [1:0] exp;
+    bit [1:0] got;
+    bit tbl_start;
+    exp = model_write(addr, data, strb, tbl_start);
+    if (tbl_start) begin
+      m_tbl_busy = 1'b1;
+      tbl_expect = 1'b1;
+    end
+    axil_write(addr, data, strb, got);
+    if (got != exp)
+      $fatal(1, "write %h data %h strb %h: resp %0d, expected %0d", addr, data, strb, got, exp);
+    if (exp == SLVERR) refusals++;
+    checks++;
+  endtask
+
+  task automatic rd(bit [15:0] addr);
+    bit [31:0] exp;
+    bit [31:0] got;
+    bit [ 1:0] exp_resp;
+    bit [ 1:0] resp;
+    exp = model_read(addr, exp_resp);
+    axil_read(addr, got, resp);
+    if (resp != exp_resp || got != exp)
+      $fatal(1, "read %h: data %h resp %0d, expected %h %0d", addr, got, resp, exp, exp_resp);
+    checks++;
+  endtask
+
+  // unit status changes settle for two clocks before the next access
+  task automatic set_status(bit sweeps, bit units_idle, bit quiet_units);
+    @(negedge clk);
+    sweep_done = sweeps ? 4'hf : 4'($urandom_range(0, 14));
+    unit_idle = units_idle ? 9'h1ff : 9'($urandom_range(0, 510));
+    ctx_quiet = quiet_units || $urandom_range(0, 1);
+    axw_idle = quiet_units || $urandom_range(0, 1);
+    rng_idle = quiet_units;
+    m_sweeps = sweeps;
+    m_units_idle = units_idle;
+    m_quiet_units = quiet_units;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // address list and checks
+
+  bit [15:0] addrs[$];
+
+  task automatic build_addrs();
+    addrs.delete();
+    for (int a = 0; a < 16'h250; a += 4) addrs.push_back(16'(a));
+    addrs.push_back(16'h0401);
+    addrs.push_back(16'h0402);
+    addrs.push_back(16'h1000);
+    addrs.push_back(16'hfffc);
+  endtask
+
+  task automatic read_all();
+    foreach (addrs[i]) rd(addrs[i]);
+  endtask
+
+  function automatic bit [31:0] random_value(bit [15:0] addr);
+    bit [31:0] v;
+    v = $urandom;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: v = v & 32'h0000_007f;
+      1: v = v & 32'h03ff_3fff;
+      default: ;
+    endcase
+    return v;
+  endfunction
+
+  // configuration outputs against the model
+  task automatic check_outputs();
+    bit [31:0] v;
+    if (csr_run != m_run) $fatal(1, "csr_run %0d, expected %0d", csr_run, m_run);
+    if (csr_rs_count != mreg[16'h040][3:0]) $fatal(1, "csr_rs_count");
+    for (int s = 0; s < MDK_SEGS; s++) begin
+      v = mreg[16'h044+4*s];
+      if (csr_rs_len[10*s+:10] != v[9:0] || csr_rs_type[2*s+:2] != v[13:12])
+        $fatal(1, "read structure segment %0d", s);
+    end
+    begin
+      int total;
+      total = 0;
+      for (int s = 0; s < mreg[16'h040]; s++) total += mreg[16'h044+4*s] & 32'h3ff;
+      if (csr_rs_bases != 10'(total))
+        $fatal(1, "csr_rs_bases %0d, expected %0d", csr_rs_bases, total);
+    end
+    for (int p = 0; p < MDK_PROFILES; p++) begin
+      v = mreg[16'h080+8*p];
+      if (csr_prof_k[7*p+:7] != v[6:0] || csr_prof_qmean[6*p+:6] != v[13:8] ||
+          csr_prof_nocall[7*p+:7] != v[22:16])
+        $fatal(1, "profile %0d word 0", p);
+      v = mreg[16'h084+8*p];
+      if (csr_prof_minlen[10*p+:10] != v[9:0] || csr_prof_mask[p] != v[16] ||
+          csr_prof_action[2*p+:2] != v[25:24])
+        $fatal(1, "profile %0d word 1", p);
+    end
+    for (int a = 0; a < MDK_ADAPTERS; a++) begin
+      if (csr_adp_bases[48*a+:48] != {mreg[16'h104+16*a][15:0], mreg[16'h100+16*a]})
+        $fatal(1, "adapter %0d bases", a);
+      v = mreg[16'h108+16*a];
+      if (csr_adp_len[5*a+:5] != v[4:0] || csr_adp_minov[5*a+:5] != v[12:8] ||
+          csr_adp_rate[8*a+:8] != v[23:16])
+        $fatal(1, "adapter %0d word 2", a);
+    end
+    if (csr_adp_sel != mreg[16'h01c][1:0] || csr_undet_profile != mreg[16'h018][3:0] ||
+        csr_chunk_size != mreg[16'h014][1:0])
+      $fatal(1, "select registers");
+    if (csr_cpl_base != {mreg[16'h144][15:0], mreg[16'h140]} ||
+        csr_evt_base != {mreg[16'h164][15:0], mreg[16'h160]} ||
+        csr_free_base != {mreg[16'h184][15:0], mreg[16'h180]})
+      $fatal(1, "ring bases");
+    if (csr_cpl_log2 != mreg[16'h148][3:0] || csr_evt_log2 != mreg[16'h168][3:0] ||
+        csr_free_log2 != mreg[16'h188][3:0])
+      $fatal(1, "ring sizes");
+    if (csr_cpl_cons != mreg[16'h150][15:0] || csr_evt_cons != mreg[16'h170][15:0] ||
+        csr_free_prod != mreg[16'h18c][15:0])
+      $fatal(1, "ring pointers");
+    if (csr_irq_enable != mreg[16'h024][5:0] || csr_irq_count != mreg[16'h028][15:0] ||
+        csr_irq_timeout != mreg[16'h02c][15:0])
+      $fatal(1, "interrupt registers");
+    if (csr_sweeps_done != m_sweeps) $fatal(1, "csr_sweeps_done");
+    for (int b = 0; b < 4; b++)
+      if (seen_cmd[b] != m_cmd_pulses[b])
+        $fatal(1, "command %0d: %0d pulses, expected %0d", b, seen_cmd[b], m_cmd_pulses[b]);
+    for (int b = 0; b < MDK_IRQ_W; b++)
+      if (seen_irq[b] != m_irq_clears[b]) $fatal(1, "irq clear %0d pulses", b);
+    if (csr_errlog_pending != (log_q.size() + stage_q.size() != 0))
+      $fatal(1, "csr_errlog_pending %0d", csr_errlog_pending);
+    checks++;
+  endtask
+
+  // random accesses under the current status
+  task automatic random_accesses(int count);
+    bit [15:0] addr;
+    for (int n = 0; n < count; n++) begin
+      addr = addrs[$urandom_range(0, addrs.size()-1)];
+      if (addr == 16'h208) continue;
+      if ($urandom_range(0, 2) == 0) rd(addr);
+      else wr(addr, random_value(addr), ($urandom_range(0, 9) == 0) ? 4'h0 : 4'($urandom));
+    end
+    check_outputs();
+  endtask
+
+  // sequences
+
+  task automatic reset_model();
+    mreg.delete();
+    m_run = 1'b0;
+    m_tbl_busy = 1'b0;
+    m_tbl_perr = 1'b0;
+    tbl_expect = 1'b0;
+    for (int c = 0; c < 5; c++) m_counter[c] = 0;
+    for (int b = 0; b < 4; b++) begin
+      m_cmd_pulses[b] = 0;
+      seen_cmd[b] = 0;
+    end
+    for (int b = 0; b < MDK_IRQ_W; b++) begin
+      m_irq_clears[b] = 0;
+      seen_irq[b] = 0;
+    end
+  endtask
+
+  task automatic idle_port();
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+    s_axil_awaddr  = 16'hxxxx;
+    s_axil_araddr  = 16'hxxxx;
+    s_axil_wdata   = 32'hxxxx_xxxx;
+    s_axil_wstrb   = 4'hx;
+  endtask
+
+  // reset, with a read and a write presented in the first cycle after it
+  task automatic reset_block(bit first_access);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    @(negedge clk);
+    #0.2;
+    rst_n = 1'b0;
+    idle_port();
+    err_valid = '0;
+    rec_pulse = '0;
+    reset_model();
+    repeat (3) begin
+      @(negedge clk);
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
+        $fatal(1, "register port ready during reset");
+    end
+    #0.2;
+    rst_n = 1'b1;
+    if (first_access) begin
+      // IRQ_COUNT is writable before the sweeps end
+      s_axil_arvalid = 1'b1;
+      s_axil_araddr  = 16'h000;
+      s_axil_awvalid = 1'b1;
+      s_axil_awaddr  = 16'h028;
+      s_axil_wvalid  = 1'b1;
+      s_axil_wdata   = 32'h1234_5678;
+      s_axil_wstrb   = 4'hf;
+      fork
+        begin
+          do @(negedge clk); while (!ar_fire);
+          s_axil_arvalid = 1'b0;
+          s_axil_rready  = 1'b1;
+          do @(negedge clk); while (!r_fire);
+          s_axil_rready = 1'b0;
+          if (r_data_q != MDK_ID_VALUE || r_resp_q != OKAY)
+            $fatal(1, "first read after reset: %h %0d", r_data_q, r_resp_q);
+        end
+        begin
+          fork
+            begin
+              do @(negedge clk); while (!aw_fire);
+              s_axil_awvalid = 1'b0;
+            end
+            begin
+              do @(negedge clk); while (!w_fire);
+              s_axil_wvalid = 1'b0;
+            end
+          join
+          s_axil_bready = 1'b1;
+          do @(negedge clk); while (!b_fire);
+          s_axil_bready = 1'b0;
+          if (b_resp_q != OKAY) $fatal(1, "first write after reset refused");
+          mreg[16'h028] = 32'h5678;
+        end
+      join
+      checks++;
+    end
+  endtask
+
+  // every register at reset, then the sweep interlock
+  task automatic test_reset_values();
+    set_status(1'b0, 1'b1, 1'b1);
+    read_all();
+    check_outputs();
+    // before the sweeps: reads, interrupt and pointer writes work, commands do not
+    wr(16'h008, 32'h1);
+    wr(16'h010, 32'h1);
+    wr(16'h208, 32'h1);
+    wr(16'h040, 32'h2);
+    wr(16'h024, 32'h15);
+    wr(16'h150, 32'h77);
+    wr(16'h18c, 32'h99);
+    check_outputs();
+  endtask
+
+  // every access rule with random values and strobes
+  task automatic test_access_rules();
+    for (int phase = 0; phase < 24; phase++) begin
+      case (phase % 6)
+        0: set_status(1'b1, 1'b1, 1'b1);
+        1: set_status(1'b1, 1'b1, 1'b0);
+        2: set_status(1'b1, 1'b0, 1'b1);
+        3: set_status(1'b0, 1'b1, 1'b1);
+        4: set_status(1'b1, 1'b1, 1'b1);
+        default: set_status(1'b1, $urandom_range(0, 1), $urandom_range(0, 1));
+      endcase
+      if (phase % 6 == 4) wr(16'h008, 32'h1);
+      else if (m_sweeps && $urandom_range(0, 1)) wr(16'h008, 32'h0);
+      random_accesses(150);
+      read_all();
+    end
+    // directed range refusals with the block idle
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h008, 32'h0);
+    wr(16'h040, 32'h9);
+    wr(16'h040, 32'h8);
+    wr(16'h080, 32'h41);
+    wr(16'h080, 32'h40);
+    wr(16'h084, 32'h0300_0000);
+    wr(16'h084, 32'h0201_0005);
+    wr(16'h108, 32'h19);
+    wr(16'h118, 32'h0018_0518);
+    wr(16'h014, 32'h3);
+    wr(16'h014, 32'h2);
+    wr(16'h148, 32'h0);
+    wr(16'h188, 32'hf);
+    wr(16'h14c, 32'h5);
+    wr(16'h190, 32'h5);
+    wr(16'h010, 32'h2);
+    wr(16'h008, 32'h1);
+    wr(16'h010, 32'h2);
+    wr(16'h010, 32'hd);
+    wr(16'h008, 32'h0);
+    wr(16'h020, 32'h2a);
+    wr(16'h1cc, 32'h0);
+    wr(16'h030, 32'h1);
+    wr(16'h10c, 32'h1);
+    wr(16'h0402, 32'h1);
+    read_all();
+    check_outputs();
+  endtask
+
+  // ring pointers, status inputs and counters
+  task automatic test_inputs();
+    for (int n = 0; n < 20; n++) begin
+      @(negedge clk);
+      axw_werr_addr = {$urandom, $urandom};
+      ctx_free_cons = $urandom;
+      rng_cpl_prod = $urandom;
+      rng_evt_prod = $urandom;
+      rng_irq_status = $urandom;
+      {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} = 4'($urandom);
+      repeat ($urandom_range(
+          5, 60
+      )) begin
+        @(negedge clk);
+        rec_pulse = 5'($urandom);
+      end
+      @(negedge clk);
+      rec_pulse = 5'h0;
+      repeat (2) @(negedge clk);
+      rd(16'h00c);
+      rd(16'h020);
+      rd(16'h14c);
+      rd(16'h16c);
+      rd(16'h190);
+      rd(16'h1d0);
+      rd(16'h1d4);
+      for (int c = 0; c < 5; c++) rd(16'(16'h1a0 + 4 * c));
+    end
+  endtask
+
+  // table window against the responder
+  task automatic tbl_cmd_wait();
+    while (m_tbl_busy) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic test_table_window();
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h008, 32'h0);
+    for (int n = 0; n < 120; n++) begin
+      int sel;
+      sel = ($urandom_range(0, 9) == 0) ? $urandom_range(5, 7) : $urandom_range(0, 4);
+      wr(16'h200, 32'(sel));
+      wr(16'h204, ($urandom_range(0, 9) == 0) ? 32'($urandom_range(0, 1023)) : 32'($urandom_range(
+         0, MDK_BC_BUCKETS - 1)));
+      tbl_hold = 1'b1;
+      if ($urandom_range(0, 1)) begin
+        for (int w = 0; w < MDK_TBL_WORDS; w++) wr(16'(16'h220 + 4 * w), $urandom);
+        wr(16'h208, 32'h2);
+      end else begin
+        wr(16'h208, 32'h1);
+      end
+      if (m_tbl_busy) begin
+        // commands and window writes are refused while busy
+        rd(16'h20c);
+        rd(16'h00c);
+        wr(16'h208, 32'h1);
+        wr(16'h200, 32'h1);
+        wr(16'h224, 32'h1);
+      end
+      tbl_hold = 1'b0;
+      tbl_cmd_wait();
+      rd(16'h20c);
+      for (int w = 0; w < MDK_TBL_WORDS; w++) rd(16'(16'h220 + 4 * w));
+      if (n % 10 == 0) begin
+        // writes need the block idle, reads do not
+        set_status(1'b1, 1'b0, 1'b1);
+        wr(16'h200, 32'h4);
+        wr(16'h208, 32'h2);
+        wr(16'h208, 32'h7);
+        wr(16'h208, 32'h1);
+        tbl_cmd_wait();
+        rd(16'h220);
+        set_status(1'b1, 1'b1, 1'b1);
+      end
+    end
+    check_outputs();
+  endtask
+
+  // error log with simultaneous reports, overflow and saturation
+  task automatic inject_reports(int cycles, int density);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      for (int u = 0; u < SOURCES; u++) begin
+        err_valid[u] = ($urandom_range(0, 99) < density);
+        err_src[4*u+:4] = 4'($urandom_range(1, 15));
+        err_index[16*u+:16] = 16'($urandom);
+        err_seq[16*u+:16] = 16'($urandom);
+      end
+    end
+    @(negedge clk);
+    err_valid = '0;
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic drain_log();
+    while (log_q.size() != 0) begin
+      rd(16'h1c0);
+      rd(16'h1c4);
+      rd(16'h1c8);
+      wr(16'h1cc, $urandom);
+    end
+    rd(16'h1c0);
+    rd(16'h1c4);
+    rd(16'h1c8);
+    wr(16'h1cc, 32'h0);
+    rd(16'h1c0);
+  endtask
+
+  task automatic test_error_log();
+    // all nine at once, then a burst that overflows
+    @(negedge clk);
+    err_valid = '1;
+    for (int u = 0; u < SOURCES; u++) begin
+      err_src[4*u+:4] = 4'(u + 1);
+      err_index[16*u+:16] = 16'(100 + u);
+      err_seq[16*u+:16] = 16'(200 + u);
+    end
+    @(negedge clk);
+    err_valid = '0;
+    repeat (12) @(negedge clk);
+    check_outputs();
+    drain_log();
+    for (int round = 0; round < 6; round++) begin
+      inject_reports($urandom_range(1, 20), $urandom_range(5, 100));
+      check_outputs();
+      drain_log();
+      check_outputs();
+    end
+    // a slow trickle with pops in between
+    for (int n = 0; n < 40; n++) begin
+      inject_reports(1, 20);
+      if ($urandom_range(0, 1)) begin
+        rd(16'h1c4);
+        wr(16'h1cc, 32'h0);
+      end
+    end
+    drain_log();
+    // the overflow count saturates
+    inject_reports(7400, 100);
+    rd(16'h1c0);
+    if (m_overflow != 16'hffff) $fatal(1, "overflow count did not saturate in the model");
+    drain_log();
+    check_outputs();
+  endtask
+
+  // reset in mid-traffic: a write half presented, a table command pending and
+  // reports staged
+  task automatic test_reset_midtraffic();
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h024, 32'h3f);
+    wr(16'h200, 32'h4);
+    wr(16'h204, 32'h3);
+    resp_delay_max = 40;
+    wr(16'h208, 32'h1);
+    resp_delay_max = 12;
+    @(negedge clk);
+    err_valid = '1;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = 16'h024;
+    @(negedge clk);
+    err_valid = '0;
+    reset_block(1'b1);
+    set_status(1'b0, 1'b1, 1'b1);
+    read_all();
+    check_outputs();
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h200, 32'h4);
+    wr(16'h204, 32'h3);
+    wr(16'h208, 32'h1);
+    tbl_cmd_wait();
+    read_all();
+  endtask
+
+  initial begin
+    #0.5 rst_n = 1'b0;
+    idle_port();
+    bcm_tbl_ack = 1'b0;
+    pair_tbl_ack = 1'b0;
+    cnt_tbl_ack = 1'b0;
+    bcm_tbl_perr = 1'b0;
+    pair_tbl_perr = 1'b0;
+    cnt_tbl_perr = 1'b0;
+    cnt_tbl_rdata = '0;
+    sweep_done = '0;
+    unit_idle = '1;
+    {ctx_quiet, axw_idle, rng_idle} = 3'b111;
+    {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} = 4'b0;
+    axw_werr_addr = '0;
+    ctx_free_cons = '0;
+    rng_cpl_prod = '0;
+    rng_evt_prod = '0;
+    rng_irq_status = '0;
+    rec_pulse = '0;
+    err_valid = '0;
+    err_src = '0;
+    err_index = '0;
+    err_seq = '0;
+    for (int t = 0; t < 5; t++)
+    for (int i = 0; i < 1024; i++)
+    for (int w = 0; w < MDK_TBL_WORDS; w++) tbl_mem[t][i][32*w+:32] = $urandom;
+    build_addrs();
+    reset_model();
+    fork
+      table_responder();
+    join_none
+    repeat (3) @(negedge clk);
+    reset_block(1'b1);
+
+    test_reset_values();
+    test_access_rules();
+    test_inputs();
+    test_table_window();
+    test_error_log();
+    test_reset_midtraffic();
+
+    $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
+             checks, writes_done, refusals, reads_done, tbl_requests);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
