@@ -153,12 +153,19 @@ Manager and rings
 burst and every completion in the burst tracker in command order and presents
 a completion on ``axw_cpl_*`` when every entry before it has its response.
 ``mdk_rng`` formats ring entries, writes them through ``rng_wr_*`` (two
-entries may share one beat, with ``rng_wr_strb`` marking the written
-halves) and advances a producer index when ``axw_rwr_done`` reports that
-entry's response. Entries of the tracker are reserved for completion-ring
-writes, and event-ring writes take entries from the common pool, so a full
-completion ring cannot block event writes from freeing the tracker or the
-other way round. Free-ring reads from ``mdk_ctx`` go through ``ctx_rd_*`` and
+entries may share one beat when the ring base is 32-byte aligned, with
+``rng_wr_strb`` marking the written halves) and advances a producer index when
+``axw_rwr_done`` reports that entry's response. Ring writes take no tracker
+entry. They hold only an outstanding-burst slot, which their own response
+frees, so a completion waits only for the record bursts before it. Of the 256
+outstanding-burst slots, 4 are reserved for completion-ring writes: record
+bursts and event-ring writes are issued only while fewer than 252 bursts are
+outstanding. A full completion ring therefore cannot block event writes, and
+event writes cannot take the slots that an acknowledged completion needs.
+A write error is posted as an event when its burst retires, and the first
+completion of the same context queued behind the failed burst carries the
+write error flag (an 8-entry table of failed contexts, flagging
+conservatively when it overflows). Free-ring reads from ``mdk_ctx`` go through ``ctx_rd_*`` and
 come back on ``axw_rdat_*``.
 
 Status and errors

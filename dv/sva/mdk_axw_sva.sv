@@ -1,0 +1,273 @@
+module mdk_axw_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         m_axi_awvalid,
+    input wire         m_axi_awready,
+    input wire [ 47:0] m_axi_awaddr,
+    input wire [  7:0] m_axi_awlen,
+    input wire [  2:0] m_axi_awsize,
+    input wire [  1:0] m_axi_awburst,
+    input wire [  3:0] m_axi_awcache,
+    input wire [  2:0] m_axi_awprot,
+    input wire         m_axi_wvalid,
+    input wire         m_axi_wready,
+    input wire [255:0] m_axi_wdata,
+    input wire [ 31:0] m_axi_wstrb,
+    input wire [ 31:0] m_axi_wuser,
+    input wire         m_axi_wlast,
+    input wire         m_axi_bvalid,
+    input wire         m_axi_bready,
+    input wire         m_axi_arvalid,
+    input wire         m_axi_arready,
+    input wire [ 47:0] m_axi_araddr,
+    input wire [  7:0] m_axi_arlen,
+    input wire [  2:0] m_axi_arsize,
+    input wire [  1:0] m_axi_arburst,
+    input wire [  3:0] m_axi_arcache,
+    input wire [  2:0] m_axi_arprot,
+    input wire         m_axi_rvalid,
+    input wire         m_axi_rready,
+    input wire         m_axi_rlast,
+    input wire         ctx_cmd_valid,
+    input wire         axw_cmd_ready,
+    input wire [  1:0] ctx_cmd_kind,
+    input wire [ 47:0] ctx_cmd_addr,
+    input wire [  5:0] ctx_cmd_beats,
+    input wire [  5:0] ctx_cmd_row,
+    input wire [ 15:0] ctx_cmd_ctx,
+    input wire [  7:0] ctx_cmd_outcome,
+    input wire [  9:0] ctx_cmd_records,
+    input wire [ 16:0] ctx_cmd_bytes,
+    input wire [  7:0] ctx_cmd_flags,
+    input wire         ctx_rd_valid,
+    input wire         axw_rd_ready,
+    input wire [ 47:0] ctx_rd_addr,
+    input wire [  7:0] ctx_rd_len,
+    input wire         rng_wr_valid,
+    input wire         axw_rwr_ready,
+    input wire         rng_wr_ring,
+    input wire [ 47:0] rng_wr_addr,
+    input wire [255:0] rng_wr_data,
+    input wire [ 31:0] rng_wr_strb,
+    input wire         axw_rwr_done,
+    input wire         axw_cpl_valid,
+    input wire         rng_cpl_ready,
+    input wire [ 15:0] axw_cpl_ctx,
+    input wire [ 47:0] axw_cpl_addr,
+    input wire [  9:0] axw_cpl_records,
+    input wire [ 16:0] axw_cpl_bytes,
+    input wire [  7:0] axw_cpl_flags,
+    input wire         axw_evt_valid,
+    input wire         rng_axw_evt_ready,
+    input wire [127:0] axw_evt_entry,
+    input wire [  6:0] axw_wb_rptr,
+    input wire         axw_stopped,
+    input wire         axw_err_valid,
+    input wire         axw_idle,
+    input wire         trk_alloc,
+    input wire [  1:0] trk_alloc_kind,
+    input wire         trk_ring_issue,
+    input wire         trk_ring_sel,
+    input wire         trk_room_entry
+);
+
+  localparam int ENTRIES = 256;
+  localparam int RESERVE = 4;
+  localparam int PAGE_BEATS = 128;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // nothing is offered or accepted in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid
+      && !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !axw_cmd_ready && !axw_rd_ready
+      && !axw_rwr_ready && !axw_cpl_valid && !axw_evt_valid);
+
+  // address channels
+  a_aw_stable :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awaddr, m_axi_awlen}
+  ));
+  a_aw_attributes :
+  assert property (m_axi_awvalid |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01
+      && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 && m_axi_awaddr[4:0] == 5'd0);
+  a_aw_no_4k_cross :
+  assert property (m_axi_awvalid |-> 9'(m_axi_awaddr[11:5]) + 9'(m_axi_awlen) < 9'(PAGE_BEATS));
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_araddr, m_axi_arlen}
+  ));
+  a_ar_attributes :
+  assert property (m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01
+      && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000);
+
+  a_ar_no_4k_cross :
+  assert property (m_axi_arvalid |-> m_axi_araddr[4:0] == 5'd0
+      && 9'(m_axi_araddr[11:5]) + 9'(m_axi_arlen) < 9'(PAGE_BEATS));
+
+  // write data
+  a_w_stable :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wuser, m_axi_wlast}
+  ));
+
+  // Burst lengths are kept as each address is first offered, so that wlast
+  // can be checked on data that overtakes its address handshake.
+  logic [7:0] aw_len[512];
+  logic [8:0] aw_offered;
+  logic [8:0] w_bursts;
+  logic [7:0] w_beat;
+  logic aw_waiting;
+  int aw_taken;
+  int b_taken;
+  int w_done;
+  int ar_taken;
+  int r_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_offered <= '0;
+      w_bursts <= '0;
+      w_beat <= '0;
+      aw_waiting <= 1'b0;
+      aw_taken <= 0;
+      b_taken <= 0;
+      w_done <= 0;
+      ar_taken <= 0;
+      r_done <= 0;
+    end else begin
+      if (m_axi_awvalid && !aw_waiting) begin
+        aw_len[aw_offered] <= m_axi_awlen;
+        aw_offered <= aw_offered + 1'b1;
+      end
+      aw_waiting <= m_axi_awvalid && !m_axi_awready;
+      if (m_axi_awvalid && m_axi_awready) aw_taken <= aw_taken + 1;
+      if (m_axi_bvalid && m_axi_bready) b_taken <= b_taken + 1;
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beat <= m_axi_wlast ? 8'd0 : w_beat + 1'b1;
+        if (m_axi_wlast) begin
+          w_bursts <= w_bursts + 1'b1;
+          w_done   <= w_done + 1;
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) ar_taken <= ar_taken + 1;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) r_done <= r_done + 1;
+    end
+  end
+
+  a_w_after_address :
+  assert property (m_axi_wvalid |-> w_bursts != aw_offered);
+  a_wlast_position :
+  assert property (m_axi_wvalid |-> m_axi_wlast == (w_beat == aw_len[w_bursts]));
+  a_bursts_outstanding :
+  assert property (aw_taken - b_taken <= ENTRIES);
+  a_b_expected :
+  assert property (m_axi_bvalid |-> b_taken < aw_taken && b_taken < w_done);
+  a_r_expected :
+  assert property (m_axi_rvalid |-> r_done < ar_taken);
+
+  // unit handshakes
+  a_cmd_stable :
+  assert property (ctx_cmd_valid && !axw_cmd_ready |=> ctx_cmd_valid && $stable(
+      {ctx_cmd_kind,
+      ctx_cmd_addr, ctx_cmd_beats, ctx_cmd_row, ctx_cmd_ctx, ctx_cmd_outcome, ctx_cmd_records,
+      ctx_cmd_bytes, ctx_cmd_flags}
+  ));
+  a_cmd_kind :
+  assert property (ctx_cmd_valid |-> ctx_cmd_kind != 2'd3);
+  a_cmd_write_fields :
+  assert property (ctx_cmd_valid && ctx_cmd_kind != 2'd2 |-> ctx_cmd_beats >= 6'd1
+      && ctx_cmd_beats <= 6'd32);
+  a_rd_stable :
+  assert property (ctx_rd_valid && !axw_rd_ready |=> ctx_rd_valid && $stable(
+      {ctx_rd_addr, ctx_rd_len}
+  ));
+  a_ring_write_stable :
+  assert property (rng_wr_valid && !axw_rwr_ready |=> rng_wr_valid && $stable(
+      {rng_wr_ring, rng_wr_addr, rng_wr_data, rng_wr_strb}
+  ));
+  a_cpl_stable :
+  assert property (axw_cpl_valid && !rng_cpl_ready |=> axw_cpl_valid && $stable(
+      {axw_cpl_ctx, axw_cpl_addr, axw_cpl_records, axw_cpl_bytes, axw_cpl_flags}
+  ));
+  a_evt_stable :
+  assert property (axw_evt_valid && !rng_axw_evt_ready |=> axw_evt_valid && $stable(axw_evt_entry));
+
+  // Completions wait for every write response of earlier bursts, and a
+  // write-error event goes out ahead of any later completion.
+  int record_bursts;
+  int record_responses;
+  int cpl_due[$];
+  int cpl_needs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_bursts <= 0;
+      record_responses <= 0;
+      cpl_due.delete();
+    end else begin
+      if (ctx_cmd_valid && axw_cmd_ready && ctx_cmd_kind == 2'd0) begin
+        record_bursts <= record_bursts
+            + ((int'(ctx_cmd_addr[11:5]) + int'(ctx_cmd_beats) > PAGE_BEATS) ? 2 : 1);
+      end
+      if (ctx_cmd_valid && axw_cmd_ready && ctx_cmd_kind == 2'd2) cpl_due.push_back(record_bursts);
+      if (u_trk.b_record) record_responses <= record_responses + 1;
+      if (axw_cpl_valid && rng_cpl_ready) void'(cpl_due.pop_front());
+    end
+  end
+
+  assign cpl_needs = cpl_due.size() > 0 ? cpl_due[0] : 0;
+
+  a_cpl_after_responses :
+  assert property (axw_cpl_valid |-> cpl_due.size() > 0 && record_responses >= cpl_needs);
+  a_cpl_not_beside_event :
+  assert property (axw_cpl_valid |-> !axw_evt_valid);
+
+  // tracker entries and burst slots
+  a_entries_bounded :
+  assert property (int'(u_trk.used) <= ENTRIES);
+  a_in_flight_bounded :
+  assert property (int'(u_trk.in_flight) <= ENTRIES);
+  a_entry_room :
+  assert property (trk_alloc |-> trk_room_entry);
+  a_reserve_records :
+  assert property (trk_alloc && trk_alloc_kind == 2'd0 |-> int'(u_trk.in_flight) < ENTRIES
+      - RESERVE);
+  a_reserve_events :
+  assert property (trk_ring_issue && trk_ring_sel |-> int'(u_trk.in_flight) < ENTRIES - RESERVE);
+  a_reserve_completions :
+  assert property (trk_ring_issue && !trk_ring_sel |-> int'(u_trk.in_flight) < ENTRIES);
+  a_record_order :
+  assert property (int'(9'(u_trk.rec_alloc_cnt - u_trk.rec_resp_cnt)) <= ENTRIES
+      && int'(9'(u_trk.rec_resp_cnt - u_trk.rec_ret_cnt)) <= ENTRIES);
+
+  // delivery stop
+  a_stop_holds_bursts :
+  assert property (u_iss.issue_burst && axw_stopped |-> u_iss.split_pending && !trk_ring_issue);
+
+  // write buffer pointer only moves forward, by at most one record
+  a_rptr_step :
+  assert property (7'(axw_wb_rptr - $past(axw_wb_rptr)) <= 7'd32);
+
+  // idle means nothing left anywhere
+  a_idle_empty :
+  assert property (axw_idle |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
+      && aw_taken == b_taken && ar_taken == r_done);
+
+  c_split :
+  cover property (u_iss.split_pending);
+  c_tracker_full :
+  cover property (!trk_room_entry);
+  c_reserve_used :
+  cover property (trk_ring_issue && !trk_ring_sel && int'(u_trk.in_flight) >= ENTRIES - RESERVE);
+  c_stopped :
+  cover property (axw_stopped && m_axi_bvalid);
+  c_cam_overflow :
+  cover property (u_trk.overflow_valid);
+
+endmodule
+
+bind mdk_axw mdk_axw_sva u_mdk_axw_sva (.*);

@@ -1,0 +1,111 @@
+module mdk_rng_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  3:0] csr_cpl_log2,
+    input wire [ 15:0] csr_cpl_cons,
+    input wire [  3:0] csr_evt_log2,
+    input wire [ 15:0] csr_evt_cons,
+    input wire [  5:0] csr_irq_enable,
+    input wire         axw_cpl_valid,
+    input wire         rng_cpl_ready,
+    input wire         cnt_evt_valid,
+    input wire         rng_cnt_evt_ready,
+    input wire         ctx_evt_valid,
+    input wire         rng_ctx_evt_ready,
+    input wire         axw_evt_valid,
+    input wire         rng_axw_evt_ready,
+    input wire         rng_wr_valid,
+    input wire         axw_rwr_ready,
+    input wire         rng_wr_ring,
+    input wire [ 47:0] rng_wr_addr,
+    input wire [255:0] rng_wr_data,
+    input wire [ 31:0] rng_wr_strb,
+    input wire         axw_rwr_done,
+    input wire         axw_rwr_done_ring,
+    input wire         axw_rwr_done_err,
+    input wire [ 15:0] rng_cpl_prod,
+    input wire [ 15:0] rng_evt_prod,
+    input wire [  5:0] rng_irq_status,
+    input wire         rng_idle,
+    input wire         irq,
+    input wire         pick_cpl,
+    input wire         evt_tag_waiting
+);
+
+  localparam logic [31:0] STRB_LOW = 32'h0000_ffff;
+  localparam logic [31:0] STRB_HIGH = 32'hffff_0000;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rng_wr_valid && !rng_cpl_ready
+      && !rng_cnt_evt_ready && !rng_ctx_evt_ready && !rng_axw_evt_ready && !irq);
+
+  // ring writes
+  a_write_stable :
+  assert property (rng_wr_valid && !axw_rwr_ready |=> rng_wr_valid && $stable(
+      {rng_wr_ring, rng_wr_addr, rng_wr_data, rng_wr_strb}
+  ));
+  a_write_shape :
+  assert property (rng_wr_valid |-> rng_wr_addr[4:0] == 5'd0
+      && (rng_wr_strb == '1 || rng_wr_strb == STRB_LOW || rng_wr_strb == STRB_HIGH));
+  a_unused_half_zero :
+  assert property (rng_wr_valid && rng_wr_strb == STRB_LOW |-> rng_wr_data[255:128] == '0);
+
+  // every response belongs to a write of that ring
+  a_done_expected :
+  assert property (axw_rwr_done |-> (axw_rwr_done_ring ? !u_evt_queue.done_empty
+      : !u_cpl_queue.done_empty));
+
+  // event sources
+  a_one_event_grant :
+  assert property ($onehot0({rng_cnt_evt_ready, rng_ctx_evt_ready, rng_axw_evt_ready}));
+  a_grant_needs_valid :
+  assert property ((rng_cnt_evt_ready -> cnt_evt_valid) && (rng_ctx_evt_ready -> ctx_evt_valid)
+      && (rng_axw_evt_ready -> axw_evt_valid));
+
+  // A completion is never chosen while a write-error event waits.
+  a_event_before_completion :
+  assert property (!(pick_cpl && evt_tag_waiting));
+
+  // producer indices move by at most a pair and never pass the host
+  a_cpl_prod_step :
+  assert property (16'(rng_cpl_prod - $past(rng_cpl_prod)) <= 16'd2);
+  a_evt_prod_step :
+  assert property (16'(rng_evt_prod - $past(rng_evt_prod)) <= 16'd2);
+  a_cpl_ring_not_overfilled :
+  assert property ($signed(
+      17'($signed(16'(rng_cpl_prod - csr_cpl_cons)))
+  ) <= $signed(
+      17'(1) << csr_cpl_log2
+  ));
+  a_evt_ring_not_overfilled :
+  assert property ($signed(
+      17'($signed(16'(rng_evt_prod - csr_evt_cons)))
+  ) <= $signed(
+      17'(1) << csr_evt_log2
+  ));
+
+  // queues
+  a_cpl_queue_bounded :
+  assert property (int'(u_cpl_queue.q_count) <= 8);
+  a_evt_queue_bounded :
+  assert property (int'(u_evt_queue.q_count) <= 8);
+  a_idle_empty :
+  assert property (rng_idle |-> !rng_wr_valid && u_cpl_queue.done_empty && u_evt_queue.done_empty);
+
+  // interrupt output is registered from status and enable
+  a_irq_registered :
+  assert property (irq == $past(|(rng_irq_status & csr_irq_enable)));
+
+  c_pair_write :
+  cover property (rng_wr_valid && rng_wr_strb == '1);
+  c_cpl_full :
+  cover property (axw_cpl_valid && !rng_cpl_ready);
+  c_rewrite :
+  cover property (axw_rwr_done && axw_rwr_done_err);
+
+endmodule
+
+bind mdk_rng mdk_rng_sva u_mdk_rng_sva (.*);

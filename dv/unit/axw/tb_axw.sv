@@ -1,0 +1,1751 @@
+module tb_axw;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam int LINE_BYTES = 32;
+  localparam int ENTRY_BYTES = 16;
+  localparam int WATCHDOG_IDLE = 40000;
+  localparam longint CHUNK_REGION = 48'h5a00_0000_0000;
+  localparam longint READ_REGION = 48'h0000_7000_0000;
+  localparam int TRK_CPL_KIND = 1;
+  localparam int TRK_BYTES_BIT = 88;
+  localparam int TRK_ADDR_BIT = 31;
+  localparam longint TRK_ADDR_MASK = 1 << 10;
+
+  // clock, reset and test knobs
+
+  logic clk = 1'b0;
+  // Reset starts high and falls at once, so the asynchronous reset sees an
+  // edge before the first clock.
+  logic rst_n = 1'b1;
+  initial #1 rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  longint last_progress = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  string                        test_name;
+  int                           cfg_records;
+  int                           cfg_contexts;
+  int                           cfg_min_beats;
+  int                           cfg_max_beats;
+  int                           cfg_p_release;
+  int                           cfg_p_parity;
+  int                           cfg_p_aw;
+  int                           cfg_p_w;
+  int                           cfg_p_ar;
+  int                           cfg_p_r;
+  int                           cfg_lat_min;
+  int                           cfg_lat_max;
+  int                           cfg_p_berr;
+  int                           cfg_p_ring_berr;
+  int                           cfg_p_rerr;
+  int                           cfg_cmd_gap;
+  int                           cfg_events;
+  int                           cfg_reads;
+  int                           cfg_cons_pause;
+  int                           cfg_reset_at;
+  int                           cfg_cpl_log2;
+  int                           cfg_evt_log2;
+  int                           cfg_trk_flips;
+  int                           cfg_p_close;
+  bit                           cfg_measure;
+  bit                           cfg_lenient_flags;
+
+  // device under test
+
+  logic                         m_axi_awvalid;
+  logic                         m_axi_awready;
+  logic  [      MDK_ADDR_W-1:0] m_axi_awaddr;
+  logic  [                 7:0] m_axi_awlen;
+  logic  [                 2:0] m_axi_awsize;
+  logic  [                 1:0] m_axi_awburst;
+  logic  [                 3:0] m_axi_awcache;
+  logic  [                 2:0] m_axi_awprot;
+  logic                         m_axi_wvalid;
+  logic                         m_axi_wready;
+  logic  [      MDK_DATA_W-1:0] m_axi_wdata;
+  logic  [      MDK_KEEP_W-1:0] m_axi_wstrb;
+  logic  [      MDK_KEEP_W-1:0] m_axi_wuser;
+  logic                         m_axi_wlast;
+  logic                         m_axi_bvalid;
+  logic                         m_axi_bready;
+  logic  [                 1:0] m_axi_bresp;
+  logic                         m_axi_arvalid;
+  logic                         m_axi_arready;
+  logic  [      MDK_ADDR_W-1:0] m_axi_araddr;
+  logic  [                 7:0] m_axi_arlen;
+  logic  [                 2:0] m_axi_arsize;
+  logic  [                 1:0] m_axi_arburst;
+  logic  [                 3:0] m_axi_arcache;
+  logic  [                 2:0] m_axi_arprot;
+  logic                         m_axi_rvalid;
+  logic                         m_axi_rready;
+  logic  [      MDK_DATA_W-1:0] m_axi_rdata;
+  logic  [                 1:0] m_axi_rresp;
+  logic                         m_axi_rlast;
+  logic                         csr_cmd_resume;
+  logic                         act_wb_we;
+  logic  [    MDK_WB_ROW_W-1:0] act_wb_addr;
+  logic  [      MDK_BEAT_W-1:0] act_wb_data;
+  logic  [      MDK_WB_ROW_W:0] axw_wb_rptr;
+  logic                         ctx_cmd_valid;
+  logic                         axw_cmd_ready;
+  logic  [                 1:0] ctx_cmd_kind;
+  logic  [      MDK_ADDR_W-1:0] ctx_cmd_addr;
+  logic  [     MDK_BEATS_W-1:0] ctx_cmd_beats;
+  logic  [    MDK_WB_ROW_W-1:0] ctx_cmd_row;
+  logic  [                15:0] ctx_cmd_ctx;
+  logic  [                 7:0] ctx_cmd_outcome;
+  logic  [      MDK_RECS_W-1:0] ctx_cmd_records;
+  logic  [ MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
+  logic  [  MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  logic                         ctx_rd_valid;
+  logic                         axw_rd_ready;
+  logic  [      MDK_ADDR_W-1:0] ctx_rd_addr;
+  logic  [                 7:0] ctx_rd_len;
+  logic                         axw_rdat_valid;
+  logic  [      MDK_DATA_W-1:0] axw_rdat_data;
+  logic                         axw_rdat_last;
+  logic                         axw_rdat_err;
+  logic                         rng_wr_valid;
+  logic                         axw_rwr_ready;
+  logic                         rng_wr_ring;
+  logic  [      MDK_ADDR_W-1:0] rng_wr_addr;
+  logic  [      MDK_DATA_W-1:0] rng_wr_data;
+  logic  [      MDK_KEEP_W-1:0] rng_wr_strb;
+  logic                         axw_rwr_done;
+  logic                         axw_rwr_done_ring;
+  logic                         axw_rwr_done_err;
+  logic                         axw_cpl_valid;
+  logic                         rng_cpl_ready;
+  logic  [                15:0] axw_cpl_ctx;
+  logic  [      MDK_ADDR_W-1:0] axw_cpl_addr;
+  logic  [      MDK_RECS_W-1:0] axw_cpl_records;
+  logic  [ MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  logic  [  MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+  logic                         axw_evt_valid;
+  logic                         rng_axw_evt_ready;
+  logic  [MDK_RING_ENTRY_W-1:0] axw_evt_entry;
+  logic                         axw_stopped;
+  logic                         axw_write_error;
+  logic                         axw_read_error;
+  logic  [      MDK_ADDR_W-1:0] axw_werr_addr;
+  logic                         axw_err_valid;
+  logic  [   MDK_ERR_SRC_W-1:0] axw_err_src;
+  logic  [ MDK_ERR_INDEX_W-1:0] axw_err_index;
+  logic  [       MDK_SEQ_W-1:0] axw_err_seq;
+  logic                         axw_idle;
+  logic  [      MDK_ADDR_W-1:0] csr_cpl_base;
+  logic  [ MDK_RING_LOG2_W-1:0] csr_cpl_log2;
+  logic  [  MDK_RING_IDX_W-1:0] csr_cpl_cons;
+  logic  [      MDK_ADDR_W-1:0] csr_evt_base;
+  logic  [ MDK_RING_LOG2_W-1:0] csr_evt_log2;
+  logic  [  MDK_RING_IDX_W-1:0] csr_evt_cons;
+  logic  [       MDK_IRQ_W-1:0] csr_irq_enable;
+  logic  [       MDK_IRQ_W-1:0] csr_irq_clear;
+  logic  [                15:0] csr_irq_count;
+  logic  [                15:0] csr_irq_timeout;
+  logic                         csr_errlog_pending;
+  logic                         ing_rec_malformed;
+  logic                         cnt_evt_valid;
+  logic                         rng_cnt_evt_ready;
+  logic  [MDK_RING_ENTRY_W-1:0] cnt_evt_entry;
+  logic                         ctx_evt_valid;
+  logic                         rng_ctx_evt_ready;
+  logic  [MDK_RING_ENTRY_W-1:0] ctx_evt_entry;
+  logic  [  MDK_RING_IDX_W-1:0] rng_cpl_prod;
+  logic  [  MDK_RING_IDX_W-1:0] rng_evt_prod;
+  logic  [       MDK_IRQ_W-1:0] rng_irq_status;
+  logic                         rng_idle;
+  logic                         irq;
+
+  mdk_axw u_axw (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wuser      (m_axi_wuser),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .csr_cmd_resume   (csr_cmd_resume),
+      .act_wb_we        (act_wb_we),
+      .act_wb_addr      (act_wb_addr),
+      .act_wb_data      (act_wb_data),
+      .axw_wb_rptr      (axw_wb_rptr),
+      .ctx_cmd_valid    (ctx_cmd_valid),
+      .axw_cmd_ready    (axw_cmd_ready),
+      .ctx_cmd_kind     (ctx_cmd_kind),
+      .ctx_cmd_addr     (ctx_cmd_addr),
+      .ctx_cmd_beats    (ctx_cmd_beats),
+      .ctx_cmd_row      (ctx_cmd_row),
+      .ctx_cmd_ctx      (ctx_cmd_ctx),
+      .ctx_cmd_outcome  (ctx_cmd_outcome),
+      .ctx_cmd_records  (ctx_cmd_records),
+      .ctx_cmd_bytes    (ctx_cmd_bytes),
+      .ctx_cmd_flags    (ctx_cmd_flags),
+      .ctx_rd_valid     (ctx_rd_valid),
+      .axw_rd_ready     (axw_rd_ready),
+      .ctx_rd_addr      (ctx_rd_addr),
+      .ctx_rd_len       (ctx_rd_len),
+      .axw_rdat_valid   (axw_rdat_valid),
+      .axw_rdat_data    (axw_rdat_data),
+      .axw_rdat_last    (axw_rdat_last),
+      .axw_rdat_err     (axw_rdat_err),
+      .rng_wr_valid     (rng_wr_valid),
+      .axw_rwr_ready    (axw_rwr_ready),
+      .rng_wr_ring      (rng_wr_ring),
+      .rng_wr_addr      (rng_wr_addr),
+      .rng_wr_data      (rng_wr_data),
+      .rng_wr_strb      (rng_wr_strb),
+      .axw_rwr_done     (axw_rwr_done),
+      .axw_rwr_done_ring(axw_rwr_done_ring),
+      .axw_rwr_done_err (axw_rwr_done_err),
+      .axw_cpl_valid    (axw_cpl_valid),
+      .rng_cpl_ready    (rng_cpl_ready),
+      .axw_cpl_ctx      (axw_cpl_ctx),
+      .axw_cpl_addr     (axw_cpl_addr),
+      .axw_cpl_records  (axw_cpl_records),
+      .axw_cpl_bytes    (axw_cpl_bytes),
+      .axw_cpl_flags    (axw_cpl_flags),
+      .axw_evt_valid    (axw_evt_valid),
+      .rng_axw_evt_ready(rng_axw_evt_ready),
+      .axw_evt_entry    (axw_evt_entry),
+      .axw_stopped      (axw_stopped),
+      .axw_write_error  (axw_write_error),
+      .axw_read_error   (axw_read_error),
+      .axw_werr_addr    (axw_werr_addr),
+      .axw_err_valid    (axw_err_valid),
+      .axw_err_src      (axw_err_src),
+      .axw_err_index    (axw_err_index),
+      .axw_err_seq      (axw_err_seq),
+      .axw_idle         (axw_idle)
+  );
+
+  mdk_rng u_rng (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_cpl_base      (csr_cpl_base),
+      .csr_cpl_log2      (csr_cpl_log2),
+      .csr_cpl_cons      (csr_cpl_cons),
+      .csr_evt_base      (csr_evt_base),
+      .csr_evt_log2      (csr_evt_log2),
+      .csr_evt_cons      (csr_evt_cons),
+      .csr_irq_enable    (csr_irq_enable),
+      .csr_irq_clear     (csr_irq_clear),
+      .csr_irq_count     (csr_irq_count),
+      .csr_irq_timeout   (csr_irq_timeout),
+      .csr_errlog_pending(csr_errlog_pending),
+      .ing_rec_malformed (ing_rec_malformed),
+      .axw_write_error   (axw_write_error),
+      .axw_read_error    (axw_read_error),
+      .axw_cpl_valid     (axw_cpl_valid),
+      .rng_cpl_ready     (rng_cpl_ready),
+      .axw_cpl_ctx       (axw_cpl_ctx),
+      .axw_cpl_addr      (axw_cpl_addr),
+      .axw_cpl_records   (axw_cpl_records),
+      .axw_cpl_bytes     (axw_cpl_bytes),
+      .axw_cpl_flags     (axw_cpl_flags),
+      .cnt_evt_valid     (cnt_evt_valid),
+      .rng_cnt_evt_ready (rng_cnt_evt_ready),
+      .cnt_evt_entry     (cnt_evt_entry),
+      .ctx_evt_valid     (ctx_evt_valid),
+      .rng_ctx_evt_ready (rng_ctx_evt_ready),
+      .ctx_evt_entry     (ctx_evt_entry),
+      .axw_evt_valid     (axw_evt_valid),
+      .rng_axw_evt_ready (rng_axw_evt_ready),
+      .axw_evt_entry     (axw_evt_entry),
+      .rng_wr_valid      (rng_wr_valid),
+      .axw_rwr_ready     (axw_rwr_ready),
+      .rng_wr_ring       (rng_wr_ring),
+      .rng_wr_addr       (rng_wr_addr),
+      .rng_wr_data       (rng_wr_data),
+      .rng_wr_strb       (rng_wr_strb),
+      .axw_rwr_done      (axw_rwr_done),
+      .axw_rwr_done_ring (axw_rwr_done_ring),
+      .axw_rwr_done_err  (axw_rwr_done_err),
+      .rng_cpl_prod      (rng_cpl_prod),
+      .rng_evt_prod      (rng_evt_prod),
+      .rng_irq_status    (rng_irq_status),
+      .rng_idle          (rng_idle),
+      .irq               (irq)
+  );
+
+  // helpers
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit odd_parity(logic [7:0] value);
+    return ~^value;
+  endfunction
+
+  function automatic bit [255:0] read_pattern(longint addr);
+    bit [255:0] line;
+    for (int word = 0; word < 8; word++) begin
+      line[word*32+:32] = 32'(addr * 32'h9e37_79b9) ^ 32'(word * 32'h85eb_ca6b) ^ 32'h1357_2468;
+    end
+    return line;
+  endfunction
+
+  function automatic longint ring_slot_addr(longint base, int log2, int index);
+    return base + longint'(ENTRY_BYTES) * longint'(index & ((1 << log2) - 1));
+  endfunction
+
+  // Drivers change inputs one time unit after the edge with blocking
+  // assignments and look at ready in the middle of the cycle. Verilator 5.052
+  // loses an NBA raise that follows an NBA drop in one time step.
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic fail(string message);
+    $display("[%0d] FAIL %s: %s", cycle, test_name, message);
+    $fatal(1, "%s", message);
+  endtask
+
+  // reference state of the block, written from the specification
+
+  typedef struct {
+    longint addr;
+    int beats;
+    int ctx;
+    int chunk;
+    int record;
+    bit parity;
+    bit responded;
+    bit failed;
+    bit trk_flip;
+    longint b_time;
+  } burst_t;
+
+  typedef struct {
+    longint addr;
+    int beats;
+    int ctx;
+    int first_burst;
+    int bursts;
+    int bursts_ok;
+    bit failed;
+    bit [7:0] bytes[];
+    bit parity_bits[];
+  } record_t;
+
+  typedef struct {
+    int ctx;
+    longint base;
+    int size;
+    int fill;
+    int records;
+    longint max_fail_b;
+    longint max_parity_b;
+    bit failed;
+    bit parity;
+  } chunk_t;
+
+  typedef struct {
+    int ctx;
+    longint addr;
+    int records;
+    int bytes;
+    int flags;
+    int chunk;
+    int bursts_before;
+    longint alloc_time;
+    longint accept_time;
+    bit tracker_flip;
+  } cpl_t;
+
+  typedef struct {
+    bit [127:0] entry;
+    longint accept_time;
+    bit issued;
+  } axw_evt_t;
+
+  burst_t bursts[$];
+  record_t records[$];
+  chunk_t chunks[$];
+  cpl_t cpls[$];
+  int open_chunk[int];
+  int next_chunk_page;
+
+  // write buffer contents as written
+  bit [MDK_BEAT_W-1:0] wb_rows[MDK_WB_ROWS];
+  bit [31:0] wb_flipped[MDK_WB_ROWS];
+  int wb_wptr;
+
+  // commands waiting for the sender
+  typedef struct {
+    int kind;
+    longint addr;
+    int beats;
+    int row;
+    int ctx;
+    int outcome;
+    int records;
+    int bytes;
+    int flags;
+    int cpl;
+  } cmd_t;
+  cmd_t cmd_q[$];
+
+  // expected events per source, and write-error events from the manager
+  bit [127:0] exp_cnt_evt[$];
+  bit [127:0] exp_ctx_evt[$];
+  bit [127:0] exp_axw_evt[$];
+  axw_evt_t axw_evt_seen[$];
+
+  // expected error reports
+  int exp_wbuf_reports[int];
+  int exp_wbuf_total;
+  int exp_resp_reports;
+  int exp_read_reports[int];
+  int exp_read_total;
+  int exp_tracker_reports;
+  int got_wbuf_total;
+  int got_resp_reports;
+  int got_read_total;
+  int got_tracker_reports;
+
+  // progress counters
+  int records_queued;
+  int cpl_consumed;
+  int evt_consumed;
+  int cpl_handshakes;
+  int cpl_allocs;
+  int rec_allocs;
+  int rec_flips_left;
+  int rec_aw_ptr;
+  int rec_b_ptr;
+  int reads_pending;
+  bit sources_done;
+  bit writer_done;
+  bit reader_done;
+  longint w_first;
+  longint w_last;
+  longint w_beats;
+  longint w_busy;
+
+  // host memory: 32-byte lines with per-byte parity bits
+
+  bit [255:0] mem_data[longint];
+  bit [31:0] mem_par[longint];
+
+  function automatic bit [7:0] mem_byte(longint addr);
+    longint line = addr >> 5;
+    if (!mem_data.exists(line)) return 8'h00;
+    return mem_data[line][(addr&31)*8+:8];
+  endfunction
+
+  function automatic bit mem_parity(longint addr);
+    longint line = addr >> 5;
+    if (!mem_par.exists(line)) return 1'b0;
+    return mem_par[line][addr&31];
+  endfunction
+
+  function automatic bit [127:0] mem_entry(longint addr);
+    bit [127:0] entry;
+    for (int i = 0; i < ENTRY_BYTES; i++) entry[i*8+:8] = mem_byte(addr + i);
+    return entry;
+  endfunction
+
+  task automatic mem_write(longint addr, bit [255:0] data, bit [31:0] strb, bit [31:0] user);
+    longint line = addr >> 5;
+    bit [255:0] old_data;
+    bit [31:0] old_par;
+    old_data = mem_data.exists(line) ? mem_data[line] : '0;
+    old_par  = mem_par.exists(line) ? mem_par[line] : '0;
+    for (int i = 0; i < LINE_BYTES; i++) begin
+      if (strb[i]) begin
+        old_data[i*8+:8] = data[i*8+:8];
+        old_par[i] = user[i];
+      end
+    end
+    mem_data[line] = old_data;
+    mem_par[line]  = old_par;
+  endtask
+
+  // test selection
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    cfg_records = 1200;
+    cfg_contexts = 8;
+    cfg_min_beats = 1;
+    cfg_max_beats = 32;
+    cfg_p_release = 10;
+    cfg_p_parity = 0;
+    cfg_p_aw = 70;
+    cfg_p_w = 80;
+    cfg_p_ar = 60;
+    cfg_p_r = 70;
+    cfg_lat_min = 0;
+    cfg_lat_max = 768;
+    cfg_p_berr = 0;
+    cfg_p_ring_berr = 0;
+    cfg_p_rerr = 0;
+    cfg_cmd_gap = 3;
+    cfg_events = 60;
+    cfg_reads = 60;
+    cfg_cons_pause = 30;
+    cfg_reset_at = 0;
+    cfg_cpl_log2 = 3;
+    cfg_evt_log2 = 2;
+    cfg_trk_flips = 0;
+    cfg_p_close = 5;
+    rec_flips_left = 0;
+    cfg_measure = 0;
+    cfg_lenient_flags = 0;
+    case (test_name)
+      "random": ;
+      "throughput": begin
+        cfg_records = 600;
+        cfg_min_beats = 12;
+        cfg_max_beats = 12;
+        cfg_p_release = 0;
+        cfg_p_aw = 100;
+        cfg_p_w = 100;
+        cfg_lat_min = 200;
+        cfg_cmd_gap = 0;
+        cfg_events = 0;
+        cfg_reads = 0;
+        cfg_cons_pause = 0;
+        cfg_cpl_log2 = 6;
+        cfg_measure = 1;
+      end
+      "small": begin
+        cfg_records = 1500;
+        cfg_min_beats = 1;
+        cfg_max_beats = 2;
+        cfg_p_aw = 100;
+        cfg_p_w = 100;
+        cfg_lat_min = 600;
+        cfg_cmd_gap = 0;
+        cfg_cons_pause = 5;
+      end
+      "errors": begin
+        cfg_records = 900;
+        cfg_p_berr = 2;
+        cfg_p_ring_berr = 5;
+        cfg_p_rerr = 5;
+        cfg_p_parity = 3;
+      end
+      "tracker": begin
+        cfg_records   = 300;
+        cfg_lat_min   = 500;
+        cfg_trk_flips = 6;
+        rec_flips_left = 6;
+      end
+      "reset": begin
+        cfg_records  = 500;
+        cfg_reset_at = 3000;
+        cfg_p_berr   = 1;
+      end
+      "rings": begin
+        cfg_records = 500;
+        cfg_events = 400;
+        cfg_cpl_log2 = 1;
+        cfg_evt_log2 = 1;
+        cfg_cons_pause = 80;
+        cfg_p_ring_berr = 4;
+        cfg_max_beats = 4;
+      end
+      "overflow": begin
+        cfg_records = 700;
+        cfg_contexts = 40;
+        cfg_p_berr = 20;
+        cfg_lenient_flags = 1;
+      end
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+  end
+
+  // host memory responder
+
+  typedef struct {
+    longint addr;
+    int len;
+    int ring;
+    int burst;
+    longint t_aw;
+  } aw_t;
+
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0] strb;
+    bit [31:0] user;
+    bit last;
+  } w_t;
+
+  typedef struct {
+    longint due;
+    bit [1:0] resp;
+    aw_t aw;
+  } b_t;
+
+  typedef struct {
+    longint addr;
+    int len;
+    longint due;
+  } ar_t;
+
+  aw_t aw_q[$];
+  w_t w_q[$];
+  b_t b_q[$];
+  ar_t ar_q[$];
+  ar_t r_exp_q[$];
+  bit r_err_exp[$];
+  longint last_b_due;
+  longint last_r_due;
+  int r_beat;
+  int ring_fail_count;
+
+  // ring of an address, or -1 for record data
+  function automatic int ring_of(longint addr);
+    longint cpl_end = csr_cpl_base + (longint'(ENTRY_BYTES) << csr_cpl_log2);
+    longint evt_end = csr_evt_base + (longint'(ENTRY_BYTES) << csr_evt_log2);
+    if (addr + LINE_BYTES > csr_cpl_base && addr < cpl_end) return MDK_RING_CPL;
+    if (addr + LINE_BYTES > csr_evt_base && addr < evt_end) return MDK_RING_EVT;
+    return -1;
+  endfunction
+
+  // write address
+  task automatic take_aw();
+    aw_t aw;
+    aw.addr  = m_axi_awaddr;
+    aw.len   = m_axi_awlen;
+    aw.t_aw  = cycle;
+    aw.ring  = ring_of(aw.addr);
+    aw.burst = -1;
+    if (m_axi_awsize != MDK_AXI_SIZE_32B || m_axi_awburst != MDK_AXI_BURST_INCR
+        || m_axi_awcache != 4'b0011 || m_axi_awprot != 3'b000) begin
+      fail("write address attributes");
+    end
+    if (aw.addr[4:0] != 0) fail($sformatf("write address %h not 32-byte aligned", aw.addr));
+    if ((aw.addr & 4095) + (aw.len + 1) * LINE_BYTES > 4096) begin
+      fail($sformatf("burst at %h length %0d crosses 4 KiB", aw.addr, aw.len + 1));
+    end
+    if (aw.ring < 0) begin
+      if (rec_aw_ptr >= bursts.size()) fail($sformatf("unexpected burst at %h", aw.addr));
+      if (bursts[rec_aw_ptr].addr != aw.addr || bursts[rec_aw_ptr].beats != aw.len + 1) begin
+        fail($sformatf(
+             "burst %0d at %h len %0d, expected %h len %0d",
+             rec_aw_ptr,
+             aw.addr,
+             aw.len + 1,
+             bursts[rec_aw_ptr].addr,
+             bursts[rec_aw_ptr].beats
+             ));
+      end
+      aw.burst = rec_aw_ptr;
+      rec_aw_ptr++;
+    end else if (aw.len != 0) begin
+      fail("ring write longer than one beat");
+    end
+    aw_q.push_back(aw);
+    last_progress = cycle;
+  endtask
+
+  // pair addresses with data and schedule the response
+  task automatic complete_bursts();
+    while (aw_q.size() > 0 && w_q.size() > aw_q[0].len) begin
+      aw_t aw = aw_q.pop_front();
+      b_t  b;
+      bit  error = aw.ring < 0 ? chance(cfg_p_berr) : chance(cfg_p_ring_berr);
+      for (int beat = 0; beat <= aw.len; beat++) begin
+        w_t w = w_q.pop_front();
+        if (w.last != (beat == aw.len))
+          fail($sformatf("wlast wrong on beat %0d of %0d", beat, aw.len + 1));
+        if (aw.ring < 0 && w.strb != '1) fail("record beat without full strobes");
+        if (aw.ring >= 0 && w.strb != '1 && w.strb != 32'hffff_0000 && w.strb != 32'h0000_ffff) begin
+          fail($sformatf("ring write strobes %h", w.strb));
+        end
+        for (int i = 0; i < LINE_BYTES; i++) begin
+          if (aw.ring >= 0 && w.user[i] != odd_parity(w.data[i*8+:8]))
+            fail("ring write user parity");
+        end
+        if (!error) mem_write(aw.addr + beat * LINE_BYTES, w.data, w.strb, w.user);
+        b.resp = error ? MDK_AXI_RESP_SLVERR : MDK_AXI_RESP_OKAY;
+      end
+      if (aw.ring < 0) begin
+        w_last = cycle;
+        w_busy = w_beats;
+      end
+      b.aw  = aw;
+      b.due = cycle + range(cfg_lat_min, cfg_lat_max);
+      if (b.due <= last_b_due) b.due = last_b_due + 1;
+      last_b_due = b.due;
+      b_q.push_back(b);
+    end
+  endtask
+
+  // a write response as it is accepted
+  task automatic take_b(b_t b);
+    if (b.aw.ring < 0) begin
+      int id = b.aw.burst;
+      int rec = bursts[id].record;
+      if (id != rec_b_ptr) fail("write responses out of order");
+      rec_b_ptr++;
+      bursts[id].responded = 1;
+      bursts[id].b_time = cycle;
+      if (b.resp != MDK_AXI_RESP_OKAY) begin
+        bursts[id].failed = 1;
+        records[rec].failed = 1;
+        chunks[bursts[id].chunk].failed = 1;
+        chunks[bursts[id].chunk].max_fail_b = cycle;
+        exp_resp_reports++;
+        exp_axw_evt.push_back(write_error_event(bursts[id].ctx, event_addr(id), 1'b0));
+      end else if (bursts[id].parity || bursts[id].trk_flip) begin
+        if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = cycle;
+        exp_axw_evt.push_back(write_error_event(bursts[id].ctx, event_addr(id), 1'b1));
+      end
+      if (b.resp == MDK_AXI_RESP_OKAY) records[rec].bursts_ok++;
+      if (records[rec].bursts_ok == records[rec].bursts) check_record(rec);
+    end else if (b.resp != MDK_AXI_RESP_OKAY) begin
+      exp_resp_reports++;
+      ring_fail_count++;
+    end
+    last_progress = cycle;
+  endtask
+
+  // an event reports the burst address as the tracker holds it
+  function automatic longint event_addr(int id);
+    return bursts[id].trk_flip ? bursts[id].addr ^ TRK_ADDR_MASK : bursts[id].addr;
+  endfunction
+
+  function automatic bit [127:0] write_error_event(int ctx, longint addr, bit parity);
+    bit [127:0] entry = '0;
+    entry[7:0] = MDK_EVT_WRITE_ERROR;
+    entry[23:8] = 16'(ctx);
+    entry[63:32] = addr[31:0];
+    entry[79:64] = addr[47:32];
+    entry[80] = parity;
+    return entry;
+  endfunction
+
+  // record image in host memory
+  task automatic check_record(int rec);
+    for (int i = 0; i < records[rec].beats * LINE_BYTES; i++) begin
+      longint addr = records[rec].addr + i;
+      if (mem_byte(
+              addr
+          ) != records[rec].bytes[i] || mem_parity(
+              addr
+          ) != records[rec].parity_bits[i]) begin
+        fail($sformatf(
+             "record %0d byte %0d at %h: got %h/%0d expected %h/%0d",
+             rec,
+             i,
+             addr,
+             mem_byte(
+                 addr
+             ),
+             mem_parity(
+                 addr
+             ),
+             records[rec].bytes[i],
+             records[rec].parity_bits[i]
+             ));
+      end
+    end
+  endtask
+
+  b_t   b_cur;
+  bit   b_busy;
+  logic aw_held;
+  logic stopped_d1;
+  ar_t  r_cur;
+  bit   r_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+      m_axi_bresp   <= 2'b00;
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_rlast   <= 1'b0;
+      m_axi_rresp   <= 2'b00;
+      m_axi_rdata   <= '0;
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      ar_q.delete();
+      b_busy     = 0;
+      r_busy     = 0;
+      aw_held    = 0;
+      stopped_d1 = 0;
+      r_beat     = 0;
+      last_b_due = 0;
+      last_r_due = 0;
+    end else begin
+      // no new burst or ring write starts once delivery has stopped
+      if (m_axi_awvalid && !aw_held && stopped_d1) begin
+        automatic
+        bit
+        second = ring_of(
+            m_axi_awaddr
+        ) < 0 && rec_aw_ptr > 0 && rec_aw_ptr < bursts.size() &&
+            bursts[rec_aw_ptr].record == bursts[rec_aw_ptr-1].record;
+        if (!second) fail($sformatf("burst at %h started after delivery stopped", m_axi_awaddr));
+      end
+      aw_held = m_axi_awvalid && !m_axi_awready;
+      stopped_d1 = axw_stopped;
+
+      // handshakes of the cycle that ends here
+      if (m_axi_awvalid && m_axi_awready) take_aw();
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_t w;
+        w.data = m_axi_wdata;
+        w.strb = m_axi_wstrb;
+        w.user = m_axi_wuser;
+        w.last = m_axi_wlast;
+        w_q.push_back(w);
+        if (w_first == 0) w_first = cycle;
+        w_beats++;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        take_b(b_cur);
+        b_busy = 0;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        ar_t ar;
+        ar.addr = m_axi_araddr;
+        ar.len  = m_axi_arlen;
+        ar.due  = cycle + range(cfg_lat_min / 4, cfg_lat_max);
+        if (ar.due <= last_r_due) ar.due = last_r_due + 1;
+        last_r_due = ar.due;
+        if (m_axi_arsize != MDK_AXI_SIZE_32B || m_axi_arburst != MDK_AXI_BURST_INCR
+            || m_axi_arcache != 4'b0011 || m_axi_arprot != 3'b000) begin
+          fail("read address attributes");
+        end
+        if (r_exp_q.size() == 0 || r_exp_q[0].addr != ar.addr || r_exp_q[0].len != ar.len) begin
+          fail($sformatf("unexpected read at %h", ar.addr));
+        end
+        void'(r_exp_q.pop_front());
+        ar_q.push_back(ar);
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rlast) begin
+          r_busy = 0;
+          r_beat = 0;
+        end else begin
+          r_beat++;
+        end
+      end
+      complete_bursts();
+
+      // next cycle
+      m_axi_awready <= chance(cfg_p_aw);
+      m_axi_wready  <= chance(cfg_p_w);
+      m_axi_arready <= chance(cfg_p_ar);
+      if (!b_busy && b_q.size() > 0 && b_q[0].due <= cycle) begin
+        b_cur  = b_q.pop_front();
+        b_busy = 1;
+      end
+      m_axi_bvalid <= b_busy;
+      m_axi_bresp  <= b_cur.resp;
+      if (!r_busy && ar_q.size() > 0 && ar_q[0].due <= cycle) begin
+        r_cur  = ar_q.pop_front();
+        r_busy = 1;
+        r_beat = 0;
+      end
+      if (m_axi_rvalid && !m_axi_rready) begin
+        // hold
+      end else if (r_busy && chance(cfg_p_r)) begin
+        automatic bit error = chance(cfg_p_rerr);
+        automatic longint addr = r_cur.addr + r_beat * LINE_BYTES;
+        m_axi_rvalid <= 1'b1;
+        m_axi_rdata  <= read_pattern(addr);
+        m_axi_rlast  <= r_beat == r_cur.len;
+        m_axi_rresp  <= error ? MDK_AXI_RESP_SLVERR : MDK_AXI_RESP_OKAY;
+        r_err_exp.push_back(error);
+        if (error) begin
+          exp_read_total++;
+          exp_read_reports[int'((addr>>3)&16'hffff)]++;
+        end
+      end else begin
+        m_axi_rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // record writer and commit stand-in
+
+  function automatic int wb_used();
+    return (wb_wptr - int'(axw_wb_rptr)) & (2 * MDK_WB_ROWS - 1);
+  endfunction
+
+  task automatic new_chunk(int ctx);
+    chunk_t chunk;
+    int sizes[3] = '{4096, 16384, 65536};
+    chunk.ctx  = ctx;
+    chunk.size = sizes[$urandom%3];
+    next_chunk_page += 16;
+    chunk.base = CHUNK_REGION + longint'(next_chunk_page) * 65536 + (longint'(ctx & 3) << 40);
+    chunk.base = chunk.base - (chunk.base % chunk.size);
+    chunk.fill = 0;
+    chunk.records = 0;
+    chunk.failed = 0;
+    chunk.parity = 0;
+    chunk.max_fail_b = 0;
+    chunk.max_parity_b = 0;
+    chunks.push_back(chunk);
+    open_chunk[ctx] = chunks.size() - 1;
+  endtask
+
+  task automatic close_chunk(int ctx);
+    cmd_t cmd;
+    cpl_t cpl;
+    int   id = open_chunk[ctx];
+    cpl.ctx = ctx;
+    cpl.addr = chunks[id].base;
+    cpl.records = chunks[id].records;
+    cpl.bytes = chunks[id].fill;
+    cpl.flags = (chance(20) ? (1 << MDK_CPLF_CORRUPT) : 0) |
+        (chance(20) ? (1 << MDK_CPLF_RETURNED) : 0);
+    cpl.chunk = id;
+    cpl.bursts_before = bursts.size();
+    cpl.alloc_time = 0;
+    cpl.accept_time = 0;
+    cpl.tracker_flip = 0;
+    cpls.push_back(cpl);
+    cmd.kind = MDK_CMD_CPL;
+    cmd.addr = cpl.addr;
+    cmd.beats = 0;
+    cmd.row = 0;
+    cmd.ctx = ctx;
+    cmd.outcome = 0;
+    cmd.records = cpl.records;
+    cmd.bytes = cpl.bytes;
+    cmd.flags = cpl.flags;
+    cmd.cpl = cpls.size() - 1;
+    cmd_q.push_back(cmd);
+    open_chunk.delete(ctx);
+  endtask
+
+  task automatic queue_record(int ctx, int beats, bit release_only);
+    int   row0 = wb_wptr & (MDK_WB_ROWS - 1);
+    int   outcome = $urandom & 8'hff;
+    cmd_t cmd;
+    while (wb_used() > MDK_WB_ROWS - beats) begin
+      act_wb_we = 1'b0;
+      tick();
+    end
+    for (int b = 0; b < beats; b++) begin
+      bit [MDK_BEAT_W-1:0] row;
+      int r = (row0 + b) & (MDK_WB_ROWS - 1);
+      wb_flipped[r] = 0;
+      for (int lane = 0; lane < MDK_LANES; lane++) begin
+        bit [7:0] value = $urandom;
+        row[lane*9+:9] = {odd_parity(value), value};
+      end
+      if (chance(cfg_p_parity)) begin
+        int lane = $urandom % MDK_LANES;
+        row[lane*9+8] = ~row[lane*9+8];
+        wb_flipped[r][lane] = 1'b1;
+      end
+      wb_rows[r]  = row;
+      act_wb_we   = 1'b1;
+      act_wb_addr = r[MDK_WB_ROW_W-1:0];
+      act_wb_data = row;
+      tick();
+      wb_wptr = (wb_wptr + 1) & (2 * MDK_WB_ROWS - 1);
+    end
+
+    cmd.row = row0;
+    cmd.beats = beats;
+    cmd.ctx = ctx;
+    cmd.outcome = outcome;
+    cmd.records = 0;
+    cmd.bytes = 0;
+    cmd.flags = 0;
+    cmd.cpl = -1;
+    if (release_only) begin
+      cmd.kind = MDK_CMD_RELEASE;
+      cmd.addr = 0;
+      cmd_q.push_back(cmd);
+      return;
+    end
+
+    if (open_chunk.exists(
+            ctx
+        ) && chunks[open_chunk[ctx]].fill + beats * LINE_BYTES > chunks[open_chunk[ctx]].size) begin
+      close_chunk(ctx);
+    end
+    if (!open_chunk.exists(ctx)) new_chunk(ctx);
+    begin
+      int id = open_chunk[ctx];
+      record_t rec;
+      longint addr = chunks[id].base + chunks[id].fill;
+      int offset = int'((addr >> 5) & 127);
+      int first = (128 - offset < beats) ? 128 - offset : beats;
+      rec.addr = addr;
+      rec.beats = beats;
+      rec.ctx = ctx;
+      rec.first_burst = bursts.size();
+      rec.bursts = (first < beats) ? 2 : 1;
+      rec.bursts_ok = 0;
+      rec.failed = 0;
+      rec.bytes = new[beats * LINE_BYTES];
+      rec.parity_bits = new[beats * LINE_BYTES];
+      for (int b = 0; b < beats; b++) begin
+        int r = (row0 + b) & (MDK_WB_ROWS - 1);
+        for (int lane = 0; lane < MDK_LANES; lane++) begin
+          rec.bytes[b*LINE_BYTES+lane] = wb_rows[r][lane*9+:8];
+          rec.parity_bits[b*LINE_BYTES+lane] = wb_rows[r][lane*9+8];
+        end
+      end
+      rec.bytes[MDK_HDR_CTX] = 8'(ctx);
+      rec.bytes[MDK_HDR_CTX+1] = 8'(ctx >> 8);
+      rec.bytes[MDK_HDR_OUTCOME] = 8'(outcome);
+      for (int i = MDK_HDR_CTX; i <= MDK_HDR_OUTCOME; i++) begin
+        rec.parity_bits[i] = odd_parity(rec.bytes[i]);
+      end
+      records.push_back(rec);
+      for (int part = 0; part < rec.bursts; part++) begin
+        burst_t burst;
+        int first_row = part == 0 ? 0 : first;
+        int count = part == 0 ? first : beats - first;
+        burst.addr = part == 0 ? addr : ((addr >> 12) + 1) << 12;
+        burst.beats = count;
+        burst.ctx = ctx;
+        burst.chunk = id;
+        burst.record = records.size() - 1;
+        burst.parity = 0;
+        burst.responded = 0;
+        burst.failed = 0;
+        burst.trk_flip = 0;
+        burst.b_time = 0;
+        for (int b = first_row; b < first_row + count; b++) begin
+          int r = (row0 + b) & (MDK_WB_ROWS - 1);
+          bit [31:0] mask = wb_flipped[r];
+          if (b == 0) mask = mask & ~32'h0000_7000;
+          if (mask != 0) begin
+            burst.parity = 1;
+            chunks[id].parity = 1;
+            exp_wbuf_reports[r]++;
+            exp_wbuf_total++;
+          end
+        end
+        bursts.push_back(burst);
+      end
+      chunks[id].fill += beats * LINE_BYTES;
+      chunks[id].records++;
+      cmd.kind = MDK_CMD_WRITE;
+      cmd.addr = addr;
+      cmd_q.push_back(cmd);
+      if (chunks[id].fill == chunks[id].size || chance(cfg_p_close)) close_chunk(ctx);
+    end
+  endtask
+
+  task automatic run_writer();
+    records_queued = 0;
+    for (int i = 0; i < cfg_records; i++) begin
+      int ctx = $urandom % cfg_contexts;
+      int beats;
+      if (chance(15)) beats = cfg_max_beats;
+      else if (chance(15)) beats = cfg_min_beats;
+      else beats = range(cfg_min_beats, cfg_max_beats);
+      queue_record(ctx, beats, chance(cfg_p_release));
+      records_queued++;
+    end
+    act_wb_we = 1'b0;
+    foreach (open_chunk[ctx]) close_chunk(ctx);
+    writer_done = 1;
+  endtask
+
+  // command sender
+  task automatic run_sender();
+    while (!writer_done || cmd_q.size() > 0) begin
+      cmd_t cmd;
+      while (cmd_q.size() == 0 && !writer_done) tick();
+      if (cmd_q.size() == 0) break;
+      cmd = cmd_q.pop_front();
+      repeat (cfg_cmd_gap == 0 ? 0 : ($urandom % (cfg_cmd_gap + 1))) tick();
+      ctx_cmd_valid = 1'b1;
+      ctx_cmd_kind = 2'(cmd.kind);
+      ctx_cmd_addr = cmd.addr;
+      ctx_cmd_beats = MDK_BEATS_W'(cmd.beats);
+      ctx_cmd_row = MDK_WB_ROW_W'(cmd.row);
+      ctx_cmd_ctx = 16'(cmd.ctx);
+      ctx_cmd_outcome = 8'(cmd.outcome);
+      ctx_cmd_records = MDK_RECS_W'(cmd.records);
+      ctx_cmd_bytes = MDK_CPL_BYTES_W'(cmd.bytes);
+      ctx_cmd_flags = 8'(cmd.flags);
+      do @(negedge clk); while (!axw_cmd_ready);
+      tick();
+      if (cmd.cpl >= 0) cpls[cmd.cpl].accept_time = cycle;
+      ctx_cmd_valid = 1'b0;
+      last_progress = cycle;
+    end
+  endtask
+
+  // tracker allocation of completions, observed to tell whether a completion
+  // was queued behind a failed burst
+  always @(posedge clk) begin
+    if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) begin
+      automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
+      cpls[cpl_allocs].alloc_time = cycle;
+      if (cfg_trk_flips > 0 && chance(30) && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+        // flip a bit of the byte count once the entry is written
+        automatic int which = cpl_allocs;
+        automatic int entry = index;
+        fork
+          begin
+            @(negedge clk);
+            u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_BYTES_BIT);
+            cpls[which].tracker_flip = 1;
+            cpls[which].bytes = cpls[which].bytes ^ 8;
+            exp_tracker_reports++;
+          end
+        join_none
+        cfg_trk_flips--;
+      end
+      cpl_allocs++;
+    end
+    if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind != TRK_CPL_KIND) begin
+      automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
+      if (rec_flips_left > 0 && chance(10) && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+        // flip an address bit of a record burst, which comes back in its event
+        automatic int which = rec_allocs;
+        automatic int entry = index;
+        fork
+          begin
+            @(negedge clk);
+            u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_ADDR_BIT);
+            bursts[which].trk_flip = 1;
+            exp_tracker_reports++;
+          end
+        join_none
+        rec_flips_left--;
+      end
+      rec_allocs++;
+    end
+  end
+
+  // completion port between the manager and the ring unit
+
+  always @(posedge clk) begin
+    if (rst_n && axw_cpl_valid && rng_cpl_ready) begin
+      automatic cpl_t cpl = cpls[cpl_handshakes];
+      if (rec_b_ptr < cpl.bursts_before) begin
+        fail($sformatf(
+             "completion %0d released with %0d of %0d bursts answered",
+             cpl_handshakes,
+             rec_b_ptr,
+             cpl.bursts_before
+             ));
+      end
+      cpl_handshakes++;
+    end
+    if (rst_n && axw_evt_valid && rng_axw_evt_ready) begin
+      axw_evt_t seen;
+      seen.entry = axw_evt_entry;
+      seen.accept_time = cycle;
+      seen.issued = 0;
+      axw_evt_seen.push_back(seen);
+    end
+  end
+
+  // completion entries released after a write-error event must be written
+  // after it
+  longint cpl_accept[longint];
+  always @(posedge clk) begin
+    if (rst_n && axw_cpl_valid && rng_cpl_ready) cpl_accept[axw_cpl_addr] = cycle;
+    if (rst_n && rng_wr_valid && axw_rwr_ready) begin
+      for (int half = 0; half < 2; half++) begin
+        automatic bit [127:0] entry = rng_wr_data[half*128+:128];
+        if (rng_wr_strb[half*16] == 1'b0) continue;
+        if (rng_wr_ring == MDK_RING_EVT[0]) begin
+          foreach (axw_evt_seen[i]) begin
+            automatic bit [127:0] a = axw_evt_seen[i].entry;
+            automatic bit [127:0] b = entry;
+            a[31] = 0;
+            b[31] = 0;
+            if (a == b) axw_evt_seen[i].issued = 1;
+          end
+        end else begin
+          automatic longint addr = {entry[79:64], entry[63:32]};
+          automatic longint accepted = cpl_accept.exists(addr) ? cpl_accept[addr] : 0;
+          foreach (axw_evt_seen[i]) begin
+            if (!axw_evt_seen[i].issued && axw_evt_seen[i].accept_time < accepted) begin
+              fail("completion written ahead of an earlier write-error event");
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // event sources
+
+  task automatic send_events(int source);
+    for (int i = 0; i < cfg_events; i++) begin
+      bit [127:0] entry;
+      entry = {$urandom, $urandom, $urandom, 32'h0};
+      entry[7:0] = source == 0 ? MDK_EVT_COUNTERS : MDK_EVT_FREE_BAD;
+      entry[23:8] = 16'(i);
+      entry[30:24] = 7'(source);
+      entry[31] = 1'b0;
+      if (i > 0) repeat ($urandom % 60) tick();
+      if (source == 0) begin
+        exp_cnt_evt.push_back(entry);
+        cnt_evt_valid = 1'b1;
+        cnt_evt_entry = entry;
+        do @(negedge clk); while (!rng_cnt_evt_ready);
+        tick();
+        cnt_evt_valid = 1'b0;
+      end else begin
+        exp_ctx_evt.push_back(entry);
+        ctx_evt_valid = 1'b1;
+        ctx_evt_entry = entry;
+        do @(negedge clk); while (!rng_ctx_evt_ready);
+        tick();
+        ctx_evt_valid = 1'b0;
+      end
+    end
+  endtask
+
+
+  // free-ring reads
+
+  task automatic run_reader();
+    for (int i = 0; i < cfg_reads; i++) begin
+      ar_t ar;
+      ar.addr = READ_REGION + longint'($urandom % 4096) * LINE_BYTES;
+      ar.len  = $urandom % 4;
+      if ((ar.addr & 4095) + (ar.len + 1) * LINE_BYTES > 4096) ar.len = 0;
+      repeat ($urandom % 80) tick();
+      r_exp_q.push_back(ar);
+      rdat_exp_q.push_back(ar);
+      ctx_rd_valid = 1'b1;
+      ctx_rd_addr  = ar.addr;
+      ctx_rd_len   = 8'(ar.len);
+      do @(negedge clk); while (!axw_rd_ready);
+      tick();
+      ctx_rd_valid = 1'b0;
+    end
+  endtask
+
+  ar_t rdat_exp_q[$];
+  int  rdat_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdat_beat = 0;
+    end else if (axw_rdat_valid) begin
+      ar_t ar;
+      bit  error;
+      if (rdat_exp_q.size() == 0) fail("read data with no read outstanding");
+      if (r_err_exp.size() == 0) fail("read data the host did not send");
+      ar = rdat_exp_q[0];
+      error = r_err_exp.pop_front();
+      if (axw_rdat_data != read_pattern(ar.addr + rdat_beat * LINE_BYTES)) fail("read data");
+      if (axw_rdat_err != error) fail("read error flag");
+      if (axw_rdat_last != (rdat_beat == ar.len)) fail("read last flag");
+      if (axw_rdat_last) begin
+        void'(rdat_exp_q.pop_front());
+        rdat_beat = 0;
+      end else begin
+        rdat_beat++;
+      end
+      last_progress = cycle;
+    end
+  end
+
+  // host software: ring consumers and resume
+
+  function automatic bit expect_phase(int index, int log2);
+    return ~index[log2];
+  endfunction
+
+  task automatic check_completion(bit [127:0] entry);
+    cpl_t cpl;
+    chunk_t chunk;
+    int flags;
+    if (cpl_consumed >= cpls.size()) fail("completion with none expected");
+    cpl   = cpls[cpl_consumed];
+    chunk = chunks[cpl.chunk];
+    flags = entry[23:16];
+    if (entry[15:0] != 16'(cpl.ctx) || entry[30:24] != 0 || entry[63:32] != cpl.addr[31:0]
+        || entry[79:64] != cpl.addr[47:32] || entry[95:80] != 16'(cpl.records)) begin
+      fail($sformatf(
+           "completion %0d fields: %h, expected ctx %0d addr %h records %0d",
+           cpl_consumed,
+           entry,
+           cpl.ctx,
+           cpl.addr,
+           cpl.records
+           ));
+    end
+    if (entry[127:96] != 32'(cpl.bytes)) begin
+      fail($sformatf("completion %0d bytes %0d expected %0d", cpl_consumed, entry[127:96], cpl.bytes
+           ));
+    end
+    if ((flags & ~32'h0a) != cpl.flags)
+      fail($sformatf("completion %0d flags %h", cpl_consumed, flags));
+    if (flags[MDK_CPLF_WRITE_ERROR] && !chunk.failed && !cfg_lenient_flags) begin
+      fail($sformatf("completion %0d flags a write error on a good chunk", cpl_consumed));
+    end
+    if (!flags[MDK_CPLF_WRITE_ERROR] && chunk.failed && cpl.alloc_time < chunk.max_fail_b) begin
+      fail($sformatf("completion %0d queued behind a failed burst lacks the flag", cpl_consumed));
+    end
+    if (flags[MDK_CPLF_DATA_PARITY] && !chunk.parity && !cpl.tracker_flip && !cfg_lenient_flags) begin
+      fail($sformatf("completion %0d flags parity on a clean chunk", cpl_consumed));
+    end
+    if (!flags[MDK_CPLF_DATA_PARITY] && (cpl.tracker_flip
+        || (chunk.parity && cpl.alloc_time < chunk.max_parity_b))) begin
+      fail($sformatf("completion %0d lacks the parity flag", cpl_consumed));
+    end
+    if (flags[MDK_CPLF_WRITE_ERROR]) flagged_write++;
+    if (flags[MDK_CPLF_DATA_PARITY]) flagged_parity++;
+    cpl_consumed++;
+  endtask
+
+  task automatic check_event(bit [127:0] entry);
+    bit [127:0] want;
+    entry[31] = 1'b0;
+    case (entry[7:0])
+      MDK_EVT_COUNTERS: begin
+        if (exp_cnt_evt.size() == 0) fail("counter event with none expected");
+        want = exp_cnt_evt.pop_front();
+      end
+      MDK_EVT_FREE_BAD: begin
+        if (exp_ctx_evt.size() == 0) fail("context event with none expected");
+        want = exp_ctx_evt.pop_front();
+      end
+      MDK_EVT_WRITE_ERROR: begin
+        if (exp_axw_evt.size() == 0)
+          fail($sformatf("write error event %h with none expected", entry));
+        want = exp_axw_evt.pop_front();
+      end
+      default: fail($sformatf("event of unknown type %h", entry));
+    endcase
+    if (entry != want) fail($sformatf("event %h expected %h", entry, want));
+    evt_consumed++;
+  endtask
+
+  int cpl_cons;
+  int evt_cons;
+  int flagged_write;
+  int flagged_parity;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      csr_cpl_cons <= '0;
+      csr_evt_cons <= '0;
+      cpl_cons = 0;
+      evt_cons = 0;
+    end else begin
+      longint addr;
+      bit [127:0] entry;
+      if (!chance(cfg_cons_pause)) begin
+        addr  = ring_slot_addr(csr_cpl_base, csr_cpl_log2, cpl_cons);
+        entry = mem_entry(addr);
+        if (entry[MDK_RING_PHASE] == expect_phase(cpl_cons, csr_cpl_log2)) begin
+          check_completion(entry);
+          cpl_cons++;
+          csr_cpl_cons <= 16'(cpl_cons);
+          last_progress = cycle;
+        end
+      end
+      if (!chance(cfg_cons_pause)) begin
+        addr  = ring_slot_addr(csr_evt_base, csr_evt_log2, evt_cons);
+        entry = mem_entry(addr);
+        if (entry[MDK_RING_PHASE] == expect_phase(evt_cons, csr_evt_log2)) begin
+          check_event(entry);
+          evt_cons++;
+          csr_evt_cons <= 16'(evt_cons);
+          last_progress = cycle;
+        end
+      end
+    end
+  end
+
+  // The producer index never runs ahead of the entries in memory.
+  int cpl_prod_seen;
+  int evt_prod_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_prod_seen = 0;
+      evt_prod_seen = 0;
+    end else begin
+      // an entry that the host has taken may already be overwritten
+      while (cpl_prod_seen != int'(rng_cpl_prod)) begin
+        automatic
+        bit [127:0]
+        entry = mem_entry(
+            ring_slot_addr(csr_cpl_base, csr_cpl_log2, cpl_prod_seen)
+        );
+        if ($signed(
+                16'(cpl_prod_seen - cpl_cons)
+            ) >= 0 && entry[MDK_RING_PHASE] != expect_phase(
+                cpl_prod_seen, csr_cpl_log2
+            )) begin
+          fail($sformatf(
+               "completion producer index passed entry %0d before it landed", cpl_prod_seen));
+        end
+        cpl_prod_seen = (cpl_prod_seen + 1) & 16'hffff;
+      end
+      while (evt_prod_seen != int'(rng_evt_prod)) begin
+        automatic
+        bit [127:0]
+        entry = mem_entry(
+            ring_slot_addr(csr_evt_base, csr_evt_log2, evt_prod_seen)
+        );
+        if ($signed(
+                16'(evt_prod_seen - evt_cons)
+            ) >= 0 && entry[MDK_RING_PHASE] != expect_phase(
+                evt_prod_seen, csr_evt_log2
+            )) begin
+          fail($sformatf("event producer index passed entry %0d before it landed", evt_prod_seen));
+        end
+        evt_prod_seen = (evt_prod_seen + 1) & 16'hffff;
+      end
+      if ($signed(16'(rng_cpl_prod - csr_cpl_cons)) > $signed(17'(1) << csr_cpl_log2))
+        fail("completion ring overfilled");
+      if ($signed(16'(rng_evt_prod - csr_evt_cons)) > $signed(17'(1) << csr_evt_log2))
+        fail("event ring overfilled");
+    end
+  end
+
+  // resume some time after delivery stops
+  initial begin
+    csr_cmd_resume = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && axw_stopped) begin
+        repeat (range(20, 400)) @(posedge clk);
+        csr_cmd_resume <= 1'b1;
+        @(posedge clk);
+        csr_cmd_resume <= 1'b0;
+      end
+    end
+  end
+
+  // error reports
+
+  always @(posedge clk) begin
+    if (rst_n && axw_err_valid) begin
+      case (axw_err_src)
+        MDK_ERR_WRITE_BUF: begin
+          if (!exp_wbuf_reports.exists(
+                  int'(axw_err_index)
+              ) || exp_wbuf_reports[int'(axw_err_index)] == 0) begin
+            fail($sformatf("write buffer error on row %0d", axw_err_index));
+          end
+          exp_wbuf_reports[int'(axw_err_index)]--;
+          got_wbuf_total++;
+        end
+        MDK_ERR_WRITE_RESP: got_resp_reports++;
+        MDK_ERR_READ_RESP: begin
+          if (!exp_read_reports.exists(
+                  int'(axw_err_index)
+              ) || exp_read_reports[int'(axw_err_index)] == 0) begin
+            fail($sformatf("read response error on slot %0d", axw_err_index));
+          end
+          exp_read_reports[int'(axw_err_index)]--;
+          got_read_total++;
+        end
+        MDK_ERR_TRACKER: got_tracker_reports++;
+        default: fail($sformatf("error source %0d", axw_err_src));
+      endcase
+    end
+  end
+
+  // interrupt reference
+
+  int irq_count[2];
+  int irq_timer[2];
+  logic [MDK_IRQ_W-1:0] irq_status_exp;
+  logic [MDK_RING_IDX_W-1:0] prod_prev[2];
+  logic [MDK_IRQ_W-1:0] clear_prev;
+  logic [MDK_IRQ_W-1:0] enable_prev;
+  logic [MDK_IRQ_W-1:0] set_prev;
+  logic [MDK_IRQ_W-1:0] status_prev;
+  int irq_fires;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_count = '{0, 0};
+      irq_timer = '{0, 0};
+      irq_status_exp = '0;
+      prod_prev[0] = '0;
+      prod_prev[1] = '0;
+      clear_prev = '0;
+      set_prev = '0;
+      enable_prev = '0;
+      status_prev = '0;
+    end else begin
+      logic [MDK_IRQ_W-1:0] fire;
+      logic [MDK_RING_IDX_W-1:0] prod_now[2];
+      automatic int threshold = csr_irq_count == 0 ? 1 : int'(csr_irq_count);
+      prod_now[0] = rng_cpl_prod;
+      prod_now[1] = rng_evt_prod;
+      fire = '0;
+      // the entries written in the cycle before show up as a producer step
+      for (int ring = 0; ring < 2; ring++) begin
+        automatic int written = int'(16'(prod_now[ring] - prod_prev[ring]));
+        automatic bit hit = 0;
+        if (written > 0 && irq_count[ring] + written >= threshold) hit = 1;
+        if (irq_count[ring] > 0 && csr_irq_timeout != 0 && irq_timer[ring] + 1 >= int'(csr_irq_timeout))
+          hit = 1;
+        if (hit) begin
+          irq_count[ring] = 0;
+          irq_timer[ring] = 0;
+        end else begin
+          if (irq_count[ring] > 0 && irq_timer[ring] < 65535) irq_timer[ring]++;
+          irq_count[ring] += written;
+        end
+        fire[ring==0?MDK_IRQ_CPL : MDK_IRQ_EVT] = hit;
+        if (hit) irq_fires++;
+      end
+      fire = fire | set_prev;
+      irq_status_exp = (irq_status_exp & ~clear_prev) | fire;
+      if (rng_irq_status != irq_status_exp) begin
+        fail($sformatf("interrupt status %b expected %b", rng_irq_status, irq_status_exp));
+      end
+      if (irq != |(status_prev & enable_prev)) fail("irq level");
+      prod_prev   = prod_now;
+      status_prev = rng_irq_status;
+      enable_prev = csr_irq_enable;
+      clear_prev  = csr_irq_clear;
+      set_prev    = '0;
+      set_prev[MDK_IRQ_ERRLOG] = csr_errlog_pending;
+      set_prev[MDK_IRQ_WRITE_ERROR] = axw_write_error;
+      set_prev[MDK_IRQ_READ_ERROR] = axw_read_error;
+      set_prev[MDK_IRQ_MALFORMED] = ing_rec_malformed;
+    end
+  end
+
+  // register-side stimulus of the interrupt logic
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      csr_irq_clear <= '0;
+      ing_rec_malformed <= 1'b0;
+      csr_errlog_pending <= 1'b0;
+    end else begin
+      csr_irq_clear <= chance(3) ? 6'($urandom) : '0;
+      ing_rec_malformed <= chance(1);
+      if (chance(2)) csr_errlog_pending <= ~csr_errlog_pending;
+      if (chance(1)) csr_irq_enable <= 6'($urandom);
+    end
+  end
+
+  // watchdog
+
+  always @(posedge clk) begin
+    if (cycle - last_progress > WATCHDOG_IDLE) fail("no progress");
+  end
+
+  // reset, configuration and the end of the test
+
+  task automatic configure();
+    csr_cpl_base <= 48'h0000_8000_0000 + 48'((($urandom % 64) * 16));
+    csr_evt_base <= 48'h0000_9000_0000 + 48'((($urandom % 64) * 16));
+    csr_cpl_log2 <= MDK_RING_LOG2_W'(cfg_cpl_log2);
+    csr_evt_log2 <= MDK_RING_LOG2_W'(cfg_evt_log2);
+    csr_irq_count <= 16'(chance(50) ? $urandom % 5 : range(10, 100));
+    csr_irq_timeout <= 16'(chance(30) ? 0 : (chance(20) ? 1 : range(2, 300)));
+    csr_irq_enable <= 6'($urandom);
+  endtask
+
+  task automatic forget_traffic();
+    // everything in flight at a reset is abandoned with the host port
+    foreach (records[i]) records[i].failed = 1;
+    bursts.delete();
+    records.delete();
+    chunks.delete();
+    cpls.delete();
+    cmd_q.delete();
+    open_chunk.delete();
+    exp_axw_evt.delete();
+    exp_cnt_evt.delete();
+    exp_ctx_evt.delete();
+    axw_evt_seen.delete();
+    r_exp_q.delete();
+    rdat_exp_q.delete();
+    r_err_exp.delete();
+    exp_wbuf_reports.delete();
+    exp_read_reports.delete();
+    mem_data.delete();
+    mem_par.delete();
+    cpl_accept.delete();
+    exp_wbuf_total = 0;
+    exp_resp_reports = 0;
+    exp_read_total = 0;
+    exp_tracker_reports = 0;
+    got_wbuf_total = 0;
+    got_resp_reports = 0;
+    got_read_total = 0;
+    got_tracker_reports = 0;
+    cpl_consumed = 0;
+    evt_consumed = 0;
+    cpl_handshakes = 0;
+    cpl_allocs = 0;
+    rec_allocs = 0;
+    rec_aw_ptr = 0;
+    rec_b_ptr = 0;
+    wb_wptr = 0;
+  endtask
+
+  task automatic quiet_inputs();
+    act_wb_we = 1'b0;
+    ctx_cmd_valid = 1'b0;
+    cnt_evt_valid = 1'b0;
+    ctx_evt_valid = 1'b0;
+    ctx_rd_valid = 1'b0;
+  endtask
+
+  task automatic run_traffic();
+    writer_done = 0;
+    fork
+      run_writer();
+      run_sender();
+      send_events(0);
+      send_events(1);
+      run_reader();
+    join
+  endtask
+
+  initial begin
+    csr_irq_enable = '0;
+    csr_cpl_base = '0;
+    csr_evt_base = '0;
+    csr_cpl_log2 = 4'd2;
+    csr_evt_log2 = 4'd2;
+    csr_irq_count = '0;
+    csr_irq_timeout = '0;
+    act_wb_we = 1'b0;
+    act_wb_addr = '0;
+    act_wb_data = '0;
+    ctx_cmd_valid = 1'b0;
+    ctx_cmd_kind = '0;
+    ctx_cmd_addr = '0;
+    ctx_cmd_beats = '0;
+    ctx_cmd_row = '0;
+    ctx_cmd_ctx = '0;
+    ctx_cmd_outcome = '0;
+    ctx_cmd_records = '0;
+    ctx_cmd_bytes = '0;
+    ctx_cmd_flags = '0;
+    cnt_evt_valid = 1'b0;
+    cnt_evt_entry = '0;
+    ctx_evt_valid = 1'b0;
+    ctx_evt_entry = '0;
+    ctx_rd_valid = 1'b0;
+    ctx_rd_addr = '0;
+    ctx_rd_len = '0;
+    wb_wptr = 0;
+    next_chunk_page = 0;
+    #2;
+    configure();
+    repeat (5) tick();
+    rst_n = 1'b1;
+    if (cfg_reset_at > 0) begin
+      fork
+        run_traffic();
+        repeat (cfg_reset_at) tick();
+      join_any
+      disable fork;
+      $display("[%0d] reset in mid-traffic", cycle);
+      rst_n = 1'b0;
+      quiet_inputs();
+      tick();
+      forget_traffic();
+      repeat (3) tick();
+      configure();
+      rst_n = 1'b1;
+    end
+    run_traffic();
+
+    wait (cpl_consumed == cpls.size() && exp_cnt_evt.size() == 0 && exp_ctx_evt.size() == 0
+          && exp_axw_evt.size() == 0 && rdat_exp_q.size() == 0);
+    for (int i = 0; i < 2000 && !(axw_idle && rng_idle); i++) tick();
+    if (!axw_idle || !rng_idle) begin
+      fail($sformatf(
+           "not idle at the end: iss %0d wr %0d trk %0d rd %0d rng %0d",
+           u_axw.iss_idle,
+           u_axw.wr_idle,
+           u_axw.trk_idle,
+           u_axw.rd_idle,
+           rng_idle
+           ));
+    end
+    foreach (records[i]) begin
+      if (!records[i].failed && records[i].bursts_ok != records[i].bursts) begin
+        fail($sformatf("record %0d not answered", i));
+      end
+    end
+    if (got_wbuf_total != exp_wbuf_total) begin
+      fail($sformatf("%0d write buffer reports, expected %0d", got_wbuf_total, exp_wbuf_total));
+    end
+    if (got_resp_reports != exp_resp_reports) begin
+      fail($sformatf("%0d write response reports, expected %0d", got_resp_reports, exp_resp_reports
+           ));
+    end
+    if (got_read_total != exp_read_total) begin
+      fail($sformatf("%0d read reports, expected %0d", got_read_total, exp_read_total));
+    end
+    if (got_tracker_reports != exp_tracker_reports) begin
+      fail($sformatf("%0d tracker reports, expected %0d", got_tracker_reports, exp_tracker_reports
+           ));
+    end
+    if (int'(rng_cpl_prod) != (cpls.size() & 16'hffff))
+      fail("completion producer index at the end");
+    if (cfg_measure) begin
+      automatic real util = real'(w_busy) / real'(w_last - w_first + 1);
+      $display("W utilization %0.4f over %0d beats", util, w_busy);
+      if (util < 0.97) fail("W channel left idle between bursts");
+    end
+    $display(
+        "%s: %0d records, %0d bursts, %0d completions, %0d events, %0d ring write errors, %0d interrupts",
+        test_name, records.size(), bursts.size(), cpls.size(), evt_consumed, ring_fail_count,
+        irq_fires);
+    $display(
+        "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged",
+        test_name, exp_resp_reports - ring_fail_count, exp_wbuf_total, exp_tracker_reports,
+        exp_read_total, flagged_write, flagged_parity);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,38 @@
+# manager and ring unit tests, one bench with both units
+AXW_DIR ?= $(BUILD)/axw
+RNG_DIR ?= $(BUILD)/rng
+AXW_BIN := $(AXW_DIR)/obj/Vtb_axw
+AXW_RTL := rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v \
+	rtl/mdk_axw_trk.v rtl/mdk_axw_rd.v rtl/mdk_axw.v rtl/mdk_rng_queue.v rtl/mdk_rng.v
+AXW_DV := dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv/sva/mdk_rng_sva.sv \
+	dv/unit/axw/tb_axw.sv
+AXW_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+	-j $(MDK_JOBS) -Irtl/include --top-module tb_axw
+
+# each run is a test name and its seed
+AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:13 tracker:43 \
+	reset:19 overflow:29
+RNG_RUNS := rings:31 rings:37 errors:41
+
+axw_run = $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
+	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \
+	{ tail -n 20 $(2)/$(subst :,-,$(1)).log; exit 1; }; \
+	grep -q "TEST PASSED" $(2)/$(subst :,-,$(1)).log || exit 1;
+
+UNIT_TESTS += test-axw test-rng
+
+.PHONY: test-axw test-rng
+
+$(AXW_BIN): $(AXW_RTL) $(AXW_DV) $(wildcard rtl/include/*.vh)
+	mkdir -p $(AXW_DIR)
+	$(VERILATOR) $(AXW_FLAGS) -Mdir $(AXW_DIR)/obj $(AXW_RTL) $(AXW_DV) \
+		> $(AXW_DIR)/build.log 2>&1 || { tail -n 40 $(AXW_DIR)/build.log; exit 1; }
+
+test-axw: $(AXW_BIN)
+	$(foreach run,$(AXW_RUNS),$(call axw_run,$(run),$(AXW_DIR)))
+	@echo "test-axw: PASS"
+
+test-rng: $(AXW_BIN)
+	mkdir -p $(RNG_DIR)
+	$(foreach run,$(RNG_RUNS),$(call axw_run,$(run),$(RNG_DIR)))
+	@echo "test-rng: PASS"

@@ -1,0 +1,486 @@
+module mdk_axw (
+    clk,
+    rst_n,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wuser,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bresp,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    csr_cmd_resume,
+    act_wb_we,
+    act_wb_addr,
+    act_wb_data,
+    axw_wb_rptr,
+    ctx_cmd_valid,
+    axw_cmd_ready,
+    ctx_cmd_kind,
+    ctx_cmd_addr,
+    ctx_cmd_beats,
+    ctx_cmd_row,
+    ctx_cmd_ctx,
+    ctx_cmd_outcome,
+    ctx_cmd_records,
+    ctx_cmd_bytes,
+    ctx_cmd_flags,
+    ctx_rd_valid,
+    axw_rd_ready,
+    ctx_rd_addr,
+    ctx_rd_len,
+    axw_rdat_valid,
+    axw_rdat_data,
+    axw_rdat_last,
+    axw_rdat_err,
+    rng_wr_valid,
+    axw_rwr_ready,
+    rng_wr_ring,
+    rng_wr_addr,
+    rng_wr_data,
+    rng_wr_strb,
+    axw_rwr_done,
+    axw_rwr_done_ring,
+    axw_rwr_done_err,
+    axw_cpl_valid,
+    rng_cpl_ready,
+    axw_cpl_ctx,
+    axw_cpl_addr,
+    axw_cpl_records,
+    axw_cpl_bytes,
+    axw_cpl_flags,
+    axw_evt_valid,
+    rng_axw_evt_ready,
+    axw_evt_entry,
+    axw_stopped,
+    axw_write_error,
+    axw_read_error,
+    axw_werr_addr,
+    axw_err_valid,
+    axw_err_src,
+    axw_err_index,
+    axw_err_seq,
+    axw_idle
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer CTX16_W = 16;
+  localparam integer OUTB_W = 8;
+  localparam integer LEN_W = 8;
+  localparam integer ERR_SOURCES = 5;
+  localparam [3:0] AXI_CACHE = 4'b0011;
+  localparam [2:0] AXI_PROT = 3'b000;
+
+  input wire clk;
+  input wire rst_n;
+
+  // host memory
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [MDK_ADDR_W-1:0] m_axi_awaddr;
+  output wire [LEN_W-1:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [MDK_DATA_W-1:0] m_axi_wdata;
+  output wire [MDK_KEEP_W-1:0] m_axi_wstrb;
+  output wire [MDK_KEEP_W-1:0] m_axi_wuser;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [1:0] m_axi_bresp;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [MDK_ADDR_W-1:0] m_axi_araddr;
+  output wire [LEN_W-1:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [MDK_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+
+  input wire csr_cmd_resume;
+
+  // write buffer
+  input wire act_wb_we;
+  input wire [MDK_WB_ROW_W-1:0] act_wb_addr;
+  input wire [MDK_BEAT_W-1:0] act_wb_data;
+  output wire [MDK_WB_ROW_W:0] axw_wb_rptr;
+
+  // commands
+  input wire ctx_cmd_valid;
+  output wire axw_cmd_ready;
+  input wire [MDK_CMD_KIND_W-1:0] ctx_cmd_kind;
+  input wire [MDK_ADDR_W-1:0] ctx_cmd_addr;
+  input wire [MDK_BEATS_W-1:0] ctx_cmd_beats;
+  input wire [MDK_WB_ROW_W-1:0] ctx_cmd_row;
+  input wire [CTX16_W-1:0] ctx_cmd_ctx;
+  input wire [OUTB_W-1:0] ctx_cmd_outcome;
+  input wire [MDK_RECS_W-1:0] ctx_cmd_records;
+  input wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
+  input wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+
+  // free-ring reads
+  input wire ctx_rd_valid;
+  output wire axw_rd_ready;
+  input wire [MDK_ADDR_W-1:0] ctx_rd_addr;
+  input wire [LEN_W-1:0] ctx_rd_len;
+  output wire axw_rdat_valid;
+  output wire [MDK_DATA_W-1:0] axw_rdat_data;
+  output wire axw_rdat_last;
+  output wire axw_rdat_err;
+
+  // ring writes
+  input wire rng_wr_valid;
+  output wire axw_rwr_ready;
+  input wire rng_wr_ring;
+  input wire [MDK_ADDR_W-1:0] rng_wr_addr;
+  input wire [MDK_DATA_W-1:0] rng_wr_data;
+  input wire [MDK_KEEP_W-1:0] rng_wr_strb;
+  output wire axw_rwr_done;
+  output wire axw_rwr_done_ring;
+  output wire axw_rwr_done_err;
+
+  // completions and events
+  output wire axw_cpl_valid;
+  input wire rng_cpl_ready;
+  output wire [CTX16_W-1:0] axw_cpl_ctx;
+  output wire [MDK_ADDR_W-1:0] axw_cpl_addr;
+  output wire [MDK_RECS_W-1:0] axw_cpl_records;
+  output wire [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  output wire [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+  output wire axw_evt_valid;
+  input wire rng_axw_evt_ready;
+  output wire [MDK_RING_ENTRY_W-1:0] axw_evt_entry;
+
+  // status and errors
+  output wire axw_stopped;
+  output wire axw_write_error;
+  output wire axw_read_error;
+  output wire [MDK_ADDR_W-1:0] axw_werr_addr;
+  output reg axw_err_valid;
+  output reg [MDK_ERR_SRC_W-1:0] axw_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] axw_err_index;
+  output wire [MDK_SEQ_W-1:0] axw_err_seq;
+  output wire axw_idle;
+
+  // issue to tracker and write path
+  wire                          trk_room_entry;
+  wire                          trk_room_common;
+  wire                          trk_room_any;
+  wire                          trk_ring_room;
+  wire                          trk_stopped;
+  wire                          trk_alloc;
+  wire    [                1:0] trk_alloc_kind;
+  wire    [        CTX16_W-1:0] trk_alloc_ctx;
+  wire    [     MDK_ADDR_W-1:0] trk_alloc_addr;
+  wire    [     MDK_RECS_W-1:0] trk_alloc_records;
+  wire    [MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
+  wire    [ MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
+  wire                          trk_ring_issue;
+  wire                          trk_ring_sel;
+  wire                          wq_push;
+  wire    [                1:0] wq_kind;
+  wire    [   MDK_WB_ROW_W-1:0] wq_row;
+  wire    [    MDK_BEATS_W-1:0] wq_beats;
+  wire                          wq_header;
+  wire    [        CTX16_W-1:0] wq_ctx;
+  wire    [         OUTB_W-1:0] wq_outcome;
+  wire                          wq_full;
+  wire                          ring_push;
+  wire    [     MDK_DATA_W-1:0] ring_data;
+  wire    [     MDK_KEEP_W-1:0] ring_strb;
+  wire                          ring_busy;
+  wire                          iss_idle;
+
+  // write path and tracker status
+  wire                          wr_perr;
+  wire    [      MDK_TRK_W-1:0] wr_perr_seq;
+  wire    [   MDK_WB_ROW_W-1:0] wr_perr_row;
+  wire                          wr_idle;
+  wire                          trk_resp_err;
+  wire                          trk_parity_err;
+  wire    [      MDK_TRK_W-1:0] trk_err_index;
+  wire                          trk_ring_err;
+  wire    [      MDK_TRK_W-1:0] trk_ring_index;
+  wire                          trk_idle;
+  wire    [MDK_ERR_INDEX_W-1:0] rd_err_index;
+  wire                          rd_idle;
+
+  // error reports
+  reg     [    ERR_SOURCES-1:0] err_pending;
+  reg     [MDK_ERR_INDEX_W-1:0] err_held_index    [0:ERR_SOURCES-1];
+  reg     [    ERR_SOURCES-1:0] err_new;
+  reg     [MDK_ERR_INDEX_W-1:0] err_new_index     [0:ERR_SOURCES-1];
+  reg     [    ERR_SOURCES-1:0] err_grant;
+  reg     [  MDK_ERR_SRC_W-1:0] err_grant_src;
+  reg     [MDK_ERR_INDEX_W-1:0] err_grant_index;
+  reg     [  MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
+  integer                       pick_source;
+  integer                       held_source;
+
+  assign m_axi_awsize  = MDK_AXI_SIZE_32B;
+  assign m_axi_awburst = MDK_AXI_BURST_INCR;
+  assign m_axi_awcache = AXI_CACHE;
+  assign m_axi_awprot  = AXI_PROT;
+  assign m_axi_arsize  = MDK_AXI_SIZE_32B;
+  assign m_axi_arburst = MDK_AXI_BURST_INCR;
+  assign m_axi_arcache = AXI_CACHE;
+  assign m_axi_arprot  = AXI_PROT;
+
+  // commands, ring writes and write addresses
+  mdk_axw_iss u_iss (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_cmd_valid    (ctx_cmd_valid),
+      .axw_cmd_ready    (axw_cmd_ready),
+      .ctx_cmd_kind     (ctx_cmd_kind),
+      .ctx_cmd_addr     (ctx_cmd_addr),
+      .ctx_cmd_beats    (ctx_cmd_beats),
+      .ctx_cmd_row      (ctx_cmd_row),
+      .ctx_cmd_ctx      (ctx_cmd_ctx),
+      .ctx_cmd_outcome  (ctx_cmd_outcome),
+      .ctx_cmd_records  (ctx_cmd_records),
+      .ctx_cmd_bytes    (ctx_cmd_bytes),
+      .ctx_cmd_flags    (ctx_cmd_flags),
+      .rng_wr_valid     (rng_wr_valid),
+      .axw_rwr_ready    (axw_rwr_ready),
+      .rng_wr_ring      (rng_wr_ring),
+      .rng_wr_addr      (rng_wr_addr),
+      .rng_wr_data      (rng_wr_data),
+      .rng_wr_strb      (rng_wr_strb),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .trk_room_entry   (trk_room_entry),
+      .trk_room_common  (trk_room_common),
+      .trk_room_any     (trk_room_any),
+      .trk_ring_room    (trk_ring_room),
+      .trk_stopped      (trk_stopped),
+      .trk_alloc        (trk_alloc),
+      .trk_alloc_kind   (trk_alloc_kind),
+      .trk_alloc_ctx    (trk_alloc_ctx),
+      .trk_alloc_addr   (trk_alloc_addr),
+      .trk_alloc_records(trk_alloc_records),
+      .trk_alloc_bytes  (trk_alloc_bytes),
+      .trk_alloc_flags  (trk_alloc_flags),
+      .trk_ring_issue   (trk_ring_issue),
+      .trk_ring_sel     (trk_ring_sel),
+      .wq_push          (wq_push),
+      .wq_kind          (wq_kind),
+      .wq_row           (wq_row),
+      .wq_beats         (wq_beats),
+      .wq_header        (wq_header),
+      .wq_ctx           (wq_ctx),
+      .wq_outcome       (wq_outcome),
+      .wq_full          (wq_full),
+      .ring_push        (ring_push),
+      .ring_data        (ring_data),
+      .ring_strb        (ring_strb),
+      .ring_busy        (ring_busy),
+      .iss_idle         (iss_idle)
+  );
+
+  // write buffer and write data
+  mdk_axw_wr u_wr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .act_wb_we   (act_wb_we),
+      .act_wb_addr (act_wb_addr),
+      .act_wb_data (act_wb_data),
+      .axw_wb_rptr (axw_wb_rptr),
+      .wq_push     (wq_push),
+      .wq_kind     (wq_kind),
+      .wq_row      (wq_row),
+      .wq_beats    (wq_beats),
+      .wq_header   (wq_header),
+      .wq_ctx      (wq_ctx),
+      .wq_outcome  (wq_outcome),
+      .wq_full     (wq_full),
+      .ring_push   (ring_push),
+      .ring_data   (ring_data),
+      .ring_strb   (ring_strb),
+      .ring_busy   (ring_busy),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata (m_axi_wdata),
+      .m_axi_wstrb (m_axi_wstrb),
+      .m_axi_wuser (m_axi_wuser),
+      .m_axi_wlast (m_axi_wlast),
+      .wr_perr     (wr_perr),
+      .wr_perr_seq (wr_perr_seq),
+      .wr_perr_row (wr_perr_row),
+      .wr_idle     (wr_idle)
+  );
+
+  // burst tracker and responses
+  mdk_axw_trk u_trk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_cmd_resume   (csr_cmd_resume),
+      .trk_alloc        (trk_alloc),
+      .trk_alloc_kind   (trk_alloc_kind),
+      .trk_alloc_ctx    (trk_alloc_ctx),
+      .trk_alloc_addr   (trk_alloc_addr),
+      .trk_alloc_records(trk_alloc_records),
+      .trk_alloc_bytes  (trk_alloc_bytes),
+      .trk_alloc_flags  (trk_alloc_flags),
+      .trk_ring_issue   (trk_ring_issue),
+      .trk_ring_sel     (trk_ring_sel),
+      .trk_room_entry   (trk_room_entry),
+      .trk_room_common  (trk_room_common),
+      .trk_room_any     (trk_room_any),
+      .trk_ring_room    (trk_ring_room),
+      .trk_stopped      (trk_stopped),
+      .wr_perr          (wr_perr),
+      .wr_perr_seq      (wr_perr_seq),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bresp      (m_axi_bresp),
+      .axw_rwr_done     (axw_rwr_done),
+      .axw_rwr_done_ring(axw_rwr_done_ring),
+      .axw_rwr_done_err (axw_rwr_done_err),
+      .axw_cpl_valid    (axw_cpl_valid),
+      .rng_cpl_ready    (rng_cpl_ready),
+      .axw_cpl_ctx      (axw_cpl_ctx),
+      .axw_cpl_addr     (axw_cpl_addr),
+      .axw_cpl_records  (axw_cpl_records),
+      .axw_cpl_bytes    (axw_cpl_bytes),
+      .axw_cpl_flags    (axw_cpl_flags),
+      .axw_evt_valid    (axw_evt_valid),
+      .rng_axw_evt_ready(rng_axw_evt_ready),
+      .axw_evt_entry    (axw_evt_entry),
+      .axw_write_error  (axw_write_error),
+      .axw_werr_addr    (axw_werr_addr),
+      .trk_resp_err     (trk_resp_err),
+      .trk_parity_err   (trk_parity_err),
+      .trk_err_index    (trk_err_index),
+      .trk_ring_err     (trk_ring_err),
+      .trk_ring_index   (trk_ring_index),
+      .trk_idle         (trk_idle)
+  );
+
+  // free-ring reads
+  mdk_axw_rd u_rd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_rd_valid  (ctx_rd_valid),
+      .axw_rd_ready  (axw_rd_ready),
+      .ctx_rd_addr   (ctx_rd_addr),
+      .ctx_rd_len    (ctx_rd_len),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .axw_rdat_valid(axw_rdat_valid),
+      .axw_rdat_data (axw_rdat_data),
+      .axw_rdat_last (axw_rdat_last),
+      .axw_rdat_err  (axw_rdat_err),
+      .axw_read_error(axw_read_error),
+      .rd_err_index  (rd_err_index),
+      .rd_idle       (rd_idle)
+  );
+
+  assign axw_stopped = trk_stopped;
+
+  // Each source holds one report. A second report from a source that is
+  // still waiting is dropped, which only happens in a burst of errors.
+  always @(*) begin
+    err_new            = {trk_ring_err, trk_resp_err, trk_parity_err, wr_perr, axw_read_error};
+    err_new_index[4]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_ring_index};
+    err_new_index[3]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
+    err_new_index[2]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
+    err_new_index[1]   = {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
+    err_new_index[0]   = rd_err_index;
+    err_source_code[4] = MDK_ERR_WRITE_RESP;
+    err_source_code[3] = MDK_ERR_WRITE_RESP;
+    err_source_code[2] = MDK_ERR_TRACKER;
+    err_source_code[1] = MDK_ERR_WRITE_BUF;
+    err_source_code[0] = MDK_ERR_READ_RESP;
+    err_grant          = {ERR_SOURCES{1'b0}};
+    err_grant_src      = {MDK_ERR_SRC_W{1'b0}};
+    err_grant_index    = {MDK_ERR_INDEX_W{1'b0}};
+    for (pick_source = 0; pick_source < ERR_SOURCES; pick_source = pick_source + 1) begin
+      if (err_pending[pick_source]) begin
+        err_grant              = {ERR_SOURCES{1'b0}};
+        err_grant[pick_source] = 1'b1;
+        err_grant_src          = err_source_code[pick_source];
+        err_grant_index        = err_held_index[pick_source];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_pending <= {ERR_SOURCES{1'b0}};
+    end else begin
+      err_pending <= (err_pending & ~err_grant) | err_new;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (held_source = 0; held_source < ERR_SOURCES; held_source = held_source + 1) begin
+      if (err_new[held_source] && (!err_pending[held_source] || err_grant[held_source])) begin
+        err_held_index[held_source] <= err_new_index[held_source];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_err_valid <= 1'b0;
+      axw_err_src   <= {MDK_ERR_SRC_W{1'b0}};
+      axw_err_index <= {MDK_ERR_INDEX_W{1'b0}};
+    end else begin
+      axw_err_valid <= |err_grant;
+      axw_err_src   <= err_grant_src;
+      axw_err_index <= err_grant_index;
+    end
+  end
+
+  // The manager does not see record sequence numbers.
+  assign axw_err_seq = {MDK_SEQ_W{1'b0}};
+
+  assign axw_idle = iss_idle && wr_idle && trk_idle && rd_idle && !(|err_pending);
+
+endmodule

@@ -1,0 +1,542 @@
+module mdk_axw_trk (
+    clk,
+    rst_n,
+    csr_cmd_resume,
+    trk_alloc,
+    trk_alloc_kind,
+    trk_alloc_ctx,
+    trk_alloc_addr,
+    trk_alloc_records,
+    trk_alloc_bytes,
+    trk_alloc_flags,
+    trk_ring_issue,
+    trk_ring_sel,
+    trk_room_entry,
+    trk_room_common,
+    trk_room_any,
+    trk_ring_room,
+    trk_stopped,
+    wr_perr,
+    wr_perr_seq,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bresp,
+    axw_rwr_done,
+    axw_rwr_done_ring,
+    axw_rwr_done_err,
+    axw_cpl_valid,
+    rng_cpl_ready,
+    axw_cpl_ctx,
+    axw_cpl_addr,
+    axw_cpl_records,
+    axw_cpl_bytes,
+    axw_cpl_flags,
+    axw_evt_valid,
+    rng_axw_evt_ready,
+    axw_evt_entry,
+    axw_write_error,
+    axw_werr_addr,
+    trk_resp_err,
+    trk_parity_err,
+    trk_err_index,
+    trk_ring_err,
+    trk_ring_index,
+    trk_idle
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer CTX16_W = 16;
+  localparam integer BYTE_W = 8;
+  localparam integer CNT_W = MDK_TRK_W + 1;
+  localparam integer ENTRY_BYTES = 13;
+  localparam integer ENTRY_DATA_W = ENTRY_BYTES * BYTE_W;
+  localparam integer ENTRY_W = ENTRY_BYTES * (BYTE_W + 1);
+  localparam integer RING_Q_DEPTH = 16;
+  localparam integer RING_Q_CNT_W = 5;
+  localparam integer RING_Q_W = 1 + CNT_W;
+  localparam integer CAM_DEPTH = 8;
+  localparam [CNT_W-1:0] COMMON_LIMIT = CNT_W'(MDK_TRK_ENTRIES - MDK_TRK_CPL_RESERVE);
+  localparam [CNT_W-1:0] ALL_LIMIT = CNT_W'(MDK_TRK_ENTRIES);
+
+  // entry fields, low bit first, with the kind kept twice in separate bytes
+  localparam integer F_KIND_A = 0;
+  localparam integer F_CTX = 2;
+  localparam integer F_ADDR = F_CTX + CTX16_W;
+  localparam integer F_RECORDS = F_ADDR + MDK_ADDR_W;
+  localparam integer F_BYTES = F_RECORDS + MDK_RECS_W;
+  localparam integer F_FLAGS = F_BYTES + MDK_CPL_BYTES_W;
+  localparam integer F_KIND_B = F_FLAGS + MDK_CPL_FLAG_W;
+
+  // tracker entry kinds
+  localparam [1:0] TRK_RECORD = 2'd0;
+  localparam [1:0] TRK_CPL = 2'd1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire csr_cmd_resume;
+
+  // allocation in issue order
+  input wire trk_alloc;
+  input wire [1:0] trk_alloc_kind;
+  input wire [CTX16_W-1:0] trk_alloc_ctx;
+  input wire [MDK_ADDR_W-1:0] trk_alloc_addr;
+  input wire [MDK_RECS_W-1:0] trk_alloc_records;
+  input wire [MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
+  input wire [MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
+  input wire trk_ring_issue;
+  input wire trk_ring_sel;
+  output wire trk_room_entry;
+  output wire trk_room_common;
+  output wire trk_room_any;
+  output wire trk_ring_room;
+  output reg trk_stopped;
+
+  // parity errors seen on W
+  input wire wr_perr;
+  input wire [MDK_TRK_W-1:0] wr_perr_seq;
+
+  // write responses
+  input wire m_axi_bvalid;
+  output reg m_axi_bready;
+  input wire [1:0] m_axi_bresp;
+  output reg axw_rwr_done;
+  output reg axw_rwr_done_ring;
+  output reg axw_rwr_done_err;
+
+  // completions in response order
+  output wire axw_cpl_valid;
+  input wire rng_cpl_ready;
+  output wire [CTX16_W-1:0] axw_cpl_ctx;
+  output wire [MDK_ADDR_W-1:0] axw_cpl_addr;
+  output wire [MDK_RECS_W-1:0] axw_cpl_records;
+  output wire [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  output reg [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+
+  // write error events
+  output reg axw_evt_valid;
+  input wire rng_axw_evt_ready;
+  output reg [MDK_RING_ENTRY_W-1:0] axw_evt_entry;
+
+  // status and error reports
+  output reg axw_write_error;
+  output reg [MDK_ADDR_W-1:0] axw_werr_addr;
+  output wire trk_resp_err;
+  output wire trk_parity_err;
+  output wire [MDK_TRK_W-1:0] trk_err_index;
+  output wire trk_ring_err;
+  output wire [MDK_TRK_W-1:0] trk_ring_index;
+  output wire trk_idle;
+
+  // tracker entries
+  reg     [          CNT_W-1:0] alloc_cnt;
+  reg     [          CNT_W-1:0] rd_cnt;
+  reg     [          CNT_W-1:0] ret_cnt;
+  wire    [          CNT_W-1:0] used;
+
+  // bursts on the bus, and record bursts among them
+  reg     [          CNT_W-1:0] burst_cnt;
+  reg     [          CNT_W-1:0] resp_cnt;
+  wire    [          CNT_W-1:0] in_flight;
+  reg     [          CNT_W-1:0] rec_alloc_cnt;
+  reg     [          CNT_W-1:0] rec_resp_cnt;
+  reg     [          CNT_W-1:0] rec_ret_cnt;
+  wire                          alloc_record;
+
+  // error flags of record bursts, indexed by record burst number
+  reg     [MDK_TRK_ENTRIES-1:0] resp_bits;
+  reg     [MDK_TRK_ENTRIES-1:0] parity_bits;
+
+  // ring writes on the bus
+  wire    [       RING_Q_W-1:0] ring_q_wdata;
+  wire    [       RING_Q_W-1:0] ring_q_rdata;
+  wire                          ring_q_full;
+  wire                          ring_q_empty;
+  wire                          ring_q_match;
+  wire                          ring_q_ring;
+  wire    [          CNT_W-1:0] ring_q_seq;
+  // occupancy is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [   RING_Q_CNT_W-1:0] ring_q_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                          b_fire;
+  wire                          b_error;
+  wire                          b_record;
+
+  // entry storage
+  reg     [   ENTRY_DATA_W-1:0] alloc_data;
+  reg     [        ENTRY_W-1:0] alloc_word;
+  wire    [        ENTRY_W-1:0] trk_rdata;
+  wire                          trk_ren;
+  reg                           s2_valid;
+  wire                          s2_move;
+  // the top bit of the last byte is spare
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [   ENTRY_DATA_W-1:0] read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [    ENTRY_BYTES-1:0] read_perr;
+  integer                       write_byte;
+  integer                       read_byte;
+
+  // head entry
+  reg                           head_valid;
+  reg                           head_cpl;
+  reg     [        CTX16_W-1:0] head_ctx;
+  reg     [     MDK_ADDR_W-1:0] head_addr;
+  reg     [     MDK_RECS_W-1:0] head_records;
+  reg     [MDK_CPL_BYTES_W-1:0] head_bytes;
+  reg     [ MDK_CPL_FLAG_W-1:0] head_flags;
+  reg                           head_perr;
+  wire                          head_answered;
+  wire                          head_resp_err;
+  wire                          head_data_err;
+  wire                          head_needs_event;
+  wire                          retire_burst;
+  wire                          retire_cpl;
+  wire                          head_retire;
+
+  // contexts with a failed burst, kept until the head passes their limit
+  reg     [      CAM_DEPTH-1:0] cam_valid;
+  reg     [        CTX16_W-1:0] cam_ctx          [0:CAM_DEPTH-1];
+  reg     [                1:0] cam_flags        [0:CAM_DEPTH-1];
+  reg     [          CNT_W-1:0] cam_limit        [0:CAM_DEPTH-1];
+  reg     [      CAM_DEPTH-1:0] cam_live;
+  reg     [      CAM_DEPTH-1:0] cam_match;
+  reg     [      CAM_DEPTH-1:0] cam_first_free;
+  reg     [                1:0] cam_hit_flags;
+  reg                           overflow_valid;
+  reg     [                1:0] overflow_flags;
+  reg     [          CNT_W-1:0] overflow_limit;
+  wire                          overflow_live;
+  wire                          cam_insert;
+  wire    [                1:0] insert_flags;
+  reg                           cam_found_free;
+  integer                       scan_slot;
+  integer                       valid_slot;
+  integer                       data_slot;
+
+  // Ring writes take no entry, only a burst slot that their own response
+  // frees. Retirement can then wait for the ring unit without holding back
+  // the ring writes that free it.
+  assign used = alloc_cnt - ret_cnt;
+  assign in_flight = burst_cnt - resp_cnt;
+  assign trk_room_entry = used < ALL_LIMIT;
+  assign trk_room_common = in_flight < COMMON_LIMIT;
+  assign trk_room_any = in_flight < ALL_LIMIT;
+  assign alloc_record = trk_alloc && trk_alloc_kind == TRK_RECORD;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_cnt     <= {CNT_W{1'b0}};
+      burst_cnt     <= {CNT_W{1'b0}};
+      rec_alloc_cnt <= {CNT_W{1'b0}};
+    end else begin
+      if (trk_alloc) alloc_cnt <= alloc_cnt + 1'b1;
+      if (alloc_record || trk_ring_issue) burst_cnt <= burst_cnt + 1'b1;
+      if (alloc_record) rec_alloc_cnt <= rec_alloc_cnt + 1'b1;
+    end
+  end
+
+  // entry with a parity bit per byte
+  always @(*) begin
+    alloc_data = {ENTRY_DATA_W{1'b0}};
+    alloc_data[F_KIND_A+:2] = trk_alloc_kind;
+    alloc_data[F_CTX+:CTX16_W] = trk_alloc_ctx;
+    alloc_data[F_ADDR+:MDK_ADDR_W] = trk_alloc_addr;
+    if (trk_alloc_kind == TRK_CPL) begin
+      alloc_data[F_RECORDS+:MDK_RECS_W] = trk_alloc_records;
+      alloc_data[F_BYTES+:MDK_CPL_BYTES_W] = trk_alloc_bytes;
+      alloc_data[F_FLAGS+:MDK_CPL_FLAG_W] = trk_alloc_flags;
+    end
+    alloc_data[F_KIND_B+:2] = trk_alloc_kind;
+    for (write_byte = 0; write_byte < ENTRY_BYTES; write_byte = write_byte + 1) begin
+      alloc_word[write_byte*(BYTE_W+1)+:BYTE_W+1] = {
+        ~^alloc_data[write_byte*BYTE_W+:BYTE_W], alloc_data[write_byte*BYTE_W+:BYTE_W]
+      };
+    end
+  end
+
+  mdk_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (MDK_TRK_ENTRIES),
+      .ADDR_W(MDK_TRK_W),
+      .MACRO ("fakeregfile_128x64")
+  ) u_trk_ram (
+      .clk      (clk),
+      .ram_wen  (trk_alloc),
+      .ram_waddr(alloc_cnt[MDK_TRK_W-1:0]),
+      .ram_wdata(alloc_word),
+      .ram_ren  (trk_ren),
+      .ram_raddr(rd_cnt[MDK_TRK_W-1:0]),
+      .ram_rdata(trk_rdata)
+  );
+
+  // read ahead of the head
+  assign trk_ren = rd_cnt != alloc_cnt && (!s2_valid || s2_move);
+  assign s2_move = s2_valid && (!head_valid || head_retire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_cnt   <= {CNT_W{1'b0}};
+      s2_valid <= 1'b0;
+    end else begin
+      if (trk_ren) rd_cnt <= rd_cnt + 1'b1;
+      if (trk_ren) s2_valid <= 1'b1;
+      else if (s2_move) s2_valid <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    for (read_byte = 0; read_byte < ENTRY_BYTES; read_byte = read_byte + 1) begin
+      read_data[read_byte*BYTE_W+:BYTE_W] = trk_rdata[read_byte*(BYTE_W+1)+:BYTE_W];
+      read_perr[read_byte] = ~^trk_rdata[read_byte*(BYTE_W+1)+:BYTE_W+1];
+    end
+  end
+
+  // A parity error in the kind byte falls back on the second copy, so a
+  // single upset never confuses bursts with completions.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid   <= 1'b0;
+      head_cpl     <= 1'b0;
+      head_ctx     <= {CTX16_W{1'b0}};
+      head_addr    <= {MDK_ADDR_W{1'b0}};
+      head_records <= {MDK_RECS_W{1'b0}};
+      head_bytes   <= {MDK_CPL_BYTES_W{1'b0}};
+      head_flags   <= {MDK_CPL_FLAG_W{1'b0}};
+      head_perr    <= 1'b0;
+    end else if (s2_move) begin
+      head_valid <= 1'b1;
+      head_cpl     <= read_perr[F_KIND_A/BYTE_W] ? read_data[F_KIND_B+:2] == TRK_CPL
+          : read_data[F_KIND_A+:2] == TRK_CPL;
+      head_ctx <= read_data[F_CTX+:CTX16_W];
+      head_addr <= read_data[F_ADDR+:MDK_ADDR_W];
+      head_records <= read_data[F_RECORDS+:MDK_RECS_W];
+      head_bytes <= read_data[F_BYTES+:MDK_CPL_BYTES_W];
+      head_flags <= read_data[F_FLAGS+:MDK_CPL_FLAG_W];
+      head_perr <= |read_perr;
+    end else if (head_retire) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  // write responses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_axi_bready <= 1'b0;
+    else m_axi_bready <= 1'b1;
+  end
+
+  assign b_fire   = m_axi_bvalid && m_axi_bready;
+  assign b_error  = b_fire && m_axi_bresp != MDK_AXI_RESP_OKAY;
+  assign b_record = b_fire && !ring_q_match;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_cnt     <= {CNT_W{1'b0}};
+      rec_resp_cnt <= {CNT_W{1'b0}};
+    end else begin
+      if (b_fire) resp_cnt <= resp_cnt + 1'b1;
+      if (b_record) rec_resp_cnt <= rec_resp_cnt + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_record) begin
+      resp_bits[rec_alloc_cnt[MDK_TRK_W-1:0]]   <= 1'b0;
+      parity_bits[rec_alloc_cnt[MDK_TRK_W-1:0]] <= 1'b0;
+    end
+    if (b_record && b_error) resp_bits[rec_resp_cnt[MDK_TRK_W-1:0]] <= 1'b1;
+    if (wr_perr) parity_bits[wr_perr_seq] <= 1'b1;
+  end
+
+  // Stop at the response, not at retirement, so that no later burst starts.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_stopped     <= 1'b0;
+      axw_write_error <= 1'b0;
+    end else begin
+      axw_write_error <= b_error;
+      if (b_error) trk_stopped <= 1'b1;
+      else if (csr_cmd_resume) trk_stopped <= 1'b0;
+    end
+  end
+
+  // ring writes are answered at their response
+  assign ring_q_wdata = {trk_ring_sel, burst_cnt};
+  assign {ring_q_ring, ring_q_seq} = ring_q_rdata;
+  assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt;
+  assign trk_ring_room = !ring_q_full;
+
+  mdk_fifo #(
+      .WIDTH(RING_Q_W),
+      .DEPTH(RING_Q_DEPTH),
+      .CNT_W(RING_Q_CNT_W)
+  ) u_ring_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (trk_ring_issue),
+      .fifo_wdata(ring_q_wdata),
+      .fifo_full (ring_q_full),
+      .fifo_pop  (b_fire && ring_q_match),
+      .fifo_rdata(ring_q_rdata),
+      .fifo_empty(ring_q_empty),
+      .fifo_count(ring_q_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_rwr_done      <= 1'b0;
+      axw_rwr_done_ring <= 1'b0;
+      axw_rwr_done_err  <= 1'b0;
+    end else begin
+      axw_rwr_done      <= b_fire && ring_q_match;
+      axw_rwr_done_ring <= ring_q_ring;
+      axw_rwr_done_err  <= b_error;
+    end
+  end
+
+  assign trk_ring_err = b_error && ring_q_match;
+  assign trk_ring_index = resp_cnt[MDK_TRK_W-1:0];
+
+  // retirement
+  assign head_answered = rec_resp_cnt != rec_ret_cnt;
+  assign head_resp_err = resp_bits[rec_ret_cnt[MDK_TRK_W-1:0]];
+  assign head_data_err = parity_bits[rec_ret_cnt[MDK_TRK_W-1:0]];
+  assign head_needs_event = head_resp_err || head_data_err || head_perr;
+  assign retire_burst = head_valid && !head_cpl && head_answered
+      && (!head_needs_event || !axw_evt_valid);
+  assign axw_cpl_valid = head_valid && head_cpl && !axw_evt_valid;
+  assign retire_cpl = axw_cpl_valid && rng_cpl_ready;
+  assign head_retire = retire_burst || retire_cpl;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_cnt     <= {CNT_W{1'b0}};
+      rec_ret_cnt <= {CNT_W{1'b0}};
+    end else begin
+      if (head_retire) ret_cnt <= ret_cnt + 1'b1;
+      if (retire_burst) rec_ret_cnt <= rec_ret_cnt + 1'b1;
+    end
+  end
+
+  // failed contexts
+  assign cam_insert = retire_burst && (head_resp_err || head_data_err);
+  assign insert_flags = {head_data_err, head_resp_err};
+  assign overflow_live = overflow_valid && overflow_limit != ret_cnt;
+
+  always @(*) begin
+    cam_hit_flags  = 2'b00;
+    cam_first_free = {CAM_DEPTH{1'b0}};
+    cam_found_free = 1'b0;
+    for (scan_slot = 0; scan_slot < CAM_DEPTH; scan_slot = scan_slot + 1) begin
+      cam_live[scan_slot]  = cam_valid[scan_slot] && cam_limit[scan_slot] != ret_cnt;
+      cam_match[scan_slot] = cam_live[scan_slot] && cam_ctx[scan_slot] == head_ctx;
+      if (cam_match[scan_slot]) cam_hit_flags = cam_hit_flags | cam_flags[scan_slot];
+      if (!cam_live[scan_slot] && !cam_found_free) begin
+        cam_first_free[scan_slot] = 1'b1;
+        cam_found_free            = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cam_valid <= {CAM_DEPTH{1'b0}};
+    end else begin
+      for (valid_slot = 0; valid_slot < CAM_DEPTH; valid_slot = valid_slot + 1) begin
+        if (cam_insert && (|cam_match ? cam_match[valid_slot] : cam_first_free[valid_slot])) begin
+          cam_valid[valid_slot] <= 1'b1;
+        end else if (retire_cpl && cam_match[valid_slot]) begin
+          cam_valid[valid_slot] <= 1'b0;
+        end else begin
+          cam_valid[valid_slot] <= cam_live[valid_slot];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (data_slot = 0; data_slot < CAM_DEPTH; data_slot = data_slot + 1) begin
+      if (cam_insert && |cam_match && cam_match[data_slot]) begin
+        cam_flags[data_slot] <= cam_flags[data_slot] | insert_flags;
+        cam_limit[data_slot] <= alloc_cnt;
+      end else if (cam_insert && !(|cam_match) && cam_first_free[data_slot]) begin
+        cam_ctx[data_slot]   <= head_ctx;
+        cam_flags[data_slot] <= insert_flags;
+        cam_limit[data_slot] <= alloc_cnt;
+      end
+    end
+  end
+
+  // With every slot taken, later completions are flagged until the head
+  // passes the last failed burst's limit, so no failure goes unreported.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_valid <= 1'b0;
+      overflow_flags <= 2'b00;
+      overflow_limit <= {CNT_W{1'b0}};
+    end else if (cam_insert && !(|cam_match) && !cam_found_free) begin
+      overflow_valid <= 1'b1;
+      overflow_flags <= (overflow_live ? overflow_flags : 2'b00) | insert_flags;
+      overflow_limit <= alloc_cnt;
+    end else begin
+      overflow_valid <= overflow_live;
+    end
+  end
+
+  // completion
+  assign axw_cpl_ctx = head_ctx;
+  assign axw_cpl_addr = head_addr;
+  assign axw_cpl_records = head_records;
+  assign axw_cpl_bytes = head_bytes;
+
+  always @(*) begin
+    axw_cpl_flags = head_flags;
+    if (cam_hit_flags[0] || (overflow_live && overflow_flags[0])) begin
+      axw_cpl_flags[MDK_CPLF_WRITE_ERROR] = 1'b1;
+    end
+    if (cam_hit_flags[1] || (overflow_live && overflow_flags[1]) || head_perr) begin
+      axw_cpl_flags[MDK_CPLF_DATA_PARITY] = 1'b1;
+    end
+  end
+
+  // write error event, posted before any later completion
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_evt_valid <= 1'b0;
+      axw_evt_entry <= {MDK_RING_ENTRY_W{1'b0}};
+    end else if (retire_burst && head_needs_event) begin
+      axw_evt_valid <= 1'b1;
+      axw_evt_entry <= {
+        32'd0,
+        15'd0,
+        !head_resp_err,
+        head_addr[MDK_ADDR_W-1:32],
+        head_addr[31:0],
+        8'd0,
+        head_ctx,
+        MDK_EVT_WRITE_ERROR
+      };
+    end else if (rng_axw_evt_ready) begin
+      axw_evt_valid <= 1'b0;
+    end
+  end
+
+  // error reports
+  assign trk_resp_err   = retire_burst && head_resp_err;
+  assign trk_parity_err = head_retire && head_perr;
+  assign trk_err_index  = ret_cnt[MDK_TRK_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) axw_werr_addr <= {MDK_ADDR_W{1'b0}};
+    else if (trk_resp_err) axw_werr_addr <= head_addr;
+  end
+
+  assign trk_idle = alloc_cnt == ret_cnt && in_flight == {CNT_W{1'b0}} && !axw_evt_valid
+      && !axw_rwr_done;
+
+endmodule

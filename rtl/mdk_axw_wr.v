@@ -1,0 +1,329 @@
+module mdk_axw_wr (
+    clk,
+    rst_n,
+    act_wb_we,
+    act_wb_addr,
+    act_wb_data,
+    axw_wb_rptr,
+    wq_push,
+    wq_kind,
+    wq_row,
+    wq_beats,
+    wq_header,
+    wq_ctx,
+    wq_outcome,
+    wq_full,
+    ring_push,
+    ring_data,
+    ring_strb,
+    ring_busy,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wuser,
+    m_axi_wlast,
+    wr_perr,
+    wr_perr_seq,
+    wr_perr_row,
+    wr_idle
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer CTX16_W = 16;
+  localparam integer OUTB_W = 8;
+  localparam integer BYTE_W = 8;
+  localparam integer WQ_DEPTH = 8;
+  localparam integer WQ_CNT_W = 4;
+  localparam integer WQ_W = 2 + MDK_WB_ROW_W + MDK_BEATS_W + 1 + CTX16_W + OUTB_W;
+  localparam integer PTR_W = MDK_WB_ROW_W + 1;
+
+  // write queue kinds
+  localparam [1:0] WQ_RECORD = 2'd0;
+  localparam [1:0] WQ_RING = 2'd1;
+  localparam [1:0] WQ_RELEASE = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // write buffer
+  input wire act_wb_we;
+  input wire [MDK_WB_ROW_W-1:0] act_wb_addr;
+  input wire [MDK_BEAT_W-1:0] act_wb_data;
+  output reg [PTR_W-1:0] axw_wb_rptr;
+
+  // bursts in address order
+  input wire wq_push;
+  input wire [1:0] wq_kind;
+  input wire [MDK_WB_ROW_W-1:0] wq_row;
+  input wire [MDK_BEATS_W-1:0] wq_beats;
+  input wire wq_header;
+  input wire [CTX16_W-1:0] wq_ctx;
+  input wire [OUTB_W-1:0] wq_outcome;
+  output wire wq_full;
+  input wire ring_push;
+  input wire [MDK_DATA_W-1:0] ring_data;
+  input wire [MDK_KEEP_W-1:0] ring_strb;
+  output reg ring_busy;
+
+  // write data channel
+  output reg m_axi_wvalid;
+  input wire m_axi_wready;
+  output reg [MDK_DATA_W-1:0] m_axi_wdata;
+  output reg [MDK_KEEP_W-1:0] m_axi_wstrb;
+  output reg [MDK_KEEP_W-1:0] m_axi_wuser;
+  output reg m_axi_wlast;
+
+  // parity errors by burst
+  output wire wr_perr;
+  output reg [MDK_TRK_W-1:0] wr_perr_seq;
+  output wire [MDK_WB_ROW_W-1:0] wr_perr_row;
+
+  output wire wr_idle;
+
+  // queue
+  wire    [        WQ_W-1:0] wq_wdata;
+  wire    [        WQ_W-1:0] wq_rdata;
+  wire                       wq_empty;
+  wire                       wq_pop;
+  // occupancy is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [    WQ_CNT_W-1:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [             1:0] wq_head_kind;
+  wire    [MDK_WB_ROW_W-1:0] wq_head_row;
+  wire    [ MDK_BEATS_W-1:0] wq_head_beats;
+  wire                       wq_head_header;
+  wire    [     CTX16_W-1:0] wq_head_ctx;
+  wire    [      OUTB_W-1:0] wq_head_outcome;
+
+  // fetch
+  reg                        cur_valid;
+  reg     [             1:0] cur_kind;
+  reg     [MDK_WB_ROW_W-1:0] cur_row;
+  reg     [ MDK_BEATS_W-1:0] cur_left;
+  reg                        cur_header;
+  reg     [     CTX16_W-1:0] cur_ctx;
+  reg     [      OUTB_W-1:0] cur_outcome;
+  wire                       cur_last;
+  wire                       fetch_go;
+  wire                       fetch_done;
+  wire                       fetch_read;
+  wire                       fetch_release;
+
+  // buffer read
+  reg                        s2_valid;
+  reg                        s2_ring;
+  reg                        s2_last;
+  reg                        s2_header;
+  reg     [MDK_WB_ROW_W-1:0] s2_row;
+  reg     [     CTX16_W-1:0] s2_ctx;
+  reg     [      OUTB_W-1:0] s2_outcome;
+  wire                       s2_move;
+  wire    [  MDK_BEAT_W-1:0] wb_rdata;
+
+  // ring write data
+  reg     [  MDK_DATA_W-1:0] ring_data_q;
+  reg     [  MDK_KEEP_W-1:0] ring_strb_q;
+
+  // header merge and parity check
+  reg     [  MDK_BEAT_W-1:0] merged;
+  reg     [   MDK_LANES-1:0] lane_perr;
+  reg     [  MDK_KEEP_W-1:0] ring_user;
+  reg                        w_perr;
+  reg                        w_ring;
+  reg     [MDK_WB_ROW_W-1:0] w_row;
+  wire                       w_fire;
+  integer                    check_lane;
+  integer                    out_lane;
+
+  // queue
+  assign wq_wdata = {wq_kind, wq_row, wq_beats, wq_header, wq_ctx, wq_outcome};
+
+  mdk_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(WQ_DEPTH),
+      .CNT_W(WQ_CNT_W)
+  ) u_wq_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (wq_push),
+      .fifo_wdata(wq_wdata),
+      .fifo_full (wq_full),
+      .fifo_pop  (wq_pop),
+      .fifo_rdata(wq_rdata),
+      .fifo_empty(wq_empty),
+      .fifo_count(wq_count)
+  );
+
+  assign {wq_head_kind, wq_head_row, wq_head_beats, wq_head_header, wq_head_ctx,
+          wq_head_outcome} = wq_rdata;
+
+  // fetch
+  assign cur_last = cur_left == {{(MDK_BEATS_W - 1) {1'b0}}, 1'b1};
+  assign fetch_go = cur_valid && (cur_kind == WQ_RELEASE || !s2_valid || s2_move);
+  assign fetch_read = fetch_go && cur_kind == WQ_RECORD;
+  assign fetch_release = fetch_go && cur_kind == WQ_RELEASE;
+  assign fetch_done = fetch_go && (cur_kind != WQ_RECORD || cur_last);
+  assign wq_pop = !wq_empty && (!cur_valid || fetch_done);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid   <= 1'b0;
+      cur_kind    <= WQ_RECORD;
+      cur_row     <= {MDK_WB_ROW_W{1'b0}};
+      cur_left    <= {MDK_BEATS_W{1'b0}};
+      cur_header  <= 1'b0;
+      cur_ctx     <= {CTX16_W{1'b0}};
+      cur_outcome <= {OUTB_W{1'b0}};
+    end else if (wq_pop) begin
+      cur_valid   <= 1'b1;
+      cur_kind    <= wq_head_kind;
+      cur_row     <= wq_head_row;
+      cur_left    <= wq_head_beats;
+      cur_header  <= wq_head_header;
+      cur_ctx     <= wq_head_ctx;
+      cur_outcome <= wq_head_outcome;
+    end else if (fetch_done) begin
+      cur_valid <= 1'b0;
+    end else if (fetch_read) begin
+      cur_row    <= cur_row + 1'b1;
+      cur_left   <= cur_left - 1'b1;
+      cur_header <= 1'b0;
+    end
+  end
+
+  // A row is free once its read is issued, because the RAM output register
+  // holds the data until the beat moves on.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) axw_wb_rptr <= {PTR_W{1'b0}};
+    else if (fetch_read) axw_wb_rptr <= axw_wb_rptr + 1'b1;
+    else if (fetch_release) axw_wb_rptr <= axw_wb_rptr + {{(PTR_W - MDK_BEATS_W) {1'b0}}, cur_left};
+  end
+
+  // write buffer
+  mdk_ram_1r1w #(
+      .WIDTH (MDK_BEAT_W),
+      .DEPTH (MDK_WB_ROWS),
+      .ADDR_W(MDK_WB_ROW_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_wb_ram (
+      .clk      (clk),
+      .ram_wen  (act_wb_we),
+      .ram_waddr(act_wb_addr),
+      .ram_wdata(act_wb_data),
+      .ram_ren  (fetch_read),
+      .ram_raddr(cur_row),
+      .ram_rdata(wb_rdata)
+  );
+
+  // read stage
+  assign s2_move = s2_valid && (!m_axi_wvalid || m_axi_wready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid   <= 1'b0;
+      s2_ring    <= 1'b0;
+      s2_last    <= 1'b0;
+      s2_header  <= 1'b0;
+      s2_row     <= {MDK_WB_ROW_W{1'b0}};
+      s2_ctx     <= {CTX16_W{1'b0}};
+      s2_outcome <= {OUTB_W{1'b0}};
+    end else if (fetch_go && !fetch_release) begin
+      s2_valid   <= 1'b1;
+      s2_ring    <= cur_kind == WQ_RING;
+      s2_last    <= cur_kind == WQ_RING || cur_last;
+      s2_header  <= cur_kind == WQ_RECORD && cur_header;
+      s2_row     <= cur_row;
+      s2_ctx     <= cur_ctx;
+      s2_outcome <= cur_outcome;
+    end else if (s2_move) begin
+      s2_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ring_busy <= 1'b0;
+    else if (ring_push) ring_busy <= 1'b1;
+    else if (s2_move && s2_ring) ring_busy <= 1'b0;
+  end
+
+  // Header bytes 12 to 14 take the final context and outcome with fresh
+  // parity, and only the lanes read from the buffer are checked.
+  always @(*) begin
+    merged = wb_rdata;
+    if (s2_header) begin
+      merged[MDK_HDR_CTX*MDK_LANE_W+:MDK_LANE_W] = {~^s2_ctx[BYTE_W-1:0], s2_ctx[BYTE_W-1:0]};
+      merged[(MDK_HDR_CTX+1)*MDK_LANE_W+:MDK_LANE_W] = {
+        ~^s2_ctx[CTX16_W-1:BYTE_W], s2_ctx[CTX16_W-1:BYTE_W]
+      };
+      merged[MDK_HDR_OUTCOME*MDK_LANE_W+:MDK_LANE_W] = {~^s2_outcome, s2_outcome};
+    end
+    for (check_lane = 0; check_lane < MDK_LANES; check_lane = check_lane + 1) begin
+      lane_perr[check_lane] = ~^wb_rdata[check_lane*MDK_LANE_W+:MDK_LANE_W];
+      ring_user[check_lane] = ~^ring_data_q[check_lane*BYTE_W+:BYTE_W];
+    end
+    if (s2_header) begin
+      lane_perr[MDK_HDR_CTX]     = 1'b0;
+      lane_perr[MDK_HDR_CTX+1]   = 1'b0;
+      lane_perr[MDK_HDR_OUTCOME] = 1'b0;
+    end
+  end
+
+  // ring write data
+  always @(posedge clk) begin
+    if (ring_push) begin
+      ring_data_q <= ring_data;
+      ring_strb_q <= ring_strb;
+    end
+  end
+
+  // output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_wvalid <= 1'b0;
+      m_axi_wlast  <= 1'b0;
+      m_axi_wstrb  <= {MDK_KEEP_W{1'b0}};
+      w_perr       <= 1'b0;
+      w_ring       <= 1'b0;
+      w_row        <= {MDK_WB_ROW_W{1'b0}};
+    end else if (s2_move) begin
+      m_axi_wvalid <= 1'b1;
+      m_axi_wlast  <= s2_last;
+      m_axi_wstrb  <= s2_ring ? ring_strb_q : {MDK_KEEP_W{1'b1}};
+      w_perr       <= !s2_ring && |lane_perr;
+      w_ring       <= s2_ring;
+      w_row        <= s2_row;
+    end else if (m_axi_wready) begin
+      m_axi_wvalid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_move) begin
+      for (out_lane = 0; out_lane < MDK_LANES; out_lane = out_lane + 1) begin
+        m_axi_wdata[out_lane*BYTE_W+:BYTE_W] <= s2_ring ? ring_data_q[out_lane*BYTE_W+:BYTE_W]
+            : merged[out_lane*MDK_LANE_W+:BYTE_W];
+        m_axi_wuser[out_lane] <= s2_ring ? ring_user[out_lane] : merged[out_lane*MDK_LANE_W+BYTE_W];
+      end
+    end
+  end
+
+  // record burst count for the tracker's parity flags
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign wr_perr = w_fire && w_perr;
+  assign wr_perr_row = w_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_perr_seq <= {MDK_TRK_W{1'b0}};
+    else if (w_fire && m_axi_wlast && !w_ring) wr_perr_seq <= wr_perr_seq + 1'b1;
+  end
+
+  assign wr_idle = wq_empty && !cur_valid && !s2_valid && !m_axi_wvalid && !ring_busy;
+
+endmodule

@@ -1,0 +1,465 @@
+module mdk_rng (
+    clk,
+    rst_n,
+    csr_cpl_base,
+    csr_cpl_log2,
+    csr_cpl_cons,
+    csr_evt_base,
+    csr_evt_log2,
+    csr_evt_cons,
+    csr_irq_enable,
+    csr_irq_clear,
+    csr_irq_count,
+    csr_irq_timeout,
+    csr_errlog_pending,
+    ing_rec_malformed,
+    axw_write_error,
+    axw_read_error,
+    axw_cpl_valid,
+    rng_cpl_ready,
+    axw_cpl_ctx,
+    axw_cpl_addr,
+    axw_cpl_records,
+    axw_cpl_bytes,
+    axw_cpl_flags,
+    cnt_evt_valid,
+    rng_cnt_evt_ready,
+    cnt_evt_entry,
+    ctx_evt_valid,
+    rng_ctx_evt_ready,
+    ctx_evt_entry,
+    axw_evt_valid,
+    rng_axw_evt_ready,
+    axw_evt_entry,
+    rng_wr_valid,
+    axw_rwr_ready,
+    rng_wr_ring,
+    rng_wr_addr,
+    rng_wr_data,
+    rng_wr_strb,
+    axw_rwr_done,
+    axw_rwr_done_ring,
+    axw_rwr_done_err,
+    rng_cpl_prod,
+    rng_evt_prod,
+    rng_irq_status,
+    rng_idle,
+    irq
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer CTX16_W = 16;
+  localparam integer WORD_W = 32;
+  localparam integer HALF_W = MDK_DATA_W / 2;
+  localparam integer HALF_KEEP_W = MDK_KEEP_W / 2;
+  localparam integer IDX_W = MDK_RING_IDX_W;
+  localparam integer CPL_W = CTX16_W + MDK_ADDR_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W;
+  localparam integer CPL_DEPTH = 8;
+  localparam integer SLOT_W = 3;
+  localparam integer EVT_DEPTH = 4;
+  localparam integer EVT_SLOT_W = 2;
+  localparam integer ENTRY_SHIFT = 4;
+  localparam integer SOURCES = 3;
+  localparam integer COAL_W = 17;
+  localparam integer TIMER_W = 16;
+  localparam integer RINGS = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // ring geometry
+  input wire [MDK_ADDR_W-1:0] csr_cpl_base;
+  input wire [MDK_RING_LOG2_W-1:0] csr_cpl_log2;
+  input wire [IDX_W-1:0] csr_cpl_cons;
+  input wire [MDK_ADDR_W-1:0] csr_evt_base;
+  input wire [MDK_RING_LOG2_W-1:0] csr_evt_log2;
+  input wire [IDX_W-1:0] csr_evt_cons;
+
+  // interrupt control and causes
+  input wire [MDK_IRQ_W-1:0] csr_irq_enable;
+  input wire [MDK_IRQ_W-1:0] csr_irq_clear;
+  input wire [15:0] csr_irq_count;
+  input wire [TIMER_W-1:0] csr_irq_timeout;
+  input wire csr_errlog_pending;
+  input wire ing_rec_malformed;
+  input wire axw_write_error;
+  input wire axw_read_error;
+
+  // completions
+  input wire axw_cpl_valid;
+  output wire rng_cpl_ready;
+  input wire [CTX16_W-1:0] axw_cpl_ctx;
+  input wire [MDK_ADDR_W-1:0] axw_cpl_addr;
+  input wire [MDK_RECS_W-1:0] axw_cpl_records;
+  input wire [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  input wire [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+
+  // events
+  input wire cnt_evt_valid;
+  output wire rng_cnt_evt_ready;
+  input wire [MDK_RING_ENTRY_W-1:0] cnt_evt_entry;
+  input wire ctx_evt_valid;
+  output wire rng_ctx_evt_ready;
+  input wire [MDK_RING_ENTRY_W-1:0] ctx_evt_entry;
+  input wire axw_evt_valid;
+  output wire rng_axw_evt_ready;
+  input wire [MDK_RING_ENTRY_W-1:0] axw_evt_entry;
+
+  // ring writes
+  output reg rng_wr_valid;
+  input wire axw_rwr_ready;
+  output reg rng_wr_ring;
+  output wire [MDK_ADDR_W-1:0] rng_wr_addr;
+  output reg [MDK_DATA_W-1:0] rng_wr_data;
+  output wire [MDK_KEEP_W-1:0] rng_wr_strb;
+  input wire axw_rwr_done;
+  input wire axw_rwr_done_ring;
+  input wire axw_rwr_done_err;
+
+  // status
+  output wire [IDX_W-1:0] rng_cpl_prod;
+  output wire [IDX_W-1:0] rng_evt_prod;
+  output reg [MDK_IRQ_W-1:0] rng_irq_status;
+  output wire rng_idle;
+  output reg irq;
+
+  reg                            rng_up;
+
+  // completion queue
+  wire                           cpl_full;
+  wire                           cpl_cand;
+  wire    [          SLOT_W-1:0] cpl_cand_slot;
+  wire    [           IDX_W-1:0] cpl_cand_index;
+  wire                           cpl_cand_pair;
+  wire    [           CPL_W-1:0] cpl_data0;
+  wire    [           CPL_W-1:0] cpl_data1;
+  wire    [                 1:0] cpl_written;
+  // completions are never tagged
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           cpl_tag_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           cpl_idle;
+
+  // event queue
+  wire                           evt_full;
+  wire                           evt_push;
+  reg     [MDK_RING_ENTRY_W-1:0] evt_push_entry;
+  wire                           evt_cand;
+  wire    [      EVT_SLOT_W-1:0] evt_cand_slot;
+  wire    [           IDX_W-1:0] evt_cand_index;
+  wire                           evt_cand_pair;
+  wire    [MDK_RING_ENTRY_W-1:0] evt_data0;
+  wire    [MDK_RING_ENTRY_W-1:0] evt_data1;
+  wire    [                 1:0] evt_written;
+  wire                           evt_tag_waiting;
+  wire                           evt_idle;
+
+  // event sources, round robin
+  wire    [         SOURCES-1:0] src_valid;
+  reg     [         SOURCES-1:0] src_grant;
+  reg     [                 1:0] src_turn;
+
+  // write under way
+  reg     [          SLOT_W-1:0] wr_slot;
+  reg                            wr_pair;
+  reg     [           IDX_W-1:0] wr_index;
+  reg     [      MDK_ADDR_W-1:0] wr_entry_addr;
+  reg                            prefer_evt;
+  wire                           pick_cpl;
+  wire                           pick_evt;
+  wire                           wr_fire;
+  wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
+  wire                           wr_phase;
+  reg     [MDK_RING_ENTRY_W-1:0] entry0;
+  reg     [MDK_RING_ENTRY_W-1:0] entry1;
+
+  // interrupt
+  reg     [          COAL_W-1:0] coal_count      [0:RINGS-1];
+  reg     [         TIMER_W-1:0] coal_timer      [0:RINGS-1];
+  reg     [           RINGS-1:0] coal_fire;
+  reg     [          COAL_W-1:0] coal_sum        [0:RINGS-1];
+  wire    [          COAL_W-1:0] coal_threshold;
+  wire    [                 1:0] ring_written    [0:RINGS-1];
+  reg     [       MDK_IRQ_W-1:0] status_set;
+  integer                        sum_ring;
+  integer                        count_ring;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rng_up <= 1'b0;
+    else rng_up <= 1'b1;
+  end
+
+  // completions
+  assign rng_cpl_ready = rng_up && !cpl_full;
+
+  mdk_rng_queue #(
+      .WIDTH (CPL_W),
+      .DEPTH (CPL_DEPTH),
+      .SLOT_W(SLOT_W)
+  ) u_cpl_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .q_push       (axw_cpl_valid && rng_cpl_ready),
+      .q_push_data  ({axw_cpl_ctx, axw_cpl_addr, axw_cpl_records, axw_cpl_bytes, axw_cpl_flags}),
+      .q_push_tag   (1'b0),
+      .q_full       (cpl_full),
+      .csr_log2     (csr_cpl_log2),
+      .csr_cons     (csr_cpl_cons),
+      .base_aligned (!csr_cpl_base[ENTRY_SHIFT]),
+      .q_cand       (cpl_cand),
+      .q_cand_slot  (cpl_cand_slot),
+      .q_cand_index (cpl_cand_index),
+      .q_cand_pair  (cpl_cand_pair),
+      .q_take       (wr_fire && rng_wr_ring == MDK_RING_CPL[0]),
+      .q_take_slot  (wr_slot),
+      .q_take_pair  (wr_pair),
+      .q_rd_slot    (wr_slot),
+      .q_rd_data0   (cpl_data0),
+      .q_rd_data1   (cpl_data1),
+      .q_done       (axw_rwr_done && axw_rwr_done_ring == MDK_RING_CPL[0]),
+      .q_done_err   (axw_rwr_done_err),
+      .q_prod       (rng_cpl_prod),
+      .q_written    (cpl_written),
+      .q_tag_waiting(cpl_tag_waiting),
+      .q_idle       (cpl_idle)
+  );
+
+  // events
+  assign src_valid = {axw_evt_valid, ctx_evt_valid, cnt_evt_valid};
+
+  always @(*) begin
+    src_grant = {SOURCES{1'b0}};
+    if (rng_up && !evt_full) begin
+      case (src_turn)
+        2'd1: begin
+          if (src_valid[1]) src_grant = 3'b010;
+          else if (src_valid[2]) src_grant = 3'b100;
+          else if (src_valid[0]) src_grant = 3'b001;
+        end
+        2'd2: begin
+          if (src_valid[2]) src_grant = 3'b100;
+          else if (src_valid[0]) src_grant = 3'b001;
+          else if (src_valid[1]) src_grant = 3'b010;
+        end
+        default: begin
+          if (src_valid[0]) src_grant = 3'b001;
+          else if (src_valid[1]) src_grant = 3'b010;
+          else if (src_valid[2]) src_grant = 3'b100;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) src_turn <= 2'd0;
+    else if (src_grant[0]) src_turn <= 2'd1;
+    else if (src_grant[1]) src_turn <= 2'd2;
+    else if (src_grant[2]) src_turn <= 2'd0;
+  end
+
+  assign rng_cnt_evt_ready = src_grant[0];
+  assign rng_ctx_evt_ready = src_grant[1];
+  assign rng_axw_evt_ready = src_grant[2];
+  assign evt_push = |src_grant;
+
+  always @(*) begin
+    case (1'b1)
+      src_grant[2]: evt_push_entry = axw_evt_entry;
+      src_grant[1]: evt_push_entry = ctx_evt_entry;
+      default:      evt_push_entry = cnt_evt_entry;
+    endcase
+  end
+
+  // Write-error events from the manager are tagged, because they must reach
+  // the ring ahead of any completion that the manager releases after them.
+  mdk_rng_queue #(
+      .WIDTH (MDK_RING_ENTRY_W),
+      .DEPTH (EVT_DEPTH),
+      .SLOT_W(EVT_SLOT_W)
+  ) u_evt_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .q_push       (evt_push),
+      .q_push_data  (evt_push_entry),
+      .q_push_tag   (src_grant[2]),
+      .q_full       (evt_full),
+      .csr_log2     (csr_evt_log2),
+      .csr_cons     (csr_evt_cons),
+      .base_aligned (!csr_evt_base[ENTRY_SHIFT]),
+      .q_cand       (evt_cand),
+      .q_cand_slot  (evt_cand_slot),
+      .q_cand_index (evt_cand_index),
+      .q_cand_pair  (evt_cand_pair),
+      .q_take       (wr_fire && rng_wr_ring == MDK_RING_EVT[0]),
+      .q_take_slot  (wr_slot[EVT_SLOT_W-1:0]),
+      .q_take_pair  (wr_pair),
+      .q_rd_slot    (wr_slot[EVT_SLOT_W-1:0]),
+      .q_rd_data0   (evt_data0),
+      .q_rd_data1   (evt_data1),
+      .q_done       (axw_rwr_done && axw_rwr_done_ring == MDK_RING_EVT[0]),
+      .q_done_err   (axw_rwr_done_err),
+      .q_prod       (rng_evt_prod),
+      .q_written    (evt_written),
+      .q_tag_waiting(evt_tag_waiting),
+      .q_idle       (evt_idle)
+  );
+
+  // choose the next write
+  assign pick_cpl = cpl_cand && !evt_tag_waiting && (!prefer_evt || !evt_cand);
+  assign pick_evt = evt_cand && !pick_cpl;
+  assign wr_fire  = rng_wr_valid && axw_rwr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_wr_valid  <= 1'b0;
+      rng_wr_ring   <= 1'b0;
+      wr_slot       <= {SLOT_W{1'b0}};
+      wr_pair       <= 1'b0;
+      wr_index      <= {IDX_W{1'b0}};
+      wr_entry_addr <= {MDK_ADDR_W{1'b0}};
+      prefer_evt    <= 1'b0;
+    end else if (!rng_wr_valid) begin
+      if (pick_cpl || pick_evt) begin
+        rng_wr_valid <= 1'b1;
+        prefer_evt   <= pick_cpl;
+      end
+      if (pick_cpl) begin
+        rng_wr_ring <= MDK_RING_CPL[0];
+        wr_slot <= cpl_cand_slot;
+        wr_pair <= cpl_cand_pair;
+        wr_index <= cpl_cand_index;
+        wr_entry_addr <= csr_cpl_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, cpl_cand_index & ring_mask(
+            csr_cpl_log2
+        ), {ENTRY_SHIFT{1'b0}}};
+      end else begin
+        rng_wr_ring <= MDK_RING_EVT[0];
+        wr_slot <= {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
+        wr_pair <= evt_cand_pair;
+        wr_index <= evt_cand_index;
+        wr_entry_addr <= csr_evt_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, evt_cand_index & ring_mask(
+            csr_evt_log2
+        ), {ENTRY_SHIFT{1'b0}}};
+      end
+    end else if (axw_rwr_ready) begin
+      rng_wr_valid <= 1'b0;
+    end
+  end
+
+  function [IDX_W-1:0] ring_mask(input [MDK_RING_LOG2_W-1:0] log2);
+    begin
+      ring_mask = ~({IDX_W{1'b1}} << log2);
+    end
+  endfunction
+
+  // entry formatting
+  assign wr_log2  = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
+  assign wr_phase = ~wr_index[wr_log2];
+
+  always @(*) begin
+    if (rng_wr_ring == MDK_RING_CPL[0]) begin
+      entry0 = cpl_entry(cpl_data0, wr_phase);
+      entry1 = cpl_entry(cpl_data1, wr_phase);
+    end else begin
+      entry0 = evt_data0;
+      entry1 = evt_data1;
+      entry0[MDK_RING_PHASE] = wr_phase;
+      entry1[MDK_RING_PHASE] = wr_phase;
+    end
+    if (wr_pair) rng_wr_data = {entry1, entry0};
+    else if (wr_entry_addr[ENTRY_SHIFT]) rng_wr_data = {entry0, {HALF_W{1'b0}}};
+    else rng_wr_data = {{HALF_W{1'b0}}, entry0};
+  end
+
+  function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
+    reg [CTX16_W-1:0] ctx;
+    reg [MDK_ADDR_W-1:0] addr;
+    reg [MDK_RECS_W-1:0] records;
+    reg [MDK_CPL_BYTES_W-1:0] bytes;
+    reg [MDK_CPL_FLAG_W-1:0] flags;
+    begin
+      {ctx, addr, records, bytes, flags} = fields;
+      cpl_entry = {
+        {(WORD_W - MDK_CPL_BYTES_W) {1'b0}},
+        bytes,
+        {(WORD_W / 2 - MDK_RECS_W) {1'b0}},
+        records,
+        addr[MDK_ADDR_W-1:WORD_W],
+        addr[WORD_W-1:0],
+        phase,
+        {(WORD_W - 1 - MDK_CPL_FLAG_W - CTX16_W) {1'b0}},
+        flags,
+        ctx
+      };
+    end
+  endfunction
+
+  assign rng_wr_addr = {wr_entry_addr[MDK_ADDR_W-1:ENTRY_SHIFT+1], {(ENTRY_SHIFT + 1) {1'b0}}};
+  assign rng_wr_strb = wr_pair ? {MDK_KEEP_W{1'b1}}
+      : (wr_entry_addr[ENTRY_SHIFT] ? {{HALF_KEEP_W{1'b1}}, {HALF_KEEP_W{1'b0}}}
+                                     : {{HALF_KEEP_W{1'b0}}, {HALF_KEEP_W{1'b1}}});
+
+  // coalescing by count and timeout
+  assign coal_threshold = (csr_irq_count == 16'd0) ? {{(COAL_W - 1) {1'b0}}, 1'b1}
+      : {1'b0, csr_irq_count};
+  assign ring_written[MDK_RING_CPL] = cpl_written;
+  assign ring_written[MDK_RING_EVT] = evt_written;
+
+  always @(*) begin
+    for (sum_ring = 0; sum_ring < RINGS; sum_ring = sum_ring + 1) begin
+      coal_sum[sum_ring] = coal_count[sum_ring] + {{(COAL_W - 2) {1'b0}}, ring_written[sum_ring]};
+      coal_fire[sum_ring] = (ring_written[sum_ring] != 2'd0 && coal_sum[sum_ring] >= coal_threshold)
+          || (coal_count[sum_ring] != {COAL_W{1'b0}} && csr_irq_timeout != {TIMER_W{1'b0}}
+              && coal_timer[sum_ring] + 1'b1 >= csr_irq_timeout);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (count_ring = 0; count_ring < RINGS; count_ring = count_ring + 1) begin
+        coal_count[count_ring] <= {COAL_W{1'b0}};
+        coal_timer[count_ring] <= {TIMER_W{1'b0}};
+      end
+    end else begin
+      for (count_ring = 0; count_ring < RINGS; count_ring = count_ring + 1) begin
+        if (coal_fire[count_ring]) begin
+          coal_count[count_ring] <= {COAL_W{1'b0}};
+          coal_timer[count_ring] <= {TIMER_W{1'b0}};
+        end else begin
+          coal_count[count_ring] <= coal_sum[count_ring];
+          if (coal_count[count_ring] != {COAL_W{1'b0}} && coal_timer[count_ring] != {TIMER_W{1'b1}}) begin
+            coal_timer[count_ring] <= coal_timer[count_ring] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // status and interrupt
+  always @(*) begin
+    status_set                      = {MDK_IRQ_W{1'b0}};
+    status_set[MDK_IRQ_CPL]         = coal_fire[MDK_RING_CPL];
+    status_set[MDK_IRQ_EVT]         = coal_fire[MDK_RING_EVT];
+    status_set[MDK_IRQ_ERRLOG]      = csr_errlog_pending;
+    status_set[MDK_IRQ_WRITE_ERROR] = axw_write_error;
+    status_set[MDK_IRQ_READ_ERROR]  = axw_read_error;
+    status_set[MDK_IRQ_MALFORMED]   = ing_rec_malformed;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_irq_status <= {MDK_IRQ_W{1'b0}};
+      irq            <= 1'b0;
+    end else begin
+      rng_irq_status <= (rng_irq_status & ~csr_irq_clear) | status_set;
+      irq            <= |(rng_irq_status & csr_irq_enable);
+    end
+  end
+
+  assign rng_idle = cpl_idle && evt_idle && !rng_wr_valid;
+
+endmodule

@@ -1,0 +1,238 @@
+module mdk_rng_queue #(
+    parameter integer WIDTH  = 128,
+    parameter integer DEPTH  = 8,
+    parameter integer SLOT_W = 3
+) (
+    clk,
+    rst_n,
+    q_push,
+    q_push_data,
+    q_push_tag,
+    q_full,
+    csr_log2,
+    csr_cons,
+    base_aligned,
+    q_cand,
+    q_cand_slot,
+    q_cand_index,
+    q_cand_pair,
+    q_take,
+    q_take_slot,
+    q_take_pair,
+    q_rd_slot,
+    q_rd_data0,
+    q_rd_data1,
+    q_done,
+    q_done_err,
+    q_prod,
+    q_written,
+    q_tag_waiting,
+    q_idle
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer IDX_W = MDK_RING_IDX_W;
+  localparam integer PTR_W = SLOT_W + 1;
+  localparam integer DONE_W = SLOT_W + 1;
+  localparam integer DONE_CNT_W = SLOT_W + 1;
+
+  // entry states
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_SENT = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // new entries
+  input wire q_push;
+  input wire [WIDTH-1:0] q_push_data;
+  input wire q_push_tag;
+  output wire q_full;
+
+  // ring geometry
+  input wire [MDK_RING_LOG2_W-1:0] csr_log2;
+  input wire [IDX_W-1:0] csr_cons;
+  input wire base_aligned;
+
+  // next write
+  output reg q_cand;
+  output reg [SLOT_W-1:0] q_cand_slot;
+  output reg [IDX_W-1:0] q_cand_index;
+  output reg q_cand_pair;
+  input wire q_take;
+  input wire [SLOT_W-1:0] q_take_slot;
+  input wire q_take_pair;
+  input wire [SLOT_W-1:0] q_rd_slot;
+  output wire [WIDTH-1:0] q_rd_data0;
+  output wire [WIDTH-1:0] q_rd_data1;
+
+  // responses in issue order
+  input wire q_done;
+  input wire q_done_err;
+
+  output reg [IDX_W-1:0] q_prod;
+  output wire [1:0] q_written;
+  output reg q_tag_waiting;
+  output wire q_idle;
+
+  reg     [     WIDTH-1:0] q_mem       [0:DEPTH-1];
+  reg     [     DEPTH-1:0] q_tag;
+  reg     [           1:0] q_state     [0:DEPTH-1];
+  reg     [     PTR_W-1:0] q_head;
+  reg     [     PTR_W-1:0] q_tail;
+  wire    [     PTR_W-1:0] q_count;
+  wire    [    SLOT_W-1:0] head_slot;
+  wire    [    SLOT_W-1:0] head_next;
+  wire    [    SLOT_W-1:0] tail_slot;
+  wire                     retire_one;
+  wire                     retire_two;
+
+  // issue order of writes in flight
+  wire    [    DONE_W-1:0] done_rdata;
+  // the issue order bounds the queue, so its flags are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     done_full;
+  wire                     done_empty;
+  wire    [DONE_CNT_W-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [    SLOT_W-1:0] done_slot;
+  wire                     done_pair;
+
+  // candidate search
+  wire    [       IDX_W:0] ring_size;
+  wire    [     IDX_W-1:0] ring_mask;
+  reg     [    SLOT_W-1:0] scan_slot;
+  reg     [    SLOT_W-1:0] scan_next;
+  reg     [     IDX_W-1:0] scan_index;
+  wire    [     IDX_W-1:0] ring_used;
+  reg     [     IDX_W-1:0] scan_used0;
+  reg     [     IDX_W-1:0] scan_used1;
+  integer                  step;
+  integer                  tag_entry;
+  integer                  state_entry;
+
+  assign q_count   = q_tail - q_head;
+  assign q_full    = q_count == DEPTH[PTR_W-1:0];
+  assign head_slot = q_head[SLOT_W-1:0];
+  assign head_next = head_slot + 1'b1;
+  assign tail_slot = q_tail[SLOT_W-1:0];
+
+  // entry storage
+  always @(posedge clk) begin
+    if (q_push) begin
+      q_mem[tail_slot] <= q_push_data;
+      q_tag[tail_slot] <= q_push_tag;
+    end
+  end
+
+  // An entry sits in the slot given by the low bits of its ring index, so a
+  // pair always starts in an even slot and one row read serves both.
+  assign q_rd_data1 = q_mem[{q_rd_slot[SLOT_W-1:1], 1'b1}];
+  assign q_rd_data0 = q_rd_slot[0] ? q_rd_data1 : q_mem[{q_rd_slot[SLOT_W-1:1], 1'b0}];
+
+  // The oldest waiting entry goes next. Two entries share a beat when the
+  // first has an even index in a ring based on a 32-byte boundary, and
+  // neither passes the host's consumer index.
+  // The host may take an entry before the producer index passes it, so the
+  // distance to the consumer index is taken per entry, modulo 2^16.
+  assign ring_size  = {{IDX_W{1'b0}}, 1'b1} << csr_log2;
+  assign ring_mask  = ring_size[IDX_W-1:0] - 1'b1;
+  assign ring_used  = q_prod - csr_cons;
+
+  always @(*) begin
+    q_cand       = 1'b0;
+    q_cand_slot  = head_slot;
+    q_cand_index = q_prod;
+    q_cand_pair  = 1'b0;
+    for (step = DEPTH - 1; step >= 0; step = step - 1) begin
+      scan_slot  = head_slot + step[SLOT_W-1:0];
+      scan_next  = scan_slot + 1'b1;
+      scan_index = q_prod + step[IDX_W-1:0];
+      scan_used0 = ring_used + step[IDX_W-1:0];
+      scan_used1 = scan_used0 + 1'b1;
+      if (step < q_count && q_state[scan_slot] == ST_WAIT) begin
+        q_cand = {1'b0, scan_used0} < ring_size;
+        q_cand_slot = scan_slot;
+        q_cand_index = scan_index;
+        q_cand_pair  = step + 1 < q_count && q_state[scan_next] == ST_WAIT
+            && base_aligned && !scan_index[0] && (scan_index & ring_mask) != ring_mask
+            && {1'b0, scan_used1} < ring_size;
+      end
+    end
+  end
+
+  always @(*) begin
+    q_tag_waiting = 1'b0;
+    for (tag_entry = 0; tag_entry < DEPTH; tag_entry = tag_entry + 1) begin
+      if (q_tag[tag_entry] && q_state[tag_entry] == ST_WAIT) q_tag_waiting = 1'b1;
+    end
+  end
+
+  // responses
+  mdk_fifo #(
+      .WIDTH(DONE_W),
+      .DEPTH(DEPTH),
+      .CNT_W(DONE_CNT_W)
+  ) u_done_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (q_take),
+      .fifo_wdata({q_take_pair, q_take_slot}),
+      .fifo_full (done_full),
+      .fifo_pop  (q_done),
+      .fifo_rdata(done_rdata),
+      .fifo_empty(done_empty),
+      .fifo_count(done_count)
+  );
+
+  assign {done_pair, done_slot} = done_rdata;
+
+  // in-order retirement advances the producer index
+  assign retire_one = q_count != {PTR_W{1'b0}} && q_state[head_slot] == ST_DONE;
+  assign retire_two = retire_one && q_count > 1 && q_state[head_next] == ST_DONE;
+  assign q_written = retire_two ? 2'd2 : (retire_one ? 2'd1 : 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_head <= {PTR_W{1'b0}};
+      q_tail <= {PTR_W{1'b0}};
+      q_prod <= {IDX_W{1'b0}};
+    end else begin
+      if (q_push) q_tail <= q_tail + 1'b1;
+      q_head <= q_head + {{(PTR_W - 2) {1'b0}}, q_written};
+      q_prod <= q_prod + {{(IDX_W - 2) {1'b0}}, q_written};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (state_entry = 0; state_entry < DEPTH; state_entry = state_entry + 1)
+      q_state[state_entry] <= ST_FREE;
+    end else begin
+      for (state_entry = 0; state_entry < DEPTH; state_entry = state_entry + 1) begin
+        if (q_push && tail_slot == state_entry[SLOT_W-1:0]) begin
+          q_state[state_entry] <= ST_WAIT;
+        end else if (q_take && (q_take_slot == state_entry[SLOT_W-1:0]
+                                || (q_take_pair && q_take_slot + 1'b1 == state_entry[SLOT_W-1:0]))) begin
+          q_state[state_entry] <= ST_SENT;
+        end else if (q_done && (done_slot == state_entry[SLOT_W-1:0]
+                                || (done_pair && done_slot + 1'b1 == state_entry[SLOT_W-1:0]))) begin
+          q_state[state_entry] <= q_done_err ? ST_WAIT : ST_DONE;
+        end else if ((retire_one && head_slot == state_entry[SLOT_W-1:0])
+                     || (retire_two && head_next == state_entry[SLOT_W-1:0])) begin
+          q_state[state_entry] <= ST_FREE;
+        end
+      end
+    end
+  end
+
+  assign q_idle = q_count == {PTR_W{1'b0}};
+
+endmodule
