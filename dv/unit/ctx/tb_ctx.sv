@@ -1,0 +1,1704 @@
+module tb_ctx;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+  `include "mdk_iface.vh"
+
+  localparam int HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam int CTXS = MDK_CTX_COUNT;
+  localparam int QUAR = MDK_CTX_QUAR;
+  localparam int UNDET = MDK_CTX_UNDET;
+  localparam int MAX_CYCLES = 4_000_000;
+  localparam int STALL_LIMIT = 30_000;
+
+  // counter fields in row order
+  localparam int F_PASS = 0;
+  localparam int F_FAIL = 1;
+  localparam int F_ONE_MM = 2;
+  localparam int F_TRIM = 3;
+  localparam int F_Q30 = 4;
+  localparam int F_YIELD = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // configuration
+  logic                        csr_run;
+  logic [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
+  logic [      MDK_ADDR_W-1:0] csr_free_base;
+  logic [ MDK_RING_LOG2_W-1:0] csr_free_log2;
+  logic [  MDK_RING_IDX_W-1:0] csr_free_prod;
+  logic                        csr_cmd_flush;
+  logic                        csr_cmd_resume;
+  logic                        csr_cmd_drain;
+  logic                        csr_cmd_ss_clear;
+  logic                        csr_tbl_req;
+  logic                        csr_tbl_we;
+  logic [   MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  logic [    MDK_BC_BKT_W-1:0] csr_tbl_index;
+
+  // commit request
+  logic                        act_cmt_valid;
+  wire                         ctx_cmt_ready;
+  logic [       MDK_CTX_W-1:0] act_cmt_ctx;
+  logic [                 7:0] act_cmt_outcome;
+  logic [     MDK_BEATS_W-1:0] act_cmt_beats;
+  logic [    MDK_WB_ROW_W-1:0] act_cmt_row;
+  logic                        act_cmt_inc_pass;
+  logic                        act_cmt_inc_fail;
+  logic                        act_cmt_inc_one_mm;
+  logic                        act_cmt_inc_trim;
+  logic [       MDK_POS_W-1:0] act_cmt_q30;
+  logic [       MDK_POS_W-1:0] act_cmt_yield;
+  logic                        act_cmt_ss_valid;
+  logic [        HALVES_W-1:0] act_cmt_ss_key;
+  logic [       MDK_SEQ_W-1:0] act_cmt_seq;
+
+  // between the two units
+  wire                         ctx_cnt_valid;
+  wire  [       MDK_CTX_W-1:0] ctx_cnt_ctx;
+  wire                         ctx_cnt_inc_pass;
+  wire                         ctx_cnt_inc_fail;
+  wire                         ctx_cnt_inc_one_mm;
+  wire                         ctx_cnt_inc_trim;
+  wire  [       MDK_POS_W-1:0] ctx_cnt_q30;
+  wire  [       MDK_POS_W-1:0] ctx_cnt_yield;
+  wire                         ctx_cnt_ss_valid;
+  wire  [        HALVES_W-1:0] ctx_cnt_ss_key;
+  wire  [       MDK_SEQ_W-1:0] ctx_cnt_seq;
+  wire                         ctx_cnt_hold;
+  wire                         ctx_cnt_quar;
+  wire                         cnt_ctx_perr;
+  wire                         cnt_ctx_stall;
+
+  // commands
+  wire                         ctx_cmd_valid;
+  logic                        axw_cmd_ready;
+  wire  [  MDK_CMD_KIND_W-1:0] ctx_cmd_kind;
+  wire  [      MDK_ADDR_W-1:0] ctx_cmd_addr;
+  wire  [     MDK_BEATS_W-1:0] ctx_cmd_beats;
+  wire  [    MDK_WB_ROW_W-1:0] ctx_cmd_row;
+  wire  [                15:0] ctx_cmd_ctx;
+  wire  [                 7:0] ctx_cmd_outcome;
+  wire  [      MDK_RECS_W-1:0] ctx_cmd_records;
+  wire  [ MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
+  wire  [  MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+
+  // free ring reads
+  wire                         ctx_rd_valid;
+  logic                        axw_rd_ready;
+  wire  [      MDK_ADDR_W-1:0] ctx_rd_addr;
+  wire  [                 7:0] ctx_rd_len;
+  logic                        axw_rdat_valid;
+  logic [      MDK_DATA_W-1:0] axw_rdat_data;
+  logic                        axw_rdat_last;
+  logic                        axw_rdat_err;
+
+  // events, status, errors
+  wire                         ctx_evt_valid;
+  logic                        rng_ctx_evt_ready;
+  wire  [MDK_RING_ENTRY_W-1:0] ctx_evt_entry;
+  wire                         cnt_evt_valid;
+  logic                        rng_cnt_evt_ready;
+  wire  [MDK_RING_ENTRY_W-1:0] cnt_evt_entry;
+  wire  [  MDK_RING_IDX_W-1:0] ctx_free_cons;
+  wire                         ctx_flush_busy;
+  wire                         ctx_pf_stopped;
+  wire                         ctx_rec_delivered;
+  wire                         ctx_rec_dropped;
+  wire                         ctx_rec_quarantined;
+  wire                         ctx_err_valid;
+  wire  [   MDK_ERR_SRC_W-1:0] ctx_err_src;
+  wire  [ MDK_ERR_INDEX_W-1:0] ctx_err_index;
+  wire  [       MDK_SEQ_W-1:0] ctx_err_seq;
+  wire                         ctx_idle;
+  wire                         ctx_quiet;
+  wire                         ctx_sweep_done;
+  wire                         cnt_tbl_ack;
+  wire  [MDK_TBL_WORDS*32-1:0] cnt_tbl_rdata;
+  wire                         cnt_tbl_perr;
+  wire                         cnt_drain_busy;
+  wire                         cnt_err_valid;
+  wire  [   MDK_ERR_SRC_W-1:0] cnt_err_src;
+  wire  [ MDK_ERR_INDEX_W-1:0] cnt_err_index;
+  wire  [       MDK_SEQ_W-1:0] cnt_err_seq;
+  wire                         cnt_idle;
+  wire                         cnt_sweep_done;
+
+  mdk_ctx u_ctx (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_run            (csr_run),
+      .csr_chunk_size     (csr_chunk_size),
+      .csr_free_base      (csr_free_base),
+      .csr_free_log2      (csr_free_log2),
+      .csr_free_prod      (csr_free_prod),
+      .csr_cmd_flush      (csr_cmd_flush),
+      .csr_cmd_resume     (csr_cmd_resume),
+      .act_cmt_valid      (act_cmt_valid),
+      .ctx_cmt_ready      (ctx_cmt_ready),
+      .act_cmt_ctx        (act_cmt_ctx),
+      .act_cmt_outcome    (act_cmt_outcome),
+      .act_cmt_beats      (act_cmt_beats),
+      .act_cmt_row        (act_cmt_row),
+      .act_cmt_inc_pass   (act_cmt_inc_pass),
+      .act_cmt_inc_fail   (act_cmt_inc_fail),
+      .act_cmt_inc_one_mm (act_cmt_inc_one_mm),
+      .act_cmt_inc_trim   (act_cmt_inc_trim),
+      .act_cmt_q30        (act_cmt_q30),
+      .act_cmt_yield      (act_cmt_yield),
+      .act_cmt_ss_valid   (act_cmt_ss_valid),
+      .act_cmt_ss_key     (act_cmt_ss_key),
+      .act_cmt_seq        (act_cmt_seq),
+      .ctx_cnt_valid      (ctx_cnt_valid),
+      .ctx_cnt_ctx        (ctx_cnt_ctx),
+      .ctx_cnt_inc_pass   (ctx_cnt_inc_pass),
+      .ctx_cnt_inc_fail   (ctx_cnt_inc_fail),
+      .ctx_cnt_inc_one_mm (ctx_cnt_inc_one_mm),
+      .ctx_cnt_inc_trim   (ctx_cnt_inc_trim),
+      .ctx_cnt_q30        (ctx_cnt_q30),
+      .ctx_cnt_yield      (ctx_cnt_yield),
+      .ctx_cnt_ss_valid   (ctx_cnt_ss_valid),
+      .ctx_cnt_ss_key     (ctx_cnt_ss_key),
+      .ctx_cnt_seq        (ctx_cnt_seq),
+      .ctx_cnt_hold       (ctx_cnt_hold),
+      .ctx_cnt_quar       (ctx_cnt_quar),
+      .cnt_ctx_perr       (cnt_ctx_perr),
+      .cnt_ctx_stall      (cnt_ctx_stall),
+      .cnt_sweep_done     (cnt_sweep_done),
+      .ctx_cmd_valid      (ctx_cmd_valid),
+      .axw_cmd_ready      (axw_cmd_ready),
+      .ctx_cmd_kind       (ctx_cmd_kind),
+      .ctx_cmd_addr       (ctx_cmd_addr),
+      .ctx_cmd_beats      (ctx_cmd_beats),
+      .ctx_cmd_row        (ctx_cmd_row),
+      .ctx_cmd_ctx        (ctx_cmd_ctx),
+      .ctx_cmd_outcome    (ctx_cmd_outcome),
+      .ctx_cmd_records    (ctx_cmd_records),
+      .ctx_cmd_bytes      (ctx_cmd_bytes),
+      .ctx_cmd_flags      (ctx_cmd_flags),
+      .ctx_rd_valid       (ctx_rd_valid),
+      .axw_rd_ready       (axw_rd_ready),
+      .ctx_rd_addr        (ctx_rd_addr),
+      .ctx_rd_len         (ctx_rd_len),
+      .axw_rdat_valid     (axw_rdat_valid),
+      .axw_rdat_data      (axw_rdat_data),
+      .axw_rdat_last      (axw_rdat_last),
+      .axw_rdat_err       (axw_rdat_err),
+      .ctx_evt_valid      (ctx_evt_valid),
+      .rng_ctx_evt_ready  (rng_ctx_evt_ready),
+      .ctx_evt_entry      (ctx_evt_entry),
+      .ctx_free_cons      (ctx_free_cons),
+      .ctx_flush_busy     (ctx_flush_busy),
+      .ctx_pf_stopped     (ctx_pf_stopped),
+      .ctx_rec_delivered  (ctx_rec_delivered),
+      .ctx_rec_dropped    (ctx_rec_dropped),
+      .ctx_rec_quarantined(ctx_rec_quarantined),
+      .ctx_err_valid      (ctx_err_valid),
+      .ctx_err_src        (ctx_err_src),
+      .ctx_err_index      (ctx_err_index),
+      .ctx_err_seq        (ctx_err_seq),
+      .ctx_idle           (ctx_idle),
+      .ctx_quiet          (ctx_quiet),
+      .ctx_sweep_done     (ctx_sweep_done)
+  );
+
+  mdk_cnt u_cnt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_cmd_drain     (csr_cmd_drain),
+      .csr_cmd_ss_clear  (csr_cmd_ss_clear),
+      .csr_tbl_req       (csr_tbl_req),
+      .csr_tbl_we        (csr_tbl_we),
+      .csr_tbl_sel       (csr_tbl_sel),
+      .csr_tbl_index     (csr_tbl_index),
+      .cnt_tbl_ack       (cnt_tbl_ack),
+      .cnt_tbl_rdata     (cnt_tbl_rdata),
+      .cnt_tbl_perr      (cnt_tbl_perr),
+      .ctx_cnt_valid     (ctx_cnt_valid),
+      .ctx_cnt_ctx       (ctx_cnt_ctx),
+      .ctx_cnt_inc_pass  (ctx_cnt_inc_pass),
+      .ctx_cnt_inc_fail  (ctx_cnt_inc_fail),
+      .ctx_cnt_inc_one_mm(ctx_cnt_inc_one_mm),
+      .ctx_cnt_inc_trim  (ctx_cnt_inc_trim),
+      .ctx_cnt_q30       (ctx_cnt_q30),
+      .ctx_cnt_yield     (ctx_cnt_yield),
+      .ctx_cnt_ss_valid  (ctx_cnt_ss_valid),
+      .ctx_cnt_ss_key    (ctx_cnt_ss_key),
+      .ctx_cnt_seq       (ctx_cnt_seq),
+      .ctx_cnt_hold      (ctx_cnt_hold),
+      .ctx_cnt_quar      (ctx_cnt_quar),
+      .cnt_ctx_perr      (cnt_ctx_perr),
+      .cnt_ctx_stall     (cnt_ctx_stall),
+      .cnt_evt_valid     (cnt_evt_valid),
+      .rng_cnt_evt_ready (rng_cnt_evt_ready),
+      .cnt_evt_entry     (cnt_evt_entry),
+      .cnt_drain_busy    (cnt_drain_busy),
+      .cnt_err_valid     (cnt_err_valid),
+      .cnt_err_src       (cnt_err_src),
+      .cnt_err_index     (cnt_err_index),
+      .cnt_err_seq       (cnt_err_seq),
+      .cnt_idle          (cnt_idle),
+      .cnt_sweep_done    (cnt_sweep_done)
+  );
+
+  // random numbers from a fixed seed
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return int'((rng_state * 64'h2545_f491_4f6c_dd1d) >> 32);
+  endfunction
+
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // reference model of commit, written from the specification
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    int ctx;
+    logic [7:0] outcome;
+    int beats;
+    int row;
+    bit inc_pass;
+    bit inc_fail;
+    bit inc_one_mm;
+    bit inc_trim;
+    int q30;
+    int yield_bases;
+    int seq;
+  } rec_t;
+
+  typedef struct {
+    logic [1:0]  kind;
+    logic [47:0] addr;
+    logic [5:0]  beats;
+    logic [5:0]  row;
+    logic [15:0] ctx;
+    logic [7:0]  outcome;
+    logic [9:0]  records;
+    logic [16:0] bytes;
+    logic [7:0]  flags;
+  } cmd_t;
+
+  typedef struct {
+    logic [127:0] entry;
+    int ring;
+  } ring_evt_t;
+
+  typedef struct {
+    logic [3:0] src;
+    logic [15:0] index;
+    logic [15:0] seq;
+    int ring;
+  } err_t;
+
+  typedef struct {
+    int ring;
+    logic [35:0] base;
+  } chunk_t;
+
+  typedef struct {
+    logic [63:0] value;
+    bit good;
+  } free_t;
+
+  // context and counter state
+  bit m_open[CTXS];
+  logic [35:0] m_base[CTXS];
+  int m_fill[CTXS];
+  int m_recs[CTXS];
+  bit m_ctx_bad[CTXS];
+  logic [MDK_CE_W-1:0] m_ctx_raw[CTXS];
+  int m_cnt[CTXS][6];
+  longint m_total[CTXS][6];
+  longint posted[CTXS][6];
+  bit cnt_loose;
+  bit flush_mode;
+  int n_returned;
+  int n_drain_done;
+  bit m_cnt_bad[CTXS];
+  logic [MDK_CR_W-1:0] m_cnt_raw[CTXS];
+
+  // expected traffic
+  cmd_t exp_cmd[$];
+  logic [127:0] exp_cnt_evt[$];
+  ring_evt_t exp_ctx_evt[$];
+  err_t exp_ctx_err_cm[$];
+  err_t exp_ctx_err_pf[$];
+  err_t exp_ctx_err_rd[$];
+  err_t exp_cnt_err[$];
+  int exp_pulse[$];
+
+  // free ring as the host sees it
+  free_t gen_list[$];
+  free_t produced[int];
+  bit pf_flipped[int];
+  chunk_t supply[$];
+  int gen_ring;
+  int prod_ring;
+  int popped_ring;
+  logic [35:0] next_base;
+  logic [63:0] ring_mem[int];
+  int seen_cons;
+  bit host_starve;
+  int bad_entry_pct;
+
+  // stimulus knobs
+  int cmd_ready_pct;
+  int rd_ready_pct;
+  int ctx_evt_ready_pct;
+  int cnt_evt_ready_pct;
+  int read_err_per_mille;
+  int read_lat_max;
+  int act_gap_max;
+
+  // statistics
+  int n_records;
+  int n_cmds;
+  int n_cpl;
+  int n_full_cpl;
+  int n_corrupt_cpl;
+  int n_release;
+  int n_cnt_evts;
+  int n_ctx_evts;
+  int n_read_errs;
+  int n_stall_chunk;
+  int n_evt_stall;
+  int n_hazard;
+  int n_drain_meet;
+  int n_drain_fwd;
+  int n_drain_quar;
+  int cycle;
+  bit trace;
+  int first_accept;
+  int last_accept;
+  int last_progress;
+  int last_ctx_done;
+
+  function automatic int chunk_units();
+    return (csr_chunk_size == MDK_CHUNK_4K) ? 128 : (csr_chunk_size == MDK_CHUNK_16K) ? 512 : 2048;
+  endfunction
+
+  function automatic logic [MDK_CE_PAR_W-1:0] ce_par(input logic [MDK_CE_DATA_W-1:0] data);
+    logic [MDK_CE_PAR_W-1:0] parity;
+    for (int byte_index = 0; byte_index < MDK_CE_PAR_W; byte_index++) begin
+      parity[byte_index] = 1'b1;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        if (byte_index * 8 + bit_index < MDK_CE_DATA_W)
+          parity[byte_index] ^= data[byte_index*8+bit_index];
+      end
+    end
+    return parity;
+  endfunction
+
+  function automatic logic [MDK_CR_PAR_W-1:0] cr_par(input logic [MDK_CR_DATA_W-1:0] data);
+    logic [MDK_CR_PAR_W-1:0] parity;
+    for (int byte_index = 0; byte_index < MDK_CR_PAR_W; byte_index++) begin
+      parity[byte_index] = 1'b1;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        if (byte_index * 8 + bit_index < MDK_CR_DATA_W)
+          parity[byte_index] ^= data[byte_index*8+bit_index];
+      end
+    end
+    return parity;
+  endfunction
+
+  function automatic logic [MDK_CE_W-1:0] enc_entry(int ctx);
+    logic [MDK_CE_DATA_W-1:0] data;
+    data = '0;
+    if (m_open[ctx]) begin
+      data[MDK_CE_BASE+:MDK_CHUNK_BASE_W] = m_base[ctx];
+      data[MDK_CE_FILL+:MDK_FILL_W] = MDK_FILL_W'(m_fill[ctx]);
+      data[MDK_CE_RECS+:MDK_RECS_W] = MDK_RECS_W'(m_recs[ctx]);
+      data[MDK_CE_OPEN] = 1'b1;
+    end
+    return {ce_par(data), data};
+  endfunction
+
+  function automatic logic [MDK_CR_DATA_W-1:0] cnt_data(int ctx);
+    logic [MDK_CR_DATA_W-1:0] data;
+    data = '0;
+    data[MDK_CR_PASS+:10] = 10'(m_cnt[ctx][F_PASS]);
+    data[MDK_CR_FAIL+:10] = 10'(m_cnt[ctx][F_FAIL]);
+    data[MDK_CR_ONE_MM+:10] = 10'(m_cnt[ctx][F_ONE_MM]);
+    data[MDK_CR_TRIM+:10] = 10'(m_cnt[ctx][F_TRIM]);
+    data[MDK_CR_Q30+:14] = 14'(m_cnt[ctx][F_Q30]);
+    data[MDK_CR_YIELD+:14] = 14'(m_cnt[ctx][F_YIELD]);
+    return data;
+  endfunction
+
+  function automatic logic [MDK_CR_W-1:0] enc_row(int ctx);
+    logic [MDK_CR_DATA_W-1:0] data;
+    data = cnt_data(ctx);
+    return {cr_par(data), data};
+  endfunction
+
+  function automatic logic [127:0] evt_word0(logic [7:0] kind, int ctx);
+    return {96'd0, 8'h00, 16'(ctx), kind};
+  endfunction
+
+  function automatic void push_cpl(int ctx, logic [35:0] base, int fill, int recs,
+                                   logic [7:0] flags);
+    cmd_t cmd;
+    cmd.kind = MDK_CMD_CPL;
+    cmd.addr = {base, 12'd0};
+    cmd.beats = '0;
+    cmd.row = '0;
+    cmd.ctx = 16'(ctx);
+    cmd.outcome = '0;
+    cmd.records = 10'(recs);
+    cmd.bytes = 17'(fill * 32);
+    cmd.flags = flags;
+    exp_cmd.push_back(cmd);
+  endfunction
+
+  // free ring entries, generated ahead of the host and of the model
+  function automatic void gen_next();
+    free_t entry;
+    logic [63:0] value;
+    int step;
+    step = chunk_units() / 128;
+    if (chance(bad_entry_pct)) begin
+      value = {16'd0, next_base, 12'd0};
+      case (rnd() % 3)
+        0: value[63:48] = 16'(urange(1, 65535));
+        1: value[11:0] = 12'(urange(1, 4095));
+        default: begin
+          if (step > 1) value[12+:4] = 4'(urange(1, step - 1));
+          else value[63] = 1'b1;
+        end
+      endcase
+      entry.value = value;
+      entry.good  = 1'b0;
+      exp_ctx_evt.push_back('{evt_word0(MDK_EVT_FREE_BAD, 0) | {32'd0, value, 32'd0}, gen_ring});
+      exp_ctx_err_pf.push_back('{MDK_ERR_FREE_ENTRY, 16'(gen_ring % (1 << csr_free_log2)), 16'd0,
+                               gen_ring});
+    end else begin
+      entry.value = {16'd0, next_base, 12'd0};
+      entry.good  = 1'b1;
+      supply.push_back('{gen_ring, next_base});
+      next_base = next_base + 36'(step * urange(1, 3));
+    end
+    gen_list.push_back(entry);
+    gen_ring++;
+  endfunction
+
+  function automatic logic [35:0] next_chunk();
+    chunk_t chunk;
+    while (supply.size() == 0) gen_next();
+    chunk = supply.pop_front();
+    popped_ring = chunk.ring;
+    return chunk.base;
+  endfunction
+
+  // one record through commit
+  function automatic void model_commit(rec_t r);
+    int c;
+    int f;
+    int units_now;
+    bit cbad;
+    bit rbad;
+    bit quar;
+    bit release_only;
+    bit use_q;
+    logic [MDK_CE_W-1:0] raw;
+    logic [47:0] addr;
+    cmd_t cmd;
+    int add[6];
+    bit half;
+
+    c = r.ctx;
+    units_now = chunk_units();
+    if (trace) begin
+      $display(
+          "%0d: model seq %0d ctx %0d beats %0d outcome %h ctx_bad %0b cnt_bad %0b q_ctx_bad %0b q_cnt_bad %0b",
+          cycle, r.seq, c, r.beats, r.outcome, m_ctx_bad[c], m_cnt_bad[c], m_ctx_bad[QUAR],
+          m_cnt_bad[QUAR]);
+    end
+    cbad = m_ctx_bad[c];
+    rbad = m_cnt_bad[c];
+    quar = cbad || rbad;
+    f = (quar || c == QUAR) ? QUAR : c;
+    use_q = quar && c != QUAR;
+    n_records++;
+
+    // a corrupt entry of the record's own context is closed as read
+    if (cbad) begin
+      exp_ctx_err_cm.push_back('{MDK_ERR_CONTEXT, 16'(c), 16'(r.seq), 0});
+      if (c != QUAR) begin
+        raw = m_ctx_raw[c];
+        if (raw[MDK_CE_OPEN]) begin
+          push_cpl(c, raw[MDK_CE_BASE+:36], int'(raw[MDK_CE_FILL+:11]), int'(raw[MDK_CE_RECS+:10]),
+                   8'(1 << MDK_CPLF_CORRUPT));
+          n_corrupt_cpl++;
+        end
+        m_open[c] = 1'b0;
+        m_ctx_bad[c] = 1'b0;
+      end
+    end
+    if (use_q && m_ctx_bad[QUAR])
+      exp_ctx_err_cm.push_back('{MDK_ERR_CONTEXT, 16'(QUAR), 16'(r.seq), 0});
+
+    release_only = (r.outcome[1:0] == MDK_OUT_DROPPED) && !quar;
+    if (release_only) begin
+      cmd.kind = MDK_CMD_RELEASE;
+      cmd.addr = '0;
+      cmd.beats = 6'(r.beats);
+      cmd.row = 6'(r.row);
+      cmd.ctx = 16'(c);
+      cmd.outcome = r.outcome;
+      cmd.records = '0;
+      cmd.bytes = '0;
+      cmd.flags = '0;
+      exp_cmd.push_back(cmd);
+      exp_pulse.push_back(1);
+      n_release++;
+    end else begin
+      if (f == QUAR && m_ctx_bad[QUAR]) begin
+        raw = m_ctx_raw[QUAR];
+        if (raw[MDK_CE_OPEN]) begin
+          push_cpl(QUAR, raw[MDK_CE_BASE+:36], int'(raw[MDK_CE_FILL+:11]),
+                   int'(raw[MDK_CE_RECS+:10]), 8'(1 << MDK_CPLF_CORRUPT));
+          n_corrupt_cpl++;
+        end
+        m_open[QUAR] = 1'b0;
+        m_ctx_bad[QUAR] = 1'b0;
+      end
+      if (m_open[f] && m_fill[f] + r.beats <= units_now) begin
+        addr = {m_base[f], 12'd0} + 48'(m_fill[f] * 32);
+        m_fill[f] += r.beats;
+        m_recs[f]++;
+      end else begin
+        if (m_open[f]) begin
+          push_cpl(f, m_base[f], m_fill[f], m_recs[f], 8'd0);
+          n_cpl++;
+        end
+        m_base[f] = next_chunk();
+        m_open[f] = 1'b1;
+        m_fill[f] = r.beats;
+        m_recs[f] = 1;
+        addr = {m_base[f], 12'd0};
+      end
+      cmd.kind = MDK_CMD_WRITE;
+      cmd.addr = addr;
+      cmd.beats = 6'(r.beats);
+      cmd.row = 6'(r.row);
+      cmd.ctx = 16'(f);
+      cmd.outcome = quar ? {1'b1, r.outcome[6:2], MDK_OUT_QUARANTINED} : r.outcome;
+      cmd.records = '0;
+      cmd.bytes = '0;
+      cmd.flags = '0;
+      exp_cmd.push_back(cmd);
+      if (m_fill[f] == units_now) begin
+        push_cpl(f, m_base[f], units_now, m_recs[f], 8'd0);
+        m_open[f] = 1'b0;
+        n_full_cpl++;
+      end
+      exp_pulse.push_back((f == QUAR) ? 2 : 0);
+    end
+
+    // counters
+    if (rbad) begin
+      exp_cnt_evt.push_back(evt_word0(MDK_EVT_COUNTERS_SUSPECT, c) | {19'd0, m_cnt_raw[c], 32'd0});
+      exp_cnt_err.push_back('{MDK_ERR_COUNTER, 16'(c), 16'(r.seq), 0});
+      for (int field = 0; field < 6; field++) begin
+        m_total[c][field] -= longint'(m_cnt[c][field]);
+        m_cnt[c][field] = 0;
+      end
+      m_cnt_bad[c] = 1'b0;
+    end
+    if (use_q && m_cnt_bad[QUAR]) begin
+      exp_cnt_evt.push_back(evt_word0(MDK_EVT_COUNTERS_SUSPECT, QUAR
+                            ) | {19'd0, m_cnt_raw[QUAR], 32'd0});
+      exp_cnt_err.push_back('{MDK_ERR_COUNTER, 16'(QUAR), 16'(r.seq), 0});
+      for (int field = 0; field < 6; field++) begin
+        m_total[QUAR][field] -= longint'(m_cnt[QUAR][field]);
+        m_cnt[QUAR][field] = 0;
+      end
+      m_cnt_bad[QUAR] = 1'b0;
+    end
+    add[F_PASS] = quar ? 1 : int'(r.inc_pass);
+    add[F_FAIL] = quar ? 0 : int'(r.inc_fail);
+    add[F_ONE_MM] = int'(r.inc_one_mm);
+    add[F_TRIM] = int'(r.inc_trim);
+    add[F_Q30] = r.q30;
+    add[F_YIELD] = r.yield_bases;
+    half = 1'b0;
+    for (int field = 0; field < 6; field++) begin
+      m_total[f][field] += longint'(add[field]);
+      m_cnt[f][field] += add[field];
+      if (m_cnt[f][field] >= ((field >= F_Q30) ? 8192 : 512)) half = 1'b1;
+    end
+    if (half && !cnt_loose) begin
+      exp_cnt_evt.push_back(evt_word0(MDK_EVT_COUNTERS, f
+                            ) | {18'd0, 14'(m_cnt[f][F_YIELD]), 8'd0, 14'(m_cnt[f][F_Q30]),
+                                 10'(m_cnt[f][F_TRIM]), 2'd0, 10'(m_cnt[f][F_ONE_MM]),
+                                 10'(m_cnt[f][F_FAIL]), 10'(m_cnt[f][F_PASS]), 32'd0});
+    end
+    if (half) begin
+      for (int field = 0; field < 6; field++) m_cnt[f][field] = 0;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < CTXS; c++) begin
+      m_open[c] = 1'b0;
+      m_base[c] = '0;
+      m_fill[c] = 0;
+      m_recs[c] = 0;
+      m_ctx_bad[c] = 1'b0;
+      m_cnt_bad[c] = 1'b0;
+      for (int field = 0; field < 6; field++) begin
+        m_cnt[c][field]   = 0;
+        m_total[c][field] = 0;
+        posted[c][field]  = 0;
+      end
+    end
+    exp_cmd.delete();
+    exp_cnt_evt.delete();
+    exp_ctx_evt.delete();
+    exp_ctx_err_cm.delete();
+    exp_ctx_err_pf.delete();
+    exp_ctx_err_rd.delete();
+    read_draining = 1'b0;
+    exp_cnt_err.delete();
+    exp_pulse.delete();
+    gen_list.delete();
+    produced.delete();
+    pf_flipped.delete();
+    supply.delete();
+    ring_mem.delete();
+    gen_ring = 0;
+    prod_ring = 0;
+    popped_ring = -1;
+    seen_cons = 0;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // drivers
+  // ------------------------------------------------------------------
+
+  rec_t act_q[$];
+  rec_t act_cur;
+  bit act_taken;
+  int act_gap;
+  int seq_next;
+  int row_next;
+  bit act_pause;
+
+  typedef struct {
+    logic [47:0] addr;
+    int beats;
+    int due;
+  } rreq_t;
+
+  rreq_t rd_q[$];
+  int rd_beat;
+  bit read_draining;
+  int resume_delay;
+
+  function automatic logic [63:0] ring_word(logic [47:0] addr);
+    longint unsigned offset;
+    int slot;
+    offset = longint'(addr) - longint'(csr_free_base);
+    if (addr < csr_free_base || offset >= (64'd8 << csr_free_log2)) return 64'hffff_dead_0000_0001;
+    slot = int'(offset >> 3);
+    if (!ring_mem.exists(slot)) return {16'hbad0, 16'(slot), 32'h0000_0001};
+    return ring_mem[slot];
+  endfunction
+
+  // stimulus changes on the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // commit request
+      if (act_taken) begin
+        act_cmt_valid = 1'b0;
+        act_taken = 1'b0;
+        act_gap = (act_gap_max == 0) ? 0 : (chance(60) ? 0 : urange(0, act_gap_max));
+      end
+      if (!act_cmt_valid && !act_pause && act_q.size() != 0) begin
+        if (act_gap != 0) begin
+          act_gap--;
+        end else begin
+          act_cur = act_q.pop_front();
+          act_cmt_valid = 1'b1;
+          act_cmt_ctx = MDK_CTX_W'(act_cur.ctx);
+          act_cmt_outcome = act_cur.outcome;
+          act_cmt_beats = 6'(act_cur.beats);
+          act_cmt_row = 6'(act_cur.row);
+          act_cmt_inc_pass = act_cur.inc_pass;
+          act_cmt_inc_fail = act_cur.inc_fail;
+          act_cmt_inc_one_mm = act_cur.inc_one_mm;
+          act_cmt_inc_trim = act_cur.inc_trim;
+          act_cmt_q30 = 10'(act_cur.q30);
+          act_cmt_yield = 10'(act_cur.yield_bases);
+          act_cmt_seq = 16'(act_cur.seq);
+          act_cmt_ss_valid = act_cur.ctx == UNDET;
+          act_cmt_ss_key = {16'(rnd()), 32'(rnd())};
+        end
+      end
+
+      // sinks
+      axw_cmd_ready = chance(cmd_ready_pct);
+      axw_rd_ready = chance(rd_ready_pct);
+      rng_ctx_evt_ready = chance(ctx_evt_ready_pct);
+      rng_cnt_evt_ready = chance(cnt_evt_ready_pct);
+
+      // consumed ring slots are poisoned again
+      while (seen_cons != int'(ctx_free_cons)) begin
+        ring_mem[seen_cons%(1<<csr_free_log2)] = {16'hdead, 16'(seen_cons), 32'h0000_0001};
+        seen_cons = (seen_cons + 1) % 65536;
+      end
+
+      // host fills the free ring
+      if (!host_starve && chance(40)) begin
+        for (int burst = urange(1, 6); burst > 0; burst--) begin
+          if (((prod_ring - int'(ctx_free_cons)) & 32'hffff) < (1 << csr_free_log2)) begin
+            if (gen_list.size() == 0) gen_next();
+            produced[prod_ring] = gen_list[0];
+            ring_mem[(prod_ring&32'hffff)%(1<<csr_free_log2)] = gen_list.pop_front().value;
+            prod_ring++;
+          end
+        end
+        csr_free_prod = 16'(prod_ring);
+      end
+
+      // read data, in order, after a random latency
+      axw_rdat_valid = 1'b0;
+      axw_rdat_last  = 1'b0;
+      axw_rdat_err   = 1'b0;
+      axw_rdat_data  = '0;
+      if (rd_q.size() != 0 && cycle >= rd_q[0].due && chance(80)) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          axw_rdat_data[64*lane+:64] = ring_word(rd_q[0].addr + 48'(32 * rd_beat + 8 * lane));
+        end
+        axw_rdat_valid = 1'b1;
+        axw_rdat_last  = rd_beat == rd_q[0].beats - 1;
+        // one error per failed batch, so that every error is logged
+        if (read_err_per_mille != 0 && !read_draining && !ctx_pf_stopped &&
+            (rnd() % 1000) < read_err_per_mille) begin
+          read_draining = 1'b1;
+          axw_rdat_err  = 1'b1;
+          axw_rdat_data = {8{32'hbad0_bad0}};
+          n_read_errs++;
+        end
+        if (axw_rdat_last) begin
+          void'(rd_q.pop_front());
+          rd_beat = 0;
+        end else begin
+          rd_beat++;
+        end
+      end
+
+      // software resumes prefetch some time after it stops
+      csr_cmd_resume = 1'b0;
+      if (ctx_pf_stopped) begin
+        if (resume_delay == 0) resume_delay = urange(5, 200);
+        else if (--resume_delay == 0) csr_cmd_resume = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // monitors, sampled on the rising edge
+  // ------------------------------------------------------------------
+
+  function automatic string cmd_text(cmd_t cmd);
+    return $sformatf(
+        "kind %0d addr %h beats %0d row %0d ctx %0d outcome %h records %0d bytes %0d flags %h",
+        cmd.kind,
+        cmd.addr,
+        cmd.beats,
+        cmd.row,
+        cmd.ctx,
+        cmd.outcome,
+        cmd.records,
+        cmd.bytes,
+        cmd.flags
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cmd_t got;
+      cmd_t want;
+      err_t err_want;
+
+      // commit handshake feeds the model
+      if (act_cmt_valid && ctx_cmt_ready) begin
+        if (first_accept < 0) first_accept = cycle;
+        last_accept = cycle;
+        model_commit(act_cur);
+        act_taken = 1'b1;
+        last_progress = cycle;
+      end
+      if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
+      if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
+      if (u_cnt.cnt_dr_issue && u_cnt.cnt_v1 && u_cnt.cnt_dr_idx == u_cnt.cnt_c_s1) n_drain_meet++;
+      if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
+      if (u_cnt.cnt_dr_issue && u_cnt.cnt_dr_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
+          u_cnt.cnt_fwd_ctx == u_cnt.cnt_dr_idx[MDK_SAMPLE_W-1:0]) begin
+        n_drain_fwd++;
+      end
+      if (u_ctx.ctx_accept && u_ctx.ctx_v4 && u_ctx.ctx_ram_wr_s4 &&
+          u_ctx.ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0] && !act_cmt_ctx[MDK_SAMPLE_W]) begin
+        n_hazard++;
+      end
+
+      // commands in commit order
+      if (ctx_cmd_valid && axw_cmd_ready) begin
+        got = '{
+            ctx_cmd_kind,
+            ctx_cmd_addr,
+            ctx_cmd_beats,
+            ctx_cmd_row,
+            ctx_cmd_ctx,
+            ctx_cmd_outcome,
+            ctx_cmd_records,
+            ctx_cmd_bytes,
+            ctx_cmd_flags
+        };
+        // after the closes, a flush returns prefetched chunks in ring order
+        if (exp_cmd.size() == 0 && flush_mode && supply.size() != 0) begin
+          chunk_t chunk;
+          chunk = supply.pop_front();
+          exp_cmd.push_back('{MDK_CMD_CPL, {chunk.base, 12'd0}, 6'd0, 6'd0, 16'd0, 8'd0, 10'd0,
+                            17'd0, 8'(1 << MDK_CPLF_RETURNED)});
+          popped_ring = chunk.ring;
+          n_returned++;
+        end
+        if (exp_cmd.size() == 0) $fatal(1, "unexpected command: %s", cmd_text(got));
+        want = exp_cmd.pop_front();
+        if (got !== want) begin
+          $fatal(1, "command mismatch at cycle %0d\n  got  %s\n  want %s", cycle, cmd_text(got),
+                 cmd_text(want));
+        end
+        n_cmds++;
+        last_progress = cycle;
+      end
+
+      // counter events in commit order; while drains run under traffic only
+      // their sums are checked
+      if (cnt_evt_valid && rng_cnt_evt_ready) begin
+        if (cnt_evt_entry[7:0] == MDK_EVT_COUNTERS) begin
+          int owner;
+          owner = int'(cnt_evt_entry[23:8]);
+          posted[owner][F_PASS] += longint'(cnt_evt_entry[32+:10]);
+          posted[owner][F_FAIL] += longint'(cnt_evt_entry[42+:10]);
+          posted[owner][F_ONE_MM] += longint'(cnt_evt_entry[52+:10]);
+          posted[owner][F_TRIM] += longint'(cnt_evt_entry[64+:10]);
+          posted[owner][F_Q30] += longint'(cnt_evt_entry[74+:14]);
+          posted[owner][F_YIELD] += longint'(cnt_evt_entry[96+:14]);
+        end
+        if (cnt_evt_entry[7:0] == MDK_EVT_DRAIN_DONE) n_drain_done++;
+        if (!cnt_loose) begin
+          if (exp_cnt_evt.size() == 0) $fatal(1, "unexpected counter event %h", cnt_evt_entry);
+          if (cnt_evt_entry !== exp_cnt_evt[0]) begin
+            $fatal(1, "counter event mismatch\n  got  %h\n  want %h", cnt_evt_entry,
+                   exp_cnt_evt[0]);
+          end
+          void'(exp_cnt_evt.pop_front());
+        end else if (cnt_evt_entry[7:0] == MDK_EVT_COUNTERS_SUSPECT) begin
+          $fatal(1, "counter row suspect without an upset: %h", cnt_evt_entry);
+        end
+        n_cnt_evts++;
+      end
+
+      // free ring events in ring order
+      if (ctx_evt_valid && rng_ctx_evt_ready) begin
+        if (exp_ctx_evt.size() == 0) $fatal(1, "unexpected context event %h", ctx_evt_entry);
+        if (ctx_evt_entry !== exp_ctx_evt[0].entry) begin
+          for (int index = 0; index < exp_ctx_evt.size() && index < 6; index++) begin
+            $display("  expected %h ring %0d", exp_ctx_evt[index].entry, exp_ctx_evt[index].ring);
+          end
+          $fatal(1, "context event mismatch\n  got  %h\n  want %h (ring %0d)", ctx_evt_entry,
+                 exp_ctx_evt[0].entry, exp_ctx_evt[0].ring);
+        end
+        last_ctx_done = exp_ctx_evt[0].ring;
+        void'(exp_ctx_evt.pop_front());
+        n_ctx_evts++;
+      end
+
+      // errors, per source
+      if (ctx_err_valid) begin
+        if (ctx_err_src == MDK_ERR_CONTEXT) begin
+          if (exp_ctx_err_cm.size() == 0) $fatal(1, "unexpected context error %0d", ctx_err_index);
+          err_want = exp_ctx_err_cm.pop_front();
+        end else if (ctx_err_src == MDK_ERR_READ_RESP) begin
+          if (exp_ctx_err_rd.size() == 0) $fatal(1, "unexpected read error %0d", ctx_err_index);
+          err_want = exp_ctx_err_rd.pop_front();
+        end else begin
+          if (exp_ctx_err_pf.size() == 0) begin
+            $fatal(1, "unexpected prefetch error src %0d index %0d", ctx_err_src, ctx_err_index);
+          end
+          err_want = exp_ctx_err_pf.pop_front();
+        end
+        if (ctx_err_src !== err_want.src || ctx_err_index !== err_want.index ||
+            ctx_err_seq !== err_want.seq) begin
+          $fatal(1, "context error mismatch: got src %0d index %0d seq %0d, want %0d %0d %0d",
+                 ctx_err_src, ctx_err_index, ctx_err_seq, err_want.src, err_want.index,
+                 err_want.seq);
+        end
+      end
+      if (cnt_err_valid) begin
+        if (exp_cnt_err.size() == 0) $fatal(1, "unexpected counter error %0d", cnt_err_index);
+        err_want = exp_cnt_err.pop_front();
+        if (cnt_err_src !== err_want.src || cnt_err_index !== err_want.index ||
+            cnt_err_seq !== err_want.seq) begin
+          $fatal(1, "counter error mismatch: got src %0d index %0d seq %0d, want %0d %0d %0d",
+                 cnt_err_src, cnt_err_index, cnt_err_seq, err_want.src, err_want.index,
+                 err_want.seq);
+        end
+      end
+
+      // one outcome pulse per record
+      if (ctx_rec_delivered || ctx_rec_dropped || ctx_rec_quarantined) begin
+        int kind;
+        kind = ctx_rec_delivered ? 0 : ctx_rec_dropped ? 1 : 2;
+        if (exp_pulse.size() == 0) $fatal(1, "unexpected outcome pulse");
+        if (kind != exp_pulse[0]) $fatal(1, "outcome pulse %0d, want %0d", kind, exp_pulse[0]);
+        void'(exp_pulse.pop_front());
+      end
+
+      // a failed beat is logged with the slot of the first entry not taken,
+      // and the batch in flight drains before reads start again
+      if (axw_rdat_valid && axw_rdat_err) begin
+        exp_ctx_err_rd.push_back('{MDK_ERR_READ_RESP,
+                                 16'(int'(ctx_free_cons) % (1 << csr_free_log2)), 16'd0, 0});
+      end
+      if (read_draining && rd_q.size() == 0 && !ctx_rd_valid && !axw_rdat_valid)
+        read_draining = 1'b0;
+
+      // free ring reads stay inside the ring and a page
+      if (ctx_rd_valid && axw_rd_ready) begin
+        rreq_t req;
+        longint unsigned ring_end;
+        ring_end = longint'(csr_free_base) + (64'd8 << csr_free_log2);
+        if (ctx_rd_addr[4:0] != 0) $fatal(1, "free ring read %h not beat aligned", ctx_rd_addr);
+        if (int'(ctx_rd_addr[11:0]) + (int'(ctx_rd_len) + 1) * 32 > 4096) begin
+          $fatal(1, "free ring read %h len %0d crosses 4 KiB", ctx_rd_addr, ctx_rd_len);
+        end
+        if (longint'(ctx_rd_addr) + 32 <= longint'(csr_free_base) ||
+            longint'(ctx_rd_addr) + 32 * (longint'(ctx_rd_len)) >= ring_end) begin
+          $fatal(1, "free ring read %h len %0d outside the ring", ctx_rd_addr, ctx_rd_len);
+        end
+        req.addr  = ctx_rd_addr;
+        req.beats = int'(ctx_rd_len) + 1;
+        req.due   = cycle + int'(urange(1, read_lat_max));
+        if (rd_q.size() != 0 && req.due < rd_q[rd_q.size()-1].due)
+          req.due = rd_q[rd_q.size()-1].due;
+        rd_q.push_back(req);
+      end
+
+      if (exp_cmd.size() == 0 && act_q.size() == 0 && !act_cmt_valid) last_progress = cycle;
+      if ((cycle - last_progress) > STALL_LIMIT) begin
+        $display("  gap %0d pause %0b taken %0b", act_gap, act_pause, act_taken);
+        $display(
+            "  ready %0b valid %0b v3 %0b open %0b head %0b cnt_stall %0b hold %0b ph %0d cons %0d prod %0d stopped %0b draining %0b iss %0d ram %0d",
+            ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_v3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
+            cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_ph, ctx_free_cons, csr_free_prod,
+            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_iss_state,
+            u_ctx.u_prefetch.pf_ram_count);
+        $fatal(1, "no progress for %0d cycles, %0d commands and %0d records waiting", STALL_LIMIT,
+               exp_cmd.size(), act_q.size());
+      end
+      if (u_ctx.ctx_ph != u_cnt.cnt_ph)
+        $fatal(1, "counter phase %0d, context phase %0d", u_cnt.cnt_ph, u_ctx.ctx_ph);
+      if (cycle > MAX_CYCLES) $fatal(1, "watchdog: test ran past %0d cycles", MAX_CYCLES);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // test steps
+  // ------------------------------------------------------------------
+
+  function automatic rec_t make_record(int ctx, int beats);
+    rec_t r;
+    int   kind;
+    r.ctx = ctx;
+    r.beats = beats;
+    r.row = row_next;
+    row_next = (row_next + beats) % MDK_WB_ROWS;
+    r.seq = seq_next;
+    seq_next = (seq_next + 1) % 65536;
+    kind = int'(rnd() % 100);
+    r.outcome = 8'(rnd()) & 8'h7c;
+    if (ctx == QUAR) r.outcome[1:0] = MDK_OUT_QUARANTINED;
+    else if (kind < 15) r.outcome[1:0] = MDK_OUT_DROPPED;
+    else if (kind < 25) r.outcome[1:0] = MDK_OUT_FLAGGED;
+    else r.outcome[1:0] = MDK_OUT_DELIVERED;
+    r.inc_pass = r.outcome[1:0] == MDK_OUT_DELIVERED || r.outcome[1:0] == MDK_OUT_QUARANTINED;
+    r.inc_fail = !r.inc_pass;
+    r.inc_one_mm = chance(20);
+    r.inc_trim = chance(30);
+    r.yield_bases = chance(10) ? int'(urange(900, 1023)) : int'(urange(0, 400));
+    r.q30 = chance(10) ? int'(urange(0, 1023)) : int'(urange(0, r.yield_bases));
+    return r;
+  endfunction
+
+  function automatic int pick_ctx(int hot_pct);
+    int roll;
+    roll = int'(rnd() % 100);
+    if (roll < hot_pct) return int'(urange(0, 2));
+    if (roll < hot_pct + 5) return UNDET;
+    if (roll < hot_pct + 10) return QUAR;
+    return int'(urange(0, MDK_SAMPLES - 1));
+  endfunction
+
+  function automatic int pick_beats();
+    int roll;
+    roll = int'(rnd() % 100);
+    if (roll < 40) return int'(urange(1, 4));
+    if (roll < 70) return 12;
+    return int'(urange(1, 32));
+  endfunction
+
+  task automatic queue_random(int count, int hot_pct);
+    for (int index = 0; index < count; index++)
+      act_q.push_back(make_record(pick_ctx(hot_pct), pick_beats()));
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // wait until every record is committed and every expected output seen
+  task automatic drain();
+    int waited;
+    waited = 0;
+    while (act_q.size() != 0 || act_cmt_valid || !ctx_idle || !cnt_idle || exp_cmd.size() != 0 ||
+           exp_cnt_evt.size() != 0 || exp_pulse.size() != 0 || exp_ctx_err_cm.size() != 0 ||
+           exp_cnt_err.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2 * STALL_LIMIT) begin
+        $fatal(1, "drain stuck: %0d records, %0d commands, %0d counter events, ctx_idle %0b",
+               act_q.size(), exp_cmd.size(), exp_cnt_evt.size(), ctx_idle);
+      end
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic apply_reset(logic [1:0] chunk_size, int ring_log2, logic [47:0] ring_base,
+                             bit first_access);
+    @(negedge clk);
+    rst_n = 1'b0;
+    act_cmt_valid = 1'b0;
+    act_taken = 1'b0;
+    rd_q.delete();
+    rd_beat = 0;
+    axw_rdat_valid = 1'b0;
+    axw_rdat_last = 1'b0;
+    axw_rdat_err = 1'b0;
+    csr_cmd_resume = 1'b0;
+    resume_delay = 0;
+    model_reset();
+    csr_chunk_size = chunk_size;
+    csr_free_log2 = 4'(ring_log2);
+    csr_free_base = ring_base;
+    csr_free_prod = '0;
+    next_base = 36'h00100 + 36'(urange(0, 255) * 16);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    if (!first_access) return;
+    act_cur = make_record(5, 4);
+    act_cmt_valid = 1'b1;
+    act_cmt_ctx = MDK_CTX_W'(act_cur.ctx);
+    act_cmt_outcome = act_cur.outcome;
+    act_cmt_beats = 6'(act_cur.beats);
+    act_cmt_row = 6'(act_cur.row);
+    act_cmt_inc_pass = act_cur.inc_pass;
+    act_cmt_inc_fail = act_cur.inc_fail;
+    act_cmt_inc_one_mm = act_cur.inc_one_mm;
+    act_cmt_inc_trim = act_cur.inc_trim;
+    act_cmt_q30 = 10'(act_cur.q30);
+    act_cmt_yield = 10'(act_cur.yield_bases);
+    act_cmt_seq = 16'(act_cur.seq);
+    act_cmt_ss_valid = 1'b0;
+  endtask
+
+  // An access arrives in the first cycle after reset, and the port must stay
+  // closed until both sweeps end.
+  task automatic check_first_cycle();
+    @(posedge clk);
+    if (ctx_cmt_ready) $fatal(1, "commit ready in the first cycle after reset");
+    while (!(ctx_sweep_done && cnt_sweep_done)) begin
+      if (ctx_cmt_ready) $fatal(1, "commit ready before the sweeps ended");
+      @(posedge clk);
+    end
+  endtask
+
+  // upsets in stored state, applied while commit is idle
+  task automatic flip_ctx(int ctx, int bit_index);
+    logic [MDK_CE_W-1:0] stored;
+    if (trace) $display("%0d: flip context %0d bit %0d", cycle, ctx, bit_index);
+    stored = enc_entry(ctx);
+    if (m_ctx_bad[ctx]) stored = m_ctx_raw[ctx];
+    if (ctx < MDK_SAMPLES) u_ctx.u_entries.flip_bit(ctx, bit_index);
+    else if (ctx == UNDET) u_ctx.ctx_undet_entry[bit_index] = ~u_ctx.ctx_undet_entry[bit_index];
+    else u_ctx.ctx_quar_entry[bit_index] = ~u_ctx.ctx_quar_entry[bit_index];
+    m_ctx_raw[ctx] = stored ^ (MDK_CE_W'(1) << bit_index);
+    m_ctx_bad[ctx] = 1'b1;
+  endtask
+
+  task automatic flip_cnt(int ctx, int bit_index);
+    logic [MDK_CR_W-1:0] stored;
+    if (trace) $display("%0d: flip counters %0d bit %0d", cycle, ctx, bit_index);
+    stored = enc_row(ctx);
+    if (m_cnt_bad[ctx]) stored = m_cnt_raw[ctx];
+    if (ctx < MDK_SAMPLES) u_cnt.u_rows.flip_bit(ctx, bit_index);
+    else if (ctx == UNDET) u_cnt.cnt_undet_row[bit_index] = ~u_cnt.cnt_undet_row[bit_index];
+    else u_cnt.cnt_quar_row[bit_index] = ~u_cnt.cnt_quar_row[bit_index];
+    m_cnt_raw[ctx] = stored ^ (MDK_CR_W'(1) << bit_index);
+    m_cnt_bad[ctx] = 1'b1;
+  endtask
+
+  // upset in a prefetch row that is still in its bank
+  task automatic flip_prefetch();
+    int rows;
+    int position;
+    int ring;
+    int bit_index;
+    int bank;
+    int bank_row;
+    logic [63:0] row;
+    rows = int'(9'(u_ctx.u_prefetch.pf_wp - u_ctx.u_prefetch.pf_rp));
+    if (rows < 2) return;
+    position = (int'(u_ctx.u_prefetch.pf_rp) + int'(urange(1, rows - 1))) & 32'h1ff;
+    ring = int'(u_ctx.u_prefetch.pf_out_idx) + ((position - int'(u_ctx.u_prefetch.pf_rp)) & 32'h1ff);
+    if (!produced.exists(ring)) $fatal(1, "prefetch row for ring %0d was never produced", ring);
+    if (pf_flipped.exists(ring)) return;
+    pf_flipped[ring] = 1'b1;
+    bit_index = produced[ring].good ? int'(urange(7, 47)) : int'(urange(0, 63));
+    // entries sit in the bank of their lane in the ring's beats
+    if (csr_free_log2 == 1) begin
+      bank = (int'(csr_free_base[4:3]) + position % 2) % 4;
+      bank_row = (position % 128) / 2;
+    end else begin
+      bank = (int'(csr_free_base[4:3]) + position % 4) % 4;
+      bank_row = (position % 256) / 4;
+    end
+    case (bank)
+      0: u_ctx.u_prefetch.gen_bank[0].u_bank.flip_bit(bank_row, bit_index);
+      1: u_ctx.u_prefetch.gen_bank[1].u_bank.flip_bit(bank_row, bit_index);
+      2: u_ctx.u_prefetch.gen_bank[2].u_bank.flip_bit(bank_row, bit_index);
+      default: u_ctx.u_prefetch.gen_bank[3].u_bank.flip_bit(bank_row, bit_index);
+    endcase
+    $display(
+        "tb_ctx: upset in prefetch row %0d, ring %0d, bit %0d, good %0b, rp %0d wp %0d out %0d",
+        position, ring, bit_index, produced[ring].good, u_ctx.u_prefetch.pf_rp,
+        u_ctx.u_prefetch.pf_wp, u_ctx.u_prefetch.pf_out_idx);
+    if (produced[ring].good) begin
+      logic [35:0] base;
+      logic [ 4:0] parity;
+      base = produced[ring].value[47:12];
+      for (int byte_index = 0; byte_index < 5; byte_index++) begin
+        parity[byte_index] = 1'b1;
+        for (int bit_pos = 0; bit_pos < 8 && byte_index * 8 + bit_pos < 36; bit_pos++) begin
+          parity[byte_index] ^= base[byte_index*8+bit_pos];
+        end
+      end
+      row = {16'd0, base, parity, 7'd0} ^ (64'd1 << bit_index);
+      for (int index = 0; index < supply.size(); index++) begin
+        if (supply[index].ring == ring) begin
+          supply.delete(index);
+          break;
+        end
+      end
+      for (int index = 0; index <= exp_ctx_evt.size(); index++) begin
+        if (index == exp_ctx_evt.size() || exp_ctx_evt[index].ring > ring) begin
+          exp_ctx_evt.insert(index,
+                             '{evt_word0(MDK_EVT_FREE_CORRUPT, 0) | {32'd0, row, 32'd0}, ring});
+          break;
+        end
+      end
+      for (int index = 0; index <= exp_ctx_err_pf.size(); index++) begin
+        if (index == exp_ctx_err_pf.size() || exp_ctx_err_pf[index].ring > ring) begin
+          exp_ctx_err_pf.insert(index, '{MDK_ERR_PREFETCH, 16'(position % 256), 16'd0, ring});
+          break;
+        end
+      end
+    end else begin
+      for (int index = 0; index < exp_ctx_evt.size(); index++) begin
+        if (exp_ctx_evt[index].ring == ring) exp_ctx_evt[index].entry[32+bit_index] ^= 1'b1;
+      end
+    end
+  endtask
+
+  // stored state against the model, read once commit is idle
+  task automatic check_state();
+    logic [MDK_CE_W-1:0] entry;
+    logic [MDK_CR_W-1:0] row;
+    for (int c = 0; c < CTXS; c++) begin
+      if (c < MDK_SAMPLES) entry = u_ctx.u_entries.peek(c);
+      else if (c == UNDET) entry = u_ctx.ctx_undet_entry;
+      else entry = u_ctx.ctx_quar_entry;
+      if (m_ctx_bad[c]) begin
+        if (entry !== m_ctx_raw[c])
+          $fatal(1, "context %0d holds %h, want upset %h", c, entry, m_ctx_raw[c]);
+      end else if (entry !== enc_entry(c)) begin
+        $fatal(1, "context %0d holds %h, want %h", c, entry, enc_entry(c));
+      end
+      if (c < MDK_SAMPLES) row = u_cnt.u_rows.peek(c);
+      else if (c == UNDET) row = u_cnt.cnt_undet_row;
+      else row = u_cnt.cnt_quar_row;
+      if (m_cnt_bad[c]) begin
+        if (row !== m_cnt_raw[c])
+          $fatal(1, "counter row %0d holds %h, want upset %h", c, row, m_cnt_raw[c]);
+      end else if (row !== enc_row(c)) begin
+        $fatal(1, "counter row %0d holds %h, want %h", c, row, enc_row(c));
+      end
+    end
+  endtask
+
+  // every free ring event up to the last chunk taken has been posted
+  task automatic check_ring_events();
+    wait_cycles(400);
+    if (exp_ctx_evt.size() != 0 && exp_ctx_evt[0].ring < popped_ring) begin
+      $fatal(1, "free ring event for ring %0d never posted", exp_ctx_evt[0].ring);
+    end
+    if (exp_ctx_err_pf.size() != 0 && exp_ctx_err_pf[0].ring < popped_ring) begin
+      $fatal(1, "prefetch error for ring %0d never logged", exp_ctx_err_pf[0].ring);
+    end
+  endtask
+
+  // drain while commit is idle: every non-zero row in context order, then
+  // the drain-done event
+  task automatic drain_idle(int ring_full_cycles);
+    int waited;
+    int keep_pct;
+    drain();
+    for (int c = 0; c < CTXS; c++) begin
+      bit nonzero;
+      nonzero = 1'b0;
+      for (int field = 0; field < 6; field++) if (m_cnt[c][field] != 0) nonzero = 1'b1;
+      if (m_cnt_bad[c]) begin
+        exp_cnt_evt.push_back(evt_word0(MDK_EVT_COUNTERS_SUSPECT, c
+                              ) | {19'd0, m_cnt_raw[c], 32'd0});
+        exp_cnt_err.push_back('{MDK_ERR_COUNTER, 16'(c), 16'd0, 0});
+        for (int field = 0; field < 6; field++) m_total[c][field] -= longint'(m_cnt[c][field]);
+        m_cnt_bad[c] = 1'b0;
+      end else if (nonzero) begin
+        exp_cnt_evt.push_back(evt_word0(MDK_EVT_COUNTERS, c
+                              ) | {18'd0, 14'(m_cnt[c][F_YIELD]), 8'd0, 14'(m_cnt[c][F_Q30]),
+                                   10'(m_cnt[c][F_TRIM]), 2'd0, 10'(m_cnt[c][F_ONE_MM]),
+                                   10'(m_cnt[c][F_FAIL]), 10'(m_cnt[c][F_PASS]), 32'd0});
+      end
+      for (int field = 0; field < 6; field++) m_cnt[c][field] = 0;
+    end
+    exp_cnt_evt.push_back(evt_word0(MDK_EVT_DRAIN_DONE, 0));
+    keep_pct = cnt_evt_ready_pct;
+    cnt_evt_ready_pct = 0;
+    @(negedge clk);
+    csr_cmd_drain = 1'b1;
+    @(negedge clk);
+    csr_cmd_drain = 1'b0;
+    wait_cycles(ring_full_cycles);
+    cnt_evt_ready_pct = keep_pct;
+    waited = 0;
+    while (cnt_drain_busy || exp_cnt_evt.size() != 0 || exp_cnt_err.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 40 * CTXS)
+        $fatal(1, "drain did not finish, %0d events left", exp_cnt_evt.size());
+    end
+  endtask
+
+  // every count reached a context's row or an event
+  task automatic check_conservation();
+    logic [MDK_CR_W-1:0] row;
+    int stored[6];
+    for (int c = 0; c < CTXS; c++) begin
+      if (c < MDK_SAMPLES) row = u_cnt.u_rows.peek(c);
+      else if (c == UNDET) row = u_cnt.cnt_undet_row;
+      else row = u_cnt.cnt_quar_row;
+      stored[F_PASS] = int'(row[MDK_CR_PASS+:10]);
+      stored[F_FAIL] = int'(row[MDK_CR_FAIL+:10]);
+      stored[F_ONE_MM] = int'(row[MDK_CR_ONE_MM+:10]);
+      stored[F_TRIM] = int'(row[MDK_CR_TRIM+:10]);
+      stored[F_Q30] = int'(row[MDK_CR_Q30+:14]);
+      stored[F_YIELD] = int'(row[MDK_CR_YIELD+:14]);
+      for (int field = 0; field < 6; field++) begin
+        if (m_total[c][field] != posted[c][field] + longint'(stored[field])) begin
+          $fatal(1, "context %0d counter %0d: %0d counted, %0d posted and %0d stored", c, field,
+                 m_total[c][field], posted[c][field], stored[field]);
+        end
+        m_cnt[c][field] = stored[field];
+      end
+    end
+  endtask
+
+  // chunk flush with the run bit clear: every open chunk closes in context
+  // order, then every prefetched chunk comes back
+  task automatic flush_chunks();
+    logic [MDK_CE_W-1:0] raw;
+    int waited;
+    drain();
+    for (int c = 0; c < CTXS; c++) begin
+      if (m_ctx_bad[c]) begin
+        raw = m_ctx_raw[c];
+        exp_ctx_err_cm.push_back('{MDK_ERR_CONTEXT, 16'(c), 16'd0, 0});
+        if (raw[MDK_CE_OPEN]) begin
+          push_cpl(c, raw[MDK_CE_BASE+:36], int'(raw[MDK_CE_FILL+:11]), int'(raw[MDK_CE_RECS+:10]),
+                   8'(1 << MDK_CPLF_CORRUPT));
+        end
+        m_ctx_bad[c] = 1'b0;
+      end else if (m_open[c]) begin
+        push_cpl(c, m_base[c], m_fill[c], m_recs[c], 8'd0);
+      end
+      m_open[c] = 1'b0;
+    end
+    flush_mode = 1'b1;
+    @(negedge clk);
+    csr_cmd_flush = 1'b1;
+    @(negedge clk);
+    csr_cmd_flush = 1'b0;
+    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+    waited = 0;
+    while (ctx_flush_busy || exp_cmd.size() != 0 || exp_ctx_err_cm.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 20 * CTXS)
+        $fatal(1, "flush did not finish, %0d commands left", exp_cmd.size());
+    end
+    wait_cycles(50);
+    flush_mode = 1'b0;
+    if (supply.size() != 0 && supply[0].ring < int'(ctx_free_cons)) begin
+      $fatal(1, "prefetched chunk of ring %0d never returned", supply[0].ring);
+    end
+    if (!ctx_quiet) $fatal(1, "not quiet after a flush");
+  endtask
+
+  task automatic knobs_default();
+    cmd_ready_pct = 85;
+    rd_ready_pct = 70;
+    ctx_evt_ready_pct = 80;
+    cnt_evt_ready_pct = 80;
+    read_err_per_mille = 0;
+    read_lat_max = 60;
+    act_gap_max = 3;
+    bad_entry_pct = 3;
+    host_starve = 1'b0;
+  endtask
+
+  // ------------------------------------------------------------------
+  // test sequence
+  // ------------------------------------------------------------------
+
+  initial begin
+    int seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    rng_state = rng_state ^ (64'(seed) * 64'h1000_0000_01b3);
+    void'(rnd());
+
+    csr_run = 1'b1;
+    csr_cmd_flush = 1'b0;
+    flush_mode = 1'b0;
+    csr_cmd_resume = 1'b0;
+    csr_cmd_drain = 1'b0;
+    csr_cmd_ss_clear = 1'b0;
+    csr_tbl_req = 1'b0;
+    csr_tbl_we = 1'b0;
+    csr_tbl_sel = '0;
+    csr_tbl_index = '0;
+    act_cmt_valid = 1'b0;
+    act_cmt_ctx = '0;
+    act_cmt_outcome = '0;
+    act_cmt_beats = 6'd1;
+    act_cmt_row = '0;
+    act_cmt_inc_pass = 1'b0;
+    act_cmt_inc_fail = 1'b0;
+    act_cmt_inc_one_mm = 1'b0;
+    act_cmt_inc_trim = 1'b0;
+    act_cmt_q30 = '0;
+    act_cmt_yield = '0;
+    act_cmt_ss_valid = 1'b0;
+    act_cmt_ss_key = '0;
+    act_cmt_seq = '0;
+    axw_cmd_ready = 1'b0;
+    axw_rd_ready = 1'b0;
+    rng_ctx_evt_ready = 1'b0;
+    rng_cnt_evt_ready = 1'b0;
+    axw_rdat_valid = 1'b0;
+    axw_rdat_data = '0;
+    axw_rdat_last = 1'b0;
+    axw_rdat_err = 1'b0;
+    act_pause = 1'b0;
+    knobs_default();
+
+    // 4 KiB chunks, a ring whose base sits one entry into a beat and whose
+    // slots cross a 4 KiB page
+    apply_reset(MDK_CHUNK_4K, 6, 48'h0012_3456_7e08, 1'b1);
+    check_first_cycle();
+
+    // one sample filled to exactly full, then a record that does not fit
+    for (int index = 0; index < 10; index++) act_q.push_back(make_record(7, 12));
+    act_q.push_back(make_record(7, 8));
+    for (int index = 0; index < 3; index++) act_q.push_back(make_record(7, 32));
+    act_q.push_back(make_record(7, 32));
+    drain();
+    $display("tb_ctx: directed fill and close done, %0d commands", n_cmds);
+
+    // back-to-back records to one sample at full rate, no backpressure
+    act_gap_max = 0;
+    cmd_ready_pct = 100;
+    cnt_evt_ready_pct = 100;
+    wait_cycles(300);
+    for (int index = 0; index < 400; index++)
+    act_q.push_back(make_record(int'(urange(0, 1)), int'(urange(1, 6))));
+    first_accept = -1;
+    drain();
+    knobs_default();
+    if (last_accept - first_accept > 4 * 399) begin
+      $fatal(1, "400 back-to-back records took %0d cycles, want %0d", last_accept - first_accept,
+             4 * 399);
+    end
+    $display("tb_ctx: back-to-back done, %0d records, %0d forwarded reads", n_records, n_hazard);
+
+    // empty free ring during a burst to one sample: the burst uses up every
+    // prefetched chunk and then waits for the host
+    host_starve = 1'b1;
+    act_gap_max = 0;
+    for (int index = 0; index < 1600; index++) begin
+      rec_t r;
+      r = make_record(9, 32);
+      r.outcome[1:0] = MDK_OUT_DELIVERED;
+      act_q.push_back(r);
+    end
+    begin
+      int waited;
+      int stalled_from;
+      waited = 0;
+      stalled_from = n_stall_chunk;
+      while (n_stall_chunk - stalled_from < 1000) begin
+        @(posedge clk);
+        if (++waited > 40000) begin
+          $fatal(
+              1,
+              "burst to one sample never waited for a chunk: %0d records left, %0d stall cycles, prod %0d cons %0d",
+              act_q.size(), n_stall_chunk - stalled_from, csr_free_prod, ctx_free_cons);
+        end
+      end
+    end
+    if (act_q.size() == 0) $fatal(1, "commit went on with the free ring empty");
+    host_starve = 1'b0;
+    drain();
+    knobs_default();
+    if (n_stall_chunk == 0) $fatal(1, "empty free ring never stalled commit");
+    $display("tb_ctx: empty free ring done, %0d stall cycles", n_stall_chunk);
+
+    // full event ring while counters flush
+    cnt_evt_ready_pct = 0;
+    for (int index = 0; index < 300; index++) begin
+      rec_t r;
+      r = make_record(int'(urange(10, 11)), 12);
+      r.yield_bases = 1000;
+      r.q30 = 900;
+      act_q.push_back(r);
+    end
+    wait_cycles(2000);
+    if (exp_cnt_evt.size() == 0) $fatal(1, "no counter event waiting with the event ring full");
+    cnt_evt_ready_pct = 30;
+    drain();
+    knobs_default();
+    if (n_evt_stall == 0) $fatal(1, "full event ring never stalled commit");
+    $display("tb_ctx: full event ring done, %0d counter events", n_cnt_evts);
+
+    // parity upsets in context entries and counter rows
+    act_q.push_back(make_record(20, 12));
+    act_q.push_back(make_record(21, 12));
+    act_q.push_back(make_record(22, 12));
+    act_q.push_back(make_record(UNDET, 12));
+    act_q.push_back(make_record(QUAR, 12));
+    drain();
+    flip_ctx(20, int'(urange(0, MDK_CE_W - 1)));
+    flip_cnt(21, int'(urange(0, MDK_CR_W - 1)));
+    flip_ctx(22, MDK_CE_OPEN);
+    flip_cnt(22, 3);
+    act_q.push_back(make_record(20, 12));
+    act_q.push_back(make_record(21, 12));
+    act_q.push_back(make_record(22, 12));
+    act_q.push_back(make_record(20, 12));
+    drain();
+    flip_ctx(UNDET, int'(urange(0, MDK_CE_DATA_W - 1)));
+    flip_ctx(QUAR, int'(urange(0, MDK_CE_DATA_W - 1)));
+    flip_cnt(QUAR, int'(urange(0, MDK_CR_W - 1)));
+    act_q.push_back(make_record(UNDET, 12));
+    act_q.push_back(make_record(QUAR, 12));
+    drain();
+    flip_ctx(30, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(QUAR, int'(urange(0, MDK_CE_W - 1)));
+    flip_cnt(QUAR, int'(urange(0, MDK_CR_W - 1)));
+    flip_cnt(30, int'(urange(0, MDK_CR_W - 1)));
+    act_q.push_back(make_record(30, 12));
+    act_q.push_back(make_record(30, 12));
+    drain();
+    for (int index = 0; index < 6; index++) begin
+      act_q.push_back(make_record(31, 12));
+      drain();
+      flip_prefetch();
+    end
+    for (int round = 0; round < 40; round++) begin
+      int target;
+      queue_random(int'(urange(5, 30)), 40);
+      drain();
+      target = pick_ctx(40);
+      case (rnd() % 3)
+        0: flip_ctx(target, int'(urange(0, MDK_CE_W - 1)));
+        1: flip_cnt(target, int'(urange(0, MDK_CR_W - 1)));
+        default: flip_prefetch();
+      endcase
+      act_q.push_back(make_record(target, pick_beats()));
+    end
+    drain();
+    check_state();
+    $display("tb_ctx: parity upsets done, %0d corrupt completions", n_corrupt_cpl);
+
+    // read errors on the free ring
+    read_err_per_mille = 20;
+    read_lat_max = 200;
+    queue_random(1500, 20);
+    drain();
+    knobs_default();
+    wait_cycles(300);
+    if (exp_ctx_err_rd.size() != 0)
+      $fatal(1, "%0d read errors never logged", exp_ctx_err_rd.size());
+    if (n_read_errs == 0) $fatal(1, "no read error was injected");
+    $display("tb_ctx: read errors done, %0d injected", n_read_errs);
+
+    // drain with nothing in flight, the event ring full at first
+    drain_idle(3000);
+    check_state();
+    $display("tb_ctx: drain done, %0d counter events", n_cnt_evts);
+
+    // random traffic with backpressure everywhere, and drains that meet
+    // records on the same rows
+    begin
+      int drains_before;
+      bit victims_sent;
+      drains_before = n_drain_done;
+      cnt_loose = 1'b1;
+      queue_random(3000, 30);
+      for (int round = 0; round < 3; round++) begin
+        wait_cycles(int'(urange(300, 2500)));
+        @(negedge clk);
+        csr_cmd_drain = 1'b1;
+        @(negedge clk);
+        csr_cmd_drain = 1'b0;
+        // keep records on the rows the drain is about to read, and send
+        // quarantined records while it takes the quarantine row
+        victims_sent  = 1'b0;
+        while (cnt_drain_busy) begin
+          @(posedge clk);
+          if (int'(u_cnt.cnt_dr_idx) == QUAR - 3 && !victims_sent) begin
+            victims_sent = 1'b1;
+            act_gap_max  = 0;
+            for (int victim = 40 + 8 * round; victim < 48 + 8 * round; victim++) begin
+              flip_ctx(victim, int'(urange(0, MDK_CE_W - 1)));
+              act_q.push_front(make_record(victim, pick_beats()));
+            end
+          end else if (act_q.size() < 3) begin
+            int target;
+            target = int'(u_cnt.cnt_dr_idx) + int'(urange(0, 3));
+            if (target >= CTXS) target = CTXS - 1 - int'(urange(0, 1));
+            act_q.push_back(make_record(target, pick_beats()));
+          end
+        end
+      end
+      drain();
+      knobs_default();
+      wait_cycles(100);
+      if (n_drain_done != drains_before + 3) begin
+        $fatal(1, "%0d drain-done events, want 3", n_drain_done - drains_before);
+      end
+      check_conservation();
+      cnt_loose = 1'b0;
+      $display(
+          "tb_ctx: drains under traffic done, %0d same-row meetings, %0d forwarded, %0d quarantined",
+          n_drain_meet, n_drain_fwd, n_drain_quar);
+    end
+    check_state();
+    check_ring_events();
+
+    $display("tb_ctx: random traffic done, %0d records", n_records);
+
+    // reset in mid-traffic, then 16 KiB chunks and a small ring
+    queue_random(400, 30);
+    wait_cycles(700);
+    apply_reset(MDK_CHUNK_16K, 1, 48'h0000_8000_0ff8, 1'b1);
+    check_first_cycle();
+    read_lat_max = 30;
+    queue_random(1500, 50);
+    drain();
+    check_state();
+    check_ring_events();
+    $display("tb_ctx: reset and 16 KiB chunks done, %0d records", n_records);
+
+    // 64 KiB chunks, a large ring, long free ring latency
+    act_q.delete();
+    apply_reset(MDK_CHUNK_64K, 9, 48'h0001_0000_0000, 1'b1);
+    check_first_cycle();
+    read_lat_max  = 768;
+    bad_entry_pct = 1;
+    for (int index = 0; index < 200; index++) act_q.push_back(make_record(3, 32));
+    queue_random(3000, 60);
+    drain();
+    check_state();
+    check_ring_events();
+    $display("tb_ctx: 64 KiB chunks done, %0d records", n_records);
+
+    // flush with the run bit clear, one entry upset, then a second run
+    csr_run = 1'b0;
+    act_q.push_back(make_record(3, 12));
+    drain();
+    flip_ctx(3, int'(urange(0, MDK_CE_W - 1)));
+    flush_chunks();
+    check_state();
+    $display("tb_ctx: flush done, %0d chunks returned", n_returned);
+    csr_run = 1'b1;
+    queue_random(500, 30);
+    drain();
+    check_state();
+    check_ring_events();
+
+    // nothing open and nothing prefetched can only be seen after a reset
+    act_q.delete();
+    apply_reset(MDK_CHUNK_4K, 4, 48'h0000_0000_1000, 1'b0);
+    csr_run = 1'b0;
+    wait_cycles(5000);
+    if (!ctx_quiet) $fatal(1, "not quiet after reset with the run bit clear");
+    csr_run = 1'b1;
+    queue_random(200, 30);
+    drain();
+    check_state();
+    if (ctx_quiet) $fatal(1, "quiet with chunks open");
+
+    $display(
+        "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
+        n_records, n_cmds, n_cpl + n_full_cpl + n_corrupt_cpl, n_full_cpl, n_corrupt_cpl,
+        n_release);
+    $display(
+        "tb_ctx: %0d counter events, %0d free ring events, %0d read errors, %0d forwarded reads",
+        n_cnt_evts, n_ctx_evts, n_read_errs, n_hazard);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+# commit unit test: contexts, free-chunk prefetch and counters
+CTX_BUILD ?= $(MDK_BUILD_DIR)/ctx
+CTX_SEEDS ?= 11 23
+CTX_SRC := rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v \
+	rtl/mdk_ctx_fit.v rtl/mdk_ctx_prefetch.v rtl/mdk_ctx.v rtl/mdk_cnt.v \
+	dv/sva/mdk_fifo_sva.sv dv/sva/mdk_ctx_sva.sv dv/sva/mdk_ctx_prefetch_sva.sv \
+	dv/sva/mdk_cnt_sva.sv dv/unit/ctx/tb_ctx.sv
+CTX_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique \
+	-j $(MDK_JOBS) -Irtl/include --top-module tb_ctx
+
+UNIT_TESTS += test-ctx
+
+.PHONY: test-ctx
+test-ctx:
+	mkdir -p $(CTX_BUILD)
+	$(VERILATOR) $(CTX_SIM_FLAGS) -Mdir $(CTX_BUILD)/full $(CTX_SRC) > $(CTX_BUILD)/build_full.log
+	$(VERILATOR) $(CTX_SIM_FLAGS) +define+MDK_REDUCED -Mdir $(CTX_BUILD)/reduced $(CTX_SRC) \
+		> $(CTX_BUILD)/build_reduced.log
+	for seed in $(CTX_SEEDS); do \
+		for size in full reduced; do \
+			$(CTX_BUILD)/$$size/Vtb_ctx +verilator+rand+reset+2 +verilator+seed+$$seed \
+				+seed=$$seed > $(CTX_BUILD)/$$size-$$seed.log 2>&1 || \
+				{ tail -20 $(CTX_BUILD)/$$size-$$seed.log; exit 1; }; \
+			grep -q "TEST PASSED" $(CTX_BUILD)/$$size-$$seed.log || exit 1; \
+		done; \
+	done
+	@echo "test-ctx: PASS"

@@ -1,0 +1,700 @@
+module mdk_cnt (
+    clk,
+    rst_n,
+    csr_cmd_drain,
+    csr_cmd_ss_clear,
+    csr_tbl_req,
+    csr_tbl_we,
+    csr_tbl_sel,
+    csr_tbl_index,
+    cnt_tbl_ack,
+    cnt_tbl_rdata,
+    cnt_tbl_perr,
+    ctx_cnt_valid,
+    ctx_cnt_ctx,
+    ctx_cnt_inc_pass,
+    ctx_cnt_inc_fail,
+    ctx_cnt_inc_one_mm,
+    ctx_cnt_inc_trim,
+    ctx_cnt_q30,
+    ctx_cnt_yield,
+    ctx_cnt_ss_valid,
+    ctx_cnt_ss_key,
+    ctx_cnt_seq,
+    ctx_cnt_hold,
+    ctx_cnt_quar,
+    cnt_ctx_perr,
+    cnt_ctx_stall,
+    cnt_evt_valid,
+    rng_cnt_evt_ready,
+    cnt_evt_entry,
+    cnt_drain_busy,
+    cnt_err_valid,
+    cnt_err_src,
+    cnt_err_index,
+    cnt_err_seq,
+    cnt_idle,
+    cnt_sweep_done
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+
+  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
+  localparam integer WORD_W = 32;
+  localparam integer CTX16_W = 16;
+  localparam integer FLAGS_W = 4;
+
+  localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
+  localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
+  localparam [MDK_SAMPLE_W-1:0] LAST_SAMPLE = {MDK_SAMPLE_W{1'b1}};
+  localparam [MDK_CR_W-1:0] ROW_ZERO = {{MDK_CR_PAR_W{1'b1}}, {MDK_CR_DATA_W{1'b0}}};
+
+`ifdef MDK_REDUCED
+  localparam [8*24-1:0] CNT_MACRO = "fakeram7_256x32";
+`else
+  localparam [8*24-1:0] CNT_MACRO = "fakeram7_2048x39";
+`endif
+
+  input wire clk;
+  input wire rst_n;
+
+  // commands and table window
+  input wire csr_cmd_drain;
+  // the space-saving table and its window are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire csr_cmd_ss_clear;
+  input wire csr_tbl_req;
+  input wire csr_tbl_we;
+  input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire cnt_tbl_ack;
+  output wire [TBL_DATA_W-1:0] cnt_tbl_rdata;
+  output wire cnt_tbl_perr;
+
+  // shared schedule with the contexts
+  input wire ctx_cnt_valid;
+  input wire [MDK_CTX_W-1:0] ctx_cnt_ctx;
+  input wire ctx_cnt_inc_pass;
+  input wire ctx_cnt_inc_fail;
+  input wire ctx_cnt_inc_one_mm;
+  input wire ctx_cnt_inc_trim;
+  input wire [MDK_POS_W-1:0] ctx_cnt_q30;
+  input wire [MDK_POS_W-1:0] ctx_cnt_yield;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ctx_cnt_ss_valid;
+  input wire [HALVES_W-1:0] ctx_cnt_ss_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MDK_SEQ_W-1:0] ctx_cnt_seq;
+  input wire ctx_cnt_hold;
+  input wire ctx_cnt_quar;
+  output reg cnt_ctx_perr;
+  output wire cnt_ctx_stall;
+
+  // events
+  output wire cnt_evt_valid;
+  input wire rng_cnt_evt_ready;
+  output wire [MDK_RING_ENTRY_W-1:0] cnt_evt_entry;
+
+  // status and errors
+  output reg cnt_drain_busy;
+  output reg cnt_err_valid;
+  output wire [MDK_ERR_SRC_W-1:0] cnt_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] cnt_err_index;
+  output reg [MDK_SEQ_W-1:0] cnt_err_seq;
+  output wire cnt_idle;
+  output reg cnt_sweep_done;
+
+  // odd parity of each byte
+  function [MDK_CR_PAR_W-1:0] row_parity(input [MDK_CR_DATA_W-1:0] data);
+    integer byte_index;
+    integer bit_index;
+    begin
+      row_parity = {MDK_CR_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < MDK_CR_PAR_W; byte_index = byte_index + 1) begin
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          if (byte_index * 8 + bit_index < MDK_CR_DATA_W) begin
+            row_parity[byte_index] = row_parity[byte_index] ^ data[byte_index*8+bit_index];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Carry into each bit of a 14-bit add, by parallel prefix. It is computed
+  // apart from the adders, so an adder fault disagrees with the parity.
+  function [MDK_CNT_WIDE_W-1:0] prefix_carries(input [MDK_CNT_WIDE_W-1:0] augend,
+                                               input [MDK_CNT_WIDE_W-1:0] addend);
+    reg     [MDK_CNT_WIDE_W-1:0] generate_bits;
+    reg     [MDK_CNT_WIDE_W-1:0] propagate_bits;
+    integer                      span;
+    integer                      bit_index;
+    begin
+      generate_bits  = augend & addend;
+      propagate_bits = augend ^ addend;
+      for (span = 1; span < MDK_CNT_WIDE_W; span = span * 2) begin
+        for (bit_index = MDK_CNT_WIDE_W - 1; bit_index >= span; bit_index = bit_index - 1) begin
+          generate_bits[bit_index] = generate_bits[bit_index] |
+              (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+          propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+        end
+      end
+      prefix_carries = {generate_bits[MDK_CNT_WIDE_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // carry into each bit of the row, restarted at every field
+  function [MDK_CR_DATA_W-1:0] row_carries(input [MDK_CR_DATA_W-1:0] row,
+                                           input [MDK_CR_DATA_W-1:0] addend);
+    reg [MDK_CNT_WIDE_W-1:0] carries;
+    begin
+      carries = prefix_carries(
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, row[MDK_CR_PASS+:MDK_CNT_NARROW_W]
+          },
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, addend[MDK_CR_PASS+:MDK_CNT_NARROW_W]
+          }
+      );
+      row_carries[MDK_CR_PASS+:MDK_CNT_NARROW_W] = carries[MDK_CNT_NARROW_W-1:0];
+      carries = prefix_carries(
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, row[MDK_CR_FAIL+:MDK_CNT_NARROW_W]
+          },
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, addend[MDK_CR_FAIL+:MDK_CNT_NARROW_W]
+          }
+      );
+      row_carries[MDK_CR_FAIL+:MDK_CNT_NARROW_W] = carries[MDK_CNT_NARROW_W-1:0];
+      carries = prefix_carries(
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, row[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W]
+          },
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, addend[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W]
+          }
+      );
+      row_carries[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W] = carries[MDK_CNT_NARROW_W-1:0];
+      carries = prefix_carries(
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, row[MDK_CR_TRIM+:MDK_CNT_NARROW_W]
+          },
+          {
+            {(MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}}, addend[MDK_CR_TRIM+:MDK_CNT_NARROW_W]
+          }
+      );
+      row_carries[MDK_CR_TRIM+:MDK_CNT_NARROW_W] = carries[MDK_CNT_NARROW_W-1:0];
+      carries = prefix_carries(row[MDK_CR_Q30+:MDK_CNT_WIDE_W], addend[MDK_CR_Q30+:MDK_CNT_WIDE_W]);
+      row_carries[MDK_CR_Q30+:MDK_CNT_WIDE_W] = carries;
+      carries =
+          prefix_carries(row[MDK_CR_YIELD+:MDK_CNT_WIDE_W], addend[MDK_CR_YIELD+:MDK_CNT_WIDE_W]);
+      row_carries[MDK_CR_YIELD+:MDK_CNT_WIDE_W] = carries;
+    end
+  endfunction
+
+  // event entry from a row
+  function [MDK_RING_ENTRY_W-1:0] event_entry(
+      input [MDK_EVT_TYPE_W-1:0] kind, input [MDK_CTX_W-1:0] owner, input [MDK_CR_W-1:0] row);
+    reg [3*WORD_W-1:0] words;
+    begin
+      if (kind == MDK_EVT_COUNTERS) begin
+        words = {
+          {(WORD_W - MDK_CNT_WIDE_W) {1'b0}},
+          row[MDK_CR_YIELD+:MDK_CNT_WIDE_W],
+          {(WORD_W - MDK_CNT_WIDE_W - MDK_CNT_NARROW_W) {1'b0}},
+          row[MDK_CR_TRIM+:MDK_CNT_WIDE_W+MDK_CNT_NARROW_W],
+          {(WORD_W - 3 * MDK_CNT_NARROW_W) {1'b0}},
+          row[MDK_CR_PASS+:3*MDK_CNT_NARROW_W]
+        };
+      end else begin
+        words = {{(3 * WORD_W - MDK_CR_W) {1'b0}}, row};
+      end
+      event_entry = {
+        words,
+        {(WORD_W - CTX16_W - MDK_EVT_TYPE_W) {1'b0}},
+        {(CTX16_W - MDK_CTX_W) {1'b0}},
+        owner,
+        kind
+      };
+    end
+  endfunction
+
+  // schedule
+  reg                       cnt_v1;
+  reg                       cnt_v2;
+  reg                       cnt_v3;
+  reg                       cnt_w4;
+  reg                       cnt_w5;
+  reg                       cnt_w6;
+  wire                      cnt_adv;
+  wire                      cnt_decide;
+  wire                      cnt_ram_write;
+  reg  [  MDK_SAMPLE_W-1:0] cnt_sweep_idx;
+
+  // record through the read stages
+  reg  [     MDK_CTX_W-1:0] cnt_c_s1;
+  reg  [       FLAGS_W-1:0] cnt_flags_s1;
+  reg  [     MDK_POS_W-1:0] cnt_q30_s1;
+  reg  [     MDK_POS_W-1:0] cnt_yield_s1;
+  reg  [     MDK_SEQ_W-1:0] cnt_seq_s1;
+  reg                       cnt_fwd_hit_s1;
+  reg  [     MDK_CTX_W-1:0] cnt_c_s2;
+  reg  [       FLAGS_W-1:0] cnt_flags_s2;
+  reg  [     MDK_POS_W-1:0] cnt_q30_s2;
+  reg  [     MDK_POS_W-1:0] cnt_yield_s2;
+  reg  [     MDK_SEQ_W-1:0] cnt_seq_s2;
+  reg  [      MDK_CR_W-1:0] cnt_row_c_s2;
+  wire [      MDK_CR_W-1:0] cnt_ram_rdata;
+  wire                      cnt_sample_s1;
+
+  // decision stage
+  reg                       cnt_bad_q_s3;
+  wire                      cnt_sample_s3;
+  wire                      cnt_undet_s3;
+  wire                      cnt_quar_s3;
+  wire                      cnt_use_q;
+  wire                      cnt_final_q;
+  wire                      cnt_base_bad;
+  wire [      MDK_CR_W-1:0] cnt_base;
+  wire [ MDK_CR_DATA_W-1:0] cnt_base_data;
+  wire [ MDK_CR_DATA_W-1:0] cnt_addend;
+  wire [ MDK_CR_DATA_W-1:0] cnt_sum_data;
+  wire [  MDK_CR_PAR_W-1:0] cnt_sum_par;
+  wire                      cnt_overflow;
+  wire [      MDK_CR_W-1:0] cnt_sum;
+  wire [      MDK_CR_W-1:0] cnt_f_new;
+  wire [      MDK_CR_W-1:0] cnt_c_new;
+  wire                      cnt_pass_s3;
+  wire                      cnt_fail_s3;
+
+  // write-back and forwarding
+  reg  [  MDK_SAMPLE_W-1:0] cnt_fwd_ctx;
+  reg  [      MDK_CR_W-1:0] cnt_fwd_row;
+  reg  [      MDK_CR_W-1:0] cnt_undet_row;
+  reg  [      MDK_CR_W-1:0] cnt_quar_row;
+  reg                       cnt_ram_wr_s4;
+
+  // events
+  reg                       cnt_evt_a_valid;
+  reg  [MDK_EVT_TYPE_W-1:0] cnt_evt_a_type;
+  reg  [     MDK_CTX_W-1:0] cnt_evt_a_ctx;
+  reg  [      MDK_CR_W-1:0] cnt_evt_a_row;
+  reg                       cnt_evt_b_valid;
+  reg  [MDK_EVT_TYPE_W-1:0] cnt_evt_b_type;
+  reg  [     MDK_CTX_W-1:0] cnt_evt_b_ctx;
+  reg  [      MDK_CR_W-1:0] cnt_evt_b_row;
+  reg                       cnt_err_q_pend;
+  wire                      cnt_pop_a;
+  wire                      cnt_pop_b;
+  wire                      cnt_pop_d;
+
+  // drain
+  reg  [               1:0] cnt_ph;
+  reg                       cnt_dr_last;
+  reg  [     MDK_CTX_W-1:0] cnt_dr_idx;
+  wire                      cnt_dr_issue;
+  wire                      cnt_dr_sample;
+  reg                       cnt_dr_v1;
+  reg  [     MDK_CTX_W-1:0] cnt_dr_ctx_s1;
+  reg                       cnt_dr_hit_s1;
+  reg                       cnt_dr_v2;
+  reg  [     MDK_CTX_W-1:0] cnt_dr_ctx_s2;
+  reg  [      MDK_CR_W-1:0] cnt_dr_row_s2;
+  wire                      cnt_dr_decide;
+  wire                      cnt_dr_bad;
+  wire                      cnt_dr_nonzero;
+  wire                      cnt_dr_clear_ram;
+  wire                      cnt_dr_done;
+  reg                       cnt_q_drained_s3;
+  wire                      cnt_bad_q_used;
+  reg                       cnt_evt_d_valid;
+  reg  [MDK_EVT_TYPE_W-1:0] cnt_evt_d_type;
+  reg  [     MDK_CTX_W-1:0] cnt_evt_d_ctx;
+  reg  [      MDK_CR_W-1:0] cnt_evt_d_row;
+  reg                       cnt_dr_err_pend;
+  reg  [     MDK_CTX_W-1:0] cnt_dr_err_ctx;
+
+  // Decisions move with the context unit's schedule, one stage per cycle in
+  // which it does not hold.
+  assign cnt_adv = !ctx_cnt_hold;
+  assign cnt_decide = cnt_v3 && cnt_adv;
+  assign cnt_ram_write = cnt_w6 && cnt_adv && cnt_ram_wr_s4;
+
+  // The phase follows the context unit's phase, since both start at reset and
+  // move on the same hold.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_ph <= 2'd0;
+    end else if (cnt_adv) begin
+      cnt_ph <= cnt_ph + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_v1 <= 1'b0;
+      cnt_v2 <= 1'b0;
+      cnt_v3 <= 1'b0;
+      cnt_w4 <= 1'b0;
+      cnt_w5 <= 1'b0;
+      cnt_w6 <= 1'b0;
+    end else if (cnt_adv) begin
+      cnt_v1 <= ctx_cnt_valid;
+      cnt_v2 <= cnt_v1;
+      cnt_v3 <= cnt_v2;
+      cnt_w4 <= cnt_v3;
+      cnt_w5 <= cnt_w4;
+      cnt_w6 <= cnt_w5;
+    end
+  end
+
+  // reset sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_sweep_idx  <= {MDK_SAMPLE_W{1'b0}};
+      cnt_sweep_done <= 1'b0;
+    end else if (!cnt_sweep_done) begin
+      cnt_sweep_idx  <= cnt_sweep_idx + 1'b1;
+      cnt_sweep_done <= cnt_sweep_idx == LAST_SAMPLE;
+    end
+  end
+
+  // counter RAM
+  mdk_ram_sp #(
+      .WIDTH (MDK_CR_W),
+      .DEPTH (MDK_SAMPLES),
+      .ADDR_W(MDK_SAMPLE_W),
+      .MACRO (CNT_MACRO)
+  ) u_rows (
+      .clk(clk),
+      .ram_ce(!cnt_sweep_done || (ctx_cnt_valid && !ctx_cnt_ctx[MDK_SAMPLE_W]) || cnt_ram_write ||
+              (cnt_dr_issue && cnt_dr_sample) || cnt_dr_clear_ram),
+      .ram_we(!cnt_sweep_done || cnt_ram_write || cnt_dr_clear_ram),
+      .ram_addr (!cnt_sweep_done ? cnt_sweep_idx : cnt_ram_write ? cnt_fwd_ctx :
+          cnt_dr_clear_ram ? cnt_dr_ctx_s2[MDK_SAMPLE_W-1:0] :
+          cnt_dr_issue ? cnt_dr_idx[MDK_SAMPLE_W-1:0] : ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
+      .ram_wdata((!cnt_sweep_done || cnt_dr_clear_ram) ? ROW_ZERO : cnt_fwd_row),
+      .ram_rdata(cnt_ram_rdata)
+  );
+
+  // stage 1: read issued
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_c_s1       <= {MDK_CTX_W{1'b0}};
+      cnt_flags_s1   <= {FLAGS_W{1'b0}};
+      cnt_q30_s1     <= {MDK_POS_W{1'b0}};
+      cnt_yield_s1   <= {MDK_POS_W{1'b0}};
+      cnt_seq_s1     <= {MDK_SEQ_W{1'b0}};
+      cnt_fwd_hit_s1 <= 1'b0;
+    end else if (ctx_cnt_valid) begin
+      cnt_c_s1 <= ctx_cnt_ctx;
+      cnt_flags_s1 <= {ctx_cnt_inc_trim, ctx_cnt_inc_one_mm, ctx_cnt_inc_fail, ctx_cnt_inc_pass};
+      cnt_q30_s1 <= ctx_cnt_q30;
+      cnt_yield_s1 <= ctx_cnt_yield;
+      cnt_seq_s1 <= ctx_cnt_seq;
+      cnt_fwd_hit_s1 <= cnt_w4 && cnt_ram_wr_s4 && (cnt_fwd_ctx == ctx_cnt_ctx[MDK_SAMPLE_W-1:0]);
+    end
+  end
+
+  // stage 2: row as read, or as last written by the record ahead
+  assign cnt_sample_s1 = !cnt_c_s1[MDK_SAMPLE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_c_s2     <= {MDK_CTX_W{1'b0}};
+      cnt_flags_s2 <= {FLAGS_W{1'b0}};
+      cnt_q30_s2   <= {MDK_POS_W{1'b0}};
+      cnt_yield_s2 <= {MDK_POS_W{1'b0}};
+      cnt_seq_s2   <= {MDK_SEQ_W{1'b0}};
+      cnt_row_c_s2 <= ROW_ZERO;
+    end else if (cnt_adv && cnt_v1) begin
+      cnt_c_s2 <= cnt_c_s1;
+      cnt_flags_s2 <= cnt_flags_s1;
+      cnt_q30_s2 <= cnt_q30_s1;
+      cnt_yield_s2 <= cnt_yield_s1;
+      cnt_seq_s2 <= cnt_seq_s1;
+      cnt_row_c_s2 <= (cnt_dr_issue && cnt_dr_idx == cnt_c_s1) ? ROW_ZERO :
+          cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
+          (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
+    end
+  end
+
+  // Stage 3 keeps only the parity checks. The record and its row stay in the
+  // stage 2 registers until the next record replaces them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_ctx_perr <= 1'b0;
+      cnt_bad_q_s3 <= 1'b0;
+      cnt_q_drained_s3 <= 1'b0;
+    end else if (cnt_adv && cnt_v2) begin
+      cnt_q_drained_s3 <= cnt_dr_v1 && (cnt_dr_ctx_s1 == CTX_QUAR);
+      cnt_ctx_perr <= cnt_row_c_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+          cnt_row_c_s2[MDK_CR_DATA_W-1:0]
+      );
+      cnt_bad_q_s3 <= cnt_quar_row[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+          cnt_quar_row[MDK_CR_DATA_W-1:0]
+      );
+    end
+  end
+
+  // stage 3: add to the final context's row
+  assign cnt_sample_s3 = !cnt_c_s2[MDK_SAMPLE_W];
+  assign cnt_undet_s3 = cnt_c_s2 == CTX_UNDET;
+  assign cnt_quar_s3 = !cnt_sample_s3 && !cnt_undet_s3;
+  assign cnt_use_q = ctx_cnt_quar && !cnt_quar_s3;
+  assign cnt_final_q = ctx_cnt_quar || cnt_quar_s3;
+  // A quarantine row that the drain takes in this slot counts as cleared.
+  assign cnt_bad_q_used = cnt_use_q && cnt_bad_q_s3 && !cnt_q_drained_s3;
+  assign cnt_base_bad = cnt_use_q ? (cnt_bad_q_s3 || cnt_q_drained_s3) : cnt_ctx_perr;
+  assign cnt_base = cnt_base_bad ? ROW_ZERO : cnt_use_q ? cnt_quar_row : cnt_row_c_s2;
+  assign cnt_base_data = cnt_base[MDK_CR_DATA_W-1:0];
+
+  // a record moved to quarantine at commit counts there as passing
+  assign cnt_pass_s3 = ctx_cnt_quar || cnt_flags_s2[0];
+  assign cnt_fail_s3 = !ctx_cnt_quar && cnt_flags_s2[1];
+
+  assign cnt_addend = {
+    {(MDK_CNT_WIDE_W - MDK_POS_W) {1'b0}},
+    cnt_yield_s2,
+    {(MDK_CNT_WIDE_W - MDK_POS_W) {1'b0}},
+    cnt_q30_s2,
+    {(MDK_CNT_NARROW_W - 1) {1'b0}},
+    cnt_flags_s2[3],
+    {(MDK_CNT_NARROW_W - 1) {1'b0}},
+    cnt_flags_s2[2],
+    {(MDK_CNT_NARROW_W - 1) {1'b0}},
+    cnt_fail_s3,
+    {(MDK_CNT_NARROW_W - 1) {1'b0}},
+    cnt_pass_s3
+  };
+
+  assign cnt_sum_data[MDK_CR_PASS+:MDK_CNT_NARROW_W] =
+      cnt_base_data[MDK_CR_PASS+:MDK_CNT_NARROW_W] + cnt_addend[MDK_CR_PASS+:MDK_CNT_NARROW_W];
+  assign cnt_sum_data[MDK_CR_FAIL+:MDK_CNT_NARROW_W] =
+      cnt_base_data[MDK_CR_FAIL+:MDK_CNT_NARROW_W] + cnt_addend[MDK_CR_FAIL+:MDK_CNT_NARROW_W];
+  assign cnt_sum_data[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W] =
+      cnt_base_data[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W] +
+      cnt_addend[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W];
+  assign cnt_sum_data[MDK_CR_TRIM+:MDK_CNT_NARROW_W] =
+      cnt_base_data[MDK_CR_TRIM+:MDK_CNT_NARROW_W] + cnt_addend[MDK_CR_TRIM+:MDK_CNT_NARROW_W];
+  assign cnt_sum_data[MDK_CR_Q30+:MDK_CNT_WIDE_W] =
+      cnt_base_data[MDK_CR_Q30+:MDK_CNT_WIDE_W] + cnt_addend[MDK_CR_Q30+:MDK_CNT_WIDE_W];
+  assign cnt_sum_data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] =
+      cnt_base_data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] + cnt_addend[MDK_CR_YIELD+:MDK_CNT_WIDE_W];
+
+  // The new parity comes from the stored parity, the addend and the carries,
+  // so an adder fault shows at the next read of the row.
+  assign cnt_sum_par = cnt_base[MDK_CR_DATA_W+:MDK_CR_PAR_W] ^ ~row_parity(
+      cnt_addend ^ row_carries(cnt_base_data, cnt_addend)
+  );
+  assign cnt_sum = {cnt_sum_par, cnt_sum_data};
+
+  // any counter at half range posts the row and clears it
+  assign cnt_overflow = cnt_sum_data[MDK_CR_PASS+MDK_CNT_NARROW_W-1] ||
+      cnt_sum_data[MDK_CR_FAIL+MDK_CNT_NARROW_W-1] ||
+      cnt_sum_data[MDK_CR_ONE_MM+MDK_CNT_NARROW_W-1] ||
+      cnt_sum_data[MDK_CR_TRIM+MDK_CNT_NARROW_W-1] ||
+      cnt_sum_data[MDK_CR_Q30+MDK_CNT_WIDE_W-1] || cnt_sum_data[MDK_CR_YIELD+MDK_CNT_WIDE_W-1];
+
+  assign cnt_f_new = cnt_overflow ? ROW_ZERO : cnt_sum;
+  assign cnt_c_new = !cnt_final_q ? cnt_f_new : cnt_ctx_perr ? ROW_ZERO : cnt_row_c_s2;
+
+  // row updates and forwarding
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_fwd_ctx   <= {MDK_SAMPLE_W{1'b0}};
+      cnt_fwd_row   <= ROW_ZERO;
+      cnt_undet_row <= ROW_ZERO;
+      cnt_quar_row  <= ROW_ZERO;
+      cnt_ram_wr_s4 <= 1'b0;
+    end else begin
+      if (cnt_decide) begin
+        cnt_ram_wr_s4 <= cnt_sample_s3;
+        if (cnt_sample_s3) begin
+          cnt_fwd_ctx <= cnt_c_s2[MDK_SAMPLE_W-1:0];
+          cnt_fwd_row <= cnt_c_new;
+        end
+      end
+
+      // a record decided in the same cycle has already seen the clear
+      if (cnt_decide && cnt_undet_s3) cnt_undet_row <= cnt_c_new;
+      else if (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_UNDET) cnt_undet_row <= ROW_ZERO;
+      if (cnt_decide && cnt_final_q) cnt_quar_row <= cnt_f_new;
+      else if (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_QUAR) cnt_quar_row <= ROW_ZERO;
+    end
+  end
+
+  // Slot a holds the record's own row when it fails parity, slot b the final
+  // row when it fails parity or reaches half range. Decisions wait while
+  // either is full, so neither is ever overwritten.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_evt_a_valid <= 1'b0;
+      cnt_evt_a_type  <= {MDK_EVT_TYPE_W{1'b0}};
+      cnt_evt_a_ctx   <= {MDK_CTX_W{1'b0}};
+      cnt_evt_a_row   <= ROW_ZERO;
+      cnt_evt_b_valid <= 1'b0;
+      cnt_evt_b_type  <= {MDK_EVT_TYPE_W{1'b0}};
+      cnt_evt_b_ctx   <= {MDK_CTX_W{1'b0}};
+      cnt_evt_b_row   <= ROW_ZERO;
+    end else if (cnt_decide) begin
+      cnt_evt_a_valid <= cnt_ctx_perr;
+      cnt_evt_a_type  <= MDK_EVT_COUNTERS_SUSPECT;
+      cnt_evt_a_ctx   <= cnt_c_s2;
+      cnt_evt_a_row   <= cnt_row_c_s2;
+      cnt_evt_b_valid <= cnt_bad_q_used || cnt_overflow;
+      cnt_evt_b_type  <= cnt_bad_q_used ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS;
+      cnt_evt_b_ctx   <= cnt_final_q ? CTX_QUAR : cnt_c_s2;
+      cnt_evt_b_row   <= cnt_bad_q_used ? cnt_quar_row : cnt_sum;
+    end else begin
+      if (cnt_pop_a) cnt_evt_a_valid <= 1'b0;
+      if (cnt_pop_b) cnt_evt_b_valid <= 1'b0;
+    end
+  end
+
+  // slot d holds the drain's posts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_evt_d_valid <= 1'b0;
+      cnt_evt_d_type  <= {MDK_EVT_TYPE_W{1'b0}};
+      cnt_evt_d_ctx   <= {MDK_CTX_W{1'b0}};
+      cnt_evt_d_row   <= ROW_ZERO;
+    end else if (cnt_dr_decide && (cnt_dr_bad || cnt_dr_nonzero)) begin
+      cnt_evt_d_valid <= 1'b1;
+      cnt_evt_d_type  <= cnt_dr_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS;
+      cnt_evt_d_ctx   <= cnt_dr_ctx_s2;
+      cnt_evt_d_row   <= cnt_dr_row_s2;
+    end else if (cnt_dr_done) begin
+      cnt_evt_d_valid <= 1'b1;
+      cnt_evt_d_type  <= MDK_EVT_DRAIN_DONE;
+      cnt_evt_d_ctx   <= {MDK_CTX_W{1'b0}};
+      cnt_evt_d_row   <= {MDK_CR_W{1'b0}};
+    end else if (cnt_pop_d) begin
+      cnt_evt_d_valid <= 1'b0;
+    end
+  end
+
+  assign cnt_pop_a = rng_cnt_evt_ready && cnt_evt_a_valid;
+  assign cnt_pop_b = rng_cnt_evt_ready && !cnt_evt_a_valid && cnt_evt_b_valid;
+  assign cnt_pop_d = rng_cnt_evt_ready && !cnt_evt_a_valid && !cnt_evt_b_valid && cnt_evt_d_valid;
+
+  assign cnt_evt_valid = cnt_evt_a_valid || cnt_evt_b_valid || cnt_evt_d_valid;
+  assign cnt_evt_entry = cnt_evt_a_valid ? event_entry(
+      cnt_evt_a_type, cnt_evt_a_ctx, cnt_evt_a_row
+  ) : cnt_evt_b_valid ? event_entry(
+      cnt_evt_b_type, cnt_evt_b_ctx, cnt_evt_b_row
+  ) : event_entry(
+      cnt_evt_d_type, cnt_evt_d_ctx, cnt_evt_d_row
+  );
+  assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid;
+
+  // errors, the record's own row first and the quarantine row next
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_err_valid  <= 1'b0;
+      cnt_err_index  <= {MDK_ERR_INDEX_W{1'b0}};
+      cnt_err_seq    <= {MDK_SEQ_W{1'b0}};
+      cnt_err_q_pend <= 1'b0;
+      cnt_dr_err_pend <= 1'b0;
+      cnt_dr_err_ctx <= {MDK_CTX_W{1'b0}};
+    end else begin
+      if (cnt_dr_decide && cnt_dr_bad) begin
+        cnt_dr_err_pend <= 1'b1;
+        cnt_dr_err_ctx  <= cnt_dr_ctx_s2;
+      end
+
+      // the drain reports only in cycles that records leave free
+      if (cnt_decide) begin
+        cnt_err_valid <= cnt_ctx_perr || cnt_bad_q_used;
+        cnt_err_index <= {
+          {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_ctx_perr ? cnt_c_s2 : CTX_QUAR
+        };
+        cnt_err_seq <= cnt_seq_s2;
+        cnt_err_q_pend <= cnt_ctx_perr && cnt_bad_q_used;
+      end else if (cnt_err_q_pend) begin
+        cnt_err_valid  <= 1'b1;
+        cnt_err_index  <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, CTX_QUAR};
+        cnt_err_q_pend <= 1'b0;
+      end else if (cnt_dr_err_pend) begin
+        cnt_err_valid   <= 1'b1;
+        cnt_err_index   <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_dr_err_ctx};
+        cnt_err_seq     <= {MDK_SEQ_W{1'b0}};
+        cnt_dr_err_pend <= 1'b0;
+      end else begin
+        cnt_err_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign cnt_err_src = MDK_ERR_COUNTER;
+
+  // Drain. One row per slot, read in phase 1 and cleared in phase 3, the two
+  // spare RAM slots. The read takes the write still owed by the record one
+  // slot ahead, and a record that reads the same row in this slot sees it
+  // cleared, so every update lands either in this post or in a later one.
+  assign cnt_dr_issue = cnt_drain_busy && !cnt_dr_last && (cnt_ph == 2'd1) && cnt_adv &&
+      !cnt_evt_d_valid && !cnt_dr_err_pend;
+  assign cnt_dr_sample = !cnt_dr_idx[MDK_SAMPLE_W];
+  assign cnt_dr_decide = cnt_dr_v2 && cnt_adv;
+  assign cnt_dr_bad = cnt_dr_row_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+      cnt_dr_row_s2[MDK_CR_DATA_W-1:0]
+  );
+  assign cnt_dr_nonzero = |cnt_dr_row_s2[MDK_CR_DATA_W-1:0];
+  assign cnt_dr_clear_ram = cnt_dr_decide && !cnt_dr_ctx_s2[MDK_SAMPLE_W];
+  assign cnt_dr_done = cnt_drain_busy && cnt_dr_last && !cnt_dr_v1 && !cnt_dr_v2 &&
+      !cnt_evt_d_valid && !cnt_dr_err_pend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_drain_busy <= 1'b0;
+      cnt_dr_last    <= 1'b0;
+      cnt_dr_idx     <= {MDK_CTX_W{1'b0}};
+      cnt_dr_v1      <= 1'b0;
+      cnt_dr_ctx_s1  <= {MDK_CTX_W{1'b0}};
+      cnt_dr_hit_s1  <= 1'b0;
+      cnt_dr_v2      <= 1'b0;
+      cnt_dr_ctx_s2  <= {MDK_CTX_W{1'b0}};
+      cnt_dr_row_s2  <= ROW_ZERO;
+    end else begin
+      if (!cnt_drain_busy && csr_cmd_drain && cnt_sweep_done) begin
+        cnt_drain_busy <= 1'b1;
+        cnt_dr_last    <= 1'b0;
+        cnt_dr_idx     <= {MDK_CTX_W{1'b0}};
+      end else if (cnt_dr_done) begin
+        cnt_drain_busy <= 1'b0;
+      end
+      if (cnt_dr_issue) begin
+        cnt_dr_idx <= cnt_dr_idx + 1'b1;
+        cnt_dr_last <= cnt_dr_idx == CTX_QUAR;
+        cnt_dr_ctx_s1 <= cnt_dr_idx;
+        cnt_dr_hit_s1 <= cnt_dr_sample && cnt_w5 && cnt_ram_wr_s4 &&
+            (cnt_fwd_ctx == cnt_dr_idx[MDK_SAMPLE_W-1:0]);
+      end
+      if (cnt_adv) begin
+        cnt_dr_v1 <= cnt_dr_issue;
+        cnt_dr_v2 <= cnt_dr_v1;
+      end
+      if (cnt_adv && cnt_dr_v1) begin
+        cnt_dr_ctx_s2 <= cnt_dr_ctx_s1;
+        cnt_dr_row_s2 <= !cnt_dr_ctx_s1[MDK_SAMPLE_W] ?
+            (cnt_dr_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
+            (cnt_dr_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
+      end
+    end
+  end
+
+  // The space-saving table does not exist yet, so its window never answers.
+  assign cnt_tbl_ack = 1'b0;
+  assign cnt_tbl_rdata = {TBL_DATA_W{1'b0}};
+  assign cnt_tbl_perr = 1'b0;
+
+  assign cnt_idle = !(cnt_v1 || cnt_v2 || cnt_v3 || cnt_w4 || cnt_w5 || cnt_w6) &&
+      !cnt_evt_a_valid && !cnt_evt_b_valid && !cnt_evt_d_valid && !cnt_err_valid &&
+      !cnt_err_q_pend && !cnt_drain_busy;
+
+endmodule

@@ -1,0 +1,937 @@
+module mdk_ctx (
+    clk,
+    rst_n,
+    csr_run,
+    csr_chunk_size,
+    csr_free_base,
+    csr_free_log2,
+    csr_free_prod,
+    csr_cmd_flush,
+    csr_cmd_resume,
+    act_cmt_valid,
+    ctx_cmt_ready,
+    act_cmt_ctx,
+    act_cmt_outcome,
+    act_cmt_beats,
+    act_cmt_row,
+    act_cmt_inc_pass,
+    act_cmt_inc_fail,
+    act_cmt_inc_one_mm,
+    act_cmt_inc_trim,
+    act_cmt_q30,
+    act_cmt_yield,
+    act_cmt_ss_valid,
+    act_cmt_ss_key,
+    act_cmt_seq,
+    ctx_cnt_valid,
+    ctx_cnt_ctx,
+    ctx_cnt_inc_pass,
+    ctx_cnt_inc_fail,
+    ctx_cnt_inc_one_mm,
+    ctx_cnt_inc_trim,
+    ctx_cnt_q30,
+    ctx_cnt_yield,
+    ctx_cnt_ss_valid,
+    ctx_cnt_ss_key,
+    ctx_cnt_seq,
+    ctx_cnt_hold,
+    ctx_cnt_quar,
+    cnt_ctx_perr,
+    cnt_ctx_stall,
+    cnt_sweep_done,
+    ctx_cmd_valid,
+    axw_cmd_ready,
+    ctx_cmd_kind,
+    ctx_cmd_addr,
+    ctx_cmd_beats,
+    ctx_cmd_row,
+    ctx_cmd_ctx,
+    ctx_cmd_outcome,
+    ctx_cmd_records,
+    ctx_cmd_bytes,
+    ctx_cmd_flags,
+    ctx_rd_valid,
+    axw_rd_ready,
+    ctx_rd_addr,
+    ctx_rd_len,
+    axw_rdat_valid,
+    axw_rdat_data,
+    axw_rdat_last,
+    axw_rdat_err,
+    ctx_evt_valid,
+    rng_ctx_evt_ready,
+    ctx_evt_entry,
+    ctx_free_cons,
+    ctx_flush_busy,
+    ctx_pf_stopped,
+    ctx_rec_delivered,
+    ctx_rec_dropped,
+    ctx_rec_quarantined,
+    ctx_err_valid,
+    ctx_err_src,
+    ctx_err_index,
+    ctx_err_seq,
+    ctx_idle,
+    ctx_quiet,
+    ctx_sweep_done
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer OUTB_W = 8;
+  localparam integer CTX16_W = 16;
+  localparam integer UNITS_W = MDK_FILL_W + 1;
+  localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
+  localparam integer OPEN_CNT_W = MDK_CTX_W + 1;
+  localparam integer WRITE_DETAIL_W = MDK_BEATS_W + MDK_WB_ROW_W + OUTB_W;
+  localparam integer DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
+  localparam integer CMD_W = MDK_CMD_KIND_W + MDK_CTX_W + MDK_ADDR_W + DETAIL_W;
+  localparam integer CMD_DEPTH = 2;
+  localparam integer CMD_CNT_W = 2;
+  localparam integer CHUNK_OFFSET_W = 12;
+  localparam integer UNIT_SHIFT = 5;
+
+  localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
+  localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
+  localparam [MDK_SAMPLE_W-1:0] LAST_SAMPLE = {MDK_SAMPLE_W{1'b1}};
+  localparam [MDK_CE_W-1:0] ENTRY_CLOSED = {{MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
+  localparam [MDK_CPL_FLAG_W-1:0] FLAG_CORRUPT = 1 << MDK_CPLF_CORRUPT;
+  localparam [MDK_CPL_FLAG_W-1:0] FLAG_RETURNED = 1 << MDK_CPLF_RETURNED;
+
+  localparam [2:0] FL_IDLE = 3'd0;
+  localparam [2:0] FL_WAIT = 3'd1;
+  localparam [2:0] FL_READ = 3'd2;
+  localparam [2:0] FL_HOLD = 3'd3;
+  localparam [2:0] FL_CLOSE = 3'd4;
+  localparam [2:0] FL_RETURN = 3'd5;
+
+`ifdef MDK_REDUCED
+  localparam [8*24-1:0] CTX_MACRO = "fakeram7_256x34";
+`else
+  localparam [8*24-1:0] CTX_MACRO = "fakeram7_2048x39";
+`endif
+
+  input wire clk;
+  input wire rst_n;
+
+  // configuration and commands
+  input wire csr_run;
+  input wire [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
+  input wire [MDK_ADDR_W-1:0] csr_free_base;
+  input wire [MDK_RING_LOG2_W-1:0] csr_free_log2;
+  input wire [MDK_RING_IDX_W-1:0] csr_free_prod;
+  input wire csr_cmd_flush;
+  input wire csr_cmd_resume;
+
+  // commit request
+  input wire act_cmt_valid;
+  output wire ctx_cmt_ready;
+  input wire [MDK_CTX_W-1:0] act_cmt_ctx;
+  input wire [OUTB_W-1:0] act_cmt_outcome;
+  input wire [MDK_BEATS_W-1:0] act_cmt_beats;
+  input wire [MDK_WB_ROW_W-1:0] act_cmt_row;
+  input wire act_cmt_inc_pass;
+  input wire act_cmt_inc_fail;
+  input wire act_cmt_inc_one_mm;
+  input wire act_cmt_inc_trim;
+  input wire [MDK_POS_W-1:0] act_cmt_q30;
+  input wire [MDK_POS_W-1:0] act_cmt_yield;
+  input wire act_cmt_ss_valid;
+  input wire [HALVES_W-1:0] act_cmt_ss_key;
+  input wire [MDK_SEQ_W-1:0] act_cmt_seq;
+
+  // shared schedule with the counters
+  output wire ctx_cnt_valid;
+  output wire [MDK_CTX_W-1:0] ctx_cnt_ctx;
+  output wire ctx_cnt_inc_pass;
+  output wire ctx_cnt_inc_fail;
+  output wire ctx_cnt_inc_one_mm;
+  output wire ctx_cnt_inc_trim;
+  output wire [MDK_POS_W-1:0] ctx_cnt_q30;
+  output wire [MDK_POS_W-1:0] ctx_cnt_yield;
+  output wire ctx_cnt_ss_valid;
+  output wire [HALVES_W-1:0] ctx_cnt_ss_key;
+  output wire [MDK_SEQ_W-1:0] ctx_cnt_seq;
+  output wire ctx_cnt_hold;
+  output wire ctx_cnt_quar;
+  input wire cnt_ctx_perr;
+  input wire cnt_ctx_stall;
+  input wire cnt_sweep_done;
+
+  // write commands and completions
+  output wire ctx_cmd_valid;
+  input wire axw_cmd_ready;
+  output wire [MDK_CMD_KIND_W-1:0] ctx_cmd_kind;
+  output wire [MDK_ADDR_W-1:0] ctx_cmd_addr;
+  output wire [MDK_BEATS_W-1:0] ctx_cmd_beats;
+  output wire [MDK_WB_ROW_W-1:0] ctx_cmd_row;
+  output wire [CTX16_W-1:0] ctx_cmd_ctx;
+  output wire [OUTB_W-1:0] ctx_cmd_outcome;
+  output wire [MDK_RECS_W-1:0] ctx_cmd_records;
+  output wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
+  output wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+
+  // free ring reads
+  output wire ctx_rd_valid;
+  input wire axw_rd_ready;
+  output wire [MDK_ADDR_W-1:0] ctx_rd_addr;
+  output wire [7:0] ctx_rd_len;
+  input wire axw_rdat_valid;
+  input wire [MDK_DATA_W-1:0] axw_rdat_data;
+  input wire axw_rdat_last;
+  input wire axw_rdat_err;
+
+  // events
+  output wire ctx_evt_valid;
+  input wire rng_ctx_evt_ready;
+  output wire [MDK_RING_ENTRY_W-1:0] ctx_evt_entry;
+
+  // status and errors
+  output wire [MDK_RING_IDX_W-1:0] ctx_free_cons;
+  output wire ctx_flush_busy;
+  output wire ctx_pf_stopped;
+  output reg ctx_rec_delivered;
+  output reg ctx_rec_dropped;
+  output reg ctx_rec_quarantined;
+  output reg ctx_err_valid;
+  output reg [MDK_ERR_SRC_W-1:0] ctx_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] ctx_err_index;
+  output reg [MDK_SEQ_W-1:0] ctx_err_seq;
+  output wire ctx_idle;
+  output wire ctx_quiet;
+  output reg ctx_sweep_done;
+
+  // odd parity of each byte
+  function [MDK_CE_PAR_W-1:0] entry_parity(input [MDK_CE_DATA_W-1:0] data);
+    integer byte_index;
+    integer bit_index;
+    begin
+      entry_parity = {MDK_CE_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < MDK_CE_PAR_W; byte_index = byte_index + 1) begin
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          if (byte_index * 8 + bit_index < MDK_CE_DATA_W) begin
+            entry_parity[byte_index] = entry_parity[byte_index] ^ data[byte_index*8+bit_index];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // schedule
+  reg  [                 1:0] ctx_ph;
+  wire                        ctx_hold;
+  wire                        ctx_adv;
+  wire                        ctx_accept;
+  reg                         ctx_v1;
+  reg                         ctx_v2;
+  reg                         ctx_v3;
+  reg                         ctx_v4;
+  reg                         ctx_v5;
+  reg                         ctx_v6;
+  reg  [    MDK_SAMPLE_W-1:0] ctx_sweep_idx;
+  wire [         UNITS_W-1:0] ctx_units;
+  wire                        ctx_in_sample;
+
+  // record through the read stages
+  reg  [       MDK_CTX_W-1:0] ctx_c_s1;
+  reg  [          OUTB_W-1:0] ctx_outcome_s1;
+  reg  [     MDK_BEATS_W-1:0] ctx_beats_s1;
+  reg  [    MDK_WB_ROW_W-1:0] ctx_row_s1;
+  reg  [       MDK_SEQ_W-1:0] ctx_seq_s1;
+  reg                         ctx_fwd_hit_s1;
+  reg  [       MDK_CTX_W-1:0] ctx_c_s2;
+  reg  [          OUTB_W-1:0] ctx_outcome_s2;
+  reg  [     MDK_BEATS_W-1:0] ctx_beats_s2;
+  reg  [    MDK_WB_ROW_W-1:0] ctx_row_s2;
+  reg  [       MDK_SEQ_W-1:0] ctx_seq_s2;
+  reg  [        MDK_CE_W-1:0] ctx_entry_c_s2;
+  wire [        MDK_CE_W-1:0] ctx_ram_rdata;
+  wire                        ctx_sample_s1;
+  wire                        ctx_undet_s1;
+
+  // fit of both candidate entries
+  wire                        ctx_bad_c_s2;
+  wire [      MDK_FILL_W-1:0] ctx_sum_c_s2;
+  wire                        ctx_fits_c_s2;
+  wire                        ctx_full_c_s2;
+  wire [    MDK_CE_PAR_W-1:0] ctx_par_c_s2;
+  wire                        ctx_bad_q_s2;
+  wire [      MDK_FILL_W-1:0] ctx_sum_q_s2;
+  wire                        ctx_fits_q_s2;
+  wire                        ctx_full_q_s2;
+  wire [    MDK_CE_PAR_W-1:0] ctx_par_q_s2;
+
+  // decision stage
+  reg                         ctx_bad_c_s3;
+  reg                         ctx_bad_q_s3;
+  reg  [      MDK_FILL_W-1:0] ctx_sum_c_s3;
+  reg  [      MDK_FILL_W-1:0] ctx_sum_q_s3;
+  reg                         ctx_fits_c_s3;
+  reg                         ctx_fits_q_s3;
+  reg                         ctx_full_c_s3;
+  reg                         ctx_full_q_s3;
+  reg  [    MDK_CE_PAR_W-1:0] ctx_par_c_s3;
+  reg  [    MDK_CE_PAR_W-1:0] ctx_par_q_s3;
+  reg                         ctx_corrupt_s3;
+  wire                        ctx_sample_s3;
+  wire                        ctx_undet_s3;
+  wire                        ctx_quar_s3;
+  wire                        ctx_quarantine;
+  wire                        ctx_use_q;
+  wire                        ctx_final_q;
+  wire [        MDK_CE_W-1:0] ctx_f_entry;
+  wire                        ctx_f_bad;
+  wire                        ctx_f_fits;
+  wire                        ctx_f_full;
+  wire [      MDK_FILL_W-1:0] ctx_f_sum;
+  wire [    MDK_CE_PAR_W-1:0] ctx_f_par;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_f_base;
+  wire [      MDK_FILL_W-1:0] ctx_f_fill;
+  wire [      MDK_RECS_W-1:0] ctx_f_recs;
+  wire                        ctx_release;
+  wire                        ctx_write;
+  wire                        ctx_close;
+  wire                        ctx_open;
+  wire                        ctx_full;
+  wire [        MDK_CE_W-1:0] ctx_fit_entry;
+  wire [   MDK_CE_DATA_W-1:0] ctx_open_data;
+  wire [        MDK_CE_W-1:0] ctx_open_entry;
+  wire [        MDK_CE_W-1:0] ctx_f_new;
+  wire [        MDK_CE_W-1:0] ctx_c_new;
+  wire [      MDK_ADDR_W-1:0] ctx_wr_addr_s5;
+  wire [       MDK_CTX_W-1:0] ctx_final;
+  wire [          OUTB_W-1:0] ctx_outcome_final;
+  wire                        ctx_decide;
+
+  // pending write-back and forwarding
+  reg  [    MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
+  reg  [        MDK_CE_W-1:0] ctx_fwd_entry;
+  reg  [        MDK_CE_W-1:0] ctx_undet_entry;
+  reg  [        MDK_CE_W-1:0] ctx_quar_entry;
+
+  // commands after the decision
+  reg                         ctx_close_s4;
+  reg                         ctx_close_bad_s4;
+  reg                         ctx_q_err_s4;
+  reg                         ctx_write_s4;
+  reg  [      MDK_FILL_W-1:0] ctx_offset_s4;
+  reg  [       MDK_CTX_W-1:0] ctx_final_s4;
+  reg  [          OUTB_W-1:0] ctx_outcome_s4;
+  reg                         ctx_full_s4;
+  reg  [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
+  reg  [      MDK_RECS_W-1:0] ctx_recs_s4;
+  reg                         ctx_ram_wr_s4;
+  reg  [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
+  reg  [      MDK_FILL_W-1:0] ctx_close_fill_s4;
+  reg  [      MDK_RECS_W-1:0] ctx_close_recs_s4;
+  reg                         ctx_cmd_push;
+  reg  [           CMD_W-1:0] ctx_cmd_wdata;
+  wire                        ctx_cmd_full;
+  wire                        ctx_cmd_empty;
+  wire [           CMD_W-1:0] ctx_cmd_rdata;
+  // the command queue's fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       CMD_CNT_W-1:0] ctx_cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       MDK_CTX_W-1:0] ctx_cmd_ctx_short;
+  wire [         UNITS_W-1:0] ctx_cmd_units;
+  wire [        DETAIL_W-1:0] ctx_cmd_detail;
+  wire                        ctx_cmd_is_cpl;
+  wire                        ctx_ram_write;
+
+  // open chunks
+  reg  [      OPEN_CNT_W-1:0] ctx_open_count;
+  wire [      OPEN_CNT_W-1:0] ctx_open_up;
+  wire [      OPEN_CNT_W-1:0] ctx_open_down;
+
+  // errors
+  wire                        ctx_cm_err;
+  wire [ MDK_ERR_INDEX_W-1:0] ctx_cm_err_index;
+
+  // chunk flush
+  reg  [                 2:0] ctx_fl_state;
+  reg  [       MDK_CTX_W-1:0] ctx_fl_idx;
+  reg  [        MDK_CE_W-1:0] ctx_fl_entry;
+  wire                        ctx_fl_sample;
+  wire                        ctx_fl_bad;
+  wire                        ctx_fl_open;
+  wire                        ctx_fl_ram_read;
+  wire                        ctx_fl_ram_write;
+  wire                        ctx_fl_close;
+  wire                        ctx_fl_push_close;
+  wire                        ctx_fl_return;
+
+  // prefetch
+  wire                        ctx_pf_need;
+  wire                        ctx_head_valid;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
+  wire [      BASE_PAR_W-1:0] ctx_head_par;
+  wire                        ctx_head_pop;
+  wire                        ctx_pf_err_valid;
+  wire                        ctx_pf_err_taken;
+  wire [   MDK_ERR_SRC_W-1:0] ctx_pf_err_src;
+  wire [ MDK_ERR_INDEX_W-1:0] ctx_pf_err_index;
+  wire                        ctx_pf_empty;
+  wire                        ctx_pf_reads_idle;
+
+  assign ctx_units = (csr_chunk_size == MDK_CHUNK_4K) ? 12'd128 :
+      (csr_chunk_size == MDK_CHUNK_16K) ? 12'd512 : 12'd2048;
+
+  // Records start only in phase 0 of a four-cycle slot. The context read takes
+  // phase 0 and the write-back of the record decided just before takes phase
+  // 2, so a stall anywhere freezes the whole schedule and keeps that order.
+  // Only the record one slot ahead can still owe its write-back when a read
+  // starts, and only its entry is forwarded. Older entries come from the RAM
+  // so that an upset there is always seen.
+  assign ctx_adv = !ctx_hold;
+  assign ctx_cmt_ready = ctx_sweep_done && cnt_sweep_done && (ctx_ph == 2'd0) &&
+      !(ctx_v4 && ctx_close_s4 && ctx_cmd_full) && !ctx_flush_busy;
+  assign ctx_accept = act_cmt_valid && ctx_cmt_ready;
+  assign ctx_in_sample = !act_cmt_ctx[MDK_SAMPLE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_ph <= 2'd0;
+      ctx_v1 <= 1'b0;
+      ctx_v2 <= 1'b0;
+      ctx_v3 <= 1'b0;
+      ctx_v4 <= 1'b0;
+      ctx_v5 <= 1'b0;
+      ctx_v6 <= 1'b0;
+    end else if (ctx_adv) begin
+      ctx_ph <= ctx_ph + 1'b1;
+      ctx_v1 <= ctx_accept;
+      ctx_v2 <= ctx_v1;
+      ctx_v3 <= ctx_v2;
+      ctx_v4 <= ctx_v3;
+      ctx_v5 <= ctx_v4;
+      ctx_v6 <= ctx_v5;
+    end
+  end
+
+  // reset sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_sweep_idx  <= {MDK_SAMPLE_W{1'b0}};
+      ctx_sweep_done <= 1'b0;
+    end else if (!ctx_sweep_done) begin
+      ctx_sweep_idx  <= ctx_sweep_idx + 1'b1;
+      ctx_sweep_done <= ctx_sweep_idx == LAST_SAMPLE;
+    end
+  end
+
+  // context RAM
+  assign ctx_ram_write = ctx_v6 && ctx_adv && ctx_ram_wr_s4;
+
+  mdk_ram_sp #(
+      .WIDTH (MDK_CE_W),
+      .DEPTH (MDK_SAMPLES),
+      .ADDR_W(MDK_SAMPLE_W),
+      .MACRO (CTX_MACRO)
+  ) u_entries (
+      .clk(clk),
+      .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_in_sample) || ctx_ram_write ||
+              ctx_fl_ram_read || ctx_fl_ram_write),
+      .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_fl_ram_write),
+      .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
+          (ctx_fl_ram_read || ctx_fl_ram_write) ? ctx_fl_idx[MDK_SAMPLE_W-1:0] :
+          act_cmt_ctx[MDK_SAMPLE_W-1:0]),
+      .ram_wdata((!ctx_sweep_done || ctx_fl_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
+      .ram_rdata(ctx_ram_rdata)
+  );
+
+  // stage 1: read issued
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_c_s1       <= {MDK_CTX_W{1'b0}};
+      ctx_outcome_s1 <= {OUTB_W{1'b0}};
+      ctx_beats_s1   <= {MDK_BEATS_W{1'b0}};
+      ctx_row_s1     <= {MDK_WB_ROW_W{1'b0}};
+      ctx_seq_s1     <= {MDK_SEQ_W{1'b0}};
+      ctx_fwd_hit_s1 <= 1'b0;
+    end else if (ctx_accept) begin
+      ctx_c_s1       <= act_cmt_ctx;
+      ctx_outcome_s1 <= act_cmt_outcome;
+      ctx_beats_s1   <= act_cmt_beats;
+      ctx_row_s1     <= act_cmt_row;
+      ctx_seq_s1     <= act_cmt_seq;
+      ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0]);
+    end
+  end
+
+  // stage 2: entry as read, or as last written by the record ahead
+  assign ctx_sample_s1 = !ctx_c_s1[MDK_SAMPLE_W];
+  assign ctx_undet_s1  = ctx_c_s1 == CTX_UNDET;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_c_s2       <= {MDK_CTX_W{1'b0}};
+      ctx_outcome_s2 <= {OUTB_W{1'b0}};
+      ctx_beats_s2   <= {MDK_BEATS_W{1'b0}};
+      ctx_row_s2     <= {MDK_WB_ROW_W{1'b0}};
+      ctx_seq_s2     <= {MDK_SEQ_W{1'b0}};
+      ctx_entry_c_s2 <= ENTRY_CLOSED;
+    end else if (ctx_adv && ctx_v1) begin
+      ctx_c_s2 <= ctx_c_s1;
+      ctx_outcome_s2 <= ctx_outcome_s1;
+      ctx_beats_s2 <= ctx_beats_s1;
+      ctx_row_s2 <= ctx_row_s1;
+      ctx_seq_s2 <= ctx_seq_s1;
+      ctx_entry_c_s2 <= ctx_sample_s1 ? (ctx_fwd_hit_s1 ? ctx_fwd_entry : ctx_ram_rdata) :
+          ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry;
+    end
+  end
+
+  // parity and room, for the record's own context and for quarantine
+  mdk_ctx_fit u_fit_c (
+      .fit_entry(ctx_entry_c_s2),
+      .fit_beats(ctx_beats_s2),
+      .fit_units(ctx_units),
+      .fit_bad  (ctx_bad_c_s2),
+      .fit_sum  (ctx_sum_c_s2),
+      .fit_fits (ctx_fits_c_s2),
+      .fit_full (ctx_full_c_s2),
+      .fit_par  (ctx_par_c_s2)
+  );
+
+  mdk_ctx_fit u_fit_q (
+      .fit_entry(ctx_quar_entry),
+      .fit_beats(ctx_beats_s2),
+      .fit_units(ctx_units),
+      .fit_bad  (ctx_bad_q_s2),
+      .fit_sum  (ctx_sum_q_s2),
+      .fit_fits (ctx_fits_q_s2),
+      .fit_full (ctx_full_q_s2),
+      .fit_par  (ctx_par_q_s2)
+  );
+
+  // Stage 3 keeps only the checks. The record and its entry stay in the stage
+  // 2 registers until the next record replaces them at the end of stage 5.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_bad_c_s3   <= 1'b0;
+      ctx_bad_q_s3   <= 1'b0;
+      ctx_sum_c_s3   <= {MDK_FILL_W{1'b0}};
+      ctx_sum_q_s3   <= {MDK_FILL_W{1'b0}};
+      ctx_fits_c_s3  <= 1'b0;
+      ctx_fits_q_s3  <= 1'b0;
+      ctx_full_c_s3  <= 1'b0;
+      ctx_full_q_s3  <= 1'b0;
+      ctx_par_c_s3   <= {MDK_CE_PAR_W{1'b1}};
+      ctx_par_q_s3   <= {MDK_CE_PAR_W{1'b1}};
+      ctx_corrupt_s3 <= 1'b0;
+    end else if (ctx_adv && ctx_v2) begin
+      ctx_bad_c_s3 <= ctx_bad_c_s2;
+      ctx_bad_q_s3 <= ctx_bad_q_s2;
+      ctx_sum_c_s3 <= ctx_sum_c_s2;
+      ctx_sum_q_s3 <= ctx_sum_q_s2;
+      ctx_fits_c_s3 <= ctx_fits_c_s2;
+      ctx_fits_q_s3 <= ctx_fits_q_s2;
+      ctx_full_c_s3 <= ctx_full_c_s2;
+      ctx_full_q_s3 <= ctx_full_q_s2;
+      ctx_par_c_s3 <= ctx_par_c_s2;
+      ctx_par_q_s3 <= ctx_par_q_s2;
+      ctx_corrupt_s3 <= ctx_bad_c_s2 && (!ctx_c_s2[MDK_SAMPLE_W] || ctx_c_s2 == CTX_UNDET) &&
+          ctx_entry_c_s2[MDK_CE_OPEN];
+    end
+  end
+
+  // stage 3: final context and chunk decision
+  assign ctx_sample_s3 = !ctx_c_s2[MDK_SAMPLE_W];
+  assign ctx_undet_s3 = ctx_c_s2 == CTX_UNDET;
+  assign ctx_quar_s3 = !ctx_sample_s3 && !ctx_undet_s3;
+  assign ctx_quarantine = ctx_bad_c_s3 || cnt_ctx_perr;
+  assign ctx_use_q = ctx_quarantine && !ctx_quar_s3;
+  assign ctx_final_q = ctx_quarantine || ctx_quar_s3;
+
+  assign ctx_f_entry = ctx_use_q ? ctx_quar_entry : ctx_entry_c_s2;
+  assign ctx_f_bad = ctx_use_q ? ctx_bad_q_s3 : ctx_bad_c_s3;
+  assign ctx_f_fits = ctx_use_q ? ctx_fits_q_s3 : ctx_fits_c_s3;
+  assign ctx_f_full = ctx_use_q ? ctx_full_q_s3 : ctx_full_c_s3;
+  assign ctx_f_sum = ctx_use_q ? ctx_sum_q_s3 : ctx_sum_c_s3;
+  assign ctx_f_par = ctx_use_q ? ctx_par_q_s3 : ctx_par_c_s3;
+  assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
+  assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
+  assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
+
+  assign ctx_release = (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED) && !ctx_quarantine;
+  assign ctx_write = !ctx_release;
+  assign ctx_close = ctx_write && ctx_f_entry[MDK_CE_OPEN] && (ctx_f_bad || !ctx_f_fits);
+  assign ctx_open = ctx_write && !ctx_f_fits;
+  assign ctx_full = ctx_write && (ctx_f_fits ? ctx_f_full :
+      ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
+
+  assign ctx_fit_entry = {
+    ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
+  };
+
+  // The base sits in the low bytes of the entry, so its parity bits come
+  // straight from the prefetch row and only the other fields get new parity.
+  assign ctx_open_data = {
+    1'b0,
+    1'b1,
+    {{(MDK_RECS_W - 1) {1'b0}}, 1'b1},
+    {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2},
+    {MDK_CHUNK_BASE_W{1'b0}}
+  };
+  assign ctx_open_entry = {
+    entry_parity(ctx_open_data) ^ {{(MDK_CE_PAR_W - BASE_PAR_W) {1'b0}}, ~ctx_head_par},
+    ctx_open_data[MDK_CE_DATA_W-1:MDK_CHUNK_BASE_W],
+    ctx_head_base
+  };
+
+  assign ctx_f_new = !ctx_write ? ctx_f_entry : ctx_full ? ENTRY_CLOSED :
+      ctx_f_fits ? ctx_fit_entry : ctx_open_entry;
+  assign ctx_c_new = !ctx_final_q ? ctx_f_new : ctx_bad_c_s3 ? ENTRY_CLOSED : ctx_entry_c_s2;
+
+  assign ctx_final = ctx_final_q ? CTX_QUAR : ctx_c_s2;
+  assign ctx_outcome_final = ctx_quarantine ?
+      {1'b1, ctx_outcome_s2[OUTB_W-2:MDK_OUTCOME_W], MDK_OUT_QUARANTINED} : ctx_outcome_s2;
+
+  assign ctx_decide = ctx_v3 && ctx_adv;
+  assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_fl_return;
+  assign ctx_pf_need = ctx_v3 && ctx_open;
+
+  // The stage that owns the cycle stalls the whole schedule when it lacks a
+  // chunk, event room or command room.
+  assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || cnt_ctx_stall ||
+      (ctx_corrupt_s3 && ctx_cmd_full))) || (ctx_v4 && ctx_close_s4 && ctx_cmd_full) ||
+      (ctx_v5 && ctx_cmd_full) || (ctx_v6 && ctx_full_s4 && ctx_cmd_full);
+
+  assign ctx_cnt_hold = ctx_hold;
+  assign ctx_cnt_quar = ctx_quarantine;
+
+  // entry updates and forwarding
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_fwd_ctx     <= {MDK_SAMPLE_W{1'b0}};
+      ctx_fwd_entry   <= ENTRY_CLOSED;
+      ctx_undet_entry <= ENTRY_CLOSED;
+      ctx_quar_entry  <= ENTRY_CLOSED;
+    end else if (ctx_decide) begin
+      if (ctx_sample_s3) begin
+        ctx_fwd_ctx   <= ctx_c_s2[MDK_SAMPLE_W-1:0];
+        ctx_fwd_entry <= ctx_c_new;
+      end
+      if (ctx_undet_s3) ctx_undet_entry <= ctx_c_new;
+      if (ctx_final_q) ctx_quar_entry <= ctx_f_new;
+    end else if (ctx_fl_close) begin
+      if (ctx_fl_idx == CTX_UNDET) ctx_undet_entry <= ENTRY_CLOSED;
+      if (ctx_fl_idx == CTX_QUAR) ctx_quar_entry <= ENTRY_CLOSED;
+    end
+  end
+
+  // plan for stages 4 to 6
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_close_s4      <= 1'b0;
+      ctx_close_bad_s4  <= 1'b0;
+      ctx_close_base_s4 <= {MDK_CHUNK_BASE_W{1'b0}};
+      ctx_close_fill_s4 <= {MDK_FILL_W{1'b0}};
+      ctx_close_recs_s4 <= {MDK_RECS_W{1'b0}};
+      ctx_q_err_s4      <= 1'b0;
+      ctx_write_s4      <= 1'b0;
+      ctx_offset_s4     <= {MDK_FILL_W{1'b0}};
+      ctx_final_s4      <= {MDK_CTX_W{1'b0}};
+      ctx_outcome_s4    <= {OUTB_W{1'b0}};
+      ctx_full_s4       <= 1'b0;
+      ctx_base_s4       <= {MDK_CHUNK_BASE_W{1'b0}};
+      ctx_recs_s4       <= {MDK_RECS_W{1'b0}};
+      ctx_ram_wr_s4     <= 1'b0;
+    end else if (ctx_decide) begin
+      ctx_close_s4      <= ctx_close;
+      ctx_close_bad_s4  <= ctx_f_bad;
+      ctx_close_base_s4 <= ctx_f_base;
+      ctx_close_fill_s4 <= ctx_f_fill;
+      ctx_close_recs_s4 <= ctx_f_recs;
+      ctx_q_err_s4      <= ctx_use_q && ctx_bad_q_s3;
+      ctx_write_s4      <= ctx_write;
+      ctx_offset_s4     <= ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}};
+      ctx_final_s4      <= ctx_final;
+      ctx_outcome_s4    <= ctx_outcome_final;
+      ctx_full_s4       <= ctx_full;
+      ctx_base_s4       <= ctx_f_fits ? ctx_f_base : ctx_head_base;
+      ctx_recs_s4       <= ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1};
+      ctx_ram_wr_s4     <= ctx_sample_s3;
+    end
+  end
+
+  // commands, at most one per cycle
+  assign ctx_wr_addr_s5 = {ctx_base_s4, {CHUNK_OFFSET_W{1'b0}}} |
+      {{(MDK_ADDR_W - MDK_FILL_W - UNIT_SHIFT) {1'b0}}, ctx_offset_s4, {UNIT_SHIFT{1'b0}}};
+
+  // A command is a kind, a context, an address and either the write fields
+  // or the completion fields.
+  always @(*) begin
+    ctx_cmd_push  = 1'b0;
+    ctx_cmd_wdata = {CMD_W{1'b0}};
+    if (ctx_v3 && ctx_corrupt_s3) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_c_s2,
+        ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W],
+        1'b0,
+        ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W],
+        FLAG_CORRUPT
+      };
+    end else if (ctx_v4 && ctx_close_s4) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_final_s4,
+        ctx_close_base_s4,
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_close_recs_s4,
+        1'b0,
+        ctx_close_fill_s4,
+        ctx_close_bad_s4 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
+      };
+    end else if (ctx_v5) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE,
+        ctx_final_s4,
+        ctx_write_s4 ? ctx_wr_addr_s5 : {MDK_ADDR_W{1'b0}},
+        {(DETAIL_W - WRITE_DETAIL_W) {1'b0}},
+        ctx_beats_s2,
+        ctx_row_s2,
+        ctx_outcome_s4
+      };
+    end else if (ctx_v6 && ctx_full_s4) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_final_s4,
+        ctx_base_s4,
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_recs_s4,
+        ctx_units,
+        {MDK_CPL_FLAG_W{1'b0}}
+      };
+    end else if (ctx_fl_push_close) begin
+      ctx_cmd_push = 1'b1;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_fl_idx,
+        ctx_fl_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_fl_entry[MDK_CE_RECS+:MDK_RECS_W],
+        1'b0,
+        ctx_fl_entry[MDK_CE_FILL+:MDK_FILL_W],
+        ctx_fl_bad ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
+      };
+    end else if (ctx_fl_return) begin
+      ctx_cmd_push = 1'b1;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        {MDK_CTX_W{1'b0}},
+        ctx_head_base,
+        {CHUNK_OFFSET_W{1'b0}},
+        {MDK_RECS_W{1'b0}},
+        {UNITS_W{1'b0}},
+        FLAG_RETURNED
+      };
+    end
+  end
+
+  mdk_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH),
+      .CNT_W(CMD_CNT_W)
+  ) u_cmd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (ctx_cmd_push),
+      .fifo_wdata(ctx_cmd_wdata),
+      .fifo_full (ctx_cmd_full),
+      .fifo_pop  (axw_cmd_ready && !ctx_cmd_empty),
+      .fifo_rdata(ctx_cmd_rdata),
+      .fifo_empty(ctx_cmd_empty),
+      .fifo_count(ctx_cmd_count)
+  );
+
+  assign ctx_cmd_valid = !ctx_cmd_empty;
+  assign {ctx_cmd_kind, ctx_cmd_ctx_short, ctx_cmd_addr, ctx_cmd_detail} = ctx_cmd_rdata;
+  assign ctx_cmd_is_cpl = ctx_cmd_kind == MDK_CMD_CPL;
+  assign {ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_cpl ?
+      {WRITE_DETAIL_W{1'b0}} : ctx_cmd_detail[WRITE_DETAIL_W-1:0];
+  assign {ctx_cmd_records, ctx_cmd_units, ctx_cmd_flags} = ctx_cmd_is_cpl ?
+      ctx_cmd_detail : {DETAIL_W{1'b0}};
+  assign ctx_cmd_ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_cmd_ctx_short};
+  assign ctx_cmd_bytes = {ctx_cmd_units, {UNIT_SHIFT{1'b0}}};
+
+  // open chunk count
+  assign ctx_open_up = {{(OPEN_CNT_W - 1) {1'b0}}, ctx_open};
+  assign ctx_open_down = {
+    {(OPEN_CNT_W - 2) {1'b0}}, {1'b0, ctx_corrupt_s3} + {1'b0, ctx_close} + {1'b0, ctx_full}
+  };
+
+  // A corrupt entry may show an open bit that was never set, so the count
+  // stops at zero rather than wrap.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_open_count <= {OPEN_CNT_W{1'b0}};
+    end else if (ctx_decide) begin
+      ctx_open_count <= (ctx_open_count + ctx_open_up < ctx_open_down) ? {OPEN_CNT_W{1'b0}} :
+          ctx_open_count + ctx_open_up - ctx_open_down;
+    end else if (ctx_fl_close && ctx_fl_open && ctx_open_count != {OPEN_CNT_W{1'b0}}) begin
+      ctx_open_count <= ctx_open_count - 1'b1;
+    end
+  end
+
+  // record outcomes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_rec_delivered   <= 1'b0;
+      ctx_rec_dropped     <= 1'b0;
+      ctx_rec_quarantined <= 1'b0;
+    end else begin
+      ctx_rec_delivered   <= ctx_decide && ctx_write && !ctx_final_q;
+      ctx_rec_dropped     <= ctx_decide && ctx_release;
+      ctx_rec_quarantined <= ctx_decide && ctx_write && ctx_final_q;
+    end
+  end
+
+  // errors, commit first
+  assign ctx_cm_err = (ctx_decide && ctx_bad_c_s3) || (ctx_v4 && ctx_adv && ctx_q_err_s4) ||
+      (ctx_fl_close && ctx_fl_bad);
+  assign ctx_cm_err_index = {
+    {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}},
+    ctx_flush_busy ? ctx_fl_idx : ctx_v4 ? CTX_QUAR : ctx_c_s2
+  };
+  assign ctx_pf_err_taken = ctx_pf_err_valid && !ctx_cm_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_err_valid <= 1'b0;
+      ctx_err_src   <= {MDK_ERR_SRC_W{1'b0}};
+      ctx_err_index <= {MDK_ERR_INDEX_W{1'b0}};
+      ctx_err_seq   <= {MDK_SEQ_W{1'b0}};
+    end else begin
+      ctx_err_valid <= ctx_cm_err || ctx_pf_err_valid;
+      if (ctx_cm_err) begin
+        ctx_err_src   <= MDK_ERR_CONTEXT;
+        ctx_err_index <= ctx_cm_err_index;
+        ctx_err_seq   <= ctx_flush_busy ? {MDK_SEQ_W{1'b0}} : ctx_seq_s2;
+      end else if (ctx_pf_err_valid) begin
+        ctx_err_src   <= ctx_pf_err_src;
+        ctx_err_index <= ctx_pf_err_index;
+        ctx_err_seq   <= {MDK_SEQ_W{1'b0}};
+      end
+    end
+  end
+
+  // free-chunk prefetch
+  mdk_ctx_prefetch u_prefetch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_run       (csr_run),
+      .csr_chunk_size(csr_chunk_size),
+      .csr_free_base (csr_free_base),
+      .csr_free_log2 (csr_free_log2),
+      .csr_free_prod (csr_free_prod),
+      .csr_cmd_resume(csr_cmd_resume),
+      .pf_need       (ctx_pf_need),
+      .pf_stop       (ctx_flush_busy),
+      .ctx_rd_valid  (ctx_rd_valid),
+      .axw_rd_ready  (axw_rd_ready),
+      .ctx_rd_addr   (ctx_rd_addr),
+      .ctx_rd_len    (ctx_rd_len),
+      .axw_rdat_valid(axw_rdat_valid),
+      .axw_rdat_data (axw_rdat_data),
+      .axw_rdat_last (axw_rdat_last),
+      .axw_rdat_err  (axw_rdat_err),
+      .pf_head_valid (ctx_head_valid),
+      .pf_head_base  (ctx_head_base),
+      .pf_head_par   (ctx_head_par),
+      .pf_head_pop   (ctx_head_pop),
+      .pf_evt_valid  (ctx_evt_valid),
+      .pf_evt_ready  (rng_ctx_evt_ready),
+      .pf_evt_entry  (ctx_evt_entry),
+      .pf_err_valid  (ctx_pf_err_valid),
+      .pf_err_taken  (ctx_pf_err_taken),
+      .pf_err_src    (ctx_pf_err_src),
+      .pf_err_index  (ctx_pf_err_index),
+      .ctx_free_cons (ctx_free_cons),
+      .ctx_pf_stopped(ctx_pf_stopped),
+      .pf_empty      (ctx_pf_empty),
+      .pf_reads_idle (ctx_pf_reads_idle)
+  );
+
+  // counter side of the schedule
+  assign ctx_cnt_valid = ctx_accept;
+  assign ctx_cnt_ctx = act_cmt_ctx;
+  assign ctx_cnt_inc_pass = act_cmt_inc_pass;
+  assign ctx_cnt_inc_fail = act_cmt_inc_fail;
+  assign ctx_cnt_inc_one_mm = act_cmt_inc_one_mm;
+  assign ctx_cnt_inc_trim = act_cmt_inc_trim;
+  assign ctx_cnt_q30 = act_cmt_q30;
+  assign ctx_cnt_yield = act_cmt_yield;
+  assign ctx_cnt_ss_valid = act_cmt_ss_valid;
+  assign ctx_cnt_ss_key = act_cmt_ss_key;
+  assign ctx_cnt_seq = act_cmt_seq;
+
+  // Chunk flush. Commit is closed while it runs. Once the free-ring reads in
+  // flight have landed, every context is read and its open chunk closed, and
+  // then every prefetched chunk goes back in a completion of zero records.
+  assign ctx_flush_busy = ctx_fl_state != FL_IDLE;
+  assign ctx_fl_sample = !ctx_fl_idx[MDK_SAMPLE_W];
+  assign ctx_fl_bad = ctx_fl_entry[MDK_CE_DATA_W+:MDK_CE_PAR_W] != entry_parity(
+      ctx_fl_entry[MDK_CE_DATA_W-1:0]
+  );
+  assign ctx_fl_open = ctx_fl_entry[MDK_CE_OPEN];
+  assign ctx_fl_ram_read = (ctx_fl_state == FL_READ) && ctx_fl_sample;
+  assign ctx_fl_close = (ctx_fl_state == FL_CLOSE) && (!ctx_fl_open || !ctx_cmd_full);
+  assign ctx_fl_push_close = ctx_fl_close && ctx_fl_open;
+  assign ctx_fl_ram_write = ctx_fl_close && ctx_fl_sample;
+  assign ctx_fl_return = (ctx_fl_state == FL_RETURN) && ctx_head_valid && !ctx_cmd_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_fl_state <= FL_IDLE;
+      ctx_fl_idx   <= {MDK_CTX_W{1'b0}};
+      ctx_fl_entry <= ENTRY_CLOSED;
+    end else begin
+      case (ctx_fl_state)
+        FL_IDLE: begin
+          if (csr_cmd_flush && ctx_sweep_done) ctx_fl_state <= FL_WAIT;
+        end
+        FL_WAIT: begin
+          if (!(ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) && ctx_pf_reads_idle) begin
+            ctx_fl_state <= FL_READ;
+            ctx_fl_idx   <= {MDK_CTX_W{1'b0}};
+          end
+        end
+        FL_READ: ctx_fl_state <= FL_HOLD;
+        FL_HOLD: begin
+          ctx_fl_state <= FL_CLOSE;
+          ctx_fl_entry <= ctx_fl_sample ? ctx_ram_rdata :
+              (ctx_fl_idx == CTX_UNDET) ? ctx_undet_entry : ctx_quar_entry;
+        end
+        FL_CLOSE: begin
+          if (ctx_fl_close) begin
+            ctx_fl_idx   <= ctx_fl_idx + 1'b1;
+            ctx_fl_state <= (ctx_fl_idx == CTX_QUAR) ? FL_RETURN : FL_READ;
+          end
+        end
+        default: begin
+          if (ctx_pf_empty) ctx_fl_state <= FL_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // status
+  assign ctx_idle  = !(ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) && ctx_cmd_empty;
+  assign ctx_quiet = (ctx_open_count == {OPEN_CNT_W{1'b0}}) && ctx_pf_empty && ctx_pf_reads_idle;
+
+endmodule

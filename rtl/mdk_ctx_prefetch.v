@@ -1,0 +1,527 @@
+module mdk_ctx_prefetch (
+    clk,
+    rst_n,
+    csr_run,
+    csr_chunk_size,
+    csr_free_base,
+    csr_free_log2,
+    csr_free_prod,
+    csr_cmd_resume,
+    pf_need,
+    pf_stop,
+    ctx_rd_valid,
+    axw_rd_ready,
+    ctx_rd_addr,
+    ctx_rd_len,
+    axw_rdat_valid,
+    axw_rdat_data,
+    axw_rdat_last,
+    axw_rdat_err,
+    pf_head_valid,
+    pf_head_base,
+    pf_head_par,
+    pf_head_pop,
+    pf_evt_valid,
+    pf_evt_ready,
+    pf_evt_entry,
+    pf_err_valid,
+    pf_err_taken,
+    pf_err_src,
+    pf_err_index,
+    ctx_free_cons,
+    ctx_pf_stopped,
+    pf_empty,
+    pf_reads_idle
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer BANKS = 4;
+  localparam integer BANK_DEPTH = MDK_PF_ENTRIES / BANKS;
+  localparam integer BANK_ADDR_W = MDK_PF_W - 2;
+  localparam integer ROW_W = MDK_FREE_ENTRY_W;
+  localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
+  localparam integer PTR_W = MDK_PF_W + 1;
+  localparam integer SIZE_W = MDK_RING_IDX_W + 1;
+  localparam integer COUNT_W = MDK_PF_W + 2;
+  localparam integer DESC_DEPTH = 16;
+  localparam integer DESC_CNT_W = 5;
+  localparam integer PAGE_SLOTS_W = 10;
+  localparam integer LANE_W = 2;
+  localparam integer TAKE_W = 3;
+  localparam integer WORD_W = 32;
+  localparam integer CHUNK_LSB = 12;
+  localparam integer PAR_LSB = CHUNK_LSB - BASE_PAR_W;
+  localparam [COUNT_W-1:0] PF_CAPACITY = MDK_PF_ENTRIES[COUNT_W-1:0];
+  localparam integer PAGE_SLOTS_INT = MDK_AXI_4K / 8;
+  localparam [COUNT_W-1:0] PAGE_SLOTS = PAGE_SLOTS_INT[COUNT_W-1:0];
+
+  localparam [1:0] ISS_IDLE = 2'd0;
+  localparam [1:0] ISS_SIZE = 2'd1;
+  localparam [1:0] ISS_REQ = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // configuration
+  input wire csr_run;
+  input wire [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
+  // free ring entries are 8 bytes, so the ring base has its low three bits clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MDK_ADDR_W-1:0] csr_free_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MDK_RING_LOG2_W-1:0] csr_free_log2;
+  input wire [MDK_RING_IDX_W-1:0] csr_free_prod;
+  input wire csr_cmd_resume;
+  input wire pf_need;
+  input wire pf_stop;
+
+  // free ring reads
+  output reg ctx_rd_valid;
+  input wire axw_rd_ready;
+  output wire [MDK_ADDR_W-1:0] ctx_rd_addr;
+  output reg [7:0] ctx_rd_len;
+  input wire axw_rdat_valid;
+  input wire [MDK_DATA_W-1:0] axw_rdat_data;
+  input wire axw_rdat_last;
+  input wire axw_rdat_err;
+
+  // chunk at the head
+  output reg pf_head_valid;
+  output reg [MDK_CHUNK_BASE_W-1:0] pf_head_base;
+  output reg [BASE_PAR_W-1:0] pf_head_par;
+  input wire pf_head_pop;
+
+  // events and errors
+  output reg pf_evt_valid;
+  input wire pf_evt_ready;
+  output wire [MDK_RING_ENTRY_W-1:0] pf_evt_entry;
+  output reg pf_err_valid;
+  input wire pf_err_taken;
+  output reg [MDK_ERR_SRC_W-1:0] pf_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] pf_err_index;
+
+  // status
+  output reg [MDK_RING_IDX_W-1:0] ctx_free_cons;
+  output reg ctx_pf_stopped;
+  output wire pf_empty;
+  output wire pf_reads_idle;
+
+  // odd parity of each byte of a chunk base
+  function [BASE_PAR_W-1:0] base_parity(input [MDK_CHUNK_BASE_W-1:0] base);
+    integer byte_index;
+    integer bit_index;
+    begin
+      base_parity = {BASE_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < BASE_PAR_W; byte_index = byte_index + 1) begin
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          if (byte_index * 8 + bit_index < MDK_CHUNK_BASE_W) begin
+            base_parity[byte_index] = base_parity[byte_index] ^ base[byte_index*8+bit_index];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ring geometry
+  wire [        SIZE_W-1:0] pf_size;
+  wire [MDK_RING_IDX_W-1:0] pf_mask;
+  reg  [MDK_RING_IDX_W-1:0] pf_rd_idx;
+  reg                       pf_draining;
+
+  // request sizing
+  reg  [               1:0] pf_iss_state;
+  reg  [       COUNT_W-1:0] pf_avail_s1;
+  reg  [       COUNT_W-1:0] pf_room_s1;
+  reg  [       COUNT_W-1:0] pf_to_end_s1;
+  reg  [    MDK_ADDR_W-1:3] pf_addr_s1;
+  wire [MDK_RING_IDX_W-1:0] pf_avail;
+  wire [       COUNT_W-1:0] pf_inflight;
+  wire [MDK_RING_IDX_W-1:0] pf_slot;
+  wire [        SIZE_W-1:0] pf_to_end;
+  wire [       COUNT_W-1:0] pf_to_page;
+  wire [       COUNT_W-1:0] pf_min_a;
+  wire [       COUNT_W-1:0] pf_min_b;
+  wire [       COUNT_W-1:0] pf_count;
+  // the last lane stays below 4 * 128, so its top bit is never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       COUNT_W-1:0] pf_last_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [       COUNT_W-1:0] pf_req_count;
+  reg  [        LANE_W-1:0] pf_req_last;
+  wire [       COUNT_W-1:0] pf_capacity;
+  wire                      pf_small;
+  wire                      pf_issue_go;
+  wire                      pf_req_done;
+
+  // outstanding requests
+  wire                      pf_desc_push;
+  wire                      pf_desc_pop;
+  wire [        LANE_W-1:0] pf_desc_last;
+  wire                      pf_desc_full;
+  wire                      pf_desc_empty;
+  // the request queue's fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    DESC_CNT_W-1:0] pf_desc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // arriving beats
+  reg                       pf_first;
+  wire [        LANE_W-1:0] pf_lane0;
+  wire [        LANE_W-1:0] pf_first_lane;
+  wire [        LANE_W-1:0] pf_last_lane_now;
+  wire [        TAKE_W-1:0] pf_take;
+  wire                      pf_beat_use;
+  wire [         BANKS-1:0] pf_lane_bad;
+  wire [       ROW_W*4-1:0] pf_lane_row;
+  wire [               3:0] pf_align_mask;
+
+  // storage
+  wire [         PTR_W-1:0] pf_wp;
+  wire [         PTR_W-1:0] pf_rp;
+  wire [         PTR_W-1:0] pf_ram_count;
+  wire [        LANE_W-1:0] pf_rd_bank_now;
+  wire [   BANK_ADDR_W-1:0] pf_rd_row_addr;
+  wire [         BANKS-1:0] pf_bank_bad;
+  wire [         BANKS-1:0] pf_bank_wen;
+  wire [ BANK_ADDR_W*4-1:0] pf_bank_waddr;
+  wire [       ROW_W*4-1:0] pf_bank_wdata;
+  wire [         BANKS-1:0] pf_bank_ren;
+  wire [       ROW_W*4-1:0] pf_bank_rdata;
+
+  // head stage
+  wire                      pf_rd_issue;
+  reg                       pf_rd_pend;
+  reg  [        LANE_W-1:0] pf_rd_bank;
+  reg                       pf_rd_bad;
+  reg  [      MDK_PF_W-1:0] pf_rd_pos;
+  reg  [MDK_RING_IDX_W-1:0] pf_rd_ring;
+  reg  [MDK_RING_IDX_W-1:0] pf_out_idx;
+  wire [         ROW_W-1:0] pf_rd_row;
+  wire                      pf_rd_perr;
+  wire                      pf_rd_drop;
+  wire                      pf_rd_to_head;
+  wire                      pf_report_free;
+  reg  [         ROW_W-1:0] pf_evt_row;
+  reg                       pf_evt_bad;
+  reg                       pf_rerr_pend;
+  reg  [MDK_RING_IDX_W-1:0] pf_rerr_slot;
+
+  // ring geometry
+  assign pf_size = {{(SIZE_W - 1) {1'b0}}, 1'b1} << csr_free_log2;
+  assign pf_mask = pf_size[MDK_RING_IDX_W-1:0] - 1'b1;
+  assign pf_avail = csr_free_prod - pf_rd_idx;
+  assign pf_inflight = pf_rd_idx[COUNT_W-1:0] - ctx_free_cons[COUNT_W-1:0];
+  assign pf_slot = pf_rd_idx & pf_mask;
+  assign pf_to_end = pf_size - {1'b0, pf_slot};
+  assign pf_ram_count = pf_wp - pf_rp;
+
+  // Every entry taken gets the next FIFO position and every row read the next
+  // position out, so both pointers are the low bits of the ring indices.
+  assign pf_wp = ctx_free_cons[PTR_W-1:0];
+  assign pf_rp = pf_out_idx[PTR_W-1:0];
+
+  // A two-entry ring leaves only two lanes in use, so it gets half the FIFO.
+  assign pf_small = pf_mask[1:0] == 2'b01;
+  assign pf_capacity = pf_small ? {1'b0, PF_CAPACITY[COUNT_W-1:1]} : PF_CAPACITY;
+
+  // After a read error no read starts until every burst of the failed batch
+  // has come back, so nothing arrives out of turn.
+  assign pf_issue_go = (pf_iss_state == ISS_IDLE) && (csr_run || pf_need) && !pf_stop &&
+      !ctx_pf_stopped &&
+      !pf_draining && !pf_desc_full && (pf_avail != {MDK_RING_IDX_W{1'b0}});
+
+  // sizing, first step
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_avail_s1  <= {COUNT_W{1'b0}};
+      pf_room_s1   <= {COUNT_W{1'b0}};
+      pf_to_end_s1 <= {COUNT_W{1'b0}};
+      pf_addr_s1   <= {(MDK_ADDR_W - 3) {1'b0}};
+    end else if (pf_issue_go) begin
+      pf_avail_s1 <= (|pf_avail[MDK_RING_IDX_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_avail[COUNT_W-1:0];
+      pf_room_s1 <= pf_capacity - {1'b0, pf_ram_count} - pf_inflight;
+      pf_to_end_s1 <= (|pf_to_end[SIZE_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_to_end[COUNT_W-1:0];
+      pf_addr_s1 <= csr_free_base[MDK_ADDR_W-1:3] + {{(MDK_ADDR_W - MDK_RING_IDX_W - 3) {1'b0}}, pf_slot};
+    end
+  end
+
+  // sizing, second step
+  assign pf_to_page = PAGE_SLOTS - {1'b0, pf_addr_s1[11:3]};
+  assign pf_min_a = (pf_avail_s1 < pf_room_s1) ? pf_avail_s1 : pf_room_s1;
+  assign pf_min_b = (pf_to_end_s1 < pf_to_page) ? pf_to_end_s1 : pf_to_page;
+  assign pf_count = (pf_min_a < pf_min_b) ? pf_min_a : pf_min_b;
+  assign pf_last_lane = {{(COUNT_W - 2) {1'b0}}, pf_addr_s1[4:3]} + pf_count - 1'b1;
+
+  // the sizing registers hold still while a request waits
+  assign ctx_rd_addr = {pf_addr_s1[MDK_ADDR_W-1:5], 5'b00000};
+  assign pf_req_done = ctx_rd_valid && axw_rd_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_iss_state <= ISS_IDLE;
+      ctx_rd_valid <= 1'b0;
+      ctx_rd_len   <= 8'd0;
+      pf_req_count <= {COUNT_W{1'b0}};
+      pf_req_last  <= {LANE_W{1'b0}};
+    end else begin
+      case (pf_iss_state)
+        ISS_IDLE: begin
+          if (pf_issue_go) pf_iss_state <= ISS_SIZE;
+        end
+        ISS_SIZE: begin
+          if (pf_count != {COUNT_W{1'b0}} && !ctx_pf_stopped && !pf_draining) begin
+            pf_iss_state <= ISS_REQ;
+            ctx_rd_valid <= 1'b1;
+            ctx_rd_len   <= {1'b0, pf_last_lane[COUNT_W-2:2]};
+            pf_req_count <= pf_count;
+            pf_req_last  <= pf_last_lane[LANE_W-1:0];
+          end else begin
+            pf_iss_state <= ISS_IDLE;
+          end
+        end
+        default: begin
+          if (axw_rd_ready) begin
+            pf_iss_state <= ISS_IDLE;
+            ctx_rd_valid <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // outstanding requests, the lane of each one's last entry
+  assign pf_desc_push = pf_req_done;
+  assign pf_desc_pop  = axw_rdat_valid && axw_rdat_last;
+
+  mdk_fifo #(
+      .WIDTH(LANE_W),
+      .DEPTH(DESC_DEPTH),
+      .CNT_W(DESC_CNT_W)
+  ) u_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (pf_desc_push),
+      .fifo_wdata(pf_req_last),
+      .fifo_full (pf_desc_full),
+      .fifo_pop  (pf_desc_pop),
+      .fifo_rdata(pf_desc_last),
+      .fifo_empty(pf_desc_empty),
+      .fifo_count(pf_desc_count)
+  );
+
+  // entries of each beat
+  // A request's entries are contiguous, so only its first beat starts after
+  // lane 0 and only its last beat ends before lane 3.
+  assign pf_lane0 = csr_free_base[4:3] + (ctx_free_cons[1:0] & pf_mask[1:0]);
+  assign pf_first_lane = pf_first ? pf_lane0 : 2'd0;
+  assign pf_last_lane_now = axw_rdat_last ? pf_desc_last : 2'd3;
+  assign pf_take = !pf_beat_use ? 3'd0 : {1'b0, pf_last_lane_now - pf_first_lane} + 3'd1;
+  assign pf_beat_use = axw_rdat_valid && !axw_rdat_err && !pf_draining;
+
+  // low address bits that a chunk of the configured size must leave clear
+  assign pf_align_mask = (csr_chunk_size == MDK_CHUNK_4K) ? 4'b0000 :
+      (csr_chunk_size == MDK_CHUNK_16K) ? 4'b0011 : 4'b1111;
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < BANKS; lane = lane + 1) begin : gen_lane
+      wire [ROW_W-1:0] entry;
+
+      assign entry = axw_rdat_data[ROW_W*lane+:ROW_W];
+      assign pf_lane_bad[lane] = (|entry[ROW_W-1:MDK_ADDR_W]) || (|entry[11:0]) ||
+          (|(entry[15:12] & pf_align_mask));
+
+      // A good entry has its low bits clear, so the parity of its chunk base
+      // goes into bits 11:7. A bad entry is kept whole for its event.
+      assign pf_lane_row[ROW_W*lane+:ROW_W] = {
+        entry[ROW_W-1:PAR_LSB+BASE_PAR_W],
+        entry[PAR_LSB+:BASE_PAR_W] | ({BASE_PAR_W{!pf_lane_bad[lane]}} & base_parity(
+            entry[MDK_ADDR_W-1:CHUNK_LSB]
+        )),
+        entry[PAR_LSB-1:0]
+      };
+    end
+  endgenerate
+
+  // Each entry is kept in the bank of its lane, which follows from its ring
+  // slot, so a beat needs no rotation and its entries land in one cycle.
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : gen_bank
+      wire [LANE_W-1:0] offset;
+      // the lowest bit of the position only carries into the row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MDK_PF_W-1:0] position;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [BANK_ADDR_W-1:0] entry_row;
+
+      assign offset = bank[LANE_W-1:0] - pf_first_lane;
+      assign position = pf_wp[MDK_PF_W-1:0] + {{(MDK_PF_W - LANE_W) {1'b0}}, offset};
+      assign entry_row = pf_small ? position[MDK_PF_W-2:1] : position[MDK_PF_W-1:LANE_W];
+      assign pf_bank_wen[bank] = pf_beat_use && (offset <= pf_last_lane_now - pf_first_lane);
+      assign pf_bank_waddr[BANK_ADDR_W*bank+:BANK_ADDR_W] = entry_row;
+      assign pf_bank_wdata[ROW_W*bank+:ROW_W] = pf_lane_row[ROW_W*bank+:ROW_W];
+      assign pf_bank_ren[bank] = pf_rd_issue && (pf_rd_bank_now == bank[LANE_W-1:0]);
+
+      // bad entries are kept whole, so their mark sits beside the bank
+      reg [BANK_DEPTH-1:0] bad_mark;
+
+      always @(posedge clk) begin
+        if (pf_bank_wen[bank]) bad_mark[entry_row] <= pf_lane_bad[bank];
+      end
+
+      assign pf_bank_bad[bank] = bad_mark[pf_rd_row_addr];
+
+      mdk_ram_1r1w #(
+          .WIDTH (ROW_W),
+          .DEPTH (BANK_DEPTH),
+          .ADDR_W(BANK_ADDR_W),
+          .MACRO ("fakeregfile_64x64")
+      ) u_bank (
+          .clk      (clk),
+          .ram_wen  (pf_bank_wen[bank]),
+          .ram_waddr(pf_bank_waddr[BANK_ADDR_W*bank+:BANK_ADDR_W]),
+          .ram_wdata(pf_bank_wdata[ROW_W*bank+:ROW_W]),
+          .ram_ren  (pf_bank_ren[bank]),
+          .ram_raddr(pf_rd_row_addr),
+          .ram_rdata(pf_bank_rdata[ROW_W*bank+:ROW_W])
+      );
+    end
+  endgenerate
+
+  // arrival bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_free_cons  <= {MDK_RING_IDX_W{1'b0}};
+      pf_first       <= 1'b1;
+      pf_rd_idx      <= {MDK_RING_IDX_W{1'b0}};
+      pf_draining    <= 1'b0;
+      ctx_pf_stopped <= 1'b0;
+      pf_rerr_pend   <= 1'b0;
+      pf_rerr_slot   <= {MDK_RING_IDX_W{1'b0}};
+    end else begin
+      if (pf_rerr_pend && !pf_err_valid) pf_rerr_pend <= 1'b0;
+      ctx_free_cons <= ctx_free_cons + {{(MDK_RING_IDX_W - TAKE_W) {1'b0}}, pf_take};
+      if (axw_rdat_valid) pf_first <= axw_rdat_last;
+
+      // A failed beat and every later beat already requested are dropped, and
+      // the ring is read again from the first entry not taken.
+      if (axw_rdat_valid && axw_rdat_err && !pf_draining) begin
+        ctx_pf_stopped <= 1'b1;
+        pf_draining    <= 1'b1;
+        pf_rerr_pend   <= 1'b1;
+        pf_rerr_slot   <= ctx_free_cons & pf_mask;
+      end else if (csr_cmd_resume) begin
+        ctx_pf_stopped <= 1'b0;
+      end
+      if (pf_draining && pf_desc_empty && pf_iss_state != ISS_REQ) begin
+        pf_draining <= 1'b0;
+        pf_rd_idx   <= ctx_free_cons;
+      end else if (pf_req_done) begin
+        pf_rd_idx <= pf_rd_idx + {{(MDK_RING_IDX_W - COUNT_W) {1'b0}}, pf_req_count};
+      end
+    end
+  end
+
+  // head stage
+  assign pf_rd_issue = !pf_rd_pend && (pf_ram_count != {PTR_W{1'b0}});
+  assign pf_rd_bank_now = csr_free_base[4:3] + (pf_small ? {1'b0, pf_rp[0]} : pf_rp[LANE_W-1:0]);
+  assign pf_rd_row_addr = pf_small ? pf_rp[MDK_PF_W-2:1] : pf_rp[MDK_PF_W-1:LANE_W];
+  assign pf_rd_row = pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W];
+  assign pf_rd_perr = pf_rd_row[PAR_LSB+:BASE_PAR_W] != base_parity(
+      pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB]
+  );
+  assign pf_report_free = !pf_evt_valid && !pf_err_valid && !pf_rerr_pend;
+  assign pf_rd_drop = pf_rd_pend && (pf_rd_bad || pf_rd_perr) && pf_report_free;
+  assign pf_rd_to_head = pf_rd_pend && !pf_rd_bad && !pf_rd_perr && !pf_head_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_out_idx <= {MDK_RING_IDX_W{1'b0}};
+      pf_rd_pend <= 1'b0;
+      pf_rd_bank <= 2'd0;
+      pf_rd_bad  <= 1'b0;
+      pf_rd_pos  <= {MDK_PF_W{1'b0}};
+      pf_rd_ring <= {MDK_RING_IDX_W{1'b0}};
+    end else begin
+      if (pf_rd_issue) begin
+        pf_out_idx <= pf_out_idx + 1'b1;
+        pf_rd_pend <= 1'b1;
+        pf_rd_bank <= pf_rd_bank_now;
+        pf_rd_bad  <= pf_bank_bad[pf_rd_bank_now];
+        pf_rd_pos  <= pf_rp[MDK_PF_W-1:0];
+        pf_rd_ring <= pf_out_idx;
+      end else if (pf_rd_drop || pf_rd_to_head) begin
+        pf_rd_pend <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_head_valid <= 1'b0;
+      pf_head_base  <= {MDK_CHUNK_BASE_W{1'b0}};
+      pf_head_par   <= {BASE_PAR_W{1'b1}};
+    end else if (pf_rd_to_head) begin
+      pf_head_valid <= 1'b1;
+      pf_head_base  <= pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB];
+      pf_head_par   <= pf_rd_row[PAR_LSB+:BASE_PAR_W];
+    end else if (pf_head_pop) begin
+      pf_head_valid <= 1'b0;
+    end
+  end
+
+  // bad entries and corrupt rows are posted as read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_evt_valid <= 1'b0;
+      pf_evt_row   <= {ROW_W{1'b0}};
+      pf_evt_bad   <= 1'b0;
+      pf_err_valid <= 1'b0;
+      pf_err_src   <= {MDK_ERR_SRC_W{1'b0}};
+      pf_err_index <= {MDK_ERR_INDEX_W{1'b0}};
+    end else begin
+      if (pf_rd_drop) begin
+        pf_evt_valid <= 1'b1;
+        pf_evt_row   <= pf_rd_row;
+        pf_evt_bad   <= pf_rd_bad;
+      end else if (pf_evt_ready) begin
+        pf_evt_valid <= 1'b0;
+      end
+
+      // a read error is logged ahead of any row waiting at the head
+      if (pf_rerr_pend && !pf_err_valid) begin
+        pf_err_valid <= 1'b1;
+        pf_err_src   <= MDK_ERR_READ_RESP;
+        pf_err_index <= pf_rerr_slot;
+      end else if (pf_rd_drop) begin
+        pf_err_valid <= 1'b1;
+        pf_err_src <= pf_rd_bad ? MDK_ERR_FREE_ENTRY : MDK_ERR_PREFETCH;
+        pf_err_index <= pf_rd_bad ? (pf_rd_ring & pf_mask) :
+            {{(MDK_ERR_INDEX_W - MDK_PF_W) {1'b0}}, pf_rd_pos};
+      end else if (pf_err_taken) begin
+        pf_err_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign pf_evt_entry = {
+    {WORD_W{1'b0}},
+    pf_evt_row,
+    {(WORD_W - MDK_EVT_TYPE_W) {1'b0}},
+    pf_evt_bad ? MDK_EVT_FREE_BAD : MDK_EVT_FREE_CORRUPT
+  };
+
+  // status
+  assign pf_empty = (pf_ram_count == {PTR_W{1'b0}}) && !pf_rd_pend && !pf_head_valid;
+  assign pf_reads_idle = pf_desc_empty && (pf_iss_state == ISS_IDLE);
+
+endmodule
