@@ -409,11 +409,19 @@ type name                words 1 to 3
 6    free entry bad      w1, w2: the free-ring entry
 ==== =================== ==============================================
 
+A prefetch row holds the chunk address bits 47:12 in its bits 47:12 and the
+odd parity of those bits' bytes in bits 11:7 (bit ``7 + k`` covers address
+bits ``8k + 19`` to ``8k + 12``, the last group shorter). Returned-chunk
+completions and free-ring events carry context 0, and errors that belong to
+no record are logged with sequence 0.
+
 Free-chunk ring entries are 8 bytes holding a chunk address. An entry with
 bits 63:48 set or not aligned to the chunk size is skipped, logged and posted
-as a free-entry-bad event. The block reads the free ring whenever the host's
-producer index is ahead and its 256-entry prefetch FIFO has room, and
-advances the free ring's consumer index as entries arrive.
+as a free-entry-bad event. While ``RUN`` is set, or a record waits for a chunk, the block reads the
+free ring whenever the host's producer index is ahead and its 256-entry
+prefetch FIFO has room, and it advances the free ring's consumer index as
+entries arrive. A free ring of 2 entries gives the prefetch 128 usable
+places.
 
 Registers
 ---------

@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Applies each mutant of an enabled unit to a copy of the tree and runs the unit's test there.
+# Killed: the test fails (assertion, mismatch or cycle watchdog). Survived: the test passes.
+# A mutant that does not build or that runs out of wall-clock time is not a kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+out=build/mutants
+limit=${MUTANT_TIMEOUT:-900}
+jobs=${MUTANT_JOBS:-4}
+
+enabled() {
+  awk -v t="$1" '$2 == t && $3 == "yes" { found = 1 } END { exit !found }' dv/mutants/units.txt
+}
+
+# finds the drawn line by its text when edits above it have moved it
+locate() {
+  local file=$1 line=$2 old=$3
+  if [ "$(sed -n "${line}p" "$file")" = "$old" ]; then
+    echo "$line"
+    return
+  fi
+  OLD="$old" awk '$0 == ENVIRON["OLD"] { print FNR }' "$file" | {
+    mapfile -t hits
+    [ "${#hits[@]}" -eq 1 ] && echo "${hits[0]}"
+  }
+}
+
+run_one() {
+  local id=$1 class file line test old new copy at rc verdict
+  IFS=$'\t' read -r id class file line test old new < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  if ! enabled "$test"; then
+    printf '%s\t%s\tnot run, unit not enabled\n' "$id" "$test"
+    return
+  fi
+  at=$(locate "$file" "$line" "$old")
+  if [ -z "$at" ]; then
+    printf '%s\t%s\tline gone\n' "$id" "$test"
+    return
+  fi
+  copy="$out/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv mk sw "$copy"/
+  NEW="$new" awk -v n="$at" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
+    "$file" >"$copy/$file"
+  timeout "$limit" make -C "$copy" "$test" MDK_BUILD_DIR=build >"$copy.log" 2>&1
+  rc=$?
+  if grep -q 'TEST PASSED' "$copy.log" && [ $rc -eq 0 ]; then
+    verdict=survived
+  elif [ $rc -eq 124 ]; then
+    verdict="timed out, no kill"
+  elif grep -qE '%Fatal|Assertion failed|watchdog|mismatch|MISMATCH' "$copy.log"; then
+    verdict=killed
+  else
+    verdict="build error, no kill"
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$test" "$verdict"
+  rm -rf "$copy"
+}
+
+if [ "${1:-}" = --one ]; then
+  run_one "$2"
+  exit 0
+fi
+
+mkdir -p "$out"
+awk -F'\t' '$1 ~ /^M/ { print $1 }' "$table" |
+  xargs -P "$jobs" -I{} "$0" --one {} | sort | tee "$out/results.tsv"
+
+# every enabled mutant must be killed, unless it is listed as a known survivor
+fail=0
+while IFS=$'\t' read -r id test verdict; do
+  case "$verdict" in
+    killed | "not run, unit not enabled") ;;
+    *)
+      if grep -q "^$id	" dv/mutants/known_survivors.tsv 2>/dev/null; then
+        echo "known: $id $verdict"
+      else
+        echo "FAIL: $id $verdict"
+        fail=1
+      fi
+      ;;
+  esac
+done <"$out/results.tsv"
+exit $fail
