@@ -1,0 +1,131 @@
+// test folder readers, included in tb_top
+
+string run_text[string];
+logic [127:0] expect_cpl[$];
+logic [127:0] expect_evt[$];
+int expect_rows[int][6];
+longint expect_global[string];
+longint expect_misc[string];
+
+function automatic bit file_exists(input string path);
+  int file;
+  file = $fopen(path, "r");
+  if (file == 0) return 1'b0;
+  $fclose(file);
+  return 1'b1;
+endfunction
+
+function automatic int split_word(input string line, output string word, output string rest);
+  int space;
+  space = 0;
+  while (space < line.len() && line.getc(space) != " ") space++;
+  word = line.substr(0, space - 1);
+  rest = space + 1 < line.len() ? line.substr(space + 1, line.len() - 1) : "";
+  return space;
+endfunction
+
+// run.txt keys are hex except the latencies, percentages, delays and the watchdog
+function automatic bit run_key_decimal(input string key);
+  case (key)
+    "wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct", "bresp_err_at",
+        "cons_delay", "watchdog":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic read_run(input string path);
+  int file;
+  string line;
+  string key;
+  string value;
+  run_text.delete();
+  file = $fopen(path, "r");
+  if (file == 0) $fatal(1, "cannot open %s", path);
+  while ($fgets(line, file) > 0) begin
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+    void'(split_word(line, key, value));
+    run_text[key] = value;
+  end
+  $fclose(file);
+endtask
+
+// a plusarg of the same name overrides a decimal knob, for stress runs
+function automatic longint run_value(input string key, input longint fallback);
+  logic [63:0] number;
+  int override;
+  if (run_key_decimal(key) && $value$plusargs({key, "=%d"}, override)) return longint'(override);
+  if (!run_text.exists(key)) return fallback;
+  if (run_key_decimal(key)) return longint'(run_text[key].atoi());
+  void'($sscanf(run_text[key], "%h", number));
+  return longint'(number);
+endfunction
+
+task automatic read_ring(input string path, ref logic [127:0] entries[$]);
+  int file;
+  string line;
+  logic [31:0] word[4];
+  entries.delete();
+  file = $fopen(path, "r");
+  if (file == 0) $fatal(1, "cannot open %s", path);
+  while ($fgets(line, file) > 0) begin
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if ($sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]) != 4)
+      $fatal(1, "%s: bad line %s", path, line);
+    entries.push_back({word[3], word[2], word[1], word[0]});
+  end
+  $fclose(file);
+endtask
+
+task automatic load_expectations(input string dir);
+  int file;
+  string line;
+  string kind;
+  string rest;
+  string name;
+  string value;
+  int context_number;
+  int row[6];
+  logic [63:0] number;
+
+  read_ring({dir, "/expect_cpl.txt"}, expect_cpl);
+  read_ring({dir, "/expect_evt.txt"}, expect_evt);
+
+  // residual counter rows and global counters, decimal
+  expect_rows.delete();
+  expect_global.delete();
+  file = $fopen({dir, "/expect_cnt.txt"}, "r");
+  if (file == 0) $fatal(1, "cannot open %s/expect_cnt.txt", dir);
+  while ($fgets(line, file) > 0) begin
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+    void'(split_word(line, kind, rest));
+    if (kind == "C") begin
+      if ($sscanf(rest, "%d %d %d %d %d %d %d", context_number, row[0], row[1], row[2], row[3],
+                  row[4], row[5]) != 7)
+        $fatal(1, "%s/expect_cnt.txt: bad line %s", dir, line);
+      foreach (row[field]) expect_rows[context_number][field] = row[field];
+    end else if (kind == "G") begin
+      void'(split_word(rest, name, value));
+      expect_global[name] = longint'(value.atoi());
+    end else begin
+      $fatal(1, "%s/expect_cnt.txt: bad line %s", dir, line);
+    end
+  end
+  $fclose(file);
+
+  // other predictions, hex
+  expect_misc.delete();
+  file = $fopen({dir, "/expect_misc.txt"}, "r");
+  if (file == 0) $fatal(1, "cannot open %s/expect_misc.txt", dir);
+  while ($fgets(line, file) > 0) begin
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+    void'(split_word(line, name, value));
+    if (name == "open") continue;
+    void'($sscanf(value, "%h", number));
+    expect_misc[name] = longint'(number);
+  end
+  $fclose(file);
+endtask

@@ -1,0 +1,459 @@
+module tb_top;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_regs.vh"
+  `include "mdk_ring.vh"
+
+  localparam int RESET_CYCLES = 16;
+  localparam longint QUIET_CYCLES = 2000;
+  localparam int PRINT_LIMIT = 40;
+  localparam logic [15:0] REG_CPL_PROD = 16'h014c;
+  localparam logic [15:0] REG_EVT_PROD = 16'h016c;
+  localparam logic [15:0] REG_FREE_PROD = 16'h018c;
+  localparam logic [15:0] REG_FREE_CONS = 16'h0190;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // ports
+  logic         s_axis_tvalid;
+  logic         s_axis_tready;
+  logic [255:0] s_axis_tdata;
+  logic [ 31:0] s_axis_tkeep;
+  logic         s_axis_tlast;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [ 47:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [255:0] m_axi_wdata;
+  logic [ 31:0] m_axi_wstrb;
+  logic [ 31:0] m_axi_wuser;
+  logic         m_axi_wlast;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [ 47:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+  logic [255:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         s_axil_awvalid;
+  logic         s_axil_awready;
+  logic [ 15:0] s_axil_awaddr;
+  logic         s_axil_wvalid;
+  logic         s_axil_wready;
+  logic [ 31:0] s_axil_wdata;
+  logic [  3:0] s_axil_wstrb;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready;
+  logic [  1:0] s_axil_bresp;
+  logic         s_axil_arvalid;
+  logic         s_axil_arready;
+  logic [ 15:0] s_axil_araddr;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready;
+  logic [ 31:0] s_axil_rdata;
+  logic [  1:0] s_axil_rresp;
+  logic         irq;
+
+  mdk_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wuser   (m_axi_wuser),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
+  mdk_tb_stream u_stream (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast)
+  );
+
+  mdk_tb_host u_host (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast)
+  );
+
+  mdk_tb_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp)
+  );
+
+  `include "mdk_tb_backdoor.svh"
+  `include "mdk_tb_files.svh"
+  `include "mdk_tb_compare.svh"
+
+  // cycle count and watchdog
+  longint cycle = 0;
+  longint deadline = 0;
+  string phase_name = "reset";
+
+  always @(posedge clk) begin
+    cycle++;
+    if (deadline != 0 && cycle > deadline) begin
+      $display("watchdog in %s at cycle %0d: beats %0d of %0d, bursts outstanding %0d",
+               phase_name, cycle, u_stream.beats_sent, u_stream.beat_count(),
+               u_host.outstanding());
+      $display("watchdog: completions %0d of %0d, events %0d of %0d", u_host.seen_cpl.size(),
+               expect_cpl.size(), u_host.seen_evt.size(), expect_evt.size());
+      $fatal(1, "test did not finish within %0d cycles", run_value("watchdog", 0));
+    end
+  end
+
+  // no port moves while reset is asserted
+  int reset_faults = 0;
+
+  function automatic void check_quiet(input string when);
+    if (s_axis_tready || m_axi_awvalid || m_axi_wvalid || m_axi_bready || m_axi_arvalid ||
+        m_axi_rready || s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
+        s_axil_rvalid || irq) begin
+      reset_faults++;
+      if (reset_faults <= PRINT_LIMIT) begin
+        $display("ERROR: %s, an output is high: tready %b aw %b w %b bready %b ar %b rready %b",
+                 when, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid,
+                 m_axi_rready);
+        $display("ERROR: %s, registers awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
+                 when, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+                 s_axil_rvalid, irq);
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) check_quiet("during reset");
+  end
+
+  // the first cycle after a reset carries a register request
+  logic rst_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && !rst_seen && !s_axil_arvalid) begin
+      reset_faults++;
+      $display("ERROR: no register request in the first cycle after reset");
+    end
+    rst_seen <= rst_n;
+  end
+
+  // throughput window, from the first accepted beat to the last
+  longint first_accept = -1;
+  longint last_accept = -1;
+  longint accepted_beats = 0;
+  longint w_beats = 0;
+  longint w_at_first = 0;
+  longint w_at_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (first_accept < 0) begin
+          first_accept = cycle;
+          w_at_first = w_beats;
+        end
+        last_accept = cycle;
+        accepted_beats++;
+      end
+      if (m_axi_wvalid && m_axi_wready) w_beats++;
+      if (s_axis_tvalid && s_axis_tready) w_at_last = w_beats;
+    end
+  end
+
+  task automatic restart_throughput();
+    first_accept = -1;
+    last_accept = -1;
+    accepted_beats = 0;
+  endtask
+
+  task automatic report_throughput();
+    longint window;
+    window = last_accept - first_accept + 1;
+    if (first_accept < 0 || window <= 0) return;
+    $display("ingress acceptance %0.2f%% (%0d beats in %0d clocks)",
+             100.0 * real'(accepted_beats) / real'(window), accepted_beats, window);
+    $display("W utilization %0.2f%% (%0d beats in %0d clocks)",
+             100.0 * real'(w_at_last - w_at_first) / real'(window), w_at_last - w_at_first,
+             window);
+  endtask
+
+  // consumer index writes from the host driver
+  bit cons_enable = 1'b0;
+  bit cons_busy = 1'b0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cons_enable && rst_n && u_host.cons_writes.size() != 0) begin
+        logic [47:0] request;
+        cons_busy = 1'b1;
+        request = u_host.cons_writes.pop_front();
+        u_regs.write(request[47:32], request[31:0]);
+        cons_busy = 1'b0;
+      end
+    end
+  end
+
+  // reset and the first access after it
+  // The first reset falls before the first clock edge. Assertions stay off
+  // over that edge, because a flop that powers up with its reset already
+  // asserted sees no reset edge in simulation and clears only on the clock.
+  // A later reset falls inside the low half of the clock, away from both edges.
+  task automatic apply_reset(input bit power_up);
+    if (power_up) $assertoff;
+    else @(negedge clk);
+    #1;
+    rst_n = 1'b0;
+    u_stream.playing = 1'b0;
+    if (power_up) begin
+      @(posedge clk);
+      #1;
+      $asserton;
+    end
+
+    // the reset is asynchronous, so the ports close before the next edge
+    if (!power_up) begin
+      #1;
+      check_quiet("just after reset was asserted, before a clock edge");
+    end
+    repeat (RESET_CYCLES) @(posedge clk);
+  endtask
+
+  task automatic release_reset();
+    rst_n <= 1'b1;
+    u_regs.read_at_release(MDK_REG_ID, MDK_ID_VALUE);
+  endtask
+
+  // one traffic phase
+  task automatic run_phase(input string dir, input bit stop_for_reset);
+    int free_entries;
+    int initial_prod;
+    int refill_after;
+    int reset_after;
+
+    phase_name = dir;
+    read_run({dir, "/run.txt"});
+    deadline = cycle + run_value("watchdog", 0);
+    u_host.wlat_min = int'(run_value("wlat_min", 1));
+    u_host.wlat_max = int'(run_value("wlat_max", 1));
+    u_host.rlat_min = int'(run_value("rlat_min", 1));
+    u_host.rlat_max = int'(run_value("rlat_max", 1));
+    u_host.ready_pct = int'(run_value("ready_pct", 100));
+    u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
+    u_host.cons_delay = int'(run_value("cons_delay", 0));
+    u_host.clear_memory();
+    u_host.load_expected({dir, "/expect_mem.txt"});
+    u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
+                     48'(run_value("evt_base", 0)), int'(run_value("evt_log2", 1)));
+    u_host.load_free({dir, "/free.txt"}, 48'(run_value("free_base", 0)),
+                     int'(run_value("free_log2", 1)), free_entries);
+    u_stream.load({dir, "/stim.txt"});
+    u_stream.gap_pct = int'(run_value("gap_pct", 0));
+    load_expectations(dir);
+    restart_throughput();
+    u_host.watch_on = 1'b1;
+    cons_enable = 1'b1;
+
+    // configuration, tables and run
+    u_regs.play({dir, "/csr.txt"});
+    refill_after = int'(run_value("refill_after_records", -1));
+    initial_prod = free_entries;
+    if (refill_after >= 0) initial_prod = free_entries - int'(run_value("refill_entries", 0));
+    u_regs.write(REG_FREE_PROD, 32'(initial_prod));
+
+    // traffic
+    reset_after = stop_for_reset ? int'(run_value("reset_after_beats", -1)) : -1;
+    if (stop_for_reset && reset_after < 0) $fatal(1, "%s/run.txt has no reset_after_beats", dir);
+    u_stream.stop_after = reset_after;
+    u_stream.playing = 1'b1;
+    if (refill_after >= 0) begin
+      while (u_stream.records_sent < refill_after) @(posedge clk);
+      u_regs.write(REG_FREE_PROD, 32'(free_entries));
+    end
+    if (stop_for_reset) begin
+      while (u_stream.beats_sent < reset_after) @(posedge clk);
+      return;
+    end
+    while (!u_stream.done()) @(posedge clk);
+    u_stream.playing = 1'b0;
+
+    // stop and wait for the last writes, completions and events
+    u_regs.write(MDK_REG_CTRL, 32'd0);
+    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+    while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES ||
+           u_host.seen_cpl.size() < expect_cpl.size() ||
+           u_host.seen_evt.size() < expect_evt.size())
+      @(posedge clk);
+    u_host.watch_on = 1'b0;
+    cons_enable = 1'b0;
+    while (cons_busy) @(posedge clk);
+    u_host.take_entries(0);
+    u_host.take_entries(1);
+    report_throughput();
+
+    compare_memory(1'b0);
+    compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b0);
+    compare_ring("event", u_host.seen_evt, expect_evt, 1'b0);
+    compare_registers();
+    compare_interrupts();
+    compare_counters();
+    $display("%s: compared %0d records, %0d memory words, %0d completions, %0d events",
+             dir, u_stream.records_sent, u_host.expected.size(), expect_cpl.size(),
+             expect_evt.size());
+    $display("%s: compared %0d counter rows, %0d of them not zero", dir, MDK_CTX_COUNT,
+             expect_rows.size());
+  endtask
+
+  // reset in mid-traffic, with bursts outstanding
+  task automatic reset_in_traffic();
+    int waited;
+    waited = 0;
+    while (u_host.outstanding() == 0 && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_host.outstanding() == 0) $fatal(1, "no write burst outstanding when reset was due");
+    u_host.watch_on = 1'b0;
+    cons_enable = 1'b0;
+    while (cons_busy) @(posedge clk);
+    $display("reset after %0d beats with %0d write bursts outstanding", u_stream.beats_sent,
+             u_host.outstanding());
+    apply_reset(1'b0);
+
+    // what landed before the reset must agree with the model
+    u_host.take_entries(0);
+    u_host.take_entries(1);
+    compare_memory(1'b1);
+    compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b1);
+    compare_ring("event", u_host.seen_evt, expect_evt, 1'b1);
+
+    release_reset();
+  endtask
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("testdir=%s", dir)) $fatal(1, "+testdir= is missing");
+    apply_reset(1'b1);
+    release_reset();
+    if (file_exists({dir, "/phase2/run.txt"})) begin
+      run_phase(dir, 1'b1);
+      reset_in_traffic();
+      run_phase({dir, "/phase2"}, 1'b0);
+    end else begin
+      run_phase(dir, 1'b0);
+    end
+    errors += u_regs.errors + u_host.errors + reset_faults;
+    if (errors != 0) $fatal(1, "%0d differences from the model", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

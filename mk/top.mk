@@ -1,0 +1,84 @@
+# top-level tests, model-generated folders played through the full build
+TOP_DIR ?= $(BUILD)/v_bench
+TOP_OBJ := $(TOP_DIR)/obj
+TOP_SIM := $(TOP_OBJ)/Vtb_top
+TOP_LOGS := $(TOP_DIR)/logs
+TOP_CASES := $(BUILD)/tests
+TOP_GEN := PYTHONDONTWRITEBYTECODE=1 python3 dv/model/mdk_gen.py
+TOP_MODEL_SRC := $(wildcard dv/model/*.py)
+TOP_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F))
+TOP_DV := $(wildcard dv/sva/*.sv) $(wildcard dv/tb/*.sv)
+TOP_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+	--timescale 1ns/1ps -j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_top
+
+# each run is a test kind and a seed, used for the generator and the simulator
+TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks:1 chunks:2 \
+	backpressure:1 backpressure:2 backpressure:3 backpressure:4 malformed:1 malformed:2 \
+	malformed:3 freering:1 freering:2 rings:1 rings:2 reset:1 reset:2 reset:3
+THROUGHPUT_RUNS := throughput12:1 throughput4:1
+
+# The same folders again under heavy backpressure. Their results do not depend
+# on timing, so the model's files still hold.
+STRESS_RUNS := actions:1 match:2 chunks:2 malformed:1 rings:1 reset:1
+STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=768 \
+	+cons_delay=700 +watchdog=3000000
+
+# ingress acceptance targets in percent
+THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95
+
+top_names = $(subst :,-,$(1))
+top_kind = $(word 1,$(subst -, ,$(1)))
+top_seed = $(word 2,$(subst -, ,$(1)))
+
+TOP_TESTS += test-top test-throughput
+
+.PHONY: test-top test-throughput top-build
+
+top-build: $(TOP_SIM)
+
+$(TOP_SIM): $(FULL_F) $(TOP_RTL) $(TOP_DV) $(wildcard dv/tb/*.svh) $(wildcard rtl/include/*.vh)
+	mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(TOP_FLAGS) -Mdir $(TOP_OBJ) $(MDK_WAIVERS) -f $(FULL_F) $(TOP_DV) \
+		> $(TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_DIR)/build.log; exit 1; }
+
+# A folder is complete only once its stamp exists.
+.PRECIOUS: $(TOP_DIR)/cases/%.done
+
+$(TOP_DIR)/cases/%.done: $(TOP_MODEL_SRC)
+	mkdir -p $(TOP_DIR)/cases
+	rm -rf $(TOP_CASES)/$*
+	$(TOP_GEN) --seed $(call top_seed,$*) --test $(call top_kind,$*) --out $(TOP_CASES)/$*
+	touch $@
+
+$(TOP_LOGS)/%.log: $(TOP_SIM) $(TOP_DIR)/cases/%.done
+	mkdir -p $(TOP_LOGS)
+	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*) \
+		+testdir=$(TOP_CASES)/$* > $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
+	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
+	mv $@.run $@
+
+$(TOP_LOGS)/stress-%.log: $(TOP_SIM) $(TOP_DIR)/cases/%.done
+	mkdir -p $(TOP_LOGS)
+	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*)7 $(STRESS_KNOBS) \
+		+testdir=$(TOP_CASES)/$* > $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
+	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
+	mv $@.run $@
+
+test-top: $(foreach run,$(TOP_RUNS) $(THROUGHPUT_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log) \
+	$(foreach run,$(STRESS_RUNS),$(TOP_LOGS)/stress-$(call top_names,$(run)).log)
+	@echo "test-top: PASS"
+
+# The figures are printed before the targets are checked, so they stay in the
+# output of a failing run.
+test-throughput: $(foreach run,$(THROUGHPUT_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
+	@status=0; \
+	for item in $(THROUGHPUT_TARGETS); do \
+		name=$${item%%:*}; target=$${item##*:}; \
+		grep -E "^(ingress acceptance|W utilization)" $(TOP_LOGS)/$$name.log | \
+			sed "s/^/$$name: /"; \
+		awk -v target=$$target '/^ingress acceptance/ { sub("%", "", $$3); found = 1; \
+			exit !($$3 + 0 >= target) } END { if (!found) exit 1 }' \
+			$(TOP_LOGS)/$$name.log || { echo "$$name: below $$target%"; status=1; }; \
+	done; \
+	exit $$status
+	@echo "test-throughput: PASS"
