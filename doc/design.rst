@@ -88,7 +88,20 @@ sum and no-call count over its first ``min(K, length)`` bases, where ``K`` is
 from UMI byte 0, with unused bytes zero (parity 1). ``act_prs_k`` changes
 with ``act_rd_start`` and is sampled by ``mdk_prs`` with the record's first
 read-pass beat. ``act_rd_start`` pulses are at least the previous record's
-length in beats apart.
+length in beats apart. For a start in cycle ``s``, the record's rows are read
+in cycles ``s+1`` to ``s+B`` and ``rbuf_rd_*`` is valid in cycles ``s+2`` to
+``s+B+1``.
+
+Fixed latencies of ``mdk_prs``: ``prs_adp_*`` one cycle after the ingress
+beat, ``prs_idx_*`` two cycles after the ingress eop, ``prs_rp_*`` one cycle
+after ``rbuf_rd_*``, and ``prs_st_*`` two cycles after ``prs_rp_eop``.
+``mdk_adp`` presents ``adp_res_*`` five cycles after ``prs_adp_eop``,
+``mdk_bcm`` presents ``bcm_res_*`` six cycles after ``prs_idx_valid`` and
+``mdk_pair`` presents ``pair_res_*`` seven cycles after ``bcm_res_valid``.
+
+``s_axis_tready`` is registered. It rises 31 cycles after the run bit is set,
+so that the parser's decode of the read structure has settled, and it stays
+high to the end of a record once the record has started.
 
 Index halves and decisions
 --------------------------

@@ -1,0 +1,336 @@
+module mdk_prs_cfg (
+    clk,
+    rst_n,
+    csr_rs_count,
+    csr_rs_type,
+    csr_rs_len,
+    prs_cfg_seg_start,
+    prs_cfg_seg_tag,
+    prs_cfg_tpl_off,
+    prs_cfg_idx_rot,
+    prs_cfg_idx_beat,
+    prs_cfg_idx_wrap,
+    prs_cfg_idx_used,
+    prs_cfg_idx_half_a,
+    prs_cfg_idx_half_b,
+    prs_cfg_umi_rot,
+    prs_cfg_umi_beat,
+    prs_cfg_umi_src,
+    prs_cfg_umi_wrap
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+
+  localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
+  localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
+  localparam integer START_W = MDK_POS_W + 1;
+  localparam integer BOUNDS = MDK_SEGS + 1;
+  localparam integer READS = 2;
+  localparam integer LANE_SEL_W = 5;
+  localparam integer BEAT_SEL_W = START_W - LANE_SEL_W + 1;
+  localparam integer OFF_W = START_W;
+  localparam integer RANK_W = MDK_SEG_IDX_W + 1;
+  localparam integer HALF_LEN_W = 3;
+  localparam integer UMI_LEN_W = 4;
+  localparam [START_W-1:0] BEAT_BASES = MDK_LANES[START_W-1:0];
+  localparam [START_W-1:0] INDEX_CLAMP = MDK_INDEX_MAX[START_W-1:0];
+  localparam [START_W-1:0] UMI_CLAMP = MDK_UMI_MAX[START_W-1:0];
+  localparam [RANK_W-1:0] ONE_RANK = {{(RANK_W - 1) {1'b0}}, 1'b1};
+  localparam integer LAST_SEG = MDK_SEGS - 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [3:0] csr_rs_count;
+  input wire [RS_TYPE_W-1:0] csr_rs_type;
+  input wire [RS_LEN_W-1:0] csr_rs_len;
+
+  // segment bounds and lane tags
+  output reg [BOUNDS*START_W-1:0] prs_cfg_seg_start;
+  output reg [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
+
+  // template reads: start in the body plus one beat
+  output reg [READS*OFF_W-1:0] prs_cfg_tpl_off;
+
+  // index reads
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
+  output reg [READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
+  output reg [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
+  output reg [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
+  output reg [READS*HALF_LEN_W-1:0] prs_cfg_idx_half_a;
+  output reg [READS*HALF_LEN_W-1:0] prs_cfg_idx_half_b;
+
+  // UMI bytes
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot;
+  output reg [READS*BEAT_SEL_W-1:0] prs_cfg_umi_beat;
+  output reg [READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
+  output reg [MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
+
+  // The walker visits one segment per clock and keeps its start, tag and
+  // read fields, so a new read structure settles within two walks. The
+  // structure only changes while the block is idle, and the stream port
+  // waits longer than that after the run bit is set.
+  reg  [ MDK_SEG_IDX_W-1:0] prs_walk_seg;
+  reg  [       START_W-1:0] prs_walk_start;
+  reg  [        RANK_W-1:0] prs_walk_tpl;
+  reg  [        RANK_W-1:0] prs_walk_idx;
+  reg  [        RANK_W-1:0] prs_walk_umi;
+  wire                      prs_walk_used;
+  wire                      prs_walk_last;
+  wire [MDK_SEG_TYPE_W-1:0] prs_walk_type;
+  wire [       START_W-1:0] prs_walk_len;
+  wire [       START_W-1:0] prs_walk_end;
+  reg  [     MDK_TAG_W-1:0] prs_walk_tag;
+  wire                      prs_walk_is_tpl;
+  wire                      prs_walk_is_idx;
+  wire                      prs_walk_is_umi;
+  wire [        RANK_W-1:0] prs_walk_tpl_next;
+  wire [        RANK_W-1:0] prs_walk_idx_next;
+  wire [        RANK_W-1:0] prs_walk_umi_next;
+  reg  [ READS*START_W-1:0] prs_tpl_start_c2;
+  reg  [ READS*START_W-1:0] prs_idx_start_c2;
+  reg  [ READS*START_W-1:0] prs_idx_len_c2;
+  reg  [ READS*START_W-1:0] prs_umi_start_c2;
+  reg  [ READS*START_W-1:0] prs_umi_len_c2;
+
+  // segment in hand
+  assign prs_walk_used = {1'b0, prs_walk_seg} < csr_rs_count;
+  assign prs_walk_last = prs_walk_seg == LAST_SEG[MDK_SEG_IDX_W-1:0];
+  assign prs_walk_type = csr_rs_type[MDK_SEG_TYPE_W*prs_walk_seg+:MDK_SEG_TYPE_W];
+  assign prs_walk_len = prs_walk_used ?
+      {1'b0, csr_rs_len[MDK_SEG_LEN_W*prs_walk_seg+:MDK_SEG_LEN_W]} : {START_W{1'b0}};
+  assign prs_walk_end = prs_walk_start + prs_walk_len;
+  assign prs_walk_is_tpl = prs_walk_used && (prs_walk_type == MDK_SEG_TEMPLATE);
+  assign prs_walk_is_idx = prs_walk_used && (prs_walk_type == MDK_SEG_INDEX);
+  assign prs_walk_is_umi = prs_walk_used && (prs_walk_type == MDK_SEG_UMI);
+  assign prs_walk_tpl_next = prs_walk_tpl + {{(RANK_W - 1) {1'b0}}, prs_walk_is_tpl};
+  assign prs_walk_idx_next = prs_walk_idx + {{(RANK_W - 1) {1'b0}}, prs_walk_is_idx};
+  assign prs_walk_umi_next = prs_walk_umi + {{(RANK_W - 1) {1'b0}}, prs_walk_is_umi};
+
+  // A third template segment is dropped like a skip segment.
+  always @(*) begin
+    case (prs_walk_type)
+      MDK_SEG_TEMPLATE: begin
+        if (prs_walk_tpl == {RANK_W{1'b0}}) prs_walk_tag = MDK_TAG_TEMPLATE0;
+        else if (prs_walk_tpl == ONE_RANK) prs_walk_tag = MDK_TAG_TEMPLATE1;
+        else prs_walk_tag = MDK_TAG_SKIP;
+      end
+      MDK_SEG_INDEX: prs_walk_tag = MDK_TAG_INDEX;
+      MDK_SEG_UMI: prs_walk_tag = MDK_TAG_UMI;
+      default: prs_walk_tag = MDK_TAG_SKIP;
+    endcase
+  end
+
+  // walk position and ranks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_walk_seg   <= {MDK_SEG_IDX_W{1'b0}};
+      prs_walk_start <= {START_W{1'b0}};
+      prs_walk_tpl   <= {RANK_W{1'b0}};
+      prs_walk_idx   <= {RANK_W{1'b0}};
+      prs_walk_umi   <= {RANK_W{1'b0}};
+    end else begin
+      prs_walk_seg <= prs_walk_seg + 1'b1;
+      if (prs_walk_last) begin
+        prs_walk_start <= {START_W{1'b0}};
+        prs_walk_tpl   <= {RANK_W{1'b0}};
+        prs_walk_idx   <= {RANK_W{1'b0}};
+        prs_walk_umi   <= {RANK_W{1'b0}};
+      end else begin
+        prs_walk_start <= prs_walk_end;
+        prs_walk_tpl   <= prs_walk_tpl_next;
+        prs_walk_idx   <= prs_walk_idx_next;
+        prs_walk_umi   <= prs_walk_umi_next;
+      end
+    end
+  end
+
+  // segment starts and tags
+  always @(posedge clk or negedge rst_n) begin : walk_store
+    integer seg;
+
+    if (!rst_n) begin
+      prs_cfg_seg_start <= {BOUNDS * START_W{1'b0}};
+      prs_cfg_seg_tag   <= {MDK_SEGS * MDK_TAG_W{1'b0}};
+    end else begin
+      for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
+        if (prs_walk_seg == seg[MDK_SEG_IDX_W-1:0]) begin
+          prs_cfg_seg_start[START_W*seg+:START_W]   <= prs_walk_start;
+          prs_cfg_seg_tag[MDK_TAG_W*seg+:MDK_TAG_W] <= prs_walk_tag;
+        end
+      end
+      if (prs_walk_last) prs_cfg_seg_start[START_W*MDK_SEGS+:START_W] <= prs_walk_end;
+    end
+  end
+
+  // Each read takes the start and length of its segment. A read that the
+  // walk did not find is cleared when the walk ends.
+  always @(posedge clk or negedge rst_n) begin : walk_reads
+    integer read;
+
+    if (!rst_n) begin
+      prs_tpl_start_c2 <= {READS * START_W{1'b0}};
+      prs_idx_start_c2 <= {READS * START_W{1'b0}};
+      prs_idx_len_c2   <= {READS * START_W{1'b0}};
+      prs_umi_start_c2 <= {READS * START_W{1'b0}};
+      prs_umi_len_c2   <= {READS * START_W{1'b0}};
+    end else begin
+      for (read = 0; read < READS; read = read + 1) begin
+        if (prs_walk_is_tpl && prs_walk_tpl == read[RANK_W-1:0]) begin
+          prs_tpl_start_c2[START_W*read+:START_W] <= prs_walk_start;
+        end else if (prs_walk_last && prs_walk_tpl_next <= read[RANK_W-1:0]) begin
+          prs_tpl_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
+        end
+        if (prs_walk_is_idx && prs_walk_idx == read[RANK_W-1:0]) begin
+          prs_idx_start_c2[START_W*read+:START_W] <= prs_walk_start;
+          prs_idx_len_c2[START_W*read+:START_W]   <= prs_walk_len;
+        end else if (prs_walk_last && prs_walk_idx_next <= read[RANK_W-1:0]) begin
+          prs_idx_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
+          prs_idx_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
+        end
+        if (prs_walk_is_umi && prs_walk_umi == read[RANK_W-1:0]) begin
+          prs_umi_start_c2[START_W*read+:START_W] <= prs_walk_start;
+          prs_umi_len_c2[START_W*read+:START_W]   <= prs_walk_len;
+        end else if (prs_walk_last && prs_walk_umi_next <= read[RANK_W-1:0]) begin
+          prs_umi_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
+          prs_umi_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // index slots, template offsets, UMI placement
+  reg [        READS*OFF_W-1:0] prs_tpl_off_calc;
+  reg [   READS*LANE_SEL_W-1:0] prs_idx_rot_calc;
+  reg [   READS*BEAT_SEL_W-1:0] prs_idx_beat_calc;
+  reg [READS*MDK_INDEX_MAX-1:0] prs_idx_wrap_calc;
+  reg [READS*MDK_INDEX_MAX-1:0] prs_idx_used_calc;
+  reg [   READS*HALF_LEN_W-1:0] prs_idx_half_a_calc;
+  reg [   READS*HALF_LEN_W-1:0] prs_idx_half_b_calc;
+  reg [            START_W-1:0] prs_idx_len;
+  reg [            START_W-1:0] prs_lane_sum;
+  reg [          UMI_LEN_W-1:0] prs_umi0_len_calc;
+  reg [          UMI_LEN_W-1:0] prs_umi1_len_calc;
+  reg [            START_W-1:0] prs_umi1_room;
+  reg [      READS*START_W-1:0] prs_umi_base_calc;
+  reg [          UMI_LEN_W-1:0] prs_umi0_len_c3;
+  reg [          UMI_LEN_W-1:0] prs_umi1_len_c3;
+  reg [      READS*START_W-1:0] prs_umi_base_c3;
+
+  always @(*) begin : read_shape
+    integer read;
+    integer slot;
+
+    prs_tpl_off_calc    = {READS * OFF_W{1'b0}};
+    prs_idx_rot_calc    = {READS * LANE_SEL_W{1'b0}};
+    prs_idx_beat_calc   = {READS * BEAT_SEL_W{1'b0}};
+    prs_idx_wrap_calc   = {READS * MDK_INDEX_MAX{1'b0}};
+    prs_idx_used_calc   = {READS * MDK_INDEX_MAX{1'b0}};
+    prs_idx_half_a_calc = {READS * HALF_LEN_W{1'b0}};
+    prs_idx_half_b_calc = {READS * HALF_LEN_W{1'b0}};
+    prs_idx_len         = {START_W{1'b0}};
+    prs_lane_sum        = {START_W{1'b0}};
+    for (read = 0; read < READS; read = read + 1) begin
+      prs_tpl_off_calc[OFF_W*read+:OFF_W] = prs_tpl_start_c2[START_W*read+:START_W] + BEAT_BASES;
+
+      // An index read longer than 12 bases keeps its first 12.
+      prs_idx_len = prs_idx_len_c2[START_W*read+:START_W];
+      if (prs_idx_len > INDEX_CLAMP) prs_idx_len = INDEX_CLAMP;
+      prs_idx_rot_calc[LANE_SEL_W*read+:LANE_SEL_W] = prs_idx_start_c2[START_W*read+:LANE_SEL_W];
+      prs_idx_beat_calc[BEAT_SEL_W*read+:BEAT_SEL_W] =
+          {1'b0, prs_idx_start_c2[START_W*read+LANE_SEL_W+:START_W-LANE_SEL_W]} + 1'b1;
+      prs_idx_half_a_calc[HALF_LEN_W*read+:HALF_LEN_W] = prs_idx_len[HALF_LEN_W:1] +
+          {{(HALF_LEN_W - 1) {1'b0}}, prs_idx_len[0]};
+      prs_idx_half_b_calc[HALF_LEN_W*read+:HALF_LEN_W] = prs_idx_len[HALF_LEN_W:1];
+      for (slot = 0; slot < MDK_INDEX_MAX; slot = slot + 1) begin
+        prs_lane_sum = {{(START_W - LANE_SEL_W) {1'b0}},
+                        prs_idx_start_c2[START_W*read+:LANE_SEL_W]} + slot[START_W-1:0];
+        prs_idx_wrap_calc[MDK_INDEX_MAX*read+slot] = prs_lane_sum[LANE_SEL_W];
+        prs_idx_used_calc[MDK_INDEX_MAX*read+slot] = slot < prs_idx_len;
+      end
+    end
+
+    // UMI bytes beyond 12 in all are dropped.
+    prs_umi0_len_calc = (prs_umi_len_c2[0+:START_W] > UMI_CLAMP) ? UMI_CLAMP[UMI_LEN_W-1:0] :
+        prs_umi_len_c2[0+:UMI_LEN_W];
+    prs_umi1_room = UMI_CLAMP - {{(START_W - UMI_LEN_W) {1'b0}}, prs_umi0_len_calc};
+    prs_umi1_len_calc = (prs_umi_len_c2[START_W+:START_W] > prs_umi1_room) ?
+        prs_umi1_room[UMI_LEN_W-1:0] : prs_umi_len_c2[START_W+:UMI_LEN_W];
+
+    // Output byte b of UMI segment u comes from body base (base_u + b), where
+    // base_u is the segment start less the bytes packed ahead of it.
+    prs_umi_base_calc[0+:START_W] = prs_umi_start_c2[0+:START_W];
+    prs_umi_base_calc[START_W+:START_W] = prs_umi_start_c2[START_W+:START_W] -
+        {{(START_W - UMI_LEN_W) {1'b0}}, prs_umi0_len_calc};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_cfg_tpl_off    <= {READS * OFF_W{1'b0}};
+      prs_cfg_idx_rot    <= {READS * LANE_SEL_W{1'b0}};
+      prs_cfg_idx_beat   <= {READS * BEAT_SEL_W{1'b0}};
+      prs_cfg_idx_wrap   <= {READS * MDK_INDEX_MAX{1'b0}};
+      prs_cfg_idx_used   <= {READS * MDK_INDEX_MAX{1'b0}};
+      prs_cfg_idx_half_a <= {READS * HALF_LEN_W{1'b0}};
+      prs_cfg_idx_half_b <= {READS * HALF_LEN_W{1'b0}};
+      prs_umi0_len_c3    <= {UMI_LEN_W{1'b0}};
+      prs_umi1_len_c3    <= {UMI_LEN_W{1'b0}};
+      prs_umi_base_c3    <= {READS * START_W{1'b0}};
+    end else begin
+      prs_cfg_tpl_off    <= prs_tpl_off_calc;
+      prs_cfg_idx_rot    <= prs_idx_rot_calc;
+      prs_cfg_idx_beat   <= prs_idx_beat_calc;
+      prs_cfg_idx_wrap   <= prs_idx_wrap_calc;
+      prs_cfg_idx_used   <= prs_idx_used_calc;
+      prs_cfg_idx_half_a <= prs_idx_half_a_calc;
+      prs_cfg_idx_half_b <= prs_idx_half_b_calc;
+      prs_umi0_len_c3    <= prs_umi0_len_calc;
+      prs_umi1_len_c3    <= prs_umi1_len_calc;
+      prs_umi_base_c3    <= prs_umi_base_calc;
+    end
+  end
+
+  // UMI byte sources
+  reg [         UMI_LEN_W:0] prs_umi_end;
+  reg [     MDK_UMI_MAX-1:0] prs_umi_src0_calc;
+  reg [     MDK_UMI_MAX-1:0] prs_umi_src1_calc;
+  reg [     MDK_UMI_MAX-1:0] prs_umi_wrap_calc;
+  reg [READS*LANE_SEL_W-1:0] prs_umi_rot_calc;
+  reg [READS*BEAT_SEL_W-1:0] prs_umi_beat_calc;
+  reg [        LANE_SEL_W:0] prs_umi_lane_sum;
+
+  always @(*) begin : umi_place
+    integer read;
+    integer slot;
+
+    prs_umi_end = {1'b0, prs_umi0_len_c3} + {1'b0, prs_umi1_len_c3};
+    for (read = 0; read < READS; read = read + 1) begin
+      prs_umi_rot_calc[LANE_SEL_W*read+:LANE_SEL_W] = prs_umi_base_c3[START_W*read+:LANE_SEL_W];
+      prs_umi_beat_calc[BEAT_SEL_W*read+:BEAT_SEL_W] =
+          {1'b0, prs_umi_base_c3[START_W*read+LANE_SEL_W+:START_W-LANE_SEL_W]} + 1'b1;
+    end
+    for (slot = 0; slot < MDK_UMI_MAX; slot = slot + 1) begin
+      prs_umi_src0_calc[slot] = slot < prs_umi0_len_c3;
+      prs_umi_src1_calc[slot] = (slot >= prs_umi0_len_c3) && (slot < prs_umi_end);
+      prs_umi_lane_sum = {1'b0, prs_umi_src1_calc[slot] ?
+          prs_umi_base_c3[START_W+:LANE_SEL_W] : prs_umi_base_c3[0+:LANE_SEL_W]} + slot[LANE_SEL_W:0];
+      prs_umi_wrap_calc[slot] = prs_umi_lane_sum[LANE_SEL_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_cfg_umi_rot  <= {READS * LANE_SEL_W{1'b0}};
+      prs_cfg_umi_beat <= {READS * BEAT_SEL_W{1'b0}};
+      prs_cfg_umi_src  <= {READS * MDK_UMI_MAX{1'b0}};
+      prs_cfg_umi_wrap <= {MDK_UMI_MAX{1'b0}};
+    end else begin
+      prs_cfg_umi_rot  <= prs_umi_rot_calc;
+      prs_cfg_umi_beat <= prs_umi_beat_calc;
+      prs_cfg_umi_src  <= {prs_umi_src1_calc, prs_umi_src0_calc};
+      prs_cfg_umi_wrap <= prs_umi_wrap_calc;
+    end
+  end
+
+endmodule

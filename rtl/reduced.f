@@ -1,0 +1,2 @@
++define+MDK_REDUCED
+-f rtl/full.f
