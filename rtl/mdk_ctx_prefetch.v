@@ -51,7 +51,6 @@ module mdk_ctx_prefetch (
   localparam integer COUNT_W = MDK_PF_W + 2;
   localparam integer DESC_DEPTH = 16;
   localparam integer DESC_CNT_W = 5;
-  localparam integer PAGE_SLOTS_W = 10;
   localparam integer LANE_W = 2;
   localparam integer TAKE_W = 3;
   localparam integer WORD_W = 32;
