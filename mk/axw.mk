@@ -1,6 +1,6 @@
 # manager and ring unit tests, one bench with both units
-AXW_DIR ?= $(BUILD)/axw
-RNG_DIR ?= $(BUILD)/rng
+AXW_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/axw
+RNG_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/rng
 AXW_BIN := $(AXW_DIR)/obj/Vtb_axw
 AXW_RTL := rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v \
 	rtl/mdk_axw_trk.v rtl/mdk_axw_rd.v rtl/mdk_axw.v rtl/mdk_rng_queue.v rtl/mdk_rng.v

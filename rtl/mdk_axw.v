@@ -94,7 +94,7 @@ module mdk_axw (
   localparam integer CTX16_W = 16;
   localparam integer OUTB_W = 8;
   localparam integer LEN_W = 8;
-  localparam integer ERR_SOURCES = 5;
+  localparam integer ERR_SOURCES = 4;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
 
@@ -238,7 +238,6 @@ module mdk_axw (
   wire                          trk_ring_err;
   wire    [      MDK_TRK_W-1:0] trk_ring_index;
   wire                          trk_idle;
-  wire    [MDK_ERR_INDEX_W-1:0] rd_err_index;
   wire                          rd_idle;
 
   // error reports
@@ -417,7 +416,6 @@ module mdk_axw (
       .axw_rdat_last (axw_rdat_last),
       .axw_rdat_err  (axw_rdat_err),
       .axw_read_error(axw_read_error),
-      .rd_err_index  (rd_err_index),
       .rd_idle       (rd_idle)
   );
 
@@ -426,17 +424,15 @@ module mdk_axw (
   // Each source holds one report. A second report from a source that is
   // still waiting is dropped, which only happens in a burst of errors.
   always @(*) begin
-    err_new            = {trk_ring_err, trk_resp_err, trk_parity_err, wr_perr, axw_read_error};
-    err_new_index[4]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_ring_index};
-    err_new_index[3]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
+    err_new            = {trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
+    err_new_index[3]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_ring_index};
     err_new_index[2]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
-    err_new_index[1]   = {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
-    err_new_index[0]   = rd_err_index;
-    err_source_code[4] = MDK_ERR_WRITE_RESP;
+    err_new_index[1]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
+    err_new_index[0]   = {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
     err_source_code[3] = MDK_ERR_WRITE_RESP;
-    err_source_code[2] = MDK_ERR_TRACKER;
-    err_source_code[1] = MDK_ERR_WRITE_BUF;
-    err_source_code[0] = MDK_ERR_READ_RESP;
+    err_source_code[2] = MDK_ERR_WRITE_RESP;
+    err_source_code[1] = MDK_ERR_TRACKER;
+    err_source_code[0] = MDK_ERR_WRITE_BUF;
     err_grant          = {ERR_SOURCES{1'b0}};
     err_grant_src      = {MDK_ERR_SRC_W{1'b0}};
     err_grant_index    = {MDK_ERR_INDEX_W{1'b0}};

@@ -19,7 +19,6 @@ module mdk_axw_rd (
     axw_rdat_last,
     axw_rdat_err,
     axw_read_error,
-    rd_err_index,
     rd_idle
 );
 
@@ -30,10 +29,8 @@ module mdk_axw_rd (
   `include "mdk_iface.vh"
 
   localparam integer LEN_W = 8;
-  localparam integer SLOT_SHIFT = 3;
-  localparam integer SLOTS_PER_BEAT = 4;
-  localparam integer RQ_DEPTH = 8;
-  localparam integer RQ_CNT_W = 4;
+  localparam integer READ_LIMIT = 8;
+  localparam integer READ_COUNT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -61,31 +58,24 @@ module mdk_axw_rd (
   output wire axw_rdat_last;
   output wire axw_rdat_err;
   output reg axw_read_error;
-  output reg [MDK_ERR_INDEX_W-1:0] rd_err_index;
   output wire rd_idle;
 
-  // slot of the first entry of every read in flight
-  wire                       rq_full;
-  wire                       rq_empty;
-  wire [MDK_ERR_INDEX_W-1:0] rq_slot;
-  // occupancy is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       RQ_CNT_W-1:0] rq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [MDK_ERR_INDEX_W-1:0] beat_slot;
-  wire                       r_fire;
-  wire                       r_error;
-  wire [MDK_ERR_INDEX_W-1:0] r_slot;
+  reg  [READ_COUNT_W-1:0] reads_in_flight;
+  wire                    ar_take;
+  wire                    r_fire;
+  wire                    r_done;
 
   // one read request in the address register at a time
-  assign axw_rd_ready = m_axi_rready && !m_axi_arvalid && !rq_full;
+  assign ar_take = ctx_rd_valid && axw_rd_ready;
+  assign axw_rd_ready = m_axi_rready && !m_axi_arvalid
+      && reads_in_flight != READ_LIMIT[READ_COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
       m_axi_araddr  <= {MDK_ADDR_W{1'b0}};
       m_axi_arlen   <= {LEN_W{1'b0}};
-    end else if (ctx_rd_valid && axw_rd_ready) begin
+    end else if (ar_take) begin
       m_axi_arvalid <= 1'b1;
       m_axi_araddr  <= ctx_rd_addr;
       m_axi_arlen   <= ctx_rd_len;
@@ -94,21 +84,12 @@ module mdk_axw_rd (
     end
   end
 
-  mdk_fifo #(
-      .WIDTH(MDK_ERR_INDEX_W),
-      .DEPTH(RQ_DEPTH),
-      .CNT_W(RQ_CNT_W)
-  ) u_rq_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (ctx_rd_valid && axw_rd_ready),
-      .fifo_wdata(ctx_rd_addr[SLOT_SHIFT+:MDK_ERR_INDEX_W]),
-      .fifo_full (rq_full),
-      .fifo_pop  (r_fire && m_axi_rlast),
-      .fifo_rdata(rq_slot),
-      .fifo_empty(rq_empty),
-      .fifo_count(rq_count)
-  );
+  // reads in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reads_in_flight <= {READ_COUNT_W{1'b0}};
+    else if (ar_take && !r_done) reads_in_flight <= reads_in_flight + 1'b1;
+    else if (r_done && !ar_take) reads_in_flight <= reads_in_flight - 1'b1;
+  end
 
   // read data
   always @(posedge clk or negedge rst_n) begin
@@ -117,33 +98,19 @@ module mdk_axw_rd (
   end
 
   assign r_fire = m_axi_rvalid && m_axi_rready;
-  assign r_error = r_fire && m_axi_rresp != MDK_AXI_RESP_OKAY;
+  assign r_done = r_fire && m_axi_rlast;
   assign axw_rdat_valid = r_fire;
   assign axw_rdat_data = m_axi_rdata;
   assign axw_rdat_last = m_axi_rlast;
   assign axw_rdat_err = m_axi_rresp != MDK_AXI_RESP_OKAY;
 
-  // The log index is the slot of the beat's first entry, taken from the
-  // address bits, which equals the ring slot while the ring base is aligned
-  // to the ring size.
-  assign r_slot = rq_slot + beat_slot;
-
+  // Only the interrupt cause is raised here. The prefetcher logs the error
+  // because it knows the ring slot.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) beat_slot <= {MDK_ERR_INDEX_W{1'b0}};
-    else if (r_fire && m_axi_rlast) beat_slot <= {MDK_ERR_INDEX_W{1'b0}};
-    else if (r_fire) beat_slot <= beat_slot + SLOTS_PER_BEAT[MDK_ERR_INDEX_W-1:0];
+    if (!rst_n) axw_read_error <= 1'b0;
+    else axw_read_error <= r_fire && axw_rdat_err;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axw_read_error <= 1'b0;
-      rd_err_index   <= {MDK_ERR_INDEX_W{1'b0}};
-    end else begin
-      axw_read_error <= r_error;
-      if (r_error) rd_err_index <= r_slot;
-    end
-  end
-
-  assign rd_idle = !m_axi_arvalid && rq_empty;
+  assign rd_idle = !m_axi_arvalid && reads_in_flight == {READ_COUNT_W{1'b0}};
 
 endmodule

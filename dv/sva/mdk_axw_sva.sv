@@ -63,6 +63,7 @@ module mdk_axw_sva (
     input wire [  6:0] axw_wb_rptr,
     input wire         axw_stopped,
     input wire         axw_err_valid,
+    input wire [  3:0] axw_err_src,
     input wire         axw_idle,
     input wire         trk_alloc,
     input wire [  1:0] trk_alloc_kind,
@@ -74,6 +75,8 @@ module mdk_axw_sva (
   localparam int ENTRIES = 256;
   localparam int RESERVE = 4;
   localparam int PAGE_BEATS = 128;
+  localparam int READS = 8;
+  localparam bit [3:0] ERR_READ_RESP = 4'd14;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -168,6 +171,8 @@ module mdk_axw_sva (
   assert property (m_axi_bvalid |-> b_taken < aw_taken && b_taken < w_done);
   a_r_expected :
   assert property (m_axi_rvalid |-> r_done < ar_taken);
+  a_reads_bounded :
+  assert property (ar_taken - r_done <= READS);
 
   // unit handshakes
   a_cmd_stable :
@@ -252,6 +257,10 @@ module mdk_axw_sva (
   a_rptr_step :
   assert property (7'(axw_wb_rptr - $past(axw_wb_rptr)) <= 7'd32);
 
+  // free-ring read errors are logged by the prefetcher alone
+  a_read_not_logged :
+  assert property (axw_err_valid |-> axw_err_src != ERR_READ_RESP);
+
   // idle means nothing left anywhere
   a_idle_empty :
   assert property (axw_idle |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
@@ -267,6 +276,8 @@ module mdk_axw_sva (
   cover property (axw_stopped && m_axi_bvalid);
   c_cam_overflow :
   cover property (u_trk.overflow_valid);
+  c_reads_at_limit :
+  cover property (ar_taken - r_done == READS);
 
 endmodule
 

@@ -435,12 +435,11 @@ module tb_axw;
   int exp_wbuf_reports[int];
   int exp_wbuf_total;
   int exp_resp_reports;
-  int exp_read_reports[int];
-  int exp_read_total;
+  int read_errors_sent;
   int exp_tracker_reports;
   int got_wbuf_total;
   int got_resp_reports;
-  int got_read_total;
+  int read_error_pulses;
   int got_tracker_reports;
 
   // progress counters
@@ -897,10 +896,7 @@ module tb_axw;
         m_axi_rlast  <= r_beat == r_cur.len;
         m_axi_rresp  <= error ? MDK_AXI_RESP_SLVERR : MDK_AXI_RESP_OKAY;
         r_err_exp.push_back(error);
-        if (error) begin
-          exp_read_total++;
-          exp_read_reports[int'((addr>>3)&16'hffff)]++;
-        end
+        if (error) read_errors_sent++;
       end else begin
         m_axi_rvalid <= 1'b0;
       end
@@ -1476,19 +1472,16 @@ module tb_axw;
           got_wbuf_total++;
         end
         MDK_ERR_WRITE_RESP: got_resp_reports++;
-        MDK_ERR_READ_RESP: begin
-          if (!exp_read_reports.exists(
-                  int'(axw_err_index)
-              ) || exp_read_reports[int'(axw_err_index)] == 0) begin
-            fail($sformatf("read response error on slot %0d", axw_err_index));
-          end
-          exp_read_reports[int'(axw_err_index)]--;
-          got_read_total++;
-        end
+        MDK_ERR_READ_RESP: fail($sformatf("read response error logged on %0d", axw_err_index));
         MDK_ERR_TRACKER: got_tracker_reports++;
         default: fail($sformatf("error source %0d", axw_err_src));
       endcase
     end
+  end
+
+  // free-ring read errors raise the interrupt cause once per beat
+  always @(posedge clk) begin
+    if (rst_n && axw_read_error) read_error_pulses++;
   end
 
   // interrupt reference
@@ -1605,17 +1598,16 @@ module tb_axw;
     rdat_exp_q.delete();
     r_err_exp.delete();
     exp_wbuf_reports.delete();
-    exp_read_reports.delete();
     mem_data.delete();
     mem_par.delete();
     cpl_accept.delete();
     exp_wbuf_total = 0;
     exp_resp_reports = 0;
-    exp_read_total = 0;
+    read_errors_sent = 0;
     exp_tracker_reports = 0;
     got_wbuf_total = 0;
     got_resp_reports = 0;
-    got_read_total = 0;
+    read_error_pulses = 0;
     got_tracker_reports = 0;
     cpl_consumed = 0;
     evt_consumed = 0;
@@ -1722,8 +1714,8 @@ module tb_axw;
       fail($sformatf("%0d write response reports, expected %0d", got_resp_reports, exp_resp_reports
            ));
     end
-    if (got_read_total != exp_read_total) begin
-      fail($sformatf("%0d read reports, expected %0d", got_read_total, exp_read_total));
+    if (read_error_pulses != read_errors_sent) begin
+      fail($sformatf("%0d read error pulses, expected %0d", read_error_pulses, read_errors_sent));
     end
     if (got_tracker_reports != exp_tracker_reports) begin
       fail($sformatf("%0d tracker reports, expected %0d", got_tracker_reports, exp_tracker_reports
@@ -1743,7 +1735,7 @@ module tb_axw;
     $display(
         "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged",
         test_name, exp_resp_reports - ring_fail_count, exp_wbuf_total, exp_tracker_reports,
-        exp_read_total, flagged_write, flagged_parity);
+        read_errors_sent, flagged_write, flagged_parity);
     $display("TEST PASSED");
     $finish;
   end
