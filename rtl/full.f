@@ -24,6 +24,7 @@ rtl/mdk_act_lane.v
 rtl/mdk_ctx.v
 rtl/mdk_ctx_fit.v
 rtl/mdk_ctx_prefetch.v
+rtl/mdk_ctx_cmd.v
 rtl/mdk_cnt.v
 rtl/mdk_axw.v
 rtl/mdk_axw_iss.v
@@ -34,4 +35,5 @@ rtl/mdk_rng.v
 rtl/mdk_rng_queue.v
 rtl/mdk_csr.v
 rtl/mdk_csr_errlog.v
+rtl/mdk_csr_read.v
 rtl/mdk_top.v

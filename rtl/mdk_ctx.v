@@ -89,11 +89,6 @@ module mdk_ctx (
   localparam integer UNITS_W = MDK_FILL_W + 1;
   localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
   localparam integer OPEN_CNT_W = MDK_CTX_W + 1;
-  localparam integer WRITE_DETAIL_W = MDK_BEATS_W + MDK_WB_ROW_W + OUTB_W;
-  localparam integer DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
-  localparam integer CMD_W = MDK_CMD_KIND_W + MDK_CTX_W + MDK_ADDR_W + DETAIL_W;
-  localparam integer CMD_DEPTH = 2;
-  localparam integer CMD_CNT_W = 2;
   localparam integer CHUNK_OFFSET_W = 12;
   localparam integer UNIT_SHIFT = 5;
 
@@ -101,8 +96,6 @@ module mdk_ctx (
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
   localparam [MDK_SAMPLE_W-1:0] LAST_SAMPLE = {MDK_SAMPLE_W{1'b1}};
   localparam [MDK_CE_W-1:0] ENTRY_CLOSED = {{MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
-  localparam [MDK_CPL_FLAG_W-1:0] FLAG_CORRUPT = 1 << MDK_CPLF_CORRUPT;
-  localparam [MDK_CPL_FLAG_W-1:0] FLAG_RETURNED = 1 << MDK_CPLF_RETURNED;
 
   localparam [2:0] FL_IDLE = 3'd0;
   localparam [2:0] FL_WAIT = 3'd1;
@@ -330,19 +323,12 @@ module mdk_ctx (
   reg  [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   reg  [      MDK_FILL_W-1:0] ctx_close_fill_s4;
   reg  [      MDK_RECS_W-1:0] ctx_close_recs_s4;
-  reg                         ctx_cmd_push;
-  reg  [           CMD_W-1:0] ctx_cmd_wdata;
+  // the push strobe is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        ctx_cmd_push;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        ctx_cmd_full;
   wire                        ctx_cmd_empty;
-  wire [           CMD_W-1:0] ctx_cmd_rdata;
-  // the command queue's fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       CMD_CNT_W-1:0] ctx_cmd_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [       MDK_CTX_W-1:0] ctx_cmd_ctx_short;
-  wire [         UNITS_W-1:0] ctx_cmd_units;
-  wire [        DETAIL_W-1:0] ctx_cmd_detail;
-  wire                        ctx_cmd_is_cpl;
   wire                        ctx_ram_write;
 
   // open chunks
@@ -666,108 +652,53 @@ module mdk_ctx (
   assign ctx_wr_addr_s5 = {ctx_base_s4, {CHUNK_OFFSET_W{1'b0}}} |
       {{(MDK_ADDR_W - MDK_FILL_W - UNIT_SHIFT) {1'b0}}, ctx_offset_s4, {UNIT_SHIFT{1'b0}}};
 
-  // A command is a kind, a context, an address and either the write fields
-  // or the completion fields.
-  always @(*) begin
-    ctx_cmd_push  = 1'b0;
-    ctx_cmd_wdata = {CMD_W{1'b0}};
-    if (ctx_v3 && ctx_corrupt_s3) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_c_s2,
-        ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
-        {CHUNK_OFFSET_W{1'b0}},
-        ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W],
-        1'b0,
-        ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W],
-        FLAG_CORRUPT
-      };
-    end else if (ctx_v4 && ctx_close_s4) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_final_s4,
-        ctx_close_base_s4,
-        {CHUNK_OFFSET_W{1'b0}},
-        ctx_close_recs_s4,
-        1'b0,
-        ctx_close_fill_s4,
-        ctx_close_bad_s4 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_v5) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE,
-        ctx_final_s4,
-        ctx_write_s4 ? ctx_wr_addr_s5 : {MDK_ADDR_W{1'b0}},
-        {(DETAIL_W - WRITE_DETAIL_W) {1'b0}},
-        ctx_beats_s2,
-        ctx_row_s2,
-        ctx_outcome_s4
-      };
-    end else if (ctx_v6 && ctx_full_s4) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_final_s4,
-        ctx_base_s4,
-        {CHUNK_OFFSET_W{1'b0}},
-        ctx_recs_s4,
-        ctx_units,
-        {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_fl_push_close) begin
-      ctx_cmd_push = 1'b1;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_fl_idx,
-        ctx_fl_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
-        {CHUNK_OFFSET_W{1'b0}},
-        ctx_fl_entry[MDK_CE_RECS+:MDK_RECS_W],
-        1'b0,
-        ctx_fl_entry[MDK_CE_FILL+:MDK_FILL_W],
-        ctx_fl_bad ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_fl_return) begin
-      ctx_cmd_push = 1'b1;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        {MDK_CTX_W{1'b0}},
-        ctx_head_base,
-        {CHUNK_OFFSET_W{1'b0}},
-        {MDK_RECS_W{1'b0}},
-        {UNITS_W{1'b0}},
-        FLAG_RETURNED
-      };
-    end
-  end
-
-  mdk_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(CMD_DEPTH),
-      .CNT_W(CMD_CNT_W)
-  ) u_cmd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (ctx_cmd_push),
-      .fifo_wdata(ctx_cmd_wdata),
-      .fifo_full (ctx_cmd_full),
-      .fifo_pop  (axw_cmd_ready && !ctx_cmd_empty),
-      .fifo_rdata(ctx_cmd_rdata),
-      .fifo_empty(ctx_cmd_empty),
-      .fifo_count(ctx_cmd_count)
+  mdk_ctx_cmd u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_adv(ctx_adv),
+      .ctx_v3(ctx_v3),
+      .ctx_v4(ctx_v4),
+      .ctx_v5(ctx_v5),
+      .ctx_v6(ctx_v6),
+      .ctx_corrupt_s3(ctx_corrupt_s3),
+      .ctx_c_s2(ctx_c_s2),
+      .ctx_entry_c_s2(ctx_entry_c_s2[MDK_CE_OPEN-1:0]),
+      .ctx_beats_s2(ctx_beats_s2),
+      .ctx_row_s2(ctx_row_s2),
+      .ctx_close_s4(ctx_close_s4),
+      .ctx_close_bad_s4(ctx_close_bad_s4),
+      .ctx_close_base_s4(ctx_close_base_s4),
+      .ctx_close_fill_s4(ctx_close_fill_s4),
+      .ctx_close_recs_s4(ctx_close_recs_s4),
+      .ctx_write_s4(ctx_write_s4),
+      .ctx_final_s4(ctx_final_s4),
+      .ctx_outcome_s4(ctx_outcome_s4),
+      .ctx_full_s4(ctx_full_s4),
+      .ctx_base_s4(ctx_base_s4),
+      .ctx_recs_s4(ctx_recs_s4),
+      .ctx_wr_addr_s5(ctx_wr_addr_s5),
+      .ctx_units(ctx_units),
+      .ctx_fl_push_close(ctx_fl_push_close),
+      .ctx_fl_return(ctx_fl_return),
+      .ctx_fl_idx(ctx_fl_idx),
+      .ctx_fl_entry(ctx_fl_entry[MDK_CE_OPEN-1:0]),
+      .ctx_fl_bad(ctx_fl_bad),
+      .ctx_head_base(ctx_head_base),
+      .ctx_cmd_push(ctx_cmd_push),
+      .ctx_cmd_full(ctx_cmd_full),
+      .ctx_cmd_empty(ctx_cmd_empty),
+      .ctx_cmd_valid(ctx_cmd_valid),
+      .axw_cmd_ready(axw_cmd_ready),
+      .ctx_cmd_kind(ctx_cmd_kind),
+      .ctx_cmd_addr(ctx_cmd_addr),
+      .ctx_cmd_beats(ctx_cmd_beats),
+      .ctx_cmd_row(ctx_cmd_row),
+      .ctx_cmd_ctx(ctx_cmd_ctx),
+      .ctx_cmd_outcome(ctx_cmd_outcome),
+      .ctx_cmd_records(ctx_cmd_records),
+      .ctx_cmd_bytes(ctx_cmd_bytes),
+      .ctx_cmd_flags(ctx_cmd_flags)
   );
-
-  assign ctx_cmd_valid = !ctx_cmd_empty;
-  assign {ctx_cmd_kind, ctx_cmd_ctx_short, ctx_cmd_addr, ctx_cmd_detail} = ctx_cmd_rdata;
-  assign ctx_cmd_is_cpl = ctx_cmd_kind == MDK_CMD_CPL;
-  assign {ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_cpl ?
-      {WRITE_DETAIL_W{1'b0}} : ctx_cmd_detail[WRITE_DETAIL_W-1:0];
-  assign {ctx_cmd_records, ctx_cmd_units, ctx_cmd_flags} = ctx_cmd_is_cpl ?
-      ctx_cmd_detail : {DETAIL_W{1'b0}};
-  assign ctx_cmd_ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_cmd_ctx_short};
-  assign ctx_cmd_bytes = {ctx_cmd_units, {UNIT_SHIFT{1'b0}}};
 
   // open chunk count
   assign ctx_open_up = {{(OPEN_CNT_W - 1) {1'b0}}, ctx_open};

@@ -1,0 +1,240 @@
+module mdk_ctx_cmd (
+    clk,
+    rst_n,
+    ctx_adv,
+    ctx_v3,
+    ctx_v4,
+    ctx_v5,
+    ctx_v6,
+    ctx_corrupt_s3,
+    ctx_c_s2,
+    ctx_entry_c_s2,
+    ctx_beats_s2,
+    ctx_row_s2,
+    ctx_close_s4,
+    ctx_close_bad_s4,
+    ctx_close_base_s4,
+    ctx_close_fill_s4,
+    ctx_close_recs_s4,
+    ctx_write_s4,
+    ctx_final_s4,
+    ctx_outcome_s4,
+    ctx_full_s4,
+    ctx_base_s4,
+    ctx_recs_s4,
+    ctx_wr_addr_s5,
+    ctx_units,
+    ctx_fl_push_close,
+    ctx_fl_return,
+    ctx_fl_idx,
+    ctx_fl_entry,
+    ctx_fl_bad,
+    ctx_head_base,
+    ctx_cmd_push,
+    ctx_cmd_full,
+    ctx_cmd_empty,
+    ctx_cmd_valid,
+    axw_cmd_ready,
+    ctx_cmd_kind,
+    ctx_cmd_addr,
+    ctx_cmd_beats,
+    ctx_cmd_row,
+    ctx_cmd_ctx,
+    ctx_cmd_outcome,
+    ctx_cmd_records,
+    ctx_cmd_bytes,
+    ctx_cmd_flags
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer OUTB_W = 8;
+  localparam integer CTX16_W = 16;
+  localparam integer UNITS_W = MDK_FILL_W + 1;
+  localparam integer WRITE_DETAIL_W = MDK_BEATS_W + MDK_WB_ROW_W + OUTB_W;
+  localparam integer DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
+  localparam integer CMD_W = MDK_CMD_KIND_W + MDK_CTX_W + MDK_ADDR_W + DETAIL_W;
+  localparam integer CMD_DEPTH = 2;
+  localparam integer CMD_CNT_W = 2;
+  localparam integer CHUNK_OFFSET_W = 12;
+  localparam integer UNIT_SHIFT = 5;
+
+  localparam [MDK_CPL_FLAG_W-1:0] FLAG_CORRUPT = 1 << MDK_CPLF_CORRUPT;
+  localparam [MDK_CPL_FLAG_W-1:0] FLAG_RETURNED = 1 << MDK_CPLF_RETURNED;
+
+  input wire clk;
+  input wire rst_n;
+
+  // schedule
+  input wire ctx_adv;
+  input wire ctx_v3;
+  input wire ctx_v4;
+  input wire ctx_v5;
+  input wire ctx_v6;
+
+  // record and its chunk decision
+  input wire ctx_corrupt_s3;
+  input wire [MDK_CTX_W-1:0] ctx_c_s2;
+  input wire [MDK_CE_OPEN-1:0] ctx_entry_c_s2;
+  input wire [MDK_BEATS_W-1:0] ctx_beats_s2;
+  input wire [MDK_WB_ROW_W-1:0] ctx_row_s2;
+  input wire ctx_close_s4;
+  input wire ctx_close_bad_s4;
+  input wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
+  input wire [MDK_FILL_W-1:0] ctx_close_fill_s4;
+  input wire [MDK_RECS_W-1:0] ctx_close_recs_s4;
+  input wire ctx_write_s4;
+  input wire [MDK_CTX_W-1:0] ctx_final_s4;
+  input wire [OUTB_W-1:0] ctx_outcome_s4;
+  input wire ctx_full_s4;
+  input wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
+  input wire [MDK_RECS_W-1:0] ctx_recs_s4;
+  input wire [MDK_ADDR_W-1:0] ctx_wr_addr_s5;
+  input wire [UNITS_W-1:0] ctx_units;
+
+  // chunk flush
+  input wire ctx_fl_push_close;
+  input wire ctx_fl_return;
+  input wire [MDK_CTX_W-1:0] ctx_fl_idx;
+  input wire [MDK_CE_OPEN-1:0] ctx_fl_entry;
+  input wire ctx_fl_bad;
+  input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
+
+  // queue state
+  output reg ctx_cmd_push;
+  output wire ctx_cmd_full;
+  output wire ctx_cmd_empty;
+
+  // write commands and completions
+  output wire ctx_cmd_valid;
+  input wire axw_cmd_ready;
+  output wire [MDK_CMD_KIND_W-1:0] ctx_cmd_kind;
+  output wire [MDK_ADDR_W-1:0] ctx_cmd_addr;
+  output wire [MDK_BEATS_W-1:0] ctx_cmd_beats;
+  output wire [MDK_WB_ROW_W-1:0] ctx_cmd_row;
+  output wire [CTX16_W-1:0] ctx_cmd_ctx;
+  output wire [OUTB_W-1:0] ctx_cmd_outcome;
+  output wire [MDK_RECS_W-1:0] ctx_cmd_records;
+  output wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
+  output wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+
+  reg [CMD_W-1:0] ctx_cmd_wdata;
+  wire [CMD_W-1:0] ctx_cmd_rdata;
+  // the command queue's fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CMD_CNT_W-1:0] ctx_cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MDK_CTX_W-1:0] ctx_cmd_ctx_short;
+  wire [UNITS_W-1:0] ctx_cmd_units;
+  wire [DETAIL_W-1:0] ctx_cmd_detail;
+  wire ctx_cmd_is_cpl;
+
+  // A command is a kind, a context, an address and either the write fields
+  // or the completion fields.
+  always @(*) begin
+    ctx_cmd_push  = 1'b0;
+    ctx_cmd_wdata = {CMD_W{1'b0}};
+    if (ctx_v3 && ctx_corrupt_s3) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_c_s2,
+        ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W],
+        1'b0,
+        ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W],
+        FLAG_CORRUPT
+      };
+    end else if (ctx_v4 && ctx_close_s4) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_final_s4,
+        ctx_close_base_s4,
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_close_recs_s4,
+        1'b0,
+        ctx_close_fill_s4,
+        ctx_close_bad_s4 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
+      };
+    end else if (ctx_v5) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE,
+        ctx_final_s4,
+        ctx_write_s4 ? ctx_wr_addr_s5 : {MDK_ADDR_W{1'b0}},
+        {(DETAIL_W - WRITE_DETAIL_W) {1'b0}},
+        ctx_beats_s2,
+        ctx_row_s2,
+        ctx_outcome_s4
+      };
+    end else if (ctx_v6 && ctx_full_s4) begin
+      ctx_cmd_push = ctx_adv;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_final_s4,
+        ctx_base_s4,
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_recs_s4,
+        ctx_units,
+        {MDK_CPL_FLAG_W{1'b0}}
+      };
+    end else if (ctx_fl_push_close) begin
+      ctx_cmd_push = 1'b1;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        ctx_fl_idx,
+        ctx_fl_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
+        {CHUNK_OFFSET_W{1'b0}},
+        ctx_fl_entry[MDK_CE_RECS+:MDK_RECS_W],
+        1'b0,
+        ctx_fl_entry[MDK_CE_FILL+:MDK_FILL_W],
+        ctx_fl_bad ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
+      };
+    end else if (ctx_fl_return) begin
+      ctx_cmd_push = 1'b1;
+      ctx_cmd_wdata = {
+        MDK_CMD_CPL,
+        {MDK_CTX_W{1'b0}},
+        ctx_head_base,
+        {CHUNK_OFFSET_W{1'b0}},
+        {MDK_RECS_W{1'b0}},
+        {UNITS_W{1'b0}},
+        FLAG_RETURNED
+      };
+    end
+  end
+
+  mdk_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH),
+      .CNT_W(CMD_CNT_W)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (ctx_cmd_push),
+      .fifo_wdata(ctx_cmd_wdata),
+      .fifo_full (ctx_cmd_full),
+      .fifo_pop  (axw_cmd_ready && !ctx_cmd_empty),
+      .fifo_rdata(ctx_cmd_rdata),
+      .fifo_empty(ctx_cmd_empty),
+      .fifo_count(ctx_cmd_count)
+  );
+
+  assign ctx_cmd_valid = !ctx_cmd_empty;
+  assign {ctx_cmd_kind, ctx_cmd_ctx_short, ctx_cmd_addr, ctx_cmd_detail} = ctx_cmd_rdata;
+  assign ctx_cmd_is_cpl = ctx_cmd_kind == MDK_CMD_CPL;
+  assign {ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_cpl ?
+      {WRITE_DETAIL_W{1'b0}} : ctx_cmd_detail[WRITE_DETAIL_W-1:0];
+  assign {ctx_cmd_records, ctx_cmd_units, ctx_cmd_flags} = ctx_cmd_is_cpl ?
+      ctx_cmd_detail : {DETAIL_W{1'b0}};
+  assign ctx_cmd_ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_cmd_ctx_short};
+  assign ctx_cmd_bytes = {ctx_cmd_units, {UNIT_SHIFT{1'b0}}};
+
+endmodule
