@@ -175,6 +175,8 @@ module mdk_rng (
   wire                           wr_fire;
   wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
   wire                           wr_phase;
+  wire    [MDK_RING_ENTRY_W-1:0] cpl_format0;
+  wire    [MDK_RING_ENTRY_W-1:0] cpl_format1;
   reg     [MDK_RING_ENTRY_W-1:0] entry0;
   reg     [MDK_RING_ENTRY_W-1:0] entry1;
 
@@ -357,13 +359,16 @@ module mdk_rng (
   endfunction
 
   // entry formatting
-  assign wr_log2  = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
+  assign wr_log2 = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
   assign wr_phase = ~wr_index[wr_log2];
+
+  assign cpl_format0 = cpl_entry(cpl_data0, wr_phase);
+  assign cpl_format1 = cpl_entry(cpl_data1, wr_phase);
 
   always @(*) begin
     if (rng_wr_ring == MDK_RING_CPL[0]) begin
-      entry0 = cpl_entry(cpl_data0, wr_phase);
-      entry1 = cpl_entry(cpl_data1, wr_phase);
+      entry0 = cpl_format0;
+      entry1 = cpl_format1;
     end else begin
       entry0 = evt_data0;
       entry1 = evt_data1;
