@@ -126,8 +126,9 @@ byte  size  field
 The outcome byte holds the outcome in bits 1:0 (0 delivered, 1 delivered
 flagged, 2 dropped, 3 quarantined), the route in bits 4:2 (0 assigned to a
 sample, 1 no barcode match, 2 ambiguous barcode, 3 unknown barcode pair,
-4 failed the profile and sent to undetermined), bit 5 set when the record was
-assigned to a sample and a barcode of it matched at distance one, bit 6 set when a template read was trimmed, and bit 7
+4 failed the profile and sent to undetermined), bit 5 set when the lookup
+assigned the record to a sample and a barcode of it matched at distance one,
+bit 6 set when a template read was trimmed, and bit 7
 set when a parity error quarantined the record.
 
 The profile byte holds the profile number in bits 3:0, and bits 4, 5 and 6
@@ -256,7 +257,10 @@ Routing is decided in this order:
 #. otherwise it goes to undetermined, route unknown pair.
 
 Records sent to undetermined are tested with the profile in
-``UNDET_PROFILE``.
+``UNDET_PROFILE``. A record quarantined at lookup keeps the route that the
+lookup found, is not assigned to a sample, so its outcome bit 5 is clear, and
+takes the profile in ``UNDET_PROFILE``. A record quarantined later keeps its
+route and its bits 5 and 6.
 
 Profiles and adapters
 ---------------------
@@ -418,9 +422,9 @@ no record are logged with sequence 0.
 Free-chunk ring entries are 8 bytes holding a chunk address. An entry with
 bits 63:48 set or not aligned to the chunk size is skipped, logged and posted
 as a free-entry-bad event. While ``RUN`` is set, or a record waits for a chunk, the block reads the
-free ring whenever the host's producer index is ahead and its 256-entry
-prefetch FIFO has room, and it advances the free ring's consumer index as
-entries arrive. A free ring of 2 entries gives the prefetch 128 usable
+free ring whenever the host's producer index is ahead and its prefetch has
+room, and it advances the free ring's consumer index as entries arrive. The
+prefetch holds up to 258 chunks: 256 in its FIFO and 2 staged for commit. A free ring of 2 entries gives the prefetch 128 usable
 places.
 
 Registers

@@ -2,11 +2,12 @@
 MODEL_PY := PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=dv/model python3
 MODEL_SRC := $(wildcard dv/model/*.py)
 MODEL_SEED ?= 1
-MODEL_BUILD ?= full
+MODEL_PY_BUILD ?= full
 MODEL_DIR := $(BUILD)/v_model
 MODEL_TESTS := $(BUILD)/tests
 MODEL_KINDS := smoke match actions chunks backpressure malformed freering rings reset \
-	throughput12 throughput4
+	throughput12 throughput4 prefetch_upset context_upset counter_upset flush bucket_upset \
+	ring_full write_error
 
 UNIT_TESTS += test-model
 
@@ -20,5 +21,5 @@ test-model: $(foreach kind,$(MODEL_KINDS),$(MODEL_TESTS)/$(kind)/run.txt)
 
 # run.txt is written last, so a folder without it is incomplete
 $(MODEL_TESTS)/%/run.txt: $(MODEL_SRC)
-	$(MODEL_PY) dv/model/mdk_gen.py --seed $(MODEL_SEED) --build $(MODEL_BUILD) --test $* \
+	$(MODEL_PY) dv/model/mdk_gen.py --seed $(MODEL_SEED) --build $(MODEL_PY_BUILD) --test $* \
 		--out $(MODEL_TESTS)/$*

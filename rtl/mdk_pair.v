@@ -469,7 +469,7 @@ module mdk_pair (
         pair_res_profile <= csr_undet_profile;
       end
       pair_res_route <= pair_route_s6;
-      pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4;
+      pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4 && !pair_perr_s6;
       pair_res_perr <= pair_perr_s6;
       pair_err_index <= {
         {(MDK_ERR_INDEX_W - MDK_PAIR_BKT_W) {1'b0}},

@@ -13,9 +13,10 @@ from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes,
 from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
 
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
-         "rings", "reset", "throughput12", "throughput4")
+         "rings", "reset", "throughput12", "throughput4", "prefetch_upset", "context_upset",
+         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
-               "bresp_err_at", "cons_delay", "watchdog")
+               "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
 
 MIXED_CASES = {"exact": 0.82, "mismatch_a": 0.04, "mismatch_b": 0.04, "nocall_a": 0.03,
@@ -105,7 +106,7 @@ def table_loads(barcodes, pairs):
     return loads
 
 
-def csr_script(config, barcodes, pairs, checks):
+def csr_script(config, loads, checks):
     lines = ["# reset sweeps and identification",
              "P %03x 1 1" % REG_STATUS,
              "R %03x %08x" % (REG_ID, ID_VALUE),
@@ -124,7 +125,6 @@ def csr_script(config, barcodes, pairs, checks):
             lines.append("%s %03x %08x" % (kind, offset, current.get(offset, 0)))
         lines.append("W %03x %08x" % (REG_UNDET_PROFILE, 0xA5A5A5A0 | config.undet_profile))
         lines.append("R %03x %08x" % (REG_UNDET_PROFILE, config.undet_profile))
-    loads = table_loads(barcodes, pairs)
     lines.append("# tables")
     select = None
     for table, bucket, slots in loads:
@@ -184,7 +184,8 @@ class Scenario:
         self.beats = []
         self.record_count = 0
         self.run = {"wlat_min": 1, "wlat_max": 40, "rlat_min": 1, "rlat_max": 40,
-                    "ready_pct": 100, "gap_pct": 0, "bresp_err_at": -1, "cons_delay": 0}
+                    "ready_pct": 100, "gap_pct": 0, "bresp_err_at": -1, "cons_delay": 0,
+                    "cpl_cons_delay": -1}
         self.extra_run = {}
         self.checks = False
         self.bad_free = []
@@ -192,8 +193,13 @@ class Scenario:
         self.read_id_base = int(self.rng.integers(1 << 40)) << 20
         self.barcodes = None
         self.pairs = None
+        self.loads = []
         self.block = None
         self.free_entries = []
+        self.upsets = {}
+        self.check_error_log = False
+        self.pool_extra = 0
+        self.pool_chunk_bytes = None
 
     # configuration
 
@@ -300,16 +306,22 @@ class Scenario:
     # model run
 
     def chunk_pool(self, count):
-        slots = (1 << 32) // self.config.chunk_bytes
+        chunk_bytes = self.pool_chunk_bytes or self.config.chunk_bytes
+        slots = (1 << 32) // chunk_bytes
         picks = self.rng.choice(slots, count, replace=False)
-        return [self.chunk_area + int(pick) * self.config.chunk_bytes for pick in picks]
+        return [self.chunk_area + int(pick) * chunk_bytes for pick in picks]
 
     def simulate(self):
-        self.place_tables()
-        pool = self.chunk_pool(self.record_count + 2 * self.free_spare + 8)
+        if self.barcodes is None:
+            self.place_tables()
+        pool = self.chunk_pool(self.record_count + 2 * self.free_spare + 8 + self.pool_extra)
         for position, entry in sorted(self.bad_free):
             pool.insert(position, entry)
-        block = Block(self.config, self.barcodes, self.pairs, pool).run(self.beats)
+        # the tables are loaded as placed, before any upset changes the model's copy
+        self.loads = table_loads(self.barcodes, self.pairs)
+        block = Block(self.config, self.barcodes, self.pairs, pool)
+        block.upsets = self.upsets
+        block.run(self.beats)
         used = block.delivery.next_free
         keep = used + self.free_spare
         keep = max(keep, max((position + 1 for position, _ in self.bad_free), default=0))
@@ -340,15 +352,14 @@ def watchdog(scenario, block):
     per_beat = 8 * 100 // run["ready_pct"] * 100 // (100 - run["gap_pct"])
     entries = len(block.completions()) + len(block.events())
     return (200000 + per_beat * len(scenario.beats)
-            + (run["cons_delay"] + 2 * run["wlat_max"]) * entries)
+            + (max(run["cons_delay"], run["cpl_cons_delay"]) + 2 * run["wlat_max"]) * entries)
 
 
 def write_test(scenario, out):
     block = scenario.block
     config = scenario.config
     os.makedirs(out, exist_ok=True)
-    write_lines(os.path.join(out, "csr.txt"),
-                csr_script(config, scenario.barcodes, scenario.pairs, scenario.checks))
+    write_lines(os.path.join(out, "csr.txt"), csr_script(config, scenario.loads, scenario.checks))
     write_lines(os.path.join(out, "free.txt"), ["%016x" % entry for entry in scenario.free_entries])
     write_lines(os.path.join(out, "stim.txt"),
                 ("%d %08x %s" % (beat.last, beat.keep, beat.data[::-1].hex())
@@ -374,6 +385,13 @@ def write_test(scenario, out):
             "# chunks left open: context address bytes records"]
     misc += ["open %x %012x %x %x" % (chunk.context, chunk.address, chunk.fill, chunk.records)
              for chunk in sorted(block.delivery.open.values(), key=lambda chunk: chunk.context)]
+    misc += ["exempt %012x" % address for address in block.failed_words]
+    if block.flushed is not None:
+        misc.append("cpl_unordered_first %x" % block.flushed[0])
+        misc.append("cpl_unordered_count %x" % block.flushed[1])
+    if scenario.upsets or scenario.check_error_log:
+        misc += ["# error log in arrival order: source index sequence", "errlog_check 1"]
+        misc += ["errlog %x %x %x" % entry for entry in block.error_log()]
     write_lines(os.path.join(out, "expect_misc.txt"), misc)
     log = ["# record read_id context outcome profile lengths address"]
     for record in block.records:
@@ -705,6 +723,168 @@ def kind_throughput(scenario, segments):
     scenario.run.update(wlat_min=200, wlat_max=768, rlat_min=200, rlat_max=768)
 
 
+# fault tests
+# The bench streams the records before the pause, waits until every one of them
+# has committed and the writes have settled, applies the upset through the
+# backdoor and streams the rest, so the model knows which record meets it.
+
+UPSET_CODES = {"context": 1, "counter": 2, "prefetch": 3, "bucket": 4}
+FAULT_SHAPE = [(TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (TEMPLATE, 100)]
+
+
+def fault_samples(scenario, sample_count, barcode_count=4, cpl_log2=6):
+    rng = scenario.rng
+    scenario.configure(FAULT_SHAPE, cpl_log2=cpl_log2)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 8, barcode_count))
+    samples = [int(sample) for sample in
+               rng.choice(scenario.build.samples, sample_count, replace=False)]
+    scenario.assign_pairs(1.0, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    return sorted(by_sample), by_sample
+
+
+def sample_record(scenario, by_sample, sample):
+    pairs = by_sample[sample]
+    scenario.mixed_record({"exact": 1.0}, pair=pairs[int(scenario.rng.integers(len(pairs)))])
+
+
+def pause_here(scenario, kind, **fields):
+    scenario.upsets.setdefault(scenario.record_count, []).append(
+        (kind,) + tuple(fields.values()))
+    scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=scenario.record_count,
+                              upset_kind=UPSET_CODES[kind])
+    scenario.extra_run.update(("upset_" + name, value) for name, value in fields.items())
+
+
+def kind_prefetch_upset(scenario):
+    samples, by_sample = fault_samples(scenario, 16)
+    position = 6
+    # address bit 30 sits in row bit 30
+    pause_here(scenario, "prefetch", index=position, bit=30)
+    for number in range(80):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    block = scenario.simulate()
+    scenario.extra_run["prefetch_fill"] = len(scenario.free_entries)
+    if block.delivery.prefetch_upsets:
+        raise ValueError("no record took the upset prefetch row")
+
+
+def kind_entry_upset(scenario, kind):
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 4)
+    for number in range(30):
+        sample_record(scenario, by_sample, samples[number % 4])
+    target = samples[int(rng.integers(4))]
+    if kind == "context":
+        # records field, bit 3, so the completion shows the count as read
+        pause_here(scenario, "context", index=target, bit=36 + 11 + 3)
+    else:
+        pause_here(scenario, "counter", index=target, bit=2)
+    for number in range(30):
+        sample_record(scenario, by_sample, samples[number % 4])
+
+
+def kind_bucket_upset(scenario):
+    rng = scenario.rng
+    scenario.configure(FAULT_SHAPE)
+    # X and Y differ in one base of each half, and R sits at distance one from both
+    first = tuple(int(base) for base in rng.integers(0, 4, 8))
+    second = list(first)
+    second[2] = (second[2] + 1) % 4
+    second[6] = (second[6] + 2) % 4
+    second = tuple(second)
+    between = list(first)
+    between[6] = second[6]
+    between = tuple(between)
+    others = random_barcodes(rng, 8, 5, avoid=(first, second))
+    scenario.set_barcodes(0, [first, second] + others)
+    scenario.set_barcodes(1, random_barcodes(rng, 8, 3))
+    samples = rng.choice(scenario.build.samples, 8, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    ids = [barcode_id for barcode_id, _ in scenario.barcode_sets[0]]
+    id_second = ids[1]
+    scenario.place_tables()
+    table = scenario.barcodes.tables[1]
+    bucket, slot = next((bucket, slot) for bucket, row in enumerate(table.buckets)
+                        for slot, entry in enumerate(row)
+                        if entry is not None and entry[2][1] == id_second)
+    ids2 = [barcode_id for barcode_id, _ in scenario.barcode_sets[1]]
+
+    def record(bases):
+        id2 = ids2[int(rng.integers(len(ids2)))]
+        reads = [index_calls(rng, bases, "exact"),
+                 index_calls(rng, scenario.barcode(1, id2), "exact")]
+        scenario.add_record(reads, [ReadPlan(), ReadPlan()])
+
+    choices = [between, first, second] + others
+    for number in range(40):
+        record(choices[number % len(choices)])
+    # the valid bit of Y's slot in table 1B: a cleared slot would turn R into X
+    word = scenario.barcodes.words()[1][bucket][slot] ^ 1
+    pause_here(scenario, "bucket", table=1, index=bucket, slot=slot, bit=0)
+    scenario.extra_run["upset_word"] = word
+    for number in range(40):
+        record(choices[(number * 3) % len(choices)])
+
+
+# the prefetch FIFO's 256 rows and the two chunks staged for commit
+PREFETCH_ENTRIES = 258
+
+
+def kind_flush(scenario):
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 6, cpl_log2=9)
+    for number in range(70):
+        sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
+    # every free entry is aligned for both chunk sizes
+    scenario.pool_chunk_bytes = 64 * 1024
+    scenario.pool_extra = PREFETCH_ENTRIES + 40
+    scenario.upsets.setdefault(scenario.record_count, []).append(("flush", PREFETCH_ENTRIES, 64))
+    scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=scenario.record_count,
+                              flush_chunk_size=CHUNK_CODES[64])
+    # two samples pass 4 KiB in their new chunks
+    for number in range(70):
+        sample_record(scenario, by_sample, samples[number % 2])
+    scenario.free_spare = 40
+    block = scenario.simulate()
+    scenario.extra_run["flush_free_cons"] = block.flush_free_cons
+    if len(scenario.free_entries) <= block.flush_free_cons:
+        raise ValueError("the free ring must hold more than the prefetch at the flush")
+
+
+def kind_ring_full(scenario):
+    # A completion ring of two entries waits on a slow host while more record
+    # bursts follow than the tracker holds, and yield posts keep the event ring
+    # busy (a sample posts about every 41 records).
+    samples, by_sample = fault_samples(scenario, 4, cpl_log2=1)
+    scenario.config.evt_log2 = 1
+    for number in range(400):
+        sample_record(scenario, by_sample, samples[number % 4])
+    scenario.check_error_log = True
+    scenario.run.update(cpl_cons_delay=20000, wlat_max=200)
+
+
+def kind_write_error(scenario):
+    samples, by_sample = fault_samples(scenario, 4)
+    failed = 10
+    for number in range(60):
+        if number == failed:
+            scenario.upsets[number] = [("write_error",)]
+        sample_record(scenario, by_sample, samples[number % 4])
+    block = scenario.simulate()
+    # no ring write goes before the failed record, so it is burst number 10
+    if block.completions() or not block.failed_words:
+        raise ValueError("the failed burst must be the record's own")
+    record = block.records[failed]
+    if record.context not in block.delivery.open:
+        raise ValueError("the failed record's chunk must stay open")
+    scenario.run["bresp_err_at"] = failed
+    scenario.extra_run["write_error_addr"] = record.address
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -740,6 +920,18 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_rings(scenario)
     elif kind == "throughput12":
         kind_throughput(scenario, [(TEMPLATE, 151), (INDEX, 10), (INDEX, 10), (TEMPLATE, 151)])
+    elif kind == "prefetch_upset":
+        kind_prefetch_upset(scenario)
+    elif kind in ("context_upset", "counter_upset"):
+        kind_entry_upset(scenario, kind.split("_")[0])
+    elif kind == "bucket_upset":
+        kind_bucket_upset(scenario)
+    elif kind == "flush":
+        kind_flush(scenario)
+    elif kind == "ring_full":
+        kind_ring_full(scenario)
+    elif kind == "write_error":
+        kind_write_error(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     else:

@@ -4,14 +4,45 @@ from functools import lru_cache
 
 import numpy as np
 
-from mdk_tables import (MATCH_AMBIGUOUS, MATCH_NONE, MATCH_ONE, lookup_index, lookup_pair)
+from mdk_tables import (MATCH_AMBIGUOUS, MATCH_NONE, MATCH_ONE, buckets_read, lookup_index,
+                        lookup_pair)
 
 TEMPLATE, INDEX, UMI, SKIP = range(4)
 DROP, FLAG, UNDETERMINED = range(3)
 OUT_DELIVERED, OUT_FLAGGED, OUT_DROPPED, OUT_QUARANTINED = range(4)
 ROUTE_SAMPLE, ROUTE_NO_MATCH, ROUTE_AMBIGUOUS, ROUTE_UNKNOWN_PAIR, ROUTE_FAILED = range(5)
 EVT_COUNTERS = 1
+EVT_COUNTERS_SUSPECT = 2
+EVT_WRITE_ERROR = 4
+EVT_FREE_CORRUPT = 5
 EVT_FREE_BAD = 6
+CPL_CORRUPT = 1 << 0
+CPL_RETURNED = 1 << 2
+QUARANTINE_BIT = 0x80
+
+# error log sources
+ERR_BARCODE_BUCKET = 4
+ERR_CONTEXT = 7
+ERR_COUNTER = 8
+ERR_PREFETCH = 11
+ERR_WRITE_RESPONSE = 13
+UNKNOWN_FIELD = 0xFFFF
+
+# context entry and counter row fields, low bit first
+ENTRY_BASE_BITS = 36
+ENTRY_FILL_BITS = 11
+ENTRY_RECORDS_BITS = 10
+COUNTER_FIELDS = ((0, 10), (10, 10), (20, 10), (30, 10), (40, 14), (54, 14))
+COUNTER_DATA_BITS = 68
+
+
+def odd_parity_bits(value, width):
+    # one bit per byte of data, set when the byte holds an even number of ones
+    bits = 0
+    for group in range((width + 7) // 8):
+        if bin((value >> (8 * group)) & 0xFF).count("1") % 2 == 0:
+            bits |= 1 << group
+    return bits
 
 MAGIC = 0x4D
 VERSION = 0x01
@@ -280,6 +311,18 @@ class Counters:
     def residual(self):
         return {context: row for context, row in sorted(self.rows.items()) if any(row)}
 
+    def post_suspect(self, context, bit):
+        # the row goes out as read, upset bit included, and is then cleared
+        row = self.rows.pop(context, [0] * 6)
+        raw = 0
+        for value, (low, _) in zip(row, COUNTER_FIELDS):
+            raw |= value << low
+        raw |= odd_parity_bits(raw, COUNTER_DATA_BITS) << COUNTER_DATA_BITS
+        raw ^= 1 << bit
+        self.events.append((EVT_COUNTERS_SUSPECT | (context << 8), raw & 0xFFFFFFFF,
+                            (raw >> 32) & 0xFFFFFFFF, raw >> 64))
+        return row
+
 
 def counter_event(context, row):
     passing, failing, one_mismatch_reads, trimmed, q30, yielded = row
@@ -299,6 +342,18 @@ def free_bad_event(entry):
     return (EVT_FREE_BAD, entry & 0xFFFFFFFF, entry >> 32, 0)
 
 
+def prefetch_row(address):
+    # address bits 47:12 in place, odd parity of each address byte in bits 11:7
+    row = address & 0xFFFFFFFFF000
+    for group in range(5):
+        value = (address >> (8 * group + 12)) & 0xFF
+        if group == 4:
+            value &= 0xF
+        if bin(value).count("1") % 2 == 0:
+            row |= 1 << (7 + group)
+    return row
+
+
 @dataclass
 class Chunk:
     context: int
@@ -315,14 +370,56 @@ class Delivery:
         self.open = {}
         self.completions = []
         self.memory = {}
+        self.prefetched = 0
+        self.prefetch_upsets = {}
+        self.events = []
+        self.errors = []
 
     def take_chunk(self, context):
         while self.next_free < len(self.free_entries):
             entry = self.free_entries[self.next_free]
             self.next_free += 1
-            if not free_entry_bad(entry, self.chunk_bytes):
-                return Chunk(context, entry)
+            if free_entry_bad(entry, self.chunk_bytes):
+                continue
+            position = self.prefetched
+            self.prefetched += 1
+            if position in self.prefetch_upsets:
+                row = prefetch_row(entry) ^ (1 << self.prefetch_upsets.pop(position))
+                self.events.append((EVT_FREE_CORRUPT, row & 0xFFFFFFFF, row >> 32, 0))
+                self.errors.append((ERR_PREFETCH, position % 256, 0))
+                continue
+            return Chunk(context, entry)
         raise ModelError("free ring exhausted")
+
+    def close_corrupt(self, context, bit):
+        # the completion carries the entry as read, upset bit included
+        chunk = self.open.pop(context, None)
+        if chunk is None:
+            raise ModelError("context %d has no open chunk to upset" % context)
+        entry = ((chunk.address >> 12) | ((chunk.fill // BEAT_BYTES) << ENTRY_BASE_BITS)
+                 | (chunk.records << (ENTRY_BASE_BITS + ENTRY_FILL_BITS))
+                 | (1 << (ENTRY_BASE_BITS + ENTRY_FILL_BITS + ENTRY_RECORDS_BITS)))
+        entry ^= 1 << bit
+        seen = Chunk(context, (entry & ((1 << ENTRY_BASE_BITS) - 1)) << 12,
+                     ((entry >> ENTRY_BASE_BITS) & ((1 << ENTRY_FILL_BITS) - 1)) * BEAT_BYTES,
+                     (entry >> (ENTRY_BASE_BITS + ENTRY_FILL_BITS))
+                     & ((1 << ENTRY_RECORDS_BITS) - 1))
+        self.completions.append(completion_entry(seen, CPL_CORRUPT))
+
+    def flush(self, prefetched):
+        # Open chunks close in context order and prefetched chunks return in FIFO
+        # order. The bench compares these completions in any order.
+        first = len(self.completions)
+        for context in sorted(self.open):
+            self.close(self.open[context])
+        returned = 0
+        while returned < prefetched and self.next_free < len(self.free_entries):
+            entry = self.free_entries[self.next_free]
+            self.next_free += 1
+            if not free_entry_bad(entry, self.chunk_bytes):
+                self.completions.append(completion_entry(Chunk(0, entry), CPL_RETURNED))
+                returned += 1
+        return first, len(self.completions) - first
 
     def close(self, chunk):
         del self.open[chunk.context]
@@ -397,6 +494,15 @@ class Block:
         self.delivery = Delivery(config.chunk_bytes, free_entries)
         self.totals = GlobalCounters()
         self.records = []
+        # upsets land before the record of the given sequence number
+        self.upsets = {}
+        self.corrupt_entries = {}
+        self.corrupt_rows = {}
+        self.bad_buckets = set()
+        self.suspect_counted = 0
+        self.flushed = None
+        self.failed_write = False
+        self.failed_words = []
 
     def run(self, beats):
         for beats_of_record in split_records(beats):
@@ -411,9 +517,67 @@ class Block:
             self.records.append(self.process(header, body, read_id))
         return self
 
+    def apply_upsets(self, sequence):
+        for upset in self.upsets.get(sequence, ()):
+            kind = upset[0]
+            if kind == "context":
+                self.corrupt_entries[upset[1]] = upset[2]
+            elif kind == "counter":
+                self.corrupt_rows[upset[1]] = upset[2]
+            elif kind == "prefetch":
+                self.delivery.prefetch_upsets[upset[1]] = upset[2]
+            elif kind == "write_error":
+                self.failed_write = True
+            elif kind == "flush":
+                self.flushed = self.delivery.flush(upset[1])
+                self.flush_free_cons = self.delivery.next_free
+                self.delivery.chunk_bytes = upset[2] * 1024
+            elif kind == "bucket":
+                _, table, bucket, slot, bit = upset
+                self.barcodes.flip_slot_bit(table, bucket, slot, bit)
+                self.bad_buckets.add((table, bucket))
+            else:
+                raise ModelError("unknown upset %s" % kind)
+
+    def quarantine_early(self, header, body, read_id, buckets):
+        # neither tested nor trimmed, written to quarantine
+        config = self.config
+        templates = [body[start:start + length]
+                     for kind, start, length, _ in config.layout() if kind == TEMPLATE]
+        lengths = tuple(len(read) for read in templates)
+        sequence = len(self.records)
+        for table, bucket in sorted(buckets):
+            self.delivery.errors.append((ERR_BARCODE_BUCKET, (table << 10) | bucket, sequence))
+        return self.deliver_quarantined(header, body, read_id, templates, lengths, False,
+                                        OUT_QUARANTINED | QUARANTINE_BIT, 0, False)
+
+    def deliver_quarantined(self, header, body, read_id, templates, lengths, mask, outcome,
+                            profile, one_mismatch_read):
+        config = self.config
+        context = config.build.quarantine
+        result = RecordResult(len(self.records), read_id, False, context, outcome, profile,
+                              lengths)
+        trimmed = any(kept < len(read) for read, kept in zip(templates, lengths))
+        q30_bases = sum(int(np.count_nonzero((read[:kept] >> 2) >= Q30))
+                        for read, kept in zip(templates, lengths))
+        result.data = rewrite_record(config, header, body, lengths, mask, context, outcome,
+                                     profile)
+        result.address = self.delivery.commit(context, result.data)
+        self.totals.quarantined += 1
+        self.counters.add(context, (1, 0, int(one_mismatch_read), int(trimmed), q30_bases,
+                                    sum(lengths)))
+        return result
+
     def process(self, header, body, read_id):
         config = self.config
-        matches = match_indexes(self.barcodes, index_reads(config, body))
+        sequence = len(self.records)
+        self.apply_upsets(sequence)
+        reads = index_reads(config, body)
+        if self.bad_buckets:
+            hit = self.bad_buckets & buckets_read(self.barcodes, reads)
+            if hit:
+                return self.quarantine_early(header, body, read_id, hit)
+        matches = match_indexes(self.barcodes, reads)
         context, route, profile_number = route_record(config, self.pairs, matches)
         one_mismatch_read = route == ROUTE_SAMPLE and one_mismatch(matches)
         profile = config.profiles[profile_number]
@@ -424,6 +588,12 @@ class Block:
         trimmed = any(kept < len(read) for read, kept in zip(templates, lengths))
         failures = profile_failures(profile, list(zip(templates, lengths)))
         outcome, context, route = apply_action(config, profile, context, route, any(failures))
+        if context in self.corrupt_entries or context in self.corrupt_rows:
+            return self.quarantine_at_commit(header, body, read_id, templates, lengths, profile,
+                                             context, outcome_byte(outcome, route,
+                                                                   one_mismatch_read, trimmed),
+                                             profile_byte(profile_number, failures),
+                                             one_mismatch_read)
         result = RecordResult(len(self.records), read_id, False, context,
                               outcome_byte(outcome, route, one_mismatch_read, trimmed),
                               profile_byte(profile_number, failures), lengths)
@@ -437,6 +607,8 @@ class Block:
                                          result.outcome, result.profile)
             result.address = self.delivery.commit(context, result.data)
             self.totals.delivered += 1
+            if self.failed_write:
+                self.fail_write(context, result.address, len(result.data))
         else:
             self.totals.dropped += 1
         self.counters.add(context, (int(outcome == OUT_DELIVERED), int(outcome != OUT_DELIVERED),
@@ -444,7 +616,34 @@ class Block:
                                     delivered_bases))
         return result
 
+    def quarantine_at_commit(self, header, body, read_id, templates, lengths, profile, context,
+                             outcome, profile_value, one_mismatch_read):
+        # the commit reads a bad entry or row: the record goes to quarantine after
+        # its rewrite, and only the outcome bits and the parity flag change
+        sequence = len(self.records)
+        if context in self.corrupt_entries:
+            self.delivery.close_corrupt(context, self.corrupt_entries.pop(context))
+            self.delivery.errors.append((ERR_CONTEXT, context, sequence))
+        if context in self.corrupt_rows:
+            row = self.counters.post_suspect(context, self.corrupt_rows.pop(context))
+            self.suspect_counted += row[0] + row[1]
+            self.delivery.errors.append((ERR_COUNTER, context, sequence))
+        outcome = (outcome & ~3) | OUT_QUARANTINED | QUARANTINE_BIT
+        return self.deliver_quarantined(header, body, read_id, templates, lengths, profile.mask,
+                                        outcome, profile_value, one_mismatch_read)
+
+    def fail_write(self, context, address, size):
+        # the record's burst gets an error response, and its words are left undefined
+        self.failed_write = False
+        self.delivery.events.append((EVT_WRITE_ERROR | (context << 8), address & 0xFFFFFFFF,
+                                     address >> 32, 0))
+        self.delivery.errors.append((ERR_WRITE_RESPONSE, UNKNOWN_FIELD, UNKNOWN_FIELD))
+        self.failed_words = [address + offset for offset in range(0, size, BEAT_BYTES)]
+
     # results
+
+    def error_log(self):
+        return list(self.delivery.errors)
 
     def bad_free_entries(self):
         return [entry for entry in self.free_entries
@@ -456,7 +655,9 @@ class Block:
         bad = [free_bad_event(entry) for entry in self.bad_free_entries()]
         if bad and self.counters.events:
             raise ModelError("free-entry events and counter posts in one test")
-        return bad + self.counters.events
+        if self.delivery.events and self.counters.events:
+            raise ModelError("free-chunk events and counter posts in one test")
+        return bad + self.delivery.events + self.counters.events
 
     def completions(self):
         return self.delivery.completions
@@ -468,6 +669,7 @@ class Block:
             raise ModelError("global counters do not add up")
         counted = sum(row[0] + row[1] for row in self.counters.rows.values())
         counted += sum((words[1] & 0x3FF) + ((words[1] >> 10) & 0x3FF)
-                       for words in self.counters.events)
+                       for words in self.counters.events if words[0] & 0xFF == EVT_COUNTERS)
+        counted += self.suspect_counted
         if counted != totals.records_in - totals.malformed:
             raise ModelError("context counters do not add up")

@@ -239,6 +239,15 @@ class BarcodeTables:
         return self._words
 
 
+    def flip_slot_bit(self, select, bucket, slot, bit):
+        # an upset in stored data; lookups then see the changed slot
+        words = self.words()
+        row = list(words[select][bucket])
+        row[slot] ^= 1 << bit
+        words[select][bucket] = tuple(row)
+        self._decoded = None
+
+
 class PairTable:
     def __init__(self, build, rng):
         self.build = build
@@ -348,6 +357,23 @@ def lookup_index(tables, index_read, bases, nocalls):
     if len(found) > 1:
         return IndexMatch(MATCH_AMBIGUOUS)
     return IndexMatch(MATCH_ONE, found[0][0], found[0][1])
+
+
+def buckets_read(tables, reads):
+    # (table, bucket) of every bucket that the lookup of these index reads reads
+    touched = set()
+    for index_read, read in enumerate(reads):
+        bases = tuple(int(value) & 3 for value in read)
+        nocalls = tuple((int(value) >> 2) == 0 for value in read)
+        length_a, _ = half_lengths(len(bases))
+        for half, (low, high) in enumerate(((0, length_a), (length_a, len(bases)))):
+            if any(nocalls[low:high]):
+                continue
+            table = tables.tables[2 * index_read + half]
+            for choice in (0, 1):
+                bucket, _ = table.candidate(pack_bases(bases[low:high]), choice)
+                touched.add((2 * index_read + half, bucket))
+    return touched
 
 
 def brute_force_index(barcodes, bases, nocalls):

@@ -8,7 +8,8 @@ import mdk_gen
 from mdk_model import (DROP, FLAG, INDEX, OUT_DELIVERED, OUT_DROPPED, OUT_FLAGGED, ROUTE_AMBIGUOUS,
                        ROUTE_FAILED, ROUTE_NO_MATCH, ROUTE_SAMPLE, ROUTE_UNKNOWN_PAIR, SKIP,
                        TEMPLATE, UMI, Adapter, Block, Counters, Delivery, Profile, RunConfig,
-                       counter_event, delivered_length, profile_failures, with_phase)
+                       counter_event, delivered_length, prefetch_row, profile_failures,
+                       with_phase)
 from mdk_stim import (MALFORMED_KINDS, calls, corrupt, header_bytes, neighbour, random_barcodes,
                       record_beats)
 from mdk_tables import (BARCODE_MULTS, FULL, PAIR_MULTS, REDUCED, BarcodeTables, PairTable,
@@ -302,6 +303,13 @@ class ChunkTest(unittest.TestCase):
         self.assertEqual(delivery.next_free, 5)
 
 
+class PrefetchRowTest(unittest.TestCase):
+    def test_hand_worked_parity(self):
+        # odd groups leave their bit clear, even and empty groups set it
+        self.assertEqual(prefetch_row(0x1000), 0x1000 | 0xF00)
+        self.assertEqual(prefetch_row(0x7000_0000_3000), 0x7000_0000_3000 | 0x780)
+
+
 class BlockTest(unittest.TestCase):
 
     def setUp(self):
@@ -352,6 +360,46 @@ class BlockTest(unittest.TestCase):
         self.assertEqual(block.delivery.memory[0x40000], bytes(expected[:32]))
         self.assertEqual(block.counters.rows[100], [2, 0, 1, 0, 200, 200])
         self.assertEqual(block.counters.rows[FULL.undetermined], [1, 0, 0, 0, 100, 100])
+
+    def test_context_upset_closes_chunk_as_read(self):
+        records = [self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
+                   for _ in range(3)]
+        block = Block(self.config, self.barcodes, self.pairs, (0x40000, 0x50000, 0x60000))
+        # records field bit 0: the completion shows 2 records as 3
+        block.upsets = {2: [("context", 100, 36 + 11)]}
+        block.run([beat for record in records for beat in record])
+        third = block.records[2]
+        self.assertEqual((third.context, third.outcome), (FULL.quarantine, 0x83))
+        self.assertEqual(third.address, 0x50000)
+        self.assertEqual(block.completions(), [(100 | (1 << 16), 0x40000, 3 << 16, 2 * 160)])
+        self.assertEqual(block.counters.rows[FULL.quarantine], [1, 0, 0, 0, 100, 100])
+        self.assertEqual(block.error_log(), [(7, 100, 2)])
+        self.assertEqual(block.totals.quarantined, 1)
+
+    def test_counter_upset_posts_row_as_read(self):
+        records = [self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
+                   for _ in range(2)]
+        block = Block(self.config, self.barcodes, self.pairs, (0x40000, 0x50000, 0x60000))
+        block.upsets = {1: [("counter", 100, 1)]}
+        block.run([beat for record in records for beat in record])
+        # passing 1 reads as 3, yield 100 in bits 67:54, parity per byte above bit 67
+        raw = 3 | (100 << 40) | (100 << 54)
+        self.assertEqual(block.events()[0][:3], (0x2 | (100 << 8), raw & 0xFFFFFFFF,
+                                                 (raw >> 32) & 0xFFFFFFFF))
+        self.assertNotIn(100, block.counters.rows)
+        self.assertEqual(block.records[1].context, FULL.quarantine)
+
+    def test_bucket_upset_quarantines_untested(self):
+        exact = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
+        table = self.barcodes.tables[0]
+        bucket, _ = table.candidate(0, 0)
+        block = Block(self.config, self.barcodes, self.pairs, (0x40000, 0x50000))
+        block.upsets = {0: [("bucket", 0, bucket, 0, 5)]}
+        block.run(exact)
+        first = block.records[0]
+        self.assertEqual((first.context, first.outcome, first.lengths), (FULL.quarantine, 0x83,
+                                                                        (70, 30)))
+        self.assertEqual(block.error_log(), [(4, bucket, 0)])
 
     def test_ambiguous_and_unknown_pair(self):
         ambiguous = self.record(good_calls((1, 1, 1, 1, 1, 1, 1, 2)),

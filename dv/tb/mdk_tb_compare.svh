@@ -157,3 +157,43 @@ task automatic compare_counters();
     end
   end
 endtask
+
+// The log keeps what it can hold and counts the rest as overflow, so the
+// entries seen must be the expected reports in order with some left out.
+// An index or sequence of ffff stands for a value that the model cannot know.
+task automatic compare_error_log();
+  logic [31:0] status;
+  logic [31:0] entry;
+  logic [31:0] sequence_number;
+  int entries;
+  int overflow;
+  int next;
+  if (!expect_misc.exists("errlog_check")) return;
+  u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+  entries = int'(status[4:0]);
+  overflow = int'(status[31:16]);
+  if (entries + overflow != expect_errlog.size())
+    difference($sformatf("error log: expected %0d reports, seen %0d entries and %0d overflow",
+                         expect_errlog.size(), entries, overflow));
+  next = 0;
+  for (int number = 0; number < entries; number++) begin
+    bit found;
+    u_regs.read(MDK_REG_ERRLOG_ENTRY, entry);
+    u_regs.read(MDK_REG_ERRLOG_SEQ, sequence_number);
+    u_regs.write(MDK_REG_ERRLOG_POP, 32'd1);
+    found = 1'b0;
+    while (next < expect_errlog.size() && !found) begin
+      if (entry[3:0] == expect_errlog[next][35:32] &&
+          (entry[31:16] == expect_errlog[next][31:16] || expect_errlog[next][31:16] == '1) &&
+          (sequence_number[15:0] == expect_errlog[next][15:0] || expect_errlog[next][15:0] == '1))
+        found = 1'b1;
+      next++;
+    end
+    if (!found)
+      difference($sformatf("error log entry %0d: source %0d index %03h sequence %0d not expected",
+                           number, entry[3:0], entry[31:16], sequence_number[15:0]));
+  end
+  u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+  if (status[4:0] != 0)
+    difference($sformatf("error log holds %0d entries after %0d pops", status[4:0], entries));
+endtask

@@ -6,6 +6,8 @@ logic [127:0] expect_evt[$];
 int expect_rows[int][6];
 longint expect_global[string];
 longint expect_misc[string];
+logic [47:0] expect_errlog[$];
+logic [47:0] expect_exempt[$];
 
 function automatic bit file_exists(input string path);
   int file;
@@ -28,7 +30,7 @@ endfunction
 function automatic bit run_key_decimal(input string key);
   case (key)
     "wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct", "bresp_err_at",
-        "cons_delay", "watchdog":
+        "cons_delay", "cpl_cons_delay", "watchdog":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -117,6 +119,8 @@ task automatic load_expectations(input string dir);
 
   // other predictions, hex
   expect_misc.delete();
+  expect_errlog.delete();
+  expect_exempt.delete();
   file = $fopen({dir, "/expect_misc.txt"}, "r");
   if (file == 0) $fatal(1, "cannot open %s/expect_misc.txt", dir);
   while ($fgets(line, file) > 0) begin
@@ -124,6 +128,20 @@ task automatic load_expectations(input string dir);
     if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
     void'(split_word(line, name, value));
     if (name == "open") continue;
+    if (name == "exempt") begin
+      void'($sscanf(value, "%h", number));
+      expect_exempt.push_back(48'(number));
+      continue;
+    end
+    if (name == "errlog") begin
+      logic [15:0] source;
+      logic [15:0] index;
+      logic [15:0] sequence_number;
+      if ($sscanf(value, "%h %h %h", source, index, sequence_number) != 3)
+        $fatal(1, "%s/expect_misc.txt: bad line %s", dir, line);
+      expect_errlog.push_back({source, index, sequence_number});
+      continue;
+    end
     void'($sscanf(value, "%h", number));
     expect_misc[name] = longint'(number);
   end

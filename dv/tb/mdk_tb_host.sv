@@ -57,6 +57,7 @@ module mdk_tb_host (
   int ready_pct = 100;
   int bresp_err_at = -1;
   int cons_delay = 0;
+  int cpl_cons_delay = -1;
 
   // memory, 32-byte words, byte 0 in bits 7:0
   logic [255:0] memory[logic [47:0]];
@@ -410,7 +411,7 @@ module mdk_tb_host (
         if (!ring_waiting[ring]) begin
           if (entry_new(ring, ring_cons[ring])) begin
             ring_waiting[ring] = 1'b1;
-            ring_wait[ring] = cons_delay;
+            ring_wait[ring] = ring == RING_CPL && cpl_cons_delay >= 0 ? cpl_cons_delay : cons_delay;
           end
         end
         if (ring_waiting[ring]) begin

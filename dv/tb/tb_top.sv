@@ -332,12 +332,145 @@ module tb_top;
     u_regs.read_at_release(MDK_REG_ID, MDK_ID_VALUE);
   endtask
 
+  // fault injection at a pause in the stream
+  localparam int UPSET_CONTEXT = 1;
+  localparam int UPSET_COUNTER = 2;
+  localparam int UPSET_PREFETCH = 3;
+  localparam int UPSET_BUCKET = 4;
+  localparam longint SETTLE_CYCLES = 500;
+
+  // Every record sent so far has committed and its writes have their
+  // responses, so the next record to read the upset state is known.
+  task automatic settle(input int records);
+    logic [31:0] count[5];
+    longint fill;
+    fill = run_value("prefetch_fill", -1);
+    if (fill >= 0) u_regs.poll(REG_FREE_CONS, 32'hffff, 32'(fill), 0);
+    forever begin
+      u_regs.read(MDK_REG_RECORDS_IN, count[0]);
+      u_regs.read(MDK_REG_MALFORMED, count[1]);
+      u_regs.read(MDK_REG_DELIVERED, count[2]);
+      u_regs.read(MDK_REG_DROPPED, count[3]);
+      u_regs.read(MDK_REG_QUARANTINED, count[4]);
+      if (count[0] == 32'(records) && count[1] + count[2] + count[3] + count[4] == count[0]) break;
+    end
+    while (u_host.outstanding() != 0 || u_host.cycle - u_host.last_write_cycle < SETTLE_CYCLES)
+      @(posedge clk);
+  endtask
+
+  // The window returns the bucket as stored and reports its parity error, also
+  // after lookups have read it.
+  task automatic check_upset_bucket();
+    int slot;
+    slot = int'(run_value("upset_slot", 0));
+    u_regs.write(MDK_REG_TBL_SEL, 32'(run_value("upset_table", 0)));
+    u_regs.write(MDK_REG_TBL_INDEX, 32'(run_value("upset_index", 0)));
+    u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ));
+    u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
+    u_regs.read_check(MDK_REG_TBL_STATUS, 32'd2);
+    u_regs.read_check(MDK_REG_TBL_DATA0 + 16'(4 * slot), 32'(run_value("upset_word", 0)));
+  endtask
+
+  task automatic apply_upset();
+    int kind;
+    int index;
+    int bit_index;
+    int slot;
+    int table_sel;
+    kind = int'(run_value("upset_kind", 0));
+    index = int'(run_value("upset_index", 0));
+    bit_index = int'(run_value("upset_bit", 0));
+    slot = int'(run_value("upset_slot", 0));
+    table_sel = int'(run_value("upset_table", 0));
+    $display("upset %0d at index %0h bit %0d after %0d records", kind, index, bit_index,
+             u_stream.records_sent);
+    case (kind)
+      UPSET_CONTEXT: flip_context_bit(index, bit_index);
+      UPSET_COUNTER: flip_counter_bit(index, bit_index);
+      UPSET_PREFETCH: flip_prefetch_bit(index, longint'(u_host.free_base), bit_index);
+      UPSET_BUCKET: begin
+        flip_bucket_bit(table_sel, index,
+                        slot * (table_sel == 4 ? MDK_PS_W : MDK_BCS_W) + bit_index);
+        check_upset_bucket();
+      end
+      default: $fatal(1, "unknown upset kind %0d", kind);
+    endcase
+  endtask
+
+  // The prefetch is full once the consumer index reaches the model's count and
+  // then stays put. A different count is a difference, and the test goes on.
+  task automatic wait_free_cons(input int expected);
+    logic [31:0] value;
+    logic [31:0] previous;
+    int steady;
+    steady = 0;
+    previous = '1;
+    while (steady < 20) begin
+      u_regs.read(REG_FREE_CONS, value);
+      if (value[15:0] >= 16'(expected) && value == previous) steady++;
+      else steady = 0;
+      previous = value;
+      repeat (50) @(posedge clk);
+    end
+    if (value[15:0] != 16'(expected))
+      difference($sformatf("FREE_CONS with the prefetch full: expected %0d seen %0d", expected,
+                           value[15:0]));
+  endtask
+
+  // Chunk size is refused while chunks are open. The flush returns every open
+  // and prefetched chunk, after which the block is quiescent and takes the
+  // new size. The prefetch is full first, with more entries left on the ring.
+  task automatic flush_and_resize(input logic [31:0] chunk_size);
+    logic [31:0] old_size;
+    wait_free_cons(int'(run_value("flush_free_cons", 0)));
+    u_regs.write(MDK_REG_CTRL, 32'd0);
+    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+    u_regs.read(MDK_REG_CHUNK_SIZE, old_size);
+    u_regs.write_refused(MDK_REG_CHUNK_SIZE, chunk_size);
+    u_regs.read_check(MDK_REG_CHUNK_SIZE, old_size);
+    u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);
+    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_FLUSH_BUSY, 32'd0, 0);
+    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT, 0);
+    u_regs.write(MDK_REG_CHUNK_SIZE, chunk_size);
+    u_regs.read_check(MDK_REG_CHUNK_SIZE, chunk_size);
+    $display("flush done after %0d records, chunk size code %0d", u_stream.records_sent,
+             chunk_size);
+    u_regs.write(MDK_REG_CTRL, 32'd1);
+  endtask
+
+  // entries whose order is free, sorted on both sides
+  task automatic sort_range(ref logic [127:0] entries[$], input int first, input int count);
+    logic [127:0] part[$];
+    for (int index = first; index < first + count && index < entries.size(); index++)
+      part.push_back(entries[index]);
+    part.sort();
+    foreach (part[index]) entries[first+index] = part[index];
+  endtask
+
+  // A failed write burst stops delivery until the resume command.
+  task automatic resume_after_write_error();
+    logic [47:0] address;
+    address = 48'(run_value("write_error_addr", 0));
+    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_DELIVERY_STOPPED,
+                32'd1 << MDK_ST_DELIVERY_STOPPED, 0);
+    compare_register("IRQ_STATUS write error", MDK_REG_IRQ_STATUS,
+                     longint'(1) << MDK_IRQ_WRITE_ERROR, 32'd1 << MDK_IRQ_WRITE_ERROR);
+    compare_register("WRITE_ERROR_ADDR", MDK_REG_WRITE_ERROR_ADDR_LO, longint'(address[31:0]),
+                     '1);
+    $display("delivery stopped after a write error at %012h, %0d records sent", address,
+             u_stream.records_sent);
+    repeat (200) @(posedge clk);
+    u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_RESUME);
+    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_DELIVERY_STOPPED, 32'd0, 0);
+  endtask
+
   // one traffic phase
   task automatic run_phase(input string dir, input bit stop_for_reset);
     int free_entries;
     int initial_prod;
     int refill_after;
     int reset_after;
+    int pause_beats;
 
     phase_name = dir;
     read_run({dir, "/run.txt"});
@@ -349,6 +482,7 @@ module tb_top;
     u_host.ready_pct = int'(run_value("ready_pct", 100));
     u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
     u_host.cons_delay = int'(run_value("cons_delay", 0));
+    u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
     u_host.clear_memory();
     u_host.load_expected({dir, "/expect_mem.txt"});
     u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
@@ -373,7 +507,17 @@ module tb_top;
     reset_after = stop_for_reset ? int'(run_value("reset_after_beats", -1)) : -1;
     if (stop_for_reset && reset_after < 0) $fatal(1, "%s/run.txt has no reset_after_beats", dir);
     u_stream.stop_after = reset_after;
+    pause_beats = int'(run_value("pause_beats", -1));
+    if (pause_beats >= 0) u_stream.stop_after = pause_beats;
     u_stream.playing = 1'b1;
+    if (pause_beats >= 0) begin
+      while (u_stream.beats_sent < pause_beats) @(posedge clk);
+      settle(int'(run_value("pause_records", 0)));
+      if (run_text.exists("flush_chunk_size"))
+        flush_and_resize(32'(run_value("flush_chunk_size", 0)));
+      else apply_upset();
+      u_stream.stop_after = -1;
+    end
     if (refill_after >= 0) begin
       while (u_stream.records_sent < refill_after) @(posedge clk);
       u_regs.write(REG_FREE_PROD, 32'(free_entries));
@@ -382,6 +526,7 @@ module tb_top;
       while (u_stream.beats_sent < reset_after) @(posedge clk);
       return;
     end
+    if (run_text.exists("write_error_addr")) resume_after_write_error();
     while (!u_stream.done()) @(posedge clk);
     u_stream.playing = 1'b0;
 
@@ -399,12 +544,22 @@ module tb_top;
     u_host.take_entries(1);
     report_throughput();
 
+    if (expect_misc.exists("cpl_unordered_first")) begin
+      sort_range(u_host.seen_cpl, int'(expect_misc["cpl_unordered_first"]),
+                 int'(expect_misc["cpl_unordered_count"]));
+      sort_range(expect_cpl, int'(expect_misc["cpl_unordered_first"]),
+                 int'(expect_misc["cpl_unordered_count"]));
+    end
+    // words of a burst that got an error response hold no defined data
+    foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
     compare_memory(1'b0);
     compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b0);
     compare_ring("event", u_host.seen_evt, expect_evt, 1'b0);
     compare_registers();
     compare_interrupts();
     compare_counters();
+    compare_error_log();
+    if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
     $display("%s: compared %0d records, %0d memory words, %0d completions, %0d events",
              dir, u_stream.records_sent, u_host.expected.size(), expect_cpl.size(),
              expect_evt.size());

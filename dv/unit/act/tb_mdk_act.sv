@@ -255,6 +255,7 @@ module tb_mdk_act;
   // write buffer and release
   logic   [287:0] wb_mem                [64];
   bit             wb_busy               [64];
+  bit             rp_seen = 1'b0;
   int             exp_first_row = 0;
   longint         rel_due_queue         [ $];
   int             cmt_hold = 0;
@@ -438,6 +439,18 @@ module tb_mdk_act;
         prs_st_umi    <= recs[rec].umi;
         prs_st_perr   <= recs[rec].st_perr;
       end
+    end else if (reset_count > 1) begin
+      // Random beats and statistics are offered while the block is in reset and
+      // stop before it ends. None of them may be taken.
+      prs_rp_valid  <= 1'b1;
+      for (int word = 0; word < 9; word++) prs_rp_data[32*word+:32] <= $urandom;
+      prs_rp_tag    <= {$urandom, $urandom, $urandom};
+      for (int word = 0; word < 10; word++) prs_rp_pos[32*word+:32] <= $urandom;
+      prs_st_valid  <= 1'b1;
+      prs_st_qsum   <= 24'($urandom);
+      prs_st_nocall <= 14'($urandom);
+      prs_st_umi    <= 108'({$urandom, $urandom, $urandom, $urandom});
+      prs_st_perr   <= 1'b0;
     end
   end
 
@@ -450,7 +463,14 @@ module tb_mdk_act;
       if (cycle > 0 && (act_cmt_valid || act_wb_we || act_rd_start || act_err_valid)) begin
         fail("valid output during reset");
       end
+      rp_seen = 1'b0;
     end else begin
+      // Until a read-pass beat has been presented there is nothing to write or commit.
+      if (!rp_seen && (act_wb_we || act_cmt_valid || act_err_valid)) begin
+        fail("write, commit or error report after reset before any read-pass beat");
+      end
+      if (prs_rp_valid && rst_n) rp_seen = 1'b1;
+
       if (act_wb_we) begin
         if (wb_busy[act_wb_addr]) fail($sformatf("write to unreleased row %0d", act_wb_addr));
         wb_mem[act_wb_addr]  = act_wb_data;
@@ -634,11 +654,13 @@ module tb_mdk_act;
     prs_st_valid = 1'b0;
     ctx_cmt_ready = 1'b0;
     axw_wb_rptr = 7'd0;
+    // Power-on reset lasts two clock edges, the least that the block's reset
+    // synchronizer gives, so stale pipeline contents from the random initial
+    // state are still in place when it ends.
     ph = phases[0];
-    apply_phase(0);
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    apply_phase(0);
 
     for (int index = 0; index < int'(phase_count[0]); index++) begin
       apply_phase(index);

@@ -697,6 +697,23 @@ module tb_mdk_csr;
     checks++;
   endtask
 
+  // sweeps-done stays low through reset and until every unit's sweep is done
+  bit reset_seen = 1'b0;
+  bit sweeps_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (csr_sweeps_done) $fatal(1, "csr_sweeps_done high during reset");
+      reset_seen  <= 1'b1;
+      sweeps_seen <= 1'b0;
+    end else if (reset_seen) begin
+      if (csr_sweeps_done && !sweeps_seen) begin
+        $fatal(1, "csr_sweeps_done high before every unit's sweep is done");
+      end
+      if (&sweep_done) sweeps_seen <= 1'b1;
+    end
+  end
+
   // unit status changes settle for two clocks before the next access
   task automatic set_status(bit sweeps, bit units_idle, bit quiet_units);
     @(negedge clk);
@@ -857,6 +874,10 @@ module tb_mdk_csr;
     err_valid = '0;
     rec_pulse = '0;
     reset_model();
+
+    // the units restart their sweeps with the same reset
+    sweep_done = '0;
+    m_sweeps = 1'b0;
     repeat (3) begin
       @(negedge clk);
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
@@ -902,6 +923,10 @@ module tb_mdk_csr;
         end
       join
       checks++;
+
+      // still sweeping: STATUS.SWEEP_DONE reads 0 and CTRL is refused
+      rd(16'h00c);
+      wr(16'h008, 32'h1);
     end
   endtask
 

@@ -1316,7 +1316,8 @@ module tb_ctx;
     while (cnt_drain_busy || exp_cnt_evt.size() != 0 || exp_cnt_err.size() != 0) begin
       @(posedge clk);
       if (++waited > 40 * CTXS)
-        $fatal(1, "drain did not finish, %0d events left", exp_cnt_evt.size());
+        $fatal(1, "drain did not finish, %0d events and %0d error reports left",
+               exp_cnt_evt.size(), exp_cnt_err.size());
     end
   endtask
 
@@ -1583,7 +1584,10 @@ module tb_ctx;
     if (n_read_errs == 0) $fatal(1, "no read error was injected");
     $display("tb_ctx: read errors done, %0d injected", n_read_errs);
 
-    // drain with nothing in flight, the event ring full at first
+    // drain with nothing in flight, the event ring full at first, over
+    // counter rows upset after their last record
+    flip_cnt(int'(urange(50, 60)), int'(urange(0, MDK_CR_W - 1)));
+    flip_cnt(UNDET, int'(urange(0, MDK_CR_W - 1)));
     drain_idle(3000);
     check_state();
     $display("tb_ctx: drain done, %0d counter events", n_cnt_evts);
@@ -1697,6 +1701,13 @@ module tb_ctx;
     $display(
         "tb_ctx: %0d counter events, %0d free ring events, %0d read errors, %0d forwarded reads",
         n_cnt_evts, n_ctx_evts, n_read_errs, n_hazard);
+    wait_cycles(100);
+    if (exp_ctx_err_cm.size() != 0 || exp_ctx_err_pf.size() != 0 || exp_ctx_err_rd.size() != 0 ||
+        exp_cnt_err.size() != 0) begin
+      $fatal(1, "error reports never logged: %0d context, %0d prefetch, %0d read, %0d counter",
+             exp_ctx_err_cm.size(), exp_ctx_err_pf.size(), exp_ctx_err_rd.size(),
+             exp_cnt_err.size());
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -177,7 +177,7 @@ class Writer:
             ctx, profile = hits[0]
         else:
             ctx, profile = build.ctx_undet, self.undet_profile
-        mm = int(route == ROUTE_SAMPLE and any(one_mm))
+        mm = int(route == ROUTE_SAMPLE and any(one_mm) and not perr)
         halves = self.rng.getrandbits(48)
         self.seq = (self.seq + 1) & 0xFFFF
         # with a table parity error the hit count is not defined
