@@ -24,7 +24,7 @@ Findings
      - high
      - A write that crosses a 4 KiB boundary is split into two bursts there,
        each with its own tracker entry.
-     - not yet covered
+     - top-level ``chunks`` runs (16 and 64 KiB, records across 4 KiB) with the AXI4 checker's 4 KiB assertion, and ``test-axw``
    * - 2
      - Barcodes at distance two from each other share a read at distance one.
        If an upset slot were cleared by hardware, the read would be assigned to
@@ -32,7 +32,7 @@ Findings
      - high
      - A bucket that fails parity is never rewritten by hardware. Every record
        that reads it is quarantined until software rewrites it.
-     - not yet covered
+     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are quarantined and the bucket is left as stored); top-level ``bucket_upset``
    * - 3
      - A context entry with 40 acknowledged records takes an upset. Clearing it
        would lose the chunk, and clearing a counter row would lose up to 511
@@ -41,7 +41,7 @@ Findings
      - The chunk is closed with a completion that carries the entry as read
        and the corrupt flag, and the counter row is posted as suspect, before
        either is reinitialized.
-     - not yet covered
+     - ``test-ctx`` (upsets in context entries with open chunks and in counter rows); top-level ``context_upset`` and ``counter_upset``
    * - 4
      - An adapter in the last lanes of the final record before a pause is
        never evaluated, so the record never commits and the block never goes
@@ -49,7 +49,7 @@ Findings
      - high
      - The beat holding a read's last base is evaluated at once, and every unit
        finishes a record without waiting for the next.
-     - not yet covered
+     - ``test-adp`` (adapter in the last bases of the final beat with no following beat) and the top-level ``actions`` runs, which end with the run bit cleared, an idle wait and register checks
    * - 5
      - Two undetermined records 4 clocks apart both replace the same
        space-saving entry, because a 64-entry minimum search takes longer.
@@ -63,59 +63,59 @@ Findings
      - medium
      - Chunk size and ring geometry are accepted only while quiescent, and a
        chunk flush reaches that state.
-     - not yet covered
+     - ``test-csr`` (quiescent interlock) and ``test-ctx`` (flush); top-level ``flush``
    * - 7
      - A pair bucket written at once after reset is erased by the clearing
        sweep, and a command issued then reads entries not yet cleared.
      - medium
      - Table writes and commands are refused with SLVERR until the sweeps are
        done, and the scrub starts after them.
-     - not yet covered
+     - ``test-csr`` and every top-level run, which accesses the register port in the first cycle after reset and loads the tables after polling the sweep status
    * - 8
      - One idle W cycle per burst limits ingress to about 92 percent for the
        acceptance record.
      - medium
      - W runs bursts back to back with no idle cycle, and two ready ring
        entries share a beat.
-     - not yet covered
+     - ``make test-throughput``: W busy 97.26 percent at 99.78 percent ingress acceptance
    * - 9
      - Holding 64 qualities per template read from tlast to the profile costs
        about 4,500 register bits and breaks the cell budget.
      - medium
      - The quality statistics are accumulated on the read pass, when the
        profile is known, and the header is written after the body.
-     - not yet covered
+     - top-level ``actions`` runs (profile tests on the read pass); the cell count is ``make synth``, listed in the README as over the limit
    * - 10
      - A prefetch FIFO small enough for registers supplies one chunk per 7.8
        clocks at 768 cycles of read latency, below the 128-byte record rate.
      - medium
      - The prefetch FIFO holds 256 chunks in a 1R1W RAM.
-     - not yet covered
+     - ``make test-throughput``, 128-byte run, with free-ring reads after up to 768 cycles in the stress runs
    * - 11
      - A closed chunk's completion rode on the next chunk's first burst and
        waited for the free ring.
      - low
      - A completion takes a tracker entry of its own and needs no response.
-     - not yet covered
+     - ``test-ctx`` (empty free ring while a completion is due) and ``test-axw``
    * - 12
      - Clearing the run bit in mid-record left a partial record that blocked
        idle.
      - low
      - The stream port stops after the current record's tlast.
-     - not yet covered
+     - ``test-ing`` (run bit cleared in mid-record)
    * - 13
      - A reset with bursts outstanding puts W beats and B responses out of
        step unless the host port is reset too.
      - low
      - The host port's interconnect is reset with the block.
-     - not yet covered
+     - top-level ``reset`` runs, with 35 to 63 bursts outstanding at reset and the host model reset with the block
    * - 14
      - A half key reaches only two buckets, so at most 8 barcodes can share a
        half and some 2,048-barcode sets cannot be placed.
      - note
      - The capacity rule is specified and host software rejects a set it
        cannot place.
-     - not yet covered
+     - ``test-model`` (an over-capacity barcode set is rejected)
 
 Second review
 -------------
@@ -123,7 +123,6 @@ Second review
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 28
-
    * - #
      - failing case
      - severity
@@ -135,14 +134,14 @@ Second review
      - high
      - A row that fails parity is discarded before it can open a chunk and is
        posted as a corrupt free chunk, and the next row is used.
-     - not yet covered
+     - ``test-ctx`` (prefetch row upsets); top-level ``prefetch_upset``
    * - 16
      - With the completion ring full, event writes take the reserved tracker
        entries, and no completion can be written once the ring drains.
      - high
      - Tracker entries are reserved for completion-ring writes alone, and
        event writes use the common pool.
-     - not yet covered
+     - ``test-axw`` (tracker and error runs) and the top-level ``rings`` and ``ring_full`` runs
    * - 17
      - A write error on a chunk that is still open is forgotten by the time
        the chunk closes, so its completion looks good.
@@ -150,14 +149,14 @@ Second review
      - A write error is posted as an event naming the context and address
        ahead of the chunk's completion, and a completion queued behind the
        failed burst carries the write error flag.
-     - not yet covered
+     - ``test-axw`` (errors runs: the write-error event and the flag on a queued completion); top-level ``write_error``
    * - 18
      - A record moved to quarantine at commit keeps a header naming its
        original sample and outcome.
      - medium
      - Commit supplies the final context and outcome with the write command,
        and they are merged into the header as it leaves the write buffer.
-     - not yet covered
+     - ``test-axw`` (header bytes 12 to 14 replaced from the command) and the top-level ``context_upset`` run
    * - 19
      - A chunk flush with the free ring still full refills the prefetch FIFO
        and never reaches quiescence.
@@ -165,4 +164,55 @@ Second review
      - With the run bit clear, a flush stops prefetch, waits for outstanding
        free-ring reads and returns their chunks too. Prefetch restarts with
        the run bit.
-     - not yet covered (the flush is not built)
+     - ``test-ctx`` (flush with the run bit clear, prefetch stopped, outstanding reads returned); top-level ``flush``
+
+Protocol models
+---------------
+
+The Murphi models of ``protocol_models.rst`` found these cases in the plan's
+delivery protocol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 20
+     - Event writes take the reserved tracker entries while a completion waits
+       at the head for a full completion ring, and a drain then hangs delivery
+       for good.
+     - high
+     - Ring writes take no tracker entry in ``mdk_axw``. Completion-ring
+       writes have outstanding-burst slots of their own, and event writes use
+       the common pool.
+     - ``make model`` (delivery_reserve fails as expected, the chosen rule
+       passes); top-level ``ring_full``, which does not fill the tracker, so
+       the exact case is not reached on the RTL
+   * - 21
+     - A completion-ring write answered with SLVERR twice, with a resume after
+       each, piles retries up behind the waiting completion until the tracker
+       is full.
+     - high
+     - Same as 20: retries of ring writes hold no tracker entry. A failed ring
+       write is rewritten to the same slot after resume.
+     - ``make model`` (delivery_retry); not yet covered on the RTL
+   * - 22
+     - A ring entry lands and is consumed before its SLVERR response, so the
+       host's consumer index leads the producer index and a retry that tests
+       for a full ring never issues.
+     - medium
+     - The retry of a failed ring write is not tested for a full ring.
+     - ``make model`` (delivery_refull); not yet covered on the RTL
+   * - 23
+     - A drain that reads a counter row in the same frame as a record to that
+       row, or a record that passes half range right after a drain of its row,
+       loses or doubles counts.
+     - medium
+     - Drain reads and write-backs use their own slots of the frame and are
+       forwarded with records from the youngest older write.
+     - ``make model`` (commit_drain_early, commit_records_only); ``test-ctx``
+       drains racing records, checked by conservation

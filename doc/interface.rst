@@ -663,3 +663,15 @@ and open chunks
 ``RUN`` cleared in mid-record      the record completes; the port stops after
                                    its tlast
 ================================== ==========================================
+
+Protocol models
+---------------
+
+The delivery protocol and the commit pipeline were model-checked in Murphi
+(``protocol_models.rst``, ``make model``). The block follows the models'
+decisions on the commit schedule, forwarding, chunk ownership, the free-ring
+consumer index and the resume command. It differs on the tracker: a ring
+write holds no tracker entry, only one of the 256 outstanding-burst slots, of
+which 4 are kept for completion-ring writes, so completions wait only for
+record bursts and need no credit. A ring write that gets SLVERR is written
+again, to the same slot with the same contents, after the resume command.
