@@ -77,9 +77,11 @@ NumPy, and the OpenROAD flow with the ASAP7 platform for `synth` and `pnr`
 | standard cells outside macros, full build | 120,000 | 160,594 | `make synth` |
 | worst register-to-register setup slack at 2.60 ns, slow corner, after synthesis | 0 or more | +775 ps (no wires, ideal clock) | `make synth` |
 
-The throughput runs and the synthesis figures above were measured on this
-tree's RTL before its last area changes, and `make synth` and `make pnr` are
-not part of `make ci`.
+`make synth` and `make pnr` are not part of `make ci`. The synthesis figures
+come from the flow's default flat synthesis of this RTL before its last small
+fixes (the one-mismatch flag of quarantined records, the read-error log
+owner, the completion entry formatting and two file splits), which were not
+synthesized again.
 
 ## Known issues
 
