@@ -295,6 +295,7 @@ module mdk_act (
   wire [   MDK_POS_W-1:0] head_trim0;
   wire [   MDK_POS_W-1:0] head_trim1;
   wire                    head_trimmed_any;
+  wire                    head_len_fail;
 
   assign head_k = csr_prof_k[head_profile*MDK_K_W+:MDK_K_W];
   assign head_qmean = csr_prof_qmean[head_profile*MDK_QUAL_W+:MDK_QUAL_W];
@@ -310,6 +311,11 @@ module mdk_act (
   assign head_trim1 = !cfg_present[1] ? {MDK_POS_W{1'b0}} :
       head_quar ? cfg_len1 : head_len[MDK_POS_W+:MDK_POS_W];
   assign head_trimmed_any = !head_quar && |(head_trimmed & cfg_present);
+
+  // The length test needs only the trimmed lengths, so it is done at start.
+  assign head_len_fail = !head_quar &&
+      ((cfg_present[0] && (head_trim0 < head_minlen)) ||
+       (cfg_present[1] && (head_trim1 < head_minlen)));
 
   // slot pointers
   reg  [PTR_W-1:0] start_ptr;
@@ -332,66 +338,66 @@ module mdk_act (
       (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) && (room_need <= WB_ROWS);
 
   // accumulator interface
-  wire                          acc_alloc;
-  wire [            SLOT_W-1:0] acc_alloc_slot;
-  wire [      MDK_WB_ROW_W-1:0] acc_alloc_row;
-  wire                          acc_close;
-  wire [            SLOT_W-1:0] acc_close_slot;
-  wire [         MDK_POS_W-1:0] acc_close_bytes;
-  wire [         MDK_POS_W-1:0] acc_close_yield;
-  wire [         MDK_POS_W-1:0] acc_close_q30;
-  wire [        MDK_WB_ROW_W:0] acc_wptr;
-  wire [           COUNT_W-1:0] acc_open_rows;
-  wire [            SLOT_W-1:0] wb_slot;
-  wire                          wb_hdr;
-  wire                          wb_bad;
+  wire                     acc_alloc;
+  wire [       SLOT_W-1:0] acc_alloc_slot;
+  wire [ MDK_WB_ROW_W-1:0] acc_alloc_row;
+  wire                     acc_close;
+  wire [       SLOT_W-1:0] acc_close_slot;
+  wire [    MDK_POS_W-1:0] acc_close_bytes;
+  wire [    MDK_POS_W-1:0] acc_close_yield;
+  wire [    MDK_POS_W-1:0] acc_close_q30;
+  wire [   MDK_WB_ROW_W:0] acc_wptr;
+  wire [      COUNT_W-1:0] acc_open_rows;
+  wire [       SLOT_W-1:0] wb_slot;
+  wire                     wb_hdr;
+  wire                     wb_bad;
 
   // slot storage
-  reg  [         MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
-  reg  [     MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
-  reg  [       MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
-  reg                           ring_one_mm     [0:SLOTS-1];
-  reg  [         MDK_SEQ_W-1:0] ring_seq        [0:SLOTS-1];
-  reg  [          HALVES_W-1:0] ring_key        [0:SLOTS-1];
-  reg                           ring_quar       [0:SLOTS-1];
-  reg  [         MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
-  reg  [         MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
-  reg                           ring_trimmed    [0:SLOTS-1];
-  reg                           ring_mask       [0:SLOTS-1];
-  reg  [      MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
-  reg  [      MDK_NOCALL_W-1:0] ring_nocall_max [0:SLOTS-1];
-  reg  [         MDK_POS_W-1:0] ring_minlen     [0:SLOTS-1];
-  reg  [       MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  reg  [      READS*NEED_W-1:0] ring_qual_need  [0:SLOTS-1];
-  reg  [            COPY_W-1:0] ring_lanes      [0:SLOTS-1];
-  reg  [      MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
-  reg  [         MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
-  reg  [         MDK_POS_W-1:0] ring_yield      [0:SLOTS-1];
-  reg  [         MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
-  reg  [  READS*MDK_QSUM_W-1:0] ring_qsum       [0:SLOTS-1];
-  reg  [READS*MDK_NOCALL_W-1:0] ring_nocall     [0:SLOTS-1];
-  reg  [             UMI_W-1:0] ring_umi        [0:SLOTS-1];
-  reg                           ring_st_perr    [0:SLOTS-1];
-  reg  [            OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
-  reg  [         MDK_CTX_W-1:0] ring_ctx_pre    [0:SLOTS-1];
+  reg  [    MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
+  reg  [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
+  reg  [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
+  reg                      ring_one_mm     [0:SLOTS-1];
+  reg  [    MDK_SEQ_W-1:0] ring_seq        [0:SLOTS-1];
+  reg  [     HALVES_W-1:0] ring_key        [0:SLOTS-1];
+  reg                      ring_quar       [0:SLOTS-1];
+  reg  [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
+  reg  [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
+  reg                      ring_trimmed    [0:SLOTS-1];
+  reg                      ring_mask       [0:SLOTS-1];
+  reg  [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
+  reg  [ MDK_NOCALL_W-1:0] ring_nocall_max [0:SLOTS-1];
+  reg                      ring_len_fail   [0:SLOTS-1];
+  reg  [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
+  reg  [ READS*NEED_W-1:0] ring_qual_need  [0:SLOTS-1];
+  reg  [       COPY_W-1:0] ring_lanes      [0:SLOTS-1];
+  reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
+  reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
+  reg  [    MDK_POS_W-1:0] ring_yield      [0:SLOTS-1];
+  reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
+  reg                      ring_qual_fail  [0:SLOTS-1];
+  reg                      ring_nocall_fail[0:SLOTS-1];
+  reg  [        UMI_W-1:0] ring_umi        [0:SLOTS-1];
+  reg                      ring_st_perr    [0:SLOTS-1];
+  reg  [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
+  reg                      ring_to_undet   [0:SLOTS-1];
 
-  reg  [             SLOTS-1:0] slot_body_done;
-  reg  [             SLOTS-1:0] slot_st_done;
-  reg  [             SLOTS-1:0] slot_hdr_done;
-  reg  [             SLOTS-1:0] slot_out_perr;
+  reg  [        SLOTS-1:0] slot_body_done;
+  reg  [        SLOTS-1:0] slot_st_done;
+  reg  [        SLOTS-1:0] slot_hdr_done;
+  reg  [        SLOTS-1:0] slot_out_perr;
 
-  wire [            SLOT_W-1:0] start_slot;
-  wire [            SLOT_W-1:0] rp_slot;
-  wire [            SLOT_W-1:0] st_slot;
-  wire [            SLOT_W-1:0] hdr_slot;
-  wire [            SLOT_W-1:0] cmt_slot;
-  wire                          rp_take;
-  wire                          hdr_load;
-  wire                          pre_we;
-  wire [            SLOT_W-1:0] pre_slot;
-  wire [            OUTB_W-1:0] pre_outcome;
-  wire [         MDK_CTX_W-1:0] pre_ctx;
-  wire                          cmt_load;
+  wire [       SLOT_W-1:0] start_slot;
+  wire [       SLOT_W-1:0] rp_slot;
+  wire [       SLOT_W-1:0] st_slot;
+  wire [       SLOT_W-1:0] hdr_slot;
+  wire [       SLOT_W-1:0] cmt_slot;
+  wire                     rp_take;
+  wire                     hdr_load;
+  wire                     pre_we;
+  wire [       SLOT_W-1:0] pre_slot;
+  wire [       OUTB_W-1:0] pre_outcome;
+  wire                     pre_to_undet;
+  wire                     cmt_load;
 
   assign start_slot = start_ptr[SLOT_W-1:0];
   assign rp_slot = rp_ptr[SLOT_W-1:0];
@@ -433,6 +439,29 @@ module mdk_act (
     end
   end
 
+  // quality and no-call tests as the statistics arrive
+  // K of 0 needs no special case: its threshold and counts are zero.
+  wire [READS-1:0] st_qual_low;
+  wire [READS-1:0] st_nocall_high;
+  wire             st_qual_fail;
+  wire             st_nocall_fail;
+
+  genvar read;
+  generate
+    for (read = 0; read < READS; read = read + 1) begin : gen_st_test
+      wire [NEED_W-1:0] qsum;
+
+      assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, prs_st_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
+      assign st_qual_low[read] = cfg_present[read] &&
+          (qsum < ring_qual_need[st_slot][read*NEED_W+:NEED_W]);
+      assign st_nocall_high[read] = cfg_present[read] &&
+          (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > ring_nocall_max[st_slot]);
+    end
+  endgenerate
+
+  assign st_qual_fail   = !ring_quar[st_slot] && |st_qual_low;
+  assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
+
   // record fields
   always @(posedge clk) begin
     if (start) begin
@@ -449,7 +478,7 @@ module mdk_act (
       ring_mask[start_slot]       <= head_mask;
       ring_action[start_slot]     <= head_action;
       ring_nocall_max[start_slot] <= head_nocall_max;
-      ring_minlen[start_slot]     <= head_minlen;
+      ring_len_fail[start_slot]   <= head_len_fail;
       ring_beats[start_slot]      <= rbuf_hd_beats;
     end
 
@@ -474,15 +503,15 @@ module mdk_act (
     end
 
     if (prs_st_valid) begin
-      ring_qsum[st_slot]    <= prs_st_qsum;
-      ring_nocall[st_slot]  <= prs_st_nocall;
-      ring_umi[st_slot]     <= prs_st_umi;
-      ring_st_perr[st_slot] <= prs_st_perr;
+      ring_qual_fail[st_slot]   <= st_qual_fail;
+      ring_nocall_fail[st_slot] <= st_nocall_fail;
+      ring_umi[st_slot]         <= prs_st_umi;
+      ring_st_perr[st_slot]     <= prs_st_perr;
     end
 
     if (pre_we) begin
-      ring_outcome[pre_slot] <= pre_outcome;
-      ring_ctx_pre[pre_slot] <= pre_ctx;
+      ring_outcome[pre_slot]  <= pre_outcome;
+      ring_to_undet[pre_slot] <= pre_to_undet;
     end
   end
 
@@ -551,13 +580,13 @@ module mdk_act (
   end
 
   // lane pipeline
-  wire                  lane_valid_s3;
-  wire                  lane_sop_s3;
-  wire                  lane_eop_s3;
-  wire [MDK_BEAT_W-1:0] lane_comp_s3;
-  wire [   COUNT_W-1:0] lane_kept_s3;
-  wire [   COUNT_W-1:0] lane_yield_s3;
-  wire [   COUNT_W-1:0] lane_q30_s3;
+  wire                  lane_valid_s2;
+  wire                  lane_sop_s2;
+  wire                  lane_eop_s2;
+  wire [MDK_BEAT_W-1:0] lane_comp_s2;
+  wire [   COUNT_W-1:0] lane_kept_s2;
+  wire [   COUNT_W-1:0] lane_yield_s2;
+  wire [   COUNT_W-1:0] lane_q30_s2;
 
   mdk_act_lane u_lane (
       .clk         (clk),
@@ -571,13 +600,13 @@ module mdk_act (
       .act_rp_trim0(ring_trim0[rp_slot]),
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),
-      .act_valid_s3(lane_valid_s3),
-      .act_sop_s3  (lane_sop_s3),
-      .act_eop_s3  (lane_eop_s3),
-      .act_comp_s3 (lane_comp_s3),
-      .act_kept_s3 (lane_kept_s3),
-      .act_yield_s3(lane_yield_s3),
-      .act_q30_s3  (lane_q30_s3)
+      .act_valid_s2(lane_valid_s2),
+      .act_sop_s2  (lane_sop_s2),
+      .act_eop_s2  (lane_eop_s2),
+      .act_comp_s2 (lane_comp_s2),
+      .act_kept_s2 (lane_kept_s2),
+      .act_yield_s2(lane_yield_s2),
+      .act_q30_s2  (lane_q30_s2)
   );
 
   // header builder
@@ -593,39 +622,34 @@ module mdk_act (
   mdk_act_hdr #(
       .SLOT_W(SLOT_W)
   ) u_hdr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_present       (cfg_present),
-      .act_hdr_ready     (hdr_ready),
-      .act_hdr_slot      (hdr_slot),
-      .act_hdr_quar      (ring_quar[hdr_slot]),
-      .act_hdr_st_perr   (ring_st_perr[hdr_slot]),
-      .act_hdr_trimmed   (ring_trimmed[hdr_slot]),
-      .act_hdr_one_mm    (ring_one_mm[hdr_slot]),
-      .act_hdr_route     (ring_route[hdr_slot]),
-      .act_hdr_ctx       (ring_ctx[hdr_slot]),
-      .act_hdr_profile   (ring_profile[hdr_slot]),
-      .act_hdr_action    (ring_action[hdr_slot]),
-      .act_hdr_nocall_max(ring_nocall_max[hdr_slot]),
-      .act_hdr_minlen    (ring_minlen[hdr_slot]),
-      .act_hdr_trim      ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
-      .act_hdr_qual_need (ring_qual_need[hdr_slot]),
-      .act_hdr_qsum      (ring_qsum[hdr_slot]),
-      .act_hdr_nocall    (ring_nocall[hdr_slot]),
-      .act_hdr_bytes     (ring_bytes[hdr_slot]),
-      .act_hdr_row       (ring_row[hdr_slot]),
-      .act_hdr_lanes     (ring_lanes[hdr_slot]),
-      .act_hdr_umi       (ring_umi[hdr_slot]),
-      .act_hdr_load      (hdr_load),
-      .act_hdr_wr_valid  (hdr_wr_valid),
-      .act_hdr_wr_addr   (hdr_wr_addr),
-      .act_hdr_wr_data   (hdr_wr_data),
-      .act_hdr_wr_slot   (hdr_wr_slot),
-      .act_hdr_wr_take   (hdr_wr_take),
-      .act_pre_we        (pre_we),
-      .act_pre_slot      (pre_slot),
-      .act_pre_outcome   (pre_outcome),
-      .act_pre_ctx       (pre_ctx)
+      .act_hdr_ready      (hdr_ready),
+      .act_hdr_slot       (hdr_slot),
+      .act_hdr_quar       (ring_quar[hdr_slot]),
+      .act_hdr_st_perr    (ring_st_perr[hdr_slot]),
+      .act_hdr_trimmed    (ring_trimmed[hdr_slot]),
+      .act_hdr_one_mm     (ring_one_mm[hdr_slot]),
+      .act_hdr_route      (ring_route[hdr_slot]),
+      .act_hdr_ctx        (ring_ctx[hdr_slot]),
+      .act_hdr_profile    (ring_profile[hdr_slot]),
+      .act_hdr_action     (ring_action[hdr_slot]),
+      .act_hdr_qual_fail  (ring_qual_fail[hdr_slot]),
+      .act_hdr_nocall_fail(ring_nocall_fail[hdr_slot]),
+      .act_hdr_len_fail   (ring_len_fail[hdr_slot]),
+      .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
+      .act_hdr_bytes      (ring_bytes[hdr_slot]),
+      .act_hdr_row        (ring_row[hdr_slot]),
+      .act_hdr_lanes      (ring_lanes[hdr_slot]),
+      .act_hdr_umi        (ring_umi[hdr_slot]),
+      .act_hdr_load       (hdr_load),
+      .act_hdr_wr_valid   (hdr_wr_valid),
+      .act_hdr_wr_addr    (hdr_wr_addr),
+      .act_hdr_wr_data    (hdr_wr_data),
+      .act_hdr_wr_slot    (hdr_wr_slot),
+      .act_hdr_wr_take    (hdr_wr_take),
+      .act_pre_we         (pre_we),
+      .act_pre_slot       (pre_slot),
+      .act_pre_outcome    (pre_outcome),
+      .act_pre_to_undet   (pre_to_undet)
   );
 
   // accumulator and write port
@@ -634,13 +658,13 @@ module mdk_act (
   ) u_acc (
       .clk             (clk),
       .rst_n           (rst_n),
-      .act_valid_s3    (lane_valid_s3),
-      .act_sop_s3      (lane_sop_s3),
-      .act_eop_s3      (lane_eop_s3),
-      .act_comp_s3     (lane_comp_s3),
-      .act_kept_s3     (lane_kept_s3),
-      .act_yield_s3    (lane_yield_s3),
-      .act_q30_s3      (lane_q30_s3),
+      .act_valid_s2    (lane_valid_s2),
+      .act_sop_s2      (lane_sop_s2),
+      .act_eop_s2      (lane_eop_s2),
+      .act_comp_s2     (lane_comp_s2),
+      .act_kept_s2     (lane_kept_s2),
+      .act_yield_s2    (lane_yield_s2),
+      .act_q30_s2      (lane_q30_s2),
       .act_hdr_wr_valid(hdr_wr_valid),
       .act_hdr_wr_addr (hdr_wr_addr),
       .act_hdr_wr_data (hdr_wr_data),
@@ -692,7 +716,8 @@ module mdk_act (
       .rst_n             (rst_n),
       .act_cmt_ready     (cmt_ready),
       .act_cmt_pre       (ring_outcome[cmt_slot]),
-      .act_cmt_ctx_pre   (ring_ctx_pre[cmt_slot]),
+      .act_cmt_ctx_in    (ring_ctx[cmt_slot]),
+      .act_cmt_to_undet  (ring_to_undet[cmt_slot]),
       .act_cmt_route_in  (ring_route[cmt_slot]),
       .act_cmt_out_perr  (slot_out_perr[cmt_slot]),
       .act_cmt_bytes     (ring_bytes[cmt_slot]),

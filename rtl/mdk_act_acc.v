@@ -1,13 +1,13 @@
 module mdk_act_acc (
     clk,
     rst_n,
-    act_valid_s3,
-    act_sop_s3,
-    act_eop_s3,
-    act_comp_s3,
-    act_kept_s3,
-    act_yield_s3,
-    act_q30_s3,
+    act_valid_s2,
+    act_sop_s2,
+    act_eop_s2,
+    act_comp_s2,
+    act_kept_s2,
+    act_yield_s2,
+    act_q30_s2,
     act_hdr_wr_valid,
     act_hdr_wr_addr,
     act_hdr_wr_data,
@@ -44,13 +44,13 @@ module mdk_act_acc (
   input wire rst_n;
 
   // compacted beats
-  input wire act_valid_s3;
-  input wire act_sop_s3;
-  input wire act_eop_s3;
-  input wire [MDK_BEAT_W-1:0] act_comp_s3;
-  input wire [COUNT_W-1:0] act_kept_s3;
-  input wire [COUNT_W-1:0] act_yield_s3;
-  input wire [COUNT_W-1:0] act_q30_s3;
+  input wire act_valid_s2;
+  input wire act_sop_s2;
+  input wire act_eop_s2;
+  input wire [MDK_BEAT_W-1:0] act_comp_s2;
+  input wire [COUNT_W-1:0] act_kept_s2;
+  input wire [COUNT_W-1:0] act_yield_s2;
+  input wire [COUNT_W-1:0] act_q30_s2;
 
   // header rows
   input wire act_hdr_wr_valid;
@@ -92,7 +92,7 @@ module mdk_act_acc (
   // rotate the beat up by the fill count
   wire [MDK_BEAT_W-1:0] rotated   [0:FILL_W];
 
-  assign rotated[0] = act_comp_s3;
+  assign rotated[0] = act_comp_s2;
 
   genvar level;
   generate
@@ -101,23 +101,6 @@ module mdk_act_acc (
       assign rotated[level+1] = fill[level] ?
           {rotated[level][MDK_BEAT_W-STEP_W-1:0], rotated[level][MDK_BEAT_W-1-:STEP_W]} :
           rotated[level];
-    end
-  endgenerate
-
-  // merge below the fill count
-  wire [MDK_BEAT_W-1:0] merged;
-  wire [MDK_BEAT_W-1:0] padded;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_merge
-      wire below;
-
-      assign below = lane < fill;
-      assign merged[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : rotated[FILL_W][lane*MDK_LANE_W+:MDK_LANE_W];
-      assign padded[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : PAD_LANE;
     end
   endgenerate
 
@@ -130,26 +113,47 @@ module mdk_act_acc (
   wire               flush_later;
   wire               emit;
 
-  assign sum = {1'b0, fill} + act_kept_s3;
-  assign body = act_valid_s3 && !act_sop_s3;
+  assign sum = {1'b0, fill} + act_kept_s2;
+  assign body = act_valid_s2 && !act_sop_s2;
   assign full = sum[FILL_W];
   assign rest_zero = (sum[FILL_W-1:0] == {FILL_W{1'b0}});
-  assign flush_now = body && act_eop_s3 && !full && !rest_zero;
-  assign flush_later = body && act_eop_s3 && full && !rest_zero;
+  assign flush_now = body && act_eop_s2 && !full && !rest_zero;
+  assign flush_later = body && act_eop_s2 && full && !rest_zero;
   assign emit = (body && full) || flush_now || flush_due;
+
+  // merge below the fill count
+  // A flush row pads above the fill count, and the partial row keeps its lanes
+  // below it unless the beat filled a whole row.
+  wire [MDK_BEAT_W-1:0] emit_data;
+  wire [MDK_BEAT_W-1:0] part_next;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_merge
+      wire below;
+      wire [MDK_LANE_W-1:0] upper;
+
+      assign below = lane < fill;
+      assign upper = flush_due ? PAD_LANE : rotated[FILL_W][lane*MDK_LANE_W+:MDK_LANE_W];
+      assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
+          part[lane*MDK_LANE_W+:MDK_LANE_W] : upper;
+      assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (below && !full) ?
+          part[lane*MDK_LANE_W+:MDK_LANE_W] : rotated[FILL_W][lane*MDK_LANE_W+:MDK_LANE_W];
+    end
+  endgenerate
 
   // record events
   wire [MDK_POS_W-1:0] beat_bytes;
   wire [MDK_POS_W-1:0] beat_yield;
   wire [MDK_POS_W-1:0] beat_q30;
 
-  assign beat_bytes = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_kept_s3};
-  assign beat_yield = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_yield_s3};
-  assign beat_q30 = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_q30_s3};
-  assign act_alloc = act_valid_s3 && act_sop_s3;
+  assign beat_bytes = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_kept_s2};
+  assign beat_yield = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_yield_s2};
+  assign beat_q30 = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_q30_s2};
+  assign act_alloc = act_valid_s2 && act_sop_s2;
   assign act_alloc_slot = next_slot;
   assign act_alloc_row = act_wptr[MDK_WB_ROW_W-1:0] + {{(MDK_WB_ROW_W - 1) {1'b0}}, emit};
-  assign act_close = (body && act_eop_s3 && !flush_later) || flush_due;
+  assign act_close = (body && act_eop_s2 && !flush_later) || flush_due;
   assign act_close_slot = rec_slot;
   assign act_close_bytes = flush_due ? rec_bytes : rec_bytes + beat_bytes;
   assign act_close_yield = flush_due ? rec_yield : rec_yield + beat_yield;
@@ -180,7 +184,7 @@ module mdk_act_acc (
         fill      <= {FILL_W{1'b0}};
         flush_due <= 1'b0;
       end else if (body) begin
-        fill      <= (act_eop_s3 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
+        fill      <= (act_eop_s2 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
         flush_due <= flush_later;
       end
     end
@@ -188,7 +192,7 @@ module mdk_act_acc (
 
   // partial row and record sums
   always @(posedge clk) begin
-    if (body) part <= full ? rotated[FILL_W] : merged;
+    if (body) part <= part_next;
 
     if (act_alloc) begin
       rec_bytes <= {MDK_POS_W{1'b0}};
@@ -211,10 +215,8 @@ module mdk_act_acc (
   reg  [MDK_WB_ROW_W-1:0] skid_addr;
   reg  [  MDK_BEAT_W-1:0] skid_data;
   reg  [      SLOT_W-1:0] skid_slot;
-  wire [  MDK_BEAT_W-1:0] emit_data;
   wire                    to_skid;
 
-  assign emit_data = flush_due ? padded : merged;
   assign act_hdr_wr_take = act_hdr_wr_valid && !skid_valid;
   assign to_skid = emit && (skid_valid || act_hdr_wr_valid);
 

@@ -3,7 +3,8 @@ module mdk_act_cmt (
     rst_n,
     act_cmt_ready,
     act_cmt_pre,
-    act_cmt_ctx_pre,
+    act_cmt_ctx_in,
+    act_cmt_to_undet,
     act_cmt_route_in,
     act_cmt_out_perr,
     act_cmt_bytes,
@@ -39,6 +40,7 @@ module mdk_act_cmt (
   localparam integer ROW_SHIFT = 5;
   localparam integer ROWS_W = MDK_POS_W - ROW_SHIFT;
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
+  localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -46,7 +48,8 @@ module mdk_act_cmt (
   // oldest record with its header written and checked
   input wire act_cmt_ready;
   input wire [OUTB_W-1:0] act_cmt_pre;
-  input wire [MDK_CTX_W-1:0] act_cmt_ctx_pre;
+  input wire [MDK_CTX_W-1:0] act_cmt_ctx_in;
+  input wire act_cmt_to_undet;
   input wire [MDK_ROUTE_W-1:0] act_cmt_route_in;
   input wire act_cmt_out_perr;
   input wire [MDK_POS_W-1:0] act_cmt_bytes;
@@ -106,7 +109,7 @@ module mdk_act_cmt (
 
   always @(posedge clk) begin
     if (act_cmt_load) begin
-      act_cmt_ctx <= quar ? CTX_QUAR : act_cmt_ctx_pre;
+      act_cmt_ctx <= quar ? CTX_QUAR : act_cmt_to_undet ? CTX_UNDET : act_cmt_ctx_in;
       act_cmt_outcome <= outcome;
       act_cmt_beats <= {1'b0, rows} + 1'b1;
       act_cmt_row <= act_cmt_row_in;

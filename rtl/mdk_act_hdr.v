@@ -1,7 +1,4 @@
 module mdk_act_hdr (
-    clk,
-    rst_n,
-    cfg_present,
     act_hdr_ready,
     act_hdr_slot,
     act_hdr_quar,
@@ -12,12 +9,10 @@ module mdk_act_hdr (
     act_hdr_ctx,
     act_hdr_profile,
     act_hdr_action,
-    act_hdr_nocall_max,
-    act_hdr_minlen,
+    act_hdr_qual_fail,
+    act_hdr_nocall_fail,
+    act_hdr_len_fail,
     act_hdr_trim,
-    act_hdr_qual_need,
-    act_hdr_qsum,
-    act_hdr_nocall,
     act_hdr_bytes,
     act_hdr_row,
     act_hdr_lanes,
@@ -31,7 +26,7 @@ module mdk_act_hdr (
     act_pre_we,
     act_pre_slot,
     act_pre_outcome,
-    act_pre_ctx
+    act_pre_to_undet
 );
 
   parameter integer SLOT_W = 3;
@@ -40,7 +35,6 @@ module mdk_act_hdr (
   `include "mdk_record.vh"
 
   localparam integer READS = 2;
-  localparam integer NEED_W = MDK_QUAL_W + MDK_K_W;
   localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
@@ -49,10 +43,6 @@ module mdk_act_hdr (
   localparam integer FIELD_W = 16;
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
   localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
-
-  input wire clk;
-  input wire rst_n;
-  input wire [READS-1:0] cfg_present;
 
   // record fields of the next header
   input wire act_hdr_ready;
@@ -65,12 +55,10 @@ module mdk_act_hdr (
   input wire [MDK_CTX_W-1:0] act_hdr_ctx;
   input wire [MDK_PROFILE_W-1:0] act_hdr_profile;
   input wire [MDK_ACTION_W-1:0] act_hdr_action;
-  input wire [MDK_NOCALL_W-1:0] act_hdr_nocall_max;
-  input wire [MDK_POS_W-1:0] act_hdr_minlen;
+  input wire act_hdr_qual_fail;
+  input wire act_hdr_nocall_fail;
+  input wire act_hdr_len_fail;
   input wire [READS*MDK_POS_W-1:0] act_hdr_trim;
-  input wire [READS*NEED_W-1:0] act_hdr_qual_need;
-  input wire [READS*MDK_QSUM_W-1:0] act_hdr_qsum;
-  input wire [READS*MDK_NOCALL_W-1:0] act_hdr_nocall;
   input wire [MDK_POS_W-1:0] act_hdr_bytes;
   input wire [MDK_WB_ROW_W-1:0] act_hdr_row;
   input wire [COPY_W-1:0] act_hdr_lanes;
@@ -78,41 +66,24 @@ module mdk_act_hdr (
   output wire act_hdr_load;
 
   // header row to the write port
-  output reg act_hdr_wr_valid;
-  output reg [MDK_WB_ROW_W-1:0] act_hdr_wr_addr;
-  output reg [MDK_BEAT_W-1:0] act_hdr_wr_data;
-  output reg [SLOT_W-1:0] act_hdr_wr_slot;
+  output wire act_hdr_wr_valid;
+  output wire [MDK_WB_ROW_W-1:0] act_hdr_wr_addr;
+  output wire [MDK_BEAT_W-1:0] act_hdr_wr_data;
+  output wire [SLOT_W-1:0] act_hdr_wr_slot;
   input wire act_hdr_wr_take;
 
   // outcome before the output check
   output wire act_pre_we;
   output wire [SLOT_W-1:0] act_pre_slot;
   output wire [OUTB_W-1:0] act_pre_outcome;
-  output wire [MDK_CTX_W-1:0] act_pre_ctx;
+  output wire act_pre_to_undet;
 
-  // The fields are read from the slot ring and the row is built in one cycle.
-  assign act_hdr_load = act_hdr_ready && (!act_hdr_wr_valid || act_hdr_wr_take);
-
-  // profile tests
-  // K of 0 needs no special case: its threshold and counts are zero.
-  wire [READS-1:0] qual_fail;
-  wire [READS-1:0] nocall_fail;
-  wire [READS-1:0] len_fail;
-
-  genvar read;
-  generate
-    for (read = 0; read < READS; read = read + 1) begin : gen_test
-      wire tested;
-      wire [NEED_W-1:0] qsum;
-
-      assign tested = cfg_present[read] && !act_hdr_quar;
-      assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, act_hdr_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
-      assign qual_fail[read] = tested && (qsum < act_hdr_qual_need[read*NEED_W+:NEED_W]);
-      assign nocall_fail[read] = tested &&
-          (act_hdr_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > act_hdr_nocall_max);
-      assign len_fail[read] = tested && (act_hdr_trim[read*MDK_POS_W+:MDK_POS_W] < act_hdr_minlen);
-    end
-  endgenerate
+  // The row is built from the slot ring while it waits for the write port.
+  // Its fields stay fixed until the record commits, which needs the row written.
+  assign act_hdr_wr_valid = act_hdr_ready;
+  assign act_hdr_wr_addr = act_hdr_row;
+  assign act_hdr_wr_slot = act_hdr_slot;
+  assign act_hdr_load = act_hdr_ready && act_hdr_wr_take;
 
   // outcome
   wire                     quar;
@@ -125,7 +96,7 @@ module mdk_act_hdr (
   wire [    MDK_CTX_W-1:0] ctx;
 
   assign quar = act_hdr_quar || act_hdr_st_perr;
-  assign fail = |{qual_fail, nocall_fail, len_fail};
+  assign fail = act_hdr_qual_fail || act_hdr_nocall_fail || act_hdr_len_fail;
   assign to_undet = fail && (act_hdr_action == MDK_ACT_UNDET);
   assign outcome = quar ? MDK_OUT_QUARANTINED :
       !fail ? MDK_OUT_DELIVERED :
@@ -134,39 +105,48 @@ module mdk_act_hdr (
       MDK_ROUTE_FAILED : act_hdr_route;
   assign ctx = quar ? CTX_QUAR : to_undet ? CTX_UNDET : act_hdr_ctx;
   assign outcome_byte = {quar, act_hdr_trimmed, act_hdr_one_mm, route, outcome};
-  assign profile_byte = {1'b0, |len_fail, |nocall_fail, |qual_fail, act_hdr_profile};
+  assign profile_byte = {
+    1'b0, act_hdr_len_fail, act_hdr_nocall_fail, act_hdr_qual_fail, act_hdr_profile
+  };
 
   assign act_pre_we = act_hdr_load;
   assign act_pre_slot = act_hdr_slot;
   assign act_pre_outcome = outcome_byte;
-  assign act_pre_ctx = ctx;
+  assign act_pre_to_undet = to_undet;
 
   // header row
   wire [FIELD_W-1:0] bytes_field;
   wire [FIELD_W-1:0] ctx_field;
   wire [FIELD_W-1:0] trim0_field;
   wire [FIELD_W-1:0] trim1_field;
-  wire [MDK_BEAT_W-1:0] row;
 
   assign bytes_field = {{(FIELD_W - MDK_POS_W) {1'b0}}, act_hdr_bytes};
   assign ctx_field = {{(FIELD_W - MDK_CTX_W) {1'b0}}, ctx};
   assign trim0_field = {{(FIELD_W - MDK_POS_W) {1'b0}}, act_hdr_trim[0+:MDK_POS_W]};
   assign trim1_field = {{(FIELD_W - MDK_POS_W) {1'b0}}, act_hdr_trim[MDK_POS_W+:MDK_POS_W]};
 
-  assign row[0+:2*MDK_LANE_W] = act_hdr_lanes[0+:2*MDK_LANE_W];
-  assign row[MDK_HDR_BASES*MDK_LANE_W+:MDK_LANE_W] = lane_of(bytes_field[0+:BYTE_W]);
-  assign row[(MDK_HDR_BASES+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(bytes_field[BYTE_W+:BYTE_W]);
-  assign row[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W] =
+  assign act_hdr_wr_data[0+:2*MDK_LANE_W] = act_hdr_lanes[0+:2*MDK_LANE_W];
+  assign act_hdr_wr_data[MDK_HDR_BASES*MDK_LANE_W+:MDK_LANE_W] = lane_of(bytes_field[0+:BYTE_W]);
+  assign act_hdr_wr_data[(MDK_HDR_BASES+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(
+      bytes_field[BYTE_W+:BYTE_W]
+  );
+  assign act_hdr_wr_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W] =
       act_hdr_lanes[2*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W];
-  assign row[MDK_HDR_CTX*MDK_LANE_W+:MDK_LANE_W] = lane_of(ctx_field[0+:BYTE_W]);
-  assign row[(MDK_HDR_CTX+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(ctx_field[BYTE_W+:BYTE_W]);
-  assign row[MDK_HDR_OUTCOME*MDK_LANE_W+:MDK_LANE_W] = lane_of(outcome_byte);
-  assign row[MDK_HDR_PROFILE*MDK_LANE_W+:MDK_LANE_W] = lane_of(profile_byte);
-  assign row[MDK_HDR_LEN0*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim0_field[0+:BYTE_W]);
-  assign row[(MDK_HDR_LEN0+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim0_field[BYTE_W+:BYTE_W]);
-  assign row[MDK_HDR_LEN1*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim1_field[0+:BYTE_W]);
-  assign row[(MDK_HDR_LEN1+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim1_field[BYTE_W+:BYTE_W]);
-  assign row[MDK_HDR_UMI*MDK_LANE_W+:UMI_W] = act_hdr_umi;
+  assign act_hdr_wr_data[MDK_HDR_CTX*MDK_LANE_W+:MDK_LANE_W] = lane_of(ctx_field[0+:BYTE_W]);
+  assign act_hdr_wr_data[(MDK_HDR_CTX+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(
+      ctx_field[BYTE_W+:BYTE_W]
+  );
+  assign act_hdr_wr_data[MDK_HDR_OUTCOME*MDK_LANE_W+:MDK_LANE_W] = lane_of(outcome_byte);
+  assign act_hdr_wr_data[MDK_HDR_PROFILE*MDK_LANE_W+:MDK_LANE_W] = lane_of(profile_byte);
+  assign act_hdr_wr_data[MDK_HDR_LEN0*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim0_field[0+:BYTE_W]);
+  assign act_hdr_wr_data[(MDK_HDR_LEN0+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(
+      trim0_field[BYTE_W+:BYTE_W]
+  );
+  assign act_hdr_wr_data[MDK_HDR_LEN1*MDK_LANE_W+:MDK_LANE_W] = lane_of(trim1_field[0+:BYTE_W]);
+  assign act_hdr_wr_data[(MDK_HDR_LEN1+1)*MDK_LANE_W+:MDK_LANE_W] = lane_of(
+      trim1_field[BYTE_W+:BYTE_W]
+  );
+  assign act_hdr_wr_data[MDK_HDR_UMI*MDK_LANE_W+:UMI_W] = act_hdr_umi;
 
   function [MDK_LANE_W-1:0] lane_of;
     input [BYTE_W-1:0] value;
@@ -174,24 +154,5 @@ module mdk_act_hdr (
       lane_of = {~^value, value};
     end
   endfunction
-
-  // row waiting for the write port
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_hdr_wr_valid <= 1'b0;
-    end else if (act_hdr_load) begin
-      act_hdr_wr_valid <= 1'b1;
-    end else if (act_hdr_wr_take) begin
-      act_hdr_wr_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (act_hdr_load) begin
-      act_hdr_wr_addr <= act_hdr_row;
-      act_hdr_wr_data <= row;
-      act_hdr_wr_slot <= act_hdr_slot;
-    end
-  end
 
 endmodule

@@ -10,13 +10,13 @@ module mdk_act_lane (
     act_rp_trim0,
     act_rp_trim1,
     act_rp_mask,
-    act_valid_s3,
-    act_sop_s3,
-    act_eop_s3,
-    act_comp_s3,
-    act_kept_s3,
-    act_yield_s3,
-    act_q30_s3
+    act_valid_s2,
+    act_sop_s2,
+    act_eop_s2,
+    act_comp_s2,
+    act_kept_s2,
+    act_yield_s2,
+    act_q30_s2
 );
 
   `include "mdk_build.vh"
@@ -54,13 +54,13 @@ module mdk_act_lane (
   input wire act_rp_mask;
 
   // compacted beats
-  output reg act_valid_s3;
-  output reg act_sop_s3;
-  output reg act_eop_s3;
-  output reg [MDK_BEAT_W-1:0] act_comp_s3;
-  output reg [COUNT_W-1:0] act_kept_s3;
-  output reg [COUNT_W-1:0] act_yield_s3;
-  output reg [COUNT_W-1:0] act_q30_s3;
+  output reg act_valid_s2;
+  output reg act_sop_s2;
+  output reg act_eop_s2;
+  output reg [MDK_BEAT_W-1:0] act_comp_s2;
+  output reg [COUNT_W-1:0] act_kept_s2;
+  output reg [COUNT_W-1:0] act_yield_s2;
+  output reg [COUNT_W-1:0] act_q30_s2;
 
   // record settings
   reg [MDK_POS_W-1:0] cur_trim0;
@@ -254,38 +254,6 @@ module mdk_act_lane (
     end
   endfunction
 
-  // stage 2
-  reg                  act_valid_s2;
-  reg                  act_sop_s2;
-  reg                  act_eop_s2;
-  reg [MDK_BEAT_W-1:0] act_data_s2;
-  reg [ MDK_LANES-1:0] act_keep_s2;
-  reg [  SHIFTS_W-1:0] act_shift_s2;
-  reg [   COUNT_W-1:0] act_kept_s2;
-  reg [   COUNT_W-1:0] act_yield_s2;
-  reg [   COUNT_W-1:0] act_q30_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_valid_s2 <= 1'b0;
-      act_sop_s2   <= 1'b0;
-      act_eop_s2   <= 1'b0;
-    end else begin
-      act_valid_s2 <= act_valid_s1;
-      act_sop_s2   <= act_sop_s1;
-      act_eop_s2   <= act_eop_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    act_data_s2  <= act_data_s1;
-    act_keep_s2  <= act_keep_s1;
-    act_shift_s2 <= shift_calc;
-    act_kept_s2  <= kept_calc;
-    act_yield_s2 <= yield_calc;
-    act_q30_s2   <= q30_calc;
-  end
-
   // Compaction network. Level b moves a lane down by 2^b when bit b of its
   // shift is set. Shifts never decrease from lane to lane, so taking the low
   // bit first never lands two lanes on one slot.
@@ -294,9 +262,9 @@ module mdk_act_lane (
   wire [  SHIFTS_W-1:0] net_shift [0:SHIFT_W];
   wire [MDK_BEAT_W-1:0] comp_calc;
 
-  assign net_valid[0] = act_keep_s2;
-  assign net_data[0]  = act_data_s2;
-  assign net_shift[0] = act_shift_s2;
+  assign net_valid[0] = act_keep_s1;
+  assign net_data[0]  = act_data_s1;
+  assign net_shift[0] = shift_calc;
 
   genvar level;
   generate
@@ -333,24 +301,24 @@ module mdk_act_lane (
     end
   endgenerate
 
-  // stage 3
+  // stage 2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_valid_s3 <= 1'b0;
-      act_sop_s3   <= 1'b0;
-      act_eop_s3   <= 1'b0;
+      act_valid_s2 <= 1'b0;
+      act_sop_s2   <= 1'b0;
+      act_eop_s2   <= 1'b0;
     end else begin
-      act_valid_s3 <= act_valid_s2;
-      act_sop_s3   <= act_sop_s2;
-      act_eop_s3   <= act_eop_s2;
+      act_valid_s2 <= act_valid_s1;
+      act_sop_s2   <= act_sop_s1;
+      act_eop_s2   <= act_eop_s1;
     end
   end
 
   always @(posedge clk) begin
-    act_comp_s3  <= comp_calc;
-    act_kept_s3  <= act_kept_s2;
-    act_yield_s3 <= act_yield_s2;
-    act_q30_s3   <= act_q30_s2;
+    act_comp_s2  <= comp_calc;
+    act_kept_s2  <= kept_calc;
+    act_yield_s2 <= yield_calc;
+    act_q30_s2   <= q30_calc;
   end
 
 endmodule

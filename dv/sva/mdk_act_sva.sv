@@ -24,6 +24,8 @@ module mdk_act_sva #(
     input wire                  prs_rp_valid,
     input wire                  prs_rp_sop,
     input wire                  prs_st_valid,
+    input wire                  need_valid,
+    input wire [    SLOT_W-1:0] need_slot,
     input wire [     PTR_W-1:0] start_ptr,
     input wire [     PTR_W-1:0] rp_ptr,
     input wire [     PTR_W-1:0] st_ptr,
@@ -32,8 +34,8 @@ module mdk_act_sva #(
     input wire                  acc_alloc,
     input wire                  acc_close,
     input wire [    SLOT_W-1:0] acc_close_slot,
-    input wire                  lane_valid_s3,
-    input wire                  lane_sop_s3,
+    input wire                  lane_valid_s2,
+    input wire                  lane_sop_s2,
     input wire                  flush_due,
     input wire                  skid_valid,
     input wire                  wb_hdr,
@@ -136,6 +138,10 @@ module mdk_act_sva #(
   assert property (prs_st_valid |-> st_ptr != start_ptr)
   else $error("%m: statistics for a record that was never started");
 
+  // The quality test reads the threshold when the statistics arrive.
+  a_stats_after_threshold :
+  assert property (prs_st_valid |-> !(need_valid && need_slot == st_ptr[SLOT_W-1:0]));
+
   a_stats_after_sop :
   assert property (prs_st_valid |-> st_ptr != rp_ptr || (prs_rp_valid && prs_rp_sop));
 
@@ -159,12 +165,12 @@ module mdk_act_sva #(
   assert property (acc_close |-> !slot_body_done[acc_close_slot]);
 
   a_skid_drains :
-  assert property (skid_valid && !(lane_valid_s3 && !lane_sop_s3) && !flush_due |=> !skid_valid)
+  assert property (skid_valid && !(lane_valid_s2 && !lane_sop_s2) && !flush_due |=> !skid_valid)
   else $error("%m: skid row not written in an idle cycle");
 
   // accumulator
   a_no_body_during_flush :
-  assert property (flush_due |-> !(lane_valid_s3 && !lane_sop_s3))
+  assert property (flush_due |-> !(lane_valid_s2 && !lane_sop_s2))
   else $error("%m: body beat arrived while a flush row was pending");
 
   a_alloc_not_twice :
@@ -319,6 +325,8 @@ bind mdk_act mdk_act_sva #(
     .prs_rp_valid      (prs_rp_valid),
     .prs_rp_sop        (prs_rp_sop),
     .prs_st_valid      (prs_st_valid),
+    .need_valid        (need_valid),
+    .need_slot         (need_slot),
     .start_ptr         (start_ptr),
     .rp_ptr            (rp_ptr),
     .st_ptr            (st_ptr),
@@ -327,8 +335,8 @@ bind mdk_act mdk_act_sva #(
     .acc_alloc         (acc_alloc),
     .acc_close         (acc_close),
     .acc_close_slot    (acc_close_slot),
-    .lane_valid_s3     (lane_valid_s3),
-    .lane_sop_s3       (lane_sop_s3),
+    .lane_valid_s2     (lane_valid_s2),
+    .lane_sop_s2       (lane_sop_s2),
     .flush_due         (u_acc.flush_due),
     .skid_valid        (u_acc.skid_valid),
     .wb_hdr            (wb_hdr),
