@@ -83,6 +83,10 @@ and every unit's handshakes, FIFOs and invariants.
 Tests
 -----
 
+The fault kinds stream part of their records, wait until every record has
+committed and the writes have settled, apply a backdoor upset or command, and
+stream the rest, so that the model knows which record meets the upset.
+
 ``make test-top`` runs each kind on fixed seeds, and a stress rerun of some
 folders under heavy backpressure (ready 25 percent, stream gaps 30 percent,
 write latency 100 to 768 cycles, slow ring consumption).
@@ -108,6 +112,23 @@ rings            small completion and event rings consumed slowly, counters
 reset            reset in mid-traffic with bursts outstanding, a register
                  access in the first cycle after it, and a second checked
                  traffic phase
+prefetch_upset   an upset in a prefetch row before a record needs it: the
+                 row is discarded and reported, the next chunk is used
+context_upset    an upset in the context entry of a sample with an open
+                 chunk: the next record is quarantined and the chunk closed
+                 as corrupt
+counter_upset    an upset in a counter row: the record is quarantined and the
+                 row posted as suspect
+bucket_upset     an upset in one of two close barcodes: every record that
+                 reads the bucket is quarantined and the bucket stays as
+                 stored
+flush            chunk size refused while chunks are open, a chunk flush with
+                 the free ring still ahead, and a second phase at the new
+                 chunk size
+ring_full        a 2-entry completion ring left full while counter posts
+                 keep the event ring busy
+write_error      a write error response on a record burst, the stop, the
+                 event and the resume
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
