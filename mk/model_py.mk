@@ -3,7 +3,7 @@ MODEL_PY := PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=dv/model python3
 MODEL_SRC := $(wildcard dv/model/*.py)
 MODEL_SEED ?= 1
 MODEL_PY_BUILD ?= full
-MODEL_DIR := $(BUILD)/v_model
+MODEL_DIR := $(BUILD)/model-py
 MODEL_TESTS := $(BUILD)/tests
 MODEL_KINDS := smoke match actions chunks backpressure malformed freering rings reset \
 	throughput12 throughput4 prefetch_upset context_upset counter_upset flush bucket_upset \

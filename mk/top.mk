@@ -1,5 +1,5 @@
 # top-level tests, model-generated folders played through the full build
-TOP_DIR ?= $(BUILD)/v_bench
+TOP_DIR ?= $(BUILD)/top
 TOP_OBJ := $(TOP_DIR)/obj
 TOP_SIM := $(TOP_OBJ)/Vtb_top
 TOP_LOGS := $(TOP_DIR)/logs
