@@ -71,23 +71,24 @@ NumPy, and the OpenROAD flow with the ASAP7 platform for `synth` and `pnr`
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| ingress acceptance, 2x151+2x10 records, 4,096 samples, responses after 200 to 768 cycles | 97% | 99.78% (W busy 97.26%) | `make test-throughput` |
-| ingress acceptance, 128-byte records | 95% | 99.16% (W busy 98.53%) | `make test-throughput` |
+| ingress acceptance, 2x151+2x10 records, 4,096 samples, responses after 200 to 768 cycles | 97% | 99.92% (W busy 97.40%) | `make test-throughput` |
+| ingress acceptance, 128-byte records | 95% | 99.26% (W busy 98.63%) | `make test-throughput` |
 | SRAM, full build | 1.6 Mbit | 1,576,960 bits in 51 macros | `make synth` |
 | standard cells outside macros, full build | 120,000 | 160,594 | `make synth` |
 | worst register-to-register setup slack at 2.60 ns, slow corner, after synthesis | 0 or more | +775 ps (no wires, ideal clock) | `make synth` |
 
 `make synth` and `make pnr` are not part of `make ci`. The synthesis figures
-come from the flow's default flat synthesis of this RTL before its last small
-fixes (the one-mismatch flag of quarantined records, the read-error log
-owner, the completion entry formatting and two file splits), which were not
-synthesized again.
+come from the flow's default flat synthesis of this RTL before its last
+changes, which were not synthesized again: a smaller mdk_act (7 percent fewer
+cells and 15 percent fewer flops in a per-unit Yosys map), the one-mismatch
+flag of quarantined records, the read-error log owner, the completion entry
+formatting and two file splits.
 
 ## Known issues
 
 | item | status |
 |---|---|
-| standard cells | `make synth` counts 160,594 cells outside macros against the 120,000 limit. The largest overshoots against the unit budgets are mdk_act (49,647 against 16,000), mdk_adp (26,284 against 10,000), mdk_prs (23,362 against 12,000), mdk_axw with mdk_rng (28,898 against 12,000) and mdk_csr (17,252 against 12,000). |
+| standard cells | `make synth` counts 160,594 cells outside macros against the 120,000 limit. The largest overshoots against the unit budgets, in the flow's hierarchical run, are mdk_act (49,647 against 16,000, before its latest reduction), mdk_adp (26,284 against 10,000), mdk_prs (23,362 against 12,000), mdk_axw with mdk_rng (28,898 against 12,000) and mdk_csr (17,252 against 12,000). |
 | layout | `make pnr` has not been run. The reduced build still has about 163,000 cells, because it shrinks only the RAMs, so layout has to go unit by unit. Timing has been checked only after synthesis, without wires. |
 | space-saving table | not built. Window reads of table 5 get SLVERR and the clear command has no effect. |
 | patrol scrub | not built. An upset in a table, context or counter entry is found only when a record or a window read reads it. |
