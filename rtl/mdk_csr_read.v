@@ -55,52 +55,10 @@ module mdk_csr_read (
   `include "mdk_regs.vh"
   `include "mdk_iface.vh"
 
-  localparam integer ADDR_W = MDK_CSR_ADDR_W;
-  localparam integer DATA_W = MDK_CSR_DATA_W;
-  localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
-  localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
-  localparam integer RS_COUNT_W = 4;
-  localparam integer ADP_BASES_W = MDK_ADP_MAX * MDK_BASE_W;
-  localparam integer TBL_DATA_W = MDK_TBL_WORDS * DATA_W;
-  localparam integer TBL_INDEX_W = 10;
-  localparam integer TBL_WORD_W = $clog2(MDK_TBL_WORDS);
-  localparam integer RINGS = 3;
-  localparam integer RING_REG_W = 3;
-  localparam integer LO_W = 32;
-  localparam integer HI_W = MDK_ADDR_W - LO_W;
-  localparam integer ENTRY_W = MDK_ERR_SRC_W + MDK_ERR_INDEX_W + MDK_SEQ_W;
-  localparam integer LOG_CNT_W = $clog2(MDK_ERRLOG_DEPTH + 1);
-  localparam integer OVF_W = 16;
-  localparam integer COUNTERS = 5;
-  localparam integer IRQ_REG_W = 16;
-  localparam integer PROF_IDX_W = $clog2(MDK_PROFILES);
-  localparam integer SEG_IDX_W = $clog2(MDK_SEGS);
-  localparam integer ADP_IDX_W = 1;
-  localparam integer ADP_WORD_W = 2;
-  localparam integer ADP_WORD1_W = ADP_BASES_W - DATA_W;
-  localparam integer ST_W = 8;
+  `include "mdk_csr_map.vh"
   localparam [15:0] BUILD_SAMPLES = MDK_SAMPLES[19:4];
   localparam [7:0] BUILD_BKT_W = MDK_BC_BKT_W[7:0];
   localparam [7:0] BUILD_ROW_W = MDK_RBUF_ROW_W[7:0];
-  localparam [RING_REG_W-1:0] RING_BASE_LO = 3'd0;
-  localparam [RING_REG_W-1:0] RING_BASE_HI = 3'd1;
-  localparam [RING_REG_W-1:0] RING_SIZE = 3'd2;
-  localparam [RING_REG_W-1:0] RING_PROD = 3'd3;
-  localparam [RING_REG_W-1:0] RING_CONS = 3'd4;
-  localparam integer RS_SEG_SPAN = 4 * MDK_SEGS;
-  localparam integer PROFILE_SPAN = MDK_REG_PROFILE_STRIDE * MDK_PROFILES;
-  localparam integer ADAPTER_SPAN = MDK_REG_ADAPTER_STRIDE * MDK_ADAPTERS;
-  localparam integer RING_SPAN = MDK_REG_RING_STRIDE * RINGS;
-  localparam integer TBL_DATA_SPAN = 4 * MDK_TBL_WORDS;
-  localparam [ADDR_W-1:0] RS_SEG_END = MDK_REG_RS_SEG0 + RS_SEG_SPAN[ADDR_W-1:0];
-  localparam [ADDR_W-1:0] PROFILE_END = MDK_REG_PROFILE0 + PROFILE_SPAN[ADDR_W-1:0];
-  localparam [ADDR_W-1:0] ADAPTER_END = MDK_REG_ADAPTER0 + ADAPTER_SPAN[ADDR_W-1:0];
-  localparam [ADDR_W-1:0] RING_END = MDK_REG_RING0 + RING_SPAN[ADDR_W-1:0];
-  localparam [ADDR_W-1:0] TBL_DATA_END = MDK_REG_TBL_DATA0 + TBL_DATA_SPAN[ADDR_W-1:0];
-  localparam integer WORD_OFF_W = 5;
-  localparam integer WORD_LSB = 2;
-  localparam integer WORD_MSB = WORD_LSB + WORD_OFF_W - 1;
-  localparam [1:0] RING_CPL_IDX = MDK_RING_CPL[1:0];
   localparam [1:0] RING_EVT_IDX = MDK_RING_EVT[1:0];
 
   // address and result
