@@ -84,7 +84,7 @@ MDK_LIB_RAM = rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v \
 	dv/unit/lib/tb_mdk_ram.sv
 MDK_LIB_FIFO = rtl/lib/mdk_rst_sync.v rtl/lib/mdk_fifo.v dv/sva/mdk_fifo_sva.sv \
 	dv/unit/lib/tb_fifo_harness.sv dv/unit/lib/tb_mdk_fifo.sv
-MDK_SIM_FLAGS = --binary --timing --assert -j $(MDK_JOBS) --timescale 1ns/1ps \
+MDK_SIM_FLAGS = --binary --timing --assert -j $(MDK_JOBS) --timescale 1ns/1ps -Irtl/include \
 	--x-initial unique --x-assign unique
 MDK_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(MDK_SEED)
 
@@ -98,7 +98,7 @@ test-lib: mdk-platform-check
 		--top-module tb_mdk_ram $(MDK_LIB_RAM) $(wildcard dv/macros/*.v)
 	$(MDK_LIB_DIR)/ram_macros/Vtb_mdk_ram $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/ram_macros.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_macros.log
-	$(IVERILOG) -g2012 -o $(MDK_LIB_DIR)/ram.vvp -s tb_mdk_ram $(MDK_LIB_RAM)
+	$(IVERILOG) -g2012 -I rtl/include -o $(MDK_LIB_DIR)/ram.vvp -s tb_mdk_ram $(MDK_LIB_RAM)
 	$(VVP) -n $(MDK_LIB_DIR)/ram.vvp > $(MDK_LIB_DIR)/ram_icarus.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_icarus.log
 	$(VERILATOR) $(MDK_SIM_FLAGS) -Mdir $(MDK_LIB_DIR)/fifo --top-module tb_mdk_fifo \
