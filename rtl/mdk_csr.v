@@ -54,6 +54,7 @@ module mdk_csr (
     csr_irq_clear,
     csr_irq_count,
     csr_irq_timeout,
+    csr_scrub_tick,
     csr_errlog_pending,
     csr_tbl_req,
     csr_tbl_we,
@@ -153,6 +154,7 @@ module mdk_csr (
   localparam integer RESP_W = 2;
   localparam integer SOURCES = 9;
   localparam integer SS_ENTRIES = 64;
+  localparam integer SCRUB_COUNT_W = MDK_SCRUB_INTERVAL_W + 2;
   localparam [MDK_K_W-1:0] K_LIMIT = MDK_K_MAX[MDK_K_W-1:0];
   localparam [MDK_ADP_LEN_W-1:0] ADP_LEN_LIMIT = MDK_ADP_MAX[MDK_ADP_LEN_W-1:0];
   localparam [RS_COUNT_W-1:0] RS_COUNT_LIMIT = MDK_SEGS[RS_COUNT_W-1:0];
@@ -235,6 +237,7 @@ module mdk_csr (
   output reg [MDK_IRQ_W-1:0] csr_irq_clear;
   output reg [IRQ_REG_W-1:0] csr_irq_count;
   output reg [IRQ_REG_W-1:0] csr_irq_timeout;
+  output reg csr_scrub_tick;
   output wire csr_errlog_pending;
 
   // table window
@@ -386,6 +389,11 @@ module mdk_csr (
   reg csr_wa_irq_enable;
   reg csr_wa_irq_count;
   reg csr_wa_irq_timeout;
+  reg csr_wa_scrub;
+  reg csr_scrub_enable;
+  reg [MDK_SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
+  reg [SCRUB_COUNT_W-1:0] csr_scrub_count;
+  wire csr_scrub_step_end;
   reg csr_wa_rs_count;
   reg csr_wa_rs_seg;
   reg csr_wa_prof;
@@ -548,6 +556,7 @@ module mdk_csr (
     csr_wa_irq_enable  = 1'b0;
     csr_wa_irq_count   = 1'b0;
     csr_wa_irq_timeout = 1'b0;
+    csr_wa_scrub = 1'b0;
     csr_wa_rs_count    = 1'b0;
     csr_wa_rs_seg      = 1'b0;
     csr_wa_prof        = 1'b0;
@@ -640,6 +649,7 @@ module mdk_csr (
         MDK_REG_IRQ_ENABLE: csr_wa_irq_enable = 1'b1;
         MDK_REG_IRQ_COUNT: csr_wa_irq_count = 1'b1;
         MDK_REG_IRQ_TIMEOUT: csr_wa_irq_timeout = 1'b1;
+        MDK_REG_SCRUB_CTRL: csr_wa_scrub = 1'b1;
         MDK_REG_RS_COUNT: begin
           csr_wa_rs_count = 1'b1;
           csr_wa_refuse   = !csr_idle || csr_w_data[RS_COUNT_W-1:0] > RS_COUNT_LIMIT;
@@ -701,6 +711,33 @@ module mdk_csr (
         if (csr_wa_undet) csr_undet_profile <= csr_w_data[MDK_PROFILE_W-1:0];
         if (csr_wa_adp_sel) csr_adp_sel <= csr_w_data[MDK_ADAPTERS-1:0];
       end
+    end
+  end
+
+  // patrol scrub pace
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_scrub_enable   <= 1'b1;
+      csr_scrub_interval <= {MDK_SCRUB_INTERVAL_W{1'b0}};
+    end else if (csr_wr_apply && csr_wa_scrub) begin
+      csr_scrub_enable   <= csr_w_data[MDK_SCRUB_ENABLE];
+      csr_scrub_interval <= csr_w_data[MDK_SCRUB_INTERVAL_LSB+:MDK_SCRUB_INTERVAL_W];
+    end
+  end
+
+  assign csr_scrub_step_end = (csr_scrub_count == {csr_scrub_interval, 2'b11});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_scrub_count <= {SCRUB_COUNT_W{1'b0}};
+      csr_scrub_tick  <= 1'b0;
+    end else if (!csr_scrub_enable || !csr_sweeps_done) begin
+      csr_scrub_count <= {SCRUB_COUNT_W{1'b0}};
+      csr_scrub_tick  <= 1'b0;
+    end else begin
+      csr_scrub_count <= csr_scrub_step_end ? {SCRUB_COUNT_W{1'b0}} :
+          csr_scrub_count + 1'b1;
+      csr_scrub_tick <= csr_scrub_step_end;
     end
   end
 
@@ -970,6 +1007,8 @@ module mdk_csr (
       .csr_irq_enable(csr_irq_enable),
       .csr_irq_count(csr_irq_count),
       .csr_irq_timeout(csr_irq_timeout),
+      .csr_scrub_enable(csr_scrub_enable),
+      .csr_scrub_interval(csr_scrub_interval),
       .csr_counters(csr_counters),
       .csr_log_head(csr_log_head),
       .csr_log_count(csr_log_count),

@@ -36,6 +36,8 @@ module mdk_csr_read (
     csr_irq_enable,
     csr_irq_count,
     csr_irq_timeout,
+    csr_scrub_enable,
+    csr_scrub_interval,
     csr_counters,
     csr_log_head,
     csr_log_count,
@@ -105,6 +107,8 @@ module mdk_csr_read (
   input wire [MDK_IRQ_W-1:0] csr_irq_enable;
   input wire [IRQ_REG_W-1:0] csr_irq_count;
   input wire [IRQ_REG_W-1:0] csr_irq_timeout;
+  input wire csr_scrub_enable;
+  input wire [MDK_SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
   input wire [COUNTERS*DATA_W-1:0] csr_counters;
   input wire [ENTRY_W-1:0] csr_log_head;
   input wire [LOG_CNT_W-1:0] csr_log_count;
@@ -224,6 +228,10 @@ module mdk_csr_read (
         MDK_REG_IRQ_ENABLE: csr_rd_data[MDK_IRQ_W-1:0] = csr_irq_enable;
         MDK_REG_IRQ_COUNT: csr_rd_data[IRQ_REG_W-1:0] = csr_irq_count;
         MDK_REG_IRQ_TIMEOUT: csr_rd_data[IRQ_REG_W-1:0] = csr_irq_timeout;
+        MDK_REG_SCRUB_CTRL: begin
+          csr_rd_data[MDK_SCRUB_ENABLE] = csr_scrub_enable;
+          csr_rd_data[MDK_SCRUB_INTERVAL_LSB+:MDK_SCRUB_INTERVAL_W] = csr_scrub_interval;
+        end
         MDK_REG_RS_COUNT: csr_rd_data[RS_COUNT_W-1:0] = csr_rs_count;
         MDK_REG_RECORDS_IN: csr_rd_data = csr_counters[0+:DATA_W];
         MDK_REG_MALFORMED: csr_rd_data = csr_counters[DATA_W+:DATA_W];

@@ -127,6 +127,7 @@ module mdk_top (
   wire [                MDK_IRQ_W-1:0]     csr_irq_enable;
   wire [                MDK_IRQ_W-1:0]     csr_irq_clear;
   wire [                             15:0] csr_irq_count;
+  wire                                     csr_scrub_tick;
   wire [                             15:0] csr_irq_timeout;
   wire                                     csr_errlog_pending;
 
@@ -969,6 +970,7 @@ module mdk_top (
       .csr_irq_clear      (csr_irq_clear),
       .csr_irq_count      (csr_irq_count),
       .csr_irq_timeout    (csr_irq_timeout),
+      .csr_scrub_tick     (csr_scrub_tick),
       .csr_errlog_pending (csr_errlog_pending),
       .csr_tbl_req        (csr_tbl_req),
       .csr_tbl_we         (csr_tbl_we),

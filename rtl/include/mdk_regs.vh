@@ -16,6 +16,7 @@ localparam [15:0] MDK_REG_IRQ_STATUS = 16'h0020;
 localparam [15:0] MDK_REG_IRQ_ENABLE = 16'h0024;
 localparam [15:0] MDK_REG_IRQ_COUNT = 16'h0028;
 localparam [15:0] MDK_REG_IRQ_TIMEOUT = 16'h002c;
+localparam [15:0] MDK_REG_SCRUB_CTRL = 16'h0030;
 
 // read structure: count, then one word per segment
 localparam [15:0] MDK_REG_RS_COUNT = 16'h0040;
@@ -63,6 +64,11 @@ localparam [15:0] MDK_REG_TBL_DATA0 = 16'h0220;
 
 // CTRL bits
 localparam integer MDK_CTRL_RUN = 0;
+
+// patrol scrub: enable and step interval
+localparam integer MDK_SCRUB_ENABLE = 0;
+localparam integer MDK_SCRUB_INTERVAL_LSB = 16;
+localparam integer MDK_SCRUB_INTERVAL_W = 16;
 
 // STATUS bits
 localparam integer MDK_ST_SWEEP_DONE = 0;

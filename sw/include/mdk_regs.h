@@ -18,6 +18,9 @@
 #define MDK_REG_IRQ_ENABLE 0x024u
 #define MDK_REG_IRQ_COUNT 0x028u
 #define MDK_REG_IRQ_TIMEOUT 0x02cu
+#define MDK_REG_SCRUB_CTRL 0x030u
+#define MDK_SCRUB_ENABLE (1u << 0)
+#define MDK_SCRUB_INTERVAL_SHIFT 16
 
 /* read structure */
 #define MDK_REG_RS_COUNT 0x040u

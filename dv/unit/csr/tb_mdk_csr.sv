@@ -372,6 +372,7 @@ module tb_mdk_csr;
       16'h020: info = '{4, 32'h3f, 0};
       16'h024: info = '{1, 32'h3f, 0};
       16'h028, 16'h02c: info = '{1, 32'hffff, 0};
+      16'h030: info = '{1, 32'hffff_0001, 0};
       16'h040: info = '{1, 32'hf, 2};
       16'h1cc: info = '{3, 32'h0, 0};
       16'h200: info = '{1, 32'h7, 0};
@@ -836,6 +837,7 @@ module tb_mdk_csr;
 
   task automatic reset_model();
     mreg.delete();
+    mreg[16'h030] = 32'h1;
     m_run = 1'b0;
     m_tbl_busy = 1'b0;
     m_tbl_perr = 1'b0;
