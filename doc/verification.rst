@@ -132,10 +132,23 @@ write_error      a write error response on a record burst, the stop, the
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
+throughput32     6,000 records of 1,024 bytes (32 beats), otherwise as
+                 throughput12
+throughput_mix   16 blocks of about 8,000 beats, each with its own record
+                 size drawn from 4 to 32 beats, both ends included
 ================ ============================================================
 
-``make test-throughput`` fails when ingress acceptance is below 97 percent
-for the first throughput kind or below 95 percent for the second.
+The read structure can only change while the block is idle, so
+``throughput_mix`` changes it between blocks of records. The generator writes
+``restructure.txt``, which lists the beat count at each change and its
+register script, and the bench stops the stream there, runs the script
+(``RUN`` cleared, idle polled, new segments, ``RUN`` set) and resumes. The
+cycles of these pauses are left out of the acceptance figure.
+
+``make test-throughput`` prints ingress acceptance and W utilization of each
+throughput kind and fails below its target: 97 percent for ``throughput12``
+and ``throughput32``, and 95 percent for ``throughput4`` and
+``throughput_mix``, whose blocks include 128-byte records.
 
 Unit testbenches
 ----------------

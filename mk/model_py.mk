@@ -6,8 +6,8 @@ MODEL_PY_BUILD ?= full
 MODEL_DIR := $(BUILD)/model-py
 MODEL_TESTS := $(BUILD)/tests
 MODEL_KINDS := smoke match actions chunks backpressure malformed freering rings reset \
-	throughput12 throughput4 prefetch_upset context_upset counter_upset flush bucket_upset \
-	ring_full write_error
+	throughput12 throughput4 throughput32 throughput_mix prefetch_upset context_upset \
+	counter_upset flush bucket_upset ring_full write_error
 
 UNIT_TESTS += test-model
 

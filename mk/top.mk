@@ -17,7 +17,7 @@ TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks
 	malformed:3 freering:1 freering:2 rings:1 rings:2 reset:1 reset:2 reset:3 \
 	prefetch_upset:1 context_upset:1 counter_upset:1 flush:1 bucket_upset:1 ring_full:1 \
 	write_error:1
-THROUGHPUT_RUNS := throughput12:1 throughput4:1
+THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend
 # on timing, so the model's files still hold.
@@ -26,7 +26,8 @@ STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=
 	+cons_delay=700 +watchdog=3000000
 
 # ingress acceptance targets in percent
-THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95
+THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95 throughput32-1:97 \
+	throughput_mix-1:95
 
 top_names = $(subst :,-,$(1))
 top_kind = $(word 1,$(subst -, ,$(1)))

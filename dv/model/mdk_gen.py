@@ -6,14 +6,15 @@ import sys
 
 import numpy as np
 
-from mdk_model import (FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile, RunConfig,
-                       with_phase)
+from mdk_model import (BEAT_BYTES, FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile,
+                       RunConfig, with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
 from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
 
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
-         "rings", "reset", "throughput12", "throughput4", "prefetch_upset", "context_upset",
+         "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
+         "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
@@ -158,6 +159,18 @@ def csr_script(config, loads, checks):
     return lines
 
 
+def structure_script(segments):
+    lines = ["W %03x %08x" % (REG_CTRL, 0),
+             "P %03x 2 2" % REG_STATUS,
+             "W %03x %08x" % (REG_RS_COUNT, len(segments))]
+    lines += ["W %03x %08x" % (REG_RS_SEG0 + 4 * number, length | (kind << 12))
+              for number, (kind, length) in enumerate(segments)]
+    lines += ["R %03x %08x" % (REG_RS_SEG0 + 4 * number, length | (kind << 12))
+              for number, (kind, length) in enumerate(segments)]
+    lines.append("W %03x %08x" % (REG_CTRL, 1))
+    return lines
+
+
 def window_read(table, bucket, slots):
     lines = ["W %03x %08x" % (REG_TBL_SEL, table),
              "W %03x %08x" % (REG_TBL_INDEX, bucket),
@@ -200,6 +213,7 @@ class Scenario:
         self.check_error_log = False
         self.pool_extra = 0
         self.pool_chunk_bytes = None
+        self.restructures = []
 
     # configuration
 
@@ -403,6 +417,13 @@ def write_test(scenario, out):
             record.sequence, record.read_id, record.context, record.outcome, record.profile,
             ",".join(str(length) for length in record.lengths), address))
     write_lines(os.path.join(out, "records.txt"), log)
+    pauses = []
+    for number, (beats, segments) in enumerate(scenario.restructures):
+        name = "restructure_%d.txt" % number
+        write_lines(os.path.join(out, name), structure_script(segments))
+        pauses.append("%x %s" % (beats, name))
+    if pauses:
+        write_lines(os.path.join(out, "restructure.txt"), pauses)
     run = dict(scenario.run)
     run["watchdog"] = watchdog(scenario, block)
     lines = ["# decimal: %s; hex: the rest" % " ".join(RUN_DECIMAL),
@@ -701,7 +722,7 @@ def kind_rings(scenario):
     scenario.run.update(cons_delay=3000, wlat_max=100, rlat_max=100)
 
 
-def kind_throughput(scenario, segments):
+def throughput_setup(scenario, segments):
     rng = scenario.rng
     config = scenario.configure(segments, cpl_log2=13, evt_log2=10)
     for index_read in range(2):
@@ -712,15 +733,51 @@ def kind_throughput(scenario, segments):
     config.adapter_sel = 2
     samples = rng.permutation(scenario.build.samples)
     scenario.assign_pairs(1.0, samples, list(range(16)))
+    scenario.free_spare = 16
+    scenario.run.update(wlat_min=200, wlat_max=768, rlat_min=200, rlat_max=768)
+
+
+def throughput_records(scenario, count):
+    rng = scenario.rng
     lengths = scenario.template_lengths()
     weights = {"exact": 0.97, "mismatch_a": 0.01, "mismatch_b": 0.01, "nocall_a": 0.005,
                "random": 0.005}
-    for _ in range(20000):
+    for _ in range(count):
         plans = [ReadPlan(adapter_start=int(rng.integers(0, length)) if rng.random() < 0.1
                           else None) for length in lengths]
         scenario.mixed_record(weights, plans, unknown_rate=0.0)
-    scenario.free_spare = 16
-    scenario.run.update(wlat_min=200, wlat_max=768, rlat_min=200, rlat_max=768)
+
+
+def kind_throughput(scenario, segments, count=20000):
+    throughput_setup(scenario, segments)
+    throughput_records(scenario, count)
+
+
+def full_beat_structure(beats):
+    # two 10-base index reads and two templates that fill every beat
+    bases = BEAT_BYTES * (beats - 1)
+    first = (bases - 20) // 2
+    return [(TEMPLATE, first), (INDEX, 10), (INDEX, 10), (TEMPLATE, bases - 20 - first)]
+
+
+def kind_throughput_mix(scenario, blocks, beats_per_block):
+    # The read structure changes only while the block is idle, so the record
+    # size is drawn per block of records and the bench restructures between them.
+    rng = scenario.rng
+    sizes = [int(size) for size in rng.integers(4, 33, blocks)]
+    sizes[:2] = [4, 32]
+    rng.shuffle(sizes)
+    throughput_setup(scenario, full_beat_structure(sizes[0]))
+    first = scenario.config.segments
+    for number, size in enumerate(sizes):
+        structure = full_beat_structure(size)
+        if number:
+            scenario.restructures.append((len(scenario.beats), structure))
+            scenario.upsets.setdefault(scenario.record_count, []).append(("structure", structure))
+            scenario.config.segments = structure
+        throughput_records(scenario, beats_per_block // size)
+    scenario.config.segments = first
+    scenario.extra_run["mix_sizes"] = len(sizes)
 
 
 # fault tests
@@ -934,6 +991,10 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_write_error(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
+    elif kind == "throughput32":
+        kind_throughput(scenario, full_beat_structure(32), 6000)
+    elif kind == "throughput_mix":
+        kind_throughput_mix(scenario, 16, 8000)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:

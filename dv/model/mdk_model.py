@@ -1,3 +1,4 @@
+import copy
 from collections import namedtuple
 from dataclasses import dataclass, field
 from functools import lru_cache
@@ -486,7 +487,8 @@ class GlobalCounters:
 class Block:
     def __init__(self, config, barcodes, pairs, free_entries):
         config.check()
-        self.config = config
+        # a copy, because a structure change in the run replaces its segments
+        self.config = copy.copy(config)
         self.barcodes = barcodes
         self.pairs = pairs
         self.free_entries = list(free_entries)
@@ -509,6 +511,7 @@ class Block:
             self.totals.records_in += 1
             header = beats_of_record[0].data
             read_id = int.from_bytes(header[4:12], "little")
+            self.restructure(len(self.records))
             body = record_body(self.config, beats_of_record)
             if body is None:
                 self.totals.malformed += 1
@@ -516,6 +519,13 @@ class Block:
                 continue
             self.records.append(self.process(header, body, read_id))
         return self
+
+    def restructure(self, sequence):
+        # a new read structure takes effect before the ingress checks of its first record
+        for upset in self.upsets.get(sequence, ()):
+            if upset[0] == "structure":
+                self.config.segments = list(upset[1])
+                self.config.check()
 
     def apply_upsets(self, sequence):
         for upset in self.upsets.get(sequence, ()):
@@ -532,6 +542,8 @@ class Block:
                 self.flushed = self.delivery.flush(upset[1])
                 self.flush_free_cons = self.delivery.next_free
                 self.delivery.chunk_bytes = upset[2] * 1024
+            elif kind == "structure":
+                pass
             elif kind == "bucket":
                 _, table, bucket, slot, bit = upset
                 self.barcodes.flip_slot_bit(table, bucket, slot, bit)

@@ -268,21 +268,77 @@ module tb_top;
     end
   end
 
-  task automatic restart_throughput();
+  // earlier windows of the phase, closed at restructuring pauses
+  longint closed_clocks = 0;
+  longint closed_beats = 0;
+  longint closed_w_beats = 0;
+
+  task automatic close_throughput();
+    if (first_accept >= 0) begin
+      closed_clocks += last_accept - first_accept + 1;
+      closed_beats += accepted_beats;
+      closed_w_beats += w_at_last - w_at_first;
+    end
     first_accept = -1;
     last_accept = -1;
     accepted_beats = 0;
   endtask
 
+  task automatic restart_throughput();
+    first_accept = -1;
+    last_accept = -1;
+    accepted_beats = 0;
+    closed_clocks = 0;
+    closed_beats = 0;
+    closed_w_beats = 0;
+  endtask
+
   task automatic report_throughput();
     longint window;
-    window = last_accept - first_accept + 1;
-    if (first_accept < 0 || window <= 0) return;
+    longint beats;
+    longint w_total;
+    close_throughput();
+    window = closed_clocks;
+    beats = closed_beats;
+    w_total = closed_w_beats;
+    if (window <= 0) return;
     $display("ingress acceptance %0.2f%% (%0d beats in %0d clocks)",
-             100.0 * real'(accepted_beats) / real'(window), accepted_beats, window);
+             100.0 * real'(beats) / real'(window), beats, window);
     $display("W utilization %0.2f%% (%0d beats in %0d clocks)",
-             100.0 * real'(w_at_last - w_at_first) / real'(window), w_at_last - w_at_first,
-             window);
+             100.0 * real'(w_total) / real'(window), w_total, window);
+  endtask
+
+  // read structure changes at record boundaries, each with the block idle
+  longint restructure_beats[$];
+  string restructure_scripts[$];
+
+  task automatic load_restructure(input string dir);
+    int file;
+    string line;
+    string script;
+    longint beats;
+    restructure_beats.delete();
+    restructure_scripts.delete();
+    file = $fopen({dir, "/restructure.txt"}, "r");
+    if (file == 0) return;
+    while ($fgets(line, file) > 0) begin
+      if (line.len() < 2 || line.getc(0) == "#") continue;
+      if ($sscanf(line, "%h %s", beats, script) != 2)
+        $fatal(1, "%s/restructure.txt: bad line %s", dir, line);
+      restructure_beats.push_back(beats);
+      restructure_scripts.push_back({dir, "/", script});
+    end
+    $fclose(file);
+  endtask
+
+  task automatic restructure_pauses();
+    while (restructure_beats.size() != 0) begin
+      while (u_stream.beats_sent < restructure_beats[0]) @(posedge clk);
+      close_throughput();
+      u_regs.play(restructure_scripts.pop_front());
+      void'(restructure_beats.pop_front());
+      u_stream.stop_after = restructure_beats.size() != 0 ? int'(restructure_beats[0]) : -1;
+    end
   endtask
 
   // consumer index writes from the host driver
@@ -509,7 +565,10 @@ module tb_top;
     u_stream.stop_after = reset_after;
     pause_beats = int'(run_value("pause_beats", -1));
     if (pause_beats >= 0) u_stream.stop_after = pause_beats;
+    load_restructure(dir);
+    if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
     u_stream.playing = 1'b1;
+    restructure_pauses();
     if (pause_beats >= 0) begin
       while (u_stream.beats_sent < pause_beats) @(posedge clk);
       settle(int'(run_value("pause_records", 0)));
