@@ -190,3 +190,35 @@ them into the idle status, and adds ``axw_idle``, ``rng_idle`` and
 reset and report ``*_sweep_done``. Parity and protocol errors are reported
 on ``*_err_*`` as single-cycle pulses with a source, an index (bucket, row or
 context) and the record's sequence number, and ``mdk_csr`` logs them.
+
+Cell budgets
+------------
+
+The full build must fit 120,000 standard cells outside macros, counted flat
+by ``make synth``. Each unit has a budget below, and ``make synth-units``
+synthesizes the full build with these units kept as separate modules and
+prints each unit's cells and flops against it. The hierarchical run counts
+each unit without the constants that cross its ports, so its sum is an upper
+bound of the flat count. The budgets leave 7,000 cells for the top-level glue
+and margin.
+
+========= ======
+unit      budget
+========= ======
+mdk_ing   2,000
+mdk_rbuf  3,000
+mdk_prs   12,000
+mdk_adp   12,000
+mdk_bcm   9,000
+mdk_pair  5,000
+mdk_act   20,000
+mdk_ctx   8,000
+mdk_cnt   16,000
+mdk_axw   10,000
+mdk_rng   6,000
+mdk_csr   10,000
+========= ======
+
+The budgets of ``mdk_bcm``, ``mdk_pair``, ``mdk_ctx``, ``mdk_cnt`` and
+``mdk_axw`` include their patrol scrub, and that of ``mdk_cnt`` the
+space-saving table.

@@ -27,7 +27,7 @@ MDK_YOSYS = TMPDIR=/tmp $(YOSYS)
 MDK_BUILDS := $(basename $(notdir $(MDK_FILELISTS)))
 mdk_filelist = $(filter %/$(1).f $(1).f,$(MDK_FILELISTS))
 
-.PHONY: lint elab synth pnr test-lib
+.PHONY: lint elab synth synth-units pnr test-lib
 .PHONY: $(addprefix lint-,$(MDK_BUILDS)) $(addprefix elab-,$(MDK_BUILDS))
 
 # lint
@@ -73,6 +73,18 @@ synth: mdk-platform-check
 	$(MDK_FLOW_FULL) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 		RUN_LOG_NAME_STEM=synth_timing
 	@awk -f syn/macro_bits.awk $(MDK_FLOW_DIR)/reports/asap7/mdk_full/base/synth_stat.txt
+
+# Units keep their hierarchy here, so no constant crosses a unit boundary and the
+# sum runs a little above the flat count that synth reports.
+MDK_UNITS := mdk_ing mdk_rbuf mdk_prs mdk_adp mdk_bcm mdk_pair mdk_act mdk_ctx mdk_cnt \
+	mdk_axw mdk_rng mdk_csr
+MDK_UNITS_DIR = $(CURDIR)/$(MDK_BUILD_DIR)/flow-units
+
+synth-units: mdk-platform-check
+	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR) SYNTH_HIERARCHICAL=1 \
+		SYNTH_MINIMUM_KEEP_SIZE=1000000000 SYNTH_KEEP_MODULES="$(MDK_UNITS)" synth
+	@awk -v top=$(MDK_TOP) -v units="$(MDK_UNITS)" -f syn/unit_cells.awk doc/design.rst \
+		$(MDK_UNITS_DIR)/reports/asap7/mdk_full/base/synth_stat.txt
 
 pnr: mdk-platform-check
 	$(MDK_FLOW_REDUCED)
