@@ -195,12 +195,12 @@ Cell budgets
 ------------
 
 The full build must fit 120,000 standard cells outside macros, counted flat
-by ``make synth``. Each unit has a budget below, and ``make synth-units``
-synthesizes the full build with these units kept as separate modules and
-prints each unit's cells and flops against it. The hierarchical run counts
-each unit without the constants that cross its ports, so its sum is an upper
-bound of the flat count. The budgets leave 7,000 cells for the top-level glue
-and margin.
+by ``make synth``. Each unit has a budget below. ``make synth-units``
+synthesizes each unit of the full build on its own, with the same flow
+settings, and prints its cells and flops against the budget. A unit
+synthesized alone keeps the logic that constants at its ports would remove in
+the flat run, so the sum is a little above the flat count. The budgets leave
+7,000 cells for the top-level glue and margin.
 
 ========= ======
 unit      budget

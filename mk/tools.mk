@@ -74,17 +74,23 @@ synth: mdk-platform-check
 		RUN_LOG_NAME_STEM=synth_timing
 	@awk -f syn/macro_bits.awk $(MDK_FLOW_DIR)/reports/asap7/mdk_full/base/synth_stat.txt
 
-# Units keep their hierarchy here, so no constant crosses a unit boundary and the
-# sum runs a little above the flat count that synth reports.
+# Each unit is synthesized on its own, as the top of its own run, so no constant
+# crosses its ports and the sum runs a little above the flat count of synth.
 MDK_UNITS := mdk_ing mdk_rbuf mdk_prs mdk_adp mdk_bcm mdk_pair mdk_act mdk_ctx mdk_cnt \
 	mdk_axw mdk_rng mdk_csr
 MDK_UNITS_DIR = $(CURDIR)/$(MDK_BUILD_DIR)/flow-units
+MDK_UNIT_STAT = $(MDK_UNITS_DIR)/$(1)/reports/asap7/mdk_full/base/synth_stat.txt
 
-synth-units: mdk-platform-check
-	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR) SYNTH_HIERARCHICAL=1 \
-		SYNTH_MINIMUM_KEEP_SIZE=1000000000 SYNTH_KEEP_MODULES="$(MDK_UNITS)" synth
-	@awk -v top=$(MDK_TOP) -v units="$(MDK_UNITS)" -f syn/unit_cells.awk doc/design.rst \
-		$(MDK_UNITS_DIR)/reports/asap7/mdk_full/base/synth_stat.txt
+.PHONY: synth-units $(addprefix synth-unit-,$(MDK_UNITS))
+
+synth-units: $(addprefix synth-unit-,$(MDK_UNITS))
+	@awk -v units="$(MDK_UNITS)" -f syn/unit_cells.awk doc/design.rst \
+		$(foreach unit,$(MDK_UNITS),$(call MDK_UNIT_STAT,$(unit)))
+
+$(addprefix synth-unit-,$(MDK_UNITS)): synth-unit-%: mdk-platform-check
+	rm -rf $(MDK_UNITS_DIR)/$*
+	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* synth \
+		> $(MDK_UNITS_DIR)-$*.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*.log; exit 1; }
 
 pnr: mdk-platform-check
 	$(MDK_FLOW_REDUCED)

@@ -1,4 +1,4 @@
-# standard cells and flops per kept unit from a hierarchical Yosys stat report,
+# standard cells and flops per unit from the units' own Yosys stat reports,
 # against the unit budgets in the design document's table
 FILENAME ~ /design\.rst$/ {
   if ($1 ~ /^mdk_[a-z_]+$/ && $2 ~ /^[0-9,]+$/) {
@@ -38,19 +38,21 @@ END {
       continue
     }
     if (!(unit in cells)) {
-      printf "%-10s %9s %8s %9d  missing from the report\n", unit, "-", "-", budget[unit]
+      printf "%-10s %9s %8s %9d  missing from the reports\n", unit, "-", "-", budget[unit]
       status = 1
       continue
     }
     count = cells[unit] - macros[unit]
     total += count
+    total_flops += flops[unit]
     sum_budget += budget[unit]
-    mark = (count > budget[unit]) ? "  over" : ""
-    if (count > budget[unit]) status = 1
+    mark = ""
+    if (count > budget[unit]) {
+      mark = "  over"
+      status = 1
+    }
     printf "%-10s %9d %8d %9d%s\n", unit, count, flops[unit], budget[unit], mark
   }
-  glue = cells[top] - macros[top]
-  printf "%-10s %9d %8d\n", "top glue", glue, flops[top]
-  printf "%-10s %9d %8s %9d\n", "total", total + glue, "", sum_budget
+  printf "%-10s %9d %8d %9d\n", "total", total, total_flops, sum_budget
   exit status
 }
