@@ -20,8 +20,8 @@ Reference model
 raw buckets (placed by cuckoo relocation, and rejected when they cannot be
 placed), the stimulus records, and the expected results. The model covers the
 barcode lookup, the pair table, profile tests, adapter trimming, the rewrite,
-counters with half-range posts, chunk packing per context, completions and
-the global counters. It has no notion of cycles, so every expectation is
+counters with half-range posts, the space-saving table, chunk packing per
+context, completions and the global counters. It has no notion of cycles, so every expectation is
 independent of timing. ``make test-model`` runs its self-tests and generates
 every kind once.
 
@@ -42,7 +42,17 @@ expect_cpl.txt   completion entries in ring order
 expect_evt.txt   event entries in ring order
 expect_cnt.txt   residual counter rows and the global counters
 expect_misc.txt  ring indices and the chunks left open
+expect_space.txt every state of every space-saving entry, in update order,
+                 per clear
+restructure.txt  beat counts at which the read structure changes, each with
+                 its register script
 ================ ============================================================
+
+The model keeps the whole history of the space-saving table, because a window
+read may come between any two updates. A read under traffic passes when it
+shows one of its entry's states, no older than the state of the previous read
+of that entry. An invalid entry is compared on its valid bit, count and
+error only, because its key is not defined.
 
 Any decimal knob of ``run.txt`` can be overridden by a plusarg of the same
 name, which the stress runs use.
@@ -129,6 +139,14 @@ ring_full        a 2-entry completion ring left full while counter posts
                  keep the event ring busy
 write_error      a write error response on a record burst, the stop, the
                  event and the resume
+space_saving     a skewed stream of undetermined records over more than 64
+                 keys (routes 1 to 3, some dropped by the undetermined
+                 profile) mixed with sample records, some of them sent to
+                 undetermined with route 4. Back-to-back 4-beat records that
+                 both miss a full table, and a miss followed by a hit on its
+                 new key. Window reads under traffic, the whole table compared
+                 before the clear command and at the end, an empty table
+                 after the clear, and a refused write and read of table 5
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes

@@ -6,8 +6,8 @@ import sys
 
 import numpy as np
 
-from mdk_model import (BEAT_BYTES, FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile,
-                       RunConfig, with_phase)
+from mdk_model import (BEAT_BYTES, DROP, FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile,
+                       RunConfig, UNDETERMINED, with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
 from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
@@ -15,7 +15,7 @@ from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
-         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error")
+         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
@@ -424,6 +424,12 @@ def write_test(scenario, out):
         pauses.append("%x %s" % (beats, name))
     if pauses:
         write_lines(os.path.join(out, "restructure.txt"), pauses)
+    if any(scenario.extra_run.get(name) for name in ("space_watch", "space_clear")):
+        states = ["# epoch entry window words 0 to 2, every state in order"]
+        for epoch, entries in enumerate(block.space.history):
+            for entry, history in enumerate(entries):
+                states += ["%x %x %s" % (epoch, entry, hex_line(words)) for words in history]
+        write_lines(os.path.join(out, "expect_space.txt"), states)
     run = dict(scenario.run)
     run["watchdog"] = watchdog(scenario, block)
     lines = ["# decimal: %s; hex: the rest" % " ".join(RUN_DECIMAL),
@@ -942,6 +948,114 @@ def kind_write_error(scenario):
     scenario.extra_run["write_error_addr"] = record.address
 
 
+# space-saving table
+
+SPACE_SHAPE = [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)]
+LOW_QUALITY = ReadPlan(quality_low=2, quality_high=15)
+
+
+class UndeterminedPool:
+    # index read pairs that go to undetermined with route 1, 2 or 3, drawn with a
+    # skew: a few frequent ones and a long tail with weights 1 / rank
+    def __init__(self, scenario, close_pair, tail):
+        rng = scenario.rng
+        self.scenario = scenario
+        self.used = {tuple(bases) for _, bases in scenario.barcode_sets[0]}
+        self.close_pair = close_pair
+        unknown = [pair for pair in scenario.unassigned]
+        rng.shuffle(unknown)
+        self.frequent = [("unknown", unknown[0]), ("unknown", unknown[1]),
+                         ("none", self.fresh_sequence()), ("ambiguous", None)]
+        self.tail = [("unknown", pair) for pair in unknown[2:2 + tail // 2]]
+        while len(self.tail) < tail:
+            self.tail.append(("none", self.fresh_sequence()))
+        weights = 1.0 / np.arange(1, len(self.tail) + 1)
+        self.tail_weights = weights / weights.sum()
+
+    def fresh_sequence(self):
+        # at distance 3 or more from every barcode of index read 1 and every earlier one
+        rng = self.scenario.rng
+        while True:
+            candidate = tuple(int(base) for base in rng.integers(0, 4, 10))
+            if all(sum(a != b for a, b in zip(candidate, other)) >= 3 for other in self.used):
+                self.used.add(candidate)
+                return candidate
+
+    def reads(self, source):
+        scenario = self.scenario
+        rng = scenario.rng
+        kind, value = source
+        ids2 = [barcode_id for barcode_id, _ in scenario.barcode_sets[1]]
+        if kind == "unknown":
+            return scenario.indexes_for(value, ["exact", "exact"])
+        second = index_calls(rng, scenario.barcode(1, ids2[int(rng.integers(len(ids2)))]),
+                             "exact")
+        if kind == "none":
+            return [index_calls(rng, value, "exact"), second]
+        return [index_calls(rng, halfway(rng, *self.close_pair), "exact"), second]
+
+    def draw(self):
+        rng = self.scenario.rng
+        if rng.random() < 0.3:
+            return self.frequent[int(rng.integers(len(self.frequent)))]
+        return self.tail[int(rng.choice(len(self.tail), p=self.tail_weights))]
+
+
+def space_record(scenario, reads, low_quality):
+    plan = LOW_QUALITY if low_quality else ReadPlan()
+    scenario.add_record(reads, [plan, plan])
+
+
+def space_traffic(scenario, pool, count):
+    rng = scenario.rng
+    for number in range(count):
+        low_quality = rng.random() < 0.1
+        if rng.random() < 0.3:
+            id1, id2, _, _ = scenario.pair_list[int(rng.integers(len(scenario.pair_list)))]
+            space_record(scenario, scenario.indexes_for((id1, id2), ["exact", "exact"]),
+                         low_quality)
+        else:
+            space_record(scenario, pool.reads(pool.draw()), low_quality)
+        # back-to-back misses, and a miss followed by a hit on the new key
+        if number % 97 == 96:
+            first = ("none", pool.fresh_sequence())
+            second = ("none", pool.fresh_sequence())
+            for source in (first, second, first, ("none", pool.fresh_sequence()), first):
+                space_record(scenario, pool.reads(source), False)
+
+
+def kind_space_saving(scenario):
+    rng = scenario.rng
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=8)
+    first = random_barcodes(rng, 10, 12)
+    # two barcodes at distance two, so a read between them is ambiguous
+    close = list(first[0])
+    close[1] = (close[1] + 1) % 4
+    close[8] = (close[8] + 2) % 4
+    close = tuple(close)
+    if any(sum(a != b for a, b in zip(close, other)) < 3 for other in first[1:]):
+        raise ValueError("the close barcode lies near a third one")
+    scenario.set_barcodes(0, first + [close])
+    scenario.set_barcodes(1, random_barcodes(rng, 10, 12))
+    samples = rng.choice(scenario.build.samples, 8, replace=False)
+    scenario.assign_pairs(0.5, samples, [2])
+    # a failing sample record goes to undetermined with route 4, and a failing
+    # undetermined record is dropped, which still updates the table
+    config.profiles[1] = Profile(k=38, qmean=20, action=DROP)
+    config.profiles[2] = Profile(k=38, qmean=20, action=UNDETERMINED)
+    config.undet_profile = 1
+    pool = UndeterminedPool(scenario, (first[0], close), 120)
+    space_traffic(scenario, pool, 700)
+    scenario.upsets.setdefault(scenario.record_count, []).append(("space_clear",))
+    scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=scenario.record_count,
+                              space_clear=1)
+    space_traffic(scenario, pool, 400)
+    scenario.extra_run["space_watch"] = 1
+    block = scenario.simulate()
+    if sum(block.space.valid) != 64 or block.space.minimum < 2:
+        raise ValueError("the table must be full and past its first minimum")
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -989,6 +1103,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_ring_full(scenario)
     elif kind == "write_error":
         kind_write_error(scenario)
+    elif kind == "space_saving":
+        kind_space_saving(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":

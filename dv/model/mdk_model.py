@@ -5,8 +5,8 @@ from functools import lru_cache
 
 import numpy as np
 
-from mdk_tables import (MATCH_AMBIGUOUS, MATCH_NONE, MATCH_ONE, buckets_read, lookup_index,
-                        lookup_pair)
+from mdk_tables import (MATCH_AMBIGUOUS, MATCH_NONE, MATCH_ONE, buckets_read, half_lengths,
+                        lookup_index, lookup_pair, pack_bases)
 
 TEMPLATE, INDEX, UMI, SKIP = range(4)
 DROP, FLAG, UNDETERMINED = range(3)
@@ -333,6 +333,74 @@ def counter_event(context, row):
             yielded)
 
 
+# space-saving table of undetermined index pairs
+
+SPACE_ENTRIES = 64
+SPACE_SATURATE = 0xFFFF
+SPACE_ROUTES = (ROUTE_NO_MATCH, ROUTE_AMBIGUOUS, ROUTE_UNKNOWN_PAIR)
+
+
+def pair_key(reads):
+    # four 12-bit half keys, index read 1 half A lowest; no-calls keep their base bits
+    key = 0
+    for number, read in enumerate(reads[:2]):
+        bases = [int(value) & 3 for value in read]
+        length_a, _ = half_lengths(len(bases))
+        key |= pack_bases(bases[:length_a]) << (24 * number)
+        key |= pack_bases(bases[length_a:]) << (24 * number + 12)
+    return key
+
+
+class SpaceSaving:
+    def __init__(self):
+        self.epoch = 0
+        self.history = []
+        self.clear()
+
+    def clear(self):
+        self.valid = [False] * SPACE_ENTRIES
+        self.keys = [0] * SPACE_ENTRIES
+        self.counts = [0] * SPACE_ENTRIES
+        self.errors = [0] * SPACE_ENTRIES
+        self.where = {}
+        self.minimum = 0
+        self.mask = (1 << SPACE_ENTRIES) - 1
+        if self.history:
+            self.epoch += 1
+        self.history.append([[] for _ in range(SPACE_ENTRIES)])
+
+    def update(self, key):
+        entry = self.where.get(key)
+        if entry is not None:
+            self.counts[entry] = min(self.counts[entry] + 1, SPACE_SATURATE)
+        else:
+            entry = (self.mask & -self.mask).bit_length() - 1
+            if self.valid[entry]:
+                del self.where[self.keys[entry]]
+            self.valid[entry] = True
+            self.keys[entry] = key
+            self.where[key] = entry
+            self.errors[entry] = min(self.minimum, SPACE_SATURATE)
+            self.counts[entry] = min(self.minimum + 1, SPACE_SATURATE)
+        self.mask &= ~(1 << entry)
+        if self.mask == 0:
+            self.minimum += 1
+            for number, count in enumerate(self.counts):
+                if count == self.minimum:
+                    self.mask |= 1 << number
+        self.history[self.epoch][entry].append(self.words(entry))
+        return entry
+
+    def words(self, entry):
+        # the three window words of an entry
+        key = self.keys[entry]
+        return (key & 0xFFFFFFFF, (key >> 32) | (int(self.valid[entry]) << 31),
+                self.counts[entry] | (self.errors[entry] << 16))
+
+    def table(self):
+        return [self.words(entry) for entry in range(SPACE_ENTRIES)]
+
+
 # chunks and the free ring
 
 def free_entry_bad(entry, chunk_bytes):
@@ -505,6 +573,7 @@ class Block:
         self.flushed = None
         self.failed_write = False
         self.failed_words = []
+        self.space = SpaceSaving()
 
     def run(self, beats):
         for beats_of_record in split_records(beats):
@@ -544,6 +613,8 @@ class Block:
                 self.delivery.chunk_bytes = upset[2] * 1024
             elif kind == "structure":
                 pass
+            elif kind == "space_clear":
+                self.space.clear()
             elif kind == "bucket":
                 _, table, bucket, slot, bit = upset
                 self.barcodes.flip_slot_bit(table, bucket, slot, bit)
@@ -606,6 +677,8 @@ class Block:
                                                                    one_mismatch_read, trimmed),
                                              profile_byte(profile_number, failures),
                                              one_mismatch_read)
+        if context == config.build.undetermined and route in SPACE_ROUTES:
+            self.space.update(pair_key(reads))
         result = RecordResult(len(self.records), read_id, False, context,
                               outcome_byte(outcome, route, one_mismatch_read, trimmed),
                               profile_byte(profile_number, failures), lengths)

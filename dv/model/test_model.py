@@ -7,9 +7,9 @@ import numpy as np
 import mdk_gen
 from mdk_model import (DROP, FLAG, INDEX, OUT_DELIVERED, OUT_DROPPED, OUT_FLAGGED, ROUTE_AMBIGUOUS,
                        ROUTE_FAILED, ROUTE_NO_MATCH, ROUTE_SAMPLE, ROUTE_UNKNOWN_PAIR, SKIP,
-                       TEMPLATE, UMI, Adapter, Block, Counters, Delivery, Profile, RunConfig,
-                       counter_event, delivered_length, prefetch_row, profile_failures,
-                       with_phase)
+                       TEMPLATE, UMI, UNDETERMINED, Adapter, Block, Counters, Delivery, Profile,
+                       RunConfig, SpaceSaving, counter_event, delivered_length, pair_key,
+                       prefetch_row, profile_failures, with_phase)
 from mdk_stim import (MALFORMED_KINDS, calls, corrupt, header_bytes, neighbour, random_barcodes,
                       record_beats)
 from mdk_tables import (BARCODE_MULTS, FULL, PAIR_MULTS, REDUCED, BarcodeTables, PairTable,
@@ -439,6 +439,23 @@ class BlockTest(unittest.TestCase):
         self.assertEqual(block.counters.rows[200], [0, 1, 0, 1, 0, 0])
         self.assertEqual((block.totals.delivered, block.totals.dropped), (1, 1))
 
+    def test_space_saving_routes(self):
+        self.config.profiles[1] = Profile(k=10, qmean=40, action=UNDETERMINED)
+        sample, _ = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))
+        failed, _ = self.record(good_calls(self.index1[1][1]), good_calls(self.index2[0][1]))
+        unknown, _ = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[1][1]))
+        no_match, _ = self.record(good_calls([2, 3, 2, 3, 0, 2, 3, 2]),
+                                  good_calls(self.index2[0][1]))
+        block = self.run_records([sample, failed, unknown, unknown, no_match],
+                                 free=[0x40000 * number for number in range(1, 8)])
+        self.assertEqual([record.outcome >> 2 for record in block.records],
+                         [ROUTE_SAMPLE, ROUTE_FAILED, ROUTE_UNKNOWN_PAIR, ROUTE_UNKNOWN_PAIR,
+                          ROUTE_NO_MATCH])
+        table = block.space
+        self.assertEqual(table.valid[:3], [True, True, False])
+        self.assertEqual(table.counts[:2], [2, 1])
+        self.assertEqual(table.keys[0], pair_key([self.index1[0][1], self.index2[1][1]]))
+
     def test_malformed_records(self):
         good, _ = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))
         records = [corrupt(self.rng, good, kind) for kind in MALFORMED_KINDS] + [good]
@@ -448,6 +465,67 @@ class BlockTest(unittest.TestCase):
         self.assertEqual((block.totals.records_in, block.totals.malformed),
                          (len(MALFORMED_KINDS) + 1, len(MALFORMED_KINDS)))
         self.assertEqual(block.records[-1].outcome, OUT_DELIVERED | (ROUTE_SAMPLE << 2))
+
+
+class SpaceSavingTest(unittest.TestCase):
+
+    def full_table(self):
+        table = SpaceSaving()
+        for key in range(100, 164):
+            table.update(key)
+        return table
+
+    def test_empty_entries_fill_in_order(self):
+        table = SpaceSaving()
+        self.assertEqual([table.update(key) for key in (7, 8, 7, 9)], [0, 1, 0, 2])
+        self.assertEqual(table.words(0), (7, 1 << 31, 2))
+        self.assertEqual(table.words(2), (9, 1 << 31, 1))
+        self.assertEqual(table.words(3), (0, 0, 0))
+        self.assertEqual((table.minimum, table.mask), (0, ((1 << 64) - 1) & ~7))
+
+    def test_full_table_raises_the_minimum(self):
+        table = self.full_table()
+        self.assertEqual((table.minimum, table.mask), (1, (1 << 64) - 1))
+        self.assertEqual(table.update(500), 0)
+        self.assertEqual(table.words(0), (500, 1 << 31, 2 | (1 << 16)))
+        self.assertEqual(table.update(501), 1)
+
+    def test_ties_go_to_the_lowest_entry(self):
+        table = self.full_table()
+        table.update(100)
+        table.update(101)
+        self.assertEqual(table.update(600), 2)
+        self.assertEqual(table.words(2), (600, 1 << 31, 2 | (1 << 16)))
+        # the evicted key is gone, so it misses
+        self.assertEqual(table.update(102), 3)
+
+    def test_mask_refills_at_the_new_minimum(self):
+        table = self.full_table()
+        for key in range(100, 163):
+            table.update(key)
+        self.assertEqual(table.mask, 1 << 63)
+        self.assertEqual(table.update(700), 63)
+        self.assertEqual((table.minimum, table.mask), (2, (1 << 64) - 1))
+        self.assertEqual(table.update(701), 0)
+        self.assertEqual(table.words(0), (701, 1 << 31, 3 | (2 << 16)))
+
+    def test_clear_starts_a_new_epoch(self):
+        table = self.full_table()
+        table.clear()
+        self.assertEqual((table.epoch, table.minimum, table.mask), (1, 0, (1 << 64) - 1))
+        self.assertEqual(table.update(100), 0)
+        self.assertEqual(len(table.history), 2)
+        self.assertEqual(table.history[1][0], [(100, 1 << 31, 1)])
+
+    def test_key_layout(self):
+        first = calls([1, 2, 3, 0, 1, 2, 2, 2, 2, 2], [35] * 10)
+        second = calls([3] * 7, [35, 0, 35, 35, 35, 35, 35])
+        key = pair_key([first, second])
+        self.assertEqual(key & 0xFFF, 0x139)
+        self.assertEqual((key >> 12) & 0xFFF, 0x2AA)
+        self.assertEqual((key >> 24) & 0xFFF, 0xFF)
+        self.assertEqual(key >> 36, 0x3F)
+        self.assertEqual(pair_key([first]), 0x2AA139)
 
 
 class GeneratorTest(unittest.TestCase):

@@ -193,6 +193,7 @@ module tb_top;
   `include "mdk_tb_backdoor.svh"
   `include "mdk_tb_files.svh"
   `include "mdk_tb_compare.svh"
+  `include "mdk_tb_space.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -333,7 +334,7 @@ module tb_top;
 
   task automatic restructure_pauses();
     while (restructure_beats.size() != 0) begin
-      while (u_stream.beats_sent < restructure_beats[0]) @(posedge clk);
+      while (longint'(u_stream.beats_sent) < restructure_beats[0]) @(posedge clk);
       close_throughput();
       u_regs.play(restructure_scripts.pop_front());
       void'(restructure_beats.pop_front());
@@ -548,6 +549,7 @@ module tb_top;
     u_stream.load({dir, "/stim.txt"});
     u_stream.gap_pct = int'(run_value("gap_pct", 0));
     load_expectations(dir);
+    load_space_states(dir);
     restart_throughput();
     u_host.watch_on = 1'b1;
     cons_enable = 1'b1;
@@ -568,13 +570,18 @@ module tb_top;
     load_restructure(dir);
     if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
     u_stream.playing = 1'b1;
+    space_watch = run_value("space_watch", 0) != 0;
     restructure_pauses();
     if (pause_beats >= 0) begin
       while (u_stream.beats_sent < pause_beats) @(posedge clk);
       settle(int'(run_value("pause_records", 0)));
       if (run_text.exists("flush_chunk_size"))
         flush_and_resize(32'(run_value("flush_chunk_size", 0)));
-      else apply_upset();
+      else if (run_text.exists("space_clear")) begin
+        stop_space_watch();
+        clear_space_table();
+        space_watch = run_value("space_watch", 0) != 0;
+      end else apply_upset();
       u_stream.stop_after = -1;
     end
     if (refill_after >= 0) begin
@@ -588,6 +595,7 @@ module tb_top;
     if (run_text.exists("write_error_addr")) resume_after_write_error();
     while (!u_stream.done()) @(posedge clk);
     u_stream.playing = 1'b0;
+    stop_space_watch();
 
     // stop and wait for the last writes, completions and events
     u_regs.write(MDK_REG_CTRL, 32'd0);
@@ -619,6 +627,11 @@ module tb_top;
     compare_counters();
     compare_error_log();
     if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
+    if (space_checked(dir)) begin
+      compare_space_table(space_epoch, "at the end");
+      $display("%s: compared the space-saving table, %0d reads under traffic", dir,
+               space_watch_reads);
+    end
     $display("%s: compared %0d records, %0d memory words, %0d completions, %0d events",
              dir, u_stream.records_sent, u_host.expected.size(), expect_cpl.size(),
              expect_evt.size());
