@@ -147,6 +147,10 @@ space_saving     a skewed stream of undetermined records over more than 64
                  new key. Window reads under traffic, the whole table compared
                  before the clear command and at the end, an empty table
                  after the clear, and a refused write and read of table 5
+drain            two drain commands while records flow, with a 2-entry event
+                 ring that the host empties only every 2,000 cycles, so the
+                 drains wait on a full ring. No context reaches half range,
+                 so every event comes from a drain
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
@@ -162,6 +166,16 @@ The read structure can only change while the block is idle, so
 register script, and the bench stops the stream there, runs the script
 (``RUN`` cleared, idle polled, new segments, ``RUN`` set) and resumes. The
 cycles of these pauses are left out of the acceptance figure.
+
+The drain kind cannot be compared with an event list, because the rows that a
+drain posts depend on when it passes each row. The bench checks instead that
+exactly one drain-done event follows each drain, that a drain posts only
+non-zero rows and no context twice, that the posts plus the rows left in the
+counter RAM (read through the backdoor) equal the model's totals for every
+context and field, that these counts plus ``MALFORMED`` equal ``RECORDS_IN``,
+and that ``EVT_PROD`` matches the entries seen. While a drain runs, no beat
+may wait at the stream port as long as the host's consumer delay, because no
+record of this kind needs an event-ring entry.
 
 ``make test-throughput`` prints ingress acceptance and W utilization of each
 throughput kind and fails below its target: 97 percent for ``throughput12``

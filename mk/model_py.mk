@@ -7,7 +7,8 @@ MODEL_DIR := $(BUILD)/model-py
 MODEL_TESTS := $(BUILD)/tests
 MODEL_KINDS := smoke match actions chunks backpressure malformed freering rings reset \
 	throughput12 throughput4 throughput32 throughput_mix prefetch_upset context_upset \
-	counter_upset flush bucket_upset ring_full write_error space_saving
+	counter_upset flush bucket_upset ring_full write_error space_saving \
+	drain
 
 UNIT_TESTS += test-model
 

@@ -15,7 +15,8 @@ from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
-         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving")
+         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
+         "drain")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
@@ -395,7 +396,8 @@ def write_test(scenario, out):
     misc = ["# counts in hex",
             "free_cons %x" % len(scenario.free_entries),
             "cpl_prod %x" % (len(completions) & 0xFFFF),
-            "evt_prod %x" % (len(events) & 0xFFFF),
+            "evt_prod %x" % (len(events) & 0xFFFF) if "drain_first" not in scenario.extra_run
+            else "# event producer index checked against the entries seen",
             "# chunks left open: context address bytes records"]
     misc += ["open %x %012x %x %x" % (chunk.context, chunk.address, chunk.fill, chunk.records)
              for chunk in sorted(block.delivery.open.values(), key=lambda chunk: chunk.context)]
@@ -1056,6 +1058,39 @@ def kind_space_saving(scenario):
         raise ValueError("the table must be full and past its first minimum")
 
 
+# drain under traffic
+# No context reaches half range, so the only events are the drains' posts and
+# markers, whose timing the model cannot know. The bench checks them against
+# the model's counter totals instead of an event list.
+
+def kind_drain(scenario):
+    rng = scenario.rng
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=8, evt_log2=1)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 8))
+    samples = rng.choice(scenario.build.samples, 24, replace=False)
+    scenario.assign_pairs(1.0, samples, [0, 1])
+    config.profiles[1] = Profile(k=38, qmean=20, action=DROP)
+    weights = {"exact": 0.9, "mismatch_a": 0.05, "mismatch_b": 0.05}
+    kinds = list(MALFORMED_KINDS)
+    for number in range(1600):
+        plans = [LOW_QUALITY if rng.random() < 0.1 else ReadPlan() for _ in range(2)]
+        if rng.random() < 0.02:
+            good = build_good(scenario, plans)
+            scenario.add_beats(corrupt(rng, good, kinds[int(rng.integers(len(kinds)))]))
+        else:
+            pair = None if rng.random() < 0.02 else scenario.pick_pair()
+            scenario.mixed_record(weights, plans, unknown_rate=1.0 if pair is None else 0.0,
+                                  pair=pair)
+    # a 2-entry event ring that the host empties every 2,000 cycles stays full
+    # through most of each drain, and the stream runs on through both drains
+    scenario.run.update(cons_delay=2000, cpl_cons_delay=0, gap_pct=90)
+    scenario.extra_run.update(drain_first=150, drain_second=600)
+    block = scenario.simulate()
+    if block.counters.events:
+        raise ValueError("a context reached half range")
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -1105,6 +1140,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_write_error(scenario)
     elif kind == "space_saving":
         kind_space_saving(scenario)
+    elif kind == "drain":
+        kind_drain(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":

@@ -194,6 +194,7 @@ module tb_top;
   `include "mdk_tb_files.svh"
   `include "mdk_tb_compare.svh"
   `include "mdk_tb_space.svh"
+  `include "mdk_tb_drain.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -593,6 +594,7 @@ module tb_top;
       return;
     end
     if (run_text.exists("write_error_addr")) resume_after_write_error();
+    if (run_text.exists("drain_first")) drains_in_traffic();
     while (!u_stream.done()) @(posedge clk);
     u_stream.playing = 1'b0;
     stop_space_watch();
@@ -617,6 +619,7 @@ module tb_top;
       sort_range(expect_cpl, int'(expect_misc["cpl_unordered_first"]),
                  int'(expect_misc["cpl_unordered_count"]));
     end
+    if (run_text.exists("drain_first")) check_drains();
     // words of a burst that got an error response hold no defined data
     foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
     compare_memory(1'b0);
