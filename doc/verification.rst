@@ -147,6 +147,16 @@ space_saving     a skewed stream of undetermined records over more than 64
                  new key. Window reads under traffic, the whole table compared
                  before the clear command and at the end, an empty table
                  after the clear, and a refused write and read of table 5
+ring_retry       the third completion-ring write and its rewrite get SLVERR
+                 while other chunks close, with a resume after each stop.
+                 The host takes entries only after their responses
+ring_taken       a completion-ring write gets SLVERR after the host has
+                 taken its entry, so the host's consumer index leads
+                 ``CPL_PROD`` of a 2-entry ring, then the resume
+tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
+                 records, so record bursts hold all 252 shared tracker slots
+                 and completion-ring writes must use the 4 reserved ones,
+                 with 2-entry completion and event rings
 drain            two drain commands while records flow, with a 2-entry event
                  ring that the host empties only every 2,000 cycles, so the
                  drains wait on a full ring. No context reaches half range,
@@ -166,6 +176,15 @@ The read structure can only change while the block is idle, so
 register script, and the bench stops the stream there, runs the script
 (``RUN`` cleared, idle polled, new segments, ``RUN`` set) and resumes. The
 cycles of these pauses are left out of the acceptance figure.
+
+The host numbers the bursts to the completion ring and answers the chosen
+one with SLVERR, and then each rewrite to the same address until the write
+has failed the given number of times. At each stop the bench checks the
+write-error interrupt cause and ``WRITE_ERROR_ADDR`` against the failed
+burst, waits 200 cycles and gives the resume command. The host also records
+the most bursts outstanding at once and counts the completion-ring bursts
+accepted while 252 or more were outstanding, and ``tracker_full`` fails
+unless both reach the reserve.
 
 The drain kind cannot be compared with an event list, because the rows that a
 drain posts depend on when it passes each row. The bench checks instead that

@@ -6,8 +6,9 @@ import sys
 
 import numpy as np
 
-from mdk_model import (BEAT_BYTES, DROP, FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile,
-                       RunConfig, UNDETERMINED, with_phase)
+from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, TEMPLATE, UMI,
+                       UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile, RunConfig,
+                       with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
 from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
@@ -16,7 +17,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
-         "drain")
+         "drain", "ring_retry", "ring_taken", "tracker_full")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
@@ -950,6 +951,54 @@ def kind_write_error(scenario):
     scenario.extra_run["write_error_addr"] = record.address
 
 
+# completion-ring write errors and the tracker reserve
+
+def ring_error_run(scenario, failures, cpl_log2, records):
+    samples, by_sample = fault_samples(scenario, 4, cpl_log2=cpl_log2)
+    for number in range(records):
+        sample_record(scenario, by_sample, samples[number % 4])
+    block = scenario.simulate()
+    if len(block.completions()) < 8:
+        raise ValueError("too few completions")
+    # ring writes have no record, and take no tracker entry
+    block.delivery.errors += [(ERR_WRITE_RESPONSE, UNKNOWN_FIELD, 0)] * failures
+    scenario.check_error_log = True
+    scenario.run["cpl_cons_delay"] = 100
+    scenario.extra_run.update(cpl_err_first=2, cpl_err_count=failures)
+
+
+def kind_ring_retry(scenario):
+    # The third completion-ring write and its rewrite fail while other chunks
+    # close. The host takes entries only after their responses.
+    ring_error_run(scenario, 2, 2, 240)
+    scenario.run.update(wlat_min=50, wlat_max=200, cpl_cons_delay=1000)
+
+
+def kind_ring_taken(scenario):
+    # The host takes each entry as it lands, long before its response, so its
+    # consumer index leads the producer index of a 2-entry ring at the error.
+    ring_error_run(scenario, 1, 1, 240)
+    scenario.run.update(wlat_min=300, wlat_max=768, cpl_cons_delay=0)
+    scenario.extra_run["cpl_taken_early"] = 1
+
+
+def kind_tracker_full(scenario):
+    # Write responses after 2,500 cycles or more keep every shared slot of the
+    # tracker busy with 4-beat records, so completion-ring writes go out in the
+    # reserve, while a 2-entry completion ring often waits on the host and
+    # counter posts go to a 2-entry event ring.
+    rng = scenario.rng
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=1, evt_log2=1)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    samples = rng.choice(scenario.build.samples, 6, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    for _ in range(1500):
+        scenario.mixed_record({"exact": 1.0}, unknown_rate=0.0)
+    scenario.run.update(wlat_min=2500, wlat_max=3000, cpl_cons_delay=600, cons_delay=500)
+    scenario.extra_run["tracker_fill"] = 1
+
+
 # space-saving table
 
 SPACE_SHAPE = [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)]
@@ -1142,6 +1191,12 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_space_saving(scenario)
     elif kind == "drain":
         kind_drain(scenario)
+    elif kind == "ring_retry":
+        kind_ring_retry(scenario)
+    elif kind == "ring_taken":
+        kind_ring_taken(scenario)
+    elif kind == "tracker_full":
+        kind_tracker_full(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":

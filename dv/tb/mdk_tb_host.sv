@@ -31,16 +31,20 @@ module mdk_tb_host (
   localparam int RING_EVT = 1;
   localparam logic [15:0] REG_CPL_CONS = 16'h0150;
   localparam logic [15:0] REG_EVT_CONS = 16'h0170;
+  // outstanding bursts that record and event-ring writes may hold
+  localparam int SHARED_SLOTS = 252;
 
   typedef struct {
     logic [47:0] addr;
     int          beats;
     int          number;
+    bit          fail;
   } burst_t;
 
   typedef struct {
-    longint     due;
-    logic [1:0] resp;
+    longint      due;
+    logic [1:0]  resp;
+    logic [47:0] addr;
   } response_t;
 
   typedef struct {
@@ -56,6 +60,12 @@ module mdk_tb_host (
   int rlat_max = 1;
   int ready_pct = 100;
   int bresp_err_at = -1;
+  // Completion-ring burst cpl_err_first (numbered from 0) gets SLVERR, and so
+  // do its rewrites to the same address until it has failed cpl_err_count times.
+  int cpl_err_first = -1;
+  int cpl_err_count = 0;
+  int cpl_failures = 0;
+  logic [47:0] cpl_err_addr = '0;
   int cons_delay = 0;
   int cpl_cons_delay = -1;
 
@@ -93,6 +103,10 @@ module mdk_tb_host (
   longint last_write_cycle = 0;
   int bursts_accepted = 0;
   int bursts_answered = 0;
+  int cpl_bursts = 0;
+  int most_outstanding = 0;
+  int reserve_writes = 0;
+  logic [47:0] failed_addr = '0;
 
   initial begin
     m_axi_awready = 1'b0;
@@ -118,6 +132,11 @@ module mdk_tb_host (
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit in_cpl_ring(input logic [47:0] addr);
+    return addr >= (ring_base[RING_CPL] & ~48'h1f) &&
+        addr < ring_base[RING_CPL] + (48'd16 << ring_log2[RING_CPL]);
   endfunction
 
   function automatic int outstanding();
@@ -199,6 +218,10 @@ module mdk_tb_host (
     seen_cpl.delete();
     seen_evt.delete();
     cons_writes.delete();
+    cpl_bursts = 0;
+    cpl_failures = 0;
+    most_outstanding = 0;
+    reserve_writes = 0;
   endtask
 
   // A completion may only be written once every burst of its chunk has its
@@ -265,7 +288,8 @@ module mdk_tb_host (
                    burst.number, burst.addr, w_beat, burst.beats - 1);
         end
         response.due = cycle + longint'(draw(wlat_min, wlat_max));
-        response.resp = burst.number == bresp_err_at ? RESP_SLVERR : RESP_OKAY;
+        response.resp = burst.fail ? RESP_SLVERR : RESP_OKAY;
+        response.addr = burst.addr;
         b_queue.push_back(response);
         void'(aw_queue.pop_front());
         w_beat = 0;
@@ -292,6 +316,7 @@ module mdk_tb_host (
       r_beat = 0;
       bursts_accepted = 0;
       bursts_answered = 0;
+      cpl_bursts = 0;
     end else begin
       cycle++;
 
@@ -301,9 +326,22 @@ module mdk_tb_host (
         burst.addr = m_axi_awaddr;
         burst.beats = int'(m_axi_awlen) + 1;
         burst.number = bursts_accepted;
+        burst.fail = burst.number == bresp_err_at;
+        if (in_cpl_ring(burst.addr)) begin
+          if (outstanding() >= SHARED_SLOTS) reserve_writes++;
+          if (cpl_bursts == cpl_err_first ||
+              (cpl_failures != 0 && cpl_failures < cpl_err_count && burst.addr == cpl_err_addr))
+          begin
+            burst.fail = 1'b1;
+            cpl_err_addr = burst.addr;
+            cpl_failures++;
+          end
+          cpl_bursts++;
+        end
         aw_queue.push_back(burst);
         unanswered.push_back(burst);
         bursts_accepted++;
+        if (outstanding() > most_outstanding) most_outstanding = outstanding();
         last_write_cycle = cycle;
       end
       if (m_axi_wvalid && m_axi_wready) begin
@@ -327,6 +365,7 @@ module mdk_tb_host (
           response = b_queue.pop_front();
           m_axi_bvalid <= 1'b1;
           m_axi_bresp <= response.resp;
+          if (response.resp != RESP_OKAY) failed_addr = response.addr;
         end else begin
           m_axi_bvalid <= 1'b0;
         end

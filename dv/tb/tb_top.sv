@@ -195,6 +195,7 @@ module tb_top;
   `include "mdk_tb_compare.svh"
   `include "mdk_tb_space.svh"
   `include "mdk_tb_drain.svh"
+  `include "mdk_tb_protocol.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -209,6 +210,8 @@ module tb_top;
                u_host.outstanding());
       $display("watchdog: completions %0d of %0d, events %0d of %0d", u_host.seen_cpl.size(),
                expect_cpl.size(), u_host.seen_evt.size(), expect_evt.size());
+      $display("watchdog: %0d completion-ring bursts, %0d of them failed", u_host.cpl_bursts,
+               u_host.cpl_failures);
       $fatal(1, "test did not finish within %0d cycles", run_value("watchdog", 0));
     end
   end
@@ -541,6 +544,8 @@ module tb_top;
     u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
     u_host.cons_delay = int'(run_value("cons_delay", 0));
     u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
+    u_host.cpl_err_first = int'(run_value("cpl_err_first", -1));
+    u_host.cpl_err_count = int'(run_value("cpl_err_count", 0));
     u_host.clear_memory();
     u_host.load_expected({dir, "/expect_mem.txt"});
     u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
@@ -595,6 +600,7 @@ module tb_top;
     end
     if (run_text.exists("write_error_addr")) resume_after_write_error();
     if (run_text.exists("drain_first")) drains_in_traffic();
+    if (u_host.cpl_err_count != 0) resume_ring_errors();
     while (!u_stream.done()) @(posedge clk);
     u_stream.playing = 1'b0;
     stop_space_watch();
@@ -602,7 +608,7 @@ module tb_top;
     // stop and wait for the last writes, completions and events
     u_regs.write(MDK_REG_CTRL, 32'd0);
     u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
-    while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES ||
+    while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES || u_host.outstanding() != 0 ||
            u_host.seen_cpl.size() < expect_cpl.size() ||
            u_host.seen_evt.size() < expect_evt.size())
       @(posedge clk);
@@ -620,6 +626,7 @@ module tb_top;
                  int'(expect_misc["cpl_unordered_count"]));
     end
     if (run_text.exists("drain_first")) check_drains();
+    if (run_text.exists("tracker_fill")) check_tracker_fill();
     // words of a burst that got an error response hold no defined data
     foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
     compare_memory(1'b0);
