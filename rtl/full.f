@@ -26,6 +26,7 @@ rtl/mdk_ctx_fit.v
 rtl/mdk_ctx_prefetch.v
 rtl/mdk_ctx_cmd.v
 rtl/mdk_cnt.v
+rtl/mdk_cnt_ss.v
 rtl/mdk_axw.v
 rtl/mdk_axw_iss.v
 rtl/mdk_axw_rd.v

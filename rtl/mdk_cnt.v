@@ -3,6 +3,7 @@ module mdk_cnt (
     rst_n,
     csr_cmd_drain,
     csr_cmd_ss_clear,
+    csr_scrub_tick,
     csr_tbl_req,
     csr_tbl_we,
     csr_tbl_sel,
@@ -65,14 +66,12 @@ module mdk_cnt (
 
   // commands and table window
   input wire csr_cmd_drain;
-  // the space-saving table and its window are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire csr_cmd_ss_clear;
+  input wire csr_scrub_tick;
   input wire csr_tbl_req;
   input wire csr_tbl_we;
   input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
   input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire cnt_tbl_ack;
   output wire [TBL_DATA_W-1:0] cnt_tbl_rdata;
   output wire cnt_tbl_perr;
@@ -86,10 +85,8 @@ module mdk_cnt (
   input wire ctx_cnt_inc_trim;
   input wire [MDK_POS_W-1:0] ctx_cnt_q30;
   input wire [MDK_POS_W-1:0] ctx_cnt_yield;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire ctx_cnt_ss_valid;
   input wire [HALVES_W-1:0] ctx_cnt_ss_key;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MDK_SEQ_W-1:0] ctx_cnt_seq;
   input wire ctx_cnt_hold;
   input wire ctx_cnt_quar;
@@ -104,7 +101,7 @@ module mdk_cnt (
   // status and errors
   output reg cnt_drain_busy;
   output reg cnt_err_valid;
-  output wire [MDK_ERR_SRC_W-1:0] cnt_err_src;
+  output reg [MDK_ERR_SRC_W-1:0] cnt_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] cnt_err_index;
   output reg [MDK_SEQ_W-1:0] cnt_err_seq;
   output wire cnt_idle;
@@ -319,6 +316,27 @@ module mdk_cnt (
   reg                       cnt_dr_err_pend;
   reg  [     MDK_CTX_W-1:0] cnt_dr_err_ctx;
 
+  // counter scrub
+  reg                       cnt_sc_pend;
+  reg  [  MDK_SAMPLE_W-1:0] cnt_sc_idx;
+  wire                      cnt_sc_issue;
+  reg                       cnt_sc_s1;
+  reg                       cnt_sc_skip_s1;
+  reg                       cnt_sc_s2;
+  reg                       cnt_sc_skip_s2;
+  wire                      cnt_sc_find;
+  wire                      cnt_dr_post;
+  reg                       cnt_evt_d_scrub;
+
+  // space-saving table
+  reg                       cnt_ss_v_s1;
+  reg                       cnt_ss_v_s2;
+  wire                      cnt_ss_decide;
+  wire                      cnt_ss_err_pend;
+  wire [               5:0] cnt_ss_err_index;
+  wire [     MDK_SEQ_W-1:0] cnt_ss_err_seq;
+  wire                      cnt_ss_err_take;
+
   // Decisions move with the context unit's schedule, one stage per cycle in
   // which it does not hold.
   assign cnt_adv = !ctx_cnt_hold;
@@ -373,11 +391,12 @@ module mdk_cnt (
   ) u_rows (
       .clk(clk),
       .ram_ce(!cnt_sweep_done || (ctx_cnt_valid && !ctx_cnt_ctx[MDK_SAMPLE_W]) || cnt_ram_write ||
-              (cnt_dr_issue && cnt_dr_sample) || cnt_dr_clear_ram),
+              (cnt_dr_issue && cnt_dr_sample) || cnt_sc_issue || cnt_dr_clear_ram),
       .ram_we(!cnt_sweep_done || cnt_ram_write || cnt_dr_clear_ram),
       .ram_addr (!cnt_sweep_done ? cnt_sweep_idx : cnt_ram_write ? cnt_fwd_ctx :
           cnt_dr_clear_ram ? cnt_dr_ctx_s2[MDK_SAMPLE_W-1:0] :
-          cnt_dr_issue ? cnt_dr_idx[MDK_SAMPLE_W-1:0] : ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
+          cnt_dr_issue ? cnt_dr_idx[MDK_SAMPLE_W-1:0] : cnt_sc_issue ? cnt_sc_idx :
+          ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
       .ram_wdata((!cnt_sweep_done || cnt_dr_clear_ram) ? ROW_ZERO : cnt_fwd_row),
       .ram_rdata(cnt_ram_rdata)
   );
@@ -391,12 +410,14 @@ module mdk_cnt (
       cnt_yield_s1   <= {MDK_POS_W{1'b0}};
       cnt_seq_s1     <= {MDK_SEQ_W{1'b0}};
       cnt_fwd_hit_s1 <= 1'b0;
+      cnt_ss_v_s1    <= 1'b0;
     end else if (ctx_cnt_valid) begin
       cnt_c_s1 <= ctx_cnt_ctx;
       cnt_flags_s1 <= {ctx_cnt_inc_trim, ctx_cnt_inc_one_mm, ctx_cnt_inc_fail, ctx_cnt_inc_pass};
       cnt_q30_s1 <= ctx_cnt_q30;
       cnt_yield_s1 <= ctx_cnt_yield;
       cnt_seq_s1 <= ctx_cnt_seq;
+      cnt_ss_v_s1 <= ctx_cnt_ss_valid;
       cnt_fwd_hit_s1 <= cnt_w4 && cnt_ram_wr_s4 && (cnt_fwd_ctx == ctx_cnt_ctx[MDK_SAMPLE_W-1:0]);
     end
   end
@@ -411,6 +432,7 @@ module mdk_cnt (
       cnt_q30_s2   <= {MDK_POS_W{1'b0}};
       cnt_yield_s2 <= {MDK_POS_W{1'b0}};
       cnt_seq_s2   <= {MDK_SEQ_W{1'b0}};
+      cnt_ss_v_s2  <= 1'b0;
       cnt_row_c_s2 <= ROW_ZERO;
     end else if (cnt_adv && cnt_v1) begin
       cnt_c_s2 <= cnt_c_s1;
@@ -418,6 +440,7 @@ module mdk_cnt (
       cnt_q30_s2 <= cnt_q30_s1;
       cnt_yield_s2 <= cnt_yield_s1;
       cnt_seq_s2 <= cnt_seq_s1;
+      cnt_ss_v_s2 <= cnt_ss_v_s1;
       cnt_row_c_s2 <= (cnt_dr_issue && cnt_dr_idx == cnt_c_s1) ? ROW_ZERO :
           cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
           (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
@@ -557,20 +580,23 @@ module mdk_cnt (
     end
   end
 
-  // slot d holds the drain's posts
+  // slot d holds the drain's posts and the scrub's findings
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_evt_d_valid <= 1'b0;
+      cnt_evt_d_scrub <= 1'b0;
       cnt_evt_d_type  <= {MDK_EVT_TYPE_W{1'b0}};
       cnt_evt_d_ctx   <= {MDK_CTX_W{1'b0}};
       cnt_evt_d_row   <= ROW_ZERO;
-    end else if (cnt_dr_decide && (cnt_dr_bad || cnt_dr_nonzero)) begin
+    end else if (cnt_dr_post) begin
       cnt_evt_d_valid <= 1'b1;
+      cnt_evt_d_scrub <= cnt_sc_s2;
       cnt_evt_d_type  <= cnt_dr_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS;
       cnt_evt_d_ctx   <= cnt_dr_ctx_s2;
       cnt_evt_d_row   <= cnt_dr_row_s2;
     end else if (cnt_dr_done) begin
       cnt_evt_d_valid <= 1'b1;
+      cnt_evt_d_scrub <= 1'b0;
       cnt_evt_d_type  <= MDK_EVT_DRAIN_DONE;
       cnt_evt_d_ctx   <= {MDK_CTX_W{1'b0}};
       cnt_evt_d_row   <= {MDK_CR_W{1'b0}};
@@ -591,37 +617,50 @@ module mdk_cnt (
   ) : event_entry(
       cnt_evt_d_type, cnt_evt_d_ctx, cnt_evt_d_row
   );
-  assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid;
+  // A scrub finding must be posted before the posts of any later record,
+  // which would leave by slot a or b ahead of it, so decisions wait for it.
+  assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid ||
+      (cnt_evt_d_valid && cnt_evt_d_scrub);
 
   // errors, the record's own row first and the quarantine row next
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_err_valid  <= 1'b0;
+      cnt_err_src    <= MDK_ERR_COUNTER;
       cnt_err_index  <= {MDK_ERR_INDEX_W{1'b0}};
       cnt_err_seq    <= {MDK_SEQ_W{1'b0}};
       cnt_err_q_pend <= 1'b0;
       cnt_dr_err_pend <= 1'b0;
       cnt_dr_err_ctx <= {MDK_CTX_W{1'b0}};
     end else begin
-      if (cnt_dr_decide && cnt_dr_bad) begin
+      if (cnt_dr_decide && cnt_dr_bad && !cnt_sc_skip_s2) begin
         cnt_dr_err_pend <= 1'b1;
         cnt_dr_err_ctx  <= cnt_dr_ctx_s2;
       end
 
-      // the drain reports only in cycles that records leave free
+      // the table, the drain and the scrub report only in cycles that records
+      // leave free
       if (cnt_decide) begin
         cnt_err_valid <= cnt_ctx_perr || cnt_bad_q_used;
+        cnt_err_src <= MDK_ERR_COUNTER;
         cnt_err_index <= {
           {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_ctx_perr ? cnt_c_s2 : CTX_QUAR
         };
         cnt_err_seq <= cnt_seq_s2;
         cnt_err_q_pend <= cnt_ctx_perr && cnt_bad_q_used;
+      end else if (cnt_ss_err_pend) begin
+        cnt_err_valid <= 1'b1;
+        cnt_err_src   <= MDK_ERR_SPACE_SAVING;
+        cnt_err_index <= {{(MDK_ERR_INDEX_W - 6) {1'b0}}, cnt_ss_err_index};
+        cnt_err_seq   <= cnt_ss_err_seq;
       end else if (cnt_err_q_pend) begin
         cnt_err_valid  <= 1'b1;
+        cnt_err_src    <= MDK_ERR_COUNTER;
         cnt_err_index  <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, CTX_QUAR};
         cnt_err_q_pend <= 1'b0;
       end else if (cnt_dr_err_pend) begin
         cnt_err_valid   <= 1'b1;
+        cnt_err_src     <= MDK_ERR_COUNTER;
         cnt_err_index   <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_dr_err_ctx};
         cnt_err_seq     <= {MDK_SEQ_W{1'b0}};
         cnt_dr_err_pend <= 1'b0;
@@ -631,7 +670,7 @@ module mdk_cnt (
     end
   end
 
-  assign cnt_err_src = MDK_ERR_COUNTER;
+  assign cnt_ss_err_take = !cnt_decide && cnt_ss_err_pend;
 
   // Drain. One row per slot, read in phase 1 and cleared in phase 3, the two
   // spare RAM slots. The read takes the write still owed by the record one
@@ -645,7 +684,9 @@ module mdk_cnt (
       cnt_dr_row_s2[MDK_CR_DATA_W-1:0]
   );
   assign cnt_dr_nonzero = |cnt_dr_row_s2[MDK_CR_DATA_W-1:0];
-  assign cnt_dr_clear_ram = cnt_dr_decide && !cnt_dr_ctx_s2[MDK_SAMPLE_W];
+  assign cnt_dr_post = cnt_dr_decide && (cnt_sc_s2 ? cnt_sc_find : (cnt_dr_bad || cnt_dr_nonzero));
+  assign cnt_dr_clear_ram = cnt_dr_decide && !cnt_dr_ctx_s2[MDK_SAMPLE_W] &&
+      (!cnt_sc_s2 || cnt_sc_find);
   assign cnt_dr_done = cnt_drain_busy && cnt_dr_last && !cnt_dr_v1 && !cnt_dr_v2 &&
       !cnt_evt_d_valid && !cnt_dr_err_pend;
 
@@ -675,8 +716,12 @@ module mdk_cnt (
         cnt_dr_hit_s1 <= cnt_dr_sample && cnt_w5 && cnt_ram_wr_s4 &&
             (cnt_fwd_ctx == cnt_dr_idx[MDK_SAMPLE_W-1:0]);
       end
+      if (cnt_sc_issue) begin
+        cnt_dr_ctx_s1 <= {1'b0, cnt_sc_idx};
+        cnt_dr_hit_s1 <= 1'b0;
+      end
       if (cnt_adv) begin
-        cnt_dr_v1 <= cnt_dr_issue;
+        cnt_dr_v1 <= cnt_dr_issue || cnt_sc_issue;
         cnt_dr_v2 <= cnt_dr_v1;
       end
       if (cnt_adv && cnt_dr_v1) begin
@@ -688,10 +733,64 @@ module mdk_cnt (
     end
   end
 
-  // The space-saving table does not exist yet, so its window never answers.
-  assign cnt_tbl_ack = 1'b0;
-  assign cnt_tbl_rdata = {TBL_DATA_W{1'b0}};
-  assign cnt_tbl_perr = 1'b0;
+  // Counter scrub. A step reads one row in the drain's read slot and goes
+  // through the drain's stages. A row that a record read in this frame or in
+  // the last one still has a write pending, so it is skipped, and a finding is
+  // cleared before any later record reads the row.
+  assign cnt_sc_issue = cnt_sc_pend && cnt_sweep_done && !cnt_drain_busy && (cnt_ph == 2'd1) &&
+      cnt_adv && !cnt_evt_d_valid && !cnt_dr_err_pend;
+  assign cnt_sc_find = cnt_sc_s2 && !cnt_sc_skip_s2 && cnt_dr_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_sc_pend    <= 1'b0;
+      cnt_sc_idx     <= {MDK_SAMPLE_W{1'b0}};
+      cnt_sc_s1      <= 1'b0;
+      cnt_sc_skip_s1 <= 1'b0;
+      cnt_sc_s2      <= 1'b0;
+      cnt_sc_skip_s2 <= 1'b0;
+    end else begin
+      if (csr_scrub_tick) cnt_sc_pend <= 1'b1;
+      else if (cnt_sc_issue) cnt_sc_pend <= 1'b0;
+      if (cnt_sc_issue) cnt_sc_idx <= cnt_sc_idx + 1'b1;
+      if (cnt_dr_issue || cnt_sc_issue) begin
+        cnt_sc_s1 <= cnt_sc_issue;
+        cnt_sc_skip_s1 <= cnt_sc_issue &&
+            ((cnt_w5 && cnt_ram_wr_s4 && cnt_fwd_ctx == cnt_sc_idx) ||
+             (cnt_v1 && cnt_c_s1 == {1'b0, cnt_sc_idx}));
+      end
+      if (cnt_adv && cnt_dr_v1) begin
+        cnt_sc_s2      <= cnt_sc_s1;
+        cnt_sc_skip_s2 <= cnt_sc_skip_s1;
+      end
+    end
+  end
+
+  // space-saving table
+  assign cnt_ss_decide = cnt_decide && cnt_ss_v_s2;
+
+  mdk_cnt_ss u_ss (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ss_sweep     (!cnt_sweep_done),
+      .ss_clear     (csr_cmd_ss_clear),
+      .ss_key_load  (ctx_cnt_valid && ctx_cnt_ss_valid),
+      .ss_key_in    (ctx_cnt_ss_key),
+      .ss_decide    (cnt_ss_decide),
+      .ss_update    (cnt_ss_decide && !ctx_cnt_quar),
+      .ss_seq       (cnt_seq_s2),
+      .csr_tbl_req  (csr_tbl_req),
+      .csr_tbl_we   (csr_tbl_we),
+      .csr_tbl_sel  (csr_tbl_sel),
+      .csr_tbl_index(csr_tbl_index),
+      .cnt_tbl_ack  (cnt_tbl_ack),
+      .cnt_tbl_rdata(cnt_tbl_rdata),
+      .cnt_tbl_perr (cnt_tbl_perr),
+      .ss_err_pend  (cnt_ss_err_pend),
+      .ss_err_index (cnt_ss_err_index),
+      .ss_err_seq   (cnt_ss_err_seq),
+      .ss_err_take  (cnt_ss_err_take)
+  );
 
   assign cnt_idle = !(cnt_v1 || cnt_v2 || cnt_v3 || cnt_w4 || cnt_w5 || cnt_w6) &&
       !cnt_evt_a_valid && !cnt_evt_b_valid && !cnt_evt_d_valid && !cnt_err_valid &&

@@ -145,8 +145,8 @@ module mdk_csr (
   `include "mdk_regs.vh"
   `include "mdk_iface.vh"
 
-  // Reads of the space-saving table window stay refused until mdk_cnt
-  // answers on cnt_tbl_*.
+  // SS_WINDOW routes select 5 to mdk_cnt, and the top level sets it. With it
+  // clear, as in the register block's own testbench, select 5 is refused.
   parameter integer SS_WINDOW = 0;
 
   `include "mdk_csr_map.vh"

@@ -741,6 +741,7 @@ module mdk_top (
       .rst_n             (rst_sync_n),
       .csr_cmd_drain     (csr_cmd_drain),
       .csr_cmd_ss_clear  (csr_cmd_ss_clear),
+      .csr_scrub_tick    (csr_scrub_tick),
       .csr_tbl_req       (csr_tbl_req),
       .csr_tbl_we        (csr_tbl_we),
       .csr_tbl_sel       (csr_tbl_sel),
@@ -914,7 +915,9 @@ module mdk_top (
   );
 
   // registers
-  mdk_csr u_csr (
+  mdk_csr #(
+      .SS_WINDOW(1)
+  ) u_csr (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .s_axil_awvalid     (s_axil_awvalid),

@@ -213,6 +213,7 @@ module tb_ctx;
       .rst_n             (rst_n),
       .csr_cmd_drain     (csr_cmd_drain),
       .csr_cmd_ss_clear  (csr_cmd_ss_clear),
+      .csr_scrub_tick    (1'b0),
       .csr_tbl_req       (csr_tbl_req),
       .csr_tbl_we        (csr_tbl_we),
       .csr_tbl_sel       (csr_tbl_sel),

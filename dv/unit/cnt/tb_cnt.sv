@@ -1,0 +1,980 @@
+module tb_cnt;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_regs.vh"
+
+  localparam int HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam int TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
+  localparam int UNDET = MDK_CTX_UNDET;
+  localparam int QUAR = MDK_CTX_QUAR;
+  localparam int ENTRIES = 64;
+  localparam int MAX_CYCLES = 3_000_000;
+
+  // stored layout of a table entry: two halves that swap places every cycle
+  localparam int HALF_W = 45;
+  localparam int H_KEY = 0;
+  localparam int H_KEY_PAR = 24;
+  localparam int H_COUNT = 27;
+  localparam int H_COUNT_PAR = 35;
+  localparam int H_ERROR = 36;
+  localparam int H_ERROR_PAR = 44;
+
+  // counter fields
+  localparam int FIELDS = 6;
+  localparam int F_PASS = 0;
+  localparam int F_FAIL = 1;
+  localparam int F_ONE_MM = 2;
+  localparam int F_TRIM = 3;
+  localparam int F_Q30 = 4;
+  localparam int F_YIELD = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // stimulus
+  logic csr_cmd_drain = 1'b0;
+  logic csr_cmd_ss_clear = 1'b0;
+  logic csr_scrub_tick = 1'b0;
+  logic csr_tbl_req = 1'b0;
+  logic csr_tbl_we = 1'b0;
+  logic [MDK_TBL_SEL_W-1:0] csr_tbl_sel = '0;
+  logic [MDK_BC_BKT_W-1:0] csr_tbl_index = '0;
+  logic ctx_cnt_valid = 1'b0;
+  logic [MDK_CTX_W-1:0] ctx_cnt_ctx = '0;
+  logic ctx_cnt_inc_pass = 1'b0;
+  logic ctx_cnt_inc_fail = 1'b0;
+  logic ctx_cnt_inc_one_mm = 1'b0;
+  logic ctx_cnt_inc_trim = 1'b0;
+  logic [MDK_POS_W-1:0] ctx_cnt_q30 = '0;
+  logic [MDK_POS_W-1:0] ctx_cnt_yield = '0;
+  logic ctx_cnt_ss_valid = 1'b0;
+  logic [HALVES_W-1:0] ctx_cnt_ss_key = '0;
+  logic [MDK_SEQ_W-1:0] ctx_cnt_seq = '0;
+  logic ctx_cnt_hold = 1'b0;
+  logic ctx_cnt_quar = 1'b0;
+  logic rng_cnt_evt_ready = 1'b0;
+
+  // responses
+  wire cnt_tbl_ack;
+  wire [TBL_DATA_W-1:0] cnt_tbl_rdata;
+  wire cnt_tbl_perr;
+  wire cnt_ctx_perr;
+  wire cnt_ctx_stall;
+  wire cnt_evt_valid;
+  wire [MDK_RING_ENTRY_W-1:0] cnt_evt_entry;
+  wire cnt_drain_busy;
+  wire cnt_err_valid;
+  wire [MDK_ERR_SRC_W-1:0] cnt_err_src;
+  wire [MDK_ERR_INDEX_W-1:0] cnt_err_index;
+  wire [MDK_SEQ_W-1:0] cnt_err_seq;
+  wire cnt_idle;
+  wire cnt_sweep_done;
+
+  mdk_cnt u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_cmd_drain     (csr_cmd_drain),
+      .csr_cmd_ss_clear  (csr_cmd_ss_clear),
+      .csr_scrub_tick    (csr_scrub_tick),
+      .csr_tbl_req       (csr_tbl_req),
+      .csr_tbl_we        (csr_tbl_we),
+      .csr_tbl_sel       (csr_tbl_sel),
+      .csr_tbl_index     (csr_tbl_index),
+      .cnt_tbl_ack       (cnt_tbl_ack),
+      .cnt_tbl_rdata     (cnt_tbl_rdata),
+      .cnt_tbl_perr      (cnt_tbl_perr),
+      .ctx_cnt_valid     (ctx_cnt_valid),
+      .ctx_cnt_ctx       (ctx_cnt_ctx),
+      .ctx_cnt_inc_pass  (ctx_cnt_inc_pass),
+      .ctx_cnt_inc_fail  (ctx_cnt_inc_fail),
+      .ctx_cnt_inc_one_mm(ctx_cnt_inc_one_mm),
+      .ctx_cnt_inc_trim  (ctx_cnt_inc_trim),
+      .ctx_cnt_q30       (ctx_cnt_q30),
+      .ctx_cnt_yield     (ctx_cnt_yield),
+      .ctx_cnt_ss_valid  (ctx_cnt_ss_valid),
+      .ctx_cnt_ss_key    (ctx_cnt_ss_key),
+      .ctx_cnt_seq       (ctx_cnt_seq),
+      .ctx_cnt_hold      (ctx_cnt_hold),
+      .ctx_cnt_quar      (ctx_cnt_quar),
+      .cnt_ctx_perr      (cnt_ctx_perr),
+      .cnt_ctx_stall     (cnt_ctx_stall),
+      .cnt_evt_valid     (cnt_evt_valid),
+      .rng_cnt_evt_ready (rng_cnt_evt_ready),
+      .cnt_evt_entry     (cnt_evt_entry),
+      .cnt_drain_busy    (cnt_drain_busy),
+      .cnt_err_valid     (cnt_err_valid),
+      .cnt_err_src       (cnt_err_src),
+      .cnt_err_index     (cnt_err_index),
+      .cnt_err_seq       (cnt_err_seq),
+      .cnt_idle          (cnt_idle),
+      .cnt_sweep_done    (cnt_sweep_done)
+  );
+
+  // random numbers from a fixed seed
+  longint unsigned rng_state = 64'h2545_f491_4f6c_dd1d;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return 32'((rng_state * 64'h2545_f491_4f6c_dd1d) >> 32);
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    return rnd() % limit;
+  endfunction
+
+  int errors = 0;
+
+  task automatic fail(string text);
+    errors++;
+    $display("MISMATCH at %0t: %s", $time, text);
+    if (errors > 20) $fatal(1, "too many mismatches");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // space-saving model, written from the specification
+  typedef struct {
+    bit valid;
+    bit [47:0] key;
+    bit [15:0] count;
+    bit [15:0] error;
+    bit [10:0] parity;  // key bytes 0 to 5, count bytes, error bytes, valid
+  } ss_entry_t;
+
+  ss_entry_t m_table[ENTRIES];
+  bit [15:0] m_min;
+  bit [ENTRIES-1:0] m_mask;
+
+  function automatic bit [10:0] fresh_parity(ss_entry_t entry);
+    bit [10:0] parity;
+    for (int b = 0; b < 6; b++) parity[b] = ~^entry.key[8*b+:8];
+    parity[6]  = ~^entry.count[7:0];
+    parity[7]  = ~^entry.count[15:8];
+    parity[8]  = ~^entry.error[7:0];
+    parity[9]  = ~^entry.error[15:8];
+    parity[10] = ~entry.valid;
+    return parity;
+  endfunction
+
+  function automatic bit [15:0] saturate_inc(bit [15:0] value);
+    return (value == 16'hffff) ? value : value + 16'd1;
+  endfunction
+
+  function automatic void m_clear();
+    for (int e = 0; e < ENTRIES; e++) begin
+      m_table[e] = '{1'b0, 48'd0, 16'd0, 16'd0, 11'd0};
+      m_table[e].parity = fresh_parity(m_table[e]);
+    end
+    m_min  = 16'd0;
+    m_mask = '1;
+  endfunction
+
+  typedef struct {
+    int src;
+    int index;
+    int seq;
+    int alt_seq;
+  } err_t;
+
+  err_t exp_err[$];
+
+  function automatic void m_update(bit [47:0] key, int seq);
+    int hit;
+    int e;
+    hit = -1;
+    for (int n = 0; n < ENTRIES; n++) begin
+      if (m_table[n].valid && m_table[n].key == key) begin
+        hit = n;
+        break;
+      end
+    end
+    if (hit >= 0) begin
+      e = hit;
+      if (m_table[e].parity != fresh_parity(m_table[e]))
+        exp_err.push_back('{MDK_ERR_SPACE_SAVING, e, seq, -1});
+      m_table[e].count = saturate_inc(m_table[e].count);
+    end else begin
+      e = -1;
+      for (int n = 0; n < ENTRIES; n++) begin
+        if (m_mask[n]) begin
+          e = n;
+          break;
+        end
+      end
+      m_table[e].key   = key;
+      m_table[e].error = m_min;
+      m_table[e].count = saturate_inc(m_min);
+      m_table[e].valid = 1'b1;
+    end
+    m_table[e].parity = fresh_parity(m_table[e]);
+    m_mask[e] = 1'b0;
+    if (m_mask == '0) begin
+      m_min = saturate_inc(m_min);
+      for (int n = 0; n < ENTRIES; n++) m_mask[n] = (m_table[n].count == m_min);
+    end
+  endfunction
+
+  // stored entry as the design holds it
+  function automatic ss_entry_t peek_entry(int e);
+    logic [HALF_W-1:0] front;
+    logic [HALF_W-1:0] back;
+    logic [HALF_W-1:0] half[2];
+    ss_entry_t entry;
+    front = u_dut.u_ss.ss_front[e*HALF_W+:HALF_W];
+    back = u_dut.u_ss.ss_back[e*HALF_W+:HALF_W];
+    half[0] = u_dut.u_ss.ss_rot ? back : front;
+    half[1] = u_dut.u_ss.ss_rot ? front : back;
+    entry.valid = u_dut.u_ss.ss_valid[e];
+    entry.key = {half[1][H_KEY+:24], half[0][H_KEY+:24]};
+    entry.count = {half[1][H_COUNT+:8], half[0][H_COUNT+:8]};
+    entry.error = {half[1][H_ERROR+:8], half[0][H_ERROR+:8]};
+    entry.parity = {
+      u_dut.u_ss.ss_valid_par[e],
+      half[1][H_ERROR_PAR],
+      half[0][H_ERROR_PAR],
+      half[1][H_COUNT_PAR],
+      half[0][H_COUNT_PAR],
+      half[1][H_KEY_PAR+:3],
+      half[0][H_KEY_PAR+:3]
+    };
+    return entry;
+  endfunction
+
+  // flips one stored bit of entry e, in the design and in the model
+  task automatic flip_entry_bit(int e, int position);
+    int half;
+    int offset;
+    bit on_front;
+    if (position == 90) begin
+      u_dut.u_ss.ss_valid[e] = ~u_dut.u_ss.ss_valid[e];
+      m_table[e].valid = ~m_table[e].valid;
+      return;
+    end
+    if (position == 91) begin
+      u_dut.u_ss.ss_valid_par[e] = ~u_dut.u_ss.ss_valid_par[e];
+      m_table[e].parity[10] = ~m_table[e].parity[10];
+      return;
+    end
+    half = position / HALF_W;
+    offset = position % HALF_W;
+    on_front = (half == 0) == (u_dut.u_ss.ss_rot == 1'b0);
+    if (on_front) u_dut.u_ss.ss_front[e*HALF_W+offset] = ~u_dut.u_ss.ss_front[e*HALF_W+offset];
+    else u_dut.u_ss.ss_back[e*HALF_W+offset] = ~u_dut.u_ss.ss_back[e*HALF_W+offset];
+    if (offset < H_KEY_PAR) m_table[e].key[24*half+offset] ^= 1'b1;
+    else if (offset < H_COUNT) m_table[e].parity[3*half+offset-H_KEY_PAR] ^= 1'b1;
+    else if (offset < H_COUNT_PAR) m_table[e].count[8*half+offset-H_COUNT] ^= 1'b1;
+    else if (offset == H_COUNT_PAR) m_table[e].parity[6+half] ^= 1'b1;
+    else if (offset < H_ERROR_PAR) m_table[e].error[8*half+offset-H_ERROR] ^= 1'b1;
+    else m_table[e].parity[8+half] ^= 1'b1;
+  endtask
+
+  int n_compares = 0;
+
+  task automatic compare_table(string when);
+    ss_entry_t got;
+    for (int e = 0; e < ENTRIES; e++) begin
+      got = peek_entry(e);
+      if (got != m_table[e])
+        fail($sformatf(
+             "%s: entry %0d holds valid %0d key %h count %0d error %0d parity %h, model %0d %h %0d %0d %h",
+             when,
+             e,
+             got.valid,
+             got.key,
+             got.count,
+             got.error,
+             got.parity,
+             m_table[e].valid,
+             m_table[e].key,
+             m_table[e].count,
+             m_table[e].error,
+             m_table[e].parity
+             ));
+    end
+    if (u_dut.u_ss.ss_min != m_min)
+      fail($sformatf("%s: M %0d, model %0d", when, u_dut.u_ss.ss_min, m_min));
+    if (u_dut.u_ss.ss_mask != m_mask)
+      fail($sformatf("%s: mask %h, model %h", when, u_dut.u_ss.ss_mask, m_mask));
+    n_compares++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // counter model
+  typedef struct {
+    int ctx;
+    bit [3:0] flags;  // trim, one-mismatch, fail, pass
+    int q30;
+    int yield_bases;
+    bit ss_valid;
+    bit [47:0] key;
+    bit quar;
+    int seq;
+  } rec_t;
+
+  int m_rows[MDK_CTX_COUNT][FIELDS];
+  bit track_rows = 1'b0;
+
+  typedef struct {
+    int kind;
+    int ctx;
+    bit [MDK_CR_W-1:0] row;
+    bit [95:0] words;
+  } evt_t;
+
+  evt_t got_evt [$];
+  evt_t exp_post[$];
+
+  function automatic bit [MDK_CR_W-1:0] encode_row(int fields[FIELDS]);
+    bit [MDK_CR_DATA_W-1:0] data;
+    bit [ MDK_CR_PAR_W-1:0] parity;
+    data[MDK_CR_PASS+:MDK_CNT_NARROW_W] = fields[F_PASS];
+    data[MDK_CR_FAIL+:MDK_CNT_NARROW_W] = fields[F_FAIL];
+    data[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W] = fields[F_ONE_MM];
+    data[MDK_CR_TRIM+:MDK_CNT_NARROW_W] = fields[F_TRIM];
+    data[MDK_CR_Q30+:MDK_CNT_WIDE_W] = fields[F_Q30];
+    data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] = fields[F_YIELD];
+    for (int b = 0; b < MDK_CR_PAR_W; b++) begin
+      parity[b] = 1'b1;
+      for (int i = 0; i < 8; i++) if (8 * b + i < MDK_CR_DATA_W) parity[b] ^= data[8*b+i];
+    end
+    return {parity, data};
+  endfunction
+
+  // counters event, words 1 to 3
+  function automatic bit [95:0] counter_words(int fields[FIELDS]);
+    bit [95:0] words;
+    words = '0;
+    words[9:0] = fields[F_PASS];
+    words[19:10] = fields[F_FAIL];
+    words[29:20] = fields[F_ONE_MM];
+    words[41:32] = fields[F_TRIM];
+    words[55:42] = fields[F_Q30];
+    words[77:64] = fields[F_YIELD];
+    return words;
+  endfunction
+
+  // A record counts in its own row unless it is quarantined at commit.
+  function automatic void m_count(rec_t rec, bit quarantined);
+    int row  [FIELDS];
+    bit post;
+    if (!track_rows || quarantined || rec.ctx >= MDK_SAMPLES) return;
+    row = m_rows[rec.ctx];
+    row[F_PASS] += rec.flags[0];
+    row[F_FAIL] += rec.flags[1];
+    row[F_ONE_MM] += rec.flags[2];
+    row[F_TRIM] += rec.flags[3];
+    row[F_Q30] += rec.q30;
+    row[F_YIELD] += rec.yield_bases;
+    post = row[F_PASS] >= 512 || row[F_FAIL] >= 512 || row[F_ONE_MM] >= 512 ||
+        row[F_TRIM] >= 512 || row[F_Q30] >= 8192 || row[F_YIELD] >= 8192;
+    if (post) begin
+      exp_post.push_back('{MDK_EVT_COUNTERS, rec.ctx, encode_row(row), counter_words(row)});
+      row = '{0, 0, 0, 0, 0, 0};
+    end
+    m_rows[rec.ctx] = row;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // commit schedule as the context unit runs it
+  rec_t rec_q[$];
+  rec_t stage[1:3];
+  bit stage_v[1:3];
+  bit [1:0] phase = 2'd0;
+  int hold_rate = 0;
+  int ready_rate = 90;
+  bit hold_n;
+  bit accept_n;
+  int next_seq = 1;
+  int n_updates = 0;
+  int n_hits = 0;
+  int n_misses = 0;
+  int n_quar_skips = 0;
+  int compare_in = -1;
+  int cycle = 0;
+
+  // the bench reads the design's outputs only between clock edges
+  bit win_busy = 1'b0;
+  int win_index;
+  int n_win = 0;
+  int n_clear_applied = 0;
+  bit clear_wait = 1'b0;
+  int clear_age = 0;
+  int quar_by_perr[$];
+  int n_found_by_record = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      ctx_cnt_valid = 1'b0;
+      ctx_cnt_hold  = 1'b0;
+    end else begin
+      cycle++;
+
+      // window answer first, since it shows the table before this cycle's
+      // update decision
+      if (cnt_tbl_ack) begin
+        ss_entry_t expected;
+        bit [TBL_DATA_W-1:0] want;
+        bit bad;
+        if (!win_busy) fail("window acknowledge without a request");
+        expected = m_table[win_index];
+        want = '0;
+        want[31:0] = expected.key[31:0];
+        want[47:32] = expected.key[47:32];
+        want[63] = expected.valid;
+        want[79:64] = expected.count;
+        want[95:80] = expected.error;
+        bad = expected.parity != fresh_parity(expected);
+        if (cnt_tbl_rdata != want || cnt_tbl_perr != bad)
+          fail($sformatf(
+               "window read of entry %0d gave %h perr %0d, model %h perr %0d",
+               win_index,
+               cnt_tbl_rdata[95:0],
+               cnt_tbl_perr,
+               want[95:0],
+               bad
+               ));
+        if (bad) exp_err.push_back('{MDK_ERR_SPACE_SAVING, win_index, 0, -1});
+        win_busy = 1'b0;
+        n_win++;
+      end
+
+      if (compare_in >= 0) begin
+        if (compare_in == 0) compare_table("after update");
+        compare_in--;
+      end
+      if (phase != u_dut.cnt_ph) fail("bench phase differs from the counter unit's");
+
+      // the clear lands between two updates
+      if (u_dut.u_ss.ss_clear_apply) begin
+        if (!clear_wait) fail("clear applied without a command");
+        clear_wait = 1'b0;
+        m_clear();
+        n_clear_applied++;
+      end
+      if (clear_wait && ++clear_age > 12) fail("clear waited more than 12 cycles");
+
+      // errors and events
+      if (cnt_err_valid) begin
+        int found;
+        found = -1;
+        foreach (exp_err[i]) begin
+          if (exp_err[i].src == cnt_err_src && exp_err[i].index == cnt_err_index &&
+              (exp_err[i].seq == cnt_err_seq || exp_err[i].alt_seq == cnt_err_seq)) begin
+            found = i;
+            break;
+          end
+          // found either by the scrub or by a record that was quarantined for it
+          if (exp_err[i].alt_seq == -2 && exp_err[i].src == cnt_err_src &&
+              exp_err[i].index == cnt_err_index && cnt_err_seq != 0) begin
+            foreach (quar_by_perr[q]) begin
+              if (quar_by_perr[q] == cnt_err_seq) begin
+                quar_by_perr.delete(q);
+                found = i;
+                n_found_by_record++;
+                break;
+              end
+            end
+            if (found >= 0) break;
+          end
+        end
+        if (found < 0)
+          fail($sformatf(
+               "unexpected error report source %0d index %0d sequence %0d",
+               cnt_err_src,
+               cnt_err_index,
+               cnt_err_seq
+               ));
+        else exp_err.delete(found);
+      end
+      rng_cnt_evt_ready = below(100) < ready_rate;
+      if (cnt_evt_valid && rng_cnt_evt_ready) begin
+        got_evt.push_back('{int'(cnt_evt_entry[7:0]), int'(cnt_evt_entry[23:8]),
+                          cnt_evt_entry[32+:MDK_CR_W], cnt_evt_entry[32+:96]});
+      end
+
+      // schedule: stage 3 decides unless the unit holds
+      hold_n = (stage_v[3] && cnt_ctx_stall) || (below(100) < hold_rate);
+      ctx_cnt_hold = hold_n;
+      ctx_cnt_quar = 1'b0;
+      if (stage_v[3]) ctx_cnt_quar = stage[3].quar || cnt_ctx_perr;
+      if (stage_v[3] && !hold_n) begin
+        if (cnt_ctx_perr) quar_by_perr.push_back(stage[3].seq);
+        m_count(stage[3], ctx_cnt_quar);
+        if (stage[3].ss_valid) begin
+          if (ctx_cnt_quar) begin
+            n_quar_skips++;
+          end else begin
+            bit hit;
+            hit = 1'b0;
+            foreach (m_table[n]) if (m_table[n].valid && m_table[n].key == stage[3].key) hit = 1'b1;
+            if (hit) n_hits++;
+            else n_misses++;
+            m_update(stage[3].key, stage[3].seq);
+            n_updates++;
+            compare_in = 2;
+          end
+        end
+      end
+
+      accept_n = cnt_sweep_done && phase == 2'd0 && !hold_n && rec_q.size() != 0;
+      ctx_cnt_valid = accept_n;
+      if (accept_n) begin
+        rec_t rec;
+        rec = rec_q[0];
+        ctx_cnt_ctx = MDK_CTX_W'(rec.ctx);
+        {ctx_cnt_inc_trim, ctx_cnt_inc_one_mm, ctx_cnt_inc_fail, ctx_cnt_inc_pass} = rec.flags;
+        ctx_cnt_q30 = MDK_POS_W'(rec.q30);
+        ctx_cnt_yield = MDK_POS_W'(rec.yield_bases);
+        ctx_cnt_ss_valid = rec.ss_valid;
+        ctx_cnt_ss_key = rec.key;
+        ctx_cnt_seq = MDK_SEQ_W'(rec.seq);
+      end else begin
+        ctx_cnt_ss_key   = {rnd(), rnd()};
+        ctx_cnt_ss_valid = below(2);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !hold_n) begin
+      phase <= phase + 2'd1;
+      stage_v[1] <= accept_n;
+      stage_v[2] <= stage_v[1];
+      stage_v[3] <= stage_v[2];
+      if (accept_n) stage[1] <= rec_q.pop_front();
+      stage[2] <= stage[1];
+      stage[3] <= stage[2];
+    end
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // ---------------------------------------------------------------------
+  // drivers
+  task automatic push_record(int ctx, bit ss_valid, bit [47:0] key, bit quar);
+    rec_t rec;
+    rec.ctx = ctx;
+    rec.flags = {below(4) == 0, below(4) == 0, 1'b0, 1'b1};
+    rec.flags[1] = below(3) == 0;
+    rec.flags[0] = !rec.flags[1];
+    rec.q30 = below(200);
+    rec.yield_bases = rec.q30 + below(100);
+    rec.ss_valid = ss_valid;
+    rec.key = key;
+    rec.quar = quar;
+    rec.seq = next_seq & 16'hffff;
+    next_seq++;
+    rec_q.push_back(rec);
+  endtask
+
+  task automatic wait_records();
+    while (rec_q.size() != 0 || stage_v[1] || stage_v[2] || stage_v[3]) @(negedge clk);
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic window_read(int index);
+    @(negedge clk);
+    while (win_busy) @(negedge clk);
+    csr_tbl_sel = MDK_TBL_SPACE_SAVING;
+    csr_tbl_index = MDK_BC_BKT_W'(index);
+    csr_tbl_we = 1'b0;
+    csr_tbl_req = 1'b1;
+    win_index = index;
+    win_busy = 1'b1;
+    @(negedge clk);
+    csr_tbl_req = 1'b0;
+    while (win_busy) @(negedge clk);
+  endtask
+
+  task automatic clear_table();
+    @(negedge clk);
+    csr_cmd_ss_clear = 1'b1;
+    clear_wait = 1'b1;
+    clear_age = 0;
+    @(negedge clk);
+    csr_cmd_ss_clear = 1'b0;
+  endtask
+
+  // keys: a few frequent ones, many rare ones, and pairs that share one half
+  bit [47:0] frequent[8];
+  bit [47:0] rare[200];
+
+  function automatic bit [47:0] draw_key();
+    int pick;
+    pick = below(100);
+    if (pick < 55) return frequent[below(8)];
+    return rare[below(200)];
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // phases
+  task automatic phase_fill();
+    bit [47:0] key;
+    hold_rate  = 0;
+    ready_rate = 100;
+    clear_table();
+    wait_records();
+    compare_table("after clear");
+
+    // 64 distinct keys fill the table in order, then every entry is at M
+    for (int n = 0; n < ENTRIES; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
+    wait_records();
+    compare_table("table full");
+    if (m_min != 16'd1 || m_mask != '1) fail("model did not reach M 1 with a full mask");
+
+    // two misses four clocks apart
+    push_record(UNDET, 1'b1, 48'h1111_2222_3333, 1'b0);
+    push_record(UNDET, 1'b1, 48'h4444_5555_6666, 1'b0);
+    wait_records();
+
+    // hits leave one entry at M, then two misses four clocks apart: the
+    // first empties the mask and the second takes the reloaded one
+    for (int n = 0; n < ENTRIES; n++)
+      if (m_mask[n] && n != 40) push_record(UNDET, 1'b1, m_table[n].key, 1'b0);
+    wait_records();
+    if (m_mask != (64'd1 << 40)) fail($sformatf("directed mask %h", m_mask));
+    push_record(UNDET, 1'b1, 48'h7777_8888_9999, 1'b0);
+    push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
+    push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
+    wait_records();
+    compare_table("after the reload pair");
+
+    // keys that share a half with a stored key do not hit it
+    key = m_table[5].key;
+    push_record(UNDET, 1'b1, {key[47:24], ~key[23:0]}, 1'b0);
+    push_record(UNDET, 1'b1, {~key[47:24], key[23:0]}, 1'b0);
+    push_record(UNDET, 1'b1, key ^ 48'h1, 1'b0);
+    push_record(UNDET, 1'b1, key ^ (48'h1 << 47), 1'b0);
+    push_record(UNDET, 1'b1, key, 1'b1);
+    wait_records();
+    compare_table("after near keys");
+  endtask
+
+  task automatic phase_random(int records);
+    hold_rate  = 12;
+    ready_rate = 70;
+    fork
+      begin
+        for (int n = 0; n < records; n++) begin
+          int ctx;
+          ctx = (below(10) == 0) ? 16 + int'(below(MDK_SAMPLES - 16)) : UNDET;
+          push_record(ctx, ctx == UNDET && below(12) != 0, draw_key(), below(10) == 0);
+          while (rec_q.size() > 4) @(negedge clk);
+          if (below(4) == 0) repeat (below(12)) @(negedge clk);
+        end
+      end
+      begin
+        for (int n = 0; n < records / 20; n++) begin
+          repeat (below(60)) @(negedge clk);
+          window_read(below(ENTRIES));
+        end
+      end
+      begin
+        for (int n = 0; n < 3; n++) begin
+          repeat (records + below(records)) @(negedge clk);
+          clear_table();
+        end
+      end
+    join
+    wait_records();
+    compare_table("after random traffic");
+    for (int e = 0; e < ENTRIES; e++) window_read(e);
+  endtask
+
+  task automatic phase_parity();
+    int e;
+    bit [47:0] key;
+    hold_rate  = 0;
+    ready_rate = 100;
+    for (int n = 0; n < 200; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
+    wait_records();
+    if (m_table[9].valid == 0 || m_table[47].valid == 0) fail("table not full before the upsets");
+
+    // a count bit, then a hit on the entry
+    e   = 9;
+    key = m_table[e].key;
+    @(negedge clk);
+    flip_entry_bit(e, H_COUNT + 3);
+    window_read(e);
+    push_record(UNDET, 1'b1, key, 1'b0);
+    wait_records();
+    compare_table("after a count upset and a hit");
+    window_read(e);
+
+    // a key parity bit and an error bit in the high half
+    e   = 20;
+    key = m_table[e].key;
+    @(negedge clk);
+    flip_entry_bit(e, HALF_W + H_KEY_PAR + 1);
+    flip_entry_bit(e, HALF_W + H_ERROR + 2);
+    push_record(UNDET, 1'b1, key, 1'b0);
+    wait_records();
+    compare_table("after a parity upset and a hit");
+
+    // a key bit: the record with the old key misses, the new key hits
+    e   = 33;
+    key = m_table[e].key;
+    @(negedge clk);
+    flip_entry_bit(e, HALF_W + 6);
+    push_record(UNDET, 1'b1, key, 1'b0);
+    push_record(UNDET, 1'b1, key ^ (48'h1 << 30), 1'b0);
+    wait_records();
+    compare_table("after a key upset");
+
+    // the valid parity bit, found by a window read
+    e = 47;
+    @(negedge clk);
+    flip_entry_bit(e, 91);
+    window_read(e);
+    push_record(UNDET, 1'b1, m_table[e].key, 1'b0);
+    wait_records();
+    compare_table("after a valid parity upset");
+  endtask
+
+  // counter scrub
+  int scrub_period = 4;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      csr_scrub_tick = 1'b0;
+      if (scrub_period > 0 && cycle % scrub_period == 0) csr_scrub_tick = 1'b1;
+    end
+  end
+
+  function automatic int count_events(int kind, int ctx);
+    int n;
+    n = 0;
+    foreach (got_evt[i]) if (got_evt[i].kind == kind && got_evt[i].ctx == ctx) n++;
+    return n;
+  endfunction
+
+  function automatic bit [MDK_CR_W-1:0] find_event(int kind, int ctx);
+    foreach (got_evt[i])
+    if (got_evt[i].kind == kind && got_evt[i].ctx == ctx) return got_evt[i].row;
+    return '0;
+  endfunction
+
+  function automatic bit [95:0] find_words(int kind, int ctx);
+    foreach (got_evt[i])
+    if (got_evt[i].kind == kind && got_evt[i].ctx == ctx) return got_evt[i].words;
+    return '0;
+  endfunction
+
+  task automatic check_row(int ctx, string when);
+    bit [MDK_CR_W-1:0] want;
+    bit [MDK_CR_W-1:0] got;
+    want = encode_row(m_rows[ctx]);
+    got  = u_dut.u_rows.peek(ctx);
+    if (got != want) fail($sformatf("%s: row %0d holds %h, model %h", when, ctx, got, want));
+  endtask
+
+  task automatic phase_scrub_quiet();
+    int row;
+    bit [MDK_CR_W-1:0] flipped;
+    hold_rate  = 0;
+    ready_rate = 100;
+    track_rows = 1'b1;
+    for (int c = 0; c < 8; c++) for (int n = 0; n < 3; n++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    for (int c = 0; c < 8; c++) check_row(c, "before the scrub");
+
+    // an upset in a row that no record touches, with the event ring full
+    // for a while so that the finding waits
+    row = 5;
+    got_evt.delete();
+    u_dut.u_rows.flip_bit(row, 13);
+    flipped = u_dut.u_rows.peek(row);
+    exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -1});
+    ready_rate   = 0;
+    scrub_period = 4;
+    repeat (4 * MDK_SAMPLES + 400) @(negedge clk);
+    if (got_evt.size() != 0) fail("event taken while the ring was not ready");
+    ready_rate = 100;
+    repeat (200) @(negedge clk);
+    if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
+      fail($sformatf(
+           "%0d suspect posts for row %0d", count_events(MDK_EVT_COUNTERS_SUSPECT, row), row));
+    else if (find_event(MDK_EVT_COUNTERS_SUSPECT, row) != flipped)
+      fail("suspect post differs from the row");
+    m_rows[row] = '{0, 0, 0, 0, 0, 0};
+    check_row(row, "after the scrub finding");
+    if (got_evt.size() != 1) fail($sformatf("%0d events after one finding", got_evt.size()));
+
+    // a full pass finds nothing more
+    repeat (4 * MDK_SAMPLES + 100) @(negedge clk);
+    if (got_evt.size() != 1) fail("scrub posted a good row");
+  endtask
+
+  task automatic phase_scrub_busy();
+    int row;
+    int flips;
+    int last_accept;
+    bit [MDK_CR_W-1:0] flipped[$];
+    hold_rate = 8;
+    ready_rate = 80;
+    row = 3;
+    flips = 0;
+    got_evt.delete();
+    scrub_period = 4;
+    quar_by_perr.delete();
+
+    // records keep updating the row while upsets land in it and the scrub
+    // passes over it
+    fork
+      begin
+        for (int n = 0; n < 1500; n++) begin
+          push_record((below(3) == 0) ? row : int'(below(8)), 1'b0, 48'd0, 1'b0);
+          while (rec_q.size() > 2) @(negedge clk);
+          if (below(3) == 0) repeat (below(20)) @(negedge clk);
+        end
+      end
+      begin
+        repeat (60) begin
+          repeat (40 + below(200)) @(negedge clk);
+          // only while no update of the row is on its way, so that the upset
+          // is read before it is overwritten
+          while (rec_q.size() != 0 || stage_v[1] || stage_v[2] || stage_v[3] ||
+                 u_dut.cnt_w4 || u_dut.cnt_w5 || u_dut.cnt_w6 || u_dut.cnt_dr_v1 || u_dut.cnt_dr_v2)
+          @(negedge clk);
+          u_dut.u_rows.flip_bit(row, below(MDK_CR_W));
+          flipped.push_back(u_dut.u_rows.peek(row));
+          m_rows[row] = '{0, 0, 0, 0, 0, 0};
+          exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -2});
+          flips++;
+
+          // the next upset waits for this one's report, because two upsets
+          // in one byte would cancel
+          for (int wait_cycles = 0; exp_err.size() != 0; wait_cycles++) begin
+            if (wait_cycles > 8 * MDK_SAMPLES + 1000) begin
+              fail("upset not found within two scrub passes");
+              break;
+            end
+            @(negedge clk);
+          end
+        end
+      end
+    join
+    wait_records();
+    repeat (4 * MDK_SAMPLES + 100) @(negedge clk);
+    if (quar_by_perr.size() != 0) fail("a record was quarantined without a report");
+    if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != flips)
+      fail($sformatf(
+           "%0d suspect posts for %0d upsets", count_events(MDK_EVT_COUNTERS_SUSPECT, row), flips));
+    foreach (got_evt[i]) begin
+      if (got_evt[i].kind == MDK_EVT_COUNTERS_SUSPECT) begin
+        if (got_evt[i].ctx != row || flipped.size() == 0) fail("suspect post for a good row");
+        else if (got_evt[i].row != flipped.pop_front())
+          fail("suspect post differs from the upset row");
+      end
+    end
+    check_row(row, "after the busy scrub");
+    $display("tb_cnt: busy scrub, %0d upsets, %0d found by records", flips, n_found_by_record);
+  endtask
+
+  task automatic phase_scrub_drain();
+    int row;
+    int posted[int];
+    bit [MDK_CR_W-1:0] flipped;
+    hold_rate  = 0;
+    ready_rate = 60;
+    for (int c = 0; c < 16; c++) for (int n = 0; n < 2; n++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    repeat (20) @(negedge clk);
+    got_evt.delete();
+
+    // an upset just before the drain: found once, by the scrub or the drain
+    row = 11;
+    u_dut.u_rows.flip_bit(row, 40);
+    flipped = u_dut.u_rows.peek(row);
+    exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -1});
+    @(negedge clk);
+    csr_cmd_drain = 1'b1;
+    @(negedge clk);
+    csr_cmd_drain = 1'b0;
+    while (!cnt_drain_busy) @(negedge clk);
+    while (cnt_drain_busy) @(negedge clk);
+    repeat (100) @(negedge clk);
+    if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
+      fail("upset before the drain not posted once");
+    else if (find_event(MDK_EVT_COUNTERS_SUSPECT, row) != flipped) fail("suspect row differs");
+    m_rows[row] = '{0, 0, 0, 0, 0, 0};
+    for (int c = 0; c < MDK_SAMPLES; c++) begin
+      int n;
+      n = count_events(MDK_EVT_COUNTERS, c);
+      if (c < 16 && c != row && m_rows[c][F_PASS] + m_rows[c][F_FAIL] != 0) begin
+        if (n != 1 || find_words(MDK_EVT_COUNTERS, c) != counter_words(m_rows[c]))
+          fail($sformatf("drain post of row %0d: %0d posts", c, n));
+        m_rows[c] = '{0, 0, 0, 0, 0, 0};
+      end else if (n != 0 && c < 16) begin
+        fail($sformatf("drain posted row %0d that the model holds at zero", c));
+      end
+    end
+    if (count_events(MDK_EVT_DRAIN_DONE, 0) != 1) fail("no drain-done event");
+    if (got_evt[got_evt.size()-1].kind != MDK_EVT_DRAIN_DONE)
+      fail("drain-done is not the last event");
+    for (int c = 0; c < 16; c++) check_row(c, "after the drain");
+
+    // the scrub goes on after the drain
+    got_evt.delete();
+    row = 2;
+    u_dut.u_rows.flip_bit(row, 70);
+    flipped = u_dut.u_rows.peek(row);
+    exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -1});
+    repeat (4 * MDK_SAMPLES + 200) @(negedge clk);
+    if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
+      fail("scrub did not resume after the drain");
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h9e37_79b9_7f4a_7c15;
+    for (int n = 0; n < 8; n++) frequent[n] = {rnd(), rnd()};
+    for (int n = 0; n < 200; n++) rare[n] = {rnd(), rnd()};
+    // rare keys that share one half with a frequent one
+    for (int n = 0; n < 8; n++) begin
+      rare[100+n] = {frequent[n][47:24], rare[100+n][23:0]};
+      rare[120+n] = {rare[120+n][47:24], frequent[n][23:0]};
+    end
+    foreach (m_rows[c]) m_rows[c] = '{0, 0, 0, 0, 0, 0};
+    m_clear();
+    scrub_period = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    while (!cnt_sweep_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    compare_table("after reset");
+
+    phase_fill();
+    phase_random(3000);
+    phase_parity();
+    phase_scrub_quiet();
+    phase_scrub_busy();
+    phase_scrub_drain();
+
+    repeat (50) @(negedge clk);
+    if (exp_err.size() != 0) begin
+      foreach (exp_err[i])
+      fail($sformatf(
+           "error not reported: source %0d index %0d sequence %0d",
+           exp_err[i].src,
+           exp_err[i].index,
+           exp_err[i].seq
+           ));
+    end
+    $display("tb_cnt: %0d updates (%0d hits, %0d misses), %0d skipped as quarantined, %0d compares",
+             n_updates, n_hits, n_misses, n_quar_skips, n_compares);
+    $display("tb_cnt: %0d window reads, %0d clears", n_win, n_clear_applied);
+    if (n_quar_skips == 0 || n_clear_applied < 4 || n_win < 100)
+      fail("coverage of the table cases");
+    if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
