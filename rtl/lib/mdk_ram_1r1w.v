@@ -64,7 +64,6 @@ module mdk_ram_1r1w #(
   wire [MACRO_ADDR_W-1:0] ram_row_raddr;
   wire [      BANK_W-1:0] ram_wbank;
   wire [      BANK_W-1:0] ram_rbank;
-  reg  [      BANK_W-1:0] ram_rbank_s1;
   wire [       PAD_W-1:0] ram_wdata_pad;
   wire [       PAD_W-1:0] ram_rdata_pad;
   wire [       PAD_W-1:0] row_rdata     [0:ROWS-1];
@@ -97,11 +96,6 @@ module mdk_ram_1r1w #(
       assign ram_wdata_pad = ram_wdata;
     end
   endgenerate
-
-  // bank of the last read
-  always @(posedge clk) begin
-    if (ram_ren) ram_rbank_s1 <= ram_rbank;
-  end
 
   // macro array
   genvar row;
@@ -144,9 +138,37 @@ module mdk_ram_1r1w #(
     end
   endgenerate
 
-  // read mux
-  assign ram_rdata_pad = row_rdata[ram_rbank_s1];
-  assign ram_rdata     = ram_rdata_pad[WIDTH-1:0];
+  // The row of the last read is kept one-hot, so that the read mux is a
+  // plain and-or behind a register and not a decoder per data bit.
+  generate
+    if (ROWS > 1) begin : gen_read_mux
+      reg     [ ROWS-1:0] ram_row_s1;
+      reg     [PAD_W-1:0] rdata_or;
+      integer             sel_row;
+      integer             or_row;
+
+      always @(posedge clk) begin
+        if (ram_ren) begin
+          for (sel_row = 0; sel_row < ROWS; sel_row = sel_row + 1) begin
+            ram_row_s1[sel_row] <= (ram_rbank == sel_row[BANK_W-1:0]);
+          end
+        end
+      end
+
+      always @(*) begin
+        rdata_or = {PAD_W{1'b0}};
+        for (or_row = 0; or_row < ROWS; or_row = or_row + 1) begin
+          rdata_or = rdata_or | (row_rdata[or_row] & {PAD_W{ram_row_s1[or_row]}});
+        end
+      end
+
+      assign ram_rdata_pad = rdata_or;
+    end else begin : gen_single_row
+      assign ram_rdata_pad = row_rdata[0];
+    end
+  endgenerate
+
+  assign ram_rdata = ram_rdata_pad[WIDTH-1:0];
 
 `endif
 
