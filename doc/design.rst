@@ -135,6 +135,57 @@ presents ``adp_res_*`` once per good record at a fixed latency after its eop.
 length when no adapter matched) and ``adp_res_trimmed`` marks the trimmed
 ones. ``prs_adp_abort`` discards the record in progress.
 
+Barcode and pair tables
+-----------------------
+
+Each of the four barcode tables and the pair table is a single-port RAM
+(``mdk_ram_sp``) with one bucket per row, each slot stored with its parity
+bits above its data bits. A record owns two read cycles of every table:
+``mdk_bcm`` reads choice 0 in s2 and choice 1 in s3 after ``prs_idx_valid``,
+and ``mdk_pair`` reads them in s3 and s4 after ``bcm_res_valid``. Records come
+at least 4 cycles apart, so at least two cycles in every 4 are spare. A spare
+cycle goes to the table window first, then to the reset sweep and then to the
+patrol scrub. None of them can delay a record, and the scrub cannot delay the
+window or the sweep.
+
+``mdk_csr`` pulses ``csr_tbl_req`` for one cycle and holds ``csr_tbl_sel``,
+``csr_tbl_index``, ``csr_tbl_we`` and ``csr_tbl_wdata`` until the ack, so the
+units keep only the pending request. The access takes the next spare cycle,
+and ``*_tbl_ack`` pulses in the cycle after it, 2 to 4 cycles after the
+request. Read data and ``*_tbl_perr`` come straight from the RAM output and
+are valid only in the ack cycle, in which ``mdk_csr`` captures them.
+
+Every ``csr_scrub_tick`` adds one to a count of pending scrub steps, which
+saturates at 3. A step reads the unit's next bucket in a spare cycle (the same
+index in all four barcode tables) and checks its parity in the following
+cycle. A failing bucket is reported unless it is the table's last finding and
+no window write to it came since. A step waits while a finding of the
+previous step is not yet reported, and the count makes up the delay.
+
+A unit sends at most one report per cycle on ``*_err_*``, and scrub reports
+carry sequence 0. ``mdk_bcm`` holds the failing bucket reads of the last
+record that had any, with their buckets and the sequence number, and sends
+them in the order of the tables, choice 0 first, ahead of scrub findings. The
+first leaves in the cycle after ``bcm_res_valid``. A record's findings replace
+those of the previous record that are still waiting, which takes a record with
+more than 4 failing reads followed within 8 cycles by another failing record.
+Replaced findings are lost and are not counted as overflow. ``mdk_pair``
+reports a failing choice-0 bucket in the cycle before ``pair_res_valid`` and a
+failing choice-1 bucket with it, so records never compete for the port, and
+a scrub finding waits at most two cycles.
+
+RAM wrappers
+------------
+
+``mdk_ram_sp`` and ``mdk_ram_1r1w`` place a RAM on the platform's macros in
+rows of the macro depth and columns of the macro width. Unused columns are
+written as zero. The row of the last read is kept one-hot in a register, and
+the read data is the and-or of every row's output with it, so no decoder sits
+in the data path. The macros hold their outputs while they are not enabled,
+so read data holds until the next read. Without ``MDK_SYNTH_MACROS`` the
+wrappers are behavioral models with random initial contents and the test
+hooks ``flip_bit``, ``poke`` and ``peek``.
+
 Write buffer and commit
 -----------------------
 

@@ -3,6 +3,7 @@ module mdk_bcm (
     rst_n,
     csr_rs_count,
     csr_rs_type,
+    csr_scrub_tick,
     csr_tbl_req,
     csr_tbl_we,
     csr_tbl_sel,
@@ -46,6 +47,7 @@ module mdk_bcm (
   localparam integer TABLE_W = 2;
   localparam integer ERR_TABLE_LSB = 10;
   localparam integer LAST_BUCKET = MDK_BC_BUCKETS - 1;
+  localparam integer FINDINGS = 2 * MDK_BC_TABLES;
 
   input wire clk;
   input wire rst_n;
@@ -53,6 +55,7 @@ module mdk_bcm (
   // configuration
   input wire [3:0] csr_rs_count;
   input wire [RS_TYPE_W-1:0] csr_rs_type;
+  input wire csr_scrub_tick;
 
   // table window
   input wire csr_tbl_req;
@@ -62,7 +65,7 @@ module mdk_bcm (
   input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
   output reg bcm_tbl_ack;
   output wire [TBL_DATA_W-1:0] bcm_tbl_rdata;
-  output reg bcm_tbl_perr;
+  output wire bcm_tbl_perr;
 
   // index halves
   input wire prs_idx_valid;
@@ -84,7 +87,7 @@ module mdk_bcm (
   output reg bcm_err_valid;
   output wire [MDK_ERR_SRC_W-1:0] bcm_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] bcm_err_index;
-  output wire [MDK_SEQ_W-1:0] bcm_err_seq;
+  output reg [MDK_SEQ_W-1:0] bcm_err_seq;
   output wire bcm_idle;
   output reg bcm_sweep_done;
 
@@ -112,23 +115,27 @@ module mdk_bcm (
   reg                                      bcm_perr_s5;
   wire    [             MDK_BC_TABLES-1:0] bcm_lookup_in;
 
-  // window and sweep
+  // window, sweep and scrub
   reg                                      bcm_win_pend;
-  reg                                      bcm_win_we;
-  reg     [                   TABLE_W-1:0] bcm_win_table;
-  reg     [              MDK_BC_BKT_W-1:0] bcm_win_index;
-  reg     [                ROW_DATA_W-1:0] bcm_win_data;
-  reg                                      bcm_win_rd_s1;
-  reg                                      bcm_win_ack_s1;
+  reg     [             MDK_BC_TABLES-1:0] bcm_win_table;
   reg     [              MDK_BC_BKT_W-1:0] bcm_sweep_row;
+  reg     [                           1:0] bcm_scrub_steps;
+  reg                                      bcm_scrub_rd_s1;
+  reg     [              MDK_BC_BKT_W-1:0] bcm_scrub_row;
+  reg     [             MDK_BC_TABLES-1:0] bcm_scrub_found;
+  reg     [             MDK_BC_TABLES-1:0] bcm_scrub_seen;
+  reg     [              MDK_BC_BKT_W-1:0] bcm_scrub_last    [0:MDK_BC_TABLES-1];
+  reg     [             MDK_BC_TABLES-1:0] bcm_scrub_new;
   wire                                     bcm_win_sel;
   wire                                     bcm_frame_busy;
   wire                                     bcm_win_go;
   wire                                     bcm_sweep_go;
+  wire                                     bcm_scrub_go;
   wire                                     bcm_spare_we;
   wire    [              MDK_BC_BKT_W-1:0] bcm_spare_addr;
   reg     [              MDK_BC_ROW_W-1:0] bcm_spare_wdata;
   wire    [             MDK_BC_TABLES-1:0] bcm_spare_ce;
+  reg     [                ROW_DATA_W-1:0] bcm_win_rdata;
 
   // per-table results
   wire    [  MDK_BC_TABLES*ROW_DATA_W-1:0] bcm_row_data;
@@ -151,23 +158,36 @@ module mdk_bcm (
   reg     [   INDEX_READS*MDK_BC_ID_W-1:0] bcm_id_s5;
   reg     [               INDEX_READS-1:0] bcm_one_mm_s5;
   reg                                      bcm_table_perr_s5;
-  reg     [           MDK_ERR_INDEX_W-1:0] bcm_err_index_s5;
   integer                                  read;
   integer                                  bucket_read;
   integer                                  half;
   integer                                  half_table;
   integer                                  table_id;
-  integer                                  win_slot;
   integer                                  wr_slot;
   reg     [                           3:0] hits;
   reg     [                           3:0] several;
   reg     [                           3:0] mm;
-  reg     [               MDK_BC_ID_W-1:0] ids               [0:3];
+  reg     [               MDK_BC_ID_W-1:0] ids               [              0:3];
   reg                                      any_hit;
   reg                                      many_hits;
   reg                                      one_mm;
   reg     [               MDK_BC_ID_W-1:0] hit_id;
-  reg                                      err_found;
+
+  // error reports
+  wire    [                  FINDINGS-1:0] bcm_findings_s5;
+  reg     [                  FINDINGS-1:0] bcm_rep_pend;
+  reg     [              MDK_BC_BKT_W-1:0] bcm_rep_bucket    [     0:FINDINGS-1];
+  reg     [                 MDK_SEQ_W-1:0] bcm_rep_seq;
+  reg     [                  FINDINGS-1:0] bcm_rep_pick;
+  reg     [             MDK_BC_TABLES-1:0] bcm_scrub_pick;
+  reg     [           MDK_ERR_INDEX_W-1:0] bcm_rep_index;
+  reg                                      bcm_rep_taken;
+  integer                                  finding;
+  integer                                  scrub_table;
+  integer                                  scrub_check;
+  integer                                  scrub_clear;
+  integer                                  scrub_keep;
+  integer                                  frame_table;
 
   function [MDK_BCS_PAR_W-1:0] slot_parity;
     input [MDK_BCS_DATA_W-1:0] data;
@@ -253,8 +273,6 @@ module mdk_bcm (
           .HALF_A(((tbl % 2) == 0) ? 1 : 0)
       ) u_table (
           .clk            (clk),
-          .rst_n          (rst_n),
-          .bcm_v_s1       (bcm_v_s1),
           .bcm_v_s2       (bcm_v_s2),
           .bcm_v_s3       (bcm_v_s3),
           .bcm_v_s4       (bcm_v_s4),
@@ -284,7 +302,8 @@ module mdk_bcm (
     end
   endgenerate
 
-  // window request
+  // Select, index, write flag and data of the register block stay put from
+  // the request to the ack, so only the request is kept here.
   assign bcm_win_sel = (csr_tbl_sel == MDK_TBL_BC1A) || (csr_tbl_sel == MDK_TBL_BC1B) ||
       (csr_tbl_sel == MDK_TBL_BC2A) || (csr_tbl_sel == MDK_TBL_BC2B);
 
@@ -298,48 +317,37 @@ module mdk_bcm (
     end
   end
 
-  always @(posedge clk) begin
-    if (csr_tbl_req && bcm_win_sel) begin
-      bcm_win_we    <= csr_tbl_we;
-      bcm_win_table <= csr_tbl_sel[TABLE_W-1:0];
-      bcm_win_index <= csr_tbl_index;
-    end
-
-    // One register holds the slots to write and then the slots read, because
-    // the next request waits for the ack.
-    if (csr_tbl_req && bcm_win_sel && csr_tbl_we) begin
-      for (win_slot = 0; win_slot < MDK_BC_SLOTS; win_slot = win_slot + 1) begin
-        bcm_win_data[win_slot*MDK_BCS_DATA_W+:MDK_BCS_DATA_W] <=
-            csr_tbl_wdata[win_slot*MDK_CSR_DATA_W+:MDK_BCS_DATA_W];
-      end
-    end else if (bcm_win_rd_s1) begin
-      bcm_win_data <= bcm_row_data[bcm_win_table*ROW_DATA_W+:ROW_DATA_W];
-      bcm_tbl_perr <= bcm_row_perr[bcm_win_table];
-    end
-  end
-
-  // Each record owns the RAM cycles of its s2 and s3 reads. Every other cycle
-  // is a spare slot, which goes to the window first and then to the sweep.
-  assign bcm_frame_busy = bcm_v_s2 || bcm_v_s3;
-  assign bcm_win_go = bcm_win_pend && !bcm_frame_busy;
-  assign bcm_sweep_go = !bcm_sweep_done && !bcm_frame_busy && !bcm_win_go;
-
   generate
-    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_spare
-      assign bcm_spare_ce[tbl] = bcm_sweep_go || (bcm_win_go && (bcm_win_table == tbl));
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_win_table
+      always @(*) bcm_win_table[tbl] = (csr_tbl_sel[TABLE_W-1:0] == tbl);
     end
   endgenerate
 
-  assign bcm_spare_we   = bcm_win_go ? bcm_win_we : 1'b1;
-  assign bcm_spare_addr = bcm_win_go ? bcm_win_index : bcm_sweep_row;
+  // Each record owns the RAM cycles of its s2 and s3 reads. Every other cycle
+  // is a spare slot, which goes to the window, then the sweep, then the scrub.
+  assign bcm_frame_busy = bcm_v_s2 || bcm_v_s3;
+  assign bcm_win_go = bcm_win_pend && !bcm_frame_busy;
+  assign bcm_sweep_go = !bcm_sweep_done && !bcm_frame_busy && !bcm_win_go;
+  assign bcm_scrub_go = bcm_sweep_done && (bcm_scrub_steps != 2'd0) && !bcm_frame_busy &&
+      !bcm_win_go && !bcm_scrub_rd_s1 && (bcm_scrub_found == {MDK_BC_TABLES{1'b0}});
+
+  generate
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_spare
+      assign bcm_spare_ce[tbl] = bcm_sweep_go || bcm_scrub_go || (bcm_win_go && bcm_win_table[tbl]);
+    end
+  endgenerate
+
+  assign bcm_spare_we = bcm_win_go ? csr_tbl_we : !bcm_scrub_go;
+  assign bcm_spare_addr = bcm_win_go ? csr_tbl_index : bcm_sweep_done ? bcm_scrub_row :
+      bcm_sweep_row;
 
   // The sweep writes data zero, whose parity bits are all ones.
   always @(*) begin
     for (wr_slot = 0; wr_slot < MDK_BC_SLOTS; wr_slot = wr_slot + 1) begin
       bcm_spare_wdata[wr_slot*MDK_BCS_W+:MDK_BCS_W] = bcm_win_go ?
-          {slot_parity(bcm_win_data[wr_slot*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]),
-           bcm_win_data[wr_slot*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]} : {{MDK_BCS_PAR_W{1'b1}},
-                                                                    {MDK_BCS_DATA_W{1'b0}}};
+          {slot_parity(csr_tbl_wdata[wr_slot*MDK_CSR_DATA_W+:MDK_BCS_DATA_W]),
+           csr_tbl_wdata[wr_slot*MDK_CSR_DATA_W+:MDK_BCS_DATA_W]} : {{MDK_BCS_PAR_W{1'b1}},
+                                                                     {MDK_BCS_DATA_W{1'b0}}};
     end
   end
 
@@ -354,31 +362,87 @@ module mdk_bcm (
     end
   end
 
-  // window answer, two cycles after the access
+  // The window answers in the cycle after its access, while the RAM output
+  // still holds the bucket read.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bcm_win_rd_s1  <= 1'b0;
-      bcm_win_ack_s1 <= 1'b0;
-      bcm_tbl_ack    <= 1'b0;
-    end else begin
-      bcm_win_rd_s1  <= bcm_win_go && !bcm_win_we;
-      bcm_win_ack_s1 <= bcm_win_go;
-      bcm_tbl_ack    <= bcm_win_ack_s1;
+    if (!rst_n) bcm_tbl_ack <= 1'b0;
+    else bcm_tbl_ack <= bcm_win_go;
+  end
+
+  always @(*) begin
+    bcm_win_rdata = {ROW_DATA_W{1'b0}};
+    for (table_id = 0; table_id < MDK_BC_TABLES; table_id = table_id + 1) begin
+      bcm_win_rdata = bcm_win_rdata |
+          (bcm_row_data[table_id*ROW_DATA_W+:ROW_DATA_W] & {ROW_DATA_W{bcm_win_table[table_id]}});
     end
   end
+
+  assign bcm_tbl_perr = |(bcm_row_perr & bcm_win_table);
 
   generate
     for (tbl = 0; tbl < MDK_TBL_WORDS; tbl = tbl + 1) begin : gen_rdata
       if (tbl < MDK_BC_SLOTS) begin : gen_slot
         assign bcm_tbl_rdata[tbl*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {
           {(MDK_CSR_DATA_W - MDK_BCS_DATA_W) {1'b0}},
-          bcm_win_data[tbl*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]
+          bcm_win_rdata[tbl*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]
         };
       end else begin : gen_zero
         assign bcm_tbl_rdata[tbl*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {MDK_CSR_DATA_W{1'b0}};
       end
     end
   endgenerate
+
+  // Scrub steps are counted, so a step held back by waiting findings is made
+  // up later. Every table checks the same bucket in one spare slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcm_scrub_steps <= 2'd0;
+      bcm_scrub_rd_s1 <= 1'b0;
+      bcm_scrub_row   <= {MDK_BC_BKT_W{1'b0}};
+    end else begin
+      if (csr_scrub_tick && !bcm_scrub_go && bcm_scrub_steps != 2'd3) begin
+        bcm_scrub_steps <= bcm_scrub_steps + 2'd1;
+      end else if (!csr_scrub_tick && bcm_scrub_go) begin
+        bcm_scrub_steps <= bcm_scrub_steps - 2'd1;
+      end
+      bcm_scrub_rd_s1 <= bcm_scrub_go;
+      if (bcm_scrub_rd_s1) bcm_scrub_row <= bcm_scrub_row + 1'b1;
+    end
+  end
+
+  // A finding is logged unless it repeats the table's last one. A window
+  // write to that bucket makes it new again, and wins over a finding in the
+  // same cycle because the write comes after the scrub read.
+  always @(*) begin
+    for (scrub_check = 0; scrub_check < MDK_BC_TABLES; scrub_check = scrub_check + 1) begin
+      bcm_scrub_new[scrub_check] = bcm_scrub_rd_s1 && bcm_row_perr[scrub_check] &&
+          !(bcm_scrub_seen[scrub_check] && bcm_scrub_last[scrub_check] == bcm_scrub_row);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcm_scrub_found <= {MDK_BC_TABLES{1'b0}};
+      bcm_scrub_seen  <= {MDK_BC_TABLES{1'b0}};
+    end else begin
+      bcm_scrub_found <= (bcm_scrub_found & ~bcm_scrub_pick) | bcm_scrub_new;
+      for (scrub_clear = 0; scrub_clear < MDK_BC_TABLES; scrub_clear = scrub_clear + 1) begin
+        if (bcm_scrub_new[scrub_clear]) begin
+          bcm_scrub_seen[scrub_clear] <= !(bcm_win_go && csr_tbl_we &&
+              bcm_win_table[scrub_clear] && csr_tbl_index == bcm_scrub_row);
+        end else if (bcm_win_go && csr_tbl_we && bcm_win_table[scrub_clear] &&
+                     csr_tbl_index == bcm_scrub_last[scrub_clear]) begin
+          bcm_scrub_seen[scrub_clear] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (scrub_keep = 0; scrub_keep < MDK_BC_TABLES; scrub_keep = scrub_keep + 1) begin
+      if (bcm_scrub_new[scrub_keep]) bcm_scrub_last[scrub_keep] <= bcm_scrub_row;
+    end
+  end
 
   // The candidates of an index read are the table A hits within distance one
   // and the table B hits at distance one. A bucket row reports none, one or
@@ -425,38 +489,72 @@ module mdk_bcm (
     end
   end
 
-  // first failing bucket read, table 1A choice 0 first
+  // bucket checks of the record, 1A choice 0 first
+  generate
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_findings
+      assign bcm_findings_s5[2*tbl]   = bcm_perr0_s4[tbl];
+      assign bcm_findings_s5[2*tbl+1] = bcm_perr1_s5[tbl];
+    end
+  endgenerate
+
+  always @(*) bcm_table_perr_s5 = |bcm_findings_s5;
+
+  // One report leaves per cycle: the record's findings in order, then the
+  // scrub's. A record whose findings arrive while more than four of the
+  // previous record's still wait replaces them.
   always @(*) begin
-    bcm_table_perr_s5 = |{bcm_perr0_s4, bcm_perr1_s5};
-    bcm_err_index_s5  = {MDK_ERR_INDEX_W{1'b0}};
-    err_found         = 1'b0;
-    for (table_id = 0; table_id < MDK_BC_TABLES; table_id = table_id + 1) begin
-      if (!err_found && bcm_perr0_s4[table_id]) begin
-        err_found = 1'b1;
-        bcm_err_index_s5[ERR_TABLE_LSB+:TABLE_W] = table_id[TABLE_W-1:0];
-        bcm_err_index_s5[MDK_BC_BKT_W-1:0] = bcm_bucket0_s2[table_id*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+    bcm_rep_pick   = {FINDINGS{1'b0}};
+    bcm_scrub_pick = {MDK_BC_TABLES{1'b0}};
+    bcm_rep_index  = {MDK_ERR_INDEX_W{1'b0}};
+    bcm_rep_taken  = 1'b0;
+    for (finding = 0; finding < FINDINGS; finding = finding + 1) begin
+      if (!bcm_rep_taken && bcm_rep_pend[finding]) begin
+        bcm_rep_taken = 1'b1;
+        bcm_rep_pick[finding] = 1'b1;
+        bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = finding[TABLE_W:1];
+        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_rep_bucket[finding];
       end
-      if (!err_found && bcm_perr1_s5[table_id]) begin
-        err_found = 1'b1;
-        bcm_err_index_s5[ERR_TABLE_LSB+:TABLE_W] = table_id[TABLE_W-1:0];
-        bcm_err_index_s5[MDK_BC_BKT_W-1:0] = bcm_bucket1_s2[table_id*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+    end
+    for (scrub_table = 0; scrub_table < MDK_BC_TABLES; scrub_table = scrub_table + 1) begin
+      if (!bcm_rep_taken && bcm_scrub_found[scrub_table]) begin
+        bcm_rep_taken = 1'b1;
+        bcm_scrub_pick[scrub_table] = 1'b1;
+        bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = scrub_table[TABLE_W-1:0];
+        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_scrub_last[scrub_table];
       end
     end
   end
 
-  // result registers
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bcm_err_valid <= 1'b0;
-    else bcm_err_valid <= bcm_v_s5 && bcm_table_perr_s5;
+    if (!rst_n) begin
+      bcm_rep_pend  <= {FINDINGS{1'b0}};
+      bcm_err_valid <= 1'b0;
+    end else begin
+      if (bcm_v_s5 && bcm_table_perr_s5) bcm_rep_pend <= bcm_findings_s5;
+      else bcm_rep_pend <= bcm_rep_pend & ~bcm_rep_pick;
+      bcm_err_valid <= bcm_rep_taken;
+    end
   end
 
+  always @(posedge clk) begin
+    if (bcm_v_s5 && bcm_table_perr_s5) begin
+      for (frame_table = 0; frame_table < MDK_BC_TABLES; frame_table = frame_table + 1) begin
+        bcm_rep_bucket[2*frame_table]   <= bcm_bucket0_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+        bcm_rep_bucket[2*frame_table+1] <= bcm_bucket1_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+      end
+      bcm_rep_seq <= bcm_seq_s5;
+    end
+    bcm_err_index <= bcm_rep_index;
+    bcm_err_seq   <= (bcm_rep_pend != {FINDINGS{1'b0}}) ? bcm_rep_seq : {MDK_SEQ_W{1'b0}};
+  end
+
+  // result registers
   always @(posedge clk) begin
     if (bcm_v_s5) begin
       bcm_res_match  <= bcm_match_s5;
       bcm_res_id     <= bcm_id_s5;
       bcm_res_one_mm <= bcm_one_mm_s5;
       bcm_res_perr   <= bcm_perr_s5 || bcm_table_perr_s5;
-      bcm_err_index  <= bcm_err_index_s5;
     end
   end
 
@@ -464,7 +562,7 @@ module mdk_bcm (
   // The s5 copy holds until the next record reaches s4, past the result.
   assign bcm_res_seq = bcm_seq_s5;
   assign bcm_res_key = bcm_half_s5;
-  assign bcm_err_seq = bcm_seq_s5;
-  assign bcm_idle = !(bcm_v_s1 || bcm_v_s2 || bcm_v_s3 || bcm_v_s4 || bcm_v_s5 || bcm_res_valid);
+  assign bcm_idle = !(bcm_v_s1 || bcm_v_s2 || bcm_v_s3 || bcm_v_s4 || bcm_v_s5 || bcm_res_valid ||
+                      (bcm_rep_pend != {FINDINGS{1'b0}}));
 
 endmodule

@@ -2,8 +2,6 @@ module mdk_bcm_table #(
     parameter integer HALF_A = 1
 ) (
     clk,
-    rst_n,
-    bcm_v_s1,
     bcm_v_s2,
     bcm_v_s3,
     bcm_v_s4,
@@ -40,10 +38,8 @@ module mdk_bcm_table #(
   localparam [8*24-1:0] MACRO = "fakeram_256x128";
 
   input wire clk;
-  input wire rst_n;
 
   // record stages
-  input wire bcm_v_s1;
   input wire bcm_v_s2;
   input wire bcm_v_s3;
   input wire bcm_v_s4;
@@ -52,7 +48,7 @@ module mdk_bcm_table #(
   input wire [MDK_HALF_MAX-1:0] bcm_other_nc_s1;
   input wire bcm_lookup_s1;
 
-  // window and sweep access
+  // window, sweep and scrub access
   input wire bcm_spare_ce;
   input wire bcm_spare_we;
   input wire [MDK_BC_BKT_W-1:0] bcm_spare_addr;
@@ -168,13 +164,13 @@ module mdk_bcm_table #(
   assign bcm_mix0_s1 = mix(bcm_key_s1, MDK_BC_MULT0);
   assign bcm_mix1_s1 = mix(bcm_key_s1, MDK_BC_MULT1);
 
+  // The key in s1 holds until the next record, so these registers need no
+  // enable and keep a record's buckets through its s5.
   always @(posedge clk) begin
-    if (bcm_v_s1) begin
-      bcm_bucket0_s2 <= bcm_mix0_s1[MDK_BC_BKT_W-1:0];
-      bcm_quot0_s2   <= bcm_mix0_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
-      bcm_bucket1_s2 <= bcm_mix1_s1[MDK_BC_BKT_W-1:0];
-      bcm_quot1_s2   <= bcm_mix1_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
-    end
+    bcm_bucket0_s2 <= bcm_mix0_s1[MDK_BC_BKT_W-1:0];
+    bcm_quot0_s2   <= bcm_mix0_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
+    bcm_bucket1_s2 <= bcm_mix1_s1[MDK_BC_BKT_W-1:0];
+    bcm_quot1_s2   <= bcm_mix1_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
   end
 
   // bucket reads in s2 and s3, spare slots otherwise
@@ -214,31 +210,17 @@ module mdk_bcm_table #(
   assign bcm_row_perr = bcm_class_rd[MDK_BC_ID_W];
 
   // bucket results
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bcm_any0_s4  <= 1'b0;
-      bcm_many0_s4 <= 1'b0;
-      bcm_mm0_s4   <= 1'b0;
-      bcm_perr0_s4 <= 1'b0;
-      bcm_any1_s5  <= 1'b0;
-      bcm_many1_s5 <= 1'b0;
-      bcm_mm1_s5   <= 1'b0;
-      bcm_perr1_s5 <= 1'b0;
-    end else begin
-      if (bcm_v_s3) begin
-        {bcm_any0_s4, bcm_many0_s4, bcm_mm0_s4, bcm_perr0_s4} <=
-            bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000;
-      end
-      if (bcm_v_s4) begin
-        {bcm_any1_s5, bcm_many1_s5, bcm_mm1_s5, bcm_perr1_s5} <=
-            bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000;
-      end
-    end
-  end
-
   always @(posedge clk) begin
-    if (bcm_v_s3) bcm_id0_s4 <= bcm_class_rd[MDK_BC_ID_W-1:0];
-    if (bcm_v_s4) bcm_id1_s5 <= bcm_class_rd[MDK_BC_ID_W-1:0];
+    if (bcm_v_s3) begin
+      {bcm_any0_s4, bcm_many0_s4, bcm_mm0_s4, bcm_perr0_s4} <=
+          bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000;
+      bcm_id0_s4 <= bcm_class_rd[MDK_BC_ID_W-1:0];
+    end
+    if (bcm_v_s4) begin
+      {bcm_any1_s5, bcm_many1_s5, bcm_mm1_s5, bcm_perr1_s5} <=
+          bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000;
+      bcm_id1_s5 <= bcm_class_rd[MDK_BC_ID_W-1:0];
+    end
   end
 
 endmodule

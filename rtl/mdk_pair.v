@@ -4,6 +4,7 @@ module mdk_pair (
     csr_rs_count,
     csr_rs_type,
     csr_undet_profile,
+    csr_scrub_tick,
     csr_tbl_req,
     csr_tbl_we,
     csr_tbl_sel,
@@ -68,6 +69,7 @@ module mdk_pair (
   input wire [3:0] csr_rs_count;
   input wire [RS_TYPE_W-1:0] csr_rs_type;
   input wire [MDK_PROFILE_W-1:0] csr_undet_profile;
+  input wire csr_scrub_tick;
 
   // table window
   input wire csr_tbl_req;
@@ -77,7 +79,7 @@ module mdk_pair (
   input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
   output reg pair_tbl_ack;
   output wire [TBL_DATA_W-1:0] pair_tbl_rdata;
-  output reg pair_tbl_perr;
+  output wire pair_tbl_perr;
 
   // barcode results
   input wire bcm_res_valid;
@@ -102,7 +104,7 @@ module mdk_pair (
   output reg pair_err_valid;
   output wire [MDK_ERR_SRC_W-1:0] pair_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] pair_err_index;
-  output wire [MDK_SEQ_W-1:0] pair_err_seq;
+  output reg [MDK_SEQ_W-1:0] pair_err_seq;
   output wire pair_idle;
   output reg pair_sweep_done;
 
@@ -159,7 +161,6 @@ module mdk_pair (
   reg     [     ROW_DATA_W-1:0] pair_row_data;
   integer                       rd_slot;
   integer                       wr_slot;
-  integer                       win_slot;
 
   // bucket results
   reg                           pair_any0_s5;
@@ -181,17 +182,26 @@ module mdk_pair (
   wire    [   MDK_SAMPLE_W-1:0] pair_sample_s6;
   wire    [  MDK_PROFILE_W-1:0] pair_profile_s6;
 
-  // window and sweep
+  // window, sweep and scrub
   reg                           pair_win_pend;
-  reg                           pair_win_we;
-  reg     [ MDK_PAIR_BKT_W-1:0] pair_win_index;
-  reg     [     ROW_DATA_W-1:0] pair_win_data;
-  reg                           pair_win_rd_s1;
-  reg                           pair_win_ack_s1;
   reg     [ MDK_PAIR_BKT_W-1:0] pair_sweep_row;
+  reg     [                1:0] pair_scrub_steps;
+  reg                           pair_scrub_rd_s1;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_scrub_row;
+  reg                           pair_scrub_found;
+  reg                           pair_scrub_seen;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_scrub_last;
+  wire                          pair_scrub_new;
   wire                          pair_frame_busy;
   wire                          pair_win_go;
   wire                          pair_sweep_go;
+  wire                          pair_scrub_go;
+
+  // error reports
+  wire                          pair_rep0_s5;
+  wire                          pair_rep1_s6;
+  wire                          pair_rep_scrub;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_rep_bucket;
 
   function [MDK_PS_PAR_W-1:0] slot_parity;
     input [MDK_PS_DATA_W-1:0] data;
@@ -315,26 +325,25 @@ module mdk_pair (
 
   // Each mix is split at the shift point into two partial products, and
   // their sum is formed in the next stage.
+  // The key in s1 holds until the next record, so the mix registers need no
+  // enable and keep a record's buckets through its s6.
   always @(posedge clk) begin
-    if (pair_v_s1) begin
-      pair_low0_s2  <= pair_key_s1 * MULT0_LOW;
-      pair_low1_s2  <= pair_key_s1 * MULT1_LOW;
-      pair_high0_s2 <= pair_key_s1[HIGH_W-1:0] * MULT0_HIGH;
-      pair_high1_s2 <= pair_key_s1[HIGH_W-1:0] * MULT1_HIGH;
-    end
+    pair_low0_s2  <= pair_key_s1 * MULT0_LOW;
+    pair_low1_s2  <= pair_key_s1 * MULT1_LOW;
+    pair_high0_s2 <= pair_key_s1[HIGH_W-1:0] * MULT0_HIGH;
+    pair_high1_s2 <= pair_key_s1[HIGH_W-1:0] * MULT1_HIGH;
   end
 
   assign pair_mix0_s2 = pair_low0_s2 + {pair_high0_s2, {MDK_PAIR_SHIFT{1'b0}}};
   assign pair_mix1_s2 = pair_low1_s2 + {pair_high1_s2, {MDK_PAIR_SHIFT{1'b0}}};
 
   always @(posedge clk) begin
-    if (pair_v_s2) begin
-      {pair_quot0_s3, pair_bucket0_s3} <= pair_mix0_s2 ^ (pair_mix0_s2 >> MDK_PAIR_SHIFT);
-      {pair_quot1_s3, pair_bucket1_s3} <= pair_mix1_s2 ^ (pair_mix1_s2 >> MDK_PAIR_SHIFT);
-    end
+    {pair_quot0_s3, pair_bucket0_s3} <= pair_mix0_s2 ^ (pair_mix0_s2 >> MDK_PAIR_SHIFT);
+    {pair_quot1_s3, pair_bucket1_s3} <= pair_mix1_s2 ^ (pair_mix1_s2 >> MDK_PAIR_SHIFT);
   end
 
-  // window request
+  // Select, index, write flag and data of the register block stay put from
+  // the request to the ack, so only the request is kept here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_win_pend <= 1'b0;
@@ -345,42 +354,26 @@ module mdk_pair (
     end
   end
 
-  always @(posedge clk) begin
-    if (csr_tbl_req && csr_tbl_sel == MDK_TBL_PAIR) begin
-      pair_win_we    <= csr_tbl_we;
-      pair_win_index <= csr_tbl_index[MDK_PAIR_BKT_W-1:0];
-    end
-
-    // One register holds the slots to write and then the slots read, because
-    // the next request waits for the ack.
-    if (csr_tbl_req && csr_tbl_sel == MDK_TBL_PAIR && csr_tbl_we) begin
-      for (win_slot = 0; win_slot < MDK_PAIR_SLOTS; win_slot = win_slot + 1) begin
-        pair_win_data[win_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W] <=
-            csr_tbl_wdata[win_slot*MDK_CSR_DATA_W+:MDK_PS_DATA_W];
-      end
-    end else if (pair_win_rd_s1) begin
-      pair_win_data <= pair_row_data;
-      pair_tbl_perr <= pair_class_rd[CLASS_W-3];
-    end
-  end
-
   // Each record owns the RAM cycles of its s3 and s4 reads. Every other cycle
-  // is a spare slot, which goes to the window first and then to the sweep.
+  // is a spare slot, which goes to the window, then the sweep, then the scrub.
   assign pair_frame_busy = pair_v_s3 || pair_v_s4;
   assign pair_win_go = pair_win_pend && !pair_frame_busy;
   assign pair_sweep_go = !pair_sweep_done && !pair_frame_busy && !pair_win_go;
+  assign pair_scrub_go = pair_sweep_done && (pair_scrub_steps != 2'd0) && !pair_frame_busy &&
+      !pair_win_go && !pair_scrub_rd_s1 && !pair_scrub_found;
 
-  assign pair_ram_ce = pair_frame_busy || pair_win_go || pair_sweep_go;
-  assign pair_ram_we = !pair_frame_busy && (pair_win_go ? pair_win_we : 1'b1);
+  assign pair_ram_ce = pair_frame_busy || pair_win_go || pair_sweep_go || pair_scrub_go;
+  assign pair_ram_we = pair_win_go ? csr_tbl_we : pair_sweep_go;
   assign pair_ram_addr = pair_v_s3 ? pair_bucket0_s3 : pair_v_s4 ? pair_bucket1_s3 :
-      pair_win_go ? pair_win_index : pair_sweep_row;
+      pair_win_go ? csr_tbl_index[MDK_PAIR_BKT_W-1:0] : pair_sweep_done ? pair_scrub_row :
+      pair_sweep_row;
 
   // The sweep writes data zero, whose parity bits are all ones.
   always @(*) begin
     for (wr_slot = 0; wr_slot < MDK_PAIR_SLOTS; wr_slot = wr_slot + 1) begin
       pair_ram_wdata[wr_slot*MDK_PS_W+:MDK_PS_W] = pair_win_go ?
-          {slot_parity(pair_win_data[wr_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W]), pair_win_data[
-           wr_slot*MDK_PS_DATA_W+:MDK_PS_DATA_W]} : {{MDK_PS_PAR_W{1'b1}}, {MDK_PS_DATA_W{1'b0}}};
+          {slot_parity(csr_tbl_wdata[wr_slot*MDK_CSR_DATA_W+:MDK_PS_DATA_W]), csr_tbl_wdata[
+           wr_slot*MDK_CSR_DATA_W+:MDK_PS_DATA_W]} : {{MDK_PS_PAR_W{1'b1}}, {MDK_PS_DATA_W{1'b0}}};
     end
   end
 
@@ -413,20 +406,11 @@ module mdk_pair (
   assign pair_quot_rd  = pair_v_s5 ? pair_quot1_s3 : pair_quot0_s3;
   assign pair_class_rd = classify(pair_ram_rdata, pair_v_s5, pair_quot_rd);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_any0_s5  <= 1'b0;
-      pair_many0_s5 <= 1'b0;
-      pair_perr0_s5 <= 1'b0;
-      pair_any1_s6  <= 1'b0;
-      pair_many1_s6 <= 1'b0;
-      pair_perr1_s6 <= 1'b0;
-    end else begin
-      if (pair_v_s4)
-        {pair_any0_s5, pair_many0_s5, pair_perr0_s5} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
-      if (pair_v_s5)
-        {pair_any1_s6, pair_many1_s6, pair_perr1_s6} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
-    end
+  always @(posedge clk) begin
+    if (pair_v_s4)
+      {pair_any0_s5, pair_many0_s5, pair_perr0_s5} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
+    if (pair_v_s5)
+      {pair_any1_s6, pair_many1_s6, pair_perr1_s6} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
   end
 
   always @(posedge clk) begin
@@ -451,11 +435,6 @@ module mdk_pair (
   end
 
   // result registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pair_err_valid <= 1'b0;
-    else pair_err_valid <= pair_v_s6 && pair_lookup_perr_s6;
-  end
-
   always @(posedge clk) begin
     if (pair_v_s6) begin
       if (pair_perr_s6) begin
@@ -468,27 +447,17 @@ module mdk_pair (
         pair_res_ctx     <= MDK_CTX_UNDET[MDK_CTX_W-1:0];
         pair_res_profile <= csr_undet_profile;
       end
-      pair_res_route <= pair_route_s6;
+      pair_res_route  <= pair_route_s6;
       pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4 && !pair_perr_s6;
-      pair_res_perr <= pair_perr_s6;
-      pair_err_index <= {
-        {(MDK_ERR_INDEX_W - MDK_PAIR_BKT_W) {1'b0}},
-        pair_perr0_s5 ? pair_bucket0_s3 : pair_bucket1_s3
-      };
+      pair_res_perr   <= pair_perr_s6;
     end
   end
 
-  // window answer, two cycles after the access
+  // The window answers in the cycle after its access, while the RAM output
+  // still holds the bucket read.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_win_rd_s1  <= 1'b0;
-      pair_win_ack_s1 <= 1'b0;
-      pair_tbl_ack    <= 1'b0;
-    end else begin
-      pair_win_rd_s1  <= pair_win_go && !pair_win_we;
-      pair_win_ack_s1 <= pair_win_go;
-      pair_tbl_ack    <= pair_win_ack_s1;
-    end
+    if (!rst_n) pair_tbl_ack <= 1'b0;
+    else pair_tbl_ack <= pair_win_go;
   end
 
   always @(*) begin
@@ -498,6 +467,7 @@ module mdk_pair (
     end
   end
 
+  assign pair_tbl_perr = pair_class_rd[CLASS_W-3];
 
   genvar word;
   generate
@@ -505,7 +475,7 @@ module mdk_pair (
       if (word < MDK_PAIR_SLOTS) begin : gen_slot
         assign pair_tbl_rdata[word*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {
           {(MDK_CSR_DATA_W - MDK_PS_DATA_W) {1'b0}},
-          pair_win_data[word*MDK_PS_DATA_W+:MDK_PS_DATA_W]
+          pair_row_data[word*MDK_PS_DATA_W+:MDK_PS_DATA_W]
         };
       end else begin : gen_zero
         assign pair_tbl_rdata[word*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {MDK_CSR_DATA_W{1'b0}};
@@ -513,11 +483,76 @@ module mdk_pair (
     end
   endgenerate
 
+  // Scrub steps are counted, so a step held back by a waiting finding is made
+  // up later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_scrub_steps <= 2'd0;
+      pair_scrub_rd_s1 <= 1'b0;
+      pair_scrub_row   <= {MDK_PAIR_BKT_W{1'b0}};
+    end else begin
+      if (csr_scrub_tick && !pair_scrub_go && pair_scrub_steps != 2'd3) begin
+        pair_scrub_steps <= pair_scrub_steps + 2'd1;
+      end else if (!csr_scrub_tick && pair_scrub_go) begin
+        pair_scrub_steps <= pair_scrub_steps - 2'd1;
+      end
+      pair_scrub_rd_s1 <= pair_scrub_go;
+      if (pair_scrub_rd_s1) pair_scrub_row <= pair_scrub_row + 1'b1;
+    end
+  end
+
+  // A finding is logged unless it repeats the last one. A window write to
+  // that bucket makes it new again, and wins over a finding in the same
+  // cycle because the write comes after the scrub read.
+  assign pair_scrub_new = pair_scrub_rd_s1 && pair_class_rd[CLASS_W-3] &&
+      !(pair_scrub_seen && pair_scrub_last == pair_scrub_row);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_scrub_found <= 1'b0;
+      pair_scrub_seen  <= 1'b0;
+    end else begin
+      pair_scrub_found <= (pair_scrub_found && !pair_rep_scrub) || pair_scrub_new;
+      if (pair_scrub_new) begin
+        pair_scrub_seen <= !(pair_win_go && csr_tbl_we &&
+            csr_tbl_index[MDK_PAIR_BKT_W-1:0] == pair_scrub_row);
+      end else if (pair_win_go && csr_tbl_we &&
+                   csr_tbl_index[MDK_PAIR_BKT_W-1:0] == pair_scrub_last) begin
+        pair_scrub_seen <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pair_scrub_new) pair_scrub_last <= pair_scrub_row;
+  end
+
+  // Choice 0 is reported from s5 and choice 1 from s6, so a record's two
+  // reports never meet another record's. A scrub finding takes a free cycle.
+  assign pair_rep0_s5   = pair_v_s5 && !pair_amb_s4 && !pair_none_s4 && pair_perr0_s5;
+  assign pair_rep1_s6   = pair_v_s6 && !pair_amb_s4 && !pair_none_s4 && pair_perr1_s6;
+  assign pair_rep_scrub = pair_scrub_found && !pair_rep0_s5 && !pair_rep1_s6;
+
+  always @(*) begin
+    if (pair_rep0_s5) pair_rep_bucket = pair_bucket0_s3;
+    else if (pair_rep1_s6) pair_rep_bucket = pair_bucket1_s3;
+    else pair_rep_bucket = pair_scrub_last;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_err_valid <= 1'b0;
+    else pair_err_valid <= pair_rep0_s5 || pair_rep1_s6 || pair_rep_scrub;
+  end
+
+  always @(posedge clk) begin
+    pair_err_index <= {{(MDK_ERR_INDEX_W - MDK_PAIR_BKT_W) {1'b0}}, pair_rep_bucket};
+    pair_err_seq   <= (pair_rep0_s5 || pair_rep1_s6) ? pair_seq_s4 : {MDK_SEQ_W{1'b0}};
+  end
+
   assign pair_err_src = MDK_ERR_PAIR_TABLE;
   // The s4 copy holds until the next record reaches s3, past the result.
   assign pair_res_seq = pair_seq_s4;
   assign pair_res_key = pair_half_s4;
-  assign pair_err_seq = pair_seq_s4;
   assign pair_idle = !(pair_v_s1 || pair_v_s2 || pair_v_s3 || pair_v_s4 || pair_v_s5 || pair_v_s6 ||
       pair_res_valid);
 

@@ -1,9 +1,12 @@
 module mdk_bcm_sva (
     clk,
     rst_n,
+    csr_scrub_tick,
     csr_tbl_req,
     csr_tbl_we,
     csr_tbl_sel,
+    csr_tbl_index,
+    csr_tbl_wdata,
     bcm_tbl_ack,
     bcm_tbl_rdata,
     bcm_tbl_perr,
@@ -26,9 +29,13 @@ module mdk_bcm_sva (
     bcm_sweep_done,
     bcm_v_s2,
     bcm_v_s3,
+    bcm_v_s5,
+    bcm_table_perr_s5,
+    bcm_rep_pend,
     bcm_win_pend,
     bcm_win_go,
-    bcm_sweep_go
+    bcm_sweep_go,
+    bcm_scrub_go
 );
 
   `include "mdk_build.vh"
@@ -41,12 +48,16 @@ module mdk_bcm_sva (
   localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
   localparam integer LATENCY = 6;
   localparam integer SWEEP_LIMIT = 2 * MDK_BC_BUCKETS + 16;
+  localparam integer FINDINGS = 2 * MDK_BC_TABLES;
 
   input wire clk;
   input wire rst_n;
+  input wire csr_scrub_tick;
   input wire csr_tbl_req;
   input wire csr_tbl_we;
   input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
+  input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
   input wire bcm_tbl_ack;
   input wire [TBL_DATA_W-1:0] bcm_tbl_rdata;
   input wire bcm_tbl_perr;
@@ -69,9 +80,13 @@ module mdk_bcm_sva (
   input wire bcm_sweep_done;
   input wire bcm_v_s2;
   input wire bcm_v_s3;
+  input wire bcm_v_s5;
+  input wire bcm_table_perr_s5;
+  input wire [FINDINGS-1:0] bcm_rep_pend;
   input wire bcm_win_pend;
   input wire bcm_win_go;
   input wire bcm_sweep_go;
+  input wire bcm_scrub_go;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -144,16 +159,22 @@ module mdk_bcm_sva (
   endgenerate
 
   // error reports
-  a_err_with_result :
+  a_err_location :
   assert property (bcm_err_valid |->
-      bcm_res_valid && bcm_res_perr && bcm_err_seq == bcm_res_seq &&
-      bcm_err_src == MDK_ERR_BC_TABLE && bcm_err_index[MDK_ERR_INDEX_W-1:12] == '0);
+      bcm_err_src == MDK_ERR_BC_TABLE && bcm_err_index[MDK_ERR_INDEX_W-1:12] == '0 &&
+      int'(bcm_err_index[9:0]) < MDK_BC_BUCKETS);
+  a_err_known :
+  assert property (bcm_err_valid |-> !$isunknown({bcm_err_index, bcm_err_seq}));
 
   // RAM frame: record reads own their cycles, spare slots take the rest
   a_frame_exclusive :
-  assert property ((bcm_v_s2 || bcm_v_s3) |-> !bcm_win_go && !bcm_sweep_go);
+  assert property ((bcm_v_s2 || bcm_v_s3) |-> !bcm_win_go && !bcm_sweep_go && !bcm_scrub_go);
   a_window_before_sweep :
   assert property (!(bcm_win_go && bcm_sweep_go));
+  a_scrub_last :
+  assert property (bcm_scrub_go |-> !bcm_win_go && !bcm_sweep_go && bcm_sweep_done);
+  a_scrub_after_sweep :
+  assert property (csr_scrub_tick |-> bcm_sweep_done);
 
   // sweep
   a_sweep_sticky :
@@ -168,7 +189,10 @@ module mdk_bcm_sva (
   a_window_write_idle :
   assert property (window_req && csr_tbl_we |-> bcm_idle && bcm_sweep_done);
   a_window_ack_bound :
-  assert property (window_req |-> ##[3:5] bcm_tbl_ack);
+  assert property (window_req |-> ##[2:4] bcm_tbl_ack);
+  a_window_inputs_held :
+  assert property (window_open |-> $stable({csr_tbl_sel, csr_tbl_index, csr_tbl_we, csr_tbl_wdata}))
+  else $error("%m: window request changed before its ack");
   a_window_ack_pulse :
   assert property (bcm_tbl_ack |=> !bcm_tbl_ack);
   a_window_ack_requested :
@@ -180,14 +204,22 @@ module mdk_bcm_sva (
   a_busy_after_record :
   assert property (prs_idx_valid |=> !bcm_idle);
   a_idle_quiet :
-  assert property (bcm_idle |-> !bcm_res_valid && !bcm_err_valid);
+  assert property (bcm_idle |-> !bcm_res_valid && bcm_rep_pend == '0);
 
   c_back_to_back :
   cover property (prs_idx_valid ##4 prs_idx_valid);
   c_window_in_traffic :
   cover property (bcm_win_pend && (bcm_v_s2 || bcm_v_s3));
   c_table_error :
-  cover property (bcm_err_valid);
+  cover property (bcm_err_valid && bcm_err_seq != '0);
+  c_scrub_error :
+  cover property (bcm_err_valid && bcm_err_seq == '0);
+  c_two_reports :
+  cover property (bcm_err_valid ##1 bcm_err_valid);
+  c_scrub_in_traffic :
+  cover property (bcm_scrub_go && !bcm_idle);
+  c_reports_replaced :
+  cover property (bcm_v_s5 && bcm_table_perr_s5 && $countones(bcm_rep_pend) > 1);
 
 endmodule
 

@@ -2,9 +2,12 @@ module mdk_pair_sva (
     clk,
     rst_n,
     csr_undet_profile,
+    csr_scrub_tick,
     csr_tbl_req,
     csr_tbl_we,
     csr_tbl_sel,
+    csr_tbl_index,
+    csr_tbl_wdata,
     pair_tbl_ack,
     pair_tbl_rdata,
     pair_tbl_perr,
@@ -32,7 +35,8 @@ module mdk_pair_sva (
     pair_v_s4,
     pair_win_pend,
     pair_win_go,
-    pair_sweep_go
+    pair_sweep_go,
+    pair_scrub_go
 );
 
   `include "mdk_build.vh"
@@ -49,9 +53,12 @@ module mdk_pair_sva (
   input wire clk;
   input wire rst_n;
   input wire [MDK_PROFILE_W-1:0] csr_undet_profile;
+  input wire csr_scrub_tick;
   input wire csr_tbl_req;
   input wire csr_tbl_we;
   input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
+  input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
+  input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
   input wire pair_tbl_ack;
   input wire [TBL_DATA_W-1:0] pair_tbl_rdata;
   input wire pair_tbl_perr;
@@ -80,6 +87,7 @@ module mdk_pair_sva (
   input wire pair_win_pend;
   input wire pair_win_go;
   input wire pair_sweep_go;
+  input wire pair_scrub_go;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -161,16 +169,29 @@ module mdk_pair_sva (
   ));
 
   // error reports
-  a_err_with_result :
+  a_err_location :
   assert property (pair_err_valid |->
-      pair_res_valid && pair_res_perr && pair_err_seq == pair_res_seq &&
       pair_err_src == MDK_ERR_PAIR_TABLE && int'(pair_err_index) < MDK_PAIR_BUCKETS);
+  a_err_known :
+  assert property (pair_err_valid |-> !$isunknown({pair_err_index, pair_err_seq}));
+  a_err_quarantines :
+  assert property (pair_err_valid && pair_err_seq != '0 && pair_res_valid |->
+      pair_res_perr && pair_res_seq == pair_err_seq);
+  a_err_before_result :
+  assert property (pair_err_valid && pair_err_seq != '0 && !pair_res_valid |=>
+      pair_res_valid && pair_res_perr && pair_res_seq == $past(
+      pair_err_seq
+  ));
 
   // RAM frame: record reads own their cycles, spare slots take the rest
   a_frame_exclusive :
-  assert property ((pair_v_s3 || pair_v_s4) |-> !pair_win_go && !pair_sweep_go);
+  assert property ((pair_v_s3 || pair_v_s4) |-> !pair_win_go && !pair_sweep_go && !pair_scrub_go);
   a_window_before_sweep :
   assert property (!(pair_win_go && pair_sweep_go));
+  a_scrub_last :
+  assert property (pair_scrub_go |-> !pair_win_go && !pair_sweep_go && pair_sweep_done);
+  a_scrub_after_sweep :
+  assert property (csr_scrub_tick |-> pair_sweep_done);
 
   // sweep
   a_sweep_sticky :
@@ -185,7 +206,10 @@ module mdk_pair_sva (
   a_window_write_idle :
   assert property (window_req && csr_tbl_we |-> pair_idle && pair_sweep_done);
   a_window_ack_bound :
-  assert property (window_req |-> ##[3:5] pair_tbl_ack);
+  assert property (window_req |-> ##[2:4] pair_tbl_ack);
+  a_window_inputs_held :
+  assert property (window_open |-> $stable({csr_tbl_sel, csr_tbl_index, csr_tbl_we, csr_tbl_wdata}))
+  else $error("%m: window request changed before its ack");
   a_window_ack_pulse :
   assert property (pair_tbl_ack |=> !pair_tbl_ack);
   a_window_ack_requested :
@@ -197,7 +221,7 @@ module mdk_pair_sva (
   a_busy_after_record :
   assert property (bcm_res_valid |=> !pair_idle);
   a_idle_quiet :
-  assert property (pair_idle |-> !pair_res_valid && !pair_err_valid);
+  assert property (pair_idle |-> !pair_res_valid && (!pair_err_valid || pair_err_seq == '0));
 
   c_back_to_back :
   cover property (bcm_res_valid ##4 bcm_res_valid);
@@ -206,7 +230,11 @@ module mdk_pair_sva (
   c_unknown_pair :
   cover property (pair_res_valid && pair_res_route == MDK_ROUTE_UNKNOWN_PAIR);
   c_table_error :
-  cover property (pair_err_valid);
+  cover property (pair_err_valid && pair_err_seq != '0);
+  c_scrub_error :
+  cover property (pair_err_valid && pair_err_seq == '0);
+  c_two_reports :
+  cover property (pair_err_valid && pair_err_seq != '0 ##1 pair_err_valid && pair_err_seq != '0);
 
 endmodule
 

@@ -199,6 +199,13 @@ class Writer:
         self.out = open(path, "w")
         self.records = 0
         self.seq = 0
+        self.reports = 0
+        self.scrub_reports = 0
+        self.reset_scrub()
+
+    def reset_scrub(self):
+        self.scrub_pos = 0
+        self.scrub_last = [None] * TABLES
 
     def line(self, *fields):
         self.out.write(" ".join(fields) + "\n")
@@ -211,13 +218,50 @@ class Writer:
             word |= kind << (2 * seg)
         self.line("C", "%x" % len(types), "%x" % word)
 
+    def write_row(self, run, tbl, bucket):
+        # a written bucket may be logged by the scrub again
+        if self.scrub_last[tbl] == bucket:
+            self.scrub_last[tbl] = None
+        self.line("W", "%x" % tbl, "%x" % bucket,
+                  *("%x" % d for d in run.tables[tbl].row_data(bucket)))
+
     def write_rows(self, run, only_used=True):
         for tbl, table in enumerate(run.tables):
             for bucket in range(self.build.buckets):
-                data = table.row_data(bucket)
-                if only_used and not any(data):
+                if only_used and not any(table.row_data(bucket)):
                     continue
-                self.line("W", "%x" % tbl, "%x" % bucket, *("%x" % d for d in data))
+                self.write_row(run, tbl, bucket)
+
+    def flip(self, run, tbl, bucket, bit):
+        slot, offset = divmod(bit, SLOT_W)
+        run.tables[tbl].stored[bucket][slot] ^= 1 << offset
+        self.line("F", "%x" % tbl, "%x" % bucket, "%x" % bit)
+
+    def scrub_steps(self, run, steps):
+        """Reports of the next scrub steps, each table checking one bucket."""
+        found = []
+        for _ in range(steps):
+            pos = self.scrub_pos
+            for tbl in range(TABLES):
+                if run.tables[tbl].row_bad(pos) and self.scrub_last[tbl] != pos:
+                    self.scrub_last[tbl] = pos
+                    found.append((tbl << 10) | pos)
+            self.scrub_pos = (pos + 1) % self.build.buckets
+        self.scrub_reports += len(found)
+        return found
+
+    def scrub(self, run, steps, interval=0):
+        found = self.scrub_steps(run, steps)
+        self.line("T", "%x" % steps, "%x" % interval, "%x" % len(found),
+                  *("%x" % f for f in found))
+
+    def same_frame(self, run, tbl, bucket):
+        """A window read and a scrub step of the bucket beside the next lookup."""
+        table = run.tables[tbl]
+        found = self.scrub_steps(run, 1)
+        self.line("M", "%x" % tbl, "%x" % bucket, *("%x" % d for d in table.row_data(bucket)),
+                  "%x" % int(table.row_bad(bucket)), "%x" % len(found),
+                  *("%x" % f for f in found))
 
     def read_row(self, run, tbl, bucket):
         table = run.tables[tbl]
@@ -229,8 +273,6 @@ class Writer:
         halves = [0] * TABLES
         masks = [0] * TABLES
         expect = []
-        table_perr = False
-        err_index = 0
         for read in range(2):
             if read >= len(run.lengths):
                 expect.append((MATCH_UNUSED, 0, 0))
@@ -249,16 +291,17 @@ class Writer:
             else:
                 expect.append((MATCH_NONE, 0, 0))
 
-        # buckets read for the record and their parity
+        # every bucket read for the record that fails, 1A choice 0 first
+        reports = []
         for tbl in range(TABLES):
             if tbl // 2 >= len(run.lengths) or masks[tbl]:
                 continue
             for choice in range(2):
                 bucket, _ = self.build.mix(choice, halves[tbl])
                 if run.tables[tbl].row_bad(bucket):
-                    if not table_perr:
-                        err_index = (tbl << 10) | bucket
-                    table_perr = True
+                    reports.append((tbl << 10) | bucket)
+        table_perr = bool(reports)
+        self.reports += len(reports)
 
         check = 0 if table_perr else 1
         self.seq = (self.seq + 1) & 0xFFFF
@@ -267,7 +310,8 @@ class Writer:
         fields += ["%x" % check]
         fields += ["%x" % e[0] for e in expect] + ["%x" % e[1] for e in expect]
         fields += ["%x" % e[2] for e in expect]
-        fields += ["%x" % int(idx_perr or table_perr), "%x" % int(table_perr), "%x" % err_index]
+        fields += ["%x" % int(idx_perr or table_perr), "%x" % len(reports)]
+        fields += ["%x" % r for r in reports]
         self.line(*fields)
         self.records += 1
         return expect
@@ -377,6 +421,69 @@ def directed(rng, writer, run):
     return cases
 
 
+def scrub_cases(rng, writer, run):
+    """A lookup, a window read and a scrub step on one bucket in one frame,
+    the scrub's memory of its last finding, and several bad buckets read by
+    one record."""
+    build = writer.build
+    buckets = build.buckets
+    exact = [(list(rng.choice(run.sets[read])), [0] * length)
+             for read, length in enumerate(run.lengths)]
+    cut = split(run.lengths[0])
+    bucket, _ = build.mix(rng.randrange(2), half_key(exact[0][0][:cut]))
+    cases = 0
+
+    def move_to(target):
+        writer.scrub(run, (target - writer.scrub_pos) % buckets)
+        writer.line("S")
+
+    # one frame, with the bucket clean and then bad
+    for bad in (False, True):
+        move_to(bucket)
+        if bad:
+            writer.flip(run, 0, bucket, rng.randrange(SLOTS * SLOT_W))
+        writer.same_frame(run, 0, bucket)
+        writer.lookup(run, exact, False)
+        writer.line("S")
+        cases += 1
+
+    # a bad bucket is logged once per finding, two bad buckets each pass
+    writer.scrub(run, buckets)
+    writer.line("S")
+    second = (bucket + 1 + rng.randrange(buckets - 1)) % buckets
+    writer.flip(run, 0, second, rng.randrange(SLOTS * SLOT_W))
+    writer.scrub(run, 2 * buckets)
+    writer.line("S")
+    cases += 2
+
+    # bad buckets of three tables read by one record, reported in table order
+    flipped = [(0, bucket), (0, second)]
+    for tbl, choice, code in ((2, 0, exact[1][0]), (1, 1, exact[0][0])):
+        cut_tbl = split(len(code))
+        key = half_key(code[:cut_tbl] if tbl % 2 == 0 else code[cut_tbl:])
+        hit, _ = build.mix(choice, key)
+        writer.flip(run, tbl, hit, rng.randrange(SLOTS * SLOT_W))
+        flipped.append((tbl, hit))
+    writer.lookup(run, exact, False)
+    writer.line("S")
+    cases += 1
+
+    # repaired buckets are clean, and a bucket upset again after its write is
+    # logged again
+    for tbl, hit in flipped:
+        run.tables[tbl].freeze()
+        writer.write_row(run, tbl, hit)
+    writer.line("S")
+    writer.flip(run, 0, bucket, rng.randrange(SLOTS * SLOT_W))
+    writer.scrub(run, buckets, 2)
+    writer.line("S")
+    run.tables[0].freeze()
+    writer.write_row(run, 0, bucket)
+    writer.line("S")
+    cases += 2
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -412,7 +519,8 @@ def main():
     totals += traffic(rng, writer, run, 3000, window_reads=0.05)
     writer.line("S")
 
-    # upsets in stored slots, found by lookups and window reads, then repaired
+    # upsets in stored slots, found by lookups, window reads and two scrub
+    # passes under traffic, then repaired
     hot = []
     for _ in range(6):
         read = rng.randrange(2)
@@ -422,32 +530,35 @@ def main():
         key = half_key(code[:cut] if half == 0 else code[cut:])
         tbl = 2 * read + half
         bucket, _ = build.mix(rng.randrange(2), key)
-        bit = rng.randrange(SLOTS * SLOT_W)
-        slot, offset = divmod(bit, SLOT_W)
-        run.tables[tbl].stored[bucket][slot] ^= 1 << offset
-        writer.line("F", "%x" % tbl, "%x" % bucket, "%x" % bit)
+        writer.flip(run, tbl, bucket, rng.randrange(SLOTS * SLOT_W))
         hot.append((tbl, bucket))
     writer.line("S")
+    writer.scrub(run, 2 * build.buckets)
     totals += traffic(rng, writer, run, 600, window_reads=0.02)
     for tbl, bucket in hot:
         writer.read_row(run, tbl, bucket)
     writer.line("S")
     for tbl, bucket in hot:
         run.tables[tbl].freeze()
-        data = run.tables[tbl].row_data(bucket)
-        writer.line("W", "%x" % tbl, "%x" % bucket, *("%x" % d for d in data))
+        writer.write_row(run, tbl, bucket)
         writer.read_row(run, tbl, bucket)
     writer.line("S")
+    writer.scrub(run, build.buckets, 1)
     totals += traffic(rng, writer, run, 400)
+    writer.line("S")
+    print("gen: %d scrub and report cases" % scrub_cases(rng, writer, run))
+    totals += traffic(rng, writer, run, 40)
 
     # reset with records in flight; the sweep leaves every table empty
     writer.line("Z")
+    writer.reset_scrub()
     swept = Run(build, rng, [10, 8], [0, 0], 0.0)
     writer.config(2)
     for tbl in range(TABLES):
         for bucket in [0, build.buckets - 1] + rng.sample(range(build.buckets), 4):
             writer.read_row(swept, tbl, bucket)
     writer.line("S")
+    writer.scrub(swept, build.buckets // 2, 3)
     totals += traffic(rng, writer, swept, 200, source=run)
     writer.line("S")
 
@@ -456,6 +567,7 @@ def main():
     writer.config(1)
     writer.write_rows(run)
     writer.line("S")
+    writer.scrub(run, build.buckets)
     totals += traffic(rng, writer, run, 1500, window_reads=0.03)
     writer.line("S")
 
@@ -474,7 +586,9 @@ def main():
     writer.line("E")
     writer.out.close()
 
-    print("gen: %d records, per index read (none, one, ambiguous, unused):" % writer.records)
+    print("gen: %d records, %d lookup reports, %d scrub reports" % (writer.records, writer.reports,
+                                                                 writer.scrub_reports))
+    print("gen: per index read (none, one, ambiguous, unused):")
     for read in range(2):
         print("gen:   read %d %s" % (read + 1, totals[read].tolist()))
 

@@ -14,17 +14,20 @@ module tb_bcm;
   localparam integer WINDOW_TIMEOUT = 40;
 
   typedef struct {
-    logic [HALVES_W-1:0]        half;
-    logic [MDK_SEQ_W-1:0]       seq;
-    bit                         check_match;
-    logic [2*MDK_MATCH_W-1:0]   match;
-    logic [2*MDK_BC_ID_W-1:0]   id;
-    logic [1:0]                 one_mm;
-    bit                         perr;
-    bit                         err;
-    logic [MDK_ERR_INDEX_W-1:0] err_index;
-    longint                     issued;
+    logic [HALVES_W-1:0]      half;
+    logic [MDK_SEQ_W-1:0]     seq;
+    bit                       check_match;
+    logic [2*MDK_MATCH_W-1:0] match;
+    logic [2*MDK_BC_ID_W-1:0] id;
+    logic [1:0]               one_mm;
+    bit                       perr;
+    longint                   issued;
   } expect_t;
+
+  typedef struct {
+    logic [MDK_ERR_INDEX_W-1:0] index;
+    logic [MDK_SEQ_W-1:0]       seq;
+  } report_t;
 
   typedef struct {
     int                                     table_sel;
@@ -37,6 +40,7 @@ module tb_bcm;
   reg                        rst_n;
   reg  [                3:0] csr_rs_count;
   reg  [      RS_TYPE_W-1:0] csr_rs_type;
+  reg                        csr_scrub_tick;
   reg                        csr_tbl_req;
   reg                        csr_tbl_we;
   reg  [  MDK_TBL_SEL_W-1:0] csr_tbl_sel;
@@ -69,6 +73,7 @@ module tb_bcm;
       .rst_n          (rst_n),
       .csr_rs_count   (csr_rs_count),
       .csr_rs_type    (csr_rs_type),
+      .csr_scrub_tick (csr_scrub_tick),
       .csr_tbl_req    (csr_tbl_req),
       .csr_tbl_we     (csr_tbl_we),
       .csr_tbl_sel    (csr_tbl_sel),
@@ -97,9 +102,19 @@ module tb_bcm;
       .bcm_sweep_done (bcm_sweep_done)
   );
 
-  expect_t      expected      [$];
-  window_read_t window_reads  [$];
+  expect_t      expected       [$];
+  report_t      lookup_reports [$];
+  report_t      scrub_reports  [$];
+  window_read_t window_reads   [$];
+  window_read_t frame_read;
+  bit           frame_pending;
   bit           window_busy;
+  int           scrub_ticks;
+  int           scrub_interval;
+  bit           scrub_busy;
+  int           reports_seen;
+  int           scrub_seen;
+  int           frames;
   bit           in_reset;
   longint       cycle;
   longint       last_issue;
@@ -107,8 +122,7 @@ module tb_bcm;
   int           records;
   int           results;
   int           window_checks;
-  int           match_counts  [4];
-  int           errors_seen;
+  int           match_counts   [4];
   int           resets;
 
   initial clk = 1'b0;
@@ -131,7 +145,28 @@ module tb_bcm;
     csr_tbl_sel     = '0;
     csr_tbl_index   = '0;
     csr_tbl_wdata   = '0;
+    csr_scrub_tick  = 1'b0;
   endtask
+
+  // Scrub steps come as single-cycle ticks at the register block's spacing.
+  initial begin
+    scrub_ticks = 0;
+    scrub_busy  = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (scrub_ticks != 0 && !in_reset) begin
+        scrub_busy = 1'b1;
+        while (scrub_ticks != 0 && !in_reset) begin
+          csr_scrub_tick = 1'b1;
+          @(negedge clk);
+          csr_scrub_tick = 1'b0;
+          scrub_ticks--;
+          repeat (4 * (scrub_interval + 1) - 1) @(negedge clk);
+        end
+        scrub_busy = 1'b0;
+      end
+    end
+  end
 
   // Records go out at least 4 cycles apart, most of them exactly 4.
   task automatic issue_lookup(input expect_t item, input logic [HALVES_NC_W-1:0] nc,
@@ -148,11 +183,29 @@ module tb_bcm;
     last_issue      = cycle;
     expected.push_back(item);
     records++;
+    if (frame_pending) begin
+      // window read and scrub step in the record's own cycle
+      csr_tbl_req    = 1'b1;
+      csr_tbl_we     = 1'b0;
+      csr_tbl_sel    = MDK_TBL_SEL_W'(frame_read.table_sel);
+      csr_tbl_index  = MDK_BC_BKT_W'(frame_read.bucket);
+      csr_scrub_tick = 1'b1;
+    end
     @(negedge clk);
     prs_idx_valid   = 1'b0;
     prs_idx_half    = {HALVES_W{1'bx}};
     prs_idx_half_nc = {HALVES_NC_W{1'bx}};
     prs_idx_perr    = 1'bx;
+    if (frame_pending) begin
+      logic [TBL_DATA_W-1:0] rdata;
+      bit                    perr;
+      csr_tbl_req    = 1'b0;
+      csr_scrub_tick = 1'b0;
+      frame_pending  = 1'b0;
+      wait_window_ack(frame_read.table_sel, frame_read.bucket, rdata, perr);
+      check_window_read(frame_read, rdata, perr);
+      frames++;
+    end
   endtask
 
   // result check against the model's expectation
@@ -182,36 +235,39 @@ module tb_bcm;
         end
         for (int read = 0; read < 2; read++) match_counts[item.match[2*read+:2]]++;
       end
-      if (bcm_err_valid !== item.err) begin
-        $fatal(1, "tb_bcm: seq %0d error pulse %0b, expected %0b", item.seq, bcm_err_valid,
-               item.err);
-      end
-      if (item.err) begin
-        errors_seen++;
-        if (bcm_err_src !== MDK_ERR_BC_TABLE || bcm_err_index !== item.err_index ||
-            bcm_err_seq !== item.seq) begin
-          $fatal(1, "tb_bcm: seq %0d error src %0d index %h seq %0d, expected index %h", item.seq,
-                 bcm_err_src, bcm_err_index, bcm_err_seq, item.err_index);
-        end
-      end
-    end else if (!in_reset && bcm_err_valid) begin
-      $fatal(1, "tb_bcm: error pulse without a result");
     end
   end
 
-  // one window command, as the register block issues it
-  task automatic window_access(input bit write, input int table_sel, input int bucket,
-                               input logic [TBL_DATA_W-1:0] data,
-                               output logic [TBL_DATA_W-1:0] rdata, output bit perr);
+  // Reports of records come in record order, each record's in table order,
+  // and scrub reports (sequence 0) in scrub order. The two streams may
+  // interleave.
+  always @(negedge clk) begin
+    if (!in_reset && bcm_err_valid) begin
+      report_t want;
+      if (bcm_err_src !== MDK_ERR_BC_TABLE) $fatal(1, "tb_bcm: report source %0d", bcm_err_src);
+      if (bcm_err_seq == '0) begin
+        if (scrub_reports.size() == 0)
+          $fatal(1, "tb_bcm: unexpected scrub report, index %h", bcm_err_index);
+        want = scrub_reports.pop_front();
+        scrub_seen++;
+      end else begin
+        if (lookup_reports.size() == 0)
+          $fatal(1, "tb_bcm: unexpected report, index %h seq %0d", bcm_err_index, bcm_err_seq);
+        want = lookup_reports.pop_front();
+        reports_seen++;
+      end
+      if (bcm_err_index !== want.index || bcm_err_seq !== want.seq) begin
+        $fatal(1, "tb_bcm: report index %h seq %0d, expected index %h seq %0d", bcm_err_index,
+               bcm_err_seq, want.index, want.seq);
+      end
+    end
+  end
+
+  // Select, index and data stay put until the ack, as the register block
+  // holds them, and change afterwards.
+  task automatic wait_window_ack(input int table_sel, input int bucket,
+                                 output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     int waited;
-    csr_tbl_req   = 1'b1;
-    csr_tbl_we    = write;
-    csr_tbl_sel   = MDK_TBL_SEL_W'(table_sel);
-    csr_tbl_index = MDK_BC_BKT_W'(bucket);
-    csr_tbl_wdata = data;
-    @(negedge clk);
-    csr_tbl_req = 1'b0;
-    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
     waited = 0;
     while (!bcm_tbl_ack) begin
       if (++waited > WINDOW_TIMEOUT)
@@ -222,6 +278,33 @@ module tb_bcm;
     perr  = bcm_tbl_perr;
     @(negedge clk);
     if (bcm_tbl_ack) $fatal(1, "tb_bcm: window ack longer than one cycle");
+    csr_tbl_sel   = MDK_TBL_SEL_W'($urandom);
+    csr_tbl_index = MDK_BC_BKT_W'($urandom);
+    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
+  endtask
+
+  // one window command, as the register block issues it
+  task automatic window_access(input bit write, input int table_sel, input int bucket,
+                               input logic [TBL_DATA_W-1:0] data,
+                               output logic [TBL_DATA_W-1:0] rdata, output bit perr);
+    csr_tbl_req   = 1'b1;
+    csr_tbl_we    = write;
+    csr_tbl_sel   = MDK_TBL_SEL_W'(table_sel);
+    csr_tbl_index = MDK_BC_BKT_W'(bucket);
+    csr_tbl_wdata = data;
+    @(negedge clk);
+    csr_tbl_req = 1'b0;
+    wait_window_ack(table_sel, bucket, rdata, perr);
+  endtask
+
+  task automatic check_window_read(input window_read_t item, input logic [TBL_DATA_W-1:0] rdata,
+                                   input bit perr);
+    if (rdata !== {{(TBL_DATA_W - MDK_BC_SLOTS * MDK_CSR_DATA_W) {1'b0}}, item.data} ||
+        perr !== item.perr) begin
+      $fatal(1, "tb_bcm: window read table %0d bucket %0d gave %h perr %0b, expected %h %0b",
+             item.table_sel, item.bucket, rdata, perr, item.data, item.perr);
+    end
+    window_checks++;
   endtask
 
   // Window reads run beside the record stream.
@@ -237,12 +320,7 @@ module tb_bcm;
         item = window_reads.pop_front();
         repeat ($urandom_range(3)) @(negedge clk);
         window_access(1'b0, item.table_sel, item.bucket, '0, rdata, perr);
-        if (rdata !== {{(TBL_DATA_W - MDK_BC_SLOTS * MDK_CSR_DATA_W) {1'b0}}, item.data} ||
-            perr !== item.perr) begin
-          $fatal(1, "tb_bcm: window read table %0d bucket %0d gave %h perr %0b, expected %h %0b",
-                 item.table_sel, item.bucket, rdata, perr, item.data, item.perr);
-        end
-        window_checks++;
+        check_window_read(item, rdata, perr);
         window_busy = 1'b0;
       end
     end
@@ -251,12 +329,18 @@ module tb_bcm;
   task automatic wait_drained();
     int waited;
     waited = 0;
-    while (expected.size() != 0 || window_reads.size() != 0 || window_busy) begin
-      if (++waited > 10000) $fatal(1, "tb_bcm: records or window reads stuck");
+    while (expected.size() != 0 || window_reads.size() != 0 || window_busy ||
+           scrub_ticks != 0 || scrub_busy) begin
+      if (++waited > 20000) $fatal(1, "tb_bcm: records, window reads or scrub steps stuck");
       @(negedge clk);
     end
-    @(negedge clk);
+    repeat (16) @(negedge clk);
     if (!bcm_idle) $fatal(1, "tb_bcm: not idle with nothing in flight");
+    if (lookup_reports.size() != 0 || scrub_reports.size() != 0) begin
+      $fatal(1, "tb_bcm: %0d record reports and %0d scrub reports missing, next %h",
+             lookup_reports.size(), scrub_reports.size(),
+             (lookup_reports.size() != 0) ? lookup_reports[0].index : scrub_reports[0].index);
+    end
   endtask
 
   task automatic wait_sweep();
@@ -288,6 +372,9 @@ module tb_bcm;
     rst_n    = 1'b0;
     in_reset = 1'b1;
     expected.delete();
+    lookup_reports.delete();
+    scrub_ticks = 0;
+    scrub_reports.delete();
     idle_inputs();
     @(negedge clk);
     if (bcm_res_valid || bcm_err_valid || bcm_tbl_ack || bcm_sweep_done || !bcm_idle) begin
@@ -314,24 +401,30 @@ module tb_bcm;
     logic         [           31:0] words     [ 4];
     logic         [HALVES_NC_W-1:0] nc;
     logic         [           31:0] value     [20];
+    report_t                        report;
+    int                             count;
     logic         [ TBL_DATA_W-1:0] data;
     logic         [ TBL_DATA_W-1:0] rdata;
     bit                             perr;
     expect_t                        item;
     window_read_t                   read_item;
 
-    cycle         = 0;
-    last_issue    = 0;
-    latency       = -1;
-    records       = 0;
-    results       = 0;
-    window_checks = 0;
-    errors_seen   = 0;
-    resets        = 0;
-    match_counts  = '{default: 0};
-    in_reset      = 1'b1;
-    csr_rs_count  = '0;
-    csr_rs_type   = '0;
+    cycle          = 0;
+    last_issue     = 0;
+    reports_seen   = 0;
+    scrub_seen     = 0;
+    frames         = 0;
+    frame_pending  = 1'b0;
+    scrub_interval = 0;
+    latency        = -1;
+    records        = 0;
+    results        = 0;
+    window_checks  = 0;
+    resets         = 0;
+    match_counts   = '{default: 0};
+    in_reset       = 1'b1;
+    csr_rs_count   = '0;
+    csr_rs_type    = '0;
     idle_inputs();
     rst_n = 1'b0;
     if (!$value$plusargs("script=%s", path)) $fatal(1, "tb_bcm: no +script=");
@@ -384,8 +477,45 @@ module tb_bcm;
           fields = $fscanf(file, "%h %h %h", table_sel, bucket, bit_index);
           flip(table_sel, bucket, bit_index);
         end
+        "T": begin
+          fields = $fscanf(file, "%h %h %h", value[0], value[1], count);
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[2]);
+            report.index = value[2][MDK_ERR_INDEX_W-1:0];
+            report.seq = '0;
+            scrub_reports.push_back(report);
+          end
+          scrub_interval = int'(value[1]);
+          scrub_ticks = int'(value[0]);
+        end
+        "M": begin
+          wait_drained();
+          fields = $fscanf(
+              file,
+              "%h %h %h %h %h %h %h %h",
+              table_sel,
+              bucket,
+              words[0],
+              words[1],
+              words[2],
+              words[3],
+              value[0],
+              count
+          );
+          frame_read.table_sel = table_sel;
+          frame_read.bucket = bucket;
+          for (int slot = 0; slot < 4; slot++) frame_read.data[32*slot+:32] = words[slot];
+          frame_read.perr = value[0][0];
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[2]);
+            report.index = value[2][MDK_ERR_INDEX_W-1:0];
+            report.seq = '0;
+            scrub_reports.push_back(report);
+          end
+          frame_pending = 1'b1;
+        end
         "L": begin
-          for (int field = 0; field < 20; field++) fields = $fscanf(file, "%h", value[field]);
+          for (int field = 0; field < 19; field++) fields = $fscanf(file, "%h", value[field]);
           for (int tbl = 0; tbl < 4; tbl++) begin
             item.half[MDK_HALF_KEY_W*tbl+:MDK_HALF_KEY_W] = value[tbl][MDK_HALF_KEY_W-1:0];
             nc[MDK_HALF_MAX*tbl+:MDK_HALF_MAX] = value[4+tbl][MDK_HALF_MAX-1:0];
@@ -398,9 +528,14 @@ module tb_bcm;
             item.id[MDK_BC_ID_W*read+:MDK_BC_ID_W]    = value[13+read][MDK_BC_ID_W-1:0];
             item.one_mm[read]                         = value[15+read][0];
           end
-          item.perr      = value[17][0];
-          item.err       = value[18][0];
-          item.err_index = value[19][MDK_ERR_INDEX_W-1:0];
+          item.perr = value[17][0];
+          count = int'(value[18]);
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[0]);
+            report.index = value[0][MDK_ERR_INDEX_W-1:0];
+            report.seq = item.seq;
+            lookup_reports.push_back(report);
+          end
           issue_lookup(item, nc, perr);
         end
         "S": wait_drained();
@@ -409,12 +544,12 @@ module tb_bcm;
           wait_drained();
           $display("tb_bcm: %0d records, %0d results, latency %0d, %0d window reads checked",
                    records, results, latency, window_checks);
-          $display(
-              "tb_bcm: match_counts none %0d one %0d ambiguous %0d unused %0d, %0d table errors, %0d resets",
-              match_counts[0], match_counts[1], match_counts[2], match_counts[3], errors_seen,
-              resets);
-          if (results == 0 || window_checks == 0 || errors_seen == 0 || resets == 0 ||
-              match_counts[1] == 0 || match_counts[2] == 0) begin
+          $display("tb_bcm: match_counts none %0d one %0d ambiguous %0d unused %0d, %0d resets",
+                   match_counts[0], match_counts[1], match_counts[2], match_counts[3], resets);
+          $display("tb_bcm: %0d record reports, %0d scrub reports, %0d shared frames",
+                   reports_seen, scrub_seen, frames);
+          if (results == 0 || window_checks == 0 || reports_seen == 0 || scrub_seen == 0 ||
+              frames == 0 || resets == 0 || match_counts[1] == 0 || match_counts[2] == 0) begin
             $fatal(1, "tb_bcm: a case class was never exercised");
           end
           $display("TEST PASSED");

@@ -122,6 +122,13 @@ class Writer:
         self.seq = 0
         self.reads = 2
         self.undet_profile = 0
+        self.reports = 0
+        self.scrub_reports = 0
+        self.reset_scrub()
+
+    def reset_scrub(self):
+        self.scrub_pos = 0
+        self.scrub_last = None
 
     def line(self, *fields):
         self.out.write(" ".join(fields) + "\n")
@@ -135,12 +142,45 @@ class Writer:
             word |= kind << (2 * seg)
         self.line("C", "%x" % len(types), "%x" % word, "%x" % undet_profile)
 
+    def write_row(self, table, bucket):
+        # a written bucket may be logged by the scrub again
+        if self.scrub_last == bucket:
+            self.scrub_last = None
+        self.line("W", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)))
+
     def write_rows(self, table, only_used=True):
         for bucket in range(self.build.buckets):
-            data = table.row_data(bucket)
-            if only_used and not any(data):
+            if only_used and not any(table.row_data(bucket)):
                 continue
-            self.line("W", "%x" % bucket, *("%x" % d for d in data))
+            self.write_row(table, bucket)
+
+    def flip(self, table, bucket, bit):
+        slot, offset = divmod(bit, self.build.slot_w)
+        table.stored[bucket][slot] ^= 1 << offset
+        self.line("F", "%x" % bucket, "%x" % bit)
+
+    def scrub_steps(self, table, steps):
+        found = []
+        for _ in range(steps):
+            pos = self.scrub_pos
+            if table.row_bad(pos) and self.scrub_last != pos:
+                self.scrub_last = pos
+                found.append(pos)
+            self.scrub_pos = (pos + 1) % self.build.buckets
+        self.scrub_reports += len(found)
+        return found
+
+    def scrub(self, table, steps, interval=0):
+        found = self.scrub_steps(table, steps)
+        self.line("T", "%x" % steps, "%x" % interval, "%x" % len(found),
+                  *("%x" % f for f in found))
+
+    def same_frame(self, table, bucket):
+        """A window read and a scrub step of the bucket beside the next record."""
+        found = self.scrub_steps(table, 1)
+        self.line("M", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)),
+                  "%x" % int(table.row_bad(bucket)), "%x" % len(found),
+                  *("%x" % f for f in found))
 
     def read_row(self, table, bucket):
         self.line("R", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)),
@@ -149,13 +189,8 @@ class Writer:
     def record(self, table, matches, ids, one_mm, bcm_perr):
         build = self.build
         key = (ids[0] << build.id_w) | (ids[1] if self.reads == 2 else 0)
-        table_perr = False
-        err_index = 0
-        for choice in range(2):
-            bucket, _ = build.mix(choice, key)
-            if table.row_bad(bucket) and not table_perr:
-                table_perr = True
-                err_index = bucket
+        bad = [build.mix(choice, key)[0] for choice in range(2)]
+        bad = [bucket for bucket in bad if table.row_bad(bucket)]
         used = [m for m in matches if m != MATCH_UNUSED]
         hits = table.samples.get(key, [])
         if MATCH_AMBIGUOUS in used:
@@ -168,8 +203,9 @@ class Writer:
             route = ROUTE_UNKNOWN_PAIR
         # pair buckets count only when both index reads matched
         lookup = route in (ROUTE_SAMPLE, ROUTE_UNKNOWN_PAIR)
-        table_perr = table_perr and lookup
-        err_index = err_index if table_perr else 0
+        reports = bad if lookup else []
+        table_perr = bool(reports)
+        self.reports += len(reports)
         perr = bcm_perr or table_perr
         if perr:
             ctx, profile = build.ctx_quar, self.undet_profile
@@ -186,7 +222,7 @@ class Writer:
         fields += ["%x" % b for b in one_mm]
         fields += ["%x" % int(bcm_perr), "%x" % self.seq, "%012x" % halves]
         fields += ["%x" % check_route, "%x" % ctx, "%x" % profile, "%x" % route, "%x" % mm]
-        fields += ["%x" % int(perr), "%x" % int(table_perr), "%x" % err_index]
+        fields += ["%x" % int(perr), "%x" % len(reports)] + ["%x" % r for r in reports]
         self.line(*fields)
         self.records += 1
         return route
@@ -248,6 +284,66 @@ def traffic(rng, writer, table, keys, count, window_reads=0.0):
     return routes
 
 
+def scrub_cases(rng, writer, table, keys):
+    """A record, a window read and a scrub step on one bucket in one frame,
+    the scrub's memory of its last finding, and both buckets of a record
+    bad."""
+    build = writer.build
+    buckets = build.buckets
+    samples = [key for key in keys if len(table.samples.get(key, [])) == 1]
+    key = rng.choice(samples)
+    ids = [key >> build.id_w, key & ((1 << build.id_w) - 1)]
+    both = [MATCH_ONE, MATCH_ONE]
+    choice = rng.randrange(2)
+    bucket = build.mix(choice, key)[0]
+    other = build.mix(1 - choice, key)[0]
+    cases = 0
+
+    def move_to(target):
+        writer.scrub(table, (target - writer.scrub_pos) % buckets)
+        writer.line("S")
+
+    # one frame, with the bucket clean and then bad
+    for bad in (False, True):
+        move_to(bucket)
+        if bad:
+            writer.flip(table, bucket, rng.randrange(SLOTS * build.slot_w))
+        writer.same_frame(table, bucket)
+        writer.record(table, both, ids, [0, 0], False)
+        writer.line("S")
+        cases += 1
+
+    # logged once, then a second bad bucket makes both come back every pass
+    writer.scrub(table, buckets)
+    writer.line("S")
+    flipped = [bucket]
+    if other != bucket:
+        writer.flip(table, other, rng.randrange(SLOTS * build.slot_w))
+        flipped.append(other)
+    writer.scrub(table, 2 * buckets)
+    writer.line("S")
+    cases += 2
+
+    # both buckets of the record bad, choice 0 reported first
+    writer.record(table, both, ids, [0, 0], False)
+    writer.line("S")
+    cases += 1
+
+    # repaired, then upset again after the write and logged again
+    table.freeze()
+    for hit in flipped:
+        writer.write_row(table, hit)
+    writer.line("S")
+    writer.flip(table, bucket, rng.randrange(SLOTS * build.slot_w))
+    writer.scrub(table, buckets, 2)
+    writer.line("S")
+    table.freeze()
+    writer.write_row(table, bucket)
+    writer.line("S")
+    cases += 2
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -288,29 +384,33 @@ def main():
     for _ in range(6):
         key = rng.choice(keys)
         bucket, _ = build.mix(rng.randrange(2), key)
-        bit = rng.randrange(SLOTS * build.slot_w)
-        slot, offset = divmod(bit, build.slot_w)
-        table.stored[bucket][slot] ^= 1 << offset
-        writer.line("F", "%x" % bucket, "%x" % bit)
+        writer.flip(table, bucket, rng.randrange(SLOTS * build.slot_w))
         hot.append(bucket)
     writer.line("S")
+    writer.scrub(table, 2 * build.buckets)
     add(traffic(rng, writer, table, keys, 600, window_reads=0.02))
     for bucket in hot:
         writer.read_row(table, bucket)
     writer.line("S")
     table.freeze()
     for bucket in hot:
-        writer.line("W", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)))
+        writer.write_row(table, bucket)
         writer.read_row(table, bucket)
     writer.line("S")
+    writer.scrub(table, build.buckets, 1)
     add(traffic(rng, writer, table, keys, 400))
+    writer.line("S")
+    print("gen: %d scrub and report cases" % scrub_cases(rng, writer, table, keys))
+    add(traffic(rng, writer, table, keys, 40))
 
     # reset with records in flight; the sweep leaves the table empty
     writer.line("Z")
+    writer.reset_scrub()
     writer.config(2, 9)
     for bucket in [0, build.buckets - 1] + rng.sample(range(build.buckets), 8):
         writer.read_row(empty, bucket)
     writer.line("S")
+    writer.scrub(empty, build.buckets // 2, 3)
     add(traffic(rng, writer, empty, keys, 200))
     writer.line("S")
 
@@ -319,6 +419,7 @@ def main():
     writer.config(1, 3)
     writer.write_rows(table, only_used=False)
     writer.line("S")
+    writer.scrub(table, build.buckets)
     add(traffic(rng, writer, table, keys, 1500, window_reads=0.03))
     writer.line("S")
 
@@ -328,8 +429,9 @@ def main():
     writer.line("S")
     writer.line("E")
     writer.out.close()
-    print("gen: %d records, routes (sample, no match, ambiguous, unknown pair): %s"
-          % (writer.records, routes))
+    print("gen: %d records, %d lookup reports, %d scrub reports"
+          % (writer.records, writer.reports, writer.scrub_reports))
+    print("gen: routes (sample, no match, ambiguous, unknown pair): %s" % routes)
 
 
 if __name__ == "__main__":

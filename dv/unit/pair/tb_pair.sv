@@ -13,18 +13,21 @@ module tb_pair;
   localparam integer WINDOW_TIMEOUT = 40;
 
   typedef struct {
-    logic [HALVES_W-1:0]        half;
-    logic [MDK_SEQ_W-1:0]       seq;
-    bit                         check_route;
-    logic [MDK_CTX_W-1:0]       ctx;
-    logic [MDK_PROFILE_W-1:0]   profile;
-    logic [MDK_ROUTE_W-1:0]     route;
-    bit                         one_mm;
-    bit                         perr;
-    bit                         err;
-    logic [MDK_ERR_INDEX_W-1:0] err_index;
-    longint                     issued;
+    logic [HALVES_W-1:0]      half;
+    logic [MDK_SEQ_W-1:0]     seq;
+    bit                       check_route;
+    logic [MDK_CTX_W-1:0]     ctx;
+    logic [MDK_PROFILE_W-1:0] profile;
+    logic [MDK_ROUTE_W-1:0]   route;
+    bit                       one_mm;
+    bit                       perr;
+    longint                   issued;
   } expect_t;
+
+  typedef struct {
+    logic [MDK_ERR_INDEX_W-1:0] index;
+    logic [MDK_SEQ_W-1:0]       seq;
+  } report_t;
 
   typedef struct {
     int                                       bucket;
@@ -37,6 +40,7 @@ module tb_pair;
   reg  [                3:0] csr_rs_count;
   reg  [      RS_TYPE_W-1:0] csr_rs_type;
   reg  [  MDK_PROFILE_W-1:0] csr_undet_profile;
+  reg                        csr_scrub_tick;
   reg                        csr_tbl_req;
   reg                        csr_tbl_we;
   reg  [  MDK_TBL_SEL_W-1:0] csr_tbl_sel;
@@ -73,6 +77,7 @@ module tb_pair;
       .csr_rs_count     (csr_rs_count),
       .csr_rs_type      (csr_rs_type),
       .csr_undet_profile(csr_undet_profile),
+      .csr_scrub_tick   (csr_scrub_tick),
       .csr_tbl_req      (csr_tbl_req),
       .csr_tbl_we       (csr_tbl_we),
       .csr_tbl_sel      (csr_tbl_sel),
@@ -104,9 +109,19 @@ module tb_pair;
       .pair_sweep_done  (pair_sweep_done)
   );
 
-  expect_t      expected      [$];
-  window_read_t window_reads  [$];
+  expect_t      expected       [$];
+  report_t      lookup_reports [$];
+  report_t      scrub_reports  [$];
+  window_read_t window_reads   [$];
+  window_read_t frame_read;
+  bit           frame_pending;
   bit           window_busy;
+  int           scrub_ticks;
+  int           scrub_interval;
+  bit           scrub_busy;
+  int           reports_seen;
+  int           scrub_seen;
+  int           frames;
   bit           in_reset;
   longint       cycle;
   longint       last_issue;
@@ -114,8 +129,7 @@ module tb_pair;
   int           records;
   int           results;
   int           window_checks;
-  int           route_counts  [8];
-  int           errors_seen;
+  int           route_counts   [8];
   int           quarantined;
   int           resets;
 
@@ -141,7 +155,28 @@ module tb_pair;
     csr_tbl_sel    = '0;
     csr_tbl_index  = '0;
     csr_tbl_wdata  = '0;
+    csr_scrub_tick = 1'b0;
   endtask
+
+  // Scrub steps come as single-cycle ticks at the register block's spacing.
+  initial begin
+    scrub_ticks = 0;
+    scrub_busy  = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (scrub_ticks != 0 && !in_reset) begin
+        scrub_busy = 1'b1;
+        while (scrub_ticks != 0 && !in_reset) begin
+          csr_scrub_tick = 1'b1;
+          @(negedge clk);
+          csr_scrub_tick = 1'b0;
+          scrub_ticks--;
+          repeat (4 * (scrub_interval + 1) - 1) @(negedge clk);
+        end
+        scrub_busy = 1'b0;
+      end
+    end
+  end
 
   // Records go out at least 4 cycles apart, most of them exactly 4.
   task automatic issue_record(input expect_t item, input logic [2*MDK_MATCH_W-1:0] match,
@@ -161,6 +196,14 @@ module tb_pair;
     last_issue     = cycle;
     expected.push_back(item);
     records++;
+    if (frame_pending) begin
+      // window read and scrub step in the record's own cycle
+      csr_tbl_req    = 1'b1;
+      csr_tbl_we     = 1'b0;
+      csr_tbl_sel    = MDK_TBL_PAIR;
+      csr_tbl_index  = MDK_BC_BKT_W'(frame_read.bucket);
+      csr_scrub_tick = 1'b1;
+    end
     @(negedge clk);
     bcm_res_valid  = 1'b0;
     bcm_res_match  = {2 * MDK_MATCH_W{1'bx}};
@@ -168,6 +211,16 @@ module tb_pair;
     bcm_res_one_mm = 2'bxx;
     bcm_res_perr   = 1'bx;
     bcm_res_key    = {HALVES_W{1'bx}};
+    if (frame_pending) begin
+      logic [TBL_DATA_W-1:0] rdata;
+      bit                    perr;
+      csr_tbl_req    = 1'b0;
+      csr_scrub_tick = 1'b0;
+      frame_pending  = 1'b0;
+      wait_window_ack(frame_read.bucket, rdata, perr);
+      check_window_read(frame_read, rdata, perr);
+      frames++;
+    end
   endtask
 
   // result check against the model's expectation
@@ -199,35 +252,39 @@ module tb_pair;
         route_counts[item.route]++;
       end
       if (item.perr) quarantined++;
-      if (pair_err_valid !== item.err) begin
-        $fatal(1, "tb_pair: seq %0d error pulse %0b, expected %0b", item.seq, pair_err_valid,
-               item.err);
-      end
-      if (item.err) begin
-        errors_seen++;
-        if (pair_err_src !== MDK_ERR_PAIR_TABLE || pair_err_index !== item.err_index ||
-            pair_err_seq !== item.seq) begin
-          $fatal(1, "tb_pair: seq %0d error src %0d index %h seq %0d, expected index %h", item.seq,
-                 pair_err_src, pair_err_index, pair_err_seq, item.err_index);
-        end
-      end
-    end else if (!in_reset && pair_err_valid) begin
-      $fatal(1, "tb_pair: error pulse without a result");
     end
   end
 
-  // one window command, as the register block issues it
-  task automatic window_access(input bit write, input int bucket, input logic [TBL_DATA_W-1:0] data,
-                               output logic [TBL_DATA_W-1:0] rdata, output bit perr);
+  // Reports of records come in record order, choice 0 first, and scrub
+  // reports (sequence 0) in scrub order. The two streams may interleave.
+  always @(negedge clk) begin
+    if (!in_reset && pair_err_valid) begin
+      report_t want;
+      if (pair_err_src !== MDK_ERR_PAIR_TABLE)
+        $fatal(1, "tb_pair: report source %0d", pair_err_src);
+      if (pair_err_seq == '0) begin
+        if (scrub_reports.size() == 0)
+          $fatal(1, "tb_pair: unexpected scrub report, index %h", pair_err_index);
+        want = scrub_reports.pop_front();
+        scrub_seen++;
+      end else begin
+        if (lookup_reports.size() == 0)
+          $fatal(1, "tb_pair: unexpected report, index %h seq %0d", pair_err_index, pair_err_seq);
+        want = lookup_reports.pop_front();
+        reports_seen++;
+      end
+      if (pair_err_index !== want.index || pair_err_seq !== want.seq) begin
+        $fatal(1, "tb_pair: report index %h seq %0d, expected index %h seq %0d", pair_err_index,
+               pair_err_seq, want.index, want.seq);
+      end
+    end
+  end
+
+  // Select, index and data stay put until the ack, as the register block
+  // holds them, and change afterwards.
+  task automatic wait_window_ack(input int bucket, output logic [TBL_DATA_W-1:0] rdata,
+                                 output bit perr);
     int waited;
-    csr_tbl_req   = 1'b1;
-    csr_tbl_we    = write;
-    csr_tbl_sel   = MDK_TBL_PAIR;
-    csr_tbl_index = MDK_BC_BKT_W'(bucket);
-    csr_tbl_wdata = data;
-    @(negedge clk);
-    csr_tbl_req = 1'b0;
-    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
     waited = 0;
     while (!pair_tbl_ack) begin
       if (++waited > WINDOW_TIMEOUT) $fatal(1, "tb_pair: no window ack for bucket %0d", bucket);
@@ -237,6 +294,32 @@ module tb_pair;
     perr  = pair_tbl_perr;
     @(negedge clk);
     if (pair_tbl_ack) $fatal(1, "tb_pair: window ack longer than one cycle");
+    csr_tbl_sel   = MDK_TBL_SEL_W'($urandom);
+    csr_tbl_index = MDK_BC_BKT_W'($urandom);
+    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
+  endtask
+
+  // one window command, as the register block issues it
+  task automatic window_access(input bit write, input int bucket, input logic [TBL_DATA_W-1:0] data,
+                               output logic [TBL_DATA_W-1:0] rdata, output bit perr);
+    csr_tbl_req   = 1'b1;
+    csr_tbl_we    = write;
+    csr_tbl_sel   = MDK_TBL_PAIR;
+    csr_tbl_index = MDK_BC_BKT_W'(bucket);
+    csr_tbl_wdata = data;
+    @(negedge clk);
+    csr_tbl_req = 1'b0;
+    wait_window_ack(bucket, rdata, perr);
+  endtask
+
+  task automatic check_window_read(input window_read_t item, input logic [TBL_DATA_W-1:0] rdata,
+                                   input bit perr);
+    if (rdata !== {{(TBL_DATA_W - MDK_PAIR_SLOTS * MDK_CSR_DATA_W) {1'b0}}, item.data} ||
+        perr !== item.perr) begin
+      $fatal(1, "tb_pair: window read bucket %0d gave %h perr %0b, expected %h %0b", item.bucket,
+             rdata, perr, item.data, item.perr);
+    end
+    window_checks++;
   endtask
 
   // Requests for the barcode tables and the space-saving table must be
@@ -268,12 +351,7 @@ module tb_pair;
         repeat ($urandom_range(3)) @(negedge clk);
         if ($urandom_range(7) == 0) foreign_request();
         window_access(1'b0, item.bucket, '0, rdata, perr);
-        if (rdata !== {{(TBL_DATA_W - MDK_PAIR_SLOTS * MDK_CSR_DATA_W) {1'b0}}, item.data} ||
-            perr !== item.perr) begin
-          $fatal(1, "tb_pair: window read bucket %0d gave %h perr %0b, expected %h %0b",
-                 item.bucket, rdata, perr, item.data, item.perr);
-        end
-        window_checks++;
+        check_window_read(item, rdata, perr);
         window_busy = 1'b0;
       end
     end
@@ -282,12 +360,18 @@ module tb_pair;
   task automatic wait_drained();
     int waited;
     waited = 0;
-    while (expected.size() != 0 || window_reads.size() != 0 || window_busy) begin
-      if (++waited > 10000) $fatal(1, "tb_pair: records or window reads stuck");
+    while (expected.size() != 0 || window_reads.size() != 0 || window_busy ||
+           scrub_ticks != 0 || scrub_busy) begin
+      if (++waited > 20000) $fatal(1, "tb_pair: records, window reads or scrub steps stuck");
       @(negedge clk);
     end
-    @(negedge clk);
+    repeat (16) @(negedge clk);
     if (!pair_idle) $fatal(1, "tb_pair: not idle with nothing in flight");
+    if (lookup_reports.size() != 0 || scrub_reports.size() != 0) begin
+      $fatal(1, "tb_pair: %0d record reports and %0d scrub reports missing, next %h",
+             lookup_reports.size(), scrub_reports.size(),
+             (lookup_reports.size() != 0) ? lookup_reports[0].index : scrub_reports[0].index);
+    end
   endtask
 
   task automatic wait_sweep();
@@ -310,6 +394,9 @@ module tb_pair;
     rst_n    = 1'b0;
     in_reset = 1'b1;
     expected.delete();
+    lookup_reports.delete();
+    scrub_reports.delete();
+    scrub_ticks = 0;
     idle_inputs();
     @(negedge clk);
     if (pair_res_valid || pair_err_valid || pair_tbl_ack || pair_sweep_done || !pair_idle) begin
@@ -333,6 +420,8 @@ module tb_pair;
     int                               bucket;
     int                               bit_index;
     logic         [             31:0] value     [24];
+    report_t                          report;
+    int                               count;
     logic         [     HALVES_W-1:0] halves;
     logic         [2*MDK_MATCH_W-1:0] match;
     logic         [2*MDK_BC_ID_W-1:0] id;
@@ -345,11 +434,15 @@ module tb_pair;
 
     cycle             = 0;
     last_issue        = 0;
+    reports_seen      = 0;
+    scrub_seen        = 0;
+    frames            = 0;
+    frame_pending     = 1'b0;
+    scrub_interval    = 0;
     latency           = -1;
     records           = 0;
     results           = 0;
     window_checks     = 0;
-    errors_seen       = 0;
     quarantined       = 0;
     resets            = 0;
     route_counts      = '{default: 0};
@@ -405,10 +498,39 @@ module tb_pair;
           fields = $fscanf(file, "%h %h", bucket, bit_index);
           u_dut.u_ram.flip_bit(bucket, bit_index);
         end
+        "T": begin
+          fields = $fscanf(file, "%h %h %h", value[0], value[1], count);
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[2]);
+            report.index = value[2][MDK_ERR_INDEX_W-1:0];
+            report.seq = '0;
+            scrub_reports.push_back(report);
+          end
+          scrub_interval = int'(value[1]);
+          scrub_ticks = int'(value[0]);
+        end
+        "M": begin
+          wait_drained();
+          fields = $fscanf(file, "%h", bucket);
+          frame_read.bucket = bucket;
+          for (int slot = 0; slot < MDK_PAIR_SLOTS; slot++) begin
+            fields = $fscanf(file, "%h", value[slot]);
+            frame_read.data[32*slot+:32] = value[slot];
+          end
+          fields = $fscanf(file, "%h %h", value[0], count);
+          frame_read.perr = value[0][0];
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[2]);
+            report.index = value[2][MDK_ERR_INDEX_W-1:0];
+            report.seq = '0;
+            scrub_reports.push_back(report);
+          end
+          frame_pending = 1'b1;
+        end
         "P": begin
           for (int field = 0; field < 8; field++) fields = $fscanf(file, "%h", value[field]);
           fields = $fscanf(file, "%h", halves);
-          for (int field = 8; field < 16; field++) fields = $fscanf(file, "%h", value[field]);
+          for (int field = 8; field < 15; field++) fields = $fscanf(file, "%h", value[field]);
           for (int read = 0; read < 2; read++) begin
             match[MDK_MATCH_W*read+:MDK_MATCH_W] = value[read][MDK_MATCH_W-1:0];
             id[MDK_BC_ID_W*read+:MDK_BC_ID_W]    = value[2+read][MDK_BC_ID_W-1:0];
@@ -423,8 +545,13 @@ module tb_pair;
           item.route       = value[11][MDK_ROUTE_W-1:0];
           item.one_mm      = value[12][0];
           item.perr        = value[13][0];
-          item.err         = value[14][0];
-          item.err_index   = value[15][MDK_ERR_INDEX_W-1:0];
+          count            = int'(value[14]);
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[0]);
+            report.index = value[0][MDK_ERR_INDEX_W-1:0];
+            report.seq = item.seq;
+            lookup_reports.push_back(report);
+          end
           issue_record(item, match, id, one_mm, perr);
         end
         "S": wait_drained();
@@ -436,9 +563,11 @@ module tb_pair;
           $display("tb_pair: routes sample %0d no match %0d ambiguous %0d unknown pair %0d",
                    route_counts[MDK_ROUTE_SAMPLE], route_counts[MDK_ROUTE_NO_MATCH],
                    route_counts[MDK_ROUTE_AMBIGUOUS], route_counts[MDK_ROUTE_UNKNOWN_PAIR]);
-          $display("tb_pair: %0d quarantined, %0d table errors, %0d resets", quarantined,
-                   errors_seen, resets);
-          if (window_checks == 0 || errors_seen == 0 || resets == 0 || quarantined == 0 ||
+          $display("tb_pair: %0d quarantined, %0d resets", quarantined, resets);
+          $display("tb_pair: %0d record reports, %0d scrub reports, %0d shared frames",
+                   reports_seen, scrub_seen, frames);
+          if (window_checks == 0 || reports_seen == 0 || scrub_seen == 0 || frames == 0 ||
+              resets == 0 || quarantined == 0 ||
               route_counts[MDK_ROUTE_SAMPLE] == 0 || route_counts[MDK_ROUTE_UNKNOWN_PAIR] == 0 ||
               route_counts[MDK_ROUTE_AMBIGUOUS] == 0 || route_counts[MDK_ROUTE_NO_MATCH] == 0) begin
             $fatal(1, "tb_pair: a case class was never exercised");
