@@ -77,8 +77,9 @@ part                 function
 ==================== ========================================================
 
 The host model fails a test on a record write outside the expected words or
-the ring areas, on a word written twice, and on a completion written while a
-write of its chunk still waits for its response. Counter rows have no
+the ring areas, on a word written twice, on a ring beat that strobes bytes
+outside the rings' slots, and on a completion written while a write of its
+chunk still waits for its response. Counter rows have no
 register window, so the bench reads them through backdoor tasks in
 ``mdk_tb_backdoor.svh``, which also hold the fault-injection tasks.
 
@@ -147,6 +148,9 @@ space_saving     a skewed stream of undetermined records over more than 64
                  new key. Window reads under traffic, the whole table compared
                  before the clear command and at the end, an empty table
                  after the clear, and a refused write and read of table 5
+ring_offset      as ``rings``, with both ring bases 16 bytes past a 32-byte
+                 boundary, so the first and last slots of each ring share a
+                 32-byte word with memory that the ring does not own
 ring_retry       the third completion-ring write and its rewrite get SLVERR
                  while other chunks close, with a resume after each stop.
                  The host takes entries only after their responses

@@ -8,7 +8,7 @@ MODEL_TESTS := $(BUILD)/tests
 MODEL_KINDS := smoke match actions chunks backpressure malformed freering rings reset \
 	throughput12 throughput4 throughput32 throughput_mix prefetch_upset context_upset \
 	counter_upset flush bucket_upset ring_full write_error space_saving \
-	drain ring_retry ring_taken tracker_full
+	drain ring_retry ring_taken tracker_full ring_offset
 
 UNIT_TESTS += test-model
 

@@ -17,7 +17,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
-         "drain", "ring_retry", "ring_taken", "tracker_full")
+         "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
@@ -757,6 +757,14 @@ def throughput_records(scenario, count):
         scenario.mixed_record(weights, plans, unknown_rate=0.0)
 
 
+def kind_ring_offset(scenario):
+    # both ring bases 16 bytes past a 32-byte boundary, so no two entries of a
+    # pass share a beat with the slots that the ring owns
+    kind_rings(scenario)
+    scenario.config.cpl_base += 0x10
+    scenario.config.evt_base += 0x10
+
+
 def kind_throughput(scenario, segments, count=20000):
     throughput_setup(scenario, segments)
     throughput_records(scenario, count)
@@ -1197,6 +1205,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_ring_taken(scenario)
     elif kind == "tracker_full":
         kind_tracker_full(scenario)
+    elif kind == "ring_offset":
+        kind_ring_offset(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":

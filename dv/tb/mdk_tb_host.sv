@@ -253,6 +253,24 @@ module mdk_tb_host (
           entry_addr < ring_base[RING_CPL] + (48'd16 << ring_log2[RING_CPL]))
         check_completion(data[128*half+:128]);
     end
+    // a ring beat may strobe only the ring's own slots
+    if (in_ring(word)) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [47:0] entry_addr;
+        bit owned;
+        entry_addr = word + 48'(16 * half);
+        owned = 1'b0;
+        for (int ring = 0; ring < 2; ring++)
+          if (entry_addr >= ring_base[ring] &&
+              entry_addr < ring_base[ring] + (48'd16 << ring_log2[ring]))
+            owned = 1'b1;
+        if (|strb[16*half+:16] && !owned) begin
+          errors++;
+          $display("ERROR: write burst %0d beat %0d strobes %012h, outside the rings",
+                   burst.number, beat, entry_addr);
+        end
+      end
+    end
     if (!in_ring(word)) begin
       if (!expected.exists(word)) begin
         errors++;
