@@ -168,8 +168,8 @@ record that had any, with their buckets and the sequence number, and sends
 them in the order of the tables, choice 0 first, ahead of scrub findings. The
 first leaves in the cycle after ``bcm_res_valid``. A record's findings replace
 those of the previous record that are still waiting, which takes a record with
-more than 4 failing reads followed within 8 cycles by another failing record.
-Replaced findings are lost and are not counted as overflow. ``mdk_pair``
+more than 4 failing reads and another failing record less than 8 cycles behind
+it. Replaced findings are lost and are not counted as overflow. ``mdk_pair``
 reports a failing choice-0 bucket in the cycle before ``pair_res_valid`` and a
 failing choice-1 bucket with it, so records never compete for the port, and
 a scrub finding waits at most two cycles.

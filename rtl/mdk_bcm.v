@@ -548,14 +548,13 @@ module mdk_bcm (
     bcm_err_seq   <= (bcm_rep_pend != {FINDINGS{1'b0}}) ? bcm_rep_seq : {MDK_SEQ_W{1'b0}};
   end
 
-  // result registers
+  // mdk_pair takes the result only with bcm_res_valid, so these registers
+  // load every cycle.
   always @(posedge clk) begin
-    if (bcm_v_s5) begin
-      bcm_res_match  <= bcm_match_s5;
-      bcm_res_id     <= bcm_id_s5;
-      bcm_res_one_mm <= bcm_one_mm_s5;
-      bcm_res_perr   <= bcm_perr_s5 || bcm_table_perr_s5;
-    end
+    bcm_res_match  <= bcm_match_s5;
+    bcm_res_id     <= bcm_id_s5;
+    bcm_res_one_mm <= bcm_one_mm_s5;
+    bcm_res_perr   <= bcm_perr_s5 || bcm_table_perr_s5;
   end
 
   assign bcm_err_src = MDK_ERR_BC_TABLE;

@@ -56,6 +56,8 @@ module mdk_pair (
   localparam [MDK_PAIR_SHIFT-1:0] MULT1_LOW = MULT1[MDK_PAIR_SHIFT-1:0];
   localparam [HIGH_W-1:0] MULT0_HIGH = MULT0[MDK_PAIR_KEY_W-1:MDK_PAIR_SHIFT];
   localparam [HIGH_W-1:0] MULT1_HIGH = MULT1[MDK_PAIR_KEY_W-1:MDK_PAIR_SHIFT];
+  localparam integer DIGITS_W = MDK_PAIR_SHIFT + 1;
+  localparam integer LOW_PAD_W = MDK_PAIR_KEY_W - DIGITS_W;
 `ifdef MDK_REDUCED
   localparam [8*24-1:0] MACRO = "fakeram7_64x256";
 `else
@@ -203,6 +205,55 @@ module mdk_pair (
   wire                          pair_rep_scrub;
   reg     [ MDK_PAIR_BKT_W-1:0] pair_rep_bucket;
 
+  // Each multiplier constant is split into signed digits with no two
+  // neighbours nonzero, {minus, plus}, which needs fewer partial products
+  // than its binary form.
+  function [2*DIGITS_W-1:0] signed_digits;
+    input [DIGITS_W-1:0] value;
+    integer position;
+    reg [DIGITS_W:0] rest;
+    reg [DIGITS_W-1:0] plus;
+    reg [DIGITS_W-1:0] minus;
+    begin
+      rest  = {1'b0, value};
+      plus  = {DIGITS_W{1'b0}};
+      minus = {DIGITS_W{1'b0}};
+      for (position = 0; position < DIGITS_W; position = position + 1) begin
+        if (rest[0] && rest[1]) begin
+          minus[position] = 1'b1;
+          rest = rest + 1'b1;
+        end else if (rest[0]) begin
+          plus[position] = 1'b1;
+          rest = rest - 1'b1;
+        end
+        rest = rest >> 1;
+      end
+      signed_digits = {minus, plus};
+    end
+  endfunction
+
+  localparam [2*DIGITS_W-1:0] MULT0_LOW_DIGITS = signed_digits({1'b0, MULT0_LOW});
+  localparam [2*DIGITS_W-1:0] MULT1_LOW_DIGITS = signed_digits({1'b0, MULT1_LOW});
+  localparam [2*DIGITS_W-1:0] MULT0_HIGH_DIGITS = signed_digits({1'b0, MULT0_HIGH});
+  localparam [2*DIGITS_W-1:0] MULT1_HIGH_DIGITS = signed_digits({1'b0, MULT1_HIGH});
+  localparam [MDK_PAIR_KEY_W-1:0] MULT0_LOW_PLUS = {
+    {LOW_PAD_W{1'b0}}, MULT0_LOW_DIGITS[DIGITS_W-1:0]
+  };
+  localparam [MDK_PAIR_KEY_W-1:0] MULT0_LOW_MINUS = {
+    {LOW_PAD_W{1'b0}}, MULT0_LOW_DIGITS[2*DIGITS_W-1:DIGITS_W]
+  };
+  localparam [MDK_PAIR_KEY_W-1:0] MULT1_LOW_PLUS = {
+    {LOW_PAD_W{1'b0}}, MULT1_LOW_DIGITS[DIGITS_W-1:0]
+  };
+  localparam [MDK_PAIR_KEY_W-1:0] MULT1_LOW_MINUS = {
+    {LOW_PAD_W{1'b0}}, MULT1_LOW_DIGITS[2*DIGITS_W-1:DIGITS_W]
+  };
+  // Digits above the high product's width drop out modulo its width.
+  localparam [HIGH_W-1:0] MULT0_HIGH_PLUS = MULT0_HIGH_DIGITS[HIGH_W-1:0];
+  localparam [HIGH_W-1:0] MULT0_HIGH_MINUS = MULT0_HIGH_DIGITS[DIGITS_W+HIGH_W-1:DIGITS_W];
+  localparam [HIGH_W-1:0] MULT1_HIGH_PLUS = MULT1_HIGH_DIGITS[HIGH_W-1:0];
+  localparam [HIGH_W-1:0] MULT1_HIGH_MINUS = MULT1_HIGH_DIGITS[DIGITS_W+HIGH_W-1:DIGITS_W];
+
   function [MDK_PS_PAR_W-1:0] slot_parity;
     input [MDK_PS_DATA_W-1:0] data;
     integer group;
@@ -328,10 +379,12 @@ module mdk_pair (
   // The key in s1 holds until the next record, so the mix registers need no
   // enable and keep a record's buckets through its s6.
   always @(posedge clk) begin
-    pair_low0_s2  <= pair_key_s1 * MULT0_LOW;
-    pair_low1_s2  <= pair_key_s1 * MULT1_LOW;
-    pair_high0_s2 <= pair_key_s1[HIGH_W-1:0] * MULT0_HIGH;
-    pair_high1_s2 <= pair_key_s1[HIGH_W-1:0] * MULT1_HIGH;
+    pair_low0_s2 <= pair_key_s1 * MULT0_LOW_PLUS - pair_key_s1 * MULT0_LOW_MINUS;
+    pair_low1_s2 <= pair_key_s1 * MULT1_LOW_PLUS - pair_key_s1 * MULT1_LOW_MINUS;
+    pair_high0_s2 <= pair_key_s1[HIGH_W-1:0] * MULT0_HIGH_PLUS -
+        pair_key_s1[HIGH_W-1:0] * MULT0_HIGH_MINUS;
+    pair_high1_s2 <= pair_key_s1[HIGH_W-1:0] * MULT1_HIGH_PLUS -
+        pair_key_s1[HIGH_W-1:0] * MULT1_HIGH_MINUS;
   end
 
   assign pair_mix0_s2 = pair_low0_s2 + {pair_high0_s2, {MDK_PAIR_SHIFT{1'b0}}};
@@ -435,22 +488,22 @@ module mdk_pair (
   end
 
   // result registers
+  // mdk_act takes the result only with pair_res_valid, so these registers
+  // load every cycle.
   always @(posedge clk) begin
-    if (pair_v_s6) begin
-      if (pair_perr_s6) begin
-        pair_res_ctx     <= MDK_CTX_QUAR[MDK_CTX_W-1:0];
-        pair_res_profile <= csr_undet_profile;
-      end else if (pair_route_s6 == MDK_ROUTE_SAMPLE) begin
-        pair_res_ctx     <= {1'b0, pair_sample_s6};
-        pair_res_profile <= pair_profile_s6;
-      end else begin
-        pair_res_ctx     <= MDK_CTX_UNDET[MDK_CTX_W-1:0];
-        pair_res_profile <= csr_undet_profile;
-      end
-      pair_res_route  <= pair_route_s6;
-      pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4 && !pair_perr_s6;
-      pair_res_perr   <= pair_perr_s6;
+    if (pair_perr_s6) begin
+      pair_res_ctx     <= MDK_CTX_QUAR[MDK_CTX_W-1:0];
+      pair_res_profile <= csr_undet_profile;
+    end else if (pair_route_s6 == MDK_ROUTE_SAMPLE) begin
+      pair_res_ctx     <= {1'b0, pair_sample_s6};
+      pair_res_profile <= pair_profile_s6;
+    end else begin
+      pair_res_ctx     <= MDK_CTX_UNDET[MDK_CTX_W-1:0];
+      pair_res_profile <= csr_undet_profile;
     end
+    pair_res_route  <= pair_route_s6;
+    pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4 && !pair_perr_s6;
+    pair_res_perr   <= pair_perr_s6;
   end
 
   // The window answers in the cycle after its access, while the RAM output
