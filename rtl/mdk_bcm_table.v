@@ -82,12 +82,42 @@ module mdk_bcm_table #(
   wire [ MDK_BC_QUOT_W-1:0] bcm_quot_rd;
   wire [       CLASS_W-1:0] bcm_class_rd;
 
+  // Each multiplier constant is split into signed digits with no two
+  // neighbours nonzero, {minus, plus}, which needs fewer partial products
+  // than its binary form. Digits above the key width drop out modulo 4096.
+  function [2*MDK_HALF_KEY_W-1:0] signed_digits;
+    input [MDK_HALF_KEY_W-1:0] value;
+    integer position;
+    reg [MDK_HALF_KEY_W:0] rest;
+    reg [MDK_HALF_KEY_W-1:0] plus;
+    reg [MDK_HALF_KEY_W-1:0] minus;
+    begin
+      rest  = {1'b0, value};
+      plus  = {MDK_HALF_KEY_W{1'b0}};
+      minus = {MDK_HALF_KEY_W{1'b0}};
+      for (position = 0; position < MDK_HALF_KEY_W; position = position + 1) begin
+        if (rest[0] && rest[1]) begin
+          minus[position] = 1'b1;
+          rest = rest + 1'b1;
+        end else if (rest[0]) begin
+          plus[position] = 1'b1;
+          rest = rest - 1'b1;
+        end
+        rest = rest >> 1;
+      end
+      signed_digits = {minus, plus};
+    end
+  endfunction
+
+  localparam [2*MDK_HALF_KEY_W-1:0] MULT0_DIGITS = signed_digits(MDK_BC_MULT0);
+  localparam [2*MDK_HALF_KEY_W-1:0] MULT1_DIGITS = signed_digits(MDK_BC_MULT1);
+
   function [MDK_HALF_KEY_W-1:0] mix;
     input [MDK_HALF_KEY_W-1:0] key;
-    input [MDK_HALF_KEY_W-1:0] mult;
+    input [2*MDK_HALF_KEY_W-1:0] digits;
     reg [MDK_HALF_KEY_W-1:0] product;
     begin
-      product = key * mult;
+      product = key * digits[MDK_HALF_KEY_W-1:0] - key * digits[2*MDK_HALF_KEY_W-1:MDK_HALF_KEY_W];
       mix = product ^ (product >> MDK_BC_SHIFT);
     end
   endfunction
@@ -161,8 +191,8 @@ module mdk_bcm_table #(
   endfunction
 
   // key mixes
-  assign bcm_mix0_s1 = mix(bcm_key_s1, MDK_BC_MULT0);
-  assign bcm_mix1_s1 = mix(bcm_key_s1, MDK_BC_MULT1);
+  assign bcm_mix0_s1 = mix(bcm_key_s1, MULT0_DIGITS);
+  assign bcm_mix1_s1 = mix(bcm_key_s1, MULT1_DIGITS);
 
   // The key in s1 holds until the next record, so these registers need no
   // enable and keep a record's buckets through its s5.
