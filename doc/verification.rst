@@ -94,16 +94,21 @@ and every unit's handshakes, FIFOs and invariants.
 Tests
 -----
 
-The fault kinds stream part of their records, wait until every record has
-committed and the writes have settled, apply a backdoor upset or command, and
-stream the rest, so that the model knows which record meets the upset.
+``make test-top`` runs each kind on the fixed seeds listed in ``TOP_RUNS``
+and ``THROUGHPUT_RUNS`` of ``mk/top.mk``, and a stress rerun of some folders
+under heavy backpressure (ready 25 percent, stream gaps 30 percent, write
+latency 100 to 768 cycles, slow ring consumption). Unless the table says
+otherwise, a run compares host memory, both rings in order, the ring indices,
+the global counters, the interrupt causes and every counter row with the
+model, and the checkers and the host model watch the ports throughout.
 
-``make test-top`` runs each kind on fixed seeds, and a stress rerun of some
-folders under heavy backpressure (ready 25 percent, stream gaps 30 percent,
-write latency 100 to 768 cycles, slow ring consumption).
+The fault kinds, ``flush`` and ``space_saving`` stream part of their records,
+wait until every record has committed and the writes have settled, apply a
+backdoor upset or a command, and stream the rest, so that the model knows
+which record meets it.
 
 ================ ============================================================
-kind             stimulus
+kind             stimulus and checks
 ================ ============================================================
 smoke            a few records with exact barcodes, register access checks
 match            distance-one reads, no-calls, ambiguity, unknown pairs,
@@ -120,9 +125,27 @@ freering         a short free ring refilled late, so commit stalls, and
                  misaligned entries
 rings            small completion and event rings consumed slowly, counters
                  crossing half range
+ring_offset      as ``rings``, with both ring bases 16 bytes past a 32-byte
+                 boundary, so the first and last slots of each ring share a
+                 32-byte word with memory that the ring does not own
 reset            reset in mid-traffic with bursts outstanding, a register
                  access in the first cycle after it, and a second checked
                  traffic phase
+space_saving     a skewed stream of undetermined records over more than 64
+                 keys (routes 1 to 3, some dropped by the undetermined
+                 profile) mixed with sample records, some of them sent to
+                 undetermined with route 4. Back-to-back 4-beat records that
+                 both miss a full table, and a miss followed by a hit on its
+                 new key. Window reads under traffic, the whole table compared
+                 before the clear command and at the end, an empty table
+                 after the clear, and a refused write and read of table 5
+drain            two drain commands while records flow, with a 2-entry event
+                 ring that the host empties only every 2,000 cycles, so the
+                 drains wait on a full ring. No context reaches half range,
+                 so every event comes from a drain
+flush            chunk size refused while chunks are open, a chunk flush with
+                 the free ring still ahead, and a second phase at the new
+                 chunk size
 prefetch_upset   an upset in a prefetch row before a record needs it: the
                  row is discarded and reported, the next chunk is used
 context_upset    an upset in the context entry of a sample with an open
@@ -133,38 +156,20 @@ counter_upset    an upset in a counter row: the record is quarantined and the
 bucket_upset     an upset in one of two close barcodes: every record that
                  reads the bucket is quarantined and the bucket stays as
                  stored
-flush            chunk size refused while chunks are open, a chunk flush with
-                 the free ring still ahead, and a second phase at the new
-                 chunk size
 ring_full        a 2-entry completion ring left full while counter posts
                  keep the event ring busy
+tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
+                 records, so record bursts hold all 252 shared tracker slots
+                 and completion-ring writes must use the 4 reserved ones,
+                 with 2-entry completion and event rings
 write_error      a write error response on a record burst, the stop, the
                  event and the resume
-space_saving     a skewed stream of undetermined records over more than 64
-                 keys (routes 1 to 3, some dropped by the undetermined
-                 profile) mixed with sample records, some of them sent to
-                 undetermined with route 4. Back-to-back 4-beat records that
-                 both miss a full table, and a miss followed by a hit on its
-                 new key. Window reads under traffic, the whole table compared
-                 before the clear command and at the end, an empty table
-                 after the clear, and a refused write and read of table 5
-ring_offset      as ``rings``, with both ring bases 16 bytes past a 32-byte
-                 boundary, so the first and last slots of each ring share a
-                 32-byte word with memory that the ring does not own
 ring_retry       the third completion-ring write and its rewrite get SLVERR
                  while other chunks close, with a resume after each stop.
                  The host takes entries only after their responses
 ring_taken       a completion-ring write gets SLVERR after the host has
                  taken its entry, so the host's consumer index leads
                  ``CPL_PROD`` of a 2-entry ring, then the resume
-tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
-                 records, so record bursts hold all 252 shared tracker slots
-                 and completion-ring writes must use the 4 reserved ones,
-                 with 2-entry completion and event rings
-drain            two drain commands while records flow, with a 2-entry event
-                 ring that the host empties only every 2,000 cycles, so the
-                 drains wait on a full ring. No context reaches half range,
-                 so every event comes from a drain
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
