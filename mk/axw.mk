@@ -6,7 +6,7 @@ AXW_RTL := rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_axw_iss.v rtl/mdk_a
 	rtl/mdk_axw_trk.v rtl/mdk_axw_rd.v rtl/mdk_axw.v rtl/mdk_rng_queue.v rtl/mdk_rng.v
 AXW_DV := dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv/sva/mdk_rng_sva.sv \
 	dv/unit/axw/tb_axw.sv
-AXW_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
 	-j $(MDK_JOBS) -Irtl/include --top-module tb_axw
 
 # each run is a test name and its seed
