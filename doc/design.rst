@@ -139,15 +139,18 @@ Write buffer and commit
 -----------------------
 
 ``mdk_act`` writes output rows into the write buffer inside ``mdk_axw``
-through ``act_wb_*``, a plain RAM write port. ``mdk_act`` owns the write
-pointer and ``mdk_axw`` returns its read pointer on ``axw_wb_rptr`` (one wrap
-bit above the row index), advanced as rows are sent on W or released. A
-record's rows are contiguous modulo 64, body rows first and the header row,
-at the record's first row, written after them. After the header row is
-written, ``mdk_act`` presents the commit request on ``act_cmt_*`` with a
-valid/ready handshake. ``act_cmt_row`` is the first row, ``act_cmt_beats``
-the output length in beats and ``act_cmt_outcome`` the outcome byte of the
-header.
+through ``act_wb_*``, a plain RAM write port. The buffer has 128 rows of 288
+bits (``MDK_WB_ROWS``) in five ``fakeregfile_128x64`` macros. A record
+reserves its input length in rows when its read pass starts, and 128 rows
+let a 32-beat record start while the records before it still wait for commit
+or drain. ``mdk_act`` owns the write pointer and ``mdk_axw`` returns its read
+pointer on ``axw_wb_rptr`` (one wrap bit above the row index), advanced as
+rows are sent on W or released. A record's rows are contiguous modulo 128,
+body rows first and the header row, at the record's first row, written after
+them. After the header row is written, ``mdk_act`` presents the commit
+request on ``act_cmt_*`` with a valid/ready handshake. ``act_cmt_row`` is the
+first row, ``act_cmt_beats`` the output length in beats and
+``act_cmt_outcome`` the outcome byte of the header.
 
 ``mdk_ctx`` starts at most one commit every 4 cycles and shares the schedule
 with ``mdk_cnt`` through ``ctx_cnt_*`` and ``cnt_ctx_*``. For every record,

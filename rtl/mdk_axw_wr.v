@@ -211,7 +211,7 @@ module mdk_axw_wr (
       .WIDTH (MDK_BEAT_W),
       .DEPTH (MDK_WB_ROWS),
       .ADDR_W(MDK_WB_ROW_W),
-      .MACRO ("fakeregfile_64x64")
+      .MACRO ("fakeregfile_128x64")
   ) u_wb_ram (
       .clk      (clk),
       .ram_wen  (act_wb_we),

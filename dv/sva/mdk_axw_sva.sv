@@ -33,7 +33,7 @@ module mdk_axw_sva (
     input wire [  1:0] ctx_cmd_kind,
     input wire [ 47:0] ctx_cmd_addr,
     input wire [  5:0] ctx_cmd_beats,
-    input wire [  5:0] ctx_cmd_row,
+    input wire [  6:0] ctx_cmd_row,
     input wire [ 15:0] ctx_cmd_ctx,
     input wire [  7:0] ctx_cmd_outcome,
     input wire [  9:0] ctx_cmd_records,
@@ -60,7 +60,7 @@ module mdk_axw_sva (
     input wire         axw_evt_valid,
     input wire         rng_axw_evt_ready,
     input wire [127:0] axw_evt_entry,
-    input wire [  6:0] axw_wb_rptr,
+    input wire [  7:0] axw_wb_rptr,
     input wire         axw_stopped,
     input wire         axw_err_valid,
     input wire [  3:0] axw_err_src,
@@ -255,7 +255,7 @@ module mdk_axw_sva (
 
   // write buffer pointer only moves forward, by at most one record
   a_rptr_step :
-  assert property (7'(axw_wb_rptr - $past(axw_wb_rptr)) <= 7'd32);
+  assert property (8'(axw_wb_rptr - $past(axw_wb_rptr)) <= 8'd32);
 
   // free-ring read errors are logged by the prefetcher alone
   a_read_not_logged :

@@ -46,8 +46,8 @@ localparam integer MDK_INFLIGHT = 16;
 localparam integer MDK_INFLIGHT_W = 5;
 
 // write buffer
-localparam integer MDK_WB_ROWS = 64;
-localparam integer MDK_WB_ROW_W = 6;
+localparam integer MDK_WB_ROWS = 128;
+localparam integer MDK_WB_ROW_W = 7;
 
 // burst tracker and prefetch
 localparam integer MDK_TRK_ENTRIES = 256;
