@@ -8,6 +8,7 @@ module mdk_ctx (
     csr_free_prod,
     csr_cmd_flush,
     csr_cmd_resume,
+    csr_scrub_tick,
     act_cmt_valid,
     ctx_cmt_ready,
     act_cmt_ctx,
@@ -121,6 +122,7 @@ module mdk_ctx (
   input wire [MDK_RING_IDX_W-1:0] csr_free_prod;
   input wire csr_cmd_flush;
   input wire csr_cmd_resume;
+  input wire csr_scrub_tick;
 
   // commit request
   input wire act_cmt_valid;
@@ -221,6 +223,8 @@ module mdk_ctx (
   wire                        ctx_hold;
   wire                        ctx_adv;
   wire                        ctx_accept;
+  wire                        ctx_slot_free;
+  wire                        ctx_start;
   reg                         ctx_v1;
   reg                         ctx_v2;
   reg                         ctx_v3;
@@ -228,6 +232,20 @@ module mdk_ctx (
   reg                         ctx_v5;
   reg                         ctx_v6;
   reg  [    MDK_SAMPLE_W-1:0] ctx_sweep_idx;
+
+  // patrol scrub
+  reg                         ctx_scrub_step;
+  reg                         ctx_scrub_chk;
+  reg                         ctx_scrub_found;
+  wire                        ctx_scrub_slot;
+  wire                        ctx_scrub_pending;
+  wire                        ctx_scrub_read;
+  wire                        ctx_scrub_skip;
+  wire                        ctx_scrub_bad;
+  wire                        ctx_scrub_go;
+  reg                         ctx_scrub_s1;
+  reg                         ctx_scrub_s2;
+  reg                         ctx_scrub_s4;
   wire [         UNITS_W-1:0] ctx_units;
   wire                        ctx_in_sample;
 
@@ -376,9 +394,11 @@ module mdk_ctx (
   // starts, and only its entry is forwarded. Older entries come from the RAM
   // so that an upset there is always seen.
   assign ctx_adv = !ctx_hold;
-  assign ctx_cmt_ready = ctx_sweep_done && cnt_sweep_done && (ctx_ph == 2'd0) &&
+  assign ctx_slot_free = ctx_sweep_done && cnt_sweep_done && (ctx_ph == 2'd0) &&
       !(ctx_v4 && ctx_close_s4 && ctx_cmd_full) && !ctx_flush_busy;
+  assign ctx_cmt_ready = ctx_slot_free && !ctx_scrub_found;
   assign ctx_accept = act_cmt_valid && ctx_cmt_ready;
+  assign ctx_start = ctx_accept || ctx_scrub_go;
   assign ctx_in_sample = !act_cmt_ctx[MDK_SAMPLE_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -392,7 +412,7 @@ module mdk_ctx (
       ctx_v6 <= 1'b0;
     end else if (ctx_adv) begin
       ctx_ph <= ctx_ph + 1'b1;
-      ctx_v1 <= ctx_accept;
+      ctx_v1 <= ctx_start;
       ctx_v2 <= ctx_v1;
       ctx_v3 <= ctx_v2;
       ctx_v4 <= ctx_v3;
@@ -409,6 +429,41 @@ module mdk_ctx (
     end else if (!ctx_sweep_done) begin
       ctx_sweep_idx  <= ctx_sweep_idx + 1'b1;
       ctx_sweep_done <= ctx_sweep_idx == LAST_SAMPLE;
+    end else if (ctx_scrub_skip || (ctx_scrub_chk && !ctx_scrub_bad) || ctx_scrub_go) begin
+      ctx_sweep_idx <= ctx_sweep_idx + 1'b1;
+    end
+  end
+
+  // Patrol scrub. The sweep index goes on as the scrub index. A step reads
+  // its entry in phase 1, when the RAM is free and no record waits for its
+  // read data. An entry that the record one slot ahead or the record in
+  // stage 1 is still to write back is skipped, because its stored copy is
+  // about to be replaced.
+  assign ctx_scrub_slot = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_chk &&
+      !ctx_scrub_found && !ctx_flush_busy && (ctx_ph == 2'd1) && (ctx_adv || !ctx_v1);
+  assign ctx_scrub_pending = (ctx_v5 && ctx_ram_wr_s4 && ctx_fwd_ctx == ctx_sweep_idx) ||
+      (ctx_v1 && ctx_sample_s1 && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
+  assign ctx_scrub_read = ctx_scrub_slot && !ctx_scrub_pending;
+  assign ctx_scrub_skip = ctx_scrub_slot && ctx_scrub_pending;
+  assign ctx_scrub_bad = ctx_ram_rdata[MDK_CE_DATA_W+:MDK_CE_PAR_W] != entry_parity(
+      ctx_ram_rdata[MDK_CE_DATA_W-1:0]
+  );
+
+  // A bad entry takes the next commit slot as a read of that context, so it
+  // is closed and logged in order with the records around it.
+  assign ctx_scrub_go = ctx_scrub_found && ctx_slot_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_scrub_step  <= 1'b0;
+      ctx_scrub_chk   <= 1'b0;
+      ctx_scrub_found <= 1'b0;
+    end else begin
+      if (csr_scrub_tick) ctx_scrub_step <= 1'b1;
+      else if (ctx_scrub_slot) ctx_scrub_step <= 1'b0;
+      ctx_scrub_chk <= ctx_scrub_read;
+      if (ctx_flush_busy || ctx_scrub_go) ctx_scrub_found <= 1'b0;
+      else if (ctx_scrub_chk && ctx_scrub_bad) ctx_scrub_found <= 1'b1;
     end
   end
 
@@ -422,12 +477,12 @@ module mdk_ctx (
       .MACRO (CTX_MACRO)
   ) u_entries (
       .clk(clk),
-      .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_in_sample) || ctx_ram_write ||
-              ctx_fl_ram_read || ctx_fl_ram_write),
+      .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_in_sample) || ctx_scrub_go ||
+              ctx_scrub_read || ctx_ram_write || ctx_fl_ram_read || ctx_fl_ram_write),
       .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_fl_ram_write),
       .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
           (ctx_fl_ram_read || ctx_fl_ram_write) ? ctx_fl_idx[MDK_SAMPLE_W-1:0] :
-          act_cmt_ctx[MDK_SAMPLE_W-1:0]),
+          (ctx_scrub_go || ctx_scrub_read) ? ctx_sweep_idx : act_cmt_ctx[MDK_SAMPLE_W-1:0]),
       .ram_wdata((!ctx_sweep_done || ctx_fl_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
       .ram_rdata(ctx_ram_rdata)
   );
@@ -441,6 +496,12 @@ module mdk_ctx (
       ctx_row_s1     <= {MDK_WB_ROW_W{1'b0}};
       ctx_seq_s1     <= {MDK_SEQ_W{1'b0}};
       ctx_fwd_hit_s1 <= 1'b0;
+      ctx_scrub_s1   <= 1'b0;
+    end else if (ctx_scrub_go) begin
+      ctx_c_s1       <= {1'b0, ctx_sweep_idx};
+      ctx_seq_s1     <= {MDK_SEQ_W{1'b0}};
+      ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx);
+      ctx_scrub_s1   <= 1'b1;
     end else if (ctx_accept) begin
       ctx_c_s1       <= act_cmt_ctx;
       ctx_outcome_s1 <= act_cmt_outcome;
@@ -448,6 +509,7 @@ module mdk_ctx (
       ctx_row_s1     <= act_cmt_row;
       ctx_seq_s1     <= act_cmt_seq;
       ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0]);
+      ctx_scrub_s1   <= 1'b0;
     end
   end
 
@@ -463,7 +525,9 @@ module mdk_ctx (
       ctx_row_s2     <= {MDK_WB_ROW_W{1'b0}};
       ctx_seq_s2     <= {MDK_SEQ_W{1'b0}};
       ctx_entry_c_s2 <= ENTRY_CLOSED;
+      ctx_scrub_s2   <= 1'b0;
     end else if (ctx_adv && ctx_v1) begin
+      ctx_scrub_s2 <= ctx_scrub_s1;
       ctx_c_s2 <= ctx_c_s1;
       ctx_outcome_s2 <= ctx_outcome_s1;
       ctx_beats_s2 <= ctx_beats_s1;
@@ -532,7 +596,7 @@ module mdk_ctx (
   assign ctx_sample_s3 = !ctx_c_s2[MDK_SAMPLE_W];
   assign ctx_undet_s3 = ctx_c_s2 == CTX_UNDET;
   assign ctx_quar_s3 = !ctx_sample_s3 && !ctx_undet_s3;
-  assign ctx_quarantine = ctx_bad_c_s3 || cnt_ctx_perr;
+  assign ctx_quarantine = !ctx_scrub_s2 && (ctx_bad_c_s3 || cnt_ctx_perr);
   assign ctx_use_q = ctx_quarantine && !ctx_quar_s3;
   assign ctx_final_q = ctx_quarantine || ctx_quar_s3;
 
@@ -546,8 +610,9 @@ module mdk_ctx (
   assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
   assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
 
-  assign ctx_release = (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED) && !ctx_quarantine;
-  assign ctx_write = !ctx_release;
+  assign ctx_release = !ctx_scrub_s2 && !ctx_quarantine &&
+      (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
+  assign ctx_write = !ctx_scrub_s2 && !ctx_release;
   assign ctx_close = ctx_write && ctx_f_entry[MDK_CE_OPEN] && (ctx_f_bad || !ctx_f_fits);
   assign ctx_open = ctx_write && !ctx_f_fits;
   assign ctx_full = ctx_write && (ctx_f_fits ? ctx_f_full :
@@ -574,7 +639,7 @@ module mdk_ctx (
 
   assign ctx_f_new = !ctx_write ? ctx_f_entry : ctx_full ? ENTRY_CLOSED :
       ctx_f_fits ? ctx_fit_entry : ctx_open_entry;
-  assign ctx_c_new = !ctx_final_q ? ctx_f_new : ctx_bad_c_s3 ? ENTRY_CLOSED : ctx_entry_c_s2;
+  assign ctx_c_new = ctx_bad_c_s3 ? ENTRY_CLOSED : !ctx_final_q ? ctx_f_new : ctx_entry_c_s2;
 
   assign ctx_final = ctx_final_q ? CTX_QUAR : ctx_c_s2;
   assign ctx_outcome_final = ctx_quarantine ?
@@ -586,9 +651,9 @@ module mdk_ctx (
 
   // The stage that owns the cycle stalls the whole schedule when it lacks a
   // chunk, event room or command room.
-  assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || cnt_ctx_stall ||
+  assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || (cnt_ctx_stall && !ctx_scrub_s2) ||
       (ctx_corrupt_s3 && ctx_cmd_full))) || (ctx_v4 && ctx_close_s4 && ctx_cmd_full) ||
-      (ctx_v5 && ctx_cmd_full) || (ctx_v6 && ctx_full_s4 && ctx_cmd_full);
+      (ctx_v5 && !ctx_scrub_s4 && ctx_cmd_full) || (ctx_v6 && ctx_full_s4 && ctx_cmd_full);
 
   assign ctx_cnt_hold = ctx_hold;
   assign ctx_cnt_quar = ctx_quarantine;
@@ -630,6 +695,7 @@ module mdk_ctx (
       ctx_base_s4       <= {MDK_CHUNK_BASE_W{1'b0}};
       ctx_recs_s4       <= {MDK_RECS_W{1'b0}};
       ctx_ram_wr_s4     <= 1'b0;
+      ctx_scrub_s4      <= 1'b0;
     end else if (ctx_decide) begin
       ctx_close_s4      <= ctx_close;
       ctx_close_bad_s4  <= ctx_f_bad;
@@ -645,6 +711,7 @@ module mdk_ctx (
       ctx_base_s4       <= ctx_f_fits ? ctx_f_base : ctx_head_base;
       ctx_recs_s4       <= ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1};
       ctx_ram_wr_s4     <= ctx_sample_s3;
+      ctx_scrub_s4      <= ctx_scrub_s2;
     end
   end
 
@@ -660,6 +727,7 @@ module mdk_ctx (
       .ctx_v4(ctx_v4),
       .ctx_v5(ctx_v5),
       .ctx_v6(ctx_v6),
+      .ctx_scrub_s4(ctx_scrub_s4),
       .ctx_corrupt_s3(ctx_corrupt_s3),
       .ctx_c_s2(ctx_c_s2),
       .ctx_entry_c_s2(ctx_entry_c_s2[MDK_CE_OPEN-1:0]),
@@ -773,6 +841,7 @@ module mdk_ctx (
       .csr_cmd_resume(csr_cmd_resume),
       .pf_need       (ctx_pf_need),
       .pf_stop       (ctx_flush_busy),
+      .pf_scrub_tick (csr_scrub_tick),
       .ctx_rd_valid  (ctx_rd_valid),
       .axw_rd_ready  (axw_rd_ready),
       .ctx_rd_addr   (ctx_rd_addr),

@@ -6,6 +6,7 @@ module mdk_ctx_cmd (
     ctx_v4,
     ctx_v5,
     ctx_v6,
+    ctx_scrub_s4,
     ctx_corrupt_s3,
     ctx_c_s2,
     ctx_entry_c_s2,
@@ -76,6 +77,7 @@ module mdk_ctx_cmd (
   input wire ctx_v4;
   input wire ctx_v5;
   input wire ctx_v6;
+  input wire ctx_scrub_s4;
 
   // record and its chunk decision
   input wire ctx_corrupt_s3;
@@ -163,7 +165,7 @@ module mdk_ctx_cmd (
         ctx_close_fill_s4,
         ctx_close_bad_s4 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
       };
-    end else if (ctx_v5) begin
+    end else if (ctx_v5 && !ctx_scrub_s4) begin
       ctx_cmd_push = ctx_adv;
       ctx_cmd_wdata = {
         ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE,

@@ -9,6 +9,7 @@ module mdk_ctx_prefetch (
     csr_cmd_resume,
     pf_need,
     pf_stop,
+    pf_scrub_tick,
     ctx_rd_valid,
     axw_rd_ready,
     ctx_rd_addr,
@@ -79,6 +80,7 @@ module mdk_ctx_prefetch (
   input wire csr_cmd_resume;
   input wire pf_need;
   input wire pf_stop;
+  input wire pf_scrub_tick;
 
   // free ring reads
   output reg ctx_rd_valid;
@@ -185,6 +187,7 @@ module mdk_ctx_prefetch (
   wire [         PTR_W-1:0] pf_rp;
   wire [         PTR_W-1:0] pf_ram_count;
   wire [        LANE_W-1:0] pf_rd_bank_now;
+  wire [   BANK_ADDR_W-1:0] pf_head_row_addr;
   wire [   BANK_ADDR_W-1:0] pf_rd_row_addr;
   wire [         BANKS-1:0] pf_bank_bad;
   wire [         BANKS-1:0] pf_bank_wen;
@@ -202,6 +205,8 @@ module mdk_ctx_prefetch (
   reg  [MDK_RING_IDX_W-1:0] pf_rd_ring;
   reg  [MDK_RING_IDX_W-1:0] pf_out_idx;
   wire [         ROW_W-1:0] pf_rd_row;
+  reg                       pf_rd_fresh;
+  reg  [         ROW_W-1:0] pf_pend_row;
   wire                      pf_rd_perr;
   wire                      pf_rd_drop;
   wire                      pf_rd_to_head;
@@ -210,6 +215,26 @@ module mdk_ctx_prefetch (
   reg                       pf_evt_bad;
   reg                       pf_rerr_pend;
   reg  [MDK_RING_IDX_W-1:0] pf_rerr_slot;
+
+  // patrol scrub
+  reg                       pf_scrub_step;
+  reg  [      MDK_PF_W-1:0] pf_scrub_pos;
+  reg                       pf_scrub_chk;
+  reg  [        LANE_W-1:0] pf_scrub_chk_bank;
+  reg                       pf_scrub_chk_bad;
+  reg                       pf_scrub_report;
+  reg                       pf_scrub_last_valid;
+  reg  [      MDK_PF_W-1:0] pf_scrub_last_pos;
+  wire [      MDK_PF_W-1:0] pf_scrub_offset;
+  wire                      pf_scrub_held;
+  wire [        LANE_W-1:0] pf_scrub_bank;
+  wire [   BANK_ADDR_W-1:0] pf_scrub_row_addr;
+  wire                      pf_scrub_slot;
+  wire                      pf_scrub_read;
+  wire [         ROW_W-1:0] pf_scrub_row;
+  wire                      pf_scrub_perr;
+  wire                      pf_scrub_new;
+  wire                      pf_scrub_next;
 
   // ring geometry
   assign pf_size = {{(SIZE_W - 1) {1'b0}}, 1'b1} << csr_free_log2;
@@ -368,7 +393,8 @@ module mdk_ctx_prefetch (
       assign pf_bank_wen[bank] = pf_beat_use && (offset <= pf_last_lane_now - pf_first_lane);
       assign pf_bank_waddr[BANK_ADDR_W*bank+:BANK_ADDR_W] = entry_row;
       assign pf_bank_wdata[ROW_W*bank+:ROW_W] = pf_lane_row[ROW_W*bank+:ROW_W];
-      assign pf_bank_ren[bank] = pf_rd_issue && (pf_rd_bank_now == bank[LANE_W-1:0]);
+      assign pf_bank_ren[bank] = (pf_rd_issue && (pf_rd_bank_now == bank[LANE_W-1:0])) ||
+          (pf_scrub_read && (pf_scrub_bank == bank[LANE_W-1:0]));
 
       // bad entries are kept whole, so their mark sits beside the bank
       reg [BANK_DEPTH-1:0] bad_mark;
@@ -430,15 +456,27 @@ module mdk_ctx_prefetch (
     end
   end
 
-  // head stage
+  // Head stage. The row read ahead of the head is copied out of its bank in
+  // its first cycle, because its RAM slot is free from then on and the scrub
+  // may read the bank.
   assign pf_rd_issue = !pf_rd_pend && (pf_ram_count != {PTR_W{1'b0}});
   assign pf_rd_bank_now = csr_free_base[4:3] + (pf_small ? {1'b0, pf_rp[0]} : pf_rp[LANE_W-1:0]);
-  assign pf_rd_row_addr = pf_small ? pf_rp[MDK_PF_W-2:1] : pf_rp[MDK_PF_W-1:LANE_W];
-  assign pf_rd_row = pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W];
+  assign pf_head_row_addr = pf_small ? pf_rp[MDK_PF_W-2:1] : pf_rp[MDK_PF_W-1:LANE_W];
+  assign pf_rd_row_addr = pf_scrub_read ? pf_scrub_row_addr : pf_head_row_addr;
+  assign pf_rd_row = pf_rd_fresh ? pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W] : pf_pend_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pf_rd_fresh <= 1'b0;
+    else pf_rd_fresh <= pf_rd_issue;
+  end
+
+  always @(posedge clk) begin
+    if (pf_rd_fresh) pf_pend_row <= pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W];
+  end
   assign pf_rd_perr = pf_rd_row[PAR_LSB+:BASE_PAR_W] != base_parity(
       pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB]
   );
-  assign pf_report_free = !pf_evt_valid && !pf_err_valid && !pf_rerr_pend;
+  assign pf_report_free = !pf_evt_valid && !pf_err_valid && !pf_rerr_pend && !pf_scrub_report;
   assign pf_rd_drop = pf_rd_pend && (pf_rd_bad || pf_rd_perr) && pf_report_free;
   assign pf_rd_to_head = pf_rd_pend && !pf_rd_bad && !pf_rd_perr && !pf_head_valid;
 
@@ -506,6 +544,10 @@ module mdk_ctx_prefetch (
         pf_err_src <= pf_rd_bad ? MDK_ERR_FREE_ENTRY : MDK_ERR_PREFETCH;
         pf_err_index <= pf_rd_bad ? (pf_rd_ring & pf_mask) :
             {{(MDK_ERR_INDEX_W - MDK_PF_W) {1'b0}}, pf_rd_pos};
+      end else if (pf_scrub_report && !pf_err_valid) begin
+        pf_err_valid <= 1'b1;
+        pf_err_src   <= MDK_ERR_PREFETCH;
+        pf_err_index <= {{(MDK_ERR_INDEX_W - MDK_PF_W) {1'b0}}, pf_scrub_pos};
       end else if (pf_err_taken) begin
         pf_err_valid <= 1'b0;
       end
@@ -518,6 +560,56 @@ module mdk_ctx_prefetch (
     {(WORD_W - MDK_EVT_TYPE_W) {1'b0}},
     pf_evt_bad ? MDK_EVT_FREE_BAD : MDK_EVT_FREE_CORRUPT
   };
+
+  // Patrol scrub. A step checks the row at its position when that row holds a
+  // chunk, in a cycle in which the head does not read. A row found bad is
+  // logged once until another row is found or the head takes it.
+  assign pf_scrub_offset = pf_scrub_pos - pf_rp[MDK_PF_W-1:0];
+  assign pf_scrub_held = {1'b0, pf_scrub_offset} < pf_ram_count;
+  assign pf_scrub_bank = csr_free_base[4:3] +
+      (pf_small ? {1'b0, pf_scrub_pos[0]} : pf_scrub_pos[LANE_W-1:0]);
+  assign pf_scrub_row_addr = pf_small ? pf_scrub_pos[MDK_PF_W-2:1] :
+      pf_scrub_pos[MDK_PF_W-1:LANE_W];
+  assign pf_scrub_slot = pf_scrub_step && !pf_scrub_chk && !pf_scrub_report && !pf_rd_issue;
+  assign pf_scrub_read = pf_scrub_slot && pf_scrub_held;
+  assign pf_scrub_row = pf_bank_rdata[ROW_W*pf_scrub_chk_bank+:ROW_W];
+  assign pf_scrub_perr = !pf_scrub_chk_bad && pf_scrub_row[PAR_LSB+:BASE_PAR_W] != base_parity(
+      pf_scrub_row[MDK_ADDR_W-1:CHUNK_LSB]
+  );
+  assign pf_scrub_new = pf_scrub_chk && pf_scrub_perr &&
+      !(pf_scrub_last_valid && pf_scrub_last_pos == pf_scrub_pos);
+  assign pf_scrub_next = (pf_scrub_slot && !pf_scrub_held) || (pf_scrub_chk && !pf_scrub_new) ||
+      (pf_scrub_report && !pf_err_valid && !pf_rerr_pend && !pf_rd_drop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_scrub_step       <= 1'b0;
+      pf_scrub_pos        <= {MDK_PF_W{1'b0}};
+      pf_scrub_chk        <= 1'b0;
+      pf_scrub_chk_bank   <= {LANE_W{1'b0}};
+      pf_scrub_chk_bad    <= 1'b0;
+      pf_scrub_report     <= 1'b0;
+      pf_scrub_last_valid <= 1'b0;
+      pf_scrub_last_pos   <= {MDK_PF_W{1'b0}};
+    end else begin
+      if (pf_scrub_tick) pf_scrub_step <= 1'b1;
+      else if (pf_scrub_slot) pf_scrub_step <= 1'b0;
+      pf_scrub_chk <= pf_scrub_read;
+      if (pf_scrub_read) begin
+        pf_scrub_chk_bank <= pf_scrub_bank;
+        pf_scrub_chk_bad  <= pf_bank_bad[pf_scrub_bank];
+      end
+      if (pf_scrub_new) pf_scrub_report <= 1'b1;
+      else if (pf_scrub_next) pf_scrub_report <= 1'b0;
+      if (pf_scrub_next) pf_scrub_pos <= pf_scrub_pos + 1'b1;
+      if (pf_scrub_new) begin
+        pf_scrub_last_valid <= 1'b1;
+        pf_scrub_last_pos   <= pf_scrub_pos;
+      end else if (pf_rd_issue && pf_rp[MDK_PF_W-1:0] == pf_scrub_last_pos) begin
+        pf_scrub_last_valid <= 1'b0;
+      end
+    end
+  end
 
   // status
   assign pf_empty = (pf_ram_count == {PTR_W{1'b0}}) && !pf_rd_pend && !pf_head_valid;

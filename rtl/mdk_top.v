@@ -667,6 +667,7 @@ module mdk_top (
       .csr_free_prod      (csr_free_prod),
       .csr_cmd_flush      (csr_cmd_flush),
       .csr_cmd_resume     (csr_cmd_resume),
+      .csr_scrub_tick     (csr_scrub_tick),
       .act_cmt_valid      (act_cmt_valid),
       .ctx_cmt_ready      (ctx_cmt_ready),
       .act_cmt_ctx        (act_cmt_ctx),

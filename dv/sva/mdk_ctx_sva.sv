@@ -47,7 +47,13 @@ module mdk_ctx_sva (
     ctx_cmd_full,
     ctx_f_fits,
     ctx_fit_entry,
-    ctx_c_new
+    ctx_c_new,
+    ctx_accept,
+    ctx_ram_write,
+    ctx_scrub_read,
+    ctx_scrub_go,
+    ctx_scrub_s2,
+    ctx_scrub_s4
 );
 
   `include "mdk_build.vh"
@@ -106,6 +112,12 @@ module mdk_ctx_sva (
   input wire ctx_f_fits;
   input wire [MDK_CE_W-1:0] ctx_fit_entry;
   input wire [MDK_CE_W-1:0] ctx_c_new;
+  input wire ctx_accept;
+  input wire ctx_ram_write;
+  input wire ctx_scrub_read;
+  input wire ctx_scrub_go;
+  input wire ctx_scrub_s2;
+  input wire ctx_scrub_s4;
 
   function automatic logic [MDK_CE_PAR_W-1:0] entry_parity(input logic [MDK_CE_DATA_W-1:0] data);
     logic [MDK_CE_PAR_W-1:0] parity;
@@ -204,13 +216,24 @@ module mdk_ctx_sva (
 
   // exactly one outcome per record, one cycle after its decision
   a_one_outcome :
-  assert property (ctx_decide |=> ctx_rec_delivered + ctx_rec_dropped + ctx_rec_quarantined == 2'd1);
+  assert property (ctx_decide && !ctx_scrub_s2 |=>
+      ctx_rec_delivered + ctx_rec_dropped + ctx_rec_quarantined == 2'd1);
   a_no_outcome :
-  assert property (!ctx_decide |=> !ctx_rec_delivered && !ctx_rec_dropped && !ctx_rec_quarantined);
+  assert property (!ctx_decide || ctx_scrub_s2 |=>
+      !ctx_rec_delivered && !ctx_rec_dropped && !ctx_rec_quarantined);
 
-  // every record leaves exactly one write or release
+  // every record leaves exactly one write or release, and a scrub finding none
   a_one_command :
-  assert property (ctx_v5 && !ctx_hold |-> ctx_cmd_push);
+  assert property (ctx_v5 && !ctx_scrub_s4 && !ctx_hold |-> ctx_cmd_push);
+  a_scrub_no_command :
+  assert property (ctx_v5 && ctx_scrub_s4 |-> !ctx_cmd_push && !ctx_hold);
+
+  // the scrub takes only spare RAM cycles and commit slots without a record
+  a_scrub_read_spare :
+  assert property (ctx_scrub_read |-> ctx_ph == 2'd1 && !ctx_ram_write && !ctx_flush_busy &&
+      !ctx_accept);
+  a_scrub_slot :
+  assert property (ctx_scrub_go |-> !ctx_accept && ctx_ph == 2'd0);
 
   // predicted parity equals generated parity when nothing is upset
   a_fit_parity :

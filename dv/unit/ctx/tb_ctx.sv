@@ -35,6 +35,7 @@ module tb_ctx;
   logic [  MDK_RING_IDX_W-1:0] csr_free_prod;
   logic                        csr_cmd_flush;
   logic                        csr_cmd_resume;
+  logic                        scrub_tick;
   logic                        csr_cmd_drain;
   logic                        csr_cmd_ss_clear;
   logic                        csr_tbl_req;
@@ -140,6 +141,7 @@ module tb_ctx;
       .csr_free_prod      (csr_free_prod),
       .csr_cmd_flush      (csr_cmd_flush),
       .csr_cmd_resume     (csr_cmd_resume),
+      .csr_scrub_tick     (scrub_tick),
       .act_cmt_valid      (act_cmt_valid),
       .ctx_cmt_ready      (ctx_cmt_ready),
       .act_cmt_ctx        (act_cmt_ctx),
@@ -284,15 +286,15 @@ module tb_ctx;
   } rec_t;
 
   typedef struct {
-    logic [1:0]  kind;
+    logic [1:0] kind;
     logic [47:0] addr;
-    logic [5:0]  beats;
-    logic [5:0]  row;
+    logic [5:0] beats;
+    logic [MDK_WB_ROW_W-1:0] row;
     logic [15:0] ctx;
-    logic [7:0]  outcome;
-    logic [9:0]  records;
+    logic [7:0] outcome;
+    logic [9:0] records;
     logic [16:0] bytes;
-    logic [7:0]  flags;
+    logic [7:0] flags;
   } cmd_t;
 
   typedef struct {
@@ -343,6 +345,15 @@ module tb_ctx;
   err_t exp_ctx_err_rd[$];
   err_t exp_cnt_err[$];
   int exp_pulse[$];
+
+  // patrol scrub findings, which may fall between records
+  cmd_t exp_scrub_cmd[$];
+  err_t exp_scrub_err[$];
+  err_t exp_pf_scrub_err[$];
+  int m_scrub_idx;
+  int m_pf_scrub_pos;
+  int m_pf_scrub_last;
+  bit m_pf_bad_pos[int];
 
   // free ring as the host sees it
   free_t gen_list[$];
@@ -559,7 +570,7 @@ module tb_ctx;
       cmd.kind = MDK_CMD_RELEASE;
       cmd.addr = '0;
       cmd.beats = 6'(r.beats);
-      cmd.row = 6'(r.row);
+      cmd.row = MDK_WB_ROW_W'(r.row);
       cmd.ctx = 16'(c);
       cmd.outcome = r.outcome;
       cmd.records = '0;
@@ -597,7 +608,7 @@ module tb_ctx;
       cmd.kind = MDK_CMD_WRITE;
       cmd.addr = addr;
       cmd.beats = 6'(r.beats);
-      cmd.row = 6'(r.row);
+      cmd.row = MDK_WB_ROW_W'(r.row);
       cmd.ctx = 16'(f);
       cmd.outcome = quar ? {1'b1, r.outcome[6:2], MDK_OUT_QUARANTINED} : r.outcome;
       cmd.records = '0;
@@ -678,6 +689,13 @@ module tb_ctx;
     read_draining = 1'b0;
     exp_cnt_err.delete();
     exp_pulse.delete();
+    exp_scrub_cmd.delete();
+    exp_scrub_err.delete();
+    exp_pf_scrub_err.delete();
+    m_scrub_idx = 0;
+    m_pf_scrub_pos = 0;
+    m_pf_scrub_last = -1;
+    m_pf_bad_pos.delete();
     gen_list.delete();
     produced.delete();
     pf_flipped.delete();
@@ -742,7 +760,7 @@ module tb_ctx;
           act_cmt_ctx = MDK_CTX_W'(act_cur.ctx);
           act_cmt_outcome = act_cur.outcome;
           act_cmt_beats = 6'(act_cur.beats);
-          act_cmt_row = 6'(act_cur.row);
+          act_cmt_row = MDK_WB_ROW_W'(act_cur.row);
           act_cmt_inc_pass = act_cur.inc_pass;
           act_cmt_inc_fail = act_cur.inc_fail;
           act_cmt_inc_one_mm = act_cur.inc_one_mm;
@@ -879,13 +897,17 @@ module tb_ctx;
         if (exp_cmd.size() == 0 && flush_mode && supply.size() != 0) begin
           chunk_t chunk;
           chunk = supply.pop_front();
-          exp_cmd.push_back('{MDK_CMD_CPL, {chunk.base, 12'd0}, 6'd0, 6'd0, 16'd0, 8'd0, 10'd0,
-                            17'd0, 8'(1 << MDK_CPLF_RETURNED)});
+          exp_cmd.push_back('{MDK_CMD_CPL, {chunk.base, 12'd0}, 6'd0, '0, 16'd0, 8'd0, 10'd0, 17'd0,
+                            8'(1 << MDK_CPLF_RETURNED)});
           popped_ring = chunk.ring;
           n_returned++;
         end
-        if (exp_cmd.size() == 0) $fatal(1, "unexpected command: %s", cmd_text(got));
-        want = exp_cmd.pop_front();
+        if (exp_scrub_cmd.size() != 0 && got === exp_scrub_cmd[0]) begin
+          want = exp_scrub_cmd.pop_front();
+        end else begin
+          if (exp_cmd.size() == 0) $fatal(1, "unexpected command: %s", cmd_text(got));
+          want = exp_cmd.pop_front();
+        end
         if (got !== want) begin
           $fatal(1, "command mismatch at cycle %0d\n  got  %s\n  want %s", cycle, cmd_text(got),
                  cmd_text(want));
@@ -938,7 +960,13 @@ module tb_ctx;
 
       // errors, per source
       if (ctx_err_valid) begin
-        if (ctx_err_src == MDK_ERR_CONTEXT) begin
+        if (ctx_err_src == MDK_ERR_CONTEXT && exp_scrub_err.size() != 0 &&
+            ctx_err_index === exp_scrub_err[0].index && ctx_err_seq === 16'd0) begin
+          err_want = exp_scrub_err.pop_front();
+        end else if (ctx_err_src == MDK_ERR_PREFETCH && exp_pf_scrub_err.size() != 0 &&
+                     ctx_err_index === exp_pf_scrub_err[0].index) begin
+          err_want = exp_pf_scrub_err.pop_front();
+        end else if (ctx_err_src == MDK_ERR_CONTEXT) begin
           if (exp_ctx_err_cm.size() == 0) $fatal(1, "unexpected context error %0d", ctx_err_index);
           err_want = exp_ctx_err_cm.pop_front();
         end else if (ctx_err_src == MDK_ERR_READ_RESP) begin
@@ -1123,7 +1151,7 @@ module tb_ctx;
     act_cmt_ctx = MDK_CTX_W'(act_cur.ctx);
     act_cmt_outcome = act_cur.outcome;
     act_cmt_beats = 6'(act_cur.beats);
-    act_cmt_row = 6'(act_cur.row);
+    act_cmt_row = MDK_WB_ROW_W'(act_cur.row);
     act_cmt_inc_pass = act_cur.inc_pass;
     act_cmt_inc_fail = act_cur.inc_fail;
     act_cmt_inc_one_mm = act_cur.inc_one_mm;
@@ -1171,7 +1199,7 @@ module tb_ctx;
   endtask
 
   // upset in a prefetch row that is still in its bank
-  task automatic flip_prefetch();
+  task automatic flip_prefetch(int depth_max = 0);
     int rows;
     int position;
     int ring;
@@ -1181,11 +1209,13 @@ module tb_ctx;
     logic [63:0] row;
     rows = int'(9'(u_ctx.u_prefetch.pf_wp - u_ctx.u_prefetch.pf_rp));
     if (rows < 2) return;
+    if (depth_max != 0 && rows > depth_max) rows = depth_max;
     position = (int'(u_ctx.u_prefetch.pf_rp) + int'(urange(1, rows - 1))) & 32'h1ff;
     ring = int'(u_ctx.u_prefetch.pf_out_idx) + ((position - int'(u_ctx.u_prefetch.pf_rp)) & 32'h1ff);
     if (!produced.exists(ring)) $fatal(1, "prefetch row for ring %0d was never produced", ring);
     if (pf_flipped.exists(ring)) return;
     pf_flipped[ring] = 1'b1;
+    if (produced[ring].good) m_pf_bad_pos[position%256] = 1'b1;
     bit_index = produced[ring].good ? int'(urange(7, 47)) : int'(urange(0, 63));
     // entries sit in the bank of their lane in the ring's beats
     if (csr_free_log2 == 1) begin
@@ -1238,6 +1268,70 @@ module tb_ctx;
     end else begin
       for (int index = 0; index < exp_ctx_evt.size(); index++) begin
         if (exp_ctx_evt[index].ring == ring) exp_ctx_evt[index].entry[32+bit_index] ^= 1'b1;
+      end
+    end
+  endtask
+
+  // patrol scrub, one step per tick
+  function automatic void model_scrub_context(int c);
+    logic [MDK_CE_W-1:0] raw;
+    cmd_t cmd;
+    if (!m_ctx_bad[c]) return;
+    exp_scrub_err.push_back('{MDK_ERR_CONTEXT, 16'(c), 16'd0, 0});
+    raw = m_ctx_raw[c];
+    if (raw[MDK_CE_OPEN]) begin
+      cmd = '{
+          MDK_CMD_CPL,
+          {raw[MDK_CE_BASE+:36], 12'd0},
+          '0,
+          '0,
+          16'(c),
+          '0,
+          raw[MDK_CE_RECS+:10],
+          17'(int'(raw[MDK_CE_FILL+:11]) * 32),
+          8'(1 << MDK_CPLF_CORRUPT)
+      };
+      exp_scrub_cmd.push_back(cmd);
+      n_corrupt_cpl++;
+    end
+    m_open[c] = 1'b0;
+    m_ctx_bad[c] = 1'b0;
+  endfunction
+
+  function automatic void model_scrub_step();
+    model_scrub_context(m_scrub_idx);
+    m_scrub_idx = (m_scrub_idx + 1) % MDK_SAMPLES;
+    if (m_pf_bad_pos.exists(m_pf_scrub_pos) && m_pf_scrub_pos != m_pf_scrub_last) begin
+      exp_pf_scrub_err.push_back('{MDK_ERR_PREFETCH, 16'(m_pf_scrub_pos), 16'd0, 0});
+      m_pf_scrub_last = m_pf_scrub_pos;
+    end
+    m_pf_scrub_pos = (m_pf_scrub_pos + 1) % MDK_PF_ENTRIES;
+  endfunction
+
+  // ticks at the fastest pace, four cycles per step
+  task automatic scrub_ticks(int steps, bit exact);
+    repeat (steps) begin
+      if (exact) model_scrub_step();
+      @(negedge clk);
+      scrub_tick = 1'b1;
+      @(negedge clk);
+      scrub_tick = 1'b0;
+      wait_cycles(3);
+    end
+  endtask
+
+  task automatic scrub_settle();
+    int waited;
+    waited = 0;
+    while (exp_scrub_cmd.size() != 0 || exp_scrub_err.size() != 0 ||
+           exp_pf_scrub_err.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 200) begin
+        foreach (exp_scrub_err[index]) begin
+          $display("  missing context %0d", exp_scrub_err[index].index);
+        end
+        $fatal(1, "scrub findings missing: %0d completions, %0d context, %0d prefetch",
+               exp_scrub_cmd.size(), exp_scrub_err.size(), exp_pf_scrub_err.size());
       end
     end
   endtask
@@ -1413,6 +1507,7 @@ module tb_ctx;
     csr_cmd_flush = 1'b0;
     flush_mode = 1'b0;
     csr_cmd_resume = 1'b0;
+    scrub_tick = 1'b0;
     csr_cmd_drain = 1'b0;
     csr_cmd_ss_clear = 1'b0;
     csr_tbl_req = 1'b0;
@@ -1693,6 +1788,71 @@ module tb_ctx;
     drain();
     check_state();
     if (ctx_quiet) $fatal(1, "quiet with chunks open");
+
+    // patrol scrub with commit idle: every step checks one context entry and
+    // one prefetch row, so one pass over the contexts finds every upset
+    bad_entry_pct = 0;
+    act_q.push_back(make_record(100, 12));
+    act_q.push_back(make_record(101, 12));
+    act_q.push_back(make_record(4095 % MDK_SAMPLES, 7));
+    drain();
+    flip_ctx(100, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(101, MDK_CE_OPEN);
+    flip_ctx(4095 % MDK_SAMPLES, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(2000 % MDK_SAMPLES, int'(urange(0, MDK_CE_W - 1)));
+    flip_prefetch(24);
+    scrub_ticks(MDK_SAMPLES, 1'b1);
+    scrub_settle();
+    wait_cycles(100);
+    check_state();
+    $display("tb_ctx: scrub pass done, %0d corrupt completions", n_corrupt_cpl);
+
+    // a second pass finds nothing new, and a row still bad is not logged again
+    scrub_ticks(2 * MDK_PF_ENTRIES, 1'b1);
+    scrub_settle();
+    flip_prefetch(24);
+    flip_prefetch(24);
+    scrub_ticks(2 * MDK_PF_ENTRIES, 1'b1);
+    scrub_settle();
+    act_q.push_back(make_record(100, 12));
+    act_q.push_back(make_record(101, 12));
+    queue_random(60, 30);
+    drain();
+    check_state();
+    check_ring_events();
+
+    // scrub under traffic: upsets away from the records' contexts are found
+    // in index order, between records
+    for (int index = 0; index < 6; index++) begin
+      int target;
+      target = 16 + int'(urange(0, MDK_SAMPLES - 17));
+      act_q.push_back(make_record(target, 12));
+    end
+    drain();
+    begin
+      int upset  [$];
+      int start;
+      int waited;
+      for (int c = 16; c < MDK_SAMPLES; c++) begin
+        if (m_open[c] || chance(1)) upset.push_back(c);
+      end
+      foreach (upset[index]) flip_ctx(upset[index], int'(urange(0, MDK_CE_W - 1)));
+      start = m_scrub_idx;
+      for (int step = 0; step < MDK_SAMPLES; step++) begin
+        model_scrub_context((start + step) % MDK_SAMPLES);
+      end
+      queue_random(1500, 100);
+      waited = 0;
+      while (exp_scrub_err.size() != 0 && waited < 3 * MDK_SAMPLES) begin
+        scrub_ticks(1, 1'b0);
+        waited++;
+      end
+      drain();
+      scrub_settle();
+      check_state();
+      $display("tb_ctx: scrub under traffic done, %0d upsets found in %0d steps", upset.size(),
+               waited);
+    end
 
     $display(
         "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
