@@ -32,6 +32,7 @@ module mdk_axw (
     m_axi_rresp,
     m_axi_rlast,
     csr_cmd_resume,
+    csr_scrub_tick,
     act_wb_we,
     act_wb_addr,
     act_wb_data,
@@ -47,6 +48,7 @@ module mdk_axw (
     ctx_cmd_records,
     ctx_cmd_bytes,
     ctx_cmd_flags,
+    ctx_cmd_seq,
     ctx_rd_valid,
     axw_rd_ready,
     ctx_rd_addr,
@@ -94,7 +96,9 @@ module mdk_axw (
   localparam integer CTX16_W = 16;
   localparam integer OUTB_W = 8;
   localparam integer LEN_W = 8;
-  localparam integer ERR_SOURCES = 4;
+  localparam integer BEAT_SHIFT = 5;
+  localparam integer ERR_SOURCES = 5;
+  localparam integer ERR_RESP = 2;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
 
@@ -134,6 +138,7 @@ module mdk_axw (
   input wire m_axi_rlast;
 
   input wire csr_cmd_resume;
+  input wire csr_scrub_tick;
 
   // write buffer
   input wire act_wb_we;
@@ -153,6 +158,7 @@ module mdk_axw (
   input wire [MDK_RECS_W-1:0] ctx_cmd_records;
   input wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
   input wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  input wire [MDK_SEQ_W-1:0] ctx_cmd_seq;
 
   // free-ring reads
   input wire ctx_rd_valid;
@@ -195,7 +201,7 @@ module mdk_axw (
   output reg axw_err_valid;
   output reg [MDK_ERR_SRC_W-1:0] axw_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] axw_err_index;
-  output wire [MDK_SEQ_W-1:0] axw_err_seq;
+  output reg [MDK_SEQ_W-1:0] axw_err_seq;
   output wire axw_idle;
 
   // issue to tracker and write path
@@ -211,6 +217,8 @@ module mdk_axw (
   wire    [     MDK_RECS_W-1:0] trk_alloc_records;
   wire    [MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
   wire    [ MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
+  wire    [      MDK_SEQ_W-1:0] trk_alloc_seq;
+  wire    [MDK_ADDR_W-1:BEAT_SHIFT] trk_ring_addr;
   wire                          trk_ring_issue;
   wire                          trk_ring_sel;
   wire                          wq_push;
@@ -237,6 +245,9 @@ module mdk_axw (
   wire    [      MDK_TRK_W-1:0] trk_err_index;
   wire                          trk_ring_err;
   wire    [      MDK_TRK_W-1:0] trk_ring_index;
+  wire    [      MDK_SEQ_W-1:0] trk_err_seq;
+  wire                          trk_scrub_err;
+  wire    [      MDK_TRK_W-1:0] trk_scrub_index;
   wire                          trk_idle;
   wire                          rd_idle;
 
@@ -248,6 +259,7 @@ module mdk_axw (
   reg     [    ERR_SOURCES-1:0] err_grant;
   reg     [  MDK_ERR_SRC_W-1:0] err_grant_src;
   reg     [MDK_ERR_INDEX_W-1:0] err_grant_index;
+  reg     [      MDK_SEQ_W-1:0] err_held_seq;
   reg     [  MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
   integer                       pick_source;
   integer                       held_source;
@@ -276,6 +288,7 @@ module mdk_axw (
       .ctx_cmd_records  (ctx_cmd_records),
       .ctx_cmd_bytes    (ctx_cmd_bytes),
       .ctx_cmd_flags    (ctx_cmd_flags),
+      .ctx_cmd_seq      (ctx_cmd_seq),
       .rng_wr_valid     (rng_wr_valid),
       .axw_rwr_ready    (axw_rwr_ready),
       .rng_wr_ring      (rng_wr_ring),
@@ -298,8 +311,10 @@ module mdk_axw (
       .trk_alloc_records(trk_alloc_records),
       .trk_alloc_bytes  (trk_alloc_bytes),
       .trk_alloc_flags  (trk_alloc_flags),
+      .trk_alloc_seq    (trk_alloc_seq),
       .trk_ring_issue   (trk_ring_issue),
       .trk_ring_sel     (trk_ring_sel),
+      .trk_ring_addr    (trk_ring_addr),
       .wq_push          (wq_push),
       .wq_kind          (wq_kind),
       .wq_row           (wq_row),
@@ -352,6 +367,7 @@ module mdk_axw (
       .clk              (clk),
       .rst_n            (rst_n),
       .csr_cmd_resume   (csr_cmd_resume),
+      .csr_scrub_tick   (csr_scrub_tick),
       .trk_alloc        (trk_alloc),
       .trk_alloc_kind   (trk_alloc_kind),
       .trk_alloc_ctx    (trk_alloc_ctx),
@@ -359,8 +375,10 @@ module mdk_axw (
       .trk_alloc_records(trk_alloc_records),
       .trk_alloc_bytes  (trk_alloc_bytes),
       .trk_alloc_flags  (trk_alloc_flags),
+      .trk_alloc_seq    (trk_alloc_seq),
       .trk_ring_issue   (trk_ring_issue),
       .trk_ring_sel     (trk_ring_sel),
+      .trk_ring_addr    (trk_ring_addr),
       .trk_room_entry   (trk_room_entry),
       .trk_room_common  (trk_room_common),
       .trk_room_any     (trk_room_any),
@@ -391,6 +409,9 @@ module mdk_axw (
       .trk_err_index    (trk_err_index),
       .trk_ring_err     (trk_ring_err),
       .trk_ring_index   (trk_ring_index),
+      .trk_err_seq      (trk_err_seq),
+      .trk_scrub_err    (trk_scrub_err),
+      .trk_scrub_index  (trk_scrub_index),
       .trk_idle         (trk_idle)
   );
 
@@ -424,11 +445,13 @@ module mdk_axw (
   // Each source holds one report. A second report from a source that is
   // still waiting is dropped, which only happens in a burst of errors.
   always @(*) begin
-    err_new            = {trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
+    err_new            = {trk_scrub_err, trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
+    err_new_index[4]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_scrub_index};
     err_new_index[3]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_ring_index};
     err_new_index[2]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
     err_new_index[1]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
     err_new_index[0]   = {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
+    err_source_code[4] = MDK_ERR_TRACKER;
     err_source_code[3] = MDK_ERR_WRITE_RESP;
     err_source_code[2] = MDK_ERR_WRITE_RESP;
     err_source_code[1] = MDK_ERR_TRACKER;
@@ -460,6 +483,9 @@ module mdk_axw (
         err_held_index[held_source] <= err_new_index[held_source];
       end
     end
+    if (err_new[ERR_RESP] && (!err_pending[ERR_RESP] || err_grant[ERR_RESP])) begin
+      err_held_seq <= trk_err_seq;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -467,15 +493,14 @@ module mdk_axw (
       axw_err_valid <= 1'b0;
       axw_err_src   <= {MDK_ERR_SRC_W{1'b0}};
       axw_err_index <= {MDK_ERR_INDEX_W{1'b0}};
+      axw_err_seq   <= {MDK_SEQ_W{1'b0}};
     end else begin
       axw_err_valid <= |err_grant;
       axw_err_src   <= err_grant_src;
       axw_err_index <= err_grant_index;
+      axw_err_seq   <= err_grant[ERR_RESP] ? err_held_seq : {MDK_SEQ_W{1'b0}};
     end
   end
-
-  // The manager does not see record sequence numbers.
-  assign axw_err_seq = {MDK_SEQ_W{1'b0}};
 
   assign axw_idle = iss_idle && wr_idle && trk_idle && rd_idle && !(|err_pending);
 

@@ -12,6 +12,7 @@ module mdk_axw_iss (
     ctx_cmd_records,
     ctx_cmd_bytes,
     ctx_cmd_flags,
+    ctx_cmd_seq,
     rng_wr_valid,
     axw_rwr_ready,
     rng_wr_ring,
@@ -34,8 +35,10 @@ module mdk_axw_iss (
     trk_alloc_records,
     trk_alloc_bytes,
     trk_alloc_flags,
+    trk_alloc_seq,
     trk_ring_issue,
     trk_ring_sel,
+    trk_ring_addr,
     wq_push,
     wq_kind,
     wq_row,
@@ -62,7 +65,7 @@ module mdk_axw_iss (
   localparam integer LEN_W = 8;
   localparam integer PAGE_BEATS_W = 7;
   localparam integer CMD_W = MDK_CMD_KIND_W + MDK_ADDR_W + MDK_BEATS_W + MDK_WB_ROW_W + CTX16_W
-      + OUTB_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W;
+      + OUTB_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W + MDK_SEQ_W;
   localparam integer CMD_DEPTH = 1;
   localparam integer CMD_CNT_W = 1;
   localparam integer PAGE_SHIFT = 12;
@@ -92,6 +95,7 @@ module mdk_axw_iss (
   input wire [MDK_RECS_W-1:0] ctx_cmd_records;
   input wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
   input wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  input wire [MDK_SEQ_W-1:0] ctx_cmd_seq;
 
   // ring writes
   input wire rng_wr_valid;
@@ -120,8 +124,10 @@ module mdk_axw_iss (
   output wire [MDK_RECS_W-1:0] trk_alloc_records;
   output wire [MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
   output wire [MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
+  output wire [MDK_SEQ_W-1:0] trk_alloc_seq;
   output wire trk_ring_issue;
   output wire trk_ring_sel;
+  output wire [MDK_ADDR_W-1:BEAT_SHIFT] trk_ring_addr;
 
   // write data queue
   output wire wq_push;
@@ -160,6 +166,7 @@ module mdk_axw_iss (
   wire [     MDK_RECS_W-1:0] cmd_records;
   wire [MDK_CPL_BYTES_W-1:0] cmd_bytes;
   wire [ MDK_CPL_FLAG_W-1:0] cmd_flags;
+  wire [      MDK_SEQ_W-1:0] cmd_seq;
 
   // page split
   reg                        split_pending;
@@ -202,7 +209,8 @@ module mdk_axw_iss (
     ctx_cmd_outcome,
     ctx_cmd_records,
     ctx_cmd_bytes,
-    ctx_cmd_flags
+    ctx_cmd_flags,
+    ctx_cmd_seq
   };
 
   mdk_fifo #(
@@ -222,7 +230,7 @@ module mdk_axw_iss (
   );
 
   assign {cmd_kind, cmd_addr, cmd_beats, cmd_row, cmd_ctx, cmd_outcome, cmd_records, cmd_bytes,
-          cmd_flags} = cmd_rdata;
+          cmd_flags, cmd_seq} = cmd_rdata;
 
   // 4 KiB split
   assign page_offset = cmd_addr[PAGE_SHIFT-1:BEAT_SHIFT];
@@ -273,7 +281,7 @@ module mdk_axw_iss (
       split_pending <= !split_pending && page_cross;
       split_addr    <= {cmd_addr[MDK_ADDR_W-1:PAGE_SHIFT] + 1'b1, {PAGE_SHIFT{1'b0}}};
       split_beats   <= cmd_beats - first_beats;
-      split_row     <= cmd_row + first_beats[MDK_WB_ROW_W-1:0];
+      split_row     <= cmd_row + {{(MDK_WB_ROW_W - MDK_BEATS_W) {1'b0}}, first_beats};
     end
   end
 
@@ -306,9 +314,11 @@ module mdk_axw_iss (
   assign trk_alloc = grant_cmd && (cmd_is_write || cmd_is_cpl);
   assign trk_ring_issue = grant_ring;
   assign trk_ring_sel = rng_wr_ring;
+  assign trk_ring_addr = rng_wr_addr[MDK_ADDR_W-1:BEAT_SHIFT];
   assign trk_alloc_records = cmd_records;
   assign trk_alloc_bytes = cmd_bytes;
   assign trk_alloc_flags = cmd_flags;
+  assign trk_alloc_seq = cmd_seq;
 
   always @(*) begin
     trk_alloc_ctx  = cmd_ctx;

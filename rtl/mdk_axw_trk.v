@@ -2,6 +2,7 @@ module mdk_axw_trk (
     clk,
     rst_n,
     csr_cmd_resume,
+    csr_scrub_tick,
     trk_alloc,
     trk_alloc_kind,
     trk_alloc_ctx,
@@ -9,8 +10,10 @@ module mdk_axw_trk (
     trk_alloc_records,
     trk_alloc_bytes,
     trk_alloc_flags,
+    trk_alloc_seq,
     trk_ring_issue,
     trk_ring_sel,
+    trk_ring_addr,
     trk_room_entry,
     trk_room_common,
     trk_room_any,
@@ -41,6 +44,9 @@ module mdk_axw_trk (
     trk_err_index,
     trk_ring_err,
     trk_ring_index,
+    trk_err_seq,
+    trk_scrub_err,
+    trk_scrub_index,
     trk_idle
 );
 
@@ -58,7 +64,9 @@ module mdk_axw_trk (
   localparam integer ENTRY_W = ENTRY_BYTES * (BYTE_W + 1);
   localparam integer RING_Q_DEPTH = 16;
   localparam integer RING_Q_CNT_W = 5;
-  localparam integer RING_Q_W = 1 + CNT_W;
+  localparam integer BEAT_SHIFT = 5;
+  localparam integer RING_ADDR_W = MDK_ADDR_W - BEAT_SHIFT;
+  localparam integer RING_Q_W = 1 + RING_ADDR_W + CNT_W;
   localparam integer CAM_DEPTH = 8;
   localparam [CNT_W-1:0] COMMON_LIMIT = CNT_W'(MDK_TRK_ENTRIES - MDK_TRK_CPL_RESERVE);
   localparam [CNT_W-1:0] ALL_LIMIT = CNT_W'(MDK_TRK_ENTRIES);
@@ -79,6 +87,7 @@ module mdk_axw_trk (
   input wire clk;
   input wire rst_n;
   input wire csr_cmd_resume;
+  input wire csr_scrub_tick;
 
   // allocation in issue order
   input wire trk_alloc;
@@ -88,8 +97,10 @@ module mdk_axw_trk (
   input wire [MDK_RECS_W-1:0] trk_alloc_records;
   input wire [MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
   input wire [MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
+  input wire [MDK_SEQ_W-1:0] trk_alloc_seq;
   input wire trk_ring_issue;
   input wire trk_ring_sel;
+  input wire [MDK_ADDR_W-1:BEAT_SHIFT] trk_ring_addr;
   output wire trk_room_entry;
   output wire trk_room_common;
   output wire trk_room_any;
@@ -130,6 +141,9 @@ module mdk_axw_trk (
   output wire [MDK_TRK_W-1:0] trk_err_index;
   output wire trk_ring_err;
   output wire [MDK_TRK_W-1:0] trk_ring_index;
+  output wire [MDK_SEQ_W-1:0] trk_err_seq;
+  output wire trk_scrub_err;
+  output wire [MDK_TRK_W-1:0] trk_scrub_index;
   output wire trk_idle;
 
   // tracker entries
@@ -158,6 +172,7 @@ module mdk_axw_trk (
   wire                          ring_q_empty;
   wire                          ring_q_match;
   wire                          ring_q_ring;
+  wire    [    RING_ADDR_W-1:0] ring_q_addr;
   wire    [          CNT_W-1:0] ring_q_seq;
   // occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,6 +187,8 @@ module mdk_axw_trk (
   reg     [        ENTRY_W-1:0] alloc_word;
   wire    [        ENTRY_W-1:0] trk_rdata;
   wire                          trk_ren;
+  wire                          trk_ram_ren;
+  wire    [      MDK_TRK_W-1:0] trk_raddr;
   reg                           s2_valid;
   wire                          s2_move;
   // the top bit of the last byte is spare
@@ -181,6 +198,20 @@ module mdk_axw_trk (
   reg     [    ENTRY_BYTES-1:0] read_perr;
   integer                       write_byte;
   integer                       read_byte;
+
+  // patrol scrub
+  reg                           scrub_step;
+  reg     [                1:0] scrub_wait;
+  reg     [      MDK_TRK_W-1:0] scrub_idx;
+  reg                           scrub_chk;
+  reg                           scrub_restore;
+  reg                           scrub_last_valid;
+  reg     [      MDK_TRK_W-1:0] scrub_last_idx;
+  wire    [      MDK_TRK_W-1:0] scrub_offset;
+  wire                          scrub_held;
+  wire                          scrub_slot;
+  wire                          scrub_read;
+  wire                          read_ahead;
 
   // head entry
   reg                           head_valid;
@@ -251,6 +282,8 @@ module mdk_axw_trk (
       alloc_data[F_RECORDS+:MDK_RECS_W] = trk_alloc_records;
       alloc_data[F_BYTES+:MDK_CPL_BYTES_W] = trk_alloc_bytes;
       alloc_data[F_FLAGS+:MDK_CPL_FLAG_W] = trk_alloc_flags;
+    end else begin
+      alloc_data[F_RECORDS+:MDK_SEQ_W] = trk_alloc_seq;
     end
     alloc_data[F_KIND_B+:2] = trk_alloc_kind;
     for (write_byte = 0; write_byte < ENTRY_BYTES; write_byte = write_byte + 1) begin
@@ -270,14 +303,19 @@ module mdk_axw_trk (
       .ram_wen  (trk_alloc),
       .ram_waddr(alloc_cnt[MDK_TRK_W-1:0]),
       .ram_wdata(alloc_word),
-      .ram_ren  (trk_ren),
-      .ram_raddr(rd_cnt[MDK_TRK_W-1:0]),
+      .ram_ren  (trk_ram_ren),
+      .ram_raddr(trk_raddr),
       .ram_rdata(trk_rdata)
   );
 
-  // read ahead of the head
-  assign trk_ren = rd_cnt != alloc_cnt && (!s2_valid || s2_move);
-  assign s2_move = s2_valid && (!head_valid || head_retire);
+  // Read ahead of the head. The entry read ahead waits in the RAM output
+  // register, so after a scrub read it is read again and held for a cycle.
+  assign read_ahead = rd_cnt != alloc_cnt && (!s2_valid || s2_move);
+  assign trk_ren = read_ahead && !scrub_read;
+  assign s2_move = s2_valid && !scrub_restore && (!head_valid || head_retire);
+  assign trk_ram_ren = trk_ren || scrub_read || scrub_restore;
+  assign trk_raddr = scrub_read ? scrub_idx : scrub_restore ? rd_cnt[MDK_TRK_W-1:0] - 1'b1 :
+      rd_cnt[MDK_TRK_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,8 +404,8 @@ module mdk_axw_trk (
   end
 
   // ring writes are answered at their response
-  assign ring_q_wdata = {trk_ring_sel, burst_cnt};
-  assign {ring_q_ring, ring_q_seq} = ring_q_rdata;
+  assign ring_q_wdata = {trk_ring_sel, trk_ring_addr, burst_cnt};
+  assign {ring_q_ring, ring_q_addr, ring_q_seq} = ring_q_rdata;
   assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt;
   assign trk_ring_room = !ring_q_full;
 
@@ -530,10 +568,57 @@ module mdk_axw_trk (
   assign trk_resp_err   = retire_burst && head_resp_err;
   assign trk_parity_err = head_retire && head_perr;
   assign trk_err_index  = ret_cnt[MDK_TRK_W-1:0];
+  assign trk_err_seq    = {head_bytes[MDK_SEQ_W-MDK_RECS_W-1:0], head_records};
 
+  // A record burst is known as failed when it retires, a ring write at its
+  // response.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) axw_werr_addr <= {MDK_ADDR_W{1'b0}};
+    else if (trk_ring_err) axw_werr_addr <= {ring_q_addr, {BEAT_SHIFT{1'b0}}};
     else if (trk_resp_err) axw_werr_addr <= head_addr;
+  end
+
+  // Patrol scrub. A step checks one outstanding entry in a cycle in which the
+  // read ahead does not need the port, and takes the port from it once the
+  // step has waited three cycles. An entry found bad is logged once until
+  // another entry is found or the entry is written again.
+  assign scrub_offset = scrub_idx - ret_cnt[MDK_TRK_W-1:0];
+  assign scrub_held = {1'b0, scrub_offset} < used;
+  assign scrub_slot = scrub_step && !scrub_chk && !scrub_restore &&
+      (!read_ahead || scrub_wait == 2'd3);
+  assign scrub_read = scrub_slot && scrub_held;
+  assign trk_scrub_err = scrub_chk && |read_perr &&
+      !(scrub_last_valid && scrub_last_idx == scrub_idx);
+  assign trk_scrub_index = scrub_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_step       <= 1'b0;
+      scrub_wait       <= 2'd0;
+      scrub_idx        <= {MDK_TRK_W{1'b0}};
+      scrub_chk        <= 1'b0;
+      scrub_restore    <= 1'b0;
+      scrub_last_valid <= 1'b0;
+      scrub_last_idx   <= {MDK_TRK_W{1'b0}};
+    end else begin
+      if (csr_scrub_tick) begin
+        scrub_step <= 1'b1;
+        scrub_wait <= 2'd0;
+      end else if (scrub_slot) begin
+        scrub_step <= 1'b0;
+      end else if (scrub_step && scrub_wait != 2'd3) begin
+        scrub_wait <= scrub_wait + 1'b1;
+      end
+      scrub_chk     <= scrub_read;
+      scrub_restore <= scrub_read && s2_valid && !s2_move;
+      if ((scrub_slot && !scrub_held) || scrub_chk) scrub_idx <= scrub_idx + 1'b1;
+      if (trk_scrub_err) begin
+        scrub_last_valid <= 1'b1;
+        scrub_last_idx   <= scrub_idx;
+      end else if (trk_alloc && alloc_cnt[MDK_TRK_W-1:0] == scrub_last_idx) begin
+        scrub_last_valid <= 1'b0;
+      end
+    end
   end
 
   assign trk_idle = alloc_cnt == ret_cnt && in_flight == {CNT_W{1'b0}} && !axw_evt_valid

@@ -51,6 +51,7 @@ module mdk_ctx (
     ctx_cmd_records,
     ctx_cmd_bytes,
     ctx_cmd_flags,
+    ctx_cmd_seq,
     ctx_rd_valid,
     axw_rd_ready,
     ctx_rd_addr,
@@ -171,6 +172,7 @@ module mdk_ctx (
   output wire [MDK_RECS_W-1:0] ctx_cmd_records;
   output wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
   output wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  output wire [MDK_SEQ_W-1:0] ctx_cmd_seq;
 
   // free ring reads
   output wire ctx_rd_valid;
@@ -733,6 +735,7 @@ module mdk_ctx (
       .ctx_entry_c_s2(ctx_entry_c_s2[MDK_CE_OPEN-1:0]),
       .ctx_beats_s2(ctx_beats_s2),
       .ctx_row_s2(ctx_row_s2),
+      .ctx_seq_s2(ctx_seq_s2),
       .ctx_close_s4(ctx_close_s4),
       .ctx_close_bad_s4(ctx_close_bad_s4),
       .ctx_close_base_s4(ctx_close_base_s4),
@@ -765,7 +768,8 @@ module mdk_ctx (
       .ctx_cmd_outcome(ctx_cmd_outcome),
       .ctx_cmd_records(ctx_cmd_records),
       .ctx_cmd_bytes(ctx_cmd_bytes),
-      .ctx_cmd_flags(ctx_cmd_flags)
+      .ctx_cmd_flags(ctx_cmd_flags),
+      .ctx_cmd_seq(ctx_cmd_seq)
   );
 
   // open chunk count

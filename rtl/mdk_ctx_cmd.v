@@ -12,6 +12,7 @@ module mdk_ctx_cmd (
     ctx_entry_c_s2,
     ctx_beats_s2,
     ctx_row_s2,
+    ctx_seq_s2,
     ctx_close_s4,
     ctx_close_bad_s4,
     ctx_close_base_s4,
@@ -44,7 +45,8 @@ module mdk_ctx_cmd (
     ctx_cmd_outcome,
     ctx_cmd_records,
     ctx_cmd_bytes,
-    ctx_cmd_flags
+    ctx_cmd_flags,
+    ctx_cmd_seq
 );
 
   `include "mdk_build.vh"
@@ -57,8 +59,9 @@ module mdk_ctx_cmd (
   localparam integer OUTB_W = 8;
   localparam integer CTX16_W = 16;
   localparam integer UNITS_W = MDK_FILL_W + 1;
-  localparam integer WRITE_DETAIL_W = MDK_BEATS_W + MDK_WB_ROW_W + OUTB_W;
-  localparam integer DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
+  localparam integer WRITE_DETAIL_W = MDK_SEQ_W + MDK_BEATS_W + MDK_WB_ROW_W + OUTB_W;
+  localparam integer CPL_DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
+  localparam integer DETAIL_W = (WRITE_DETAIL_W > CPL_DETAIL_W) ? WRITE_DETAIL_W : CPL_DETAIL_W;
   localparam integer CMD_W = MDK_CMD_KIND_W + MDK_CTX_W + MDK_ADDR_W + DETAIL_W;
   localparam integer CMD_DEPTH = 2;
   localparam integer CMD_CNT_W = 2;
@@ -85,6 +88,7 @@ module mdk_ctx_cmd (
   input wire [MDK_CE_OPEN-1:0] ctx_entry_c_s2;
   input wire [MDK_BEATS_W-1:0] ctx_beats_s2;
   input wire [MDK_WB_ROW_W-1:0] ctx_row_s2;
+  input wire [MDK_SEQ_W-1:0] ctx_seq_s2;
   input wire ctx_close_s4;
   input wire ctx_close_bad_s4;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
@@ -124,6 +128,7 @@ module mdk_ctx_cmd (
   output wire [MDK_RECS_W-1:0] ctx_cmd_records;
   output wire [MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
   output wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  output wire [MDK_SEQ_W-1:0] ctx_cmd_seq;
 
   reg [CMD_W-1:0] ctx_cmd_wdata;
   wire [CMD_W-1:0] ctx_cmd_rdata;
@@ -148,6 +153,7 @@ module mdk_ctx_cmd (
         ctx_c_s2,
         ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
         {CHUNK_OFFSET_W{1'b0}},
+        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
         ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W],
         1'b0,
         ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W],
@@ -160,6 +166,7 @@ module mdk_ctx_cmd (
         ctx_final_s4,
         ctx_close_base_s4,
         {CHUNK_OFFSET_W{1'b0}},
+        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
         ctx_close_recs_s4,
         1'b0,
         ctx_close_fill_s4,
@@ -172,6 +179,7 @@ module mdk_ctx_cmd (
         ctx_final_s4,
         ctx_write_s4 ? ctx_wr_addr_s5 : {MDK_ADDR_W{1'b0}},
         {(DETAIL_W - WRITE_DETAIL_W) {1'b0}},
+        ctx_seq_s2,
         ctx_beats_s2,
         ctx_row_s2,
         ctx_outcome_s4
@@ -183,6 +191,7 @@ module mdk_ctx_cmd (
         ctx_final_s4,
         ctx_base_s4,
         {CHUNK_OFFSET_W{1'b0}},
+        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
         ctx_recs_s4,
         ctx_units,
         {MDK_CPL_FLAG_W{1'b0}}
@@ -194,6 +203,7 @@ module mdk_ctx_cmd (
         ctx_fl_idx,
         ctx_fl_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
         {CHUNK_OFFSET_W{1'b0}},
+        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
         ctx_fl_entry[MDK_CE_RECS+:MDK_RECS_W],
         1'b0,
         ctx_fl_entry[MDK_CE_FILL+:MDK_FILL_W],
@@ -206,6 +216,7 @@ module mdk_ctx_cmd (
         {MDK_CTX_W{1'b0}},
         ctx_head_base,
         {CHUNK_OFFSET_W{1'b0}},
+        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
         {MDK_RECS_W{1'b0}},
         {UNITS_W{1'b0}},
         FLAG_RETURNED
@@ -232,10 +243,10 @@ module mdk_ctx_cmd (
   assign ctx_cmd_valid = !ctx_cmd_empty;
   assign {ctx_cmd_kind, ctx_cmd_ctx_short, ctx_cmd_addr, ctx_cmd_detail} = ctx_cmd_rdata;
   assign ctx_cmd_is_cpl = ctx_cmd_kind == MDK_CMD_CPL;
-  assign {ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_cpl ?
+  assign {ctx_cmd_seq, ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_cpl ?
       {WRITE_DETAIL_W{1'b0}} : ctx_cmd_detail[WRITE_DETAIL_W-1:0];
   assign {ctx_cmd_records, ctx_cmd_units, ctx_cmd_flags} = ctx_cmd_is_cpl ?
-      ctx_cmd_detail : {DETAIL_W{1'b0}};
+      ctx_cmd_detail[CPL_DETAIL_W-1:0] : {CPL_DETAIL_W{1'b0}};
   assign ctx_cmd_ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_cmd_ctx_short};
   assign ctx_cmd_bytes = {ctx_cmd_units, {UNIT_SHIFT{1'b0}}};
 

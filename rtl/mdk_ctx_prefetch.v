@@ -231,7 +231,7 @@ module mdk_ctx_prefetch (
   wire [   BANK_ADDR_W-1:0] pf_scrub_row_addr;
   wire                      pf_scrub_slot;
   wire                      pf_scrub_read;
-  wire [         ROW_W-1:0] pf_scrub_row;
+  wire [MDK_ADDR_W-1:PAR_LSB] pf_scrub_row;
   wire                      pf_scrub_perr;
   wire                      pf_scrub_new;
   wire                      pf_scrub_next;
@@ -572,7 +572,7 @@ module mdk_ctx_prefetch (
       pf_scrub_pos[MDK_PF_W-1:LANE_W];
   assign pf_scrub_slot = pf_scrub_step && !pf_scrub_chk && !pf_scrub_report && !pf_rd_issue;
   assign pf_scrub_read = pf_scrub_slot && pf_scrub_held;
-  assign pf_scrub_row = pf_bank_rdata[ROW_W*pf_scrub_chk_bank+:ROW_W];
+  assign pf_scrub_row = pf_bank_rdata[ROW_W*pf_scrub_chk_bank+PAR_LSB+:MDK_ADDR_W-PAR_LSB];
   assign pf_scrub_perr = !pf_scrub_chk_bad && pf_scrub_row[PAR_LSB+:BASE_PAR_W] != base_parity(
       pf_scrub_row[MDK_ADDR_W-1:CHUNK_LSB]
   );

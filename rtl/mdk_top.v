@@ -284,6 +284,7 @@ module mdk_top (
   wire [               MDK_RECS_W-1:0]     ctx_cmd_records;
   wire [          MDK_CPL_BYTES_W-1:0]     ctx_cmd_bytes;
   wire [           MDK_CPL_FLAG_W-1:0]     ctx_cmd_flags;
+  wire [                MDK_SEQ_W-1:0]     ctx_cmd_seq;
 
   // free ring reads
   wire                                     ctx_rd_valid;
@@ -710,6 +711,7 @@ module mdk_top (
       .ctx_cmd_records    (ctx_cmd_records),
       .ctx_cmd_bytes      (ctx_cmd_bytes),
       .ctx_cmd_flags      (ctx_cmd_flags),
+      .ctx_cmd_seq        (ctx_cmd_seq),
       .ctx_rd_valid       (ctx_rd_valid),
       .axw_rd_ready       (axw_rd_ready),
       .ctx_rd_addr        (ctx_rd_addr),
@@ -811,6 +813,7 @@ module mdk_top (
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
       .csr_cmd_resume   (csr_cmd_resume),
+      .csr_scrub_tick   (csr_scrub_tick),
       .act_wb_we        (act_wb_we),
       .act_wb_addr      (act_wb_addr),
       .act_wb_data      (act_wb_data),
@@ -826,6 +829,7 @@ module mdk_top (
       .ctx_cmd_records  (ctx_cmd_records),
       .ctx_cmd_bytes    (ctx_cmd_bytes),
       .ctx_cmd_flags    (ctx_cmd_flags),
+      .ctx_cmd_seq      (ctx_cmd_seq),
       .ctx_rd_valid     (ctx_rd_valid),
       .axw_rd_ready     (axw_rd_ready),
       .ctx_rd_addr      (ctx_rd_addr),

@@ -56,6 +56,8 @@ module tb_axw;
   int                           cfg_p_close;
   bit                           cfg_measure;
   bit                           cfg_lenient_flags;
+  bit                           cfg_scrub;
+  bit                           hold_b;
 
   // device under test
 
@@ -90,6 +92,7 @@ module tb_axw;
   logic  [                 1:0] m_axi_rresp;
   logic                         m_axi_rlast;
   logic                         csr_cmd_resume;
+  logic                         scrub_tick;
   logic                         act_wb_we;
   logic  [    MDK_WB_ROW_W-1:0] act_wb_addr;
   logic  [      MDK_BEAT_W-1:0] act_wb_data;
@@ -105,6 +108,7 @@ module tb_axw;
   logic  [      MDK_RECS_W-1:0] ctx_cmd_records;
   logic  [ MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
   logic  [  MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  logic  [       MDK_SEQ_W-1:0] ctx_cmd_seq;
   logic                         ctx_rd_valid;
   logic                         axw_rd_ready;
   logic  [      MDK_ADDR_W-1:0] ctx_rd_addr;
@@ -199,6 +203,7 @@ module tb_axw;
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
       .csr_cmd_resume   (csr_cmd_resume),
+      .csr_scrub_tick   (scrub_tick),
       .act_wb_we        (act_wb_we),
       .act_wb_addr      (act_wb_addr),
       .act_wb_data      (act_wb_data),
@@ -214,6 +219,7 @@ module tb_axw;
       .ctx_cmd_records  (ctx_cmd_records),
       .ctx_cmd_bytes    (ctx_cmd_bytes),
       .ctx_cmd_flags    (ctx_cmd_flags),
+      .ctx_cmd_seq      (ctx_cmd_seq),
       .ctx_rd_valid     (ctx_rd_valid),
       .axw_rd_ready     (axw_rd_ready),
       .ctx_rd_addr      (ctx_rd_addr),
@@ -422,6 +428,7 @@ module tb_axw;
     int bytes;
     int flags;
     int cpl;
+    int seq;
   } cmd_t;
   cmd_t cmd_q[$];
 
@@ -435,6 +442,12 @@ module tb_axw;
   int exp_wbuf_reports[int];
   int exp_wbuf_total;
   int exp_resp_reports;
+  typedef struct {
+    int seq;
+    longint addr;
+  } fail_t;
+  fail_t exp_rec_fail[$];
+  longint exp_ring_fail[$];
   int read_errors_sent;
   int exp_tracker_reports;
   int got_wbuf_total;
@@ -531,6 +544,8 @@ module tb_axw;
     rec_flips_left = 0;
     cfg_measure = 0;
     cfg_lenient_flags = 0;
+    cfg_scrub = 0;
+    hold_b = 0;
     case (test_name)
       "random": ;
       "throughput": begin
@@ -590,6 +605,12 @@ module tb_axw;
         cfg_contexts = 40;
         cfg_p_berr = 20;
         cfg_lenient_flags = 1;
+      end
+      "scrub": begin
+        cfg_records = 40;
+        cfg_lat_min = 300;
+        cfg_scrub   = 1;
+        cfg_p_close = 20;
       end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
@@ -729,6 +750,7 @@ module tb_axw;
         chunks[bursts[id].chunk].failed = 1;
         chunks[bursts[id].chunk].max_fail_b = cycle;
         exp_resp_reports++;
+        exp_rec_fail.push_back('{rec + 1, event_addr(id)});
         exp_axw_evt.push_back(write_error_event(bursts[id].ctx, event_addr(id), 1'b0));
       end else if (bursts[id].parity || bursts[id].trk_flip) begin
         if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = cycle;
@@ -738,6 +760,7 @@ module tb_axw;
       if (records[rec].bursts_ok == records[rec].bursts) check_record(rec);
     end else if (b.resp != MDK_AXI_RESP_OKAY) begin
       exp_resp_reports++;
+      exp_ring_fail.push_back(b.aw.addr);
       ring_fail_count++;
     end
     last_progress = cycle;
@@ -875,7 +898,7 @@ module tb_axw;
       m_axi_awready <= chance(cfg_p_aw);
       m_axi_wready  <= chance(cfg_p_w);
       m_axi_arready <= chance(cfg_p_ar);
-      if (!b_busy && b_q.size() > 0 && b_q[0].due <= cycle) begin
+      if (!b_busy && !hold_b && b_q.size() > 0 && b_q[0].due <= cycle) begin
         b_cur  = b_q.pop_front();
         b_busy = 1;
       end
@@ -1067,6 +1090,7 @@ module tb_axw;
       chunks[id].records++;
       cmd.kind = MDK_CMD_WRITE;
       cmd.addr = addr;
+      cmd.seq  = records.size();
       cmd_q.push_back(cmd);
       if (chunks[id].fill == chunks[id].size || chance(cfg_p_close)) close_chunk(ctx);
     end
@@ -1106,6 +1130,7 @@ module tb_axw;
       ctx_cmd_records = MDK_RECS_W'(cmd.records);
       ctx_cmd_bytes = MDK_CPL_BYTES_W'(cmd.bytes);
       ctx_cmd_flags = 8'(cmd.flags);
+      ctx_cmd_seq = 16'(cmd.seq);
       do @(negedge clk); while (!axw_cmd_ready);
       tick();
       if (cmd.cpl >= 0) cpls[cmd.cpl].accept_time = cycle;
@@ -1114,9 +1139,21 @@ module tb_axw;
     end
   endtask
 
+  // owner of each tracker entry, for upsets placed by entry
+  int trk_owner_kind [MDK_TRK_ENTRIES];
+  int trk_owner_which[MDK_TRK_ENTRIES];
+  bit overflow_seen;
+
   // tracker allocation of completions, observed to tell whether a completion
   // was queued behind a failed burst
   always @(posedge clk) begin
+    if (rst_n && u_axw.u_trk.overflow_valid) overflow_seen = 1;
+    if (rst_n && u_axw.u_trk.trk_alloc) begin
+      automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
+      trk_owner_kind[index] = int'(u_axw.u_trk.trk_alloc_kind);
+      trk_owner_which[index] = (u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) ? cpl_allocs : rec_allocs;
+      if (index == m_trk_last) m_trk_last = -1;
+    end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
       cpls[cpl_allocs].alloc_time = cycle;
@@ -1324,7 +1361,8 @@ module tb_axw;
     if (!flags[MDK_CPLF_WRITE_ERROR] && chunk.failed && cpl.alloc_time < chunk.max_fail_b) begin
       fail($sformatf("completion %0d queued behind a failed burst lacks the flag", cpl_consumed));
     end
-    if (flags[MDK_CPLF_DATA_PARITY] && !chunk.parity && !cpl.tracker_flip && !cfg_lenient_flags) begin
+    if (flags[MDK_CPLF_DATA_PARITY] && !chunk.parity && !cpl.tracker_flip &&
+        !(cfg_lenient_flags && cfg_p_parity != 0)) begin
       fail($sformatf("completion %0d flags parity on a clean chunk", cpl_consumed));
     end
     if (!flags[MDK_CPLF_DATA_PARITY] && (cpl.tracker_flip
@@ -1471,9 +1509,34 @@ module tb_axw;
           exp_wbuf_reports[int'(axw_err_index)]--;
           got_wbuf_total++;
         end
-        MDK_ERR_WRITE_RESP: got_resp_reports++;
+        MDK_ERR_WRITE_RESP: begin
+          fail_t want;
+          // a record burst is logged with its record's sequence, a ring write
+          // with 0, and the failed address register holds the address unless a
+          // later failure has replaced it
+          if (exp_rec_fail.size() != 0 && int'(axw_err_seq) == (exp_rec_fail[0].seq & 32'hffff)) begin
+            want = exp_rec_fail.pop_front();
+          end else begin
+            if (exp_ring_fail.size() == 0 || axw_err_seq != 16'd0) begin
+              fail($sformatf(
+                   "write response error with sequence %0d, expected %0d",
+                   axw_err_seq,
+                   exp_rec_fail.size() != 0 ? exp_rec_fail[0].seq : 0
+                   ));
+            end
+            want = '{0, exp_ring_fail.pop_front()};
+          end
+          if (axw_werr_addr !== 48'(want.addr) && exp_rec_fail.size() == 0 &&
+              exp_ring_fail.size() == 0) begin
+            fail($sformatf("write error address %h, expected %h", axw_werr_addr, want.addr));
+          end
+          got_resp_reports++;
+        end
         MDK_ERR_READ_RESP: fail($sformatf("read response error logged on %0d", axw_err_index));
-        MDK_ERR_TRACKER: got_tracker_reports++;
+        MDK_ERR_TRACKER: begin
+          got_tracker_reports++;
+          trk_report_index.push_back(int'(axw_err_index));
+        end
         default: fail($sformatf("error source %0d", axw_err_src));
       endcase
     end
@@ -1598,6 +1661,8 @@ module tb_axw;
     rdat_exp_q.delete();
     r_err_exp.delete();
     exp_wbuf_reports.delete();
+    exp_rec_fail.delete();
+    exp_ring_fail.delete();
     mem_data.delete();
     mem_par.delete();
     cpl_accept.delete();
@@ -1625,6 +1690,76 @@ module tb_axw;
     cnt_evt_valid = 1'b0;
     ctx_evt_valid = 1'b0;
     ctx_rd_valid = 1'b0;
+  endtask
+
+  // patrol scrub of the tracker, with the write responses held so that every
+  // entry stays outstanding; a step checks entry (step mod 256)
+  int m_trk_last = -1;
+  int trk_report_index[$];
+
+  task automatic scrub_steps(int steps);
+    repeat (steps) begin
+      @(negedge clk);
+      scrub_tick = 1'b1;
+      @(negedge clk);
+      scrub_tick = 1'b0;
+      repeat (2) @(negedge clk);
+    end
+  endtask
+
+  task automatic flip_entry(int entry);
+    int which = trk_owner_which[entry];
+    if (trk_owner_kind[entry] == TRK_CPL_KIND) begin
+      u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_BYTES_BIT);
+      cpls[which].tracker_flip = 1;
+      cpls[which].bytes = cpls[which].bytes ^ 8;
+    end else begin
+      u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_ADDR_BIT);
+      bursts[which].trk_flip = 1;
+    end
+    exp_tracker_reports++;
+  endtask
+
+  task automatic scrub_pass(int bad[$]);
+    int want[$];
+    for (int entry = 0; entry < MDK_TRK_ENTRIES; entry++) begin
+      foreach (bad[index]) begin
+        if (bad[index] == entry && entry != m_trk_last) begin
+          want.push_back(entry);
+          m_trk_last = entry;
+        end
+      end
+    end
+    trk_report_index.delete();
+    scrub_steps(MDK_TRK_ENTRIES);
+    repeat (20) tick();
+    if (trk_report_index != want) begin
+      fail($sformatf("tracker scrub reported %p, expected %p", trk_report_index, want));
+    end
+    exp_tracker_reports += want.size();
+  endtask
+
+  task automatic scrub_directed();
+    int used;
+    int base;
+    int bad  [$];
+    hold_b = 1;
+    wait (writer_done && cmd_q.size() == 0);
+    repeat (600) tick();
+    used = int'(u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt);
+    base = int'(u_axw.u_trk.ret_cnt);
+    if (used < 8) fail($sformatf("only %0d tracker entries outstanding", used));
+    scrub_pass(bad);
+    bad.push_back((base + 2) % MDK_TRK_ENTRIES);
+    flip_entry(bad[0]);
+    scrub_pass(bad);
+    scrub_pass(bad);
+    bad.push_back((base + used - 2) % MDK_TRK_ENTRIES);
+    flip_entry(bad[1]);
+    scrub_pass(bad);
+    scrub_pass(bad);
+    $display("scrub: %0d entries outstanding, upsets at %0d and %0d", used, bad[0], bad[1]);
+    hold_b = 0;
   endtask
 
   task automatic run_traffic();
@@ -1659,6 +1794,8 @@ module tb_axw;
     ctx_cmd_records = '0;
     ctx_cmd_bytes = '0;
     ctx_cmd_flags = '0;
+    ctx_cmd_seq = '0;
+    scrub_tick = 1'b0;
     cnt_evt_valid = 1'b0;
     cnt_evt_entry = '0;
     ctx_evt_valid = 1'b0;
@@ -1686,6 +1823,11 @@ module tb_axw;
       repeat (3) tick();
       configure();
       rst_n = 1'b1;
+    end
+    if (cfg_scrub) begin
+      fork
+        scrub_directed();
+      join_none
     end
     run_traffic();
 
@@ -1716,6 +1858,9 @@ module tb_axw;
     end
     if (read_error_pulses != read_errors_sent) begin
       fail($sformatf("%0d read error pulses, expected %0d", read_error_pulses, read_errors_sent));
+    end
+    if (test_name == "overflow" && !overflow_seen) begin
+      fail("the failed-context table never overflowed");
     end
     if (got_tracker_reports != exp_tracker_reports) begin
       fail($sformatf("%0d tracker reports, expected %0d", got_tracker_reports, exp_tracker_reports

@@ -89,6 +89,7 @@ module tb_ctx;
   wire  [      MDK_RECS_W-1:0] ctx_cmd_records;
   wire  [ MDK_CPL_BYTES_W-1:0] ctx_cmd_bytes;
   wire  [  MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
+  wire  [       MDK_SEQ_W-1:0] ctx_cmd_seq;
 
   // free ring reads
   wire                         ctx_rd_valid;
@@ -184,6 +185,7 @@ module tb_ctx;
       .ctx_cmd_records    (ctx_cmd_records),
       .ctx_cmd_bytes      (ctx_cmd_bytes),
       .ctx_cmd_flags      (ctx_cmd_flags),
+      .ctx_cmd_seq        (ctx_cmd_seq),
       .ctx_rd_valid       (ctx_rd_valid),
       .axw_rd_ready       (axw_rd_ready),
       .ctx_rd_addr        (ctx_rd_addr),
@@ -345,6 +347,9 @@ module tb_ctx;
   err_t exp_ctx_err_rd[$];
   err_t exp_cnt_err[$];
   int exp_pulse[$];
+
+  // record sequence of every write and release, in command order
+  int exp_seq[$];
 
   // patrol scrub findings, which may fall between records
   cmd_t exp_scrub_cmd[$];
@@ -577,6 +582,7 @@ module tb_ctx;
       cmd.bytes = '0;
       cmd.flags = '0;
       exp_cmd.push_back(cmd);
+      exp_seq.push_back(r.seq);
       exp_pulse.push_back(1);
       n_release++;
     end else begin
@@ -615,6 +621,7 @@ module tb_ctx;
       cmd.bytes = '0;
       cmd.flags = '0;
       exp_cmd.push_back(cmd);
+      exp_seq.push_back(r.seq);
       if (m_fill[f] == units_now) begin
         push_cpl(f, m_base[f], units_now, m_recs[f], 8'd0);
         m_open[f] = 1'b0;
@@ -689,6 +696,7 @@ module tb_ctx;
     read_draining = 1'b0;
     exp_cnt_err.delete();
     exp_pulse.delete();
+    exp_seq.delete();
     exp_scrub_cmd.delete();
     exp_scrub_err.delete();
     exp_pf_scrub_err.delete();
@@ -911,6 +919,14 @@ module tb_ctx;
         if (got !== want) begin
           $fatal(1, "command mismatch at cycle %0d\n  got  %s\n  want %s", cycle, cmd_text(got),
                  cmd_text(want));
+        end
+        if (got.kind != MDK_CMD_CPL) begin
+          if (exp_seq.size() == 0 || int'(ctx_cmd_seq) != (exp_seq[0] & 32'hffff)) begin
+            $fatal(1, "command sequence %0d, want %0d", ctx_cmd_seq, exp_seq[0]);
+          end
+          void'(exp_seq.pop_front());
+        end else if (ctx_cmd_seq !== '0) begin
+          $fatal(1, "completion with sequence %0d", ctx_cmd_seq);
         end
         n_cmds++;
         last_progress = cycle;
