@@ -160,7 +160,8 @@ that is not written. A chunk close sends ``MDK_CMD_CPL`` after the chunk's
 last write. ``ctx_cmd_ctx`` and ``ctx_cmd_outcome`` are the final context and
 outcome byte, which ``mdk_axw`` merges into header bytes 12 to 14 (with fresh
 parity) as the header row leaves the write buffer, because commit can still
-move a record to quarantine.
+move a record to quarantine. ``ctx_cmd_seq`` carries the record's sequence
+number with a write or release and is 0 with a completion.
 
 Manager and rings
 -----------------
@@ -181,8 +182,41 @@ event writes cannot take the slots that an acknowledged completion needs.
 A write error is posted as an event when its burst retires, and the first
 completion of the same context queued behind the failed burst carries the
 write error flag (an 8-entry table of failed contexts, flagging
-conservatively when it overflows). Free-ring reads from ``mdk_ctx`` go through ``ctx_rd_*`` and
-come back on ``axw_rdat_*``.
+conservatively when it overflows). While the table has overflowed, every
+completion leaving the tracker takes the write error flag, and the data
+parity flag only if a failed burst had a parity error. Free-ring reads from
+``mdk_ctx`` go through ``ctx_rd_*`` and come back on ``axw_rdat_*``.
+
+A record burst's tracker entry keeps the record's sequence number in the
+fields that a completion uses for its counts, so a write-response error is
+logged with it when the burst retires. The queue of ring writes in flight
+keeps each write's beat address, which goes to ``axw_werr_addr`` when its
+response is an error.
+
+Patrol scrub
+------------
+
+``csr_scrub_tick`` starts one step in ``mdk_ctx``, its prefetch FIFO and the
+burst tracker. The context step reads its entry in phase 1 of the commit
+frame, a cycle that no record uses. It is skipped when the record one slot
+ahead or the record in stage 1 has that context, because their write-back
+would replace the entry. The index goes on from the reset sweep's counter. A
+bad entry takes the next commit slot in place of a record. It goes through
+the record stages with forwarding, as a record of that context with
+sequence 0, and closes the chunk, logs and reinitializes the entry exactly
+as a record read of a bad entry does. It sends no write or release, updates
+no counter and has no outcome.
+
+The prefetch step checks the row at its FIFO position when the position lies
+between the read and write pointers and the row holds a chunk, in a cycle in
+which the head stage does not read. The row read ahead of the head is copied
+into a register in its first cycle, so the banks' read ports are free
+otherwise. The tracker step checks an outstanding entry in a cycle in which
+the read-ahead does not use the RAM, and takes the port after three cycles.
+The entry read ahead waits in the RAM output register, so after a scrub read
+it is read again in the next cycle and the head does not take it in that
+cycle. Both scrubs keep the index of their last finding, which the head
+taking that row or a new allocation of that entry clears.
 
 Status and errors
 -----------------

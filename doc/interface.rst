@@ -394,6 +394,12 @@ its response. A completion never precedes any write response of its chunk,
 and completions appear in the completion ring in the order of the chunks'
 closes.
 
+A chunk flush writes its completions in a fixed order. First come the open
+chunks in context order (samples 0 to 4,095, then undetermined and
+quarantine), then the prefetched chunks in the order in which they were read
+from the free ring. A prefetched chunk whose row fails its parity check is
+posted as free chunk corrupt instead of being returned.
+
 Rings
 -----
 
@@ -417,6 +423,12 @@ as new when its phase bit has the expected value. The block advances its
 producer index past an entry only after that entry's own write response. A
 full completion or event ring stalls its producer. Two entries that are ready
 together may be written in one beat.
+
+The completion and event ring bases need only 16-byte alignment. A write is
+always one 32-byte beat at a 32-byte aligned address, and its strobes mark
+the 16-byte halves that it writes. With a base that is 16-byte but not
+32-byte aligned, every entry is written alone, in its half of the beat, and
+the other half is never written.
 
 Completion entry, four little-endian 32-bit words:
 
@@ -461,8 +473,11 @@ bits 63:48 set or not aligned to the chunk size is skipped, logged and posted
 as a free-entry-bad event. While ``RUN`` is set, or a record waits for a chunk, the block reads the
 free ring whenever the host's producer index is ahead and its prefetch has
 room, and it advances the free ring's consumer index as entries arrive. The
-prefetch holds up to 258 chunks: 256 in its FIFO and 2 staged for commit. A free ring of 2 entries gives the prefetch 128 usable
-places.
+prefetch holds up to 258 chunks: 256 in its FIFO and 2 staged for commit.
+The FIFO keeps each entry in the bank of its 8-byte lane in the read beat,
+and the entries of a free ring of 2 occupy only two of the four lanes. With
+a free ring of 2 entries the prefetch therefore holds up to 130 chunks: 128
+in its FIFO and 2 staged.
 
 Registers
 ---------
@@ -523,7 +538,10 @@ offset name              access description
 0x1C8  ERRLOG_SEQ        RO     head entry: 15:0 record sequence
 0x1CC  ERRLOG_POP        WO     any write removes the head entry
 0x1D0  WRITE_ERROR_ADDR  RO     address of the last failed write burst or ring
-                                write
+                                write, set when a ring write's error response
+                                arrives or a failed record burst retires; a
+                                ring write's address is that of its 32-byte
+                                beat
 0x200  TBL_SEL           RW     2:0 table: 0 to 3 barcode 1A, 1B, 2A, 2B,
                                 4 pair, 5 space-saving
 0x204  TBL_INDEX         RW     9:0 bucket
@@ -691,7 +709,10 @@ starts when the sweeps are done and runs while ``SCRUB_CTRL.ENABLE`` is set.
 Every ``4 * (INTERVAL + 1)`` cycles it takes a step, in which each scrubbed
 RAM checks the parity of one entry, in index order and wrapping. The scrub
 uses RAM cycles that records, drains, window accesses and the sweeps do not
-use, so it never delays them.
+use, so it never delays them. The one exception is a context finding, which
+takes one commit slot as a record of that context would, so a record waiting
+for commit starts 4 cycles later. The context scrub pauses while a chunk
+flush runs, because the flush reads every context entry itself.
 
 ============== ================ ============ ================================
 RAM            entries checked  full pass,   action on a parity error
@@ -721,8 +742,11 @@ The pass times hold idle and with records at one per 4 cycles, because the
 scrub of the barcode, pair, context and counter RAMs has a cycle of its own
 in every 4-cycle frame, and the prefetch FIFO and tracker scrubs read in a
 cycle in which the RAM's read port is free, which comes at least once in
-every 4 cycles. A drain takes the counter RAM's scrub cycles, so the counter
-scrub pauses during a drain. Scrub findings are logged with sequence 0.
+every 4 cycles. The tracker scrub takes the read port in the fourth cycle of
+its step if the port has not been free before. A drain takes the counter RAM's
+scrub cycles, so the counter scrub pauses during a drain. Scrub findings are
+logged with sequence 0, and their index is the context, the FIFO row (0 to
+255) or the tracker entry (0 to 255).
 
 A bucket, prefetch row or tracker entry that the scrub finds bad stays as it
 is until it is rewritten, so each of these scrubs remembers the index of its
