@@ -77,8 +77,9 @@ part                 function
 ==================== ========================================================
 
 The host model fails a test on a record write outside the expected words or
-the ring areas, on a word written twice, on a ring beat that strobes bytes
-outside the rings' slots, and on a completion written while a write of its
+the ring areas, on a word written twice, on a ring write that is not one
+32-byte beat at an aligned address, on a ring beat that strobes bytes outside
+the rings' slots or, for a base that is not 32-byte aligned, two slots, and on a completion written while a write of its
 chunk still waits for its response. Counter rows have no
 register window, so the bench reads them through backdoor tasks in
 ``mdk_tb_backdoor.svh``, which also hold the fault-injection tasks.
@@ -144,8 +145,8 @@ drain            two drain commands while records flow, with a 2-entry event
                  drains wait on a full ring. No context reaches half range,
                  so every event comes from a drain
 flush            chunk size refused while chunks are open, a chunk flush with
-                 the free ring still ahead, and a second phase at the new
-                 chunk size
+                 the free ring still ahead, its completions compared in the
+                 specified order, and a second phase at the new chunk size
 prefetch_upset   an upset in a prefetch row before a record needs it: the
                  row is discarded and reported, the next chunk is used
 context_upset    an upset in the context entry of a sample with an open

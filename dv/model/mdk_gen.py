@@ -403,9 +403,6 @@ def write_test(scenario, out):
     misc += ["open %x %012x %x %x" % (chunk.context, chunk.address, chunk.fill, chunk.records)
              for chunk in sorted(block.delivery.open.values(), key=lambda chunk: chunk.context)]
     misc += ["exempt %012x" % address for address in block.failed_words]
-    if block.flushed is not None:
-        misc.append("cpl_unordered_first %x" % block.flushed[0])
-        misc.append("cpl_unordered_count %x" % block.flushed[1])
     if scenario.upsets or scenario.check_error_log:
         misc += ["# error log in arrival order: source index sequence", "errlog_check 1"]
         misc += ["errlog %x %x %x" % entry for entry in block.error_log()]

@@ -476,9 +476,7 @@ class Delivery:
         self.completions.append(completion_entry(seen, CPL_CORRUPT))
 
     def flush(self, prefetched):
-        # Open chunks close in context order and prefetched chunks return in FIFO
-        # order. The bench compares these completions in any order.
-        first = len(self.completions)
+        # open chunks in context order, then prefetched chunks in free-ring order
         for context in sorted(self.open):
             self.close(self.open[context])
         returned = 0
@@ -488,7 +486,6 @@ class Delivery:
             if not free_entry_bad(entry, self.chunk_bytes):
                 self.completions.append(completion_entry(Chunk(0, entry), CPL_RETURNED))
                 returned += 1
-        return first, len(self.completions) - first
 
     def close(self, chunk):
         del self.open[chunk.context]
@@ -570,7 +567,6 @@ class Block:
         self.corrupt_rows = {}
         self.bad_buckets = set()
         self.suspect_counted = 0
-        self.flushed = None
         self.failed_write = False
         self.failed_words = []
         self.space = SpaceSaving()
@@ -608,7 +604,7 @@ class Block:
             elif kind == "write_error":
                 self.failed_write = True
             elif kind == "flush":
-                self.flushed = self.delivery.flush(upset[1])
+                self.delivery.flush(upset[1])
                 self.flush_free_cons = self.delivery.next_free
                 self.delivery.chunk_bytes = upset[2] * 1024
             elif kind == "structure":

@@ -253,8 +253,18 @@ module mdk_tb_host (
           entry_addr < ring_base[RING_CPL] + (48'd16 << ring_log2[RING_CPL]))
         check_completion(data[128*half+:128]);
     end
-    // a ring beat may strobe only the ring's own slots
+    // A ring beat strobes only its ring's own slots, and only one of them
+    // when the ring base is not 32-byte aligned.
     if (in_ring(word)) begin
+      for (int ring = 0; ring < 2; ring++) begin
+        if (ring_base[ring][4] && |strb[15:0] && |strb[31:16] &&
+            word >= (ring_base[ring] & ~48'h1f) &&
+            word < ring_base[ring] + (48'd16 << ring_log2[ring])) begin
+          errors++;
+          $display("ERROR: write burst %0d strobes both halves of %012h in ring %0d, %s",
+                   burst.number, word, ring, "whose base is not 32-byte aligned");
+        end
+      end
       for (int half = 0; half < 2; half++) begin
         logic [47:0] entry_addr;
         bit owned;
@@ -345,6 +355,11 @@ module mdk_tb_host (
         burst.beats = int'(m_axi_awlen) + 1;
         burst.number = bursts_accepted;
         burst.fail = burst.number == bresp_err_at;
+        if (in_ring(burst.addr) && (burst.addr[4:0] != 0 || burst.beats != 1)) begin
+          errors++;
+          $display("ERROR: ring write burst %0d at %012h of %0d beats, not one aligned beat",
+                   burst.number, burst.addr, burst.beats);
+        end
         if (in_cpl_ring(burst.addr)) begin
           if (outstanding() >= SHARED_SLOTS) reserve_writes++;
           if (cpl_bursts == cpl_err_first ||

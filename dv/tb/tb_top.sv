@@ -339,6 +339,11 @@ module tb_top;
   task automatic restructure_pauses();
     while (restructure_beats.size() != 0) begin
       while (longint'(u_stream.beats_sent) < restructure_beats[0]) @(posedge clk);
+      if (first_accept >= 0)
+        $display("block before %0d beats: acceptance %0.2f%% (%0d beats in %0d clocks)",
+                 restructure_beats[0],
+                 100.0 * real'(accepted_beats) / real'(last_accept - first_accept + 1),
+                 accepted_beats, last_accept - first_accept + 1);
       close_throughput();
       u_regs.play(restructure_scripts.pop_front());
       void'(restructure_beats.pop_front());
@@ -499,15 +504,6 @@ module tb_top;
     u_regs.write(MDK_REG_CTRL, 32'd1);
   endtask
 
-  // entries whose order is free, sorted on both sides
-  task automatic sort_range(ref logic [127:0] entries[$], input int first, input int count);
-    logic [127:0] part[$];
-    for (int index = first; index < first + count && index < entries.size(); index++)
-      part.push_back(entries[index]);
-    part.sort();
-    foreach (part[index]) entries[first+index] = part[index];
-  endtask
-
   // A failed write burst stops delivery until the resume command.
   task automatic resume_after_write_error();
     logic [47:0] address;
@@ -619,12 +615,6 @@ module tb_top;
     u_host.take_entries(1);
     report_throughput();
 
-    if (expect_misc.exists("cpl_unordered_first")) begin
-      sort_range(u_host.seen_cpl, int'(expect_misc["cpl_unordered_first"]),
-                 int'(expect_misc["cpl_unordered_count"]));
-      sort_range(expect_cpl, int'(expect_misc["cpl_unordered_first"]),
-                 int'(expect_misc["cpl_unordered_count"]));
-    end
     if (run_text.exists("drain_first")) check_drains();
     if (run_text.exists("tracker_fill")) check_tracker_fill();
     // words of a burst that got an error response hold no defined data
