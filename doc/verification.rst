@@ -21,9 +21,9 @@ raw buckets (placed by cuckoo relocation, and rejected when they cannot be
 placed), the stimulus records, and the expected results. The model covers the
 barcode lookup, the pair table, profile tests, adapter trimming, the rewrite,
 counters with half-range posts, the space-saving table, chunk packing per
-context, completions and the global counters. It has no notion of cycles, so every expectation is
-independent of timing. ``make test-model`` runs its self-tests and generates
-every kind once.
+context, completions and the global counters. It has no notion of cycles, so
+every expectation is independent of timing. ``make test-model`` runs its
+self-tests and generates every kind once.
 
 A test folder holds these files.
 
@@ -68,21 +68,28 @@ part                 function
 ``mdk_tb_stream``    plays ``stim.txt`` with random gaps and holds each beat
                      until it is accepted
 ``mdk_tb_host``      sparse host memory behind an AXI4 subordinate with random
-                     ready, in-order write responses after up to 768 cycles,
-                     injected SLVERR, read data after up to 768 cycles; it
-                     also consumes ring entries by their phase bits
+                     ready, in-order write responses and read data after a
+                     latency drawn per burst from the run's range, injected
+                     SLVERR, and a host driver that consumes ring entries by
+                     their phase bits
 ``mdk_tb_regs``      AXI4-Lite manager and the ``csr.txt`` player
 ``tb_top``           clock, reset, watchdog, throughput counters and the
                      final comparison
+``mdk_tb_space``     table window reads of the space-saving table, under
+                     traffic and in full, and the clear command
+``mdk_tb_drain``     drain commands under traffic and their conservation check
+``mdk_tb_protocol``  resumes after completion-ring write errors and the
+                     tracker reserve check
 ==================== ========================================================
 
 The host model fails a test on a record write outside the expected words or
-the ring areas, on a word written twice, on a ring write that is not one
-32-byte beat at an aligned address, on a ring beat that strobes bytes outside
-the rings' slots or, for a base that is not 32-byte aligned, two slots, and on a completion written while a write of its
-chunk still waits for its response. Counter rows have no
-register window, so the bench reads them through backdoor tasks in
-``mdk_tb_backdoor.svh``, which also hold the fault-injection tasks.
+the ring areas, on a word written twice, and on a completion written while a
+write of its chunk still waits for its response. It also fails a ring write
+that is not one 32-byte beat at an aligned address, a ring beat that strobes
+bytes outside the rings' slots, and a beat that writes two slots of a ring
+whose base is not 32-byte aligned. Counter rows have no register window, so
+the bench reads them through backdoor tasks in ``mdk_tb_backdoor.svh``, which
+also hold the fault-injection tasks.
 
 Checkers
 --------
