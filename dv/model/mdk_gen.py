@@ -755,8 +755,7 @@ def throughput_records(scenario, count):
 
 
 def kind_ring_offset(scenario):
-    # both ring bases 16 bytes past a 32-byte boundary, so no two entries of a
-    # pass share a beat with the slots that the ring owns
+    # both ring bases 16 bytes past a 32-byte boundary, so every entry is written alone
     kind_rings(scenario)
     scenario.config.cpl_base += 0x10
     scenario.config.evt_base += 0x10
