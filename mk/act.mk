@@ -9,7 +9,8 @@ MDK_ACT_DV = dv/sva/mdk_fifo_sva.sv dv/sva/mdk_act_sva.sv dv/unit/act/tb_mdk_act
 MDK_ACT_SIM = $(MDK_ACT_DIR)/Vtb_mdk_act +verilator+rand+reset+2 \
 	+verilator+seed+$(MDK_ACT_SEED) +data=$(MDK_ACT_DIR)/data
 
-# The second run returns the parser statistics after the next record has started.
+# The second run returns the parser statistics twelve cycles late, after
+# several later records have started.
 .PHONY: test-act
 
 test-act:

@@ -79,16 +79,20 @@ module mdk_act (
   localparam integer READS = 2;
   localparam integer NEED_W = MDK_QUAL_W + MDK_K_W;
   localparam integer COUNT_W = 6;
+  localparam integer FILL_W = 5;
   localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
-  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + MDK_SEQ_W + HALVES_W;
+  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + MDK_SEQ_W;
   localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
   localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
 
-  // Eight records may sit between start and commit. That covers the
-  // start-to-commit latency of back-to-back 4-beat records.
-  localparam integer SLOTS = 8;
-  localparam integer SLOT_W = 3;
+  // Four records may sit between start and commit, which covers the
+  // start-to-commit latency of back-to-back 4-beat records. The key queue also
+  // holds the records that wait for their start and the one at the commit port.
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
+  localparam integer KEY_DEPTH = MDK_INFLIGHT + SLOTS + 1;
+  localparam integer KEY_CNT_W = MDK_INFLIGHT_W;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer OCC_W = 9;
   localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
@@ -216,6 +220,8 @@ module mdk_act (
   wire [    PAIR_W-1:0] pair_head;
   wire                  adp_empty;
   wire [     ADP_W-1:0] adp_head;
+  wire                  key_pop;
+  wire [  HALVES_W-1:0] key_head;
 
   // The queue levels are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -223,6 +229,9 @@ module mdk_act (
   wire [FIFO_CNT_W-1:0] pair_count;
   wire                  adp_full;
   wire [FIFO_CNT_W-1:0] adp_count;
+  wire                  key_full;
+  wire                  key_empty;
+  wire [ KEY_CNT_W-1:0] key_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [    PAIR_W-1:0] pair_word;
@@ -233,8 +242,7 @@ module mdk_act (
     pair_res_route,
     pair_res_one_mm,
     pair_res_perr,
-    pair_res_seq,
-    pair_res_key
+    pair_res_seq
   };
 
   mdk_fifo #(
@@ -251,6 +259,23 @@ module mdk_act (
       .fifo_rdata(pair_head),
       .fifo_empty(pair_empty),
       .fifo_count(pair_count)
+  );
+
+  // The key is read only at commit, so it waits in a queue of its own.
+  mdk_fifo #(
+      .WIDTH(HALVES_W),
+      .DEPTH(KEY_DEPTH),
+      .CNT_W(KEY_CNT_W)
+  ) u_key_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (pair_res_valid),
+      .fifo_wdata(pair_res_key),
+      .fifo_full (key_full),
+      .fifo_pop  (key_pop),
+      .fifo_rdata(key_head),
+      .fifo_empty(key_empty),
+      .fifo_count(key_count)
   );
 
   mdk_fifo #(
@@ -275,13 +300,11 @@ module mdk_act (
   wire                       head_one_mm;
   wire                       head_pair_perr;
   wire [      MDK_SEQ_W-1:0] head_seq;
-  wire [       HALVES_W-1:0] head_key;
   wire [READS*MDK_POS_W-1:0] head_len;
   wire [          READS-1:0] head_trimmed;
   wire                       head_adp_perr;
 
-  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr, head_seq, head_key} =
-      pair_head;
+  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr, head_seq} = pair_head;
   assign {head_len, head_trimmed, head_adp_perr} = adp_head;
 
   // profile of the head record
@@ -358,7 +381,6 @@ module mdk_act (
   reg  [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
   reg                      ring_one_mm     [0:SLOTS-1];
   reg  [    MDK_SEQ_W-1:0] ring_seq        [0:SLOTS-1];
-  reg  [     HALVES_W-1:0] ring_key        [0:SLOTS-1];
   reg                      ring_quar       [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
@@ -374,15 +396,10 @@ module mdk_act (
   reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_yield      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
-  reg                      ring_qual_fail  [0:SLOTS-1];
-  reg                      ring_nocall_fail[0:SLOTS-1];
-  reg  [        UMI_W-1:0] ring_umi        [0:SLOTS-1];
-  reg                      ring_st_perr    [0:SLOTS-1];
   reg  [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
   reg                      ring_to_undet   [0:SLOTS-1];
 
   reg  [        SLOTS-1:0] slot_body_done;
-  reg  [        SLOTS-1:0] slot_st_done;
   reg  [        SLOTS-1:0] slot_hdr_done;
   reg  [        SLOTS-1:0] slot_out_perr;
 
@@ -470,7 +487,6 @@ module mdk_act (
       ring_route[start_slot]      <= head_route;
       ring_one_mm[start_slot]     <= head_one_mm;
       ring_seq[start_slot]        <= head_seq;
-      ring_key[start_slot]        <= head_key;
       ring_quar[start_slot]       <= head_quar;
       ring_trim0[start_slot]      <= head_trim0;
       ring_trim1[start_slot]      <= head_trim1;
@@ -502,16 +518,37 @@ module mdk_act (
       ring_q30[acc_close_slot]   <= acc_close_q30;
     end
 
-    if (prs_st_valid) begin
-      ring_qual_fail[st_slot]   <= st_qual_fail;
-      ring_nocall_fail[st_slot] <= st_nocall_fail;
-      ring_umi[st_slot]         <= prs_st_umi;
-      ring_st_perr[st_slot]     <= prs_st_perr;
-    end
-
     if (pre_we) begin
       ring_outcome[pre_slot]  <= pre_outcome;
       ring_to_undet[pre_slot] <= pre_to_undet;
+    end
+  end
+
+  // statistics of the next header
+  // A header is written within three cycles of its statistics, and
+  // statistics come at least four cycles apart, so one set is held.
+  reg             st_held;
+  reg             st_qual_fail_held;
+  reg             st_nocall_fail_held;
+  reg             st_perr_held;
+  reg [UMI_W-1:0] st_umi_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_held <= 1'b0;
+    end else if (prs_st_valid) begin
+      st_held <= 1'b1;
+    end else if (hdr_load) begin
+      st_held <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prs_st_valid) begin
+      st_qual_fail_held   <= st_qual_fail;
+      st_nocall_fail_held <= st_nocall_fail;
+      st_perr_held        <= prs_st_perr;
+      st_umi_held         <= prs_st_umi;
     end
   end
 
@@ -521,19 +558,16 @@ module mdk_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_body_done <= {SLOTS{1'b0}};
-      slot_st_done   <= {SLOTS{1'b0}};
       slot_hdr_done  <= {SLOTS{1'b0}};
       slot_out_perr  <= {SLOTS{1'b0}};
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (cmt_load && cmt_slot == slot[SLOT_W-1:0]) begin
           slot_body_done[slot] <= 1'b0;
-          slot_st_done[slot]   <= 1'b0;
           slot_hdr_done[slot]  <= 1'b0;
           slot_out_perr[slot]  <= 1'b0;
         end else begin
           if (acc_close && acc_close_slot == slot[SLOT_W-1:0]) slot_body_done[slot] <= 1'b1;
-          if (prs_st_valid && st_slot == slot[SLOT_W-1:0]) slot_st_done[slot] <= 1'b1;
           if (act_wb_we && wb_hdr && wb_slot == slot[SLOT_W-1:0]) slot_hdr_done[slot] <= 1'b1;
           if (wb_bad && wb_slot == slot[SLOT_W-1:0]) slot_out_perr[slot] <= 1'b1;
         end
@@ -587,6 +621,7 @@ module mdk_act (
   wire [   COUNT_W-1:0] lane_kept_s2;
   wire [   COUNT_W-1:0] lane_yield_s2;
   wire [   COUNT_W-1:0] lane_q30_s2;
+  wire [    FILL_W-1:0] acc_fill_next;
 
   mdk_act_lane u_lane (
       .clk         (clk),
@@ -600,6 +635,7 @@ module mdk_act (
       .act_rp_trim0(ring_trim0[rp_slot]),
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),
+      .act_fill    (acc_fill_next),
       .act_valid_s2(lane_valid_s2),
       .act_sop_s2  (lane_sop_s2),
       .act_eop_s2  (lane_eop_s2),
@@ -617,7 +653,7 @@ module mdk_act (
   wire                    hdr_wr_take;
   wire                    hdr_ready;
 
-  assign hdr_ready = (hdr_ptr != start_ptr) && slot_body_done[hdr_slot] && slot_st_done[hdr_slot];
+  assign hdr_ready = (hdr_ptr != start_ptr) && slot_body_done[hdr_slot] && st_held;
 
   mdk_act_hdr #(
       .SLOT_W(SLOT_W)
@@ -625,21 +661,21 @@ module mdk_act (
       .act_hdr_ready      (hdr_ready),
       .act_hdr_slot       (hdr_slot),
       .act_hdr_quar       (ring_quar[hdr_slot]),
-      .act_hdr_st_perr    (ring_st_perr[hdr_slot]),
+      .act_hdr_st_perr    (st_perr_held),
       .act_hdr_trimmed    (ring_trimmed[hdr_slot]),
       .act_hdr_one_mm     (ring_one_mm[hdr_slot]),
       .act_hdr_route      (ring_route[hdr_slot]),
       .act_hdr_ctx        (ring_ctx[hdr_slot]),
       .act_hdr_profile    (ring_profile[hdr_slot]),
       .act_hdr_action     (ring_action[hdr_slot]),
-      .act_hdr_qual_fail  (ring_qual_fail[hdr_slot]),
-      .act_hdr_nocall_fail(ring_nocall_fail[hdr_slot]),
+      .act_hdr_qual_fail  (st_qual_fail_held),
+      .act_hdr_nocall_fail(st_nocall_fail_held),
       .act_hdr_len_fail   (ring_len_fail[hdr_slot]),
       .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
       .act_hdr_bytes      (ring_bytes[hdr_slot]),
       .act_hdr_row        (ring_row[hdr_slot]),
       .act_hdr_lanes      (ring_lanes[hdr_slot]),
-      .act_hdr_umi        (ring_umi[hdr_slot]),
+      .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
       .act_hdr_wr_valid   (hdr_wr_valid),
       .act_hdr_wr_addr    (hdr_wr_addr),
@@ -665,6 +701,7 @@ module mdk_act (
       .act_kept_s2     (lane_kept_s2),
       .act_yield_s2    (lane_yield_s2),
       .act_q30_s2      (lane_q30_s2),
+      .act_fill_next   (acc_fill_next),
       .act_hdr_wr_valid(hdr_wr_valid),
       .act_hdr_wr_addr (hdr_wr_addr),
       .act_hdr_wr_data (hdr_wr_data),
@@ -724,7 +761,6 @@ module mdk_act (
       .act_cmt_row_in    (ring_row[cmt_slot]),
       .act_cmt_q30_in    (ring_q30[cmt_slot]),
       .act_cmt_yield_in  (ring_yield[cmt_slot]),
-      .act_cmt_key       (ring_key[cmt_slot]),
       .act_cmt_seq_in    (ring_seq[cmt_slot]),
       .act_cmt_load      (cmt_load),
       .act_cmt_valid     (act_cmt_valid),
@@ -740,9 +776,12 @@ module mdk_act (
       .act_cmt_q30       (act_cmt_q30),
       .act_cmt_yield     (act_cmt_yield),
       .act_cmt_ss_valid  (act_cmt_ss_valid),
-      .act_cmt_ss_key    (act_cmt_ss_key),
       .act_cmt_seq       (act_cmt_seq)
   );
+
+  // The key leaves its queue when the commit request is taken.
+  assign key_pop = act_cmt_valid && ctx_cmt_ready;
+  assign act_cmt_ss_key = key_head;
 
   // status
   assign act_idle = (start_ptr == cmt_ptr) && !act_cmt_valid && pair_empty && adp_empty;

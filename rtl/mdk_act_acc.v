@@ -8,6 +8,7 @@ module mdk_act_acc (
     act_kept_s2,
     act_yield_s2,
     act_q30_s2,
+    act_fill_next,
     act_hdr_wr_valid,
     act_hdr_wr_addr,
     act_hdr_wr_data,
@@ -51,6 +52,7 @@ module mdk_act_acc (
   input wire [COUNT_W-1:0] act_kept_s2;
   input wire [COUNT_W-1:0] act_yield_s2;
   input wire [COUNT_W-1:0] act_q30_s2;
+  output wire [FILL_W-1:0] act_fill_next;
 
   // header rows
   input wire act_hdr_wr_valid;
@@ -89,21 +91,6 @@ module mdk_act_acc (
   reg  [ MDK_POS_W-1:0] rec_yield;
   reg  [ MDK_POS_W-1:0] rec_q30;
 
-  // rotate the beat up by the fill count
-  wire [MDK_BEAT_W-1:0] rotated   [0:FILL_W];
-
-  assign rotated[0] = act_comp_s2;
-
-  genvar level;
-  generate
-    for (level = 0; level < FILL_W; level = level + 1) begin : gen_rot
-      localparam integer STEP_W = (1 << level) * MDK_LANE_W;
-      assign rotated[level+1] = fill[level] ?
-          {rotated[level][MDK_BEAT_W-STEP_W-1:0], rotated[level][MDK_BEAT_W-1-:STEP_W]} :
-          rotated[level];
-    end
-  endgenerate
-
   // row decisions
   wire [COUNT_W-1:0] sum;
   wire               body;
@@ -121,6 +108,11 @@ module mdk_act_acc (
   assign flush_later = body && act_eop_s2 && full && !rest_zero;
   assign emit = (body && full) || flush_now || flush_due;
 
+  // The lane stage rotates the next beat by the fill it will meet here.
+  assign act_fill_next = flush_due ? {FILL_W{1'b0}} :
+      !body ? fill :
+      (act_eop_s2 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
+
   // merge below the fill count
   // A flush row pads above the fill count, and the partial row keeps its lanes
   // below it unless the beat filled a whole row.
@@ -134,11 +126,11 @@ module mdk_act_acc (
       wire [MDK_LANE_W-1:0] upper;
 
       assign below = lane < fill;
-      assign upper = flush_due ? PAD_LANE : rotated[FILL_W][lane*MDK_LANE_W+:MDK_LANE_W];
+      assign upper = flush_due ? PAD_LANE : act_comp_s2[lane*MDK_LANE_W+:MDK_LANE_W];
       assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
           part[lane*MDK_LANE_W+:MDK_LANE_W] : upper;
       assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (below && !full) ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : rotated[FILL_W][lane*MDK_LANE_W+:MDK_LANE_W];
+          part[lane*MDK_LANE_W+:MDK_LANE_W] : act_comp_s2[lane*MDK_LANE_W+:MDK_LANE_W];
     end
   endgenerate
 
@@ -180,13 +172,9 @@ module mdk_act_acc (
         act_open_rows <= act_open_rows + 1'b1;
       end
 
-      if (flush_due) begin
-        fill      <= {FILL_W{1'b0}};
-        flush_due <= 1'b0;
-      end else if (body) begin
-        fill      <= (act_eop_s2 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
-        flush_due <= flush_later;
-      end
+      fill <= act_fill_next;
+      if (flush_due) flush_due <= 1'b0;
+      else if (body) flush_due <= flush_later;
     end
   end
 

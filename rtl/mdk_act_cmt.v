@@ -11,7 +11,6 @@ module mdk_act_cmt (
     act_cmt_row_in,
     act_cmt_q30_in,
     act_cmt_yield_in,
-    act_cmt_key,
     act_cmt_seq_in,
     act_cmt_load,
     act_cmt_valid,
@@ -27,15 +26,12 @@ module mdk_act_cmt (
     act_cmt_q30,
     act_cmt_yield,
     act_cmt_ss_valid,
-    act_cmt_ss_key,
     act_cmt_seq
 );
 
   `include "mdk_build.vh"
   `include "mdk_record.vh"
-  `include "mdk_table.vh"
 
-  localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
   localparam integer OUTB_W = 8;
   localparam integer ROW_SHIFT = 5;
   localparam integer ROWS_W = MDK_POS_W - ROW_SHIFT;
@@ -56,7 +52,6 @@ module mdk_act_cmt (
   input wire [MDK_WB_ROW_W-1:0] act_cmt_row_in;
   input wire [MDK_POS_W-1:0] act_cmt_q30_in;
   input wire [MDK_POS_W-1:0] act_cmt_yield_in;
-  input wire [HALVES_W-1:0] act_cmt_key;
   input wire [MDK_SEQ_W-1:0] act_cmt_seq_in;
   output wire act_cmt_load;
 
@@ -74,7 +69,6 @@ module mdk_act_cmt (
   output reg [MDK_POS_W-1:0] act_cmt_q30;
   output reg [MDK_POS_W-1:0] act_cmt_yield;
   output reg act_cmt_ss_valid;
-  output reg [HALVES_W-1:0] act_cmt_ss_key;
   output reg [MDK_SEQ_W-1:0] act_cmt_seq;
 
   // final outcome
@@ -121,7 +115,6 @@ module mdk_act_cmt (
       act_cmt_yield <= dropped ? {MDK_POS_W{1'b0}} : act_cmt_yield_in;
       act_cmt_ss_valid   <= !quar && ((route == MDK_ROUTE_NO_MATCH) ||
           (route == MDK_ROUTE_AMBIGUOUS) || (route == MDK_ROUTE_UNKNOWN_PAIR));
-      act_cmt_ss_key <= act_cmt_key;
       act_cmt_seq <= act_cmt_seq_in;
     end
   end

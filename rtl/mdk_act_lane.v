@@ -10,6 +10,7 @@ module mdk_act_lane (
     act_rp_trim0,
     act_rp_trim1,
     act_rp_mask,
+    act_fill,
     act_valid_s2,
     act_sop_s2,
     act_eop_s2,
@@ -27,6 +28,7 @@ module mdk_act_lane (
   localparam integer COUNT_W = 6;
   localparam integer SHIFT_W = 5;
   localparam integer SHIFTS_W = MDK_LANES * SHIFT_W;
+  localparam integer FILL_W = 5;
   localparam integer GROUPS = 4;
   localparam integer GROUP_W = 4;
   localparam integer GROUP_LANES = MDK_LANES / GROUPS;
@@ -52,6 +54,9 @@ module mdk_act_lane (
   input wire [MDK_POS_W-1:0] act_rp_trim0;
   input wire [MDK_POS_W-1:0] act_rp_trim1;
   input wire act_rp_mask;
+
+  // row fill that the beat in stage 1 meets in the accumulator
+  input wire [FILL_W-1:0] act_fill;
 
   // compacted beats
   output reg act_valid_s2;
@@ -254,44 +259,53 @@ module mdk_act_lane (
     end
   endfunction
 
-  // Compaction network. Level b moves a lane down by 2^b when bit b of its
-  // shift is set. Shifts never decrease from lane to lane, so taking the low
-  // bit first never lands two lanes on one slot.
+  // Destination of every kept lane: its rank among the kept lanes, rotated
+  // up by the row fill.
+  wire [SHIFTS_W-1:0] dest_calc;
+
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_dest
+      wire [SHIFT_W-1:0] index;
+
+      assign index = lane;
+      assign dest_calc[lane*SHIFT_W+:SHIFT_W] = index - shift_calc[lane*SHIFT_W+:SHIFT_W] +
+          act_fill;
+    end
+  endgenerate
+
+  // Compaction and rotation in one inverse butterfly. Level b sets bit b of a
+  // lane's position to bit b of its destination. A rotated compaction never
+  // puts two lanes on one position at any level when the levels go low bit
+  // first.
   wire [ MDK_LANES-1:0] net_valid [0:SHIFT_W];
   wire [MDK_BEAT_W-1:0] net_data  [0:SHIFT_W];
-  wire [  SHIFTS_W-1:0] net_shift [0:SHIFT_W];
+  wire [  SHIFTS_W-1:0] net_dest  [0:SHIFT_W];
   wire [MDK_BEAT_W-1:0] comp_calc;
 
   assign net_valid[0] = act_keep_s1;
   assign net_data[0]  = act_data_s1;
-  assign net_shift[0] = shift_calc;
+  assign net_dest[0]  = dest_calc;
 
   genvar level;
   generate
     for (level = 0; level < SHIFT_W; level = level + 1) begin : gen_level
       localparam integer STEP = 1 << level;
       for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_lane
+        localparam integer PARTNER = lane ^ STEP;
+        localparam integer SIDE = (lane >> level) & 1;
         wire stay;
         wire arrive;
 
-        assign stay = net_valid[level][lane] && !net_shift[level][lane*SHIFT_W+level];
-        if (lane + STEP < MDK_LANES) begin : gen_upper
-          assign arrive = net_valid[level][lane+STEP] &&
-              net_shift[level][(lane+STEP)*SHIFT_W+level];
-          assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
-              net_data[level][(lane+STEP)*MDK_LANE_W+:MDK_LANE_W] :
-              net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
-          assign net_shift[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
-              net_shift[level][(lane+STEP)*SHIFT_W+:SHIFT_W] :
-              net_shift[level][lane*SHIFT_W+:SHIFT_W];
-        end else begin : gen_top
-          assign arrive = 1'b0;
-          assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] =
-              net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
-          assign net_shift[level+1][lane*SHIFT_W+:SHIFT_W] =
-              net_shift[level][lane*SHIFT_W+:SHIFT_W];
-        end
+        assign stay = net_valid[level][lane] &&
+            (net_dest[level][lane*SHIFT_W+level] == SIDE[0]);
+        assign arrive = net_valid[level][PARTNER] &&
+            (net_dest[level][PARTNER*SHIFT_W+level] == SIDE[0]);
         assign net_valid[level+1][lane] = arrive || stay;
+        assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
+            net_data[level][PARTNER*MDK_LANE_W+:MDK_LANE_W] :
+            net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
+        assign net_dest[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
+            net_dest[level][PARTNER*SHIFT_W+:SHIFT_W] : net_dest[level][lane*SHIFT_W+:SHIFT_W];
       end
     end
 

@@ -1,9 +1,11 @@
 module mdk_act_sva #(
-    parameter integer SLOTS = 8,
-    parameter integer SLOT_W = 3,
-    parameter integer PTR_W = 4,
+    parameter integer SLOTS = 4,
+    parameter integer SLOT_W = 2,
+    parameter integer PTR_W = 3,
     parameter integer OCC_W = 9,
-    parameter integer FIFO_CNT_W = 5
+    parameter integer FIFO_CNT_W = 5,
+    parameter integer WB_ROWS = 64,
+    parameter integer WB_ROW_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +18,9 @@ module mdk_act_sva #(
     input wire                  adp_empty,
     input wire [FIFO_CNT_W-1:0] pair_count,
     input wire [FIFO_CNT_W-1:0] adp_count,
+    input wire                  key_full,
+    input wire                  key_pop,
+    input wire                  key_empty,
     input wire                  start,
     input wire                  rbuf_hd_valid,
     input wire [           5:0] rbuf_hd_beats,
@@ -24,6 +29,8 @@ module mdk_act_sva #(
     input wire                  prs_rp_valid,
     input wire                  prs_rp_sop,
     input wire                  prs_st_valid,
+    input wire                  st_held,
+    input wire                  hdr_load,
     input wire                  need_valid,
     input wire [    SLOT_W-1:0] need_slot,
     input wire [     PTR_W-1:0] start_ptr,
@@ -44,12 +51,12 @@ module mdk_act_sva #(
     input wire                  to_skid,
     input wire [           8:0] room_need,
     input wire [          15:0] head_seq,
-    input wire [           6:0] acc_wptr,
-    input wire [           6:0] axw_wb_rptr,
+    input wire [    WB_ROW_W:0] acc_wptr,
+    input wire [    WB_ROW_W:0] axw_wb_rptr,
     input wire [     OCC_W-1:0] reserved,
     input wire [           5:0] acc_open_rows,
     input wire                  act_wb_we,
-    input wire [           5:0] act_wb_addr,
+    input wire [  WB_ROW_W-1:0] act_wb_addr,
     input wire                  hdr_wr_valid,
     input wire                  hdr_wr_take,
     input wire                  cmt_load,
@@ -60,7 +67,7 @@ module mdk_act_sva #(
     input wire [          12:0] act_cmt_ctx,
     input wire [           7:0] act_cmt_outcome,
     input wire [           5:0] act_cmt_beats,
-    input wire [           5:0] act_cmt_row,
+    input wire [  WB_ROW_W-1:0] act_cmt_row,
     input wire                  act_cmt_inc_pass,
     input wire                  act_cmt_inc_fail,
     input wire                  act_cmt_inc_one_mm,
@@ -75,7 +82,6 @@ module mdk_act_sva #(
     input wire                  act_idle
 );
 
-  localparam integer WB_ROWS = 64;
   localparam integer MIN_BEATS = 4;
 
   default clocking cb @(posedge clk);
@@ -97,6 +103,13 @@ module mdk_act_sva #(
 
   a_queues_in_step :
   assert property (int'(pair_count) <= 16 && int'(adp_count) <= 16);
+
+  a_key_no_overflow :
+  assert property (!(pair_res_valid && key_full && !key_pop))
+  else $error("%m: key queue overflow");
+
+  a_key_for_commit :
+  assert property (act_cmt_valid |-> !key_empty);
 
   // read pass
   a_start_pulse_follows :
@@ -142,6 +155,10 @@ module mdk_act_sva #(
   a_stats_after_threshold :
   assert property (prs_st_valid |-> !(need_valid && need_slot == st_ptr[SLOT_W-1:0]));
 
+  a_stats_not_overrun :
+  assert property (prs_st_valid |-> !st_held || hdr_load)
+  else $error("%m: statistics arrived before the previous header was written");
+
   a_stats_after_sop :
   assert property (prs_st_valid |-> st_ptr != rp_ptr || (prs_rp_valid && prs_rp_sop));
 
@@ -181,17 +198,17 @@ module mdk_act_sva #(
 
   // write buffer rows
   a_rows_in_buffer :
-  assert property (int'(7'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
+  assert property (int'((WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
   else $error("%m: write pointer ran past the released rows");
 
   a_write_inside_window :
-  assert property (act_wb_we |-> {1'b0, 6'(act_wb_addr - axw_wb_rptr[5:0])} <
-      7'(acc_wptr - axw_wb_rptr))
+  assert property (act_wb_we |-> {1'b0, WB_ROW_W'(act_wb_addr - axw_wb_rptr[WB_ROW_W-1:0])} <
+      (WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr))
   else $error("%m: write to row %0d outside the allocated window", act_wb_addr);
 
   a_reserved_fits :
-  assert property (int'(7'(acc_wptr - axw_wb_rptr)) + int'(reserved) - int'(acc_open_rows)
-      <= WB_ROWS);
+  assert property (int'((WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr)) + int'(reserved) -
+      int'(acc_open_rows) <= WB_ROWS);
 
   // the header row is the last row written for its record
   logic [SLOTS-1:0] header_written;
@@ -305,7 +322,9 @@ bind mdk_act mdk_act_sva #(
     .SLOT_W    (SLOT_W),
     .PTR_W     (PTR_W),
     .OCC_W     (OCC_W),
-    .FIFO_CNT_W(FIFO_CNT_W)
+    .FIFO_CNT_W(FIFO_CNT_W),
+    .WB_ROWS   (MDK_WB_ROWS),
+    .WB_ROW_W  (MDK_WB_ROW_W)
 ) u_mdk_act_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -317,6 +336,9 @@ bind mdk_act mdk_act_sva #(
     .adp_empty         (adp_empty),
     .pair_count        (pair_count),
     .adp_count         (adp_count),
+    .key_full          (key_full),
+    .key_pop           (key_pop),
+    .key_empty         (key_empty),
     .start             (start),
     .rbuf_hd_valid     (rbuf_hd_valid),
     .rbuf_hd_beats     (rbuf_hd_beats),
@@ -325,6 +347,8 @@ bind mdk_act mdk_act_sva #(
     .prs_rp_valid      (prs_rp_valid),
     .prs_rp_sop        (prs_rp_sop),
     .prs_st_valid      (prs_st_valid),
+    .st_held           (st_held),
+    .hdr_load          (hdr_load),
     .need_valid        (need_valid),
     .need_slot         (need_slot),
     .start_ptr         (start_ptr),

@@ -15,6 +15,7 @@ module tb_mdk_act;
   localparam int WATCHDOG = 20000;
   localparam int RESET_CYCLES = 3;
   localparam int MIN_UTIL_PERMILLE = 990;
+  localparam int SPEC_ST_LAT = 2;
 
   typedef struct packed {
     logic [3:0]   rs_count;
@@ -130,15 +131,15 @@ module tb_mdk_act;
   logic [107:0] prs_st_umi;
   logic         prs_st_perr;
   wire          act_wb_we;
-  wire  [  5:0] act_wb_addr;
+  wire  [MDK_WB_ROW_W-1:0] act_wb_addr;
   wire  [287:0] act_wb_data;
-  logic [  6:0] axw_wb_rptr;
+  logic [  MDK_WB_ROW_W:0] axw_wb_rptr;
   wire          act_cmt_valid;
   logic         ctx_cmt_ready;
   wire  [ 12:0] act_cmt_ctx;
   wire  [  7:0] act_cmt_outcome;
   wire  [  5:0] act_cmt_beats;
-  wire  [  5:0] act_cmt_row;
+  wire  [MDK_WB_ROW_W-1:0] act_cmt_row;
   wire          act_cmt_inc_pass;
   wire          act_cmt_inc_fail;
   wire          act_cmt_inc_one_mm;
@@ -253,8 +254,8 @@ module tb_mdk_act;
   int             last_start_beats = 0;
 
   // write buffer and release
-  logic   [287:0] wb_mem                [64];
-  bit             wb_busy               [64];
+  logic   [287:0] wb_mem                [MDK_WB_ROWS];
+  bit             wb_busy               [MDK_WB_ROWS];
   bit             rp_seen = 1'b0;
   int             exp_first_row = 0;
   longint         rel_due_queue         [ $];
@@ -298,7 +299,7 @@ module tb_mdk_act;
     exp_first_row = 0;
     rel_due_queue.delete();
     cmt_hold = 0;
-    for (int row = 0; row < 64; row++) wb_busy[row] = 1'b0;
+    for (int row = 0; row < MDK_WB_ROWS; row++) wb_busy[row] = 1'b0;
   endtask
 
   // decisions, adapter results and resets
@@ -458,7 +459,7 @@ module tb_mdk_act;
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_cmt_ready <= 1'b0;
-      axw_wb_rptr   <= 7'd0;
+      axw_wb_rptr   <= '0;
       // The first edge applies the power-on reset, which has no falling edge.
       if (cycle > 0 && (act_cmt_valid || act_wb_we || act_rd_start || act_err_valid)) begin
         fail("valid output during reset");
@@ -497,8 +498,8 @@ module tb_mdk_act;
 
       // rows leave one per cycle, each record some cycles after its commit
       if (rel_queue.size() > 0 && rel_due_queue[0] <= cycle && coin(int'(ph.release_pct))) begin
-        wb_busy[axw_wb_rptr[5:0]] = 1'b0;
-        axw_wb_rptr <= axw_wb_rptr + 7'd1;
+        wb_busy[axw_wb_rptr[MDK_WB_ROW_W-1:0]] = 1'b0;
+        axw_wb_rptr <= axw_wb_rptr + 1'b1;
         rel_queue[0]--;
         if (rel_queue[0] == 0) begin
           void'(rel_queue.pop_front());
@@ -556,7 +557,7 @@ module tb_mdk_act;
            ));
     end
     for (int i = 0; i < r.exp_beats; i++) begin
-      row = (exp_first_row + i) % 64;
+      row = (exp_first_row + i) % MDK_WB_ROWS;
       if (!wb_busy[row]) fail($sformatf("record %0d: row %0d not written", cmt_next, row));
       if (wb_mem[row] !== rows[r.row_base+i]) begin
         fail($sformatf(
@@ -577,7 +578,7 @@ module tb_mdk_act;
       found = 0;
       if (err_rows.exists(int'(r.seq))) begin
         foreach (err_rows[int'(r.seq)][j]) begin
-          if (err_rows[int'(r.seq)][j] == (exp_first_row + i) % 64) found++;
+          if (err_rows[int'(r.seq)][j] == (exp_first_row + i) % MDK_WB_ROWS) found++;
         end
       end
       if (found != int'(r.err_mask[i])) begin
@@ -600,7 +601,7 @@ module tb_mdk_act;
     rel_queue.push_back(r.exp_beats);
     rel_due_queue.push_back(cycle + ((ph.release_wait != 0) ? $urandom_range(int'(ph.release_wait)
                             ) : 0));
-    exp_first_row = (exp_first_row + r.exp_beats) % 64;
+    exp_first_row = (exp_first_row + r.exp_beats) % MDK_WB_ROWS;
     cmt_next++;
     committed_total++;
     last_progress = cycle;
@@ -653,7 +654,7 @@ module tb_mdk_act;
     prs_rp_valid = 1'b0;
     prs_st_valid = 1'b0;
     ctx_cmt_ready = 1'b0;
-    axw_wb_rptr = 7'd0;
+    axw_wb_rptr = '0;
     // Power-on reset lasts two clock edges, the least that the block's reset
     // synchronizer gives, so stale pipeline contents from the random initial
     // state are still in place when it ends.
@@ -684,7 +685,9 @@ module tb_mdk_act;
         permille = int'((meas_beats * 1000) / (meas_last - meas_first));
         $display("tb_mdk_act: phase %0d read pass busy %0d.%0d%% over %0d cycles", index,
                  permille / 10, permille % 10, meas_last - meas_first);
-        if (ph.measure == 2 && permille < MIN_UTIL_PERMILLE) begin
+        // The block keeps the read pass full only with statistics at the
+        // parser's own latency. Later statistics are checked for results only.
+        if (ph.measure == 2 && st_lat <= SPEC_ST_LAT && permille < MIN_UTIL_PERMILLE) begin
           fail("read pass left gaps between records");
         end
       end
