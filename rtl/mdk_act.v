@@ -82,7 +82,7 @@ module mdk_act (
   localparam integer FILL_W = 5;
   localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
-  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + MDK_SEQ_W;
+  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2;
   localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
   localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
 
@@ -222,11 +222,11 @@ module mdk_act (
   wire [     ADP_W-1:0] adp_head;
   wire                  key_pop;
   wire [  HALVES_W-1:0] key_head;
+  wire [FIFO_CNT_W-1:0] pair_count;
 
-  // The queue levels are read only by the bound checker.
+  // The other queue levels are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  pair_full;
-  wire [FIFO_CNT_W-1:0] pair_count;
   wire                  adp_full;
   wire [FIFO_CNT_W-1:0] adp_count;
   wire                  key_full;
@@ -241,8 +241,7 @@ module mdk_act (
     pair_res_profile,
     pair_res_route,
     pair_res_one_mm,
-    pair_res_perr,
-    pair_res_seq
+    pair_res_perr
   };
 
   mdk_fifo #(
@@ -304,13 +303,21 @@ module mdk_act (
   wire [          READS-1:0] head_trimmed;
   wire                       head_adp_perr;
 
-  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr, head_seq} = pair_head;
+  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr} = pair_head;
+
+  // Sequence numbers of good records are consecutive, so only the newest one
+  // is kept and the head's number is counted back from it.
+  reg [MDK_SEQ_W-1:0] tail_seq;
+
+  always @(posedge clk) begin
+    if (pair_res_valid) tail_seq <= pair_res_seq;
+  end
+
+  assign head_seq = tail_seq - {{(MDK_SEQ_W - FIFO_CNT_W) {1'b0}}, pair_count} + 1'b1;
   assign {head_len, head_trimmed, head_adp_perr} = adp_head;
 
   // profile of the head record
   wire [     MDK_K_W-1:0] head_k;
-  wire [  MDK_QUAL_W-1:0] head_qmean;
-  wire [MDK_NOCALL_W-1:0] head_nocall_max;
   wire [   MDK_POS_W-1:0] head_minlen;
   wire                    head_mask;
   wire [MDK_ACTION_W-1:0] head_action;
@@ -321,8 +328,6 @@ module mdk_act (
   wire                    head_len_fail;
 
   assign head_k = csr_prof_k[head_profile*MDK_K_W+:MDK_K_W];
-  assign head_qmean = csr_prof_qmean[head_profile*MDK_QUAL_W+:MDK_QUAL_W];
-  assign head_nocall_max = csr_prof_nocall[head_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
   assign head_minlen = csr_prof_minlen[head_profile*MDK_POS_W+:MDK_POS_W];
   assign head_mask = csr_prof_mask[head_profile];
   assign head_action = csr_prof_action[head_profile*MDK_ACTION_W+:MDK_ACTION_W];
@@ -380,17 +385,14 @@ module mdk_act (
   reg  [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
   reg  [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
   reg                      ring_one_mm     [0:SLOTS-1];
-  reg  [    MDK_SEQ_W-1:0] ring_seq        [0:SLOTS-1];
   reg                      ring_quar       [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
   reg                      ring_trimmed    [0:SLOTS-1];
   reg                      ring_mask       [0:SLOTS-1];
   reg  [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
-  reg  [ MDK_NOCALL_W-1:0] ring_nocall_max [0:SLOTS-1];
   reg                      ring_len_fail   [0:SLOTS-1];
   reg  [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  reg  [ READS*NEED_W-1:0] ring_qual_need  [0:SLOTS-1];
   reg  [       COPY_W-1:0] ring_lanes      [0:SLOTS-1];
   reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
@@ -423,38 +425,27 @@ module mdk_act (
   assign cmt_slot = cmt_ptr[SLOT_W-1:0];
   assign rp_take = prs_rp_valid && prs_rp_sop;
 
-  // profile thresholds, one cycle after start
-  reg                   need_valid;
-  reg  [    SLOT_W-1:0] need_slot;
-  reg  [   MDK_K_W-1:0] need_k;
-  reg  [MDK_QUAL_W-1:0] need_qmean;
-  wire [    NEED_W-1:0] need_k_wide;
-  wire [    NEED_W-1:0] need_k0;
-  wire [    NEED_W-1:0] need_k1;
-  wire [    NEED_W-1:0] need_qmean_wide;
+  // profile thresholds of the record whose statistics arrive
+  wire [ MDK_PROFILE_W-1:0] st_profile;
+  wire [       MDK_K_W-1:0] st_k;
+  wire [    MDK_QUAL_W-1:0] st_qmean;
+  wire [  MDK_NOCALL_W-1:0] st_nocall_max;
+  wire [        NEED_W-1:0] st_k_wide;
+  wire [        NEED_W-1:0] st_qmean_wide;
+  wire [READS*NEED_W-1:0] st_need;
 
-  assign need_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, need_k};
-  assign need_k0 = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, need_k} < cfg_len0) ? need_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]};
-  assign need_k1 = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, need_k} < cfg_len1) ? need_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]};
-  assign need_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, need_qmean};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      need_valid <= 1'b0;
-    end else begin
-      need_valid <= start;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (start) begin
-      need_slot  <= start_slot;
-      need_k     <= head_k;
-      need_qmean <= head_qmean;
-    end
-  end
+  assign st_profile = ring_profile[st_slot];
+  assign st_k = csr_prof_k[st_profile*MDK_K_W+:MDK_K_W];
+  assign st_qmean = csr_prof_qmean[st_profile*MDK_QUAL_W+:MDK_QUAL_W];
+  assign st_nocall_max = csr_prof_nocall[st_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
+  assign st_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, st_k};
+  assign st_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean};
+  assign st_need[0+:NEED_W] = st_qmean_wide *
+      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len0) ? st_k_wide :
+      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]});
+  assign st_need[NEED_W+:NEED_W] = st_qmean_wide *
+      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len1) ? st_k_wide :
+      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]});
 
   // quality and no-call tests as the statistics arrive
   // K of 0 needs no special case: its threshold and counts are zero.
@@ -470,9 +461,9 @@ module mdk_act (
 
       assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, prs_st_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
       assign st_qual_low[read] = cfg_present[read] &&
-          (qsum < ring_qual_need[st_slot][read*NEED_W+:NEED_W]);
+          (qsum < st_need[read*NEED_W+:NEED_W]);
       assign st_nocall_high[read] = cfg_present[read] &&
-          (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > ring_nocall_max[st_slot]);
+          (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > st_nocall_max);
     end
   endgenerate
 
@@ -486,20 +477,14 @@ module mdk_act (
       ring_profile[start_slot]    <= head_profile;
       ring_route[start_slot]      <= head_route;
       ring_one_mm[start_slot]     <= head_one_mm;
-      ring_seq[start_slot]        <= head_seq;
       ring_quar[start_slot]       <= head_quar;
       ring_trim0[start_slot]      <= head_trim0;
       ring_trim1[start_slot]      <= head_trim1;
       ring_trimmed[start_slot]    <= head_trimmed_any;
       ring_mask[start_slot]       <= head_mask;
       ring_action[start_slot]     <= head_action;
-      ring_nocall_max[start_slot] <= head_nocall_max;
       ring_len_fail[start_slot]   <= head_len_fail;
       ring_beats[start_slot]      <= rbuf_hd_beats;
-    end
-
-    if (need_valid) begin
-      ring_qual_need[need_slot] <= {need_qmean_wide * need_k1, need_qmean_wide * need_k0};
     end
 
     // read identifier and the two leading bytes of the input header
@@ -613,14 +598,30 @@ module mdk_act (
     end
   end
 
+  // sequence numbers of records in flight, counted back from the last start
+  reg  [MDK_SEQ_W-1:0] start_seq;
+  wire [    SLOT_W-1:0] wb_back;
+  wire [     PTR_W-1:0] cmt_back;
+  wire [MDK_SEQ_W-1:0] wb_seq;
+  wire [MDK_SEQ_W-1:0] cmt_seq;
+
+  always @(posedge clk) begin
+    if (start) start_seq <= head_seq;
+  end
+
+  assign wb_back  = start_slot - wb_slot - 1'b1;
+  assign cmt_back = start_ptr - cmt_ptr - 1'b1;
+  assign wb_seq   = start_seq - {{(MDK_SEQ_W - SLOT_W) {1'b0}}, wb_back};
+  assign cmt_seq  = start_seq - {{(MDK_SEQ_W - PTR_W) {1'b0}}, cmt_back};
+
   // lane pipeline
-  wire                  lane_valid_s2;
-  wire                  lane_sop_s2;
-  wire                  lane_eop_s2;
-  wire [MDK_BEAT_W-1:0] lane_comp_s2;
-  wire [   COUNT_W-1:0] lane_kept_s2;
-  wire [   COUNT_W-1:0] lane_yield_s2;
-  wire [   COUNT_W-1:0] lane_q30_s2;
+  wire                  lane_valid_s1;
+  wire                  lane_sop_s1;
+  wire                  lane_eop_s1;
+  wire [MDK_BEAT_W-1:0] lane_comp_s1;
+  wire [   COUNT_W-1:0] lane_kept_s1;
+  wire [   COUNT_W-1:0] lane_yield_s1;
+  wire [   COUNT_W-1:0] lane_q30_s1;
   wire [    FILL_W-1:0] acc_fill_next;
 
   mdk_act_lane u_lane (
@@ -636,13 +637,13 @@ module mdk_act (
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),
       .act_fill    (acc_fill_next),
-      .act_valid_s2(lane_valid_s2),
-      .act_sop_s2  (lane_sop_s2),
-      .act_eop_s2  (lane_eop_s2),
-      .act_comp_s2 (lane_comp_s2),
-      .act_kept_s2 (lane_kept_s2),
-      .act_yield_s2(lane_yield_s2),
-      .act_q30_s2  (lane_q30_s2)
+      .act_valid_s1(lane_valid_s1),
+      .act_sop_s1  (lane_sop_s1),
+      .act_eop_s1  (lane_eop_s1),
+      .act_comp_s1 (lane_comp_s1),
+      .act_kept_s1 (lane_kept_s1),
+      .act_yield_s1(lane_yield_s1),
+      .act_q30_s1  (lane_q30_s1)
   );
 
   // header builder
@@ -694,13 +695,13 @@ module mdk_act (
   ) u_acc (
       .clk             (clk),
       .rst_n           (rst_n),
-      .act_valid_s2    (lane_valid_s2),
-      .act_sop_s2      (lane_sop_s2),
-      .act_eop_s2      (lane_eop_s2),
-      .act_comp_s2     (lane_comp_s2),
-      .act_kept_s2     (lane_kept_s2),
-      .act_yield_s2    (lane_yield_s2),
-      .act_q30_s2      (lane_q30_s2),
+      .act_valid_s1    (lane_valid_s1),
+      .act_sop_s1      (lane_sop_s1),
+      .act_eop_s1      (lane_eop_s1),
+      .act_comp_s1     (lane_comp_s1),
+      .act_kept_s1     (lane_kept_s1),
+      .act_yield_s1    (lane_yield_s1),
+      .act_q30_s1      (lane_q30_s1),
       .act_fill_next   (acc_fill_next),
       .act_hdr_wr_valid(hdr_wr_valid),
       .act_hdr_wr_addr (hdr_wr_addr),
@@ -737,10 +738,8 @@ module mdk_act (
   end
 
   always @(posedge clk) begin
-    if (wb_bad) begin
-      act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
-      act_err_seq   <= ring_seq[wb_slot];
-    end
+    act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
+    act_err_seq   <= wb_seq;
   end
 
   // commit request
@@ -761,7 +760,7 @@ module mdk_act (
       .act_cmt_row_in    (ring_row[cmt_slot]),
       .act_cmt_q30_in    (ring_q30[cmt_slot]),
       .act_cmt_yield_in  (ring_yield[cmt_slot]),
-      .act_cmt_seq_in    (ring_seq[cmt_slot]),
+      .act_cmt_seq_in    (cmt_seq),
       .act_cmt_load      (cmt_load),
       .act_cmt_valid     (act_cmt_valid),
       .ctx_cmt_ready     (ctx_cmt_ready),

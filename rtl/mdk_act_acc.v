@@ -1,13 +1,13 @@
 module mdk_act_acc (
     clk,
     rst_n,
-    act_valid_s2,
-    act_sop_s2,
-    act_eop_s2,
-    act_comp_s2,
-    act_kept_s2,
-    act_yield_s2,
-    act_q30_s2,
+    act_valid_s1,
+    act_sop_s1,
+    act_eop_s1,
+    act_comp_s1,
+    act_kept_s1,
+    act_yield_s1,
+    act_q30_s1,
     act_fill_next,
     act_hdr_wr_valid,
     act_hdr_wr_addr,
@@ -45,13 +45,13 @@ module mdk_act_acc (
   input wire rst_n;
 
   // compacted beats
-  input wire act_valid_s2;
-  input wire act_sop_s2;
-  input wire act_eop_s2;
-  input wire [MDK_BEAT_W-1:0] act_comp_s2;
-  input wire [COUNT_W-1:0] act_kept_s2;
-  input wire [COUNT_W-1:0] act_yield_s2;
-  input wire [COUNT_W-1:0] act_q30_s2;
+  input wire act_valid_s1;
+  input wire act_sop_s1;
+  input wire act_eop_s1;
+  input wire [MDK_BEAT_W-1:0] act_comp_s1;
+  input wire [COUNT_W-1:0] act_kept_s1;
+  input wire [COUNT_W-1:0] act_yield_s1;
+  input wire [COUNT_W-1:0] act_q30_s1;
   output wire [FILL_W-1:0] act_fill_next;
 
   // header rows
@@ -74,11 +74,11 @@ module mdk_act_acc (
   output reg [COUNT_W-1:0] act_open_rows;
 
   // write port
-  output reg act_wb_we;
-  output reg [MDK_WB_ROW_W-1:0] act_wb_addr;
-  output reg [MDK_BEAT_W-1:0] act_wb_data;
-  output reg [SLOT_W-1:0] act_wb_slot;
-  output reg act_wb_hdr;
+  output wire act_wb_we;
+  output wire [MDK_WB_ROW_W-1:0] act_wb_addr;
+  output wire [MDK_BEAT_W-1:0] act_wb_data;
+  output wire [SLOT_W-1:0] act_wb_slot;
+  output wire act_wb_hdr;
   output wire act_wb_bad;
 
   // accumulator state
@@ -100,18 +100,18 @@ module mdk_act_acc (
   wire               flush_later;
   wire               emit;
 
-  assign sum = {1'b0, fill} + act_kept_s2;
-  assign body = act_valid_s2 && !act_sop_s2;
+  assign sum = {1'b0, fill} + act_kept_s1;
+  assign body = act_valid_s1 && !act_sop_s1;
   assign full = sum[FILL_W];
   assign rest_zero = (sum[FILL_W-1:0] == {FILL_W{1'b0}});
-  assign flush_now = body && act_eop_s2 && !full && !rest_zero;
-  assign flush_later = body && act_eop_s2 && full && !rest_zero;
+  assign flush_now = body && act_eop_s1 && !full && !rest_zero;
+  assign flush_later = body && act_eop_s1 && full && !rest_zero;
   assign emit = (body && full) || flush_now || flush_due;
 
   // The lane stage rotates the next beat by the fill it will meet here.
   assign act_fill_next = flush_due ? {FILL_W{1'b0}} :
       !body ? fill :
-      (act_eop_s2 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
+      (act_eop_s1 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
 
   // merge below the fill count
   // A flush row pads above the fill count, and the partial row keeps its lanes
@@ -126,11 +126,11 @@ module mdk_act_acc (
       wire [MDK_LANE_W-1:0] upper;
 
       assign below = lane < fill;
-      assign upper = flush_due ? PAD_LANE : act_comp_s2[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign upper = flush_due ? PAD_LANE : act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
       assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
           part[lane*MDK_LANE_W+:MDK_LANE_W] : upper;
       assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (below && !full) ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : act_comp_s2[lane*MDK_LANE_W+:MDK_LANE_W];
+          part[lane*MDK_LANE_W+:MDK_LANE_W] : act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
     end
   endgenerate
 
@@ -139,13 +139,13 @@ module mdk_act_acc (
   wire [MDK_POS_W-1:0] beat_yield;
   wire [MDK_POS_W-1:0] beat_q30;
 
-  assign beat_bytes = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_kept_s2};
-  assign beat_yield = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_yield_s2};
-  assign beat_q30 = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_q30_s2};
-  assign act_alloc = act_valid_s2 && act_sop_s2;
+  assign beat_bytes = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_kept_s1};
+  assign beat_yield = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_yield_s1};
+  assign beat_q30 = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_q30_s1};
+  assign act_alloc = act_valid_s1 && act_sop_s1;
   assign act_alloc_slot = next_slot;
   assign act_alloc_row = act_wptr[MDK_WB_ROW_W-1:0] + {{(MDK_WB_ROW_W - 1) {1'b0}}, emit};
-  assign act_close = (body && act_eop_s2 && !flush_later) || flush_due;
+  assign act_close = (body && act_eop_s1 && !flush_later) || flush_due;
   assign act_close_slot = rec_slot;
   assign act_close_bytes = flush_due ? rec_bytes : rec_bytes + beat_bytes;
   assign act_close_yield = flush_due ? rec_yield : rec_yield + beat_yield;
@@ -179,8 +179,10 @@ module mdk_act_acc (
   end
 
   // partial row and record sums
+  // The partial row is loaded every cycle. It is read only in the cycle after
+  // a body beat, because a record's body beats come without a gap.
   always @(posedge clk) begin
-    if (body) part <= part_next;
+    part <= part_next;
 
     if (act_alloc) begin
       rec_bytes <= {MDK_POS_W{1'b0}};
@@ -211,36 +213,26 @@ module mdk_act_acc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_valid <= 1'b0;
-      act_wb_we  <= 1'b0;
-      act_wb_hdr <= 1'b0;
     end else begin
       skid_valid <= to_skid;
-      act_wb_we  <= emit || act_hdr_wr_valid || skid_valid;
-      act_wb_hdr <= act_hdr_wr_take;
     end
   end
 
+  // The skid row is read only in the cycle after it is loaded.
   always @(posedge clk) begin
-    if (to_skid) begin
-      skid_addr <= act_wptr[MDK_WB_ROW_W-1:0];
-      skid_data <= emit_data;
-      skid_slot <= rec_slot;
-    end
-
-    if (skid_valid) begin
-      act_wb_addr <= skid_addr;
-      act_wb_data <= skid_data;
-      act_wb_slot <= skid_slot;
-    end else if (act_hdr_wr_valid) begin
-      act_wb_addr <= act_hdr_wr_addr;
-      act_wb_data <= act_hdr_wr_data;
-      act_wb_slot <= act_hdr_wr_slot;
-    end else begin
-      act_wb_addr <= act_wptr[MDK_WB_ROW_W-1:0];
-      act_wb_data <= emit_data;
-      act_wb_slot <= rec_slot;
-    end
+    skid_addr <= act_wptr[MDK_WB_ROW_W-1:0];
+    skid_data <= emit_data;
+    skid_slot <= rec_slot;
   end
+
+  // The port is driven straight from the skid, the header builder or the
+  // merge, because the write buffer registers it.
+  assign act_wb_we = emit || act_hdr_wr_valid || skid_valid;
+  assign act_wb_hdr = act_hdr_wr_take;
+  assign act_wb_addr = skid_valid ? skid_addr :
+      act_hdr_wr_valid ? act_hdr_wr_addr : act_wptr[MDK_WB_ROW_W-1:0];
+  assign act_wb_data = skid_valid ? skid_data : act_hdr_wr_valid ? act_hdr_wr_data : emit_data;
+  assign act_wb_slot = skid_valid ? skid_slot : act_hdr_wr_valid ? act_hdr_wr_slot : rec_slot;
 
   // output parity check
   wire [MDK_LANES-1:0] lane_bad;

@@ -11,13 +11,13 @@ module mdk_act_lane (
     act_rp_trim1,
     act_rp_mask,
     act_fill,
-    act_valid_s2,
-    act_sop_s2,
-    act_eop_s2,
-    act_comp_s2,
-    act_kept_s2,
-    act_yield_s2,
-    act_q30_s2
+    act_valid_s1,
+    act_sop_s1,
+    act_eop_s1,
+    act_comp_s1,
+    act_kept_s1,
+    act_yield_s1,
+    act_q30_s1
 );
 
   `include "mdk_build.vh"
@@ -36,7 +36,6 @@ module mdk_act_lane (
   localparam integer PREFIX3_W = MDK_LANES * GROUP_W;
   localparam [MDK_LANE_W-1:0] NOCALL_LANE = {~^MDK_NOCALL_BYTE, MDK_NOCALL_BYTE};
   localparam [MDK_LANE_W-1:0] PAD_LANE = {1'b1, 8'h00};
-  localparam [COUNT_W-1:0] LANE_COUNT = MDK_LANES[COUNT_W-1:0];
   localparam [MDK_QUAL_W-1:0] Q30_QUAL = MDK_Q30[MDK_QUAL_W-1:0];
 
   input wire clk;
@@ -55,17 +54,17 @@ module mdk_act_lane (
   input wire [MDK_POS_W-1:0] act_rp_trim1;
   input wire act_rp_mask;
 
-  // row fill that the beat in stage 1 meets in the accumulator
+  // row fill that the incoming beat meets in the accumulator
   input wire [FILL_W-1:0] act_fill;
 
   // compacted beats
-  output reg act_valid_s2;
-  output reg act_sop_s2;
-  output reg act_eop_s2;
-  output reg [MDK_BEAT_W-1:0] act_comp_s2;
-  output reg [COUNT_W-1:0] act_kept_s2;
-  output reg [COUNT_W-1:0] act_yield_s2;
-  output reg [COUNT_W-1:0] act_q30_s2;
+  output reg act_valid_s1;
+  output reg act_sop_s1;
+  output reg act_eop_s1;
+  output reg [MDK_BEAT_W-1:0] act_comp_s1;
+  output reg [COUNT_W-1:0] act_kept_s1;
+  output reg [COUNT_W-1:0] act_yield_s1;
+  output reg [COUNT_W-1:0] act_q30_s1;
 
   // record settings
   reg [MDK_POS_W-1:0] cur_trim0;
@@ -122,20 +121,17 @@ module mdk_act_lane (
   assign delivered_in = class_delivered & {MDK_LANES{prs_rp_valid}};
   assign q30_in = class_q30 & delivered_in;
 
-  // dropped-lane prefix count, first three levels
-  wire [  MDK_LANES-1:0] drop_in;
+  // kept-lane prefix count, first three levels
   wire [2*MDK_LANES-1:0] prefix1;
   wire [3*MDK_LANES-1:0] prefix2;
   wire [  PREFIX3_W-1:0] prefix3;
 
-  assign drop_in = ~keep_in;
-
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_low
       if (lane >= 1) begin : gen_l1
-        assign prefix1[lane*2+:2] = {1'b0, drop_in[lane]} + {1'b0, drop_in[lane-1]};
+        assign prefix1[lane*2+:2] = {1'b0, keep_in[lane]} + {1'b0, keep_in[lane-1]};
       end else begin : gen_l1_edge
-        assign prefix1[lane*2+:2] = {1'b0, drop_in[lane]};
+        assign prefix1[lane*2+:2] = {1'b0, keep_in[lane]};
       end
       if (lane >= 2) begin : gen_l2
         assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]} + {1'b0, prefix1[(lane-2)*2+:2]};
@@ -179,40 +175,10 @@ module mdk_act_lane (
     end
   endfunction
 
-  // stage 1
-  reg                  act_valid_s1;
-  reg                  act_sop_s1;
-  reg                  act_eop_s1;
-  reg [MDK_BEAT_W-1:0] act_data_s1;
-  reg [ MDK_LANES-1:0] act_keep_s1;
-  reg [ PREFIX3_W-1:0] act_prefix_s1;
-  reg [  GROUPS_W-1:0] act_delivered_s1;
-  reg [  GROUPS_W-1:0] act_q30_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_valid_s1 <= 1'b0;
-      act_sop_s1   <= 1'b0;
-      act_eop_s1   <= 1'b0;
-    end else begin
-      act_valid_s1 <= prs_rp_valid;
-      act_sop_s1   <= prs_rp_valid && prs_rp_sop;
-      act_eop_s1   <= prs_rp_valid && prs_rp_eop;
-    end
-  end
-
-  always @(posedge clk) begin
-    act_data_s1   <= class_data;
-    act_keep_s1   <= keep_in;
-    act_prefix_s1 <= prefix3;
-    act_delivered_s1 <= delivered_group;
-    act_q30_s1    <= q30_group;
-  end
-
   // prefix count, last two levels
   wire [5*MDK_LANES-1:0] prefix4;
   wire [5*MDK_LANES-6:0] prefix5;
-  wire [   SHIFTS_W-1:0] shift_calc;
+  wire [   SHIFTS_W-1:0] rank_calc;
   wire [    COUNT_W-1:0] kept_calc;
   wire [    COUNT_W-1:0] yield_calc;
   wire [    COUNT_W-1:0] q30_calc;
@@ -220,10 +186,10 @@ module mdk_act_lane (
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_high
       if (lane >= 8) begin : gen_l4
-        assign prefix4[lane*5+:5] = {1'b0, act_prefix_s1[lane*GROUP_W+:GROUP_W]} +
-            {1'b0, act_prefix_s1[(lane-8)*GROUP_W+:GROUP_W]};
+        assign prefix4[lane*5+:5] = {1'b0, prefix3[lane*GROUP_W+:GROUP_W]} +
+            {1'b0, prefix3[(lane-8)*GROUP_W+:GROUP_W]};
       end else begin : gen_l4_edge
-        assign prefix4[lane*5+:5] = {1'b0, act_prefix_s1[lane*GROUP_W+:GROUP_W]};
+        assign prefix4[lane*5+:5] = {1'b0, prefix3[lane*GROUP_W+:GROUP_W]};
       end
     end
 
@@ -236,20 +202,19 @@ module mdk_act_lane (
       end
     end
 
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_shift_lane
-      // A kept lane moves down by the number of dropped lanes below it.
-      if (lane >= 1) begin : gen_shift
-        assign shift_calc[lane*SHIFT_W+:SHIFT_W] = prefix5[(lane-1)*5+:SHIFT_W];
-      end else begin : gen_shift_edge
-        assign shift_calc[lane*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_rank_lane
+      // rank of a lane among the kept lanes
+      if (lane >= 1) begin : gen_rank
+        assign rank_calc[lane*SHIFT_W+:SHIFT_W] = prefix5[(lane-1)*5+:SHIFT_W];
+      end else begin : gen_rank_edge
+        assign rank_calc[lane*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
       end
     end
   endgenerate
 
-  assign kept_calc = LANE_COUNT - ({1'b0, prefix4[(MDK_LANES-1)*5+:5]} +
-      {1'b0, prefix4[(MDK_LANES-17)*5+:5]});
-  assign yield_calc = sum4(act_delivered_s1);
-  assign q30_calc = sum4(act_q30_s1);
+  assign kept_calc = {1'b0, prefix4[(MDK_LANES-1)*5+:5]} + {1'b0, prefix4[(MDK_LANES-17)*5+:5]};
+  assign yield_calc = sum4(delivered_group);
+  assign q30_calc = sum4(q30_group);
 
   function [COUNT_W-1:0] sum4;
     input [GROUPS_W-1:0] groups;
@@ -265,11 +230,7 @@ module mdk_act_lane (
 
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_dest
-      wire [SHIFT_W-1:0] index;
-
-      assign index = lane;
-      assign dest_calc[lane*SHIFT_W+:SHIFT_W] = index - shift_calc[lane*SHIFT_W+:SHIFT_W] +
-          act_fill;
+      assign dest_calc[lane*SHIFT_W+:SHIFT_W] = rank_calc[lane*SHIFT_W+:SHIFT_W] + act_fill;
     end
   endgenerate
 
@@ -282,8 +243,8 @@ module mdk_act_lane (
   wire [  SHIFTS_W-1:0] net_dest  [0:SHIFT_W];
   wire [MDK_BEAT_W-1:0] comp_calc;
 
-  assign net_valid[0] = act_keep_s1;
-  assign net_data[0]  = act_data_s1;
+  assign net_valid[0] = keep_in;
+  assign net_data[0]  = class_data;
   assign net_dest[0]  = dest_calc;
 
   genvar level;
@@ -315,24 +276,24 @@ module mdk_act_lane (
     end
   endgenerate
 
-  // stage 2
+  // stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_valid_s2 <= 1'b0;
-      act_sop_s2   <= 1'b0;
-      act_eop_s2   <= 1'b0;
+      act_valid_s1 <= 1'b0;
+      act_sop_s1   <= 1'b0;
+      act_eop_s1   <= 1'b0;
     end else begin
-      act_valid_s2 <= act_valid_s1;
-      act_sop_s2   <= act_sop_s1;
-      act_eop_s2   <= act_eop_s1;
+      act_valid_s1 <= prs_rp_valid;
+      act_sop_s1   <= prs_rp_valid && prs_rp_sop;
+      act_eop_s1   <= prs_rp_valid && prs_rp_eop;
     end
   end
 
   always @(posedge clk) begin
-    act_comp_s2  <= comp_calc;
-    act_kept_s2  <= kept_calc;
-    act_yield_s2 <= yield_calc;
-    act_q30_s2   <= q30_calc;
+    act_comp_s1  <= comp_calc;
+    act_kept_s1  <= kept_calc;
+    act_yield_s1 <= yield_calc;
+    act_q30_s1   <= q30_calc;
   end
 
 endmodule

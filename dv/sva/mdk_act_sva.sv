@@ -31,8 +31,7 @@ module mdk_act_sva #(
     input wire                  prs_st_valid,
     input wire                  st_held,
     input wire                  hdr_load,
-    input wire                  need_valid,
-    input wire [    SLOT_W-1:0] need_slot,
+    input wire [          15:0] pair_res_seq,
     input wire [     PTR_W-1:0] start_ptr,
     input wire [     PTR_W-1:0] rp_ptr,
     input wire [     PTR_W-1:0] st_ptr,
@@ -41,10 +40,12 @@ module mdk_act_sva #(
     input wire                  acc_alloc,
     input wire                  acc_close,
     input wire [    SLOT_W-1:0] acc_close_slot,
-    input wire                  lane_valid_s2,
-    input wire                  lane_sop_s2,
+    input wire                  lane_valid_s1,
+    input wire                  lane_eop_s1,
+    input wire                  lane_sop_s1,
     input wire                  flush_due,
     input wire                  skid_valid,
+    input wire                  emit,
     input wire                  wb_hdr,
     input wire [    SLOT_W-1:0] wb_slot,
     input wire [    SLOT_W-1:0] acc_alloc_slot,
@@ -101,6 +102,23 @@ module mdk_act_sva #(
   a_start_has_results :
   assert property (start |-> !pair_empty && !adp_empty && rbuf_hd_valid);
 
+  // The head's sequence number is counted back from the newest one.
+  logic        seq_seen;
+  logic [15:0] seq_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_seen <= 1'b0;
+    end else if (pair_res_valid) begin
+      seq_seen <= 1'b1;
+      seq_last <= pair_res_seq;
+    end
+  end
+
+  a_seq_consecutive :
+  assert property (pair_res_valid && seq_seen |-> pair_res_seq == seq_last + 16'd1)
+  else $error("%m: decision sequence %0h does not follow %0h", pair_res_seq, seq_last);
+
   a_queues_in_step :
   assert property (int'(pair_count) <= 16 && int'(adp_count) <= 16);
 
@@ -151,10 +169,6 @@ module mdk_act_sva #(
   assert property (prs_st_valid |-> st_ptr != start_ptr)
   else $error("%m: statistics for a record that was never started");
 
-  // The quality test reads the threshold when the statistics arrive.
-  a_stats_after_threshold :
-  assert property (prs_st_valid |-> !(need_valid && need_slot == st_ptr[SLOT_W-1:0]));
-
   a_stats_not_overrun :
   assert property (prs_st_valid |-> !st_held || hdr_load)
   else $error("%m: statistics arrived before the previous header was written");
@@ -182,12 +196,18 @@ module mdk_act_sva #(
   assert property (acc_close |-> !slot_body_done[acc_close_slot]);
 
   a_skid_drains :
-  assert property (skid_valid && !(lane_valid_s2 && !lane_sop_s2) && !flush_due |=> !skid_valid)
+  assert property (skid_valid && !(lane_valid_s1 && !lane_sop_s1) && !flush_due |=> !skid_valid)
   else $error("%m: skid row not written in an idle cycle");
 
   // accumulator
+  // The partial row is loaded every cycle, which needs a record's beats
+  // back to back.
+  a_record_without_gap :
+  assert property (lane_valid_s1 && !lane_eop_s1 |=> lane_valid_s1 && !lane_sop_s1)
+  else $error("%m: gap inside a record on the read pass");
+
   a_no_body_during_flush :
-  assert property (flush_due |-> !(lane_valid_s2 && !lane_sop_s2))
+  assert property (flush_due |-> !(lane_valid_s1 && !lane_sop_s1))
   else $error("%m: body beat arrived while a flush row was pending");
 
   a_alloc_not_twice :
@@ -201,9 +221,14 @@ module mdk_act_sva #(
   assert property (int'((WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
   else $error("%m: write pointer ran past the released rows");
 
+  // A body row that goes straight to the port is written as it is allocated.
+  logic direct_row;
+
+  assign direct_row = emit && !skid_valid && !hdr_wr_valid;
+
   a_write_inside_window :
   assert property (act_wb_we |-> {1'b0, WB_ROW_W'(act_wb_addr - axw_wb_rptr[WB_ROW_W-1:0])} <
-      (WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr))
+      (WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr) + direct_row)
   else $error("%m: write to row %0d outside the allocated window", act_wb_addr);
 
   a_reserved_fits :
@@ -349,8 +374,7 @@ bind mdk_act mdk_act_sva #(
     .prs_st_valid      (prs_st_valid),
     .st_held           (st_held),
     .hdr_load          (hdr_load),
-    .need_valid        (need_valid),
-    .need_slot         (need_slot),
+    .pair_res_seq      (pair_res_seq),
     .start_ptr         (start_ptr),
     .rp_ptr            (rp_ptr),
     .st_ptr            (st_ptr),
@@ -359,10 +383,12 @@ bind mdk_act mdk_act_sva #(
     .acc_alloc         (acc_alloc),
     .acc_close         (acc_close),
     .acc_close_slot    (acc_close_slot),
-    .lane_valid_s2     (lane_valid_s2),
-    .lane_sop_s2       (lane_sop_s2),
+    .lane_valid_s1     (lane_valid_s1),
+    .lane_eop_s1       (lane_eop_s1),
+    .lane_sop_s1       (lane_sop_s1),
     .flush_due         (u_acc.flush_due),
     .skid_valid        (u_acc.skid_valid),
+    .emit              (u_acc.emit),
     .wb_hdr            (wb_hdr),
     .wb_slot           (wb_slot),
     .acc_alloc_slot    (acc_alloc_slot),

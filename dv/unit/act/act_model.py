@@ -220,7 +220,7 @@ class Generator:
         else:
             ctx = CTX_UNDET
         one_mm = int(route == ROUTE_SAMPLE and rng.random() < 0.3)
-        seq = (index * 40503 + 17) & 0xFFFF
+        seq = (index + 0xFF00) & 0xFFFF
         key = int(rng.integers(0, 1 << 48))
 
         # adapter results
@@ -535,6 +535,32 @@ def build(seed):
     gen.phase(structure, random_profiles(rng, structure), 120,
               knobs={"reset_at": 70, "ready_pct": 40, "release_pct": 50})
     gen.phase(small, random_profiles(rng, small), 60)
+
+    # UMI bytes that span a beat boundary
+    crossing = ReadStructure([(SEG_TEMPLATE, 28), (SEG_UMI, 8), (SEG_INDEX, 8), (SEG_UMI, 4),
+                              (SEG_INDEX, 8), (SEG_TEMPLATE, 60)])
+    gen.phase(crossing, random_profiles(rng, crossing), 80, knobs=fast)
+
+    # back-to-back 4-beat records whose body beats each fill a row, so that
+    # every header meets a body row on the write port
+    full = ReadStructure([(SEG_TEMPLATE, 48), (SEG_INDEX, 8), (SEG_INDEX, 8), (SEG_TEMPLATE, 32)])
+    untrimmed = {"profile": 0, "adp_len": [48, 32], "pair_perr": 0, "adp_perr": 0, "st_perr": 0}
+    gen.phase(full, fixed_profiles(), 0, knobs=fast, directed=[untrimmed] * 60)
+    gen.phase(full, random_profiles(rng, full), 200, knobs=fast)
+
+    # the same with commit and row release held back
+    held = {"ready_pct": 10, "release_pct": 30, "release_wait": 60}
+    gen.phase(full, fixed_profiles(), 0, knobs=held, directed=[untrimmed] * 40)
+    gen.phase(full, random_profiles(rng, full), 100, knobs=held)
+
+    # the longest record: kept whole, masked whole and cut to its index bases
+    directed = [
+        {"profile": 0, "adp_len": [480, 488], "pair_perr": 0, "adp_perr": 0, "st_perr": 0},
+        {"profile": 1, "adp_len": [0, 0], "pair_perr": 0, "adp_perr": 0, "st_perr": 0},
+        {"profile": 0, "adp_len": [0, 0], "pair_perr": 0, "adp_perr": 0, "st_perr": 0},
+        {"profile": 0, "adp_len": [479, 488], "pair_perr": 0, "adp_perr": 0, "st_perr": 0},
+    ] * 4
+    gen.phase(large, fixed_profiles(), 0, knobs={"measure": 1}, directed=directed)
     return gen
 
 
