@@ -159,6 +159,130 @@ outcome byte, which ``mdk_axw`` merges into header bytes 12 to 14 (with fresh
 parity) as the header row leaves the write buffer, because commit can still
 move a record to quarantine.
 
+Rewrite unit
+------------
+
+``mdk_act`` keeps the results of stored records until they start, rewrites
+each record on its read pass, writes it into the write buffer and asks for
+its commit. Records pass every stage in start order, so each stage keeps its
+own pointer and no record is looked up by number.
+
+Result queues
+~~~~~~~~~~~~~
+
+======== ======= ========================================== =================
+queue    entries contents                                   leaves
+======== ======= ========================================== =================
+decision 16      context, profile, route, one-mismatch bit, at start
+                 lookup parity error
+adapter  16      trimmed length and trimmed bit of each     at start
+                 template read, parity error
+key      21      ``pair_res_key``                           when the commit
+                                                            request is taken
+======== ======= ========================================== =================
+
+The key queue also covers the four records in flight and the one at the
+commit port. Sequence numbers of good records are consecutive, so only the
+newest ``pair_res_seq`` is kept. The head record's number is counted back
+from it by the decision queue's level, and the numbers of records in flight
+are counted back from the last start. The bound checker asserts that every
+``pair_res_seq`` follows the one before it.
+
+Start and record slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+A record starts when both of its results are queued, ``rbuf_hd_valid`` is
+asserted, the previous record's rows have all been read, one of the four
+record slots is free and the write buffer has room for the record's input
+length (``MDK_WB_ROWS`` rows in all). ``act_rd_start`` and ``act_prs_k``
+follow one cycle later. The length test is decided at start, because it needs
+only the trimmed lengths. A record with a lookup or adapter parity error keeps
+every base and skips the profile tests.
+
+A slot is freed when its commit request is loaded into the commit register.
+
+=========================== ======================= =======================
+slot field                  written                 read
+=========================== ======================= =======================
+context, profile, route,    at start                header, commit
+one-mismatch, quarantine
+trimmed lengths, mask mode  at start                first read-pass beat,
+                                                    header
+action, length failure,     at start                header
+trimmed bit
+input length                at start                body close
+header bytes 0, 1 and 4..11 first read-pass beat    header
+first row                   first read-pass beat    header, commit
+body bytes, Q30             body close              header, commit
+outcome byte                header                  commit
+=========================== ======================= =======================
+
+Statistics
+~~~~~~~~~~
+
+``prs_st_*`` is tested as it arrives, with the thresholds of the profile in
+the record's slot (``Qm * min(K, N)`` and the no-call limit). One set of
+statistics is held: the UMI lanes, the two test results and the parity
+error. A header is written at most three cycles after its statistics, and
+statistics come at least four cycles apart, which the bound checker asserts.
+With statistics later than the parser's two cycles the unit stays correct,
+but the four slots no longer keep the read pass full.
+
+Lane stage
+~~~~~~~~~~
+
+Each read-pass beat is classified and compacted in the cycle it arrives and
+registered once. A lane is kept when it is an index base, a template base
+inside the trimmed length, or, in mask mode, a template base behind it, which
+is replaced by a no-call. The destination of a kept lane is its rank among
+the kept lanes plus the row fill that the beat meets in the accumulator, modulo
+32. An inverse butterfly of five levels, low bit first, moves every kept lane
+to its destination. It never places two lanes on one position for a rotated
+compaction. The stage registers the moved lanes with a bit per position that
+a lane reached, and the accumulator pads the other positions. The stage also
+counts the delivered template bases with quality 30 or more. The yield needs
+no count, because it is the sum of the delivered lengths.
+
+Accumulator and write port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accumulator keeps the partial row below the fill. A beat that reaches 32
+lanes emits a row, and the lanes above 32 start the next partial row. The
+last beat of a record emits its partial row padded with pad lanes, or, when it
+overflowed the row, one full row and the padded remainder in the next cycle.
+That cycle always carries the next record's header beat or no beat, so no body
+beat meets it. Rows are taken from the write pointer in order, and the first
+read-pass beat takes the record's header row.
+
+The write port is driven without a register, from the skid row, the header
+builder or the merge, in that order of priority. A header takes the port as
+soon as it is ready, and a body row emitted in that cycle waits one cycle in
+the skid row. Every written row is parity-checked lane by lane. A failing row
+is reported on ``act_err_*`` one cycle later with its row and sequence
+number, and quarantines its record at commit.
+
+Header and commit
+~~~~~~~~~~~~~~~~~
+
+The header row is built once the record's body is closed and its statistics
+are held, from the slot, the held statistics and the header lanes copied from
+the first read-pass beat. It carries the outcome, context and profile bytes
+computed from the tests, so it is always written after the body. The commit
+request is loaded in the cycle after the header row is written and holds its
+fields until ``ctx_cmt_ready``. A parity error found on any row of the record
+changes the request to quarantine.
+
+============================ ===========================================
+event                        cycle, with the last beat on ``prs_rp_*``
+                             in cycle t
+============================ ===========================================
+last body row written        t+1, or t+2 after an overflow, one more
+                             when a header takes the port
+header row written           one cycle after the later of body close and
+                             statistics, one more when the skid is busy
+commit request valid         two cycles after the header row
+============================ ===========================================
+
 Manager and rings
 -----------------
 

@@ -237,11 +237,7 @@ module mdk_act (
   wire [    PAIR_W-1:0] pair_word;
 
   assign pair_word = {
-    pair_res_ctx,
-    pair_res_profile,
-    pair_res_route,
-    pair_res_one_mm,
-    pair_res_perr
+    pair_res_ctx, pair_res_profile, pair_res_route, pair_res_one_mm, pair_res_perr
   };
 
   mdk_fifo #(
@@ -372,7 +368,6 @@ module mdk_act (
   wire                     acc_close;
   wire [       SLOT_W-1:0] acc_close_slot;
   wire [    MDK_POS_W-1:0] acc_close_bytes;
-  wire [    MDK_POS_W-1:0] acc_close_yield;
   wire [    MDK_POS_W-1:0] acc_close_q30;
   wire [   MDK_WB_ROW_W:0] acc_wptr;
   wire [      COUNT_W-1:0] acc_open_rows;
@@ -396,7 +391,6 @@ module mdk_act (
   reg  [       COPY_W-1:0] ring_lanes      [0:SLOTS-1];
   reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_yield      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
   reg  [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
   reg                      ring_to_undet   [0:SLOTS-1];
@@ -426,13 +420,13 @@ module mdk_act (
   assign rp_take = prs_rp_valid && prs_rp_sop;
 
   // profile thresholds of the record whose statistics arrive
-  wire [ MDK_PROFILE_W-1:0] st_profile;
-  wire [       MDK_K_W-1:0] st_k;
-  wire [    MDK_QUAL_W-1:0] st_qmean;
-  wire [  MDK_NOCALL_W-1:0] st_nocall_max;
-  wire [        NEED_W-1:0] st_k_wide;
-  wire [        NEED_W-1:0] st_qmean_wide;
-  wire [READS*NEED_W-1:0] st_need;
+  wire [MDK_PROFILE_W-1:0] st_profile;
+  wire [      MDK_K_W-1:0] st_k;
+  wire [   MDK_QUAL_W-1:0] st_qmean;
+  wire [ MDK_NOCALL_W-1:0] st_nocall_max;
+  wire [       NEED_W-1:0] st_k_wide;
+  wire [       NEED_W-1:0] st_qmean_wide;
+  wire [ READS*NEED_W-1:0] st_need;
 
   assign st_profile = ring_profile[st_slot];
   assign st_k = csr_prof_k[st_profile*MDK_K_W+:MDK_K_W];
@@ -460,8 +454,7 @@ module mdk_act (
       wire [NEED_W-1:0] qsum;
 
       assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, prs_st_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
-      assign st_qual_low[read] = cfg_present[read] &&
-          (qsum < st_need[read*NEED_W+:NEED_W]);
+      assign st_qual_low[read] = cfg_present[read] && (qsum < st_need[read*NEED_W+:NEED_W]);
       assign st_nocall_high[read] = cfg_present[read] &&
           (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > st_nocall_max);
     end
@@ -473,18 +466,18 @@ module mdk_act (
   // record fields
   always @(posedge clk) begin
     if (start) begin
-      ring_ctx[start_slot]        <= head_ctx;
-      ring_profile[start_slot]    <= head_profile;
-      ring_route[start_slot]      <= head_route;
-      ring_one_mm[start_slot]     <= head_one_mm;
-      ring_quar[start_slot]       <= head_quar;
-      ring_trim0[start_slot]      <= head_trim0;
-      ring_trim1[start_slot]      <= head_trim1;
-      ring_trimmed[start_slot]    <= head_trimmed_any;
-      ring_mask[start_slot]       <= head_mask;
-      ring_action[start_slot]     <= head_action;
-      ring_len_fail[start_slot]   <= head_len_fail;
-      ring_beats[start_slot]      <= rbuf_hd_beats;
+      ring_ctx[start_slot]      <= head_ctx;
+      ring_profile[start_slot]  <= head_profile;
+      ring_route[start_slot]    <= head_route;
+      ring_one_mm[start_slot]   <= head_one_mm;
+      ring_quar[start_slot]     <= head_quar;
+      ring_trim0[start_slot]    <= head_trim0;
+      ring_trim1[start_slot]    <= head_trim1;
+      ring_trimmed[start_slot]  <= head_trimmed_any;
+      ring_mask[start_slot]     <= head_mask;
+      ring_action[start_slot]   <= head_action;
+      ring_len_fail[start_slot] <= head_len_fail;
+      ring_beats[start_slot]    <= rbuf_hd_beats;
     end
 
     // read identifier and the two leading bytes of the input header
@@ -499,7 +492,6 @@ module mdk_act (
 
     if (acc_close) begin
       ring_bytes[acc_close_slot] <= acc_close_bytes;
-      ring_yield[acc_close_slot] <= acc_close_yield;
       ring_q30[acc_close_slot]   <= acc_close_q30;
     end
 
@@ -600,8 +592,8 @@ module mdk_act (
 
   // sequence numbers of records in flight, counted back from the last start
   reg  [MDK_SEQ_W-1:0] start_seq;
-  wire [    SLOT_W-1:0] wb_back;
-  wire [     PTR_W-1:0] cmt_back;
+  wire [   SLOT_W-1:0] wb_back;
+  wire [    PTR_W-1:0] cmt_back;
   wire [MDK_SEQ_W-1:0] wb_seq;
   wire [MDK_SEQ_W-1:0] cmt_seq;
 
@@ -614,13 +606,19 @@ module mdk_act (
   assign wb_seq   = start_seq - {{(MDK_SEQ_W - SLOT_W) {1'b0}}, wb_back};
   assign cmt_seq  = start_seq - {{(MDK_SEQ_W - PTR_W) {1'b0}}, cmt_back};
 
+  // Every template base in front of the delivered length is written, so the
+  // yield is the sum of the delivered lengths.
+  wire [MDK_POS_W-1:0] cmt_yield;
+
+  assign cmt_yield = ring_trim0[cmt_slot] + ring_trim1[cmt_slot];
+
   // lane pipeline
   wire                  lane_valid_s1;
   wire                  lane_sop_s1;
   wire                  lane_eop_s1;
   wire [MDK_BEAT_W-1:0] lane_comp_s1;
+  wire [ MDK_LANES-1:0] lane_used_s1;
   wire [   COUNT_W-1:0] lane_kept_s1;
-  wire [   COUNT_W-1:0] lane_yield_s1;
   wire [   COUNT_W-1:0] lane_q30_s1;
   wire [    FILL_W-1:0] acc_fill_next;
 
@@ -641,8 +639,8 @@ module mdk_act (
       .act_sop_s1  (lane_sop_s1),
       .act_eop_s1  (lane_eop_s1),
       .act_comp_s1 (lane_comp_s1),
+      .act_used_s1 (lane_used_s1),
       .act_kept_s1 (lane_kept_s1),
-      .act_yield_s1(lane_yield_s1),
       .act_q30_s1  (lane_q30_s1)
   );
 
@@ -699,8 +697,8 @@ module mdk_act (
       .act_sop_s1      (lane_sop_s1),
       .act_eop_s1      (lane_eop_s1),
       .act_comp_s1     (lane_comp_s1),
+      .act_used_s1     (lane_used_s1),
       .act_kept_s1     (lane_kept_s1),
-      .act_yield_s1    (lane_yield_s1),
       .act_q30_s1      (lane_q30_s1),
       .act_fill_next   (acc_fill_next),
       .act_hdr_wr_valid(hdr_wr_valid),
@@ -714,7 +712,6 @@ module mdk_act (
       .act_close       (acc_close),
       .act_close_slot  (acc_close_slot),
       .act_close_bytes (acc_close_bytes),
-      .act_close_yield (acc_close_yield),
       .act_close_q30   (acc_close_q30),
       .act_wptr        (acc_wptr),
       .act_open_rows   (acc_open_rows),
@@ -759,7 +756,7 @@ module mdk_act (
       .act_cmt_bytes     (ring_bytes[cmt_slot]),
       .act_cmt_row_in    (ring_row[cmt_slot]),
       .act_cmt_q30_in    (ring_q30[cmt_slot]),
-      .act_cmt_yield_in  (ring_yield[cmt_slot]),
+      .act_cmt_yield_in  (cmt_yield),
       .act_cmt_seq_in    (cmt_seq),
       .act_cmt_load      (cmt_load),
       .act_cmt_valid     (act_cmt_valid),

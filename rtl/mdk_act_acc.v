@@ -5,8 +5,8 @@ module mdk_act_acc (
     act_sop_s1,
     act_eop_s1,
     act_comp_s1,
+    act_used_s1,
     act_kept_s1,
-    act_yield_s1,
     act_q30_s1,
     act_fill_next,
     act_hdr_wr_valid,
@@ -20,7 +20,6 @@ module mdk_act_acc (
     act_close,
     act_close_slot,
     act_close_bytes,
-    act_close_yield,
     act_close_q30,
     act_wptr,
     act_open_rows,
@@ -49,8 +48,8 @@ module mdk_act_acc (
   input wire act_sop_s1;
   input wire act_eop_s1;
   input wire [MDK_BEAT_W-1:0] act_comp_s1;
+  input wire [MDK_LANES-1:0] act_used_s1;
   input wire [COUNT_W-1:0] act_kept_s1;
-  input wire [COUNT_W-1:0] act_yield_s1;
   input wire [COUNT_W-1:0] act_q30_s1;
   output wire [FILL_W-1:0] act_fill_next;
 
@@ -68,7 +67,6 @@ module mdk_act_acc (
   output wire act_close;
   output wire [SLOT_W-1:0] act_close_slot;
   output wire [MDK_POS_W-1:0] act_close_bytes;
-  output wire [MDK_POS_W-1:0] act_close_yield;
   output wire [MDK_POS_W-1:0] act_close_q30;
   output reg [MDK_WB_ROW_W:0] act_wptr;
   output reg [COUNT_W-1:0] act_open_rows;
@@ -88,17 +86,16 @@ module mdk_act_acc (
   reg  [    SLOT_W-1:0] rec_slot;
   reg  [    SLOT_W-1:0] next_slot;
   reg  [ MDK_POS_W-1:0] rec_bytes;
-  reg  [ MDK_POS_W-1:0] rec_yield;
   reg  [ MDK_POS_W-1:0] rec_q30;
 
   // row decisions
-  wire [COUNT_W-1:0] sum;
-  wire               body;
-  wire               full;
-  wire               rest_zero;
-  wire               flush_now;
-  wire               flush_later;
-  wire               emit;
+  wire [   COUNT_W-1:0] sum;
+  wire                  body;
+  wire                  full;
+  wire                  rest_zero;
+  wire                  flush_now;
+  wire                  flush_later;
+  wire                  emit;
 
   assign sum = {1'b0, fill} + act_kept_s1;
   assign body = act_valid_s1 && !act_sop_s1;
@@ -126,7 +123,8 @@ module mdk_act_acc (
       wire [MDK_LANE_W-1:0] upper;
 
       assign below = lane < fill;
-      assign upper = flush_due ? PAD_LANE : act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign upper = (flush_due || !act_used_s1[lane]) ? PAD_LANE :
+          act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
       assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
           part[lane*MDK_LANE_W+:MDK_LANE_W] : upper;
       assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (below && !full) ?
@@ -136,11 +134,9 @@ module mdk_act_acc (
 
   // record events
   wire [MDK_POS_W-1:0] beat_bytes;
-  wire [MDK_POS_W-1:0] beat_yield;
   wire [MDK_POS_W-1:0] beat_q30;
 
   assign beat_bytes = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_kept_s1};
-  assign beat_yield = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_yield_s1};
   assign beat_q30 = {{(MDK_POS_W - COUNT_W) {1'b0}}, act_q30_s1};
   assign act_alloc = act_valid_s1 && act_sop_s1;
   assign act_alloc_slot = next_slot;
@@ -148,7 +144,6 @@ module mdk_act_acc (
   assign act_close = (body && act_eop_s1 && !flush_later) || flush_due;
   assign act_close_slot = rec_slot;
   assign act_close_bytes = flush_due ? rec_bytes : rec_bytes + beat_bytes;
-  assign act_close_yield = flush_due ? rec_yield : rec_yield + beat_yield;
   assign act_close_q30 = flush_due ? rec_q30 : rec_q30 + beat_q30;
 
   always @(posedge clk or negedge rst_n) begin
@@ -186,11 +181,9 @@ module mdk_act_acc (
 
     if (act_alloc) begin
       rec_bytes <= {MDK_POS_W{1'b0}};
-      rec_yield <= {MDK_POS_W{1'b0}};
       rec_q30   <= {MDK_POS_W{1'b0}};
     end else if (body) begin
       rec_bytes <= rec_bytes + beat_bytes;
-      rec_yield <= rec_yield + beat_yield;
       rec_q30   <= rec_q30 + beat_q30;
     end
   end

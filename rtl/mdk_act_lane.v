@@ -15,8 +15,8 @@ module mdk_act_lane (
     act_sop_s1,
     act_eop_s1,
     act_comp_s1,
+    act_used_s1,
     act_kept_s1,
-    act_yield_s1,
     act_q30_s1
 );
 
@@ -35,7 +35,6 @@ module mdk_act_lane (
   localparam integer GROUPS_W = GROUPS * GROUP_W;
   localparam integer PREFIX3_W = MDK_LANES * GROUP_W;
   localparam [MDK_LANE_W-1:0] NOCALL_LANE = {~^MDK_NOCALL_BYTE, MDK_NOCALL_BYTE};
-  localparam [MDK_LANE_W-1:0] PAD_LANE = {1'b1, 8'h00};
   localparam [MDK_QUAL_W-1:0] Q30_QUAL = MDK_Q30[MDK_QUAL_W-1:0];
 
   input wire clk;
@@ -62,8 +61,8 @@ module mdk_act_lane (
   output reg act_sop_s1;
   output reg act_eop_s1;
   output reg [MDK_BEAT_W-1:0] act_comp_s1;
+  output reg [MDK_LANES-1:0] act_used_s1;
   output reg [COUNT_W-1:0] act_kept_s1;
-  output reg [COUNT_W-1:0] act_yield_s1;
   output reg [COUNT_W-1:0] act_q30_s1;
 
   // record settings
@@ -147,19 +146,15 @@ module mdk_act_lane (
     end
   endgenerate
 
-  // delivered and Q30 counts per group of eight lanes
-  wire [GROUPS_W-1:0] delivered_group;
+  // Q30 counts per group of eight lanes
   wire [GROUPS_W-1:0] q30_group;
 
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : gen_group
-      wire [GROUP_LANES-1:0] delivered;
       wire [GROUP_LANES-1:0] q30;
 
-      assign delivered = delivered_in[group*GROUP_LANES+:GROUP_LANES];
       assign q30 = q30_in[group*GROUP_LANES+:GROUP_LANES];
-      assign delivered_group[group*GROUP_W+:GROUP_W] = count8(delivered);
       assign q30_group[group*GROUP_W+:GROUP_W] = count8(q30);
     end
   endgenerate
@@ -180,7 +175,6 @@ module mdk_act_lane (
   wire [5*MDK_LANES-6:0] prefix5;
   wire [   SHIFTS_W-1:0] rank_calc;
   wire [    COUNT_W-1:0] kept_calc;
-  wire [    COUNT_W-1:0] yield_calc;
   wire [    COUNT_W-1:0] q30_calc;
 
   generate
@@ -213,8 +207,7 @@ module mdk_act_lane (
   endgenerate
 
   assign kept_calc = {1'b0, prefix4[(MDK_LANES-1)*5+:5]} + {1'b0, prefix4[(MDK_LANES-17)*5+:5]};
-  assign yield_calc = sum4(delivered_group);
-  assign q30_calc = sum4(q30_group);
+  assign q30_calc  = sum4(q30_group);
 
   function [COUNT_W-1:0] sum4;
     input [GROUPS_W-1:0] groups;
@@ -238,10 +231,9 @@ module mdk_act_lane (
   // lane's position to bit b of its destination. A rotated compaction never
   // puts two lanes on one position at any level when the levels go low bit
   // first.
-  wire [ MDK_LANES-1:0] net_valid [0:SHIFT_W];
-  wire [MDK_BEAT_W-1:0] net_data  [0:SHIFT_W];
-  wire [  SHIFTS_W-1:0] net_dest  [0:SHIFT_W];
-  wire [MDK_BEAT_W-1:0] comp_calc;
+  wire [ MDK_LANES-1:0] net_valid[0:SHIFT_W];
+  wire [MDK_BEAT_W-1:0] net_data [0:SHIFT_W];
+  wire [  SHIFTS_W-1:0] net_dest [0:SHIFT_W];
 
   assign net_valid[0] = keep_in;
   assign net_data[0]  = class_data;
@@ -257,8 +249,7 @@ module mdk_act_lane (
         wire stay;
         wire arrive;
 
-        assign stay = net_valid[level][lane] &&
-            (net_dest[level][lane*SHIFT_W+level] == SIDE[0]);
+        assign stay = net_valid[level][lane] && (net_dest[level][lane*SHIFT_W+level] == SIDE[0]);
         assign arrive = net_valid[level][PARTNER] &&
             (net_dest[level][PARTNER*SHIFT_W+level] == SIDE[0]);
         assign net_valid[level+1][lane] = arrive || stay;
@@ -270,10 +261,6 @@ module mdk_act_lane (
       end
     end
 
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_comp
-      assign comp_calc[lane*MDK_LANE_W+:MDK_LANE_W] = net_valid[SHIFT_W][lane] ?
-          net_data[SHIFT_W][lane*MDK_LANE_W+:MDK_LANE_W] : PAD_LANE;
-    end
   endgenerate
 
   // stage 1
@@ -290,10 +277,10 @@ module mdk_act_lane (
   end
 
   always @(posedge clk) begin
-    act_comp_s1  <= comp_calc;
-    act_kept_s1  <= kept_calc;
-    act_yield_s1 <= yield_calc;
-    act_q30_s1   <= q30_calc;
+    act_comp_s1 <= net_data[SHIFT_W];
+    act_used_s1 <= net_valid[SHIFT_W];
+    act_kept_s1 <= kept_calc;
+    act_q30_s1  <= q30_calc;
   end
 
 endmodule
