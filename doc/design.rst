@@ -193,13 +193,17 @@ Start and record slots
 
 A record starts when both of its results are queued, ``rbuf_hd_valid`` is
 asserted, the previous record's rows have all been read, one of the four
-record slots is free and the write buffer has room for the record's input
-length (``MDK_WB_ROWS`` rows in all). ``act_rd_start`` and ``act_prs_k``
+record slots is free, fewer than three started records wait for their header
+row and the write buffer has room for the record's input length
+(``MDK_WB_ROWS`` rows in all). ``act_rd_start`` and ``act_prs_k``
 follow one cycle later. The length test is decided at start, because it needs
 only the trimmed lengths. A record with a lookup or adapter parity error keeps
 every base and skips the profile tests.
 
 A slot is freed when its commit request is loaded into the commit register.
+Header bytes 0, 1 and 4 to 11 of the first read-pass beat are copied into a
+buffer of three entries and read by the header builder, so three records
+between start and header write keep the read pass full.
 
 =========================== ======================= =======================
 slot field                  written                 read
@@ -211,7 +215,6 @@ trimmed lengths, mask mode  at start                first read-pass beat,
 action, length failure,     at start                header
 trimmed bit
 input length                at start                body close
-header bytes 0, 1 and 4..11 first read-pass beat    header
 first row                   first read-pass beat    header, commit
 body bytes, Q30             body close              header, commit
 outcome byte                header                  commit

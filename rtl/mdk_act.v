@@ -98,6 +98,14 @@ module mdk_act (
   localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
   localparam [PTR_W-1:0] SLOTS_FULL = SLOTS[PTR_W-1:0];
 
+  // Three copied headers cover the records between start and header write
+  // at full rate, so a fourth record waits for its start.
+  localparam integer COPIES = 3;
+  localparam integer COPY_IDX_W = 2;
+  localparam [PTR_W-1:0] COPIES_FULL = COPIES[PTR_W-1:0];
+  localparam integer COPY_LAST_INDEX = COPIES - 1;
+  localparam [COPY_IDX_W-1:0] COPY_LAST = COPY_LAST_INDEX[COPY_IDX_W-1:0];
+
   input wire clk;
   input wire rst_n;
 
@@ -348,8 +356,10 @@ module mdk_act (
   reg  [PTR_W-1:0] hdr_ptr;
   reg  [PTR_W-1:0] cmt_ptr;
   wire [PTR_W-1:0] slots_used;
+  wire [PTR_W-1:0] headers_due;
 
-  assign slots_used = start_ptr - cmt_ptr;
+  assign slots_used  = start_ptr - cmt_ptr;
+  assign headers_due = start_ptr - hdr_ptr;
 
   // start
   reg  [MDK_BEATS_W-1:0] rd_left;
@@ -359,7 +369,8 @@ module mdk_act (
 
   assign room_need = occupied + {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats};
   assign start = !pair_empty && !adp_empty && rbuf_hd_valid &&
-      (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) && (room_need <= WB_ROWS);
+      (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) &&
+      (headers_due != COPIES_FULL) && (room_need <= WB_ROWS);
 
   // accumulator interface
   wire                     acc_alloc;
@@ -388,7 +399,6 @@ module mdk_act (
   reg  [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
   reg                      ring_len_fail   [0:SLOTS-1];
   reg  [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  reg  [       COPY_W-1:0] ring_lanes      [0:SLOTS-1];
   reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
@@ -463,6 +473,21 @@ module mdk_act (
   assign st_qual_fail   = !ring_quar[st_slot] && |st_qual_low;
   assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
 
+  // copied header lanes
+  reg [    COPY_W-1:0] copy_lanes[0:COPIES-1];
+  reg [COPY_IDX_W-1:0] copy_wr;
+  reg [COPY_IDX_W-1:0] copy_rd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wr <= {COPY_IDX_W{1'b0}};
+      copy_rd <= {COPY_IDX_W{1'b0}};
+    end else begin
+      if (rp_take) copy_wr <= (copy_wr == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_wr + 1'b1;
+      if (hdr_load) copy_rd <= (copy_rd == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_rd + 1'b1;
+    end
+  end
+
   // record fields
   always @(posedge clk) begin
     if (start) begin
@@ -482,7 +507,7 @@ module mdk_act (
 
     // read identifier and the two leading bytes of the input header
     if (rp_take) begin
-      ring_lanes[rp_slot] <= {
+      copy_lanes[copy_wr] <= {
         prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
         prs_rp_data[0+:2*MDK_LANE_W]
       };
@@ -673,7 +698,7 @@ module mdk_act (
       .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
       .act_hdr_bytes      (ring_bytes[hdr_slot]),
       .act_hdr_row        (ring_row[hdr_slot]),
-      .act_hdr_lanes      (ring_lanes[hdr_slot]),
+      .act_hdr_lanes      (copy_lanes[copy_rd]),
       .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
       .act_hdr_wr_valid   (hdr_wr_valid),

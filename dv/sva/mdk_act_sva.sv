@@ -180,6 +180,9 @@ module mdk_act_sva #(
   a_slots_bounded :
   assert property (PTR_W'(start_ptr - cmt_ptr) <= PTR_W'(SLOTS));
 
+  a_copies_bounded :
+  assert property (PTR_W'(start_ptr - hdr_ptr) <= PTR_W'(3));
+
   a_hdr_behind_start :
   assert property (PTR_W'(hdr_ptr - cmt_ptr) <= PTR_W'(start_ptr - cmt_ptr));
 
