@@ -164,8 +164,8 @@ Rewrite unit
 
 ``mdk_act`` keeps the results of stored records until they start, rewrites
 each record on its read pass, writes it into the write buffer and asks for
-its commit. Records pass every stage in start order, so each stage keeps its
-own pointer and no record is looked up by number.
+its commit. Records pass every stage in start order, and each stage keeps
+its own pointer into the record slots.
 
 Result queues
 ~~~~~~~~~~~~~
@@ -182,10 +182,10 @@ key      21      ``pair_res_key``                           when the commit
 ======== ======= ========================================== =================
 
 The key queue also covers the four records in flight and the one at the
-commit port. Sequence numbers of good records are consecutive, so only the
-newest ``pair_res_seq`` is kept. The head record's number is counted back
-from it by the decision queue's level, and the numbers of records in flight
-are counted back from the last start. The bound checker asserts that every
+commit port. Only the newest ``pair_res_seq`` is kept, because sequence
+numbers of good records are consecutive. The head record's number is counted
+back from it by the decision queue's level, and the numbers of records in
+flight are counted back from the last start. The bound checker asserts that every
 ``pair_res_seq`` follows the one before it.
 
 Start and record slots
@@ -202,8 +202,8 @@ every base and skips the profile tests.
 
 A slot is freed when its commit request is loaded into the commit register.
 Header bytes 0, 1 and 4 to 11 of the first read-pass beat are copied into a
-buffer of three entries and read by the header builder, so three records
-between start and header write keep the read pass full.
+buffer of three entries and read by the header builder. Three records between
+start and header write are enough to keep the read pass full.
 
 =========================== ======================= =======================
 slot field                  written                 read
@@ -229,7 +229,7 @@ statistics is held: the UMI lanes, the two test results and the parity
 error. A header is written at most three cycles after its statistics, and
 statistics come at least four cycles apart, which the bound checker asserts.
 With statistics later than the parser's two cycles the unit stays correct,
-but the four slots no longer keep the read pass full.
+but starts wait for free slots and the read pass has gaps.
 
 Lane stage
 ~~~~~~~~~~
@@ -253,8 +253,8 @@ The accumulator keeps the partial row below the fill. A beat that reaches 32
 lanes emits a row, and the lanes above 32 start the next partial row. The
 last beat of a record emits its partial row padded with pad lanes, or, when it
 overflowed the row, one full row and the padded remainder in the next cycle.
-That cycle always carries the next record's header beat or no beat, so no body
-beat meets it. Rows are taken from the write pointer in order, and the first
+That cycle always carries the next record's header beat or no beat, never a
+body beat. Rows are taken from the write pointer in order, and the first
 read-pass beat takes the record's header row.
 
 The write port is driven without a register, from the skid row, the header
@@ -270,7 +270,7 @@ Header and commit
 The header row is built once the record's body is closed and its statistics
 are held, from the slot, the held statistics and the header lanes copied from
 the first read-pass beat. It carries the outcome, context and profile bytes
-computed from the tests, so it is always written after the body. The commit
+computed from the tests and is always written after the body. The commit
 request is loaded in the cycle after the header row is written and holds its
 fields until ``ctx_cmt_ready``. A parity error found on any row of the record
 changes the request to quarantine.
