@@ -239,7 +239,8 @@ registered once. A lane is kept when it is an index base, a template base
 inside the trimmed length, or, in mask mode, a template base behind it, which
 is replaced by a no-call. The destination of a kept lane is its rank among
 the kept lanes plus the row fill that the beat meets in the accumulator, modulo
-32. An inverse butterfly of five levels, low bit first, moves every kept lane
+32. Ranks are counted within groups of eight lanes, and each group starts at
+the fill plus the kept lanes of the groups below it. An inverse butterfly of five levels, low bit first, moves every kept lane
 to its destination. It never places two lanes on one position for a rotated
 compaction. The stage registers the moved lanes with a bit per position that
 a lane reached, and the accumulator pads the other positions. The stage also

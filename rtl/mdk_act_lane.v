@@ -120,24 +120,26 @@ module mdk_act_lane (
   assign delivered_in = class_delivered & {MDK_LANES{prs_rp_valid}};
   assign q30_in = class_q30 & delivered_in;
 
-  // kept-lane prefix count, first three levels
+  // kept lanes up to and including each lane, within its group of eight
   wire [2*MDK_LANES-1:0] prefix1;
   wire [3*MDK_LANES-1:0] prefix2;
   wire [  PREFIX3_W-1:0] prefix3;
 
   generate
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_low
-      if (lane >= 1) begin : gen_l1
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix
+      localparam integer INDEX = lane % GROUP_LANES;
+
+      if (INDEX >= 1) begin : gen_l1
         assign prefix1[lane*2+:2] = {1'b0, keep_in[lane]} + {1'b0, keep_in[lane-1]};
       end else begin : gen_l1_edge
         assign prefix1[lane*2+:2] = {1'b0, keep_in[lane]};
       end
-      if (lane >= 2) begin : gen_l2
+      if (INDEX >= 2) begin : gen_l2
         assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]} + {1'b0, prefix1[(lane-2)*2+:2]};
       end else begin : gen_l2_edge
         assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]};
       end
-      if (lane >= 4) begin : gen_l3
+      if (INDEX >= 4) begin : gen_l3
         assign prefix3[lane*GROUP_W+:GROUP_W] = {1'b0, prefix2[lane*3+:3]} +
             {1'b0, prefix2[(lane-4)*3+:3]};
       end else begin : gen_l3_edge
@@ -170,44 +172,44 @@ module mdk_act_lane (
     end
   endfunction
 
-  // prefix count, last two levels
-  wire [5*MDK_LANES-1:0] prefix4;
-  wire [5*MDK_LANES-6:0] prefix5;
-  wire [   SHIFTS_W-1:0] rank_calc;
-  wire [    COUNT_W-1:0] kept_calc;
-  wire [    COUNT_W-1:0] q30_calc;
+  // Each group starts at the fill plus the kept lanes of the groups below it.
+  wire [      GROUPS_W-1:0] group_kept;
+  wire [GROUPS*SHIFT_W-1:0] group_base;
+  wire [       SHIFT_W-1:0] pair_kept;
+  wire [      SHIFTS_W-1:0] dest_calc;
+  wire [       COUNT_W-1:0] kept_calc;
+  wire [       COUNT_W-1:0] q30_calc;
 
   generate
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_high
-      if (lane >= 8) begin : gen_l4
-        assign prefix4[lane*5+:5] = {1'b0, prefix3[lane*GROUP_W+:GROUP_W]} +
-            {1'b0, prefix3[(lane-8)*GROUP_W+:GROUP_W]};
-      end else begin : gen_l4_edge
-        assign prefix4[lane*5+:5] = {1'b0, prefix3[lane*GROUP_W+:GROUP_W]};
-      end
-    end
-
-    // the top lane needs only the total
-    for (lane = 0; lane < MDK_LANES - 1; lane = lane + 1) begin : gen_prefix_last
-      if (lane >= 16) begin : gen_l5
-        assign prefix5[lane*5+:5] = prefix4[lane*5+:5] + prefix4[(lane-16)*5+:5];
-      end else begin : gen_l5_edge
-        assign prefix5[lane*5+:5] = prefix4[lane*5+:5];
-      end
-    end
-
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_rank_lane
-      // rank of a lane among the kept lanes
-      if (lane >= 1) begin : gen_rank
-        assign rank_calc[lane*SHIFT_W+:SHIFT_W] = prefix5[(lane-1)*5+:SHIFT_W];
-      end else begin : gen_rank_edge
-        assign rank_calc[lane*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
-      end
+    for (group = 0; group < GROUPS; group = group + 1) begin : gen_group_kept
+      assign group_kept[group*GROUP_W+:GROUP_W] =
+          prefix3[(group*GROUP_LANES+GROUP_LANES-1)*GROUP_W+:GROUP_W];
     end
   endgenerate
 
-  assign kept_calc = {1'b0, prefix4[(MDK_LANES-1)*5+:5]} + {1'b0, prefix4[(MDK_LANES-17)*5+:5]};
-  assign q30_calc  = sum4(q30_group);
+  assign pair_kept = {1'b0, group_kept[0+:GROUP_W]} + {1'b0, group_kept[GROUP_W+:GROUP_W]};
+  assign group_base[0+:SHIFT_W] = act_fill;
+  assign group_base[SHIFT_W+:SHIFT_W] = act_fill + {1'b0, group_kept[0+:GROUP_W]};
+  assign group_base[2*SHIFT_W+:SHIFT_W] = act_fill + pair_kept;
+  assign group_base[3*SHIFT_W+:SHIFT_W] = act_fill + pair_kept +
+      {1'b0, group_kept[2*GROUP_W+:GROUP_W]};
+  assign kept_calc = sum4(group_kept);
+  assign q30_calc = sum4(q30_group);
+
+  // Destination of every kept lane: its rank among the kept lanes, rotated
+  // up by the row fill.
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_dest
+      localparam integer GROUP = lane / GROUP_LANES;
+
+      if (lane % GROUP_LANES >= 1) begin : gen_inside
+        assign dest_calc[lane*SHIFT_W+:SHIFT_W] = group_base[GROUP*SHIFT_W+:SHIFT_W] +
+            {1'b0, prefix3[(lane-1)*GROUP_W+:GROUP_W]};
+      end else begin : gen_first
+        assign dest_calc[lane*SHIFT_W+:SHIFT_W] = group_base[GROUP*SHIFT_W+:SHIFT_W];
+      end
+    end
+  endgenerate
 
   function [COUNT_W-1:0] sum4;
     input [GROUPS_W-1:0] groups;
@@ -216,16 +218,6 @@ module mdk_act_lane (
           ({2'b00, groups[2*GROUP_W+:GROUP_W]} + {2'b00, groups[3*GROUP_W+:GROUP_W]});
     end
   endfunction
-
-  // Destination of every kept lane: its rank among the kept lanes, rotated
-  // up by the row fill.
-  wire [SHIFTS_W-1:0] dest_calc;
-
-  generate
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_dest
-      assign dest_calc[lane*SHIFT_W+:SHIFT_W] = rank_calc[lane*SHIFT_W+:SHIFT_W] + act_fill;
-    end
-  endgenerate
 
   // Compaction and rotation in one inverse butterfly. Level b sets bit b of a
   // lane's position to bit b of its destination. A rotated compaction never
