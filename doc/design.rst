@@ -159,6 +159,79 @@ outcome byte, which ``mdk_axw`` merges into header bytes 12 to 14 (with fresh
 parity) as the header row leaves the write buffer, because commit can still
 move a record to quarantine.
 
+Counters
+--------
+
+``mdk_cnt`` follows the commit schedule of ``mdk_ctx``. Its phase counter
+starts with reset and advances in every cycle without ``ctx_cnt_hold``, so
+both units agree on the slot of each cycle. The counter RAM is single-port,
+and each slot has one owner.
+
+===== ==================================================
+phase counter RAM access
+===== ==================================================
+0     record read (``ctx_cnt_valid``)
+1     drain read, or scrub read while no drain runs
+2     record write-back, six cycles after its read
+3     drain or scrub clear
+===== ==================================================
+
+A record's row comes from the RAM, or from the write still owed by the record
+one slot ahead. The record is decided in phase 3, where ``ctx_cnt_quar`` tells
+whether commit moved it to quarantine. Rows of the undetermined and quarantine
+contexts are registers. Posts wait in three event slots: slot a for a record's
+own bad row, slot b for its final row at half range or a bad quarantine row,
+and slot d for the drain and the scrub. Slots a and b leave first, and a
+record is not decided while either is full.
+
+A scrub step (``csr_scrub_tick``) reads the next row in phase 1 and passes the
+drain's stages. A row that the record in stage 1 read, or that the record one
+slot ahead still has to write, is skipped in that step. A bad row is posted
+through slot d, cleared in phase 3 and logged with sequence 0. While a scrub
+post waits in slot d, ``cnt_ctx_stall`` holds the next decision, so no later
+record's post can overtake it. The scrub pauses while a drain runs and while
+slot d or a drain or scrub report is waiting.
+
+Space-saving table
+~~~~~~~~~~~~~~~~~~
+
+``mdk_cnt_ss`` holds the 64 entries in flops. Each entry is stored as two
+45-bit halves that change places every cycle, with valid and its parity bit
+apart. A half holds 24 key bits, their 3 parity bits, one count byte and one
+error byte, each byte with its parity bit. Half 0 holds the low bits and sits
+in the front place when ``ss_rot`` is 0. Every compare and the read port see
+only the front half, so a key or minimum compare covers the whole entry over
+two cycles, and an entry is read in two consecutive cycles.
+
+=========== =======================================================
+bits        front half
+=========== =======================================================
+23:0        key bits 23:0 (half 0) or 47:24 (half 1)
+26:24       odd parity of the three key bytes
+34:27       count bits 7:0 or 15:8
+35          count byte parity
+43:36       error bits 7:0 or 15:8
+44          error byte parity
+=========== =======================================================
+
+The key of a record with ``ctx_cnt_ss_valid`` is loaded at commit. In the
+decision cycle an entry hits when it is valid and its key matched in this
+cycle and the one before. The hit entry, or the lowest masked one, is
+registered in ``ss_sel``. A miss is written one cycle later. A hit reads its
+entry in the next two cycles, checks parity and writes it back in the second.
+The compare of every count with ``M + 1`` runs the same way, so the mask that
+a write reloads is ready in that cycle, and ``M + 1`` steps one cycle later
+on the shared incrementer. Updates are at least 4 cycles apart, so the table
+is stable for two cycles before every decision.
+
+A window read of select 5 and the clear command wait for a cycle with no
+update in flight and no decision. The read takes the two halves through the
+same read port and answers on ``cnt_tbl_ack`` in the second cycle. A parity
+report of the table waits in ``ss_err_pend`` and enters the counter unit's
+report ahead of the quarantine and drain reports, so a decision cycle delays
+it by at most one cycle. The table is cleared by the reset sweep of the
+counter RAM.
+
 Manager and rings
 -----------------
 

@@ -367,6 +367,24 @@ it. A hit on an entry that fails the check is logged (source 15) and the
 update goes ahead with fresh parity. A window read reports it in
 ``TBL_STATUS`` and logs it too.
 
+The following cases complete the rules above.
+
+* Reset and the clear command also set every key to 0, so a window read of
+  an entry that has not been filled since returns valid 0 and zero key,
+  count and error.
+* ``M`` saturates at 65,535 like the counts. When the mask empties with ``M``
+  at 65,535, ``M`` stays there and the mask is set for every entry whose count
+  is 65,535. A miss then takes a count of 65,535.
+* A hit rewrites the entry as read, with its count increased and fresh parity
+  on every byte. An upset data bit therefore stays in the entry with good
+  parity, and a record whose key equals an upset key hits that entry.
+* If more than one valid entry holds ``k``, which only an upset can cause, the
+  lowest-numbered one is updated.
+* A hit's log entry carries the record's sequence number. A window read's
+  carries sequence 0.
+* A window read or a clear that arrives while an update is in progress waits
+  for the update to finish and never delays a record.
+
 The global counters obey ``RECORDS_IN = MALFORMED + DELIVERED + DROPPED +
 QUARANTINED`` once the block is idle, where ``DELIVERED`` counts delivered and
 flagged records. Summed over all contexts and all posted events, passing plus

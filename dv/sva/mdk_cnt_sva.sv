@@ -28,7 +28,13 @@ module mdk_cnt_sva (
     cnt_dr_issue,
     cnt_dr_clear_ram,
     cnt_dr_decide,
-    cnt_evt_d_valid
+    cnt_evt_d_valid,
+    cnt_drain_busy,
+    cnt_sc_issue,
+    cnt_sc_s2,
+    cnt_sc_skip_s2,
+    cnt_sc_find,
+    cnt_evt_d_scrub
 );
 
   `include "mdk_build.vh"
@@ -66,6 +72,12 @@ module mdk_cnt_sva (
   input wire cnt_dr_clear_ram;
   input wire cnt_dr_decide;
   input wire cnt_evt_d_valid;
+  input wire cnt_drain_busy;
+  input wire cnt_sc_issue;
+  input wire cnt_sc_s2;
+  input wire cnt_sc_skip_s2;
+  input wire cnt_sc_find;
+  input wire cnt_evt_d_scrub;
 
   function automatic logic [MDK_CR_PAR_W-1:0] row_parity(input logic [MDK_CR_DATA_W-1:0] data);
     logic [MDK_CR_PAR_W-1:0] parity;
@@ -111,6 +123,14 @@ module mdk_cnt_sva (
   assert property (!cnt_dr_clear_ram || cnt_ph == 2'd3);
   a_drain_room :
   assert property (cnt_dr_decide |-> !cnt_evt_d_valid);
+  // the scrub reads in the drain's slot only while no drain runs, and its
+  // finding holds later decisions until it is posted
+  a_scrub_slot :
+  assert property (cnt_sc_issue |-> cnt_ph == 2'd1 && !cnt_drain_busy && !cnt_dr_issue);
+  a_scrub_room :
+  assert property (cnt_sc_issue |-> !cnt_evt_d_valid);
+  a_scrub_post_first :
+  assert property (cnt_evt_d_valid && cnt_evt_d_scrub |-> cnt_ctx_stall);
   a_evt_stable :
   assert property (cnt_evt_valid && !rng_cnt_evt_ready |=> cnt_evt_valid && $stable(cnt_evt_entry));
 
@@ -135,6 +155,10 @@ module mdk_cnt_sva (
   cover property (cnt_evt_a_valid && cnt_evt_b_valid);
   c_err :
   cover property (cnt_err_valid);
+  c_scrub_find :
+  cover property (cnt_dr_decide && cnt_sc_find);
+  c_scrub_skip :
+  cover property (cnt_dr_decide && cnt_sc_s2 && cnt_sc_skip_s2);
 
 endmodule
 
