@@ -396,6 +396,7 @@ module tb_cnt;
   int n_misses = 0;
   int n_quar_skips = 0;
   int compare_in = -1;
+  int update_cycles[$];
   int cycle = 0;
 
   // the bench reads the design's outputs only between clock edges
@@ -516,6 +517,7 @@ module tb_cnt;
             if (hit) n_hits++;
             else n_misses++;
             m_update(stage[3].key, stage[3].seq);
+            update_cycles.push_back(cycle);
             n_updates++;
             compare_in = 2;
           end
@@ -638,10 +640,14 @@ module tb_cnt;
       if (m_mask[n] && n != 40) push_record(UNDET, 1'b1, m_table[n].key, 1'b0);
     wait_records();
     if (m_mask != (64'd1 << 40)) fail($sformatf("directed mask %h", m_mask));
+    update_cycles.delete();
     push_record(UNDET, 1'b1, 48'h7777_8888_9999, 1'b0);
     push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
     push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
     wait_records();
+    if (update_cycles.size() != 3 || update_cycles[1] - update_cycles[0] != 4 ||
+        update_cycles[2] - update_cycles[1] != 4)
+      fail("the reload pair was not decided 4 cycles apart");
     compare_table("after the reload pair");
 
     // keys that share a half with a stored key do not hit it
