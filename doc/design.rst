@@ -201,7 +201,10 @@ apart. A half holds 24 key bits, their 3 parity bits, one count byte and one
 error byte, each byte with its parity bit. Half 0 holds the low bits and sits
 in the front place when ``ss_rot`` is 0. Every compare and the read port see
 only the front half, so a key or minimum compare covers the whole entry over
-two cycles, and an entry is read in two consecutive cycles.
+two cycles, and an entry is read in two consecutive cycles. The back place
+holds the other half inverted and has no multiplexer. A write loads the front
+place in two consecutive cycles, and the entry shows its new contents from
+the cycle after the first load. The clear loads every entry the same way.
 
 =========== =======================================================
 bits        front half

@@ -194,7 +194,10 @@ module mdk_cnt_ss (
   wire    [        HALF_W-1:0] ss_new_half0;
   wire    [        HALF_W-1:0] ss_new_half1;
   wire    [        HALF_W-1:0] ss_wr_front;
-  wire    [        HALF_W-1:0] ss_wr_back;
+  reg     [        HALF_W-1:0] ss_wr_second;
+  reg                          ss_write_d1;
+  reg                          ss_clear_d1;
+  wire                         ss_clear_load;
 
   // window
   reg                          ss_win_pend;
@@ -209,6 +212,11 @@ module mdk_cnt_ss (
   // The two halves of every entry swap places each cycle, so the compares
   // and the read port see one half at a time. A key or minimum compare takes
   // two cycles and a read takes the two halves in consecutive cycles.
+  //
+  // Only the front place is ever read, and the back place is a plain delay
+  // that holds the other half inverted, to suit flops with inverted outputs.
+  // An entry is written by loading the front place in two consecutive cycles,
+  // and it shows its new contents from the cycle after the first load.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ss_rot <= 1'b0;
     else ss_rot <= !ss_rot;
@@ -226,20 +234,19 @@ module mdk_cnt_ss (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_front     <= {ENTRIES{HALF_ZERO}};
-      ss_back      <= {ENTRIES{HALF_ZERO}};
+      ss_back      <= ~{ENTRIES{HALF_ZERO}};
       ss_valid     <= {ENTRIES{1'b0}};
       ss_valid_par <= {ENTRIES{1'b1}};
     end else begin
       for (store_entry = 0; store_entry < ENTRIES; store_entry = store_entry + 1) begin
         if (ss_load[store_entry]) begin
           ss_front[store_entry*HALF_W+:HALF_W] <= ss_wr_front;
-          ss_back[store_entry*HALF_W+:HALF_W]  <= ss_wr_back;
-          ss_valid[store_entry]                <= !ss_clear_now;
-          ss_valid_par[store_entry]            <= ss_clear_now;
+          ss_valid[store_entry]                <= !ss_clear_load;
+          ss_valid_par[store_entry]            <= ss_clear_load;
         end else begin
-          ss_front[store_entry*HALF_W+:HALF_W] <= ss_back[store_entry*HALF_W+:HALF_W];
-          ss_back[store_entry*HALF_W+:HALF_W]  <= ss_front[store_entry*HALF_W+:HALF_W];
+          ss_front[store_entry*HALF_W+:HALF_W] <= ~ss_back[store_entry*HALF_W+:HALF_W];
         end
+        ss_back[store_entry*HALF_W+:HALF_W] <= ~ss_front[store_entry*HALF_W+:HALF_W];
       end
     end
   end
@@ -262,7 +269,7 @@ module mdk_cnt_ss (
 
       assign ss_key_equal[entry] = ss_front[entry*HALF_W+H_KEY+:KEY_HALF_W] == ss_key_half;
       assign ss_min_equal[entry] = ss_front[entry*HALF_W+H_COUNT+:COUNT_HALF_W] == ss_next_min_half;
-      assign ss_load[entry] = ss_clear_now || (ss_write && ss_sel[entry]);
+      assign ss_load[entry] = ss_clear_load || ((ss_write || ss_write_d1) && ss_sel[entry]);
       assign ss_win_sel[entry] = ss_win_index == NUMBER;
     end
   endgenerate
@@ -360,9 +367,23 @@ module mdk_cnt_ss (
     ss_new_key[KEY_W-1:KEY_HALF_W]
   };
 
-  // written halves land in the places of the next cycle
-  assign ss_wr_front = ss_clear_now ? HALF_ZERO : ss_rot ? ss_new_half0 : ss_new_half1;
-  assign ss_wr_back = ss_clear_now ? HALF_ZERO : ss_rot ? ss_new_half1 : ss_new_half0;
+  // the front place takes the half of the next cycle, and one cycle later the
+  // other half
+  assign ss_clear_load = ss_clear_now || ss_clear_d1;
+  assign ss_wr_front = ss_clear_load ? HALF_ZERO : !ss_write ? ss_wr_second :
+      ss_rot ? ss_new_half0 : ss_new_half1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_wr_second <= HALF_ZERO;
+      ss_write_d1  <= 1'b0;
+      ss_clear_d1  <= 1'b0;
+    end else begin
+      ss_wr_second <= ss_rot ? ss_new_half1 : ss_new_half0;
+      ss_write_d1  <= ss_write;
+      ss_clear_d1  <= ss_clear_apply;
+    end
+  end
 
   // minimum and mask
   assign ss_mask_left = ss_mask & ~ss_sel;

@@ -55,6 +55,8 @@ module mdk_cnt_ss_sva (
   assert property (ss_update |=> !ss_update [* 3]);
   a_one_entry :
   assert property (ss_s1 |-> $onehot(ss_sel));
+  a_write_pair :
+  assert property (ss_write |=> !ss_write);
 
   // the read port and the table belong to one operation per cycle
   a_window_alone :

@@ -13,7 +13,8 @@ module tb_cnt;
   localparam int ENTRIES = 64;
   localparam int MAX_CYCLES = 3_000_000;
 
-  // stored layout of a table entry: two halves that swap places every cycle
+  // stored layout of a table entry: two halves that swap places every cycle,
+  // the back one inverted
   localparam int HALF_W = 45;
   localparam int H_KEY = 0;
   localparam int H_KEY_PAR = 24;
@@ -227,7 +228,7 @@ module tb_cnt;
     logic [HALF_W-1:0] half[2];
     ss_entry_t entry;
     front = u_dut.u_ss.ss_front[e*HALF_W+:HALF_W];
-    back = u_dut.u_ss.ss_back[e*HALF_W+:HALF_W];
+    back = ~u_dut.u_ss.ss_back[e*HALF_W+:HALF_W];
     half[0] = u_dut.u_ss.ss_rot ? back : front;
     half[1] = u_dut.u_ss.ss_rot ? front : back;
     entry.valid = u_dut.u_ss.ss_valid[e];
@@ -405,6 +406,7 @@ module tb_cnt;
   int n_win = 0;
   int n_clear_applied = 0;
   bit clear_wait = 1'b0;
+  bit clear_last = 1'b0;
   int clear_age = 0;
   int quar_by_perr[$];
   int n_found_by_record = 0;
@@ -445,16 +447,19 @@ module tb_cnt;
         n_win++;
       end
 
+      // a clear in the last cycle is still writing the back halves
       if (compare_in >= 0) begin
-        if (compare_in == 0) compare_table("after update");
+        if (compare_in == 0 && !clear_last) compare_table("after update");
         compare_in--;
       end
+      clear_last = 1'b0;
       if (phase != u_dut.cnt_ph) fail("bench phase differs from the counter unit's");
 
       // the clear lands between two updates
       if (u_dut.u_ss.ss_clear_apply) begin
         if (!clear_wait) fail("clear applied without a command");
         clear_wait = 1'b0;
+        clear_last = 1'b1;
         m_clear();
         n_clear_applied++;
       end
@@ -519,7 +524,7 @@ module tb_cnt;
             m_update(stage[3].key, stage[3].seq);
             update_cycles.push_back(cycle);
             n_updates++;
-            compare_in = 2;
+            compare_in = 3;
           end
         end
       end
