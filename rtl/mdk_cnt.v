@@ -49,6 +49,7 @@ module mdk_cnt (
   localparam integer WORD_W = 32;
   localparam integer CTX16_W = 16;
   localparam integer FLAGS_W = 4;
+  localparam integer SS_ENTRY_W = 6;
 
   localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
@@ -333,7 +334,7 @@ module mdk_cnt (
   reg                       cnt_ss_v_s2;
   wire                      cnt_ss_decide;
   wire                      cnt_ss_err_pend;
-  wire [               5:0] cnt_ss_err_index;
+  wire [    SS_ENTRY_W-1:0] cnt_ss_err_index;
   wire [     MDK_SEQ_W-1:0] cnt_ss_err_seq;
   wire                      cnt_ss_err_take;
 
@@ -651,7 +652,7 @@ module mdk_cnt (
       end else if (cnt_ss_err_pend) begin
         cnt_err_valid <= 1'b1;
         cnt_err_src   <= MDK_ERR_SPACE_SAVING;
-        cnt_err_index <= {{(MDK_ERR_INDEX_W - 6) {1'b0}}, cnt_ss_err_index};
+        cnt_err_index <= {{(MDK_ERR_INDEX_W - SS_ENTRY_W) {1'b0}}, cnt_ss_err_index};
         cnt_err_seq   <= cnt_ss_err_seq;
       end else if (cnt_err_q_pend) begin
         cnt_err_valid  <= 1'b1;
