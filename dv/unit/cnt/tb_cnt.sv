@@ -138,8 +138,7 @@ module tb_cnt;
     if (errors > 20) $fatal(1, "too many mismatches");
   endtask
 
-  // ---------------------------------------------------------------------
-  // space-saving model, written from the specification
+  // space-saving model
   typedef struct {
     bit valid;
     bit [47:0] key;
@@ -305,7 +304,6 @@ module tb_cnt;
     n_compares++;
   endtask
 
-  // ---------------------------------------------------------------------
   // counter model
   typedef struct {
     int ctx;
@@ -381,7 +379,6 @@ module tb_cnt;
     m_rows[rec.ctx] = row;
   endfunction
 
-  // ---------------------------------------------------------------------
   // commit schedule as the context unit runs it
   rec_t rec_q[$];
   rec_t stage[1:3];
@@ -561,7 +558,6 @@ module tb_cnt;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
-  // ---------------------------------------------------------------------
   // drivers
   task automatic push_record(int ctx, bit ss_valid, bit [47:0] key, bit quar);
     rec_t rec;
@@ -618,7 +614,6 @@ module tb_cnt;
     return rare[below(200)];
   endfunction
 
-  // ---------------------------------------------------------------------
   // phases
   task automatic phase_fill();
     bit [47:0] key;
