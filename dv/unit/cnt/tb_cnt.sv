@@ -801,6 +801,14 @@ module tb_cnt;
     scrub_period = 4;
     repeat (4 * MDK_SAMPLES + 400) @(negedge clk);
     if (got_evt.size() != 0) fail("event taken while the ring was not ready");
+
+    // a later record that finds another bad row posts after the finding
+    u_dut.u_rows.flip_bit(row + 1, 2);
+    exp_err.push_back('{MDK_ERR_COUNTER, row + 1, next_seq, -1});
+    m_rows[row+1] = '{0, 0, 0, 0, 0, 0};
+    push_record(row + 1, 1'b0, 48'd0, 1'b0);
+    repeat (100) @(negedge clk);
+    if (!stage_v[3] || rec_q.size() != 0) fail("later record was not held at its decision");
     ready_rate = 100;
     repeat (200) @(negedge clk);
     if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
@@ -810,11 +818,14 @@ module tb_cnt;
       fail("suspect post differs from the row");
     m_rows[row] = '{0, 0, 0, 0, 0, 0};
     check_row(row, "after the scrub finding");
-    if (got_evt.size() != 1) fail($sformatf("%0d events after one finding", got_evt.size()));
+    check_row(row + 1, "after the record finding");
+    if (got_evt.size() != 2 || got_evt[0].ctx != row || got_evt[1].ctx != row + 1 ||
+        got_evt[1].kind != MDK_EVT_COUNTERS_SUSPECT)
+      fail("scrub finding and the later record's post out of order");
 
     // a full pass finds nothing more
     repeat (4 * MDK_SAMPLES + 100) @(negedge clk);
-    if (got_evt.size() != 1) fail("scrub posted a good row");
+    if (got_evt.size() != 2) fail("scrub posted a good row");
   endtask
 
   task automatic phase_scrub_busy();
