@@ -13,7 +13,8 @@ module tb_cnt;
   localparam int ENTRIES = 64;
   localparam int MAX_CYCLES = 3_000_000;
 
-  // stored layout of a table entry: two halves that swap places every cycle
+  // stored layout of a table entry: two halves that swap places every cycle,
+  // the back one inverted
   localparam int HALF_W = 45;
   localparam int H_KEY = 0;
   localparam int H_KEY_PAR = 24;
@@ -137,8 +138,7 @@ module tb_cnt;
     if (errors > 20) $fatal(1, "too many mismatches");
   endtask
 
-  // ---------------------------------------------------------------------
-  // space-saving model, written from the specification
+  // space-saving model
   typedef struct {
     bit valid;
     bit [47:0] key;
@@ -227,7 +227,7 @@ module tb_cnt;
     logic [HALF_W-1:0] half[2];
     ss_entry_t entry;
     front = u_dut.u_ss.ss_front[e*HALF_W+:HALF_W];
-    back = u_dut.u_ss.ss_back[e*HALF_W+:HALF_W];
+    back = ~u_dut.u_ss.ss_back[e*HALF_W+:HALF_W];
     half[0] = u_dut.u_ss.ss_rot ? back : front;
     half[1] = u_dut.u_ss.ss_rot ? front : back;
     entry.valid = u_dut.u_ss.ss_valid[e];
@@ -304,7 +304,6 @@ module tb_cnt;
     n_compares++;
   endtask
 
-  // ---------------------------------------------------------------------
   // counter model
   typedef struct {
     int ctx;
@@ -380,7 +379,6 @@ module tb_cnt;
     m_rows[rec.ctx] = row;
   endfunction
 
-  // ---------------------------------------------------------------------
   // commit schedule as the context unit runs it
   rec_t rec_q[$];
   rec_t stage[1:3];
@@ -396,6 +394,7 @@ module tb_cnt;
   int n_misses = 0;
   int n_quar_skips = 0;
   int compare_in = -1;
+  int update_cycles[$];
   int cycle = 0;
 
   // the bench reads the design's outputs only between clock edges
@@ -404,6 +403,7 @@ module tb_cnt;
   int n_win = 0;
   int n_clear_applied = 0;
   bit clear_wait = 1'b0;
+  bit clear_last = 1'b0;
   int clear_age = 0;
   int quar_by_perr[$];
   int n_found_by_record = 0;
@@ -444,16 +444,19 @@ module tb_cnt;
         n_win++;
       end
 
+      // a clear in the last cycle is still writing the back halves
       if (compare_in >= 0) begin
-        if (compare_in == 0) compare_table("after update");
+        if (compare_in == 0 && !clear_last) compare_table("after update");
         compare_in--;
       end
+      clear_last = 1'b0;
       if (phase != u_dut.cnt_ph) fail("bench phase differs from the counter unit's");
 
       // the clear lands between two updates
       if (u_dut.u_ss.ss_clear_apply) begin
         if (!clear_wait) fail("clear applied without a command");
         clear_wait = 1'b0;
+        clear_last = 1'b1;
         m_clear();
         n_clear_applied++;
       end
@@ -516,8 +519,9 @@ module tb_cnt;
             if (hit) n_hits++;
             else n_misses++;
             m_update(stage[3].key, stage[3].seq);
+            update_cycles.push_back(cycle);
             n_updates++;
-            compare_in = 2;
+            compare_in = 3;
           end
         end
       end
@@ -554,7 +558,6 @@ module tb_cnt;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
-  // ---------------------------------------------------------------------
   // drivers
   task automatic push_record(int ctx, bit ss_valid, bit [47:0] key, bit quar);
     rec_t rec;
@@ -611,7 +614,6 @@ module tb_cnt;
     return rare[below(200)];
   endfunction
 
-  // ---------------------------------------------------------------------
   // phases
   task automatic phase_fill();
     bit [47:0] key;
@@ -638,10 +640,14 @@ module tb_cnt;
       if (m_mask[n] && n != 40) push_record(UNDET, 1'b1, m_table[n].key, 1'b0);
     wait_records();
     if (m_mask != (64'd1 << 40)) fail($sformatf("directed mask %h", m_mask));
+    update_cycles.delete();
     push_record(UNDET, 1'b1, 48'h7777_8888_9999, 1'b0);
     push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
     push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
     wait_records();
+    if (update_cycles.size() != 3 || update_cycles[1] - update_cycles[0] != 4 ||
+        update_cycles[2] - update_cycles[1] != 4)
+      fail("the reload pair was not decided 4 cycles apart");
     compare_table("after the reload pair");
 
     // keys that share a half with a stored key do not hit it
@@ -795,6 +801,14 @@ module tb_cnt;
     scrub_period = 4;
     repeat (4 * MDK_SAMPLES + 400) @(negedge clk);
     if (got_evt.size() != 0) fail("event taken while the ring was not ready");
+
+    // a later record that finds another bad row posts after the finding
+    u_dut.u_rows.flip_bit(row + 1, 2);
+    exp_err.push_back('{MDK_ERR_COUNTER, row + 1, next_seq, -1});
+    m_rows[row+1] = '{0, 0, 0, 0, 0, 0};
+    push_record(row + 1, 1'b0, 48'd0, 1'b0);
+    repeat (100) @(negedge clk);
+    if (!stage_v[3] || rec_q.size() != 0) fail("later record was not held at its decision");
     ready_rate = 100;
     repeat (200) @(negedge clk);
     if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
@@ -804,11 +818,14 @@ module tb_cnt;
       fail("suspect post differs from the row");
     m_rows[row] = '{0, 0, 0, 0, 0, 0};
     check_row(row, "after the scrub finding");
-    if (got_evt.size() != 1) fail($sformatf("%0d events after one finding", got_evt.size()));
+    check_row(row + 1, "after the record finding");
+    if (got_evt.size() != 2 || got_evt[0].ctx != row || got_evt[1].ctx != row + 1 ||
+        got_evt[1].kind != MDK_EVT_COUNTERS_SUSPECT)
+      fail("scrub finding and the later record's post out of order");
 
     // a full pass finds nothing more
     repeat (4 * MDK_SAMPLES + 100) @(negedge clk);
-    if (got_evt.size() != 1) fail("scrub posted a good row");
+    if (got_evt.size() != 2) fail("scrub posted a good row");
   endtask
 
   task automatic phase_scrub_busy();
