@@ -214,6 +214,210 @@ parity) as the header row leaves the write buffer, because commit can still
 move a record to quarantine. ``ctx_cmd_seq`` carries the record's sequence
 number with a write or release and is 0 with a completion.
 
+Rewrite unit
+------------
+
+``mdk_act`` keeps the results of stored records until they start, rewrites
+each record on its read pass, writes it into the write buffer and asks for
+its commit. Records pass every stage in start order, and each stage keeps
+its own pointer into the record slots.
+
+Result queues
+~~~~~~~~~~~~~
+
+======== ======= ========================================== =================
+queue    entries contents                                   leaves
+======== ======= ========================================== =================
+decision 16      context, profile, route, one-mismatch bit, at start
+                 lookup parity error
+adapter  16      trimmed length and trimmed bit of each     at start
+                 template read, parity error
+key      21      ``pair_res_key``                           when the commit
+                                                            request is taken
+======== ======= ========================================== =================
+
+The key queue also covers the four records in flight and the one at the
+commit port. Only the newest ``pair_res_seq`` is kept, because sequence
+numbers of good records are consecutive. The head record's number is counted
+back from it by the decision queue's level, and the numbers of records in
+flight are counted back from the last start. The bound checker asserts that every
+``pair_res_seq`` follows the one before it.
+
+Start and record slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+A record starts when both of its results are queued, ``rbuf_hd_valid`` is
+asserted, the previous record's rows have all been read, one of the four
+record slots is free, fewer than three started records wait for their header
+row and the write buffer has room for the record's input length
+(``MDK_WB_ROWS`` rows in all). ``act_rd_start`` and ``act_prs_k``
+follow one cycle later. The length test is decided at start, because it needs
+only the trimmed lengths. A record with a lookup or adapter parity error keeps
+every base and skips the profile tests.
+
+A slot is freed when its commit request is loaded into the commit register.
+Header bytes 0, 1 and 4 to 11 of the first read-pass beat are copied into a
+buffer of three entries and read by the header builder. Three records between
+start and header write are enough to keep the read pass full.
+
+=========================== ======================= =======================
+slot field                  written                 read
+=========================== ======================= =======================
+context, profile, route,    at start                header, commit
+one-mismatch, quarantine
+trimmed lengths, mask mode  at start                first read-pass beat,
+                                                    header
+action, length failure,     at start                header
+trimmed bit
+input length                at start                body close
+first row                   first read-pass beat    header, commit
+body bytes, Q30             body close              header, commit
+outcome byte                header                  commit
+=========================== ======================= =======================
+
+Statistics
+~~~~~~~~~~
+
+``prs_st_*`` is tested as it arrives, with the thresholds of the profile in
+the record's slot (``Qm * min(K, N)`` and the no-call limit). One set of
+statistics is held: the UMI lanes, the two test results and the parity
+error. A header is written at most three cycles after its statistics, and
+statistics come at least four cycles apart, which the bound checker asserts.
+With statistics later than the parser's two cycles the unit stays correct,
+but starts wait for free slots and the read pass has gaps.
+
+Lane stage
+~~~~~~~~~~
+
+Each read-pass beat is classified and compacted in the cycle it arrives and
+registered once. A lane is kept when it is an index base, a template base
+inside the trimmed length, or, in mask mode, a template base behind it, which
+is replaced by a no-call. The destination of a kept lane is its rank among
+the kept lanes plus the row fill that the beat meets in the accumulator, modulo
+32. Ranks are counted within groups of eight lanes, and each group starts at
+the fill plus the kept lanes of the groups below it. An inverse butterfly of five levels, low bit first, moves every kept lane
+to its destination. It never places two lanes on one position for a rotated
+compaction. The stage registers the moved lanes with a bit per position that
+a lane reached, and the accumulator pads the other positions. The stage also
+counts the delivered template bases with quality 30 or more. The yield needs
+no count, because it is the sum of the delivered lengths.
+
+Accumulator and write port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accumulator keeps the partial row below the fill. A beat that reaches 32
+lanes emits a row, and the lanes above 32 start the next partial row. The
+last beat of a record emits its partial row padded with pad lanes, or, when it
+overflowed the row, one full row and the padded remainder in the next cycle.
+That cycle always carries the next record's header beat or no beat, never a
+body beat. Rows are taken from the write pointer in order, and the first
+read-pass beat takes the record's header row.
+
+The write port is driven without a register, from the skid row, the header
+builder or the merge, in that order of priority. A header takes the port as
+soon as it is ready, and a body row emitted in that cycle waits one cycle in
+the skid row. Every written row is parity-checked lane by lane. A failing row
+is reported on ``act_err_*`` one cycle later with its row and sequence
+number, and quarantines its record at commit.
+
+Header and commit
+~~~~~~~~~~~~~~~~~
+
+The header row is built once the record's body is closed and its statistics
+are held, from the slot, the held statistics and the header lanes copied from
+the first read-pass beat. It carries the outcome, context and profile bytes
+computed from the tests and is always written after the body. The commit
+request is loaded in the cycle after the header row is written and holds its
+fields until ``ctx_cmt_ready``. A parity error found on any row of the record
+changes the request to quarantine.
+
+============================ ===========================================
+event                        cycle, with the last beat on ``prs_rp_*``
+                             in cycle t
+============================ ===========================================
+last body row written        t+1, or t+2 after an overflow, one more
+                             when a header takes the port
+header row written           one cycle after the later of body close and
+                             statistics, one more when the skid is busy
+commit request valid         two cycles after the header row
+============================ ===========================================
+
+Counters
+--------
+
+``mdk_cnt`` follows the commit schedule of ``mdk_ctx``. Its phase counter
+starts with reset and advances in every cycle without ``ctx_cnt_hold``, so
+both units agree on the slot of each cycle. The counter RAM is single-port,
+and each slot has one owner.
+
+===== ==================================================
+phase counter RAM access
+===== ==================================================
+0     record read (``ctx_cnt_valid``)
+1     drain read, or scrub read while no drain runs
+2     record write-back, six cycles after its read
+3     drain or scrub clear
+===== ==================================================
+
+A record's row comes from the RAM, or from the write still owed by the record
+one slot ahead. The record is decided in phase 3, where ``ctx_cnt_quar`` tells
+whether commit moved it to quarantine. Rows of the undetermined and quarantine
+contexts are registers. Posts wait in three event slots: slot a for a record's
+own bad row, slot b for its final row at half range or a bad quarantine row,
+and slot d for the drain and the scrub. Slots a and b leave first, and a
+record is not decided while either is full.
+
+A scrub step (``csr_scrub_tick``) reads the next row in phase 1 and passes the
+drain's stages. A row that the record in stage 1 read, or that the record one
+slot ahead still has to write, is skipped in that step. A bad row is posted
+through slot d, cleared in phase 3 and logged with sequence 0. While a scrub
+post waits in slot d, ``cnt_ctx_stall`` holds the next decision, so no later
+record's post can overtake it. The scrub pauses while a drain runs and while
+slot d or a drain or scrub report is waiting.
+
+Space-saving table
+~~~~~~~~~~~~~~~~~~
+
+``mdk_cnt_ss`` holds the 64 entries in flops. Each entry is stored as two
+45-bit halves that change places every cycle, with valid and its parity bit
+apart. A half holds 24 key bits, their 3 parity bits, one count byte and one
+error byte, each byte with its parity bit. Half 0 holds the low bits and sits
+in the front place when ``ss_rot`` is 0. Every compare and the read port see
+only the front half, so a key or minimum compare covers the whole entry over
+two cycles, and an entry is read in two consecutive cycles. The back place
+holds the other half inverted and has no multiplexer. A write loads the front
+place in two consecutive cycles, and the entry shows its new contents from
+the cycle after the first load. The clear loads every entry the same way.
+
+=========== =======================================================
+bits        front half
+=========== =======================================================
+23:0        key bits 23:0 (half 0) or 47:24 (half 1)
+26:24       odd parity of the three key bytes
+34:27       count bits 7:0 or 15:8
+35          count byte parity
+43:36       error bits 7:0 or 15:8
+44          error byte parity
+=========== =======================================================
+
+The key of a record with ``ctx_cnt_ss_valid`` is loaded at commit. In the
+decision cycle an entry hits when it is valid and its key matched in this
+cycle and the one before. The hit entry, or the lowest masked one, is
+registered in ``ss_sel``. A miss is written one cycle later. A hit reads its
+entry in the next two cycles, checks parity and writes it back in the second.
+The compare of every count with ``M + 1`` runs the same way, so the mask that
+a write reloads is ready in that cycle, and ``M + 1`` steps one cycle later
+on the shared incrementer. Updates are at least 4 cycles apart, so the table
+is stable for two cycles before every decision.
+
+A window read of select 5 and the clear command wait for a cycle with no
+update in flight and no decision. The read takes the two halves through the
+same read port and answers on ``cnt_tbl_ack`` in the second cycle. A parity
+report of the table waits in ``ss_err_pend`` and enters the counter unit's
+report ahead of the quarantine and drain reports, so a decision cycle delays
+it by at most one cycle. The table is cleared by the reset sweep of the
+counter RAM.
+
 Manager and rings
 -----------------
 

@@ -10,13 +10,14 @@ module mdk_act_lane (
     act_rp_trim0,
     act_rp_trim1,
     act_rp_mask,
-    act_valid_s2,
-    act_sop_s2,
-    act_eop_s2,
-    act_comp_s2,
-    act_kept_s2,
-    act_yield_s2,
-    act_q30_s2
+    act_fill,
+    act_valid_s1,
+    act_sop_s1,
+    act_eop_s1,
+    act_comp_s1,
+    act_used_s1,
+    act_kept_s1,
+    act_q30_s1
 );
 
   `include "mdk_build.vh"
@@ -27,14 +28,13 @@ module mdk_act_lane (
   localparam integer COUNT_W = 6;
   localparam integer SHIFT_W = 5;
   localparam integer SHIFTS_W = MDK_LANES * SHIFT_W;
+  localparam integer FILL_W = 5;
   localparam integer GROUPS = 4;
   localparam integer GROUP_W = 4;
   localparam integer GROUP_LANES = MDK_LANES / GROUPS;
   localparam integer GROUPS_W = GROUPS * GROUP_W;
   localparam integer PREFIX3_W = MDK_LANES * GROUP_W;
   localparam [MDK_LANE_W-1:0] NOCALL_LANE = {~^MDK_NOCALL_BYTE, MDK_NOCALL_BYTE};
-  localparam [MDK_LANE_W-1:0] PAD_LANE = {1'b1, 8'h00};
-  localparam [COUNT_W-1:0] LANE_COUNT = MDK_LANES[COUNT_W-1:0];
   localparam [MDK_QUAL_W-1:0] Q30_QUAL = MDK_Q30[MDK_QUAL_W-1:0];
 
   input wire clk;
@@ -53,14 +53,17 @@ module mdk_act_lane (
   input wire [MDK_POS_W-1:0] act_rp_trim1;
   input wire act_rp_mask;
 
+  // row fill that the incoming beat meets in the accumulator
+  input wire [FILL_W-1:0] act_fill;
+
   // compacted beats
-  output reg act_valid_s2;
-  output reg act_sop_s2;
-  output reg act_eop_s2;
-  output reg [MDK_BEAT_W-1:0] act_comp_s2;
-  output reg [COUNT_W-1:0] act_kept_s2;
-  output reg [COUNT_W-1:0] act_yield_s2;
-  output reg [COUNT_W-1:0] act_q30_s2;
+  output reg act_valid_s1;
+  output reg act_sop_s1;
+  output reg act_eop_s1;
+  output reg [MDK_BEAT_W-1:0] act_comp_s1;
+  output reg [MDK_LANES-1:0] act_used_s1;
+  output reg [COUNT_W-1:0] act_kept_s1;
+  output reg [COUNT_W-1:0] act_q30_s1;
 
   // record settings
   reg [MDK_POS_W-1:0] cur_trim0;
@@ -117,27 +120,26 @@ module mdk_act_lane (
   assign delivered_in = class_delivered & {MDK_LANES{prs_rp_valid}};
   assign q30_in = class_q30 & delivered_in;
 
-  // dropped-lane prefix count, first three levels
-  wire [  MDK_LANES-1:0] drop_in;
+  // kept lanes up to and including each lane, within its group of eight
   wire [2*MDK_LANES-1:0] prefix1;
   wire [3*MDK_LANES-1:0] prefix2;
   wire [  PREFIX3_W-1:0] prefix3;
 
-  assign drop_in = ~keep_in;
-
   generate
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_low
-      if (lane >= 1) begin : gen_l1
-        assign prefix1[lane*2+:2] = {1'b0, drop_in[lane]} + {1'b0, drop_in[lane-1]};
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix
+      localparam integer INDEX = lane % GROUP_LANES;
+
+      if (INDEX >= 1) begin : gen_l1
+        assign prefix1[lane*2+:2] = {1'b0, keep_in[lane]} + {1'b0, keep_in[lane-1]};
       end else begin : gen_l1_edge
-        assign prefix1[lane*2+:2] = {1'b0, drop_in[lane]};
+        assign prefix1[lane*2+:2] = {1'b0, keep_in[lane]};
       end
-      if (lane >= 2) begin : gen_l2
+      if (INDEX >= 2) begin : gen_l2
         assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]} + {1'b0, prefix1[(lane-2)*2+:2]};
       end else begin : gen_l2_edge
         assign prefix2[lane*3+:3] = {1'b0, prefix1[lane*2+:2]};
       end
-      if (lane >= 4) begin : gen_l3
+      if (INDEX >= 4) begin : gen_l3
         assign prefix3[lane*GROUP_W+:GROUP_W] = {1'b0, prefix2[lane*3+:3]} +
             {1'b0, prefix2[(lane-4)*3+:3]};
       end else begin : gen_l3_edge
@@ -146,19 +148,15 @@ module mdk_act_lane (
     end
   endgenerate
 
-  // delivered and Q30 counts per group of eight lanes
-  wire [GROUPS_W-1:0] delivered_group;
+  // Q30 counts per group of eight lanes
   wire [GROUPS_W-1:0] q30_group;
 
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : gen_group
-      wire [GROUP_LANES-1:0] delivered;
       wire [GROUP_LANES-1:0] q30;
 
-      assign delivered = delivered_in[group*GROUP_LANES+:GROUP_LANES];
       assign q30 = q30_in[group*GROUP_LANES+:GROUP_LANES];
-      assign delivered_group[group*GROUP_W+:GROUP_W] = count8(delivered);
       assign q30_group[group*GROUP_W+:GROUP_W] = count8(q30);
     end
   endgenerate
@@ -174,16 +172,90 @@ module mdk_act_lane (
     end
   endfunction
 
-  // stage 1
-  reg                  act_valid_s1;
-  reg                  act_sop_s1;
-  reg                  act_eop_s1;
-  reg [MDK_BEAT_W-1:0] act_data_s1;
-  reg [ MDK_LANES-1:0] act_keep_s1;
-  reg [ PREFIX3_W-1:0] act_prefix_s1;
-  reg [  GROUPS_W-1:0] act_delivered_s1;
-  reg [  GROUPS_W-1:0] act_q30_s1;
+  // Each group starts at the fill plus the kept lanes of the groups below it.
+  wire [      GROUPS_W-1:0] group_kept;
+  wire [GROUPS*SHIFT_W-1:0] group_base;
+  wire [       SHIFT_W-1:0] pair_kept;
+  wire [      SHIFTS_W-1:0] dest_calc;
+  wire [       COUNT_W-1:0] kept_calc;
+  wire [       COUNT_W-1:0] q30_calc;
 
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : gen_group_kept
+      assign group_kept[group*GROUP_W+:GROUP_W] =
+          prefix3[(group*GROUP_LANES+GROUP_LANES-1)*GROUP_W+:GROUP_W];
+    end
+  endgenerate
+
+  assign pair_kept = {1'b0, group_kept[0+:GROUP_W]} + {1'b0, group_kept[GROUP_W+:GROUP_W]};
+  assign group_base[0+:SHIFT_W] = act_fill;
+  assign group_base[SHIFT_W+:SHIFT_W] = act_fill + {1'b0, group_kept[0+:GROUP_W]};
+  assign group_base[2*SHIFT_W+:SHIFT_W] = act_fill + pair_kept;
+  assign group_base[3*SHIFT_W+:SHIFT_W] = act_fill + pair_kept +
+      {1'b0, group_kept[2*GROUP_W+:GROUP_W]};
+  assign kept_calc = sum4(group_kept);
+  assign q30_calc = sum4(q30_group);
+
+  // Destination of every kept lane: its rank among the kept lanes, rotated
+  // up by the row fill.
+  generate
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_dest
+      localparam integer GROUP = lane / GROUP_LANES;
+
+      if (lane % GROUP_LANES >= 1) begin : gen_inside
+        assign dest_calc[lane*SHIFT_W+:SHIFT_W] = group_base[GROUP*SHIFT_W+:SHIFT_W] +
+            {1'b0, prefix3[(lane-1)*GROUP_W+:GROUP_W]};
+      end else begin : gen_first
+        assign dest_calc[lane*SHIFT_W+:SHIFT_W] = group_base[GROUP*SHIFT_W+:SHIFT_W];
+      end
+    end
+  endgenerate
+
+  function [COUNT_W-1:0] sum4;
+    input [GROUPS_W-1:0] groups;
+    begin
+      sum4 = ({2'b00, groups[0+:GROUP_W]} + {2'b00, groups[GROUP_W+:GROUP_W]}) +
+          ({2'b00, groups[2*GROUP_W+:GROUP_W]} + {2'b00, groups[3*GROUP_W+:GROUP_W]});
+    end
+  endfunction
+
+  // Compaction and rotation in one inverse butterfly. Level b sets bit b of a
+  // lane's position to bit b of its destination. A rotated compaction never
+  // puts two lanes on one position at any level when the levels go low bit
+  // first.
+  wire [ MDK_LANES-1:0] net_valid[0:SHIFT_W];
+  wire [MDK_BEAT_W-1:0] net_data [0:SHIFT_W];
+  wire [  SHIFTS_W-1:0] net_dest [0:SHIFT_W];
+
+  assign net_valid[0] = keep_in;
+  assign net_data[0]  = class_data;
+  assign net_dest[0]  = dest_calc;
+
+  genvar level;
+  generate
+    for (level = 0; level < SHIFT_W; level = level + 1) begin : gen_level
+      localparam integer STEP = 1 << level;
+      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_lane
+        localparam integer PARTNER = lane ^ STEP;
+        localparam integer SIDE = (lane >> level) & 1;
+        wire stay;
+        wire arrive;
+
+        assign stay = net_valid[level][lane] && (net_dest[level][lane*SHIFT_W+level] == SIDE[0]);
+        assign arrive = net_valid[level][PARTNER] &&
+            (net_dest[level][PARTNER*SHIFT_W+level] == SIDE[0]);
+        assign net_valid[level+1][lane] = arrive || stay;
+        assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
+            net_data[level][PARTNER*MDK_LANE_W+:MDK_LANE_W] :
+            net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
+        assign net_dest[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
+            net_dest[level][PARTNER*SHIFT_W+:SHIFT_W] : net_dest[level][lane*SHIFT_W+:SHIFT_W];
+      end
+    end
+
+  endgenerate
+
+  // stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_valid_s1 <= 1'b0;
@@ -197,128 +269,10 @@ module mdk_act_lane (
   end
 
   always @(posedge clk) begin
-    act_data_s1   <= class_data;
-    act_keep_s1   <= keep_in;
-    act_prefix_s1 <= prefix3;
-    act_delivered_s1 <= delivered_group;
-    act_q30_s1    <= q30_group;
-  end
-
-  // prefix count, last two levels
-  wire [5*MDK_LANES-1:0] prefix4;
-  wire [5*MDK_LANES-6:0] prefix5;
-  wire [   SHIFTS_W-1:0] shift_calc;
-  wire [    COUNT_W-1:0] kept_calc;
-  wire [    COUNT_W-1:0] yield_calc;
-  wire [    COUNT_W-1:0] q30_calc;
-
-  generate
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_prefix_high
-      if (lane >= 8) begin : gen_l4
-        assign prefix4[lane*5+:5] = {1'b0, act_prefix_s1[lane*GROUP_W+:GROUP_W]} +
-            {1'b0, act_prefix_s1[(lane-8)*GROUP_W+:GROUP_W]};
-      end else begin : gen_l4_edge
-        assign prefix4[lane*5+:5] = {1'b0, act_prefix_s1[lane*GROUP_W+:GROUP_W]};
-      end
-    end
-
-    // the top lane needs only the total
-    for (lane = 0; lane < MDK_LANES - 1; lane = lane + 1) begin : gen_prefix_last
-      if (lane >= 16) begin : gen_l5
-        assign prefix5[lane*5+:5] = prefix4[lane*5+:5] + prefix4[(lane-16)*5+:5];
-      end else begin : gen_l5_edge
-        assign prefix5[lane*5+:5] = prefix4[lane*5+:5];
-      end
-    end
-
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_shift_lane
-      // A kept lane moves down by the number of dropped lanes below it.
-      if (lane >= 1) begin : gen_shift
-        assign shift_calc[lane*SHIFT_W+:SHIFT_W] = prefix5[(lane-1)*5+:SHIFT_W];
-      end else begin : gen_shift_edge
-        assign shift_calc[lane*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  assign kept_calc = LANE_COUNT - ({1'b0, prefix4[(MDK_LANES-1)*5+:5]} +
-      {1'b0, prefix4[(MDK_LANES-17)*5+:5]});
-  assign yield_calc = sum4(act_delivered_s1);
-  assign q30_calc = sum4(act_q30_s1);
-
-  function [COUNT_W-1:0] sum4;
-    input [GROUPS_W-1:0] groups;
-    begin
-      sum4 = ({2'b00, groups[0+:GROUP_W]} + {2'b00, groups[GROUP_W+:GROUP_W]}) +
-          ({2'b00, groups[2*GROUP_W+:GROUP_W]} + {2'b00, groups[3*GROUP_W+:GROUP_W]});
-    end
-  endfunction
-
-  // Compaction network. Level b moves a lane down by 2^b when bit b of its
-  // shift is set. Shifts never decrease from lane to lane, so taking the low
-  // bit first never lands two lanes on one slot.
-  wire [ MDK_LANES-1:0] net_valid [0:SHIFT_W];
-  wire [MDK_BEAT_W-1:0] net_data  [0:SHIFT_W];
-  wire [  SHIFTS_W-1:0] net_shift [0:SHIFT_W];
-  wire [MDK_BEAT_W-1:0] comp_calc;
-
-  assign net_valid[0] = act_keep_s1;
-  assign net_data[0]  = act_data_s1;
-  assign net_shift[0] = shift_calc;
-
-  genvar level;
-  generate
-    for (level = 0; level < SHIFT_W; level = level + 1) begin : gen_level
-      localparam integer STEP = 1 << level;
-      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_lane
-        wire stay;
-        wire arrive;
-
-        assign stay = net_valid[level][lane] && !net_shift[level][lane*SHIFT_W+level];
-        if (lane + STEP < MDK_LANES) begin : gen_upper
-          assign arrive = net_valid[level][lane+STEP] &&
-              net_shift[level][(lane+STEP)*SHIFT_W+level];
-          assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
-              net_data[level][(lane+STEP)*MDK_LANE_W+:MDK_LANE_W] :
-              net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
-          assign net_shift[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
-              net_shift[level][(lane+STEP)*SHIFT_W+:SHIFT_W] :
-              net_shift[level][lane*SHIFT_W+:SHIFT_W];
-        end else begin : gen_top
-          assign arrive = 1'b0;
-          assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] =
-              net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
-          assign net_shift[level+1][lane*SHIFT_W+:SHIFT_W] =
-              net_shift[level][lane*SHIFT_W+:SHIFT_W];
-        end
-        assign net_valid[level+1][lane] = arrive || stay;
-      end
-    end
-
-    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_comp
-      assign comp_calc[lane*MDK_LANE_W+:MDK_LANE_W] = net_valid[SHIFT_W][lane] ?
-          net_data[SHIFT_W][lane*MDK_LANE_W+:MDK_LANE_W] : PAD_LANE;
-    end
-  endgenerate
-
-  // stage 2
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_valid_s2 <= 1'b0;
-      act_sop_s2   <= 1'b0;
-      act_eop_s2   <= 1'b0;
-    end else begin
-      act_valid_s2 <= act_valid_s1;
-      act_sop_s2   <= act_sop_s1;
-      act_eop_s2   <= act_eop_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    act_comp_s2  <= comp_calc;
-    act_kept_s2  <= kept_calc;
-    act_yield_s2 <= yield_calc;
-    act_q30_s2   <= q30_calc;
+    act_comp_s1 <= net_data[SHIFT_W];
+    act_used_s1 <= net_valid[SHIFT_W];
+    act_kept_s1 <= kept_calc;
+    act_q30_s1  <= q30_calc;
   end
 
 endmodule
