@@ -51,8 +51,7 @@ restructure.txt  beat counts at which the read structure changes, each with
 The model keeps the whole history of the space-saving table, because a window
 read may come between any two updates. A read under traffic passes when it
 shows one of its entry's states, no older than the state of the previous read
-of that entry. An invalid entry is compared on its valid bit, count and
-error only, because its key is not defined.
+of that entry.
 
 Any decimal knob of ``run.txt`` can be overridden by a plusarg of the same
 name, which the stress runs use.

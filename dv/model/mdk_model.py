@@ -384,7 +384,7 @@ class SpaceSaving:
             self.counts[entry] = min(self.minimum + 1, SPACE_SATURATE)
         self.mask &= ~(1 << entry)
         if self.mask == 0:
-            self.minimum += 1
+            self.minimum = min(self.minimum + 1, SPACE_SATURATE)
             for number, count in enumerate(self.counts):
                 if count == self.minimum:
                     self.mask |= 1 << number

@@ -509,6 +509,16 @@ class SpaceSavingTest(unittest.TestCase):
         self.assertEqual(table.update(701), 0)
         self.assertEqual(table.words(0), (701, 1 << 31, 3 | (2 << 16)))
 
+    def test_minimum_saturates(self):
+        table = self.full_table()
+        table.counts = [0xFFFF] * 64
+        table.minimum = 0xFFFF
+        table.mask = 1
+        self.assertEqual(table.update(100), 0)
+        self.assertEqual((table.minimum, table.mask), (0xFFFF, (1 << 64) - 1))
+        self.assertEqual(table.update(800), 0)
+        self.assertEqual(table.words(0), (800, 1 << 31, 0xFFFF | (0xFFFF << 16)))
+
     def test_clear_starts_a_new_epoch(self):
         table = self.full_table()
         table.clear()

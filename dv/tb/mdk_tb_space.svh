@@ -34,10 +34,7 @@ function automatic bit space_checked(input string dir);
   return file_exists({dir, "/expect_space.txt"});
 endfunction
 
-// An invalid entry shows count and error 0, and its key is not defined.
 function automatic bit space_matches(input logic [95:0] seen, input logic [95:0] expected);
-  if (seen[62:48] != '0) return 1'b0;
-  if (!expected[63]) return !seen[63] && seen[95:64] == '0;
   return seen === expected;
 endfunction
 
