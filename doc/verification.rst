@@ -102,8 +102,8 @@ Tests
 -----
 
 ``make test-top`` runs each kind on the fixed seeds listed in ``TOP_RUNS``
-and ``THROUGHPUT_RUNS`` of ``mk/top.mk``, and a stress rerun of some folders
-under heavy backpressure (ready 25 percent, stream gaps 30 percent, write
+and ``THROUGHPUT_RUNS`` of ``mk/top.mk``, and a stress rerun of the folders in
+``STRESS_RUNS`` under heavy backpressure (ready 25 percent, stream gaps 30 percent, write
 latency 100 to 768 cycles, slow ring consumption). Unless the table says
 otherwise, a run compares host memory, both rings in order, the ring indices,
 the global counters, the interrupt causes and every counter row with the

@@ -22,7 +22,7 @@ THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend
 # on timing, so the model's files still hold.
-STRESS_RUNS := actions:1 match:2 chunks:2 malformed:1 rings:1 reset:1
+STRESS_RUNS := actions:1 match:2 chunks:2 malformed:1 rings:1 reset:1 space_saving:1 ring_offset:2
 STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=768 \
 	+cons_delay=700 +watchdog=3000000
 
