@@ -38,11 +38,14 @@ module mdk_adp (
   localparam integer STOP_W = MDK_POS_W + 2;
   localparam integer CALC_W = MDK_POS_W + 3;
   localparam integer WIN_LANES = MDK_LANES + MDK_ADP_CARRY;
-  localparam integer WIN_W = $clog2(MDK_LANES + MDK_ADP_MAX + 1);
   localparam integer LANE_IDX_W = $clog2(MDK_LANES);
+  localparam integer EDGE_W = LANE_IDX_W + 1;
   localparam [CALC_W-1:0] LANES_CALC = MDK_LANES[CALC_W-1:0];
-  localparam integer WIN_END = WIN_LANES + 1;
-  localparam [CALC_W-1:0] WIN_END_CALC = WIN_END[CALC_W-1:0];
+  localparam integer CLASSES = 6;
+  localparam integer CLASS_NOCALL = 4;
+  localparam integer CLASS_OUTSIDE = 5;
+  localparam integer LANE_CLASS_W = READS * CLASSES;
+  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
 
   input wire clk;
   input wire rst_n;
@@ -78,55 +81,66 @@ module mdk_adp (
   output reg [MDK_SEQ_W-1:0] adp_err_seq;
   output wire adp_idle;
 
-  // configuration per read
+  // configuration
   wire [READS*MDK_POS_W-1:0] adp_cfg_len;
   wire [READS*STOP_W-1:0] adp_cfg_stop;
-  wire [READS*MDK_ADP_LEN_W-1:0] adp_cfg_alen;
-  wire [READS*ADP_BASES_W-1:0] adp_cfg_bases;
-  wire [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
+  wire [READS*CODE_W-1:0] adp_cfg_code;
   wire [READS*MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
   // record state
   reg adp_open;
   reg [MDK_BEAT_NUM_W-1:0] adp_beat_next;
   reg [MDK_SEQ_W-1:0] adp_seq_next;
+  reg adp_perr_rec;
   wire adp_take;
+  wire [MDK_BEAT_NUM_W-1:0] adp_beat_in;
 
-  // read extents of an arriving beat
+  // lanes of an arriving beat
   reg [CALC_W-1:0] adp_pos_in;
   reg [CALC_W-1:0] adp_calc_in;
-  reg [READS*WIN_W-1:0] adp_lo_in;
-  reg [READS*WIN_W-1:0] adp_end_in;
-  reg [READS*WIN_W-1:0] adp_stop_in;
-  reg [READS*MDK_POS_W-1:0] adp_pos0_low_in;
-  reg [READS*MDK_LANES-1:0] adp_start_in;
-  reg [MDK_LANES-1:0] adp_tmpl_in;
+  reg [EDGE_W-1:0] adp_lo_in;
+  reg [EDGE_W-1:0] adp_end_in;
+  reg [EDGE_W-1:0] adp_stop_in;
+  reg [MDK_LANES-1:0] adp_read0_in;
+  reg [MDK_LANES-1:0] adp_read1_in;
+  reg [MDK_LANES-1:0] adp_start_in;
+  reg [MDK_LANES*MDK_BASE_W-1:0] adp_base_in;
+  reg [MDK_LANES-1:0] adp_nocall_in;
+  reg [MDK_LANES-1:0] adp_bad_in;
+  reg [READS*MDK_POS_W-1:0] adp_pos0_in;
+  wire adp_perr_in;
   integer read_in;
-  integer read_dec;
-  integer lane_dec;
+  integer lane_in;
 
   // held beat
   reg adp_valid_s0;
   reg adp_sop_s0;
   reg adp_eop_s0;
-  reg [MDK_BEAT_W-1:0] adp_data_s0;
+  reg adp_perr_s0;
+  reg [MDK_LANES*MDK_BASE_W-1:0] adp_base_s0;
+  reg [MDK_LANES-1:0] adp_nocall_s0;
+  reg [MDK_LANES-1:0] adp_read0_s0;
+  reg [MDK_LANES-1:0] adp_read1_s0;
+  reg [MDK_LANES-1:0] adp_start_s0;
   reg [READS*MDK_POS_W-1:0] adp_pos0_s0;
-  reg [READS*WIN_W-1:0] adp_end_s0;
-  reg [READS*MDK_LANES-1:0] adp_start_in_s0;
-  reg [MDK_LANES-1:0] adp_tmpl_s0;
-  reg [MDK_BEAT_NUM_W-1:0] adp_beat_s0;
-  reg [MDK_SEQ_W-1:0] adp_seq_s0;
 
-  // evaluation window
+  // window and scoring
   wire adp_eval_carry_s0;
   wire adp_eval_last_s0;
   wire adp_eval_s0;
-  wire [WIN_LANES*MDK_LANE_W-1:0] adp_win_s0;
-  reg [WIN_LANES*MDK_BASE_W-1:0] adp_win_base_s0;
-  reg [WIN_LANES-1:0] adp_win_nocall_s0;
-  reg [MDK_LANES-1:0] adp_bad_s0;
+  wire [WIN_LANES*MDK_BASE_W-1:0] adp_win_base_s0;
+  wire [WIN_LANES-1:0] adp_win_nocall_s0;
+  wire [WIN_LANES-1:0] adp_win_read0_s0;
+  wire [WIN_LANES-1:0] adp_win_read1_s0;
+  reg [WIN_LANES*LANE_CLASS_W-1:0] adp_win_class_s0;
+  reg [READS-1:0] adp_lane_read;
+  integer read_win;
+  wire [MDK_LANES-1:0] adp_pass_s0;
+  wire [READS*MDK_LANES-1:0] adp_match_s0;
   integer lane_win;
-  integer lane_par;
+  integer kind;
+  integer read_enc;
+  integer level;
 
   // stage 1
   reg adp_valid_s1;
@@ -134,41 +148,27 @@ module mdk_adp (
   reg adp_last_s1;
   reg adp_perr_s1;
   reg [READS*MDK_POS_W-1:0] adp_pos0_s1;
-  reg [MDK_BEAT_NUM_W-1:0] adp_beat_s1;
-  reg [MDK_SEQ_W-1:0] adp_seq_s1;
-
-  // stage 2
-  reg adp_valid_s2;
-  reg adp_first_s2;
-  reg adp_last_s2;
-  reg adp_perr_s2;
-  reg [READS*MDK_POS_W-1:0] adp_pos0_s2;
-  wire [READS*MDK_LANES-1:0] adp_match_s2;
-  reg [READS*LANE_IDX_W-1:0] adp_idx_s2;
-  reg [READS-1:0] adp_found_s2;
-  reg [MDK_LANES-1:0] adp_scan_s2;
-  integer read_enc;
-  integer level;
-
-  // stage 3
-  reg adp_valid_s3;
-  reg adp_first_s3;
-  reg adp_last_s3;
-  reg adp_perr_s3;
-  reg [READS*MDK_POS_W-1:0] adp_pos0_s3;
-  reg [READS*LANE_IDX_W-1:0] adp_idx_s3;
-  reg [READS-1:0] adp_found_s3;
+  reg [READS*MDK_LANES-1:0] adp_match_s1;
+  reg [MDK_LANES-1:0] adp_scan_s1;
+  reg [READS*LANE_IDX_W-1:0] adp_idx_s1;
+  reg [READS-1:0] adp_found_s1;
 
   // record accumulation
   reg [READS-1:0] adp_found_acc;
   reg [READS*MDK_POS_W-1:0] adp_len_acc;
-  reg adp_perr_acc;
   reg [READS-1:0] adp_found_new;
   reg [READS*MDK_POS_W-1:0] adp_len_new;
   reg [MDK_POS_W-1:0] adp_start_pos;
-  reg [READS*MDK_POS_W-1:0] adp_len_out;
-  wire adp_perr_new;
   integer read_acc;
+
+  // stages 2 and 3
+  reg adp_last_s2;
+  reg adp_perr_s2;
+  reg adp_last_s3;
+  reg adp_perr_s3;
+  reg [READS*MDK_POS_W-1:0] adp_len_s3;
+  reg [READS-1:0] adp_found_s3;
+  integer read_out;
 
   mdk_adp_cfg u_cfg (
       .clk          (clk),
@@ -182,16 +182,18 @@ module mdk_adp (
       .csr_adp_sel  (csr_adp_sel),
       .adp_cfg_len  (adp_cfg_len),
       .adp_cfg_stop (adp_cfg_stop),
-      .adp_cfg_alen (adp_cfg_alen),
-      .adp_cfg_bases(adp_cfg_bases),
-      .adp_cfg_step (adp_cfg_step),
+      .adp_cfg_code (adp_cfg_code),
       .adp_cfg_thr  (adp_cfg_thr)
   );
 
-  // Window coordinates count lanes from lane 0 of the arriving beat. Ingress
-  // has checked the base count, so every read ends inside its record and the
-  // last beat never needs carry lanes.
+  // Lane flags of an arriving beat count from its lane 0. They also serve as
+  // the carry lanes of the held beat, so they are cleared when no beat
+  // arrives. Ingress has checked the base count, so every read ends inside
+  // its record and the last beat never needs carry lanes.
   always @* begin
+    adp_read0_in = {MDK_LANES{1'b0}};
+    adp_read1_in = {MDK_LANES{1'b0}};
+    adp_start_in = {MDK_LANES{1'b0}};
     for (read_in = 0; read_in < READS; read_in = read_in + 1) begin
       adp_pos_in = {
         {CALC_W - POS0_W{prs_adp_pos0[POS0_W*read_in+POS0_W-1]}},
@@ -201,39 +203,47 @@ module mdk_adp (
       adp_calc_in = -adp_pos_in;
       if (!adp_pos_in[CALC_W-1]) adp_calc_in = {CALC_W{1'b0}};
       else if (adp_calc_in > LANES_CALC) adp_calc_in = LANES_CALC;
-      adp_lo_in[WIN_W*read_in+:WIN_W] = adp_calc_in[WIN_W-1:0];
+      adp_lo_in = adp_calc_in[EDGE_W-1:0];
 
       adp_calc_in = {{CALC_W - MDK_POS_W{1'b0}}, adp_cfg_len[MDK_POS_W*read_in+:MDK_POS_W]} -
           adp_pos_in;
-      if (adp_calc_in[CALC_W-1]) adp_calc_in = {CALC_W{1'b0}};
-      else if (adp_calc_in > WIN_END_CALC) adp_calc_in = WIN_END_CALC;
-      adp_end_in[WIN_W*read_in+:WIN_W] = adp_calc_in[WIN_W-1:0];
+      if (adp_calc_in[CALC_W-1] || !prs_adp_valid) adp_calc_in = {CALC_W{1'b0}};
+      else if (adp_calc_in > LANES_CALC) adp_calc_in = LANES_CALC;
+      adp_end_in = adp_calc_in[EDGE_W-1:0];
 
       adp_calc_in = {adp_cfg_stop[STOP_W*read_in+STOP_W-1], adp_cfg_stop[STOP_W*read_in+:STOP_W]} -
           adp_pos_in;
       if (adp_calc_in[CALC_W-1]) adp_calc_in = {CALC_W{1'b0}};
       else if (adp_calc_in > LANES_CALC) adp_calc_in = LANES_CALC;
-      adp_stop_in[WIN_W*read_in+:WIN_W] = adp_calc_in[WIN_W-1:0];
-      adp_pos0_low_in[MDK_POS_W*read_in+:MDK_POS_W] = prs_adp_pos0[POS0_W*read_in+:MDK_POS_W];
+      adp_stop_in = adp_calc_in[EDGE_W-1:0];
+
+      for (lane_in = 0; lane_in < MDK_LANES; lane_in = lane_in + 1) begin
+        if (lane_in >= adp_lo_in && lane_in < adp_end_in) begin
+          if (read_in == 0) adp_read0_in[lane_in] = 1'b1;
+          else adp_read1_in[lane_in] = 1'b1;
+        end
+        if (lane_in >= adp_lo_in && lane_in < adp_stop_in) adp_start_in[lane_in] = 1'b1;
+      end
+      adp_pos0_in[MDK_POS_W*read_in+:MDK_POS_W] = prs_adp_pos0[POS0_W*read_in+:MDK_POS_W];
     end
   end
 
-  // starts and template lanes of an arriving beat
+  // bases, no-calls and parity
   always @* begin
-    adp_tmpl_in = {MDK_LANES{1'b0}};
-    for (read_dec = 0; read_dec < READS; read_dec = read_dec + 1) begin
-      for (lane_dec = 0; lane_dec < MDK_LANES; lane_dec = lane_dec + 1) begin
-        adp_start_in[MDK_LANES*read_dec+lane_dec] = (lane_dec >= adp_lo_in[WIN_W*read_dec+:WIN_W]) &&
-            (lane_dec < adp_stop_in[WIN_W*read_dec+:WIN_W]);
-        if ((lane_dec >= adp_lo_in[WIN_W*read_dec+:WIN_W]) && (lane_dec < adp_end_in[WIN_W*read_dec+:WIN_W]))
-          adp_tmpl_in[lane_dec] = 1'b1;
-      end
+    for (lane_in = 0; lane_in < MDK_LANES; lane_in = lane_in + 1) begin
+      adp_base_in[MDK_BASE_W*lane_in+:MDK_BASE_W] = prs_adp_data[MDK_LANE_W*lane_in+:MDK_BASE_W];
+      adp_nocall_in[lane_in] = prs_adp_data[MDK_LANE_W*lane_in+MDK_BASE_W+:MDK_QUAL_W] ==
+          {MDK_QUAL_W{1'b0}};
+      adp_bad_in[lane_in] = !(^prs_adp_data[MDK_LANE_W*lane_in+:MDK_LANE_W]);
     end
   end
+
+  assign adp_perr_in = |((adp_read0_in | adp_read1_in) & adp_bad_in);
 
   // A beat of a record that is not open is ignored, so a stray beat after an
   // abort cannot join the next record.
   assign adp_take = prs_adp_valid && (prs_adp_sop || adp_open);
+  assign adp_beat_in = prs_adp_sop ? {MDK_BEAT_NUM_W{1'b0}} : adp_beat_next;
 
   // record state
   always @(posedge clk or negedge rst_n) begin
@@ -243,12 +253,26 @@ module mdk_adp (
       adp_seq_next  <= {MDK_SEQ_W{1'b0}};
     end else if (adp_take) begin
       adp_open      <= !prs_adp_eop;
-      adp_beat_next <= (prs_adp_sop ? {MDK_BEAT_NUM_W{1'b0}} : adp_beat_next) + 1'b1;
+      adp_beat_next <= adp_beat_in + 1'b1;
       if (prs_adp_eop) adp_seq_next <= adp_seq_next + 1'b1;
     end else if (prs_adp_abort) begin
       adp_open <= 1'b0;
     end
   end
+
+  // Every template lane is checked as its beat arrives, so the beat that an
+  // abort leaves behind is reported like any other.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adp_err_valid <= 1'b0;
+    else adp_err_valid <= adp_take && adp_perr_in;
+  end
+
+  always @(posedge clk) begin
+    adp_err_index <= {{MDK_ERR_INDEX_W - MDK_BEAT_NUM_W{1'b0}}, adp_beat_in};
+    adp_err_seq   <= adp_seq_next;
+  end
+
+  assign adp_err_src = MDK_ERR_ADP;
 
   // held beat
   always @(posedge clk or negedge rst_n) begin
@@ -267,13 +291,13 @@ module mdk_adp (
 
   always @(posedge clk) begin
     if (adp_take) begin
-      adp_data_s0     <= prs_adp_data;
-      adp_pos0_s0     <= adp_pos0_low_in;
-      adp_end_s0      <= adp_end_in;
-      adp_start_in_s0 <= adp_start_in;
-      adp_tmpl_s0     <= adp_tmpl_in;
-      adp_beat_s0     <= prs_adp_sop ? {MDK_BEAT_NUM_W{1'b0}} : adp_beat_next;
-      adp_seq_s0      <= adp_seq_next;
+      adp_perr_s0   <= (adp_perr_s0 && !prs_adp_sop) || adp_perr_in;
+      adp_base_s0   <= adp_base_in;
+      adp_nocall_s0 <= adp_nocall_in;
+      adp_read0_s0  <= adp_read0_in;
+      adp_read1_s0  <= adp_read1_in;
+      adp_start_s0  <= adp_start_in;
+      adp_pos0_s0   <= adp_pos0_in;
     end
   end
 
@@ -284,21 +308,32 @@ module mdk_adp (
   assign adp_eval_last_s0 = adp_valid_s0 && adp_eop_s0;
   assign adp_eval_s0 = adp_eval_carry_s0 || adp_eval_last_s0;
 
-  // lanes of the window
-  assign adp_win_s0 = {prs_adp_data[0+:MDK_ADP_CARRY*MDK_LANE_W], adp_data_s0};
+  // window lanes
+  assign adp_win_base_s0 = {adp_base_in[0+:MDK_ADP_CARRY*MDK_BASE_W], adp_base_s0};
+  assign adp_win_nocall_s0 = {adp_nocall_in[0+:MDK_ADP_CARRY], adp_nocall_s0};
+  assign adp_win_read0_s0 = {adp_read0_in[0+:MDK_ADP_CARRY], adp_read0_s0};
+  assign adp_win_read1_s0 = {adp_read1_in[0+:MDK_ADP_CARRY], adp_read1_s0};
 
+  // Each lane is classed by its base, as a no-call or as outside, once for
+  // each read.
   always @* begin
     for (lane_win = 0; lane_win < WIN_LANES; lane_win = lane_win + 1) begin
-      adp_win_base_s0[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_win_s0[MDK_LANE_W*lane_win+:MDK_BASE_W];
-      adp_win_nocall_s0[lane_win] = adp_win_s0[MDK_LANE_W*lane_win+MDK_BASE_W+:MDK_QUAL_W] ==
-          {MDK_QUAL_W{1'b0}};
-    end
-  end
-
-  // parity of the held beat
-  always @* begin
-    for (lane_par = 0; lane_par < MDK_LANES; lane_par = lane_par + 1) begin
-      adp_bad_s0[lane_par] = !(^adp_data_s0[MDK_LANE_W*lane_par+:MDK_LANE_W]);
+      adp_lane_read = {adp_win_read1_s0[lane_win], adp_win_read0_s0[lane_win]};
+      for (read_win = 0; read_win < READS; read_win = read_win + 1) begin
+        for (kind = 0; kind < CLASSES; kind = kind + 1) begin
+          if (kind == CLASS_OUTSIDE) begin
+            adp_win_class_s0[LANE_CLASS_W*lane_win+CLASSES*read_win+kind] =
+                !adp_lane_read[read_win];
+          end else if (kind == CLASS_NOCALL) begin
+            adp_win_class_s0[LANE_CLASS_W*lane_win+CLASSES*read_win+kind] =
+                adp_lane_read[read_win] && adp_win_nocall_s0[lane_win];
+          end else begin
+            adp_win_class_s0[LANE_CLASS_W*lane_win+CLASSES*read_win+kind] =
+                adp_lane_read[read_win] && !adp_win_nocall_s0[lane_win] &&
+                adp_win_base_s0[MDK_BASE_W*lane_win+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
+          end
+        end
+      end
     end
   end
 
@@ -306,151 +341,95 @@ module mdk_adp (
   genvar start;
   generate
     for (start = 0; start < MDK_LANES; start = start + 1) begin : g_start
-      mdk_adp_start #(
-          .START(start)
-      ) u_start (
-          .clk              (clk),
-          .adp_win_base_s0  (adp_win_base_s0[MDK_BASE_W*start+:ADP_BASES_W]),
-          .adp_win_nocall_s0(adp_win_nocall_s0[start+:MDK_ADP_MAX]),
-          .adp_start_in_s0  ({adp_start_in_s0[MDK_LANES+start], adp_start_in_s0[start]}),
-          .adp_end_s0       (adp_end_s0),
-          .adp_cfg_alen     (adp_cfg_alen),
-          .adp_cfg_bases    (adp_cfg_bases),
-          .adp_cfg_step     (adp_cfg_step),
-          .adp_cfg_thr      (adp_cfg_thr),
-          .adp_match_s2     ({adp_match_s2[MDK_LANES+start], adp_match_s2[start]})
+      mdk_adp_start u_start (
+          .adp_class_s0(adp_win_class_s0[LANE_CLASS_W*start+:MDK_ADP_MAX*LANE_CLASS_W]),
+          .adp_read0_s0(adp_read0_s0[start]),
+          .adp_read1_s0(adp_read1_s0[start]),
+          .adp_cfg_code(adp_cfg_code),
+          .adp_cfg_thr (adp_cfg_thr),
+          .adp_pass_s0 (adp_pass_s0[start])
       );
     end
   endgenerate
 
+  assign adp_match_s0 = {
+    adp_start_s0 & adp_read1_s0 & adp_pass_s0, adp_start_s0 & adp_read0_s0 & adp_pass_s0
+  };
+
   // stage 1
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adp_valid_s1 <= 1'b0;
-    end else begin
-      adp_valid_s1 <= adp_eval_s0;
-    end
+    if (!rst_n) adp_valid_s1 <= 1'b0;
+    else adp_valid_s1 <= adp_eval_s0;
   end
 
   always @(posedge clk) begin
     adp_first_s1 <= adp_sop_s0;
     adp_last_s1  <= adp_eop_s0;
-    adp_perr_s1  <= |(adp_tmpl_s0 & adp_bad_s0);
+    adp_perr_s1  <= adp_perr_s0;
     adp_pos0_s1  <= adp_pos0_s0;
-    adp_beat_s1  <= adp_beat_s0;
-    adp_seq_s1   <= adp_seq_s0;
+    adp_match_s1 <= adp_match_s0;
   end
 
-  // parity report, one per beat
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adp_err_valid <= 1'b0;
-      adp_err_index <= {MDK_ERR_INDEX_W{1'b0}};
-      adp_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else begin
-      adp_err_valid <= adp_valid_s1 && adp_perr_s1;
-      adp_err_index <= {{MDK_ERR_INDEX_W - MDK_BEAT_NUM_W{1'b0}}, adp_beat_s1};
-      adp_err_seq   <= adp_seq_s1;
-    end
-  end
-
-  assign adp_err_src = MDK_ERR_ADP;
-
-  // stage 2
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adp_valid_s2 <= 1'b0;
-    end else begin
-      adp_valid_s2 <= adp_valid_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    adp_first_s2 <= adp_first_s1;
-    adp_last_s2  <= adp_last_s1;
-    adp_perr_s2  <= adp_perr_s1;
-    adp_pos0_s2  <= adp_pos0_s1;
-  end
-
-  // earliest matching lane per read_enc
+  // earliest matching lane per read
   always @* begin
     for (read_enc = 0; read_enc < READS; read_enc = read_enc + 1) begin
-      adp_scan_s2 = adp_match_s2[MDK_LANES*read_enc+:MDK_LANES];
-      adp_found_s2[read_enc] = |adp_scan_s2;
+      adp_scan_s1 = adp_match_s1[MDK_LANES*read_enc+:MDK_LANES];
+      adp_found_s1[read_enc] = |adp_scan_s1;
       for (level = LANE_IDX_W - 1; level >= 0; level = level - 1) begin
-        adp_idx_s2[LANE_IDX_W*read_enc+level] = (adp_scan_s2 & ((1 << (1 << level)) - 1)) == 0;
-        if (adp_idx_s2[LANE_IDX_W*read_enc+level]) adp_scan_s2 = adp_scan_s2 >> (1 << level);
+        adp_idx_s1[LANE_IDX_W*read_enc+level] = (adp_scan_s1 & ((1 << (1 << level)) - 1)) == 0;
+        if (adp_idx_s1[LANE_IDX_W*read_enc+level]) adp_scan_s1 = adp_scan_s1 >> (1 << level);
       end
     end
-  end
-
-  // stage 3
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adp_valid_s3 <= 1'b0;
-    end else begin
-      adp_valid_s3 <= adp_valid_s2;
-    end
-  end
-
-  always @(posedge clk) begin
-    adp_first_s3 <= adp_first_s2;
-    adp_last_s3  <= adp_last_s2;
-    adp_perr_s3  <= adp_perr_s2;
-    adp_pos0_s3  <= adp_pos0_s2;
-    adp_idx_s3   <= adp_idx_s2;
-    adp_found_s3 <= adp_found_s2;
   end
 
   // Beats are scored in order, so the first beat with a match holds the
   // earliest start.
   always @* begin
     for (read_acc = 0; read_acc < READS; read_acc = read_acc + 1) begin
-      adp_start_pos = adp_pos0_s3[MDK_POS_W*read_acc+:MDK_POS_W] +
-          {{MDK_POS_W - LANE_IDX_W{1'b0}}, adp_idx_s3[LANE_IDX_W*read_acc+:LANE_IDX_W]};
-      if (adp_found_s3[read_acc] && (adp_first_s3 || !adp_found_acc[read_acc])) begin
+      adp_start_pos = adp_pos0_s1[MDK_POS_W*read_acc+:MDK_POS_W] +
+          {{MDK_POS_W - LANE_IDX_W{1'b0}}, adp_idx_s1[LANE_IDX_W*read_acc+:LANE_IDX_W]};
+      if (adp_found_s1[read_acc] && (adp_first_s1 || !adp_found_acc[read_acc]))
         adp_len_new[MDK_POS_W*read_acc+:MDK_POS_W] = adp_start_pos;
-      end else begin
-        adp_len_new[MDK_POS_W*read_acc+:MDK_POS_W] = adp_len_acc[MDK_POS_W*read_acc+:MDK_POS_W];
-      end
-      adp_found_new[read_acc] = adp_found_s3[read_acc] || (!adp_first_s3 && adp_found_acc[read_acc]);
-      adp_len_out[MDK_POS_W*read_acc+:MDK_POS_W] = adp_found_new[read_acc] ?
-          adp_len_new[MDK_POS_W*read_acc+:MDK_POS_W] : adp_cfg_len[MDK_POS_W*read_acc+:MDK_POS_W];
+      else adp_len_new[MDK_POS_W*read_acc+:MDK_POS_W] = adp_len_acc[MDK_POS_W*read_acc+:MDK_POS_W];
+      adp_found_new[read_acc] = adp_found_s1[read_acc] || (!adp_first_s1 && adp_found_acc[read_acc]);
     end
   end
 
-  assign adp_perr_new = adp_perr_s3 || (!adp_first_s3 && adp_perr_acc);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adp_found_acc <= {READS{1'b0}};
-      adp_len_acc   <= {READS * MDK_POS_W{1'b0}};
-      adp_perr_acc  <= 1'b0;
-    end else if (adp_valid_s3) begin
+  always @(posedge clk) begin
+    if (adp_valid_s1) begin
       adp_found_acc <= adp_found_new;
       adp_len_acc   <= adp_len_new;
-      adp_perr_acc  <= adp_perr_new;
     end
   end
 
-  // result
+  // The accumulators hold a record's result for one cycle only, because the
+  // next record's header beat can be scored two cycles after its last beat.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adp_res_valid   <= 1'b0;
-      adp_res_len     <= {READS * MDK_POS_W{1'b0}};
-      adp_res_trimmed <= {READS{1'b0}};
-      adp_res_perr    <= 1'b0;
+      adp_last_s2   <= 1'b0;
+      adp_last_s3   <= 1'b0;
+      adp_res_valid <= 1'b0;
     end else begin
-      adp_res_valid <= adp_valid_s3 && adp_last_s3;
-      if (adp_valid_s3 && adp_last_s3) begin
-        adp_res_len     <= adp_len_out;
-        adp_res_trimmed <= adp_found_new;
-        adp_res_perr    <= adp_perr_new;
-      end
+      adp_last_s2   <= adp_valid_s1 && adp_last_s1;
+      adp_last_s3   <= adp_last_s2;
+      adp_res_valid <= adp_last_s3;
     end
   end
 
-  assign adp_idle = !adp_open && !adp_valid_s0 && !adp_valid_s1 && !adp_valid_s2 &&
-      !adp_valid_s3 && !adp_res_valid;
+  always @(posedge clk) begin
+    adp_perr_s2 <= adp_perr_s1;
+    adp_perr_s3 <= adp_perr_s2;
+    for (read_out = 0; read_out < READS; read_out = read_out + 1) begin
+      adp_len_s3[MDK_POS_W*read_out+:MDK_POS_W] <= adp_found_acc[read_out] ?
+          adp_len_acc[MDK_POS_W*read_out+:MDK_POS_W] : adp_cfg_len[MDK_POS_W*read_out+:MDK_POS_W];
+    end
+    adp_found_s3    <= adp_found_acc;
+    adp_res_len     <= adp_len_s3;
+    adp_res_trimmed <= adp_found_s3;
+    adp_res_perr    <= adp_perr_s3;
+  end
+
+  assign adp_idle = !adp_open && !adp_valid_s0 && !adp_valid_s1 && !adp_last_s2 &&
+      !adp_last_s3 && !adp_res_valid;
 
 endmodule

@@ -10,9 +10,7 @@ module mdk_adp_cfg (
     csr_adp_sel,
     adp_cfg_len,
     adp_cfg_stop,
-    adp_cfg_alen,
-    adp_cfg_bases,
-    adp_cfg_step,
+    adp_cfg_code,
     adp_cfg_thr
 );
 
@@ -27,6 +25,10 @@ module mdk_adp_cfg (
   localparam integer PROD_W = MDK_ADP_RATE_W + 1;
   localparam integer PROD_TOP = PROD_W - 1;
   localparam integer COUNT_W = 2;
+  localparam integer CLASSES = 6;
+  localparam integer CLASS_NOCALL = 4;
+  localparam integer CLASS_OUTSIDE = 5;
+  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
   localparam [MDK_ADP_LEN_W-1:0] ADP_MAX = MDK_ADP_MAX[MDK_ADP_LEN_W-1:0];
   localparam [MDK_ADP_LEN_W-1:0] MINOV_MIN = 1;
 
@@ -45,9 +47,7 @@ module mdk_adp_cfg (
   // per template read
   output reg [READS*MDK_POS_W-1:0] adp_cfg_len;
   output reg [READS*STOP_W-1:0] adp_cfg_stop;
-  output reg [READS*MDK_ADP_LEN_W-1:0] adp_cfg_alen;
-  output reg [READS*ADP_BASES_W-1:0] adp_cfg_bases;
-  output reg [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
+  output reg [READS*CODE_W-1:0] adp_cfg_code;
   output reg [READS*MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
   // template lengths
@@ -55,34 +55,33 @@ module mdk_adp_cfg (
   reg [COUNT_W-1:0] adp_tmpl_count;
   integer seg;
 
-  // threshold steps per adapter
-  reg [(MDK_ADP_MAX+1)*PROD_W-1:0] adp_prod[0:MDK_ADAPTERS-1];
-  reg [MDK_ADP_MAX-1:0] adp_step_raw[0:MDK_ADAPTERS-1];
+  // adapter lengths and threshold steps
+  reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] adp_alen;
+  reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] adp_minov;
+  reg [(MDK_ADP_MAX+1)*PROD_W-1:0] adp_prod;
+  reg [MDK_ADAPTERS*MDK_ADP_MAX-1:0] adp_step_next;
+  reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] adp_thr_next;
+  reg [MDK_ADP_LEN_W-1:0] adp_len_sel;
+  reg [MDK_ADP_LEN_W-1:0] adp_minov_sel;
   integer adapter;
   integer pos;
 
-  // first stage per read
-  reg [READS*MDK_ADP_LEN_W-1:0] adp_alen_next;
-  reg [READS*MDK_ADP_LEN_W-1:0] adp_minov_next;
-  reg [READS*ADP_BASES_W-1:0] adp_bases_next;
-  reg [READS*MDK_ADP_MAX-1:0] adp_step_next;
-  reg [READS*MDK_ADP_LEN_W-1:0] adp_minov_c1;
-  reg [READS*MDK_ADP_MAX-1:0] adp_step_c1;
-  reg [MDK_ADP_LEN_W-1:0] adp_len_sel;
-  reg [MDK_ADP_LEN_W-1:0] adp_minov_sel;
-  integer read_sel;
+  // adapter of each read
+  reg [READS*MDK_ADP_MAX-1:0] adp_step_read;
+  reg [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
+  reg [READS*MDK_ADP_LEN_W-1:0] adp_thr_read;
+  reg [ADP_BASES_W-1:0] adp_bases_read;
+  reg [MDK_ADP_LEN_W-1:0] adp_alen_code;
 
-  // second stage per read
+  // start limits
   reg [READS*STOP_W-1:0] adp_stop_next;
-  reg [READS*MDK_ADP_MAX-1:0] adp_mask_next;
-  reg [READS*MDK_ADP_LEN_W-1:0] adp_thr_next;
-  reg [MDK_ADP_MAX-1:0] adp_step_mask;
-  reg [MDK_ADP_LEN_W-1:0] adp_thr_sum;
   reg [STOP_W-1:0] adp_stop_calc;
   reg [MDK_ADP_LEN_W-1:0] adp_alen_read;
   reg [MDK_ADP_LEN_W-1:0] adp_minov_read;
-  integer read_thr;
-  integer bit_idx;
+  integer read;
+  integer read_code;
+  integer base;
+  integer kind;
 
   // template reads in body order
   always @* begin
@@ -104,79 +103,82 @@ module mdk_adp_cfg (
   // that bit. Odd multiples take one add each and even ones a shift.
   always @* begin
     for (adapter = 0; adapter < MDK_ADAPTERS; adapter = adapter + 1) begin
-      adp_prod[adapter] = {(MDK_ADP_MAX + 1) * PROD_W{1'b0}};
+      adp_len_sel = csr_adp_len[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W];
+      adp_minov_sel = csr_adp_minov[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W];
+      adp_alen[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] = (adp_len_sel > ADP_MAX) ? ADP_MAX :
+          adp_len_sel;
+      adp_minov[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] = (adp_minov_sel < MINOV_MIN) ?
+          MINOV_MIN : adp_minov_sel;
+
+      adp_prod = {(MDK_ADP_MAX + 1) * PROD_W{1'b0}};
       for (pos = 1; pos <= MDK_ADP_MAX; pos = pos + 1) begin
         if (pos == 1) begin
-          adp_prod[adapter][PROD_W*pos+:PROD_W] = {
-            1'b0, csr_adp_rate[MDK_ADP_RATE_W*adapter+:MDK_ADP_RATE_W]
-          };
+          adp_prod[PROD_W*pos+:PROD_W] = {1'b0, csr_adp_rate[MDK_ADP_RATE_W*adapter+:MDK_ADP_RATE_W]};
         end else if ((pos & 1) == 0) begin
-          adp_prod[adapter][PROD_W*pos+:PROD_W] = {
-            adp_prod[adapter][PROD_W*(pos>>1)+:PROD_W-1], 1'b0
-          };
+          adp_prod[PROD_W*pos+:PROD_W] = {adp_prod[PROD_W*(pos>>1)+:PROD_W-1], 1'b0};
         end else begin
-          adp_prod[adapter][PROD_W*pos+:PROD_W] = adp_prod[adapter][PROD_W*(pos-1)+:PROD_W] +
+          adp_prod[PROD_W*pos+:PROD_W] = adp_prod[PROD_W*(pos-1)+:PROD_W] +
               {1'b0, csr_adp_rate[MDK_ADP_RATE_W*adapter+:MDK_ADP_RATE_W]};
         end
       end
+
+      adp_thr_next[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] = {MDK_ADP_LEN_W{1'b0}};
       for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
-        adp_step_raw[adapter][pos] = adp_prod[adapter][PROD_W*(pos+1)+PROD_TOP] ^
-            adp_prod[adapter][PROD_W*pos+PROD_TOP];
+        adp_step_next[MDK_ADP_MAX*adapter+pos] = (adp_prod[PROD_W*(pos+1)+PROD_TOP] ^
+            adp_prod[PROD_W*pos+PROD_TOP]) && (pos < adp_alen[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W]);
+        adp_thr_next[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] =
+            adp_thr_next[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] +
+            {{MDK_ADP_LEN_W - 1{1'b0}}, adp_step_next[MDK_ADP_MAX*adapter+pos]};
       end
     end
   end
 
-  // adapter of each read_sel
+  // A read whose adapter is shorter than its minimum overlap gets a start
+  // limit of zero, so it never matches.
   always @* begin
-    for (read_sel = 0; read_sel < READS; read_sel = read_sel + 1) begin
-      adp_len_sel = csr_adp_len[MDK_ADP_LEN_W*csr_adp_sel[read_sel]+:MDK_ADP_LEN_W];
-      adp_minov_sel = csr_adp_minov[MDK_ADP_LEN_W*csr_adp_sel[read_sel]+:MDK_ADP_LEN_W];
-      adp_alen_next[MDK_ADP_LEN_W*read_sel+:MDK_ADP_LEN_W] =
-          (adp_len_sel > ADP_MAX) ? ADP_MAX : adp_len_sel;
-      adp_minov_next[MDK_ADP_LEN_W*read_sel+:MDK_ADP_LEN_W] =
-          (adp_minov_sel < MINOV_MIN) ? MINOV_MIN : adp_minov_sel;
-      adp_bases_next[ADP_BASES_W*read_sel+:ADP_BASES_W] =
-          csr_adp_bases[ADP_BASES_W*csr_adp_sel[read_sel]+:ADP_BASES_W];
-      adp_step_next[MDK_ADP_MAX*read_sel+:MDK_ADP_MAX] = adp_step_raw[csr_adp_sel[read_sel]];
+    for (read = 0; read < READS; read = read + 1) begin
+      adp_alen_read  = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
+      adp_minov_read = adp_minov[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
+      adp_stop_calc  = {2'b00, adp_tmpl_len[MDK_POS_W*read+:MDK_POS_W]} -
+          {{STOP_W - MDK_ADP_LEN_W{1'b0}}, adp_minov_read} + 1'b1;
+      if (adp_alen_read < adp_minov_read) adp_stop_calc = {STOP_W{1'b0}};
+      adp_stop_next[STOP_W*read+:STOP_W] = adp_stop_calc;
+      adp_step_read[MDK_ADP_MAX*read+:MDK_ADP_MAX] =
+          adp_step_next[MDK_ADP_MAX*csr_adp_sel[read]+:MDK_ADP_MAX];
+      adp_thr_read[MDK_ADP_LEN_W*read+:MDK_ADP_LEN_W] =
+          adp_thr_next[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
+    end
+  end
+
+  // Base codes: a window base of class c at adapter position i counts as a
+  // match when bit c of code i is set. Positions past the adapter match
+  // anything, no-calls included, and a base outside the start's read
+  // mismatches only where the threshold steps.
+  always @* begin
+    for (read_code = 0; read_code < READS; read_code = read_code + 1) begin
+      adp_alen_code  = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read_code]+:MDK_ADP_LEN_W];
+      adp_bases_read = csr_adp_bases[ADP_BASES_W*csr_adp_sel[read_code]+:ADP_BASES_W];
+      for (base = 0; base < MDK_ADP_MAX; base = base + 1) begin
+        for (kind = 0; kind < CLASSES; kind = kind + 1) begin
+          if (kind == CLASS_OUTSIDE) begin
+            adp_cfg_code[CODE_W*read_code+CLASSES*base+kind] = !adp_cfg_step[MDK_ADP_MAX*read_code+base];
+          end else begin
+            adp_cfg_code[CODE_W*read_code+CLASSES*base+kind] = (base >= adp_alen_code) ||
+                (kind != CLASS_NOCALL &&
+                 adp_bases_read[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0]);
+          end
+        end
+      end
     end
   end
 
   // The derived registers reload on every clock, also during reset, so they
   // need no reset of their own.
   always @(posedge clk) begin
-    adp_cfg_len   <= adp_tmpl_len;
-    adp_cfg_alen  <= adp_alen_next;
-    adp_cfg_bases <= adp_bases_next;
-    adp_minov_c1  <= adp_minov_next;
-    adp_step_c1   <= adp_step_next;
-  end
-
-  // A read_thr whose adapter is shorter than its minimum overlap gets a start
-  // limit of zero, so it never matches.
-  always @* begin
-    for (read_thr = 0; read_thr < READS; read_thr = read_thr + 1) begin
-      adp_alen_read  = adp_cfg_alen[MDK_ADP_LEN_W*read_thr+:MDK_ADP_LEN_W];
-      adp_minov_read = adp_minov_c1[MDK_ADP_LEN_W*read_thr+:MDK_ADP_LEN_W];
-      for (bit_idx = 0; bit_idx < MDK_ADP_MAX; bit_idx = bit_idx + 1) begin
-        adp_step_mask[bit_idx] = adp_step_c1[MDK_ADP_MAX*read_thr+bit_idx] && (bit_idx < adp_alen_read);
-      end
-      adp_thr_sum = {MDK_ADP_LEN_W{1'b0}};
-      for (bit_idx = 0; bit_idx < MDK_ADP_MAX; bit_idx = bit_idx + 1) begin
-        adp_thr_sum = adp_thr_sum + {{MDK_ADP_LEN_W - 1{1'b0}}, adp_step_mask[bit_idx]};
-      end
-      adp_stop_calc = {2'b00, adp_cfg_len[MDK_POS_W*read_thr+:MDK_POS_W]} -
-          {{STOP_W - MDK_ADP_LEN_W{1'b0}}, adp_minov_read} + 1'b1;
-      if (adp_alen_read < adp_minov_read) adp_stop_calc = {STOP_W{1'b0}};
-      adp_stop_next[STOP_W*read_thr+:STOP_W] = adp_stop_calc;
-      adp_mask_next[MDK_ADP_MAX*read_thr+:MDK_ADP_MAX] = adp_step_mask;
-      adp_thr_next[MDK_ADP_LEN_W*read_thr+:MDK_ADP_LEN_W] = adp_thr_sum;
-    end
-  end
-
-  always @(posedge clk) begin
+    adp_cfg_len  <= adp_tmpl_len;
     adp_cfg_stop <= adp_stop_next;
-    adp_cfg_step <= adp_mask_next;
-    adp_cfg_thr  <= adp_thr_next;
+    adp_cfg_step <= adp_step_read;
+    adp_cfg_thr  <= adp_thr_read;
   end
 
 endmodule

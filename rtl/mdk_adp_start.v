@@ -1,119 +1,89 @@
 module mdk_adp_start (
-    clk,
-    adp_win_base_s0,
-    adp_win_nocall_s0,
-    adp_start_in_s0,
-    adp_end_s0,
-    adp_cfg_alen,
-    adp_cfg_bases,
-    adp_cfg_step,
+    adp_class_s0,
+    adp_read0_s0,
+    adp_read1_s0,
+    adp_cfg_code,
     adp_cfg_thr,
-    adp_match_s2
+    adp_pass_s0
 );
 
   `include "mdk_build.vh"
   `include "mdk_record.vh"
 
-  parameter integer START = 0;
-
   localparam integer READS = 2;
-  localparam integer ADP_BASES_W = MDK_ADP_MAX * MDK_BASE_W;
-  localparam integer WIN_W = $clog2(MDK_LANES + MDK_ADP_MAX + 1);
-  localparam integer HALF = MDK_ADP_MAX / 2;
-  localparam integer HALF_CNT_W = $clog2(HALF + 1);
-  localparam [WIN_W-1:0] START_POS = START[WIN_W-1:0];
+  localparam integer CLASSES = 6;
+  localparam integer LANE_CLASS_W = READS * CLASSES;
+  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer PART = 3;
+  localparam integer PARTS = MDK_ADP_MAX / PART;
+  localparam integer PART_CNT_W = $clog2(PARTS + 1);
+  localparam integer CNT_W = $clog2(MDK_ADP_MAX + 1);
 
-  input wire clk;
+  // window lanes from this start on, the start lane first
+  input wire [MDK_ADP_MAX*LANE_CLASS_W-1:0] adp_class_s0;
 
-  // window from this start on
-  input wire [ADP_BASES_W-1:0] adp_win_base_s0;
-  input wire [MDK_ADP_MAX-1:0] adp_win_nocall_s0;
-  input wire [READS-1:0] adp_start_in_s0;
-  input wire [READS*WIN_W-1:0] adp_end_s0;
+  // read of the start
+  input wire adp_read0_s0;
+  input wire adp_read1_s0;
 
   // adapter of each read
-  input wire [READS*MDK_ADP_LEN_W-1:0] adp_cfg_alen;
-  input wire [READS*ADP_BASES_W-1:0] adp_cfg_bases;
-  input wire [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
+  input wire [READS*CODE_W-1:0] adp_cfg_code;
   input wire [READS*MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
-  output reg [READS-1:0] adp_match_s2;
+  output wire adp_pass_s0;
 
-  // compare
-  wire adp_read_s0;
-  wire [WIN_W-1:0] adp_end_sel_s0;
-  wire [WIN_W-1:0] adp_dist_s0;
-  wire [MDK_ADP_LEN_W-1:0] adp_alen_sel_s0;
-  wire [MDK_ADP_LEN_W-1:0] adp_ovl_s0;
-  wire [ADP_BASES_W-1:0] adp_bases_sel_s0;
-  wire [MDK_ADP_MAX-1:0] adp_step_sel_s0;
+  // mismatches
   reg [MDK_ADP_MAX-1:0] adp_miss_s0;
-  reg [HALF_CNT_W-1:0] adp_cnt_lo_s0;
-  reg [HALF_CNT_W-1:0] adp_cnt_hi_s0;
-  integer pos_miss;
-  integer pos_cnt;
+  reg [READS-1:0] adp_good_s0;
+  integer pos;
+  integer read;
+  integer kind;
 
-  // counts
-  reg adp_valid_s1;
-  reg adp_read_s1;
-  reg [HALF_CNT_W-1:0] adp_cnt_lo_s1;
-  reg [HALF_CNT_W-1:0] adp_cnt_hi_s1;
-  wire [MDK_ADP_LEN_W-1:0] adp_cnt_s1;
-  wire [MDK_ADP_LEN_W-1:0] adp_thr_sel_s1;
-  wire adp_match_s1;
+  // count
+  reg [PARTS-1:0] adp_sum_s0;
+  reg [PARTS-1:0] adp_carry_s0;
+  reg [PART_CNT_W-1:0] adp_sum_cnt_s0;
+  reg [PART_CNT_W-1:0] adp_carry_cnt_s0;
+  wire [CNT_W-1:0] adp_cnt_s0;
+  wire [MDK_ADP_LEN_W-1:0] adp_thr_s0;
+  integer part;
 
-  // overlap of this start
-  assign adp_read_s0 = adp_start_in_s0[1];
-  assign adp_end_sel_s0 = adp_read_s0 ? adp_end_s0[WIN_W+:WIN_W] : adp_end_s0[0+:WIN_W];
-  assign adp_alen_sel_s0 = adp_read_s0 ? adp_cfg_alen[MDK_ADP_LEN_W+:MDK_ADP_LEN_W] :
-      adp_cfg_alen[0+:MDK_ADP_LEN_W];
-  assign adp_bases_sel_s0 = adp_read_s0 ? adp_cfg_bases[ADP_BASES_W+:ADP_BASES_W] :
-      adp_cfg_bases[0+:ADP_BASES_W];
-  assign adp_step_sel_s0 = adp_read_s0 ? adp_cfg_step[MDK_ADP_MAX+:MDK_ADP_MAX] :
-      adp_cfg_step[0+:MDK_ADP_MAX];
-  assign adp_dist_s0 = adp_end_sel_s0 - START_POS;
-  assign adp_ovl_s0 = (adp_dist_s0 >= {{WIN_W - MDK_ADP_LEN_W{1'b0}}, adp_alen_sel_s0}) ?
-      adp_alen_sel_s0 : adp_dist_s0[MDK_ADP_LEN_W-1:0];
-
-  // Positions past the read's end count the threshold steps that the shorter
-  // overlap loses, so every start compares against the full-length threshold.
+  // Each lane is classed once for either read, and the start picks the class
+  // of its own read.
   always @* begin
-    for (pos_miss = 0; pos_miss < MDK_ADP_MAX; pos_miss = pos_miss + 1) begin
-      if (pos_miss < adp_ovl_s0) begin
-        adp_miss_s0[pos_miss] = adp_win_nocall_s0[pos_miss] ||
-            (adp_win_base_s0[MDK_BASE_W*pos_miss+:MDK_BASE_W] !=
-             adp_bases_sel_s0[MDK_BASE_W*pos_miss+:MDK_BASE_W]);
-      end else begin
-        adp_miss_s0[pos_miss] = adp_step_sel_s0[pos_miss];
+    for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
+      for (read = 0; read < READS; read = read + 1) begin
+        adp_good_s0[read] = 1'b0;
+        for (kind = 0; kind < CLASSES; kind = kind + 1) begin
+          adp_good_s0[read] = adp_good_s0[read] ||
+              (adp_class_s0[LANE_CLASS_W*pos+CLASSES*read+kind] &&
+               adp_cfg_code[CODE_W*read+CLASSES*pos+kind]);
+        end
       end
+      adp_miss_s0[pos] = !((adp_read0_s0 && adp_good_s0[0]) || (adp_read1_s0 && adp_good_s0[1]));
     end
   end
 
-  // half counts
+  // mismatch count
   always @* begin
-    adp_cnt_lo_s0 = {HALF_CNT_W{1'b0}};
-    adp_cnt_hi_s0 = {HALF_CNT_W{1'b0}};
-    for (pos_cnt = 0; pos_cnt < HALF; pos_cnt = pos_cnt + 1) begin
-      adp_cnt_lo_s0 = adp_cnt_lo_s0 + {{HALF_CNT_W - 1{1'b0}}, adp_miss_s0[pos_cnt]};
-      adp_cnt_hi_s0 = adp_cnt_hi_s0 + {{HALF_CNT_W - 1{1'b0}}, adp_miss_s0[HALF+pos_cnt]};
+    for (part = 0; part < PARTS; part = part + 1) begin
+      adp_sum_s0[part] = ^adp_miss_s0[PART*part+:PART];
+      adp_carry_s0[part] = (adp_miss_s0[PART*part] && adp_miss_s0[PART*part+1]) ||
+          (adp_miss_s0[PART*part] && adp_miss_s0[PART*part+2]) ||
+          (adp_miss_s0[PART*part+1] && adp_miss_s0[PART*part+2]);
+    end
+    adp_sum_cnt_s0   = {PART_CNT_W{1'b0}};
+    adp_carry_cnt_s0 = {PART_CNT_W{1'b0}};
+    for (part = 0; part < PARTS; part = part + 1) begin
+      adp_sum_cnt_s0   = adp_sum_cnt_s0 + {{PART_CNT_W - 1{1'b0}}, adp_sum_s0[part]};
+      adp_carry_cnt_s0 = adp_carry_cnt_s0 + {{PART_CNT_W - 1{1'b0}}, adp_carry_s0[part]};
     end
   end
 
-  always @(posedge clk) begin
-    adp_valid_s1  <= |adp_start_in_s0;
-    adp_read_s1   <= adp_read_s0;
-    adp_cnt_lo_s1 <= adp_cnt_lo_s0;
-    adp_cnt_hi_s1 <= adp_cnt_hi_s0;
-  end
-
-  // threshold
-  assign adp_cnt_s1 = {1'b0, adp_cnt_lo_s1} + {1'b0, adp_cnt_hi_s1};
-  assign adp_thr_sel_s1 = adp_read_s1 ? adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W] :
+  assign adp_cnt_s0 = {{CNT_W - PART_CNT_W{1'b0}}, adp_sum_cnt_s0} +
+      {{CNT_W - PART_CNT_W - 1{1'b0}}, adp_carry_cnt_s0, 1'b0};
+  assign adp_thr_s0 = adp_read1_s0 ? adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W] :
       adp_cfg_thr[0+:MDK_ADP_LEN_W];
-  assign adp_match_s1 = adp_valid_s1 && (adp_cnt_s1 <= adp_thr_sel_s1);
-
-  always @(posedge clk) begin
-    adp_match_s2 <= {adp_match_s1 && adp_read_s1, adp_match_s1 && !adp_read_s1};
-  end
+  assign adp_pass_s0 = adp_cnt_s0 <= adp_thr_s0;
 
 endmodule
