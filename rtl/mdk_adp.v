@@ -39,6 +39,7 @@ module mdk_adp (
   localparam integer CALC_W = MDK_POS_W + 3;
   localparam integer WIN_LANES = MDK_LANES + MDK_ADP_CARRY;
   localparam integer LANE_IDX_W = $clog2(MDK_LANES);
+  localparam integer CNT_W = $clog2(MDK_ADP_MAX + 1);
   localparam integer EDGE_W = LANE_IDX_W + 1;
   localparam [CALC_W-1:0] LANES_CALC = MDK_LANES[CALC_W-1:0];
   localparam integer CLASSES = 6;
@@ -135,8 +136,7 @@ module mdk_adp (
   reg [WIN_LANES*LANE_CLASS_W-1:0] adp_win_class_s0;
   reg [READS-1:0] adp_lane_read;
   integer read_win;
-  wire [MDK_LANES-1:0] adp_pass_s0;
-  wire [READS*MDK_LANES-1:0] adp_match_s0;
+  wire [MDK_LANES*CNT_W-1:0] adp_cnt_s0;
   integer lane_win;
   integer kind;
   integer read_enc;
@@ -148,7 +148,10 @@ module mdk_adp (
   reg adp_last_s1;
   reg adp_perr_s1;
   reg [READS*MDK_POS_W-1:0] adp_pos0_s1;
+  reg [MDK_LANES*CNT_W-1:0] adp_cnt_s1;
+  reg [READS*MDK_LANES-1:0] adp_start_s1;
   reg [READS*MDK_LANES-1:0] adp_match_s1;
+  integer lane_cmp;
   reg [MDK_LANES-1:0] adp_scan_s1;
   reg [READS*LANE_IDX_W-1:0] adp_idx_s1;
   reg [READS-1:0] adp_found_s1;
@@ -172,6 +175,7 @@ module mdk_adp (
 
   mdk_adp_cfg u_cfg (
       .clk          (clk),
+      .rst_n        (rst_n),
       .csr_rs_count (csr_rs_count),
       .csr_rs_type  (csr_rs_type),
       .csr_rs_len   (csr_rs_len),
@@ -346,15 +350,10 @@ module mdk_adp (
           .adp_read0_s0(adp_read0_s0[start]),
           .adp_read1_s0(adp_read1_s0[start]),
           .adp_cfg_code(adp_cfg_code),
-          .adp_cfg_thr (adp_cfg_thr),
-          .adp_pass_s0 (adp_pass_s0[start])
+          .adp_cnt_s0  (adp_cnt_s0[CNT_W*start+:CNT_W])
       );
     end
   endgenerate
-
-  assign adp_match_s0 = {
-    adp_start_s0 & adp_read1_s0 & adp_pass_s0, adp_start_s0 & adp_read0_s0 & adp_pass_s0
-  };
 
   // stage 1
   always @(posedge clk or negedge rst_n) begin
@@ -367,7 +366,18 @@ module mdk_adp (
     adp_last_s1  <= adp_eop_s0;
     adp_perr_s1  <= adp_perr_s0;
     adp_pos0_s1  <= adp_pos0_s0;
-    adp_match_s1 <= adp_match_s0;
+    adp_cnt_s1   <= adp_cnt_s0;
+    adp_start_s1 <= {adp_start_s0 & adp_read1_s0, adp_start_s0 & adp_read0_s0};
+  end
+
+  // thresholds
+  always @* begin
+    for (lane_cmp = 0; lane_cmp < MDK_LANES; lane_cmp = lane_cmp + 1) begin
+      adp_match_s1[lane_cmp] = adp_start_s1[lane_cmp] &&
+          (adp_cnt_s1[CNT_W*lane_cmp+:CNT_W] <= adp_cfg_thr[0+:MDK_ADP_LEN_W]);
+      adp_match_s1[MDK_LANES+lane_cmp] = adp_start_s1[MDK_LANES+lane_cmp] &&
+          (adp_cnt_s1[CNT_W*lane_cmp+:CNT_W] <= adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W]);
+    end
   end
 
   // earliest matching lane per read

@@ -1,5 +1,6 @@
 module mdk_adp_cfg (
     clk,
+    rst_n,
     csr_rs_count,
     csr_rs_type,
     csr_rs_len,
@@ -33,6 +34,7 @@ module mdk_adp_cfg (
   localparam [MDK_ADP_LEN_W-1:0] MINOV_MIN = 1;
 
   input wire clk;
+  input wire rst_n;
 
   // configuration registers
   input wire [3:0] csr_rs_count;
@@ -55,22 +57,26 @@ module mdk_adp_cfg (
   reg [COUNT_W-1:0] adp_tmpl_count;
   integer seg;
 
-  // adapter lengths and threshold steps
+  // adapter lengths
   reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] adp_alen;
   reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] adp_minov;
-  reg [(MDK_ADP_MAX+1)*PROD_W-1:0] adp_prod;
-  reg [MDK_ADAPTERS*MDK_ADP_MAX-1:0] adp_step_next;
-  reg [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] adp_thr_next;
   reg [MDK_ADP_LEN_W-1:0] adp_len_sel;
   reg [MDK_ADP_LEN_W-1:0] adp_minov_sel;
   integer adapter;
+
+  // threshold steps, one read per cycle
+  reg adp_step_read;
+  wire adp_step_adapter;
+  wire [MDK_ADP_RATE_W-1:0] adp_step_rate;
+  wire [MDK_ADP_LEN_W-1:0] adp_step_alen;
+  reg [(MDK_ADP_MAX+1)*PROD_W-1:0] adp_prod;
+  reg [MDK_ADP_MAX-1:0] adp_step_next;
+  reg [MDK_ADP_LEN_W-1:0] adp_thr_next;
+  reg [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
   integer pos;
 
-  // adapter of each read
-  reg [READS*MDK_ADP_MAX-1:0] adp_step_read;
-  reg [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
-  reg [READS*MDK_ADP_LEN_W-1:0] adp_thr_read;
-  reg [ADP_BASES_W-1:0] adp_bases_read;
+  // codes
+  reg [ADP_BASES_W-1:0] adp_bases_code;
   reg [MDK_ADP_LEN_W-1:0] adp_alen_code;
 
   // start limits
@@ -98,9 +104,7 @@ module mdk_adp_cfg (
     end
   end
 
-  // Bit 8 of L * rate mod 512 is the parity of floor(L * rate / 256), and the
-  // threshold rises by at most one per base, so its steps are the changes of
-  // that bit. Odd multiples take one add each and even ones a shift.
+  // clamped lengths
   always @* begin
     for (adapter = 0; adapter < MDK_ADAPTERS; adapter = adapter + 1) begin
       adp_len_sel = csr_adp_len[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W];
@@ -109,28 +113,47 @@ module mdk_adp_cfg (
           adp_len_sel;
       adp_minov[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] = (adp_minov_sel < MINOV_MIN) ?
           MINOV_MIN : adp_minov_sel;
+    end
+  end
 
-      adp_prod = {(MDK_ADP_MAX + 1) * PROD_W{1'b0}};
-      for (pos = 1; pos <= MDK_ADP_MAX; pos = pos + 1) begin
-        if (pos == 1) begin
-          adp_prod[PROD_W*pos+:PROD_W] = {1'b0, csr_adp_rate[MDK_ADP_RATE_W*adapter+:MDK_ADP_RATE_W]};
-        end else if ((pos & 1) == 0) begin
-          adp_prod[PROD_W*pos+:PROD_W] = {adp_prod[PROD_W*(pos>>1)+:PROD_W-1], 1'b0};
-        end else begin
-          adp_prod[PROD_W*pos+:PROD_W] = adp_prod[PROD_W*(pos-1)+:PROD_W] +
-              {1'b0, csr_adp_rate[MDK_ADP_RATE_W*adapter+:MDK_ADP_RATE_W]};
-        end
-      end
+  // The steps of the two reads are derived on alternate cycles by one
+  // circuit. They settle within three cycles of a register write, far inside
+  // the delay from setting RUN to the first beat.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adp_step_read <= 1'b0;
+    else adp_step_read <= !adp_step_read;
+  end
 
-      adp_thr_next[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] = {MDK_ADP_LEN_W{1'b0}};
-      for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
-        adp_step_next[MDK_ADP_MAX*adapter+pos] = (adp_prod[PROD_W*(pos+1)+PROD_TOP] ^
-            adp_prod[PROD_W*pos+PROD_TOP]) && (pos < adp_alen[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W]);
-        adp_thr_next[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] =
-            adp_thr_next[MDK_ADP_LEN_W*adapter+:MDK_ADP_LEN_W] +
-            {{MDK_ADP_LEN_W - 1{1'b0}}, adp_step_next[MDK_ADP_MAX*adapter+pos]};
+  assign adp_step_adapter = csr_adp_sel[adp_step_read];
+  assign adp_step_rate = csr_adp_rate[MDK_ADP_RATE_W*adp_step_adapter+:MDK_ADP_RATE_W];
+  assign adp_step_alen = adp_alen[MDK_ADP_LEN_W*adp_step_adapter+:MDK_ADP_LEN_W];
+
+  // Bit 8 of L * rate mod 512 is the parity of floor(L * rate / 256), and the
+  // threshold rises by at most one per base, so its steps are the changes of
+  // that bit. Odd multiples take one add each and even ones a shift.
+  always @* begin
+    adp_prod = {(MDK_ADP_MAX + 1) * PROD_W{1'b0}};
+    for (pos = 1; pos <= MDK_ADP_MAX; pos = pos + 1) begin
+      if (pos == 1) begin
+        adp_prod[PROD_W*pos+:PROD_W] = {1'b0, adp_step_rate};
+      end else if ((pos & 1) == 0) begin
+        adp_prod[PROD_W*pos+:PROD_W] = {adp_prod[PROD_W*(pos>>1)+:PROD_W-1], 1'b0};
+      end else begin
+        adp_prod[PROD_W*pos+:PROD_W] = adp_prod[PROD_W*(pos-1)+:PROD_W] + {1'b0, adp_step_rate};
       end
     end
+
+    adp_thr_next = {MDK_ADP_LEN_W{1'b0}};
+    for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
+      adp_step_next[pos] = (adp_prod[PROD_W*(pos+1)+PROD_TOP] ^ adp_prod[PROD_W*pos+PROD_TOP]) &&
+          (pos < adp_step_alen);
+      adp_thr_next = adp_thr_next + {{MDK_ADP_LEN_W - 1{1'b0}}, adp_step_next[pos]};
+    end
+  end
+
+  always @(posedge clk) begin
+    adp_cfg_step[MDK_ADP_MAX*adp_step_read+:MDK_ADP_MAX] <= adp_step_next;
+    adp_cfg_thr[MDK_ADP_LEN_W*adp_step_read+:MDK_ADP_LEN_W] <= adp_thr_next;
   end
 
   // A read whose adapter is shorter than its minimum overlap gets a start
@@ -143,10 +166,6 @@ module mdk_adp_cfg (
           {{STOP_W - MDK_ADP_LEN_W{1'b0}}, adp_minov_read} + 1'b1;
       if (adp_alen_read < adp_minov_read) adp_stop_calc = {STOP_W{1'b0}};
       adp_stop_next[STOP_W*read+:STOP_W] = adp_stop_calc;
-      adp_step_read[MDK_ADP_MAX*read+:MDK_ADP_MAX] =
-          adp_step_next[MDK_ADP_MAX*csr_adp_sel[read]+:MDK_ADP_MAX];
-      adp_thr_read[MDK_ADP_LEN_W*read+:MDK_ADP_LEN_W] =
-          adp_thr_next[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
     end
   end
 
@@ -157,7 +176,7 @@ module mdk_adp_cfg (
   always @* begin
     for (read_code = 0; read_code < READS; read_code = read_code + 1) begin
       adp_alen_code  = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read_code]+:MDK_ADP_LEN_W];
-      adp_bases_read = csr_adp_bases[ADP_BASES_W*csr_adp_sel[read_code]+:ADP_BASES_W];
+      adp_bases_code = csr_adp_bases[ADP_BASES_W*csr_adp_sel[read_code]+:ADP_BASES_W];
       for (base = 0; base < MDK_ADP_MAX; base = base + 1) begin
         for (kind = 0; kind < CLASSES; kind = kind + 1) begin
           if (kind == CLASS_OUTSIDE) begin
@@ -165,7 +184,7 @@ module mdk_adp_cfg (
           end else begin
             adp_cfg_code[CODE_W*read_code+CLASSES*base+kind] = (base >= adp_alen_code) ||
                 (kind != CLASS_NOCALL &&
-                 adp_bases_read[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0]);
+                 adp_bases_code[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0]);
           end
         end
       end
@@ -177,8 +196,6 @@ module mdk_adp_cfg (
   always @(posedge clk) begin
     adp_cfg_len  <= adp_tmpl_len;
     adp_cfg_stop <= adp_stop_next;
-    adp_cfg_step <= adp_step_read;
-    adp_cfg_thr  <= adp_thr_read;
   end
 
 endmodule

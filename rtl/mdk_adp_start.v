@@ -3,8 +3,7 @@ module mdk_adp_start (
     adp_read0_s0,
     adp_read1_s0,
     adp_cfg_code,
-    adp_cfg_thr,
-    adp_pass_s0
+    adp_cnt_s0
 );
 
   `include "mdk_build.vh"
@@ -28,9 +27,8 @@ module mdk_adp_start (
 
   // adapter of each read
   input wire [READS*CODE_W-1:0] adp_cfg_code;
-  input wire [READS*MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
-  output wire adp_pass_s0;
+  output wire [CNT_W-1:0] adp_cnt_s0;
 
   // mismatches
   reg [MDK_ADP_MAX-1:0] adp_miss_s0;
@@ -44,8 +42,6 @@ module mdk_adp_start (
   reg [PARTS-1:0] adp_carry_s0;
   reg [PART_CNT_W-1:0] adp_sum_cnt_s0;
   reg [PART_CNT_W-1:0] adp_carry_cnt_s0;
-  wire [CNT_W-1:0] adp_cnt_s0;
-  wire [MDK_ADP_LEN_W-1:0] adp_thr_s0;
   integer part;
 
   // Each lane is classed once for either read, and the start picks the class
@@ -82,8 +78,5 @@ module mdk_adp_start (
 
   assign adp_cnt_s0 = {{CNT_W - PART_CNT_W{1'b0}}, adp_sum_cnt_s0} +
       {{CNT_W - PART_CNT_W - 1{1'b0}}, adp_carry_cnt_s0, 1'b0};
-  assign adp_thr_s0 = adp_read1_s0 ? adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W] :
-      adp_cfg_thr[0+:MDK_ADP_LEN_W];
-  assign adp_pass_s0 = adp_cnt_s0 <= adp_thr_s0;
 
 endmodule
