@@ -543,6 +543,108 @@ module tb_mdk_adp;
     drain();
   endtask
 
+  // directed: abort while a beat is held, once with a parity error in a
+  // template lane of the held beat and once clean
+  task automatic directed_abort_held();
+    int reports_before;
+    int lane;
+    seg_count = 2;
+    seg_type  = '{MDK_SEG_TEMPLATE, MDK_SEG_TEMPLATE, 0, 0, 0, 0, 0, 0};
+    seg_len   = '{100, 60, 0, 0, 0, 0, 0, 0};
+    adp_len   = '{10, 10};
+    adp_minov = '{3, 3};
+    adp_rate  = '{0, 0};
+    adp_sel   = '{0, 1};
+    for (int a = 0; a < MDK_ADAPTERS; a++)
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+    apply_config();
+    gap_cycles(3);
+    for (int held = 1; held < 4; held++) begin
+      // one bad template lane in the held beat
+      build_record(0, 0, 0);
+      lane = $urandom_range(0, MDK_LANES - 1);
+      rec_flip[held*MDK_LANES+lane] = 1'b1;
+      if (!is_template_byte(held * MDK_LANES + lane)) $fatal(1, "abort case: lane is not template");
+      reports_before = reports_checked;
+      send_record(0, held + 1, -1);
+      gap_cycles(LATENCY + 2);
+      if (reports_checked != reports_before + 1 || exp_reports.size() != 0)
+        $fatal(1, "abort with a bad held beat %0d: %0d reports", held,
+               reports_checked - reports_before);
+      // the same abort with a clean beat
+      build_record(0, 0, 0);
+      reports_before = reports_checked;
+      send_record(0, held + 1, -1);
+      gap_cycles(LATENCY + 2);
+      if (reports_checked != reports_before)
+        $fatal(1, "abort with a clean held beat %0d: %0d reports", held,
+               reports_checked - reports_before);
+      if (exp_results.size() != 0) $fatal(1, "aborted record gave a result");
+    end
+    drain();
+  endtask
+
+  // directed: one beat holds the end of template read 0 and the start of
+  // template read 1, each read with its own adapter
+  task automatic directed_shared_beat();
+    int gap;
+    int shared;
+    shared = 0;
+    for (int variant = 0; variant < 64; variant++) begin
+      gap = variant % 4;
+      seg_count = (gap == 0) ? 3 : 4;
+      if (gap == 0) begin
+        seg_type = '{MDK_SEG_INDEX, MDK_SEG_TEMPLATE, MDK_SEG_TEMPLATE, 0, 0, 0, 0, 0};
+        seg_len  = '{6 + (variant / 4) % 7, 40 + variant % 32, 70, 0, 0, 0, 0, 0};
+      end else begin
+        seg_type = '{MDK_SEG_INDEX, MDK_SEG_TEMPLATE, MDK_SEG_SKIP, MDK_SEG_TEMPLATE, 0, 0, 0, 0};
+        seg_len  = '{6 + (variant / 4) % 7, 40 + variant % 32, gap, 70, 0, 0, 0, 0};
+      end
+      adp_len   = '{8 + variant % 5, MDK_ADP_MAX - variant % 3};
+      adp_minov = '{1 + variant % 3, 2};
+      adp_rate  = '{(variant % 2) ? 40 : 0, 30};
+      adp_sel   = '{variant % 2, 1 - variant % 2};
+      for (int a = 0; a < MDK_ADAPTERS; a++)
+        for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      apply_config();
+      if ((MDK_HDR_BYTES + tmpl_off[0] + tmpl_len[0] - 1) / MDK_LANES ==
+          (MDK_HDR_BYTES + tmpl_off[1]) / MDK_LANES)
+        shared++;
+      gap_cycles(3);
+      for (int rec = 0; rec < 6; rec++) begin
+        build_record(0, (rec == 5) ? 10 : 0, 0);
+        case (rec)
+          // read 0 trimmed in its last bases, read 1 at its first start
+          0: begin
+            plant(0, tmpl_len[0] - 1 - $urandom_range(0, 4), 0);
+            plant(1, 0, 0);
+          end
+          // both near the boundary lanes
+          1: begin
+            plant(0, tmpl_len[0] - adp_len[adp_sel[0]] + 1, 0);
+            plant(1, $urandom_range(0, 3), 1);
+          end
+          // an adapter starting in the last lanes of a beat
+          2: begin
+            plant(0, pick_start(0, 1), 0);
+            plant(1, pick_start(1, 1), 0);
+          end
+          // only read 1 trimmed
+          3: plant(1, $urandom_range(0, 8), 0);
+          // only read 0 trimmed
+          4: plant(0, tmpl_len[0] - 2, 0);
+          default: begin
+            plant(0, tmpl_len[0] - 4, 1);
+            plant(1, 1, 1);
+          end
+        endcase
+        send_record(0, -1, -1);
+      end
+      drain();
+    end
+    if (shared < 32) $fatal(1, "shared-beat case: only %0d layouts share a beat", shared);
+  endtask
+
   // random runs with gaps, aborts and resets
   task automatic random_runs(int runs, int records);
     int abort_after;
@@ -558,8 +660,6 @@ module tb_mdk_adp;
         abort_after = -1;
         reset_after = -1;
         if ($urandom_range(0, 19) == 0) begin
-          // parity errors in an aborted record are not checked
-          for (int b = 0; b < REC_BYTES; b++) rec_flip[b] = 1'b0;
           abort_after = $urandom_range(0, rec_beats - 1);
         end else if ($urandom_range(0, 149) == 0) begin
           reset_after = $urandom_range(1, rec_beats - 1);
@@ -586,6 +686,8 @@ module tb_mdk_adp;
 
     directed_final_edge();
     directed_back_to_back();
+    directed_abort_held();
+    directed_shared_beat();
     random_runs(100, 60);
 
     if (trims_seen < 200 || tail_trims < 20 || edge_trims < 20 || resets_done == 0)
