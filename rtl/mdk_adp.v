@@ -151,6 +151,8 @@ module mdk_adp (
   reg [MDK_LANES*CNT_W-1:0] adp_cnt_s1;
   reg [READS*MDK_LANES-1:0] adp_start_s1;
   reg [READS*MDK_LANES-1:0] adp_match_s1;
+  reg [MDK_ADP_LEN_W-1:0] adp_thr_s1;
+  reg adp_pass_s1;
   integer lane_cmp;
   reg [MDK_LANES-1:0] adp_scan_s1;
   reg [READS*LANE_IDX_W-1:0] adp_idx_s1;
@@ -373,10 +375,11 @@ module mdk_adp (
   // thresholds
   always @* begin
     for (lane_cmp = 0; lane_cmp < MDK_LANES; lane_cmp = lane_cmp + 1) begin
-      adp_match_s1[lane_cmp] = adp_start_s1[lane_cmp] &&
-          (adp_cnt_s1[CNT_W*lane_cmp+:CNT_W] <= adp_cfg_thr[0+:MDK_ADP_LEN_W]);
-      adp_match_s1[MDK_LANES+lane_cmp] = adp_start_s1[MDK_LANES+lane_cmp] &&
-          (adp_cnt_s1[CNT_W*lane_cmp+:CNT_W] <= adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W]);
+      adp_thr_s1 = adp_start_s1[MDK_LANES+lane_cmp] ? adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W] :
+          adp_cfg_thr[0+:MDK_ADP_LEN_W];
+      adp_pass_s1 = adp_cnt_s1[CNT_W*lane_cmp+:CNT_W] <= adp_thr_s1;
+      adp_match_s1[lane_cmp] = adp_start_s1[lane_cmp] && adp_pass_s1;
+      adp_match_s1[MDK_LANES+lane_cmp] = adp_start_s1[MDK_LANES+lane_cmp] && adp_pass_s1;
     end
   end
 
