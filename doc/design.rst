@@ -127,6 +127,9 @@ and ``pair_res_profile`` is the sample's profile or, for undetermined records,
 space-saving table. Any ``*_perr`` sends the record to quarantine in
 ``mdk_act``.
 
+Adapter finder
+--------------
+
 ``mdk_adp`` takes the template beats that ``mdk_prs`` presents on
 ``prs_adp_*`` (the ingress beats delayed, with ``prs_adp_pos0`` giving, for
 each template read, the signed base index of lane 0 within that read) and
@@ -134,6 +137,44 @@ presents ``adp_res_*`` once per good record at a fixed latency after its eop.
 ``adp_res_len`` is each template read's length after trimming (its full
 length when no adapter matched) and ``adp_res_trimmed`` marks the trimmed
 ones. ``prs_adp_abort`` discards the record in progress.
+
+Each beat is held with its bases, no-call flags and, per lane, the template
+read it belongs to and whether a start with the minimum overlap begins there.
+The held beat is scored when the next beat of its record arrives. Its 32
+starts then see a window of 55 lanes, the held beat and the first 23 lanes of
+the arriving beat. The last beat of a record is scored on the next clock
+without carry lanes, because every overlap in it ends inside it.
+
+A beat can hold the end of template read 0 and the start of template read 1,
+so the adapter is not chosen per beat. Instead every window lane is classed
+once for each read as one of its four bases, a no-call, or outside that read.
+``mdk_adp_cfg`` turns the adapter of each read into a code per adapter
+position that says which classes count as a match there. Positions past the
+adapter's length match every class, and an outside lane counts as a mismatch
+exactly where the threshold steps (``floor(L * rate / 256)`` grows with
+``L``), so a start whose overlap is cut by the read's end is compared with
+the full-length threshold. Each start takes the classes of its own read and
+counts its mismatches over 24 positions.
+
+======= ============================================================
+cycle   work (eop beat taken in cycle ``t``)
+======= ============================================================
+t+1     classes, mismatch counts of the 32 starts
+t+2     threshold compare, earliest start per read, record accumulators
+t+3     result with the full length for untrimmed reads
+t+4     result register
+t+5     ``adp_res_*``
+======= ============================================================
+
+The accumulators hold a record's result for one cycle only, because the next
+record's header beat can be scored two cycles after the last beat. The
+threshold steps of the two reads are derived on alternate cycles by one
+circuit and settle within three cycles of a configuration write.
+
+Template lanes are parity-checked as their beat arrives. A beat with a bad
+template lane is reported once on ``adp_err_*`` with its beat number and the
+sequence number that the record would get, whether or not the record later
+ends good. The beat held when an abort arrives is therefore covered too.
 
 Write buffer and commit
 -----------------------

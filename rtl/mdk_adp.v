@@ -92,7 +92,6 @@ module mdk_adp (
   reg adp_open;
   reg [MDK_BEAT_NUM_W-1:0] adp_beat_next;
   reg [MDK_SEQ_W-1:0] adp_seq_next;
-  reg adp_perr_rec;
   wire adp_take;
   wire [MDK_BEAT_NUM_W-1:0] adp_beat_in;
 
