@@ -111,6 +111,7 @@ module mdk_adp (
   wire adp_perr_in;
   integer read_in;
   integer lane_in;
+  integer lane_data;
 
   // held beat
   reg adp_valid_s0;
@@ -235,11 +236,11 @@ module mdk_adp (
 
   // bases, no-calls and parity
   always @* begin
-    for (lane_in = 0; lane_in < MDK_LANES; lane_in = lane_in + 1) begin
-      adp_base_in[MDK_BASE_W*lane_in+:MDK_BASE_W] = prs_adp_data[MDK_LANE_W*lane_in+:MDK_BASE_W];
-      adp_nocall_in[lane_in] = prs_adp_data[MDK_LANE_W*lane_in+MDK_BASE_W+:MDK_QUAL_W] ==
+    for (lane_data = 0; lane_data < MDK_LANES; lane_data = lane_data + 1) begin
+      adp_base_in[MDK_BASE_W*lane_data+:MDK_BASE_W] = prs_adp_data[MDK_LANE_W*lane_data+:MDK_BASE_W];
+      adp_nocall_in[lane_data] = prs_adp_data[MDK_LANE_W*lane_data+MDK_BASE_W+:MDK_QUAL_W] ==
           {MDK_QUAL_W{1'b0}};
-      adp_bad_in[lane_in] = !(^prs_adp_data[MDK_LANE_W*lane_in+:MDK_LANE_W]);
+      adp_bad_in[lane_data] = !(^prs_adp_data[MDK_LANE_W*lane_data+:MDK_LANE_W]);
     end
   end
 
