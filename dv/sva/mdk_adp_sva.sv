@@ -95,6 +95,8 @@ module mdk_adp_sva (
   // errors and status
   a_err_src :
   assert property (@(posedge clk) disable iff (!rst_n) adp_err_valid |-> adp_err_src == MDK_ERR_ADP);
+  a_err_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) adp_err_valid |-> $past(prs_adp_valid));
   a_busy_after_beat :
   assert property (@(posedge clk) disable iff (!rst_n) prs_adp_valid |=> !adp_idle);
   a_idle_empty :
