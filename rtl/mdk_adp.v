@@ -135,12 +135,10 @@ module mdk_adp (
   wire [WIN_LANES-1:0] adp_win_read1_s0;
   reg [WIN_LANES*LANE_CLASS_W-1:0] adp_win_class_s0;
   reg [READS-1:0] adp_lane_read;
-  integer read_win;
   wire [MDK_LANES*CNT_W-1:0] adp_cnt_s0;
   integer lane_win;
+  integer read_win;
   integer kind;
-  integer read_enc;
-  integer level;
 
   // stage 1
   reg adp_valid_s1;
@@ -153,10 +151,12 @@ module mdk_adp (
   reg [READS*MDK_LANES-1:0] adp_match_s1;
   reg [MDK_ADP_LEN_W-1:0] adp_thr_s1;
   reg adp_pass_s1;
-  integer lane_cmp;
   reg [MDK_LANES-1:0] adp_scan_s1;
   reg [READS*LANE_IDX_W-1:0] adp_idx_s1;
   reg [READS-1:0] adp_found_s1;
+  integer lane_cmp;
+  integer read_enc;
+  integer level;
 
   // record accumulation
   reg [READS-1:0] adp_found_acc;

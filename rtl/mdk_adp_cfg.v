@@ -160,7 +160,7 @@ module mdk_adp_cfg (
   // limit of zero, so it never matches.
   always @* begin
     for (read = 0; read < READS; read = read + 1) begin
-      adp_alen_read  = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
+      adp_alen_read = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
       adp_minov_read = adp_minov[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
       adp_stop_calc  = {2'b00, adp_tmpl_len[MDK_POS_W*read+:MDK_POS_W]} -
           {{STOP_W - MDK_ADP_LEN_W{1'b0}}, adp_minov_read} + 1'b1;

@@ -569,16 +569,21 @@ module tb_mdk_adp;
       send_record(0, held + 1, -1);
       gap_cycles(LATENCY + 2);
       if (reports_checked != reports_before + 1 || exp_reports.size() != 0)
-        $fatal(1, "abort with a bad held beat %0d: %0d reports", held,
-               reports_checked - reports_before);
+        $fatal(
+            1, "abort with a bad held beat %0d: %0d reports", held, reports_checked - reports_before
+        );
       // the same abort with a clean beat
       build_record(0, 0, 0);
       reports_before = reports_checked;
       send_record(0, held + 1, -1);
       gap_cycles(LATENCY + 2);
       if (reports_checked != reports_before)
-        $fatal(1, "abort with a clean held beat %0d: %0d reports", held,
-               reports_checked - reports_before);
+        $fatal(
+            1,
+            "abort with a clean held beat %0d: %0d reports",
+            held,
+            reports_checked - reports_before
+        );
       if (exp_results.size() != 0) $fatal(1, "aborted record gave a result");
     end
     drain();
@@ -605,7 +610,7 @@ module tb_mdk_adp;
       adp_rate  = '{(variant % 2) ? 40 : 0, 30};
       adp_sel   = '{variant % 2, 1 - variant % 2};
       for (int a = 0; a < MDK_ADAPTERS; a++)
-        for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
       apply_config();
       if ((MDK_HDR_BYTES + tmpl_off[0] + tmpl_len[0] - 1) / MDK_LANES ==
           (MDK_HDR_BYTES + tmpl_off[1]) / MDK_LANES)
