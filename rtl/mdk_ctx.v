@@ -489,21 +489,18 @@ module mdk_ctx (
       .ram_rdata(ctx_ram_rdata)
   );
 
-  // stage 1: read issued
+  // Stage 1: read issued. The stage registers below hold data that is used
+  // only under the stage's valid bit, so they have no reset.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_c_s1       <= {MDK_CTX_W{1'b0}};
-      ctx_outcome_s1 <= {OUTB_W{1'b0}};
-      ctx_beats_s1   <= {MDK_BEATS_W{1'b0}};
-      ctx_row_s1     <= {MDK_WB_ROW_W{1'b0}};
-      ctx_seq_s1     <= {MDK_SEQ_W{1'b0}};
-      ctx_fwd_hit_s1 <= 1'b0;
-      ctx_scrub_s1   <= 1'b0;
-    end else if (ctx_scrub_go) begin
+    if (!rst_n) ctx_scrub_s1 <= 1'b0;
+    else if (ctx_start) ctx_scrub_s1 <= ctx_scrub_go;
+  end
+
+  always @(posedge clk) begin
+    if (ctx_scrub_go) begin
       ctx_c_s1       <= {1'b0, ctx_sweep_idx};
       ctx_seq_s1     <= {MDK_SEQ_W{1'b0}};
       ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx);
-      ctx_scrub_s1   <= 1'b1;
     end else if (ctx_accept) begin
       ctx_c_s1       <= act_cmt_ctx;
       ctx_outcome_s1 <= act_cmt_outcome;
@@ -511,7 +508,6 @@ module mdk_ctx (
       ctx_row_s1     <= act_cmt_row;
       ctx_seq_s1     <= act_cmt_seq;
       ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0]);
-      ctx_scrub_s1   <= 1'b0;
     end
   end
 
@@ -520,16 +516,12 @@ module mdk_ctx (
   assign ctx_undet_s1  = ctx_c_s1 == CTX_UNDET;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_c_s2       <= {MDK_CTX_W{1'b0}};
-      ctx_outcome_s2 <= {OUTB_W{1'b0}};
-      ctx_beats_s2   <= {MDK_BEATS_W{1'b0}};
-      ctx_row_s2     <= {MDK_WB_ROW_W{1'b0}};
-      ctx_seq_s2     <= {MDK_SEQ_W{1'b0}};
-      ctx_entry_c_s2 <= ENTRY_CLOSED;
-      ctx_scrub_s2   <= 1'b0;
-    end else if (ctx_adv && ctx_v1) begin
-      ctx_scrub_s2 <= ctx_scrub_s1;
+    if (!rst_n) ctx_scrub_s2 <= 1'b0;
+    else if (ctx_adv && ctx_v1) ctx_scrub_s2 <= ctx_scrub_s1;
+  end
+
+  always @(posedge clk) begin
+    if (ctx_adv && ctx_v1) begin
       ctx_c_s2 <= ctx_c_s1;
       ctx_outcome_s2 <= ctx_outcome_s1;
       ctx_beats_s2 <= ctx_beats_s1;
@@ -568,29 +560,25 @@ module mdk_ctx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_bad_c_s3   <= 1'b0;
-      ctx_bad_q_s3   <= 1'b0;
-      ctx_sum_c_s3   <= {MDK_FILL_W{1'b0}};
-      ctx_sum_q_s3   <= {MDK_FILL_W{1'b0}};
-      ctx_fits_c_s3  <= 1'b0;
-      ctx_fits_q_s3  <= 1'b0;
-      ctx_full_c_s3  <= 1'b0;
-      ctx_full_q_s3  <= 1'b0;
-      ctx_par_c_s3   <= {MDK_CE_PAR_W{1'b1}};
-      ctx_par_q_s3   <= {MDK_CE_PAR_W{1'b1}};
       ctx_corrupt_s3 <= 1'b0;
     end else if (ctx_adv && ctx_v2) begin
       ctx_bad_c_s3 <= ctx_bad_c_s2;
-      ctx_bad_q_s3 <= ctx_bad_q_s2;
-      ctx_sum_c_s3 <= ctx_sum_c_s2;
-      ctx_sum_q_s3 <= ctx_sum_q_s2;
+      ctx_corrupt_s3 <= ctx_bad_c_s2 && (!ctx_c_s2[MDK_SAMPLE_W] || ctx_c_s2 == CTX_UNDET) &&
+          ctx_entry_c_s2[MDK_CE_OPEN];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctx_adv && ctx_v2) begin
+      ctx_bad_q_s3  <= ctx_bad_q_s2;
+      ctx_sum_c_s3  <= ctx_sum_c_s2;
+      ctx_sum_q_s3  <= ctx_sum_q_s2;
       ctx_fits_c_s3 <= ctx_fits_c_s2;
       ctx_fits_q_s3 <= ctx_fits_q_s2;
       ctx_full_c_s3 <= ctx_full_c_s2;
       ctx_full_q_s3 <= ctx_full_q_s2;
-      ctx_par_c_s3 <= ctx_par_c_s2;
-      ctx_par_q_s3 <= ctx_par_q_s2;
-      ctx_corrupt_s3 <= ctx_bad_c_s2 && (!ctx_c_s2[MDK_SAMPLE_W] || ctx_c_s2 == CTX_UNDET) &&
-          ctx_entry_c_s2[MDK_CE_OPEN];
+      ctx_par_c_s3  <= ctx_par_c_s2;
+      ctx_par_q_s3  <= ctx_par_q_s2;
     end
   end
 
@@ -683,37 +671,33 @@ module mdk_ctx (
   // plan for stages 4 to 6
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_close_s4      <= 1'b0;
-      ctx_close_bad_s4  <= 1'b0;
-      ctx_close_base_s4 <= {MDK_CHUNK_BASE_W{1'b0}};
-      ctx_close_fill_s4 <= {MDK_FILL_W{1'b0}};
-      ctx_close_recs_s4 <= {MDK_RECS_W{1'b0}};
-      ctx_q_err_s4      <= 1'b0;
-      ctx_write_s4      <= 1'b0;
-      ctx_offset_s4     <= {MDK_FILL_W{1'b0}};
-      ctx_final_s4      <= {MDK_CTX_W{1'b0}};
-      ctx_outcome_s4    <= {OUTB_W{1'b0}};
-      ctx_full_s4       <= 1'b0;
-      ctx_base_s4       <= {MDK_CHUNK_BASE_W{1'b0}};
-      ctx_recs_s4       <= {MDK_RECS_W{1'b0}};
-      ctx_ram_wr_s4     <= 1'b0;
-      ctx_scrub_s4      <= 1'b0;
+      ctx_close_s4  <= 1'b0;
+      ctx_q_err_s4  <= 1'b0;
+      ctx_write_s4  <= 1'b0;
+      ctx_full_s4   <= 1'b0;
+      ctx_ram_wr_s4 <= 1'b0;
+      ctx_scrub_s4  <= 1'b0;
     end else if (ctx_decide) begin
-      ctx_close_s4      <= ctx_close;
+      ctx_close_s4  <= ctx_close;
+      ctx_q_err_s4  <= ctx_use_q && ctx_bad_q_s3;
+      ctx_write_s4  <= ctx_write;
+      ctx_full_s4   <= ctx_full;
+      ctx_ram_wr_s4 <= ctx_sample_s3;
+      ctx_scrub_s4  <= ctx_scrub_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctx_decide) begin
       ctx_close_bad_s4  <= ctx_f_bad;
       ctx_close_base_s4 <= ctx_f_base;
       ctx_close_fill_s4 <= ctx_f_fill;
       ctx_close_recs_s4 <= ctx_f_recs;
-      ctx_q_err_s4      <= ctx_use_q && ctx_bad_q_s3;
-      ctx_write_s4      <= ctx_write;
       ctx_offset_s4     <= ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}};
       ctx_final_s4      <= ctx_final;
       ctx_outcome_s4    <= ctx_outcome_final;
-      ctx_full_s4       <= ctx_full;
       ctx_base_s4       <= ctx_f_fits ? ctx_f_base : ctx_head_base;
       ctx_recs_s4       <= ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1};
-      ctx_ram_wr_s4     <= ctx_sample_s3;
-      ctx_scrub_s4      <= ctx_scrub_s2;
     end
   end
 

@@ -130,111 +130,111 @@ module mdk_ctx_prefetch (
   endfunction
 
   // ring geometry
-  wire [        SIZE_W-1:0] pf_size;
-  wire [MDK_RING_IDX_W-1:0] pf_mask;
-  reg  [MDK_RING_IDX_W-1:0] pf_rd_idx;
-  reg                       pf_draining;
+  wire [          SIZE_W-1:0] pf_size;
+  wire [  MDK_RING_IDX_W-1:0] pf_mask;
+  reg  [  MDK_RING_IDX_W-1:0] pf_rd_idx;
+  reg                         pf_draining;
 
   // request sizing
-  reg  [               1:0] pf_iss_state;
-  reg  [       COUNT_W-1:0] pf_avail_s1;
-  reg  [       COUNT_W-1:0] pf_room_s1;
-  reg  [       COUNT_W-1:0] pf_to_end_s1;
-  reg  [    MDK_ADDR_W-1:3] pf_addr_s1;
-  wire [MDK_RING_IDX_W-1:0] pf_avail;
-  wire [       COUNT_W-1:0] pf_inflight;
-  wire [MDK_RING_IDX_W-1:0] pf_slot;
-  wire [        SIZE_W-1:0] pf_to_end;
-  wire [       COUNT_W-1:0] pf_to_page;
-  wire [       COUNT_W-1:0] pf_min_a;
-  wire [       COUNT_W-1:0] pf_min_b;
-  wire [       COUNT_W-1:0] pf_count;
+  reg  [                 1:0] pf_iss_state;
+  reg  [         COUNT_W-1:0] pf_avail_s1;
+  reg  [         COUNT_W-1:0] pf_room_s1;
+  reg  [         COUNT_W-1:0] pf_to_end_s1;
+  reg  [      MDK_ADDR_W-1:3] pf_addr_s1;
+  wire [  MDK_RING_IDX_W-1:0] pf_avail;
+  wire [         COUNT_W-1:0] pf_inflight;
+  wire [  MDK_RING_IDX_W-1:0] pf_slot;
+  wire [          SIZE_W-1:0] pf_to_end;
+  wire [         COUNT_W-1:0] pf_to_page;
+  wire [         COUNT_W-1:0] pf_min_a;
+  wire [         COUNT_W-1:0] pf_min_b;
+  wire [         COUNT_W-1:0] pf_count;
   // the last lane stays below 4 * 128, so its top bit is never used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       COUNT_W-1:0] pf_last_lane;
+  wire [         COUNT_W-1:0] pf_last_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [       COUNT_W-1:0] pf_req_count;
-  reg  [        LANE_W-1:0] pf_req_last;
-  wire [       COUNT_W-1:0] pf_capacity;
-  wire                      pf_small;
-  wire                      pf_issue_go;
-  wire                      pf_req_done;
+  reg  [         COUNT_W-1:0] pf_req_count;
+  reg  [          LANE_W-1:0] pf_req_last;
+  wire [         COUNT_W-1:0] pf_capacity;
+  wire                        pf_small;
+  wire                        pf_issue_go;
+  wire                        pf_req_done;
 
   // outstanding requests
-  wire                      pf_desc_push;
-  wire                      pf_desc_pop;
-  wire [        LANE_W-1:0] pf_desc_last;
-  wire                      pf_desc_full;
-  wire                      pf_desc_empty;
+  wire                        pf_desc_push;
+  wire                        pf_desc_pop;
+  wire [          LANE_W-1:0] pf_desc_last;
+  wire                        pf_desc_full;
+  wire                        pf_desc_empty;
   // the request queue's fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    DESC_CNT_W-1:0] pf_desc_count;
+  wire [      DESC_CNT_W-1:0] pf_desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // arriving beats
-  reg                       pf_first;
-  wire [        LANE_W-1:0] pf_lane0;
-  wire [        LANE_W-1:0] pf_first_lane;
-  wire [        LANE_W-1:0] pf_last_lane_now;
-  wire [        TAKE_W-1:0] pf_take;
-  wire                      pf_beat_use;
-  wire [         BANKS-1:0] pf_lane_bad;
-  wire [       ROW_W*4-1:0] pf_lane_row;
-  wire [               3:0] pf_align_mask;
+  reg                         pf_first;
+  wire [          LANE_W-1:0] pf_lane0;
+  wire [          LANE_W-1:0] pf_first_lane;
+  wire [          LANE_W-1:0] pf_last_lane_now;
+  wire [          TAKE_W-1:0] pf_take;
+  wire                        pf_beat_use;
+  wire [           BANKS-1:0] pf_lane_bad;
+  wire [         ROW_W*4-1:0] pf_lane_row;
+  wire [                 3:0] pf_align_mask;
 
   // storage
-  wire [         PTR_W-1:0] pf_wp;
-  wire [         PTR_W-1:0] pf_rp;
-  wire [         PTR_W-1:0] pf_ram_count;
-  wire [        LANE_W-1:0] pf_rd_bank_now;
-  wire [   BANK_ADDR_W-1:0] pf_head_row_addr;
-  wire [   BANK_ADDR_W-1:0] pf_rd_row_addr;
-  wire [         BANKS-1:0] pf_bank_bad;
-  wire [         BANKS-1:0] pf_bank_wen;
-  wire [ BANK_ADDR_W*4-1:0] pf_bank_waddr;
-  wire [       ROW_W*4-1:0] pf_bank_wdata;
-  wire [         BANKS-1:0] pf_bank_ren;
-  wire [       ROW_W*4-1:0] pf_bank_rdata;
+  wire [           PTR_W-1:0] pf_wp;
+  wire [           PTR_W-1:0] pf_rp;
+  wire [           PTR_W-1:0] pf_ram_count;
+  wire [          LANE_W-1:0] pf_rd_bank_now;
+  wire [     BANK_ADDR_W-1:0] pf_head_row_addr;
+  wire [     BANK_ADDR_W-1:0] pf_rd_row_addr;
+  wire [           BANKS-1:0] pf_bank_bad;
+  wire [           BANKS-1:0] pf_bank_wen;
+  wire [   BANK_ADDR_W*4-1:0] pf_bank_waddr;
+  wire [         ROW_W*4-1:0] pf_bank_wdata;
+  wire [           BANKS-1:0] pf_bank_ren;
+  wire [         ROW_W*4-1:0] pf_bank_rdata;
 
   // head stage
-  wire                      pf_rd_issue;
-  reg                       pf_rd_pend;
-  reg  [        LANE_W-1:0] pf_rd_bank;
-  reg                       pf_rd_bad;
-  reg  [      MDK_PF_W-1:0] pf_rd_pos;
-  reg  [MDK_RING_IDX_W-1:0] pf_rd_ring;
-  reg  [MDK_RING_IDX_W-1:0] pf_out_idx;
-  wire [         ROW_W-1:0] pf_rd_row;
-  reg                       pf_rd_fresh;
-  reg  [         ROW_W-1:0] pf_pend_row;
-  wire                      pf_rd_perr;
-  wire                      pf_rd_drop;
-  wire                      pf_rd_to_head;
-  wire                      pf_report_free;
-  reg  [         ROW_W-1:0] pf_evt_row;
-  reg                       pf_evt_bad;
-  reg                       pf_rerr_pend;
-  reg  [MDK_RING_IDX_W-1:0] pf_rerr_slot;
+  wire                        pf_rd_issue;
+  reg                         pf_rd_pend;
+  reg  [          LANE_W-1:0] pf_rd_bank;
+  reg                         pf_rd_bad;
+  reg  [        MDK_PF_W-1:0] pf_rd_pos;
+  reg  [  MDK_RING_IDX_W-1:0] pf_rd_ring;
+  reg  [  MDK_RING_IDX_W-1:0] pf_out_idx;
+  wire [           ROW_W-1:0] pf_rd_row;
+  reg                         pf_rd_fresh;
+  reg  [           ROW_W-1:0] pf_pend_row;
+  wire                        pf_rd_perr;
+  wire                        pf_rd_drop;
+  wire                        pf_rd_to_head;
+  wire                        pf_report_free;
+  reg  [           ROW_W-1:0] pf_evt_row;
+  reg                         pf_evt_bad;
+  reg                         pf_rerr_pend;
+  reg  [  MDK_RING_IDX_W-1:0] pf_rerr_slot;
 
   // patrol scrub
-  reg                       pf_scrub_step;
-  reg  [      MDK_PF_W-1:0] pf_scrub_pos;
-  reg                       pf_scrub_chk;
-  reg  [        LANE_W-1:0] pf_scrub_chk_bank;
-  reg                       pf_scrub_chk_bad;
-  reg                       pf_scrub_report;
-  reg                       pf_scrub_last_valid;
-  reg  [      MDK_PF_W-1:0] pf_scrub_last_pos;
-  wire [      MDK_PF_W-1:0] pf_scrub_offset;
-  wire                      pf_scrub_held;
-  wire [        LANE_W-1:0] pf_scrub_bank;
-  wire [   BANK_ADDR_W-1:0] pf_scrub_row_addr;
-  wire                      pf_scrub_slot;
-  wire                      pf_scrub_read;
+  reg                         pf_scrub_step;
+  reg  [        MDK_PF_W-1:0] pf_scrub_pos;
+  reg                         pf_scrub_chk;
+  reg  [          LANE_W-1:0] pf_scrub_chk_bank;
+  reg                         pf_scrub_chk_bad;
+  reg                         pf_scrub_report;
+  reg                         pf_scrub_last_valid;
+  reg  [        MDK_PF_W-1:0] pf_scrub_last_pos;
+  wire [        MDK_PF_W-1:0] pf_scrub_offset;
+  wire                        pf_scrub_held;
+  wire [          LANE_W-1:0] pf_scrub_bank;
+  wire [     BANK_ADDR_W-1:0] pf_scrub_row_addr;
+  wire                        pf_scrub_slot;
+  wire                        pf_scrub_read;
   wire [MDK_ADDR_W-1:PAR_LSB] pf_scrub_row;
-  wire                      pf_scrub_perr;
-  wire                      pf_scrub_new;
-  wire                      pf_scrub_next;
+  wire                        pf_scrub_perr;
+  wire                        pf_scrub_new;
+  wire                        pf_scrub_next;
 
   // ring geometry
   assign pf_size = {{(SIZE_W - 1) {1'b0}}, 1'b1} << csr_free_log2;
@@ -484,43 +484,42 @@ module mdk_ctx_prefetch (
     if (!rst_n) begin
       pf_out_idx <= {MDK_RING_IDX_W{1'b0}};
       pf_rd_pend <= 1'b0;
-      pf_rd_bank <= 2'd0;
       pf_rd_bad  <= 1'b0;
-      pf_rd_pos  <= {MDK_PF_W{1'b0}};
-      pf_rd_ring <= {MDK_RING_IDX_W{1'b0}};
     end else begin
       if (pf_rd_issue) begin
         pf_out_idx <= pf_out_idx + 1'b1;
         pf_rd_pend <= 1'b1;
-        pf_rd_bank <= pf_rd_bank_now;
         pf_rd_bad  <= pf_bank_bad[pf_rd_bank_now];
-        pf_rd_pos  <= pf_rp[MDK_PF_W-1:0];
-        pf_rd_ring <= pf_out_idx;
       end else if (pf_rd_drop || pf_rd_to_head) begin
         pf_rd_pend <= 1'b0;
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_head_valid <= 1'b0;
-      pf_head_base  <= {MDK_CHUNK_BASE_W{1'b0}};
-      pf_head_par   <= {BASE_PAR_W{1'b1}};
-    end else if (pf_rd_to_head) begin
-      pf_head_valid <= 1'b1;
-      pf_head_base  <= pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB];
-      pf_head_par   <= pf_rd_row[PAR_LSB+:BASE_PAR_W];
-    end else if (pf_head_pop) begin
-      pf_head_valid <= 1'b0;
+  // row data, used only while its valid bit is set
+  always @(posedge clk) begin
+    if (pf_rd_issue) begin
+      pf_rd_bank <= pf_rd_bank_now;
+      pf_rd_pos  <= pf_rp[MDK_PF_W-1:0];
+      pf_rd_ring <= pf_out_idx;
     end
+    if (pf_rd_to_head) begin
+      pf_head_base <= pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB];
+      pf_head_par  <= pf_rd_row[PAR_LSB+:BASE_PAR_W];
+    end
+    if (pf_rd_drop) pf_evt_row <= pf_rd_row;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pf_head_valid <= 1'b0;
+    else if (pf_rd_to_head) pf_head_valid <= 1'b1;
+    else if (pf_head_pop) pf_head_valid <= 1'b0;
   end
 
   // bad entries and corrupt rows are posted as read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_evt_valid <= 1'b0;
-      pf_evt_row   <= {ROW_W{1'b0}};
       pf_evt_bad   <= 1'b0;
       pf_err_valid <= 1'b0;
       pf_err_src   <= {MDK_ERR_SRC_W{1'b0}};
@@ -528,7 +527,6 @@ module mdk_ctx_prefetch (
     end else begin
       if (pf_rd_drop) begin
         pf_evt_valid <= 1'b1;
-        pf_evt_row   <= pf_rd_row;
         pf_evt_bad   <= pf_rd_bad;
       end else if (pf_evt_ready) begin
         pf_evt_valid <= 1'b0;

@@ -266,6 +266,18 @@ module mdk_axw_sva (
   assert property (axw_idle |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid
       && aw_taken == b_taken && ar_taken == r_done);
 
+  // tracker scrub: one reader of the RAM per cycle, the entry read ahead is
+  // not taken while its copy is being restored, and no step waits past its
+  // fourth cycle
+  a_scrub_port :
+  assert property (!(u_trk.trk_ren && u_trk.scrub_read) && !(u_trk.trk_ren && u_trk.scrub_restore));
+  a_scrub_restore :
+  assert property (u_trk.scrub_restore |-> !u_trk.s2_move);
+  a_scrub_step_bound :
+  assert property (u_trk.scrub_step && u_trk.scrub_wait == 2'd3 |-> u_trk.scrub_slot);
+  c_scrub_find :
+  cover property (u_trk.trk_scrub_err);
+
   c_split :
   cover property (u_iss.split_pending);
   c_tracker_full :

@@ -32,7 +32,10 @@ module mdk_ctx_prefetch_sva (
     pf_bank_wen,
     pf_bank_waddr,
     pf_bank_ren,
-    pf_rd_to_head
+    pf_rd_to_head,
+    pf_rd_issue,
+    pf_scrub_read,
+    pf_scrub_new
 );
 
   `include "mdk_build.vh"
@@ -78,6 +81,9 @@ module mdk_ctx_prefetch_sva (
   input wire [4*BANK_ADDR_W-1:0] pf_bank_waddr;
   input wire [3:0] pf_bank_ren;
   input wire pf_rd_to_head;
+  input wire pf_rd_issue;
+  input wire pf_scrub_read;
+  input wire pf_scrub_new;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -128,6 +134,12 @@ module mdk_ctx_prefetch_sva (
       {pf_err_src, pf_err_index}
   ));
 
+  // the scrub reads only in cycles without a head read
+  a_scrub_port :
+  assert property (!(pf_scrub_read && pf_rd_issue));
+
+  c_scrub_find :
+  cover property (pf_scrub_new);
   c_stopped :
   cover property (ctx_pf_stopped);
   c_full :
