@@ -33,6 +33,8 @@ module mdk_axw (
     m_axi_rlast,
     csr_cmd_resume,
     csr_scrub_tick,
+    csr_cpl_base,
+    csr_evt_base,
     act_wb_we,
     act_wb_addr,
     act_wb_data,
@@ -97,6 +99,7 @@ module mdk_axw (
   localparam integer OUTB_W = 8;
   localparam integer LEN_W = 8;
   localparam integer BEAT_SHIFT = 5;
+  localparam integer RING_SPAN_W = 20;
   localparam integer ERR_SOURCES = 5;
   localparam integer ERR_RESP = 2;
   localparam [3:0] AXI_CACHE = 4'b0011;
@@ -139,6 +142,11 @@ module mdk_axw (
 
   input wire csr_cmd_resume;
   input wire csr_scrub_tick;
+  // ring writes are whole beats, so the low bits of the ring bases are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MDK_ADDR_W-1:0] csr_cpl_base;
+  input wire [MDK_ADDR_W-1:0] csr_evt_base;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // write buffer
   input wire act_wb_we;
@@ -205,64 +213,64 @@ module mdk_axw (
   output wire axw_idle;
 
   // issue to tracker and write path
-  wire                              trk_room_entry;
-  wire                              trk_room_common;
-  wire                              trk_room_any;
-  wire                              trk_ring_room;
-  wire                              trk_stopped;
-  wire                              trk_alloc;
-  wire    [                    1:0] trk_alloc_kind;
-  wire    [            CTX16_W-1:0] trk_alloc_ctx;
-  wire    [         MDK_ADDR_W-1:0] trk_alloc_addr;
-  wire    [         MDK_RECS_W-1:0] trk_alloc_records;
-  wire    [    MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
-  wire    [     MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
-  wire    [          MDK_SEQ_W-1:0] trk_alloc_seq;
-  wire    [MDK_ADDR_W-1:BEAT_SHIFT] trk_ring_addr;
-  wire                              trk_ring_issue;
-  wire                              trk_ring_sel;
-  wire                              wq_push;
-  wire    [                    1:0] wq_kind;
-  wire    [       MDK_WB_ROW_W-1:0] wq_row;
-  wire    [        MDK_BEATS_W-1:0] wq_beats;
-  wire                              wq_header;
-  wire    [            CTX16_W-1:0] wq_ctx;
-  wire    [             OUTB_W-1:0] wq_outcome;
-  wire                              wq_full;
-  wire                              ring_push;
-  wire    [         MDK_DATA_W-1:0] ring_data;
-  wire    [         MDK_KEEP_W-1:0] ring_strb;
-  wire                              ring_busy;
-  wire                              iss_idle;
+  wire                               trk_room_entry;
+  wire                               trk_room_common;
+  wire                               trk_room_any;
+  wire                               trk_ring_room;
+  wire                               trk_stopped;
+  wire                               trk_alloc;
+  wire    [                     1:0] trk_alloc_kind;
+  wire    [             CTX16_W-1:0] trk_alloc_ctx;
+  wire    [          MDK_ADDR_W-1:0] trk_alloc_addr;
+  wire    [          MDK_RECS_W-1:0] trk_alloc_records;
+  wire    [     MDK_CPL_BYTES_W-1:0] trk_alloc_bytes;
+  wire    [      MDK_CPL_FLAG_W-1:0] trk_alloc_flags;
+  wire    [           MDK_SEQ_W-1:0] trk_alloc_seq;
+  wire    [RING_SPAN_W-1:BEAT_SHIFT] trk_ring_addr;
+  wire                               trk_ring_issue;
+  wire                               trk_ring_sel;
+  wire                               wq_push;
+  wire    [                     1:0] wq_kind;
+  wire    [        MDK_WB_ROW_W-1:0] wq_row;
+  wire    [         MDK_BEATS_W-1:0] wq_beats;
+  wire                               wq_header;
+  wire    [             CTX16_W-1:0] wq_ctx;
+  wire    [              OUTB_W-1:0] wq_outcome;
+  wire                               wq_full;
+  wire                               ring_push;
+  wire    [          MDK_DATA_W-1:0] ring_data;
+  wire    [          MDK_KEEP_W-1:0] ring_strb;
+  wire                               ring_busy;
+  wire                               iss_idle;
 
   // write path and tracker status
-  wire                              wr_perr;
-  wire    [          MDK_TRK_W-1:0] wr_perr_seq;
-  wire    [       MDK_WB_ROW_W-1:0] wr_perr_row;
-  wire                              wr_idle;
-  wire                              trk_resp_err;
-  wire                              trk_parity_err;
-  wire    [          MDK_TRK_W-1:0] trk_err_index;
-  wire                              trk_ring_err;
-  wire    [          MDK_TRK_W-1:0] trk_ring_index;
-  wire    [          MDK_SEQ_W-1:0] trk_err_seq;
-  wire                              trk_scrub_err;
-  wire    [          MDK_TRK_W-1:0] trk_scrub_index;
-  wire                              trk_idle;
-  wire                              rd_idle;
+  wire                               wr_perr;
+  wire    [           MDK_TRK_W-1:0] wr_perr_seq;
+  wire    [        MDK_WB_ROW_W-1:0] wr_perr_row;
+  wire                               wr_idle;
+  wire                               trk_resp_err;
+  wire                               trk_parity_err;
+  wire    [           MDK_TRK_W-1:0] trk_err_index;
+  wire                               trk_ring_err;
+  wire    [           MDK_TRK_W-1:0] trk_ring_index;
+  wire    [           MDK_SEQ_W-1:0] trk_err_seq;
+  wire                               trk_scrub_err;
+  wire    [           MDK_TRK_W-1:0] trk_scrub_index;
+  wire                               trk_idle;
+  wire                               rd_idle;
 
   // error reports
-  reg     [        ERR_SOURCES-1:0] err_pending;
-  reg     [    MDK_ERR_INDEX_W-1:0] err_held_index    [0:ERR_SOURCES-1];
-  reg     [        ERR_SOURCES-1:0] err_new;
-  reg     [    MDK_ERR_INDEX_W-1:0] err_new_index     [0:ERR_SOURCES-1];
-  reg     [        ERR_SOURCES-1:0] err_grant;
-  reg     [      MDK_ERR_SRC_W-1:0] err_grant_src;
-  reg     [    MDK_ERR_INDEX_W-1:0] err_grant_index;
-  reg     [          MDK_SEQ_W-1:0] err_held_seq;
-  reg     [      MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
-  integer                           pick_source;
-  integer                           held_source;
+  reg     [         ERR_SOURCES-1:0] err_pending;
+  reg     [     MDK_ERR_INDEX_W-1:0] err_held_index    [0:ERR_SOURCES-1];
+  reg     [         ERR_SOURCES-1:0] err_new;
+  reg     [     MDK_ERR_INDEX_W-1:0] err_new_index     [0:ERR_SOURCES-1];
+  reg     [         ERR_SOURCES-1:0] err_grant;
+  reg     [       MDK_ERR_SRC_W-1:0] err_grant_src;
+  reg     [     MDK_ERR_INDEX_W-1:0] err_grant_index;
+  reg     [           MDK_SEQ_W-1:0] err_held_seq;
+  reg     [       MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
+  integer                            pick_source;
+  integer                            held_source;
 
   assign m_axi_awsize  = MDK_AXI_SIZE_32B;
   assign m_axi_awburst = MDK_AXI_BURST_INCR;
@@ -368,6 +376,8 @@ module mdk_axw (
       .rst_n            (rst_n),
       .csr_cmd_resume   (csr_cmd_resume),
       .csr_scrub_tick   (csr_scrub_tick),
+      .csr_cpl_base     (csr_cpl_base[MDK_ADDR_W-1:BEAT_SHIFT]),
+      .csr_evt_base     (csr_evt_base[MDK_ADDR_W-1:BEAT_SHIFT]),
       .trk_alloc        (trk_alloc),
       .trk_alloc_kind   (trk_alloc_kind),
       .trk_alloc_ctx    (trk_alloc_ctx),

@@ -70,6 +70,7 @@ module mdk_axw_iss (
   localparam integer CMD_CNT_W = 1;
   localparam integer PAGE_SHIFT = 12;
   localparam integer BEAT_SHIFT = 5;
+  localparam integer RING_SPAN_W = 20;
 
   // tracker entry kinds
   localparam [1:0] TRK_RECORD = 2'd0;
@@ -127,7 +128,7 @@ module mdk_axw_iss (
   output wire [MDK_SEQ_W-1:0] trk_alloc_seq;
   output wire trk_ring_issue;
   output wire trk_ring_sel;
-  output wire [MDK_ADDR_W-1:BEAT_SHIFT] trk_ring_addr;
+  output wire [RING_SPAN_W-1:BEAT_SHIFT] trk_ring_addr;
 
   // write data queue
   output wire wq_push;
@@ -314,7 +315,7 @@ module mdk_axw_iss (
   assign trk_alloc = grant_cmd && (cmd_is_write || cmd_is_cpl);
   assign trk_ring_issue = grant_ring;
   assign trk_ring_sel = rng_wr_ring;
-  assign trk_ring_addr = rng_wr_addr[MDK_ADDR_W-1:BEAT_SHIFT];
+  assign trk_ring_addr = rng_wr_addr[RING_SPAN_W-1:BEAT_SHIFT];
   assign trk_alloc_records = cmd_records;
   assign trk_alloc_bytes = cmd_bytes;
   assign trk_alloc_flags = cmd_flags;

@@ -3,6 +3,8 @@ module mdk_axw_trk (
     rst_n,
     csr_cmd_resume,
     csr_scrub_tick,
+    csr_cpl_base,
+    csr_evt_base,
     trk_alloc,
     trk_alloc_kind,
     trk_alloc_ctx,
@@ -65,8 +67,9 @@ module mdk_axw_trk (
   localparam integer RING_Q_DEPTH = 16;
   localparam integer RING_Q_CNT_W = 5;
   localparam integer BEAT_SHIFT = 5;
-  localparam integer RING_ADDR_W = MDK_ADDR_W - BEAT_SHIFT;
-  localparam integer RING_Q_W = 1 + RING_ADDR_W + CNT_W;
+  localparam integer RING_SPAN_W = 20;
+  localparam integer RING_LOW_W = RING_SPAN_W - BEAT_SHIFT;
+  localparam integer RING_Q_W = 1 + RING_LOW_W + CNT_W;
   localparam integer CAM_DEPTH = 8;
   localparam [CNT_W-1:0] COMMON_LIMIT = CNT_W'(MDK_TRK_ENTRIES - MDK_TRK_CPL_RESERVE);
   localparam [CNT_W-1:0] ALL_LIMIT = CNT_W'(MDK_TRK_ENTRIES);
@@ -88,6 +91,8 @@ module mdk_axw_trk (
   input wire rst_n;
   input wire csr_cmd_resume;
   input wire csr_scrub_tick;
+  input wire [MDK_ADDR_W-1:BEAT_SHIFT] csr_cpl_base;
+  input wire [MDK_ADDR_W-1:BEAT_SHIFT] csr_evt_base;
 
   // allocation in issue order
   input wire trk_alloc;
@@ -100,7 +105,7 @@ module mdk_axw_trk (
   input wire [MDK_SEQ_W-1:0] trk_alloc_seq;
   input wire trk_ring_issue;
   input wire trk_ring_sel;
-  input wire [MDK_ADDR_W-1:BEAT_SHIFT] trk_ring_addr;
+  input wire [RING_SPAN_W-1:BEAT_SHIFT] trk_ring_addr;
   output wire trk_room_entry;
   output wire trk_room_common;
   output wire trk_room_any;
@@ -147,108 +152,110 @@ module mdk_axw_trk (
   output wire trk_idle;
 
   // tracker entries
-  reg     [          CNT_W-1:0] alloc_cnt;
-  reg     [          CNT_W-1:0] rd_cnt;
-  reg     [          CNT_W-1:0] ret_cnt;
-  wire    [          CNT_W-1:0] used;
+  reg     [               CNT_W-1:0] alloc_cnt;
+  reg     [               CNT_W-1:0] rd_cnt;
+  reg     [               CNT_W-1:0] ret_cnt;
+  wire    [               CNT_W-1:0] used;
 
   // bursts on the bus, and record bursts among them
-  reg     [          CNT_W-1:0] burst_cnt;
-  reg     [          CNT_W-1:0] resp_cnt;
-  wire    [          CNT_W-1:0] in_flight;
-  reg     [          CNT_W-1:0] rec_alloc_cnt;
-  reg     [          CNT_W-1:0] rec_resp_cnt;
-  reg     [          CNT_W-1:0] rec_ret_cnt;
-  wire                          alloc_record;
+  reg     [               CNT_W-1:0] burst_cnt;
+  reg     [               CNT_W-1:0] resp_cnt;
+  wire    [               CNT_W-1:0] in_flight;
+  reg     [               CNT_W-1:0] rec_alloc_cnt;
+  reg     [               CNT_W-1:0] rec_resp_cnt;
+  reg     [               CNT_W-1:0] rec_ret_cnt;
+  wire                               alloc_record;
 
   // error flags of record bursts, indexed by record burst number
-  reg     [MDK_TRK_ENTRIES-1:0] resp_bits;
-  reg     [MDK_TRK_ENTRIES-1:0] parity_bits;
+  reg     [     MDK_TRK_ENTRIES-1:0] resp_bits;
+  reg     [     MDK_TRK_ENTRIES-1:0] parity_bits;
 
   // ring writes on the bus
-  wire    [       RING_Q_W-1:0] ring_q_wdata;
-  wire    [       RING_Q_W-1:0] ring_q_rdata;
-  wire                          ring_q_full;
-  wire                          ring_q_empty;
-  wire                          ring_q_match;
-  wire                          ring_q_ring;
-  wire    [    RING_ADDR_W-1:0] ring_q_addr;
-  wire    [          CNT_W-1:0] ring_q_seq;
+  wire    [            RING_Q_W-1:0] ring_q_wdata;
+  wire    [            RING_Q_W-1:0] ring_q_rdata;
+  wire                               ring_q_full;
+  wire                               ring_q_empty;
+  wire                               ring_q_match;
+  wire                               ring_q_ring;
+  wire    [          RING_LOW_W-1:0] ring_q_addr;
+  wire    [ MDK_ADDR_W-1:BEAT_SHIFT] ring_base;
+  wire    [MDK_ADDR_W-1:RING_SPAN_W] ring_high;
+  wire    [               CNT_W-1:0] ring_q_seq;
   // occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [   RING_Q_CNT_W-1:0] ring_q_count;
+  wire    [        RING_Q_CNT_W-1:0] ring_q_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                          b_fire;
-  wire                          b_error;
-  wire                          b_record;
+  wire                               b_fire;
+  wire                               b_error;
+  wire                               b_record;
 
   // entry storage
-  reg     [   ENTRY_DATA_W-1:0] alloc_data;
-  reg     [        ENTRY_W-1:0] alloc_word;
-  wire    [        ENTRY_W-1:0] trk_rdata;
-  wire                          trk_ren;
-  wire                          trk_ram_ren;
-  wire    [      MDK_TRK_W-1:0] trk_raddr;
-  reg                           s2_valid;
-  wire                          s2_move;
+  reg     [        ENTRY_DATA_W-1:0] alloc_data;
+  reg     [             ENTRY_W-1:0] alloc_word;
+  wire    [             ENTRY_W-1:0] trk_rdata;
+  wire                               trk_ren;
+  wire                               trk_ram_ren;
+  wire    [           MDK_TRK_W-1:0] trk_raddr;
+  reg                                s2_valid;
+  wire                               s2_move;
   // the top bit of the last byte is spare
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [   ENTRY_DATA_W-1:0] read_data;
+  reg     [        ENTRY_DATA_W-1:0] read_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg     [    ENTRY_BYTES-1:0] read_perr;
-  integer                       write_byte;
-  integer                       read_byte;
+  reg     [         ENTRY_BYTES-1:0] read_perr;
+  integer                            write_byte;
+  integer                            read_byte;
 
   // patrol scrub
-  reg                           scrub_step;
-  reg     [                1:0] scrub_wait;
-  reg     [      MDK_TRK_W-1:0] scrub_idx;
-  reg                           scrub_chk;
-  reg                           scrub_restore;
-  reg                           scrub_last_valid;
-  reg     [      MDK_TRK_W-1:0] scrub_last_idx;
-  wire    [      MDK_TRK_W-1:0] scrub_offset;
-  wire                          scrub_held;
-  wire                          scrub_slot;
-  wire                          scrub_read;
-  wire                          read_ahead;
+  reg                                scrub_step;
+  reg     [                     1:0] scrub_wait;
+  reg     [           MDK_TRK_W-1:0] scrub_idx;
+  reg                                scrub_chk;
+  reg                                scrub_restore;
+  reg                                scrub_last_valid;
+  reg     [           MDK_TRK_W-1:0] scrub_last_idx;
+  wire    [           MDK_TRK_W-1:0] scrub_offset;
+  wire                               scrub_held;
+  wire                               scrub_slot;
+  wire                               scrub_read;
+  wire                               read_ahead;
 
   // head entry
-  reg                           head_valid;
-  reg                           head_cpl;
-  reg     [        CTX16_W-1:0] head_ctx;
-  reg     [     MDK_ADDR_W-1:0] head_addr;
-  reg     [     MDK_RECS_W-1:0] head_records;
-  reg     [MDK_CPL_BYTES_W-1:0] head_bytes;
-  reg     [ MDK_CPL_FLAG_W-1:0] head_flags;
-  reg                           head_perr;
-  wire                          head_answered;
-  wire                          head_resp_err;
-  wire                          head_data_err;
-  wire                          head_needs_event;
-  wire                          retire_burst;
-  wire                          retire_cpl;
-  wire                          head_retire;
+  reg                                head_valid;
+  reg                                head_cpl;
+  reg     [             CTX16_W-1:0] head_ctx;
+  reg     [          MDK_ADDR_W-1:0] head_addr;
+  reg     [          MDK_RECS_W-1:0] head_records;
+  reg     [     MDK_CPL_BYTES_W-1:0] head_bytes;
+  reg     [      MDK_CPL_FLAG_W-1:0] head_flags;
+  reg                                head_perr;
+  wire                               head_answered;
+  wire                               head_resp_err;
+  wire                               head_data_err;
+  wire                               head_needs_event;
+  wire                               retire_burst;
+  wire                               retire_cpl;
+  wire                               head_retire;
 
   // contexts with a failed burst, kept until the head passes their limit
-  reg     [      CAM_DEPTH-1:0] cam_valid;
-  reg     [        CTX16_W-1:0] cam_ctx          [0:CAM_DEPTH-1];
-  reg     [                1:0] cam_flags        [0:CAM_DEPTH-1];
-  reg     [          CNT_W-1:0] cam_limit        [0:CAM_DEPTH-1];
-  reg     [      CAM_DEPTH-1:0] cam_live;
-  reg     [      CAM_DEPTH-1:0] cam_match;
-  reg     [      CAM_DEPTH-1:0] cam_first_free;
-  reg     [                1:0] cam_hit_flags;
-  reg                           overflow_valid;
-  reg     [                1:0] overflow_flags;
-  reg     [          CNT_W-1:0] overflow_limit;
-  wire                          overflow_live;
-  wire                          cam_insert;
-  wire    [                1:0] insert_flags;
-  reg                           cam_found_free;
-  integer                       scan_slot;
-  integer                       valid_slot;
-  integer                       data_slot;
+  reg     [           CAM_DEPTH-1:0] cam_valid;
+  reg     [             CTX16_W-1:0] cam_ctx          [0:CAM_DEPTH-1];
+  reg     [                     1:0] cam_flags        [0:CAM_DEPTH-1];
+  reg     [               CNT_W-1:0] cam_limit        [0:CAM_DEPTH-1];
+  reg     [           CAM_DEPTH-1:0] cam_live;
+  reg     [           CAM_DEPTH-1:0] cam_match;
+  reg     [           CAM_DEPTH-1:0] cam_first_free;
+  reg     [                     1:0] cam_hit_flags;
+  reg                                overflow_valid;
+  reg     [                     1:0] overflow_flags;
+  reg     [               CNT_W-1:0] overflow_limit;
+  wire                               overflow_live;
+  wire                               cam_insert;
+  wire    [                     1:0] insert_flags;
+  reg                                cam_found_free;
+  integer                            scan_slot;
+  integer                            valid_slot;
+  integer                            data_slot;
 
   // Ring writes take no entry, only a burst slot that their own response
   // frees. Retirement can then wait for the ring unit without holding back
@@ -565,16 +572,23 @@ module mdk_axw_trk (
   end
 
   // error reports
-  assign trk_resp_err   = retire_burst && head_resp_err;
+  assign trk_resp_err = retire_burst && head_resp_err;
   assign trk_parity_err = head_retire && head_perr;
-  assign trk_err_index  = ret_cnt[MDK_TRK_W-1:0];
-  assign trk_err_seq    = {head_bytes[MDK_SEQ_W-MDK_RECS_W-1:0], head_records};
+  assign trk_err_index = ret_cnt[MDK_TRK_W-1:0];
+  assign trk_err_seq = {head_bytes[MDK_SEQ_W-MDK_RECS_W-1:0], head_records};
+
+  // A ring spans less than 2^19 bytes from its base, so a ring write keeps only
+  // its low beat address bits and the high bits follow from the base, one more
+  // where the low bits wrapped.
+  assign ring_base = (ring_q_ring == MDK_RING_CPL[0]) ? csr_cpl_base : csr_evt_base;
+  assign ring_high = ring_base[MDK_ADDR_W-1:RING_SPAN_W] +
+      {{(MDK_ADDR_W - RING_SPAN_W - 1) {1'b0}}, ring_q_addr < ring_base[RING_SPAN_W-1:BEAT_SHIFT]};
 
   // A record burst is known as failed when it retires, a ring write at its
   // response.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) axw_werr_addr <= {MDK_ADDR_W{1'b0}};
-    else if (trk_ring_err) axw_werr_addr <= {ring_q_addr, {BEAT_SHIFT{1'b0}}};
+    else if (trk_ring_err) axw_werr_addr <= {ring_high, ring_q_addr, {BEAT_SHIFT{1'b0}}};
     else if (trk_resp_err) axw_werr_addr <= head_addr;
   end
 

@@ -817,6 +817,8 @@ module mdk_top (
       .m_axi_rlast      (m_axi_rlast),
       .csr_cmd_resume   (csr_cmd_resume),
       .csr_scrub_tick   (csr_scrub_tick),
+      .csr_cpl_base     (csr_cpl_base),
+      .csr_evt_base     (csr_evt_base),
       .act_wb_we        (act_wb_we),
       .act_wb_addr      (act_wb_addr),
       .act_wb_data      (act_wb_data),

@@ -204,6 +204,8 @@ module tb_axw;
       .m_axi_rlast      (m_axi_rlast),
       .csr_cmd_resume   (csr_cmd_resume),
       .csr_scrub_tick   (scrub_tick),
+      .csr_cpl_base     (csr_cpl_base),
+      .csr_evt_base     (csr_evt_base),
       .act_wb_we        (act_wb_we),
       .act_wb_addr      (act_wb_addr),
       .act_wb_data      (act_wb_data),
@@ -1635,8 +1637,9 @@ module tb_axw;
   // reset, configuration and the end of the test
 
   task automatic configure();
-    csr_cpl_base <= 48'h0000_8000_0000 + 48'((($urandom % 64) * 16));
-    csr_evt_base <= 48'h0000_9000_0000 + 48'((($urandom % 64) * 16));
+    // bases just below a 1 MiB boundary, so that small rings cross it
+    csr_cpl_base <= 48'h0000_800F_FFC0 + 48'((($urandom % 8) * 16));
+    csr_evt_base <= 48'h0000_900F_FFC0 + 48'((($urandom % 8) * 16));
     csr_cpl_log2 <= MDK_RING_LOG2_W'(cfg_cpl_log2);
     csr_evt_log2 <= MDK_RING_LOG2_W'(cfg_evt_log2);
     csr_irq_count <= 16'(chance(50) ? $urandom % 5 : range(10, 100));
