@@ -711,8 +711,10 @@ RAM checks the parity of one entry, in index order and wrapping. The scrub
 uses RAM cycles that records, drains, window accesses and the sweeps do not
 use, so it never delays them. The one exception is a context finding, which
 takes one commit slot as a record of that context would, so a record waiting
-for commit starts 4 cycles later. The context scrub pauses while a chunk
-flush runs, because the flush reads every context entry itself.
+for commit starts 4 cycles later. While the finding is in commit, which takes
+7 cycles or more, the block is not idle, and a write of the idle class in
+those cycles is refused. The context scrub pauses while a chunk flush runs,
+because the flush reads every context entry itself.
 
 ============== ================ ============ ================================
 RAM            entries checked  full pass,   action on a parity error
