@@ -129,12 +129,14 @@ module mdk_prs (
   wire [ MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
   wire [        READS*OFF_W-1:0] prs_cfg_tpl_off;
   wire [   READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
+  wire [   READS*LANE_SEL_W-1:0] prs_cfg_idx_rot_n;
   wire [   READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
   wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
   wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
   wire [   READS*HALF_LEN_W-1:0] prs_cfg_idx_half_a;
   wire [   READS*HALF_LEN_W-1:0] prs_cfg_idx_half_b;
   wire [   READS*LANE_SEL_W-1:0] prs_cfg_umi_rot;
+  wire [   READS*LANE_SEL_W-1:0] prs_cfg_umi_rot_n;
   wire [   READS*BEAT_SEL_W-1:0] prs_cfg_umi_beat;
   wire [  READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
   wire [        MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
@@ -152,12 +154,14 @@ module mdk_prs (
       .prs_cfg_seg_tag   (prs_cfg_seg_tag),
       .prs_cfg_tpl_off   (prs_cfg_tpl_off),
       .prs_cfg_idx_rot   (prs_cfg_idx_rot),
+      .prs_cfg_idx_rot_n (prs_cfg_idx_rot_n),
       .prs_cfg_idx_beat  (prs_cfg_idx_beat),
       .prs_cfg_idx_wrap  (prs_cfg_idx_wrap),
       .prs_cfg_idx_used  (prs_cfg_idx_used),
       .prs_cfg_idx_half_a(prs_cfg_idx_half_a),
       .prs_cfg_idx_half_b(prs_cfg_idx_half_b),
       .prs_cfg_umi_rot   (prs_cfg_umi_rot),
+      .prs_cfg_umi_rot_n (prs_cfg_umi_rot_n),
       .prs_cfg_umi_beat  (prs_cfg_umi_beat),
       .prs_cfg_umi_src   (prs_cfg_umi_src),
       .prs_cfg_umi_wrap  (prs_cfg_umi_wrap)
@@ -169,6 +173,7 @@ module mdk_prs (
       .rst_n             (rst_n),
       .prs_cfg_tpl_off   (prs_cfg_tpl_off),
       .prs_cfg_idx_rot   (prs_cfg_idx_rot),
+      .prs_cfg_idx_rot_n (prs_cfg_idx_rot_n),
       .prs_cfg_idx_beat  (prs_cfg_idx_beat),
       .prs_cfg_idx_wrap  (prs_cfg_idx_wrap),
       .prs_cfg_idx_used  (prs_cfg_idx_used),
@@ -204,7 +209,9 @@ module mdk_prs (
       .rst_n            (rst_n),
       .prs_cfg_seg_start(prs_cfg_seg_start),
       .prs_cfg_seg_tag  (prs_cfg_seg_tag),
+      .prs_cfg_tpl_off  (prs_cfg_tpl_off),
       .prs_cfg_umi_rot  (prs_cfg_umi_rot),
+      .prs_cfg_umi_rot_n(prs_cfg_umi_rot_n),
       .prs_cfg_umi_beat (prs_cfg_umi_beat),
       .prs_cfg_umi_src  (prs_cfg_umi_src),
       .prs_cfg_umi_wrap (prs_cfg_umi_wrap),

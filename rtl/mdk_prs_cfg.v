@@ -8,12 +8,14 @@ module mdk_prs_cfg (
     prs_cfg_seg_tag,
     prs_cfg_tpl_off,
     prs_cfg_idx_rot,
+    prs_cfg_idx_rot_n,
     prs_cfg_idx_beat,
     prs_cfg_idx_wrap,
     prs_cfg_idx_used,
     prs_cfg_idx_half_a,
     prs_cfg_idx_half_b,
     prs_cfg_umi_rot,
+    prs_cfg_umi_rot_n,
     prs_cfg_umi_beat,
     prs_cfg_umi_src,
     prs_cfg_umi_wrap
@@ -55,6 +57,7 @@ module mdk_prs_cfg (
 
   // index reads
   output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot_n;
   output reg [READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
   output reg [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
   output reg [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
@@ -63,6 +66,7 @@ module mdk_prs_cfg (
 
   // UMI bytes
   output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot;
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot_n;
   output reg [READS*BEAT_SEL_W-1:0] prs_cfg_umi_beat;
   output reg [READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
   output reg [MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
@@ -269,6 +273,7 @@ module mdk_prs_cfg (
     if (!rst_n) begin
       prs_cfg_tpl_off    <= {READS * OFF_W{1'b0}};
       prs_cfg_idx_rot    <= {READS * LANE_SEL_W{1'b0}};
+      prs_cfg_idx_rot_n  <= {READS * LANE_SEL_W{1'b1}};
       prs_cfg_idx_beat   <= {READS * BEAT_SEL_W{1'b0}};
       prs_cfg_idx_wrap   <= {READS * MDK_INDEX_MAX{1'b0}};
       prs_cfg_idx_used   <= {READS * MDK_INDEX_MAX{1'b0}};
@@ -280,6 +285,7 @@ module mdk_prs_cfg (
     end else begin
       prs_cfg_tpl_off    <= prs_tpl_off_calc;
       prs_cfg_idx_rot    <= prs_idx_rot_calc;
+      prs_cfg_idx_rot_n  <= ~prs_idx_rot_calc;
       prs_cfg_idx_beat   <= prs_idx_beat_calc;
       prs_cfg_idx_wrap   <= prs_idx_wrap_calc;
       prs_cfg_idx_used   <= prs_idx_used_calc;
@@ -322,11 +328,13 @@ module mdk_prs_cfg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_cfg_umi_rot  <= {READS * LANE_SEL_W{1'b0}};
+      prs_cfg_umi_rot_n <= {READS * LANE_SEL_W{1'b1}};
       prs_cfg_umi_beat <= {READS * BEAT_SEL_W{1'b0}};
       prs_cfg_umi_src  <= {READS * MDK_UMI_MAX{1'b0}};
       prs_cfg_umi_wrap <= {MDK_UMI_MAX{1'b0}};
     end else begin
       prs_cfg_umi_rot  <= prs_umi_rot_calc;
+      prs_cfg_umi_rot_n <= ~prs_umi_rot_calc;
       prs_cfg_umi_beat <= prs_umi_beat_calc;
       prs_cfg_umi_src  <= {prs_umi_src1_calc, prs_umi_src0_calc};
       prs_cfg_umi_wrap <= prs_umi_wrap_calc;

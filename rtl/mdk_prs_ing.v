@@ -3,6 +3,7 @@ module mdk_prs_ing (
     rst_n,
     prs_cfg_tpl_off,
     prs_cfg_idx_rot,
+    prs_cfg_idx_rot_n,
     prs_cfg_idx_beat,
     prs_cfg_idx_wrap,
     prs_cfg_idx_used,
@@ -59,6 +60,7 @@ module mdk_prs_ing (
   // configuration
   input wire [READS*OFF_W-1:0] prs_cfg_tpl_off;
   input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot_n;
   input wire [READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
   input wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
   input wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
@@ -136,6 +138,7 @@ module mdk_prs_ing (
       ) u_rot (
           .prs_rot_in    (prs_info_i0),
           .prs_rot_amount(prs_cfg_idx_rot[LANE_SEL_W*index_read+:LANE_SEL_W]),
+          .prs_rot_amount_n(prs_cfg_idx_rot_n[LANE_SEL_W*index_read+:LANE_SEL_W]),
           .prs_rot_out   (prs_rot_i0[SLOTS_W*index_read+:SLOTS_W])
       );
     end

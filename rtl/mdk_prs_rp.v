@@ -3,7 +3,9 @@ module mdk_prs_rp (
     rst_n,
     prs_cfg_seg_start,
     prs_cfg_seg_tag,
+    prs_cfg_tpl_off,
     prs_cfg_umi_rot,
+    prs_cfg_umi_rot_n,
     prs_cfg_umi_beat,
     prs_cfg_umi_src,
     prs_cfg_umi_wrap,
@@ -35,19 +37,19 @@ module mdk_prs_rp (
   localparam integer READS = 2;
   localparam integer LANE_SEL_W = 5;
   localparam integer BEAT_SEL_W = START_W - LANE_SEL_W + 1;
-  localparam integer DIFF_W = START_W + 2;
-  localparam integer BOUND_W = LANE_SEL_W + 1;
+  localparam integer START_BEAT_W = START_W - LANE_SEL_W;
+  localparam integer POS_HIGH_W = MDK_POS_W - LANE_SEL_W;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
   localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
-  localparam integer GROUP = 4;
-  localparam integer GROUPS = MDK_LANES / GROUP;
-  localparam integer GSUM_W = MDK_QUAL_W + 2;
-  localparam integer GCNT_W = 3;
-  localparam integer BSUM_W = GSUM_W + 3;
-  localparam integer BCNT_W = GCNT_W + 3;
-  localparam [BOUND_W-1:0] BOUND_MAX = MDK_LANES[BOUND_W-1:0];
   localparam [MDK_LANE_W-1:0] UMI_UNUSED = {1'b1, MDK_NOCALL_BYTE};
+
+  // Each lane contributes its quality in the low bits and its no-call flag
+  // in a field above them that the quality sum of one beat cannot reach.
+  localparam integer BEAT_QSUM_W = MDK_QUAL_W + LANE_SEL_W;
+  localparam integer BEAT_NC_W = LANE_SEL_W + 1;
+  localparam integer TERM_W = BEAT_QSUM_W + BEAT_NC_W;
+  localparam integer CSA_LEVELS = 8;
 
   input wire clk;
   input wire rst_n;
@@ -55,7 +57,9 @@ module mdk_prs_rp (
   // configuration
   input wire [BOUNDS*START_W-1:0] prs_cfg_seg_start;
   input wire [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
+  input wire [READS*START_W-1:0] prs_cfg_tpl_off;
   input wire [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot_n;
   input wire [READS*BEAT_SEL_W-1:0] prs_cfg_umi_beat;
   input wire [READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
   input wire [MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
@@ -84,123 +88,137 @@ module mdk_prs_rp (
   output reg prs_st_perr;
   output wire prs_rp_busy;
 
-  // lane ranges of the coming beat
-  reg  [         BOUNDS*BOUND_W-1:0] prs_bound_r0;
-  reg  [              MDK_POS_W-1:0] prs_lead_base_r0;
-  reg  [   MDK_POS_W-LANE_SEL_W-1:0] prs_lead_high_r0;
-  reg  [         BOUNDS*BOUND_W-1:0] prs_bound_calc;
-  reg  [              MDK_POS_W-1:0] prs_lead_base_calc;
-  reg  [   MDK_POS_W-LANE_SEL_W-1:0] prs_lead_high_calc;
-  reg  [         MDK_BEAT_NUM_W-1:0] prs_body_beat;
-  reg  [                 DIFF_W-1:0] prs_diff           [  0:BOUNDS-1];
-  reg  [                 BOUNDS-1:0] prs_after;
+  // segments that start before or within the coming beat
+  reg  [         MDK_SEGS:1] prs_before_r0;
+  reg  [         MDK_SEGS:1] prs_within_r0;
+  reg  [         MDK_SEGS:1] prs_before_calc;
+  reg  [         MDK_SEGS:1] prs_within_calc;
+  reg  [   START_BEAT_W-1:0] prs_next_beat;
+  reg  [   START_BEAT_W-1:0] prs_start_beat;
+
+  // position of lane 0 in the segment carried over from the last beat
+  reg  [      MDK_POS_W-1:0] prs_lead_r0;
+  reg  [      MDK_POS_W-1:0] prs_lead_next;
+  wire [     POS_HIGH_W-1:0] prs_lead_high_inc;
 
   // lane decode
-  reg  [                 BOUNDS-1:0] prs_past;
-  reg  [MDK_LANES*MDK_SEG_IDX_W-1:0] prs_seg_idx;
-  reg  [              MDK_LANES-1:0] prs_body;
-  reg  [              MDK_LANES-1:0] prs_run_start;
-  reg  [              MDK_LANES-1:0] prs_found          [0:LANE_SEL_W];
-  reg  [   MDK_LANES*LANE_SEL_W-1:0] prs_dist           [0:LANE_SEL_W];
-  reg  [               LANE_SEL_W:0] prs_lead_low;
-  reg  [                 TAGS_W-1:0] prs_tag_calc;
-  reg  [                 POSS_W-1:0] prs_pos_calc;
-  reg                                prs_hdr_r0;
-  reg  [         MDK_BEAT_NUM_W-1:0] prs_num_r1;
-  reg  [                MDK_K_W-1:0] prs_k_r1;
+  reg  [         MDK_SEGS:1] prs_past;
+  reg  [      MDK_TAG_W-1:0] prs_seg_tag;
+  reg  [      MDK_LANES-1:0] prs_pad;
+  reg  [       TAGS_W-1:0] prs_lane_tag;
+  reg  [      MDK_LANES-1:0] prs_run_start;
+  reg  [      MDK_LANES-1:0] prs_found          [0:LANE_SEL_W];
+  reg  [MDK_LANES*LANE_SEL_W-1:0] prs_dist      [0:LANE_SEL_W];
+  reg  [       LANE_SEL_W:0] prs_lead_low;
+  reg  [       TAGS_W-1:0] prs_tag_calc;
+  reg  [       POSS_W-1:0] prs_pos_calc;
+  reg                        prs_hdr_r0;
+  reg  [      MDK_BEAT_NUM_W-1:0] prs_num_r1;
+  reg  [        START_W-1:0] prs_end_r1     [0:READS-1];
+  reg  [   START_BEAT_W-1:0] prs_end_beat;
+  reg                        prs_end_before;
+  reg                        prs_end_within;
 
   // statistics
-  reg  [          GROUPS*GSUM_W-1:0] prs_qpart_calc     [   0:READS-1];
-  reg  [          GROUPS*GCNT_W-1:0] prs_npart_calc     [   0:READS-1];
-  reg  [          GROUPS*GSUM_W-1:0] prs_qpart_r2       [   0:READS-1];
-  reg  [          GROUPS*GCNT_W-1:0] prs_npart_r2       [   0:READS-1];
-  reg  [             MDK_QSUM_W-1:0] prs_qacc           [   0:READS-1];
-  reg  [           MDK_NOCALL_W-1:0] prs_nacc           [   0:READS-1];
-  reg  [             MDK_QSUM_W-1:0] prs_qacc_next      [   0:READS-1];
-  reg  [           MDK_NOCALL_W-1:0] prs_nacc_next      [   0:READS-1];
-  reg  [                 BSUM_W-1:0] prs_qbeat;
-  reg  [                 BCNT_W-1:0] prs_nbeat;
-  reg  [              MDK_TAG_W-1:0] prs_want_tag;
-  reg  [             MDK_QUAL_W-1:0] prs_qual;
-  reg                                prs_count_lane;
-  reg                                prs_perr_r2;
-  reg                                prs_perr_acc;
-  reg                                prs_valid_r2;
-  reg                                prs_sop_r2;
-  reg                                prs_eop_r2;
-  wire [              MDK_LANES-1:0] prs_lane_perr_r1;
+  reg  [MDK_LANES*TERM_W-1:0] prs_terms         [0:READS-1];
+  reg  [  MDK_LANES*TERM_W-1:0] prs_csa       [0:CSA_LEVELS];
+  reg  [             TERM_W-1:0] prs_beat_calc  [0:READS-1];
+  reg  [             TERM_W-1:0] prs_beat_r2    [0:READS-1];
+  reg  [         MDK_QSUM_W-1:0] prs_qacc       [0:READS-1];
+  reg  [       MDK_NOCALL_W-1:0] prs_nacc       [0:READS-1];
+  reg  [         MDK_QSUM_W-1:0] prs_qacc_next  [0:READS-1];
+  reg  [       MDK_NOCALL_W-1:0] prs_nacc_next  [0:READS-1];
+  reg  [          MDK_TAG_W-1:0] prs_want_tag;
+  reg  [         MDK_QUAL_W-1:0] prs_qual;
+  reg                            prs_count_lane;
+  reg                            prs_perr_r2;
+  reg                            prs_perr_acc;
+  reg                            prs_valid_r2;
+  reg                            prs_sop_r2;
+  reg                            prs_eop_r2;
+  wire [          MDK_LANES-1:0] prs_lane_perr_r1;
 
   // UMI bytes
   wire [            READS*UMI_W-1:0] prs_umi_rot_r1;
   reg  [                  UMI_W-1:0] prs_umi_hold;
-  reg  [                  UMI_W-1:0] prs_umi_pick;
-  reg  [            MDK_UMI_MAX-1:0] prs_umi_take;
+  reg  [                  UMI_W-1:0] prs_umi_load;
+  reg  [             MDK_LANE_W-1:0] prs_umi_pick;
+  reg  [            MDK_UMI_MAX-1:0] prs_umi_take_calc;
+  reg  [            MDK_UMI_MAX-1:0] prs_umi_take_r1;
+  reg  [            MDK_UMI_MAX-1:0] prs_umi_keep_r1;
+  reg                                prs_umi_used;
   reg  [             BEAT_SEL_W-1:0] prs_umi_beat;
   reg  [                  READS-1:0] prs_umi_first;
   reg  [                  READS-1:0] prs_umi_next;
   genvar umi_seg;
   genvar parity_lane;
 
-  // Lane ranges are worked out one beat ahead for the beat after the one in
-  // flight, because a record's beats come without a gap. Only the segment
-  // that holds lane 0 can start before the beat, so it alone needs a full
-  // position, and every later segment starts at position 0 in its first lane.
-  always @(*) begin : range_calc
+  // Segment starts are compared with the beat one cycle ahead, because a
+  // record's beats come without a gap. Body beat n holds body bases 32n to
+  // 32n+31 and is the beat after the one numbered n.
+  always @(*) begin : beat_flags
     integer seg;
 
-    prs_body_beat = rbuf_rd_valid ? rbuf_rd_num : {MDK_BEAT_NUM_W{1'b0}};
-    for (seg = 0; seg < BOUNDS; seg = seg + 1) begin
-      prs_diff[seg] = {2'b0, prs_cfg_seg_start[START_W*seg+:START_W]} -
-          {{(DIFF_W - MDK_BEAT_NUM_W - LANE_SEL_W) {1'b0}}, prs_body_beat, {LANE_SEL_W{1'b0}}};
-      prs_after[seg] = !prs_diff[seg][DIFF_W-1] && (prs_diff[seg] != {DIFF_W{1'b0}});
-      if (prs_diff[seg][DIFF_W-1]) begin
-        prs_bound_calc[BOUND_W*seg+:BOUND_W] = {BOUND_W{1'b0}};
-      end else if (prs_diff[seg][DIFF_W-2:0] > {{(DIFF_W - 1 - BOUND_W) {1'b0}}, BOUND_MAX}) begin
-        prs_bound_calc[BOUND_W*seg+:BOUND_W] = BOUND_MAX;
+    prs_next_beat = {START_BEAT_W{1'b0}};
+    if (rbuf_rd_valid) prs_next_beat[MDK_BEAT_NUM_W-1:0] = rbuf_rd_num;
+    for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
+      prs_start_beat = prs_cfg_seg_start[START_W*seg+LANE_SEL_W+:START_BEAT_W];
+      prs_before_calc[seg] = prs_start_beat < prs_next_beat;
+      prs_within_calc[seg] = prs_start_beat == prs_next_beat;
+    end
+  end
+
+  // lead position
+  assign prs_lead_high_inc = prs_lead_r0[MDK_POS_W-1:LANE_SEL_W] + 1'b1;
+
+  always @(*) begin
+    prs_lead_next = {MDK_POS_W{1'b0}};
+    if (rbuf_rd_valid && !prs_hdr_r0) begin
+      if (prs_found[LANE_SEL_W][MDK_LANES-1]) begin
+        prs_lead_next[LANE_SEL_W:0] =
+            {1'b0, prs_dist[LANE_SEL_W][LANE_SEL_W*(MDK_LANES-1)+:LANE_SEL_W]} + 1'b1;
       end else begin
-        prs_bound_calc[BOUND_W*seg+:BOUND_W] = prs_diff[seg][BOUND_W-1:0];
+        prs_lead_next = {prs_lead_high_inc, prs_lead_r0[LANE_SEL_W-1:0]};
       end
     end
-
-    // position of lane 0 in its segment
-    prs_lead_base_calc = {MDK_POS_W{1'b0}};
-    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
-      if (!prs_after[seg] && prs_after[seg+1]) prs_lead_base_calc = -prs_diff[seg][MDK_POS_W-1:0];
-    end
-    prs_lead_high_calc = prs_lead_base_calc[MDK_POS_W-1:LANE_SEL_W] + 1'b1;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prs_bound_r0     <= {BOUNDS * BOUND_W{1'b0}};
-      prs_lead_base_r0 <= {MDK_POS_W{1'b0}};
-      prs_lead_high_r0 <= {(MDK_POS_W - LANE_SEL_W) {1'b0}};
+      prs_before_r0 <= {MDK_SEGS{1'b0}};
+      prs_within_r0 <= {MDK_SEGS{1'b0}};
+      prs_lead_r0   <= {MDK_POS_W{1'b0}};
     end else begin
-      prs_bound_r0     <= prs_bound_calc;
-      prs_lead_base_r0 <= prs_lead_base_calc;
-      prs_lead_high_r0 <= prs_lead_high_calc;
+      prs_before_r0 <= prs_before_calc;
+      prs_within_r0 <= prs_within_calc;
+      prs_lead_r0   <= prs_lead_next;
     end
   end
 
-  // Boundaries only grow from segment to segment, so the lanes at or past
-  // them form a thermometer and the lane's segment is its length.
+  // A lane is past segment s when s starts at or before it. Starts never
+  // decrease, so the lane is in the last segment that it is past.
   always @(*) begin : lane_segment
     integer seg;
     integer lane;
 
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      for (seg = 0; seg < BOUNDS; seg = seg + 1) begin
-        prs_past[seg] = lane >= prs_bound_r0[BOUND_W*seg+:BOUND_W];
+      prs_run_start[lane] = 1'b0;
+      for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
+        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] &&
+            (prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] <= lane[LANE_SEL_W-1:0]));
+        if (seg < MDK_SEGS && prs_within_r0[seg] &&
+            prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] == lane[LANE_SEL_W-1:0]) begin
+          prs_run_start[lane] = 1'b1;
+        end
       end
-      prs_seg_idx[MDK_SEG_IDX_W*lane+:MDK_SEG_IDX_W] = {
-        prs_past[4],
-        prs_past[6] || (prs_past[2] && !prs_past[4]),
-        prs_past[7] || (prs_past[5] && !prs_past[6]) || (prs_past[3] && !prs_past[4]) ||
-            (prs_past[1] && !prs_past[2])
-      };
-      prs_body[lane] = prs_past[0] && !prs_past[MDK_SEGS];
-      prs_run_start[lane] = (lane != 0) && (prs_seg_idx[MDK_SEG_IDX_W*lane+:MDK_SEG_IDX_W] !=
-                                            prs_seg_idx[MDK_SEG_IDX_W*(lane-1)+:MDK_SEG_IDX_W]);
+      prs_seg_tag = {MDK_TAG_W{1'b0}};
+      for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
+        if ((seg == 0 || prs_past[seg]) && !prs_past[seg+1]) begin
+          prs_seg_tag = prs_seg_tag | prs_cfg_seg_tag[MDK_TAG_W*seg+:MDK_TAG_W];
+        end
+      end
+      prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W] = prs_seg_tag;
+      prs_pad[lane] = prs_past[MDK_SEGS];
     end
   end
 
@@ -235,26 +253,40 @@ module mdk_prs_rp (
 
     prs_hdr_r0 = rbuf_rd_num == {MDK_BEAT_NUM_W{1'b0}};
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      prs_lead_low = {1'b0, prs_lead_base_r0[LANE_SEL_W-1:0]} + lane[LANE_SEL_W:0];
+      prs_lead_low = {1'b0, prs_lead_r0[LANE_SEL_W-1:0]} + lane[LANE_SEL_W:0];
       if (prs_hdr_r0) begin
         prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
         prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {MDK_POS_W{1'b0}};
-      end else if (!prs_body[lane]) begin
+      end else if (prs_pad[lane]) begin
         prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_PAD;
         prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {MDK_POS_W{1'b0}};
       end else begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] =
-            prs_cfg_seg_tag[MDK_TAG_W*prs_seg_idx[MDK_SEG_IDX_W*lane+:MDK_SEG_IDX_W]+:MDK_TAG_W];
+        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W];
         if (prs_found[LANE_SEL_W][lane]) begin
           prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {
-            {(MDK_POS_W - LANE_SEL_W) {1'b0}}, prs_dist[LANE_SEL_W][LANE_SEL_W*lane+:LANE_SEL_W]
+            {POS_HIGH_W{1'b0}}, prs_dist[LANE_SEL_W][LANE_SEL_W*lane+:LANE_SEL_W]
           };
         end else begin
           prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {
-            prs_lead_low[LANE_SEL_W] ? prs_lead_high_r0 : prs_lead_base_r0[MDK_POS_W-1:LANE_SEL_W],
+            prs_lead_low[LANE_SEL_W] ? prs_lead_high_inc : prs_lead_r0[MDK_POS_W-1:LANE_SEL_W],
             prs_lead_low[LANE_SEL_W-1:0]
           };
         end
+      end
+    end
+  end
+
+  // K is taken with the header beat, because the next record's start can
+  // change act_prs_k while this record's last beats are still summed. It is
+  // kept as the body position, plus one beat, where each read's first K
+  // bases end.
+  always @(posedge clk) begin : stat_end
+    integer read;
+
+    for (read = 0; read < READS; read = read + 1) begin
+      if (rbuf_rd_valid && rbuf_rd_sop) begin
+        prs_end_r1[read] <= prs_cfg_tpl_off[START_W*read+:START_W] +
+            {{(START_W - MDK_K_W) {1'b0}}, act_prs_k};
       end
     end
   end
@@ -264,53 +296,82 @@ module mdk_prs_rp (
       prs_rp_valid <= 1'b0;
       prs_rp_sop   <= 1'b0;
       prs_rp_eop   <= 1'b0;
-      prs_num_r1   <= {MDK_BEAT_NUM_W{1'b0}};
-      prs_k_r1     <= {MDK_K_W{1'b0}};
     end else begin
       prs_rp_valid <= rbuf_rd_valid;
       prs_rp_sop   <= rbuf_rd_valid && rbuf_rd_sop;
       prs_rp_eop   <= rbuf_rd_valid && rbuf_rd_eop;
-      if (rbuf_rd_valid) prs_num_r1 <= rbuf_rd_num;
-      // K is taken with the header beat, because the next record's start can
-      // change act_prs_k while this record's last beats are still summed.
-      if (rbuf_rd_valid && rbuf_rd_sop) prs_k_r1 <= act_prs_k;
     end
   end
 
   always @(posedge clk) begin
-    if (rbuf_rd_valid) begin
-      prs_rp_data <= rbuf_rd_data;
-      prs_rp_tag  <= prs_tag_calc;
-      prs_rp_pos  <= prs_pos_calc;
-    end
+    prs_num_r1  <= rbuf_rd_num;
+    prs_rp_data <= rbuf_rd_data;
+    prs_rp_tag  <= prs_tag_calc;
+    prs_rp_pos  <= prs_pos_calc;
   end
 
-  // template lanes within the first K bases, summed in groups of four
-  always @(*) begin : stat_mask
+  // template lanes within the first K bases
+  always @(*) begin : stat_terms
     integer lane;
     integer read;
-    integer group;
-    integer member;
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_want_tag = (read == 0) ? MDK_TAG_TEMPLATE0 : MDK_TAG_TEMPLATE1;
-      prs_qpart_calc[read] = {GROUPS * GSUM_W{1'b0}};
-      prs_npart_calc[read] = {GROUPS * GCNT_W{1'b0}};
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        for (member = 0; member < GROUP; member = member + 1) begin
-          lane = GROUP * group + member;
-          prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
-          prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
-              (prs_rp_pos[MDK_POS_W*lane+:MDK_POS_W] <
-               {{(MDK_POS_W - MDK_K_W) {1'b0}}, prs_k_r1});
-          prs_qpart_calc[read][GSUM_W*group+:GSUM_W] =
-              prs_qpart_calc[read][GSUM_W*group+:GSUM_W] +
-              {2'b0, prs_count_lane ? prs_qual : {MDK_QUAL_W{1'b0}}};
-          prs_npart_calc[read][GCNT_W*group+:GCNT_W] =
-              prs_npart_calc[read][GCNT_W*group+:GCNT_W] +
-              {{(GCNT_W - 1) {1'b0}}, prs_count_lane && (prs_qual == {MDK_QUAL_W{1'b0}})};
+      prs_end_beat = prs_end_r1[read][LANE_SEL_W+:START_BEAT_W];
+      prs_end_before = {1'b0, prs_num_r1} < prs_end_beat;
+      prs_end_within = {1'b0, prs_num_r1} == prs_end_beat;
+      prs_terms[read] = {MDK_LANES * TERM_W{1'b0}};
+      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
+        prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
+        prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
+            (prs_end_before || (prs_end_within &&
+             lane[LANE_SEL_W-1:0] < prs_end_r1[read][LANE_SEL_W-1:0]));
+        if (prs_count_lane) begin
+          prs_terms[read][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
+          prs_terms[read][TERM_W*lane+BEAT_QSUM_W] = prs_qual == {MDK_QUAL_W{1'b0}};
         end
       end
+    end
+  end
+
+  // Carry-save tree of the 32 lane terms: every level turns each group of
+  // three words into a sum and a carry word, and one adder ends it.
+  always @(*) begin : stat_tree
+    integer read;
+    integer level;
+    integer count;
+    integer group;
+    integer rest;
+    reg [TERM_W-1:0] word_a;
+    reg [TERM_W-1:0] word_b;
+    reg [TERM_W-1:0] word_c;
+
+    for (read = 0; read < READS; read = read + 1) begin
+      prs_csa[0] = prs_terms[read];
+      count = MDK_LANES;
+      for (level = 0; level < CSA_LEVELS; level = level + 1) begin
+        prs_csa[level+1] = {MDK_LANES * TERM_W{1'b0}};
+        for (group = 0; group < MDK_LANES / 3; group = group + 1) begin
+          if (3 * group + 2 < count) begin
+            word_a = prs_csa[level][TERM_W*(3*group)+:TERM_W];
+            word_b = prs_csa[level][TERM_W*(3*group+1)+:TERM_W];
+            word_c = prs_csa[level][TERM_W*(3*group+2)+:TERM_W];
+            prs_csa[level+1][TERM_W*(2*group)+:TERM_W] = word_a ^ word_b ^ word_c;
+            prs_csa[level+1][TERM_W*(2*group+1)+:TERM_W] =
+                {(word_a[TERM_W-2:0] & word_b[TERM_W-2:0]) |
+                 (word_a[TERM_W-2:0] & word_c[TERM_W-2:0]) |
+                 (word_b[TERM_W-2:0] & word_c[TERM_W-2:0]), 1'b0};
+          end
+        end
+        for (rest = 0; rest < 2; rest = rest + 1) begin
+          if (3 * (count / 3) + rest < count) begin
+            prs_csa[level+1][TERM_W*(2*(count/3)+rest)+:TERM_W] =
+                prs_csa[level][TERM_W*(3*(count/3)+rest)+:TERM_W];
+          end
+        end
+        count = count - count / 3;
+      end
+      prs_beat_calc[read] = prs_csa[CSA_LEVELS][0+:TERM_W] + prs_csa[CSA_LEVELS][TERM_W+:TERM_W];
     end
   end
 
@@ -339,62 +400,44 @@ module mdk_prs_rp (
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      if (prs_rp_valid) begin
-        prs_qpart_r2[read] <= prs_qpart_calc[read];
-        prs_npart_r2[read] <= prs_npart_calc[read];
-      end
+      prs_beat_r2[read] <= prs_beat_calc[read];
     end
   end
 
   // record sums
   always @(*) begin : stat_sum
     integer read;
-    integer group;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_qbeat = {BSUM_W{1'b0}};
-      prs_nbeat = {BCNT_W{1'b0}};
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        prs_qbeat = prs_qbeat + {3'b0, prs_qpart_r2[read][GSUM_W*group+:GSUM_W]};
-        prs_nbeat = prs_nbeat + {3'b0, prs_npart_r2[read][GCNT_W*group+:GCNT_W]};
-      end
       prs_qacc_next[read] = (prs_sop_r2 ? {MDK_QSUM_W{1'b0}} : prs_qacc[read]) +
-          {{(MDK_QSUM_W - BSUM_W) {1'b0}}, prs_qbeat};
+          {{(MDK_QSUM_W - BEAT_QSUM_W) {1'b0}}, prs_beat_r2[read][0+:BEAT_QSUM_W]};
       prs_nacc_next[read] = (prs_sop_r2 ? {MDK_NOCALL_W{1'b0}} : prs_nacc[read]) +
-          {{(MDK_NOCALL_W - BCNT_W) {1'b0}}, prs_nbeat};
+          {{(MDK_NOCALL_W - BEAT_NC_W) {1'b0}}, prs_beat_r2[read][BEAT_QSUM_W+:BEAT_NC_W]};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : stat_acc
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_perr_acc <= 1'b0;
+      prs_st_valid <= 1'b0;
+    end else begin
+      if (prs_valid_r2) prs_perr_acc <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
+      prs_st_valid <= prs_eop_r2;
+    end
+  end
+
+  always @(posedge clk) begin : stat_acc
     integer read;
 
-    if (!rst_n) begin
-      for (read = 0; read < READS; read = read + 1) begin
-        prs_qacc[read] <= {MDK_QSUM_W{1'b0}};
-        prs_nacc[read] <= {MDK_NOCALL_W{1'b0}};
-      end
-      prs_perr_acc  <= 1'b0;
-      prs_st_valid  <= 1'b0;
-      prs_st_qsum   <= {READS * MDK_QSUM_W{1'b0}};
-      prs_st_nocall <= {READS * MDK_NOCALL_W{1'b0}};
-      prs_st_perr   <= 1'b0;
-    end else begin
+    for (read = 0; read < READS; read = read + 1) begin
       if (prs_valid_r2) begin
-        for (read = 0; read < READS; read = read + 1) begin
-          prs_qacc[read] <= prs_qacc_next[read];
-          prs_nacc[read] <= prs_nacc_next[read];
-        end
-        prs_perr_acc <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
+        prs_qacc[read] <= prs_qacc_next[read];
+        prs_nacc[read] <= prs_nacc_next[read];
       end
-      prs_st_valid <= prs_eop_r2;
-      if (prs_eop_r2) begin
-        for (read = 0; read < READS; read = read + 1) begin
-          prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_qacc_next[read];
-          prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_nacc_next[read];
-        end
-        prs_st_perr <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
-      end
+      prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_qacc_next[read];
+      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_nacc_next[read];
     end
+    prs_st_perr <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
   end
 
   // UMI windows
@@ -404,58 +447,71 @@ module mdk_prs_rp (
           .LANE_W   (MDK_LANE_W),
           .OUT_LANES(MDK_UMI_MAX)
       ) u_rot (
-          .prs_rot_in    (prs_rp_data),
-          .prs_rot_amount(prs_cfg_umi_rot[LANE_SEL_W*umi_seg+:LANE_SEL_W]),
-          .prs_rot_out   (prs_umi_rot_r1[UMI_W*umi_seg+:UMI_W])
+          .prs_rot_in      (prs_rp_data),
+          .prs_rot_amount  (prs_cfg_umi_rot[LANE_SEL_W*umi_seg+:LANE_SEL_W]),
+          .prs_rot_amount_n(prs_cfg_umi_rot_n[LANE_SEL_W*umi_seg+:LANE_SEL_W]),
+          .prs_rot_out     (prs_umi_rot_r1[UMI_W*umi_seg+:UMI_W])
       );
     end
   endgenerate
 
-  // The held bytes are read when prs_st_valid rises, two cycles after the eop
-  // beat, and the next record overwrites them no earlier than that.
+  // UMI slots to load with the coming beat
   always @(*) begin : umi_take
     integer read;
     integer umi;
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_umi_beat = prs_cfg_umi_beat[BEAT_SEL_W*read+:BEAT_SEL_W];
-      prs_umi_first[read] = prs_rp_valid &&
-          ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, prs_num_r1} == prs_umi_beat);
-      prs_umi_next[read] = prs_rp_valid &&
-          ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, prs_num_r1} == prs_umi_beat + 1'b1);
+      prs_umi_first[read] = rbuf_rd_valid &&
+          ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat);
+      prs_umi_next[read] = rbuf_rd_valid &&
+          ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat + 1'b1);
     end
     for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      prs_umi_take[umi] = 1'b0;
-      prs_umi_pick[MDK_LANE_W*umi+:MDK_LANE_W] = prs_umi_rot_r1[MDK_LANE_W*umi+:MDK_LANE_W];
+      prs_umi_take_calc[umi] = 1'b0;
       for (read = 0; read < READS; read = read + 1) begin
         if (prs_cfg_umi_src[MDK_UMI_MAX*read+umi]) begin
-          prs_umi_take[umi] = prs_cfg_umi_wrap[umi] ? prs_umi_next[read] : prs_umi_first[read];
-          prs_umi_pick[MDK_LANE_W*umi+:MDK_LANE_W] =
-              prs_umi_rot_r1[UMI_W*read+MDK_LANE_W*umi+:MDK_LANE_W];
+          prs_umi_take_calc[umi] = prs_cfg_umi_wrap[umi] ? prs_umi_next[read] :
+              prs_umi_first[read];
         end
       end
     end
   end
 
-  always @(posedge clk) begin : umi_load
+  // The load enable is registered in both polarities for the same reason as
+  // the rotation amounts.
+  always @(posedge clk) begin
+    prs_umi_take_r1 <= prs_umi_take_calc;
+    prs_umi_keep_r1 <= ~prs_umi_take_calc;
+  end
+
+  // The held bytes are read when prs_st_valid rises, two cycles after the eop
+  // beat, and the next record overwrites them no earlier than that.
+  always @(*) begin : umi_load
     integer umi;
 
     for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      if (prs_umi_take[umi]) begin
-        prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] <= prs_umi_pick[MDK_LANE_W*umi+:MDK_LANE_W];
-      end
+      prs_umi_pick = (prs_umi_rot_r1[MDK_LANE_W*umi+:MDK_LANE_W] &
+                      {MDK_LANE_W{prs_cfg_umi_src[umi]}}) |
+          (prs_umi_rot_r1[UMI_W+MDK_LANE_W*umi+:MDK_LANE_W] &
+           {MDK_LANE_W{prs_cfg_umi_src[MDK_UMI_MAX+umi]}});
+      prs_umi_load[MDK_LANE_W*umi+:MDK_LANE_W] =
+          (prs_umi_pick & {MDK_LANE_W{prs_umi_take_r1[umi]}}) |
+          (prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_keep_r1[umi]}});
     end
+  end
+
+  always @(posedge clk) begin
+    prs_umi_hold <= prs_umi_load;
   end
 
   always @(*) begin : umi_out
     integer umi;
 
     for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      if (prs_cfg_umi_src[umi] || prs_cfg_umi_src[MDK_UMI_MAX+umi]) begin
-        prs_st_umi[MDK_LANE_W*umi+:MDK_LANE_W] = prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W];
-      end else begin
-        prs_st_umi[MDK_LANE_W*umi+:MDK_LANE_W] = UMI_UNUSED;
-      end
+      prs_umi_used = prs_cfg_umi_src[umi] || prs_cfg_umi_src[MDK_UMI_MAX+umi];
+      prs_st_umi[MDK_LANE_W*umi+:MDK_LANE_W] = prs_umi_used ?
+          prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] : UMI_UNUSED;
     end
   end
 
