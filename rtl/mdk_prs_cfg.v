@@ -74,7 +74,8 @@ module mdk_prs_cfg (
   // The walker visits one segment per clock and keeps its start, tag and
   // read fields, so a new read structure settles within two walks. The
   // structure only changes while the block is idle, and the stream port
-  // waits longer than that after the run bit is set.
+  // waits longer than that after the run bit is set. For the same reason
+  // only the walker itself is reset.
   reg  [ MDK_SEG_IDX_W-1:0] prs_walk_seg;
   reg  [       START_W-1:0] prs_walk_start;
   reg  [        RANK_W-1:0] prs_walk_tpl;
@@ -151,55 +152,42 @@ module mdk_prs_cfg (
   end
 
   // segment starts and tags
-  always @(posedge clk or negedge rst_n) begin : walk_store
+  always @(posedge clk) begin : walk_store
     integer seg;
 
-    if (!rst_n) begin
-      prs_cfg_seg_start <= {BOUNDS * START_W{1'b0}};
-      prs_cfg_seg_tag   <= {MDK_SEGS * MDK_TAG_W{1'b0}};
-    end else begin
-      for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
-        if (prs_walk_seg == seg[MDK_SEG_IDX_W-1:0]) begin
-          prs_cfg_seg_start[START_W*seg+:START_W]   <= prs_walk_start;
-          prs_cfg_seg_tag[MDK_TAG_W*seg+:MDK_TAG_W] <= prs_walk_tag;
-        end
+    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
+      if (prs_walk_seg == seg[MDK_SEG_IDX_W-1:0]) begin
+        prs_cfg_seg_start[START_W*seg+:START_W]   <= prs_walk_start;
+        prs_cfg_seg_tag[MDK_TAG_W*seg+:MDK_TAG_W] <= prs_walk_tag;
       end
-      if (prs_walk_last) prs_cfg_seg_start[START_W*MDK_SEGS+:START_W] <= prs_walk_end;
     end
+    if (prs_walk_last) prs_cfg_seg_start[START_W*MDK_SEGS+:START_W] <= prs_walk_end;
   end
 
   // Each read takes the start and length of its segment. A read that the
   // walk did not find is cleared when the walk ends.
-  always @(posedge clk or negedge rst_n) begin : walk_reads
+  always @(posedge clk) begin : walk_reads
     integer read;
 
-    if (!rst_n) begin
-      prs_tpl_start_c2 <= {READS * START_W{1'b0}};
-      prs_idx_start_c2 <= {READS * START_W{1'b0}};
-      prs_idx_len_c2   <= {READS * START_W{1'b0}};
-      prs_umi_start_c2 <= {READS * START_W{1'b0}};
-      prs_umi_len_c2   <= {READS * START_W{1'b0}};
-    end else begin
-      for (read = 0; read < READS; read = read + 1) begin
-        if (prs_walk_is_tpl && prs_walk_tpl == read[RANK_W-1:0]) begin
-          prs_tpl_start_c2[START_W*read+:START_W] <= prs_walk_start;
-        end else if (prs_walk_last && prs_walk_tpl_next <= read[RANK_W-1:0]) begin
-          prs_tpl_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
-        end
-        if (prs_walk_is_idx && prs_walk_idx == read[RANK_W-1:0]) begin
-          prs_idx_start_c2[START_W*read+:START_W] <= prs_walk_start;
-          prs_idx_len_c2[START_W*read+:START_W]   <= prs_walk_len;
-        end else if (prs_walk_last && prs_walk_idx_next <= read[RANK_W-1:0]) begin
-          prs_idx_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
-          prs_idx_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
-        end
-        if (prs_walk_is_umi && prs_walk_umi == read[RANK_W-1:0]) begin
-          prs_umi_start_c2[START_W*read+:START_W] <= prs_walk_start;
-          prs_umi_len_c2[START_W*read+:START_W]   <= prs_walk_len;
-        end else if (prs_walk_last && prs_walk_umi_next <= read[RANK_W-1:0]) begin
-          prs_umi_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
-          prs_umi_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
-        end
+    for (read = 0; read < READS; read = read + 1) begin
+      if (prs_walk_is_tpl && prs_walk_tpl == read[RANK_W-1:0]) begin
+        prs_tpl_start_c2[START_W*read+:START_W] <= prs_walk_start;
+      end else if (prs_walk_last && prs_walk_tpl_next <= read[RANK_W-1:0]) begin
+        prs_tpl_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
+      end
+      if (prs_walk_is_idx && prs_walk_idx == read[RANK_W-1:0]) begin
+        prs_idx_start_c2[START_W*read+:START_W] <= prs_walk_start;
+        prs_idx_len_c2[START_W*read+:START_W]   <= prs_walk_len;
+      end else if (prs_walk_last && prs_walk_idx_next <= read[RANK_W-1:0]) begin
+        prs_idx_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
+        prs_idx_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
+      end
+      if (prs_walk_is_umi && prs_walk_umi == read[RANK_W-1:0]) begin
+        prs_umi_start_c2[START_W*read+:START_W] <= prs_walk_start;
+        prs_umi_len_c2[START_W*read+:START_W]   <= prs_walk_len;
+      end else if (prs_walk_last && prs_walk_umi_next <= read[RANK_W-1:0]) begin
+        prs_umi_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
+        prs_umi_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
       end
     end
   end
@@ -269,32 +257,18 @@ module mdk_prs_cfg (
         {{(START_W - UMI_LEN_W) {1'b0}}, prs_umi0_len_calc};
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prs_cfg_tpl_off    <= {READS * OFF_W{1'b0}};
-      prs_cfg_idx_rot    <= {READS * LANE_SEL_W{1'b0}};
-      prs_cfg_idx_rot_n  <= {READS * LANE_SEL_W{1'b1}};
-      prs_cfg_idx_beat   <= {READS * BEAT_SEL_W{1'b0}};
-      prs_cfg_idx_wrap   <= {READS * MDK_INDEX_MAX{1'b0}};
-      prs_cfg_idx_used   <= {READS * MDK_INDEX_MAX{1'b0}};
-      prs_cfg_idx_half_a <= {READS * HALF_LEN_W{1'b0}};
-      prs_cfg_idx_half_b <= {READS * HALF_LEN_W{1'b0}};
-      prs_umi0_len_c3    <= {UMI_LEN_W{1'b0}};
-      prs_umi1_len_c3    <= {UMI_LEN_W{1'b0}};
-      prs_umi_base_c3    <= {READS * START_W{1'b0}};
-    end else begin
-      prs_cfg_tpl_off    <= prs_tpl_off_calc;
-      prs_cfg_idx_rot    <= prs_idx_rot_calc;
-      prs_cfg_idx_rot_n  <= ~prs_idx_rot_calc;
-      prs_cfg_idx_beat   <= prs_idx_beat_calc;
-      prs_cfg_idx_wrap   <= prs_idx_wrap_calc;
-      prs_cfg_idx_used   <= prs_idx_used_calc;
-      prs_cfg_idx_half_a <= prs_idx_half_a_calc;
-      prs_cfg_idx_half_b <= prs_idx_half_b_calc;
-      prs_umi0_len_c3    <= prs_umi0_len_calc;
-      prs_umi1_len_c3    <= prs_umi1_len_calc;
-      prs_umi_base_c3    <= prs_umi_base_calc;
-    end
+  always @(posedge clk) begin
+    prs_cfg_tpl_off    <= prs_tpl_off_calc;
+    prs_cfg_idx_rot    <= prs_idx_rot_calc;
+    prs_cfg_idx_rot_n  <= ~prs_idx_rot_calc;
+    prs_cfg_idx_beat   <= prs_idx_beat_calc;
+    prs_cfg_idx_wrap   <= prs_idx_wrap_calc;
+    prs_cfg_idx_used   <= prs_idx_used_calc;
+    prs_cfg_idx_half_a <= prs_idx_half_a_calc;
+    prs_cfg_idx_half_b <= prs_idx_half_b_calc;
+    prs_umi0_len_c3    <= prs_umi0_len_calc;
+    prs_umi1_len_c3    <= prs_umi1_len_calc;
+    prs_umi_base_c3    <= prs_umi_base_calc;
   end
 
   // UMI byte sources
@@ -325,20 +299,12 @@ module mdk_prs_cfg (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prs_cfg_umi_rot  <= {READS * LANE_SEL_W{1'b0}};
-      prs_cfg_umi_rot_n <= {READS * LANE_SEL_W{1'b1}};
-      prs_cfg_umi_beat <= {READS * BEAT_SEL_W{1'b0}};
-      prs_cfg_umi_src  <= {READS * MDK_UMI_MAX{1'b0}};
-      prs_cfg_umi_wrap <= {MDK_UMI_MAX{1'b0}};
-    end else begin
-      prs_cfg_umi_rot  <= prs_umi_rot_calc;
-      prs_cfg_umi_rot_n <= ~prs_umi_rot_calc;
-      prs_cfg_umi_beat <= prs_umi_beat_calc;
-      prs_cfg_umi_src  <= {prs_umi_src1_calc, prs_umi_src0_calc};
-      prs_cfg_umi_wrap <= prs_umi_wrap_calc;
-    end
+  always @(posedge clk) begin
+    prs_cfg_umi_rot   <= prs_umi_rot_calc;
+    prs_cfg_umi_rot_n <= ~prs_umi_rot_calc;
+    prs_cfg_umi_beat  <= prs_umi_beat_calc;
+    prs_cfg_umi_src   <= {prs_umi_src1_calc, prs_umi_src0_calc};
+    prs_cfg_umi_wrap  <= prs_umi_wrap_calc;
   end
 
 endmodule

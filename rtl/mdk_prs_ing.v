@@ -186,20 +186,18 @@ module mdk_prs_ing (
     if (!rst_n) begin
       prs_perr_acc  <= 1'b0;
       prs_eop_i1    <= 1'b0;
-      prs_seq_i1    <= {MDK_SEQ_W{1'b0}};
       prs_err_valid <= 1'b0;
-      prs_err_index <= {MDK_ERR_INDEX_W{1'b0}};
-      prs_err_seq   <= {MDK_SEQ_W{1'b0}};
     end else begin
       if (ing_beat_valid) prs_perr_acc <= (prs_perr_acc && !ing_beat_sop) || prs_perr_i0;
       prs_eop_i1    <= ing_beat_valid && ing_beat_eop;
       prs_err_valid <= prs_perr_i0;
-      if (ing_beat_valid) begin
-        prs_seq_i1    <= ing_rec_seq;
-        prs_err_index <= {{(MDK_ERR_INDEX_W - MDK_BEAT_NUM_W) {1'b0}}, ing_beat_num};
-        prs_err_seq   <= ing_rec_seq;
-      end
     end
+  end
+
+  always @(posedge clk) begin
+    prs_seq_i1    <= ing_rec_seq;
+    prs_err_index <= {{(MDK_ERR_INDEX_W - MDK_BEAT_NUM_W) {1'b0}}, ing_beat_num};
+    prs_err_seq   <= ing_rec_seq;
   end
 
   // halves
@@ -230,21 +228,15 @@ module mdk_prs_ing (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prs_idx_valid   <= 1'b0;
-      prs_idx_half    <= {HALVES_W{1'b0}};
-      prs_idx_half_nc <= {HALVES_NC_W{1'b0}};
-      prs_idx_seq     <= {MDK_SEQ_W{1'b0}};
-      prs_idx_perr    <= 1'b0;
-    end else begin
-      prs_idx_valid <= prs_eop_i1;
-      if (prs_eop_i1) begin
-        prs_idx_half    <= prs_half_calc;
-        prs_idx_half_nc <= prs_half_nc_calc;
-        prs_idx_seq     <= prs_seq_i1;
-        prs_idx_perr    <= prs_perr_acc;
-      end
-    end
+    if (!rst_n) prs_idx_valid <= 1'b0;
+    else prs_idx_valid <= prs_eop_i1;
+  end
+
+  always @(posedge clk) begin
+    prs_idx_half    <= prs_half_calc;
+    prs_idx_half_nc <= prs_half_nc_calc;
+    prs_idx_seq     <= prs_seq_i1;
+    prs_idx_perr    <= prs_perr_acc;
   end
 
   // lane 0 position in each template read
@@ -267,18 +259,17 @@ module mdk_prs_ing (
       prs_adp_sop   <= 1'b0;
       prs_adp_eop   <= 1'b0;
       prs_adp_abort <= 1'b0;
-      prs_adp_pos0  <= {READS * POS0_W{1'b0}};
     end else begin
       prs_adp_valid <= ing_beat_valid;
       prs_adp_sop   <= ing_beat_valid && ing_beat_sop;
       prs_adp_eop   <= ing_beat_valid && ing_beat_eop;
       prs_adp_abort <= ing_rec_abort;
-      if (ing_beat_valid) prs_adp_pos0 <= prs_pos0_i0;
     end
   end
 
   always @(posedge clk) begin
-    if (ing_beat_valid) prs_adp_data <= ing_beat_data;
+    prs_adp_pos0 <= prs_pos0_i0;
+    prs_adp_data <= ing_beat_data;
   end
 
   assign prs_ing_busy = prs_adp_valid || prs_adp_abort || prs_eop_i1 || prs_idx_valid ||

@@ -795,6 +795,21 @@ module tb_prs;
     new_structure(1'b1, '{3, 3}, '{64, 1});
     traffic(20);
 
+    // eight segments and 992 bases, seven starts and one-base segments in
+    // the first body beat, skip and UMI bases between the template reads
+    new_structure(1'b1, '{0, 3, 2, 3, 1, 2, 3, 0}, '{3, 1, 1, 1, 6, 2, 1, 977});
+    traffic(20);
+
+    // segments that end exactly on beat boundaries
+    new_structure(1'b1, '{0, 1, 3, 2, 0}, '{32, 8, 24, 4, 60});
+    traffic(20);
+    new_structure(1'b1, '{3, 0, 2, 3, 0, 1}, '{1, 31, 1, 31, 32, 6});
+    traffic(20);
+
+    // both UMI segments and both index reads inside one beat
+    new_structure(1'b1, '{0, 2, 1, 2, 1, 3, 0}, '{40, 5, 6, 7, 8, 1, 200});
+    traffic(20);
+
     // random read structures, gaps on both sides
     for (int phase = 0; phase < 40; phase++) begin
       ing_gap_pct = $urandom_range(60, 0);
