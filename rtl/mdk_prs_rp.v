@@ -45,10 +45,9 @@ module mdk_prs_rp (
   localparam [MDK_LANE_W-1:0] UMI_UNUSED = {1'b1, MDK_NOCALL_BYTE};
 
   // Each lane contributes its quality in the low bits and its no-call flag
-  // in a field above them that the quality sum of one beat cannot reach.
-  localparam integer BEAT_QSUM_W = MDK_QUAL_W + LANE_SEL_W;
-  localparam integer BEAT_NC_W = LANE_SEL_W + 1;
-  localparam integer TERM_W = BEAT_QSUM_W + BEAT_NC_W;
+  // in a field above them that the quality sum of a record cannot reach.
+  localparam integer TERM_W = MDK_QSUM_W + MDK_NOCALL_W;
+  localparam integer ACC_TERMS = MDK_LANES + 2;
   localparam integer CSA_LEVELS = 8;
 
   input wire clk;
@@ -120,14 +119,15 @@ module mdk_prs_rp (
   reg                        prs_end_within;
 
   // statistics
-  reg  [MDK_LANES*TERM_W-1:0] prs_terms         [0:READS-1];
-  reg  [  MDK_LANES*TERM_W-1:0] prs_csa       [0:CSA_LEVELS];
-  reg  [             TERM_W-1:0] prs_beat_calc  [0:READS-1];
-  reg  [             TERM_W-1:0] prs_beat_r2    [0:READS-1];
-  reg  [         MDK_QSUM_W-1:0] prs_qacc       [0:READS-1];
-  reg  [       MDK_NOCALL_W-1:0] prs_nacc       [0:READS-1];
-  reg  [         MDK_QSUM_W-1:0] prs_qacc_next  [0:READS-1];
-  reg  [       MDK_NOCALL_W-1:0] prs_nacc_next  [0:READS-1];
+  reg  [             TERM_W-1:0] prs_word_a;
+  reg  [             TERM_W-1:0] prs_word_b;
+  reg  [             TERM_W-1:0] prs_word_c;
+  reg  [    ACC_TERMS*TERM_W-1:0] prs_csa       [0:CSA_LEVELS];
+  reg  [             TERM_W-1:0] prs_acc_sum    [0:READS-1];
+  reg  [             TERM_W-1:0] prs_acc_carry  [0:READS-1];
+  reg  [             TERM_W-1:0] prs_acc_sum_next   [0:READS-1];
+  reg  [             TERM_W-1:0] prs_acc_carry_next [0:READS-1];
+  reg  [             TERM_W-1:0] prs_total      [0:READS-1];
   reg  [          MDK_TAG_W-1:0] prs_want_tag;
   reg  [         MDK_QUAL_W-1:0] prs_qual;
   reg                            prs_count_lane;
@@ -139,18 +139,21 @@ module mdk_prs_rp (
   wire [          MDK_LANES-1:0] prs_lane_perr_r1;
 
   // UMI bytes
-  wire [            READS*UMI_W-1:0] prs_umi_rot_r1;
+  wire [                  UMI_W-1:0] prs_umi_window;
+  wire [             MDK_BEAT_W-1:0] prs_umi_source;
+  reg                                prs_umi_early;
+  reg                                prs_umi_early_n;
+  reg  [             LANE_SEL_W-1:0] prs_umi_amount;
+  reg  [             LANE_SEL_W-1:0] prs_umi_amount_n;
   reg  [                  UMI_W-1:0] prs_umi_hold;
   reg  [                  UMI_W-1:0] prs_umi_load;
-  reg  [             MDK_LANE_W-1:0] prs_umi_pick;
   reg  [            MDK_UMI_MAX-1:0] prs_umi_take_calc;
-  reg  [            MDK_UMI_MAX-1:0] prs_umi_take_r1;
-  reg  [            MDK_UMI_MAX-1:0] prs_umi_keep_r1;
-  reg                                prs_umi_used;
+  reg  [            MDK_UMI_MAX-1:0] prs_umi_take;
+  reg  [            MDK_UMI_MAX-1:0] prs_umi_keep;
+  reg                                prs_umi_early_calc;
   reg  [             BEAT_SEL_W-1:0] prs_umi_beat;
   reg  [                  READS-1:0] prs_umi_first;
   reg  [                  READS-1:0] prs_umi_next;
-  genvar umi_seg;
   genvar parity_lane;
 
   // Segment starts are compared with the beat one cycle ahead, because a
@@ -314,53 +317,48 @@ module mdk_prs_rp (
   always @(*) begin : stat_terms
     integer lane;
     integer read;
+    integer level;
+    integer count;
+    integer group;
+    integer rest;
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_want_tag = (read == 0) ? MDK_TAG_TEMPLATE0 : MDK_TAG_TEMPLATE1;
       prs_end_beat = prs_end_r1[read][LANE_SEL_W+:START_BEAT_W];
-      prs_end_before = {1'b0, prs_num_r1} < prs_end_beat;
-      prs_end_within = {1'b0, prs_num_r1} == prs_end_beat;
-      prs_terms[read] = {MDK_LANES * TERM_W{1'b0}};
+      prs_end_before = prs_rp_valid && ({1'b0, prs_num_r1} < prs_end_beat);
+      prs_end_within = prs_rp_valid && ({1'b0, prs_num_r1} == prs_end_beat);
+      prs_csa[0] = {ACC_TERMS * TERM_W{1'b0}};
       for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
         prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
         prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
             (prs_end_before || (prs_end_within &&
              lane[LANE_SEL_W-1:0] < prs_end_r1[read][LANE_SEL_W-1:0]));
         if (prs_count_lane) begin
-          prs_terms[read][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
-          prs_terms[read][TERM_W*lane+BEAT_QSUM_W] = prs_qual == {MDK_QUAL_W{1'b0}};
+          prs_csa[0][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
+          prs_csa[0][TERM_W*lane+MDK_QSUM_W] = prs_qual == {MDK_QUAL_W{1'b0}};
         end
       end
-    end
-  end
 
-  // Carry-save tree of the 32 lane terms: every level turns each group of
-  // three words into a sum and a carry word, and one adder ends it.
-  always @(*) begin : stat_tree
-    integer read;
-    integer level;
-    integer count;
-    integer group;
-    integer rest;
-    reg [TERM_W-1:0] word_a;
-    reg [TERM_W-1:0] word_b;
-    reg [TERM_W-1:0] word_c;
-
-    for (read = 0; read < READS; read = read + 1) begin
-      prs_csa[0] = prs_terms[read];
-      count = MDK_LANES;
+      // The record sums are kept as a sum word and a carry word. Each beat's
+      // lane terms and both words go through one carry-save tree, and a
+      // single adder resolves the words once the record has ended.
+      if (!prs_rp_sop) begin
+        prs_csa[0][MDK_LANES*TERM_W+:TERM_W] = prs_acc_sum[read];
+        prs_csa[0][(MDK_LANES+1)*TERM_W+:TERM_W] = prs_acc_carry[read];
+      end
+      count = ACC_TERMS;
       for (level = 0; level < CSA_LEVELS; level = level + 1) begin
-        prs_csa[level+1] = {MDK_LANES * TERM_W{1'b0}};
-        for (group = 0; group < MDK_LANES / 3; group = group + 1) begin
+        prs_csa[level+1] = {ACC_TERMS * TERM_W{1'b0}};
+        for (group = 0; group < ACC_TERMS / 3; group = group + 1) begin
           if (3 * group + 2 < count) begin
-            word_a = prs_csa[level][TERM_W*(3*group)+:TERM_W];
-            word_b = prs_csa[level][TERM_W*(3*group+1)+:TERM_W];
-            word_c = prs_csa[level][TERM_W*(3*group+2)+:TERM_W];
-            prs_csa[level+1][TERM_W*(2*group)+:TERM_W] = word_a ^ word_b ^ word_c;
+            prs_word_a = prs_csa[level][TERM_W*(3*group)+:TERM_W];
+            prs_word_b = prs_csa[level][TERM_W*(3*group+1)+:TERM_W];
+            prs_word_c = prs_csa[level][TERM_W*(3*group+2)+:TERM_W];
+            prs_csa[level+1][TERM_W*(2*group)+:TERM_W] = prs_word_a ^ prs_word_b ^ prs_word_c;
             prs_csa[level+1][TERM_W*(2*group+1)+:TERM_W] =
-                {(word_a[TERM_W-2:0] & word_b[TERM_W-2:0]) |
-                 (word_a[TERM_W-2:0] & word_c[TERM_W-2:0]) |
-                 (word_b[TERM_W-2:0] & word_c[TERM_W-2:0]), 1'b0};
+                {(prs_word_a[TERM_W-2:0] & prs_word_b[TERM_W-2:0]) |
+                 (prs_word_a[TERM_W-2:0] & prs_word_c[TERM_W-2:0]) |
+                 (prs_word_b[TERM_W-2:0] & prs_word_c[TERM_W-2:0]), 1'b0};
           end
         end
         for (rest = 0; rest < 2; rest = rest + 1) begin
@@ -371,7 +369,8 @@ module mdk_prs_rp (
         end
         count = count - count / 3;
       end
-      prs_beat_calc[read] = prs_csa[CSA_LEVELS][0+:TERM_W] + prs_csa[CSA_LEVELS][TERM_W+:TERM_W];
+      prs_acc_sum_next[read]   = prs_csa[CSA_LEVELS][0+:TERM_W];
+      prs_acc_carry_next[read] = prs_csa[CSA_LEVELS][TERM_W+:TERM_W];
     end
   end
 
@@ -396,11 +395,12 @@ module mdk_prs_rp (
     end
   end
 
-  always @(posedge clk) begin : stat_load
+  always @(posedge clk) begin : stat_acc
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_beat_r2[read] <= prs_beat_calc[read];
+      prs_acc_sum[read]   <= prs_acc_sum_next[read];
+      prs_acc_carry[read] <= prs_acc_carry_next[read];
     end
   end
 
@@ -409,10 +409,7 @@ module mdk_prs_rp (
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_qacc_next[read] = (prs_sop_r2 ? {MDK_QSUM_W{1'b0}} : prs_qacc[read]) +
-          {{(MDK_QSUM_W - BEAT_QSUM_W) {1'b0}}, prs_beat_r2[read][0+:BEAT_QSUM_W]};
-      prs_nacc_next[read] = (prs_sop_r2 ? {MDK_NOCALL_W{1'b0}} : prs_nacc[read]) +
-          {{(MDK_NOCALL_W - BEAT_NC_W) {1'b0}}, prs_beat_r2[read][BEAT_QSUM_W+:BEAT_NC_W]};
+      prs_total[read] = prs_acc_sum[read] + prs_acc_carry[read];
     end
   end
 
@@ -426,47 +423,54 @@ module mdk_prs_rp (
     end
   end
 
-  always @(posedge clk) begin : stat_acc
+  always @(posedge clk) begin : stat_out
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      if (prs_valid_r2) begin
-        prs_qacc[read] <= prs_qacc_next[read];
-        prs_nacc[read] <= prs_nacc_next[read];
-      end
-      prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_qacc_next[read];
-      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_nacc_next[read];
+      prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_total[read][0+:MDK_QSUM_W];
+      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_total[read][MDK_QSUM_W+:MDK_NOCALL_W];
     end
     prs_st_perr <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
   end
 
-  // UMI windows
-  generate
-    for (umi_seg = 0; umi_seg < READS; umi_seg = umi_seg + 1) begin : gen_umi
-      mdk_prs_rot #(
-          .LANE_W   (MDK_LANE_W),
-          .OUT_LANES(MDK_UMI_MAX)
-      ) u_rot (
-          .prs_rot_in      (prs_rp_data),
-          .prs_rot_amount  (prs_cfg_umi_rot[LANE_SEL_W*umi_seg+:LANE_SEL_W]),
-          .prs_rot_amount_n(prs_cfg_umi_rot_n[LANE_SEL_W*umi_seg+:LANE_SEL_W]),
-          .prs_rot_out     (prs_umi_rot_r1[UMI_W*umi_seg+:UMI_W])
-      );
-    end
-  endgenerate
+  // One rotator serves both UMI segments. Bytes of the first segment are
+  // taken from the beat as it arrives from the record store, and bytes of
+  // the second from the same beat one cycle later, on prs_rp_data. The first
+  // segment ends before the second starts, so the two never meet in one cycle.
+  assign prs_umi_source = ({MDK_BEAT_W{prs_umi_early}} & rbuf_rd_data) |
+      ({MDK_BEAT_W{prs_umi_early_n}} & prs_rp_data);
 
-  // UMI slots to load with the coming beat
+  mdk_prs_rot #(
+      .LANE_W   (MDK_LANE_W),
+      .OUT_LANES(MDK_UMI_MAX)
+  ) u_rot (
+      .prs_rot_in      (prs_umi_source),
+      .prs_rot_amount  (prs_umi_amount),
+      .prs_rot_amount_n(prs_umi_amount_n),
+      .prs_rot_out     (prs_umi_window)
+  );
+
+  // Slots to load in the next cycle: those of the first segment when the
+  // next beat holds them, and those of the second when this beat does.
   always @(*) begin : umi_take
     integer read;
     integer umi;
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_umi_beat = prs_cfg_umi_beat[BEAT_SEL_W*read+:BEAT_SEL_W];
-      prs_umi_first[read] = rbuf_rd_valid &&
-          ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat);
-      prs_umi_next[read] = rbuf_rd_valid &&
-          ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat + 1'b1);
+      if (read == 0) begin
+        prs_umi_first[read] = rbuf_rd_valid && !rbuf_rd_eop &&
+            ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} + 1'b1 == prs_umi_beat);
+        prs_umi_next[read] = rbuf_rd_valid && !rbuf_rd_eop &&
+            ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat);
+      end else begin
+        prs_umi_first[read] = rbuf_rd_valid &&
+            ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat);
+        prs_umi_next[read] = rbuf_rd_valid &&
+            ({{(BEAT_SEL_W - MDK_BEAT_NUM_W) {1'b0}}, rbuf_rd_num} == prs_umi_beat + 1'b1);
+      end
     end
+    prs_umi_early_calc = 1'b0;
     for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
       prs_umi_take_calc[umi] = 1'b0;
       for (read = 0; read < READS; read = read + 1) begin
@@ -475,29 +479,30 @@ module mdk_prs_rp (
               prs_umi_first[read];
         end
       end
+      if (prs_cfg_umi_src[umi] && prs_umi_take_calc[umi]) prs_umi_early_calc = 1'b1;
     end
   end
 
-  // The load enable is registered in both polarities for the same reason as
-  // the rotation amounts.
+  // Source, amount and load enables are registered in both polarities for
+  // the same reason as in the rotator.
   always @(posedge clk) begin
-    prs_umi_take_r1 <= prs_umi_take_calc;
-    prs_umi_keep_r1 <= ~prs_umi_take_calc;
+    prs_umi_early    <= prs_umi_early_calc;
+    prs_umi_early_n  <= !prs_umi_early_calc;
+    prs_umi_amount   <= prs_umi_early_calc ? prs_cfg_umi_rot[0+:LANE_SEL_W] :
+        prs_cfg_umi_rot[LANE_SEL_W+:LANE_SEL_W];
+    prs_umi_amount_n <= prs_umi_early_calc ? prs_cfg_umi_rot_n[0+:LANE_SEL_W] :
+        prs_cfg_umi_rot_n[LANE_SEL_W+:LANE_SEL_W];
+    prs_umi_take     <= prs_umi_take_calc;
+    prs_umi_keep     <= ~prs_umi_take_calc;
   end
 
-  // The held bytes are read when prs_st_valid rises, two cycles after the eop
-  // beat, and the next record overwrites them no earlier than that.
   always @(*) begin : umi_load
     integer umi;
 
     for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      prs_umi_pick = (prs_umi_rot_r1[MDK_LANE_W*umi+:MDK_LANE_W] &
-                      {MDK_LANE_W{prs_cfg_umi_src[umi]}}) |
-          (prs_umi_rot_r1[UMI_W+MDK_LANE_W*umi+:MDK_LANE_W] &
-           {MDK_LANE_W{prs_cfg_umi_src[MDK_UMI_MAX+umi]}});
       prs_umi_load[MDK_LANE_W*umi+:MDK_LANE_W] =
-          (prs_umi_pick & {MDK_LANE_W{prs_umi_take_r1[umi]}}) |
-          (prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_keep_r1[umi]}});
+          (prs_umi_window[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_take[umi]}}) |
+          (prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_keep[umi]}});
     end
   end
 
@@ -505,13 +510,17 @@ module mdk_prs_rp (
     prs_umi_hold <= prs_umi_load;
   end
 
-  always @(*) begin : umi_out
+  // The next record's first segment can load its slots in the cycle before
+  // prs_st_valid, so the bytes are registered on their way out.
+  always @(posedge clk) begin : umi_out
     integer umi;
 
     for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      prs_umi_used = prs_cfg_umi_src[umi] || prs_cfg_umi_src[MDK_UMI_MAX+umi];
-      prs_st_umi[MDK_LANE_W*umi+:MDK_LANE_W] = prs_umi_used ?
-          prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] : UMI_UNUSED;
+      if (prs_cfg_umi_src[umi] || prs_cfg_umi_src[MDK_UMI_MAX+umi]) begin
+        prs_st_umi[MDK_LANE_W*umi+:MDK_LANE_W] <= prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W];
+      end else begin
+        prs_st_umi[MDK_LANE_W*umi+:MDK_LANE_W] <= UMI_UNUSED;
+      end
     end
   end
 
