@@ -187,13 +187,12 @@ module mdk_ing (
   end
 
   // lanes with odd parity
+  // Beat data is meaningful only with ing_beat_valid, so it is not held.
   always @(posedge clk) begin
-    if (ing_accept) begin
-      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-        ing_beat_data[MDK_LANE_W*lane+:MDK_LANE_W] <= {
-          ~^s_axis_tdata[BYTE_W*lane+:BYTE_W], s_axis_tdata[BYTE_W*lane+:BYTE_W]
-        };
-      end
+    for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
+      ing_beat_data[MDK_LANE_W*lane+:MDK_LANE_W] <= {
+        ~^s_axis_tdata[BYTE_W*lane+:BYTE_W], s_axis_tdata[BYTE_W*lane+:BYTE_W]
+      };
     end
   end
 

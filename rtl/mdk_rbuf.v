@@ -215,19 +215,17 @@ module mdk_rbuf (
       rbuf_rd_valid <= 1'b0;
       rbuf_rd_sop   <= 1'b0;
       rbuf_rd_eop   <= 1'b0;
-      rbuf_rd_num   <= {MDK_BEAT_NUM_W{1'b0}};
-      rbuf_row_s1   <= {MDK_RBUF_ROW_W{1'b0}};
-      rbuf_seq_s1   <= {MDK_SEQ_W{1'b0}};
     end else begin
       rbuf_rd_valid <= rbuf_rd_active;
       rbuf_rd_sop   <= rbuf_rd_active && (rbuf_rd_beat == {MDK_BEAT_NUM_W{1'b0}});
       rbuf_rd_eop   <= rbuf_rd_last;
-      if (rbuf_rd_active) begin
-        rbuf_rd_num <= rbuf_rd_beat;
-        rbuf_row_s1 <= rbuf_rd_ptr[MDK_RBUF_ROW_W-1:0];
-        rbuf_seq_s1 <= rbuf_rd_seq;
-      end
     end
+  end
+
+  always @(posedge clk) begin
+    rbuf_rd_num <= rbuf_rd_beat;
+    rbuf_row_s1 <= rbuf_rd_ptr[MDK_RBUF_ROW_W-1:0];
+    rbuf_seq_s1 <= rbuf_rd_seq;
   end
 
   // parity of every lane read
@@ -240,17 +238,13 @@ module mdk_rbuf (
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rbuf_err_valid <= 1'b0;
-      rbuf_err_index <= {MDK_ERR_INDEX_W{1'b0}};
-      rbuf_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else begin
-      rbuf_err_valid <= rbuf_rd_valid && (|rbuf_lane_perr_s1);
-      if (rbuf_rd_valid) begin
-        rbuf_err_index <= {{(MDK_ERR_INDEX_W - MDK_RBUF_ROW_W) {1'b0}}, rbuf_row_s1};
-        rbuf_err_seq   <= rbuf_seq_s1;
-      end
-    end
+    if (!rst_n) rbuf_err_valid <= 1'b0;
+    else rbuf_err_valid <= rbuf_rd_valid && (|rbuf_lane_perr_s1);
+  end
+
+  always @(posedge clk) begin
+    rbuf_err_index <= {{(MDK_ERR_INDEX_W - MDK_RBUF_ROW_W) {1'b0}}, rbuf_row_s1};
+    rbuf_err_seq   <= rbuf_seq_s1;
   end
 
   assign rbuf_err_src = MDK_ERR_RBUF;
