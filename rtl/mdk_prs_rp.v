@@ -44,9 +44,8 @@ module mdk_prs_rp (
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam [MDK_LANE_W-1:0] UMI_UNUSED = {1'b1, MDK_NOCALL_BYTE};
 
-  // Each lane contributes its quality in the low bits and its no-call flag
-  // in a field above them that the quality sum of a record cannot reach.
-  localparam integer TERM_W = MDK_QSUM_W + MDK_NOCALL_W;
+  localparam integer TERM_W = MDK_QSUM_W;
+  localparam integer BEAT_NC_W = LANE_SEL_W + 1;
   localparam integer ACC_TERMS = MDK_LANES + 2;
   localparam integer CSA_LEVELS = 8;
 
@@ -128,6 +127,10 @@ module mdk_prs_rp (
   reg  [             TERM_W-1:0] prs_acc_sum_next   [0:READS-1];
   reg  [             TERM_W-1:0] prs_acc_carry_next [0:READS-1];
   reg  [             TERM_W-1:0] prs_total      [0:READS-1];
+  reg  [          MDK_LANES-1:0] prs_nc_lanes;
+  reg  [          BEAT_NC_W-1:0] prs_nc_beat    [0:READS-1];
+  reg  [       MDK_NOCALL_W-1:0] prs_nacc       [0:READS-1];
+  reg  [       MDK_NOCALL_W-1:0] prs_nacc_next  [0:READS-1];
   reg  [          MDK_TAG_W-1:0] prs_want_tag;
   reg  [         MDK_QUAL_W-1:0] prs_qual;
   reg                            prs_count_lane;
@@ -328,6 +331,7 @@ module mdk_prs_rp (
       prs_end_before = prs_rp_valid && ({1'b0, prs_num_r1} < prs_end_beat);
       prs_end_within = prs_rp_valid && ({1'b0, prs_num_r1} == prs_end_beat);
       prs_csa[0] = {ACC_TERMS * TERM_W{1'b0}};
+      prs_nc_lanes = {MDK_LANES{1'b0}};
       for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
         prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
         prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
@@ -335,9 +339,12 @@ module mdk_prs_rp (
              lane[LANE_SEL_W-1:0] < prs_end_r1[read][LANE_SEL_W-1:0]));
         if (prs_count_lane) begin
           prs_csa[0][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
-          prs_csa[0][TERM_W*lane+MDK_QSUM_W] = prs_qual == {MDK_QUAL_W{1'b0}};
+          prs_nc_lanes[lane] = prs_qual == {MDK_QUAL_W{1'b0}};
         end
       end
+      prs_nc_beat[read] = count_lanes(prs_nc_lanes);
+      prs_nacc_next[read] = (prs_rp_sop ? {MDK_NOCALL_W{1'b0}} : prs_nacc[read]) +
+          {{(MDK_NOCALL_W - BEAT_NC_W) {1'b0}}, prs_nc_beat[read]};
 
       // The record sums are kept as a sum word and a carry word. Each beat's
       // lane terms and both words go through one carry-save tree, and a
@@ -374,6 +381,21 @@ module mdk_prs_rp (
     end
   end
 
+  // no-calls among the counted lanes, in groups of four
+  function [BEAT_NC_W-1:0] count_lanes;
+    input [MDK_LANES-1:0] lanes;
+    integer group;
+    reg [2:0] quad;
+    begin
+      count_lanes = {BEAT_NC_W{1'b0}};
+      for (group = 0; group < MDK_LANES / 4; group = group + 1) begin
+        quad = ({2'b0, lanes[4*group]} + {2'b0, lanes[4*group+1]}) +
+            ({2'b0, lanes[4*group+2]} + {2'b0, lanes[4*group+3]});
+        count_lanes = count_lanes + {{(BEAT_NC_W - 3) {1'b0}}, quad};
+      end
+    end
+  endfunction
+
   // read pass parity
   generate
     for (parity_lane = 0; parity_lane < MDK_LANES; parity_lane = parity_lane + 1) begin : gen_perr
@@ -401,6 +423,7 @@ module mdk_prs_rp (
     for (read = 0; read < READS; read = read + 1) begin
       prs_acc_sum[read]   <= prs_acc_sum_next[read];
       prs_acc_carry[read] <= prs_acc_carry_next[read];
+      prs_nacc[read]      <= prs_nacc_next[read];
     end
   end
 
@@ -427,8 +450,8 @@ module mdk_prs_rp (
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_total[read][0+:MDK_QSUM_W];
-      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_total[read][MDK_QSUM_W+:MDK_NOCALL_W];
+      prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_total[read];
+      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_nacc[read];
     end
     prs_st_perr <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
   end
