@@ -43,7 +43,9 @@ the next two cycles, and ``mdk_ing`` accepts a stream beat only while it is
 asserted.
 
 A record is a run of beats from one with ``ing_beat_sop`` to one with
-``ing_beat_eop``. ``ing_beat_num`` counts beats from 0. A beat with
+``ing_beat_eop``. Beat data and numbers are defined only in cycles with
+``ing_beat_valid``, and the same holds for every data field in this chapter
+that has a valid signal, so consumers must not rely on a held value. ``ing_beat_num`` counts beats from 0. A beat with
 ``ing_beat_eop`` ends a good record, and ``ing_rec_seq`` then holds the
 record's sequence number (good records counted from reset, wrapping).
 ``ing_rec_abort`` is a single-cycle pulse with ``ing_beat_valid`` low. It
@@ -91,6 +93,32 @@ read-pass beat. ``act_rd_start`` pulses are at least the previous record's
 length in beats apart. For a start in cycle ``s``, the record's rows are read
 in cycles ``s+1`` to ``s+B`` and ``rbuf_rd_*`` is valid in cycles ``s+2`` to
 ``s+B+1``.
+
+The parser keeps the read structure as the start of every segment and of the
+padding, split into a beat and a lane, and the tag of every segment, which a
+walker rebuilds one segment per cycle. A new read structure settles within the
+31 cycles that the stream port waits after the run bit is set. One cycle ahead
+of each read-pass beat, every segment start is compared with the beat number,
+which tells whether the segment started in an earlier beat or starts in this
+one. A lane is in the last segment that starts at or before it. Its position
+is its distance from the nearest segment start in the beat, or, in the segment
+that holds lane 0, the position of lane 0 plus the lane number. The position
+of lane 0 is carried from the last lane of the previous beat and is 0 in the
+first body beat.
+
+The first ``K`` bases of template read ``r`` are the lanes tagged with it
+whose body position is below the read's start plus ``K``. That end position
+is computed once per record, when ``act_prs_k`` is sampled. The qualities
+of these lanes and the record sum so far go through one carry-save tree per
+template read, which keeps the sum as a sum word and a carry word, and one
+adder resolves the words after the eop beat. No-calls are counted in
+binary.
+
+A single rotator gathers the UMI bytes. The first UMI segment is taken from
+``rbuf_rd_data`` and the second from ``prs_rp_data`` one cycle later, which
+never collide because the first segment ends before the second starts.
+Because the next record's first segment can be loaded one cycle before
+``prs_st_valid``, ``prs_st_umi`` is registered from the held bytes.
 
 Fixed latencies of ``mdk_prs``: ``prs_adp_*`` one cycle after the ingress
 beat, ``prs_idx_*`` two cycles after the ingress eop, ``prs_rp_*`` one cycle
