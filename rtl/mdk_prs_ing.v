@@ -114,6 +114,7 @@ module mdk_prs_ing (
   reg  [           HALVES_W-1:0] prs_half_calc;
   reg  [        HALVES_NC_W-1:0] prs_half_nc_calc;
   reg  [         HALF_LEN_W-1:0] prs_half_a;
+  reg  [READS*(MDK_HALF_MAX+1)-1:0] prs_half_pick;
   reg  [         HALF_LEN_W-1:0] prs_half_b;
   reg  [             INFO_W-1:0] prs_slot_info;
   genvar lane;
@@ -200,10 +201,26 @@ module mdk_prs_ing (
     prs_err_seq   <= ing_rec_seq;
   end
 
+  // Half B starts at the slot after half A. Its offset is decoded once from
+  // the static half A length, so each base takes an AND-OR of its candidate
+  // slots rather than a multiplexer tree.
+  always @(posedge clk) begin : half_offset
+    integer read;
+    integer offset;
+
+    for (read = 0; read < READS; read = read + 1) begin
+      for (offset = 0; offset <= MDK_HALF_MAX; offset = offset + 1) begin
+        prs_half_pick[(MDK_HALF_MAX+1)*read+offset] <=
+            prs_cfg_idx_half_a[HALF_LEN_W*read+:HALF_LEN_W] == offset[HALF_LEN_W-1:0];
+      end
+    end
+  end
+
   // halves
   always @(*) begin : half_build
     integer read;
     integer base;
+    integer offset;
 
     prs_half_calc    = {HALVES_W{1'b0}};
     prs_half_nc_calc = {HALVES_NC_W{1'b0}};
@@ -217,7 +234,13 @@ module mdk_prs_ing (
               prs_slot_info[0+:MDK_BASE_W];
           prs_half_nc_calc[MDK_HALF_MAX*(2*read)+base] = prs_slot_info[INFO_NC];
         end
-        prs_slot_info = prs_slot_i1[SLOTS_W*read+INFO_W*(base+{{29{1'b0}}, prs_half_a})+:INFO_W];
+        prs_slot_info = {INFO_W{1'b0}};
+        for (offset = 0; offset <= MDK_HALF_MAX; offset = offset + 1) begin
+          if (prs_half_pick[(MDK_HALF_MAX+1)*read+offset]) begin
+            prs_slot_info = prs_slot_info |
+                prs_slot_i1[SLOTS_W*read+INFO_W*(base+offset)+:INFO_W];
+          end
+        end
         if (base < prs_half_b) begin
           prs_half_calc[MDK_HALF_KEY_W*(2*read+1)+MDK_BASE_W*base+:MDK_BASE_W] =
               prs_slot_info[0+:MDK_BASE_W];
