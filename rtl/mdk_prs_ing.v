@@ -97,26 +97,26 @@ module mdk_prs_ing (
   output reg [MDK_SEQ_W-1:0] prs_err_seq;
   output wire prs_ing_busy;
 
-  wire [   MDK_LANES*INFO_W-1:0] prs_info_i0;
-  wire [      READS*SLOTS_W-1:0] prs_rot_i0;
-  reg  [      READS*SLOTS_W-1:0] prs_slot_i1;
-  reg  [READS*MDK_INDEX_MAX-1:0] prs_take_i0;
-  reg                            prs_perr_i0;
-  reg  [         BEAT_SEL_W-1:0] prs_beat_first;
-  reg  [              READS-1:0] prs_in_first;
-  reg  [              READS-1:0] prs_in_next;
-  reg                            prs_perr_acc;
-  reg                            prs_eop_i1;
-  reg  [          MDK_SEQ_W-1:0] prs_seq_i1;
-  reg  [       READS*POS0_W-1:0] prs_pos0_i0;
-  reg  [              OFF_W-1:0] prs_pos_lane0;
-  reg  [              OFF_W-1:0] prs_pos_diff;
-  reg  [           HALVES_W-1:0] prs_half_calc;
-  reg  [        HALVES_NC_W-1:0] prs_half_nc_calc;
-  reg  [         HALF_LEN_W-1:0] prs_half_a;
+  wire [      MDK_LANES*INFO_W-1:0] prs_info_i0;
+  wire [         READS*SLOTS_W-1:0] prs_rot_i0;
+  reg  [         READS*SLOTS_W-1:0] prs_slot_i1;
+  reg  [   READS*MDK_INDEX_MAX-1:0] prs_take_i0;
+  reg                               prs_perr_i0;
+  reg  [            BEAT_SEL_W-1:0] prs_beat_first;
+  reg  [                 READS-1:0] prs_in_first;
+  reg  [                 READS-1:0] prs_in_next;
+  reg                               prs_perr_acc;
+  reg                               prs_eop_i1;
+  reg  [             MDK_SEQ_W-1:0] prs_seq_i1;
+  reg  [          READS*POS0_W-1:0] prs_pos0_i0;
+  reg  [                 OFF_W-1:0] prs_pos_lane0;
+  reg  [                 OFF_W-1:0] prs_pos_diff;
+  reg  [              HALVES_W-1:0] prs_half_calc;
+  reg  [           HALVES_NC_W-1:0] prs_half_nc_calc;
+  reg  [            HALF_LEN_W-1:0] prs_half_a;
   reg  [READS*(MDK_HALF_MAX+1)-1:0] prs_half_pick;
-  reg  [         HALF_LEN_W-1:0] prs_half_b;
-  reg  [             INFO_W-1:0] prs_slot_info;
+  reg  [            HALF_LEN_W-1:0] prs_half_b;
+  reg  [                INFO_W-1:0] prs_slot_info;
   genvar lane;
   genvar index_read;
 
@@ -137,10 +137,10 @@ module mdk_prs_ing (
           .LANE_W   (INFO_W),
           .OUT_LANES(MDK_INDEX_MAX)
       ) u_rot (
-          .prs_rot_in    (prs_info_i0),
-          .prs_rot_amount(prs_cfg_idx_rot[LANE_SEL_W*index_read+:LANE_SEL_W]),
+          .prs_rot_in      (prs_info_i0),
+          .prs_rot_amount  (prs_cfg_idx_rot[LANE_SEL_W*index_read+:LANE_SEL_W]),
           .prs_rot_amount_n(prs_cfg_idx_rot_n[LANE_SEL_W*index_read+:LANE_SEL_W]),
-          .prs_rot_out   (prs_rot_i0[SLOTS_W*index_read+:SLOTS_W])
+          .prs_rot_out     (prs_rot_i0[SLOTS_W*index_read+:SLOTS_W])
       );
     end
   endgenerate
@@ -237,8 +237,7 @@ module mdk_prs_ing (
         prs_slot_info = {INFO_W{1'b0}};
         for (offset = 0; offset <= MDK_HALF_MAX; offset = offset + 1) begin
           if (prs_half_pick[(MDK_HALF_MAX+1)*read+offset]) begin
-            prs_slot_info = prs_slot_info |
-                prs_slot_i1[SLOTS_W*read+INFO_W*(base+offset)+:INFO_W];
+            prs_slot_info = prs_slot_info | prs_slot_i1[SLOTS_W*read+INFO_W*(base+offset)+:INFO_W];
           end
         end
         if (base < prs_half_b) begin

@@ -87,76 +87,76 @@ module mdk_prs_rp (
   output wire prs_rp_busy;
 
   // segments that start before or within the coming beat
-  reg  [         MDK_SEGS:1] prs_before_r0;
-  reg  [         MDK_SEGS:1] prs_within_r0;
-  reg  [         MDK_SEGS:1] prs_before_calc;
-  reg  [         MDK_SEGS:1] prs_within_calc;
-  reg  [   START_BEAT_W-1:0] prs_next_beat;
-  reg  [   START_BEAT_W-1:0] prs_start_beat;
+  reg  [              MDK_SEGS:1] prs_before_r0;
+  reg  [              MDK_SEGS:1] prs_within_r0;
+  reg  [              MDK_SEGS:1] prs_before_calc;
+  reg  [              MDK_SEGS:1] prs_within_calc;
+  reg  [        START_BEAT_W-1:0] prs_next_beat;
+  reg  [        START_BEAT_W-1:0] prs_start_beat;
 
   // position of lane 0 in the segment carried over from the last beat
-  reg  [      MDK_POS_W-1:0] prs_lead_r0;
-  reg  [      MDK_POS_W-1:0] prs_lead_next;
-  wire [     POS_HIGH_W-1:0] prs_lead_high_inc;
+  reg  [           MDK_POS_W-1:0] prs_lead_r0;
+  reg  [           MDK_POS_W-1:0] prs_lead_next;
+  wire [          POS_HIGH_W-1:0] prs_lead_high_inc;
 
   // lane decode
-  reg  [         MDK_SEGS:1] prs_past;
-  reg  [      MDK_TAG_W-1:0] prs_seg_tag;
-  reg  [      MDK_LANES-1:0] prs_pad;
-  reg  [       TAGS_W-1:0] prs_lane_tag;
-  reg  [      MDK_LANES-1:0] prs_run_start;
-  reg  [      MDK_LANES-1:0] prs_found          [0:LANE_SEL_W];
-  reg  [MDK_LANES*LANE_SEL_W-1:0] prs_dist      [0:LANE_SEL_W];
-  reg  [       LANE_SEL_W:0] prs_lead_low;
-  reg  [       TAGS_W-1:0] prs_tag_calc;
-  reg  [       POSS_W-1:0] prs_pos_calc;
-  reg                        prs_hdr_r0;
+  reg  [              MDK_SEGS:1] prs_past;
+  reg  [           MDK_TAG_W-1:0] prs_seg_tag;
+  reg  [           MDK_LANES-1:0] prs_pad;
+  reg  [              TAGS_W-1:0] prs_lane_tag;
+  reg  [           MDK_LANES-1:0] prs_run_start;
+  reg  [           MDK_LANES-1:0] prs_found          [0:LANE_SEL_W];
+  reg  [MDK_LANES*LANE_SEL_W-1:0] prs_dist           [0:LANE_SEL_W];
+  reg  [            LANE_SEL_W:0] prs_lead_low;
+  reg  [              TAGS_W-1:0] prs_tag_calc;
+  reg  [              POSS_W-1:0] prs_pos_calc;
+  reg                             prs_hdr_r0;
   reg  [      MDK_BEAT_NUM_W-1:0] prs_num_r1;
-  reg  [        START_W-1:0] prs_end_r1     [0:READS-1];
-  reg  [   START_BEAT_W-1:0] prs_end_beat;
-  reg                        prs_end_before;
-  reg                        prs_end_within;
+  reg  [             START_W-1:0] prs_end_r1         [   0:READS-1];
+  reg  [        START_BEAT_W-1:0] prs_end_beat;
+  reg                             prs_end_before;
+  reg                             prs_end_within;
 
   // statistics
-  reg  [             TERM_W-1:0] prs_word_a;
-  reg  [             TERM_W-1:0] prs_word_b;
-  reg  [             TERM_W-1:0] prs_word_c;
-  reg  [    ACC_TERMS*TERM_W-1:0] prs_csa       [0:CSA_LEVELS];
-  reg  [             TERM_W-1:0] prs_acc_sum    [0:READS-1];
-  reg  [             TERM_W-1:0] prs_acc_carry  [0:READS-1];
-  reg  [             TERM_W-1:0] prs_acc_sum_next   [0:READS-1];
-  reg  [             TERM_W-1:0] prs_acc_carry_next [0:READS-1];
-  reg  [             TERM_W-1:0] prs_total      [0:READS-1];
-  reg  [          MDK_LANES-1:0] prs_nc_lanes;
-  reg  [          BEAT_NC_W-1:0] prs_nc_beat    [0:READS-1];
-  reg  [       MDK_NOCALL_W-1:0] prs_nacc       [0:READS-1];
-  reg  [       MDK_NOCALL_W-1:0] prs_nacc_next  [0:READS-1];
-  reg  [          MDK_TAG_W-1:0] prs_want_tag;
-  reg  [         MDK_QUAL_W-1:0] prs_qual;
-  reg                            prs_count_lane;
-  reg                            prs_perr_r2;
-  reg                            prs_perr_acc;
-  reg                            prs_valid_r2;
-  reg                            prs_sop_r2;
-  reg                            prs_eop_r2;
-  wire [          MDK_LANES-1:0] prs_lane_perr_r1;
+  reg  [              TERM_W-1:0] prs_word_a;
+  reg  [              TERM_W-1:0] prs_word_b;
+  reg  [              TERM_W-1:0] prs_word_c;
+  reg  [    ACC_TERMS*TERM_W-1:0] prs_csa            [0:CSA_LEVELS];
+  reg  [              TERM_W-1:0] prs_acc_sum        [   0:READS-1];
+  reg  [              TERM_W-1:0] prs_acc_carry      [   0:READS-1];
+  reg  [              TERM_W-1:0] prs_acc_sum_next   [   0:READS-1];
+  reg  [              TERM_W-1:0] prs_acc_carry_next [   0:READS-1];
+  reg  [              TERM_W-1:0] prs_total          [   0:READS-1];
+  reg  [           MDK_LANES-1:0] prs_nc_lanes;
+  reg  [           BEAT_NC_W-1:0] prs_nc_beat        [   0:READS-1];
+  reg  [        MDK_NOCALL_W-1:0] prs_nacc           [   0:READS-1];
+  reg  [        MDK_NOCALL_W-1:0] prs_nacc_next      [   0:READS-1];
+  reg  [           MDK_TAG_W-1:0] prs_want_tag;
+  reg  [          MDK_QUAL_W-1:0] prs_qual;
+  reg                             prs_count_lane;
+  reg                             prs_perr_r2;
+  reg                             prs_perr_acc;
+  reg                             prs_valid_r2;
+  reg                             prs_sop_r2;
+  reg                             prs_eop_r2;
+  wire [           MDK_LANES-1:0] prs_lane_perr_r1;
 
   // UMI bytes
-  wire [                  UMI_W-1:0] prs_umi_window;
-  wire [             MDK_BEAT_W-1:0] prs_umi_source;
-  reg                                prs_umi_early;
-  reg                                prs_umi_early_n;
-  reg  [             LANE_SEL_W-1:0] prs_umi_amount;
-  reg  [             LANE_SEL_W-1:0] prs_umi_amount_n;
-  reg  [                  UMI_W-1:0] prs_umi_hold;
-  reg  [                  UMI_W-1:0] prs_umi_load;
-  reg  [            MDK_UMI_MAX-1:0] prs_umi_take_calc;
-  reg  [            MDK_UMI_MAX-1:0] prs_umi_take;
-  reg  [            MDK_UMI_MAX-1:0] prs_umi_keep;
-  reg                                prs_umi_early_calc;
-  reg  [             BEAT_SEL_W-1:0] prs_umi_beat;
-  reg  [                  READS-1:0] prs_umi_first;
-  reg  [                  READS-1:0] prs_umi_next;
+  wire [               UMI_W-1:0] prs_umi_window;
+  wire [          MDK_BEAT_W-1:0] prs_umi_source;
+  reg                             prs_umi_early;
+  reg                             prs_umi_early_n;
+  reg  [          LANE_SEL_W-1:0] prs_umi_amount;
+  reg  [          LANE_SEL_W-1:0] prs_umi_amount_n;
+  reg  [               UMI_W-1:0] prs_umi_hold;
+  reg  [               UMI_W-1:0] prs_umi_load;
+  reg  [         MDK_UMI_MAX-1:0] prs_umi_take_calc;
+  reg  [         MDK_UMI_MAX-1:0] prs_umi_take;
+  reg  [         MDK_UMI_MAX-1:0] prs_umi_keep;
+  reg                             prs_umi_early_calc;
+  reg  [          BEAT_SEL_W-1:0] prs_umi_beat;
+  reg  [               READS-1:0] prs_umi_first;
+  reg  [               READS-1:0] prs_umi_next;
   genvar parity_lane;
 
   // Segment starts are compared with the beat one cycle ahead, because a
@@ -362,10 +362,12 @@ module mdk_prs_rp (
             prs_word_b = prs_csa[level][TERM_W*(3*group+1)+:TERM_W];
             prs_word_c = prs_csa[level][TERM_W*(3*group+2)+:TERM_W];
             prs_csa[level+1][TERM_W*(2*group)+:TERM_W] = prs_word_a ^ prs_word_b ^ prs_word_c;
-            prs_csa[level+1][TERM_W*(2*group+1)+:TERM_W] =
-                {(prs_word_a[TERM_W-2:0] & prs_word_b[TERM_W-2:0]) |
+            prs_csa[level+1][TERM_W*(2*group+1)+:TERM_W] = {
+              (prs_word_a[TERM_W-2:0] & prs_word_b[TERM_W-2:0]) |
                  (prs_word_a[TERM_W-2:0] & prs_word_c[TERM_W-2:0]) |
-                 (prs_word_b[TERM_W-2:0] & prs_word_c[TERM_W-2:0]), 1'b0};
+                 (prs_word_b[TERM_W-2:0] & prs_word_c[TERM_W-2:0]),
+              1'b0
+            };
           end
         end
         for (rest = 0; rest < 2; rest = rest + 1) begin
@@ -498,8 +500,7 @@ module mdk_prs_rp (
       prs_umi_take_calc[umi] = 1'b0;
       for (read = 0; read < READS; read = read + 1) begin
         if (prs_cfg_umi_src[MDK_UMI_MAX*read+umi]) begin
-          prs_umi_take_calc[umi] = prs_cfg_umi_wrap[umi] ? prs_umi_next[read] :
-              prs_umi_first[read];
+          prs_umi_take_calc[umi] = prs_cfg_umi_wrap[umi] ? prs_umi_next[read] : prs_umi_first[read];
         end
       end
       if (prs_cfg_umi_src[umi] && prs_umi_take_calc[umi]) prs_umi_early_calc = 1'b1;
@@ -509,14 +510,14 @@ module mdk_prs_rp (
   // Source, amount and load enables are registered in both polarities for
   // the same reason as in the rotator.
   always @(posedge clk) begin
-    prs_umi_early    <= prs_umi_early_calc;
-    prs_umi_early_n  <= !prs_umi_early_calc;
+    prs_umi_early <= prs_umi_early_calc;
+    prs_umi_early_n <= !prs_umi_early_calc;
     prs_umi_amount   <= prs_umi_early_calc ? prs_cfg_umi_rot[0+:LANE_SEL_W] :
         prs_cfg_umi_rot[LANE_SEL_W+:LANE_SEL_W];
     prs_umi_amount_n <= prs_umi_early_calc ? prs_cfg_umi_rot_n[0+:LANE_SEL_W] :
         prs_cfg_umi_rot_n[LANE_SEL_W+:LANE_SEL_W];
-    prs_umi_take     <= prs_umi_take_calc;
-    prs_umi_keep     <= ~prs_umi_take_calc;
+    prs_umi_take <= prs_umi_take_calc;
+    prs_umi_keep <= ~prs_umi_take_calc;
   end
 
   always @(*) begin : umi_load
