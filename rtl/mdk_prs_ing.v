@@ -3,6 +3,7 @@ module mdk_prs_ing (
     rst_n,
     prs_cfg_tpl_off,
     prs_cfg_idx_rot,
+    prs_cfg_idx_rot_n,
     prs_cfg_idx_beat,
     prs_cfg_idx_wrap,
     prs_cfg_idx_used,
@@ -59,6 +60,7 @@ module mdk_prs_ing (
   // configuration
   input wire [READS*OFF_W-1:0] prs_cfg_tpl_off;
   input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot_n;
   input wire [READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
   input wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
   input wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
@@ -95,25 +97,26 @@ module mdk_prs_ing (
   output reg [MDK_SEQ_W-1:0] prs_err_seq;
   output wire prs_ing_busy;
 
-  wire [   MDK_LANES*INFO_W-1:0] prs_info_i0;
-  wire [      READS*SLOTS_W-1:0] prs_rot_i0;
-  reg  [      READS*SLOTS_W-1:0] prs_slot_i1;
-  reg  [READS*MDK_INDEX_MAX-1:0] prs_take_i0;
-  reg                            prs_perr_i0;
-  reg  [         BEAT_SEL_W-1:0] prs_beat_first;
-  reg  [              READS-1:0] prs_in_first;
-  reg  [              READS-1:0] prs_in_next;
-  reg                            prs_perr_acc;
-  reg                            prs_eop_i1;
-  reg  [          MDK_SEQ_W-1:0] prs_seq_i1;
-  reg  [       READS*POS0_W-1:0] prs_pos0_i0;
-  reg  [              OFF_W-1:0] prs_pos_lane0;
-  reg  [              OFF_W-1:0] prs_pos_diff;
-  reg  [           HALVES_W-1:0] prs_half_calc;
-  reg  [        HALVES_NC_W-1:0] prs_half_nc_calc;
-  reg  [         HALF_LEN_W-1:0] prs_half_a;
-  reg  [         HALF_LEN_W-1:0] prs_half_b;
-  reg  [             INFO_W-1:0] prs_slot_info;
+  wire [      MDK_LANES*INFO_W-1:0] prs_info_i0;
+  wire [         READS*SLOTS_W-1:0] prs_rot_i0;
+  reg  [         READS*SLOTS_W-1:0] prs_slot_i1;
+  reg  [   READS*MDK_INDEX_MAX-1:0] prs_take_i0;
+  reg                               prs_perr_i0;
+  reg  [            BEAT_SEL_W-1:0] prs_beat_first;
+  reg  [                 READS-1:0] prs_in_first;
+  reg  [                 READS-1:0] prs_in_next;
+  reg                               prs_perr_acc;
+  reg                               prs_eop_i1;
+  reg  [             MDK_SEQ_W-1:0] prs_seq_i1;
+  reg  [          READS*POS0_W-1:0] prs_pos0_i0;
+  reg  [                 OFF_W-1:0] prs_pos_lane0;
+  reg  [                 OFF_W-1:0] prs_pos_diff;
+  reg  [              HALVES_W-1:0] prs_half_calc;
+  reg  [           HALVES_NC_W-1:0] prs_half_nc_calc;
+  reg  [            HALF_LEN_W-1:0] prs_half_a;
+  reg  [READS*(MDK_HALF_MAX+1)-1:0] prs_half_pick;
+  reg  [            HALF_LEN_W-1:0] prs_half_b;
+  reg  [                INFO_W-1:0] prs_slot_info;
   genvar lane;
   genvar index_read;
 
@@ -134,9 +137,10 @@ module mdk_prs_ing (
           .LANE_W   (INFO_W),
           .OUT_LANES(MDK_INDEX_MAX)
       ) u_rot (
-          .prs_rot_in    (prs_info_i0),
-          .prs_rot_amount(prs_cfg_idx_rot[LANE_SEL_W*index_read+:LANE_SEL_W]),
-          .prs_rot_out   (prs_rot_i0[SLOTS_W*index_read+:SLOTS_W])
+          .prs_rot_in      (prs_info_i0),
+          .prs_rot_amount  (prs_cfg_idx_rot[LANE_SEL_W*index_read+:LANE_SEL_W]),
+          .prs_rot_amount_n(prs_cfg_idx_rot_n[LANE_SEL_W*index_read+:LANE_SEL_W]),
+          .prs_rot_out     (prs_rot_i0[SLOTS_W*index_read+:SLOTS_W])
       );
     end
   endgenerate
@@ -183,18 +187,31 @@ module mdk_prs_ing (
     if (!rst_n) begin
       prs_perr_acc  <= 1'b0;
       prs_eop_i1    <= 1'b0;
-      prs_seq_i1    <= {MDK_SEQ_W{1'b0}};
       prs_err_valid <= 1'b0;
-      prs_err_index <= {MDK_ERR_INDEX_W{1'b0}};
-      prs_err_seq   <= {MDK_SEQ_W{1'b0}};
     end else begin
       if (ing_beat_valid) prs_perr_acc <= (prs_perr_acc && !ing_beat_sop) || prs_perr_i0;
       prs_eop_i1    <= ing_beat_valid && ing_beat_eop;
       prs_err_valid <= prs_perr_i0;
-      if (ing_beat_valid) begin
-        prs_seq_i1    <= ing_rec_seq;
-        prs_err_index <= {{(MDK_ERR_INDEX_W - MDK_BEAT_NUM_W) {1'b0}}, ing_beat_num};
-        prs_err_seq   <= ing_rec_seq;
+    end
+  end
+
+  always @(posedge clk) begin
+    prs_seq_i1    <= ing_rec_seq;
+    prs_err_index <= {{(MDK_ERR_INDEX_W - MDK_BEAT_NUM_W) {1'b0}}, ing_beat_num};
+    prs_err_seq   <= ing_rec_seq;
+  end
+
+  // Half B starts at the slot after half A. Its offset is decoded once from
+  // the static half A length, so each base takes an AND-OR of its candidate
+  // slots rather than a multiplexer tree.
+  always @(posedge clk) begin : half_offset
+    integer read;
+    integer offset;
+
+    for (read = 0; read < READS; read = read + 1) begin
+      for (offset = 0; offset <= MDK_HALF_MAX; offset = offset + 1) begin
+        prs_half_pick[(MDK_HALF_MAX+1)*read+offset] <=
+            prs_cfg_idx_half_a[HALF_LEN_W*read+:HALF_LEN_W] == offset[HALF_LEN_W-1:0];
       end
     end
   end
@@ -203,6 +220,7 @@ module mdk_prs_ing (
   always @(*) begin : half_build
     integer read;
     integer base;
+    integer offset;
 
     prs_half_calc    = {HALVES_W{1'b0}};
     prs_half_nc_calc = {HALVES_NC_W{1'b0}};
@@ -216,7 +234,12 @@ module mdk_prs_ing (
               prs_slot_info[0+:MDK_BASE_W];
           prs_half_nc_calc[MDK_HALF_MAX*(2*read)+base] = prs_slot_info[INFO_NC];
         end
-        prs_slot_info = prs_slot_i1[SLOTS_W*read+INFO_W*(base+{{29{1'b0}}, prs_half_a})+:INFO_W];
+        prs_slot_info = {INFO_W{1'b0}};
+        for (offset = 0; offset <= MDK_HALF_MAX; offset = offset + 1) begin
+          if (prs_half_pick[(MDK_HALF_MAX+1)*read+offset]) begin
+            prs_slot_info = prs_slot_info | prs_slot_i1[SLOTS_W*read+INFO_W*(base+offset)+:INFO_W];
+          end
+        end
         if (base < prs_half_b) begin
           prs_half_calc[MDK_HALF_KEY_W*(2*read+1)+MDK_BASE_W*base+:MDK_BASE_W] =
               prs_slot_info[0+:MDK_BASE_W];
@@ -227,21 +250,15 @@ module mdk_prs_ing (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prs_idx_valid   <= 1'b0;
-      prs_idx_half    <= {HALVES_W{1'b0}};
-      prs_idx_half_nc <= {HALVES_NC_W{1'b0}};
-      prs_idx_seq     <= {MDK_SEQ_W{1'b0}};
-      prs_idx_perr    <= 1'b0;
-    end else begin
-      prs_idx_valid <= prs_eop_i1;
-      if (prs_eop_i1) begin
-        prs_idx_half    <= prs_half_calc;
-        prs_idx_half_nc <= prs_half_nc_calc;
-        prs_idx_seq     <= prs_seq_i1;
-        prs_idx_perr    <= prs_perr_acc;
-      end
-    end
+    if (!rst_n) prs_idx_valid <= 1'b0;
+    else prs_idx_valid <= prs_eop_i1;
+  end
+
+  always @(posedge clk) begin
+    prs_idx_half    <= prs_half_calc;
+    prs_idx_half_nc <= prs_half_nc_calc;
+    prs_idx_seq     <= prs_seq_i1;
+    prs_idx_perr    <= prs_perr_acc;
   end
 
   // lane 0 position in each template read
@@ -264,18 +281,17 @@ module mdk_prs_ing (
       prs_adp_sop   <= 1'b0;
       prs_adp_eop   <= 1'b0;
       prs_adp_abort <= 1'b0;
-      prs_adp_pos0  <= {READS * POS0_W{1'b0}};
     end else begin
       prs_adp_valid <= ing_beat_valid;
       prs_adp_sop   <= ing_beat_valid && ing_beat_sop;
       prs_adp_eop   <= ing_beat_valid && ing_beat_eop;
       prs_adp_abort <= ing_rec_abort;
-      if (ing_beat_valid) prs_adp_pos0 <= prs_pos0_i0;
     end
   end
 
   always @(posedge clk) begin
-    if (ing_beat_valid) prs_adp_data <= ing_beat_data;
+    prs_adp_pos0 <= prs_pos0_i0;
+    prs_adp_data <= ing_beat_data;
   end
 
   assign prs_ing_busy = prs_adp_valid || prs_adp_abort || prs_eop_i1 || prs_idx_valid ||
