@@ -26,6 +26,10 @@ STRESS_RUNS := actions:1 match:2 chunks:2 malformed:1 rings:1 reset:1 space_savi
 STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=768 \
 	+cons_delay=700 +watchdog=3000000
 
+# Runs that fail on the current RTL, each a listed known issue of the README.
+# They still run in every test pass and print their state, but do not fail it.
+KNOWN_FAIL_RUNS :=
+
 # ingress acceptance targets in percent
 THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95 throughput32-1:97 \
 	throughput_mix-1:95
@@ -34,9 +38,9 @@ top_names = $(subst :,-,$(1))
 top_kind = $(word 1,$(subst -, ,$(1)))
 top_seed = $(word 2,$(subst -, ,$(1)))
 
-TOP_TESTS += test-top test-throughput
+TOP_TESTS += test-top test-throughput test-known
 
-.PHONY: test-top test-throughput top-build
+.PHONY: test-top test-throughput test-known top-build
 
 top-build: $(TOP_SIM)
 
@@ -68,9 +72,19 @@ $(TOP_LOGS)/stress-%.log: $(TOP_SIM) $(TOP_DIR)/cases/%.done
 	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 
-test-top: $(foreach run,$(TOP_RUNS) $(THROUGHPUT_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log) \
+test-top: $(foreach run,$(filter-out $(KNOWN_FAIL_RUNS),$(TOP_RUNS)) $(THROUGHPUT_RUNS), \
+	$(TOP_LOGS)/$(call top_names,$(run)).log) \
 	$(foreach run,$(STRESS_RUNS),$(TOP_LOGS)/stress-$(call top_names,$(run)).log)
 	@echo "test-top: PASS"
+
+test-known: $(TOP_SIM) $(foreach run,$(KNOWN_FAIL_RUNS),$(TOP_DIR)/cases/$(call top_names,$(run)).done)
+	@for run in $(foreach run,$(KNOWN_FAIL_RUNS),$(call top_names,$(run))); do \
+		if $(MAKE) --no-print-directory $(TOP_LOGS)/$$run.log > /dev/null 2>&1; then \
+			echo "$$run: known issue, now passes"; \
+		else \
+			echo "$$run: known issue, still fails"; \
+		fi; \
+	done
 
 # The figures are printed before the targets are checked, so they stay in the
 # output of a failing run.
