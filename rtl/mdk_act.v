@@ -248,54 +248,115 @@ module mdk_act (
     pair_res_ctx, pair_res_profile, pair_res_route, pair_res_one_mm, pair_res_perr
   };
 
-  mdk_fifo #(
-      .WIDTH(PAIR_W),
-      .DEPTH(MDK_INFLIGHT),
-      .CNT_W(FIFO_CNT_W)
-  ) u_pair_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_push(pair_res_valid),
-      .fifo_wdata(pair_word),
-      .fifo_full(pair_full),
-      .fifo_pop(start),
-      .fifo_rdata(pair_head),
-      .fifo_empty(pair_empty),
-      .fifo_count(pair_count)
-  );
+  // decision and adapter queues
+  // Both queues leave at start, so they share one read pointer. The pointers
+  // are one-hot, which makes each head an and-or of the entries.
+  reg     [      PAIR_W-1:0] pair_mem    [0:MDK_INFLIGHT-1];
+  reg     [       ADP_W-1:0] adp_mem     [0:MDK_INFLIGHT-1];
+  reg     [MDK_INFLIGHT-1:0] pair_wr_sel;
+  reg     [MDK_INFLIGHT-1:0] adp_wr_sel;
+  reg     [MDK_INFLIGHT-1:0] head_sel;
+  reg     [  FIFO_CNT_W-1:0] pair_level;
+  reg     [  FIFO_CNT_W-1:0] adp_level;
+  reg     [      PAIR_W-1:0] pair_or;
+  reg     [       ADP_W-1:0] adp_or;
+  wire                       pair_put;
+  wire                       adp_put;
+  integer                    head_entry;
 
-  // The key is read only at commit, so it waits in a queue of its own.
-  mdk_fifo #(
-      .WIDTH(HALVES_W),
-      .DEPTH(KEY_DEPTH),
-      .CNT_W(KEY_CNT_W)
-  ) u_key_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (pair_res_valid),
-      .fifo_wdata(pair_res_key),
-      .fifo_full (key_full),
-      .fifo_pop  (key_pop),
-      .fifo_rdata(key_head),
-      .fifo_empty(key_empty),
-      .fifo_count(key_count)
-  );
+  assign pair_count = pair_level;
+  assign adp_count  = adp_level;
+  assign pair_full  = (pair_level == MDK_INFLIGHT[FIFO_CNT_W-1:0]);
+  assign adp_full   = (adp_level == MDK_INFLIGHT[FIFO_CNT_W-1:0]);
+  assign pair_empty = (pair_level == {FIFO_CNT_W{1'b0}});
+  assign adp_empty  = (adp_level == {FIFO_CNT_W{1'b0}});
+  assign pair_put   = pair_res_valid && (!pair_full || start);
+  assign adp_put    = adp_res_valid && (!adp_full || start);
 
-  mdk_fifo #(
-      .WIDTH(ADP_W),
-      .DEPTH(MDK_INFLIGHT),
-      .CNT_W(FIFO_CNT_W)
-  ) u_adp_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (adp_res_valid),
-      .fifo_wdata({adp_res_len, adp_res_trimmed, adp_res_perr}),
-      .fifo_full (adp_full),
-      .fifo_pop  (start),
-      .fifo_rdata(adp_head),
-      .fifo_empty(adp_empty),
-      .fifo_count(adp_count)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_wr_sel <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
+      adp_wr_sel  <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
+      head_sel    <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
+      pair_level  <= {FIFO_CNT_W{1'b0}};
+      adp_level   <= {FIFO_CNT_W{1'b0}};
+    end else begin
+      if (pair_put) pair_wr_sel <= {pair_wr_sel[MDK_INFLIGHT-2:0], pair_wr_sel[MDK_INFLIGHT-1]};
+      if (adp_put) adp_wr_sel <= {adp_wr_sel[MDK_INFLIGHT-2:0], adp_wr_sel[MDK_INFLIGHT-1]};
+      if (start) head_sel <= {head_sel[MDK_INFLIGHT-2:0], head_sel[MDK_INFLIGHT-1]};
+      if (pair_put && !start) pair_level <= pair_level + 1'b1;
+      else if (start && !pair_put) pair_level <= pair_level - 1'b1;
+      if (adp_put && !start) adp_level <= adp_level + 1'b1;
+      else if (start && !adp_put) adp_level <= adp_level - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
+      if (pair_put && pair_wr_sel[head_entry]) pair_mem[head_entry] <= pair_word;
+      if (adp_put && adp_wr_sel[head_entry]) begin
+        adp_mem[head_entry] <= {adp_res_len, adp_res_trimmed, adp_res_perr};
+      end
+    end
+  end
+
+  always @* begin
+    pair_or = {PAIR_W{1'b0}};
+    adp_or  = {ADP_W{1'b0}};
+    for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
+      pair_or = pair_or | (pair_mem[head_entry] & {PAIR_W{head_sel[head_entry]}});
+      adp_or  = adp_or | (adp_mem[head_entry] & {ADP_W{head_sel[head_entry]}});
+    end
+  end
+
+  assign pair_head = pair_or;
+  assign adp_head  = adp_or;
+
+  // key queue
+  // The key is read only at commit, so it waits in a queue of its own. Its
+  // pointers are one-hot, which makes the head an and-or of the entries.
+  reg     [ HALVES_W-1:0] key_mem    [0:KEY_DEPTH-1];
+  reg     [KEY_DEPTH-1:0] key_wr_sel;
+  reg     [KEY_DEPTH-1:0] key_rd_sel;
+  reg     [KEY_CNT_W-1:0] key_level;
+  reg     [ HALVES_W-1:0] key_or;
+  wire                    key_take;
+  wire                    key_put;
+  integer                 key_entry;
+
+  assign key_count = key_level;
+  assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
+  assign key_empty = (key_level == {KEY_CNT_W{1'b0}});
+  assign key_take  = key_pop && !key_empty;
+  assign key_put   = pair_res_valid && (!key_full || key_take);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_wr_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
+      key_rd_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
+      key_level  <= {KEY_CNT_W{1'b0}};
+    end else begin
+      if (key_put) key_wr_sel <= {key_wr_sel[KEY_DEPTH-2:0], key_wr_sel[KEY_DEPTH-1]};
+      if (key_take) key_rd_sel <= {key_rd_sel[KEY_DEPTH-2:0], key_rd_sel[KEY_DEPTH-1]};
+      if (key_put && !key_take) key_level <= key_level + 1'b1;
+      else if (key_take && !key_put) key_level <= key_level - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (key_entry = 0; key_entry < KEY_DEPTH; key_entry = key_entry + 1) begin
+      if (key_put && key_wr_sel[key_entry]) key_mem[key_entry] <= pair_res_key;
+    end
+  end
+
+  always @* begin
+    key_or = {HALVES_W{1'b0}};
+    for (key_entry = 0; key_entry < KEY_DEPTH; key_entry = key_entry + 1) begin
+      key_or = key_or | (key_mem[key_entry] & {HALVES_W{key_rd_sel[key_entry]}});
+    end
+  end
+
+  assign key_head = key_or;
 
   wire [      MDK_CTX_W-1:0] head_ctx;
   wire [  MDK_PROFILE_W-1:0] head_profile;

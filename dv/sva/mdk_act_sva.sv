@@ -129,6 +129,9 @@ module mdk_act_sva #(
   a_key_for_commit :
   assert property (act_cmt_valid |-> !key_empty);
 
+  a_key_held :
+  assert property (act_cmt_valid && !ctx_cmt_ready |=> $stable(act_cmt_ss_key));
+
   // read pass
   a_start_pulse_follows :
   assert property (start |=> act_rd_start);
