@@ -101,10 +101,7 @@ module mdk_act (
   // Three copied headers cover the records between start and header write
   // at full rate, so a fourth record waits for its start.
   localparam integer COPIES = 3;
-  localparam integer COPY_IDX_W = 2;
   localparam [PTR_W-1:0] COPIES_FULL = COPIES[PTR_W-1:0];
-  localparam integer COPY_LAST_INDEX = COPIES - 1;
-  localparam [COPY_IDX_W-1:0] COPY_LAST = COPY_LAST_INDEX[COPY_IDX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -535,17 +532,27 @@ module mdk_act (
   assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
 
   // copied header lanes
-  reg [    COPY_W-1:0] copy_lanes[0:COPIES-1];
-  reg [COPY_IDX_W-1:0] copy_wr;
-  reg [COPY_IDX_W-1:0] copy_rd;
+  reg     [COPY_W-1:0] copy_lanes  [0:COPIES-1];
+  reg     [COPIES-1:0] copy_wr_sel;
+  reg     [COPIES-1:0] copy_rd_sel;
+  reg     [COPY_W-1:0] copy_head;
+  integer              copy;
+  integer              copy_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_wr <= {COPY_IDX_W{1'b0}};
-      copy_rd <= {COPY_IDX_W{1'b0}};
+      copy_wr_sel <= {{(COPIES - 1) {1'b0}}, 1'b1};
+      copy_rd_sel <= {{(COPIES - 1) {1'b0}}, 1'b1};
     end else begin
-      if (rp_take) copy_wr <= (copy_wr == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_wr + 1'b1;
-      if (hdr_load) copy_rd <= (copy_rd == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_rd + 1'b1;
+      if (rp_take) copy_wr_sel <= {copy_wr_sel[COPIES-2:0], copy_wr_sel[COPIES-1]};
+      if (hdr_load) copy_rd_sel <= {copy_rd_sel[COPIES-2:0], copy_rd_sel[COPIES-1]};
+    end
+  end
+
+  always @* begin
+    copy_head = {COPY_W{1'b0}};
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      copy_head = copy_head | (copy_lanes[copy] & {COPY_W{copy_rd_sel[copy]}});
     end
   end
 
@@ -567,11 +574,13 @@ module mdk_act (
     end
 
     // read identifier and the two leading bytes of the input header
-    if (rp_take) begin
-      copy_lanes[copy_wr] <= {
-        prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
-        prs_rp_data[0+:2*MDK_LANE_W]
-      };
+    for (copy_entry = 0; copy_entry < COPIES; copy_entry = copy_entry + 1) begin
+      if (rp_take && copy_wr_sel[copy_entry]) begin
+        copy_lanes[copy_entry] <= {
+          prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
+          prs_rp_data[0+:2*MDK_LANE_W]
+        };
+      end
     end
 
     if (acc_alloc) ring_row[acc_alloc_slot] <= acc_alloc_row;
@@ -759,7 +768,7 @@ module mdk_act (
       .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
       .act_hdr_bytes      (ring_bytes[hdr_slot]),
       .act_hdr_row        (ring_row[hdr_slot]),
-      .act_hdr_lanes      (copy_lanes[copy_rd]),
+      .act_hdr_lanes      (copy_head),
       .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
       .act_hdr_wr_valid   (hdr_wr_valid),
