@@ -294,7 +294,11 @@ Lane stage
 Each read-pass beat is classified and compacted in the cycle it arrives and
 registered once. A lane is kept when it is an index base, a template base
 inside the trimmed length, or, in mask mode, a template base behind it, which
-is replaced by a no-call. The destination of a kept lane is its rank among
+is replaced by a no-call. The trim test needs no lane positions. With the
+first read-pass beat each template read takes a limit, its trimmed length
+plus the body offset of its segment, and the limit drops by 32 at every body
+beat. A lane of that read is inside the trimmed length when its lane number
+is below the limit. The destination of a kept lane is its rank among
 the kept lanes plus the row fill that the beat meets in the accumulator, modulo
 32. Ranks are counted within groups of eight lanes, and each group starts at
 the fill plus the kept lanes of the groups below it. An inverse butterfly of five levels, low bit first, moves every kept lane

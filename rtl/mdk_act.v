@@ -184,26 +184,37 @@ module mdk_act (
   reg     [    READS-1:0] cfg_present;
   reg     [MDK_POS_W-1:0] cfg_len0;
   reg     [MDK_POS_W-1:0] cfg_len1;
+  reg     [MDK_POS_W-1:0] cfg_start0;
+  reg     [MDK_POS_W-1:0] cfg_start1;
   reg     [    READS-1:0] rs_present;
   reg     [MDK_POS_W-1:0] rs_len0;
   reg     [MDK_POS_W-1:0] rs_len1;
+  reg     [MDK_POS_W-1:0] rs_start0;
+  reg     [MDK_POS_W-1:0] rs_start1;
+  reg     [MDK_POS_W-1:0] rs_offset;
   integer                 seg;
 
   always @* begin
     rs_present = {READS{1'b0}};
     rs_len0    = {MDK_POS_W{1'b0}};
     rs_len1    = {MDK_POS_W{1'b0}};
+    rs_start0  = {MDK_POS_W{1'b0}};
+    rs_start1  = {MDK_POS_W{1'b0}};
+    rs_offset  = {MDK_POS_W{1'b0}};
     for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
       if (seg < csr_rs_count &&
           csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE) begin
         if (!rs_present[0]) begin
           rs_present[0] = 1'b1;
           rs_len0       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+          rs_start0     = rs_offset;
         end else if (!rs_present[1]) begin
           rs_present[1] = 1'b1;
           rs_len1       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+          rs_start1     = rs_offset;
         end
       end
+      rs_offset = rs_offset + csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
     end
   end
 
@@ -212,10 +223,14 @@ module mdk_act (
       cfg_present <= {READS{1'b0}};
       cfg_len0    <= {MDK_POS_W{1'b0}};
       cfg_len1    <= {MDK_POS_W{1'b0}};
+      cfg_start0  <= {MDK_POS_W{1'b0}};
+      cfg_start1  <= {MDK_POS_W{1'b0}};
     end else begin
       cfg_present <= rs_present;
       cfg_len0    <= rs_len0;
       cfg_len1    <= rs_len1;
+      cfg_start0  <= rs_start0;
+      cfg_start1  <= rs_start1;
     end
   end
 
@@ -729,6 +744,8 @@ module mdk_act (
       .act_rp_trim0(ring_trim0[rp_slot]),
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),
+      .act_start0  (cfg_start0),
+      .act_start1  (cfg_start1),
       .act_fill    (acc_fill_next),
       .act_valid_s1(lane_valid_s1),
       .act_sop_s1  (lane_sop_s1),

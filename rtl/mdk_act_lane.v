@@ -10,6 +10,8 @@ module mdk_act_lane (
     act_rp_trim0,
     act_rp_trim1,
     act_rp_mask,
+    act_start0,
+    act_start1,
     act_fill,
     act_valid_s1,
     act_sop_s1,
@@ -36,6 +38,7 @@ module mdk_act_lane (
   localparam integer PREFIX3_W = MDK_LANES * GROUP_W;
   localparam [MDK_LANE_W-1:0] NOCALL_LANE = {~^MDK_NOCALL_BYTE, MDK_NOCALL_BYTE};
   localparam [MDK_QUAL_W-1:0] Q30_QUAL = MDK_Q30[MDK_QUAL_W-1:0];
+  localparam integer LIMIT_W = MDK_POS_W + 2;
 
   input wire clk;
   input wire rst_n;
@@ -46,12 +49,21 @@ module mdk_act_lane (
   input wire prs_rp_sop;
   input wire prs_rp_eop;
   input wire [TAGS_W-1:0] prs_rp_tag;
+
+  // The trim test works from the segment starts, so the lane positions are
+  // not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [POSS_W-1:0] prs_rp_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // trim settings of the record that starts on the read pass
   input wire [MDK_POS_W-1:0] act_rp_trim0;
   input wire [MDK_POS_W-1:0] act_rp_trim1;
   input wire act_rp_mask;
+
+  // body offsets of the two template reads
+  input wire [MDK_POS_W-1:0] act_start0;
+  input wire [MDK_POS_W-1:0] act_start1;
 
   // row fill that the incoming beat meets in the accumulator
   input wire [FILL_W-1:0] act_fill;
@@ -65,22 +77,42 @@ module mdk_act_lane (
   output reg [COUNT_W-1:0] act_kept_s1;
   output reg [COUNT_W-1:0] act_q30_s1;
 
-  // record settings
-  reg [MDK_POS_W-1:0] cur_trim0;
-  reg [MDK_POS_W-1:0] cur_trim1;
-  reg                 cur_mask;
+  // trim limits of the record
+  // A template lane is inside the trimmed length when its lane number is
+  // below the read's limit, which is the trimmed length plus the segment
+  // start less the body offset of the beat. The limit steps down by a beat
+  // at every body beat and may go negative.
+  reg  [  LIMIT_W-1:0] limit0;
+  reg  [  LIMIT_W-1:0] limit1;
+  reg                  cur_mask;
+  wire [MDK_LANES-1:0] below0;
+  wire [MDK_LANES-1:0] below1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_trim0 <= {MDK_POS_W{1'b0}};
-      cur_trim1 <= {MDK_POS_W{1'b0}};
-      cur_mask  <= 1'b0;
-    end else if (prs_rp_valid && prs_rp_sop) begin
-      cur_trim0 <= act_rp_trim0;
-      cur_trim1 <= act_rp_trim1;
-      cur_mask  <= act_rp_mask;
+  always @(posedge clk) begin
+    if (prs_rp_valid && prs_rp_sop) begin
+      limit0   <= {2'b00, act_rp_trim0} + {2'b00, act_start0};
+      limit1   <= {2'b00, act_rp_trim1} + {2'b00, act_start1};
+      cur_mask <= act_rp_mask;
+    end else if (prs_rp_valid) begin
+      limit0 <= limit0 - MDK_LANES[LIMIT_W-1:0];
+      limit1 <= limit1 - MDK_LANES[LIMIT_W-1:0];
     end
   end
+
+  assign below0 = lanes_below(limit0);
+  assign below1 = lanes_below(limit1);
+
+  function [MDK_LANES-1:0] lanes_below;
+    input [LIMIT_W-1:0] limit;
+    integer index;
+    begin
+      for (index = 0; index < MDK_LANES; index = index + 1) begin
+        lanes_below[index] = !limit[LIMIT_W-1] &&
+            ((limit[LIMIT_W-2:SHIFT_W] != {(LIMIT_W - 1 - SHIFT_W) {1'b0}}) ||
+            (index[SHIFT_W-1:0] < limit[SHIFT_W-1:0]));
+      end
+    end
+  endfunction
 
   // lane classes
   wire [MDK_BEAT_W-1:0] class_data;
@@ -92,16 +124,14 @@ module mdk_act_lane (
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_class
       wire [MDK_TAG_W-1:0] tag;
-      wire [MDK_POS_W-1:0] pos;
       wire [MDK_LANE_W-1:0] data;
       wire is_template;
       wire in_trim;
 
       assign tag = prs_rp_tag[lane*MDK_TAG_W+:MDK_TAG_W];
-      assign pos = prs_rp_pos[lane*MDK_POS_W+:MDK_POS_W];
       assign data = prs_rp_data[lane*MDK_LANE_W+:MDK_LANE_W];
       assign is_template = (tag == MDK_TAG_TEMPLATE0) || (tag == MDK_TAG_TEMPLATE1);
-      assign in_trim = pos < ((tag == MDK_TAG_TEMPLATE1) ? cur_trim1 : cur_trim0);
+      assign in_trim = (tag == MDK_TAG_TEMPLATE1) ? below1[lane] : below0[lane];
 
       assign class_delivered[lane] = is_template && in_trim && !prs_rp_sop;
       assign class_keep[lane] = !prs_rp_sop &&
