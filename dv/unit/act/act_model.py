@@ -536,6 +536,18 @@ def build(seed):
               knobs={"reset_at": 70, "ready_pct": 40, "release_pct": 50})
     gen.phase(small, random_profiles(rng, small), 60)
 
+    # trimmed lengths that end next to a beat boundary, with both template
+    # reads starting inside a beat
+    offset = ReadStructure([(SEG_SKIP, 5), (SEG_TEMPLATE, 90), (SEG_INDEX, 8),
+                            (SEG_TEMPLATE, 100), (SEG_INDEX, 8)])
+    directed = []
+    for lengths in ([26, 24], [27, 25], [28, 26], [59, 57], [90, 100], [0, 0], [1, 1],
+                    [90, 0], [0, 100]):
+        for profile in (0, 1):
+            directed.append({"profile": profile, "adp_len": lengths, "pair_perr": 0,
+                             "adp_perr": 0, "st_perr": 0})
+    gen.phase(offset, fixed_profiles(), 0, knobs=fast, directed=directed)
+
     # UMI bytes that span a beat boundary
     crossing = ReadStructure([(SEG_TEMPLATE, 28), (SEG_UMI, 8), (SEG_INDEX, 8), (SEG_UMI, 4),
                               (SEG_INDEX, 8), (SEG_TEMPLATE, 60)])
