@@ -275,6 +275,7 @@ module mdk_act (
   wire                       pair_put;
   wire                       adp_put;
   integer                    head_entry;
+  integer                    put_entry;
 
   assign pair_count = pair_level;
   assign adp_count  = adp_level;
@@ -304,10 +305,10 @@ module mdk_act (
   end
 
   always @(posedge clk) begin
-    for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
-      if (pair_put && pair_wr_sel[head_entry]) pair_mem[head_entry] <= pair_word;
-      if (adp_put && adp_wr_sel[head_entry]) begin
-        adp_mem[head_entry] <= {adp_res_len, adp_res_trimmed, adp_res_perr};
+    for (put_entry = 0; put_entry < MDK_INFLIGHT; put_entry = put_entry + 1) begin
+      if (pair_put && pair_wr_sel[put_entry]) pair_mem[put_entry] <= pair_word;
+      if (adp_put && adp_wr_sel[put_entry]) begin
+        adp_mem[put_entry] <= {adp_res_len, adp_res_trimmed, adp_res_perr};
       end
     end
   end
@@ -327,7 +328,7 @@ module mdk_act (
   // key queue
   // The key is read only at commit, so it waits in a queue of its own. Its
   // pointers are one-hot, which makes the head an and-or of the entries.
-  reg     [ HALVES_W-1:0] key_mem    [0:KEY_DEPTH-1];
+  reg     [ HALVES_W-1:0] key_mem       [0:KEY_DEPTH-1];
   reg     [KEY_DEPTH-1:0] key_wr_sel;
   reg     [KEY_DEPTH-1:0] key_rd_sel;
   reg     [KEY_CNT_W-1:0] key_level;
@@ -335,6 +336,7 @@ module mdk_act (
   wire                    key_take;
   wire                    key_put;
   integer                 key_entry;
+  integer                 key_put_entry;
 
   assign key_count = key_level;
   assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
@@ -356,8 +358,8 @@ module mdk_act (
   end
 
   always @(posedge clk) begin
-    for (key_entry = 0; key_entry < KEY_DEPTH; key_entry = key_entry + 1) begin
-      if (key_put && key_wr_sel[key_entry]) key_mem[key_entry] <= pair_res_key;
+    for (key_put_entry = 0; key_put_entry < KEY_DEPTH; key_put_entry = key_put_entry + 1) begin
+      if (key_put && key_wr_sel[key_put_entry]) key_mem[key_put_entry] <= pair_res_key;
     end
   end
 

@@ -106,6 +106,7 @@ module mdk_act_lane (
     input [LIMIT_W-1:0] limit;
     integer index;
     begin
+      lanes_below = {MDK_LANES{1'b0}};
       for (index = 0; index < MDK_LANES; index = index + 1) begin
         lanes_below[index] = !limit[LIMIT_W-1] &&
             ((limit[LIMIT_W-2:SHIFT_W] != {(LIMIT_W - 1 - SHIFT_W) {1'b0}}) ||
