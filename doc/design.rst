@@ -239,8 +239,9 @@ key      21      ``pair_res_key``                           when the commit
 The queues keep one-hot pointers, so each head is an and-or of the entries
 with no decoder in the data path. The decision and adapter queues leave
 together at start and share one read pointer. The key queue also covers the
-four records in flight and the one at the commit port. Only the newest ``pair_res_seq`` is kept, because sequence
-numbers of good records are consecutive. The head record's number is counted
+four records in flight and the one at the commit port. Only the newest
+``pair_res_seq`` is kept, because sequence numbers of good records are
+consecutive. The head record's number is counted
 back from it by the decision queue's level, and the numbers of records in
 flight are counted back from the last start. The bound checker asserts that every
 ``pair_res_seq`` follows the one before it.
