@@ -101,10 +101,7 @@ module mdk_act (
   // Three copied headers cover the records between start and header write
   // at full rate, so a fourth record waits for its start.
   localparam integer COPIES = 3;
-  localparam integer COPY_IDX_W = 2;
   localparam [PTR_W-1:0] COPIES_FULL = COPIES[PTR_W-1:0];
-  localparam integer COPY_LAST_INDEX = COPIES - 1;
-  localparam [COPY_IDX_W-1:0] COPY_LAST = COPY_LAST_INDEX[COPY_IDX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -187,26 +184,37 @@ module mdk_act (
   reg     [    READS-1:0] cfg_present;
   reg     [MDK_POS_W-1:0] cfg_len0;
   reg     [MDK_POS_W-1:0] cfg_len1;
+  reg     [MDK_POS_W-1:0] cfg_start0;
+  reg     [MDK_POS_W-1:0] cfg_start1;
   reg     [    READS-1:0] rs_present;
   reg     [MDK_POS_W-1:0] rs_len0;
   reg     [MDK_POS_W-1:0] rs_len1;
+  reg     [MDK_POS_W-1:0] rs_start0;
+  reg     [MDK_POS_W-1:0] rs_start1;
+  reg     [MDK_POS_W-1:0] rs_offset;
   integer                 seg;
 
   always @* begin
     rs_present = {READS{1'b0}};
     rs_len0    = {MDK_POS_W{1'b0}};
     rs_len1    = {MDK_POS_W{1'b0}};
+    rs_start0  = {MDK_POS_W{1'b0}};
+    rs_start1  = {MDK_POS_W{1'b0}};
+    rs_offset  = {MDK_POS_W{1'b0}};
     for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
       if (seg < csr_rs_count &&
           csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE) begin
         if (!rs_present[0]) begin
           rs_present[0] = 1'b1;
           rs_len0       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+          rs_start0     = rs_offset;
         end else if (!rs_present[1]) begin
           rs_present[1] = 1'b1;
           rs_len1       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+          rs_start1     = rs_offset;
         end
       end
+      rs_offset = rs_offset + csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
     end
   end
 
@@ -215,10 +223,14 @@ module mdk_act (
       cfg_present <= {READS{1'b0}};
       cfg_len0    <= {MDK_POS_W{1'b0}};
       cfg_len1    <= {MDK_POS_W{1'b0}};
+      cfg_start0  <= {MDK_POS_W{1'b0}};
+      cfg_start1  <= {MDK_POS_W{1'b0}};
     end else begin
       cfg_present <= rs_present;
       cfg_len0    <= rs_len0;
       cfg_len1    <= rs_len1;
+      cfg_start0  <= rs_start0;
+      cfg_start1  <= rs_start1;
     end
   end
 
@@ -248,54 +260,117 @@ module mdk_act (
     pair_res_ctx, pair_res_profile, pair_res_route, pair_res_one_mm, pair_res_perr
   };
 
-  mdk_fifo #(
-      .WIDTH(PAIR_W),
-      .DEPTH(MDK_INFLIGHT),
-      .CNT_W(FIFO_CNT_W)
-  ) u_pair_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_push(pair_res_valid),
-      .fifo_wdata(pair_word),
-      .fifo_full(pair_full),
-      .fifo_pop(start),
-      .fifo_rdata(pair_head),
-      .fifo_empty(pair_empty),
-      .fifo_count(pair_count)
-  );
+  // decision and adapter queues
+  // Both queues leave at start, so they share one read pointer. The pointers
+  // are one-hot, which makes each head an and-or of the entries.
+  reg     [      PAIR_W-1:0] pair_mem    [0:MDK_INFLIGHT-1];
+  reg     [       ADP_W-1:0] adp_mem     [0:MDK_INFLIGHT-1];
+  reg     [MDK_INFLIGHT-1:0] pair_wr_sel;
+  reg     [MDK_INFLIGHT-1:0] adp_wr_sel;
+  reg     [MDK_INFLIGHT-1:0] head_sel;
+  reg     [  FIFO_CNT_W-1:0] pair_level;
+  reg     [  FIFO_CNT_W-1:0] adp_level;
+  reg     [      PAIR_W-1:0] pair_or;
+  reg     [       ADP_W-1:0] adp_or;
+  wire                       pair_put;
+  wire                       adp_put;
+  integer                    head_entry;
+  integer                    put_entry;
 
-  // The key is read only at commit, so it waits in a queue of its own.
-  mdk_fifo #(
-      .WIDTH(HALVES_W),
-      .DEPTH(KEY_DEPTH),
-      .CNT_W(KEY_CNT_W)
-  ) u_key_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (pair_res_valid),
-      .fifo_wdata(pair_res_key),
-      .fifo_full (key_full),
-      .fifo_pop  (key_pop),
-      .fifo_rdata(key_head),
-      .fifo_empty(key_empty),
-      .fifo_count(key_count)
-  );
+  assign pair_count = pair_level;
+  assign adp_count  = adp_level;
+  assign pair_full  = (pair_level == MDK_INFLIGHT[FIFO_CNT_W-1:0]);
+  assign adp_full   = (adp_level == MDK_INFLIGHT[FIFO_CNT_W-1:0]);
+  assign pair_empty = (pair_level == {FIFO_CNT_W{1'b0}});
+  assign adp_empty  = (adp_level == {FIFO_CNT_W{1'b0}});
+  assign pair_put   = pair_res_valid && (!pair_full || start);
+  assign adp_put    = adp_res_valid && (!adp_full || start);
 
-  mdk_fifo #(
-      .WIDTH(ADP_W),
-      .DEPTH(MDK_INFLIGHT),
-      .CNT_W(FIFO_CNT_W)
-  ) u_adp_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (adp_res_valid),
-      .fifo_wdata({adp_res_len, adp_res_trimmed, adp_res_perr}),
-      .fifo_full (adp_full),
-      .fifo_pop  (start),
-      .fifo_rdata(adp_head),
-      .fifo_empty(adp_empty),
-      .fifo_count(adp_count)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_wr_sel <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
+      adp_wr_sel  <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
+      head_sel    <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
+      pair_level  <= {FIFO_CNT_W{1'b0}};
+      adp_level   <= {FIFO_CNT_W{1'b0}};
+    end else begin
+      if (pair_put) pair_wr_sel <= {pair_wr_sel[MDK_INFLIGHT-2:0], pair_wr_sel[MDK_INFLIGHT-1]};
+      if (adp_put) adp_wr_sel <= {adp_wr_sel[MDK_INFLIGHT-2:0], adp_wr_sel[MDK_INFLIGHT-1]};
+      if (start) head_sel <= {head_sel[MDK_INFLIGHT-2:0], head_sel[MDK_INFLIGHT-1]};
+      if (pair_put && !start) pair_level <= pair_level + 1'b1;
+      else if (start && !pair_put) pair_level <= pair_level - 1'b1;
+      if (adp_put && !start) adp_level <= adp_level + 1'b1;
+      else if (start && !adp_put) adp_level <= adp_level - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (put_entry = 0; put_entry < MDK_INFLIGHT; put_entry = put_entry + 1) begin
+      if (pair_put && pair_wr_sel[put_entry]) pair_mem[put_entry] <= pair_word;
+      if (adp_put && adp_wr_sel[put_entry]) begin
+        adp_mem[put_entry] <= {adp_res_len, adp_res_trimmed, adp_res_perr};
+      end
+    end
+  end
+
+  always @* begin
+    pair_or = {PAIR_W{1'b0}};
+    adp_or  = {ADP_W{1'b0}};
+    for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
+      pair_or = pair_or | (pair_mem[head_entry] & {PAIR_W{head_sel[head_entry]}});
+      adp_or  = adp_or | (adp_mem[head_entry] & {ADP_W{head_sel[head_entry]}});
+    end
+  end
+
+  assign pair_head = pair_or;
+  assign adp_head  = adp_or;
+
+  // key queue
+  // The key is read only at commit, so it waits in a queue of its own. Its
+  // pointers are one-hot, which makes the head an and-or of the entries.
+  reg     [ HALVES_W-1:0] key_mem       [0:KEY_DEPTH-1];
+  reg     [KEY_DEPTH-1:0] key_wr_sel;
+  reg     [KEY_DEPTH-1:0] key_rd_sel;
+  reg     [KEY_CNT_W-1:0] key_level;
+  reg     [ HALVES_W-1:0] key_or;
+  wire                    key_take;
+  wire                    key_put;
+  integer                 key_entry;
+  integer                 key_put_entry;
+
+  assign key_count = key_level;
+  assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
+  assign key_empty = (key_level == {KEY_CNT_W{1'b0}});
+  assign key_take  = key_pop && !key_empty;
+  assign key_put   = pair_res_valid && (!key_full || key_take);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_wr_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
+      key_rd_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
+      key_level  <= {KEY_CNT_W{1'b0}};
+    end else begin
+      if (key_put) key_wr_sel <= {key_wr_sel[KEY_DEPTH-2:0], key_wr_sel[KEY_DEPTH-1]};
+      if (key_take) key_rd_sel <= {key_rd_sel[KEY_DEPTH-2:0], key_rd_sel[KEY_DEPTH-1]};
+      if (key_put && !key_take) key_level <= key_level + 1'b1;
+      else if (key_take && !key_put) key_level <= key_level - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (key_put_entry = 0; key_put_entry < KEY_DEPTH; key_put_entry = key_put_entry + 1) begin
+      if (key_put && key_wr_sel[key_put_entry]) key_mem[key_put_entry] <= pair_res_key;
+    end
+  end
+
+  always @* begin
+    key_or = {HALVES_W{1'b0}};
+    for (key_entry = 0; key_entry < KEY_DEPTH; key_entry = key_entry + 1) begin
+      key_or = key_or | (key_mem[key_entry] & {HALVES_W{key_rd_sel[key_entry]}});
+    end
+  end
+
+  assign key_head = key_or;
 
   wire [      MDK_CTX_W-1:0] head_ctx;
   wire [  MDK_PROFILE_W-1:0] head_profile;
@@ -474,17 +549,27 @@ module mdk_act (
   assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
 
   // copied header lanes
-  reg [    COPY_W-1:0] copy_lanes[0:COPIES-1];
-  reg [COPY_IDX_W-1:0] copy_wr;
-  reg [COPY_IDX_W-1:0] copy_rd;
+  reg     [COPY_W-1:0] copy_lanes  [0:COPIES-1];
+  reg     [COPIES-1:0] copy_wr_sel;
+  reg     [COPIES-1:0] copy_rd_sel;
+  reg     [COPY_W-1:0] copy_head;
+  integer              copy;
+  integer              copy_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_wr <= {COPY_IDX_W{1'b0}};
-      copy_rd <= {COPY_IDX_W{1'b0}};
+      copy_wr_sel <= {{(COPIES - 1) {1'b0}}, 1'b1};
+      copy_rd_sel <= {{(COPIES - 1) {1'b0}}, 1'b1};
     end else begin
-      if (rp_take) copy_wr <= (copy_wr == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_wr + 1'b1;
-      if (hdr_load) copy_rd <= (copy_rd == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_rd + 1'b1;
+      if (rp_take) copy_wr_sel <= {copy_wr_sel[COPIES-2:0], copy_wr_sel[COPIES-1]};
+      if (hdr_load) copy_rd_sel <= {copy_rd_sel[COPIES-2:0], copy_rd_sel[COPIES-1]};
+    end
+  end
+
+  always @* begin
+    copy_head = {COPY_W{1'b0}};
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      copy_head = copy_head | (copy_lanes[copy] & {COPY_W{copy_rd_sel[copy]}});
     end
   end
 
@@ -506,11 +591,13 @@ module mdk_act (
     end
 
     // read identifier and the two leading bytes of the input header
-    if (rp_take) begin
-      copy_lanes[copy_wr] <= {
-        prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
-        prs_rp_data[0+:2*MDK_LANE_W]
-      };
+    for (copy_entry = 0; copy_entry < COPIES; copy_entry = copy_entry + 1) begin
+      if (rp_take && copy_wr_sel[copy_entry]) begin
+        copy_lanes[copy_entry] <= {
+          prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
+          prs_rp_data[0+:2*MDK_LANE_W]
+        };
+      end
     end
 
     if (acc_alloc) ring_row[acc_alloc_slot] <= acc_alloc_row;
@@ -659,6 +746,8 @@ module mdk_act (
       .act_rp_trim0(ring_trim0[rp_slot]),
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),
+      .act_start0  (cfg_start0),
+      .act_start1  (cfg_start1),
       .act_fill    (acc_fill_next),
       .act_valid_s1(lane_valid_s1),
       .act_sop_s1  (lane_sop_s1),
@@ -698,7 +787,7 @@ module mdk_act (
       .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
       .act_hdr_bytes      (ring_bytes[hdr_slot]),
       .act_hdr_row        (ring_row[hdr_slot]),
-      .act_hdr_lanes      (copy_lanes[copy_rd]),
+      .act_hdr_lanes      (copy_head),
       .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
       .act_hdr_wr_valid   (hdr_wr_valid),
