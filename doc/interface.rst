@@ -686,7 +686,9 @@ choice 1 within a table. A write response error is logged with the sequence
 number of the record that the burst carries. A ring write has no record and
 is logged with sequence 0. Parity errors in the beat that the adapter finder
 holds when its record is aborted as malformed are logged (source 3) with the
-beat number, and the record stays malformed.
+beat number, and the record stays malformed. Parity errors in the bytes of a
+record that ends malformed carry the sequence number that the next good
+record receives, because a malformed record gets none.
 
 ====== ========================== =============================
 source location                   index
@@ -732,7 +734,11 @@ takes one commit slot as a record of that context would, so a record waiting
 for commit starts 4 cycles later. While the finding is in commit, which takes
 7 cycles or more, the block is not idle, and a write of the idle class in
 those cycles is refused. The context scrub pauses while a chunk flush runs,
-because the flush reads every context entry itself.
+because the flush reads every context entry itself. A counter finding is
+posted through the event ring like any counter post, so while the event ring
+is full it holds the commit of later records until the host frees an entry.
+When ``ENABLE`` is cleared, steps that were already counted may still run,
+up to three in the barcode and pair tables and one in the other RAMs.
 
 ============== ================ ============ ================================
 RAM            entries checked  full pass,   action on a parity error
@@ -789,8 +795,10 @@ Where the scrub meets other requests on one entry:
   checked on the next pass.
 * A context or counter finding is ordered with records through the same
   forwarding as a record update. A record committed after the finding sees
-  the reinitialized entry, and the corrupt completion or suspect post comes
-  before any post or completion that a later record causes.
+  the reinitialized entry. The corrupt completion comes before any
+  completion that a later record causes, and the suspect post before any
+  event that a later record causes. The two rings are written independently,
+  so a later record's event can land before the corrupt completion.
 
 Ordering and conflicts
 ----------------------
