@@ -32,7 +32,7 @@ Findings
      - high
      - A bucket that fails parity is never rewritten by hardware. Every record
        that reads it is quarantined until software rewrites it.
-     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are quarantined and the bucket is left as stored); top-level ``bucket_upset``
+     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are quarantined and the bucket is left as stored); top-level ``bucket_upset``, ``scrub_bucket``, ``scrub_pair``, ``scrub_meet`` and ``scrub_rewrite``, and the upset campaign (``make test-campaign``)
    * - 3
      - A context entry with 40 acknowledged records takes an upset. Clearing it
        would lose the chunk, and clearing a counter row would lose up to 511
@@ -41,7 +41,7 @@ Findings
      - The chunk is closed with a completion that carries the entry as read
        and the corrupt flag, and the counter row is posted as suspect, before
        either is reinitialized.
-     - ``test-ctx`` (upsets in context entries with open chunks and in counter rows); top-level ``context_upset`` and ``counter_upset``
+     - ``test-ctx`` (upsets in context entries with open chunks and in counter rows); top-level ``context_upset``, ``counter_upset``, ``scrub_context`` and ``scrub_counter``, and the upset campaign
    * - 4
      - An adapter in the last lanes of the final record before a pause is
        never evaluated, so the record never commits and the block never goes
@@ -134,7 +134,7 @@ Second review
      - high
      - A row that fails parity is discarded before it can open a chunk and is
        posted as a corrupt free chunk, and the next row is used.
-     - ``test-ctx`` (prefetch row upsets); top-level ``prefetch_upset``
+     - ``test-ctx`` (prefetch row upsets); top-level ``prefetch_upset`` and ``scrub_prefetch``, and the upset campaign
    * - 16
      - With the completion ring full, event writes take the reserved tracker
        entries, and no completion can be written once the ring drains.
@@ -149,7 +149,7 @@ Second review
      - A write error is posted as an event naming the context and address
        ahead of the chunk's completion, and a completion queued behind the
        failed burst carries the write error flag.
-     - ``test-axw`` (errors runs: the write-error event and the flag on a queued completion); top-level ``write_error``
+     - ``test-axw`` (errors runs: the write-error event and the flag on a queued completion); top-level ``write_error``, and the upset campaign for the data parity flag of write buffer upsets
    * - 18
      - A record moved to quarantine at commit keeps a header naming its
        original sample and outcome.

@@ -137,6 +137,119 @@ throughput4      20,000 records of 128 bytes
 ``make test-throughput`` fails when ingress acceptance is below 97 percent
 for the first throughput kind or below 95 percent for the second.
 
+Patrol scrub
+------------
+
+The scrub kinds pause the stream at a record boundary, apply one upset
+through the backdoor and keep the stream paused until the scrub has passed
+the entry, so the model places every scrub finding between two known
+records. Each folder writes ``SCRUB_CTRL`` with ``INTERVAL`` 0, and
+``make test-scrub`` runs them. The error log, events, completions and
+counters are compared with the model as in the other kinds.
+
+============== =================================== ==================================
+kind           stimulus                            expected
+============== =================================== ==================================
+scrub_bucket   upset in a barcode bucket that no   one log entry (source 4, sequence
+               record reads, then three bucket     0) over all three passes, and the
+               passes                              window returns the stored word
+                                                   with the parity error
+scrub_pair     the same in the pair table          one log entry (source 5)
+scrub_context  upset in the fill field of a        corrupt completion with the entry
+               sample's context entry while its    as read, log entry (source 7), and
+               chunk is open, then one context     the sample's next records open a
+               pass                                new chunk and are not quarantined
+scrub_counter  upset in a sample's counter row,    counters-suspect event with the
+               then one counter pass               row as read, log entry (source
+                                                   8), counting restarts from zero
+scrub_prefetch upset in prefetch position 30 while log entry (source 11) from the
+               the head is at 16, then two         scrub, and a second one with the
+               prefetch passes                     free-chunk-corrupt event when the
+                                                   row reaches the head
+scrub_meet     upset in a bucket that records      the scrub's entry first, then one
+               read, one bucket pass, then traffic entry per record that reads the
+               with a window read of the bucket    bucket, each quarantined, and
+               every 40 cycles                     every window read returns the
+                                                   stored word with the parity error
+scrub_rewrite  one bad bucket over three passes,   two log entries, one per upset
+               a window write while idle, and a
+               second upset of the same bucket
+============== =================================== ==================================
+
+Upset campaign
+--------------
+
+The campaign counts how many single-bit upsets in RAM contents the block
+flags under traffic. Each campaign folder holds 3,000 records in one of four
+read structures, with profiles that flag or send to undetermined but never
+drop, no malformed record, write responses after 50 to 768 cycles and
+random ready. Dropped and malformed records are left out because their
+record store and write buffer rows are never read out. The folder lists 250
+upsets drawn from its seed, each a stream beat between 5 and 98 percent of
+the stream, a RAM and two random numbers. When the stream reaches the beat,
+the bench picks the RAM's entry and bit with those numbers among the targets
+of that cycle and flips the bit through the RAM model's ``flip_bit`` hook at
+a falling clock edge.
+
+============== ============================================ ====== =========
+RAM            targets                                      bits   share
+============== ============================================ ====== =========
+barcode tables every bucket of the four tables              124    22 %
+pair table     every bucket                                 238    10 %
+contexts       entries 0 to 4,095                           67     16 %
+counters       rows 0 to 4,095                              77     16 %
+record store   rows written and not read since              288    14 %
+write buffer   rows written and not read since              288    10 %
+prefetch FIFO  rows that hold a chunk, except the 2 oldest  41     6 %
+burst tracker  entries that hold an outstanding burst or a  117    6 %
+               completion, except the oldest
+============== ============================================ ====== =========
+
+The bits are every data and parity bit of an entry. Prefetch rows use bits 7
+to 47, which hold the chunk address and its parity. The bench follows the
+RAM ports to know which rows are targets. A read ends the life of a record
+store or write buffer row. The prefetch FIFO and the tracker are also read by
+the scrub, so there only a read of the oldest entry ends its life, and a
+prefetch row also ends when its chunk, or a younger one, appears on AW. A
+tracker entry counts only while the bench's host holds at most 4 more
+unanswered entries than bursts. An entry that holds an upset that has not
+been logged or rewritten is not chosen again, because a second upset in the
+same byte would cancel the first. A bucket is never rewritten under traffic,
+so it takes at most one upset per run.
+
+An upset counts as flagged when the error log holds an entry with its source
+and index, read after the injection (source 4 with the table and bucket, 5,
+7, 8, 1 for the record store, 6 or 9 for the write buffer, 11 with the
+prefetch position, 10 with the tracker entry), or when a record that met the
+upset after it went in was quarantined: the record whose beat the record
+store row holds, a record whose lookup reads the bucket, or a record of the
+context. The register driver pops the log throughout the run. Every upset
+that is not flagged is printed with its RAM, table, row, bit and injection
+cycle.
+
+``SCRUB_CTRL`` is written with ``INTERVAL`` 0. After the last beat the run
+bit is cleared, and the bench waits 36,768 cycles, two context passes and
+4,000 cycles more, so that the scrub reaches every upset. A chunk flush then
+gives every chunk a completion. Because quarantine depends on timing, host
+memory is compared per record. Each record is found by its read identifier
+and must hold the model's bytes, carry outcome bit 7, or lie in a chunk whose
+completion carries the corrupt or data parity flag or that a write error
+event with bit 16 names. A record in a chunk without a completion also passes
+when its context has a corrupt completion, because the entry as read can name
+another address. A record that is not found passes only when some flagged
+chunk holds words that no found record covers. A run fails on any other
+record, and on ``RECORDS_IN`` not matching the model or not equal to the sum
+of the outcome counters.
+
+The W parity assertion of the manager checker fails whenever a write buffer
+row carries an upset, because the block sends the stored parity on. Campaign
+runs therefore continue past failed assertions, and the make target fails a
+run on any failed assertion other than that one.
+
+``make test-campaign`` runs 8 folders (seeds 1 to 8), prints every miss,
+the flagged count per RAM and the total, and fails when fewer than 2,000
+upsets were injected or fewer than 99.5 percent of them were flagged.
+
 Unit testbenches
 ----------------
 

@@ -200,6 +200,7 @@ class Scenario:
         self.check_error_log = False
         self.pool_extra = 0
         self.pool_chunk_bytes = None
+        self.block_class = Block
 
     # configuration
 
@@ -319,7 +320,7 @@ class Scenario:
             pool.insert(position, entry)
         # the tables are loaded as placed, before any upset changes the model's copy
         self.loads = table_loads(self.barcodes, self.pairs)
-        block = Block(self.config, self.barcodes, self.pairs, pool)
+        block = self.block_class(self.config, self.barcodes, self.pairs, pool)
         block.upsets = self.upsets
         block.run(self.beats)
         used = block.delivery.next_free
@@ -888,6 +889,10 @@ def kind_write_error(scenario):
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
+    if kind not in KINDS:
+        import mdk_integrity
+        mdk_integrity.generate_kind(kind, seed, build, out)
+        return
     if kind == "reset":
         first = Scenario(seed, build, 0)
         kind_mixed(first, 160)
@@ -949,9 +954,10 @@ def reset_point(scenario):
 
 
 def main():
+    import mdk_integrity
     parser = argparse.ArgumentParser(description="Generate one top-level test folder.")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--test", required=True, choices=KINDS)
+    parser.add_argument("--test", required=True, choices=KINDS + mdk_integrity.KINDS)
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", default="full", choices=sorted(BUILDS))
     parser.add_argument("--chunk-kib", type=int, choices=(4, 16, 64))

@@ -515,6 +515,7 @@ module tb_top;
       settle(int'(run_value("pause_records", 0)));
       if (run_text.exists("flush_chunk_size"))
         flush_and_resize(32'(run_value("flush_chunk_size", 0)));
+      else if (run_text.exists("scrub_wait")) scrub_pause();
       else apply_upset();
       u_stream.stop_after = -1;
     end
@@ -593,12 +594,16 @@ module tb_top;
     release_reset();
   endtask
 
+  `include "mdk_tb_campaign.svh"
+
   initial begin
     string dir;
     if (!$value$plusargs("testdir=%s", dir)) $fatal(1, "+testdir= is missing");
     apply_reset(1'b1);
     release_reset();
-    if (file_exists({dir, "/phase2/run.txt"})) begin
+    if (file_exists({dir, "/campaign.txt"})) begin
+      run_campaign(dir);
+    end else if (file_exists({dir, "/phase2/run.txt"})) begin
       run_phase(dir, 1'b1);
       reset_in_traffic();
       run_phase({dir, "/phase2"}, 1'b0);

@@ -1,0 +1,379 @@
+import os
+
+from mdk_gen import (UPSET_CODES, Scenario, fault_samples, random_adapter, random_profiles,
+                     sample_record, write_lines, write_test)
+from mdk_model import (DROP, ERR_BARCODE_BUCKET, ERR_CONTEXT, ERR_COUNTER, ERR_PREFETCH, FLAG,
+                       INDEX, SKIP, TEMPLATE, UMI, Block, ModelError, index_reads, match_indexes,
+                       record_body, split_records)
+from mdk_stim import random_barcodes
+from mdk_tables import MATCH_ONE, buckets_read
+
+KINDS = ("scrub_bucket", "scrub_pair", "scrub_context", "scrub_counter", "scrub_prefetch",
+         "scrub_meet", "scrub_rewrite", "campaign")
+
+ERR_PAIR_BUCKET = 5
+PAIR_SELECT = 4
+REG_SCRUB_CTRL = 0x030
+
+# scrub pass lengths at INTERVAL 0, in cycles
+BUCKET_PASS = 4096
+ENTRY_PASS = 16384
+PREFETCH_PASS = 1024
+
+# campaign
+CAMPAIGN_RECORDS = 3000
+CAMPAIGN_UPSETS = 250
+CAMPAIGN_RAMS = ("barcode", "pair", "context", "counter", "store", "wbuf", "prefetch", "tracker")
+CAMPAIGN_WEIGHTS = (22, 10, 16, 16, 14, 10, 6, 6)
+CAMPAIGN_SHAPES = (
+    [(TEMPLATE, 151), (INDEX, 10), (INDEX, 10), (TEMPLATE, 151)],
+    [(UMI, 8), (TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (SKIP, 3), (TEMPLATE, 97)],
+    [(TEMPLATE, 120), (INDEX, 10), (UMI, 4), (SKIP, 7), (TEMPLATE, 151)],
+    [(INDEX, 6), (INDEX, 12), (TEMPLATE, 200), (UMI, 5), (TEMPLATE, 81)],
+)
+
+
+class IntegrityBlock(Block):
+    # Scrub findings happen at a pause in the stream, before the record of the
+    # given sequence number, and are logged with sequence 0.
+
+    def apply_upsets(self, sequence):
+        upsets = self.upsets.get(sequence, ())
+        own = [upset for upset in upsets if upset[0].startswith("scrub_")]
+        if not own:
+            super().apply_upsets(sequence)
+            return
+        self.upsets[sequence] = [upset for upset in upsets if not upset[0].startswith("scrub_")]
+        super().apply_upsets(sequence)
+        self.upsets[sequence] = upsets
+        for upset in own:
+            self.scrub_finding(upset)
+
+    def scrub_finding(self, upset):
+        kind = upset[0]
+        errors = self.delivery.errors
+        if kind == "scrub_bucket":
+            _, table, bucket, passes = upset
+            source = ERR_PAIR_BUCKET if table == PAIR_SELECT else ERR_BARCODE_BUCKET
+            index = bucket if table == PAIR_SELECT else (table << 10) | bucket
+            for _ in range(passes):
+                errors.append((source, index, 0))
+        elif kind == "scrub_bucket_read":
+            # a bucket that records read: the scrub finds it first, and every
+            # later record that reads it is quarantined as at lookup
+            _, table, bucket, slot, bit = upset
+            self.barcodes.flip_slot_bit(table, bucket, slot, bit)
+            self.bad_buckets.add((table, bucket))
+            errors.append((ERR_BARCODE_BUCKET, (table << 10) | bucket, 0))
+        elif kind == "scrub_context":
+            _, context, bit = upset
+            self.delivery.close_corrupt(context, bit)
+            errors.append((ERR_CONTEXT, context, 0))
+        elif kind == "scrub_counter":
+            _, context, bit = upset
+            row = self.counters.post_suspect(context, bit)
+            self.suspect_counted += row[0] + row[1]
+            errors.append((ERR_COUNTER, context, 0))
+        elif kind == "scrub_prefetch":
+            # the discard at the head logs the row a second time
+            _, row, bit = upset
+            if row < self.delivery.prefetched:
+                raise ModelError("prefetch position %d already taken" % row)
+            self.delivery.prefetch_upsets[row] = bit
+            errors.append((ERR_PREFETCH, row % 256, 0))
+        else:
+            raise ModelError("unknown scrub upset %s" % kind)
+
+
+def integrity_scenario(seed, build):
+    scenario = Scenario(seed, build)
+    scenario.block_class = IntegrityBlock
+    return scenario
+
+
+def scrub_pause(scenario, at, model_upset, bench_kind, wait, **fields):
+    # at: records and beats streamed before the pause
+    records, beats = at
+    scenario.upsets.setdefault(records, []).append(model_upset)
+    scenario.extra_run.update(pause_beats=beats, pause_records=records,
+                              upset_kind=UPSET_CODES[bench_kind], scrub_wait=wait)
+    scenario.extra_run.update(("upset_" + name, value) for name, value in fields.items())
+
+
+def position(scenario):
+    return scenario.record_count, len(scenario.beats)
+
+
+def all_buckets_read(scenario):
+    touched = set()
+    for beats in split_records(scenario.beats):
+        body = record_body(scenario.config, beats)
+        if body is not None:
+            touched |= buckets_read(scenario.barcodes, index_reads(scenario.config, body))
+    return touched
+
+
+def pair_buckets_read(scenario):
+    touched = set()
+    for beats in split_records(scenario.beats):
+        touched |= record_pair_buckets(scenario, beats)
+    return touched
+
+
+def record_pair_buckets(scenario, beats):
+    body = record_body(scenario.config, beats)
+    if body is None:
+        return set()
+    matches = match_indexes(scenario.barcodes, index_reads(scenario.config, body))
+    if not matches or any(match.status != MATCH_ONE for match in matches):
+        return set()
+    id2 = matches[1].barcode_id if len(matches) > 1 else 0
+    key = scenario.pairs.key(matches[0].barcode_id, id2)
+    return {scenario.pairs.table.candidate(key, choice)[0] for choice in (0, 1)}
+
+
+def unread_bucket(scenario, table):
+    # an occupied bucket that no record reads, so only the scrub can find it
+    if table == PAIR_SELECT:
+        read = pair_buckets_read(scenario)
+        occupied = scenario.pairs.table.occupied()
+        words = scenario.pairs.words()
+    else:
+        read = {bucket for select, bucket in all_buckets_read(scenario) if select == table}
+        occupied = scenario.barcodes.tables[table].occupied()
+        words = scenario.barcodes.words()[table]
+    for bucket in occupied:
+        if bucket not in read:
+            slot = first_slot(words[bucket])
+            return bucket, slot, words[bucket][slot]
+    raise ValueError("every occupied bucket of table %d is read" % table)
+
+
+# scrub tests
+
+def first_slot(words):
+    return next((number for number, word in enumerate(words) if word), 0)
+
+
+def spare_barcode_samples(scenario, used, spare):
+    # the spare barcodes of each index read are placed but never streamed
+    rng = scenario.rng
+    samples, _ = fault_samples(scenario, 8, barcode_count=used + spare)
+    kept = [{barcode_id for barcode_id, _ in barcodes[:used]}
+            for barcodes in scenario.barcode_sets]
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        if id1 in kept[0] and id2 in kept[1]:
+            by_sample.setdefault(sample, []).append((id1, id2))
+    scenario.place_tables()
+    return sorted(by_sample), by_sample
+
+
+def kind_scrub_bucket(scenario, table, rewrite=False):
+    rng = scenario.rng
+    samples, by_sample = spare_barcode_samples(scenario, 4, 4)
+    for number in range(60):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    at = position(scenario)
+    for number in range(60):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    bucket, slot, word = unread_bucket(scenario, table)
+    bit = int(rng.integers(27 if table != PAIR_SELECT else 30))
+    wait = 3 * BUCKET_PASS + 1000
+    if rewrite:
+        # logged once over three passes, rewritten through the window while
+        # idle, upset again and logged again
+        second = (bit + 1 + int(rng.integers(20))) % 27
+        scrub_pause(scenario, at, ("scrub_bucket", table, bucket, 2), "bucket", wait, table=table,
+                    index=bucket, slot=slot, bit=bit, word=word ^ (1 << second))
+        scenario.extra_run.update(rewrite_bit=second, rewrite_first_word=word ^ (1 << bit))
+        scenario.extra_run.update(("rewrite_word%d" % number, value) for number, value in
+                                  enumerate(bucket_words(scenario, table, bucket)))
+    else:
+        scrub_pause(scenario, at, ("scrub_bucket", table, bucket, 1), "bucket", wait, table=table,
+                    index=bucket, slot=slot, bit=bit, word=word ^ (1 << bit))
+    block = scenario.simulate()
+    if any(record.outcome & 0x80 for record in block.records):
+        raise ValueError("a record read the unread bucket")
+
+
+def bucket_words(scenario, table, bucket):
+    if table == PAIR_SELECT:
+        return scenario.pairs.words()[bucket]
+    return scenario.barcodes.words()[table][bucket]
+
+
+def kind_scrub_entry(scenario, kind):
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 4)
+    for number in range(40):
+        sample_record(scenario, by_sample, samples[number % 4])
+    target = samples[int(rng.integers(4))]
+    if kind == "context":
+        # fill bit 2, so the completion shows 128 bytes more or less than used
+        bit = 36 + 2
+    else:
+        bit = int(rng.integers(68))
+    scrub_pause(scenario, position(scenario), ("scrub_" + kind, target, bit), kind,
+                ENTRY_PASS + 2000,
+                index=target, bit=bit)
+    for number in range(40):
+        sample_record(scenario, by_sample, samples[number % 4])
+    block = scenario.simulate()
+    later = [record for record in block.records[40:] if record.context == target]
+    if not later or any(record.outcome & 0x80 for record in later):
+        raise ValueError("records after the finding must reach the sample")
+
+
+def kind_scrub_prefetch(scenario):
+    samples, by_sample = fault_samples(scenario, 16)
+    for number in range(20):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    row = 30
+    bit = 20
+    scrub_pause(scenario, position(scenario), ("scrub_prefetch", row, bit), "prefetch",
+                2 * PREFETCH_PASS + 500, index=row, bit=bit)
+    for number in range(300):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    block = scenario.simulate()
+    scenario.extra_run["prefetch_fill"] = len(scenario.free_entries)
+    if block.delivery.prefetch_upsets:
+        raise ValueError("no record took the upset prefetch row")
+    if len(scenario.free_entries) > 256:
+        raise ValueError("the whole free ring must fit the prefetch")
+
+
+def kind_scrub_meet(scenario):
+    # A bucket that records read is upset at a pause. The scrub logs it during
+    # the pause, and then lookups and window reads meet it under traffic.
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 8, barcode_count=6)
+    scenario.place_tables()
+    for number in range(40):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    read = sorted(all_buckets_read(scenario))
+    table, bucket = read[int(rng.integers(len(read)))]
+    words = scenario.barcodes.words()[table][bucket]
+    slot = first_slot(words)
+    bit = int(rng.integers(1, 27))
+    scrub_pause(scenario, position(scenario), ("scrub_bucket_read", table, bucket, slot, bit),
+                "bucket", BUCKET_PASS + 1000, table=table, index=bucket, slot=slot, bit=bit,
+                word=words[slot] ^ (1 << bit))
+    scenario.extra_run["window_reads"] = 1
+    for number in range(80):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    block = scenario.simulate()
+    if not any(record.outcome & 0x80 for record in block.records[40:]):
+        raise ValueError("no record read the upset bucket")
+
+
+# campaign
+
+def campaign_profiles(rng, lengths):
+    profiles = random_profiles(rng, lengths)
+    for profile in profiles:
+        # a dropped record leaves write buffer rows that are never read out
+        if profile.action == DROP:
+            profile.action = FLAG
+    return profiles
+
+
+def kind_campaign(scenario):
+    rng = scenario.rng
+    shape = CAMPAIGN_SHAPES[scenario.seed % len(CAMPAIGN_SHAPES)]
+    config = scenario.configure(shape, cpl_log2=12, evt_log2=10)
+    kind_mixed_setup(scenario, config)
+    for _ in range(CAMPAIGN_RECORDS):
+        scenario.mixed_record(unknown_rate=0.05)
+    scenario.free_spare = 400
+    scenario.run.update(wlat_min=50, wlat_max=768, rlat_min=1, rlat_max=400,
+                        ready_pct=85, gap_pct=10, cons_delay=300)
+    block = scenario.simulate()
+    if block.totals.dropped or block.totals.malformed:
+        raise ValueError("the campaign must write every record")
+    beats = len(scenario.beats)
+    weights = [weight / sum(CAMPAIGN_WEIGHTS) for weight in CAMPAIGN_WEIGHTS]
+    rams = rng.choice(len(CAMPAIGN_RAMS), CAMPAIGN_UPSETS, p=weights)
+    at = sorted(int(value) for value in rng.integers(beats // 20, beats * 49 // 50,
+                                                     CAMPAIGN_UPSETS))
+    picks = rng.integers(0, 1 << 31, (CAMPAIGN_UPSETS, 2))
+    scenario.campaign = [(beat, int(ram), int(pick), int(bit))
+                         for beat, ram, (pick, bit) in zip(at, rams, picks)]
+    scenario.extra_run.update(campaign=1, campaign_tail=2 * ENTRY_PASS + 4000,
+                              chunk_bytes=config.chunk_bytes)
+
+
+def kind_mixed_setup(scenario, config):
+    rng = scenario.rng
+    for index_read, (_, length) in enumerate(
+            [segment for segment in config.segments if segment[0] == INDEX]):
+        scenario.set_barcodes(index_read, scenario_barcodes(rng, length))
+    lengths = scenario.template_lengths()
+    config.profiles = campaign_profiles(rng, lengths)
+    config.adapters = [random_adapter(rng), random_adapter(rng)]
+    config.adapter_sel = int(rng.integers(4))
+    config.undet_profile = int(rng.integers(16))
+    samples = rng.choice(scenario.build.samples, 200, replace=False)
+    scenario.assign_pairs(0.5, samples, list(range(16)))
+
+
+def scenario_barcodes(rng, length):
+    return random_barcodes(rng, length, 24 if length >= 8 else 12)
+
+
+def write_campaign(scenario, out):
+    block = scenario.block
+    lines = ["# upsets: beat ram pick bit; rams %s" % " ".join(CAMPAIGN_RAMS)]
+    lines += ["upset %d %d %d %d" % upset for upset in scenario.campaign]
+    write_lines(os.path.join(out, "campaign.txt"), lines)
+
+    # every record with the buckets its lookup reads, pair buckets as table 4
+    records = ["# sequence read_id address beats context buckets"]
+    for result, beats in zip(block.records, split_records(scenario.beats)):
+        body = record_body(scenario.config, beats)
+        touched = sorted((table << 10) | bucket for table, bucket in
+                         buckets_read(scenario.barcodes, index_reads(scenario.config, body)))
+        touched += sorted((PAIR_SELECT << 10) | bucket
+                          for bucket in record_pair_buckets(scenario, beats))
+        records.append("%d %016x %012x %d %d %d %s" % (
+            result.sequence, result.read_id, result.address, len(result.data) // 32,
+            result.context, len(touched), " ".join("%x" % code for code in touched)))
+    write_lines(os.path.join(out, "expect_rec.txt"), records)
+
+
+def enable_scrub(out):
+    # INTERVAL 0 and ENABLE, written with the configuration
+    path = os.path.join(out, "csr.txt")
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    at = lines.index("# run")
+    lines[at:at] = ["W %03x %08x" % (REG_SCRUB_CTRL, 1), "R %03x %08x" % (REG_SCRUB_CTRL, 1)]
+    write_lines(path, lines)
+
+
+def generate_kind(kind, seed, build, out):
+    scenario = integrity_scenario(seed, build)
+    if kind == "scrub_bucket":
+        kind_scrub_bucket(scenario, 1 + seed % 3)
+    elif kind == "scrub_pair":
+        kind_scrub_bucket(scenario, PAIR_SELECT)
+    elif kind == "scrub_rewrite":
+        kind_scrub_bucket(scenario, seed % 4, rewrite=True)
+    elif kind == "scrub_context":
+        kind_scrub_entry(scenario, "context")
+    elif kind == "scrub_counter":
+        kind_scrub_entry(scenario, "counter")
+    elif kind == "scrub_prefetch":
+        kind_scrub_prefetch(scenario)
+    elif kind == "scrub_meet":
+        kind_scrub_meet(scenario)
+    elif kind == "campaign":
+        kind_campaign(scenario)
+    else:
+        raise ValueError("unknown test kind %s" % kind)
+    if scenario.block is None:
+        scenario.simulate()
+    write_test(scenario, out)
+    enable_scrub(out)
+    if kind == "campaign":
+        write_campaign(scenario, out)

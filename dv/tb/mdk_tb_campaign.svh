@@ -1,0 +1,834 @@
+// scrub pauses and the upset campaign, included in tb_top
+
+// scrub pause
+// The upset goes in while the stream is paused, and the stream stays paused
+// until the scrub has passed the entry, so the model knows what the scrub
+// found before the next record.
+task automatic scrub_pause();
+  int wait_cycles;
+  wait_cycles = int'(run_value("scrub_wait", 0));
+  if (run_text.exists("rewrite_bit")) rewrite_bucket(wait_cycles);
+  else begin
+    apply_upset();
+    repeat (wait_cycles) @(posedge clk);
+  end
+  if (run_text.exists("window_reads")) begin
+    fork
+      window_reads();
+    join_none
+  end
+endtask
+
+// a window read of the upset bucket, with or without a parity error
+task automatic check_bucket_word(input bit upset, input logic [31:0] word);
+  int slot;
+  slot = int'(run_value("upset_slot", 0));
+  u_regs.write(MDK_REG_TBL_SEL, 32'(run_value("upset_table", 0)));
+  u_regs.write(MDK_REG_TBL_INDEX, 32'(run_value("upset_index", 0)));
+  u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ));
+  u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
+  u_regs.read_check(MDK_REG_TBL_STATUS, upset ? 32'd2 : 32'd0);
+  if (upset) u_regs.read_check(MDK_REG_TBL_DATA0 + 16'(4 * slot), word);
+endtask
+
+// One bad bucket is logged once over several passes. A window write while
+// idle repairs it, and a second upset is logged again.
+task automatic rewrite_bucket(input int wait_cycles);
+  int table_sel;
+  int index;
+  int slot_width;
+  int slot_bit;
+  table_sel = int'(run_value("upset_table", 0));
+  index = int'(run_value("upset_index", 0));
+  slot_width = table_sel == 4 ? MDK_PS_W : MDK_BCS_W;
+  slot_bit = int'(run_value("upset_slot", 0)) * slot_width;
+  flip_bucket_bit(table_sel, index, slot_bit + int'(run_value("upset_bit", 0)));
+  check_bucket_word(1'b1, 32'(run_value("rewrite_first_word", 0)));
+  repeat (wait_cycles) @(posedge clk);
+
+  // window write while idle
+  u_regs.write(MDK_REG_CTRL, 32'd0);
+  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+  u_regs.write(MDK_REG_TBL_SEL, 32'(table_sel));
+  u_regs.write(MDK_REG_TBL_INDEX, 32'(index));
+  for (int slot = 0; run_text.exists($sformatf("rewrite_word%0d", slot)); slot++) begin
+    logic [31:0] slot_word;
+    slot_word = 32'(run_value($sformatf("rewrite_word%0d", slot), 0));
+    u_regs.write(MDK_REG_TBL_DATA0 + 16'(4 * slot), slot_word);
+  end
+  u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_WRITE));
+  u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
+  check_bucket_word(1'b0, '0);
+  u_regs.write(MDK_REG_CTRL, 32'd1);
+  $display("bucket %0d of table %0d rewritten after %0d records", index, table_sel,
+           u_stream.records_sent);
+
+  flip_bucket_bit(table_sel, index, slot_bit + int'(run_value("rewrite_bit", 0)));
+  check_bucket_word(1'b1, 32'(run_value("upset_word", 0)));
+  repeat (wait_cycles) @(posedge clk);
+endtask
+
+// window reads of the upset bucket while lookups read it
+task automatic window_reads();
+  int count;
+  count = 0;
+  while (!u_stream.done()) begin
+    check_bucket_word(1'b1, 32'(run_value("upset_word", 0)));
+    count++;
+    repeat (40) @(posedge clk);
+  end
+  $display("%0d window reads of the upset bucket under traffic", count);
+endtask
+
+// upset campaign
+localparam int CAMPAIGN_RAMS = 8;
+localparam int RAM_BARCODE = 0;
+localparam int RAM_PAIR = 1;
+localparam int RAM_CONTEXT = 2;
+localparam int RAM_COUNTER = 3;
+localparam int RAM_STORE = 4;
+localparam int RAM_WBUF = 5;
+localparam int RAM_PREFETCH = 6;
+localparam int RAM_TRACKER = 7;
+localparam int PREFETCH_ROWS = 256;
+localparam int PREFETCH_HEAD_MARGIN = 2;
+localparam int PREFETCH_LOW_BIT = 7;
+localparam int PREFETCH_HIGH_BIT = 47;
+localparam int TRACKER_HEAD_MARGIN = 1;
+localparam int TRACKER_SLACK = 4;
+localparam int INJECT_RETRY = 5000;
+localparam int POP_IDLE = 16;
+
+typedef struct {
+  int     ram;
+  int     table_sel;
+  int     entry;
+  int     bit_index;
+  longint cycle;
+  int     owner;
+} upset_t;
+
+typedef struct {
+  longint cycle;
+  int     source;
+  int     index;
+  int     sequence_number;
+} report_t;
+
+string ram_names[CAMPAIGN_RAMS] = '{"barcode", "pair", "context", "counter", "store", "wbuf",
+                                     "prefetch", "tracker"};
+
+bit campaign_on = 1'b0;
+bit popper_stop = 1'b0;
+upset_t upsets[$];
+report_t reports[$];
+int planned_beat[$];
+int planned_ram[$];
+int planned_pick[$];
+int planned_bit[$];
+int not_injected = 0;
+longint chunk_bytes = 4096;
+int tracker_width = 1;
+
+// model records
+logic [63:0] record_read_id[$];
+logic [47:0] record_address[$];
+int record_beats[$];
+int record_context[$];
+int record_of_id[logic [63:0]];
+int bucket_records[int][$];
+logic [255:0] campaign_expected[logic [47:0]];
+
+// entries that hold an upset not yet found or rewritten
+bit bucket_hit[5][MDK_BC_BUCKETS];
+bit context_hit[MDK_SAMPLES];
+bit counter_hit[MDK_SAMPLES];
+bit store_hit[MDK_RBUF_ROWS];
+bit wbuf_hit[MDK_WB_ROWS];
+bit prefetch_hit[PREFETCH_ROWS];
+bit tracker_hit[MDK_TRK_ENTRIES];
+
+// live rows
+bit store_live[MDK_RBUF_ROWS];
+int store_owner[MDK_RBUF_ROWS];
+int store_writes = 0;
+int record_of_beat[$];
+longint record_in_cycle[$];
+bit wbuf_live[MDK_WB_ROWS];
+int prefetch_queue[$];
+logic [47:0] prefetch_chunk[PREFETCH_ROWS];
+int prefetch_next = 0;
+int tracker_queue[$];
+bit tracker_queued[MDK_TRK_ENTRIES];
+
+// prefetch bank ports
+logic prefetch_wen[4];
+int prefetch_waddr[4];
+logic [47:0] prefetch_wdata[4];
+logic prefetch_ren[4];
+int prefetch_raddr[4];
+
+assign prefetch_wen[0] = u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.ram_wen;
+assign prefetch_wen[1] = u_dut.u_ctx.u_prefetch.gen_bank[1].u_bank.ram_wen;
+assign prefetch_wen[2] = u_dut.u_ctx.u_prefetch.gen_bank[2].u_bank.ram_wen;
+assign prefetch_wen[3] = u_dut.u_ctx.u_prefetch.gen_bank[3].u_bank.ram_wen;
+assign prefetch_waddr[0] = int'(u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.ram_waddr);
+assign prefetch_waddr[1] = int'(u_dut.u_ctx.u_prefetch.gen_bank[1].u_bank.ram_waddr);
+assign prefetch_waddr[2] = int'(u_dut.u_ctx.u_prefetch.gen_bank[2].u_bank.ram_waddr);
+assign prefetch_waddr[3] = int'(u_dut.u_ctx.u_prefetch.gen_bank[3].u_bank.ram_waddr);
+assign prefetch_wdata[0] = 48'(u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.ram_wdata);
+assign prefetch_wdata[1] = 48'(u_dut.u_ctx.u_prefetch.gen_bank[1].u_bank.ram_wdata);
+assign prefetch_wdata[2] = 48'(u_dut.u_ctx.u_prefetch.gen_bank[2].u_bank.ram_wdata);
+assign prefetch_wdata[3] = 48'(u_dut.u_ctx.u_prefetch.gen_bank[3].u_bank.ram_wdata);
+assign prefetch_ren[0] = u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.ram_ren;
+assign prefetch_ren[1] = u_dut.u_ctx.u_prefetch.gen_bank[1].u_bank.ram_ren;
+assign prefetch_ren[2] = u_dut.u_ctx.u_prefetch.gen_bank[2].u_bank.ram_ren;
+assign prefetch_ren[3] = u_dut.u_ctx.u_prefetch.gen_bank[3].u_bank.ram_ren;
+assign prefetch_raddr[0] = int'(u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.ram_raddr);
+assign prefetch_raddr[1] = int'(u_dut.u_ctx.u_prefetch.gen_bank[1].u_bank.ram_raddr);
+assign prefetch_raddr[2] = int'(u_dut.u_ctx.u_prefetch.gen_bank[2].u_bank.ram_raddr);
+assign prefetch_raddr[3] = int'(u_dut.u_ctx.u_prefetch.gen_bank[3].u_bank.ram_raddr);
+
+task automatic flip_wbuf_bit(input int row, input int bit_index);
+  u_dut.u_axw.u_wr.u_wb_ram.flip_bit(row, bit_index);
+endtask
+
+task automatic flip_tracker_bit(input int entry, input int bit_index);
+  u_dut.u_axw.u_trk.u_trk_ram.flip_bit(entry, bit_index);
+endtask
+
+// Position p of the prefetch sits in bank (p + free base bits 4:3) mod 4,
+// row p / 4, so a bank and row give back p.
+function automatic int prefetch_position(input int bank, input int row);
+  return 4 * row + ((bank - int'(u_host.free_base >> 3)) & 3);
+endfunction
+
+function automatic void prefetch_consumed(input int position);
+  int count;
+  count = 0;
+  foreach (prefetch_queue[index]) if (prefetch_queue[index] == position) count = index + 1;
+  repeat (count) void'(prefetch_queue.pop_front());
+endfunction
+
+// Liveness follows the RAM ports. A read ends the life of a record store or
+// write buffer row. The prefetch FIFO and the tracker are also read by the
+// scrub, so only a read of the oldest entry ends a life there, and a chunk
+// that shows up on AW ends the life of its row and every older one.
+always @(posedge clk) begin
+  if (campaign_on) begin
+    if (s_axis_tvalid && s_axis_tready && s_axis_tlast) record_in_cycle.push_back(cycle);
+
+    if (u_dut.u_rbuf.u_store.ram_ren) store_live[int'(u_dut.u_rbuf.u_store.ram_raddr)] = 1'b0;
+    if (u_dut.u_rbuf.u_store.ram_wen) begin
+      int row;
+      row = int'(u_dut.u_rbuf.u_store.ram_waddr);
+      store_live[row] = 1'b1;
+      store_hit[row] = 1'b0;
+      store_owner[row] = store_writes < record_of_beat.size() ? record_of_beat[store_writes] : -1;
+      store_writes++;
+    end
+
+    if (u_dut.u_axw.u_wr.u_wb_ram.ram_ren)
+      wbuf_live[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_raddr)] = 1'b0;
+    if (u_dut.u_axw.u_wr.u_wb_ram.ram_wen) begin
+      wbuf_live[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_waddr)] = 1'b1;
+      wbuf_hit[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_waddr)] = 1'b0;
+    end
+
+    for (int bank = 0; bank < 4; bank++) begin
+      if (prefetch_ren[bank] && prefetch_queue.size() != 0 &&
+          prefetch_queue[0] == prefetch_position(bank, prefetch_raddr[bank]))
+        void'(prefetch_queue.pop_front());
+    end
+    for (int step = 0; step < 4; step++) begin
+      for (int bank = 0; bank < 4; bank++) begin
+        int position;
+        position = prefetch_position(bank, prefetch_waddr[bank]);
+        if (prefetch_wen[bank] && position == prefetch_next) begin
+          prefetch_queue.push_back(position);
+          prefetch_chunk[position] = {prefetch_wdata[bank][47:12], 12'd0};
+          prefetch_hit[position] = 1'b0;
+          prefetch_next = (prefetch_next + 1) % PREFETCH_ROWS;
+        end
+      end
+    end
+    if (m_axi_awvalid && m_axi_awready) begin
+      logic [47:0] chunk;
+      chunk = m_axi_awaddr & ~48'(chunk_bytes - 1);
+      foreach (prefetch_queue[index]) begin
+        if (prefetch_chunk[prefetch_queue[index]] == chunk) begin
+          prefetch_consumed(prefetch_queue[index]);
+          break;
+        end
+      end
+    end
+
+    if (u_dut.u_axw.u_trk.u_trk_ram.ram_ren && tracker_queue.size() != 0 &&
+        tracker_queue[0] == int'(u_dut.u_axw.u_trk.u_trk_ram.ram_raddr)) begin
+      tracker_queued[tracker_queue[0]] = 1'b0;
+      void'(tracker_queue.pop_front());
+    end
+    if (u_dut.u_axw.u_trk.u_trk_ram.ram_wen) begin
+      int entry;
+      entry = int'(u_dut.u_axw.u_trk.u_trk_ram.ram_waddr);
+      tracker_hit[entry] = 1'b0;
+      if (!tracker_queued[entry]) begin
+        tracker_queued[entry] = 1'b1;
+        tracker_queue.push_back(entry);
+      end
+    end
+    // every entry past the outstanding bursts and a few completions has retired
+    while (tracker_queue.size() > u_host.outstanding() + TRACKER_SLACK) begin
+      tracker_queued[tracker_queue[0]] = 1'b0;
+      void'(tracker_queue.pop_front());
+    end
+  end
+end
+
+// campaign files
+task automatic read_campaign(input string dir);
+  int file;
+  string line;
+  string word;
+  string rest;
+  int beat;
+  int ram;
+  int pick;
+  int bit_pick;
+  int records;
+  int beats;
+  int number;
+  logic [47:0] address;
+  logic [255:0] data;
+
+  planned_beat.delete();
+  planned_ram.delete();
+  planned_pick.delete();
+  planned_bit.delete();
+  file = $fopen({dir, "/campaign.txt"}, "r");
+  if (file == 0) $fatal(1, "cannot open %s/campaign.txt", dir);
+  while ($fgets(line, file) > 0) begin
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if ($sscanf(line, "upset %d %d %d %d", beat, ram, pick, bit_pick) != 4)
+      $fatal(1, "%s/campaign.txt: bad line %s", dir, line);
+    planned_beat.push_back(beat);
+    planned_ram.push_back(ram);
+    planned_pick.push_back(pick);
+    planned_bit.push_back(bit_pick);
+  end
+  $fclose(file);
+
+  // records with the buckets their lookups read
+  file = $fopen({dir, "/expect_rec.txt"}, "r");
+  if (file == 0) $fatal(1, "cannot open %s/expect_rec.txt", dir);
+  while ($fgets(line, file) > 0) begin
+    logic [63:0] read_id;
+    int sequence_number;
+    int context_number;
+    int count;
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+    if ($sscanf(line, "%d %h %h %d %d %d", sequence_number, read_id, address, beats,
+                context_number, count) != 6)
+      $fatal(1, "%s/expect_rec.txt: bad line %s", dir, line);
+    records = record_read_id.size();
+    record_read_id.push_back(read_id);
+    record_address.push_back(address);
+    record_beats.push_back(beats);
+    record_context.push_back(context_number);
+    record_of_id[read_id] = records;
+    for (int field = 0; field < 6; field++) begin
+      void'(split_word(line, word, rest));
+      line = rest;
+    end
+    for (int index = 0; index < count; index++) begin
+      void'(split_word(line, word, rest));
+      line = rest;
+      void'($sscanf(word, "%h", number));
+      bucket_records[number].push_back(records);
+    end
+  end
+  $fclose(file);
+
+  // expected words, and every word of every free chunk as a place records may land
+  file = $fopen({dir, "/expect_mem.txt"}, "r");
+  if (file == 0) $fatal(1, "cannot open %s/expect_mem.txt", dir);
+  while ($fgets(line, file) > 0) begin
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    if ($sscanf(line, "%h %h", address, data) != 2) $fatal(1, "bad line %s", line);
+    campaign_expected[address] = data;
+  end
+  $fclose(file);
+  file = $fopen({dir, "/free.txt"}, "r");
+  if (file == 0) $fatal(1, "cannot open %s/free.txt", dir);
+  while ($fgets(line, file) > 0) begin
+    logic [63:0] entry;
+    if (line.len() < 2 || line.getc(0) == "#") continue;
+    void'($sscanf(line, "%h", entry));
+    for (longint offset = 0; offset < chunk_bytes; offset += 32)
+      u_host.expected[48'(entry) + 48'(offset)] = '0;
+  end
+  $fclose(file);
+
+  // beat to record, for record store rows
+  record_of_beat.delete();
+  number = 0;
+  for (int index = 0; index < u_stream.beat_count(); index++) begin
+    record_of_beat.push_back(number);
+    if (u_stream.beat_last[index]) number++;
+  end
+endtask
+
+// error log reader
+task automatic pop_report();
+  logic [31:0] entry;
+  logic [31:0] sequence_number;
+  report_t report;
+  u_regs.read(MDK_REG_ERRLOG_ENTRY, entry);
+  u_regs.read(MDK_REG_ERRLOG_SEQ, sequence_number);
+  u_regs.write(MDK_REG_ERRLOG_POP, 32'd1);
+  report.cycle = cycle;
+  report.source = int'(entry[3:0]);
+  report.index = int'(entry[31:16]);
+  report.sequence_number = int'(sequence_number[15:0]);
+  reports.push_back(report);
+  if (report.source == 7 && report.index < MDK_SAMPLES) context_hit[report.index] = 1'b0;
+  if (report.source == 8 && report.index < MDK_SAMPLES) counter_hit[report.index] = 1'b0;
+endtask
+
+task automatic pop_reports();
+  logic [31:0] status;
+  while (!popper_stop) begin
+    u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+    repeat (int'(status[4:0])) pop_report();
+    if (status[4:0] == 0) repeat (POP_IDLE) @(posedge clk);
+  end
+endtask
+
+task automatic drain_reports(output int overflow);
+  logic [31:0] status;
+  forever begin
+    u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+    if (status[4:0] == 0) break;
+    pop_report();
+  end
+  overflow = int'(status[31:16]);
+endtask
+
+task automatic inject(input int number, output bit done);
+  upset_t upset;
+  int candidates[$];
+  int pick;
+  int bit_pick;
+  pick = planned_pick[number];
+  bit_pick = planned_bit[number];
+  upset.ram = planned_ram[number];
+  upset.table_sel = 0;
+  upset.entry = -1;
+  upset.owner = -1;
+  upset.cycle = cycle;
+  done = 1'b0;
+  case (upset.ram)
+    RAM_BARCODE: begin
+      for (int step = 0; step < 4 * MDK_BC_BUCKETS && upset.entry < 0; step++) begin
+        int flat;
+        flat = (pick + step) % (4 * MDK_BC_BUCKETS);
+        if (!bucket_hit[flat/MDK_BC_BUCKETS][flat%MDK_BC_BUCKETS]) begin
+          upset.table_sel = flat / MDK_BC_BUCKETS;
+          upset.entry = flat % MDK_BC_BUCKETS;
+        end
+      end
+      upset.bit_index = bit_pick % MDK_BC_ROW_W;
+    end
+    RAM_PAIR: begin
+      upset.table_sel = 4;
+      for (int step = 0; step < MDK_PAIR_BUCKETS && upset.entry < 0; step++)
+        if (!bucket_hit[4][(pick+step)%MDK_PAIR_BUCKETS])
+          upset.entry = (pick + step) % MDK_PAIR_BUCKETS;
+      upset.bit_index = bit_pick % MDK_PAIR_ROW_W;
+    end
+    RAM_CONTEXT: begin
+      for (int step = 0; step < MDK_SAMPLES && upset.entry < 0; step++)
+        if (!context_hit[(pick+step)%MDK_SAMPLES]) upset.entry = (pick + step) % MDK_SAMPLES;
+      upset.bit_index = bit_pick % MDK_CE_W;
+    end
+    RAM_COUNTER: begin
+      for (int step = 0; step < MDK_SAMPLES && upset.entry < 0; step++)
+        if (!counter_hit[(pick+step)%MDK_SAMPLES]) upset.entry = (pick + step) % MDK_SAMPLES;
+      upset.bit_index = bit_pick % MDK_CR_W;
+    end
+    RAM_STORE: begin
+      for (int row = 0; row < MDK_RBUF_ROWS; row++)
+        if (store_live[row] && !store_hit[row]) candidates.push_back(row);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = bit_pick % MDK_BEAT_W;
+    end
+    RAM_WBUF: begin
+      for (int row = 0; row < MDK_WB_ROWS; row++)
+        if (wbuf_live[row] && !wbuf_hit[row]) candidates.push_back(row);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = bit_pick % MDK_BEAT_W;
+    end
+    RAM_PREFETCH: begin
+      for (int index = PREFETCH_HEAD_MARGIN; index < prefetch_queue.size(); index++)
+        if (!prefetch_hit[prefetch_queue[index]]) candidates.push_back(prefetch_queue[index]);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = PREFETCH_LOW_BIT + bit_pick % (PREFETCH_HIGH_BIT - PREFETCH_LOW_BIT + 1);
+    end
+    default: begin
+      for (int index = TRACKER_HEAD_MARGIN; index < tracker_queue.size(); index++)
+        if (!tracker_hit[tracker_queue[index]]) candidates.push_back(tracker_queue[index]);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = bit_pick % tracker_width;
+    end
+  endcase
+  if (upset.entry < 0) return;
+
+  case (upset.ram)
+    RAM_BARCODE, RAM_PAIR: begin
+      flip_bucket_bit(upset.table_sel, upset.entry, upset.bit_index);
+      bucket_hit[upset.table_sel][upset.entry] = 1'b1;
+    end
+    RAM_CONTEXT: begin
+      flip_context_bit(upset.entry, upset.bit_index);
+      context_hit[upset.entry] = 1'b1;
+    end
+    RAM_COUNTER: begin
+      flip_counter_bit(upset.entry, upset.bit_index);
+      counter_hit[upset.entry] = 1'b1;
+    end
+    RAM_STORE: begin
+      flip_store_bit(upset.entry, upset.bit_index);
+      store_hit[upset.entry] = 1'b1;
+      upset.owner = store_owner[upset.entry];
+    end
+    RAM_WBUF: begin
+      flip_wbuf_bit(upset.entry, upset.bit_index);
+      wbuf_hit[upset.entry] = 1'b1;
+    end
+    RAM_PREFETCH: begin
+      flip_prefetch_bit(upset.entry, longint'(u_host.free_base), upset.bit_index);
+      prefetch_hit[upset.entry] = 1'b1;
+    end
+    default: begin
+      flip_tracker_bit(upset.entry, upset.bit_index);
+      tracker_hit[upset.entry] = 1'b1;
+    end
+  endcase
+  upsets.push_back(upset);
+  done = 1'b1;
+endtask
+
+// Upsets go in at a falling edge, so the next rising edge already reads them.
+task automatic inject_all();
+  for (int number = 0; number < planned_beat.size(); number++) begin
+    bit done;
+    int tries;
+    while (u_stream.beats_sent < planned_beat[number]) @(posedge clk);
+    tries = 0;
+    done = 1'b0;
+    while (!done && tries < INJECT_RETRY) begin
+      @(negedge clk);
+      inject(number, done);
+      tries++;
+    end
+    if (!done) not_injected++;
+  end
+endtask
+
+// findings
+function automatic bit report_matches(input upset_t upset, input report_t report);
+  if (report.cycle < upset.cycle) return 1'b0;
+  case (upset.ram)
+    RAM_BARCODE:
+    return report.source == 4 && report.index == ((upset.table_sel << 10) | upset.entry);
+    RAM_PAIR: return report.source == 5 && report.index == upset.entry;
+    RAM_CONTEXT: return report.source == 7 && report.index == upset.entry;
+    RAM_COUNTER: return report.source == 8 && report.index == upset.entry;
+    RAM_STORE: return report.source == 1 && report.index == upset.entry;
+    RAM_WBUF: return (report.source == 9 || report.source == 6) && report.index == upset.entry;
+    RAM_PREFETCH: return report.source == 11 && report.index == upset.entry;
+    default: return report.source == 10 && report.index == upset.entry;
+  endcase
+endfunction
+
+// a record that met the upset after it went in and was quarantined
+function automatic bit quarantine_matches(input upset_t upset, ref bit quarantined[$]);
+  int code;
+  case (upset.ram)
+    RAM_STORE: return upset.owner >= 0 && quarantined[upset.owner];
+    RAM_BARCODE, RAM_PAIR: begin
+      code = (upset.table_sel << 10) | upset.entry;
+      if (!bucket_records.exists(code)) return 1'b0;
+      foreach (bucket_records[code][index]) begin
+        int record;
+        record = bucket_records[code][index];
+        if (record < record_in_cycle.size() && record_in_cycle[record] > upset.cycle &&
+            quarantined[record])
+          return 1'b1;
+      end
+      return 1'b0;
+    end
+    RAM_CONTEXT, RAM_COUNTER: begin
+      foreach (record_context[record]) begin
+        if (record_context[record] == upset.entry && record < record_in_cycle.size() &&
+            record_in_cycle[record] > upset.cycle && quarantined[record])
+          return 1'b1;
+      end
+      return 1'b0;
+    end
+    default: return 1'b0;
+  endcase
+endfunction
+
+function automatic bit in_free_ring(input logic [47:0] address);
+  return address + 48'd32 > u_host.free_base &&
+      address < u_host.free_base + (48'd8 << u_host.free_log2);
+endfunction
+
+// Each record either lands as the model wrote it or carries a flag: the
+// quarantine outcome on its header, or the corrupt or data parity flag on
+// the completion of its chunk (or of its context, when the corrupt entry
+// named another address).
+task automatic campaign_results(input int overflow);
+  logic [47:0] address;
+  logic [47:0] found[$];
+  bit quarantined[$];
+  int chunk_flags[logic [47:0]];
+  bit corrupt_context[int];
+  bit parity_chunk[logic [47:0]];
+  bit claimed[logic [47:0]];
+  int flagged;
+  int per_ram_injected[CAMPAIGN_RAMS];
+  int per_ram_flagged[CAMPAIGN_RAMS];
+  int as_model;
+  int quarantine_count;
+  int excused;
+  int missing;
+  bit garbage_flagged;
+
+  foreach (record_read_id[record]) begin
+    found.push_back('1);
+    quarantined.push_back(1'b0);
+  end
+
+  // completions and write error events
+  foreach (u_host.seen_cpl[index]) begin
+    logic [127:0] entry;
+    logic [47:0] chunk;
+    entry = u_host.seen_cpl[index];
+    chunk = {entry[79:64], entry[63:32]};
+    if (chunk_flags.exists(chunk)) chunk_flags[chunk] |= int'(entry[23:16]);
+    else chunk_flags[chunk] = int'(entry[23:16]);
+    if (entry[16+MDK_CPLF_CORRUPT]) corrupt_context[int'(entry[15:0])] = 1'b1;
+  end
+  foreach (u_host.seen_evt[index]) begin
+    logic [127:0] entry;
+    entry = u_host.seen_evt[index];
+    if (entry[7:0] == MDK_EVT_WRITE_ERROR && entry[80])
+      parity_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
+  end
+
+  // records by read identifier
+  if (u_host.memory.first(address) != 0) begin
+    do begin
+      logic [255:0] word;
+      word = u_host.memory[address];
+      if (!u_host.in_ring(address) && !in_free_ring(address) && word[7:0] == MDK_MAGIC &&
+          word[15:8] == MDK_VERSION && record_of_id.exists(word[95:32])) begin
+        int record;
+        record = record_of_id[word[95:32]];
+        if (found[record] !== '1)
+          difference($sformatf("record %0d found at %012h and %012h", record, found[record],
+                               address));
+        found[record] = address;
+        quarantined[record] = word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY];
+      end
+    end while (u_host.memory.next(address) != 0);
+  end
+
+  as_model = 0;
+  quarantine_count = 0;
+  excused = 0;
+  missing = 0;
+  foreach (found[record]) begin
+    bit same;
+    logic [47:0] chunk;
+    int flags;
+    if (found[record] === '1) begin
+      missing++;
+      $display("campaign: record %0d (read id %016h) not found in host memory", record,
+               record_read_id[record]);
+      continue;
+    end
+    for (int beat = 0; beat < record_beats[record]; beat++)
+      claimed[found[record]+48'(32*beat)] = 1'b1;
+    if (quarantined[record]) begin
+      quarantine_count++;
+      continue;
+    end
+    same = 1'b1;
+    for (int beat = 0; beat < record_beats[record]; beat++) begin
+      logic [47:0] seen_at;
+      seen_at = found[record] + 48'(32 * beat);
+      if (!u_host.memory.exists(seen_at) ||
+          u_host.memory[seen_at] !== campaign_expected[record_address[record]+48'(32*beat)])
+        same = 1'b0;
+    end
+    if (same) begin
+      as_model++;
+      continue;
+    end
+    chunk = found[record] & ~48'(chunk_bytes - 1);
+    flags = chunk_flags.exists(chunk) ? chunk_flags[chunk] : 0;
+    if (flags[MDK_CPLF_CORRUPT] || flags[MDK_CPLF_DATA_PARITY] || parity_chunk.exists(chunk) ||
+        (!chunk_flags.exists(chunk) && corrupt_context.exists(record_context[record])))
+      excused++;
+    else
+      difference($sformatf({"record %0d (read id %016h) at %012h differs from the model ",
+                            "with no flag on its header or chunk"}, record,
+                           record_read_id[record], found[record]));
+  end
+
+  // A record whose header was hit after the check can only be missing inside
+  // a flagged chunk.
+  garbage_flagged = 1'b0;
+  if (u_host.memory.first(address) != 0) begin
+    do begin
+      logic [47:0] chunk;
+      chunk = address & ~48'(chunk_bytes - 1);
+      if (!u_host.in_ring(address) && !in_free_ring(address) && !claimed.exists(address) &&
+          ((chunk_flags.exists(chunk) && (chunk_flags[chunk] & 32'h9) != 0) ||
+           parity_chunk.exists(chunk)))
+        garbage_flagged = 1'b1;
+    end while (u_host.memory.next(address) != 0);
+  end
+  if (missing != 0 && !garbage_flagged)
+    difference($sformatf("%0d records never reached host memory", missing));
+
+  // upsets found
+  flagged = 0;
+  per_ram_injected = '{default: 0};
+  per_ram_flagged = '{default: 0};
+  foreach (upsets[number]) begin
+    bit hit;
+    hit = 1'b0;
+    foreach (reports[index]) begin
+      if (report_matches(upsets[number], reports[index])) begin
+        hit = 1'b1;
+        break;
+      end
+    end
+    if (!hit) hit = quarantine_matches(upsets[number], quarantined);
+    per_ram_injected[upsets[number].ram]++;
+    if (hit) begin
+      flagged++;
+      per_ram_flagged[upsets[number].ram]++;
+    end else begin
+      $display("campaign miss: %s table %0d row %0d bit %0d injected at cycle %0d",
+               ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
+               upsets[number].bit_index, upsets[number].cycle);
+    end
+  end
+
+  if (store_writes != u_stream.beat_count())
+    $display("campaign note: %0d record store writes for %0d beats, row owners are approximate",
+             store_writes, u_stream.beat_count());
+  for (int ram = 0; ram < CAMPAIGN_RAMS; ram++)
+    $display("campaign %s %0d of %0d flagged", ram_names[ram], per_ram_flagged[ram],
+             per_ram_injected[ram]);
+  $display({"campaign records: %0d compared, %0d as the model, %0d quarantined, ",
+            "%0d changed in a flagged chunk, %0d missing"}, found.size(), as_model,
+           quarantine_count, excused, missing);
+  $display("campaign log: %0d reports read, %0d lost to overflow, %0d upsets not placed",
+           reports.size(), overflow, not_injected);
+  for (int source = 1; source < 16; source++) begin
+    int count;
+    count = 0;
+    foreach (reports[index]) if (reports[index].source == source) count++;
+    if (count != 0) $display("campaign log: source %0d reported %0d times", source, count);
+  end
+  $display("campaign: %0d of %0d upsets flagged (%0.2f%%)", flagged, upsets.size(),
+           upsets.size() == 0 ? 0.0 : 100.0 * real'(flagged) / real'(upsets.size()));
+  if (upsets.size() == 0) difference("no upset was injected");
+endtask
+
+task automatic campaign_counters();
+  logic [31:0] count[5];
+  u_regs.read(MDK_REG_RECORDS_IN, count[0]);
+  u_regs.read(MDK_REG_MALFORMED, count[1]);
+  u_regs.read(MDK_REG_DELIVERED, count[2]);
+  u_regs.read(MDK_REG_DROPPED, count[3]);
+  u_regs.read(MDK_REG_QUARANTINED, count[4]);
+  if (count[0] != 32'(record_read_id.size()))
+    difference($sformatf("RECORDS_IN: expected %0d seen %0d", record_read_id.size(), count[0]));
+  if (count[1] + count[2] + count[3] + count[4] != count[0])
+    difference($sformatf({"RECORDS_IN %0d is not MALFORMED %0d + DELIVERED %0d + DROPPED %0d ",
+                          "+ QUARANTINED %0d"}, count[0], count[1], count[2], count[3],
+                         count[4]));
+endtask
+
+task automatic run_campaign(input string dir);
+  int free_entries;
+  int overflow;
+
+  phase_name = dir;
+  read_run({dir, "/run.txt"});
+  deadline = cycle + run_value("watchdog", 0);
+  chunk_bytes = run_value("chunk_bytes", 4096);
+  tracker_width = u_dut.u_axw.u_trk.u_trk_ram.WIDTH;
+  u_host.wlat_min = int'(run_value("wlat_min", 1));
+  u_host.wlat_max = int'(run_value("wlat_max", 1));
+  u_host.rlat_min = int'(run_value("rlat_min", 1));
+  u_host.rlat_max = int'(run_value("rlat_max", 1));
+  u_host.ready_pct = int'(run_value("ready_pct", 100));
+  u_host.cons_delay = int'(run_value("cons_delay", 0));
+  u_host.clear_memory();
+  u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
+                   48'(run_value("evt_base", 0)), int'(run_value("evt_log2", 1)));
+  u_host.load_free({dir, "/free.txt"}, 48'(run_value("free_base", 0)),
+                   int'(run_value("free_log2", 1)), free_entries);
+  u_stream.load({dir, "/stim.txt"});
+  u_stream.gap_pct = int'(run_value("gap_pct", 0));
+  read_campaign(dir);
+  u_host.watch_on = 1'b1;
+  cons_enable = 1'b1;
+
+  // configuration, tables and run
+  u_regs.play({dir, "/csr.txt"});
+  u_regs.write(REG_FREE_PROD, 32'(free_entries));
+  prefetch_next = 0;
+  campaign_on = 1'b1;
+  fork
+    pop_reports();
+    inject_all();
+  join_none
+  u_stream.playing = 1'b1;
+  while (!u_stream.done()) @(posedge clk);
+  u_stream.playing = 1'b0;
+
+  // the scrub gets a full pass of every RAM after the last record
+  u_regs.write(MDK_REG_CTRL, 32'd0);
+  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+  repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
+
+  // every open chunk gets a completion
+  u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);
+  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_FLUSH_BUSY, 32'd0, 0);
+  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT, 0);
+  while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES) @(posedge clk);
+  popper_stop = 1'b1;
+  campaign_on = 1'b0;
+  u_host.watch_on = 1'b0;
+  cons_enable = 1'b0;
+  while (cons_busy) @(posedge clk);
+  u_host.take_entries(0);
+  u_host.take_entries(1);
+  drain_reports(overflow);
+  report_throughput();
+
+  campaign_counters();
+  campaign_results(overflow);
+  $display("%s: %0d records, %0d completions, %0d events", dir, u_stream.records_sent,
+           u_host.seen_cpl.size(), u_host.seen_evt.size());
+endtask

@@ -1,0 +1,46 @@
+# patrol scrub tests and the upset campaign, on the top-level simulator
+SCRUB_RUNS := scrub_bucket:1 scrub_bucket:2 scrub_pair:1 scrub_context:1 scrub_counter:1 \
+	scrub_prefetch:1 scrub_meet:1 scrub_rewrite:1
+CAMPAIGN_RUNS := campaign:1 campaign:2 campaign:3 campaign:4 campaign:5 campaign:6 \
+	campaign:7 campaign:8
+
+# flagged share in percent and the least number of upsets, over all runs
+CAMPAIGN_TARGET := 99.5
+CAMPAIGN_MIN_UPSETS := 2000
+
+TOP_TESTS += test-scrub test-campaign
+
+.PHONY: test-scrub test-campaign
+
+test-scrub: $(foreach run,$(SCRUB_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
+	@echo "test-scrub: PASS"
+
+# An upset in a write buffer row reaches W with its stored parity, which the
+# manager checker's a_w_parity rejects. Campaign runs go on past failed
+# assertions and fail on any other one.
+CAMPAIGN_LOGS := $(foreach run,$(CAMPAIGN_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
+CAMPAIGN_ALLOWED := a_w_parity
+
+$(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
+	mkdir -p $(TOP_LOGS)
+	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
+		+testdir=$(TOP_CASES)/campaign-$* > $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
+	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
+	! grep "%Error" $@.run | grep -v "$(CAMPAIGN_ALLOWED)" || exit 1
+	mv $@.run $@
+
+# A run fails by itself on a changed record without a flag or a bench
+# difference. The flagged share is counted over all runs.
+
+test-campaign: $(CAMPAIGN_LOGS)
+	@grep -h "^campaign miss" $(CAMPAIGN_LOGS) || true
+	@cat $(CAMPAIGN_LOGS) | awk -v target=$(CAMPAIGN_TARGET) -v least=$(CAMPAIGN_MIN_UPSETS) \
+		'/^campaign: / { flagged += $$2; injected += $$4 } \
+		/^campaign [a-z]+ +[0-9]+ of/ { ram[$$2] += $$3; of[$$2] += $$5 } \
+		END { for (name in ram) printf "%-8s %5d of %5d flagged\n", name, ram[name], of[name]; \
+			share = injected ? 100 * flagged / injected : 0; \
+			printf "test-campaign: %d of %d upsets flagged (%.2f%%)\n", flagged, injected, share; \
+			exit !(injected >= least && share >= target) }' || \
+		{ echo "test-campaign: below $(CAMPAIGN_TARGET)% or fewer than $(CAMPAIGN_MIN_UPSETS) upsets"; \
+		exit 1; }
+	@echo "test-campaign: PASS"
