@@ -10,9 +10,12 @@ CAMPAIGN_MIN_UPSETS := 2000
 
 TOP_TESTS += test-scrub test-campaign
 
-.PHONY: test-scrub test-campaign
+.PHONY: test-scrub test-campaign test-scrub-model
 
-test-scrub: $(foreach run,$(SCRUB_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
+test-scrub-model:
+	cd dv/model && PYTHONDONTWRITEBYTECODE=1 python3 -m unittest test_integrity
+
+test-scrub: test-scrub-model $(foreach run,$(SCRUB_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
 	@echo "test-scrub: PASS"
 
 # An upset in a write buffer row reaches W with its stored parity, which the
