@@ -524,6 +524,7 @@ module mdk_top (
       .rst_n          (rst_sync_n),
       .csr_rs_count   (csr_rs_count),
       .csr_rs_type    (csr_rs_type),
+      .csr_scrub_tick (csr_scrub_tick),
       .csr_tbl_req    (csr_tbl_req),
       .csr_tbl_we     (csr_tbl_we),
       .csr_tbl_sel    (csr_tbl_sel),
@@ -559,6 +560,7 @@ module mdk_top (
       .csr_rs_count     (csr_rs_count),
       .csr_rs_type      (csr_rs_type),
       .csr_undet_profile(csr_undet_profile),
+      .csr_scrub_tick   (csr_scrub_tick),
       .csr_tbl_req      (csr_tbl_req),
       .csr_tbl_we       (csr_tbl_we),
       .csr_tbl_sel      (csr_tbl_sel),
@@ -741,6 +743,7 @@ module mdk_top (
       .rst_n             (rst_sync_n),
       .csr_cmd_drain     (csr_cmd_drain),
       .csr_cmd_ss_clear  (csr_cmd_ss_clear),
+      .csr_scrub_tick    (csr_scrub_tick),
       .csr_tbl_req       (csr_tbl_req),
       .csr_tbl_we        (csr_tbl_we),
       .csr_tbl_sel       (csr_tbl_sel),
@@ -914,7 +917,9 @@ module mdk_top (
   );
 
   // registers
-  mdk_csr u_csr (
+  mdk_csr #(
+      .SS_WINDOW(1)
+  ) u_csr (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .s_axil_awvalid     (s_axil_awvalid),
