@@ -231,14 +231,18 @@ same byte would cancel the first. A bucket is never rewritten under traffic,
 so it takes at most one upset per run.
 
 An upset counts as flagged when the error log holds an entry with its source
-and index, read after the injection (source 4 with the table and bucket, 5,
-7, 8, 1 for the record store, 6 or 9 for the write buffer, 11 with the
-prefetch position, 10 with the tracker entry), or when a record that met the
-upset after it went in was quarantined: the record whose beat the record
-store row holds, a record whose lookup reads the bucket, or a record of the
-context. The register driver pops the log throughout the run. Every upset
-that is not flagged is printed with its RAM, table, row, bit and injection
-cycle.
+and index, read after the injection and before the chunk flush at the end
+(source 4 with the table and bucket, 5, 7, 8, 1 for the record store, 6 or 9
+for the write buffer, 11 with the prefetch position, 10 with the tracker
+entry), or when a record that met the upset after it went in was
+quarantined: the record whose beat the record store row holds, a record
+whose lookup reads the bucket, or a record of the context. Reports read
+after the flush began do not count, because the flush reads every context
+entry and prefetch row, and the scrub has to find every upset that no record
+meets. The register driver pops the log throughout the run and reads the
+status register only every 64 cycles while it waits, so that the log does
+not overflow behind a tight poll. Every upset that is not flagged is printed
+with its RAM, table, row, bit and injection cycle.
 
 ``SCRUB_CTRL`` is written with ``INTERVAL`` 0. After the last beat the run
 bit is cleared, and the bench waits 36,768 cycles, two context passes and

@@ -98,6 +98,7 @@ localparam int TRACKER_HEAD_MARGIN = 1;
 localparam int TRACKER_SLACK = 4;
 localparam int INJECT_RETRY = 5000;
 localparam int POP_IDLE = 16;
+localparam int POLL_GAP = 64;
 
 typedef struct {
   int     ram;
@@ -129,6 +130,7 @@ int planned_bit[$];
 int not_injected = 0;
 longint chunk_bytes = 4096;
 int tracker_width = 1;
+longint flush_cycle = 0;
 
 // model records
 logic [63:0] record_read_id[$];
@@ -405,6 +407,24 @@ task automatic pop_reports();
   end
 endtask
 
+// A tight poll would keep the register port from the log reader, so the
+// status is read only every POLL_GAP cycles.
+task automatic slow_poll(input logic [31:0] mask, input logic [31:0] value);
+  logic [31:0] status;
+  forever begin
+    u_regs.read(MDK_REG_STATUS, status);
+    if ((status & mask) == value) break;
+    repeat (POLL_GAP) @(posedge clk);
+  end
+endtask
+
+task automatic show_overflow(input string when);
+  logic [31:0] status;
+  u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+  $display("campaign log: %0d reports lost to overflow %s, cycle %0d", status[31:16], when,
+           cycle);
+endtask
+
 task automatic drain_reports(output int overflow);
   logic [31:0] status;
   forever begin
@@ -537,8 +557,10 @@ task automatic inject_all();
 endtask
 
 // findings
+// The chunk flush reads every context and prefetch row, so only reports read
+// before it count, and the scrub has to find what no record met.
 function automatic bit report_matches(input upset_t upset, input report_t report);
-  if (report.cycle < upset.cycle) return 1'b0;
+  if (report.cycle < upset.cycle || report.cycle >= flush_cycle) return 1'b0;
   case (upset.ram)
     RAM_BARCODE:
     return report.source == 4 && report.index == ((upset.table_sel << 10) | upset.entry);
@@ -605,6 +627,7 @@ task automatic campaign_results(input int overflow);
   int quarantine_count;
   int excused;
   int missing;
+  int after_flush;
   bit garbage_flagged;
 
   foreach (record_read_id[record]) begin
@@ -648,6 +671,7 @@ task automatic campaign_results(input int overflow);
   end
 
   as_model = 0;
+  after_flush = 0;
   quarantine_count = 0;
   excused = 0;
   missing = 0;
@@ -685,9 +709,8 @@ task automatic campaign_results(input int overflow);
         (!chunk_flags.exists(chunk) && corrupt_context.exists(record_context[record])))
       excused++;
     else
-      difference($sformatf({"record %0d (read id %016h) at %012h differs from the model ",
-                            "with no flag on its header or chunk"}, record,
-                           record_read_id[record], found[record]));
+      difference($sformatf("record %0d (read id %016h) at %012h changed without a flag",
+                           record, record_read_id[record], found[record]));
   end
 
   // A record whose header was hit after the check can only be missing inside
@@ -737,11 +760,13 @@ task automatic campaign_results(input int overflow);
   for (int ram = 0; ram < CAMPAIGN_RAMS; ram++)
     $display("campaign %s %0d of %0d flagged", ram_names[ram], per_ram_flagged[ram],
              per_ram_injected[ram]);
-  $display({"campaign records: %0d compared, %0d as the model, %0d quarantined, ",
-            "%0d changed in a flagged chunk, %0d missing"}, found.size(), as_model,
-           quarantine_count, excused, missing);
+  $display("campaign records: %0d compared, %0d as the model, %0d quarantined", found.size(),
+           as_model, quarantine_count);
+  $display("campaign records: %0d changed in a flagged chunk, %0d missing", excused, missing);
   $display("campaign log: %0d reports read, %0d lost to overflow, %0d upsets not placed",
            reports.size(), overflow, not_injected);
+  foreach (reports[index]) if (reports[index].cycle >= flush_cycle) after_flush++;
+  $display("campaign log: %0d reports read after the flush began, not counted", after_flush);
   for (int source = 1; source < 16; source++) begin
     int count;
     count = 0;
@@ -763,9 +788,8 @@ task automatic campaign_counters();
   if (count[0] != 32'(record_read_id.size()))
     difference($sformatf("RECORDS_IN: expected %0d seen %0d", record_read_id.size(), count[0]));
   if (count[1] + count[2] + count[3] + count[4] != count[0])
-    difference($sformatf({"RECORDS_IN %0d is not MALFORMED %0d + DELIVERED %0d + DROPPED %0d ",
-                          "+ QUARANTINED %0d"}, count[0], count[1], count[2], count[3],
-                         count[4]));
+    difference($sformatf("RECORDS_IN %0d, outcome counters %0d %0d %0d %0d", count[0],
+                         count[1], count[2], count[3], count[4]));
 endtask
 
 task automatic run_campaign(input string dir);
@@ -809,13 +833,16 @@ task automatic run_campaign(input string dir);
 
   // the scrub gets a full pass of every RAM after the last record
   u_regs.write(MDK_REG_CTRL, 32'd0);
-  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+  slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
+  show_overflow("after the stream");
   repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
+  show_overflow("before the flush");
 
   // every open chunk gets a completion
+  flush_cycle = cycle;
   u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);
-  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_FLUSH_BUSY, 32'd0, 0);
-  u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT, 0);
+  slow_poll(32'd1 << MDK_ST_FLUSH_BUSY, 32'd0);
+  slow_poll(32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT);
   while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES) @(posedge clk);
   popper_stop = 1'b1;
   campaign_on = 1'b0;
