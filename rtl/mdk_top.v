@@ -284,6 +284,7 @@ module mdk_top (
   wire [               MDK_RECS_W-1:0]     ctx_cmd_records;
   wire [          MDK_CPL_BYTES_W-1:0]     ctx_cmd_bytes;
   wire [           MDK_CPL_FLAG_W-1:0]     ctx_cmd_flags;
+  wire [                MDK_SEQ_W-1:0]     ctx_cmd_seq;
 
   // free ring reads
   wire                                     ctx_rd_valid;
@@ -669,6 +670,7 @@ module mdk_top (
       .csr_free_prod      (csr_free_prod),
       .csr_cmd_flush      (csr_cmd_flush),
       .csr_cmd_resume     (csr_cmd_resume),
+      .csr_scrub_tick     (csr_scrub_tick),
       .act_cmt_valid      (act_cmt_valid),
       .ctx_cmt_ready      (ctx_cmt_ready),
       .act_cmt_ctx        (act_cmt_ctx),
@@ -711,6 +713,7 @@ module mdk_top (
       .ctx_cmd_records    (ctx_cmd_records),
       .ctx_cmd_bytes      (ctx_cmd_bytes),
       .ctx_cmd_flags      (ctx_cmd_flags),
+      .ctx_cmd_seq        (ctx_cmd_seq),
       .ctx_rd_valid       (ctx_rd_valid),
       .axw_rd_ready       (axw_rd_ready),
       .ctx_rd_addr        (ctx_rd_addr),
@@ -813,6 +816,7 @@ module mdk_top (
       .m_axi_rresp      (m_axi_rresp),
       .m_axi_rlast      (m_axi_rlast),
       .csr_cmd_resume   (csr_cmd_resume),
+      .csr_scrub_tick   (csr_scrub_tick),
       .act_wb_we        (act_wb_we),
       .act_wb_addr      (act_wb_addr),
       .act_wb_data      (act_wb_data),
@@ -828,6 +832,7 @@ module mdk_top (
       .ctx_cmd_records  (ctx_cmd_records),
       .ctx_cmd_bytes    (ctx_cmd_bytes),
       .ctx_cmd_flags    (ctx_cmd_flags),
+      .ctx_cmd_seq      (ctx_cmd_seq),
       .ctx_rd_valid     (ctx_rd_valid),
       .axw_rd_ready     (axw_rd_ready),
       .ctx_rd_addr      (ctx_rd_addr),
