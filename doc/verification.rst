@@ -197,7 +197,7 @@ flags under traffic. Each campaign folder holds 3,000 records in one of four
 read structures, with profiles that flag or send to undetermined but never
 drop, no malformed record, write responses after 50 to 768 cycles and
 random ready. Dropped and malformed records are left out because their
-record store and write buffer rows are never read out. The folder lists 250
+record store and write buffer rows are never read out. The folder lists 252
 upsets drawn from its seed, each a stream beat between 5 and 98 percent of
 the stream, a RAM and two random numbers. When the stream reaches the beat,
 the bench picks the RAM's entry and bit with those numbers among the targets
@@ -223,9 +223,9 @@ to 47, which hold the chunk address and its parity. The bench follows the
 RAM ports to know which rows are targets. A read ends the life of a record
 store or write buffer row. The prefetch FIFO and the tracker are also read by
 the scrub, so there only a read of the oldest entry ends its life, and a
-prefetch row also ends when its chunk, or a younger one, appears on AW. A
-tracker entry counts only while the bench's host holds at most 4 more
-unanswered entries than bursts. An entry that holds an upset that has not
+prefetch row also ends when its chunk, or a younger one, appears on AW. The
+list of live tracker entries is cut to the host's unanswered bursts plus 4,
+so that an entry that retires without a read drops out. An entry that holds an upset that has not
 been logged or rewritten is not chosen again, because a second upset in the
 same byte would cancel the first. A bucket is never rewritten under traffic,
 so it takes at most one upset per run.
@@ -253,8 +253,11 @@ and must hold the model's bytes, carry outcome bit 7, or lie in a chunk whose
 completion carries the corrupt or data parity flag or that a write error
 event with bit 16 names. A record in a chunk without a completion also passes
 when its context has a corrupt completion, because the entry as read can name
-another address. A record that is not found passes only when some flagged
-chunk holds words that no found record covers. A run fails on any other
+another address. A quarantined header whose read identifier took an upset
+can carry the identifier of another record, so it is set aside as a flagged
+copy when that record is found elsewhere. A record that is not found passes
+only when there are at least as many such copies as missing records, or some
+flagged chunk holds words that no found record covers. A run fails on any other
 record, and on ``RECORDS_IN`` not matching the model or not equal to the sum
 of the outcome counters.
 
@@ -265,7 +268,9 @@ run on any failed assertion other than that one.
 
 ``make test-campaign`` runs 8 folders (seeds 1 to 8), prints every miss,
 the flagged count per RAM and the total, and fails when fewer than 2,000
-upsets were injected or fewer than 99.5 percent of them were flagged.
+upsets were injected or fewer than 99.5 percent of them were flagged. An
+upset whose RAM has no target for 5,000 cycles is not placed and is left out
+of the count, so the folders plan 2,016 upsets.
 
 Unit testbenches
 ----------------

@@ -22,7 +22,7 @@ PREFETCH_PASS = 1024
 
 # campaign
 CAMPAIGN_RECORDS = 3000
-CAMPAIGN_UPSETS = 250
+CAMPAIGN_UPSETS = 252
 CAMPAIGN_RAMS = ("barcode", "pair", "context", "counter", "store", "wbuf", "prefetch", "tracker")
 CAMPAIGN_WEIGHTS = (22, 10, 16, 16, 14, 10, 6, 6)
 CAMPAIGN_SHAPES = (

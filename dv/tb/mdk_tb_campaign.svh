@@ -628,8 +628,10 @@ task automatic campaign_results(input int overflow);
   int excused;
   int missing;
   int after_flush;
+  int strays;
   bit garbage_flagged;
 
+  strays = 0;
   foreach (record_read_id[record]) begin
     found.push_back('1);
     quarantined.push_back(1'b0);
@@ -653,6 +655,9 @@ task automatic campaign_results(input int overflow);
   end
 
   // records by read identifier
+  // A quarantined header whose read identifier took an upset can carry the
+  // identifier of another record. Such a copy is set aside as a flagged
+  // stray, and the record it came from then counts as missing.
   if (u_host.memory.first(address) != 0) begin
     do begin
       logic [255:0] word;
@@ -660,12 +665,23 @@ task automatic campaign_results(input int overflow);
       if (!u_host.in_ring(address) && !in_free_ring(address) && word[7:0] == MDK_MAGIC &&
           word[15:8] == MDK_VERSION && record_of_id.exists(word[95:32])) begin
         int record;
+        bit flag;
         record = record_of_id[word[95:32]];
-        if (found[record] !== '1)
-          difference($sformatf("record %0d found at %012h and %012h", record, found[record],
-                               address));
-        found[record] = address;
-        quarantined[record] = word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY];
+        flag = word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY];
+        if (found[record] === '1) begin
+          found[record] = address;
+          quarantined[record] = flag;
+        end else if (flag) begin
+          strays++;
+        end else if (!flag && quarantined[record]) begin
+          strays++;
+          found[record] = address;
+          quarantined[record] = 1'b0;
+        end else begin
+          difference($sformatf("record %0d found at %012h and %012h, headers %064h and %064h",
+                               record, found[record], address, u_host.memory[found[record]],
+                               word));
+        end
       end
     end while (u_host.memory.next(address) != 0);
   end
@@ -726,7 +742,7 @@ task automatic campaign_results(input int overflow);
         garbage_flagged = 1'b1;
     end while (u_host.memory.next(address) != 0);
   end
-  if (missing != 0 && !garbage_flagged)
+  if (missing > strays && !garbage_flagged)
     difference($sformatf("%0d records never reached host memory", missing));
 
   // upsets found
@@ -762,7 +778,8 @@ task automatic campaign_results(input int overflow);
              per_ram_injected[ram]);
   $display("campaign records: %0d compared, %0d as the model, %0d quarantined", found.size(),
            as_model, quarantine_count);
-  $display("campaign records: %0d changed in a flagged chunk, %0d missing", excused, missing);
+  $display("campaign records: %0d changed in a flagged chunk, %0d missing, %0d quarantined strays",
+           excused, missing, strays);
   $display("campaign log: %0d reports read, %0d lost to overflow, %0d upsets not placed",
            reports.size(), overflow, not_injected);
   foreach (reports[index]) if (reports[index].cycle >= flush_cycle) after_flush++;
