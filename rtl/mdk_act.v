@@ -79,20 +79,32 @@ module mdk_act (
   localparam integer READS = 2;
   localparam integer NEED_W = MDK_QUAL_W + MDK_K_W;
   localparam integer COUNT_W = 6;
+  localparam integer FILL_W = 5;
   localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
-  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + MDK_SEQ_W + HALVES_W;
+  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2;
   localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
   localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
 
-  // Eight records may sit between start and commit. That covers the
-  // start-to-commit latency of back-to-back 4-beat records.
-  localparam integer SLOTS = 8;
-  localparam integer SLOT_W = 3;
+  // Four records may sit between start and commit, which covers the
+  // start-to-commit latency of back-to-back 4-beat records. The key queue also
+  // holds the records that wait for their start and the one at the commit port.
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
+  localparam integer KEY_DEPTH = MDK_INFLIGHT + SLOTS + 1;
+  localparam integer KEY_CNT_W = MDK_INFLIGHT_W;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer OCC_W = 9;
   localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
   localparam [PTR_W-1:0] SLOTS_FULL = SLOTS[PTR_W-1:0];
+
+  // Three copied headers cover the records between start and header write
+  // at full rate, so a fourth record waits for its start.
+  localparam integer COPIES = 3;
+  localparam integer COPY_IDX_W = 2;
+  localparam [PTR_W-1:0] COPIES_FULL = COPIES[PTR_W-1:0];
+  localparam integer COPY_LAST_INDEX = COPIES - 1;
+  localparam [COPY_IDX_W-1:0] COPY_LAST = COPY_LAST_INDEX[COPY_IDX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -216,25 +228,24 @@ module mdk_act (
   wire [    PAIR_W-1:0] pair_head;
   wire                  adp_empty;
   wire [     ADP_W-1:0] adp_head;
+  wire                  key_pop;
+  wire [  HALVES_W-1:0] key_head;
+  wire [FIFO_CNT_W-1:0] pair_count;
 
-  // The queue levels are read only by the bound checker.
+  // The other queue levels are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  pair_full;
-  wire [FIFO_CNT_W-1:0] pair_count;
   wire                  adp_full;
   wire [FIFO_CNT_W-1:0] adp_count;
+  wire                  key_full;
+  wire                  key_empty;
+  wire [ KEY_CNT_W-1:0] key_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [    PAIR_W-1:0] pair_word;
 
   assign pair_word = {
-    pair_res_ctx,
-    pair_res_profile,
-    pair_res_route,
-    pair_res_one_mm,
-    pair_res_perr,
-    pair_res_seq,
-    pair_res_key
+    pair_res_ctx, pair_res_profile, pair_res_route, pair_res_one_mm, pair_res_perr
   };
 
   mdk_fifo #(
@@ -251,6 +262,23 @@ module mdk_act (
       .fifo_rdata(pair_head),
       .fifo_empty(pair_empty),
       .fifo_count(pair_count)
+  );
+
+  // The key is read only at commit, so it waits in a queue of its own.
+  mdk_fifo #(
+      .WIDTH(HALVES_W),
+      .DEPTH(KEY_DEPTH),
+      .CNT_W(KEY_CNT_W)
+  ) u_key_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (pair_res_valid),
+      .fifo_wdata(pair_res_key),
+      .fifo_full (key_full),
+      .fifo_pop  (key_pop),
+      .fifo_rdata(key_head),
+      .fifo_empty(key_empty),
+      .fifo_count(key_count)
   );
 
   mdk_fifo #(
@@ -275,19 +303,25 @@ module mdk_act (
   wire                       head_one_mm;
   wire                       head_pair_perr;
   wire [      MDK_SEQ_W-1:0] head_seq;
-  wire [       HALVES_W-1:0] head_key;
   wire [READS*MDK_POS_W-1:0] head_len;
   wire [          READS-1:0] head_trimmed;
   wire                       head_adp_perr;
 
-  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr, head_seq, head_key} =
-      pair_head;
+  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr} = pair_head;
+
+  // Sequence numbers of good records are consecutive, so only the newest one
+  // is kept and the head's number is counted back from it.
+  reg [MDK_SEQ_W-1:0] tail_seq;
+
+  always @(posedge clk) begin
+    if (pair_res_valid) tail_seq <= pair_res_seq;
+  end
+
+  assign head_seq = tail_seq - {{(MDK_SEQ_W - FIFO_CNT_W) {1'b0}}, pair_count} + 1'b1;
   assign {head_len, head_trimmed, head_adp_perr} = adp_head;
 
   // profile of the head record
   wire [     MDK_K_W-1:0] head_k;
-  wire [  MDK_QUAL_W-1:0] head_qmean;
-  wire [MDK_NOCALL_W-1:0] head_nocall_max;
   wire [   MDK_POS_W-1:0] head_minlen;
   wire                    head_mask;
   wire [MDK_ACTION_W-1:0] head_action;
@@ -298,8 +332,6 @@ module mdk_act (
   wire                    head_len_fail;
 
   assign head_k = csr_prof_k[head_profile*MDK_K_W+:MDK_K_W];
-  assign head_qmean = csr_prof_qmean[head_profile*MDK_QUAL_W+:MDK_QUAL_W];
-  assign head_nocall_max = csr_prof_nocall[head_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
   assign head_minlen = csr_prof_minlen[head_profile*MDK_POS_W+:MDK_POS_W];
   assign head_mask = csr_prof_mask[head_profile];
   assign head_action = csr_prof_action[head_profile*MDK_ACTION_W+:MDK_ACTION_W];
@@ -324,8 +356,10 @@ module mdk_act (
   reg  [PTR_W-1:0] hdr_ptr;
   reg  [PTR_W-1:0] cmt_ptr;
   wire [PTR_W-1:0] slots_used;
+  wire [PTR_W-1:0] headers_due;
 
-  assign slots_used = start_ptr - cmt_ptr;
+  assign slots_used  = start_ptr - cmt_ptr;
+  assign headers_due = start_ptr - hdr_ptr;
 
   // start
   reg  [MDK_BEATS_W-1:0] rd_left;
@@ -335,7 +369,8 @@ module mdk_act (
 
   assign room_need = occupied + {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats};
   assign start = !pair_empty && !adp_empty && rbuf_hd_valid &&
-      (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) && (room_need <= WB_ROWS);
+      (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) &&
+      (headers_due != COPIES_FULL) && (room_need <= WB_ROWS);
 
   // accumulator interface
   wire                     acc_alloc;
@@ -344,7 +379,6 @@ module mdk_act (
   wire                     acc_close;
   wire [       SLOT_W-1:0] acc_close_slot;
   wire [    MDK_POS_W-1:0] acc_close_bytes;
-  wire [    MDK_POS_W-1:0] acc_close_yield;
   wire [    MDK_POS_W-1:0] acc_close_q30;
   wire [   MDK_WB_ROW_W:0] acc_wptr;
   wire [      COUNT_W-1:0] acc_open_rows;
@@ -357,32 +391,21 @@ module mdk_act (
   reg  [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
   reg  [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
   reg                      ring_one_mm     [0:SLOTS-1];
-  reg  [    MDK_SEQ_W-1:0] ring_seq        [0:SLOTS-1];
-  reg  [     HALVES_W-1:0] ring_key        [0:SLOTS-1];
   reg                      ring_quar       [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
   reg                      ring_trimmed    [0:SLOTS-1];
   reg                      ring_mask       [0:SLOTS-1];
   reg  [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
-  reg  [ MDK_NOCALL_W-1:0] ring_nocall_max [0:SLOTS-1];
   reg                      ring_len_fail   [0:SLOTS-1];
   reg  [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  reg  [ READS*NEED_W-1:0] ring_qual_need  [0:SLOTS-1];
-  reg  [       COPY_W-1:0] ring_lanes      [0:SLOTS-1];
   reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_yield      [0:SLOTS-1];
   reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
-  reg                      ring_qual_fail  [0:SLOTS-1];
-  reg                      ring_nocall_fail[0:SLOTS-1];
-  reg  [        UMI_W-1:0] ring_umi        [0:SLOTS-1];
-  reg                      ring_st_perr    [0:SLOTS-1];
   reg  [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
   reg                      ring_to_undet   [0:SLOTS-1];
 
   reg  [        SLOTS-1:0] slot_body_done;
-  reg  [        SLOTS-1:0] slot_st_done;
   reg  [        SLOTS-1:0] slot_hdr_done;
   reg  [        SLOTS-1:0] slot_out_perr;
 
@@ -406,38 +429,27 @@ module mdk_act (
   assign cmt_slot = cmt_ptr[SLOT_W-1:0];
   assign rp_take = prs_rp_valid && prs_rp_sop;
 
-  // profile thresholds, one cycle after start
-  reg                   need_valid;
-  reg  [    SLOT_W-1:0] need_slot;
-  reg  [   MDK_K_W-1:0] need_k;
-  reg  [MDK_QUAL_W-1:0] need_qmean;
-  wire [    NEED_W-1:0] need_k_wide;
-  wire [    NEED_W-1:0] need_k0;
-  wire [    NEED_W-1:0] need_k1;
-  wire [    NEED_W-1:0] need_qmean_wide;
+  // profile thresholds of the record whose statistics arrive
+  wire [MDK_PROFILE_W-1:0] st_profile;
+  wire [      MDK_K_W-1:0] st_k;
+  wire [   MDK_QUAL_W-1:0] st_qmean;
+  wire [ MDK_NOCALL_W-1:0] st_nocall_max;
+  wire [       NEED_W-1:0] st_k_wide;
+  wire [       NEED_W-1:0] st_qmean_wide;
+  wire [ READS*NEED_W-1:0] st_need;
 
-  assign need_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, need_k};
-  assign need_k0 = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, need_k} < cfg_len0) ? need_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]};
-  assign need_k1 = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, need_k} < cfg_len1) ? need_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]};
-  assign need_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, need_qmean};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      need_valid <= 1'b0;
-    end else begin
-      need_valid <= start;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (start) begin
-      need_slot  <= start_slot;
-      need_k     <= head_k;
-      need_qmean <= head_qmean;
-    end
-  end
+  assign st_profile = ring_profile[st_slot];
+  assign st_k = csr_prof_k[st_profile*MDK_K_W+:MDK_K_W];
+  assign st_qmean = csr_prof_qmean[st_profile*MDK_QUAL_W+:MDK_QUAL_W];
+  assign st_nocall_max = csr_prof_nocall[st_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
+  assign st_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, st_k};
+  assign st_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean};
+  assign st_need[0+:NEED_W] = st_qmean_wide *
+      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len0) ? st_k_wide :
+      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]});
+  assign st_need[NEED_W+:NEED_W] = st_qmean_wide *
+      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len1) ? st_k_wide :
+      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]});
 
   // quality and no-call tests as the statistics arrive
   // K of 0 needs no special case: its threshold and counts are zero.
@@ -452,43 +464,50 @@ module mdk_act (
       wire [NEED_W-1:0] qsum;
 
       assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, prs_st_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
-      assign st_qual_low[read] = cfg_present[read] &&
-          (qsum < ring_qual_need[st_slot][read*NEED_W+:NEED_W]);
+      assign st_qual_low[read] = cfg_present[read] && (qsum < st_need[read*NEED_W+:NEED_W]);
       assign st_nocall_high[read] = cfg_present[read] &&
-          (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > ring_nocall_max[st_slot]);
+          (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > st_nocall_max);
     end
   endgenerate
 
   assign st_qual_fail   = !ring_quar[st_slot] && |st_qual_low;
   assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
 
+  // copied header lanes
+  reg [    COPY_W-1:0] copy_lanes[0:COPIES-1];
+  reg [COPY_IDX_W-1:0] copy_wr;
+  reg [COPY_IDX_W-1:0] copy_rd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wr <= {COPY_IDX_W{1'b0}};
+      copy_rd <= {COPY_IDX_W{1'b0}};
+    end else begin
+      if (rp_take) copy_wr <= (copy_wr == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_wr + 1'b1;
+      if (hdr_load) copy_rd <= (copy_rd == COPY_LAST) ? {COPY_IDX_W{1'b0}} : copy_rd + 1'b1;
+    end
+  end
+
   // record fields
   always @(posedge clk) begin
     if (start) begin
-      ring_ctx[start_slot]        <= head_ctx;
-      ring_profile[start_slot]    <= head_profile;
-      ring_route[start_slot]      <= head_route;
-      ring_one_mm[start_slot]     <= head_one_mm;
-      ring_seq[start_slot]        <= head_seq;
-      ring_key[start_slot]        <= head_key;
-      ring_quar[start_slot]       <= head_quar;
-      ring_trim0[start_slot]      <= head_trim0;
-      ring_trim1[start_slot]      <= head_trim1;
-      ring_trimmed[start_slot]    <= head_trimmed_any;
-      ring_mask[start_slot]       <= head_mask;
-      ring_action[start_slot]     <= head_action;
-      ring_nocall_max[start_slot] <= head_nocall_max;
-      ring_len_fail[start_slot]   <= head_len_fail;
-      ring_beats[start_slot]      <= rbuf_hd_beats;
-    end
-
-    if (need_valid) begin
-      ring_qual_need[need_slot] <= {need_qmean_wide * need_k1, need_qmean_wide * need_k0};
+      ring_ctx[start_slot]      <= head_ctx;
+      ring_profile[start_slot]  <= head_profile;
+      ring_route[start_slot]    <= head_route;
+      ring_one_mm[start_slot]   <= head_one_mm;
+      ring_quar[start_slot]     <= head_quar;
+      ring_trim0[start_slot]    <= head_trim0;
+      ring_trim1[start_slot]    <= head_trim1;
+      ring_trimmed[start_slot]  <= head_trimmed_any;
+      ring_mask[start_slot]     <= head_mask;
+      ring_action[start_slot]   <= head_action;
+      ring_len_fail[start_slot] <= head_len_fail;
+      ring_beats[start_slot]    <= rbuf_hd_beats;
     end
 
     // read identifier and the two leading bytes of the input header
     if (rp_take) begin
-      ring_lanes[rp_slot] <= {
+      copy_lanes[copy_wr] <= {
         prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
         prs_rp_data[0+:2*MDK_LANE_W]
       };
@@ -498,20 +517,40 @@ module mdk_act (
 
     if (acc_close) begin
       ring_bytes[acc_close_slot] <= acc_close_bytes;
-      ring_yield[acc_close_slot] <= acc_close_yield;
       ring_q30[acc_close_slot]   <= acc_close_q30;
-    end
-
-    if (prs_st_valid) begin
-      ring_qual_fail[st_slot]   <= st_qual_fail;
-      ring_nocall_fail[st_slot] <= st_nocall_fail;
-      ring_umi[st_slot]         <= prs_st_umi;
-      ring_st_perr[st_slot]     <= prs_st_perr;
     end
 
     if (pre_we) begin
       ring_outcome[pre_slot]  <= pre_outcome;
       ring_to_undet[pre_slot] <= pre_to_undet;
+    end
+  end
+
+  // statistics of the next header
+  // A header is written within three cycles of its statistics, and
+  // statistics come at least four cycles apart, so one set is held.
+  reg             st_held;
+  reg             st_qual_fail_held;
+  reg             st_nocall_fail_held;
+  reg             st_perr_held;
+  reg [UMI_W-1:0] st_umi_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_held <= 1'b0;
+    end else if (prs_st_valid) begin
+      st_held <= 1'b1;
+    end else if (hdr_load) begin
+      st_held <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prs_st_valid) begin
+      st_qual_fail_held   <= st_qual_fail;
+      st_nocall_fail_held <= st_nocall_fail;
+      st_perr_held        <= prs_st_perr;
+      st_umi_held         <= prs_st_umi;
     end
   end
 
@@ -521,19 +560,16 @@ module mdk_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_body_done <= {SLOTS{1'b0}};
-      slot_st_done   <= {SLOTS{1'b0}};
       slot_hdr_done  <= {SLOTS{1'b0}};
       slot_out_perr  <= {SLOTS{1'b0}};
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (cmt_load && cmt_slot == slot[SLOT_W-1:0]) begin
           slot_body_done[slot] <= 1'b0;
-          slot_st_done[slot]   <= 1'b0;
           slot_hdr_done[slot]  <= 1'b0;
           slot_out_perr[slot]  <= 1'b0;
         end else begin
           if (acc_close && acc_close_slot == slot[SLOT_W-1:0]) slot_body_done[slot] <= 1'b1;
-          if (prs_st_valid && st_slot == slot[SLOT_W-1:0]) slot_st_done[slot] <= 1'b1;
           if (act_wb_we && wb_hdr && wb_slot == slot[SLOT_W-1:0]) slot_hdr_done[slot] <= 1'b1;
           if (wb_bad && wb_slot == slot[SLOT_W-1:0]) slot_out_perr[slot] <= 1'b1;
         end
@@ -579,14 +615,37 @@ module mdk_act (
     end
   end
 
+  // sequence numbers of records in flight, counted back from the last start
+  reg  [MDK_SEQ_W-1:0] start_seq;
+  wire [   SLOT_W-1:0] wb_back;
+  wire [    PTR_W-1:0] cmt_back;
+  wire [MDK_SEQ_W-1:0] wb_seq;
+  wire [MDK_SEQ_W-1:0] cmt_seq;
+
+  always @(posedge clk) begin
+    if (start) start_seq <= head_seq;
+  end
+
+  assign wb_back  = start_slot - wb_slot - 1'b1;
+  assign cmt_back = start_ptr - cmt_ptr - 1'b1;
+  assign wb_seq   = start_seq - {{(MDK_SEQ_W - SLOT_W) {1'b0}}, wb_back};
+  assign cmt_seq  = start_seq - {{(MDK_SEQ_W - PTR_W) {1'b0}}, cmt_back};
+
+  // Every template base in front of the delivered length is written, so the
+  // yield is the sum of the delivered lengths.
+  wire [MDK_POS_W-1:0] cmt_yield;
+
+  assign cmt_yield = ring_trim0[cmt_slot] + ring_trim1[cmt_slot];
+
   // lane pipeline
-  wire                  lane_valid_s2;
-  wire                  lane_sop_s2;
-  wire                  lane_eop_s2;
-  wire [MDK_BEAT_W-1:0] lane_comp_s2;
-  wire [   COUNT_W-1:0] lane_kept_s2;
-  wire [   COUNT_W-1:0] lane_yield_s2;
-  wire [   COUNT_W-1:0] lane_q30_s2;
+  wire                  lane_valid_s1;
+  wire                  lane_sop_s1;
+  wire                  lane_eop_s1;
+  wire [MDK_BEAT_W-1:0] lane_comp_s1;
+  wire [ MDK_LANES-1:0] lane_used_s1;
+  wire [   COUNT_W-1:0] lane_kept_s1;
+  wire [   COUNT_W-1:0] lane_q30_s1;
+  wire [    FILL_W-1:0] acc_fill_next;
 
   mdk_act_lane u_lane (
       .clk         (clk),
@@ -600,13 +659,14 @@ module mdk_act (
       .act_rp_trim0(ring_trim0[rp_slot]),
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),
-      .act_valid_s2(lane_valid_s2),
-      .act_sop_s2  (lane_sop_s2),
-      .act_eop_s2  (lane_eop_s2),
-      .act_comp_s2 (lane_comp_s2),
-      .act_kept_s2 (lane_kept_s2),
-      .act_yield_s2(lane_yield_s2),
-      .act_q30_s2  (lane_q30_s2)
+      .act_fill    (acc_fill_next),
+      .act_valid_s1(lane_valid_s1),
+      .act_sop_s1  (lane_sop_s1),
+      .act_eop_s1  (lane_eop_s1),
+      .act_comp_s1 (lane_comp_s1),
+      .act_used_s1 (lane_used_s1),
+      .act_kept_s1 (lane_kept_s1),
+      .act_q30_s1  (lane_q30_s1)
   );
 
   // header builder
@@ -617,7 +677,7 @@ module mdk_act (
   wire                    hdr_wr_take;
   wire                    hdr_ready;
 
-  assign hdr_ready = (hdr_ptr != start_ptr) && slot_body_done[hdr_slot] && slot_st_done[hdr_slot];
+  assign hdr_ready = (hdr_ptr != start_ptr) && slot_body_done[hdr_slot] && st_held;
 
   mdk_act_hdr #(
       .SLOT_W(SLOT_W)
@@ -625,21 +685,21 @@ module mdk_act (
       .act_hdr_ready      (hdr_ready),
       .act_hdr_slot       (hdr_slot),
       .act_hdr_quar       (ring_quar[hdr_slot]),
-      .act_hdr_st_perr    (ring_st_perr[hdr_slot]),
+      .act_hdr_st_perr    (st_perr_held),
       .act_hdr_trimmed    (ring_trimmed[hdr_slot]),
       .act_hdr_one_mm     (ring_one_mm[hdr_slot]),
       .act_hdr_route      (ring_route[hdr_slot]),
       .act_hdr_ctx        (ring_ctx[hdr_slot]),
       .act_hdr_profile    (ring_profile[hdr_slot]),
       .act_hdr_action     (ring_action[hdr_slot]),
-      .act_hdr_qual_fail  (ring_qual_fail[hdr_slot]),
-      .act_hdr_nocall_fail(ring_nocall_fail[hdr_slot]),
+      .act_hdr_qual_fail  (st_qual_fail_held),
+      .act_hdr_nocall_fail(st_nocall_fail_held),
       .act_hdr_len_fail   (ring_len_fail[hdr_slot]),
       .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
       .act_hdr_bytes      (ring_bytes[hdr_slot]),
       .act_hdr_row        (ring_row[hdr_slot]),
-      .act_hdr_lanes      (ring_lanes[hdr_slot]),
-      .act_hdr_umi        (ring_umi[hdr_slot]),
+      .act_hdr_lanes      (copy_lanes[copy_rd]),
+      .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
       .act_hdr_wr_valid   (hdr_wr_valid),
       .act_hdr_wr_addr    (hdr_wr_addr),
@@ -658,13 +718,14 @@ module mdk_act (
   ) u_acc (
       .clk             (clk),
       .rst_n           (rst_n),
-      .act_valid_s2    (lane_valid_s2),
-      .act_sop_s2      (lane_sop_s2),
-      .act_eop_s2      (lane_eop_s2),
-      .act_comp_s2     (lane_comp_s2),
-      .act_kept_s2     (lane_kept_s2),
-      .act_yield_s2    (lane_yield_s2),
-      .act_q30_s2      (lane_q30_s2),
+      .act_valid_s1    (lane_valid_s1),
+      .act_sop_s1      (lane_sop_s1),
+      .act_eop_s1      (lane_eop_s1),
+      .act_comp_s1     (lane_comp_s1),
+      .act_used_s1     (lane_used_s1),
+      .act_kept_s1     (lane_kept_s1),
+      .act_q30_s1      (lane_q30_s1),
+      .act_fill_next   (acc_fill_next),
       .act_hdr_wr_valid(hdr_wr_valid),
       .act_hdr_wr_addr (hdr_wr_addr),
       .act_hdr_wr_data (hdr_wr_data),
@@ -676,7 +737,6 @@ module mdk_act (
       .act_close       (acc_close),
       .act_close_slot  (acc_close_slot),
       .act_close_bytes (acc_close_bytes),
-      .act_close_yield (acc_close_yield),
       .act_close_q30   (acc_close_q30),
       .act_wptr        (acc_wptr),
       .act_open_rows   (acc_open_rows),
@@ -700,10 +760,8 @@ module mdk_act (
   end
 
   always @(posedge clk) begin
-    if (wb_bad) begin
-      act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
-      act_err_seq   <= ring_seq[wb_slot];
-    end
+    act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
+    act_err_seq   <= wb_seq;
   end
 
   // commit request
@@ -723,9 +781,8 @@ module mdk_act (
       .act_cmt_bytes     (ring_bytes[cmt_slot]),
       .act_cmt_row_in    (ring_row[cmt_slot]),
       .act_cmt_q30_in    (ring_q30[cmt_slot]),
-      .act_cmt_yield_in  (ring_yield[cmt_slot]),
-      .act_cmt_key       (ring_key[cmt_slot]),
-      .act_cmt_seq_in    (ring_seq[cmt_slot]),
+      .act_cmt_yield_in  (cmt_yield),
+      .act_cmt_seq_in    (cmt_seq),
       .act_cmt_load      (cmt_load),
       .act_cmt_valid     (act_cmt_valid),
       .ctx_cmt_ready     (ctx_cmt_ready),
@@ -740,9 +797,12 @@ module mdk_act (
       .act_cmt_q30       (act_cmt_q30),
       .act_cmt_yield     (act_cmt_yield),
       .act_cmt_ss_valid  (act_cmt_ss_valid),
-      .act_cmt_ss_key    (act_cmt_ss_key),
       .act_cmt_seq       (act_cmt_seq)
   );
+
+  // The key leaves its queue when the commit request is taken.
+  assign key_pop = act_cmt_valid && ctx_cmt_ready;
+  assign act_cmt_ss_key = key_head;
 
   // status
   assign act_idle = (start_ptr == cmt_ptr) && !act_cmt_valid && pair_empty && adp_empty;

@@ -1,9 +1,11 @@
 module mdk_act_sva #(
-    parameter integer SLOTS = 8,
-    parameter integer SLOT_W = 3,
-    parameter integer PTR_W = 4,
+    parameter integer SLOTS = 4,
+    parameter integer SLOT_W = 2,
+    parameter integer PTR_W = 3,
     parameter integer OCC_W = 9,
-    parameter integer FIFO_CNT_W = 5
+    parameter integer FIFO_CNT_W = 5,
+    parameter integer WB_ROWS = 64,
+    parameter integer WB_ROW_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +18,9 @@ module mdk_act_sva #(
     input wire                  adp_empty,
     input wire [FIFO_CNT_W-1:0] pair_count,
     input wire [FIFO_CNT_W-1:0] adp_count,
+    input wire                  key_full,
+    input wire                  key_pop,
+    input wire                  key_empty,
     input wire                  start,
     input wire                  rbuf_hd_valid,
     input wire [           5:0] rbuf_hd_beats,
@@ -24,8 +29,9 @@ module mdk_act_sva #(
     input wire                  prs_rp_valid,
     input wire                  prs_rp_sop,
     input wire                  prs_st_valid,
-    input wire                  need_valid,
-    input wire [    SLOT_W-1:0] need_slot,
+    input wire                  st_held,
+    input wire                  hdr_load,
+    input wire [          15:0] pair_res_seq,
     input wire [     PTR_W-1:0] start_ptr,
     input wire [     PTR_W-1:0] rp_ptr,
     input wire [     PTR_W-1:0] st_ptr,
@@ -34,22 +40,24 @@ module mdk_act_sva #(
     input wire                  acc_alloc,
     input wire                  acc_close,
     input wire [    SLOT_W-1:0] acc_close_slot,
-    input wire                  lane_valid_s2,
-    input wire                  lane_sop_s2,
+    input wire                  lane_valid_s1,
+    input wire                  lane_eop_s1,
+    input wire                  lane_sop_s1,
     input wire                  flush_due,
     input wire                  skid_valid,
+    input wire                  emit,
     input wire                  wb_hdr,
     input wire [    SLOT_W-1:0] wb_slot,
     input wire [    SLOT_W-1:0] acc_alloc_slot,
     input wire                  to_skid,
     input wire [           8:0] room_need,
     input wire [          15:0] head_seq,
-    input wire [           6:0] acc_wptr,
-    input wire [           6:0] axw_wb_rptr,
+    input wire [    WB_ROW_W:0] acc_wptr,
+    input wire [    WB_ROW_W:0] axw_wb_rptr,
     input wire [     OCC_W-1:0] reserved,
     input wire [           5:0] acc_open_rows,
     input wire                  act_wb_we,
-    input wire [           5:0] act_wb_addr,
+    input wire [  WB_ROW_W-1:0] act_wb_addr,
     input wire                  hdr_wr_valid,
     input wire                  hdr_wr_take,
     input wire                  cmt_load,
@@ -60,7 +68,7 @@ module mdk_act_sva #(
     input wire [          12:0] act_cmt_ctx,
     input wire [           7:0] act_cmt_outcome,
     input wire [           5:0] act_cmt_beats,
-    input wire [           5:0] act_cmt_row,
+    input wire [  WB_ROW_W-1:0] act_cmt_row,
     input wire                  act_cmt_inc_pass,
     input wire                  act_cmt_inc_fail,
     input wire                  act_cmt_inc_one_mm,
@@ -75,7 +83,6 @@ module mdk_act_sva #(
     input wire                  act_idle
 );
 
-  localparam integer WB_ROWS = 64;
   localparam integer MIN_BEATS = 4;
 
   default clocking cb @(posedge clk);
@@ -95,8 +102,32 @@ module mdk_act_sva #(
   a_start_has_results :
   assert property (start |-> !pair_empty && !adp_empty && rbuf_hd_valid);
 
+  // The head's sequence number is counted back from the newest one.
+  logic        seq_seen;
+  logic [15:0] seq_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_seen <= 1'b0;
+    end else if (pair_res_valid) begin
+      seq_seen <= 1'b1;
+      seq_last <= pair_res_seq;
+    end
+  end
+
+  a_seq_consecutive :
+  assert property (pair_res_valid && seq_seen |-> pair_res_seq == seq_last + 16'd1)
+  else $error("%m: decision sequence %0h does not follow %0h", pair_res_seq, seq_last);
+
   a_queues_in_step :
   assert property (int'(pair_count) <= 16 && int'(adp_count) <= 16);
+
+  a_key_no_overflow :
+  assert property (!(pair_res_valid && key_full && !key_pop))
+  else $error("%m: key queue overflow");
+
+  a_key_for_commit :
+  assert property (act_cmt_valid |-> !key_empty);
 
   // read pass
   a_start_pulse_follows :
@@ -138,9 +169,9 @@ module mdk_act_sva #(
   assert property (prs_st_valid |-> st_ptr != start_ptr)
   else $error("%m: statistics for a record that was never started");
 
-  // The quality test reads the threshold when the statistics arrive.
-  a_stats_after_threshold :
-  assert property (prs_st_valid |-> !(need_valid && need_slot == st_ptr[SLOT_W-1:0]));
+  a_stats_not_overrun :
+  assert property (prs_st_valid |-> !st_held || hdr_load)
+  else $error("%m: statistics arrived before the previous header was written");
 
   a_stats_after_sop :
   assert property (prs_st_valid |-> st_ptr != rp_ptr || (prs_rp_valid && prs_rp_sop));
@@ -148,6 +179,9 @@ module mdk_act_sva #(
   // slot pointers stay in order
   a_slots_bounded :
   assert property (PTR_W'(start_ptr - cmt_ptr) <= PTR_W'(SLOTS));
+
+  a_copies_bounded :
+  assert property (PTR_W'(start_ptr - hdr_ptr) <= PTR_W'(3));
 
   a_hdr_behind_start :
   assert property (PTR_W'(hdr_ptr - cmt_ptr) <= PTR_W'(start_ptr - cmt_ptr));
@@ -165,12 +199,18 @@ module mdk_act_sva #(
   assert property (acc_close |-> !slot_body_done[acc_close_slot]);
 
   a_skid_drains :
-  assert property (skid_valid && !(lane_valid_s2 && !lane_sop_s2) && !flush_due |=> !skid_valid)
+  assert property (skid_valid && !(lane_valid_s1 && !lane_sop_s1) && !flush_due |=> !skid_valid)
   else $error("%m: skid row not written in an idle cycle");
 
   // accumulator
+  // The partial row is loaded every cycle, which needs a record's beats
+  // back to back.
+  a_record_without_gap :
+  assert property (lane_valid_s1 && !lane_eop_s1 |=> lane_valid_s1 && !lane_sop_s1)
+  else $error("%m: gap inside a record on the read pass");
+
   a_no_body_during_flush :
-  assert property (flush_due |-> !(lane_valid_s2 && !lane_sop_s2))
+  assert property (flush_due |-> !(lane_valid_s1 && !lane_sop_s1))
   else $error("%m: body beat arrived while a flush row was pending");
 
   a_alloc_not_twice :
@@ -181,17 +221,22 @@ module mdk_act_sva #(
 
   // write buffer rows
   a_rows_in_buffer :
-  assert property (int'(7'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
+  assert property (int'((WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
   else $error("%m: write pointer ran past the released rows");
 
+  // A body row that goes straight to the port is written as it is allocated.
+  logic direct_row;
+
+  assign direct_row = emit && !skid_valid && !hdr_wr_valid;
+
   a_write_inside_window :
-  assert property (act_wb_we |-> {1'b0, 6'(act_wb_addr - axw_wb_rptr[5:0])} <
-      7'(acc_wptr - axw_wb_rptr))
+  assert property (act_wb_we |-> {1'b0, WB_ROW_W'(act_wb_addr - axw_wb_rptr[WB_ROW_W-1:0])} <
+      (WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr) + direct_row)
   else $error("%m: write to row %0d outside the allocated window", act_wb_addr);
 
   a_reserved_fits :
-  assert property (int'(7'(acc_wptr - axw_wb_rptr)) + int'(reserved) - int'(acc_open_rows)
-      <= WB_ROWS);
+  assert property (int'((WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr)) + int'(reserved) -
+      int'(acc_open_rows) <= WB_ROWS);
 
   // the header row is the last row written for its record
   logic [SLOTS-1:0] header_written;
@@ -305,7 +350,9 @@ bind mdk_act mdk_act_sva #(
     .SLOT_W    (SLOT_W),
     .PTR_W     (PTR_W),
     .OCC_W     (OCC_W),
-    .FIFO_CNT_W(FIFO_CNT_W)
+    .FIFO_CNT_W(FIFO_CNT_W),
+    .WB_ROWS   (MDK_WB_ROWS),
+    .WB_ROW_W  (MDK_WB_ROW_W)
 ) u_mdk_act_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -317,6 +364,9 @@ bind mdk_act mdk_act_sva #(
     .adp_empty         (adp_empty),
     .pair_count        (pair_count),
     .adp_count         (adp_count),
+    .key_full          (key_full),
+    .key_pop           (key_pop),
+    .key_empty         (key_empty),
     .start             (start),
     .rbuf_hd_valid     (rbuf_hd_valid),
     .rbuf_hd_beats     (rbuf_hd_beats),
@@ -325,8 +375,9 @@ bind mdk_act mdk_act_sva #(
     .prs_rp_valid      (prs_rp_valid),
     .prs_rp_sop        (prs_rp_sop),
     .prs_st_valid      (prs_st_valid),
-    .need_valid        (need_valid),
-    .need_slot         (need_slot),
+    .st_held           (st_held),
+    .hdr_load          (hdr_load),
+    .pair_res_seq      (pair_res_seq),
     .start_ptr         (start_ptr),
     .rp_ptr            (rp_ptr),
     .st_ptr            (st_ptr),
@@ -335,10 +386,12 @@ bind mdk_act mdk_act_sva #(
     .acc_alloc         (acc_alloc),
     .acc_close         (acc_close),
     .acc_close_slot    (acc_close_slot),
-    .lane_valid_s2     (lane_valid_s2),
-    .lane_sop_s2       (lane_sop_s2),
+    .lane_valid_s1     (lane_valid_s1),
+    .lane_eop_s1       (lane_eop_s1),
+    .lane_sop_s1       (lane_sop_s1),
     .flush_due         (u_acc.flush_due),
     .skid_valid        (u_acc.skid_valid),
+    .emit              (u_acc.emit),
     .wb_hdr            (wb_hdr),
     .wb_slot           (wb_slot),
     .acc_alloc_slot    (acc_alloc_slot),
