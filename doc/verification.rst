@@ -255,8 +255,9 @@ event with bit 16 names. A record in a chunk without a completion also passes
 when its context has a corrupt completion, because the entry as read can name
 another address. A quarantined header whose read identifier took an upset
 can carry the identifier of another record, so it is set aside as a flagged
-copy when that record is found elsewhere. A record that is not found passes
-only when there are at least as many such copies as missing records, or some
+copy when that record is found elsewhere. A header found with one read
+identifier bit changed stands for the missing record and must carry a flag as
+above. A record that is not found passes only when there are at least as many such copies as missing records, or some
 flagged chunk holds words that no found record covers. A run fails on any other
 record, and on ``RECORDS_IN`` not matching the model or not equal to the sum
 of the outcome counters.

@@ -742,6 +742,31 @@ task automatic campaign_results(input int overflow);
         garbage_flagged = 1'b1;
     end while (u_host.memory.next(address) != 0);
   end
+
+  // A missing record whose header landed with one read identifier bit changed
+  // must carry a flag like any other changed record.
+  foreach (found[record]) begin
+    if (found[record] !== '1) continue;
+    if (u_host.memory.first(address) != 0) begin
+      do begin
+        logic [255:0] word;
+        logic [47:0] chunk;
+        word = u_host.memory[address];
+        chunk = address & ~48'(chunk_bytes - 1);
+        if (!u_host.in_ring(address) && !in_free_ring(address) && word[7:0] == MDK_MAGIC &&
+            word[15:8] == MDK_VERSION && !record_of_id.exists(word[95:32]) &&
+            $countones(word[95:32] ^ record_read_id[record]) == 1) begin
+          if (word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY] || parity_chunk.exists(chunk) ||
+              (chunk_flags.exists(chunk) && (chunk_flags[chunk] & 32'h9) != 0))
+            $display("campaign: record %0d landed at %012h with its read id changed, flagged",
+                     record, address);
+          else
+            difference($sformatf("record %0d landed at %012h with its read id changed, no flag",
+                                 record, address));
+        end
+      end while (u_host.memory.next(address) != 0);
+    end
+  end
   if (missing > strays && !garbage_flagged)
     difference($sformatf("%0d records never reached host memory", missing));
 
