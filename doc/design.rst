@@ -43,7 +43,9 @@ the next two cycles, and ``mdk_ing`` accepts a stream beat only while it is
 asserted.
 
 A record is a run of beats from one with ``ing_beat_sop`` to one with
-``ing_beat_eop``. ``ing_beat_num`` counts beats from 0. A beat with
+``ing_beat_eop``. Beat data and numbers are defined only in cycles with
+``ing_beat_valid``, and the same holds for every data field in this chapter
+that has a valid signal, so consumers must not rely on a held value. ``ing_beat_num`` counts beats from 0. A beat with
 ``ing_beat_eop`` ends a good record, and ``ing_rec_seq`` then holds the
 record's sequence number (good records counted from reset, wrapping).
 ``ing_rec_abort`` is a single-cycle pulse with ``ing_beat_valid`` low. It
@@ -92,6 +94,32 @@ length in beats apart. For a start in cycle ``s``, the record's rows are read
 in cycles ``s+1`` to ``s+B`` and ``rbuf_rd_*`` is valid in cycles ``s+2`` to
 ``s+B+1``.
 
+The parser keeps the read structure as the start of every segment and of the
+padding, split into a beat and a lane, and the tag of every segment, which a
+walker rebuilds one segment per cycle. A new read structure settles within the
+31 cycles that the stream port waits after the run bit is set. One cycle ahead
+of each read-pass beat, every segment start is compared with the beat number,
+which tells whether the segment started in an earlier beat or starts in this
+one. A lane is in the last segment that starts at or before it. Its position
+is its distance from the nearest segment start in the beat, or, in the segment
+that holds lane 0, the position of lane 0 plus the lane number. The position
+of lane 0 is carried from the last lane of the previous beat and is 0 in the
+first body beat.
+
+The first ``K`` bases of template read ``r`` are the lanes tagged with it
+whose body position is below the read's start plus ``K``. That end position
+is computed once per record, when ``act_prs_k`` is sampled. The qualities
+of these lanes and the record sum so far go through one carry-save tree per
+template read, which keeps the sum as a sum word and a carry word, and one
+adder resolves the words after the eop beat. No-calls are counted in
+binary.
+
+A single rotator gathers the UMI bytes. The first UMI segment is taken from
+``rbuf_rd_data`` and the second from ``prs_rp_data`` one cycle later, which
+never collide because the first segment ends before the second starts.
+Because the next record's first segment can be loaded one cycle before
+``prs_st_valid``, ``prs_st_umi`` is registered from the held bytes.
+
 Fixed latencies of ``mdk_prs``: ``prs_adp_*`` one cycle after the ingress
 beat, ``prs_idx_*`` two cycles after the ingress eop, ``prs_rp_*`` one cycle
 after ``rbuf_rd_*``, and ``prs_st_*`` two cycles after ``prs_rp_eop``.
@@ -127,6 +155,9 @@ and ``pair_res_profile`` is the sample's profile or, for undetermined records,
 space-saving table. Any ``*_perr`` sends the record to quarantine in
 ``mdk_act``.
 
+Adapter finder
+--------------
+
 ``mdk_adp`` takes the template beats that ``mdk_prs`` presents on
 ``prs_adp_*`` (the ingress beats delayed, with ``prs_adp_pos0`` giving, for
 each template read, the signed base index of lane 0 within that read) and
@@ -134,6 +165,44 @@ presents ``adp_res_*`` once per good record at a fixed latency after its eop.
 ``adp_res_len`` is each template read's length after trimming (its full
 length when no adapter matched) and ``adp_res_trimmed`` marks the trimmed
 ones. ``prs_adp_abort`` discards the record in progress.
+
+Each beat is held with its bases, no-call flags and, per lane, the template
+read it belongs to and whether a start with the minimum overlap begins there.
+The held beat is scored when the next beat of its record arrives. Its 32
+starts then see a window of 55 lanes, the held beat and the first 23 lanes of
+the arriving beat. The last beat of a record is scored on the next clock
+without carry lanes, because every overlap in it ends inside it.
+
+A beat can hold the end of template read 0 and the start of template read 1,
+so the adapter is not chosen per beat. Instead every window lane is classed
+once for each read as one of its four bases, a no-call, or outside that read.
+``mdk_adp_cfg`` turns the adapter of each read into a code per adapter
+position that says which classes count as a match there. Positions past the
+adapter's length match every class, and an outside lane counts as a mismatch
+exactly where the threshold steps (``floor(L * rate / 256)`` grows with
+``L``), so a start whose overlap is cut by the read's end is compared with
+the full-length threshold. Each start takes the classes of its own read and
+counts its mismatches over 24 positions.
+
+======= ============================================================
+cycle   work (eop beat taken in cycle ``t``)
+======= ============================================================
+t+1     classes, mismatch counts of the 32 starts
+t+2     threshold compare, earliest start per read, record accumulators
+t+3     result with the full length for untrimmed reads
+t+4     result register
+t+5     ``adp_res_*``
+======= ============================================================
+
+The accumulators hold a record's result for one cycle only, because the next
+record's header beat can be scored two cycles after the last beat. The
+threshold steps of the two reads are derived on alternate cycles by one
+circuit and settle within three cycles of a configuration write.
+
+Template lanes are parity-checked as their beat arrives. A beat with a bad
+template lane is reported once on ``adp_err_*`` with its beat number and the
+sequence number that the record would get, whether or not the record later
+ends good. The beat held when an abort arrives is therefore covered too.
 
 Barcode and pair tables
 -----------------------

@@ -20,10 +20,10 @@ Reference model
 raw buckets (placed by cuckoo relocation, and rejected when they cannot be
 placed), the stimulus records, and the expected results. The model covers the
 barcode lookup, the pair table, profile tests, adapter trimming, the rewrite,
-counters with half-range posts, chunk packing per context, completions and
-the global counters. It has no notion of cycles, so every expectation is
-independent of timing. ``make test-model`` runs its self-tests and generates
-every kind once.
+counters with half-range posts, the space-saving table, chunk packing per
+context, completions and the global counters. It has no notion of cycles, so
+every expectation is independent of timing. ``make test-model`` runs its
+self-tests and generates every kind once.
 
 A test folder holds these files.
 
@@ -42,7 +42,16 @@ expect_cpl.txt   completion entries in ring order
 expect_evt.txt   event entries in ring order
 expect_cnt.txt   residual counter rows and the global counters
 expect_misc.txt  ring indices and the chunks left open
+expect_space.txt every state of every space-saving entry, in update order,
+                 per clear
+restructure.txt  beat counts at which the read structure changes, each with
+                 its register script
 ================ ============================================================
+
+The model keeps the whole history of the space-saving table, because a window
+read may come between any two updates. A read under traffic passes when it
+shows one of its entry's states, no older than the state of the previous read
+of that entry.
 
 Any decimal knob of ``run.txt`` can be overridden by a plusarg of the same
 name, which the stress runs use.
@@ -58,19 +67,28 @@ part                 function
 ``mdk_tb_stream``    plays ``stim.txt`` with random gaps and holds each beat
                      until it is accepted
 ``mdk_tb_host``      sparse host memory behind an AXI4 subordinate with random
-                     ready, in-order write responses after up to 768 cycles,
-                     injected SLVERR, read data after up to 768 cycles; it
-                     also consumes ring entries by their phase bits
+                     ready, in-order write responses and read data after a
+                     latency drawn per burst from the run's range, injected
+                     SLVERR, and a host driver that consumes ring entries by
+                     their phase bits
 ``mdk_tb_regs``      AXI4-Lite manager and the ``csr.txt`` player
 ``tb_top``           clock, reset, watchdog, throughput counters and the
                      final comparison
+``mdk_tb_space``     table window reads of the space-saving table, under
+                     traffic and in full, and the clear command
+``mdk_tb_drain``     drain commands under traffic and their conservation check
+``mdk_tb_protocol``  resumes after completion-ring write errors and the
+                     tracker reserve check
 ==================== ========================================================
 
 The host model fails a test on a record write outside the expected words or
 the ring areas, on a word written twice, and on a completion written while a
-write of its chunk still waits for its response. Counter rows have no
-register window, so the bench reads them through backdoor tasks in
-``mdk_tb_backdoor.svh``, which also hold the fault-injection tasks.
+write of its chunk still waits for its response. It also fails a ring write
+that is not one 32-byte beat at an aligned address, a ring beat that strobes
+bytes outside the rings' slots, and a beat that writes two slots of a ring
+whose base is not 32-byte aligned. Counter rows have no register window, so
+the bench reads them through backdoor tasks in ``mdk_tb_backdoor.svh``, which
+also hold the fault-injection tasks.
 
 Checkers
 --------
@@ -83,16 +101,21 @@ and every unit's handshakes, FIFOs and invariants.
 Tests
 -----
 
-The fault kinds stream part of their records, wait until every record has
-committed and the writes have settled, apply a backdoor upset or command, and
-stream the rest, so that the model knows which record meets the upset.
+``make test-top`` runs each kind on the fixed seeds listed in ``TOP_RUNS``
+and ``THROUGHPUT_RUNS`` of ``mk/top.mk``, and a stress rerun of the folders in
+``STRESS_RUNS`` under heavy backpressure (ready 25 percent, stream gaps 30 percent, write
+latency 100 to 768 cycles, slow ring consumption). Unless the table says
+otherwise, a run compares host memory, both rings in order, the ring indices,
+the global counters, the interrupt causes and every counter row with the
+model, and the checkers and the host model watch the ports throughout.
 
-``make test-top`` runs each kind on fixed seeds, and a stress rerun of some
-folders under heavy backpressure (ready 25 percent, stream gaps 30 percent,
-write latency 100 to 768 cycles, slow ring consumption).
+The fault kinds, ``flush`` and ``space_saving`` stream part of their records,
+wait until every record has committed and the writes have settled, apply a
+backdoor upset or a command, and stream the rest, so that the model knows
+which record meets it.
 
 ================ ============================================================
-kind             stimulus
+kind             stimulus and checks
 ================ ============================================================
 smoke            a few records with exact barcodes, register access checks
 match            distance-one reads, no-calls, ambiguity, unknown pairs,
@@ -109,9 +132,27 @@ freering         a short free ring refilled late, so commit stalls, and
                  misaligned entries
 rings            small completion and event rings consumed slowly, counters
                  crossing half range
+ring_offset      as ``rings``, with both ring bases 16 bytes past a 32-byte
+                 boundary, so the first and last slots of each ring share a
+                 32-byte word with memory that the ring does not own
 reset            reset in mid-traffic with bursts outstanding, a register
                  access in the first cycle after it, and a second checked
                  traffic phase
+space_saving     a skewed stream of undetermined records over more than 64
+                 keys (routes 1 to 3, some dropped by the undetermined
+                 profile) mixed with sample records, some of them sent to
+                 undetermined with route 4. Back-to-back 4-beat records that
+                 both miss a full table, and a miss followed by a hit on its
+                 new key. Window reads under traffic, the whole table compared
+                 before the clear command and at the end, an empty table
+                 after the clear, and a refused write and read of table 5
+drain            two drain commands while records flow, with a 2-entry event
+                 ring that the host empties only every 2,000 cycles, so the
+                 drains wait on a full ring. No context reaches half range,
+                 so every event comes from a drain
+flush            chunk size refused while chunks are open, a chunk flush with
+                 the free ring still ahead, its completions compared in the
+                 specified order, and a second phase at the new chunk size
 prefetch_upset   an upset in a prefetch row before a record needs it: the
                  row is discarded and reported, the next chunk is used
 context_upset    an upset in the context entry of a sample with an open
@@ -122,13 +163,20 @@ counter_upset    an upset in a counter row: the record is quarantined and the
 bucket_upset     an upset in one of two close barcodes: every record that
                  reads the bucket is quarantined and the bucket stays as
                  stored
-flush            chunk size refused while chunks are open, a chunk flush with
-                 the free ring still ahead, and a second phase at the new
-                 chunk size
 ring_full        a 2-entry completion ring left full while counter posts
                  keep the event ring busy
+tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
+                 records, so record bursts hold all 252 shared tracker slots
+                 and completion-ring writes must use the 4 reserved ones,
+                 with 2-entry completion and event rings
 write_error      a write error response on a record burst, the stop, the
                  event and the resume
+ring_retry       the third completion-ring write and its rewrite get SLVERR
+                 while other chunks close, with a resume after each stop.
+                 The host takes entries only after their responses
+ring_taken       a completion-ring write gets SLVERR after the host has
+                 taken its entry, so the host's consumer index leads
+                 ``CPL_PROD`` of a 2-entry ring, then the resume
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
@@ -144,6 +192,25 @@ The read structure can only change while the block is idle, so
 register script, and the bench stops the stream there, runs the script
 (``RUN`` cleared, idle polled, new segments, ``RUN`` set) and resumes. The
 cycles of these pauses are left out of the acceptance figure.
+
+The host numbers the bursts to the completion ring and answers the chosen
+one with SLVERR, and then each rewrite to the same address until the write
+has failed the given number of times. At each stop the bench checks the
+write-error interrupt cause and ``WRITE_ERROR_ADDR`` against the failed
+burst, waits 200 cycles and gives the resume command. The host also records
+the most bursts outstanding at once and counts the completion-ring bursts
+accepted while 252 or more were outstanding, and ``tracker_full`` fails
+unless both reach the reserve.
+
+The drain kind cannot be compared with an event list, because the rows that a
+drain posts depend on when it passes each row. The bench checks instead that
+exactly one drain-done event follows each drain, that a drain posts only
+non-zero rows and no context twice, that the posts plus the rows left in the
+counter RAM (read through the backdoor) equal the model's totals for every
+context and field, that these counts plus ``MALFORMED`` equal ``RECORDS_IN``,
+and that ``EVT_PROD`` matches the entries seen. While a drain runs, no beat
+may wait at the stream port as long as the host's consumer delay, because no
+record of this kind needs an event-ring entry.
 
 ``make test-throughput`` prints ingress acceptance and W utilization of each
 throughput kind and fails below its target: 97 percent for ``throughput12``

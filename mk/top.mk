@@ -16,14 +16,19 @@ TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks
 	backpressure:1 backpressure:2 backpressure:3 backpressure:4 malformed:1 malformed:2 \
 	malformed:3 freering:1 freering:2 rings:1 rings:2 reset:1 reset:2 reset:3 \
 	prefetch_upset:1 context_upset:1 counter_upset:1 flush:1 bucket_upset:1 ring_full:1 \
-	write_error:1
+	write_error:1 space_saving:1 space_saving:2 drain:1 drain:2 \
+	ring_retry:1 ring_taken:1 tracker_full:1 ring_offset:1 ring_offset:2
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend
 # on timing, so the model's files still hold.
-STRESS_RUNS := actions:1 match:2 chunks:2 malformed:1 rings:1 reset:1
+STRESS_RUNS := actions:1 match:2 chunks:2 malformed:1 rings:1 reset:1 space_saving:1 ring_offset:2
 STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=768 \
 	+cons_delay=700 +watchdog=3000000
+
+# Runs that fail on the current RTL, each a listed known issue of the README.
+# They still run in every test pass and print their state, but do not fail it.
+KNOWN_FAIL_RUNS :=
 
 # ingress acceptance targets in percent
 THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95 throughput32-1:97 \
@@ -33,9 +38,9 @@ top_names = $(subst :,-,$(1))
 top_kind = $(word 1,$(subst -, ,$(1)))
 top_seed = $(word 2,$(subst -, ,$(1)))
 
-TOP_TESTS += test-top test-throughput
+TOP_TESTS += test-top test-throughput test-known
 
-.PHONY: test-top test-throughput top-build
+.PHONY: test-top test-throughput test-known top-build
 
 top-build: $(TOP_SIM)
 
@@ -67,9 +72,19 @@ $(TOP_LOGS)/stress-%.log: $(TOP_SIM) $(TOP_DIR)/cases/%.done
 	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 
-test-top: $(foreach run,$(TOP_RUNS) $(THROUGHPUT_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log) \
+test-top: $(foreach run,$(filter-out $(KNOWN_FAIL_RUNS),$(TOP_RUNS)) $(THROUGHPUT_RUNS), \
+	$(TOP_LOGS)/$(call top_names,$(run)).log) \
 	$(foreach run,$(STRESS_RUNS),$(TOP_LOGS)/stress-$(call top_names,$(run)).log)
 	@echo "test-top: PASS"
+
+test-known: $(TOP_SIM) $(foreach run,$(KNOWN_FAIL_RUNS),$(TOP_DIR)/cases/$(call top_names,$(run)).done)
+	@for run in $(foreach run,$(KNOWN_FAIL_RUNS),$(call top_names,$(run))); do \
+		if $(MAKE) --no-print-directory $(TOP_LOGS)/$$run.log > /dev/null 2>&1; then \
+			echo "$$run: known issue, now passes"; \
+		else \
+			echo "$$run: known issue, still fails"; \
+		fi; \
+	done
 
 # The figures are printed before the targets are checked, so they stay in the
 # output of a failing run.

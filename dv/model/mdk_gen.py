@@ -6,8 +6,9 @@ import sys
 
 import numpy as np
 
-from mdk_model import (BEAT_BYTES, FLAG, INDEX, SKIP, TEMPLATE, UMI, Adapter, Block, Profile,
-                       RunConfig, with_phase)
+from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, TEMPLATE, UMI,
+                       UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile, RunConfig,
+                       with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
 from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
@@ -15,7 +16,8 @@ from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
-         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error")
+         "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
+         "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset")
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
@@ -396,14 +398,12 @@ def write_test(scenario, out):
     misc = ["# counts in hex",
             "free_cons %x" % len(scenario.free_entries),
             "cpl_prod %x" % (len(completions) & 0xFFFF),
-            "evt_prod %x" % (len(events) & 0xFFFF),
+            "evt_prod %x" % (len(events) & 0xFFFF) if "drain_first" not in scenario.extra_run
+            else "# event producer index checked against the entries seen",
             "# chunks left open: context address bytes records"]
     misc += ["open %x %012x %x %x" % (chunk.context, chunk.address, chunk.fill, chunk.records)
              for chunk in sorted(block.delivery.open.values(), key=lambda chunk: chunk.context)]
     misc += ["exempt %012x" % address for address in block.failed_words]
-    if block.flushed is not None:
-        misc.append("cpl_unordered_first %x" % block.flushed[0])
-        misc.append("cpl_unordered_count %x" % block.flushed[1])
     if scenario.upsets or scenario.check_error_log:
         misc += ["# error log in arrival order: source index sequence", "errlog_check 1"]
         misc += ["errlog %x %x %x" % entry for entry in block.error_log()]
@@ -425,6 +425,12 @@ def write_test(scenario, out):
         pauses.append("%x %s" % (beats, name))
     if pauses:
         write_lines(os.path.join(out, "restructure.txt"), pauses)
+    if any(scenario.extra_run.get(name) for name in ("space_watch", "space_clear")):
+        states = ["# epoch entry window words 0 to 2, every state in order"]
+        for epoch, entries in enumerate(block.space.history):
+            for entry, history in enumerate(entries):
+                states += ["%x %x %s" % (epoch, entry, hex_line(words)) for words in history]
+        write_lines(os.path.join(out, "expect_space.txt"), states)
     run = dict(scenario.run)
     run["watchdog"] = watchdog(scenario, block)
     lines = ["# decimal: %s; hex: the rest" % " ".join(RUN_DECIMAL),
@@ -749,6 +755,13 @@ def throughput_records(scenario, count):
         scenario.mixed_record(weights, plans, unknown_rate=0.0)
 
 
+def kind_ring_offset(scenario):
+    # both ring bases 16 bytes past a 32-byte boundary, so every entry is written alone
+    kind_rings(scenario)
+    scenario.config.cpl_base += 0x10
+    scenario.config.evt_base += 0x10
+
+
 def kind_throughput(scenario, segments, count=20000):
     throughput_setup(scenario, segments)
     throughput_records(scenario, count)
@@ -943,6 +956,195 @@ def kind_write_error(scenario):
     scenario.extra_run["write_error_addr"] = record.address
 
 
+# completion-ring write errors and the tracker reserve
+
+def ring_error_run(scenario, failures, cpl_log2, records):
+    samples, by_sample = fault_samples(scenario, 4, cpl_log2=cpl_log2)
+    for number in range(records):
+        sample_record(scenario, by_sample, samples[number % 4])
+    block = scenario.simulate()
+    if len(block.completions()) < 8:
+        raise ValueError("too few completions")
+    # ring writes have no record, and take no tracker entry
+    block.delivery.errors += [(ERR_WRITE_RESPONSE, UNKNOWN_FIELD, 0)] * failures
+    scenario.check_error_log = True
+    scenario.run["cpl_cons_delay"] = 100
+    scenario.extra_run.update(cpl_err_first=2, cpl_err_count=failures)
+
+
+def kind_ring_retry(scenario):
+    # The third completion-ring write and its rewrite fail while other chunks
+    # close. The host takes entries only after their responses.
+    ring_error_run(scenario, 2, 2, 240)
+    scenario.run.update(wlat_min=50, wlat_max=200, cpl_cons_delay=1000)
+
+
+def kind_ring_taken(scenario):
+    # The host takes each entry as it lands, long before its response, so its
+    # consumer index leads the producer index of a 2-entry ring at the error.
+    ring_error_run(scenario, 1, 1, 240)
+    scenario.run.update(wlat_min=300, wlat_max=768, cpl_cons_delay=0)
+    scenario.extra_run["cpl_taken_early"] = 1
+
+
+def kind_tracker_full(scenario):
+    # Write responses after 2,500 cycles or more keep every shared slot of the
+    # tracker busy with 4-beat records, so completion-ring writes go out in the
+    # reserve, while a 2-entry completion ring often waits on the host and
+    # counter posts go to a 2-entry event ring.
+    rng = scenario.rng
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=1, evt_log2=1)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    samples = rng.choice(scenario.build.samples, 6, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    for _ in range(1500):
+        scenario.mixed_record({"exact": 1.0}, unknown_rate=0.0)
+    scenario.run.update(wlat_min=2500, wlat_max=3000, cpl_cons_delay=600, cons_delay=500)
+    scenario.extra_run["tracker_fill"] = 1
+
+
+# space-saving table
+
+SPACE_SHAPE = [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)]
+LOW_QUALITY = ReadPlan(quality_low=2, quality_high=15)
+
+
+class UndeterminedPool:
+    # index read pairs that go to undetermined with route 1, 2 or 3, drawn with a
+    # skew: a few frequent ones and a long tail with weights 1 / rank
+    def __init__(self, scenario, close_pair, tail):
+        rng = scenario.rng
+        self.scenario = scenario
+        self.used = {tuple(bases) for _, bases in scenario.barcode_sets[0]}
+        self.close_pair = close_pair
+        unknown = [pair for pair in scenario.unassigned]
+        rng.shuffle(unknown)
+        self.frequent = [("unknown", unknown[0]), ("unknown", unknown[1]),
+                         ("none", self.fresh_sequence()), ("ambiguous", None)]
+        self.tail = [("unknown", pair) for pair in unknown[2:2 + tail // 2]]
+        while len(self.tail) < tail:
+            self.tail.append(("none", self.fresh_sequence()))
+        weights = 1.0 / np.arange(1, len(self.tail) + 1)
+        self.tail_weights = weights / weights.sum()
+
+    def fresh_sequence(self):
+        # at distance 3 or more from every barcode of index read 1 and every earlier one
+        rng = self.scenario.rng
+        while True:
+            candidate = tuple(int(base) for base in rng.integers(0, 4, 10))
+            if all(sum(a != b for a, b in zip(candidate, other)) >= 3 for other in self.used):
+                self.used.add(candidate)
+                return candidate
+
+    def reads(self, source):
+        scenario = self.scenario
+        rng = scenario.rng
+        kind, value = source
+        ids2 = [barcode_id for barcode_id, _ in scenario.barcode_sets[1]]
+        if kind == "unknown":
+            return scenario.indexes_for(value, ["exact", "exact"])
+        second = index_calls(rng, scenario.barcode(1, ids2[int(rng.integers(len(ids2)))]),
+                             "exact")
+        if kind == "none":
+            return [index_calls(rng, value, "exact"), second]
+        return [index_calls(rng, halfway(rng, *self.close_pair), "exact"), second]
+
+    def draw(self):
+        rng = self.scenario.rng
+        if rng.random() < 0.3:
+            return self.frequent[int(rng.integers(len(self.frequent)))]
+        return self.tail[int(rng.choice(len(self.tail), p=self.tail_weights))]
+
+
+def space_record(scenario, reads, low_quality):
+    plan = LOW_QUALITY if low_quality else ReadPlan()
+    scenario.add_record(reads, [plan, plan])
+
+
+def space_traffic(scenario, pool, count):
+    rng = scenario.rng
+    for number in range(count):
+        low_quality = rng.random() < 0.1
+        if rng.random() < 0.3:
+            id1, id2, _, _ = scenario.pair_list[int(rng.integers(len(scenario.pair_list)))]
+            space_record(scenario, scenario.indexes_for((id1, id2), ["exact", "exact"]),
+                         low_quality)
+        else:
+            space_record(scenario, pool.reads(pool.draw()), low_quality)
+        # back-to-back misses, and a miss followed by a hit on the new key
+        if number % 97 == 96:
+            first = ("none", pool.fresh_sequence())
+            second = ("none", pool.fresh_sequence())
+            for source in (first, second, first, ("none", pool.fresh_sequence()), first):
+                space_record(scenario, pool.reads(source), False)
+
+
+def kind_space_saving(scenario):
+    rng = scenario.rng
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=8)
+    first = random_barcodes(rng, 10, 12)
+    # two barcodes at distance two, so a read between them is ambiguous
+    close = list(first[0])
+    close[1] = (close[1] + 1) % 4
+    close[8] = (close[8] + 2) % 4
+    close = tuple(close)
+    if any(sum(a != b for a, b in zip(close, other)) < 3 for other in first[1:]):
+        raise ValueError("the close barcode lies near a third one")
+    scenario.set_barcodes(0, first + [close])
+    scenario.set_barcodes(1, random_barcodes(rng, 10, 12))
+    samples = rng.choice(scenario.build.samples, 8, replace=False)
+    scenario.assign_pairs(0.5, samples, [2])
+    # a failing sample record goes to undetermined with route 4, and a failing
+    # undetermined record is dropped, which still updates the table
+    config.profiles[1] = Profile(k=38, qmean=20, action=DROP)
+    config.profiles[2] = Profile(k=38, qmean=20, action=UNDETERMINED)
+    config.undet_profile = 1
+    pool = UndeterminedPool(scenario, (first[0], close), 120)
+    space_traffic(scenario, pool, 700)
+    scenario.upsets.setdefault(scenario.record_count, []).append(("space_clear",))
+    scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=scenario.record_count,
+                              space_clear=1)
+    space_traffic(scenario, pool, 400)
+    scenario.extra_run["space_watch"] = 1
+    block = scenario.simulate()
+    if sum(block.space.valid) != 64 or block.space.minimum < 2:
+        raise ValueError("the table must be full and past its first minimum")
+
+
+# drain under traffic
+# No context reaches half range, so the only events are the drains' posts and
+# markers, whose timing the model cannot know. The bench checks them against
+# the model's counter totals instead of an event list.
+
+def kind_drain(scenario):
+    rng = scenario.rng
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=8, evt_log2=1)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 8))
+    samples = rng.choice(scenario.build.samples, 24, replace=False)
+    scenario.assign_pairs(1.0, samples, [0, 1])
+    config.profiles[1] = Profile(k=38, qmean=20, action=DROP)
+    weights = {"exact": 0.9, "mismatch_a": 0.05, "mismatch_b": 0.05}
+    kinds = list(MALFORMED_KINDS)
+    for number in range(1600):
+        plans = [LOW_QUALITY if rng.random() < 0.1 else ReadPlan() for _ in range(2)]
+        if rng.random() < 0.02:
+            good = build_good(scenario, plans)
+            scenario.add_beats(corrupt(rng, good, kinds[int(rng.integers(len(kinds)))]))
+        else:
+            pair = None if rng.random() < 0.02 else scenario.pick_pair()
+            scenario.mixed_record(weights, plans, unknown_rate=1.0 if pair is None else 0.0,
+                                  pair=pair)
+    # a 2-entry event ring that the host empties every 2,000 cycles stays full
+    # through most of each drain, and the stream runs on through both drains
+    scenario.run.update(cons_delay=2000, cpl_cons_delay=0, gap_pct=90)
+    scenario.extra_run.update(drain_first=150, drain_second=600)
+    block = scenario.simulate()
+    if block.counters.events:
+        raise ValueError("a context reached half range")
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -994,6 +1196,18 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_ring_full(scenario)
     elif kind == "write_error":
         kind_write_error(scenario)
+    elif kind == "space_saving":
+        kind_space_saving(scenario)
+    elif kind == "drain":
+        kind_drain(scenario)
+    elif kind == "ring_retry":
+        kind_ring_retry(scenario)
+    elif kind == "ring_taken":
+        kind_ring_taken(scenario)
+    elif kind == "tracker_full":
+        kind_tracker_full(scenario)
+    elif kind == "ring_offset":
+        kind_ring_offset(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":

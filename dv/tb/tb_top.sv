@@ -193,6 +193,9 @@ module tb_top;
   `include "mdk_tb_backdoor.svh"
   `include "mdk_tb_files.svh"
   `include "mdk_tb_compare.svh"
+  `include "mdk_tb_space.svh"
+  `include "mdk_tb_drain.svh"
+  `include "mdk_tb_protocol.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -207,6 +210,8 @@ module tb_top;
                u_host.outstanding());
       $display("watchdog: completions %0d of %0d, events %0d of %0d", u_host.seen_cpl.size(),
                expect_cpl.size(), u_host.seen_evt.size(), expect_evt.size());
+      $display("watchdog: %0d completion-ring bursts, %0d of them failed", u_host.cpl_bursts,
+               u_host.cpl_failures);
       $fatal(1, "test did not finish within %0d cycles", run_value("watchdog", 0));
     end
   end
@@ -333,7 +338,12 @@ module tb_top;
 
   task automatic restructure_pauses();
     while (restructure_beats.size() != 0) begin
-      while (u_stream.beats_sent < restructure_beats[0]) @(posedge clk);
+      while (longint'(u_stream.beats_sent) < restructure_beats[0]) @(posedge clk);
+      if (first_accept >= 0)
+        $display("block before %0d beats: acceptance %0.2f%% (%0d beats in %0d clocks)",
+                 restructure_beats[0],
+                 100.0 * real'(accepted_beats) / real'(last_accept - first_accept + 1),
+                 accepted_beats, last_accept - first_accept + 1);
       close_throughput();
       u_regs.play(restructure_scripts.pop_front());
       void'(restructure_beats.pop_front());
@@ -494,15 +504,6 @@ module tb_top;
     u_regs.write(MDK_REG_CTRL, 32'd1);
   endtask
 
-  // entries whose order is free, sorted on both sides
-  task automatic sort_range(ref logic [127:0] entries[$], input int first, input int count);
-    logic [127:0] part[$];
-    for (int index = first; index < first + count && index < entries.size(); index++)
-      part.push_back(entries[index]);
-    part.sort();
-    foreach (part[index]) entries[first+index] = part[index];
-  endtask
-
   // A failed write burst stops delivery until the resume command.
   task automatic resume_after_write_error();
     logic [47:0] address;
@@ -539,6 +540,8 @@ module tb_top;
     u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
     u_host.cons_delay = int'(run_value("cons_delay", 0));
     u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
+    u_host.cpl_err_first = int'(run_value("cpl_err_first", -1));
+    u_host.cpl_err_count = int'(run_value("cpl_err_count", 0));
     u_host.clear_memory();
     u_host.load_expected({dir, "/expect_mem.txt"});
     u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
@@ -548,6 +551,7 @@ module tb_top;
     u_stream.load({dir, "/stim.txt"});
     u_stream.gap_pct = int'(run_value("gap_pct", 0));
     load_expectations(dir);
+    load_space_states(dir);
     restart_throughput();
     u_host.watch_on = 1'b1;
     cons_enable = 1'b1;
@@ -568,13 +572,18 @@ module tb_top;
     load_restructure(dir);
     if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
     u_stream.playing = 1'b1;
+    space_watch = run_value("space_watch", 0) != 0;
     restructure_pauses();
     if (pause_beats >= 0) begin
       while (u_stream.beats_sent < pause_beats) @(posedge clk);
       settle(int'(run_value("pause_records", 0)));
       if (run_text.exists("flush_chunk_size"))
         flush_and_resize(32'(run_value("flush_chunk_size", 0)));
-      else if (run_text.exists("scrub_wait")) scrub_pause();
+      else if (run_text.exists("space_clear")) begin
+        stop_space_watch();
+        clear_space_table();
+        space_watch = run_value("space_watch", 0) != 0;
+      end else if (run_text.exists("scrub_wait")) scrub_pause();
       else apply_upset();
       u_stream.stop_after = -1;
     end
@@ -587,13 +596,16 @@ module tb_top;
       return;
     end
     if (run_text.exists("write_error_addr")) resume_after_write_error();
+    if (run_text.exists("drain_first")) drains_in_traffic();
+    if (u_host.cpl_err_count != 0) resume_ring_errors();
     while (!u_stream.done()) @(posedge clk);
     u_stream.playing = 1'b0;
+    stop_space_watch();
 
     // stop and wait for the last writes, completions and events
     u_regs.write(MDK_REG_CTRL, 32'd0);
     u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
-    while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES ||
+    while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES || u_host.outstanding() != 0 ||
            u_host.seen_cpl.size() < expect_cpl.size() ||
            u_host.seen_evt.size() < expect_evt.size())
       @(posedge clk);
@@ -604,12 +616,8 @@ module tb_top;
     u_host.take_entries(1);
     report_throughput();
 
-    if (expect_misc.exists("cpl_unordered_first")) begin
-      sort_range(u_host.seen_cpl, int'(expect_misc["cpl_unordered_first"]),
-                 int'(expect_misc["cpl_unordered_count"]));
-      sort_range(expect_cpl, int'(expect_misc["cpl_unordered_first"]),
-                 int'(expect_misc["cpl_unordered_count"]));
-    end
+    if (run_text.exists("drain_first")) check_drains();
+    if (run_text.exists("tracker_fill")) check_tracker_fill();
     // words of a burst that got an error response hold no defined data
     foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
     compare_memory(1'b0);
@@ -620,6 +628,11 @@ module tb_top;
     compare_counters();
     compare_error_log();
     if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
+    if (space_checked(dir)) begin
+      compare_space_table(space_epoch, "at the end");
+      $display("%s: compared the space-saving table, %0d reads under traffic", dir,
+               space_watch_reads);
+    end
     $display("%s: compared %0d records, %0d memory words, %0d completions, %0d events",
              dir, u_stream.records_sent, u_host.expected.size(), expect_cpl.size(),
              expect_evt.size());
