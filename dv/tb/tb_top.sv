@@ -583,7 +583,8 @@ module tb_top;
         stop_space_watch();
         clear_space_table();
         space_watch = run_value("space_watch", 0) != 0;
-      end else apply_upset();
+      end else if (run_text.exists("scrub_wait")) scrub_pause();
+      else apply_upset();
       u_stream.stop_after = -1;
     end
     if (refill_after >= 0) begin
@@ -665,12 +666,16 @@ module tb_top;
     release_reset();
   endtask
 
+  `include "mdk_tb_campaign.svh"
+
   initial begin
     string dir;
     if (!$value$plusargs("testdir=%s", dir)) $fatal(1, "+testdir= is missing");
     apply_reset(1'b1);
     release_reset();
-    if (file_exists({dir, "/phase2/run.txt"})) begin
+    if (file_exists({dir, "/campaign.txt"})) begin
+      run_campaign(dir);
+    end else if (file_exists({dir, "/phase2/run.txt"})) begin
       run_phase(dir, 1'b1);
       reset_in_traffic();
       run_phase({dir, "/phase2"}, 1'b0);
