@@ -76,6 +76,7 @@ module tb_mdk_csr;
   wire [15:0] csr_irq_count;
   wire [15:0] csr_irq_timeout;
   wire csr_errlog_pending;
+  wire csr_scrub_tick;
 
   // table window
   wire csr_tbl_req;
@@ -172,6 +173,7 @@ module tb_mdk_csr;
       .csr_irq_clear      (csr_irq_clear),
       .csr_irq_count      (csr_irq_count),
       .csr_irq_timeout    (csr_irq_timeout),
+      .csr_scrub_tick     (csr_scrub_tick),
       .csr_errlog_pending (csr_errlog_pending),
       .csr_tbl_req        (csr_tbl_req),
       .csr_tbl_we         (csr_tbl_we),
@@ -1169,6 +1171,77 @@ module tb_mdk_csr;
     read_all();
   endtask
 
+  // scrub step pulses: count and spacing over a window of cycles
+  task automatic scrub_watch(int cycles, output int ticks, output int gap_min, output int gap_max);
+    int last;
+    ticks   = 0;
+    last    = -1;
+    gap_min = cycles;
+    gap_max = 0;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (csr_scrub_tick) begin
+        if (last >= 0) begin
+          if (c - last < gap_min) gap_min = c - last;
+          if (c - last > gap_max) gap_max = c - last;
+        end
+        last = c;
+        ticks++;
+      end
+    end
+  endtask
+
+  // one pulse every 4 * (INTERVAL + 1) cycles, counted from the first pulse
+  // after the setting changes
+  task automatic scrub_pace(int interval);
+    int period;
+    int ticks;
+    int gap_min;
+    int gap_max;
+    period = 4 * (interval + 1);
+    wr(16'h030, {16'(interval), 15'b0, 1'b1});
+    do @(negedge clk); while (!csr_scrub_tick);
+    scrub_watch(6 * period + 2, ticks, gap_min, gap_max);
+    if (ticks < 5 || gap_min != period || gap_max != period)
+      $fatal(1, "scrub interval %0d: %0d pulses %0d to %0d apart, expected %0d apart", interval,
+             ticks, gap_min, gap_max, period);
+    checks++;
+  endtask
+
+  task automatic test_scrub_tick();
+    int ticks;
+    int gap_min;
+    int gap_max;
+    // reset value: enabled with INTERVAL 0, but silent until the sweeps end
+    reset_block(1'b0);
+    set_status(1'b0, 1'b1, 1'b1);
+    scrub_watch(200, ticks, gap_min, gap_max);
+    if (ticks != 0) $fatal(1, "%0d scrub pulses before the sweeps ended", ticks);
+    set_status(1'b1, 1'b1, 1'b1);
+    scrub_watch(64, ticks, gap_min, gap_max);
+    if (ticks < 14 || gap_min != 4 || gap_max != 4)
+      $fatal(1, "scrub at reset: %0d pulses %0d to %0d apart, expected 4 apart", ticks, gap_min,
+             gap_max);
+    checks += 2;
+
+    scrub_pace(5);
+    scrub_pace(77);
+
+    // ENABLE clear stops the pulses, and setting it again restarts them
+    wr(16'h030, {16'd5, 16'h0000});
+    scrub_watch(400, ticks, gap_min, gap_max);
+    if (ticks != 0) $fatal(1, "%0d scrub pulses with ENABLE clear", ticks);
+    rd(16'h030);
+    scrub_pace(0);
+
+    // the sweeps of a unit reset stop them too
+    set_status(1'b0, 1'b1, 1'b1);
+    scrub_watch(100, ticks, gap_min, gap_max);
+    if (ticks != 0) $fatal(1, "%0d scrub pulses while sweeping", ticks);
+    set_status(1'b1, 1'b1, 1'b1);
+    checks += 2;
+  endtask
+
   initial begin
     #0.5 rst_n = 1'b0;
     idle_port();
@@ -1210,6 +1283,7 @@ module tb_mdk_csr;
     test_table_window();
     test_error_log();
     test_reset_midtraffic();
+    test_scrub_tick();
 
     $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
              checks, writes_done, refusals, reads_done, tbl_requests);
