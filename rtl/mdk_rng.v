@@ -175,6 +175,9 @@ module mdk_rng (
   wire                           wr_fire;
   wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
   wire                           wr_phase;
+  wire    [     MDK_ADDR_W-1:0] pick_base;
+  wire    [ MDK_RING_LOG2_W-1:0] pick_log2;
+  wire    [           IDX_W-1:0] pick_index;
   wire    [MDK_RING_ENTRY_W-1:0] cpl_format0;
   wire    [MDK_RING_ENTRY_W-1:0] cpl_format1;
   reg     [MDK_RING_ENTRY_W-1:0] entry0;
@@ -316,39 +319,36 @@ module mdk_rng (
   assign pick_evt = evt_cand && !pick_cpl;
   assign wr_fire  = rng_wr_valid && axw_rwr_ready;
 
+  assign pick_base  = pick_cpl ? csr_cpl_base : csr_evt_base;
+  assign pick_log2  = pick_cpl ? csr_cpl_log2 : csr_evt_log2;
+  assign pick_index = pick_cpl ? cpl_cand_index : evt_cand_index;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rng_wr_valid  <= 1'b0;
-      rng_wr_ring   <= 1'b0;
-      wr_slot       <= {SLOT_W{1'b0}};
-      wr_pair       <= 1'b0;
-      wr_index      <= {IDX_W{1'b0}};
-      wr_entry_addr <= {MDK_ADDR_W{1'b0}};
-      prefer_evt    <= 1'b0;
+      rng_wr_valid <= 1'b0;
+      rng_wr_ring  <= 1'b0;
+      wr_pair      <= 1'b0;
+      prefer_evt   <= 1'b0;
     end else if (!rng_wr_valid) begin
       if (pick_cpl || pick_evt) begin
         rng_wr_valid <= 1'b1;
         prefer_evt   <= pick_cpl;
       end
-      if (pick_cpl) begin
-        rng_wr_ring <= MDK_RING_CPL[0];
-        wr_slot <= cpl_cand_slot;
-        wr_pair <= cpl_cand_pair;
-        wr_index <= cpl_cand_index;
-        wr_entry_addr <= csr_cpl_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, cpl_cand_index & ring_mask(
-            csr_cpl_log2
-        ), {ENTRY_SHIFT{1'b0}}};
-      end else begin
-        rng_wr_ring <= MDK_RING_EVT[0];
-        wr_slot <= {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
-        wr_pair <= evt_cand_pair;
-        wr_index <= evt_cand_index;
-        wr_entry_addr <= csr_evt_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, evt_cand_index & ring_mask(
-            csr_evt_log2
-        ), {ENTRY_SHIFT{1'b0}}};
-      end
+      rng_wr_ring <= pick_cpl ? MDK_RING_CPL[0] : MDK_RING_EVT[0];
+      wr_pair     <= pick_cpl ? cpl_cand_pair : evt_cand_pair;
     end else if (axw_rwr_ready) begin
       rng_wr_valid <= 1'b0;
+    end
+  end
+
+  // the write's slot and address load while no write is offered
+  always @(posedge clk) begin
+    if (!rng_wr_valid) begin
+      wr_slot <= pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
+      wr_index <= pick_index;
+      wr_entry_addr <= pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, pick_index & ring_mask(
+          pick_log2
+      ), {ENTRY_SHIFT{1'b0}}};
     end
   end
 

@@ -106,14 +106,17 @@ module mdk_rng_queue #(
   wire                     done_pair;
 
   // candidate search
-  wire    [       IDX_W:0] ring_size;
   wire    [     IDX_W-1:0] ring_mask;
   reg     [    SLOT_W-1:0] scan_slot;
-  reg     [    SLOT_W-1:0] scan_next;
-  reg     [     IDX_W-1:0] scan_index;
+  reg     [     DEPTH-1:0] scan_wait;
+  reg                      first_found;
+  reg     [    SLOT_W-1:0] first_step;
+  wire    [     DEPTH-1:0] wait_after;
+  wire                     next_wait;
+  wire    [     IDX_W-1:0] first_index;
   wire    [     IDX_W-1:0] ring_used;
-  reg     [     IDX_W-1:0] scan_used0;
-  reg     [     IDX_W-1:0] scan_used1;
+  wire    [     IDX_W-1:0] first_used0;
+  wire    [     IDX_W-1:0] first_used1;
   integer                  step;
   integer                  tag_entry;
   integer                  state_entry;
@@ -142,30 +145,39 @@ module mdk_rng_queue #(
   // neither passes the host's consumer index.
   // The host may take an entry before the producer index passes it, so the
   // distance to the consumer index is taken per entry, modulo 2^16.
-  assign ring_size  = {{IDX_W{1'b0}}, 1'b1} << csr_log2;
-  assign ring_mask  = ring_size[IDX_W-1:0] - 1'b1;
-  assign ring_used  = q_prod - csr_cons;
+  assign ring_mask = ~({IDX_W{1'b1}} << csr_log2);
+  assign ring_used = q_prod - csr_cons;
 
   always @(*) begin
-    q_cand       = 1'b0;
-    q_cand_slot  = head_slot;
-    q_cand_index = q_prod;
-    q_cand_pair  = 1'b0;
+    for (step = 0; step < DEPTH; step = step + 1) begin
+      scan_slot = head_slot + step[SLOT_W-1:0];
+      scan_wait[step] = step < q_count && q_state[scan_slot] == ST_WAIT;
+    end
+  end
+
+  always @(*) begin
+    first_found = 1'b0;
+    first_step  = {SLOT_W{1'b0}};
     for (step = DEPTH - 1; step >= 0; step = step - 1) begin
-      scan_slot  = head_slot + step[SLOT_W-1:0];
-      scan_next  = scan_slot + 1'b1;
-      scan_index = q_prod + step[IDX_W-1:0];
-      scan_used0 = ring_used + step[IDX_W-1:0];
-      scan_used1 = scan_used0 + 1'b1;
-      if (step < q_count && q_state[scan_slot] == ST_WAIT) begin
-        q_cand = {1'b0, scan_used0} < ring_size;
-        q_cand_slot = scan_slot;
-        q_cand_index = scan_index;
-        q_cand_pair  = step + 1 < q_count && q_state[scan_next] == ST_WAIT
-            && base_aligned && !scan_index[0] && (scan_index & ring_mask) != ring_mask
-            && {1'b0, scan_used1} < ring_size;
+      if (scan_wait[step]) begin
+        first_found = 1'b1;
+        first_step  = step[SLOT_W-1:0];
       end
     end
+  end
+
+  assign wait_after  = {1'b0, scan_wait[DEPTH-1:1]};
+  assign next_wait   = wait_after[first_step];
+  assign first_index = q_prod + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
+  assign first_used0 = ring_used + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
+  assign first_used1 = first_used0 + 1'b1;
+
+  always @(*) begin
+    q_cand_slot  = head_slot + first_step;
+    q_cand_index = first_index;
+    q_cand       = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}};
+    q_cand_pair  = first_found && next_wait && base_aligned && !first_index[0]
+        && (first_index & ring_mask) != ring_mask && (first_used1 & ~ring_mask) == {IDX_W{1'b0}};
   end
 
   always @(*) begin
