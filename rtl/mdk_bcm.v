@@ -28,6 +28,7 @@ module mdk_bcm (
     bcm_err_src,
     bcm_err_index,
     bcm_err_seq,
+    bcm_err_dropped,
     bcm_idle,
     bcm_sweep_done
 );
@@ -48,6 +49,7 @@ module mdk_bcm (
   localparam integer ERR_TABLE_LSB = 10;
   localparam integer LAST_BUCKET = MDK_BC_BUCKETS - 1;
   localparam integer FINDINGS = 2 * MDK_BC_TABLES;
+  localparam integer DROP_W = $clog2(FINDINGS);
 
   input wire clk;
   input wire rst_n;
@@ -88,6 +90,7 @@ module mdk_bcm (
   output wire [MDK_ERR_SRC_W-1:0] bcm_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] bcm_err_index;
   output reg [MDK_SEQ_W-1:0] bcm_err_seq;
+  output reg [DROP_W-1:0] bcm_err_dropped;
   output wire bcm_idle;
   output reg bcm_sweep_done;
 
@@ -182,6 +185,7 @@ module mdk_bcm (
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_pick;
   reg     [           MDK_ERR_INDEX_W-1:0] bcm_rep_index;
   reg                                      bcm_rep_taken;
+  reg     [                    DROP_W-1:0] bcm_rep_left;
   integer                                  finding;
   integer                                  scrub_table;
   integer                                  scrub_check;
@@ -525,14 +529,26 @@ module mdk_bcm (
     end
   end
 
+  // Findings that a new record replaces are counted out on bcm_err_dropped
+  // in the cycle that the last one sent is reported, so the error log can add
+  // them to its overflow count.
+  always @(*) begin
+    bcm_rep_left = {DROP_W{1'b0}};
+    for (finding = 0; finding < FINDINGS; finding = finding + 1) begin
+      if (bcm_rep_pend[finding] && !bcm_rep_pick[finding]) bcm_rep_left = bcm_rep_left + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bcm_rep_pend  <= {FINDINGS{1'b0}};
-      bcm_err_valid <= 1'b0;
+      bcm_rep_pend    <= {FINDINGS{1'b0}};
+      bcm_err_valid   <= 1'b0;
+      bcm_err_dropped <= {DROP_W{1'b0}};
     end else begin
       if (bcm_v_s5 && bcm_table_perr_s5) bcm_rep_pend <= bcm_findings_s5;
       else bcm_rep_pend <= bcm_rep_pend & ~bcm_rep_pick;
       bcm_err_valid <= bcm_rep_taken;
+      bcm_err_dropped <= (bcm_v_s5 && bcm_table_perr_s5) ? bcm_rep_left : {DROP_W{1'b0}};
     end
   end
 

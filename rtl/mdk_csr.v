@@ -116,6 +116,7 @@ module mdk_csr (
     bcm_err_src,
     bcm_err_index,
     bcm_err_seq,
+    bcm_err_dropped,
     pair_err_valid,
     pair_err_src,
     pair_err_index,
@@ -307,6 +308,7 @@ module mdk_csr (
   input wire [MDK_ERR_SRC_W-1:0] bcm_err_src;
   input wire [MDK_ERR_INDEX_W-1:0] bcm_err_index;
   input wire [MDK_SEQ_W-1:0] bcm_err_seq;
+  input wire [BCM_DROP_W-1:0] bcm_err_dropped;
   input wire pair_err_valid;
   input wire [MDK_ERR_SRC_W-1:0] pair_err_src;
   input wire [MDK_ERR_INDEX_W-1:0] pair_err_index;
@@ -913,7 +915,8 @@ module mdk_csr (
   assign csr_log_pop = csr_log_pop_req && (csr_log_count != {LOG_CNT_W{1'b0}});
 
   mdk_csr_errlog #(
-      .SOURCES(SOURCES)
+      .SOURCES(SOURCES),
+      .LOST_W (BCM_DROP_W)
   ) u_errlog (
       .clk(clk),
       .rst_n(rst_n),
@@ -961,6 +964,7 @@ module mdk_csr (
         prs_err_seq,
         rbuf_err_seq
       }),
+      .log_lost(bcm_err_dropped),
       .log_pop(csr_log_pop),
       .log_head(csr_log_head),
       .log_count(csr_log_count),

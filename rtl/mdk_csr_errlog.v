@@ -5,6 +5,7 @@ module mdk_csr_errlog (
     log_rep_src,
     log_rep_index,
     log_rep_seq,
+    log_lost,
     log_pop,
     log_head,
     log_count,
@@ -16,6 +17,7 @@ module mdk_csr_errlog (
   `include "mdk_ring.vh"
 
   parameter integer SOURCES = 9;
+  parameter integer LOST_W = 3;
 
   localparam integer ENTRY_W = MDK_ERR_SRC_W + MDK_ERR_INDEX_W + MDK_SEQ_W;
   localparam integer CNT_W = $clog2(MDK_ERRLOG_DEPTH + 1);
@@ -33,6 +35,9 @@ module mdk_csr_errlog (
   input wire [SOURCES*MDK_ERR_SRC_W-1:0] log_rep_src;
   input wire [SOURCES*MDK_ERR_INDEX_W-1:0] log_rep_index;
   input wire [SOURCES*MDK_SEQ_W-1:0] log_rep_seq;
+
+  // reports that a unit dropped before sending them
+  input wire [LOST_W-1:0] log_lost;
 
   // register side
   input wire log_pop;
@@ -53,6 +58,7 @@ module mdk_csr_errlog (
   reg [SLOT_CNT_W-1:0] log_staged;
   reg [SLOT_CNT_W-1:0] log_ahead;
   reg [SLOT_CNT_W-1:0] log_refused;
+  wire [OVF_W:0] log_overflow_sum;
   reg [USED_W-1:0] log_room;
   reg log_found;
   integer src_drain;
@@ -133,11 +139,12 @@ module mdk_csr_errlog (
     end else begin
       log_slot_valid <= (log_slot_valid & ~log_drain) | log_accept;
       log_older      <= log_older_next;
-      if ({1'b0, log_overflow} + {{OVF_W + 1 - SLOT_CNT_W{1'b0}}, log_refused} > {1'b0, OVF_MAX})
-        log_overflow <= OVF_MAX;
-      else log_overflow <= log_overflow + {{OVF_W - SLOT_CNT_W{1'b0}}, log_refused};
+      log_overflow <= log_overflow_sum[OVF_W] ? OVF_MAX : log_overflow_sum[OVF_W-1:0];
     end
   end
+
+  assign log_overflow_sum = {1'b0, log_overflow} + {{OVF_W + 1 - SLOT_CNT_W{1'b0}}, log_refused}
+      + {{OVF_W + 1 - LOST_W{1'b0}}, log_lost};
 
   always @(posedge clk) begin
     for (src_wr = 0; src_wr < SOURCES; src_wr = src_wr + 1) begin

@@ -368,6 +368,7 @@ module mdk_top (
   wire [            MDK_ERR_SRC_W-1:0]     bcm_err_src;
   wire [          MDK_ERR_INDEX_W-1:0]     bcm_err_index;
   wire [                MDK_SEQ_W-1:0]     bcm_err_seq;
+  wire [                          2:0]     bcm_err_dropped;
   wire                                     pair_err_valid;
   wire [            MDK_ERR_SRC_W-1:0]     pair_err_src;
   wire [          MDK_ERR_INDEX_W-1:0]     pair_err_index;
@@ -549,6 +550,7 @@ module mdk_top (
       .bcm_err_src    (bcm_err_src),
       .bcm_err_index  (bcm_err_index),
       .bcm_err_seq    (bcm_err_seq),
+      .bcm_err_dropped(bcm_err_dropped),
       .bcm_idle       (bcm_idle),
       .bcm_sweep_done (bcm_sweep_done)
   );
@@ -1037,6 +1039,7 @@ module mdk_top (
       .bcm_err_src        (bcm_err_src),
       .bcm_err_index      (bcm_err_index),
       .bcm_err_seq        (bcm_err_seq),
+      .bcm_err_dropped    (bcm_err_dropped),
       .pair_err_valid     (pair_err_valid),
       .pair_err_src       (pair_err_src),
       .pair_err_index     (pair_err_index),

@@ -484,6 +484,35 @@ def scrub_cases(rng, writer, run):
     return cases
 
 
+def dropped_reports(rng, writer, run):
+    """Every bucket of an exact record is bad, and the same record follows 4
+    cycles later, before the first one's 8 reports are out. The reports that
+    the second replaces must be counted as dropped."""
+    build = writer.build
+    exact = [(list(rng.choice(run.sets[read])), [0] * length)
+             for read, length in enumerate(run.lengths)]
+    flipped = set()
+    for tbl in range(TABLES):
+        code = exact[tbl // 2][0]
+        cut = split(len(code))
+        key = half_key(code[:cut] if tbl % 2 == 0 else code[cut:])
+        for choice in range(2):
+            hit, _ = build.mix(choice, key)
+            if (tbl, hit) not in flipped:
+                writer.flip(run, tbl, hit, rng.randrange(SLOTS * SLOT_W))
+                flipped.add((tbl, hit))
+    writer.line("S")
+    writer.lookup(run, exact, False)
+    writer.line("P")
+    writer.lookup(run, exact, False)
+    writer.line("D")
+    for tbl, hit in sorted(flipped):
+        run.tables[tbl].freeze()
+        writer.write_row(run, tbl, hit)
+    writer.line("S")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -547,6 +576,7 @@ def main():
     totals += traffic(rng, writer, run, 400)
     writer.line("S")
     print("gen: %d scrub and report cases" % scrub_cases(rng, writer, run))
+    print("gen: %d dropped report cases" % dropped_reports(rng, writer, run))
     totals += traffic(rng, writer, run, 40)
 
     # reset with records in flight; the sweep leaves every table empty

@@ -65,6 +65,7 @@ module tb_bcm;
   wire [  MDK_ERR_SRC_W-1:0] bcm_err_src;
   wire [MDK_ERR_INDEX_W-1:0] bcm_err_index;
   wire [      MDK_SEQ_W-1:0] bcm_err_seq;
+  wire [                2:0] bcm_err_dropped;
   wire                       bcm_idle;
   wire                       bcm_sweep_done;
 
@@ -98,6 +99,7 @@ module tb_bcm;
       .bcm_err_src    (bcm_err_src),
       .bcm_err_index  (bcm_err_index),
       .bcm_err_seq    (bcm_err_seq),
+      .bcm_err_dropped(bcm_err_dropped),
       .bcm_idle       (bcm_idle),
       .bcm_sweep_done (bcm_sweep_done)
   );
@@ -113,6 +115,9 @@ module tb_bcm;
   int           scrub_interval;
   bit           scrub_busy;
   int           reports_seen;
+  int           drops_seen;
+  int           drops_marked;
+  bit           next_close;
   int           scrub_seen;
   int           frames;
   bit           in_reset;
@@ -172,7 +177,8 @@ module tb_bcm;
   task automatic issue_lookup(input expect_t item, input logic [HALVES_NC_W-1:0] nc,
                               input bit idx_perr);
     longint gap;
-    gap = ($urandom_range(99) < 60) ? 0 : longint'($urandom_range(12, 1));
+    gap = ($urandom_range(99) < 60 || next_close) ? 0 : longint'($urandom_range(12, 1));
+    next_close = 1'b0;
     while (cycle - last_issue < 4 + gap) @(negedge clk);
     prs_idx_valid   = 1'b1;
     prs_idx_half    = item.half;
@@ -259,6 +265,20 @@ module tb_bcm;
       if (bcm_err_index !== want.index || bcm_err_seq !== want.seq) begin
         $fatal(1, "tb_bcm: report index %h seq %0d, expected index %h seq %0d", bcm_err_index,
                bcm_err_seq, want.index, want.seq);
+      end
+    end
+
+    // Dropped reports are the unsent rest of the record just reported, so
+    // every failing read is either reported or counted.
+    if (!in_reset && bcm_err_dropped != 0) begin
+      if (!bcm_err_valid || bcm_err_seq == '0)
+        $fatal(1, "tb_bcm: %0d reports dropped without a record report", bcm_err_dropped);
+      for (int drop = 0; drop < int'(bcm_err_dropped); drop++) begin
+        if (lookup_reports.size() == 0 || lookup_reports[0].seq !== bcm_err_seq)
+          $fatal(1, "tb_bcm: %0d reports of seq %0d dropped, fewer were waiting", bcm_err_dropped,
+                 bcm_err_seq);
+        void'(lookup_reports.pop_front());
+        drops_seen++;
       end
     end
   end
@@ -412,6 +432,9 @@ module tb_bcm;
     cycle          = 0;
     last_issue     = 0;
     reports_seen   = 0;
+    drops_seen     = 0;
+    drops_marked   = 0;
+    next_close     = 1'b0;
     scrub_seen     = 0;
     frames         = 0;
     frame_pending  = 1'b0;
@@ -539,6 +562,12 @@ module tb_bcm;
           issue_lookup(item, nc, perr);
         end
         "S": wait_drained();
+        "P": next_close = 1'b1;
+        "D": begin
+          wait_drained();
+          if (drops_seen == drops_marked) $fatal(1, "tb_bcm: no report was dropped");
+          drops_marked = drops_seen;
+        end
         "Z": reset_in_traffic();
         "E": begin
           wait_drained();
@@ -546,8 +575,8 @@ module tb_bcm;
                    records, results, latency, window_checks);
           $display("tb_bcm: match_counts none %0d one %0d ambiguous %0d unused %0d, %0d resets",
                    match_counts[0], match_counts[1], match_counts[2], match_counts[3], resets);
-          $display("tb_bcm: %0d record reports, %0d scrub reports, %0d shared frames",
-                   reports_seen, scrub_seen, frames);
+          $display("tb_bcm: %0d record reports, %0d dropped, %0d scrub reports, %0d shared frames",
+                   reports_seen, drops_seen, scrub_seen, frames);
           if (results == 0 || window_checks == 0 || reports_seen == 0 || scrub_seen == 0 ||
               frames == 0 || resets == 0 || match_counts[1] == 0 || match_counts[2] == 0) begin
             $fatal(1, "tb_bcm: a case class was never exercised");

@@ -116,6 +116,7 @@ module tb_mdk_csr;
   reg [SOURCES*4-1:0] err_src;
   reg [SOURCES*16-1:0] err_index;
   reg [SOURCES*16-1:0] err_seq;
+  reg [2:0] err_dropped;
 
   mdk_csr dut (
       .clk                (clk),
@@ -235,6 +236,7 @@ module tb_mdk_csr;
       .bcm_err_src        (err_src[12+:4]),
       .bcm_err_index      (err_index[48+:16]),
       .bcm_err_seq        (err_seq[48+:16]),
+      .bcm_err_dropped    (err_dropped),
       .pair_err_valid     (err_valid[4]),
       .pair_err_src       (err_src[16+:4]),
       .pair_err_index     (err_index[64+:16]),
@@ -523,6 +525,8 @@ module tb_mdk_csr;
           stage_q.push_back(e);
         end
       end
+      // reports dropped inside the barcode match unit
+      for (int d = 0; d < int'(err_dropped); d++) if (m_overflow != 16'hffff) m_overflow++;
     end
   end
 
@@ -876,6 +880,7 @@ module tb_mdk_csr;
     rst_n = 1'b0;
     idle_port();
     err_valid = '0;
+    err_dropped = '0;
     rec_pulse = '0;
     reset_model();
 
@@ -1086,9 +1091,11 @@ module tb_mdk_csr;
         err_index[16*u+:16] = 16'($urandom);
         err_seq[16*u+:16] = 16'($urandom);
       end
+      err_dropped = ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
     end
     @(negedge clk);
     err_valid = '0;
+    err_dropped = '0;
     repeat (12) @(negedge clk);
   endtask
 
@@ -1107,6 +1114,7 @@ module tb_mdk_csr;
   endtask
 
   task automatic test_error_log();
+    bit [15:0] overflow_before;
     // all nine at once, then a burst that overflows
     @(negedge clk);
     err_valid = '1;
@@ -1119,6 +1127,21 @@ module tb_mdk_csr;
     err_valid = '0;
     repeat (12) @(negedge clk);
     check_outputs();
+    drain_log();
+    // dropped reports alone, then with a full cycle of reports
+    overflow_before = m_overflow;
+    @(negedge clk);
+    err_dropped = 3'd7;
+    @(negedge clk);
+    err_dropped = 3'd3;
+    err_valid   = '1;
+    @(negedge clk);
+    err_dropped = '0;
+    err_valid   = '0;
+    repeat (12) @(negedge clk);
+    rd(16'h1c0);
+    if (m_overflow != overflow_before + 16'd10)
+      $fatal(1, "model overflow %0d after 10 dropped reports", m_overflow);
     drain_log();
     for (int round = 0; round < 6; round++) begin
       inject_reports($urandom_range(1, 20), $urandom_range(5, 100));
@@ -1263,6 +1286,7 @@ module tb_mdk_csr;
     rng_irq_status = '0;
     rec_pulse = '0;
     err_valid = '0;
+    err_dropped = '0;
     err_src = '0;
     err_index = '0;
     err_seq = '0;
