@@ -49,10 +49,10 @@ module mdk_csr_errlog (
   // staging slots
   reg [SOURCES-1:0] log_slot_valid;
   reg [ENTRY_W-1:0] log_slot_entry[0:SOURCES-1];
-  reg [SOURCES*SOURCES-1:0] log_older;
-  reg [SOURCES*SOURCES-1:0] log_older_next;
+  reg [SLOT_CNT_W-1:0] log_wait[0:SOURCES-1];
+  reg [SLOT_CNT_W-1:0] log_wait_new[0:SOURCES-1];
+  reg [SLOT_CNT_W-1:0] log_behind;
   reg [SOURCES-1:0] log_drain;
-  reg log_younger;
   reg [SOURCES-1:0] log_accept;
   reg [ENTRY_W-1:0] log_push_entry;
   reg [SLOT_CNT_W-1:0] log_staged;
@@ -62,10 +62,8 @@ module mdk_csr_errlog (
   reg [USED_W-1:0] log_room;
   reg log_found;
   integer src_drain;
-  integer other_drain;
   integer src_acc;
-  integer src_age;
-  integer other_age;
+  integer src_wait;
   integer src_wr;
 
   // log storage
@@ -73,25 +71,18 @@ module mdk_csr_errlog (
   wire log_empty;
   wire log_push;
 
-  // The oldest staged report moves to the FIFO when it has room. Bit
-  // SOURCES*i+j of log_older is set when slot i was filled before slot j.
+  // Staged reports leave for the FIFO one per cycle, in arrival order. Each
+  // slot counts down the cycles until its turn, which is fixed when the
+  // report is staged, and the slot at zero drains.
   always @* begin
-    log_drain      = {SOURCES{1'b0}};
     log_push_entry = {ENTRY_W{1'b0}};
     log_found      = 1'b0;
     log_staged     = {SLOT_CNT_W{1'b0}};
     for (src_drain = 0; src_drain < SOURCES; src_drain = src_drain + 1) begin
-      log_staged  = log_staged + {{SLOT_CNT_W - 1{1'b0}}, log_slot_valid[src_drain]};
-      log_younger = 1'b0;
-      for (other_drain = 0; other_drain < SOURCES; other_drain = other_drain + 1) begin
-        if (other_drain != src_drain && log_slot_valid[other_drain] && log_older[SOURCES*other_drain+src_drain])
-          log_younger = 1'b1;
-      end
-      if (log_slot_valid[src_drain] && !log_younger && !log_full) begin
-        log_drain[src_drain] = 1'b1;
-        log_push_entry       = log_slot_entry[src_drain];
-        log_found            = 1'b1;
-      end
+      log_staged = log_staged + {{SLOT_CNT_W - 1{1'b0}}, log_slot_valid[src_drain]};
+      log_drain[src_drain] = log_slot_valid[src_drain] && log_wait[src_drain] == {SLOT_CNT_W{1'b0}};
+      if (log_drain[src_drain]) log_push_entry = log_push_entry | log_slot_entry[src_drain];
+      log_found = log_found || log_drain[src_drain];
     end
   end
 
@@ -104,8 +95,10 @@ module mdk_csr_errlog (
     log_room = DEPTH_USED - ({1'b0, log_count} + {{USED_W - SLOT_CNT_W{1'b0}}, log_staged});
     log_ahead = {SLOT_CNT_W{1'b0}};
     log_refused = {SLOT_CNT_W{1'b0}};
+    log_behind = log_found ? log_staged - 1'b1 : log_staged;
     for (src_acc = 0; src_acc < SOURCES; src_acc = src_acc + 1) begin
-      log_accept[src_acc] = 1'b0;
+      log_accept[src_acc]   = 1'b0;
+      log_wait_new[src_acc] = log_behind + log_ahead;
       if (log_rep_valid[src_acc]) begin
         if ((!log_slot_valid[src_acc] || log_drain[src_acc]) &&
             ({{USED_W - SLOT_CNT_W{1'b0}}, log_ahead} < log_room)) begin
@@ -118,33 +111,32 @@ module mdk_csr_errlog (
     end
   end
 
-  // Reports of one cycle are ordered by source number.
-  always @* begin
-    log_older_next = log_older;
-    for (src_age = 0; src_age < SOURCES; src_age = src_age + 1) begin
-      for (other_age = 0; other_age < SOURCES; other_age = other_age + 1) begin
-        if (log_accept[src_age] && log_accept[other_age])
-          log_older_next[SOURCES*src_age+other_age] = (src_age < other_age);
-        else if (log_accept[src_age]) log_older_next[SOURCES*src_age+other_age] = 1'b0;
-        else if (log_accept[other_age]) log_older_next[SOURCES*src_age+other_age] = 1'b1;
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_slot_valid <= {SOURCES{1'b0}};
-      log_older      <= {SOURCES * SOURCES{1'b0}};
       log_overflow   <= {OVF_W{1'b0}};
     end else begin
       log_slot_valid <= (log_slot_valid & ~log_drain) | log_accept;
-      log_older      <= log_older_next;
       log_overflow <= log_overflow_sum[OVF_W] ? OVF_MAX : log_overflow_sum[OVF_W-1:0];
     end
   end
 
   assign log_overflow_sum = {1'b0, log_overflow} + {{OVF_W + 1 - SLOT_CNT_W{1'b0}}, log_refused}
       + {{OVF_W + 1 - LOST_W{1'b0}}, log_lost};
+
+  // Reports of one cycle queue behind the staged ones in source order.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (src_wait = 0; src_wait < SOURCES; src_wait = src_wait + 1)
+      log_wait[src_wait] <= {SLOT_CNT_W{1'b0}};
+    end else begin
+      for (src_wait = 0; src_wait < SOURCES; src_wait = src_wait + 1) begin
+        if (log_accept[src_wait]) log_wait[src_wait] <= log_wait_new[src_wait];
+        else if (log_slot_valid[src_wait] && !log_drain[src_wait])
+          log_wait[src_wait] <= log_wait[src_wait] - 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (src_wr = 0; src_wr < SOURCES; src_wr = src_wr + 1) begin

@@ -191,6 +191,8 @@ module mdk_csr_errlog_sva (
   assert property (@(posedge clk) disable iff (!rst_n) log_push |-> !log_full);
   a_one_drain :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(log_drain));
+  a_staged_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) log_slot_valid != 0 |-> log_push);
   a_drain_staged :
   assert property (@(posedge clk) disable iff (!rst_n) (log_drain & ~log_slot_valid) == 0);
   a_accept_reported :
