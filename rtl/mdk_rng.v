@@ -58,7 +58,10 @@ module mdk_rng (
   localparam integer HALF_W = MDK_DATA_W / 2;
   localparam integer HALF_KEEP_W = MDK_KEEP_W / 2;
   localparam integer IDX_W = MDK_RING_IDX_W;
-  localparam integer CPL_W = CTX16_W + MDK_ADDR_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W;
+  localparam integer CHUNK_SHIFT = 12;
+  localparam integer CHUNK_W = MDK_ADDR_W - CHUNK_SHIFT;
+  localparam integer FLAGS_USED_W = 4;
+  localparam integer CPL_W = MDK_CTX_W + CHUNK_W + MDK_RECS_W + MDK_CPL_BYTES_W + FLAGS_USED_W;
   localparam integer CPL_DEPTH = 8;
   localparam integer SLOT_W = 3;
   localparam integer EVT_DEPTH = 4;
@@ -93,11 +96,16 @@ module mdk_rng (
   // completions
   input wire axw_cpl_valid;
   output wire rng_cpl_ready;
+  // high context bits, low address bits and high flags are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CTX16_W-1:0] axw_cpl_ctx;
   input wire [MDK_ADDR_W-1:0] axw_cpl_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MDK_RECS_W-1:0] axw_cpl_records;
   input wire [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // events
   input wire cnt_evt_valid;
@@ -210,7 +218,13 @@ module mdk_rng (
       .clk          (clk),
       .rst_n        (rst_n),
       .q_push       (axw_cpl_valid && rng_cpl_ready),
-      .q_push_data  ({axw_cpl_ctx, axw_cpl_addr, axw_cpl_records, axw_cpl_bytes, axw_cpl_flags}),
+      .q_push_data  ({
+        axw_cpl_ctx[MDK_CTX_W-1:0],
+        axw_cpl_addr[MDK_ADDR_W-1:CHUNK_SHIFT],
+        axw_cpl_records,
+        axw_cpl_bytes,
+        axw_cpl_flags[FLAGS_USED_W-1:0]
+      }),
       .q_push_tag   (1'b0),
       .q_full       (cpl_full),
       .csr_log2     (csr_cpl_log2),
@@ -381,13 +395,19 @@ module mdk_rng (
   end
 
   function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
-    reg [CTX16_W-1:0] ctx;
-    reg [MDK_ADDR_W-1:0] addr;
+    reg [MDK_CTX_W-1:0] ctx_used;
+    reg [CHUNK_W-1:0] chunk;
     reg [MDK_RECS_W-1:0] records;
     reg [MDK_CPL_BYTES_W-1:0] bytes;
+    reg [FLAGS_USED_W-1:0] flags_used;
+    reg [CTX16_W-1:0] ctx;
+    reg [MDK_ADDR_W-1:0] addr;
     reg [MDK_CPL_FLAG_W-1:0] flags;
     begin
-      {ctx, addr, records, bytes, flags} = fields;
+      {ctx_used, chunk, records, bytes, flags_used} = fields;
+      ctx   = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_used};
+      addr  = {chunk, {CHUNK_SHIFT{1'b0}}};
+      flags = {{(MDK_CPL_FLAG_W - FLAGS_USED_W) {1'b0}}, flags_used};
       cpl_entry = {
         {(WORD_W - MDK_CPL_BYTES_W) {1'b0}},
         bytes,

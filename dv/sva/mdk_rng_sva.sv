@@ -91,7 +91,7 @@ module mdk_rng_sva (
   a_cpl_queue_bounded :
   assert property (int'(u_cpl_queue.q_count) <= 8);
   a_evt_queue_bounded :
-  assert property (int'(u_evt_queue.q_count) <= 8);
+  assert property (int'(u_evt_queue.q_count) <= 4);
   a_idle_empty :
   assert property (rng_idle |-> !rng_wr_valid && u_cpl_queue.done_empty && u_evt_queue.done_empty);
 
