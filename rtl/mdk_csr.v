@@ -154,6 +154,7 @@ module mdk_csr (
   localparam integer STRB_W = DATA_W / 8;
   localparam integer RESP_W = 2;
   localparam integer SOURCES = 9;
+  localparam integer BCM_DROP_W = 3;
   localparam integer SS_ENTRIES = 64;
   localparam integer SCRUB_COUNT_W = MDK_SCRUB_INTERVAL_W + 2;
   localparam [MDK_K_W-1:0] K_LIMIT = MDK_K_MAX[MDK_K_W-1:0];

@@ -15,7 +15,6 @@ localparam integer HI_W = MDK_ADDR_W - LO_W;
 localparam integer ENTRY_W = MDK_ERR_SRC_W + MDK_ERR_INDEX_W + MDK_SEQ_W;
 localparam integer LOG_CNT_W = $clog2(MDK_ERRLOG_DEPTH + 1);
 localparam integer OVF_W = 16;
-localparam integer BCM_DROP_W = 3;
 localparam integer COUNTERS = 5;
 localparam integer IRQ_REG_W = 16;
 localparam integer PROF_IDX_W = $clog2(MDK_PROFILES);
