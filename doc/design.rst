@@ -169,7 +169,9 @@ them in the order of the tables, choice 0 first, ahead of scrub findings. The
 first leaves in the cycle after ``bcm_res_valid``. A record's findings replace
 those of the previous record that are still waiting, which takes a record with
 more than 4 failing reads and another failing record less than 8 cycles behind
-it. Replaced findings are lost and are not counted as overflow. ``mdk_pair``
+it. The number of findings replaced is given on ``bcm_err_dropped`` in the
+cycle in which the last finding sent before them is reported, and ``mdk_csr``
+adds it to the error log's overflow count. ``mdk_pair``
 reports a failing choice-0 bucket in the cycle before ``pair_res_valid`` and a
 failing choice-1 bucket with it, so records never compete for the port, and
 a scrub finding waits at most two cycles.
@@ -219,7 +221,11 @@ a completion on ``axw_cpl_*`` when every entry before it has its response.
 ``mdk_rng`` formats ring entries, writes them through ``rng_wr_*`` (two
 entries may share one beat when the ring base is 32-byte aligned, with
 ``rng_wr_strb`` marking the written halves) and advances a producer index when
-``axw_rwr_done`` reports that entry's response. Ring writes take no tracker
+``axw_rwr_done`` reports that entry's response. It keeps up to 8 completions
+and 4 events until their writes have their responses, because a write that
+gets SLVERR is written again. A completion is kept without the bits that no
+chunk can set (context bits 15:13, address bits 11:0 and flag bits 7:4), and
+they are written as zero. Ring writes take no tracker
 entry. They hold only an outstanding-burst slot, which their own response
 frees, so a completion waits only for the record bursts before it. Of the 256
 outstanding-burst slots, 4 are reserved for completion-ring writes: record
@@ -241,6 +247,15 @@ them into the idle status, and adds ``axw_idle``, ``rng_idle`` and
 reset and report ``*_sweep_done``. Parity and protocol errors are reported
 on ``*_err_*`` as single-cycle pulses with a source, an index (bucket, row or
 context) and the record's sequence number, and ``mdk_csr`` logs them.
+
+The error log stages a unit's report in a slot of that unit's own and moves
+one staged report a cycle into its 16-entry FIFO. A staged report counts
+against the FIFO's room, so a report is refused only when the FIFO and the
+slots together hold 16 or when its unit's slot is still taken. When a report
+is staged, its slot is given the number of cycles until its turn: the
+reports already staged, less the one that leaves in that cycle, and the
+reports of lower-numbered units in the same cycle. Every slot counts down and
+the one at zero drains, which keeps arrival order without comparing ages.
 
 Cell budgets
 ------------
