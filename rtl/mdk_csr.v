@@ -895,7 +895,8 @@ module mdk_csr (
   assign csr_tbl_index = csr_tbl_index_q[MDK_BC_BKT_W-1:0];
   assign csr_tbl_wdata = csr_tbl_data;
 
-  // global counters
+  // Global counters add their pulse every cycle, which costs less than a
+  // hold multiplexer in front of every bit.
   assign csr_count_pulse = {
     ctx_rec_quarantined, ctx_rec_dropped, ctx_rec_delivered, ing_rec_malformed, ing_rec_in
   };
@@ -905,7 +906,8 @@ module mdk_csr (
     for (count = 0; count < COUNTERS; count = count + 1) begin : g_count
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) csr_counter[count] <= {DATA_W{1'b0}};
-        else if (csr_count_pulse[count]) csr_counter[count] <= csr_counter[count] + 1'b1;
+        else
+          csr_counter[count] <= csr_counter[count] + {{DATA_W - 1{1'b0}}, csr_count_pulse[count]};
       end
 
       assign csr_counters[DATA_W*count+:DATA_W] = csr_counter[count];

@@ -456,9 +456,8 @@ module mdk_rng (
           coal_timer[count_ring] <= {TIMER_W{1'b0}};
         end else begin
           coal_count[count_ring] <= coal_sum[count_ring];
-          if (coal_count[count_ring] != {COAL_W{1'b0}} && coal_timer[count_ring] != {TIMER_W{1'b1}}) begin
-            coal_timer[count_ring] <= coal_timer[count_ring] + 1'b1;
-          end
+          coal_timer[count_ring] <= coal_timer[count_ring] + {{(TIMER_W - 1) {1'b0}},
+              coal_count[count_ring] != {COAL_W{1'b0}} && coal_timer[count_ring] != {TIMER_W{1'b1}}};
         end
       end
     end
