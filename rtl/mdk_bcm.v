@@ -547,7 +547,7 @@ module mdk_bcm (
     end else begin
       if (bcm_v_s5 && bcm_table_perr_s5) bcm_rep_pend <= bcm_findings_s5;
       else bcm_rep_pend <= bcm_rep_pend & ~bcm_rep_pick;
-      bcm_err_valid <= bcm_rep_taken;
+      bcm_err_valid   <= bcm_rep_taken;
       bcm_err_dropped <= (bcm_v_s5 && bcm_table_perr_s5) ? bcm_rep_left : {DROP_W{1'b0}};
     end
   end

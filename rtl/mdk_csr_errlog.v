@@ -120,7 +120,7 @@ module mdk_csr_errlog (
       log_overflow   <= {OVF_W{1'b0}};
     end else begin
       log_slot_valid <= (log_slot_valid & ~log_drain) | log_accept;
-      log_overflow <= log_overflow_sum[OVF_W] ? OVF_MAX : log_overflow_sum[OVF_W-1:0];
+      log_overflow   <= log_overflow_sum[OVF_W] ? OVF_MAX : log_overflow_sum[OVF_W-1:0];
     end
   end
 

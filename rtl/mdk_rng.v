@@ -140,6 +140,7 @@ module mdk_rng (
 
   // completion queue
   wire                           cpl_full;
+  wire    [           CPL_W-1:0] cpl_push_data;
   wire                           cpl_cand;
   wire    [          SLOT_W-1:0] cpl_cand_slot;
   wire    [           IDX_W-1:0] cpl_cand_index;
@@ -183,7 +184,7 @@ module mdk_rng (
   wire                           wr_fire;
   wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
   wire                           wr_phase;
-  wire    [     MDK_ADDR_W-1:0] pick_base;
+  wire    [      MDK_ADDR_W-1:0] pick_base;
   wire    [ MDK_RING_LOG2_W-1:0] pick_log2;
   wire    [           IDX_W-1:0] pick_index;
   wire    [MDK_RING_ENTRY_W-1:0] cpl_format0;
@@ -209,6 +210,13 @@ module mdk_rng (
 
   // completions
   assign rng_cpl_ready = rng_up && !cpl_full;
+  assign cpl_push_data = {
+    axw_cpl_ctx[MDK_CTX_W-1:0],
+    axw_cpl_addr[MDK_ADDR_W-1:CHUNK_SHIFT],
+    axw_cpl_records,
+    axw_cpl_bytes,
+    axw_cpl_flags[FLAGS_USED_W-1:0]
+  };
 
   mdk_rng_queue #(
       .WIDTH (CPL_W),
@@ -218,13 +226,7 @@ module mdk_rng (
       .clk          (clk),
       .rst_n        (rst_n),
       .q_push       (axw_cpl_valid && rng_cpl_ready),
-      .q_push_data  ({
-        axw_cpl_ctx[MDK_CTX_W-1:0],
-        axw_cpl_addr[MDK_ADDR_W-1:CHUNK_SHIFT],
-        axw_cpl_records,
-        axw_cpl_bytes,
-        axw_cpl_flags[FLAGS_USED_W-1:0]
-      }),
+      .q_push_data  (cpl_push_data),
       .q_push_tag   (1'b0),
       .q_full       (cpl_full),
       .csr_log2     (csr_cpl_log2),
@@ -331,10 +333,10 @@ module mdk_rng (
   // choose the next write
   assign pick_cpl = cpl_cand && !evt_tag_waiting && (!prefer_evt || !evt_cand);
   assign pick_evt = evt_cand && !pick_cpl;
-  assign wr_fire  = rng_wr_valid && axw_rwr_ready;
+  assign wr_fire = rng_wr_valid && axw_rwr_ready;
 
-  assign pick_base  = pick_cpl ? csr_cpl_base : csr_evt_base;
-  assign pick_log2  = pick_cpl ? csr_cpl_log2 : csr_evt_log2;
+  assign pick_base = pick_cpl ? csr_cpl_base : csr_evt_base;
+  assign pick_log2 = pick_cpl ? csr_cpl_log2 : csr_evt_log2;
   assign pick_index = pick_cpl ? cpl_cand_index : evt_cand_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -405,8 +407,8 @@ module mdk_rng (
     reg [MDK_CPL_FLAG_W-1:0] flags;
     begin
       {ctx_used, chunk, records, bytes, flags_used} = fields;
-      ctx   = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_used};
-      addr  = {chunk, {CHUNK_SHIFT{1'b0}}};
+      ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_used};
+      addr = {chunk, {CHUNK_SHIFT{1'b0}}};
       flags = {{(MDK_CPL_FLAG_W - FLAGS_USED_W) {1'b0}}, flags_used};
       cpl_entry = {
         {(WORD_W - MDK_CPL_BYTES_W) {1'b0}},

@@ -145,8 +145,8 @@ module mdk_rng_queue #(
   // neither passes the host's consumer index.
   // The host may take an entry before the producer index passes it, so the
   // distance to the consumer index is taken per entry, modulo 2^16.
-  assign ring_mask = ~({IDX_W{1'b1}} << csr_log2);
-  assign ring_used = q_prod - csr_cons;
+  assign ring_mask  = ~({IDX_W{1'b1}} << csr_log2);
+  assign ring_used  = q_prod - csr_cons;
 
   always @(*) begin
     for (step = 0; step < DEPTH; step = step + 1) begin
@@ -173,9 +173,9 @@ module mdk_rng_queue #(
   assign first_used1 = first_used0 + 1'b1;
 
   always @(*) begin
-    q_cand_slot  = head_slot + first_step;
+    q_cand_slot = head_slot + first_step;
     q_cand_index = first_index;
-    q_cand       = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}};
+    q_cand = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}};
     q_cand_pair  = first_found && next_wait && base_aligned && !first_index[0]
         && (first_index & ring_mask) != ring_mask && (first_used1 & ~ring_mask) == {IDX_W{1'b0}};
   end

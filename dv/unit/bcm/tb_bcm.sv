@@ -275,8 +275,12 @@ module tb_bcm;
         $fatal(1, "tb_bcm: %0d reports dropped without a record report", bcm_err_dropped);
       for (int drop = 0; drop < int'(bcm_err_dropped); drop++) begin
         if (lookup_reports.size() == 0 || lookup_reports[0].seq !== bcm_err_seq)
-          $fatal(1, "tb_bcm: %0d reports of seq %0d dropped, fewer were waiting", bcm_err_dropped,
-                 bcm_err_seq);
+          $fatal(
+              1,
+              "tb_bcm: %0d reports of seq %0d dropped, fewer were waiting",
+              bcm_err_dropped,
+              bcm_err_seq
+          );
         void'(lookup_reports.pop_front());
         drops_seen++;
       end

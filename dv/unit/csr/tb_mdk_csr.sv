@@ -879,14 +879,14 @@ module tb_mdk_csr;
     #0.2;
     rst_n = 1'b0;
     idle_port();
-    err_valid = '0;
+    err_valid   = '0;
     err_dropped = '0;
-    rec_pulse = '0;
+    rec_pulse   = '0;
     reset_model();
 
     // the units restart their sweeps with the same reset
     sweep_done = '0;
-    m_sweeps = 1'b0;
+    m_sweeps   = 1'b0;
     repeat (3) begin
       @(negedge clk);
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
@@ -1094,7 +1094,7 @@ module tb_mdk_csr;
       err_dropped = ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
     end
     @(negedge clk);
-    err_valid = '0;
+    err_valid   = '0;
     err_dropped = '0;
     repeat (12) @(negedge clk);
   endtask
@@ -1226,8 +1226,15 @@ module tb_mdk_csr;
     do @(negedge clk); while (!csr_scrub_tick);
     scrub_watch(6 * period + 2, ticks, gap_min, gap_max);
     if (ticks < 5 || gap_min != period || gap_max != period)
-      $fatal(1, "scrub interval %0d: %0d pulses %0d to %0d apart, expected %0d apart", interval,
-             ticks, gap_min, gap_max, period);
+      $fatal(
+          1,
+          "scrub interval %0d: %0d pulses %0d to %0d apart, expected %0d apart",
+          interval,
+          ticks,
+          gap_min,
+          gap_max,
+          period
+      );
     checks++;
   endtask
 
@@ -1243,8 +1250,13 @@ module tb_mdk_csr;
     set_status(1'b1, 1'b1, 1'b1);
     scrub_watch(64, ticks, gap_min, gap_max);
     if (ticks < 14 || gap_min != 4 || gap_max != 4)
-      $fatal(1, "scrub at reset: %0d pulses %0d to %0d apart, expected 4 apart", ticks, gap_min,
-             gap_max);
+      $fatal(
+          1,
+          "scrub at reset: %0d pulses %0d to %0d apart, expected 4 apart",
+          ticks,
+          gap_min,
+          gap_max
+      );
     checks += 2;
 
     scrub_pace(5);
