@@ -116,6 +116,7 @@ module mdk_csr (
     bcm_err_src,
     bcm_err_index,
     bcm_err_seq,
+    bcm_err_dropped,
     pair_err_valid,
     pair_err_src,
     pair_err_index,
@@ -153,6 +154,7 @@ module mdk_csr (
   localparam integer STRB_W = DATA_W / 8;
   localparam integer RESP_W = 2;
   localparam integer SOURCES = 9;
+  localparam integer BCM_DROP_W = 3;
   localparam integer SS_ENTRIES = 64;
   localparam integer SCRUB_COUNT_W = MDK_SCRUB_INTERVAL_W + 2;
   localparam [MDK_K_W-1:0] K_LIMIT = MDK_K_MAX[MDK_K_W-1:0];
@@ -307,6 +309,7 @@ module mdk_csr (
   input wire [MDK_ERR_SRC_W-1:0] bcm_err_src;
   input wire [MDK_ERR_INDEX_W-1:0] bcm_err_index;
   input wire [MDK_SEQ_W-1:0] bcm_err_seq;
+  input wire [BCM_DROP_W-1:0] bcm_err_dropped;
   input wire pair_err_valid;
   input wire [MDK_ERR_SRC_W-1:0] pair_err_src;
   input wire [MDK_ERR_INDEX_W-1:0] pair_err_index;
@@ -892,7 +895,8 @@ module mdk_csr (
   assign csr_tbl_index = csr_tbl_index_q[MDK_BC_BKT_W-1:0];
   assign csr_tbl_wdata = csr_tbl_data;
 
-  // global counters
+  // Global counters add their pulse every cycle, which costs less than a
+  // hold multiplexer in front of every bit.
   assign csr_count_pulse = {
     ctx_rec_quarantined, ctx_rec_dropped, ctx_rec_delivered, ing_rec_malformed, ing_rec_in
   };
@@ -902,7 +906,8 @@ module mdk_csr (
     for (count = 0; count < COUNTERS; count = count + 1) begin : g_count
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) csr_counter[count] <= {DATA_W{1'b0}};
-        else if (csr_count_pulse[count]) csr_counter[count] <= csr_counter[count] + 1'b1;
+        else
+          csr_counter[count] <= csr_counter[count] + {{DATA_W - 1{1'b0}}, csr_count_pulse[count]};
       end
 
       assign csr_counters[DATA_W*count+:DATA_W] = csr_counter[count];
@@ -913,7 +918,8 @@ module mdk_csr (
   assign csr_log_pop = csr_log_pop_req && (csr_log_count != {LOG_CNT_W{1'b0}});
 
   mdk_csr_errlog #(
-      .SOURCES(SOURCES)
+      .SOURCES(SOURCES),
+      .LOST_W (BCM_DROP_W)
   ) u_errlog (
       .clk(clk),
       .rst_n(rst_n),
@@ -961,6 +967,7 @@ module mdk_csr (
         prs_err_seq,
         rbuf_err_seq
       }),
+      .log_lost(bcm_err_dropped),
       .log_pop(csr_log_pop),
       .log_head(csr_log_head),
       .log_count(csr_log_count),

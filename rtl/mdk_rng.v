@@ -58,7 +58,10 @@ module mdk_rng (
   localparam integer HALF_W = MDK_DATA_W / 2;
   localparam integer HALF_KEEP_W = MDK_KEEP_W / 2;
   localparam integer IDX_W = MDK_RING_IDX_W;
-  localparam integer CPL_W = CTX16_W + MDK_ADDR_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W;
+  localparam integer CHUNK_SHIFT = 12;
+  localparam integer CHUNK_W = MDK_ADDR_W - CHUNK_SHIFT;
+  localparam integer FLAGS_USED_W = 4;
+  localparam integer CPL_W = MDK_CTX_W + CHUNK_W + MDK_RECS_W + MDK_CPL_BYTES_W + FLAGS_USED_W;
   localparam integer CPL_DEPTH = 8;
   localparam integer SLOT_W = 3;
   localparam integer EVT_DEPTH = 4;
@@ -93,11 +96,16 @@ module mdk_rng (
   // completions
   input wire axw_cpl_valid;
   output wire rng_cpl_ready;
+  // high context bits, low address bits and high flags are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CTX16_W-1:0] axw_cpl_ctx;
   input wire [MDK_ADDR_W-1:0] axw_cpl_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MDK_RECS_W-1:0] axw_cpl_records;
   input wire [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // events
   input wire cnt_evt_valid;
@@ -132,6 +140,7 @@ module mdk_rng (
 
   // completion queue
   wire                           cpl_full;
+  wire    [           CPL_W-1:0] cpl_push_data;
   wire                           cpl_cand;
   wire    [          SLOT_W-1:0] cpl_cand_slot;
   wire    [           IDX_W-1:0] cpl_cand_index;
@@ -175,6 +184,9 @@ module mdk_rng (
   wire                           wr_fire;
   wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
   wire                           wr_phase;
+  wire    [      MDK_ADDR_W-1:0] pick_base;
+  wire    [ MDK_RING_LOG2_W-1:0] pick_log2;
+  wire    [           IDX_W-1:0] pick_index;
   wire    [MDK_RING_ENTRY_W-1:0] cpl_format0;
   wire    [MDK_RING_ENTRY_W-1:0] cpl_format1;
   reg     [MDK_RING_ENTRY_W-1:0] entry0;
@@ -198,6 +210,13 @@ module mdk_rng (
 
   // completions
   assign rng_cpl_ready = rng_up && !cpl_full;
+  assign cpl_push_data = {
+    axw_cpl_ctx[MDK_CTX_W-1:0],
+    axw_cpl_addr[MDK_ADDR_W-1:CHUNK_SHIFT],
+    axw_cpl_records,
+    axw_cpl_bytes,
+    axw_cpl_flags[FLAGS_USED_W-1:0]
+  };
 
   mdk_rng_queue #(
       .WIDTH (CPL_W),
@@ -207,7 +226,7 @@ module mdk_rng (
       .clk          (clk),
       .rst_n        (rst_n),
       .q_push       (axw_cpl_valid && rng_cpl_ready),
-      .q_push_data  ({axw_cpl_ctx, axw_cpl_addr, axw_cpl_records, axw_cpl_bytes, axw_cpl_flags}),
+      .q_push_data  (cpl_push_data),
       .q_push_tag   (1'b0),
       .q_full       (cpl_full),
       .csr_log2     (csr_cpl_log2),
@@ -314,41 +333,38 @@ module mdk_rng (
   // choose the next write
   assign pick_cpl = cpl_cand && !evt_tag_waiting && (!prefer_evt || !evt_cand);
   assign pick_evt = evt_cand && !pick_cpl;
-  assign wr_fire  = rng_wr_valid && axw_rwr_ready;
+  assign wr_fire = rng_wr_valid && axw_rwr_ready;
+
+  assign pick_base = pick_cpl ? csr_cpl_base : csr_evt_base;
+  assign pick_log2 = pick_cpl ? csr_cpl_log2 : csr_evt_log2;
+  assign pick_index = pick_cpl ? cpl_cand_index : evt_cand_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rng_wr_valid  <= 1'b0;
-      rng_wr_ring   <= 1'b0;
-      wr_slot       <= {SLOT_W{1'b0}};
-      wr_pair       <= 1'b0;
-      wr_index      <= {IDX_W{1'b0}};
-      wr_entry_addr <= {MDK_ADDR_W{1'b0}};
-      prefer_evt    <= 1'b0;
+      rng_wr_valid <= 1'b0;
+      rng_wr_ring  <= 1'b0;
+      wr_pair      <= 1'b0;
+      prefer_evt   <= 1'b0;
     end else if (!rng_wr_valid) begin
       if (pick_cpl || pick_evt) begin
         rng_wr_valid <= 1'b1;
         prefer_evt   <= pick_cpl;
       end
-      if (pick_cpl) begin
-        rng_wr_ring <= MDK_RING_CPL[0];
-        wr_slot <= cpl_cand_slot;
-        wr_pair <= cpl_cand_pair;
-        wr_index <= cpl_cand_index;
-        wr_entry_addr <= csr_cpl_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, cpl_cand_index & ring_mask(
-            csr_cpl_log2
-        ), {ENTRY_SHIFT{1'b0}}};
-      end else begin
-        rng_wr_ring <= MDK_RING_EVT[0];
-        wr_slot <= {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
-        wr_pair <= evt_cand_pair;
-        wr_index <= evt_cand_index;
-        wr_entry_addr <= csr_evt_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, evt_cand_index & ring_mask(
-            csr_evt_log2
-        ), {ENTRY_SHIFT{1'b0}}};
-      end
+      rng_wr_ring <= pick_cpl ? MDK_RING_CPL[0] : MDK_RING_EVT[0];
+      wr_pair     <= pick_cpl ? cpl_cand_pair : evt_cand_pair;
     end else if (axw_rwr_ready) begin
       rng_wr_valid <= 1'b0;
+    end
+  end
+
+  // the write's slot and address load while no write is offered
+  always @(posedge clk) begin
+    if (!rng_wr_valid) begin
+      wr_slot <= pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
+      wr_index <= pick_index;
+      wr_entry_addr <= pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, pick_index & ring_mask(
+          pick_log2
+      ), {ENTRY_SHIFT{1'b0}}};
     end
   end
 
@@ -381,13 +397,19 @@ module mdk_rng (
   end
 
   function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
-    reg [CTX16_W-1:0] ctx;
-    reg [MDK_ADDR_W-1:0] addr;
+    reg [MDK_CTX_W-1:0] ctx_used;
+    reg [CHUNK_W-1:0] chunk;
     reg [MDK_RECS_W-1:0] records;
     reg [MDK_CPL_BYTES_W-1:0] bytes;
+    reg [FLAGS_USED_W-1:0] flags_used;
+    reg [CTX16_W-1:0] ctx;
+    reg [MDK_ADDR_W-1:0] addr;
     reg [MDK_CPL_FLAG_W-1:0] flags;
     begin
-      {ctx, addr, records, bytes, flags} = fields;
+      {ctx_used, chunk, records, bytes, flags_used} = fields;
+      ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_used};
+      addr = {chunk, {CHUNK_SHIFT{1'b0}}};
+      flags = {{(MDK_CPL_FLAG_W - FLAGS_USED_W) {1'b0}}, flags_used};
       cpl_entry = {
         {(WORD_W - MDK_CPL_BYTES_W) {1'b0}},
         bytes,
@@ -436,9 +458,8 @@ module mdk_rng (
           coal_timer[count_ring] <= {TIMER_W{1'b0}};
         end else begin
           coal_count[count_ring] <= coal_sum[count_ring];
-          if (coal_count[count_ring] != {COAL_W{1'b0}} && coal_timer[count_ring] != {TIMER_W{1'b1}}) begin
-            coal_timer[count_ring] <= coal_timer[count_ring] + 1'b1;
-          end
+          coal_timer[count_ring] <= coal_timer[count_ring] + {{(TIMER_W - 1) {1'b0}},
+              coal_count[count_ring] != {COAL_W{1'b0}} && coal_timer[count_ring] != {TIMER_W{1'b1}}};
         end
       end
     end

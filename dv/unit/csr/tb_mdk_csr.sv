@@ -76,6 +76,7 @@ module tb_mdk_csr;
   wire [15:0] csr_irq_count;
   wire [15:0] csr_irq_timeout;
   wire csr_errlog_pending;
+  wire csr_scrub_tick;
 
   // table window
   wire csr_tbl_req;
@@ -115,6 +116,7 @@ module tb_mdk_csr;
   reg [SOURCES*4-1:0] err_src;
   reg [SOURCES*16-1:0] err_index;
   reg [SOURCES*16-1:0] err_seq;
+  reg [2:0] err_dropped;
 
   mdk_csr dut (
       .clk                (clk),
@@ -172,6 +174,7 @@ module tb_mdk_csr;
       .csr_irq_clear      (csr_irq_clear),
       .csr_irq_count      (csr_irq_count),
       .csr_irq_timeout    (csr_irq_timeout),
+      .csr_scrub_tick     (csr_scrub_tick),
       .csr_errlog_pending (csr_errlog_pending),
       .csr_tbl_req        (csr_tbl_req),
       .csr_tbl_we         (csr_tbl_we),
@@ -233,6 +236,7 @@ module tb_mdk_csr;
       .bcm_err_src        (err_src[12+:4]),
       .bcm_err_index      (err_index[48+:16]),
       .bcm_err_seq        (err_seq[48+:16]),
+      .bcm_err_dropped    (err_dropped),
       .pair_err_valid     (err_valid[4]),
       .pair_err_src       (err_src[16+:4]),
       .pair_err_index     (err_index[64+:16]),
@@ -521,6 +525,8 @@ module tb_mdk_csr;
           stage_q.push_back(e);
         end
       end
+      // reports dropped inside the barcode match unit
+      for (int d = 0; d < int'(err_dropped); d++) if (m_overflow != 16'hffff) m_overflow++;
     end
   end
 
@@ -873,13 +879,14 @@ module tb_mdk_csr;
     #0.2;
     rst_n = 1'b0;
     idle_port();
-    err_valid = '0;
-    rec_pulse = '0;
+    err_valid   = '0;
+    err_dropped = '0;
+    rec_pulse   = '0;
     reset_model();
 
     // the units restart their sweeps with the same reset
     sweep_done = '0;
-    m_sweeps = 1'b0;
+    m_sweeps   = 1'b0;
     repeat (3) begin
       @(negedge clk);
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
@@ -1084,9 +1091,11 @@ module tb_mdk_csr;
         err_index[16*u+:16] = 16'($urandom);
         err_seq[16*u+:16] = 16'($urandom);
       end
+      err_dropped = ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
     end
     @(negedge clk);
-    err_valid = '0;
+    err_valid   = '0;
+    err_dropped = '0;
     repeat (12) @(negedge clk);
   endtask
 
@@ -1105,6 +1114,7 @@ module tb_mdk_csr;
   endtask
 
   task automatic test_error_log();
+    bit [15:0] overflow_before;
     // all nine at once, then a burst that overflows
     @(negedge clk);
     err_valid = '1;
@@ -1117,6 +1127,21 @@ module tb_mdk_csr;
     err_valid = '0;
     repeat (12) @(negedge clk);
     check_outputs();
+    drain_log();
+    // dropped reports alone, then with a full cycle of reports
+    overflow_before = m_overflow;
+    @(negedge clk);
+    err_dropped = 3'd7;
+    @(negedge clk);
+    err_dropped = 3'd3;
+    err_valid   = '1;
+    @(negedge clk);
+    err_dropped = '0;
+    err_valid   = '0;
+    repeat (12) @(negedge clk);
+    rd(16'h1c0);
+    if (m_overflow != overflow_before + 16'd10)
+      $fatal(1, "model overflow %0d after 10 dropped reports", m_overflow);
     drain_log();
     for (int round = 0; round < 6; round++) begin
       inject_reports($urandom_range(1, 20), $urandom_range(5, 100));
@@ -1169,6 +1194,89 @@ module tb_mdk_csr;
     read_all();
   endtask
 
+  // scrub step pulses: count and spacing over a window of cycles
+  task automatic scrub_watch(int cycles, output int ticks, output int gap_min, output int gap_max);
+    int last;
+    ticks   = 0;
+    last    = -1;
+    gap_min = cycles;
+    gap_max = 0;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (csr_scrub_tick) begin
+        if (last >= 0) begin
+          if (c - last < gap_min) gap_min = c - last;
+          if (c - last > gap_max) gap_max = c - last;
+        end
+        last = c;
+        ticks++;
+      end
+    end
+  endtask
+
+  // one pulse every 4 * (INTERVAL + 1) cycles, counted from the first pulse
+  // after the setting changes
+  task automatic scrub_pace(int interval);
+    int period;
+    int ticks;
+    int gap_min;
+    int gap_max;
+    period = 4 * (interval + 1);
+    wr(16'h030, {16'(interval), 15'b0, 1'b1});
+    do @(negedge clk); while (!csr_scrub_tick);
+    scrub_watch(6 * period + 2, ticks, gap_min, gap_max);
+    if (ticks < 5 || gap_min != period || gap_max != period)
+      $fatal(
+          1,
+          "scrub interval %0d: %0d pulses %0d to %0d apart, expected %0d apart",
+          interval,
+          ticks,
+          gap_min,
+          gap_max,
+          period
+      );
+    checks++;
+  endtask
+
+  task automatic test_scrub_tick();
+    int ticks;
+    int gap_min;
+    int gap_max;
+    // reset value: enabled with INTERVAL 0, but silent until the sweeps end
+    reset_block(1'b0);
+    set_status(1'b0, 1'b1, 1'b1);
+    scrub_watch(200, ticks, gap_min, gap_max);
+    if (ticks != 0) $fatal(1, "%0d scrub pulses before the sweeps ended", ticks);
+    set_status(1'b1, 1'b1, 1'b1);
+    scrub_watch(64, ticks, gap_min, gap_max);
+    if (ticks < 14 || gap_min != 4 || gap_max != 4)
+      $fatal(
+          1,
+          "scrub at reset: %0d pulses %0d to %0d apart, expected 4 apart",
+          ticks,
+          gap_min,
+          gap_max
+      );
+    checks += 2;
+
+    scrub_pace(5);
+    scrub_pace(77);
+
+    // ENABLE clear stops the pulses, and setting it again restarts them
+    wr(16'h030, {16'd5, 16'h0000});
+    scrub_watch(400, ticks, gap_min, gap_max);
+    if (ticks != 0) $fatal(1, "%0d scrub pulses with ENABLE clear", ticks);
+    rd(16'h030);
+    scrub_pace(0);
+
+    // the sweeps of a unit reset stop them too
+    set_status(1'b0, 1'b1, 1'b1);
+    scrub_watch(100, ticks, gap_min, gap_max);
+    if (ticks != 0) $fatal(1, "%0d scrub pulses while sweeping", ticks);
+    set_status(1'b1, 1'b1, 1'b1);
+    checks += 2;
+  endtask
+
   initial begin
     #0.5 rst_n = 1'b0;
     idle_port();
@@ -1190,6 +1298,7 @@ module tb_mdk_csr;
     rng_irq_status = '0;
     rec_pulse = '0;
     err_valid = '0;
+    err_dropped = '0;
     err_src = '0;
     err_index = '0;
     err_seq = '0;
@@ -1210,6 +1319,7 @@ module tb_mdk_csr;
     test_table_window();
     test_error_log();
     test_reset_midtraffic();
+    test_scrub_tick();
 
     $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
              checks, writes_done, refusals, reads_done, tbl_requests);
