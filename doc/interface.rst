@@ -607,7 +607,7 @@ Commands
 bit  command          action
 ==== ================ ========================================================
 0    drain            posts every non-zero counter row, then a drain-done event
-1    chunk flush      only with ``RUN`` clear: closes every open chunk and
+1    chunk flush      only while idle: closes every open chunk and
                       returns every prefetched chunk in a completion of zero
                       records with the returned flag
 2    resume           restarts delivery after a write error and prefetch after
@@ -726,7 +726,8 @@ Patrol scrub
 
 An upset in an entry that no record reads is found by the patrol scrub. It
 starts when the sweeps are done and runs while ``SCRUB_CTRL.ENABLE`` is set.
-Every ``4 * (INTERVAL + 1)`` cycles it takes a step, in which each scrubbed
+Every ``4 * (INTERVAL + 1)`` cycles it takes a step, counted afresh from each
+``SCRUB_CTRL`` write, in which each scrubbed
 RAM checks the parity of one entry, in index order and wrapping. The scrub
 uses RAM cycles that records, drains, window accesses and the sweeps do not
 use, so it never delays them. The one exception is a context finding, which
@@ -822,9 +823,9 @@ drain and a record update          the drain reads each row in a spare slot
                                    after every earlier record update to it;
                                    a record committed later is counted in the
                                    next post or drain
-flush and a record                 cannot meet: flush is accepted only with
-                                   ``RUN`` clear and runs after the last
-                                   record commits
+flush and a record                 cannot meet: flush is accepted only
+                                   while idle, so every record has
+                                   committed
 host window read and the sweep     the read is refused until the sweeps end
 full completion ring and event     independent: completion-ring writes have
 writes                             tracker entries reserved for them

@@ -146,10 +146,6 @@ module mdk_csr (
   `include "mdk_regs.vh"
   `include "mdk_iface.vh"
 
-  // SS_WINDOW routes select 5 to mdk_cnt, and the top level sets it. With it
-  // clear, as in the register block's own testbench, select 5 is refused.
-  parameter integer SS_WINDOW = 0;
-
   `include "mdk_csr_map.vh"
   localparam integer STRB_W = DATA_W / 8;
   localparam integer RESP_W = 2;
@@ -534,7 +530,7 @@ module mdk_csr (
         csr_tbl_rdata_sel = cnt_tbl_rdata;
         csr_tbl_perr_sel  = cnt_tbl_perr;
         csr_tbl_limit     = SS_LIMIT;
-        csr_tbl_sel_ok    = (SS_WINDOW != 0);
+        csr_tbl_sel_ok    = 1'b1;
       end
       default: begin
         csr_tbl_ack_sel   = 1'b0;
@@ -634,7 +630,7 @@ module mdk_csr (
         end
         MDK_REG_CMD: begin
           csr_wa_cmd = 1'b1;
-          csr_wa_refuse = !csr_sweeps_done || (csr_w_data[MDK_CMD_FLUSH] && csr_run);
+          csr_wa_refuse = !csr_sweeps_done || (csr_w_data[MDK_CMD_FLUSH] && !csr_idle);
         end
         MDK_REG_CHUNK_SIZE: begin
           csr_wa_chunk  = 1'b1;
@@ -734,7 +730,7 @@ module mdk_csr (
     if (!rst_n) begin
       csr_scrub_count <= {SCRUB_COUNT_W{1'b0}};
       csr_scrub_tick  <= 1'b0;
-    end else if (!csr_scrub_enable || !csr_sweeps_done) begin
+    end else if (!csr_scrub_enable || !csr_sweeps_done || (csr_wr_apply && csr_wa_scrub)) begin
       csr_scrub_count <= {SCRUB_COUNT_W{1'b0}};
       csr_scrub_tick  <= 1'b0;
     end else begin

@@ -926,9 +926,7 @@ module mdk_top (
   );
 
   // registers
-  mdk_csr #(
-      .SS_WINDOW(1)
-  ) u_csr (
+  mdk_csr u_csr (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .s_axil_awvalid     (s_axil_awvalid),

@@ -5,6 +5,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 per_class=${MUTANTS_PER_CLASS:-15}
+per_control=${MUTANTS_CONTROL:-$per_class}
+per_data=${MUTANTS_DATA:-$per_class}
 first_id=${MUTANTS_FIRST_ID:-1}
 seed=${MUTANTS_SEED:-medick-demux}
 
@@ -37,8 +39,8 @@ random_source() {
 }
 
 all=$(candidates)
-drawn=$( { grep -P '^control\t' <<<"$all" | shuf -n "$per_class" --random-source=<(random_source);
-           grep -P '^data\t' <<<"$all" | shuf -n "$per_class" --random-source=<(random_source); } )
+drawn=$( { grep -P '^control\t' <<<"$all" | shuf -n "$per_control" --random-source=<(random_source);
+           grep -P '^data\t' <<<"$all" | shuf -n "$per_data" --random-source=<(random_source); } )
 
 id=$first_id
 while IFS=$'\t' read -r class file line; do

@@ -880,6 +880,12 @@ task automatic run_campaign(input string dir);
   repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
   show_overflow("before the flush");
 
+  // A flush is refused unless the block is idle, and a context scrub finding in
+  // commit makes it busy for a few cycles, so the scrub stops first.
+  u_regs.write(MDK_REG_SCRUB_CTRL, 32'd0);
+  repeat (64) @(posedge clk);
+  slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
+
   // every open chunk gets a completion
   flush_cycle = cycle;
   u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);

@@ -303,7 +303,7 @@ module tb_mdk_csr;
   bit [31:0] m_counter[5];
   int m_cmd_pulses[4];
   int m_irq_clears[MDK_IRQ_W];
-  bit [TBL_DATA_W-1:0] tbl_mem[5][1024];
+  bit [TBL_DATA_W-1:0] tbl_mem[6][1024];
 
   function automatic bit m_idle();
     return m_sweeps && !m_run && m_units_idle;
@@ -396,12 +396,13 @@ module tb_mdk_csr;
     if (addr >= 16'h100 && addr < 16'h120 && ((addr >> 2) & 3) == 2) return data[4:0] > 24;
     if (addr >= 16'h140 && addr < 16'h1a0 && (((addr - 16'h140) >> 2) & 7) == 2)
       return data[3:0] == 0;
-    if (addr == 16'h010) return data[1] && m_run;
+    if (addr == 16'h010) return data[1] && !m_idle();
     return 1'b0;
   endfunction
 
   function automatic int tbl_limit(int sel);
     if (sel <= 4) return (sel == 4) ? MDK_PAIR_BUCKETS : MDK_BC_BUCKETS;
+    if (sel == 5) return 64;
     return 0;
   endfunction
 
@@ -425,8 +426,8 @@ module tb_mdk_csr;
       refuse = 1'b1;
     if (addr == 16'h208) begin
       if (m_tbl_busy || (data != 1 && data != 2)) refuse = 1'b1;
-      if (mreg[16'h200] > 4 || mreg[16'h204] >= tbl_limit(mreg[16'h200])) refuse = 1'b1;
-      if (data == 2 && !m_idle()) refuse = 1'b1;
+      if (mreg[16'h200] > 5 || mreg[16'h204] >= tbl_limit(mreg[16'h200])) refuse = 1'b1;
+      if (data == 2 && (!m_idle() || mreg[16'h200] == 5)) refuse = 1'b1;
     end
     if (refuse) return SLVERR;
     case (addr)
@@ -568,7 +569,7 @@ module tb_mdk_csr;
       index = csr_tbl_index;
       we = csr_tbl_we;
       wdata = csr_tbl_wdata;
-      if (sel > 4 || sel != mreg[16'h200] || index != mreg[16'h204])
+      if (sel > 5 || sel != mreg[16'h200] || index != mreg[16'h204])
         $fatal(
             1,
             "table request sel %0d index %0d, expected %0d %0d",
@@ -594,7 +595,11 @@ module tb_mdk_csr;
       if (aborted) continue;
       perr = ($urandom_range(0, 3) == 0);
       if (we) tbl_mem[sel][index] = wdata;
-      if (sel == 4) begin
+      if (sel == 5) begin
+        cnt_tbl_ack   = 1'b1;
+        cnt_tbl_rdata = tbl_mem[sel][index];
+        cnt_tbl_perr  = perr;
+      end else if (sel == 4) begin
         pair_tbl_ack   = 1'b1;
         pair_tbl_rdata = tbl_mem[sel][index];
         pair_tbl_perr  = perr;
@@ -611,7 +616,9 @@ module tb_mdk_csr;
       @(negedge clk);
       bcm_tbl_ack = 1'b0;
       pair_tbl_ack = 1'b0;
+      cnt_tbl_ack = 1'b0;
       bcm_tbl_rdata = {TBL_DATA_W{1'bx}};
+      cnt_tbl_rdata = {TBL_DATA_W{1'bx}};
       pair_tbl_rdata = {TBL_DATA_W{1'bx}};
       m_tbl_busy = 1'b0;
       tbl_expect = 1'b0;
