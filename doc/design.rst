@@ -283,6 +283,17 @@ parity) as the header row leaves the write buffer, because commit can still
 move a record to quarantine. ``ctx_cmd_seq`` carries the record's sequence
 number with a write or release and is 0 with a completion.
 
+A context entry holds the chunk base, fill, record count, open bit and error
+bit (``MDK_CE_*``) with one odd parity bit per byte. ``mdk_ctx`` stores a copy
+of the open bit above the parity bits, so the context RAM is 68 bits wide, and
+the undetermined and quarantine entries in registers carry the same copy. An
+entry is bad when a parity bit fails or the two open bits differ. The open
+state of a bad entry comes from the copy when the byte that holds the open
+bit fails its check, and from the open bit otherwise. A single upset anywhere
+in the entry therefore neither hides an open chunk nor makes one up, and the
+count of open chunks behind ``ctx_quiet`` stays exact. A record, a scrub step
+and the chunk flush all read an entry this way.
+
 Rewrite unit
 ------------
 

@@ -93,11 +93,14 @@ module mdk_ctx (
   localparam integer OPEN_CNT_W = MDK_CTX_W + 1;
   localparam integer CHUNK_OFFSET_W = 12;
   localparam integer UNIT_SHIFT = 5;
+  localparam integer ENTRY_W = MDK_CE_W + 1;
+  localparam integer ENTRY_COPY = MDK_CE_W;
+  localparam integer OPEN_BYTE = MDK_CE_OPEN / 8;
 
   localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
   localparam [MDK_SAMPLE_W-1:0] LAST_SAMPLE = {MDK_SAMPLE_W{1'b1}};
-  localparam [MDK_CE_W-1:0] ENTRY_CLOSED = {{MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
+  localparam [ENTRY_W-1:0] ENTRY_CLOSED = {1'b0, {MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
 
   localparam [2:0] FL_IDLE = 3'd0;
   localparam [2:0] FL_WAIT = 3'd1;
@@ -220,6 +223,23 @@ module mdk_ctx (
     end
   endfunction
 
+  // parity bytes or open bit copies disagree
+  function entry_bad(input [ENTRY_W-1:0] entry);
+    begin
+      entry_bad = (entry[MDK_CE_DATA_W+:MDK_CE_PAR_W] != entry_parity(entry[MDK_CE_DATA_W-1:0])) ||
+          (entry[ENTRY_COPY] != entry[MDK_CE_OPEN]);
+    end
+  endfunction
+
+  // open bit, from the copy when its own byte is bad
+  function entry_open(input [ENTRY_W-1:0] entry);
+    reg [MDK_CE_PAR_W-1:0] byte_bad;
+    begin
+      byte_bad   = entry[MDK_CE_DATA_W+:MDK_CE_PAR_W] ^ entry_parity(entry[MDK_CE_DATA_W-1:0]);
+      entry_open = byte_bad[OPEN_BYTE] ? entry[ENTRY_COPY] : entry[MDK_CE_OPEN];
+    end
+  endfunction
+
   // schedule
   reg  [                 1:0] ctx_ph;
   wire                        ctx_hold;
@@ -263,8 +283,8 @@ module mdk_ctx (
   reg  [     MDK_BEATS_W-1:0] ctx_beats_s2;
   reg  [    MDK_WB_ROW_W-1:0] ctx_row_s2;
   reg  [       MDK_SEQ_W-1:0] ctx_seq_s2;
-  reg  [        MDK_CE_W-1:0] ctx_entry_c_s2;
-  wire [        MDK_CE_W-1:0] ctx_ram_rdata;
+  reg  [         ENTRY_W-1:0] ctx_entry_c_s2;
+  wire [         ENTRY_W-1:0] ctx_ram_rdata;
   wire                        ctx_sample_s1;
   wire                        ctx_undet_s1;
 
@@ -274,11 +294,13 @@ module mdk_ctx (
   wire                        ctx_fits_c_s2;
   wire                        ctx_full_c_s2;
   wire [    MDK_CE_PAR_W-1:0] ctx_par_c_s2;
+  wire                        ctx_open_c_s2;
   wire                        ctx_bad_q_s2;
   wire [      MDK_FILL_W-1:0] ctx_sum_q_s2;
   wire                        ctx_fits_q_s2;
   wire                        ctx_full_q_s2;
   wire [    MDK_CE_PAR_W-1:0] ctx_par_q_s2;
+  wire                        ctx_open_q_s2;
 
   // decision stage
   reg                         ctx_bad_c_s3;
@@ -291,6 +313,8 @@ module mdk_ctx (
   reg                         ctx_full_q_s3;
   reg  [    MDK_CE_PAR_W-1:0] ctx_par_c_s3;
   reg  [    MDK_CE_PAR_W-1:0] ctx_par_q_s3;
+  reg                         ctx_open_c_s3;
+  reg                         ctx_open_q_s3;
   reg                         ctx_corrupt_s3;
   wire                        ctx_sample_s3;
   wire                        ctx_undet_s3;
@@ -298,8 +322,9 @@ module mdk_ctx (
   wire                        ctx_quarantine;
   wire                        ctx_use_q;
   wire                        ctx_final_q;
-  wire [        MDK_CE_W-1:0] ctx_f_entry;
+  wire [         ENTRY_W-1:0] ctx_f_entry;
   wire                        ctx_f_bad;
+  wire                        ctx_f_open;
   wire                        ctx_f_fits;
   wire                        ctx_f_full;
   wire [      MDK_FILL_W-1:0] ctx_f_sum;
@@ -312,11 +337,11 @@ module mdk_ctx (
   wire                        ctx_close;
   wire                        ctx_open;
   wire                        ctx_full;
-  wire [        MDK_CE_W-1:0] ctx_fit_entry;
+  wire [         ENTRY_W-1:0] ctx_fit_entry;
   wire [   MDK_CE_DATA_W-1:0] ctx_open_data;
-  wire [        MDK_CE_W-1:0] ctx_open_entry;
-  wire [        MDK_CE_W-1:0] ctx_f_new;
-  wire [        MDK_CE_W-1:0] ctx_c_new;
+  wire [         ENTRY_W-1:0] ctx_open_entry;
+  wire [         ENTRY_W-1:0] ctx_f_new;
+  wire [         ENTRY_W-1:0] ctx_c_new;
   wire [      MDK_ADDR_W-1:0] ctx_wr_addr_s5;
   wire [       MDK_CTX_W-1:0] ctx_final;
   wire [          OUTB_W-1:0] ctx_outcome_final;
@@ -324,9 +349,9 @@ module mdk_ctx (
 
   // pending write-back and forwarding
   reg  [    MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
-  reg  [        MDK_CE_W-1:0] ctx_fwd_entry;
-  reg  [        MDK_CE_W-1:0] ctx_undet_entry;
-  reg  [        MDK_CE_W-1:0] ctx_quar_entry;
+  reg  [         ENTRY_W-1:0] ctx_fwd_entry;
+  reg  [         ENTRY_W-1:0] ctx_undet_entry;
+  reg  [         ENTRY_W-1:0] ctx_quar_entry;
 
   // commands after the decision
   reg                         ctx_close_s4;
@@ -363,7 +388,7 @@ module mdk_ctx (
   // chunk flush
   reg  [                 2:0] ctx_fl_state;
   reg  [       MDK_CTX_W-1:0] ctx_fl_idx;
-  reg  [        MDK_CE_W-1:0] ctx_fl_entry;
+  reg  [         ENTRY_W-1:0] ctx_fl_entry;
   wire                        ctx_fl_sample;
   wire                        ctx_fl_bad;
   wire                        ctx_fl_open;
@@ -447,9 +472,7 @@ module mdk_ctx (
       (ctx_v1 && ctx_sample_s1 && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
   assign ctx_scrub_read = ctx_scrub_slot && !ctx_scrub_pending;
   assign ctx_scrub_skip = ctx_scrub_slot && ctx_scrub_pending;
-  assign ctx_scrub_bad = ctx_ram_rdata[MDK_CE_DATA_W+:MDK_CE_PAR_W] != entry_parity(
-      ctx_ram_rdata[MDK_CE_DATA_W-1:0]
-  );
+  assign ctx_scrub_bad = entry_bad(ctx_ram_rdata);
 
   // A bad entry takes the next commit slot as a read of that context, so it
   // is closed and logged in order with the records around it.
@@ -473,7 +496,7 @@ module mdk_ctx (
   assign ctx_ram_write = ctx_v6 && ctx_adv && ctx_ram_wr_s4;
 
   mdk_ram_sp #(
-      .WIDTH (MDK_CE_W),
+      .WIDTH (ENTRY_W),
       .DEPTH (MDK_SAMPLES),
       .ADDR_W(MDK_SAMPLE_W),
       .MACRO (CTX_MACRO)
@@ -541,7 +564,8 @@ module mdk_ctx (
       .fit_sum  (ctx_sum_c_s2),
       .fit_fits (ctx_fits_c_s2),
       .fit_full (ctx_full_c_s2),
-      .fit_par  (ctx_par_c_s2)
+      .fit_par  (ctx_par_c_s2),
+      .fit_open (ctx_open_c_s2)
   );
 
   mdk_ctx_fit u_fit_q (
@@ -552,7 +576,8 @@ module mdk_ctx (
       .fit_sum  (ctx_sum_q_s2),
       .fit_fits (ctx_fits_q_s2),
       .fit_full (ctx_full_q_s2),
-      .fit_par  (ctx_par_q_s2)
+      .fit_par  (ctx_par_q_s2),
+      .fit_open (ctx_open_q_s2)
   );
 
   // Stage 3 keeps only the checks. The record and its entry stay in the stage
@@ -564,7 +589,7 @@ module mdk_ctx (
     end else if (ctx_adv && ctx_v2) begin
       ctx_bad_c_s3 <= ctx_bad_c_s2;
       ctx_corrupt_s3 <= ctx_bad_c_s2 && (!ctx_c_s2[MDK_SAMPLE_W] || ctx_c_s2 == CTX_UNDET) &&
-          ctx_entry_c_s2[MDK_CE_OPEN];
+          ctx_open_c_s2;
     end
   end
 
@@ -579,6 +604,8 @@ module mdk_ctx (
       ctx_full_q_s3 <= ctx_full_q_s2;
       ctx_par_c_s3  <= ctx_par_c_s2;
       ctx_par_q_s3  <= ctx_par_q_s2;
+      ctx_open_c_s3 <= ctx_open_c_s2;
+      ctx_open_q_s3 <= ctx_open_q_s2;
     end
   end
 
@@ -592,6 +619,7 @@ module mdk_ctx (
 
   assign ctx_f_entry = ctx_use_q ? ctx_quar_entry : ctx_entry_c_s2;
   assign ctx_f_bad = ctx_use_q ? ctx_bad_q_s3 : ctx_bad_c_s3;
+  assign ctx_f_open = ctx_use_q ? ctx_open_q_s3 : ctx_open_c_s3;
   assign ctx_f_fits = ctx_use_q ? ctx_fits_q_s3 : ctx_fits_c_s3;
   assign ctx_f_full = ctx_use_q ? ctx_full_q_s3 : ctx_full_c_s3;
   assign ctx_f_sum = ctx_use_q ? ctx_sum_q_s3 : ctx_sum_c_s3;
@@ -603,13 +631,13 @@ module mdk_ctx (
   assign ctx_release = !ctx_scrub_s2 && !ctx_quarantine &&
       (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
   assign ctx_write = !ctx_scrub_s2 && !ctx_release;
-  assign ctx_close = ctx_write && ctx_f_entry[MDK_CE_OPEN] && (ctx_f_bad || !ctx_f_fits);
+  assign ctx_close = ctx_write && ctx_f_open && (ctx_f_bad || !ctx_f_fits);
   assign ctx_open = ctx_write && !ctx_f_fits;
   assign ctx_full = ctx_write && (ctx_f_fits ? ctx_f_full :
       ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
 
   assign ctx_fit_entry = {
-    ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
+    1'b1, ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
   };
 
   // The base sits in the low bytes of the entry, so its parity bits come
@@ -622,6 +650,7 @@ module mdk_ctx (
     {MDK_CHUNK_BASE_W{1'b0}}
   };
   assign ctx_open_entry = {
+    1'b1,
     entry_parity(ctx_open_data) ^ {{(MDK_CE_PAR_W - BASE_PAR_W) {1'b0}}, ~ctx_head_par},
     ctx_open_data[MDK_CE_DATA_W-1:MDK_CHUNK_BASE_W],
     ctx_head_base
@@ -762,8 +791,8 @@ module mdk_ctx (
     {(OPEN_CNT_W - 2) {1'b0}}, {1'b0, ctx_corrupt_s3} + {1'b0, ctx_close} + {1'b0, ctx_full}
   };
 
-  // A corrupt entry may show an open bit that was never set, so the count
-  // stops at zero rather than wrap.
+  // An upset of two bits can still mislead the open bit and its copy, so the
+  // count stops at zero rather than wrap.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_open_count <= {OPEN_CNT_W{1'b0}};
@@ -873,10 +902,8 @@ module mdk_ctx (
   // then every prefetched chunk goes back in a completion of zero records.
   assign ctx_flush_busy = ctx_fl_state != FL_IDLE;
   assign ctx_fl_sample = !ctx_fl_idx[MDK_SAMPLE_W];
-  assign ctx_fl_bad = ctx_fl_entry[MDK_CE_DATA_W+:MDK_CE_PAR_W] != entry_parity(
-      ctx_fl_entry[MDK_CE_DATA_W-1:0]
-  );
-  assign ctx_fl_open = ctx_fl_entry[MDK_CE_OPEN];
+  assign ctx_fl_bad = entry_bad(ctx_fl_entry);
+  assign ctx_fl_open = entry_open(ctx_fl_entry);
   assign ctx_fl_ram_read = (ctx_fl_state == FL_READ) && ctx_fl_sample;
   assign ctx_fl_close = (ctx_fl_state == FL_CLOSE) && (!ctx_fl_open || !ctx_cmd_full);
   assign ctx_fl_push_close = ctx_fl_close && ctx_fl_open;

@@ -6,7 +6,8 @@ module mdk_ctx_fit (
     fit_sum,
     fit_fits,
     fit_full,
-    fit_par
+    fit_par,
+    fit_open
 );
 
   `include "mdk_build.vh"
@@ -14,8 +15,11 @@ module mdk_ctx_fit (
   `include "mdk_table.vh"
 
   localparam integer UNITS_W = MDK_FILL_W + 1;
+  localparam integer ENTRY_W = MDK_CE_W + 1;
+  localparam integer ENTRY_COPY = MDK_CE_W;
+  localparam integer OPEN_BYTE = MDK_CE_OPEN / 8;
 
-  input wire [MDK_CE_W-1:0] fit_entry;
+  input wire [ENTRY_W-1:0] fit_entry;
   input wire [MDK_BEATS_W-1:0] fit_beats;
   input wire [UNITS_W-1:0] fit_units;
   output wire fit_bad;
@@ -23,6 +27,7 @@ module mdk_ctx_fit (
   output wire fit_fits;
   output wire fit_full;
   output wire [MDK_CE_PAR_W-1:0] fit_par;
+  output wire fit_open;
 
   // odd parity of each byte
   function [MDK_CE_PAR_W-1:0] entry_parity(input [MDK_CE_DATA_W-1:0] data);
@@ -74,6 +79,7 @@ module mdk_ctx_fit (
 
   wire [MDK_CE_DATA_W-1:0] fit_data;
   wire [MDK_CE_PAR_W-1:0] fit_stored_par;
+  wire [MDK_CE_PAR_W-1:0] fit_byte_bad;
   wire [MDK_FILL_W-1:0] fit_fill;
   wire [MDK_RECS_W-1:0] fit_recs;
   wire [MDK_FILL_W-1:0] fit_beats_ext;
@@ -88,11 +94,17 @@ module mdk_ctx_fit (
   assign fit_beats_ext = {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, fit_beats};
 
   // check and room
-  assign fit_bad = fit_stored_par != entry_parity(fit_data);
+  assign fit_byte_bad = fit_stored_par ^ entry_parity(fit_data);
+  assign fit_bad = (|fit_byte_bad) || (fit_entry[ENTRY_COPY] != fit_data[MDK_CE_OPEN]);
   assign fit_total = {1'b0, fit_fill} + {1'b0, fit_beats_ext};
   assign fit_sum = fit_total[MDK_FILL_W-1:0];
   assign fit_fits = fit_data[MDK_CE_OPEN] && !fit_bad && (fit_total <= fit_units);
   assign fit_full = fit_total == fit_units;
+
+  // The copy of the open bit is used only when the byte that holds the open
+  // bit fails its check, so no single upset can hide an open chunk or make up
+  // one.
+  assign fit_open = fit_byte_bad[OPEN_BYTE] ? fit_entry[ENTRY_COPY] : fit_data[MDK_CE_OPEN];
 
   // The parity of the appended entry comes from the stored parity and the
   // adder carries, never from the new fields, so an adder fault is caught at

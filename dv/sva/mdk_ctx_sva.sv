@@ -63,6 +63,9 @@ module mdk_ctx_sva (
   `include "mdk_regs.vh"
   `include "mdk_iface.vh"
 
+  localparam int ENTRY_W = MDK_CE_W + 1;
+  localparam int ENTRY_COPY = MDK_CE_W;
+
   input wire clk;
   input wire rst_n;
   input wire [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
@@ -110,8 +113,8 @@ module mdk_ctx_sva (
   input wire ctx_cmd_push;
   input wire ctx_cmd_full;
   input wire ctx_f_fits;
-  input wire [MDK_CE_W-1:0] ctx_fit_entry;
-  input wire [MDK_CE_W-1:0] ctx_c_new;
+  input wire [ENTRY_W-1:0] ctx_fit_entry;
+  input wire [ENTRY_W-1:0] ctx_c_new;
   input wire ctx_accept;
   input wire ctx_ram_write;
   input wire ctx_scrub_read;
@@ -245,6 +248,8 @@ module mdk_ctx_sva (
   assert property (ctx_decide |-> ctx_c_new[MDK_CE_W-1:MDK_CE_DATA_W] == entry_parity(
       ctx_c_new[MDK_CE_DATA_W-1:0]
   ));
+  a_new_open_copy :
+  assert property (ctx_decide |-> ctx_c_new[ENTRY_COPY] == ctx_c_new[MDK_CE_OPEN]);
 
   c_hold_for_chunk :
   cover property (ctx_v3 && ctx_open && !ctx_head_valid);

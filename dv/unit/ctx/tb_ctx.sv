@@ -14,6 +14,13 @@ module tb_ctx;
   localparam int MAX_CYCLES = 4_000_000;
   localparam int STALL_LIMIT = 30_000;
 
+  // stored context entries keep a copy of the open bit above the parity bits
+  localparam int ENTRY_W = MDK_CE_W + 1;
+  localparam int ENTRY_COPY = MDK_CE_W;
+
+  // contexts opened before their open bits are upset
+  localparam int OPEN_BIT_TARGETS[5] = '{3, 12, 13, 14, 15};
+
   // counter fields in row order
   localparam int F_PASS = 0;
   localparam int F_FAIL = 1;
@@ -328,7 +335,7 @@ module tb_ctx;
   int m_fill[CTXS];
   int m_recs[CTXS];
   bit m_ctx_bad[CTXS];
-  logic [MDK_CE_W-1:0] m_ctx_raw[CTXS];
+  logic [ENTRY_W-1:0] m_ctx_raw[CTXS];
   int m_cnt[CTXS][6];
   longint m_total[CTXS][6];
   longint posted[CTXS][6];
@@ -435,7 +442,7 @@ module tb_ctx;
     return parity;
   endfunction
 
-  function automatic logic [MDK_CE_W-1:0] enc_entry(int ctx);
+  function automatic logic [ENTRY_W-1:0] enc_entry(int ctx);
     logic [MDK_CE_DATA_W-1:0] data;
     data = '0;
     if (m_open[ctx]) begin
@@ -444,7 +451,7 @@ module tb_ctx;
       data[MDK_CE_RECS+:MDK_RECS_W] = MDK_RECS_W'(m_recs[ctx]);
       data[MDK_CE_OPEN] = 1'b1;
     end
-    return {ce_par(data), data};
+    return {m_open[ctx], ce_par(data), data};
   endfunction
 
   function automatic logic [MDK_CR_DATA_W-1:0] cnt_data(int ctx);
@@ -533,7 +540,7 @@ module tb_ctx;
     bit quar;
     bit release_only;
     bit use_q;
-    logic [MDK_CE_W-1:0] raw;
+    logic [ENTRY_W-1:0] raw;
     logic [47:0] addr;
     cmd_t cmd;
     int add[6];
@@ -554,12 +561,13 @@ module tb_ctx;
     use_q = quar && c != QUAR;
     n_records++;
 
-    // a corrupt entry of the record's own context is closed as read
+    // an open chunk behind a corrupt entry is closed with the fields as read,
+    // whatever the upset did to the stored open bit
     if (cbad) begin
       exp_ctx_err_cm.push_back('{MDK_ERR_CONTEXT, 16'(c), 16'(r.seq), 0});
       if (c != QUAR) begin
         raw = m_ctx_raw[c];
-        if (raw[MDK_CE_OPEN]) begin
+        if (m_open[c]) begin
           push_cpl(c, raw[MDK_CE_BASE+:36], int'(raw[MDK_CE_FILL+:11]), int'(raw[MDK_CE_RECS+:10]),
                    8'(1 << MDK_CPLF_CORRUPT));
           n_corrupt_cpl++;
@@ -589,7 +597,7 @@ module tb_ctx;
     end else begin
       if (f == QUAR && m_ctx_bad[QUAR]) begin
         raw = m_ctx_raw[QUAR];
-        if (raw[MDK_CE_OPEN]) begin
+        if (m_open[QUAR]) begin
           push_cpl(QUAR, raw[MDK_CE_BASE+:36], int'(raw[MDK_CE_FILL+:11]),
                    int'(raw[MDK_CE_RECS+:10]), 8'(1 << MDK_CPLF_CORRUPT));
           n_corrupt_cpl++;
@@ -1192,14 +1200,14 @@ module tb_ctx;
 
   // upsets in stored state, applied while commit is idle
   task automatic flip_ctx(int ctx, int bit_index);
-    logic [MDK_CE_W-1:0] stored;
+    logic [ENTRY_W-1:0] stored;
     if (trace) $display("%0d: flip context %0d bit %0d", cycle, ctx, bit_index);
     stored = enc_entry(ctx);
     if (m_ctx_bad[ctx]) stored = m_ctx_raw[ctx];
     if (ctx < MDK_SAMPLES) u_ctx.u_entries.flip_bit(ctx, bit_index);
     else if (ctx == UNDET) u_ctx.ctx_undet_entry[bit_index] = ~u_ctx.ctx_undet_entry[bit_index];
     else u_ctx.ctx_quar_entry[bit_index] = ~u_ctx.ctx_quar_entry[bit_index];
-    m_ctx_raw[ctx] = stored ^ (MDK_CE_W'(1) << bit_index);
+    m_ctx_raw[ctx] = stored ^ (ENTRY_W'(1) << bit_index);
     m_ctx_bad[ctx] = 1'b1;
   endtask
 
@@ -1291,12 +1299,12 @@ module tb_ctx;
 
   // patrol scrub, one step per tick
   function automatic void model_scrub_context(int c);
-    logic [MDK_CE_W-1:0] raw;
+    logic [ENTRY_W-1:0] raw;
     cmd_t cmd;
     if (!m_ctx_bad[c]) return;
     exp_scrub_err.push_back('{MDK_ERR_CONTEXT, 16'(c), 16'd0, 0});
     raw = m_ctx_raw[c];
-    if (raw[MDK_CE_OPEN]) begin
+    if (m_open[c]) begin
       cmd = '{
           MDK_CMD_CPL,
           {raw[MDK_CE_BASE+:36], 12'd0},
@@ -1355,8 +1363,13 @@ module tb_ctx;
 
   // stored state against the model, read once commit is idle
   task automatic check_state();
-    logic [MDK_CE_W-1:0] entry;
+    logic [ENTRY_W-1:0] entry;
     logic [MDK_CR_W-1:0] row;
+    int open_chunks;
+    open_chunks = 0;
+    for (int c = 0; c < CTXS; c++) open_chunks += int'(m_open[c]);
+    if (int'(u_ctx.ctx_open_count) != open_chunks)
+      $fatal(1, "open chunk count %0d, want %0d", u_ctx.ctx_open_count, open_chunks);
     for (int c = 0; c < CTXS; c++) begin
       if (c < MDK_SAMPLES) entry = u_ctx.u_entries.peek(c);
       else if (c == UNDET) entry = u_ctx.ctx_undet_entry;
@@ -1457,16 +1470,17 @@ module tb_ctx;
   endtask
 
   // chunk flush with the run bit clear: every open chunk closes in context
-  // order, then every prefetched chunk comes back
-  task automatic flush_chunks();
-    logic [MDK_CE_W-1:0] raw;
+  // order, then every prefetched chunk comes back. With records in flight the
+  // command goes in while they are still in commit.
+  task automatic flush_chunks(bit in_flight = 1'b0);
+    logic [ENTRY_W-1:0] raw;
     int waited;
-    drain();
+    if (!in_flight) drain();
     for (int c = 0; c < CTXS; c++) begin
       if (m_ctx_bad[c]) begin
         raw = m_ctx_raw[c];
         exp_ctx_err_cm.push_back('{MDK_ERR_CONTEXT, 16'(c), 16'd0, 0});
-        if (raw[MDK_CE_OPEN]) begin
+        if (m_open[c]) begin
           push_cpl(c, raw[MDK_CE_BASE+:36], int'(raw[MDK_CE_FILL+:11]), int'(raw[MDK_CE_RECS+:10]),
                    8'(1 << MDK_CPLF_CORRUPT));
         end
@@ -1561,6 +1575,38 @@ module tb_ctx;
     apply_reset(MDK_CHUNK_4K, 6, 48'h0012_3456_7e08, 1'b1);
     check_first_cycle();
 
+    // Upsets of the stored open bit, set and cleared, read by a record, the
+    // scrub and the flush. Only chunks that are really open are closed, with
+    // the corrupt flag, and the open chunk count follows them.
+    foreach (OPEN_BIT_TARGETS[index]) begin
+      rec_t r;
+      r = make_record(OPEN_BIT_TARGETS[index], 12);
+      r.outcome[1:0] = MDK_OUT_DELIVERED;
+      act_q.push_back(r);
+    end
+    drain();
+    flip_ctx(12, MDK_CE_OPEN);
+    flip_ctx(7, MDK_CE_OPEN);
+    act_q.push_back(make_record(12, 12));
+    act_q.push_back(make_record(7, 12));
+    drain();
+    flip_ctx(15, ENTRY_COPY);
+    act_q.push_back(make_record(15, 12));
+    drain();
+    check_state();
+    flip_ctx(13, MDK_CE_OPEN);
+    flip_ctx(8, MDK_CE_OPEN);
+    scrub_ticks(32, 1'b1);
+    scrub_settle();
+    check_state();
+    flip_ctx(14, MDK_CE_OPEN);
+    flip_ctx(9, MDK_CE_OPEN);
+    csr_run = 1'b0;
+    flush_chunks();
+    check_state();
+    csr_run = 1'b1;
+    $display("tb_ctx: open bit upsets done, %0d corrupt completions", n_corrupt_cpl);
+
     // one sample filled to exactly full, then a record that does not fit
     for (int index = 0; index < 10; index++) act_q.push_back(make_record(7, 12));
     act_q.push_back(make_record(7, 8));
@@ -1641,7 +1687,7 @@ module tb_ctx;
     act_q.push_back(make_record(UNDET, 12));
     act_q.push_back(make_record(QUAR, 12));
     drain();
-    flip_ctx(20, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(20, int'(urange(0, ENTRY_W - 1)));
     flip_cnt(21, int'(urange(0, MDK_CR_W - 1)));
     flip_ctx(22, MDK_CE_OPEN);
     flip_cnt(22, 3);
@@ -1656,8 +1702,8 @@ module tb_ctx;
     act_q.push_back(make_record(UNDET, 12));
     act_q.push_back(make_record(QUAR, 12));
     drain();
-    flip_ctx(30, int'(urange(0, MDK_CE_W - 1)));
-    flip_ctx(QUAR, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(30, int'(urange(0, ENTRY_W - 1)));
+    flip_ctx(QUAR, int'(urange(0, ENTRY_W - 1)));
     flip_cnt(QUAR, int'(urange(0, MDK_CR_W - 1)));
     flip_cnt(30, int'(urange(0, MDK_CR_W - 1)));
     act_q.push_back(make_record(30, 12));
@@ -1674,7 +1720,7 @@ module tb_ctx;
       drain();
       target = pick_ctx(40);
       case (rnd() % 3)
-        0: flip_ctx(target, int'(urange(0, MDK_CE_W - 1)));
+        0: flip_ctx(target, int'(urange(0, ENTRY_W - 1)));
         1: flip_cnt(target, int'(urange(0, MDK_CR_W - 1)));
         default: flip_prefetch();
       endcase
@@ -1727,7 +1773,7 @@ module tb_ctx;
             victims_sent = 1'b1;
             act_gap_max  = 0;
             for (int victim = 40 + 8 * round; victim < 48 + 8 * round; victim++) begin
-              flip_ctx(victim, int'(urange(0, MDK_CE_W - 1)));
+              flip_ctx(victim, int'(urange(0, ENTRY_W - 1)));
               act_q.push_front(make_record(victim, pick_beats()));
             end
           end else if (act_q.size() < 3) begin
@@ -1784,7 +1830,7 @@ module tb_ctx;
     csr_run = 1'b0;
     act_q.push_back(make_record(3, 12));
     drain();
-    flip_ctx(3, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(3, int'(urange(0, ENTRY_W - 1)));
     flush_chunks();
     check_state();
     $display("tb_ctx: flush done, %0d chunks returned", n_returned);
@@ -1813,10 +1859,10 @@ module tb_ctx;
     act_q.push_back(make_record(101, 12));
     act_q.push_back(make_record(4095 % MDK_SAMPLES, 7));
     drain();
-    flip_ctx(100, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(100, int'(urange(0, ENTRY_W - 1)));
     flip_ctx(101, MDK_CE_OPEN);
-    flip_ctx(4095 % MDK_SAMPLES, int'(urange(0, MDK_CE_W - 1)));
-    flip_ctx(2000 % MDK_SAMPLES, int'(urange(0, MDK_CE_W - 1)));
+    flip_ctx(4095 % MDK_SAMPLES, int'(urange(0, ENTRY_W - 1)));
+    flip_ctx(2000 % MDK_SAMPLES, int'(urange(0, ENTRY_W - 1)));
     flip_prefetch(24);
     scrub_ticks(MDK_SAMPLES, 1'b1);
     scrub_settle();
@@ -1853,7 +1899,7 @@ module tb_ctx;
       for (int c = 16; c < MDK_SAMPLES; c++) begin
         if (m_open[c] || chance(1)) upset.push_back(c);
       end
-      foreach (upset[index]) flip_ctx(upset[index], int'(urange(0, MDK_CE_W - 1)));
+      foreach (upset[index]) flip_ctx(upset[index], int'(urange(0, ENTRY_W - 1)));
       start = m_scrub_idx;
       for (int step = 0; step < MDK_SAMPLES; step++) begin
         model_scrub_context((start + step) % MDK_SAMPLES);
