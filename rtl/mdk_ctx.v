@@ -383,6 +383,7 @@ module mdk_ctx (
 
   // errors
   wire                        ctx_cm_err;
+  wire                        ctx_fl_err;
   wire [ MDK_ERR_INDEX_W-1:0] ctx_cm_err_index;
 
   // chunk flush
@@ -817,12 +818,13 @@ module mdk_ctx (
     end
   end
 
-  // errors, commit first
+  // Errors, commit first. Records still in commit when a flush starts are
+  // decided while it waits, so only the flush's own close takes its index.
+  assign ctx_fl_err = ctx_fl_close && ctx_fl_bad;
   assign ctx_cm_err = (ctx_decide && ctx_bad_c_s3) || (ctx_v4 && ctx_adv && ctx_q_err_s4) ||
-      (ctx_fl_close && ctx_fl_bad);
+      ctx_fl_err;
   assign ctx_cm_err_index = {
-    {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}},
-    ctx_flush_busy ? ctx_fl_idx : ctx_v4 ? CTX_QUAR : ctx_c_s2
+    {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, ctx_fl_err ? ctx_fl_idx : ctx_v4 ? CTX_QUAR : ctx_c_s2
   };
   assign ctx_pf_err_taken = ctx_pf_err_valid && !ctx_cm_err;
 
@@ -837,7 +839,7 @@ module mdk_ctx (
       if (ctx_cm_err) begin
         ctx_err_src   <= MDK_ERR_CONTEXT;
         ctx_err_index <= ctx_cm_err_index;
-        ctx_err_seq   <= ctx_flush_busy ? {MDK_SEQ_W{1'b0}} : ctx_seq_s2;
+        ctx_err_seq   <= ctx_fl_err ? {MDK_SEQ_W{1'b0}} : ctx_seq_s2;
       end else if (ctx_pf_err_valid) begin
         ctx_err_src   <= ctx_pf_err_src;
         ctx_err_index <= ctx_pf_err_index;

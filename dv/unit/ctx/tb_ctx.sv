@@ -407,6 +407,7 @@ module tb_ctx;
   int n_drain_meet;
   int n_drain_fwd;
   int n_drain_quar;
+  int n_flush_wait_decide;
   int cycle;
   bit trace;
   int first_accept;
@@ -886,6 +887,7 @@ module tb_ctx;
       end
       if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
       if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
+      if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
       if (u_cnt.cnt_dr_issue && u_cnt.cnt_v1 && u_cnt.cnt_dr_idx == u_cnt.cnt_c_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
       if (u_cnt.cnt_dr_issue && u_cnt.cnt_dr_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
@@ -1606,6 +1608,26 @@ module tb_ctx;
     check_state();
     csr_run = 1'b1;
     $display("tb_ctx: open bit upsets done, %0d corrupt completions", n_corrupt_cpl);
+
+    // context errors decided while a flush waits for commit to empty carry
+    // the record's context and sequence
+    act_q.push_back(make_record(40, 12));
+    drain();
+    wait_cycles(400);
+    csr_run = 1'b0;
+    flip_ctx(40, MDK_CE_FILL + 2);
+    flip_ctx(QUAR, MDK_CE_BASE + 5);
+    begin
+      int records_before;
+      records_before = n_records;
+      act_q.push_back(make_record(40, 12));
+      while (n_records == records_before) @(negedge clk);
+    end
+    flush_chunks(1'b1);
+    if (n_flush_wait_decide == 0) $fatal(1, "no record was decided while the flush waited");
+    check_state();
+    csr_run = 1'b1;
+    $display("tb_ctx: errors during a flush wait done");
 
     // one sample filled to exactly full, then a record that does not fit
     for (int index = 0; index < 10; index++) act_q.push_back(make_record(7, 12));
