@@ -82,9 +82,9 @@ module mdk_rng_queue #(
   output reg q_tag_waiting;
   output wire q_idle;
 
-  reg     [     WIDTH-1:0] q_mem       [0:DEPTH-1];
+  reg     [     WIDTH-1:0] q_mem          [0:DEPTH-1];
   reg     [     DEPTH-1:0] q_tag;
-  reg     [           1:0] q_state     [0:DEPTH-1];
+  reg     [           1:0] q_state        [0:DEPTH-1];
   reg     [     PTR_W-1:0] q_head;
   reg     [     PTR_W-1:0] q_tail;
   wire    [     PTR_W-1:0] q_count;
@@ -112,8 +112,16 @@ module mdk_rng_queue #(
   reg     [    SLOT_W-1:0] scan_next;
   reg     [     IDX_W-1:0] scan_index;
   wire    [     IDX_W-1:0] ring_used;
+  wire                     host_ahead;
+  wire    [     IDX_W-1:0] ring_held;
   reg     [     IDX_W-1:0] scan_used0;
   reg     [     IDX_W-1:0] scan_used1;
+  reg     [    SLOT_W-1:0] scan_prev;
+  reg     [     IDX_W-1:0] scan_ring_slot;
+  reg                      scan_upper;
+  reg                      scan_below;
+  reg                      scan_above;
+  reg     [      SLOT_W:0] scan_beat_end;
   integer                  step;
   integer                  tag_entry;
   integer                  state_entry;
@@ -140,25 +148,40 @@ module mdk_rng_queue #(
   // The oldest waiting entry goes next. Two entries share a beat when the
   // first has an even index in a ring based on a 32-byte boundary, and
   // neither passes the host's consumer index.
-  // The host may take an entry before the producer index passes it, so the
-  // distance to the consumer index is taken per entry, modulo 2^16.
+  // The host may take an entry that has landed before its response, so its
+  // consumer index can lead the producer index. The ring then counts as empty,
+  // and a failed entry can always be written again.
   assign ring_size  = {{IDX_W{1'b0}}, 1'b1} << csr_log2;
   assign ring_mask  = ring_size[IDX_W-1:0] - 1'b1;
   assign ring_used  = q_prod - csr_cons;
+  assign host_ahead = ring_used[IDX_W-1] && ring_used[IDX_W-2:0] != {(IDX_W - 1) {1'b0}};
+  assign ring_held  = host_ahead ? {IDX_W{1'b0}} : ring_used;
 
+  // A beat takes one write of its ring at a time. An entry waits until the
+  // previous pass of its beat is acknowledged and, in the upper half, until
+  // the lower half is answered, so a failed write is never overtaken on its
+  // beat and its rewrite cannot overwrite a newer entry.
   always @(*) begin
     q_cand       = 1'b0;
     q_cand_slot  = head_slot;
     q_cand_index = q_prod;
     q_cand_pair  = 1'b0;
     for (step = DEPTH - 1; step >= 0; step = step - 1) begin
-      scan_slot  = head_slot + step[SLOT_W-1:0];
-      scan_next  = scan_slot + 1'b1;
-      scan_index = q_prod + step[IDX_W-1:0];
-      scan_used0 = ring_used + step[IDX_W-1:0];
-      scan_used1 = scan_used0 + 1'b1;
+      scan_slot      = head_slot + step[SLOT_W-1:0];
+      scan_next      = scan_slot + 1'b1;
+      scan_prev      = scan_slot - 1'b1;
+      scan_index     = q_prod + step[IDX_W-1:0];
+      scan_used0     = ring_held + step[IDX_W-1:0];
+      scan_used1     = scan_used0 + 1'b1;
+      scan_ring_slot = scan_index & ring_mask;
+      scan_upper     = scan_index[0] == base_aligned;
+      scan_below     = scan_upper && scan_ring_slot != {IDX_W{1'b0}};
+      scan_above     = !scan_upper && scan_ring_slot != ring_mask;
+      scan_beat_end  = step[SLOT_W:0] + {{SLOT_W{1'b0}}, scan_above};
       if (step < q_count && q_state[scan_slot] == ST_WAIT) begin
-        q_cand = {1'b0, scan_used0} < ring_size;
+        q_cand = {1'b0, scan_used0} < ring_size
+            && {{(IDX_W - SLOT_W) {1'b0}}, scan_beat_end} < ring_size
+            && !(scan_below && step != 0 && q_state[scan_prev] == ST_SENT);
         q_cand_slot = scan_slot;
         q_cand_index = scan_index;
         q_cand_pair  = step + 1 < q_count && q_state[scan_next] == ST_WAIT

@@ -54,6 +54,9 @@ module tb_axw;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
   int                           cfg_p_close;
+  int                           cfg_cpl_err_first;
+  int                           cfg_cpl_err_count;
+  bit                           cfg_land_failed;
   bit                           cfg_measure;
   bit                           cfg_lenient_flags;
   bit                           cfg_scrub;
@@ -543,6 +546,9 @@ module tb_axw;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
     cfg_p_close = 5;
+    cfg_cpl_err_first = -1;
+    cfg_cpl_err_count = 0;
+    cfg_land_failed = 0;
     rec_flips_left = 0;
     cfg_measure = 0;
     cfg_lenient_flags = 0;
@@ -602,6 +608,31 @@ module tb_axw;
         cfg_p_ring_berr = 4;
         cfg_max_beats = 4;
       end
+      // The host takes each entry of a 2-entry completion ring as it lands,
+      // and the third completion-ring write lands but gets SLVERR.
+      "ring_taken": begin
+        cfg_records = 200;
+        cfg_lat_min = 300;
+        cfg_lat_max = 768;
+        cfg_cons_pause = 0;
+        cfg_cpl_log2 = 1;
+        cfg_p_close = 30;
+        cfg_events = 20;
+        cfg_cpl_err_first = 2;
+        cfg_cpl_err_count = 1;
+        cfg_land_failed = 1;
+      end
+      // The third completion-ring write and its rewrite get SLVERR.
+      "ring_retry": begin
+        cfg_records = 200;
+        cfg_lat_min = 50;
+        cfg_lat_max = 200;
+        cfg_cpl_log2 = 2;
+        cfg_p_close = 30;
+        cfg_events = 20;
+        cfg_cpl_err_first = 2;
+        cfg_cpl_err_count = 2;
+      end
       "overflow": begin
         cfg_records = 700;
         cfg_contexts = 40;
@@ -626,6 +657,8 @@ module tb_axw;
     int ring;
     int burst;
     longint t_aw;
+    bit [255:0] data;
+    bit [31:0] strb;
   } aw_t;
 
   typedef struct {
@@ -657,6 +690,23 @@ module tb_axw;
   longint last_r_due;
   int r_beat;
   int ring_fail_count;
+
+  // Ring writes unanswered per beat, and failed ring writes waiting for their
+  // rewrite. A beat holds one write of its ring at a time, so a failed entry
+  // is rewritten before anything else reaches its slot.
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0] strb;
+    bit resumed;
+    longint failed_at;
+  } failed_ring_t;
+  int ring_beat_busy[longint];
+  failed_ring_t failed_ring[longint];
+  int cpl_ring_writes;
+  int cpl_failures;
+  longint cpl_err_addr;
+  int stops_seen;
+  bit taken_early_seen;
 
   // ring of an address, or -1 for record data
   function automatic int ring_of(longint addr);
@@ -710,6 +760,15 @@ module tb_axw;
       aw_t aw = aw_q.pop_front();
       b_t  b;
       bit  error = aw.ring < 0 ? chance(cfg_p_berr) : chance(cfg_p_ring_berr);
+      if (aw.ring == MDK_RING_CPL) begin
+        if (cpl_ring_writes == cfg_cpl_err_first || (cpl_failures > 0
+            && cpl_failures < cfg_cpl_err_count && aw.addr == cpl_err_addr)) begin
+          error = 1;
+          cpl_err_addr = aw.addr;
+          cpl_failures++;
+        end
+        cpl_ring_writes++;
+      end
       for (int beat = 0; beat <= aw.len; beat++) begin
         w_t w = w_q.pop_front();
         if (w.last != (beat == aw.len))
@@ -722,7 +781,22 @@ module tb_axw;
           if (aw.ring >= 0 && w.user[i] != odd_parity(w.data[i*8+:8]))
             fail("ring write user parity");
         end
-        if (!error) mem_write(aw.addr + beat * LINE_BYTES, w.data, w.strb, w.user);
+        if (!error || (aw.ring >= 0 && cfg_land_failed))
+          mem_write(aw.addr + beat * LINE_BYTES, w.data, w.strb, w.user);
+        if (aw.ring >= 0) begin
+          aw.data = w.data;
+          aw.strb = w.strb;
+          if (failed_ring.exists(aw.addr) && aw.t_aw > failed_ring[aw.addr].failed_at) begin
+            for (int half = 0; half < 2; half++) begin
+              if (failed_ring[aw.addr].strb[half*16] && (!w.strb[half*16]
+                  || w.data[half*128+:128] != failed_ring[aw.addr].data[half*128+:128])) begin
+                fail($sformatf("ring write at %h does not repeat the failed entry in half %0d",
+                               aw.addr, half));
+              end
+            end
+            failed_ring.delete(aw.addr);
+          end
+        end
         b.resp = error ? MDK_AXI_RESP_SLVERR : MDK_AXI_RESP_OKAY;
       end
       if (aw.ring < 0) begin
@@ -764,7 +838,10 @@ module tb_axw;
       exp_resp_reports++;
       exp_ring_fail.push_back(b.aw.addr);
       ring_fail_count++;
+      failed_ring[b.aw.addr] = '{b.aw.data, b.aw.strb, 1'b0, cycle};
+      if (b.aw.ring == MDK_RING_CPL && csr_cpl_cons != rng_cpl_prod) taken_early_seen = 1;
     end
+    if (b.aw.ring >= 0) ring_beat_busy[b.aw.addr]--;
     last_progress = cycle;
   endtask
 
@@ -839,6 +916,12 @@ module tb_axw;
       r_beat     = 0;
       last_b_due = 0;
       last_r_due = 0;
+      ring_beat_busy.delete();
+      failed_ring.delete();
+      cpl_ring_writes = 0;
+      cpl_failures = 0;
+      stops_seen = 0;
+      taken_early_seen = 0;
     end else begin
       // no new burst or ring write starts once delivery has stopped
       if (m_axi_awvalid && !aw_held && stopped_d1) begin
@@ -850,6 +933,18 @@ module tb_axw;
             bursts[rec_aw_ptr].record == bursts[rec_aw_ptr-1].record;
         if (!second) fail($sformatf("burst at %h started after delivery stopped", m_axi_awaddr));
       end
+      if (m_axi_awvalid && !aw_held && ring_of(m_axi_awaddr) >= 0) begin
+        if (ring_beat_busy.exists(m_axi_awaddr) && ring_beat_busy[m_axi_awaddr] != 0)
+          fail($sformatf("ring write to %h with that beat unanswered", m_axi_awaddr));
+        if (failed_ring.exists(m_axi_awaddr) && !failed_ring[m_axi_awaddr].resumed)
+          fail($sformatf("failed ring write at %h repeated before the resume", m_axi_awaddr));
+        if (ring_beat_busy.exists(m_axi_awaddr)) ring_beat_busy[m_axi_awaddr]++;
+        else ring_beat_busy[m_axi_awaddr] = 1;
+      end
+      if (csr_cmd_resume) begin
+        foreach (failed_ring[addr]) failed_ring[addr].resumed = 1;
+      end
+      if (axw_stopped && !stopped_d1) stops_seen++;
       aw_held = m_axi_awvalid && !m_axi_awready;
       stopped_d1 = axw_stopped;
 
@@ -1871,6 +1966,15 @@ module tb_axw;
     end
     if (int'(rng_cpl_prod) != (cpls.size() & 16'hffff))
       fail("completion producer index at the end");
+    if (failed_ring.size() != 0)
+      fail($sformatf("%0d failed ring writes never repeated", failed_ring.size()));
+    if (cfg_cpl_err_count > 0) begin
+      if (cpl_failures != cfg_cpl_err_count)
+        fail($sformatf("%0d of %0d ring writes failed", cpl_failures, cfg_cpl_err_count));
+      if (stops_seen != cpl_failures)
+        fail($sformatf("%0d stops for %0d failed ring writes", stops_seen, cpl_failures));
+    end
+    if (cfg_land_failed && !taken_early_seen) fail("no failed entry was taken before its response");
     if (cfg_measure) begin
       automatic real util = real'(w_busy) / real'(w_last - w_first + 1);
       $display("W utilization %0.4f over %0d beats", util, w_busy);
