@@ -115,8 +115,16 @@ module mdk_rng_queue #(
   wire                     next_wait;
   wire    [     IDX_W-1:0] first_index;
   wire    [     IDX_W-1:0] ring_used;
+  wire                     host_ahead;
+  wire    [     IDX_W-1:0] ring_held;
   wire    [     IDX_W-1:0] first_used0;
   wire    [     IDX_W-1:0] first_used1;
+  wire    [     IDX_W-1:0] first_ring_slot;
+  wire                     first_upper;
+  wire                     first_below;
+  wire                     first_above;
+  wire    [     IDX_W-1:0] first_beat_end;
+  wire    [    SLOT_W-1:0] first_prev;
   integer                  step;
   integer                  tag_entry;
   integer                  state_entry;
@@ -143,10 +151,13 @@ module mdk_rng_queue #(
   // The oldest waiting entry goes next. Two entries share a beat when the
   // first has an even index in a ring based on a 32-byte boundary, and
   // neither passes the host's consumer index.
-  // The host may take an entry before the producer index passes it, so the
-  // distance to the consumer index is taken per entry, modulo 2^16.
+  // The host may take an entry that has landed before its response, so its
+  // consumer index can lead the producer index. The ring then counts as empty,
+  // and a failed entry can always be written again.
   assign ring_mask  = ~({IDX_W{1'b1}} << csr_log2);
   assign ring_used  = q_prod - csr_cons;
+  assign host_ahead = ring_used[IDX_W-1] && ring_used[IDX_W-2:0] != {(IDX_W - 1) {1'b0}};
+  assign ring_held  = host_ahead ? {IDX_W{1'b0}} : ring_used;
 
   always @(*) begin
     for (step = 0; step < DEPTH; step = step + 1) begin
@@ -169,13 +180,27 @@ module mdk_rng_queue #(
   assign wait_after  = {1'b0, scan_wait[DEPTH-1:1]};
   assign next_wait   = wait_after[first_step];
   assign first_index = q_prod + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
-  assign first_used0 = ring_used + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
+  assign first_used0 = ring_held + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
   assign first_used1 = first_used0 + 1'b1;
+
+  // A beat takes one write of its ring at a time. An entry waits until the
+  // previous pass of its beat is acknowledged and, in the upper half, until
+  // the lower half is answered, so a failed write is never overtaken on its
+  // beat and its rewrite cannot overwrite a newer entry.
+  assign first_ring_slot = first_index & ring_mask;
+  assign first_upper = first_index[0] == base_aligned;
+  assign first_below = first_upper && first_ring_slot != {IDX_W{1'b0}};
+  assign first_above = !first_upper && first_ring_slot != ring_mask;
+  assign first_beat_end = {{(IDX_W - SLOT_W) {1'b0}}, first_step} +
+      {{(IDX_W - 1) {1'b0}}, first_above};
+  assign first_prev = head_slot + first_step - 1'b1;
 
   always @(*) begin
     q_cand_slot = head_slot + first_step;
     q_cand_index = first_index;
-    q_cand = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}};
+    q_cand = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}}
+        && (first_beat_end & ~ring_mask) == {IDX_W{1'b0}}
+        && !(first_below && first_step != {SLOT_W{1'b0}} && q_state[first_prev] == ST_SENT);
     q_cand_pair  = first_found && next_wait && base_aligned && !first_index[0]
         && (first_index & ring_mask) != ring_mask && (first_used1 & ~ring_mask) == {IDX_W{1'b0}};
   end
