@@ -1,0 +1,11 @@
+[gold]
+read_slang -I rtl/include rtl/lib/mdk_fifo.v rtl/mdk_axw_iss.v --top mdk_axw_iss
+prep -top mdk_axw_iss
+
+[gate]
+read_slang -I rtl/include rtl/lib/mdk_fifo.v build/eqy/M39/mdk_axw_iss.v --top mdk_axw_iss
+prep -top mdk_axw_iss
+
+[strategy sat]
+use sat
+depth 5
