@@ -190,8 +190,9 @@ delivery protocol.
        writes have outstanding-burst slots of their own, and event writes use
        the common pool.
      - ``make model`` (delivery_reserve fails as expected, the chosen rule
-       passes); top-level ``ring_full``, which does not fill the tracker, so
-       the exact case is not reached on the RTL
+       passes); top-level ``ring_full``. The top-level ``tracker_full`` run,
+       which is meant to reach the reserve, does not since ring writes were
+       limited to one per beat, and is a listed known issue
    * - 21
      - A completion-ring write answered with SLVERR twice, with a resume after
        each, piles retries up behind the waiting completion until the tracker
@@ -199,14 +200,19 @@ delivery protocol.
      - high
      - Same as 20: retries of ring writes hold no tracker entry. A failed ring
        write is rewritten to the same slot after resume.
-     - ``make model`` (delivery_retry); not yet covered on the RTL
+     - ``make model`` (delivery_retry); ``test-rng`` (ring_retry) and the
+       top-level ``ring_retry`` run
    * - 22
      - A ring entry lands and is consumed before its SLVERR response, so the
        host's consumer index leads the producer index and a retry that tests
        for a full ring never issues.
      - medium
-     - The retry of a failed ring write is not tested for a full ring.
-     - ``make model`` (delivery_refull); not yet covered on the RTL
+     - The retry of a failed ring write is not tested for a full ring. A
+       consumer index that leads the producer index counts as an empty ring,
+       a beat takes one write of its ring at a time, and no slot is written
+       again before the previous entry's response.
+     - ``make model`` (delivery_refull); ``test-rng`` (ring_taken) and the
+       top-level ``ring_taken`` run
    * - 23
      - A drain that reads a counter row in the same frame as a record to that
        row, or a record that passes half range right after a drain of its row,
@@ -216,3 +222,67 @@ delivery protocol.
        forwarded with records from the youngest older write.
      - ``make model`` (commit_drain_early, commit_records_only); ``test-ctx``
        drains racing records, checked by conservation
+
+Review of the scrub, the space-saving table and the smaller units
+------------------------------------------------------------------
+
+The patrol scrub, the space-saving table, the four-slot rewrite unit, the
+128-row write buffer, the adapter finder's per-read lane classes and the
+parser's per-beat segment tags were reviewed from the specification, the
+design chapter and the RTL by an engineer who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 24
+     - An upset clears the open bit of context 12, whose chunk is open. The
+       bad entry is rewritten closed without a completion, and the open-chunk
+       count never returns to zero, so the block is never quiescent again. A
+       set open bit on a closed context lowers the count while another chunk
+       is open.
+     - high
+     - Every entry keeps a copy of its open bit outside the parity bytes. A
+       bad entry's open state comes from the copy when the open bit's own
+       byte fails, and from the open bit otherwise.
+     - ``test-ctx`` (open bit and copy upsets read by a record, the scrub and
+       the flush)
+   * - 25
+     - The run bit is cleared with records still stored and a flush is written
+       at once. The flush closes chunks while those records still commit, and
+       with an empty free ring they wait for a chunk forever.
+     - medium
+     - A flush is accepted only while the block is idle.
+     - ``test-csr`` (flush refused unless idle); top-level ``flush``
+   * - 26
+     - A record decided while a flush waits is logged with the flush's
+       context index and sequence 0.
+     - low
+     - Only the flush's own close takes the flush index and sequence 0.
+     - ``test-ctx`` (a bad record entry decided during the flush wait)
+   * - 27
+     - Lowering ``SCRUB_CTRL.INTERVAL`` below the running step count stops the
+       steps until the count wraps, about 260,000 cycles.
+     - low
+     - A ``SCRUB_CTRL`` write restarts the step count.
+     - ``test-csr`` (step pace after interval writes)
+   * - 28
+     - A record with more than 4 failing bucket reads is followed by another
+       failing record within 8 cycles. The first record's unsent reports are
+       replaced and counted nowhere.
+     - low
+     - ``mdk_bcm`` passes the number of replaced reports to the error log,
+       which adds it to the overflow count.
+     - ``test-bcm`` (8 bad buckets read twice 4 cycles apart) and ``test-csr``
+   * - 29
+     - A counter scrub finding with the event ring full holds every later
+       record decision, although the scrub is meant to delay nothing.
+     - low
+     - Kept, because it keeps the suspect post ahead of any later post, and
+       specified as an exception of the scrub.
+     - ``test-cnt`` (a finding that waits while the ring is full)
