@@ -270,7 +270,9 @@ design chapter and the RTL by an engineer who had no part in them.
        steps until the count wraps, about 260,000 cycles.
      - low
      - A ``SCRUB_CTRL`` write restarts the step count.
-     - ``test-csr`` (step pace after interval writes)
+     - ``test-csr`` checks the pace after interval writes, but no case
+       lowers the interval below a running count, so the fix is not yet
+       covered by a test that fails without it
    * - 28
      - A record with more than 4 failing bucket reads is followed by another
        failing record within 8 cycles. The first record's unsent reports are
