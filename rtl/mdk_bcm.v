@@ -187,6 +187,7 @@ module mdk_bcm (
   reg                                      bcm_rep_taken;
   reg     [                    DROP_W-1:0] bcm_rep_left;
   integer                                  finding;
+  integer                                  pending;
   integer                                  scrub_table;
   integer                                  scrub_check;
   integer                                  scrub_clear;
@@ -534,8 +535,8 @@ module mdk_bcm (
   // them to its overflow count.
   always @(*) begin
     bcm_rep_left = {DROP_W{1'b0}};
-    for (finding = 0; finding < FINDINGS; finding = finding + 1) begin
-      if (bcm_rep_pend[finding] && !bcm_rep_pick[finding]) bcm_rep_left = bcm_rep_left + 1'b1;
+    for (pending = 0; pending < FINDINGS; pending = pending + 1) begin
+      if (bcm_rep_pend[pending] && !bcm_rep_pick[pending]) bcm_rep_left = bcm_rep_left + 1'b1;
     end
   end
 

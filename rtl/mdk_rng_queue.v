@@ -126,6 +126,7 @@ module mdk_rng_queue #(
   wire    [     IDX_W-1:0] first_beat_end;
   wire    [    SLOT_W-1:0] first_prev;
   integer                  step;
+  integer                  first_scan;
   integer                  tag_entry;
   integer                  state_entry;
 
@@ -169,10 +170,10 @@ module mdk_rng_queue #(
   always @(*) begin
     first_found = 1'b0;
     first_step  = {SLOT_W{1'b0}};
-    for (step = DEPTH - 1; step >= 0; step = step - 1) begin
-      if (scan_wait[step]) begin
+    for (first_scan = DEPTH - 1; first_scan >= 0; first_scan = first_scan - 1) begin
+      if (scan_wait[first_scan]) begin
         first_found = 1'b1;
-        first_step  = step[SLOT_W-1:0];
+        first_step  = first_scan[SLOT_W-1:0];
       end
     end
   end
