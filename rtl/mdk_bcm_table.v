@@ -85,29 +85,9 @@ module mdk_bcm_table #(
   // Each multiplier constant is split into signed digits with no two
   // neighbours nonzero, {minus, plus}, which needs fewer partial products
   // than its binary form. Digits above the key width drop out modulo 4096.
-  function [2*MDK_HALF_KEY_W-1:0] signed_digits;
-    input [MDK_HALF_KEY_W-1:0] value;
-    integer position;
-    reg [MDK_HALF_KEY_W:0] rest;
-    reg [MDK_HALF_KEY_W-1:0] plus;
-    reg [MDK_HALF_KEY_W-1:0] minus;
-    begin
-      rest  = {1'b0, value};
-      plus  = {MDK_HALF_KEY_W{1'b0}};
-      minus = {MDK_HALF_KEY_W{1'b0}};
-      for (position = 0; position < MDK_HALF_KEY_W; position = position + 1) begin
-        if (rest[0] && rest[1]) begin
-          minus[position] = 1'b1;
-          rest = rest + 1'b1;
-        end else if (rest[0]) begin
-          plus[position] = 1'b1;
-          rest = rest - 1'b1;
-        end
-        rest = rest >> 1;
-      end
-      signed_digits = {minus, plus};
-    end
-  endfunction
+  localparam integer SIGNED_DIGITS_W = MDK_HALF_KEY_W;
+
+  `include "mdk_signed_digits.vh"
 
   localparam [2*MDK_HALF_KEY_W-1:0] MULT0_DIGITS = signed_digits(MDK_BC_MULT0);
   localparam [2*MDK_HALF_KEY_W-1:0] MULT1_DIGITS = signed_digits(MDK_BC_MULT1);

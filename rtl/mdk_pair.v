@@ -208,29 +208,9 @@ module mdk_pair (
   // Each multiplier constant is split into signed digits with no two
   // neighbours nonzero, {minus, plus}, which needs fewer partial products
   // than its binary form.
-  function [2*DIGITS_W-1:0] signed_digits;
-    input [DIGITS_W-1:0] value;
-    integer position;
-    reg [DIGITS_W:0] rest;
-    reg [DIGITS_W-1:0] plus;
-    reg [DIGITS_W-1:0] minus;
-    begin
-      rest  = {1'b0, value};
-      plus  = {DIGITS_W{1'b0}};
-      minus = {DIGITS_W{1'b0}};
-      for (position = 0; position < DIGITS_W; position = position + 1) begin
-        if (rest[0] && rest[1]) begin
-          minus[position] = 1'b1;
-          rest = rest + 1'b1;
-        end else if (rest[0]) begin
-          plus[position] = 1'b1;
-          rest = rest - 1'b1;
-        end
-        rest = rest >> 1;
-      end
-      signed_digits = {minus, plus};
-    end
-  endfunction
+  localparam integer SIGNED_DIGITS_W = DIGITS_W;
+
+  `include "mdk_signed_digits.vh"
 
   localparam [2*DIGITS_W-1:0] MULT0_LOW_DIGITS = signed_digits({1'b0, MULT0_LOW});
   localparam [2*DIGITS_W-1:0] MULT1_LOW_DIGITS = signed_digits({1'b0, MULT1_LOW});
