@@ -846,3 +846,10 @@ write holds no tracker entry, only one of the 256 outstanding-burst slots, of
 which 4 are kept for completion-ring writes, so completions wait only for
 record bursts and need no credit. A ring write that gets SLVERR is written
 again, to the same slot with the same contents, after the resume command.
+It also differs on ring writes in flight. The models allow one write per
+ring, and the block allows one per 32-byte beat of a ring. A slot is not
+written again before the response of the entry written there before it, and
+a consumer index that leads the producer index, which happens when the host
+takes an entry before its response, counts as an empty ring. The commit
+pipeline reads the scrub and the drain in other cycles of the frame than the
+pipeline model, with the same ordering through forwarding.
