@@ -84,14 +84,28 @@ models (Debian package `rumur`) outside CI.
 | ingress acceptance, 1,024-byte records | 97% | 99.88% (W busy 97.54%) | `make test-throughput` |
 | ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.67% (W busy 96.96%) | `make test-throughput` |
 | single-bit upsets flagged, 2,014 injected under traffic over 8 runs | 99.5% | 2,011 (99.85%) | `make test-campaign` |
-| SRAM, full build | 1.6 Mbit | SRAM_FIGURE | `make synth` |
-| standard cells outside macros, full build | 120,000 | CELL_FIGURE | `make synth` |
-| worst register-to-register setup slack at 2.60 ns, slow corner, after synthesis | 0 or more | SLACK_FIGURE (no wires, ideal clock) | `make synth` |
+| SRAM, full build | 1.6 Mbit | 1,597,440 bits in 51 macros | `make synth` |
+| standard cells outside macros, full build | 120,000 | 150,913 | `make synth` |
+| worst register-to-register setup slack at 2.60 ns, slow corner, after synthesis | 0 or more | +87 ps (no wires, ideal clock) | `make synth` |
 
 Cells per unit, each unit synthesized on its own (`make synth-units`), against
 the budgets of the design chapter:
 
-UNIT_TABLE
+| unit | cells | flops | budget |
+|---|---|---|---|
+| mdk_ing | 842 | 345 | 2,000 |
+| mdk_rbuf | 3,659 | 486 | 3,000 |
+| mdk_prs | 14,662 | 2,083 | 12,000 |
+| mdk_adp | 21,886 | 681 | 12,000 |
+| mdk_bcm | 8,713 | 641 | 9,000 |
+| mdk_pair | 5,277 | 397 | 5,000 |
+| mdk_act | 26,495 | 3,787 | 20,000 |
+| mdk_ctx | 12,361 | 1,636 | 8,000 |
+| mdk_cnt | 32,011 | 7,266 | 16,000 |
+| mdk_axw | 16,433 | 2,917 | 10,000 |
+| mdk_rng | 10,462 | 1,427 | 6,000 |
+| mdk_csr | 16,150 | 2,581 | 10,000 |
+| sum | 168,951 | 24,247 | 113,000 |
 
 `make synth`, `make synth-units` and `make pnr` are not part of `make ci`.
 The synthesis figures come from this RTL with the area mapping and Brent-Kung
@@ -101,8 +115,8 @@ carry chains that `syn/config.mk` selects.
 
 | item | status |
 |---|---|
-| standard cells | `make synth` counts CELL_FIGURE cells outside macros against the 120,000 limit, after two rounds of unit redesign. Every unit but mdk_ing and mdk_bcm is over its budget (table above). The largest are mdk_cnt, whose 64-entry space-saving table is about 5,900 bits of flops with their load multiplexers, mdk_act, mdk_adp and mdk_axw. The next savings need decisions beyond one unit: a clock-gate wrapper for held register groups (most of the load multiplexers; the platform marks its ICG cells as not to be used), the rewrite unit's key queue in a register-file macro (about 4,000 cells, but it needs 4,096 bits of SRAM where 2,560 are left), dropping the per-lane position that the parser still sends but the rewrite unit no longer reads (about 320 flops), and scoring the second template read of the adapter finder one slot later (estimated 9,000 cells, with its last-beat result two clocks after eop). |
-| setup slack | the worst path after synthesis, in the error log's overflow count, has SLACK_FIGURE of slack at 2.60 ns without wires, so layout will need that path shortened. |
+| standard cells | `make synth` counts 150,913 cells outside macros against the 120,000 limit, after two rounds of unit redesign. Every unit but mdk_ing and mdk_bcm is over its budget (table above). The largest are mdk_cnt, whose 64-entry space-saving table is about 5,900 bits of flops with their load multiplexers, mdk_act, mdk_adp and mdk_axw. The next savings need decisions beyond one unit: a clock-gate wrapper for held register groups (most of the load multiplexers; the platform marks its ICG cells as not to be used), the rewrite unit's key queue in a register-file macro (about 4,000 cells, but it needs 4,096 bits of SRAM where 2,560 are left), dropping the per-lane position that the parser still sends but the rewrite unit no longer reads (about 320 flops), and scoring the second template read of the adapter finder one slot later (estimated 9,000 cells, with its last-beat result two clocks after eop). |
+| setup slack | the worst path after synthesis, in the error log's overflow count, has +87 ps of slack at 2.60 ns without wires, so layout will probably need that path shortened. |
 | layout | `make pnr` has not been run. The reduced build shrinks only the RAMs, so layout has to go unit by unit. Timing has been checked only after synthesis, without wires. |
 | formal and coverage | the SymbiYosys proofs and the coverage target are not built. |
 | tracker reserve test | the top-level `tracker_full` run fails (a listed known run). Since a beat takes one ring write at a time, its stimulus (a 2-entry completion ring, responses after 2,500 to 3,000 cycles) keeps at most 250 bursts outstanding and no completion-ring write goes out in the 4-slot reserve. A stimulus that reaches the reserve under the new rule has not been found; 4, 8 and 16-entry completion rings did not reach it either. |
