@@ -83,7 +83,7 @@ models (Debian package `rumur`) outside CI.
 | ingress acceptance, 128-byte records | 95% | 99.19% (W busy 98.58%) | `make test-throughput` |
 | ingress acceptance, 1,024-byte records | 97% | 99.88% (W busy 97.54%) | `make test-throughput` |
 | ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.67% (W busy 96.96%) | `make test-throughput` |
-| single-bit upsets flagged, 2,014 injected under traffic over 8 runs | 99.5% | 2,011 (99.85%) | `make test-campaign` |
+| single-bit upsets flagged, 2,015 injected under traffic over 8 runs | 99.5% | 2,011 (99.80%) | `make test-campaign` |
 | SRAM, full build | 1.6 Mbit | 1,597,440 bits in 51 macros | `make synth` |
 | standard cells outside macros, full build | 120,000 | 150,913 | `make synth` |
 | worst register-to-register setup slack at 2.60 ns, slow corner, after synthesis | 0 or more | +87 ps (no wires, ideal clock) | `make synth` |
@@ -120,7 +120,7 @@ carry chains that `syn/config.mk` selects.
 | layout | `make pnr` has not been run. The reduced build shrinks only the RAMs, so layout has to go unit by unit. Timing has been checked only after synthesis, without wires. |
 | formal and coverage | the SymbiYosys proofs and the coverage target are not built. |
 | tracker reserve test | the top-level `tracker_full` run fails (a listed known run). Since a beat takes one ring write at a time, its stimulus (a 2-entry completion ring, responses after 2,500 to 3,000 cycles) keeps at most 250 bursts outstanding and no completion-ring write goes out in the 4-slot reserve. A stimulus that reaches the reserve under the new rule has not been found; 4, 8 and 16-entry completion rings did not reach it either. |
-| campaign misses | 3 of 2,014 upsets went unflagged in the last campaign: bits of header bytes 12 to 14 in write-buffer rows, which are replaced with fresh parity as the header leaves the buffer, so nothing corrupt reaches memory, but the stored parity of those lanes is not checked before the replacement. Earlier runs also missed a context entry overwritten by a record before any read, and a write-buffer report lost to log overflow. The margin over 99.5 percent is small. |
+| campaign misses | 4 of 2,015 upsets went unflagged in the last campaign: write-buffer row 70 bit 79, row 64 bit 88 and row 20 bit 115, and context entry 79 bit 34. None of them let a corrupted byte reach host memory without a flag, which the campaign checks separately. Misses of earlier runs were bits of header bytes 12 to 14 in write-buffer rows, whose parity is replaced before it is checked as the header leaves the buffer, a context entry overwritten by a record before any read, and a report lost to error log overflow. These four were not diagnosed one by one. The margin over 99.5 percent is small. |
 | scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
 | counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
 | mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
