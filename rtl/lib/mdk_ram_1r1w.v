@@ -140,33 +140,13 @@ module mdk_ram_1r1w #(
 
   // The row of the last read is kept one-hot, so that the read mux is a
   // plain and-or behind a register and not a decoder per data bit.
-  generate
-    if (ROWS > 1) begin : gen_read_mux
-      reg     [ ROWS-1:0] ram_row_s1;
-      reg     [PAD_W-1:0] rdata_or;
-      integer             sel_row;
-      integer             or_row;
+  wire              ram_read;
+  wire [BANK_W-1:0] ram_read_bank;
 
-      always @(posedge clk) begin
-        if (ram_ren) begin
-          for (sel_row = 0; sel_row < ROWS; sel_row = sel_row + 1) begin
-            ram_row_s1[sel_row] <= (ram_rbank == sel_row[BANK_W-1:0]);
-          end
-        end
-      end
+  assign ram_read      = ram_ren;
+  assign ram_read_bank = ram_rbank;
 
-      always @(*) begin
-        rdata_or = {PAD_W{1'b0}};
-        for (or_row = 0; or_row < ROWS; or_row = or_row + 1) begin
-          rdata_or = rdata_or | (row_rdata[or_row] & {PAD_W{ram_row_s1[or_row]}});
-        end
-      end
-
-      assign ram_rdata_pad = rdata_or;
-    end else begin : gen_single_row
-      assign ram_rdata_pad = row_rdata[0];
-    end
-  endgenerate
+  `include "mdk_ram_read_mux.vh"
 
   assign ram_rdata = ram_rdata_pad[WIDTH-1:0];
 

@@ -20,7 +20,7 @@ foreach tiling $tilings {
   lassign $tiling wrapper width depth addr_w macro count
   yosys design -reset
   yosys read_liberty -lib $lib_dir/$macro.lib
-  yosys read_slang -D SYNTHESIS -D MDK_SYNTH_MACROS rtl/lib/$wrapper.v --top $wrapper \
+  yosys read_slang -I rtl/include -D SYNTHESIS -D MDK_SYNTH_MACROS rtl/lib/$wrapper.v --top $wrapper \
     -G WIDTH=$width -G DEPTH=$depth -G ADDR_W=$addr_w -G MACRO=\"$macro\"
   yosys hierarchy -check -top $wrapper
   yosys proc
