@@ -19,7 +19,8 @@ MDK_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 MDK_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
 	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
 MDK_MACRO_LIBS = $(foreach macro,$(MDK_MACROS),$(MDK_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-MDK_READ_MACROS = $(foreach lib,$(MDK_MACRO_LIBS),read_liberty -lib $(lib);)
+MDK_SEQ_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+MDK_READ_MACROS = $(foreach lib,$(MDK_MACRO_LIBS) $(MDK_SEQ_LIB),read_liberty -lib $(lib);)
 
 # Yosys runs abc, which hangs under a long TMPDIR.
 MDK_YOSYS = TMPDIR=/tmp $(YOSYS)
@@ -40,8 +41,10 @@ $(addprefix lint-,$(MDK_BUILDS)): lint-%:
 
 # elaboration checks
 # Each build is read twice, once with the behavioral RAM models and once with
-# the macro tiling, whose macros come in as black boxes from Liberty.
-MDK_LATCHES = t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*
+# the macro tiling, whose macros and clock-gate cell come in as black boxes from
+# Liberty. The enable latch of the clock-gate model is the one intended latch.
+MDK_LATCHES = t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u t:$$_DLATCH_* %u t:$$_DLATCHSR_* %u \
+	a:src=rtl/lib/mdk_clk_gate.v:* %d
 mdk_elab_script = read_slang -f $(1) --top $(MDK_TOP) -D SYNTHESIS $(2); \
 	hierarchy -check -top $(MDK_TOP); proc; flatten; check -assert; \
 	select -assert-none $(MDK_LATCHES)
@@ -100,7 +103,9 @@ MDK_LIB_DIR = $(MDK_BUILD_DIR)/test-lib
 MDK_LIB_RAM = rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v \
 	dv/unit/lib/tb_ram_sp_harness.sv dv/unit/lib/tb_ram_1r1w_harness.sv \
 	dv/unit/lib/tb_mdk_ram.sv
-MDK_LIB_FIFO = rtl/lib/mdk_rst_sync.v rtl/lib/mdk_fifo.v dv/sva/mdk_fifo_sva.sv \
+MDK_LIB_GATE = rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v dv/unit/lib/tb_mdk_clk_gate.sv
+MDK_LIB_FIFO = rtl/lib/mdk_rst_sync.v rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v \
+	rtl/lib/mdk_fifo.v dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv \
 	dv/unit/lib/tb_fifo_harness.sv dv/unit/lib/tb_mdk_fifo.sv
 MDK_SIM_FLAGS = --binary --timing --assert -j $(MDK_JOBS) --timescale 1ns/1ps -Irtl/include \
 	--x-initial unique --x-assign unique
@@ -119,7 +124,14 @@ test-lib: mdk-platform-check
 	$(IVERILOG) -g2012 -I rtl/include -o $(MDK_LIB_DIR)/ram.vvp -s tb_mdk_ram $(MDK_LIB_RAM)
 	$(VVP) -n $(MDK_LIB_DIR)/ram.vvp > $(MDK_LIB_DIR)/ram_icarus.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_icarus.log
-	$(VERILATOR) $(MDK_SIM_FLAGS) -Mdir $(MDK_LIB_DIR)/fifo --top-module tb_mdk_fifo \
+	$(VERILATOR) $(MDK_SIM_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/gate \
+		--top-module tb_mdk_clk_gate $(MDK_LIB_GATE) dv/sva/mdk_greg_sva.sv
+	$(MDK_LIB_DIR)/gate/Vtb_mdk_clk_gate $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/gate.log
+	grep -q "tb_mdk_clk_gate: PASS" $(MDK_LIB_DIR)/gate.log
+	$(IVERILOG) -g2012 -o $(MDK_LIB_DIR)/gate.vvp -s tb_mdk_clk_gate $(MDK_LIB_GATE)
+	$(VVP) -n $(MDK_LIB_DIR)/gate.vvp > $(MDK_LIB_DIR)/gate_icarus.log
+	grep -q "tb_mdk_clk_gate: PASS" $(MDK_LIB_DIR)/gate_icarus.log
+	$(VERILATOR) $(MDK_SIM_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/fifo --top-module tb_mdk_fifo \
 		$(MDK_LIB_FIFO)
 	$(MDK_LIB_DIR)/fifo/Vtb_mdk_fifo $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/fifo.log
 	grep -q "tb_mdk_fifo: PASS" $(MDK_LIB_DIR)/fifo.log

@@ -17,7 +17,7 @@ module mdk_fifo #(
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LAST = DEPTH - 1;
 
-  reg  [WIDTH-1:0] fifo_mem     [0:DEPTH-1];
+  wire [WIDTH-1:0] fifo_mem     [0:DEPTH-1];
   reg  [PTR_W-1:0] fifo_wr_ptr;
   reg  [PTR_W-1:0] fifo_rd_ptr;
   reg  [CNT_W-1:0] fifo_cnt;
@@ -44,10 +44,36 @@ module mdk_fifo #(
     end
   end
 
-  // storage
-  always @(posedge clk) begin
-    if (fifo_do_push) fifo_mem[fifo_wr_ptr] <= fifo_wdata;
-  end
+  // storage, a gated entry per slot once a gate costs less than the hold multiplexers
+  localparam integer GATE_MIN_W = 8;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : gen_slot
+      wire slot_load = fifo_do_push && (fifo_wr_ptr == slot[PTR_W-1:0]);
+
+      if (WIDTH >= GATE_MIN_W) begin : gen_gated
+        mdk_greg #(
+            .WIDTH(WIDTH),
+            .RESET(0)
+        ) u_entry (
+            .clk   (clk),
+            .rst_n (rst_n),
+            .reg_en(slot_load),
+            .reg_d (fifo_wdata),
+            .reg_q (fifo_mem[slot])
+        );
+      end else begin : gen_held
+        reg [WIDTH-1:0] entry_q;
+
+        always @(posedge clk) begin
+          if (slot_load) entry_q <= fifo_wdata;
+        end
+
+        assign fifo_mem[slot] = entry_q;
+      end
+    end
+  endgenerate
 
   assign fifo_full  = (fifo_cnt == DEPTH[CNT_W-1:0]);
   assign fifo_empty = (fifo_cnt == {CNT_W{1'b0}});
