@@ -94,6 +94,13 @@ $(addprefix synth-unit-,$(MDK_UNITS)): synth-unit-%: mdk-platform-check
 	rm -rf $(MDK_UNITS_DIR)/$*
 	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* synth \
 		> $(MDK_UNITS_DIR)-$*.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*.log; exit 1; }
+	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* run \
+		RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
+		> $(MDK_UNITS_DIR)-$*-timing.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*-timing.log; exit 1; }
+	@awk '/^=== $* ===$$/ { top = 1 } top && $$NF == "cells" { print "$*: " $$1 " cells"; exit }' \
+		$(call MDK_UNIT_STAT,$*)
+	@awk '/slack \(/ { print "$*: worst setup slack " $$1 " ps"; found = 1; exit } \
+		END { exit !found }' $(MDK_UNITS_DIR)-$*-timing.log
 
 pnr: mdk-platform-check
 	$(MDK_FLOW_REDUCED)
