@@ -257,6 +257,44 @@ so read data holds until the next read. Without ``MDK_SYNTH_MACROS`` the
 wrappers are behavioral models with random initial contents and the test
 hooks ``flip_bit``, ``poke`` and ``peek``.
 
+Registers and clock gates
+-------------------------
+
+The ASAP7 library has no flop with a load enable, so a register that holds
+its value would need a multiplexer in front of every bit. A group of about
+eight or more bits that loads under one enable is therefore built as
+``mdk_greg``: one ``mdk_clk_gate`` and the group's flops on the gated clock.
+Register arrays in flops (FIFO entries, queue slots, table entries),
+software-written registers, error-log entries and per-record fields held
+across beats are built this way. Pipeline registers that load on every cycle
+stay on ``clk``.
+
+``mdk_clk_gate`` instantiates the platform's integrated gate
+(``ICGx1_ASAP7_75t_R``) under ``MDK_SYNTH_MACROS``. The platform's
+``DONT_USE`` list only keeps the mapper from choosing that cell. The
+simulation model is a latch that is transparent while ``clk`` is low,
+followed by an AND. The gate's test input is driven from the inverted
+internal reset, so every gate is open while reset is asserted. A gated
+register with reset then sees clock edges during reset like any other flop,
+which matters when the synchronizer starts at 0 and no falling reset edge
+ever occurs, and a gated register without reset loads its input during
+reset.
+
+The enable is ordinary logic timed to the rising edge through the gate's
+latch. A blocking write to a block input at the clock edge would reach a
+flop on ``clk`` but not the latch, so testbench drivers use nonblocking
+assignments. Under ``MDK_ENABLE_VIEW`` every ``mdk_greg`` becomes an ordinary
+register with a load enable on ``clk``, and formal and equivalence runs read
+the RTL with that define, because SymbiYosys places every flop on one global
+clock. ``mdk_greg_sva`` is bound to every instance and checks that the
+register holds after a cycle with its enable low and loads its input after a
+cycle with it high.
+
+Control state keeps its asynchronous reset. A data field without reset is
+read only under a valid bit that has one. Entries that sit in registers with
+parity (the undetermined and quarantine contexts and their counter rows) are
+reset or swept whole, parity bits included.
+
 Write buffer and commit
 -----------------------
 
