@@ -81,9 +81,8 @@ follow each other with no gap. ``mdk_act`` starts a record only when its
 decision and adapter results are present and the write buffer has room for
 the whole record.
 
-``mdk_prs`` registers the read-pass beats and adds a tag and a base position
-per lane (``prs_rp_tag``, ``prs_rp_pos``, encodings ``MDK_TAG_*``). The
-position is the base index within the lane's segment. At a fixed latency after
+``mdk_prs`` registers the read-pass beats and adds a tag per lane
+(``prs_rp_tag``, encodings ``MDK_TAG_*``). At a fixed latency after
 the eop beat it presents ``prs_st_*`` once: for each template read the quality
 sum and no-call count over its first ``min(K, length)`` bases, where ``K`` is
 ``act_prs_k``, and the UMI bytes with their parity in segment order, packed
@@ -100,11 +99,7 @@ walker rebuilds one segment per cycle. A new read structure settles within the
 31 cycles that the stream port waits after the run bit is set. One cycle ahead
 of each read-pass beat, every segment start is compared with the beat number,
 which tells whether the segment started in an earlier beat or starts in this
-one. A lane is in the last segment that starts at or before it. Its position
-is its distance from the nearest segment start in the beat, or, in the segment
-that holds lane 0, the position of lane 0 plus the lane number. The position
-of lane 0 is carried from the last lane of the previous beat and is 0 in the
-first body beat.
+one. A lane is in the last segment that starts at or before it.
 
 The first ``K`` bases of template read ``r`` are the lanes tagged with it
 whose body position is below the read's start plus ``K``. That end position

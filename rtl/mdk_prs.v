@@ -33,7 +33,6 @@ module mdk_prs (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     prs_st_valid,
     prs_st_qsum,
     prs_st_nocall,
@@ -57,7 +56,6 @@ module mdk_prs (
   localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
   localparam integer POS0_W = MDK_POS_W + 1;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam integer START_W = MDK_POS_W + 1;
   localparam integer BOUNDS = MDK_SEGS + 1;
@@ -111,7 +109,6 @@ module mdk_prs (
   output wire prs_rp_sop;
   output wire prs_rp_eop;
   output wire [TAGS_W-1:0] prs_rp_tag;
-  output wire [POSS_W-1:0] prs_rp_pos;
   output wire prs_st_valid;
   output wire [READS*MDK_QSUM_W-1:0] prs_st_qsum;
   output wire [READS*MDK_NOCALL_W-1:0] prs_st_nocall;
@@ -226,7 +223,6 @@ module mdk_prs (
       .prs_rp_sop       (prs_rp_sop),
       .prs_rp_eop       (prs_rp_eop),
       .prs_rp_tag       (prs_rp_tag),
-      .prs_rp_pos       (prs_rp_pos),
       .prs_st_valid     (prs_st_valid),
       .prs_st_qsum      (prs_st_qsum),
       .prs_st_nocall    (prs_st_nocall),

@@ -20,7 +20,6 @@ module mdk_prs_rp (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     prs_st_valid,
     prs_st_qsum,
     prs_st_nocall,
@@ -38,9 +37,7 @@ module mdk_prs_rp (
   localparam integer LANE_SEL_W = 5;
   localparam integer BEAT_SEL_W = START_W - LANE_SEL_W + 1;
   localparam integer START_BEAT_W = START_W - LANE_SEL_W;
-  localparam integer POS_HIGH_W = MDK_POS_W - LANE_SEL_W;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam [MDK_LANE_W-1:0] UMI_UNUSED = {1'b1, MDK_NOCALL_BYTE};
 
@@ -76,7 +73,6 @@ module mdk_prs_rp (
   output reg prs_rp_sop;
   output reg prs_rp_eop;
   output reg [TAGS_W-1:0] prs_rp_tag;
-  output reg [POSS_W-1:0] prs_rp_pos;
 
   // record statistics
   output reg prs_st_valid;
@@ -94,22 +90,12 @@ module mdk_prs_rp (
   reg  [        START_BEAT_W-1:0] prs_next_beat;
   reg  [        START_BEAT_W-1:0] prs_start_beat;
 
-  // position of lane 0 in the segment carried over from the last beat
-  reg  [           MDK_POS_W-1:0] prs_lead_r0;
-  reg  [           MDK_POS_W-1:0] prs_lead_next;
-  wire [          POS_HIGH_W-1:0] prs_lead_high_inc;
-
   // lane decode
   reg  [              MDK_SEGS:1] prs_past;
   reg  [           MDK_TAG_W-1:0] prs_seg_tag;
   reg  [           MDK_LANES-1:0] prs_pad;
   reg  [              TAGS_W-1:0] prs_lane_tag;
-  reg  [           MDK_LANES-1:0] prs_run_start;
-  reg  [           MDK_LANES-1:0] prs_found          [0:LANE_SEL_W];
-  reg  [MDK_LANES*LANE_SEL_W-1:0] prs_dist           [0:LANE_SEL_W];
-  reg  [            LANE_SEL_W:0] prs_lead_low;
   reg  [              TAGS_W-1:0] prs_tag_calc;
-  reg  [              POSS_W-1:0] prs_pos_calc;
   reg                             prs_hdr_r0;
   reg  [      MDK_BEAT_NUM_W-1:0] prs_num_r1;
   reg  [             START_W-1:0] prs_end_r1         [   0:READS-1];
@@ -174,30 +160,13 @@ module mdk_prs_rp (
     end
   end
 
-  // lead position
-  assign prs_lead_high_inc = prs_lead_r0[MDK_POS_W-1:LANE_SEL_W] + 1'b1;
-
-  always @(*) begin
-    prs_lead_next = {MDK_POS_W{1'b0}};
-    if (rbuf_rd_valid && !prs_hdr_r0) begin
-      if (prs_found[LANE_SEL_W][MDK_LANES-1]) begin
-        prs_lead_next[LANE_SEL_W:0] =
-            {1'b0, prs_dist[LANE_SEL_W][LANE_SEL_W*(MDK_LANES-1)+:LANE_SEL_W]} + 1'b1;
-      end else begin
-        prs_lead_next = {prs_lead_high_inc, prs_lead_r0[LANE_SEL_W-1:0]};
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_before_r0 <= {MDK_SEGS{1'b0}};
       prs_within_r0 <= {MDK_SEGS{1'b0}};
-      prs_lead_r0   <= {MDK_POS_W{1'b0}};
     end else begin
       prs_before_r0 <= prs_before_calc;
       prs_within_r0 <= prs_within_calc;
-      prs_lead_r0   <= prs_lead_next;
     end
   end
 
@@ -208,14 +177,9 @@ module mdk_prs_rp (
     integer lane;
 
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      prs_run_start[lane] = 1'b0;
       for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
         prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] &&
             (prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] <= lane[LANE_SEL_W-1:0]));
-        if (seg < MDK_SEGS && prs_within_r0[seg] &&
-            prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] == lane[LANE_SEL_W-1:0]) begin
-          prs_run_start[lane] = 1'b1;
-        end
       end
       prs_seg_tag = {MDK_TAG_W{1'b0}};
       for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
@@ -228,57 +192,15 @@ module mdk_prs_rp (
     end
   end
 
-  // Distance back to the nearest segment start in the beat, doubling the
-  // window at each level. A lane with no start behind it is in the lead
-  // segment.
-  always @(*) begin : run_scan
-    integer level;
-    integer lane;
-
-    prs_found[0] = prs_run_start;
-    prs_dist[0]  = {MDK_LANES * LANE_SEL_W{1'b0}};
-    for (level = 1; level <= LANE_SEL_W; level = level + 1) begin
-      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-        if (prs_found[level-1][lane] || lane < (1 << (level - 1))) begin
-          prs_found[level][lane] = prs_found[level-1][lane];
-          prs_dist[level][LANE_SEL_W*lane+:LANE_SEL_W] =
-              prs_dist[level-1][LANE_SEL_W*lane+:LANE_SEL_W];
-        end else begin
-          prs_found[level][lane] = prs_found[level-1][lane-(1<<(level-1))];
-          prs_dist[level][LANE_SEL_W*lane+:LANE_SEL_W] =
-              prs_dist[level-1][LANE_SEL_W*(lane-(1<<(level-1)))+:LANE_SEL_W];
-          prs_dist[level][LANE_SEL_W*lane+level-1] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // lane tags and positions
+  // lane tags
   always @(*) begin : lane_decode
     integer lane;
 
     prs_hdr_r0 = rbuf_rd_num == {MDK_BEAT_NUM_W{1'b0}};
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      prs_lead_low = {1'b0, prs_lead_r0[LANE_SEL_W-1:0]} + lane[LANE_SEL_W:0];
-      if (prs_hdr_r0) begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
-        prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {MDK_POS_W{1'b0}};
-      end else if (prs_pad[lane]) begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_PAD;
-        prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {MDK_POS_W{1'b0}};
-      end else begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W];
-        if (prs_found[LANE_SEL_W][lane]) begin
-          prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {
-            {POS_HIGH_W{1'b0}}, prs_dist[LANE_SEL_W][LANE_SEL_W*lane+:LANE_SEL_W]
-          };
-        end else begin
-          prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {
-            prs_lead_low[LANE_SEL_W] ? prs_lead_high_inc : prs_lead_r0[MDK_POS_W-1:LANE_SEL_W],
-            prs_lead_low[LANE_SEL_W-1:0]
-          };
-        end
-      end
+      if (prs_hdr_r0) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
+      else if (prs_pad[lane]) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_PAD;
+      else prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W];
     end
   end
 
@@ -313,7 +235,6 @@ module mdk_prs_rp (
     prs_num_r1  <= rbuf_rd_num;
     prs_rp_data <= rbuf_rd_data;
     prs_rp_tag  <= prs_tag_calc;
-    prs_rp_pos  <= prs_pos_calc;
   end
 
   // template lanes within the first K bases

@@ -75,7 +75,6 @@ module mdk_top (
   localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
   localparam integer POS0_W = MDK_POS_W + 1;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
   localparam integer OUTB_W = 8;
@@ -193,7 +192,6 @@ module mdk_top (
   wire                                     prs_rp_sop;
   wire                                     prs_rp_eop;
   wire [                       TAGS_W-1:0] prs_rp_tag;
-  wire [                       POSS_W-1:0] prs_rp_pos;
   wire                                     prs_st_valid;
   wire [               2*MDK_QSUM_W-1:0]   prs_st_qsum;
   wire [             2*MDK_NOCALL_W-1:0]   prs_st_nocall;
@@ -478,7 +476,6 @@ module mdk_top (
       .prs_rp_sop     (prs_rp_sop),
       .prs_rp_eop     (prs_rp_eop),
       .prs_rp_tag     (prs_rp_tag),
-      .prs_rp_pos     (prs_rp_pos),
       .prs_st_valid   (prs_st_valid),
       .prs_st_qsum    (prs_st_qsum),
       .prs_st_nocall  (prs_st_nocall),
@@ -629,7 +626,6 @@ module mdk_top (
       .prs_rp_sop        (prs_rp_sop),
       .prs_rp_eop        (prs_rp_eop),
       .prs_rp_tag        (prs_rp_tag),
-      .prs_rp_pos        (prs_rp_pos),
       .prs_st_valid      (prs_st_valid),
       .prs_st_qsum       (prs_st_qsum),
       .prs_st_nocall     (prs_st_nocall),

@@ -24,7 +24,6 @@ module mdk_prs_sva (
     input wire         prs_rp_sop,
     input wire         prs_rp_eop,
     input wire [ 95:0] prs_rp_tag,
-    input wire [319:0] prs_rp_pos,
     input wire         prs_st_valid,
     input wire         prs_err_valid,
     input wire [  3:0] prs_err_src,
@@ -41,13 +40,10 @@ module mdk_prs_sva (
 
   default disable iff (!rst_n);
 
-  function automatic bit tags_legal(input logic [95:0] tags, input logic [319:0] poss,
-                                    input bit header);
+  function automatic bit tags_legal(input logic [95:0] tags, input bit header);
     for (int lane = 0; lane < LANES; lane++) begin
       if (tags[3*lane+:3] > TAG_PAD) return 1'b0;
       if (header != (tags[3*lane+:3] == TAG_HEADER)) return 1'b0;
-      if ((tags[3*lane+:3] == TAG_HEADER || tags[3*lane+:3] == TAG_PAD) && poss[10*lane+:10] != 0)
-        return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -99,7 +95,7 @@ module mdk_prs_sva (
   ));
 
   a_rp_tags :
-  assert property (prs_rp_valid |-> tags_legal(prs_rp_tag, prs_rp_pos, prs_rp_sop));
+  assert property (prs_rp_valid |-> tags_legal(prs_rp_tag, prs_rp_sop));
 
   a_st_after_eop :
   assert property (prs_rp_valid && prs_rp_eop |-> ##2 prs_st_valid);

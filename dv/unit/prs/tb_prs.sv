@@ -62,7 +62,6 @@ module tb_prs;
   logic         prs_rp_sop;
   logic         prs_rp_eop;
   logic [ 95:0] prs_rp_tag;
-  logic [319:0] prs_rp_pos;
   logic         prs_st_valid;
   logic [ 23:0] prs_st_qsum;
   logic [ 13:0] prs_st_nocall;
@@ -109,7 +108,6 @@ module tb_prs;
       .prs_rp_sop     (prs_rp_sop),
       .prs_rp_eop     (prs_rp_eop),
       .prs_rp_tag     (prs_rp_tag),
-      .prs_rp_pos     (prs_rp_pos),
       .prs_st_valid   (prs_st_valid),
       .prs_st_qsum    (prs_st_qsum),
       .prs_st_nocall  (prs_st_nocall),
@@ -161,7 +159,6 @@ module tb_prs;
     logic         sop;
     logic         eop;
     logic [95:0]  tag;
-    logic [319:0] pos;
   } rp_exp_t;
 
   typedef struct packed {
@@ -381,21 +378,18 @@ module tb_prs;
     return 1'b0;
   endfunction
 
-  // tag and position of one lane
-  function automatic void model_lane(input int beat, input int lane, output logic [2:0] tag,
-                                     output logic [9:0] pos);
+  // tag of one lane
+  function automatic void model_lane(input int beat, input int lane, output logic [2:0] tag);
     int base = 32 * (beat - 1) + lane;
     int start = 0;
     int templates = 0;
     tag = TAG_PAD;
-    pos = '0;
     if (beat == 0) begin
       tag = TAG_HEADER;
       return;
     end
     for (int seg = 0; seg < seg_count; seg++) begin
       if (base >= start && base < start + seg_len[seg]) begin
-        pos = 10'(base - start);
         case (seg_type[seg])
           TYPE_TEMPLATE: tag = (templates == 0) ? TAG_T0 : (templates == 1) ? TAG_T1 : TAG_SKIP;
           TYPE_INDEX: tag = TAG_INDEX;
@@ -506,10 +500,8 @@ module tb_prs;
       wanted.eop = entry.eop;
       for (int lane = 0; lane < 32; lane++) begin
         logic [2:0] tag;
-        logic [9:0] pos;
-        model_lane(beat, lane, tag, pos);
-        wanted.tag[3*lane+:3]   = tag;
-        wanted.pos[10*lane+:10] = pos;
+        model_lane(beat, lane, tag);
+        wanted.tag[3*lane+:3] = tag;
       end
       rp_q.push_back(entry);
       rp_beat_q.push_back(wanted);
@@ -684,12 +676,6 @@ module tb_prs;
                 lane,
                 prs_rp_tag[3*lane+:3],
                 exp_rp[0].tag[3*lane+:3]
-                ));
-          check(prs_rp_pos[10*lane+:10] == exp_rp[0].pos[10*lane+:10], $sformatf(
-                "lane %0d position %0d, expected %0d",
-                lane,
-                prs_rp_pos[10*lane+:10],
-                exp_rp[0].pos[10*lane+:10]
                 ));
         end
         void'(exp_rp.pop_front());
