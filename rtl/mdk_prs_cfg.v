@@ -49,8 +49,8 @@ module mdk_prs_cfg (
   input wire [RS_LEN_W-1:0] csr_rs_len;
 
   // segment bounds and lane tags
-  output reg [BOUNDS*START_W-1:0] prs_cfg_seg_start;
-  output reg [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
+  output wire [BOUNDS*START_W-1:0] prs_cfg_seg_start;
+  output wire [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
 
   // template reads: start in the body plus one beat
   output reg [READS*OFF_W-1:0] prs_cfg_tpl_off;
@@ -93,11 +93,20 @@ module mdk_prs_cfg (
   wire [        RANK_W-1:0] prs_walk_tpl_next;
   wire [        RANK_W-1:0] prs_walk_idx_next;
   wire [        RANK_W-1:0] prs_walk_umi_next;
-  reg  [ READS*START_W-1:0] prs_tpl_start_c2;
-  reg  [ READS*START_W-1:0] prs_idx_start_c2;
-  reg  [ READS*START_W-1:0] prs_idx_len_c2;
-  reg  [ READS*START_W-1:0] prs_umi_start_c2;
-  reg  [ READS*START_W-1:0] prs_umi_len_c2;
+  wire [      MDK_SEGS-1:0] prs_walk_at;
+  wire [         READS-1:0] prs_tpl_take;
+  wire [         READS-1:0] prs_tpl_load;
+  wire [         READS-1:0] prs_idx_take;
+  wire [         READS-1:0] prs_idx_load;
+  wire [         READS-1:0] prs_umi_take;
+  wire [         READS-1:0] prs_umi_load;
+  wire [ READS*START_W-1:0] prs_tpl_start_c2;
+  wire [ READS*START_W-1:0] prs_idx_start_c2;
+  wire [ READS*START_W-1:0] prs_idx_len_c2;
+  wire [ READS*START_W-1:0] prs_umi_start_c2;
+  wire [ READS*START_W-1:0] prs_umi_len_c2;
+  genvar seg_slot;
+  genvar read_slot;
 
   // segment in hand
   assign prs_walk_used = {1'b0, prs_walk_seg} < csr_rs_count;
@@ -152,45 +161,95 @@ module mdk_prs_cfg (
   end
 
   // segment starts and tags
-  always @(posedge clk) begin : walk_store
-    integer seg;
+  generate
+    for (seg_slot = 0; seg_slot < MDK_SEGS; seg_slot = seg_slot + 1) begin : gen_seg
+      localparam [MDK_SEG_IDX_W-1:0] SEG = seg_slot;
 
-    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
-      if (prs_walk_seg == seg[MDK_SEG_IDX_W-1:0]) begin
-        prs_cfg_seg_start[START_W*seg+:START_W]   <= prs_walk_start;
-        prs_cfg_seg_tag[MDK_TAG_W*seg+:MDK_TAG_W] <= prs_walk_tag;
-      end
+      assign prs_walk_at[seg_slot] = prs_walk_seg == SEG;
+
+      mdk_greg #(
+          .WIDTH(START_W + MDK_TAG_W),
+          .RESET(0)
+      ) u_seg (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(prs_walk_at[seg_slot]),
+          .reg_d ({prs_walk_tag, prs_walk_start}),
+          .reg_q ({
+            prs_cfg_seg_tag[MDK_TAG_W*seg_slot+:MDK_TAG_W],
+            prs_cfg_seg_start[START_W*seg_slot+:START_W]
+          })
+      );
     end
-    if (prs_walk_last) prs_cfg_seg_start[START_W*MDK_SEGS+:START_W] <= prs_walk_end;
-  end
+  endgenerate
+
+  mdk_greg #(
+      .WIDTH(START_W),
+      .RESET(0)
+  ) u_pad_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(prs_walk_last),
+      .reg_d (prs_walk_end),
+      .reg_q (prs_cfg_seg_start[START_W*MDK_SEGS+:START_W])
+  );
 
   // Each read takes the start and length of its segment. A read that the
   // walk did not find is cleared when the walk ends.
-  always @(posedge clk) begin : walk_reads
-    integer read;
+  generate
+    for (read_slot = 0; read_slot < READS; read_slot = read_slot + 1) begin : gen_read
+      localparam [RANK_W-1:0] RANK = read_slot;
 
-    for (read = 0; read < READS; read = read + 1) begin
-      if (prs_walk_is_tpl && prs_walk_tpl == read[RANK_W-1:0]) begin
-        prs_tpl_start_c2[START_W*read+:START_W] <= prs_walk_start;
-      end else if (prs_walk_last && prs_walk_tpl_next <= read[RANK_W-1:0]) begin
-        prs_tpl_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
-      end
-      if (prs_walk_is_idx && prs_walk_idx == read[RANK_W-1:0]) begin
-        prs_idx_start_c2[START_W*read+:START_W] <= prs_walk_start;
-        prs_idx_len_c2[START_W*read+:START_W]   <= prs_walk_len;
-      end else if (prs_walk_last && prs_walk_idx_next <= read[RANK_W-1:0]) begin
-        prs_idx_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
-        prs_idx_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
-      end
-      if (prs_walk_is_umi && prs_walk_umi == read[RANK_W-1:0]) begin
-        prs_umi_start_c2[START_W*read+:START_W] <= prs_walk_start;
-        prs_umi_len_c2[START_W*read+:START_W]   <= prs_walk_len;
-      end else if (prs_walk_last && prs_walk_umi_next <= read[RANK_W-1:0]) begin
-        prs_umi_start_c2[START_W*read+:START_W] <= {START_W{1'b0}};
-        prs_umi_len_c2[START_W*read+:START_W]   <= {START_W{1'b0}};
-      end
+      assign prs_tpl_take[read_slot] = prs_walk_is_tpl && prs_walk_tpl == RANK;
+      assign prs_tpl_load[read_slot] = prs_tpl_take[read_slot] ||
+          (prs_walk_last && prs_walk_tpl_next <= RANK);
+      assign prs_idx_take[read_slot] = prs_walk_is_idx && prs_walk_idx == RANK;
+      assign prs_idx_load[read_slot] = prs_idx_take[read_slot] ||
+          (prs_walk_last && prs_walk_idx_next <= RANK);
+      assign prs_umi_take[read_slot] = prs_walk_is_umi && prs_walk_umi == RANK;
+      assign prs_umi_load[read_slot] = prs_umi_take[read_slot] ||
+          (prs_walk_last && prs_walk_umi_next <= RANK);
+
+      mdk_greg #(
+          .WIDTH(START_W),
+          .RESET(0)
+      ) u_tpl (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(prs_tpl_load[read_slot]),
+          .reg_d (prs_walk_start & {START_W{prs_tpl_take[read_slot]}}),
+          .reg_q (prs_tpl_start_c2[START_W*read_slot+:START_W])
+      );
+
+      mdk_greg #(
+          .WIDTH(2 * START_W),
+          .RESET(0)
+      ) u_idx (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(prs_idx_load[read_slot]),
+          .reg_d ({prs_walk_len, prs_walk_start} & {2 * START_W{prs_idx_take[read_slot]}}),
+          .reg_q ({
+            prs_idx_len_c2[START_W*read_slot+:START_W],
+            prs_idx_start_c2[START_W*read_slot+:START_W]
+          })
+      );
+
+      mdk_greg #(
+          .WIDTH(2 * START_W),
+          .RESET(0)
+      ) u_umi (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(prs_umi_load[read_slot]),
+          .reg_d ({prs_walk_len, prs_walk_start} & {2 * START_W{prs_umi_take[read_slot]}}),
+          .reg_q ({
+            prs_umi_len_c2[START_W*read_slot+:START_W],
+            prs_umi_start_c2[START_W*read_slot+:START_W]
+          })
+      );
     end
-  end
+  endgenerate
 
   // index slots, template offsets, UMI placement
   reg [        READS*OFF_W-1:0] prs_tpl_off_calc;

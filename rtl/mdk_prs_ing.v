@@ -99,7 +99,7 @@ module mdk_prs_ing (
 
   wire [      MDK_LANES*INFO_W-1:0] prs_info_i0;
   wire [         READS*SLOTS_W-1:0] prs_rot_i0;
-  reg  [         READS*SLOTS_W-1:0] prs_slot_i1;
+  wire [         READS*SLOTS_W-1:0] prs_slot_i1;
   reg  [   READS*MDK_INDEX_MAX-1:0] prs_take_i0;
   reg                               prs_perr_i0;
   reg  [            BEAT_SEL_W-1:0] prs_beat_first;
@@ -119,6 +119,7 @@ module mdk_prs_ing (
   reg  [                INFO_W-1:0] prs_slot_info;
   genvar lane;
   genvar index_read;
+  genvar slot_index;
 
   // lane info
   generate
@@ -168,19 +169,24 @@ module mdk_prs_ing (
     end
   end
 
-  always @(posedge clk) begin : slot_load
-    integer read;
-    integer slot;
-
-    for (read = 0; read < READS; read = read + 1) begin
-      for (slot = 0; slot < MDK_INDEX_MAX; slot = slot + 1) begin
-        if (prs_take_i0[MDK_INDEX_MAX*read+slot]) begin
-          prs_slot_i1[SLOTS_W*read+INFO_W*slot+:INFO_W] <=
-              prs_rot_i0[SLOTS_W*read+INFO_W*slot+:INFO_W];
-        end
+  // One gate per slot, because the slots of a read load in two different
+  // beats.
+  generate
+    for (index_read = 0; index_read < READS; index_read = index_read + 1) begin : gen_read_slots
+      for (slot_index = 0; slot_index < MDK_INDEX_MAX; slot_index = slot_index + 1) begin : gen_slot
+        mdk_greg #(
+            .WIDTH(INFO_W),
+            .RESET(0)
+        ) u_slot (
+            .clk   (clk),
+            .rst_n (rst_n),
+            .reg_en(prs_take_i0[MDK_INDEX_MAX*index_read+slot_index]),
+            .reg_d (prs_rot_i0[SLOTS_W*index_read+INFO_W*slot_index+:INFO_W]),
+            .reg_q (prs_slot_i1[SLOTS_W*index_read+INFO_W*slot_index+:INFO_W])
+        );
       end
     end
-  end
+  endgenerate
 
   // record parity and end
   always @(posedge clk or negedge rst_n) begin

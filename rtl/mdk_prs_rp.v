@@ -92,13 +92,16 @@ module mdk_prs_rp (
 
   // lane decode
   reg  [              MDK_SEGS:1] prs_past;
+  reg  [           MDK_LANES-1:0] prs_seg_lanes      [1:MDK_SEGS];
+  reg  [           MDK_LANES-1:0] prs_end_lanes;
   reg  [           MDK_TAG_W-1:0] prs_seg_tag;
   reg  [           MDK_LANES-1:0] prs_pad;
   reg  [              TAGS_W-1:0] prs_lane_tag;
   reg  [              TAGS_W-1:0] prs_tag_calc;
   reg                             prs_hdr_r0;
   reg  [      MDK_BEAT_NUM_W-1:0] prs_num_r1;
-  reg  [             START_W-1:0] prs_end_r1         [   0:READS-1];
+  reg  [       READS*START_W-1:0] prs_end_calc;
+  wire [       READS*START_W-1:0] prs_end_r1;
   reg  [        START_BEAT_W-1:0] prs_end_beat;
   reg                             prs_end_before;
   reg                             prs_end_within;
@@ -134,16 +137,15 @@ module mdk_prs_rp (
   reg                             prs_umi_early_n;
   reg  [          LANE_SEL_W-1:0] prs_umi_amount;
   reg  [          LANE_SEL_W-1:0] prs_umi_amount_n;
-  reg  [               UMI_W-1:0] prs_umi_hold;
-  reg  [               UMI_W-1:0] prs_umi_load;
+  wire [               UMI_W-1:0] prs_umi_hold;
   reg  [         MDK_UMI_MAX-1:0] prs_umi_take_calc;
   reg  [         MDK_UMI_MAX-1:0] prs_umi_take;
-  reg  [         MDK_UMI_MAX-1:0] prs_umi_keep;
   reg                             prs_umi_early_calc;
   reg  [          BEAT_SEL_W-1:0] prs_umi_beat;
   reg  [               READS-1:0] prs_umi_first;
   reg  [               READS-1:0] prs_umi_next;
   genvar parity_lane;
+  genvar umi_slot;
 
   // Segment starts are compared with the beat one cycle ahead, because a
   // record's beats come without a gap. Body beat n holds body bases 32n to
@@ -170,16 +172,38 @@ module mdk_prs_rp (
     end
   end
 
+  // Lane l is at or above start when bit l is set. The mask is built one
+  // start bit at a time, so each level costs one gate per lane instead of a
+  // comparator per lane.
+  function automatic [MDK_LANES-1:0] lanes_from;
+    input [LANE_SEL_W-1:0] start;
+    integer level;
+    integer lane;
+    reg [MDK_LANES-1:0] lower;
+    begin
+      lanes_from = {{(MDK_LANES - 1) {1'b0}}, 1'b1};
+      for (level = 0; level < LANE_SEL_W; level = level + 1) begin
+        lower = lanes_from;
+        for (lane = 0; lane < (1 << level); lane = lane + 1) begin
+          lanes_from[lane] = !start[level] && lower[lane];
+          lanes_from[lane+(1<<level)] = !start[level] || lower[lane];
+        end
+      end
+    end
+  endfunction
+
   // A lane is past segment s when s starts at or before it. Starts never
   // decrease, so the lane is in the last segment that it is past.
   always @(*) begin : lane_segment
     integer seg;
     integer lane;
 
+    for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
+      prs_seg_lanes[seg] = lanes_from(prs_cfg_seg_start[START_W*seg+:LANE_SEL_W]);
+    end
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
       for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
-        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] &&
-            (prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] <= lane[LANE_SEL_W-1:0]));
+        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] && prs_seg_lanes[seg][lane]);
       end
       prs_seg_tag = {MDK_TAG_W{1'b0}};
       for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
@@ -208,16 +232,25 @@ module mdk_prs_rp (
   // change act_prs_k while this record's last beats are still summed. It is
   // kept as the body position, plus one beat, where each read's first K
   // bases end.
-  always @(posedge clk) begin : stat_end
+  always @(*) begin : stat_end
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      if (rbuf_rd_valid && rbuf_rd_sop) begin
-        prs_end_r1[read] <= prs_cfg_tpl_off[START_W*read+:START_W] +
-            {{(START_W - MDK_K_W) {1'b0}}, act_prs_k};
-      end
+      prs_end_calc[START_W*read+:START_W] = prs_cfg_tpl_off[START_W*read+:START_W] +
+          {{(START_W - MDK_K_W) {1'b0}}, act_prs_k};
     end
   end
+
+  mdk_greg #(
+      .WIDTH(READS * START_W),
+      .RESET(0)
+  ) u_end (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(rbuf_rd_valid && rbuf_rd_sop),
+      .reg_d (prs_end_calc),
+      .reg_q (prs_end_r1)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,16 +281,16 @@ module mdk_prs_rp (
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_want_tag = (read == 0) ? MDK_TAG_TEMPLATE0 : MDK_TAG_TEMPLATE1;
-      prs_end_beat = prs_end_r1[read][LANE_SEL_W+:START_BEAT_W];
+      prs_end_beat = prs_end_r1[START_W*read+LANE_SEL_W+:START_BEAT_W];
       prs_end_before = prs_rp_valid && ({1'b0, prs_num_r1} < prs_end_beat);
       prs_end_within = prs_rp_valid && ({1'b0, prs_num_r1} == prs_end_beat);
+      prs_end_lanes = lanes_from(prs_end_r1[START_W*read+:LANE_SEL_W]);
       prs_csa[0] = {ACC_TERMS * TERM_W{1'b0}};
       prs_nc_lanes = {MDK_LANES{1'b0}};
       for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
         prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
         prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
-            (prs_end_before || (prs_end_within &&
-             lane[LANE_SEL_W-1:0] < prs_end_r1[read][LANE_SEL_W-1:0]));
+            (prs_end_before || (prs_end_within && !prs_end_lanes[lane]));
         if (prs_count_lane) begin
           prs_csa[0][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
           prs_nc_lanes[lane] = prs_qual == {MDK_QUAL_W{1'b0}};
@@ -428,8 +461,8 @@ module mdk_prs_rp (
     end
   end
 
-  // Source, amount and load enables are registered in both polarities for
-  // the same reason as in the rotator.
+  // Source and amount are registered in both polarities for the same reason
+  // as in the rotator.
   always @(posedge clk) begin
     prs_umi_early <= prs_umi_early_calc;
     prs_umi_early_n <= !prs_umi_early_calc;
@@ -438,22 +471,22 @@ module mdk_prs_rp (
     prs_umi_amount_n <= prs_umi_early_calc ? prs_cfg_umi_rot_n[0+:LANE_SEL_W] :
         prs_cfg_umi_rot_n[LANE_SEL_W+:LANE_SEL_W];
     prs_umi_take <= prs_umi_take_calc;
-    prs_umi_keep <= ~prs_umi_take_calc;
   end
 
-  always @(*) begin : umi_load
-    integer umi;
-
-    for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      prs_umi_load[MDK_LANE_W*umi+:MDK_LANE_W] =
-          (prs_umi_window[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_take[umi]}}) |
-          (prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_keep[umi]}});
+  generate
+    for (umi_slot = 0; umi_slot < MDK_UMI_MAX; umi_slot = umi_slot + 1) begin : gen_umi
+      mdk_greg #(
+          .WIDTH(MDK_LANE_W),
+          .RESET(0)
+      ) u_hold (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(prs_umi_take[umi_slot]),
+          .reg_d (prs_umi_window[MDK_LANE_W*umi_slot+:MDK_LANE_W]),
+          .reg_q (prs_umi_hold[MDK_LANE_W*umi_slot+:MDK_LANE_W])
+      );
     end
-  end
-
-  always @(posedge clk) begin
-    prs_umi_hold <= prs_umi_load;
-  end
+  endgenerate
 
   // The next record's first segment can load its slots in the cycle before
   // prs_st_valid, so the bytes are registered on their way out.
