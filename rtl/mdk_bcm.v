@@ -106,28 +106,28 @@ module mdk_bcm (
   reg                                      bcm_v_s3;
   reg                                      bcm_v_s4;
   reg                                      bcm_v_s5;
-  reg     [                  HALVES_W-1:0] bcm_half_s1;
-  reg     [               HALVES_NC_W-1:0] bcm_nc_s1;
-  reg     [             MDK_BC_TABLES-1:0] bcm_lookup_s1;
-  reg     [               INDEX_READS-1:0] bcm_present_s1;
-  reg     [                 MDK_SEQ_W-1:0] bcm_seq_s1;
-  reg                                      bcm_perr_s1;
-  reg     [                  HALVES_W-1:0] bcm_half_s5;
-  reg     [               INDEX_READS-1:0] bcm_present_s5;
-  reg     [                 MDK_SEQ_W-1:0] bcm_seq_s5;
-  reg                                      bcm_perr_s5;
+  wire    [                  HALVES_W-1:0] bcm_half_s1;
+  wire    [               HALVES_NC_W-1:0] bcm_nc_s1;
+  wire    [             MDK_BC_TABLES-1:0] bcm_lookup_s1;
+  wire    [               INDEX_READS-1:0] bcm_present_s1;
+  wire    [                 MDK_SEQ_W-1:0] bcm_seq_s1;
+  wire                                     bcm_perr_s1;
+  wire    [                  HALVES_W-1:0] bcm_half_s5;
+  wire    [               INDEX_READS-1:0] bcm_present_s5;
+  wire    [                 MDK_SEQ_W-1:0] bcm_seq_s5;
+  wire                                     bcm_perr_s5;
   wire    [             MDK_BC_TABLES-1:0] bcm_lookup_in;
 
   // window, sweep and scrub
   reg                                      bcm_win_pend;
   reg     [             MDK_BC_TABLES-1:0] bcm_win_table;
-  reg     [              MDK_BC_BKT_W-1:0] bcm_sweep_row;
+  wire    [              MDK_BC_BKT_W-1:0] bcm_sweep_row;
   reg     [                           1:0] bcm_scrub_steps;
   reg                                      bcm_scrub_rd_s1;
-  reg     [              MDK_BC_BKT_W-1:0] bcm_scrub_row;
+  wire    [              MDK_BC_BKT_W-1:0] bcm_scrub_row;
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_found;
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_seen;
-  reg     [              MDK_BC_BKT_W-1:0] bcm_scrub_last    [0:MDK_BC_TABLES-1];
+  wire    [MDK_BC_TABLES*MDK_BC_BKT_W-1:0] bcm_scrub_last;
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_new;
   wire                                     bcm_win_sel;
   wire                                     bcm_frame_busy;
@@ -179,8 +179,10 @@ module mdk_bcm (
   // error reports
   wire    [                  FINDINGS-1:0] bcm_findings_s5;
   reg     [                  FINDINGS-1:0] bcm_rep_pend;
-  reg     [              MDK_BC_BKT_W-1:0] bcm_rep_bucket    [     0:FINDINGS-1];
-  reg     [                 MDK_SEQ_W-1:0] bcm_rep_seq;
+  reg     [     FINDINGS*MDK_BC_BKT_W-1:0] bcm_rep_bucket_in;
+  wire    [     FINDINGS*MDK_BC_BKT_W-1:0] bcm_rep_bucket;
+  wire    [                 MDK_SEQ_W-1:0] bcm_rep_seq;
+  wire                                     bcm_rep_load;
   reg     [                  FINDINGS-1:0] bcm_rep_pick;
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_pick;
   reg     [           MDK_ERR_INDEX_W-1:0] bcm_rep_index;
@@ -191,7 +193,6 @@ module mdk_bcm (
   integer                                  scrub_table;
   integer                                  scrub_check;
   integer                                  scrub_clear;
-  integer                                  scrub_keep;
   integer                                  frame_table;
 
   function [MDK_BCS_PAR_W-1:0] slot_parity;
@@ -254,22 +255,27 @@ module mdk_bcm (
 
   // The s1 copy is held until the next record, at least four cycles, which
   // covers both bucket checks in s3 and s4.
-  always @(posedge clk) begin
-    if (prs_idx_valid) begin
-      bcm_half_s1    <= prs_idx_half;
-      bcm_nc_s1      <= prs_idx_half_nc;
-      bcm_lookup_s1  <= bcm_lookup_in;
-      bcm_present_s1 <= bcm_present;
-      bcm_seq_s1     <= prs_idx_seq;
-      bcm_perr_s1    <= prs_idx_perr;
-    end
-    if (bcm_v_s4) begin
-      bcm_half_s5    <= bcm_half_s1;
-      bcm_present_s5 <= bcm_present_s1;
-      bcm_seq_s5     <= bcm_seq_s1;
-      bcm_perr_s5    <= bcm_perr_s1;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(HALVES_W + HALVES_NC_W + MDK_BC_TABLES + INDEX_READS + MDK_SEQ_W + 1),
+      .RESET(0)
+  ) u_copy_s1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(prs_idx_valid),
+      .reg_d ({prs_idx_half, prs_idx_half_nc, bcm_lookup_in, bcm_present, prs_idx_seq, prs_idx_perr}),
+      .reg_q ({bcm_half_s1, bcm_nc_s1, bcm_lookup_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1})
+  );
+
+  mdk_greg #(
+      .WIDTH(HALVES_W + INDEX_READS + MDK_SEQ_W + 1),
+      .RESET(0)
+  ) u_copy_s5 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_v_s4),
+      .reg_d ({bcm_half_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1}),
+      .reg_q ({bcm_half_s5, bcm_present_s5, bcm_seq_s5, bcm_perr_s5})
+  );
 
   // tables
   generate
@@ -278,6 +284,7 @@ module mdk_bcm (
           .HALF_A(((tbl % 2) == 0) ? 1 : 0)
       ) u_table (
           .clk            (clk),
+          .rst_n          (rst_n),
           .bcm_v_s2       (bcm_v_s2),
           .bcm_v_s3       (bcm_v_s3),
           .bcm_v_s4       (bcm_v_s4),
@@ -357,13 +364,21 @@ module mdk_bcm (
   end
 
   // reset sweep
+  mdk_greg #(
+      .WIDTH(MDK_BC_BKT_W)
+  ) u_sweep_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_sweep_go),
+      .reg_d (bcm_sweep_row + 1'b1),
+      .reg_q (bcm_sweep_row)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bcm_sweep_row  <= {MDK_BC_BKT_W{1'b0}};
       bcm_sweep_done <= 1'b0;
-    end else if (bcm_sweep_go) begin
-      bcm_sweep_row <= bcm_sweep_row + 1'b1;
-      if (bcm_sweep_row == LAST_BUCKET[MDK_BC_BKT_W-1:0]) bcm_sweep_done <= 1'b1;
+    end else if (bcm_sweep_go && bcm_sweep_row == LAST_BUCKET[MDK_BC_BKT_W-1:0]) begin
+      bcm_sweep_done <= 1'b1;
     end
   end
 
@@ -403,7 +418,6 @@ module mdk_bcm (
     if (!rst_n) begin
       bcm_scrub_steps <= 2'd0;
       bcm_scrub_rd_s1 <= 1'b0;
-      bcm_scrub_row   <= {MDK_BC_BKT_W{1'b0}};
     end else begin
       if (csr_scrub_tick && !bcm_scrub_go && bcm_scrub_steps != 2'd3) begin
         bcm_scrub_steps <= bcm_scrub_steps + 2'd1;
@@ -411,9 +425,18 @@ module mdk_bcm (
         bcm_scrub_steps <= bcm_scrub_steps - 2'd1;
       end
       bcm_scrub_rd_s1 <= bcm_scrub_go;
-      if (bcm_scrub_rd_s1) bcm_scrub_row <= bcm_scrub_row + 1'b1;
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_BC_BKT_W)
+  ) u_scrub_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_scrub_rd_s1),
+      .reg_d (bcm_scrub_row + 1'b1),
+      .reg_q (bcm_scrub_row)
+  );
 
   // A finding is logged unless it repeats the table's last one. A window
   // write to that bucket makes it new again, and wins over a finding in the
@@ -421,7 +444,8 @@ module mdk_bcm (
   always @(*) begin
     for (scrub_check = 0; scrub_check < MDK_BC_TABLES; scrub_check = scrub_check + 1) begin
       bcm_scrub_new[scrub_check] = bcm_scrub_rd_s1 && bcm_row_perr[scrub_check] &&
-          !(bcm_scrub_seen[scrub_check] && bcm_scrub_last[scrub_check] == bcm_scrub_row);
+          !(bcm_scrub_seen[scrub_check] &&
+            bcm_scrub_last[scrub_check*MDK_BC_BKT_W+:MDK_BC_BKT_W] == bcm_scrub_row);
     end
   end
 
@@ -436,18 +460,27 @@ module mdk_bcm (
           bcm_scrub_seen[scrub_clear] <= !(bcm_win_go && csr_tbl_we &&
               bcm_win_table[scrub_clear] && csr_tbl_index == bcm_scrub_row);
         end else if (bcm_win_go && csr_tbl_we && bcm_win_table[scrub_clear] &&
-                     csr_tbl_index == bcm_scrub_last[scrub_clear]) begin
+                     csr_tbl_index == bcm_scrub_last[scrub_clear*MDK_BC_BKT_W+:MDK_BC_BKT_W]) begin
           bcm_scrub_seen[scrub_clear] <= 1'b0;
         end
       end
     end
   end
 
-  always @(posedge clk) begin
-    for (scrub_keep = 0; scrub_keep < MDK_BC_TABLES; scrub_keep = scrub_keep + 1) begin
-      if (bcm_scrub_new[scrub_keep]) bcm_scrub_last[scrub_keep] <= bcm_scrub_row;
+  generate
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_scrub_last
+      mdk_greg #(
+          .WIDTH(MDK_BC_BKT_W),
+          .RESET(0)
+      ) u_last (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(bcm_scrub_new[tbl]),
+          .reg_d (bcm_scrub_row),
+          .reg_q (bcm_scrub_last[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W])
+      );
     end
-  end
+  endgenerate
 
   // The candidates of an index read are the table A hits within distance one
   // and the table B hits at distance one. A bucket row reports none, one or
@@ -517,7 +550,7 @@ module mdk_bcm (
         bcm_rep_taken = 1'b1;
         bcm_rep_pick[finding] = 1'b1;
         bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = finding[TABLE_W:1];
-        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_rep_bucket[finding];
+        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_rep_bucket[finding*MDK_BC_BKT_W+:MDK_BC_BKT_W];
       end
     end
     for (scrub_table = 0; scrub_table < MDK_BC_TABLES; scrub_table = scrub_table + 1) begin
@@ -525,7 +558,8 @@ module mdk_bcm (
         bcm_rep_taken = 1'b1;
         bcm_scrub_pick[scrub_table] = 1'b1;
         bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = scrub_table[TABLE_W-1:0];
-        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_scrub_last[scrub_table];
+        bcm_rep_index[MDK_BC_BKT_W-1:0] =
+            bcm_scrub_last[scrub_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
       end
     end
   end
@@ -546,21 +580,37 @@ module mdk_bcm (
       bcm_err_valid   <= 1'b0;
       bcm_err_dropped <= {DROP_W{1'b0}};
     end else begin
-      if (bcm_v_s5 && bcm_table_perr_s5) bcm_rep_pend <= bcm_findings_s5;
+      if (bcm_rep_load) bcm_rep_pend <= bcm_findings_s5;
       else bcm_rep_pend <= bcm_rep_pend & ~bcm_rep_pick;
       bcm_err_valid   <= bcm_rep_taken;
-      bcm_err_dropped <= (bcm_v_s5 && bcm_table_perr_s5) ? bcm_rep_left : {DROP_W{1'b0}};
+      bcm_err_dropped <= bcm_rep_load ? bcm_rep_left : {DROP_W{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    if (bcm_v_s5 && bcm_table_perr_s5) begin
-      for (frame_table = 0; frame_table < MDK_BC_TABLES; frame_table = frame_table + 1) begin
-        bcm_rep_bucket[2*frame_table]   <= bcm_bucket0_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
-        bcm_rep_bucket[2*frame_table+1] <= bcm_bucket1_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
-      end
-      bcm_rep_seq <= bcm_seq_s5;
+  // record buckets in finding order
+  always @(*) begin
+    for (frame_table = 0; frame_table < MDK_BC_TABLES; frame_table = frame_table + 1) begin
+      bcm_rep_bucket_in[2*frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W] =
+          bcm_bucket0_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+      bcm_rep_bucket_in[(2*frame_table+1)*MDK_BC_BKT_W+:MDK_BC_BKT_W] =
+          bcm_bucket1_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
     end
+  end
+
+  assign bcm_rep_load = bcm_v_s5 && bcm_table_perr_s5;
+
+  mdk_greg #(
+      .WIDTH(FINDINGS * MDK_BC_BKT_W + MDK_SEQ_W),
+      .RESET(0)
+  ) u_report (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_rep_load),
+      .reg_d ({bcm_rep_bucket_in, bcm_seq_s5}),
+      .reg_q ({bcm_rep_bucket, bcm_rep_seq})
+  );
+
+  always @(posedge clk) begin
     bcm_err_index <= bcm_rep_index;
     bcm_err_seq   <= (bcm_rep_pend != {FINDINGS{1'b0}}) ? bcm_rep_seq : {MDK_SEQ_W{1'b0}};
   end

@@ -2,6 +2,7 @@ module mdk_bcm_table #(
     parameter integer HALF_A = 1
 ) (
     clk,
+    rst_n,
     bcm_v_s2,
     bcm_v_s3,
     bcm_v_s4,
@@ -38,6 +39,7 @@ module mdk_bcm_table #(
   localparam [8*24-1:0] MACRO = "fakeram_256x128";
 
   input wire clk;
+  input wire rst_n;
 
   // record stages
   input wire bcm_v_s2;
@@ -59,16 +61,16 @@ module mdk_bcm_table #(
   // per-bucket results
   output reg [MDK_BC_BKT_W-1:0] bcm_bucket0_s2;
   output reg [MDK_BC_BKT_W-1:0] bcm_bucket1_s2;
-  output reg bcm_any0_s4;
-  output reg bcm_many0_s4;
-  output reg bcm_mm0_s4;
-  output reg bcm_perr0_s4;
-  output reg [MDK_BC_ID_W-1:0] bcm_id0_s4;
-  output reg bcm_any1_s5;
-  output reg bcm_many1_s5;
-  output reg bcm_mm1_s5;
-  output reg bcm_perr1_s5;
-  output reg [MDK_BC_ID_W-1:0] bcm_id1_s5;
+  output wire bcm_any0_s4;
+  output wire bcm_many0_s4;
+  output wire bcm_mm0_s4;
+  output wire bcm_perr0_s4;
+  output wire [MDK_BC_ID_W-1:0] bcm_id0_s4;
+  output wire bcm_any1_s5;
+  output wire bcm_many1_s5;
+  output wire bcm_mm1_s5;
+  output wire bcm_perr1_s5;
+  output wire [MDK_BC_ID_W-1:0] bcm_id1_s5;
 
   reg  [ MDK_BC_QUOT_W-1:0] bcm_quot0_s2;
   reg  [ MDK_BC_QUOT_W-1:0] bcm_quot1_s2;
@@ -81,6 +83,7 @@ module mdk_bcm_table #(
   wire                      bcm_choice_rd;
   wire [ MDK_BC_QUOT_W-1:0] bcm_quot_rd;
   wire [       CLASS_W-1:0] bcm_class_rd;
+  wire [       CLASS_W-1:0] bcm_class_hit;
 
   // Each multiplier constant is split into signed digits with no two
   // neighbours nonzero, {minus, plus}, which needs fewer partial products
@@ -220,17 +223,30 @@ module mdk_bcm_table #(
   assign bcm_row_perr = bcm_class_rd[MDK_BC_ID_W];
 
   // bucket results
-  always @(posedge clk) begin
-    if (bcm_v_s3) begin
-      {bcm_any0_s4, bcm_many0_s4, bcm_mm0_s4, bcm_perr0_s4} <=
-          bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000;
-      bcm_id0_s4 <= bcm_class_rd[MDK_BC_ID_W-1:0];
-    end
-    if (bcm_v_s4) begin
-      {bcm_any1_s5, bcm_many1_s5, bcm_mm1_s5, bcm_perr1_s5} <=
-          bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000;
-      bcm_id1_s5 <= bcm_class_rd[MDK_BC_ID_W-1:0];
-    end
-  end
+  assign bcm_class_hit = {
+    bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000, bcm_class_rd[MDK_BC_ID_W-1:0]
+  };
+
+  mdk_greg #(
+      .WIDTH(CLASS_W),
+      .RESET(0)
+  ) u_choice0 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_v_s3),
+      .reg_d (bcm_class_hit),
+      .reg_q ({bcm_any0_s4, bcm_many0_s4, bcm_mm0_s4, bcm_perr0_s4, bcm_id0_s4})
+  );
+
+  mdk_greg #(
+      .WIDTH(CLASS_W),
+      .RESET(0)
+  ) u_choice1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_v_s4),
+      .reg_d (bcm_class_hit),
+      .reg_q ({bcm_any1_s5, bcm_many1_s5, bcm_mm1_s5, bcm_perr1_s5, bcm_id1_s5})
+  );
 
 endmodule

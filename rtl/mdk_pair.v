@@ -126,19 +126,21 @@ module mdk_pair (
   wire    [    MDK_MATCH_W-1:0] pair_match1_in;
   wire    [    MDK_MATCH_W-1:0] pair_match2_in;
   wire    [ MDK_PAIR_KEY_W-1:0] pair_key_in;
-  reg     [ MDK_PAIR_KEY_W-1:0] pair_key_s1;
-  reg                           pair_bperr_s1;
-  reg                           pair_amb_s1;
-  reg                           pair_none_s1;
-  reg                           pair_mm_s1;
-  reg     [      MDK_SEQ_W-1:0] pair_seq_s1;
-  reg     [       HALVES_W-1:0] pair_half_s1;
-  reg                           pair_bperr_s4;
-  reg                           pair_amb_s4;
-  reg                           pair_none_s4;
-  reg                           pair_mm_s4;
-  reg     [      MDK_SEQ_W-1:0] pair_seq_s4;
-  reg     [       HALVES_W-1:0] pair_half_s4;
+  wire                          pair_amb_in;
+  wire                          pair_none_in;
+  wire    [ MDK_PAIR_KEY_W-1:0] pair_key_s1;
+  wire                          pair_bperr_s1;
+  wire                          pair_amb_s1;
+  wire                          pair_none_s1;
+  wire                          pair_mm_s1;
+  wire    [      MDK_SEQ_W-1:0] pair_seq_s1;
+  wire    [       HALVES_W-1:0] pair_half_s1;
+  wire                          pair_bperr_s4;
+  wire                          pair_amb_s4;
+  wire                          pair_none_s4;
+  wire                          pair_mm_s4;
+  wire    [      MDK_SEQ_W-1:0] pair_seq_s4;
+  wire    [       HALVES_W-1:0] pair_half_s4;
 
   // mixes
   reg     [ MDK_PAIR_KEY_W-1:0] pair_low0_s2;
@@ -165,16 +167,16 @@ module mdk_pair (
   integer                       wr_slot;
 
   // bucket results
-  reg                           pair_any0_s5;
-  reg                           pair_many0_s5;
-  reg                           pair_perr0_s5;
-  reg     [   MDK_SAMPLE_W-1:0] pair_sample0_s5;
-  reg     [  MDK_PROFILE_W-1:0] pair_profile0_s5;
-  reg                           pair_any1_s6;
-  reg                           pair_many1_s6;
-  reg                           pair_perr1_s6;
-  reg     [   MDK_SAMPLE_W-1:0] pair_sample1_s6;
-  reg     [  MDK_PROFILE_W-1:0] pair_profile1_s6;
+  wire                          pair_any0_s5;
+  wire                          pair_many0_s5;
+  wire                          pair_perr0_s5;
+  wire    [   MDK_SAMPLE_W-1:0] pair_sample0_s5;
+  wire    [  MDK_PROFILE_W-1:0] pair_profile0_s5;
+  wire                          pair_any1_s6;
+  wire                          pair_many1_s6;
+  wire                          pair_perr1_s6;
+  wire    [   MDK_SAMPLE_W-1:0] pair_sample1_s6;
+  wire    [  MDK_PROFILE_W-1:0] pair_profile1_s6;
 
   // routing
   wire                          pair_one_s6;
@@ -186,13 +188,13 @@ module mdk_pair (
 
   // window, sweep and scrub
   reg                           pair_win_pend;
-  reg     [ MDK_PAIR_BKT_W-1:0] pair_sweep_row;
+  wire    [ MDK_PAIR_BKT_W-1:0] pair_sweep_row;
   reg     [                1:0] pair_scrub_steps;
   reg                           pair_scrub_rd_s1;
-  reg     [ MDK_PAIR_BKT_W-1:0] pair_scrub_row;
+  wire    [ MDK_PAIR_BKT_W-1:0] pair_scrub_row;
   reg                           pair_scrub_found;
   reg                           pair_scrub_seen;
-  reg     [ MDK_PAIR_BKT_W-1:0] pair_scrub_last;
+  wire    [ MDK_PAIR_BKT_W-1:0] pair_scrub_last;
   wire                          pair_scrub_new;
   wire                          pair_frame_busy;
   wire                          pair_win_go;
@@ -330,29 +332,44 @@ module mdk_pair (
     pair_two_reads ? bcm_res_id[MDK_BC_ID_W+:MDK_BC_ID_W] : {MDK_BC_ID_W{1'b0}}
   };
 
+  assign pair_amb_in = (pair_match1_in == MDK_MATCH_AMBIGUOUS) ||
+      (pair_match2_in == MDK_MATCH_AMBIGUOUS);
+  assign pair_none_in = (pair_match1_in == MDK_MATCH_NONE) || (pair_match2_in == MDK_MATCH_NONE) ||
+      ((pair_match1_in == MDK_MATCH_UNUSED) && (pair_match2_in == MDK_MATCH_UNUSED));
+
   // The s1 copy is held until the next record, at least four cycles, and is
   // moved to s4 before it can be overwritten.
-  always @(posedge clk) begin
-    if (bcm_res_valid) begin
-      pair_key_s1 <= pair_key_in;
-      pair_bperr_s1 <= bcm_res_perr;
-      pair_amb_s1   <= (pair_match1_in == MDK_MATCH_AMBIGUOUS) ||
-          (pair_match2_in == MDK_MATCH_AMBIGUOUS);
-      pair_none_s1  <= (pair_match1_in == MDK_MATCH_NONE) || (pair_match2_in == MDK_MATCH_NONE) ||
-          ((pair_match1_in == MDK_MATCH_UNUSED) && (pair_match2_in == MDK_MATCH_UNUSED));
-      pair_mm_s1 <= |bcm_res_one_mm;
-      pair_seq_s1 <= bcm_res_seq;
-      pair_half_s1 <= bcm_res_key;
-    end
-    if (pair_v_s3) begin
-      pair_bperr_s4 <= pair_bperr_s1;
-      pair_amb_s4   <= pair_amb_s1;
-      pair_none_s4  <= pair_none_s1;
-      pair_mm_s4    <= pair_mm_s1;
-      pair_seq_s4   <= pair_seq_s1;
-      pair_half_s4  <= pair_half_s1;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(MDK_PAIR_KEY_W + 4 + MDK_SEQ_W + HALVES_W),
+      .RESET(0)
+  ) u_copy_s1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(bcm_res_valid),
+      .reg_d ({
+        pair_key_in,
+        bcm_res_perr,
+        pair_amb_in,
+        pair_none_in,
+        |bcm_res_one_mm,
+        bcm_res_seq,
+        bcm_res_key
+      }),
+      .reg_q ({
+        pair_key_s1, pair_bperr_s1, pair_amb_s1, pair_none_s1, pair_mm_s1, pair_seq_s1, pair_half_s1
+      })
+  );
+
+  mdk_greg #(
+      .WIDTH(4 + MDK_SEQ_W + HALVES_W),
+      .RESET(0)
+  ) u_copy_s4 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_v_s3),
+      .reg_d ({pair_bperr_s1, pair_amb_s1, pair_none_s1, pair_mm_s1, pair_seq_s1, pair_half_s1}),
+      .reg_q ({pair_bperr_s4, pair_amb_s4, pair_none_s4, pair_mm_s4, pair_seq_s4, pair_half_s4})
+  );
 
   // Each mix is split at the shift point into two partial products, and
   // their sum is formed in the next stage.
@@ -425,13 +442,21 @@ module mdk_pair (
   );
 
   // reset sweep
+  mdk_greg #(
+      .WIDTH(MDK_PAIR_BKT_W)
+  ) u_sweep_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_sweep_go),
+      .reg_d (pair_sweep_row + 1'b1),
+      .reg_q (pair_sweep_row)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_sweep_row  <= {MDK_PAIR_BKT_W{1'b0}};
       pair_sweep_done <= 1'b0;
-    end else if (pair_sweep_go) begin
-      pair_sweep_row <= pair_sweep_row + 1'b1;
-      if (pair_sweep_row == LAST_BUCKET[MDK_PAIR_BKT_W-1:0]) pair_sweep_done <= 1'b1;
+    end else if (pair_sweep_go && pair_sweep_row == LAST_BUCKET[MDK_PAIR_BKT_W-1:0]) begin
+      pair_sweep_done <= 1'b1;
     end
   end
 
@@ -439,17 +464,27 @@ module mdk_pair (
   assign pair_quot_rd  = pair_v_s5 ? pair_quot1_s3 : pair_quot0_s3;
   assign pair_class_rd = classify(pair_ram_rdata, pair_v_s5, pair_quot_rd);
 
-  always @(posedge clk) begin
-    if (pair_v_s4)
-      {pair_any0_s5, pair_many0_s5, pair_perr0_s5} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
-    if (pair_v_s5)
-      {pair_any1_s6, pair_many1_s6, pair_perr1_s6} <= pair_class_rd[CLASS_W-1:CLASS_W-3];
-  end
+  mdk_greg #(
+      .WIDTH(CLASS_W),
+      .RESET(0)
+  ) u_choice0 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_v_s4),
+      .reg_d (pair_class_rd),
+      .reg_q ({pair_any0_s5, pair_many0_s5, pair_perr0_s5, pair_sample0_s5, pair_profile0_s5})
+  );
 
-  always @(posedge clk) begin
-    if (pair_v_s4) {pair_sample0_s5, pair_profile0_s5} <= pair_class_rd[CLASS_W-4:0];
-    if (pair_v_s5) {pair_sample1_s6, pair_profile1_s6} <= pair_class_rd[CLASS_W-4:0];
-  end
+  mdk_greg #(
+      .WIDTH(CLASS_W),
+      .RESET(0)
+  ) u_choice1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_v_s5),
+      .reg_d (pair_class_rd),
+      .reg_q ({pair_any1_s6, pair_many1_s6, pair_perr1_s6, pair_sample1_s6, pair_profile1_s6})
+  );
 
   // routing
   assign pair_one_s6 = (pair_any0_s5 ^ pair_any1_s6) && !pair_many0_s5 && !pair_many1_s6;
@@ -522,7 +557,6 @@ module mdk_pair (
     if (!rst_n) begin
       pair_scrub_steps <= 2'd0;
       pair_scrub_rd_s1 <= 1'b0;
-      pair_scrub_row   <= {MDK_PAIR_BKT_W{1'b0}};
     end else begin
       if (csr_scrub_tick && !pair_scrub_go && pair_scrub_steps != 2'd3) begin
         pair_scrub_steps <= pair_scrub_steps + 2'd1;
@@ -530,9 +564,18 @@ module mdk_pair (
         pair_scrub_steps <= pair_scrub_steps - 2'd1;
       end
       pair_scrub_rd_s1 <= pair_scrub_go;
-      if (pair_scrub_rd_s1) pair_scrub_row <= pair_scrub_row + 1'b1;
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_PAIR_BKT_W)
+  ) u_scrub_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_scrub_rd_s1),
+      .reg_d (pair_scrub_row + 1'b1),
+      .reg_q (pair_scrub_row)
+  );
 
   // A finding is logged unless it repeats the last one. A window write to
   // that bucket makes it new again, and wins over a finding in the same
@@ -556,9 +599,16 @@ module mdk_pair (
     end
   end
 
-  always @(posedge clk) begin
-    if (pair_scrub_new) pair_scrub_last <= pair_scrub_row;
-  end
+  mdk_greg #(
+      .WIDTH(MDK_PAIR_BKT_W),
+      .RESET(0)
+  ) u_scrub_last (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_scrub_new),
+      .reg_d (pair_scrub_row),
+      .reg_q (pair_scrub_last)
+  );
 
   // Choice 0 is reported from s5 and choice 1 from s6, so a record's two
   // reports never meet another record's. A scrub finding takes a free cycle.

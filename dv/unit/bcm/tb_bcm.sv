@@ -140,17 +140,17 @@ module tb_bcm;
   end
 
   task automatic idle_inputs();
-    prs_idx_valid   = 1'b0;
-    prs_idx_half    = '0;
-    prs_idx_half_nc = '0;
-    prs_idx_seq     = '0;
-    prs_idx_perr    = 1'b0;
-    csr_tbl_req     = 1'b0;
-    csr_tbl_we      = 1'b0;
-    csr_tbl_sel     = '0;
-    csr_tbl_index   = '0;
-    csr_tbl_wdata   = '0;
-    csr_scrub_tick  = 1'b0;
+    prs_idx_valid   <= 1'b0;
+    prs_idx_half    <= '0;
+    prs_idx_half_nc <= '0;
+    prs_idx_seq     <= '0;
+    prs_idx_perr    <= 1'b0;
+    csr_tbl_req     <= 1'b0;
+    csr_tbl_we      <= 1'b0;
+    csr_tbl_sel     <= '0;
+    csr_tbl_index   <= '0;
+    csr_tbl_wdata   <= '0;
+    csr_scrub_tick  <= 1'b0;
   endtask
 
   // Scrub steps come as single-cycle ticks at the register block's spacing.
@@ -162,9 +162,9 @@ module tb_bcm;
       if (scrub_ticks != 0 && !in_reset) begin
         scrub_busy = 1'b1;
         while (scrub_ticks != 0 && !in_reset) begin
-          csr_scrub_tick = 1'b1;
+          csr_scrub_tick <= 1'b1;
           @(negedge clk);
-          csr_scrub_tick = 1'b0;
+          csr_scrub_tick <= 1'b0;
           scrub_ticks--;
           repeat (4 * (scrub_interval + 1) - 1) @(negedge clk);
         end
@@ -180,33 +180,33 @@ module tb_bcm;
     gap = ($urandom_range(99) < 60 || next_close) ? 0 : longint'($urandom_range(12, 1));
     next_close = 1'b0;
     while (cycle - last_issue < 4 + gap) @(negedge clk);
-    prs_idx_valid   = 1'b1;
-    prs_idx_half    = item.half;
-    prs_idx_half_nc = nc;
-    prs_idx_seq     = item.seq;
-    prs_idx_perr    = idx_perr;
+    prs_idx_valid   <= 1'b1;
+    prs_idx_half    <= item.half;
+    prs_idx_half_nc <= nc;
+    prs_idx_seq     <= item.seq;
+    prs_idx_perr    <= idx_perr;
     item.issued     = cycle;
     last_issue      = cycle;
     expected.push_back(item);
     records++;
     if (frame_pending) begin
       // window read and scrub step in the record's own cycle
-      csr_tbl_req    = 1'b1;
-      csr_tbl_we     = 1'b0;
-      csr_tbl_sel    = MDK_TBL_SEL_W'(frame_read.table_sel);
-      csr_tbl_index  = MDK_BC_BKT_W'(frame_read.bucket);
-      csr_scrub_tick = 1'b1;
+      csr_tbl_req    <= 1'b1;
+      csr_tbl_we     <= 1'b0;
+      csr_tbl_sel    <= MDK_TBL_SEL_W'(frame_read.table_sel);
+      csr_tbl_index  <= MDK_BC_BKT_W'(frame_read.bucket);
+      csr_scrub_tick <= 1'b1;
     end
     @(negedge clk);
-    prs_idx_valid   = 1'b0;
-    prs_idx_half    = {HALVES_W{1'bx}};
-    prs_idx_half_nc = {HALVES_NC_W{1'bx}};
-    prs_idx_perr    = 1'bx;
+    prs_idx_valid   <= 1'b0;
+    prs_idx_half    <= {HALVES_W{1'bx}};
+    prs_idx_half_nc <= {HALVES_NC_W{1'bx}};
+    prs_idx_perr    <= 1'bx;
     if (frame_pending) begin
       logic [TBL_DATA_W-1:0] rdata;
       bit                    perr;
-      csr_tbl_req    = 1'b0;
-      csr_scrub_tick = 1'b0;
+      csr_tbl_req    <= 1'b0;
+      csr_scrub_tick <= 1'b0;
       frame_pending  = 1'b0;
       wait_window_ack(frame_read.table_sel, frame_read.bucket, rdata, perr);
       check_window_read(frame_read, rdata, perr);
@@ -302,22 +302,22 @@ module tb_bcm;
     perr  = bcm_tbl_perr;
     @(negedge clk);
     if (bcm_tbl_ack) $fatal(1, "tb_bcm: window ack longer than one cycle");
-    csr_tbl_sel   = MDK_TBL_SEL_W'($urandom);
-    csr_tbl_index = MDK_BC_BKT_W'($urandom);
-    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
+    csr_tbl_sel   <= MDK_TBL_SEL_W'($urandom);
+    csr_tbl_index <= MDK_BC_BKT_W'($urandom);
+    csr_tbl_wdata <= {TBL_DATA_W{1'bx}};
   endtask
 
   // one window command, as the register block issues it
   task automatic window_access(input bit write, input int table_sel, input int bucket,
                                input logic [TBL_DATA_W-1:0] data,
                                output logic [TBL_DATA_W-1:0] rdata, output bit perr);
-    csr_tbl_req   = 1'b1;
-    csr_tbl_we    = write;
-    csr_tbl_sel   = MDK_TBL_SEL_W'(table_sel);
-    csr_tbl_index = MDK_BC_BKT_W'(bucket);
-    csr_tbl_wdata = data;
+    csr_tbl_req   <= 1'b1;
+    csr_tbl_we    <= write;
+    csr_tbl_sel   <= MDK_TBL_SEL_W'(table_sel);
+    csr_tbl_index <= MDK_BC_BKT_W'(bucket);
+    csr_tbl_wdata <= data;
     @(negedge clk);
-    csr_tbl_req = 1'b0;
+    csr_tbl_req <= 1'b0;
     wait_window_ack(table_sel, bucket, rdata, perr);
   endtask
 
@@ -393,7 +393,7 @@ module tb_bcm;
     repeat ($urandom_range(4, 1)) @(negedge clk);
     #2;
     if (expected.size() == 0) $fatal(1, "tb_bcm: reset test has no record in flight");
-    rst_n    = 1'b0;
+    rst_n    <= 1'b0;
     in_reset = 1'b1;
     expected.delete();
     lookup_reports.delete();
@@ -405,7 +405,7 @@ module tb_bcm;
       $fatal(1, "tb_bcm: outputs active in reset");
     end
     repeat (3) @(negedge clk);
-    rst_n    = 1'b1;
+    rst_n    <= 1'b1;
     in_reset = 1'b0;
     resets++;
     window_access(1'b0, $urandom_range(3), $urandom_range(MDK_BC_BUCKETS - 1), '0, rdata, perr);
@@ -450,15 +450,15 @@ module tb_bcm;
     resets         = 0;
     match_counts   = '{default: 0};
     in_reset       = 1'b1;
-    csr_rs_count   = '0;
-    csr_rs_type    = '0;
+    csr_rs_count   <= '0;
+    csr_rs_type    <= '0;
     idle_inputs();
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     if (!$value$plusargs("script=%s", path)) $fatal(1, "tb_bcm: no +script=");
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "tb_bcm: cannot open %s", path);
     repeat (4) @(negedge clk);
-    rst_n    = 1'b1;
+    rst_n    <= 1'b1;
     in_reset = 1'b0;
     wait_sweep();
 
@@ -469,8 +469,8 @@ module tb_bcm;
         "C": begin
           wait_drained();
           fields = $fscanf(file, "%h %h", value[0], value[1]);
-          csr_rs_count = value[0][3:0];
-          csr_rs_type = value[1][RS_TYPE_W-1:0];
+          csr_rs_count <= value[0][3:0];
+          csr_rs_type <= value[1][RS_TYPE_W-1:0];
           repeat (2) @(negedge clk);
         end
         "W": begin

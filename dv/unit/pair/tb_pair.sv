@@ -143,19 +143,19 @@ module tb_pair;
   end
 
   task automatic idle_inputs();
-    bcm_res_valid  = 1'b0;
-    bcm_res_match  = '0;
-    bcm_res_id     = '0;
-    bcm_res_one_mm = '0;
-    bcm_res_perr   = 1'b0;
-    bcm_res_seq    = '0;
-    bcm_res_key    = '0;
-    csr_tbl_req    = 1'b0;
-    csr_tbl_we     = 1'b0;
-    csr_tbl_sel    = '0;
-    csr_tbl_index  = '0;
-    csr_tbl_wdata  = '0;
-    csr_scrub_tick = 1'b0;
+    bcm_res_valid  <= 1'b0;
+    bcm_res_match  <= '0;
+    bcm_res_id     <= '0;
+    bcm_res_one_mm <= '0;
+    bcm_res_perr   <= 1'b0;
+    bcm_res_seq    <= '0;
+    bcm_res_key    <= '0;
+    csr_tbl_req    <= 1'b0;
+    csr_tbl_we     <= 1'b0;
+    csr_tbl_sel    <= '0;
+    csr_tbl_index  <= '0;
+    csr_tbl_wdata  <= '0;
+    csr_scrub_tick <= 1'b0;
   endtask
 
   // Scrub steps come as single-cycle ticks at the register block's spacing.
@@ -167,9 +167,9 @@ module tb_pair;
       if (scrub_ticks != 0 && !in_reset) begin
         scrub_busy = 1'b1;
         while (scrub_ticks != 0 && !in_reset) begin
-          csr_scrub_tick = 1'b1;
+          csr_scrub_tick <= 1'b1;
           @(negedge clk);
-          csr_scrub_tick = 1'b0;
+          csr_scrub_tick <= 1'b0;
           scrub_ticks--;
           repeat (4 * (scrub_interval + 1) - 1) @(negedge clk);
         end
@@ -185,37 +185,37 @@ module tb_pair;
     longint gap;
     gap = ($urandom_range(99) < 60) ? 0 : longint'($urandom_range(12, 1));
     while (cycle - last_issue < 4 + gap) @(negedge clk);
-    bcm_res_valid  = 1'b1;
-    bcm_res_match  = match;
-    bcm_res_id     = id;
-    bcm_res_one_mm = one_mm;
-    bcm_res_perr   = perr;
-    bcm_res_seq    = item.seq;
-    bcm_res_key    = item.half;
+    bcm_res_valid  <= 1'b1;
+    bcm_res_match  <= match;
+    bcm_res_id     <= id;
+    bcm_res_one_mm <= one_mm;
+    bcm_res_perr   <= perr;
+    bcm_res_seq    <= item.seq;
+    bcm_res_key    <= item.half;
     item.issued    = cycle;
     last_issue     = cycle;
     expected.push_back(item);
     records++;
     if (frame_pending) begin
       // window read and scrub step in the record's own cycle
-      csr_tbl_req    = 1'b1;
-      csr_tbl_we     = 1'b0;
-      csr_tbl_sel    = MDK_TBL_PAIR;
-      csr_tbl_index  = MDK_BC_BKT_W'(frame_read.bucket);
-      csr_scrub_tick = 1'b1;
+      csr_tbl_req    <= 1'b1;
+      csr_tbl_we     <= 1'b0;
+      csr_tbl_sel    <= MDK_TBL_PAIR;
+      csr_tbl_index  <= MDK_BC_BKT_W'(frame_read.bucket);
+      csr_scrub_tick <= 1'b1;
     end
     @(negedge clk);
-    bcm_res_valid  = 1'b0;
-    bcm_res_match  = {2 * MDK_MATCH_W{1'bx}};
-    bcm_res_id     = {2 * MDK_BC_ID_W{1'bx}};
-    bcm_res_one_mm = 2'bxx;
-    bcm_res_perr   = 1'bx;
-    bcm_res_key    = {HALVES_W{1'bx}};
+    bcm_res_valid  <= 1'b0;
+    bcm_res_match  <= {2 * MDK_MATCH_W{1'bx}};
+    bcm_res_id     <= {2 * MDK_BC_ID_W{1'bx}};
+    bcm_res_one_mm <= 2'bxx;
+    bcm_res_perr   <= 1'bx;
+    bcm_res_key    <= {HALVES_W{1'bx}};
     if (frame_pending) begin
       logic [TBL_DATA_W-1:0] rdata;
       bit                    perr;
-      csr_tbl_req    = 1'b0;
-      csr_scrub_tick = 1'b0;
+      csr_tbl_req    <= 1'b0;
+      csr_scrub_tick <= 1'b0;
       frame_pending  = 1'b0;
       wait_window_ack(frame_read.bucket, rdata, perr);
       check_window_read(frame_read, rdata, perr);
@@ -294,21 +294,21 @@ module tb_pair;
     perr  = pair_tbl_perr;
     @(negedge clk);
     if (pair_tbl_ack) $fatal(1, "tb_pair: window ack longer than one cycle");
-    csr_tbl_sel   = MDK_TBL_SEL_W'($urandom);
-    csr_tbl_index = MDK_BC_BKT_W'($urandom);
-    csr_tbl_wdata = {TBL_DATA_W{1'bx}};
+    csr_tbl_sel   <= MDK_TBL_SEL_W'($urandom);
+    csr_tbl_index <= MDK_BC_BKT_W'($urandom);
+    csr_tbl_wdata <= {TBL_DATA_W{1'bx}};
   endtask
 
   // one window command, as the register block issues it
   task automatic window_access(input bit write, input int bucket, input logic [TBL_DATA_W-1:0] data,
                                output logic [TBL_DATA_W-1:0] rdata, output bit perr);
-    csr_tbl_req   = 1'b1;
-    csr_tbl_we    = write;
-    csr_tbl_sel   = MDK_TBL_PAIR;
-    csr_tbl_index = MDK_BC_BKT_W'(bucket);
-    csr_tbl_wdata = data;
+    csr_tbl_req   <= 1'b1;
+    csr_tbl_we    <= write;
+    csr_tbl_sel   <= MDK_TBL_PAIR;
+    csr_tbl_index <= MDK_BC_BKT_W'(bucket);
+    csr_tbl_wdata <= data;
     @(negedge clk);
-    csr_tbl_req = 1'b0;
+    csr_tbl_req <= 1'b0;
     wait_window_ack(bucket, rdata, perr);
   endtask
 
@@ -325,12 +325,12 @@ module tb_pair;
   // Requests for the barcode tables and the space-saving table must be
   // ignored, so a few are sent between the pair commands.
   task automatic foreign_request();
-    csr_tbl_req   = 1'b1;
-    csr_tbl_we    = 1'b0;
-    csr_tbl_sel   = ($urandom_range(1) != 0) ? MDK_TBL_SPACE_SAVING : MDK_TBL_BC2B;
-    csr_tbl_index = MDK_BC_BKT_W'($urandom);
+    csr_tbl_req   <= 1'b1;
+    csr_tbl_we    <= 1'b0;
+    csr_tbl_sel   <= ($urandom_range(1) != 0) ? MDK_TBL_SPACE_SAVING : MDK_TBL_BC2B;
+    csr_tbl_index <= MDK_BC_BKT_W'($urandom);
     @(negedge clk);
-    csr_tbl_req = 1'b0;
+    csr_tbl_req <= 1'b0;
     repeat (6) begin
       if (pair_tbl_ack) $fatal(1, "tb_pair: ack for another table");
       @(negedge clk);
@@ -391,7 +391,7 @@ module tb_pair;
     repeat ($urandom_range(5, 1)) @(negedge clk);
     #2;
     if (expected.size() == 0) $fatal(1, "tb_pair: reset test has no record in flight");
-    rst_n    = 1'b0;
+    rst_n    <= 1'b0;
     in_reset = 1'b1;
     expected.delete();
     lookup_reports.delete();
@@ -403,7 +403,7 @@ module tb_pair;
       $fatal(1, "tb_pair: outputs active in reset");
     end
     repeat (3) @(negedge clk);
-    rst_n    = 1'b1;
+    rst_n    <= 1'b1;
     in_reset = 1'b0;
     resets++;
     window_access(1'b0, $urandom_range(MDK_PAIR_BUCKETS - 1), '0, rdata, perr);
@@ -447,16 +447,16 @@ module tb_pair;
     resets            = 0;
     route_counts      = '{default: 0};
     in_reset          = 1'b1;
-    csr_rs_count      = '0;
-    csr_rs_type       = '0;
-    csr_undet_profile = '0;
+    csr_rs_count      <= '0;
+    csr_rs_type       <= '0;
+    csr_undet_profile <= '0;
     idle_inputs();
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     if (!$value$plusargs("script=%s", path)) $fatal(1, "tb_pair: no +script=");
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "tb_pair: cannot open %s", path);
     repeat (4) @(negedge clk);
-    rst_n    = 1'b1;
+    rst_n    <= 1'b1;
     in_reset = 1'b0;
     wait_sweep();
 
@@ -467,9 +467,9 @@ module tb_pair;
         "C": begin
           wait_drained();
           fields            = $fscanf(file, "%h %h %h", value[0], value[1], value[2]);
-          csr_rs_count      = value[0][3:0];
-          csr_rs_type       = value[1][RS_TYPE_W-1:0];
-          csr_undet_profile = value[2][MDK_PROFILE_W-1:0];
+          csr_rs_count      <= value[0][3:0];
+          csr_rs_type       <= value[1][RS_TYPE_W-1:0];
+          csr_undet_profile <= value[2][MDK_PROFILE_W-1:0];
           repeat (2) @(negedge clk);
         end
         "W": begin
