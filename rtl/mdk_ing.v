@@ -57,7 +57,7 @@ module mdk_ing (
   output reg ing_beat_eop;
   output reg [MDK_BEAT_NUM_W-1:0] ing_beat_num;
   output reg ing_rec_abort;
-  output reg [MDK_SEQ_W-1:0] ing_rec_seq;
+  output wire [MDK_SEQ_W-1:0] ing_rec_seq;
   output reg ing_rec_in;
   output reg ing_rec_malformed;
   output wire ing_idle;
@@ -197,13 +197,15 @@ module mdk_ing (
   end
 
   // good record sequence
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_rec_seq <= {MDK_SEQ_W{1'b0}};
-    end else if (ing_beat_valid && ing_beat_eop) begin
-      ing_rec_seq <= ing_rec_seq + 1'b1;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W)
+  ) u_rec_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ing_beat_valid && ing_beat_eop),
+      .reg_d (ing_rec_seq + 1'b1),
+      .reg_q (ing_rec_seq)
+  );
 
   assign ing_idle = !ing_tready && !ing_open && !ing_discard && !ing_beat_valid &&
       !ing_rec_abort && !ing_rec_in;

@@ -100,7 +100,7 @@ module mdk_rbuf (
   reg  [         PTR_W-1:0] rbuf_rd_ptr;
   reg  [   MDK_BEATS_W-1:0] rbuf_rd_left;
   reg  [MDK_BEAT_NUM_W-1:0] rbuf_rd_beat;
-  reg  [     MDK_SEQ_W-1:0] rbuf_rd_seq;
+  wire [     MDK_SEQ_W-1:0] rbuf_rd_seq;
   wire                      rbuf_rd_last;
   reg  [MDK_RBUF_ROW_W-1:0] rbuf_row_s1;
   reg  [     MDK_SEQ_W-1:0] rbuf_seq_s1;
@@ -193,14 +193,12 @@ module mdk_rbuf (
       rbuf_rd_ptr    <= {PTR_W{1'b0}};
       rbuf_rd_left   <= {MDK_BEATS_W{1'b0}};
       rbuf_rd_beat   <= {MDK_BEAT_NUM_W{1'b0}};
-      rbuf_rd_seq    <= {MDK_SEQ_W{1'b0}};
     end else begin
       if (rbuf_rd_active) rbuf_rd_ptr <= rbuf_rd_ptr + 1'b1;
       if (act_rd_start) begin
         rbuf_rd_active <= 1'b1;
         rbuf_rd_left   <= rbuf_hd_beats;
         rbuf_rd_beat   <= {MDK_BEAT_NUM_W{1'b0}};
-        rbuf_rd_seq    <= rbuf_hd_seq;
       end else if (rbuf_rd_active) begin
         rbuf_rd_active <= !rbuf_rd_last;
         rbuf_rd_left   <= rbuf_rd_left - 1'b1;
@@ -208,6 +206,16 @@ module mdk_rbuf (
       end
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W)
+  ) u_rd_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(act_rd_start),
+      .reg_d (rbuf_hd_seq),
+      .reg_q (rbuf_rd_seq)
+  );
 
   // read beats, aligned with the store output
   always @(posedge clk or negedge rst_n) begin
