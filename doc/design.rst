@@ -55,6 +55,9 @@ an aborted record follows its abort. ``ing_rec_in`` pulses once per record
 that ends at ingress, good or malformed, and ``ing_rec_malformed`` pulses with
 it for a malformed one.
 
+The good-record sequence counter of ``mdk_ing`` and the sequence number of
+the record being read in ``mdk_rbuf`` are clock-gated groups with reset.
+
 Every consumer of the beat stream (``mdk_rbuf``, ``mdk_prs``) handles one beat
 per cycle with no dead cycle between records, and releases the results of a
 record a fixed number of cycles after its eop beat, without waiting for a
@@ -114,6 +117,28 @@ A single rotator gathers the UMI bytes. The first UMI segment is taken from
 never collide because the first segment ends before the second starts.
 Because the next record's first segment can be loaded one cycle before
 ``prs_st_valid``, ``prs_st_umi`` is registered from the held bytes.
+
+The registers of ``mdk_prs`` that hold a value across cycles are clock-gated
+groups (``mdk_greg``) without reset, and each is loaded before any beat reads
+it. The walker rewrites the read-structure copies every 8 cycles, and the
+other groups are loaded by the beat that starts their use.
+
+================================== ===== =========================================
+group (full build)                 bits  loaded when
+================================== ===== =========================================
+segment start and tag              14    the walker is at the segment (8 groups)
+padding start                      11    the walker is at the last segment
+template read start                11    the walk finds the read or ends without it
+index read start and length        22    the same, per index read
+UMI segment start and length       22    the same, per UMI segment
+index slot (base, no-call, parity) 4     the slot's ingress beat (24 groups)
+end of the first K bases           22    the record's first read-pass beat
+UMI byte with parity               9     the byte's read-pass beat (12 groups)
+================================== ===== =========================================
+
+Each segment start is compared with every lane through a mask of the lanes at
+or above its start lane, built one start bit at a time. The end of the first
+``K`` bases uses the same mask.
 
 Fixed latencies of ``mdk_prs``: ``prs_adp_*`` one cycle after the ingress
 beat, ``prs_idx_*`` two cycles after the ingress eop, ``prs_rp_*`` one cycle
@@ -239,6 +264,29 @@ adds it to the error log's overflow count. ``mdk_pair``
 reports a failing choice-0 bucket in the cycle before ``pair_res_valid`` and a
 failing choice-1 bucket with it, so records never compete for the port, and
 a scrub finding waits at most two cycles.
+
+The stage copies of ``mdk_bcm`` and ``mdk_pair`` are clock-gated groups
+without reset. A copy is loaded with the stage valid in the table below and is
+read only while a later stage valid of the same record is set. The first
+record after reset therefore never reads an unloaded copy. The reset sweep and
+scrub row counters are gated groups with reset.
+
+========= =================================================== ===== ==================
+unit      group (full build)                                  bits  loaded with
+========= =================================================== ===== ==================
+mdk_bcm   s1 copy: halves, no-call flags, lookup, present,    95    ``prs_idx_valid``
+          sequence, index parity error
+mdk_bcm   s5 copy: halves, present, sequence, parity error    67    ``bcm_v_s4``
+mdk_bcm   choice 0 bucket result, per table                   15    ``bcm_v_s3``
+mdk_bcm   choice 1 bucket result, per table                   15    ``bcm_v_s4``
+mdk_bcm   failing buckets and sequence of a record            96    s5 with a finding
+mdk_bcm   last scrub finding, per table                       10    a new finding
+mdk_pair  s1 copy: pair key, summary flags, sequence, halves  90    ``bcm_res_valid``
+mdk_pair  s4 copy: summary flags, sequence, halves            68    ``pair_v_s3``
+mdk_pair  choice 0 bucket result                              19    ``pair_v_s4``
+mdk_pair  choice 1 bucket result                              19    ``pair_v_s5``
+mdk_pair  last scrub finding                                  10    a new finding
+========= =================================================== ===== ==================
 
 RAM wrappers
 ------------
