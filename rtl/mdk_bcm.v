@@ -170,7 +170,7 @@ module mdk_bcm (
   reg     [                           3:0] hits;
   reg     [                           3:0] several;
   reg     [                           3:0] mm;
-  reg     [               MDK_BC_ID_W-1:0] ids               [              0:3];
+  reg     [               MDK_BC_ID_W-1:0] ids               [0:3];
   reg                                      any_hit;
   reg                                      many_hits;
   reg                                      one_mm;
@@ -259,11 +259,13 @@ module mdk_bcm (
       .WIDTH(HALVES_W + HALVES_NC_W + MDK_BC_TABLES + INDEX_READS + MDK_SEQ_W + 1),
       .RESET(0)
   ) u_copy_s1 (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .reg_en(prs_idx_valid),
-      .reg_d ({prs_idx_half, prs_idx_half_nc, bcm_lookup_in, bcm_present, prs_idx_seq, prs_idx_perr}),
-      .reg_q ({bcm_half_s1, bcm_nc_s1, bcm_lookup_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1})
+      .reg_d({
+        prs_idx_half, prs_idx_half_nc, bcm_lookup_in, bcm_present, prs_idx_seq, prs_idx_perr
+      }),
+      .reg_q({bcm_half_s1, bcm_nc_s1, bcm_lookup_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1})
   );
 
   mdk_greg #(
@@ -558,8 +560,7 @@ module mdk_bcm (
         bcm_rep_taken = 1'b1;
         bcm_scrub_pick[scrub_table] = 1'b1;
         bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = scrub_table[TABLE_W-1:0];
-        bcm_rep_index[MDK_BC_BKT_W-1:0] =
-            bcm_scrub_last[scrub_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_scrub_last[scrub_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
       end
     end
   end

@@ -343,10 +343,10 @@ module mdk_pair (
       .WIDTH(MDK_PAIR_KEY_W + 4 + MDK_SEQ_W + HALVES_W),
       .RESET(0)
   ) u_copy_s1 (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .reg_en(bcm_res_valid),
-      .reg_d ({
+      .reg_d({
         pair_key_in,
         bcm_res_perr,
         pair_amb_in,
@@ -355,7 +355,7 @@ module mdk_pair (
         bcm_res_seq,
         bcm_res_key
       }),
-      .reg_q ({
+      .reg_q({
         pair_key_s1, pair_bperr_s1, pair_amb_s1, pair_none_s1, pair_mm_s1, pair_seq_s1, pair_half_s1
       })
   );

@@ -171,11 +171,11 @@ module mdk_prs_cfg (
           .WIDTH(START_W + MDK_TAG_W),
           .RESET(0)
       ) u_seg (
-          .clk   (clk),
-          .rst_n (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
           .reg_en(prs_walk_at[seg_slot]),
-          .reg_d ({prs_walk_tag, prs_walk_start}),
-          .reg_q ({
+          .reg_d({prs_walk_tag, prs_walk_start}),
+          .reg_q({
             prs_cfg_seg_tag[MDK_TAG_W*seg_slot+:MDK_TAG_W],
             prs_cfg_seg_start[START_W*seg_slot+:START_W]
           })
@@ -225,13 +225,12 @@ module mdk_prs_cfg (
           .WIDTH(2 * START_W),
           .RESET(0)
       ) u_idx (
-          .clk   (clk),
-          .rst_n (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
           .reg_en(prs_idx_load[read_slot]),
-          .reg_d ({prs_walk_len, prs_walk_start} & {2 * START_W{prs_idx_take[read_slot]}}),
-          .reg_q ({
-            prs_idx_len_c2[START_W*read_slot+:START_W],
-            prs_idx_start_c2[START_W*read_slot+:START_W]
+          .reg_d({prs_walk_len, prs_walk_start} & {2 * START_W{prs_idx_take[read_slot]}}),
+          .reg_q({
+            prs_idx_len_c2[START_W*read_slot+:START_W], prs_idx_start_c2[START_W*read_slot+:START_W]
           })
       );
 
@@ -239,13 +238,12 @@ module mdk_prs_cfg (
           .WIDTH(2 * START_W),
           .RESET(0)
       ) u_umi (
-          .clk   (clk),
-          .rst_n (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
           .reg_en(prs_umi_load[read_slot]),
-          .reg_d ({prs_walk_len, prs_walk_start} & {2 * START_W{prs_umi_take[read_slot]}}),
-          .reg_q ({
-            prs_umi_len_c2[START_W*read_slot+:START_W],
-            prs_umi_start_c2[START_W*read_slot+:START_W]
+          .reg_d({prs_walk_len, prs_walk_start} & {2 * START_W{prs_umi_take[read_slot]}}),
+          .reg_q({
+            prs_umi_len_c2[START_W*read_slot+:START_W], prs_umi_start_c2[START_W*read_slot+:START_W]
           })
       );
     end
