@@ -20,7 +20,6 @@ module mdk_prs_rp (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     prs_st_valid,
     prs_st_qsum,
     prs_st_nocall,
@@ -38,9 +37,7 @@ module mdk_prs_rp (
   localparam integer LANE_SEL_W = 5;
   localparam integer BEAT_SEL_W = START_W - LANE_SEL_W + 1;
   localparam integer START_BEAT_W = START_W - LANE_SEL_W;
-  localparam integer POS_HIGH_W = MDK_POS_W - LANE_SEL_W;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam [MDK_LANE_W-1:0] UMI_UNUSED = {1'b1, MDK_NOCALL_BYTE};
 
@@ -76,7 +73,6 @@ module mdk_prs_rp (
   output reg prs_rp_sop;
   output reg prs_rp_eop;
   output reg [TAGS_W-1:0] prs_rp_tag;
-  output reg [POSS_W-1:0] prs_rp_pos;
 
   // record statistics
   output reg prs_st_valid;
@@ -87,77 +83,69 @@ module mdk_prs_rp (
   output wire prs_rp_busy;
 
   // segments that start before or within the coming beat
-  reg  [              MDK_SEGS:1] prs_before_r0;
-  reg  [              MDK_SEGS:1] prs_within_r0;
-  reg  [              MDK_SEGS:1] prs_before_calc;
-  reg  [              MDK_SEGS:1] prs_within_calc;
-  reg  [        START_BEAT_W-1:0] prs_next_beat;
-  reg  [        START_BEAT_W-1:0] prs_start_beat;
-
-  // position of lane 0 in the segment carried over from the last beat
-  reg  [           MDK_POS_W-1:0] prs_lead_r0;
-  reg  [           MDK_POS_W-1:0] prs_lead_next;
-  wire [          POS_HIGH_W-1:0] prs_lead_high_inc;
+  reg  [          MDK_SEGS:1] prs_before_r0;
+  reg  [          MDK_SEGS:1] prs_within_r0;
+  reg  [          MDK_SEGS:1] prs_before_calc;
+  reg  [          MDK_SEGS:1] prs_within_calc;
+  reg  [    START_BEAT_W-1:0] prs_next_beat;
+  reg  [    START_BEAT_W-1:0] prs_start_beat;
 
   // lane decode
-  reg  [              MDK_SEGS:1] prs_past;
-  reg  [           MDK_TAG_W-1:0] prs_seg_tag;
-  reg  [           MDK_LANES-1:0] prs_pad;
-  reg  [              TAGS_W-1:0] prs_lane_tag;
-  reg  [           MDK_LANES-1:0] prs_run_start;
-  reg  [           MDK_LANES-1:0] prs_found          [0:LANE_SEL_W];
-  reg  [MDK_LANES*LANE_SEL_W-1:0] prs_dist           [0:LANE_SEL_W];
-  reg  [            LANE_SEL_W:0] prs_lead_low;
-  reg  [              TAGS_W-1:0] prs_tag_calc;
-  reg  [              POSS_W-1:0] prs_pos_calc;
-  reg                             prs_hdr_r0;
-  reg  [      MDK_BEAT_NUM_W-1:0] prs_num_r1;
-  reg  [             START_W-1:0] prs_end_r1         [   0:READS-1];
-  reg  [        START_BEAT_W-1:0] prs_end_beat;
-  reg                             prs_end_before;
-  reg                             prs_end_within;
+  reg  [          MDK_SEGS:1] prs_past;
+  reg  [       MDK_LANES-1:0] prs_seg_lanes      [  1:MDK_SEGS];
+  reg  [       MDK_LANES-1:0] prs_end_lanes;
+  reg  [       MDK_TAG_W-1:0] prs_seg_tag;
+  reg  [       MDK_LANES-1:0] prs_pad;
+  reg  [          TAGS_W-1:0] prs_lane_tag;
+  reg  [          TAGS_W-1:0] prs_tag_calc;
+  reg                         prs_hdr_r0;
+  reg  [  MDK_BEAT_NUM_W-1:0] prs_num_r1;
+  reg  [   READS*START_W-1:0] prs_end_calc;
+  wire [   READS*START_W-1:0] prs_end_r1;
+  reg  [    START_BEAT_W-1:0] prs_end_beat;
+  reg                         prs_end_before;
+  reg                         prs_end_within;
 
   // statistics
-  reg  [              TERM_W-1:0] prs_word_a;
-  reg  [              TERM_W-1:0] prs_word_b;
-  reg  [              TERM_W-1:0] prs_word_c;
-  reg  [    ACC_TERMS*TERM_W-1:0] prs_csa            [0:CSA_LEVELS];
-  reg  [              TERM_W-1:0] prs_acc_sum        [   0:READS-1];
-  reg  [              TERM_W-1:0] prs_acc_carry      [   0:READS-1];
-  reg  [              TERM_W-1:0] prs_acc_sum_next   [   0:READS-1];
-  reg  [              TERM_W-1:0] prs_acc_carry_next [   0:READS-1];
-  reg  [              TERM_W-1:0] prs_total          [   0:READS-1];
-  reg  [           MDK_LANES-1:0] prs_nc_lanes;
-  reg  [           BEAT_NC_W-1:0] prs_nc_beat        [   0:READS-1];
-  reg  [        MDK_NOCALL_W-1:0] prs_nacc           [   0:READS-1];
-  reg  [        MDK_NOCALL_W-1:0] prs_nacc_next      [   0:READS-1];
-  reg  [           MDK_TAG_W-1:0] prs_want_tag;
-  reg  [          MDK_QUAL_W-1:0] prs_qual;
-  reg                             prs_count_lane;
-  reg                             prs_perr_r2;
-  reg                             prs_perr_acc;
-  reg                             prs_valid_r2;
-  reg                             prs_sop_r2;
-  reg                             prs_eop_r2;
-  wire [           MDK_LANES-1:0] prs_lane_perr_r1;
+  reg  [          TERM_W-1:0] prs_word_a;
+  reg  [          TERM_W-1:0] prs_word_b;
+  reg  [          TERM_W-1:0] prs_word_c;
+  reg  [ACC_TERMS*TERM_W-1:0] prs_csa            [0:CSA_LEVELS];
+  reg  [          TERM_W-1:0] prs_acc_sum        [   0:READS-1];
+  reg  [          TERM_W-1:0] prs_acc_carry      [   0:READS-1];
+  reg  [          TERM_W-1:0] prs_acc_sum_next   [   0:READS-1];
+  reg  [          TERM_W-1:0] prs_acc_carry_next [   0:READS-1];
+  reg  [          TERM_W-1:0] prs_total          [   0:READS-1];
+  reg  [       MDK_LANES-1:0] prs_nc_lanes;
+  reg  [       BEAT_NC_W-1:0] prs_nc_beat        [   0:READS-1];
+  reg  [    MDK_NOCALL_W-1:0] prs_nacc           [   0:READS-1];
+  reg  [    MDK_NOCALL_W-1:0] prs_nacc_next      [   0:READS-1];
+  reg  [       MDK_TAG_W-1:0] prs_want_tag;
+  reg  [      MDK_QUAL_W-1:0] prs_qual;
+  reg                         prs_count_lane;
+  reg                         prs_perr_r2;
+  reg                         prs_perr_acc;
+  reg                         prs_valid_r2;
+  reg                         prs_sop_r2;
+  reg                         prs_eop_r2;
+  wire [       MDK_LANES-1:0] prs_lane_perr_r1;
 
   // UMI bytes
-  wire [               UMI_W-1:0] prs_umi_window;
-  wire [          MDK_BEAT_W-1:0] prs_umi_source;
-  reg                             prs_umi_early;
-  reg                             prs_umi_early_n;
-  reg  [          LANE_SEL_W-1:0] prs_umi_amount;
-  reg  [          LANE_SEL_W-1:0] prs_umi_amount_n;
-  reg  [               UMI_W-1:0] prs_umi_hold;
-  reg  [               UMI_W-1:0] prs_umi_load;
-  reg  [         MDK_UMI_MAX-1:0] prs_umi_take_calc;
-  reg  [         MDK_UMI_MAX-1:0] prs_umi_take;
-  reg  [         MDK_UMI_MAX-1:0] prs_umi_keep;
-  reg                             prs_umi_early_calc;
-  reg  [          BEAT_SEL_W-1:0] prs_umi_beat;
-  reg  [               READS-1:0] prs_umi_first;
-  reg  [               READS-1:0] prs_umi_next;
+  wire [           UMI_W-1:0] prs_umi_window;
+  wire [      MDK_BEAT_W-1:0] prs_umi_source;
+  reg                         prs_umi_early;
+  reg                         prs_umi_early_n;
+  reg  [      LANE_SEL_W-1:0] prs_umi_amount;
+  reg  [      LANE_SEL_W-1:0] prs_umi_amount_n;
+  wire [           UMI_W-1:0] prs_umi_hold;
+  reg  [     MDK_UMI_MAX-1:0] prs_umi_take_calc;
+  reg  [     MDK_UMI_MAX-1:0] prs_umi_take;
+  reg                         prs_umi_early_calc;
+  reg  [      BEAT_SEL_W-1:0] prs_umi_beat;
+  reg  [           READS-1:0] prs_umi_first;
+  reg  [           READS-1:0] prs_umi_next;
   genvar parity_lane;
+  genvar umi_slot;
 
   // Segment starts are compared with the beat one cycle ahead, because a
   // record's beats come without a gap. Body beat n holds body bases 32n to
@@ -174,32 +162,35 @@ module mdk_prs_rp (
     end
   end
 
-  // lead position
-  assign prs_lead_high_inc = prs_lead_r0[MDK_POS_W-1:LANE_SEL_W] + 1'b1;
-
-  always @(*) begin
-    prs_lead_next = {MDK_POS_W{1'b0}};
-    if (rbuf_rd_valid && !prs_hdr_r0) begin
-      if (prs_found[LANE_SEL_W][MDK_LANES-1]) begin
-        prs_lead_next[LANE_SEL_W:0] =
-            {1'b0, prs_dist[LANE_SEL_W][LANE_SEL_W*(MDK_LANES-1)+:LANE_SEL_W]} + 1'b1;
-      end else begin
-        prs_lead_next = {prs_lead_high_inc, prs_lead_r0[LANE_SEL_W-1:0]};
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_before_r0 <= {MDK_SEGS{1'b0}};
       prs_within_r0 <= {MDK_SEGS{1'b0}};
-      prs_lead_r0   <= {MDK_POS_W{1'b0}};
     end else begin
       prs_before_r0 <= prs_before_calc;
       prs_within_r0 <= prs_within_calc;
-      prs_lead_r0   <= prs_lead_next;
     end
   end
+
+  // Lane l is at or above start when bit l is set. The mask is built one
+  // start bit at a time, so each level costs one gate per lane instead of a
+  // comparator per lane.
+  function automatic [MDK_LANES-1:0] lanes_from;
+    input [LANE_SEL_W-1:0] start;
+    integer level;
+    integer lane;
+    reg [MDK_LANES-1:0] lower;
+    begin
+      lanes_from = {{(MDK_LANES - 1) {1'b0}}, 1'b1};
+      for (level = 0; level < LANE_SEL_W; level = level + 1) begin
+        lower = lanes_from;
+        for (lane = 0; lane < (1 << level); lane = lane + 1) begin
+          lanes_from[lane] = !start[level] && lower[lane];
+          lanes_from[lane+(1<<level)] = !start[level] || lower[lane];
+        end
+      end
+    end
+  endfunction
 
   // A lane is past segment s when s starts at or before it. Starts never
   // decrease, so the lane is in the last segment that it is past.
@@ -207,15 +198,12 @@ module mdk_prs_rp (
     integer seg;
     integer lane;
 
+    for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
+      prs_seg_lanes[seg] = lanes_from(prs_cfg_seg_start[START_W*seg+:LANE_SEL_W]);
+    end
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      prs_run_start[lane] = 1'b0;
       for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
-        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] &&
-            (prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] <= lane[LANE_SEL_W-1:0]));
-        if (seg < MDK_SEGS && prs_within_r0[seg] &&
-            prs_cfg_seg_start[START_W*seg+:LANE_SEL_W] == lane[LANE_SEL_W-1:0]) begin
-          prs_run_start[lane] = 1'b1;
-        end
+        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] && prs_seg_lanes[seg][lane]);
       end
       prs_seg_tag = {MDK_TAG_W{1'b0}};
       for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
@@ -228,57 +216,15 @@ module mdk_prs_rp (
     end
   end
 
-  // Distance back to the nearest segment start in the beat, doubling the
-  // window at each level. A lane with no start behind it is in the lead
-  // segment.
-  always @(*) begin : run_scan
-    integer level;
-    integer lane;
-
-    prs_found[0] = prs_run_start;
-    prs_dist[0]  = {MDK_LANES * LANE_SEL_W{1'b0}};
-    for (level = 1; level <= LANE_SEL_W; level = level + 1) begin
-      for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-        if (prs_found[level-1][lane] || lane < (1 << (level - 1))) begin
-          prs_found[level][lane] = prs_found[level-1][lane];
-          prs_dist[level][LANE_SEL_W*lane+:LANE_SEL_W] =
-              prs_dist[level-1][LANE_SEL_W*lane+:LANE_SEL_W];
-        end else begin
-          prs_found[level][lane] = prs_found[level-1][lane-(1<<(level-1))];
-          prs_dist[level][LANE_SEL_W*lane+:LANE_SEL_W] =
-              prs_dist[level-1][LANE_SEL_W*(lane-(1<<(level-1)))+:LANE_SEL_W];
-          prs_dist[level][LANE_SEL_W*lane+level-1] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // lane tags and positions
+  // lane tags
   always @(*) begin : lane_decode
     integer lane;
 
     prs_hdr_r0 = rbuf_rd_num == {MDK_BEAT_NUM_W{1'b0}};
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      prs_lead_low = {1'b0, prs_lead_r0[LANE_SEL_W-1:0]} + lane[LANE_SEL_W:0];
-      if (prs_hdr_r0) begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
-        prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {MDK_POS_W{1'b0}};
-      end else if (prs_pad[lane]) begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_PAD;
-        prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {MDK_POS_W{1'b0}};
-      end else begin
-        prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W];
-        if (prs_found[LANE_SEL_W][lane]) begin
-          prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {
-            {POS_HIGH_W{1'b0}}, prs_dist[LANE_SEL_W][LANE_SEL_W*lane+:LANE_SEL_W]
-          };
-        end else begin
-          prs_pos_calc[MDK_POS_W*lane+:MDK_POS_W] = {
-            prs_lead_low[LANE_SEL_W] ? prs_lead_high_inc : prs_lead_r0[MDK_POS_W-1:LANE_SEL_W],
-            prs_lead_low[LANE_SEL_W-1:0]
-          };
-        end
-      end
+      if (prs_hdr_r0) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
+      else if (prs_pad[lane]) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_PAD;
+      else prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W];
     end
   end
 
@@ -286,16 +232,25 @@ module mdk_prs_rp (
   // change act_prs_k while this record's last beats are still summed. It is
   // kept as the body position, plus one beat, where each read's first K
   // bases end.
-  always @(posedge clk) begin : stat_end
+  always @(*) begin : stat_end
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      if (rbuf_rd_valid && rbuf_rd_sop) begin
-        prs_end_r1[read] <= prs_cfg_tpl_off[START_W*read+:START_W] +
-            {{(START_W - MDK_K_W) {1'b0}}, act_prs_k};
-      end
+      prs_end_calc[START_W*read+:START_W] = prs_cfg_tpl_off[START_W*read+:START_W] +
+          {{(START_W - MDK_K_W) {1'b0}}, act_prs_k};
     end
   end
+
+  mdk_greg #(
+      .WIDTH(READS * START_W),
+      .RESET(0)
+  ) u_end (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(rbuf_rd_valid && rbuf_rd_sop),
+      .reg_d (prs_end_calc),
+      .reg_q (prs_end_r1)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,7 +268,6 @@ module mdk_prs_rp (
     prs_num_r1  <= rbuf_rd_num;
     prs_rp_data <= rbuf_rd_data;
     prs_rp_tag  <= prs_tag_calc;
-    prs_rp_pos  <= prs_pos_calc;
   end
 
   // template lanes within the first K bases
@@ -327,16 +281,16 @@ module mdk_prs_rp (
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_want_tag = (read == 0) ? MDK_TAG_TEMPLATE0 : MDK_TAG_TEMPLATE1;
-      prs_end_beat = prs_end_r1[read][LANE_SEL_W+:START_BEAT_W];
+      prs_end_beat = prs_end_r1[START_W*read+LANE_SEL_W+:START_BEAT_W];
       prs_end_before = prs_rp_valid && ({1'b0, prs_num_r1} < prs_end_beat);
       prs_end_within = prs_rp_valid && ({1'b0, prs_num_r1} == prs_end_beat);
+      prs_end_lanes = lanes_from(prs_end_r1[START_W*read+:LANE_SEL_W]);
       prs_csa[0] = {ACC_TERMS * TERM_W{1'b0}};
       prs_nc_lanes = {MDK_LANES{1'b0}};
       for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
         prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
         prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
-            (prs_end_before || (prs_end_within &&
-             lane[LANE_SEL_W-1:0] < prs_end_r1[read][LANE_SEL_W-1:0]));
+            (prs_end_before || (prs_end_within && !prs_end_lanes[lane]));
         if (prs_count_lane) begin
           prs_csa[0][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
           prs_nc_lanes[lane] = prs_qual == {MDK_QUAL_W{1'b0}};
@@ -507,8 +461,8 @@ module mdk_prs_rp (
     end
   end
 
-  // Source, amount and load enables are registered in both polarities for
-  // the same reason as in the rotator.
+  // Source and amount are registered in both polarities for the same reason
+  // as in the rotator.
   always @(posedge clk) begin
     prs_umi_early <= prs_umi_early_calc;
     prs_umi_early_n <= !prs_umi_early_calc;
@@ -517,22 +471,22 @@ module mdk_prs_rp (
     prs_umi_amount_n <= prs_umi_early_calc ? prs_cfg_umi_rot_n[0+:LANE_SEL_W] :
         prs_cfg_umi_rot_n[LANE_SEL_W+:LANE_SEL_W];
     prs_umi_take <= prs_umi_take_calc;
-    prs_umi_keep <= ~prs_umi_take_calc;
   end
 
-  always @(*) begin : umi_load
-    integer umi;
-
-    for (umi = 0; umi < MDK_UMI_MAX; umi = umi + 1) begin
-      prs_umi_load[MDK_LANE_W*umi+:MDK_LANE_W] =
-          (prs_umi_window[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_take[umi]}}) |
-          (prs_umi_hold[MDK_LANE_W*umi+:MDK_LANE_W] & {MDK_LANE_W{prs_umi_keep[umi]}});
+  generate
+    for (umi_slot = 0; umi_slot < MDK_UMI_MAX; umi_slot = umi_slot + 1) begin : gen_umi
+      mdk_greg #(
+          .WIDTH(MDK_LANE_W),
+          .RESET(0)
+      ) u_hold (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(prs_umi_take[umi_slot]),
+          .reg_d (prs_umi_window[MDK_LANE_W*umi_slot+:MDK_LANE_W]),
+          .reg_q (prs_umi_hold[MDK_LANE_W*umi_slot+:MDK_LANE_W])
+      );
     end
-  end
-
-  always @(posedge clk) begin
-    prs_umi_hold <= prs_umi_load;
-  end
+  endgenerate
 
   // The next record's first segment can load its slots in the cycle before
   // prs_st_valid, so the bytes are registered on their way out.
