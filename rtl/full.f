@@ -37,6 +37,10 @@ rtl/mdk_axw_wr.v
 rtl/mdk_rng.v
 rtl/mdk_rng_queue.v
 rtl/mdk_csr.v
+rtl/mdk_csr_cfg.v
+rtl/mdk_csr_ctrl.v
+rtl/mdk_csr_ring.v
+rtl/mdk_csr_window.v
 rtl/mdk_csr_errlog.v
 rtl/mdk_csr_read.v
 rtl/mdk_top.v

@@ -27,13 +27,6 @@ module mdk_csr_sva (
     csr_chunk_size,
     csr_cpl_base,
     csr_cmd_flush,
-    csr_tbl_req,
-    csr_tbl_we,
-    csr_tbl_sel,
-    csr_tbl_index,
-    csr_tbl_wdata,
-    csr_tbl_busy,
-    csr_tbl_ack_sel,
     csr_log_count,
     csr_log_pop
 );
@@ -47,7 +40,6 @@ module mdk_csr_sva (
   localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
   localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
   localparam integer ADP_BASES_W = MDK_ADP_MAX * MDK_BASE_W;
-  localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
   localparam integer LOG_CNT_W = $clog2(MDK_ERRLOG_DEPTH + 1);
 
   input wire clk;
@@ -78,13 +70,6 @@ module mdk_csr_sva (
   input wire [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
   input wire [MDK_ADDR_W-1:0] csr_cpl_base;
   input wire csr_cmd_flush;
-  input wire csr_tbl_req;
-  input wire csr_tbl_we;
-  input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel;
-  input wire [MDK_BC_BKT_W-1:0] csr_tbl_index;
-  input wire [TBL_DATA_W-1:0] csr_tbl_wdata;
-  input wire csr_tbl_busy;
-  input wire csr_tbl_ack_sel;
   input wire [LOG_CNT_W-1:0] csr_log_count;
   input wire csr_log_pop;
 
@@ -132,16 +117,6 @@ module mdk_csr_sva (
   a_flush_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cmd_flush |-> !csr_run);
 
-  // table window handshake
-  a_req_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |=> !csr_tbl_req);
-  a_req_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> csr_tbl_busy);
-  a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_busy && !csr_tbl_ack_sel |=> $stable(
-      {csr_tbl_we, csr_tbl_sel, csr_tbl_index, csr_tbl_wdata}
-  ));
-
   // error log
   a_log_bound :
   assert property (@(posedge clk) disable iff (!rst_n) csr_log_count <= MDK_ERRLOG_DEPTH);
@@ -151,6 +126,50 @@ module mdk_csr_sva (
 endmodule
 
 bind mdk_csr mdk_csr_sva u_sva (.*);
+
+module mdk_csr_window_sva (
+    clk,
+    rst_n,
+    csr_tbl_req,
+    csr_tbl_we,
+    csr_tbl_sel_q,
+    csr_tbl_index_q,
+    csr_tbl_data,
+    csr_tbl_busy,
+    window_ack_sel
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_regs.vh"
+
+  localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
+  localparam integer TBL_INDEX_W = 10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire csr_tbl_req;
+  input wire csr_tbl_we;
+  input wire [MDK_TBL_SEL_W-1:0] csr_tbl_sel_q;
+  input wire [TBL_INDEX_W-1:0] csr_tbl_index_q;
+  input wire [TBL_DATA_W-1:0] csr_tbl_data;
+  input wire csr_tbl_busy;
+  input wire window_ack_sel;
+
+  // one-cycle request, held until the acknowledge
+  a_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |=> !csr_tbl_req);
+  a_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> csr_tbl_busy);
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_busy && !window_ack_sel |=> $stable(
+      {csr_tbl_we, csr_tbl_sel_q, csr_tbl_index_q, csr_tbl_data}
+  ));
+
+endmodule
+
+bind mdk_csr_window mdk_csr_window_sva u_sva (.*);
 
 module mdk_csr_errlog_sva (
     clk,
@@ -162,7 +181,8 @@ module mdk_csr_errlog_sva (
     log_drain,
     log_accept,
     log_slot_valid,
-    log_rep_valid
+    log_rep_valid,
+    log_used
 );
 
   `include "mdk_build.vh"
@@ -182,11 +202,19 @@ module mdk_csr_errlog_sva (
   input wire [SOURCES-1:0] log_accept;
   input wire [SOURCES-1:0] log_slot_valid;
   input wire [SOURCES-1:0] log_rep_valid;
+  input wire [LOG_CNT_W-1:0] log_used;
 
   // staged and logged entries never pass the depth
   a_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
       {1'b0, log_count} + {{LOG_CNT_W + 1 - SLOT_CNT_W{1'b0}}, log_staged} <= MDK_ERRLOG_DEPTH);
+  a_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) log_staged == SLOT_CNT_W'($countones(
+      log_slot_valid
+  )));
+  a_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, log_used} == {1'b0, log_count} + {{LOG_CNT_W + 1 - SLOT_CNT_W{1'b0}}, log_staged});
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) log_push |-> !log_full);
   a_one_drain :

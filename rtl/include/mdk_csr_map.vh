@@ -1,4 +1,5 @@
-// register map shapes shared by the register block and its read multiplexer
+// register map shapes shared by the register block units, each of which uses part of them
+/* verilator lint_off UNUSEDPARAM */
 localparam integer ADDR_W = MDK_CSR_ADDR_W;
 localparam integer DATA_W = MDK_CSR_DATA_W;
 localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
@@ -42,3 +43,36 @@ localparam integer WORD_OFF_W = 5;
 localparam integer WORD_LSB = 2;
 localparam integer WORD_MSB = WORD_LSB + WORD_OFF_W - 1;
 localparam [1:0] RING_CPL_IDX = MDK_RING_CPL[1:0];
+localparam integer PROF_W0_W = MDK_K_W + MDK_QUAL_W + MDK_NOCALL_W;
+localparam integer PROF_W1_W = MDK_POS_W + 1 + MDK_ACTION_W;
+localparam integer ADP_W2_W = 2 * MDK_ADP_LEN_W + MDK_ADP_RATE_W;
+localparam integer SEG_W = MDK_SEG_LEN_W + MDK_SEG_TYPE_W;
+localparam integer SCRUB_W = MDK_SCRUB_INTERVAL_W + 1;
+
+// ring bases keep only the bits above their alignment
+localparam integer CPL_ALIGN_W = 4;
+localparam integer FREE_ALIGN_W = 3;
+
+// write groups, one strobe each
+localparam integer WR_CTRL = 0;
+localparam integer WR_CMD = 1;
+localparam integer WR_CHUNK = 2;
+localparam integer WR_UNDET = 3;
+localparam integer WR_ADP_SEL = 4;
+localparam integer WR_IRQ_STATUS = 5;
+localparam integer WR_IRQ_ENABLE = 6;
+localparam integer WR_IRQ_COUNT = 7;
+localparam integer WR_IRQ_TIMEOUT = 8;
+localparam integer WR_SCRUB = 9;
+localparam integer WR_RS_COUNT = 10;
+localparam integer WR_RS_SEG = 11;
+localparam integer WR_PROFILE = 12;
+localparam integer WR_ADAPTER = 13;
+localparam integer WR_RING = 14;
+localparam integer WR_LOG_POP = 15;
+localparam integer WR_TBL_SEL = 16;
+localparam integer WR_TBL_INDEX = 17;
+localparam integer WR_TBL_CMD = 18;
+localparam integer WR_TBL_DATA = 19;
+localparam integer WR_W = 20;
+/* verilator lint_on UNUSEDPARAM */

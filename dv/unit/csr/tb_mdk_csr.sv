@@ -596,17 +596,17 @@ module tb_mdk_csr;
       perr = ($urandom_range(0, 3) == 0);
       if (we) tbl_mem[sel][index] = wdata;
       if (sel == 5) begin
-        cnt_tbl_ack   = 1'b1;
-        cnt_tbl_rdata = tbl_mem[sel][index];
-        cnt_tbl_perr  = perr;
+        cnt_tbl_ack   <= 1'b1;
+        cnt_tbl_rdata <= tbl_mem[sel][index];
+        cnt_tbl_perr  <= perr;
       end else if (sel == 4) begin
-        pair_tbl_ack   = 1'b1;
-        pair_tbl_rdata = tbl_mem[sel][index];
-        pair_tbl_perr  = perr;
+        pair_tbl_ack   <= 1'b1;
+        pair_tbl_rdata <= tbl_mem[sel][index];
+        pair_tbl_perr  <= perr;
       end else begin
-        bcm_tbl_ack   = 1'b1;
-        bcm_tbl_rdata = tbl_mem[sel][index];
-        bcm_tbl_perr  = perr;
+        bcm_tbl_ack   <= 1'b1;
+        bcm_tbl_rdata <= tbl_mem[sel][index];
+        bcm_tbl_perr  <= perr;
       end
       if (!we) begin
         for (int w = 0; w < MDK_TBL_WORDS; w++) mreg[16'h220+4*w] = tbl_mem[sel][index][32*w+:32];
@@ -614,12 +614,12 @@ module tb_mdk_csr;
       end
       tbl_requests++;
       @(negedge clk);
-      bcm_tbl_ack = 1'b0;
-      pair_tbl_ack = 1'b0;
-      cnt_tbl_ack = 1'b0;
-      bcm_tbl_rdata = {TBL_DATA_W{1'bx}};
-      cnt_tbl_rdata = {TBL_DATA_W{1'bx}};
-      pair_tbl_rdata = {TBL_DATA_W{1'bx}};
+      bcm_tbl_ack <= 1'b0;
+      pair_tbl_ack <= 1'b0;
+      cnt_tbl_ack <= 1'b0;
+      bcm_tbl_rdata <= {TBL_DATA_W{1'bx}};
+      cnt_tbl_rdata <= {TBL_DATA_W{1'bx}};
+      pair_tbl_rdata <= {TBL_DATA_W{1'bx}};
       m_tbl_busy = 1'b0;
       tbl_expect = 1'b0;
     end
@@ -640,43 +640,43 @@ module tb_mdk_csr;
     fork
       begin
         repeat ($urandom_range(0, 2)) @(negedge clk);
-        s_axil_awvalid = 1'b1;
-        s_axil_awaddr  = addr;
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr  <= addr;
         do @(negedge clk); while (!aw_fire);
-        s_axil_awvalid = 1'b0;
-        s_axil_awaddr  = 16'hxxxx;
+        s_axil_awvalid <= 1'b0;
+        s_axil_awaddr  <= 16'hxxxx;
       end
       begin
         repeat ($urandom_range(0, 2)) @(negedge clk);
-        s_axil_wvalid = 1'b1;
-        s_axil_wdata  = data;
-        s_axil_wstrb  = strb;
+        s_axil_wvalid <= 1'b1;
+        s_axil_wdata  <= data;
+        s_axil_wstrb  <= strb;
         do @(negedge clk); while (!w_fire);
-        s_axil_wvalid = 1'b0;
-        s_axil_wdata  = 32'hxxxx_xxxx;
+        s_axil_wvalid <= 1'b0;
+        s_axil_wdata  <= 32'hxxxx_xxxx;
       end
     join
     do begin
-      s_axil_bready = ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+      s_axil_bready <= ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
       @(negedge clk);
     end while (!b_fire);
-    s_axil_bready = 1'b0;
+    s_axil_bready <= 1'b0;
     resp = b_resp_q;
     writes_done++;
   endtask
 
   task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
     repeat ($urandom_range(0, 1)) @(negedge clk);
-    s_axil_arvalid = 1'b1;
-    s_axil_araddr  = addr;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= addr;
     do @(negedge clk); while (!ar_fire);
-    s_axil_arvalid = 1'b0;
-    s_axil_araddr  = 16'hxxxx;
+    s_axil_arvalid <= 1'b0;
+    s_axil_araddr  <= 16'hxxxx;
     do begin
-      s_axil_rready = ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+      s_axil_rready <= ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
       @(negedge clk);
     end while (!r_fire);
-    s_axil_rready = 1'b0;
+    s_axil_rready <= 1'b0;
     data = r_data_q;
     resp = r_resp_q;
     reads_done++;
@@ -731,11 +731,11 @@ module tb_mdk_csr;
   // unit status changes settle for two clocks before the next access
   task automatic set_status(bit sweeps, bit units_idle, bit quiet_units);
     @(negedge clk);
-    sweep_done = sweeps ? 4'hf : 4'($urandom_range(0, 14));
-    unit_idle = units_idle ? 9'h1ff : 9'($urandom_range(0, 510));
-    ctx_quiet = quiet_units || $urandom_range(0, 1);
-    axw_idle = quiet_units || $urandom_range(0, 1);
-    rng_idle = quiet_units;
+    sweep_done <= sweeps ? 4'hf : 4'($urandom_range(0, 14));
+    unit_idle  <= units_idle ? 9'h1ff : 9'($urandom_range(0, 510));
+    ctx_quiet  <= quiet_units || $urandom_range(0, 1);
+    axw_idle   <= quiet_units || $urandom_range(0, 1);
+    rng_idle   <= quiet_units;
     m_sweeps = sweeps;
     m_units_idle = units_idle;
     m_quiet_units = quiet_units;
@@ -867,15 +867,15 @@ module tb_mdk_csr;
   endtask
 
   task automatic idle_port();
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_arvalid = 1'b0;
-    s_axil_bready  = 1'b0;
-    s_axil_rready  = 1'b0;
-    s_axil_awaddr  = 16'hxxxx;
-    s_axil_araddr  = 16'hxxxx;
-    s_axil_wdata   = 32'hxxxx_xxxx;
-    s_axil_wstrb   = 4'hx;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    s_axil_rready  <= 1'b0;
+    s_axil_awaddr  <= 16'hxxxx;
+    s_axil_araddr  <= 16'hxxxx;
+    s_axil_wdata   <= 32'hxxxx_xxxx;
+    s_axil_wstrb   <= 4'hx;
   endtask
 
   // reset, with a read and a write presented in the first cycle after it
@@ -884,39 +884,39 @@ module tb_mdk_csr;
     bit [ 1:0] resp;
     @(negedge clk);
     #0.2;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     idle_port();
-    err_valid   = '0;
-    err_dropped = '0;
-    rec_pulse   = '0;
+    err_valid   <= '0;
+    err_dropped <= '0;
+    rec_pulse   <= '0;
     reset_model();
 
     // the units restart their sweeps with the same reset
-    sweep_done = '0;
-    m_sweeps   = 1'b0;
+    sweep_done <= '0;
+    m_sweeps = 1'b0;
     repeat (3) begin
       @(negedge clk);
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
         $fatal(1, "register port ready during reset");
     end
     #0.2;
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     if (first_access) begin
       // IRQ_COUNT is writable before the sweeps end
-      s_axil_arvalid = 1'b1;
-      s_axil_araddr  = 16'h000;
-      s_axil_awvalid = 1'b1;
-      s_axil_awaddr  = 16'h028;
-      s_axil_wvalid  = 1'b1;
-      s_axil_wdata   = 32'h1234_5678;
-      s_axil_wstrb   = 4'hf;
+      s_axil_arvalid <= 1'b1;
+      s_axil_araddr  <= 16'h000;
+      s_axil_awvalid <= 1'b1;
+      s_axil_awaddr  <= 16'h028;
+      s_axil_wvalid  <= 1'b1;
+      s_axil_wdata   <= 32'h1234_5678;
+      s_axil_wstrb   <= 4'hf;
       fork
         begin
           do @(negedge clk); while (!ar_fire);
-          s_axil_arvalid = 1'b0;
-          s_axil_rready  = 1'b1;
+          s_axil_arvalid <= 1'b0;
+          s_axil_rready  <= 1'b1;
           do @(negedge clk); while (!r_fire);
-          s_axil_rready = 1'b0;
+          s_axil_rready <= 1'b0;
           if (r_data_q != MDK_ID_VALUE || r_resp_q != OKAY)
             $fatal(1, "first read after reset: %h %0d", r_data_q, r_resp_q);
         end
@@ -924,16 +924,16 @@ module tb_mdk_csr;
           fork
             begin
               do @(negedge clk); while (!aw_fire);
-              s_axil_awvalid = 1'b0;
+              s_axil_awvalid <= 1'b0;
             end
             begin
               do @(negedge clk); while (!w_fire);
-              s_axil_wvalid = 1'b0;
+              s_axil_wvalid <= 1'b0;
             end
           join
-          s_axil_bready = 1'b1;
+          s_axil_bready <= 1'b1;
           do @(negedge clk); while (!b_fire);
-          s_axil_bready = 1'b0;
+          s_axil_bready <= 1'b0;
           if (b_resp_q != OKAY) $fatal(1, "first write after reset refused");
           mreg[16'h028] = 32'h5678;
         end
@@ -1013,20 +1013,20 @@ module tb_mdk_csr;
   task automatic test_inputs();
     for (int n = 0; n < 20; n++) begin
       @(negedge clk);
-      axw_werr_addr = {$urandom, $urandom};
-      ctx_free_cons = $urandom;
-      rng_cpl_prod = $urandom;
-      rng_evt_prod = $urandom;
-      rng_irq_status = $urandom;
-      {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} = 4'($urandom);
+      axw_werr_addr <= {$urandom, $urandom};
+      ctx_free_cons <= $urandom;
+      rng_cpl_prod <= $urandom;
+      rng_evt_prod <= $urandom;
+      rng_irq_status <= $urandom;
+      {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} <= 4'($urandom);
       repeat ($urandom_range(
           5, 60
       )) begin
         @(negedge clk);
-        rec_pulse = 5'($urandom);
+        rec_pulse <= 5'($urandom);
       end
       @(negedge clk);
-      rec_pulse = 5'h0;
+      rec_pulse <= 5'h0;
       repeat (2) @(negedge clk);
       rd(16'h00c);
       rd(16'h020);
@@ -1093,16 +1093,16 @@ module tb_mdk_csr;
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
       for (int u = 0; u < SOURCES; u++) begin
-        err_valid[u] = ($urandom_range(0, 99) < density);
-        err_src[4*u+:4] = 4'($urandom_range(1, 15));
-        err_index[16*u+:16] = 16'($urandom);
-        err_seq[16*u+:16] = 16'($urandom);
+        err_valid[u] <= ($urandom_range(0, 99) < density);
+        err_src[4*u+:4] <= 4'($urandom_range(1, 15));
+        err_index[16*u+:16] <= 16'($urandom);
+        err_seq[16*u+:16] <= 16'($urandom);
       end
-      err_dropped = ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
+      err_dropped <= ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
     end
     @(negedge clk);
-    err_valid   = '0;
-    err_dropped = '0;
+    err_valid   <= '0;
+    err_dropped <= '0;
     repeat (12) @(negedge clk);
   endtask
 
@@ -1124,31 +1124,54 @@ module tb_mdk_csr;
     bit [15:0] overflow_before;
     // all nine at once, then a burst that overflows
     @(negedge clk);
-    err_valid = '1;
+    err_valid <= '1;
     for (int u = 0; u < SOURCES; u++) begin
-      err_src[4*u+:4] = 4'(u + 1);
-      err_index[16*u+:16] = 16'(100 + u);
-      err_seq[16*u+:16] = 16'(200 + u);
+      err_src[4*u+:4] <= 4'(u + 1);
+      err_index[16*u+:16] <= 16'(100 + u);
+      err_seq[16*u+:16] <= 16'(200 + u);
     end
     @(negedge clk);
-    err_valid = '0;
+    err_valid <= '0;
     repeat (12) @(negedge clk);
     check_outputs();
     drain_log();
     // dropped reports alone, then with a full cycle of reports
     overflow_before = m_overflow;
     @(negedge clk);
-    err_dropped = 3'd7;
+    err_dropped <= 3'd7;
     @(negedge clk);
-    err_dropped = 3'd3;
-    err_valid   = '1;
+    err_dropped <= 3'd3;
+    err_valid   <= '1;
     @(negedge clk);
-    err_dropped = '0;
-    err_valid   = '0;
+    err_dropped <= '0;
+    err_valid   <= '0;
     repeat (12) @(negedge clk);
     rd(16'h1c0);
     if (m_overflow != overflow_before + 16'd10)
       $fatal(1, "model overflow %0d after 10 dropped reports", m_overflow);
+    drain_log();
+    // full rounds on consecutive cycles: only the slot that drains takes a
+    // new report, and the room left decides how many of those enter
+    for (int rounds = 2; rounds <= 4; rounds++) begin
+      for (int c = 0; c < rounds; c++) begin
+        @(negedge clk);
+        err_valid <= '1;
+        for (int u = 0; u < SOURCES; u++) begin
+          err_src[4*u+:4] <= 4'(u + 1);
+          err_index[16*u+:16] <= 16'(16 * c + u);
+          err_seq[16*u+:16] <= 16'($urandom);
+        end
+      end
+      @(negedge clk);
+      err_valid <= '0;
+      repeat (12) @(negedge clk);
+      rd(16'h1c0);
+      check_outputs();
+      if (rounds != 4) drain_log();
+    end
+    // a full log with reports still staged
+    inject_reports(3, 100);
+    rd(16'h1c0);
     drain_log();
     for (int round = 0; round < 6; round++) begin
       inject_reports($urandom_range(1, 20), $urandom_range(5, 100));
@@ -1184,11 +1207,11 @@ module tb_mdk_csr;
     wr(16'h208, 32'h1);
     resp_delay_max = 12;
     @(negedge clk);
-    err_valid = '1;
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr = 16'h024;
+    err_valid <= '1;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr <= 16'h024;
     @(negedge clk);
-    err_valid = '0;
+    err_valid <= '0;
     reset_block(1'b1);
     set_status(1'b0, 1'b1, 1'b1);
     read_all();
@@ -1285,30 +1308,30 @@ module tb_mdk_csr;
   endtask
 
   initial begin
-    #0.5 rst_n = 1'b0;
+    #0.5 rst_n <= 1'b0;
     idle_port();
-    bcm_tbl_ack = 1'b0;
-    pair_tbl_ack = 1'b0;
-    cnt_tbl_ack = 1'b0;
-    bcm_tbl_perr = 1'b0;
-    pair_tbl_perr = 1'b0;
-    cnt_tbl_perr = 1'b0;
-    cnt_tbl_rdata = '0;
-    sweep_done = '0;
-    unit_idle = '1;
-    {ctx_quiet, axw_idle, rng_idle} = 3'b111;
-    {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} = 4'b0;
-    axw_werr_addr = '0;
-    ctx_free_cons = '0;
-    rng_cpl_prod = '0;
-    rng_evt_prod = '0;
-    rng_irq_status = '0;
-    rec_pulse = '0;
-    err_valid = '0;
-    err_dropped = '0;
-    err_src = '0;
-    err_index = '0;
-    err_seq = '0;
+    bcm_tbl_ack <= 1'b0;
+    pair_tbl_ack <= 1'b0;
+    cnt_tbl_ack <= 1'b0;
+    bcm_tbl_perr <= 1'b0;
+    pair_tbl_perr <= 1'b0;
+    cnt_tbl_perr <= 1'b0;
+    cnt_tbl_rdata <= '0;
+    sweep_done <= '0;
+    unit_idle <= '1;
+    {ctx_quiet, axw_idle, rng_idle} <= 3'b111;
+    {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} <= 4'b0;
+    axw_werr_addr <= '0;
+    ctx_free_cons <= '0;
+    rng_cpl_prod <= '0;
+    rng_evt_prod <= '0;
+    rng_irq_status <= '0;
+    rec_pulse <= '0;
+    err_valid <= '0;
+    err_dropped <= '0;
+    err_src <= '0;
+    err_index <= '0;
+    err_seq <= '0;
     for (int t = 0; t < 5; t++)
     for (int i = 0; i < 1024; i++)
     for (int w = 0; w < MDK_TBL_WORDS; w++) tbl_mem[t][i][32*w+:32] = $urandom;
