@@ -576,14 +576,91 @@ reset and report ``*_sweep_done``. Parity and protocol errors are reported
 on ``*_err_*`` as single-cycle pulses with a source, an index (bucket, row or
 context) and the record's sequence number, and ``mdk_csr`` logs them.
 
+Register block
+--------------
+
+``mdk_csr`` is split by function into the modules below. Each register
+belongs to exactly one of them, and the read multiplexer sees them all.
+
+================== ==========================================================
+module             contents
+================== ==========================================================
+``mdk_csr``        port handshakes, unit status, write decode and access rules
+``mdk_csr_cfg``    read structure, profiles, adapters, chunk size
+``mdk_csr_ring``   ring bases, sizes and host pointers
+``mdk_csr_ctrl``   ``RUN``, command pulses, interrupt registers, scrub pace,
+                   global counters
+``mdk_csr_window`` table window
+``mdk_csr_errlog`` error log
+``mdk_csr_read``   read data multiplexer
+================== ==========================================================
+
+The port takes one write and one read at a time. The write address and the
+write data are captured as they are accepted, and the write is decoded and
+checked against the access rules in the cycle in which both are held and no
+write response is waiting. An accepted write raises one bit of
+``csr_wr_strobe`` for one cycle, with the word offset inside its register
+group, and the owning module loads the register from the captured data in
+that edge. A read is answered from the multiplexer one cycle after its
+address is held, and the response data register loads only then.
+
+Most software-written registers are gated registers (``mdk_greg``) with
+their write strobe as the enable: each segment word, each profile and adapter
+word, each half of a ring base, the ring sizes and host pointers,
+``IRQ_ENABLE``, ``IRQ_COUNT``, ``IRQ_TIMEOUT``, ``SCRUB_CTRL``,
+``TBL_INDEX`` and the ``TBL_DATA`` words. They reset to the values of the
+register table (``SCRUB_CTRL`` to ``ENABLE`` set). A ``TBL_DATA`` word also
+loads when a window read is acknowledged. A ring base keeps only the bits
+above its alignment. ``RUN``, ``RS_COUNT``, ``CHUNK_SIZE``,
+``UNDET_PROFILE``, ``ADAPTER_SEL`` and ``TBL_SEL`` are narrow and keep load
+multiplexers. The captured request, the staged error reports and
+the log's FIFO entries are gated registers without reset, qualified by their
+held and valid bits and the FIFO count. The response data register is gated
+and reset. The global counters add their pulse in every cycle and need no
+gate.
+
+Error log
+~~~~~~~~~
+
 The error log stages a unit's report in a slot of that unit's own and moves
-one staged report a cycle into its 16-entry FIFO. A staged report counts
-against the FIFO's room, so a report is refused only when the FIFO and the
-slots together hold 16 or when its unit's slot is still taken. When a report
-is staged, its slot is given the number of cycles until its turn: the
-reports already staged, less the one that leaves in that cycle, and the
-reports of lower-numbered units in the same cycle. Every slot counts down and
-the one at zero drains, which keeps arrival order without comparing ages.
+one staged report a cycle into its 16-entry FIFO. A register counts the
+entries in the FIFO and the slots together, so a staged report always fits
+once it reaches the FIFO. A report can stage when its unit's slot is free or
+drains in the same cycle, and such a report is accepted when fewer of them
+come from lower-numbered units in that cycle than there is room left. Every
+other report is refused and counted as overflow. The acceptance is therefore
+a prefix count over the sources and not a chain of comparisons.
+
+When a report is staged, its slot is given the number of cycles until its
+turn: the reports already staged, less the one that leaves in that cycle, and
+the reports of lower-numbered units accepted in the same cycle. Every slot
+counts down and the one at zero drains, which keeps arrival order without
+comparing ages.
+
+The refused reports and the reports that ``mdk_bcm`` dropped are summed in
+one cycle and added to the saturating overflow count in the next, so the
+count in ``ERRLOG_STATUS`` moves two cycles after the report. The saturating
+add is kept off the acceptance path by that stage.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The figures below come from ``make synth-unit-mdk_csr`` (the unit alone,
+2.60 ns clock, slow corner, no wires), before and after the split onto gated
+registers.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            14,916       10,440
+flops                                     2,581        2,593
+clock gates                               16           100
+worst register-to-register setup slack    +9.7 ps      +781.3 ps
+========================================= ============ ===========
+
+The worst path before the change ran from a slot's valid bit through the
+chained acceptance to the overflow count. After it, the worst path ends at
+the log's entry count, and no path in the unit has less than 260 ps of slack.
 
 Cell budgets
 ------------
