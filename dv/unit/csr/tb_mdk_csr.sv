@@ -1150,8 +1150,8 @@ module tb_mdk_csr;
     if (m_overflow != overflow_before + 16'd10)
       $fatal(1, "model overflow %0d after 10 dropped reports", m_overflow);
     drain_log();
-    // full rounds on consecutive cycles: only the slot that drains takes a
-    // new report, and the room left decides how many of those enter
+    // full rounds on consecutive cycles, where only a draining slot takes a
+    // new report and the room left decides how many of those enter
     for (int rounds = 2; rounds <= 4; rounds++) begin
       for (int c = 0; c < rounds; c++) begin
         @(negedge clk);
