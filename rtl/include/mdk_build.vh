@@ -50,11 +50,20 @@ localparam integer MDK_WB_ROWS = 128;
 localparam integer MDK_WB_ROW_W = 7;
 
 // burst tracker and prefetch
+// The proofs read the manager with a small tracker.
+`ifdef MDK_FORMAL
+localparam integer MDK_TRK_ENTRIES = 4;
+localparam integer MDK_TRK_W = 2;
+localparam integer MDK_TRK_CPL_RESERVE = 2;
+localparam integer MDK_PF_ENTRIES = 8;
+localparam integer MDK_PF_W = 3;
+`else
 localparam integer MDK_TRK_ENTRIES = 256;
 localparam integer MDK_TRK_W = 8;
 localparam integer MDK_TRK_CPL_RESERVE = 4;
 localparam integer MDK_PF_ENTRIES = 256;
 localparam integer MDK_PF_W = 8;
+`endif
 
 // host addresses
 localparam integer MDK_ADDR_W = 48;
