@@ -6,16 +6,16 @@ flow_cover cut
 
 [options]
 data: mode bmc
-data: depth 12
+data: depth 13
 data_cover: mode cover
-data_cover: depth 12
+data_cover: depth 13
 flow: mode bmc
 flow: depth 14
 flow_cover: mode cover
 flow_cover: depth 14
 
 [engines]
-data: abc bmc3
+data: smtbmc yices
 flow: abc bmc3
 data_cover: smtbmc yices
 flow_cover: smtbmc yices
