@@ -10,7 +10,7 @@ data: depth 13
 data_cover: mode cover
 data_cover: depth 13
 flow: mode bmc
-flow: depth 14
+flow: depth 16
 flow_cover: mode cover
 flow_cover: depth 14
 
