@@ -362,6 +362,113 @@ test-rng       mdk_rng
 test-csr       mdk_csr access rules and error log
 ============== ===============================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on ``mdk_axw``, the unit that orders bursts,
+completions and ring writes between commit and the host. The unit is read in
+the ``MDK_FORMAL`` build, which has 4 tracker entries, 2 of them reserved for
+completion-ring writes. The write buffer keeps its 128 rows, because the
+unit's row arithmetic needs them. The RTL is read with ``MDK_ENABLE_VIEW``, so
+every gated register group is an ordinary register with a load enable on
+``clk``, and the script fails if a clock gate or a latch is left in the
+proved netlist.
+
+The harness ``dv/formal/mdk_axw_formal.sv`` drives every input from free
+choices, limited only by these rules:
+
+* a record's rows are written before its command, and a row is reused only
+  after ``axw_wb_rptr`` has passed it;
+* commands, ring writes and write responses hold until they are taken;
+* a ring write is one 32-byte beat inside its own ring, with either half or
+  both halves strobed;
+* a write response follows the last data beat of its burst and is OKAY;
+* free-ring reads and the resume command stay idle, and the scrub step is
+  free.
+
+Records are 1 to 4 beats long at any beat offset in a 4 KiB page, so splits
+occur. Each row carries its record's number, its beat number and a last-beat
+flag, and each ring write carries its own number, so every W beat shows which
+item it belongs to. Completions carry their number in every field. One
+completion and one ring write, chosen freely, are followed through the unit,
+and a 5-entry queue holds the kind of every burst between its address and its
+response, so that each response is counted against its kind. Everything else
+is counted, not modelled.
+
+============================ ===============================================
+property                     statement
+============================ ===============================================
+``a_record_*``               record beats reach W in commit order, each beat
+                             once, with full strobes and ``wlast`` on the
+                             last beat, and a released record never appears
+``a_ring_order``             ring writes reach W in the order they were
+                             accepted, each once
+``a_cpl_flags``              no completion carries an error flag
+``a_rows_committed``         ``axw_wb_rptr`` never passes a row whose record
+                             has not committed
+``a_cpl_order``              completions leave in command order, each once,
+                             with context, address, records and bytes intact
+``a_cpl_after_response``     a completion leaves only after the response to
+                             every record burst committed before it
+``a_cpl_progress``           a completion whose bursts all have their
+                             responses is offered within 8 cycles (the
+                             tracker entries plus 4) while ``rng_cpl_ready``
+                             and ``rng_axw_evt_ready`` stay high
+``a_ring_done_*``            each ring write gets ``axw_rwr_done`` once, in
+                             order, with its own ring and after its own
+                             response
+``a_bursts_bounded``         at most 4 bursts are outstanding
+``a_reserve_shared``         a record burst or event-ring write is offered
+                             only while fewer than 2 bursts are outstanding
+``a_cpl_ring_progress``      a completion-ring write with fewer than 2
+                             completion-ring writes outstanding is accepted
+                             within 12 cycles in which AW and W are ready
+``a_idle_*``                 ``axw_idle`` means that every committed record,
+                             ring write and completion has left
+============================ ===============================================
+
+``a_reserve_shared`` and ``a_bursts_bounded`` together mean that a
+completion-ring write always finds a free outstanding-burst slot while fewer
+completion-ring writes than the reserve are in flight. This is the case that
+the top-level ``tracker_full`` run was meant to reach by stimulus.
+
+The proofs run as four tasks of ``dv/formal/axw.sby``. Every proof is
+bounded.
+
+============ ============ ===== ===========================================
+task         engine       depth checks
+============ ============ ===== ===========================================
+data         smtbmc yices 13    W order, ring order, completion flags
+data_cover   smtbmc yices 13    the data covers are reached
+flow         abc bmc3     16    every other property
+flow_cover   smtbmc yices 14    the flow covers are reached
+============ ============ ===== ===========================================
+
+The flow tasks cut the write buffer's contents free, because none of their
+checks reads write data. Any W beat can then carry a parity error, so the
+flow properties hold with parity errors after commit as well. The cover tasks
+show what the depths reach: a split record at step 5, a ring write on W
+after a record at step 10, a second record's last beat and a record written
+after a released one at step 11, a completion waiting for two responses at
+step 9, a completion-ring write offered with 2 bursts outstanding at step 7,
+and all 4 slots taken at step 12. A wait longer than a progress bound shows
+within the depth only when the wait starts by step 2 for
+``a_cpl_ring_progress`` and by step 6 for ``a_cpl_progress``. ``make formal``
+takes about 6 minutes, most of it in the flow task.
+
+Not proved: ``mdk_rng`` (the ring producer, the retry after SLVERR and the
+pairing of entries), write and read error responses with the stop and the
+resume, free-ring reads, reset under traffic, and any size above the
+``MDK_FORMAL`` build.
+
+The same properties are written as concurrent assertions in
+``dv/sva/mdk_axw_order_sva.sv``, bound to ``mdk_axw`` in every top-level run
+at full size. That checker keeps queues of the expected bursts, beats, ring
+writes and completions from the unit's inputs and a copy of the write buffer.
+It leaves out bytes whose W parity shows an upset and completions that carry
+an error flag, so the upset campaign does not trip it, and its progress
+counts stop while the unit is stopped by a write error.
+
 Mutants
 -------
 
