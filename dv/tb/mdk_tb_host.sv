@@ -109,15 +109,15 @@ module mdk_tb_host (
   logic [47:0] failed_addr = '0;
 
   initial begin
-    m_axi_awready = 1'b0;
-    m_axi_wready = 1'b0;
-    m_axi_bvalid = 1'b0;
-    m_axi_bresp = RESP_OKAY;
-    m_axi_arready = 1'b0;
-    m_axi_rvalid = 1'b0;
-    m_axi_rdata = '0;
-    m_axi_rresp = RESP_OKAY;
-    m_axi_rlast = 1'b0;
+    m_axi_awready <= 1'b0;
+    m_axi_wready <= 1'b0;
+    m_axi_bvalid <= 1'b0;
+    m_axi_bresp <= RESP_OKAY;
+    m_axi_arready <= 1'b0;
+    m_axi_rvalid <= 1'b0;
+    m_axi_rdata <= '0;
+    m_axi_rresp <= RESP_OKAY;
+    m_axi_rlast <= 1'b0;
   end
 
   function automatic int draw(input int low, input int high);

@@ -31,15 +31,15 @@ module mdk_tb_regs (
   int accesses = 0;
 
   initial begin
-    s_axil_awvalid = 1'b0;
-    s_axil_awaddr = '0;
-    s_axil_wvalid = 1'b0;
-    s_axil_wdata = '0;
-    s_axil_wstrb = '0;
-    s_axil_bready = 1'b0;
-    s_axil_arvalid = 1'b0;
-    s_axil_araddr = '0;
-    s_axil_rready = 1'b0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_awaddr <= '0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_wdata <= '0;
+    s_axil_wstrb <= '0;
+    s_axil_bready <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_araddr <= '0;
+    s_axil_rready <= 1'b0;
   end
 
   // one access at a time

@@ -21,10 +21,10 @@ module mdk_tb_stream (
   int records_sent = 0;
 
   initial begin
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tkeep = '0;
-    s_axis_tlast = 1'b0;
+    s_axis_tvalid <= 1'b0;
+    s_axis_tdata <= '0;
+    s_axis_tkeep <= '0;
+    s_axis_tlast <= 1'b0;
   end
 
   task automatic load(input string path);

@@ -377,7 +377,7 @@ module tb_top;
     if (power_up) $assertoff;
     else @(negedge clk);
     #1;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     u_stream.playing = 1'b0;
     if (power_up) begin
       @(posedge clk);
