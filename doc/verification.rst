@@ -454,7 +454,7 @@ step 9, a completion-ring write offered with 2 bursts outstanding at step 7,
 and all 4 slots taken at step 12. A wait longer than a progress bound shows
 within the depth only when the wait starts by step 2 for
 ``a_cpl_ring_progress`` and by step 6 for ``a_cpl_progress``. ``make formal``
-takes about 6 minutes, most of it in the flow task.
+takes 2 to 5 minutes, depending on the load of the machine.
 
 Not proved: ``mdk_rng`` (the ring producer, the retry after SLVERR and the
 pairing of entries), write and read error responses with the stop and the
