@@ -1,21 +1,25 @@
-# SymbiYosys proofs of the manager at the small build sizes of MDK_FORMAL
+# SymbiYosys proofs of the manager and the ring unit at the small build sizes of MDK_FORMAL
 SBY ?= sby
 FORMAL_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/formal
-FORMAL_AXW_TASKS := data data_cover flow flow_cover
-FORMAL_AXW_SRC := dv/formal/axw.sby dv/formal/mdk_axw_formal.sv rtl/lib/mdk_greg.v \
-	rtl/lib/mdk_clk_gate.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v $(wildcard rtl/mdk_axw*.v) \
+FORMAL_RUNS := axw-data axw-data_cover axw-flow axw-flow_cover rng-ring rng-ring_cover
+FORMAL_SRC := $(wildcard dv/formal/*) rtl/lib/mdk_greg.v rtl/lib/mdk_clk_gate.v rtl/lib/mdk_fifo.v \
+	rtl/lib/mdk_ram_1r1w.v $(wildcard rtl/mdk_axw*.v) $(wildcard rtl/mdk_rng*.v) \
 	$(wildcard rtl/include/*.vh)
 
-.PHONY: formal $(addprefix formal-axw-,$(FORMAL_AXW_TASKS))
+formal_unit = $(word 1,$(subst -, ,$(1)))
+formal_task = $(word 2,$(subst -, ,$(1)))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
 ci: formal
 
-formal: $(addprefix formal-axw-,$(FORMAL_AXW_TASKS))
+formal: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: PASS"
 
 # sby exits with a non-zero code on a failed, undecided or timed-out task.
-$(addprefix formal-axw-,$(FORMAL_AXW_TASKS)): formal-axw-%: $(FORMAL_AXW_SRC)
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%: $(FORMAL_SRC)
 	mkdir -p $(FORMAL_DIR)
-	TMPDIR=/tmp $(SBY) -f dv/formal/axw.sby -d $(FORMAL_DIR)/axw_$* $* > $(FORMAL_DIR)/axw_$*.log 2>&1 \
-		|| { grep -v "Copy " $(FORMAL_DIR)/axw_$*.log | tail -n 20; exit 1; }
-	@grep "summary: Elapsed clock" $(FORMAL_DIR)/axw_$*.log | sed "s/^.*summary/axw $*/"
+	TMPDIR=/tmp $(SBY) -f dv/formal/$(call formal_unit,$*).sby -d $(FORMAL_DIR)/$* \
+		$(call formal_task,$*) > $(FORMAL_DIR)/$*.log 2>&1 \
+		|| { grep -v "Copy " $(FORMAL_DIR)/$*.log | tail -n 20; exit 1; }
+	@grep "summary: Elapsed clock" $(FORMAL_DIR)/$*.log | sed "s/^.*summary/$*/"
