@@ -456,10 +456,49 @@ within the depth only when the wait starts by step 2 for
 ``a_cpl_ring_progress`` and by step 6 for ``a_cpl_progress``. ``make formal``
 takes 2 to 5 minutes, depending on the load of the machine.
 
-Not proved: ``mdk_rng`` (the ring producer, the retry after SLVERR and the
-pairing of entries), write and read error responses with the stop and the
-resume, free-ring reads, reset under traffic, and any size above the
-``MDK_FORMAL`` build.
+``mdk_rng`` has a harness of its own, ``dv/formal/mdk_rng_formal.sv``.
+Completions arrive at free times, each carrying its number, on a completion
+ring of 2 or 4 entries whose base is 32-byte aligned or 16 bytes past a
+boundary. Ring writes are taken at free times and answered in order with
+OKAY, and the host advances its consumer index up to the producer index.
+The event sources are idle.
+
+============================ ===============================================
+property                     statement
+============================ ===============================================
+``a_entry_*``, ``a_pair_*``  completion entries are written in order, each
+                             once, to slot ``n mod size`` with the phase of
+                             its pass and every kept field intact, and two
+                             entries share a beat only as neighbours
+``a_write_*``                every ring write is one aligned beat whose
+                             strobes cover whole entries
+``a_entry_taken``            only completions that were taken are written
+``a_ring_room``              no entry is written into a slot that the host
+                             has not yet consumed
+``a_producer``               ``rng_cpl_prod`` never passes an entry whose
+                             write has no response
+``a_idle_written``           ``rng_idle`` means every taken completion is in
+                             the ring and the producer index is past it
+============================ ===============================================
+
+============ ============ ===== ===========================================
+task         engine       depth checks
+============ ============ ===== ===========================================
+ring         abc bmc3     18    the properties above
+ring_cover   smtbmc yices 16    two entries in one beat at step 9, a full
+                                4-entry ring at step 12, the second pass at
+                                step 14
+============ ============ ===== ===========================================
+
+A failing task of the abc engine prints no trace with this version of
+SymbiYosys, because its witness conversion stops. The same task run with
+``smtbmc yices`` in its engine line gives the trace.
+
+Not proved: event entries and their sharing of the ring writer, the retry
+after SLVERR, write and read error responses with the stop and the resume,
+free-ring reads, interrupt coalescing, reset under traffic, and any size
+above the ``MDK_FORMAL`` build. The ring properties have no concurrent
+version in a bound checker yet.
 
 The same properties are written as concurrent assertions in
 ``dv/sva/mdk_axw_order_sva.sv``, bound to ``mdk_axw`` in every top-level run
