@@ -366,10 +366,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on ``mdk_axw``, the unit that orders bursts,
-completions and ring writes between commit and the host. The unit is read in
+completions and ring writes between commit and the host, and on ``mdk_rng``,
+which writes the completion ring. Both units are read in
 the ``MDK_FORMAL`` build, which has 4 tracker entries, 2 of them reserved for
 completion-ring writes. The write buffer keeps its 128 rows, because the
-unit's row arithmetic needs them. The RTL is read with ``MDK_ENABLE_VIEW``, so
+manager's row arithmetic needs them. The RTL is read with ``MDK_ENABLE_VIEW``, so
 every gated register group is an ordinary register with a load enable on
 ``clk``, and the script fails if a clock gate or a latch is left in the
 proved netlist.
@@ -454,7 +455,8 @@ step 9, a completion-ring write offered with 2 bursts outstanding at step 7,
 and all 4 slots taken at step 12. A wait longer than a progress bound shows
 within the depth only when the wait starts by step 2 for
 ``a_cpl_ring_progress`` and by step 6 for ``a_cpl_progress``. ``make formal``
-takes 2 to 5 minutes, depending on the load of the machine.
+takes about 3 minutes for both units, and up to twice that on a loaded
+machine.
 
 ``mdk_rng`` has a harness of its own, ``dv/formal/mdk_rng_formal.sv``.
 Completions arrive at free times, each carrying its number, on a completion
