@@ -4,8 +4,9 @@ UNIT_TESTS += test-act
 
 MDK_ACT_SEED ?= 1
 MDK_ACT_DIR = $(MDK_BUILD_DIR)/act
-MDK_ACT_RTL = $(wildcard rtl/mdk_act_*.v) rtl/mdk_act.v
-MDK_ACT_DV = dv/sva/mdk_act_sva.sv dv/unit/act/tb_mdk_act.sv
+MDK_ACT_RTL = rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_ram_1r1w.v \
+	$(wildcard rtl/mdk_act_*.v) rtl/mdk_act.v
+MDK_ACT_DV = dv/sva/mdk_greg_sva.sv dv/sva/mdk_act_sva.sv dv/unit/act/tb_mdk_act.sv
 MDK_ACT_SIM = $(MDK_ACT_DIR)/Vtb_mdk_act +verilator+rand+reset+2 \
 	+verilator+seed+$(MDK_ACT_SEED) +data=$(MDK_ACT_DIR)/data
 

@@ -87,12 +87,12 @@ module mdk_act (
   localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
 
   // Four records may sit between start and commit, which covers the
-  // start-to-commit latency of back-to-back 4-beat records. The key queue also
-  // holds the records that wait for their start and the one at the commit port.
+  // start-to-commit latency of back-to-back 4-beat records.
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
-  localparam integer KEY_DEPTH = MDK_INFLIGHT + SLOTS + 1;
-  localparam integer KEY_CNT_W = MDK_INFLIGHT_W;
+  localparam integer KEY_ADDR_W = 6;
+  localparam integer KEY_DEPTH = 1 << KEY_ADDR_W;
+  localparam integer KEY_CNT_W = KEY_ADDR_W + 1;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer OCC_W = 9;
   localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
@@ -263,8 +263,8 @@ module mdk_act (
   // decision and adapter queues
   // Both queues leave at start, so they share one read pointer. The pointers
   // are one-hot, which makes each head an and-or of the entries.
-  reg     [      PAIR_W-1:0] pair_mem    [0:MDK_INFLIGHT-1];
-  reg     [       ADP_W-1:0] adp_mem     [0:MDK_INFLIGHT-1];
+  wire    [      PAIR_W-1:0] pair_mem    [0:MDK_INFLIGHT-1];
+  wire    [       ADP_W-1:0] adp_mem     [0:MDK_INFLIGHT-1];
   reg     [MDK_INFLIGHT-1:0] pair_wr_sel;
   reg     [MDK_INFLIGHT-1:0] adp_wr_sel;
   reg     [MDK_INFLIGHT-1:0] head_sel;
@@ -275,7 +275,6 @@ module mdk_act (
   wire                       pair_put;
   wire                       adp_put;
   integer                    head_entry;
-  integer                    put_entry;
 
   assign pair_count = pair_level;
   assign adp_count  = adp_level;
@@ -304,14 +303,32 @@ module mdk_act (
     end
   end
 
-  always @(posedge clk) begin
-    for (put_entry = 0; put_entry < MDK_INFLIGHT; put_entry = put_entry + 1) begin
-      if (pair_put && pair_wr_sel[put_entry]) pair_mem[put_entry] <= pair_word;
-      if (adp_put && adp_wr_sel[put_entry]) begin
-        adp_mem[put_entry] <= {adp_res_len, adp_res_trimmed, adp_res_perr};
-      end
+  genvar entry;
+  generate
+    for (entry = 0; entry < MDK_INFLIGHT; entry = entry + 1) begin : gen_queue_entry
+      mdk_greg #(
+          .WIDTH(PAIR_W),
+          .RESET(0)
+      ) u_pair (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(pair_put && pair_wr_sel[entry]),
+          .reg_d (pair_word),
+          .reg_q (pair_mem[entry])
+      );
+
+      mdk_greg #(
+          .WIDTH(ADP_W),
+          .RESET(0)
+      ) u_adp (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(adp_put && adp_wr_sel[entry]),
+          .reg_d ({adp_res_len, adp_res_trimmed, adp_res_perr}),
+          .reg_q (adp_mem[entry])
+      );
     end
-  end
+  endgenerate
 
   always @* begin
     pair_or = {PAIR_W{1'b0}};
@@ -326,51 +343,43 @@ module mdk_act (
   assign adp_head  = adp_or;
 
   // key queue
-  // The key is read only at commit, so it waits in a queue of its own. Its
-  // pointers are one-hot, which makes the head an and-or of the entries.
-  reg     [ HALVES_W-1:0] key_mem       [0:KEY_DEPTH-1];
-  reg     [KEY_DEPTH-1:0] key_wr_sel;
-  reg     [KEY_DEPTH-1:0] key_rd_sel;
-  reg     [KEY_CNT_W-1:0] key_level;
-  reg     [ HALVES_W-1:0] key_or;
-  wire                    key_take;
-  wire                    key_put;
-  integer                 key_entry;
-  integer                 key_put_entry;
+  // The key is needed only with the commit request, so it waits in the
+  // register-file macro. Its row is read as the request loads, and the RAM
+  // output holds it until the request is taken. A key is written long before
+  // its commit, so a read never meets the write of its own row.
+  reg  [ KEY_ADDR_W:0] key_wptr;
+  reg  [ KEY_ADDR_W:0] key_rptr;
+  wire [KEY_CNT_W-1:0] key_level;
 
+  assign key_level = key_wptr - key_rptr;
   assign key_count = key_level;
   assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
   assign key_empty = (key_level == {KEY_CNT_W{1'b0}});
-  assign key_take  = key_pop && !key_empty;
-  assign key_put   = pair_res_valid && (!key_full || key_take);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_wr_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
-      key_rd_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
-      key_level  <= {KEY_CNT_W{1'b0}};
+      key_wptr <= {(KEY_ADDR_W + 1) {1'b0}};
+      key_rptr <= {(KEY_ADDR_W + 1) {1'b0}};
     end else begin
-      if (key_put) key_wr_sel <= {key_wr_sel[KEY_DEPTH-2:0], key_wr_sel[KEY_DEPTH-1]};
-      if (key_take) key_rd_sel <= {key_rd_sel[KEY_DEPTH-2:0], key_rd_sel[KEY_DEPTH-1]};
-      if (key_put && !key_take) key_level <= key_level + 1'b1;
-      else if (key_take && !key_put) key_level <= key_level - 1'b1;
+      if (pair_res_valid) key_wptr <= key_wptr + 1'b1;
+      if (key_pop) key_rptr <= key_rptr + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    for (key_put_entry = 0; key_put_entry < KEY_DEPTH; key_put_entry = key_put_entry + 1) begin
-      if (key_put && key_wr_sel[key_put_entry]) key_mem[key_put_entry] <= pair_res_key;
-    end
-  end
-
-  always @* begin
-    key_or = {HALVES_W{1'b0}};
-    for (key_entry = 0; key_entry < KEY_DEPTH; key_entry = key_entry + 1) begin
-      key_or = key_or | (key_mem[key_entry] & {HALVES_W{key_rd_sel[key_entry]}});
-    end
-  end
-
-  assign key_head = key_or;
+  mdk_ram_1r1w #(
+      .WIDTH (HALVES_W),
+      .DEPTH (KEY_DEPTH),
+      .ADDR_W(KEY_ADDR_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_key_ram (
+      .clk      (clk),
+      .ram_wen  (pair_res_valid),
+      .ram_waddr(key_wptr[KEY_ADDR_W-1:0]),
+      .ram_wdata(pair_res_key),
+      .ram_ren  (key_pop),
+      .ram_raddr(key_rptr[KEY_ADDR_W-1:0]),
+      .ram_rdata(key_head)
+  );
 
   wire [      MDK_CTX_W-1:0] head_ctx;
   wire [  MDK_PROFILE_W-1:0] head_profile;
@@ -386,11 +395,18 @@ module mdk_act (
 
   // Sequence numbers of good records are consecutive, so only the newest one
   // is kept and the head's number is counted back from it.
-  reg [MDK_SEQ_W-1:0] tail_seq;
+  wire [MDK_SEQ_W-1:0] tail_seq;
 
-  always @(posedge clk) begin
-    if (pair_res_valid) tail_seq <= pair_res_seq;
-  end
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W),
+      .RESET(0)
+  ) u_tail_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_res_valid),
+      .reg_d (pair_res_seq),
+      .reg_q (tail_seq)
+  );
 
   assign head_seq = tail_seq - {{(MDK_SEQ_W - FIFO_CNT_W) {1'b0}}, pair_count} + 1'b1;
   assign {head_len, head_trimmed, head_adp_perr} = adp_head;
@@ -462,23 +478,23 @@ module mdk_act (
   wire                     wb_bad;
 
   // slot storage
-  reg  [    MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
-  reg  [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
-  reg  [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
-  reg                      ring_one_mm     [0:SLOTS-1];
-  reg                      ring_quar       [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
-  reg                      ring_trimmed    [0:SLOTS-1];
-  reg                      ring_mask       [0:SLOTS-1];
-  reg  [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
-  reg                      ring_len_fail   [0:SLOTS-1];
-  reg  [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
-  reg  [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
-  reg                      ring_to_undet   [0:SLOTS-1];
+  wire [    MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
+  wire [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
+  wire [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
+  wire                     ring_one_mm     [0:SLOTS-1];
+  wire                     ring_quar       [0:SLOTS-1];
+  wire [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
+  wire [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
+  wire                     ring_trimmed    [0:SLOTS-1];
+  wire                     ring_mask       [0:SLOTS-1];
+  wire [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
+  wire                     ring_len_fail   [0:SLOTS-1];
+  wire [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
+  wire [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
+  wire [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
+  wire [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
+  wire [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
+  wire                     ring_to_undet   [0:SLOTS-1];
 
   reg  [        SLOTS-1:0] slot_body_done;
   reg  [        SLOTS-1:0] slot_hdr_done;
@@ -549,12 +565,18 @@ module mdk_act (
   assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
 
   // copied header lanes
-  reg     [COPY_W-1:0] copy_lanes  [0:COPIES-1];
+  wire    [COPY_W-1:0] copy_lanes  [0:COPIES-1];
+  wire    [COPY_W-1:0] copy_word;
   reg     [COPIES-1:0] copy_wr_sel;
   reg     [COPIES-1:0] copy_rd_sel;
   reg     [COPY_W-1:0] copy_head;
   integer              copy;
-  integer              copy_entry;
+
+  // read identifier and the two leading bytes of the input header
+  assign copy_word = {
+    prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
+    prs_rp_data[0+:2*MDK_LANE_W]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -574,53 +596,113 @@ module mdk_act (
   end
 
   // record fields
-  always @(posedge clk) begin
-    if (start) begin
-      ring_ctx[start_slot]      <= head_ctx;
-      ring_profile[start_slot]  <= head_profile;
-      ring_route[start_slot]    <= head_route;
-      ring_one_mm[start_slot]   <= head_one_mm;
-      ring_quar[start_slot]     <= head_quar;
-      ring_trim0[start_slot]    <= head_trim0;
-      ring_trim1[start_slot]    <= head_trim1;
-      ring_trimmed[start_slot]  <= head_trimmed_any;
-      ring_mask[start_slot]     <= head_mask;
-      ring_action[start_slot]   <= head_action;
-      ring_len_fail[start_slot] <= head_len_fail;
-      ring_beats[start_slot]    <= rbuf_hd_beats;
+  // Each slot keeps its fields in four groups, one for each event that
+  // writes them.
+  localparam integer START_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + 2 * MDK_POS_W + 2 +
+      MDK_ACTION_W + 1 + MDK_BEATS_W;
+  localparam integer CLOSE_W = 2 * MDK_POS_W;
+  localparam integer PRE_W = OUTB_W + 1;
+
+  wire [START_W-1:0] start_word;
+
+  assign start_word = {
+    head_ctx,
+    head_profile,
+    head_route,
+    head_one_mm,
+    head_quar,
+    head_trim0,
+    head_trim1,
+    head_trimmed_any,
+    head_mask,
+    head_action,
+    head_len_fail,
+    rbuf_hd_beats
+  };
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : gen_slot
+      localparam [SLOT_W-1:0] SLOT = slot_index;
+
+      wire [START_W-1:0] start_q;
+      wire [CLOSE_W-1:0] close_q;
+      wire [  PRE_W-1:0] pre_q;
+
+      mdk_greg #(
+          .WIDTH(START_W),
+          .RESET(0)
+      ) u_start (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(start && start_slot == SLOT),
+          .reg_d (start_word),
+          .reg_q (start_q)
+      );
+
+      mdk_greg #(
+          .WIDTH(MDK_WB_ROW_W),
+          .RESET(0)
+      ) u_row (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(acc_alloc && acc_alloc_slot == SLOT),
+          .reg_d (acc_alloc_row),
+          .reg_q (ring_row[slot_index])
+      );
+
+      mdk_greg #(
+          .WIDTH(CLOSE_W),
+          .RESET(0)
+      ) u_close (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(acc_close && acc_close_slot == SLOT),
+          .reg_d ({acc_close_bytes, acc_close_q30}),
+          .reg_q (close_q)
+      );
+
+      mdk_greg #(
+          .WIDTH(PRE_W),
+          .RESET(0)
+      ) u_pre (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(pre_we && pre_slot == SLOT),
+          .reg_d ({pre_outcome, pre_to_undet}),
+          .reg_q (pre_q)
+      );
+
+      assign {ring_ctx[slot_index], ring_profile[slot_index], ring_route[slot_index],
+          ring_one_mm[slot_index], ring_quar[slot_index], ring_trim0[slot_index],
+          ring_trim1[slot_index], ring_trimmed[slot_index], ring_mask[slot_index],
+          ring_action[slot_index], ring_len_fail[slot_index], ring_beats[slot_index]} = start_q;
+      assign {ring_bytes[slot_index], ring_q30[slot_index]} = close_q;
+      assign {ring_outcome[slot_index], ring_to_undet[slot_index]} = pre_q;
     end
 
-    // read identifier and the two leading bytes of the input header
-    for (copy_entry = 0; copy_entry < COPIES; copy_entry = copy_entry + 1) begin
-      if (rp_take && copy_wr_sel[copy_entry]) begin
-        copy_lanes[copy_entry] <= {
-          prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
-          prs_rp_data[0+:2*MDK_LANE_W]
-        };
-      end
+    for (slot_index = 0; slot_index < COPIES; slot_index = slot_index + 1) begin : gen_copy
+      mdk_greg #(
+          .WIDTH(COPY_W),
+          .RESET(0)
+      ) u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(rp_take && copy_wr_sel[slot_index]),
+          .reg_d (copy_word),
+          .reg_q (copy_lanes[slot_index])
+      );
     end
-
-    if (acc_alloc) ring_row[acc_alloc_slot] <= acc_alloc_row;
-
-    if (acc_close) begin
-      ring_bytes[acc_close_slot] <= acc_close_bytes;
-      ring_q30[acc_close_slot]   <= acc_close_q30;
-    end
-
-    if (pre_we) begin
-      ring_outcome[pre_slot]  <= pre_outcome;
-      ring_to_undet[pre_slot] <= pre_to_undet;
-    end
-  end
+  endgenerate
 
   // statistics of the next header
   // A header is written within three cycles of its statistics, and
   // statistics come at least four cycles apart, so one set is held.
-  reg             st_held;
-  reg             st_qual_fail_held;
-  reg             st_nocall_fail_held;
-  reg             st_perr_held;
-  reg [UMI_W-1:0] st_umi_held;
+  reg              st_held;
+  wire             st_qual_fail_held;
+  wire             st_nocall_fail_held;
+  wire             st_perr_held;
+  wire [UMI_W-1:0] st_umi_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,14 +714,16 @@ module mdk_act (
     end
   end
 
-  always @(posedge clk) begin
-    if (prs_st_valid) begin
-      st_qual_fail_held   <= st_qual_fail;
-      st_nocall_fail_held <= st_nocall_fail;
-      st_perr_held        <= prs_st_perr;
-      st_umi_held         <= prs_st_umi;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(UMI_W + 3),
+      .RESET(0)
+  ) u_st_held (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(prs_st_valid),
+      .reg_d ({st_qual_fail, st_nocall_fail, prs_st_perr, prs_st_umi}),
+      .reg_q ({st_qual_fail_held, st_nocall_fail_held, st_perr_held, st_umi_held})
+  );
 
   // slot progress
   integer slot;
@@ -703,15 +787,22 @@ module mdk_act (
   end
 
   // sequence numbers of records in flight, counted back from the last start
-  reg  [MDK_SEQ_W-1:0] start_seq;
+  wire [MDK_SEQ_W-1:0] start_seq;
   wire [   SLOT_W-1:0] wb_back;
   wire [    PTR_W-1:0] cmt_back;
   wire [MDK_SEQ_W-1:0] wb_seq;
   wire [MDK_SEQ_W-1:0] cmt_seq;
 
-  always @(posedge clk) begin
-    if (start) start_seq <= head_seq;
-  end
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W),
+      .RESET(0)
+  ) u_start_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(start),
+      .reg_d (head_seq),
+      .reg_q (start_seq)
+  );
 
   assign wb_back  = start_slot - wb_slot - 1'b1;
   assign cmt_back = start_ptr - cmt_ptr - 1'b1;
@@ -889,8 +980,7 @@ module mdk_act (
       .act_cmt_seq       (act_cmt_seq)
   );
 
-  // The key leaves its queue when the commit request is taken.
-  assign key_pop = act_cmt_valid && ctx_cmt_ready;
+  assign key_pop = cmt_load;
   assign act_cmt_ss_key = key_head;
 
   // status

@@ -85,8 +85,8 @@ module mdk_act_acc (
   reg                   flush_due;
   reg  [    SLOT_W-1:0] rec_slot;
   reg  [    SLOT_W-1:0] next_slot;
-  reg  [ MDK_POS_W-1:0] rec_bytes;
-  reg  [ MDK_POS_W-1:0] rec_q30;
+  wire [ MDK_POS_W-1:0] rec_bytes;
+  wire [ MDK_POS_W-1:0] rec_q30;
 
   // row decisions
   wire [   COUNT_W-1:0] sum;
@@ -178,15 +178,18 @@ module mdk_act_acc (
   // a body beat, because a record's body beats come without a gap.
   always @(posedge clk) begin
     part <= part_next;
-
-    if (act_alloc) begin
-      rec_bytes <= {MDK_POS_W{1'b0}};
-      rec_q30   <= {MDK_POS_W{1'b0}};
-    end else if (body) begin
-      rec_bytes <= rec_bytes + beat_bytes;
-      rec_q30   <= rec_q30 + beat_q30;
-    end
   end
+
+  mdk_greg #(
+      .WIDTH(2 * MDK_POS_W),
+      .RESET(0)
+  ) u_sums (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(act_alloc || body),
+      .reg_d (act_alloc ? {2 * MDK_POS_W{1'b0}} : {rec_bytes + beat_bytes, rec_q30 + beat_q30}),
+      .reg_q ({rec_bytes, rec_q30})
+  );
 
   // write port
   // A ready header takes the port at once and a body row emitted in the same

@@ -58,18 +58,18 @@ module mdk_act_cmt (
   // commit request
   output reg act_cmt_valid;
   input wire ctx_cmt_ready;
-  output reg [MDK_CTX_W-1:0] act_cmt_ctx;
-  output reg [OUTB_W-1:0] act_cmt_outcome;
-  output reg [MDK_BEATS_W-1:0] act_cmt_beats;
-  output reg [MDK_WB_ROW_W-1:0] act_cmt_row;
-  output reg act_cmt_inc_pass;
-  output reg act_cmt_inc_fail;
-  output reg act_cmt_inc_one_mm;
-  output reg act_cmt_inc_trim;
-  output reg [MDK_POS_W-1:0] act_cmt_q30;
-  output reg [MDK_POS_W-1:0] act_cmt_yield;
-  output reg act_cmt_ss_valid;
-  output reg [MDK_SEQ_W-1:0] act_cmt_seq;
+  output wire [MDK_CTX_W-1:0] act_cmt_ctx;
+  output wire [OUTB_W-1:0] act_cmt_outcome;
+  output wire [MDK_BEATS_W-1:0] act_cmt_beats;
+  output wire [MDK_WB_ROW_W-1:0] act_cmt_row;
+  output wire act_cmt_inc_pass;
+  output wire act_cmt_inc_fail;
+  output wire act_cmt_inc_one_mm;
+  output wire act_cmt_inc_trim;
+  output wire [MDK_POS_W-1:0] act_cmt_q30;
+  output wire [MDK_POS_W-1:0] act_cmt_yield;
+  output wire act_cmt_ss_valid;
+  output wire [MDK_SEQ_W-1:0] act_cmt_seq;
 
   // final outcome
   wire                   quar;
@@ -101,22 +101,53 @@ module mdk_act_cmt (
     end
   end
 
-  always @(posedge clk) begin
-    if (act_cmt_load) begin
-      act_cmt_ctx <= quar ? CTX_QUAR : act_cmt_to_undet ? CTX_UNDET : act_cmt_ctx_in;
-      act_cmt_outcome <= outcome;
-      act_cmt_beats <= {1'b0, rows} + 1'b1;
-      act_cmt_row <= act_cmt_row_in;
-      act_cmt_inc_pass <= quar || delivered;
-      act_cmt_inc_fail <= !quar && !delivered;
-      act_cmt_inc_one_mm <= outcome[MDK_OUTB_ONE_MISMATCH];
-      act_cmt_inc_trim <= outcome[MDK_OUTB_TRIMMED];
-      act_cmt_q30 <= dropped ? {MDK_POS_W{1'b0}} : act_cmt_q30_in;
-      act_cmt_yield <= dropped ? {MDK_POS_W{1'b0}} : act_cmt_yield_in;
-      act_cmt_ss_valid   <= !quar && ((route == MDK_ROUTE_NO_MATCH) ||
-          (route == MDK_ROUTE_AMBIGUOUS) || (route == MDK_ROUTE_UNKNOWN_PAIR));
-      act_cmt_seq <= act_cmt_seq_in;
-    end
-  end
+  localparam integer REQUEST_W = MDK_CTX_W + OUTB_W + MDK_BEATS_W + MDK_WB_ROW_W + 4 +
+      2 * MDK_POS_W + 1 + MDK_SEQ_W;
+
+  wire [MDK_CTX_W-1:0] ctx;
+  wire                 ss_valid;
+  wire [REQUEST_W-1:0] request;
+
+  assign ctx = quar ? CTX_QUAR : act_cmt_to_undet ? CTX_UNDET : act_cmt_ctx_in;
+  assign ss_valid = !quar && ((route == MDK_ROUTE_NO_MATCH) || (route == MDK_ROUTE_AMBIGUOUS) ||
+      (route == MDK_ROUTE_UNKNOWN_PAIR));
+  assign request = {
+    ctx,
+    outcome,
+    {1'b0, rows} + 1'b1,
+    act_cmt_row_in,
+    quar || delivered,
+    !quar && !delivered,
+    outcome[MDK_OUTB_ONE_MISMATCH],
+    outcome[MDK_OUTB_TRIMMED],
+    dropped ? {MDK_POS_W{1'b0}} : act_cmt_q30_in,
+    dropped ? {MDK_POS_W{1'b0}} : act_cmt_yield_in,
+    ss_valid,
+    act_cmt_seq_in
+  };
+
+  mdk_greg #(
+      .WIDTH(REQUEST_W),
+      .RESET(0)
+  ) u_request (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(act_cmt_load),
+      .reg_d(request),
+      .reg_q({
+        act_cmt_ctx,
+        act_cmt_outcome,
+        act_cmt_beats,
+        act_cmt_row,
+        act_cmt_inc_pass,
+        act_cmt_inc_fail,
+        act_cmt_inc_one_mm,
+        act_cmt_inc_trim,
+        act_cmt_q30,
+        act_cmt_yield,
+        act_cmt_ss_valid,
+        act_cmt_seq
+      })
+  );
 
 endmodule

@@ -82,22 +82,29 @@ module mdk_act_lane (
   // below the read's limit, which is the trimmed length plus the segment
   // start less the body offset of the beat. The limit steps down by a beat
   // at every body beat and may go negative.
-  reg  [  LIMIT_W-1:0] limit0;
-  reg  [  LIMIT_W-1:0] limit1;
-  reg                  cur_mask;
+  wire [  LIMIT_W-1:0] limit0;
+  wire [  LIMIT_W-1:0] limit1;
+  wire                 cur_mask;
+  wire [  LIMIT_W-1:0] limit0_next;
+  wire [  LIMIT_W-1:0] limit1_next;
   wire [MDK_LANES-1:0] below0;
   wire [MDK_LANES-1:0] below1;
 
-  always @(posedge clk) begin
-    if (prs_rp_valid && prs_rp_sop) begin
-      limit0   <= {2'b00, act_rp_trim0} + {2'b00, act_start0};
-      limit1   <= {2'b00, act_rp_trim1} + {2'b00, act_start1};
-      cur_mask <= act_rp_mask;
-    end else if (prs_rp_valid) begin
-      limit0 <= limit0 - MDK_LANES[LIMIT_W-1:0];
-      limit1 <= limit1 - MDK_LANES[LIMIT_W-1:0];
-    end
-  end
+  assign limit0_next = prs_rp_sop ? {2'b00, act_rp_trim0} + {2'b00, act_start0} :
+      limit0 - MDK_LANES[LIMIT_W-1:0];
+  assign limit1_next = prs_rp_sop ? {2'b00, act_rp_trim1} + {2'b00, act_start1} :
+      limit1 - MDK_LANES[LIMIT_W-1:0];
+
+  mdk_greg #(
+      .WIDTH(2 * LIMIT_W + 1),
+      .RESET(0)
+  ) u_limit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(prs_rp_valid),
+      .reg_d ({limit0_next, limit1_next, prs_rp_sop ? act_rp_mask : cur_mask}),
+      .reg_q ({limit0, limit1, cur_mask})
+  );
 
   assign below0 = lanes_below(limit0);
   assign below1 = lanes_below(limit1);

@@ -126,8 +126,9 @@ module mdk_act_sva #(
   assert property (!(pair_res_valid && key_full && !key_pop))
   else $error("%m: key queue overflow");
 
+  // The key row is read as the commit request loads.
   a_key_for_commit :
-  assert property (act_cmt_valid |-> !key_empty);
+  assert property (key_pop |-> !key_empty && cmt_load);
 
   a_key_held :
   assert property (act_cmt_valid && !ctx_cmt_ready |=> $stable(act_cmt_ss_key));

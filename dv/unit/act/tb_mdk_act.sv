@@ -648,13 +648,13 @@ module tb_mdk_act;
     $readmemh({data_dir, "/beat.hex"}, beats);
     $readmemh({data_dir, "/row.hex"}, rows);
 
-    pair_res_valid = 1'b0;
-    adp_res_valid = 1'b0;
-    rbuf_hd_valid = 1'b0;
-    prs_rp_valid = 1'b0;
-    prs_st_valid = 1'b0;
-    ctx_cmt_ready = 1'b0;
-    axw_wb_rptr = '0;
+    pair_res_valid <= 1'b0;
+    adp_res_valid  <= 1'b0;
+    rbuf_hd_valid  <= 1'b0;
+    prs_rp_valid   <= 1'b0;
+    prs_st_valid   <= 1'b0;
+    ctx_cmt_ready  <= 1'b0;
+    axw_wb_rptr    <= '0;
     // Power-on reset lasts two clock edges, the least that the block's reset
     // synchronizer gives, so stale pipeline contents from the random initial
     // state are still in place when it ends.
