@@ -31,7 +31,6 @@ module mdk_act (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     prs_st_valid,
     prs_st_qsum,
     prs_st_nocall,
@@ -73,7 +72,6 @@ module mdk_act (
   localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
   localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam integer OUTB_W = 8;
   localparam integer READS = 2;
@@ -143,7 +141,6 @@ module mdk_act (
   input wire prs_rp_sop;
   input wire prs_rp_eop;
   input wire [TAGS_W-1:0] prs_rp_tag;
-  input wire [POSS_W-1:0] prs_rp_pos;
   input wire prs_st_valid;
   input wire [READS*MDK_QSUM_W-1:0] prs_st_qsum;
   input wire [READS*MDK_NOCALL_W-1:0] prs_st_nocall;
@@ -833,7 +830,6 @@ module mdk_act (
       .prs_rp_sop  (prs_rp_sop),
       .prs_rp_eop  (prs_rp_eop),
       .prs_rp_tag  (prs_rp_tag),
-      .prs_rp_pos  (prs_rp_pos),
       .act_rp_trim0(ring_trim0[rp_slot]),
       .act_rp_trim1(ring_trim1[rp_slot]),
       .act_rp_mask (ring_mask[rp_slot]),

@@ -6,7 +6,6 @@ module mdk_act_lane (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     act_rp_trim0,
     act_rp_trim1,
     act_rp_mask,
@@ -26,7 +25,6 @@ module mdk_act_lane (
   `include "mdk_record.vh"
 
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer COUNT_W = 6;
   localparam integer SHIFT_W = 5;
   localparam integer SHIFTS_W = MDK_LANES * SHIFT_W;
@@ -49,12 +47,6 @@ module mdk_act_lane (
   input wire prs_rp_sop;
   input wire prs_rp_eop;
   input wire [TAGS_W-1:0] prs_rp_tag;
-
-  // The trim test works from the segment starts, so the lane positions are
-  // not needed here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [POSS_W-1:0] prs_rp_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // trim settings of the record that starts on the read pass
   input wire [MDK_POS_W-1:0] act_rp_trim0;

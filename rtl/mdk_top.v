@@ -193,7 +193,10 @@ module mdk_top (
   wire                                     prs_rp_sop;
   wire                                     prs_rp_eop;
   wire [                       TAGS_W-1:0] prs_rp_tag;
+  // The parser still drives lane positions that nothing reads.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                       POSS_W-1:0] prs_rp_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                     prs_st_valid;
   wire [               2*MDK_QSUM_W-1:0]   prs_st_qsum;
   wire [             2*MDK_NOCALL_W-1:0]   prs_st_nocall;
@@ -629,7 +632,6 @@ module mdk_top (
       .prs_rp_sop        (prs_rp_sop),
       .prs_rp_eop        (prs_rp_eop),
       .prs_rp_tag        (prs_rp_tag),
-      .prs_rp_pos        (prs_rp_pos),
       .prs_st_valid      (prs_st_valid),
       .prs_st_qsum       (prs_st_qsum),
       .prs_st_nocall     (prs_st_nocall),

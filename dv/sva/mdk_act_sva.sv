@@ -436,16 +436,17 @@ bind mdk_act mdk_act_sva #(
 module mdk_act_lane_sva #(
     parameter integer LANES = 32
 ) (
-    input wire                clk,
-    input wire                rst_n,
-    input wire                prs_rp_valid,
-    input wire                prs_rp_sop,
-    input wire [ 3*LANES-1:0] prs_rp_tag,
-    input wire [10*LANES-1:0] prs_rp_pos,
-    input wire [         9:0] act_rp_trim0,
-    input wire [         9:0] act_rp_trim1,
-    input wire [   LANES-1:0] below0,
-    input wire [   LANES-1:0] below1
+    input wire               clk,
+    input wire               rst_n,
+    input wire               prs_rp_valid,
+    input wire               prs_rp_sop,
+    input wire [3*LANES-1:0] prs_rp_tag,
+    input wire [        9:0] act_rp_trim0,
+    input wire [        9:0] act_rp_trim1,
+    input wire [        9:0] act_start0,
+    input wire [        9:0] act_start1,
+    input wire [  LANES-1:0] below0,
+    input wire [  LANES-1:0] below1
 );
 
   default clocking cb @(posedge clk);
@@ -453,34 +454,43 @@ module mdk_act_lane_sva #(
 
   default disable iff (!rst_n);
 
-  // trim test against the lane positions
-  logic       seen_sop;
-  logic [9:0] trim0;
-  logic [9:0] trim1;
+  // trim test against base positions counted from the body beats
+  logic        seen_sop;
+  logic [ 9:0] trim0;
+  logic [ 9:0] trim1;
+  logic [ 9:0] start0;
+  logic [ 9:0] start1;
+  logic [10:0] body_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_sop <= 1'b0;
     end else if (prs_rp_valid && prs_rp_sop) begin
-      seen_sop <= 1'b1;
-      trim0    <= act_rp_trim0;
-      trim1    <= act_rp_trim1;
+      seen_sop  <= 1'b1;
+      trim0     <= act_rp_trim0;
+      trim1     <= act_rp_trim1;
+      start0    <= act_start0;
+      start1    <= act_start1;
+      body_base <= '0;
+    end else if (prs_rp_valid) begin
+      body_base <= body_base + 11'(LANES);
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-    wire [2:0] tag = prs_rp_tag[3*lane+:3];
-    wire [9:0] pos = prs_rp_pos[10*lane+:10];
+    wire [ 2:0] tag = prs_rp_tag[3*lane+:3];
+    wire [11:0] pos0 = 12'(body_base) + 12'(lane) - 12'(start0);
+    wire [11:0] pos1 = 12'(body_base) + 12'(lane) - 12'(start1);
 
     a_limit0 :
     assert property (seen_sop && prs_rp_valid && !prs_rp_sop && tag == 3'd0 |->
-        below0[lane] == (pos < trim0))
-    else $error("%m: lane %0d position %0d against trim %0d", lane, pos, trim0);
+        below0[lane] == (pos0 < 12'(trim0)))
+    else $error("%m: lane %0d position %0d against trim %0d", lane, pos0, trim0);
 
     a_limit1 :
     assert property (seen_sop && prs_rp_valid && !prs_rp_sop && tag == 3'd1 |->
-        below1[lane] == (pos < trim1))
-    else $error("%m: lane %0d position %0d against trim %0d", lane, pos, trim1);
+        below1[lane] == (pos1 < 12'(trim1)))
+    else $error("%m: lane %0d position %0d against trim %0d", lane, pos1, trim1);
   end
 
 endmodule
@@ -493,9 +503,10 @@ bind mdk_act_lane mdk_act_lane_sva #(
     .prs_rp_valid(prs_rp_valid),
     .prs_rp_sop  (prs_rp_sop),
     .prs_rp_tag  (prs_rp_tag),
-    .prs_rp_pos  (prs_rp_pos),
     .act_rp_trim0(act_rp_trim0),
     .act_rp_trim1(act_rp_trim1),
+    .act_start0  (act_start0),
+    .act_start1  (act_start1),
     .below0      (below0),
     .below1      (below1)
 );

@@ -46,7 +46,7 @@ REC_FIELDS = [
     ("exp_q30", 10), ("exp_yield", 10), ("exp_ss", 1),
     ("row_base", 20), ("err_mask", 32),
 ]
-BEAT_FIELDS = [("pos", 320), ("tag", 96), ("data", 288)]
+BEAT_FIELDS = [("tag", 96), ("data", 288)]
 
 
 def pack(fields, values):
@@ -369,7 +369,6 @@ class Generator:
         for b in range(nbeats):
             sl = slice(b * LANES, (b + 1) * LANES)
             self.beats.append(pack(BEAT_FIELDS, {
-                "pos": pack_list(poss[sl], 10),
                 "tag": pack_list(tags[sl], 3),
                 "data": pack_list(lanes[sl], 9),
             }))

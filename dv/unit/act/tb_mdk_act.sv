@@ -72,7 +72,6 @@ module tb_mdk_act;
   } rec_t;
 
   typedef struct packed {
-    logic [319:0] pos;
     logic [95:0]  tag;
     logic [287:0] data;
   } beat_t;
@@ -124,7 +123,6 @@ module tb_mdk_act;
   logic         prs_rp_sop;
   logic         prs_rp_eop;
   logic [ 95:0] prs_rp_tag;
-  logic [319:0] prs_rp_pos;
   logic         prs_st_valid;
   logic [ 23:0] prs_st_qsum;
   logic [ 13:0] prs_st_nocall;
@@ -188,7 +186,6 @@ module tb_mdk_act;
       .prs_rp_sop        (prs_rp_sop),
       .prs_rp_eop        (prs_rp_eop),
       .prs_rp_tag        (prs_rp_tag),
-      .prs_rp_pos        (prs_rp_pos),
       .prs_st_valid      (prs_st_valid),
       .prs_st_qsum       (prs_st_qsum),
       .prs_st_nocall     (prs_st_nocall),
@@ -421,7 +418,6 @@ module tb_mdk_act;
         prs_rp_eop   <= (rp_beat == recs[rp_cur].nbeats - 1);
         prs_rp_data  <= beat.data;
         prs_rp_tag   <= beat.tag;
-        prs_rp_pos   <= beat.pos;
         if (rp_beat == recs[rp_cur].nbeats - 1) begin
           st_due_queue.push_back(int'(cycle) + st_lat);
           st_rec_queue.push_back(rp_cur);
@@ -446,7 +442,6 @@ module tb_mdk_act;
       prs_rp_valid  <= 1'b1;
       for (int word = 0; word < 9; word++) prs_rp_data[32*word+:32] <= $urandom;
       prs_rp_tag    <= {$urandom, $urandom, $urandom};
-      for (int word = 0; word < 10; word++) prs_rp_pos[32*word+:32] <= $urandom;
       prs_st_valid  <= 1'b1;
       prs_st_qsum   <= 24'($urandom);
       prs_st_nocall <= 14'($urandom);
