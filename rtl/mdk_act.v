@@ -408,6 +408,33 @@ module mdk_act (
   assign head_seq = tail_seq - {{(MDK_SEQ_W - FIFO_CNT_W) {1'b0}}, pair_count} + 1'b1;
   assign {head_len, head_trimmed, head_adp_perr} = adp_head;
 
+  // profile settings through one-hot selects
+  localparam integer HEAD_SET_W = MDK_K_W + MDK_POS_W + 1 + MDK_ACTION_W;
+  localparam integer ST_SET_W = MDK_K_W + MDK_QUAL_W + MDK_NOCALL_W;
+
+  wire    [MDK_PROFILE_W-1:0] st_profile;
+  reg     [   HEAD_SET_W-1:0] head_settings;
+  reg     [     ST_SET_W-1:0] st_settings;
+  integer                     profile;
+
+  always @* begin
+    head_settings = {HEAD_SET_W{1'b0}};
+    st_settings   = {ST_SET_W{1'b0}};
+    for (profile = 0; profile < MDK_PROFILES; profile = profile + 1) begin
+      head_settings = head_settings | ({
+        csr_prof_k[profile*MDK_K_W+:MDK_K_W],
+        csr_prof_minlen[profile*MDK_POS_W+:MDK_POS_W],
+        csr_prof_mask[profile],
+        csr_prof_action[profile*MDK_ACTION_W+:MDK_ACTION_W]
+      } & {HEAD_SET_W{head_profile == profile[MDK_PROFILE_W-1:0]}});
+      st_settings = st_settings | ({
+        csr_prof_k[profile*MDK_K_W+:MDK_K_W],
+        csr_prof_qmean[profile*MDK_QUAL_W+:MDK_QUAL_W],
+        csr_prof_nocall[profile*MDK_NOCALL_W+:MDK_NOCALL_W]
+      } & {ST_SET_W{st_profile == profile[MDK_PROFILE_W-1:0]}});
+    end
+  end
+
   // profile of the head record
   wire [     MDK_K_W-1:0] head_k;
   wire [   MDK_POS_W-1:0] head_minlen;
@@ -419,10 +446,7 @@ module mdk_act (
   wire                    head_trimmed_any;
   wire                    head_len_fail;
 
-  assign head_k = csr_prof_k[head_profile*MDK_K_W+:MDK_K_W];
-  assign head_minlen = csr_prof_minlen[head_profile*MDK_POS_W+:MDK_POS_W];
-  assign head_mask = csr_prof_mask[head_profile];
-  assign head_action = csr_prof_action[head_profile*MDK_ACTION_W+:MDK_ACTION_W];
+  assign {head_k, head_minlen, head_mask, head_action} = head_settings;
 
   // A record quarantined at start keeps every base.
   assign head_quar = head_pair_perr || head_adp_perr;
@@ -461,54 +485,59 @@ module mdk_act (
       (headers_due != COPIES_FULL) && (room_need <= WB_ROWS);
 
   // accumulator interface
-  wire                     acc_alloc;
-  wire [       SLOT_W-1:0] acc_alloc_slot;
-  wire [ MDK_WB_ROW_W-1:0] acc_alloc_row;
-  wire                     acc_close;
-  wire [       SLOT_W-1:0] acc_close_slot;
-  wire [    MDK_POS_W-1:0] acc_close_bytes;
-  wire [    MDK_POS_W-1:0] acc_close_q30;
-  wire [   MDK_WB_ROW_W:0] acc_wptr;
-  wire [      COUNT_W-1:0] acc_open_rows;
-  wire [       SLOT_W-1:0] wb_slot;
-  wire                     wb_hdr;
-  wire                     wb_bad;
+  wire                    acc_alloc;
+  wire [      SLOT_W-1:0] acc_alloc_slot;
+  wire [MDK_WB_ROW_W-1:0] acc_alloc_row;
+  wire                    acc_close;
+  wire [      SLOT_W-1:0] acc_close_slot;
+  wire [   MDK_POS_W-1:0] acc_close_bytes;
+  wire [   MDK_POS_W-1:0] acc_close_q30;
+  wire [  MDK_WB_ROW_W:0] acc_wptr;
+  wire [     COUNT_W-1:0] acc_open_rows;
+  wire [      SLOT_W-1:0] wb_slot;
+  wire                    wb_hdr;
+  wire                    wb_bad;
 
   // slot storage
-  wire [    MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
-  wire [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
-  wire [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
-  wire                     ring_one_mm     [0:SLOTS-1];
-  wire                     ring_quar       [0:SLOTS-1];
-  wire [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
-  wire [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
-  wire                     ring_trimmed    [0:SLOTS-1];
-  wire                     ring_mask       [0:SLOTS-1];
-  wire [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
-  wire                     ring_len_fail   [0:SLOTS-1];
-  wire [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  wire [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
-  wire [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
-  wire [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
-  wire [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
-  wire                     ring_to_undet   [0:SLOTS-1];
+  // A slot is one word of record fields, read through one-hot selects by
+  // each stage that needs it.
+  localparam integer SLOT_ROW = 0;
+  localparam integer SLOT_TO_UNDET = SLOT_ROW + MDK_WB_ROW_W;
+  localparam integer SLOT_OUTCOME = SLOT_TO_UNDET + 1;
+  localparam integer SLOT_Q30 = SLOT_OUTCOME + OUTB_W;
+  localparam integer SLOT_BYTES = SLOT_Q30 + MDK_POS_W;
+  localparam integer SLOT_BEATS = SLOT_BYTES + MDK_POS_W;
+  localparam integer SLOT_LEN_FAIL = SLOT_BEATS + MDK_BEATS_W;
+  localparam integer SLOT_ACTION = SLOT_LEN_FAIL + 1;
+  localparam integer SLOT_MASK = SLOT_ACTION + MDK_ACTION_W;
+  localparam integer SLOT_TRIMMED = SLOT_MASK + 1;
+  localparam integer SLOT_TRIM1 = SLOT_TRIMMED + 1;
+  localparam integer SLOT_TRIM0 = SLOT_TRIM1 + MDK_POS_W;
+  localparam integer SLOT_QUAR = SLOT_TRIM0 + MDK_POS_W;
+  localparam integer SLOT_ONE_MM = SLOT_QUAR + 1;
+  localparam integer SLOT_ROUTE = SLOT_ONE_MM + 1;
+  localparam integer SLOT_PROFILE = SLOT_ROUTE + MDK_ROUTE_W;
+  localparam integer SLOT_CTX = SLOT_PROFILE + MDK_PROFILE_W;
+  localparam integer SLOT_WORD_W = SLOT_CTX + MDK_CTX_W;
 
-  reg  [        SLOTS-1:0] slot_body_done;
-  reg  [        SLOTS-1:0] slot_hdr_done;
-  reg  [        SLOTS-1:0] slot_out_perr;
+  wire [SLOT_WORD_W-1:0] slot_word      [0:SLOTS-1];
 
-  wire [       SLOT_W-1:0] start_slot;
-  wire [       SLOT_W-1:0] rp_slot;
-  wire [       SLOT_W-1:0] st_slot;
-  wire [       SLOT_W-1:0] hdr_slot;
-  wire [       SLOT_W-1:0] cmt_slot;
-  wire                     rp_take;
-  wire                     hdr_load;
-  wire                     pre_we;
-  wire [       SLOT_W-1:0] pre_slot;
-  wire [       OUTB_W-1:0] pre_outcome;
-  wire                     pre_to_undet;
-  wire                     cmt_load;
+  reg  [      SLOTS-1:0] slot_body_done;
+  reg  [      SLOTS-1:0] slot_hdr_done;
+  reg  [      SLOTS-1:0] slot_out_perr;
+
+  wire [     SLOT_W-1:0] start_slot;
+  wire [     SLOT_W-1:0] rp_slot;
+  wire [     SLOT_W-1:0] st_slot;
+  wire [     SLOT_W-1:0] hdr_slot;
+  wire [     SLOT_W-1:0] cmt_slot;
+  wire                   rp_take;
+  wire                   hdr_load;
+  wire                   pre_we;
+  wire [     SLOT_W-1:0] pre_slot;
+  wire [     OUTB_W-1:0] pre_outcome;
+  wire                   pre_to_undet;
+  wire                   cmt_load;
 
   assign start_slot = start_ptr[SLOT_W-1:0];
   assign rp_slot = rp_ptr[SLOT_W-1:0];
@@ -517,19 +546,42 @@ module mdk_act (
   assign cmt_slot = cmt_ptr[SLOT_W-1:0];
   assign rp_take = prs_rp_valid && prs_rp_sop;
 
-  // profile thresholds of the record whose statistics arrive
-  wire [MDK_PROFILE_W-1:0] st_profile;
-  wire [      MDK_K_W-1:0] st_k;
-  wire [   MDK_QUAL_W-1:0] st_qmean;
-  wire [ MDK_NOCALL_W-1:0] st_nocall_max;
-  wire [       NEED_W-1:0] st_k_wide;
-  wire [       NEED_W-1:0] st_qmean_wide;
-  wire [ READS*NEED_W-1:0] st_need;
+  // slot reads
+  reg     [SLOT_WORD_W-1:0] hdr_word;
+  reg     [SLOT_WORD_W-1:0] cmt_word;
+  reg     [SLOT_WORD_W-1:0] rp_word;
+  reg     [SLOT_WORD_W-1:0] st_word;
+  reg     [SLOT_WORD_W-1:0] close_word;
+  integer                   read_slot;
 
-  assign st_profile = ring_profile[st_slot];
-  assign st_k = csr_prof_k[st_profile*MDK_K_W+:MDK_K_W];
-  assign st_qmean = csr_prof_qmean[st_profile*MDK_QUAL_W+:MDK_QUAL_W];
-  assign st_nocall_max = csr_prof_nocall[st_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
+  always @* begin
+    hdr_word   = {SLOT_WORD_W{1'b0}};
+    cmt_word   = {SLOT_WORD_W{1'b0}};
+    rp_word    = {SLOT_WORD_W{1'b0}};
+    st_word    = {SLOT_WORD_W{1'b0}};
+    close_word = {SLOT_WORD_W{1'b0}};
+    for (read_slot = 0; read_slot < SLOTS; read_slot = read_slot + 1) begin
+      hdr_word = hdr_word |
+          (slot_word[read_slot] & {SLOT_WORD_W{hdr_slot == read_slot[SLOT_W-1:0]}});
+      cmt_word = cmt_word |
+          (slot_word[read_slot] & {SLOT_WORD_W{cmt_slot == read_slot[SLOT_W-1:0]}});
+      rp_word = rp_word | (slot_word[read_slot] & {SLOT_WORD_W{rp_slot == read_slot[SLOT_W-1:0]}});
+      st_word = st_word | (slot_word[read_slot] & {SLOT_WORD_W{st_slot == read_slot[SLOT_W-1:0]}});
+      close_word = close_word |
+          (slot_word[read_slot] & {SLOT_WORD_W{acc_close_slot == read_slot[SLOT_W-1:0]}});
+    end
+  end
+
+  // profile thresholds of the record whose statistics arrive
+  wire [     MDK_K_W-1:0] st_k;
+  wire [  MDK_QUAL_W-1:0] st_qmean;
+  wire [MDK_NOCALL_W-1:0] st_nocall_max;
+  wire [      NEED_W-1:0] st_k_wide;
+  wire [      NEED_W-1:0] st_qmean_wide;
+  wire [READS*NEED_W-1:0] st_need;
+
+  assign st_profile = st_word[SLOT_PROFILE+:MDK_PROFILE_W];
+  assign {st_k, st_qmean, st_nocall_max} = st_settings;
   assign st_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, st_k};
   assign st_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean};
   assign st_need[0+:NEED_W] = st_qmean_wide *
@@ -558,8 +610,8 @@ module mdk_act (
     end
   endgenerate
 
-  assign st_qual_fail   = !ring_quar[st_slot] && |st_qual_low;
-  assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
+  assign st_qual_fail   = !st_word[SLOT_QUAR] && |st_qual_low;
+  assign st_nocall_fail = !st_word[SLOT_QUAR] && |st_nocall_high;
 
   // copied header lanes
   wire    [COPY_W-1:0] copy_lanes  [0:COPIES-1];
@@ -622,9 +674,10 @@ module mdk_act (
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : gen_slot
       localparam [SLOT_W-1:0] SLOT = slot_index;
 
-      wire [START_W-1:0] start_q;
-      wire [CLOSE_W-1:0] close_q;
-      wire [  PRE_W-1:0] pre_q;
+      wire [     START_W-1:0] start_q;
+      wire [     CLOSE_W-1:0] close_q;
+      wire [       PRE_W-1:0] pre_q;
+      wire [MDK_WB_ROW_W-1:0] row_q;
 
       mdk_greg #(
           .WIDTH(START_W),
@@ -645,7 +698,7 @@ module mdk_act (
           .rst_n (rst_n),
           .reg_en(acc_alloc && acc_alloc_slot == SLOT),
           .reg_d (acc_alloc_row),
-          .reg_q (ring_row[slot_index])
+          .reg_q (row_q)
       );
 
       mdk_greg #(
@@ -670,12 +723,7 @@ module mdk_act (
           .reg_q (pre_q)
       );
 
-      assign {ring_ctx[slot_index], ring_profile[slot_index], ring_route[slot_index],
-          ring_one_mm[slot_index], ring_quar[slot_index], ring_trim0[slot_index],
-          ring_trim1[slot_index], ring_trimmed[slot_index], ring_mask[slot_index],
-          ring_action[slot_index], ring_len_fail[slot_index], ring_beats[slot_index]} = start_q;
-      assign {ring_bytes[slot_index], ring_q30[slot_index]} = close_q;
-      assign {ring_outcome[slot_index], ring_to_undet[slot_index]} = pre_q;
+      assign slot_word[slot_index] = {start_q, close_q, pre_q, row_q};
     end
 
     for (slot_index = 0; slot_index < COPIES; slot_index = slot_index + 1) begin : gen_copy
@@ -774,7 +822,7 @@ module mdk_act (
 
       reserved <= reserved + (start ? {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats} :
           {OCC_W{1'b0}}) - (acc_close ? {{(OCC_W - MDK_BEATS_W) {1'b0}},
-          ring_beats[acc_close_slot]} : {OCC_W{1'b0}});
+          close_word[SLOT_BEATS+:MDK_BEATS_W]} : {OCC_W{1'b0}});
 
       // The room figure lags by a cycle, which is safe because starts are at
       // least four cycles apart and every other change only frees rows.
@@ -810,7 +858,7 @@ module mdk_act (
   // yield is the sum of the delivered lengths.
   wire [MDK_POS_W-1:0] cmt_yield;
 
-  assign cmt_yield = ring_trim0[cmt_slot] + ring_trim1[cmt_slot];
+  assign cmt_yield = cmt_word[SLOT_TRIM0+:MDK_POS_W] + cmt_word[SLOT_TRIM1+:MDK_POS_W];
 
   // lane pipeline
   wire                  lane_valid_s1;
@@ -830,9 +878,9 @@ module mdk_act (
       .prs_rp_sop  (prs_rp_sop),
       .prs_rp_eop  (prs_rp_eop),
       .prs_rp_tag  (prs_rp_tag),
-      .act_rp_trim0(ring_trim0[rp_slot]),
-      .act_rp_trim1(ring_trim1[rp_slot]),
-      .act_rp_mask (ring_mask[rp_slot]),
+      .act_rp_trim0(rp_word[SLOT_TRIM0+:MDK_POS_W]),
+      .act_rp_trim1(rp_word[SLOT_TRIM1+:MDK_POS_W]),
+      .act_rp_mask (rp_word[SLOT_MASK]),
       .act_start0  (cfg_start0),
       .act_start1  (cfg_start1),
       .act_fill    (acc_fill_next),
@@ -860,20 +908,20 @@ module mdk_act (
   ) u_hdr (
       .act_hdr_ready      (hdr_ready),
       .act_hdr_slot       (hdr_slot),
-      .act_hdr_quar       (ring_quar[hdr_slot]),
+      .act_hdr_quar       (hdr_word[SLOT_QUAR]),
       .act_hdr_st_perr    (st_perr_held),
-      .act_hdr_trimmed    (ring_trimmed[hdr_slot]),
-      .act_hdr_one_mm     (ring_one_mm[hdr_slot]),
-      .act_hdr_route      (ring_route[hdr_slot]),
-      .act_hdr_ctx        (ring_ctx[hdr_slot]),
-      .act_hdr_profile    (ring_profile[hdr_slot]),
-      .act_hdr_action     (ring_action[hdr_slot]),
+      .act_hdr_trimmed    (hdr_word[SLOT_TRIMMED]),
+      .act_hdr_one_mm     (hdr_word[SLOT_ONE_MM]),
+      .act_hdr_route      (hdr_word[SLOT_ROUTE+:MDK_ROUTE_W]),
+      .act_hdr_ctx        (hdr_word[SLOT_CTX+:MDK_CTX_W]),
+      .act_hdr_profile    (hdr_word[SLOT_PROFILE+:MDK_PROFILE_W]),
+      .act_hdr_action     (hdr_word[SLOT_ACTION+:MDK_ACTION_W]),
       .act_hdr_qual_fail  (st_qual_fail_held),
       .act_hdr_nocall_fail(st_nocall_fail_held),
-      .act_hdr_len_fail   (ring_len_fail[hdr_slot]),
-      .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
-      .act_hdr_bytes      (ring_bytes[hdr_slot]),
-      .act_hdr_row        (ring_row[hdr_slot]),
+      .act_hdr_len_fail   (hdr_word[SLOT_LEN_FAIL]),
+      .act_hdr_trim       ({hdr_word[SLOT_TRIM1+:MDK_POS_W], hdr_word[SLOT_TRIM0+:MDK_POS_W]}),
+      .act_hdr_bytes      (hdr_word[SLOT_BYTES+:MDK_POS_W]),
+      .act_hdr_row        (hdr_word[SLOT_ROW+:MDK_WB_ROW_W]),
       .act_hdr_lanes      (copy_head),
       .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
@@ -949,14 +997,14 @@ module mdk_act (
       .clk               (clk),
       .rst_n             (rst_n),
       .act_cmt_ready     (cmt_ready),
-      .act_cmt_pre       (ring_outcome[cmt_slot]),
-      .act_cmt_ctx_in    (ring_ctx[cmt_slot]),
-      .act_cmt_to_undet  (ring_to_undet[cmt_slot]),
-      .act_cmt_route_in  (ring_route[cmt_slot]),
+      .act_cmt_pre       (cmt_word[SLOT_OUTCOME+:OUTB_W]),
+      .act_cmt_ctx_in    (cmt_word[SLOT_CTX+:MDK_CTX_W]),
+      .act_cmt_to_undet  (cmt_word[SLOT_TO_UNDET]),
+      .act_cmt_route_in  (cmt_word[SLOT_ROUTE+:MDK_ROUTE_W]),
       .act_cmt_out_perr  (slot_out_perr[cmt_slot]),
-      .act_cmt_bytes     (ring_bytes[cmt_slot]),
-      .act_cmt_row_in    (ring_row[cmt_slot]),
-      .act_cmt_q30_in    (ring_q30[cmt_slot]),
+      .act_cmt_bytes     (cmt_word[SLOT_BYTES+:MDK_POS_W]),
+      .act_cmt_row_in    (cmt_word[SLOT_ROW+:MDK_WB_ROW_W]),
+      .act_cmt_q30_in    (cmt_word[SLOT_Q30+:MDK_POS_W]),
       .act_cmt_yield_in  (cmt_yield),
       .act_cmt_seq_in    (cmt_seq),
       .act_cmt_load      (cmt_load),

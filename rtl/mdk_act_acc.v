@@ -116,19 +116,27 @@ module mdk_act_acc (
   wire [MDK_BEAT_W-1:0] emit_data;
   wire [MDK_BEAT_W-1:0] part_next;
 
+  // The selects are one-hot, so each lane is an and-or of its sources.
   genvar lane;
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_merge
       wire below;
-      wire [MDK_LANE_W-1:0] upper;
+      wire take_comp;
+      wire take_pad;
+      wire keep_part;
+      wire [MDK_LANE_W-1:0] part_lane;
+      wire [MDK_LANE_W-1:0] comp_lane;
 
       assign below = lane < fill;
-      assign upper = (flush_due || !act_used_s1[lane]) ? PAD_LANE :
-          act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
-      assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : upper;
-      assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (below && !full) ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign take_comp = !below && !flush_due && act_used_s1[lane];
+      assign take_pad = !below && !take_comp;
+      assign keep_part = below && !full;
+      assign part_lane = part[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign comp_lane = act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = (part_lane & {MDK_LANE_W{below}}) |
+          (comp_lane & {MDK_LANE_W{take_comp}}) | (PAD_LANE & {MDK_LANE_W{take_pad}});
+      assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (part_lane & {MDK_LANE_W{keep_part}}) |
+          (comp_lane & {MDK_LANE_W{!keep_part}});
     end
   endgenerate
 
@@ -223,11 +231,17 @@ module mdk_act_acc (
 
   // The port is driven straight from the skid, the header builder or the
   // merge, because the write buffer registers it.
+  wire take_header;
+  wire take_merge;
+
+  assign take_header = act_hdr_wr_valid && !skid_valid;
+  assign take_merge = !act_hdr_wr_valid && !skid_valid;
   assign act_wb_we = emit || act_hdr_wr_valid || skid_valid;
   assign act_wb_hdr = act_hdr_wr_take;
   assign act_wb_addr = skid_valid ? skid_addr :
       act_hdr_wr_valid ? act_hdr_wr_addr : act_wptr[MDK_WB_ROW_W-1:0];
-  assign act_wb_data = skid_valid ? skid_data : act_hdr_wr_valid ? act_hdr_wr_data : emit_data;
+  assign act_wb_data = (skid_data & {MDK_BEAT_W{skid_valid}}) |
+      (act_hdr_wr_data & {MDK_BEAT_W{take_header}}) | (emit_data & {MDK_BEAT_W{take_merge}});
   assign act_wb_slot = skid_valid ? skid_slot : act_hdr_wr_valid ? act_hdr_wr_slot : rec_slot;
 
   // output parity check

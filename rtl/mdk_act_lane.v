@@ -275,11 +275,12 @@ module mdk_act_lane (
         assign arrive = net_valid[level][PARTNER] &&
             (net_dest[level][PARTNER*SHIFT_W+level] == SIDE[0]);
         assign net_valid[level+1][lane] = arrive || stay;
-        assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
-            net_data[level][PARTNER*MDK_LANE_W+:MDK_LANE_W] :
-            net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
-        assign net_dest[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
-            net_dest[level][PARTNER*SHIFT_W+:SHIFT_W] : net_dest[level][lane*SHIFT_W+:SHIFT_W];
+        assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] =
+            (net_data[level][PARTNER*MDK_LANE_W+:MDK_LANE_W] & {MDK_LANE_W{arrive}}) |
+            (net_data[level][lane*MDK_LANE_W+:MDK_LANE_W] & {MDK_LANE_W{stay}});
+        assign net_dest[level+1][lane*SHIFT_W+:SHIFT_W] =
+            (net_dest[level][PARTNER*SHIFT_W+:SHIFT_W] & {SHIFT_W{arrive}}) |
+            (net_dest[level][lane*SHIFT_W+:SHIFT_W] & {SHIFT_W{stay}});
       end
     end
 
