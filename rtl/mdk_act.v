@@ -178,40 +178,46 @@ module mdk_act (
   output wire act_idle;
 
   // template reads of the read structure
-  reg     [    READS-1:0] cfg_present;
-  reg     [MDK_POS_W-1:0] cfg_len0;
-  reg     [MDK_POS_W-1:0] cfg_len1;
-  reg     [MDK_POS_W-1:0] cfg_start0;
-  reg     [MDK_POS_W-1:0] cfg_start1;
-  reg     [    READS-1:0] rs_present;
-  reg     [MDK_POS_W-1:0] rs_len0;
-  reg     [MDK_POS_W-1:0] rs_len1;
-  reg     [MDK_POS_W-1:0] rs_start0;
-  reg     [MDK_POS_W-1:0] rs_start1;
-  reg     [MDK_POS_W-1:0] rs_offset;
-  integer                 seg;
+  reg     [        READS-1:0] cfg_present;
+  reg     [    MDK_POS_W-1:0] cfg_len0;
+  reg     [    MDK_POS_W-1:0] cfg_len1;
+  reg     [    MDK_POS_W-1:0] cfg_start0;
+  reg     [    MDK_POS_W-1:0] cfg_start1;
+  reg     [        READS-1:0] rs_present;
+  reg     [    MDK_POS_W-1:0] rs_len0;
+  reg     [    MDK_POS_W-1:0] rs_len1;
+  reg     [    MDK_POS_W-1:0] rs_start0;
+  reg     [    MDK_POS_W-1:0] rs_start1;
+  reg     [    MDK_POS_W-1:0] rs_offset;
+  reg     [MDK_SEG_LEN_W-1:0] seg_len;
+  reg     [              1:0] templates_seen;
+  reg                         seg_template;
+  reg                         seg_first;
+  reg                         seg_second;
+  integer                     seg;
 
+  // The first and second template segments are picked by one-hot and-or.
   always @* begin
-    rs_present = {READS{1'b0}};
-    rs_len0    = {MDK_POS_W{1'b0}};
-    rs_len1    = {MDK_POS_W{1'b0}};
-    rs_start0  = {MDK_POS_W{1'b0}};
-    rs_start1  = {MDK_POS_W{1'b0}};
-    rs_offset  = {MDK_POS_W{1'b0}};
+    rs_present     = {READS{1'b0}};
+    rs_len0        = {MDK_POS_W{1'b0}};
+    rs_len1        = {MDK_POS_W{1'b0}};
+    rs_start0      = {MDK_POS_W{1'b0}};
+    rs_start1      = {MDK_POS_W{1'b0}};
+    rs_offset      = {MDK_POS_W{1'b0}};
+    templates_seen = 2'd0;
     for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
-      if (seg < csr_rs_count &&
-          csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE) begin
-        if (!rs_present[0]) begin
-          rs_present[0] = 1'b1;
-          rs_len0       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
-          rs_start0     = rs_offset;
-        end else if (!rs_present[1]) begin
-          rs_present[1] = 1'b1;
-          rs_len1       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
-          rs_start1     = rs_offset;
-        end
-      end
-      rs_offset = rs_offset + csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+      seg_len = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+      seg_template = (seg < csr_rs_count) &&
+          (csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE);
+      seg_first = seg_template && (templates_seen == 2'd0);
+      seg_second = seg_template && (templates_seen == 2'd1);
+      rs_present = rs_present | {seg_second, seg_first};
+      rs_len0 = rs_len0 | (seg_len & {MDK_POS_W{seg_first}});
+      rs_len1 = rs_len1 | (seg_len & {MDK_POS_W{seg_second}});
+      rs_start0 = rs_start0 | (rs_offset & {MDK_POS_W{seg_first}});
+      rs_start1 = rs_start1 | (rs_offset & {MDK_POS_W{seg_second}});
+      if (seg_first || seg_second) templates_seen = templates_seen + 2'd1;
+      rs_offset = rs_offset + seg_len;
     end
   end
 
