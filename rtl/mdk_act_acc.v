@@ -238,11 +238,13 @@ module mdk_act_acc (
   assign take_merge = !act_hdr_wr_valid && !skid_valid;
   assign act_wb_we = emit || act_hdr_wr_valid || skid_valid;
   assign act_wb_hdr = act_hdr_wr_take;
-  assign act_wb_addr = skid_valid ? skid_addr :
-      act_hdr_wr_valid ? act_hdr_wr_addr : act_wptr[MDK_WB_ROW_W-1:0];
+  assign act_wb_addr = (skid_addr & {MDK_WB_ROW_W{skid_valid}}) |
+      (act_hdr_wr_addr & {MDK_WB_ROW_W{take_header}}) |
+      (act_wptr[MDK_WB_ROW_W-1:0] & {MDK_WB_ROW_W{take_merge}});
   assign act_wb_data = (skid_data & {MDK_BEAT_W{skid_valid}}) |
       (act_hdr_wr_data & {MDK_BEAT_W{take_header}}) | (emit_data & {MDK_BEAT_W{take_merge}});
-  assign act_wb_slot = skid_valid ? skid_slot : act_hdr_wr_valid ? act_hdr_wr_slot : rec_slot;
+  assign act_wb_slot = (skid_slot & {SLOT_W{skid_valid}}) |
+      (act_hdr_wr_slot & {SLOT_W{take_header}}) | (rec_slot & {SLOT_W{take_merge}});
 
   // output parity check
   wire [MDK_LANES-1:0] lane_bad;
