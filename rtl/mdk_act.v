@@ -83,6 +83,7 @@ module mdk_act (
   localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2;
   localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
   localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
+  localparam integer QUEUE_PTR_W = MDK_INFLIGHT_W - 1;
 
   // Four records may sit between start and commit, which covers the
   // start-to-commit latency of back-to-back 4-beat records.
@@ -264,20 +265,19 @@ module mdk_act (
   };
 
   // decision and adapter queues
-  // Both queues leave at start, so they share one read pointer. The pointers
-  // are one-hot, which makes each head an and-or of the entries.
-  wire    [      PAIR_W-1:0] pair_mem    [0:MDK_INFLIGHT-1];
-  wire    [       ADP_W-1:0] adp_mem     [0:MDK_INFLIGHT-1];
-  reg     [MDK_INFLIGHT-1:0] pair_wr_sel;
-  reg     [MDK_INFLIGHT-1:0] adp_wr_sel;
-  reg     [MDK_INFLIGHT-1:0] head_sel;
-  reg     [  FIFO_CNT_W-1:0] pair_level;
-  reg     [  FIFO_CNT_W-1:0] adp_level;
-  reg     [      PAIR_W-1:0] pair_or;
-  reg     [       ADP_W-1:0] adp_or;
-  wire                       pair_put;
-  wire                       adp_put;
-  integer                    head_entry;
+  // Both queues leave at start, so they share one read pointer.
+  wire    [     PAIR_W-1:0] pair_mem   [0:MDK_INFLIGHT-1];
+  wire    [      ADP_W-1:0] adp_mem    [0:MDK_INFLIGHT-1];
+  reg     [QUEUE_PTR_W-1:0] pair_wptr;
+  reg     [QUEUE_PTR_W-1:0] adp_wptr;
+  reg     [QUEUE_PTR_W-1:0] head_ptr;
+  reg     [ FIFO_CNT_W-1:0] pair_level;
+  reg     [ FIFO_CNT_W-1:0] adp_level;
+  reg     [     PAIR_W-1:0] pair_or;
+  reg     [      ADP_W-1:0] adp_or;
+  wire                      pair_put;
+  wire                      adp_put;
+  integer                   head_entry;
 
   assign pair_count = pair_level;
   assign adp_count  = adp_level;
@@ -290,15 +290,15 @@ module mdk_act (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_wr_sel <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
-      adp_wr_sel  <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
-      head_sel    <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
-      pair_level  <= {FIFO_CNT_W{1'b0}};
-      adp_level   <= {FIFO_CNT_W{1'b0}};
+      pair_wptr  <= {QUEUE_PTR_W{1'b0}};
+      adp_wptr   <= {QUEUE_PTR_W{1'b0}};
+      head_ptr   <= {QUEUE_PTR_W{1'b0}};
+      pair_level <= {FIFO_CNT_W{1'b0}};
+      adp_level  <= {FIFO_CNT_W{1'b0}};
     end else begin
-      if (pair_put) pair_wr_sel <= {pair_wr_sel[MDK_INFLIGHT-2:0], pair_wr_sel[MDK_INFLIGHT-1]};
-      if (adp_put) adp_wr_sel <= {adp_wr_sel[MDK_INFLIGHT-2:0], adp_wr_sel[MDK_INFLIGHT-1]};
-      if (start) head_sel <= {head_sel[MDK_INFLIGHT-2:0], head_sel[MDK_INFLIGHT-1]};
+      if (pair_put) pair_wptr <= pair_wptr + 1'b1;
+      if (adp_put) adp_wptr <= adp_wptr + 1'b1;
+      if (start) head_ptr <= head_ptr + 1'b1;
       if (pair_put && !start) pair_level <= pair_level + 1'b1;
       else if (start && !pair_put) pair_level <= pair_level - 1'b1;
       if (adp_put && !start) adp_level <= adp_level + 1'b1;
@@ -309,13 +309,15 @@ module mdk_act (
   genvar entry;
   generate
     for (entry = 0; entry < MDK_INFLIGHT; entry = entry + 1) begin : gen_queue_entry
+      localparam [QUEUE_PTR_W-1:0] ENTRY = entry;
+
       mdk_greg #(
           .WIDTH(PAIR_W),
           .RESET(0)
       ) u_pair (
           .clk   (clk),
           .rst_n (rst_n),
-          .reg_en(pair_put && pair_wr_sel[entry]),
+          .reg_en(pair_put && pair_wptr == ENTRY),
           .reg_d (pair_word),
           .reg_q (pair_mem[entry])
       );
@@ -326,7 +328,7 @@ module mdk_act (
       ) u_adp (
           .clk   (clk),
           .rst_n (rst_n),
-          .reg_en(adp_put && adp_wr_sel[entry]),
+          .reg_en(adp_put && adp_wptr == ENTRY),
           .reg_d ({adp_res_len, adp_res_trimmed, adp_res_perr}),
           .reg_q (adp_mem[entry])
       );
@@ -337,8 +339,9 @@ module mdk_act (
     pair_or = {PAIR_W{1'b0}};
     adp_or  = {ADP_W{1'b0}};
     for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
-      pair_or = pair_or | (pair_mem[head_entry] & {PAIR_W{head_sel[head_entry]}});
-      adp_or  = adp_or | (adp_mem[head_entry] & {ADP_W{head_sel[head_entry]}});
+      pair_or = pair_or |
+          (pair_mem[head_entry] & {PAIR_W{head_ptr == head_entry[QUEUE_PTR_W-1:0]}});
+      adp_or = adp_or | (adp_mem[head_entry] & {ADP_W{head_ptr == head_entry[QUEUE_PTR_W-1:0]}});
     end
   end
 
