@@ -585,20 +585,54 @@ module mdk_act (
   wire [     MDK_K_W-1:0] st_k;
   wire [  MDK_QUAL_W-1:0] st_qmean;
   wire [MDK_NOCALL_W-1:0] st_nocall_max;
-  wire [      NEED_W-1:0] st_k_wide;
-  wire [      NEED_W-1:0] st_qmean_wide;
   wire [READS*NEED_W-1:0] st_need;
 
   assign st_profile = st_word[SLOT_PROFILE+:MDK_PROFILE_W];
   assign {st_k, st_qmean, st_nocall_max} = st_settings;
-  assign st_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, st_k};
-  assign st_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean};
-  assign st_need[0+:NEED_W] = st_qmean_wide *
-      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len0) ? st_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]});
-  assign st_need[NEED_W+:NEED_W] = st_qmean_wide *
-      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len1) ? st_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]});
+
+  // One multiplier makes both quality thresholds on alternate cycles, for the
+  // slot whose statistics come next. That slot's profile is written at its
+  // start, well before its statistics, and the slot moves on only when
+  // statistics arrive, at least four cycles apart, so both are fresh when used.
+  reg                  need_read;
+  wire [MDK_POS_W-1:0] need_len;
+  wire [   NEED_W-1:0] need_count;
+  wire [   NEED_W-1:0] need_product;
+
+  assign need_len = need_read ? cfg_len1 : cfg_len0;
+  assign need_count = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < need_len) ?
+      {{(NEED_W - MDK_K_W) {1'b0}}, st_k} : {{(NEED_W - MDK_K_W) {1'b0}}, need_len[MDK_K_W-1:0]};
+  assign need_product = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean} * need_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_read <= 1'b0;
+    end else begin
+      need_read <= !need_read;
+    end
+  end
+
+  mdk_greg #(
+      .WIDTH(NEED_W),
+      .RESET(0)
+  ) u_need0 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(!need_read),
+      .reg_d (need_product),
+      .reg_q (st_need[0+:NEED_W])
+  );
+
+  mdk_greg #(
+      .WIDTH(NEED_W),
+      .RESET(0)
+  ) u_need1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(need_read),
+      .reg_d (need_product),
+      .reg_q (st_need[NEED_W+:NEED_W])
+  );
 
   // quality and no-call tests as the statistics arrive
   // K of 0 needs no special case: its threshold and counts are zero.

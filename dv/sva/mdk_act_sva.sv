@@ -80,7 +80,13 @@ module mdk_act_sva #(
     input wire [          15:0] act_cmt_seq,
     input wire                  act_err_valid,
     input wire [           3:0] act_err_src,
-    input wire                  act_idle
+    input wire                  act_idle,
+    input wire [          25:0] st_need,
+    input wire [           3:0] st_profile,
+    input wire [         111:0] csr_prof_k,
+    input wire [          95:0] csr_prof_qmean,
+    input wire [           9:0] cfg_len0,
+    input wire [           9:0] cfg_len1
 );
 
   localparam integer MIN_BEATS = 4;
@@ -176,6 +182,23 @@ module mdk_act_sva #(
   a_stats_not_overrun :
   assert property (prs_st_valid |-> !st_held || hdr_load)
   else $error("%m: statistics arrived before the previous header was written");
+
+  // quality thresholds against a direct product of the profile settings
+  function automatic logic [12:0] threshold(input logic [3:0] profile, input logic [9:0] len);
+    logic [6:0] k;
+    logic [5:0] qmean;
+    k = csr_prof_k[7*profile+:7];
+    qmean = csr_prof_qmean[6*profile+:6];
+    return 13'(qmean) * ((10'(k) < len) ? 13'(k) : 13'(len));
+  endfunction
+
+  a_need_fresh :
+  assert property (prs_st_valid |-> st_need == {threshold(
+      st_profile, cfg_len1
+  ), threshold(
+      st_profile, cfg_len0
+  )})
+  else $error("%m: quality thresholds stale when statistics arrived");
 
   a_stats_after_sop :
   assert property (prs_st_valid |-> st_ptr != rp_ptr || (prs_rp_valid && prs_rp_sop));
@@ -430,7 +453,13 @@ bind mdk_act mdk_act_sva #(
     .act_cmt_seq       (act_cmt_seq),
     .act_err_valid     (act_err_valid),
     .act_err_src       (act_err_src),
-    .act_idle          (act_idle)
+    .act_idle          (act_idle),
+    .st_need           (st_need),
+    .st_profile        (st_profile),
+    .csr_prof_k        (csr_prof_k),
+    .csr_prof_qmean    (csr_prof_qmean),
+    .cfg_len0          (cfg_len0),
+    .cfg_len1          (cfg_len1)
 );
 
 module mdk_act_lane_sva #(
