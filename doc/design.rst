@@ -300,9 +300,9 @@ Rewrite unit
 ------------
 
 ``mdk_act`` keeps the results of stored records until they start, rewrites
-each record on its read pass, writes it into the write buffer and asks for
-its commit. Records pass every stage in start order, and each stage keeps
-its own pointer into the record slots.
+each record on its read pass, writes it into the write buffer and asks for its
+commit. Records pass every stage in start order, and each stage keeps its own
+pointer into the record slots.
 
 Result queues
 ~~~~~~~~~~~~~
@@ -314,19 +314,27 @@ decision 16      context, profile, route, one-mismatch bit, at start
                  lookup parity error
 adapter  16      trimmed length and trimmed bit of each     at start
                  template read, parity error
-key      21      ``pair_res_key``                           when the commit
-                                                            request is taken
+key      64      ``pair_res_key``                           when the commit
+                                                            request loads
 ======== ======= ========================================== =================
 
-The queues keep one-hot pointers, so each head is an and-or of the entries
-with no decoder in the data path. The decision and adapter queues leave
-together at start and share one read pointer. The key queue also covers the
-four records in flight and the one at the commit port. Only the newest
-``pair_res_seq`` is kept, because sequence numbers of good records are
-consecutive. The head record's number is counted
-back from it by the decision queue's level, and the numbers of records in
-flight are counted back from the last start. The bound checker asserts that every
+The decision and adapter queues leave together at start and share one binary
+read pointer. Their entries are gated registers, written only by the result
+that fills them, and each head is an and-or of the entries under a decoded
+pointer. Only the newest ``pair_res_seq`` is kept, because sequence numbers of
+good records are consecutive. The head record's number is counted back from it
+by the decision queue's level, and the numbers of records in flight are
+counted back from the last start. The bound checker asserts that every
 ``pair_res_seq`` follows the one before it.
+
+The key is needed only with the commit request. It is written into one
+``fakeregfile_64x64`` macro (4,096 bits, 48 of 64 columns used) through
+``mdk_ram_1r1w`` and does not pass through the record slots. Its row is read
+in the cycle in which the commit request loads, and the macro output, which
+holds until the next read, drives ``act_cmt_ss_key`` while the request waits
+for ``ctx_cmt_ready``. At most 21 keys are queued (16 records waiting for
+their start, four in slots and one at the commit port), and the write pointer
+therefore cannot reach the row being read. The key rows carry no parity.
 
 Start and record slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -335,15 +343,20 @@ A record starts when both of its results are queued, ``rbuf_hd_valid`` is
 asserted, the previous record's rows have all been read, one of the four
 record slots is free, fewer than three started records wait for their header
 row and the write buffer has room for the record's input length
-(``MDK_WB_ROWS`` rows in all). ``act_rd_start`` and ``act_prs_k``
-follow one cycle later. The length test is decided at start, because it needs
-only the trimmed lengths. A record with a lookup or adapter parity error keeps
-every base and skips the profile tests.
+(``MDK_WB_ROWS`` rows in all). ``act_rd_start`` and ``act_prs_k`` follow one
+cycle later. The length test is decided at start, because it needs only the
+trimmed lengths. A record with a lookup or adapter parity error keeps every
+base and skips the profile tests.
 
 A slot is freed when its commit request is loaded into the commit register.
 Header bytes 0, 1 and 4 to 11 of the first read-pass beat are copied into a
-buffer of three entries and read by the header builder. Three records between
-start and header write are enough to keep the read pass full.
+buffer of three gated entries and read by the header builder. Three records
+between start and header write are enough to keep the read pass full.
+
+A slot is one word of the fields below, held in four gated register groups,
+one for each event that writes them. Every stage reads the slot of its own
+pointer through a one-hot and-or select. The groups have no reset, because no
+field is read before the event that writes it.
 
 =========================== ======================= =======================
 slot field                  written                 read
@@ -365,11 +378,19 @@ Statistics
 
 ``prs_st_*`` is tested as it arrives, with the thresholds of the profile in
 the record's slot (``Qm * min(K, N)`` and the no-call limit). One set of
-statistics is held: the UMI lanes, the two test results and the parity
-error. A header is written at most three cycles after its statistics, and
-statistics come at least four cycles apart, which the bound checker asserts.
-With statistics later than the parser's two cycles the unit stays correct,
-but starts wait for free slots and the read pass has gaps.
+statistics is held in a gated register: the UMI lanes, the two test results
+and the parity error. A header is written at most three cycles after its
+statistics, and statistics come at least four cycles apart, which the bound
+checker asserts. With statistics later than the parser's two cycles the unit
+stays correct, but starts wait for free slots and the read pass has gaps.
+
+The two quality thresholds come from one multiplier, which computes the first
+template read's threshold in even cycles and the second's in odd cycles, each
+into its own register. They are made for the slot of the next statistics,
+whose profile is written at its start, and that slot changes only when
+statistics arrive. Both thresholds are therefore fresh two cycles later,
+before the next statistics can arrive, and the bound checker compares them
+with a direct product whenever statistics arrive.
 
 Lane stage
 ~~~~~~~~~~
@@ -378,36 +399,40 @@ Each read-pass beat is classified and compacted in the cycle it arrives and
 registered once. A lane is kept when it is an index base, a template base
 inside the trimmed length, or, in mask mode, a template base behind it, which
 is replaced by a no-call. The trim test needs no lane positions. With the
-first read-pass beat each template read takes a limit, its trimmed length
-plus the body offset of its segment, and the limit drops by 32 at every body
-beat. A lane of that read is inside the trimmed length when its lane number
-is below the limit. The destination of a kept lane is its rank among
-the kept lanes plus the row fill that the beat meets in the accumulator, modulo
-32. Ranks are counted within groups of eight lanes, and each group starts at
-the fill plus the kept lanes of the groups below it. An inverse butterfly of five levels, low bit first, moves every kept lane
-to its destination. It never places two lanes on one position for a rotated
-compaction. The stage registers the moved lanes with a bit per position that
-a lane reached, and the accumulator pads the other positions. The stage also
-counts the delivered template bases with quality 30 or more. The yield needs
-no count, because it is the sum of the delivered lengths.
+first read-pass beat each template read takes a limit, its trimmed length plus
+the body offset of its segment, and the limit drops by 32 at every body beat.
+The limits are a gated register that loads with every read-pass beat. A lane
+of that read is inside the trimmed length when its lane number is below the
+limit. The destination of a kept lane is its rank among the kept lanes plus
+the row fill that the beat meets in the accumulator, modulo 32. Ranks are
+counted within groups of eight lanes, and each group starts at the fill plus
+the kept lanes of the groups below it. An inverse butterfly of five levels,
+low bit first, moves every kept lane to its destination. It never places two
+lanes on one position for a rotated compaction. Each position is therefore the
+and-or of the lane that stays and the lane that arrives. The stage registers
+the moved lanes with a bit per position that a lane reached, and the
+accumulator pads the other positions. The stage also counts the delivered
+template bases with quality 30 or more. The yield needs no count, because it
+is the sum of the delivered lengths.
 
 Accumulator and write port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The accumulator keeps the partial row below the fill. A beat that reaches 32
-lanes emits a row, and the lanes above 32 start the next partial row. The
-last beat of a record emits its partial row padded with pad lanes, or, when it
+lanes emits a row, and the lanes above 32 start the next partial row. The last
+beat of a record emits its partial row padded with pad lanes, or, when it
 overflowed the row, one full row and the padded remainder in the next cycle.
 That cycle always carries the next record's header beat or no beat, never a
 body beat. Rows are taken from the write pointer in order, and the first
 read-pass beat takes the record's header row.
 
 The write port is driven without a register, from the skid row, the header
-builder or the merge, in that order of priority. A header takes the port as
-soon as it is ready, and a body row emitted in that cycle waits one cycle in
-the skid row. Every written row is parity-checked lane by lane. A failing row
-is reported on ``act_err_*`` one cycle later with its row and sequence
-number, and quarantines its record at commit.
+builder or the merge, in that order of priority, through one-hot selects. The
+body byte and Q30 sums of the open record are a gated register. A header takes
+the port as soon as it is ready, and a body row emitted in that cycle waits
+one cycle in the skid row. Every written row is parity-checked lane by lane. A
+failing row is reported on ``act_err_*`` one cycle later with its row and
+sequence number, and quarantines its record at commit.
 
 Header and commit
 ~~~~~~~~~~~~~~~~~
@@ -417,8 +442,9 @@ are held, from the slot, the held statistics and the header lanes copied from
 the first read-pass beat. It carries the outcome, context and profile bytes
 computed from the tests and is always written after the body. The commit
 request is loaded in the cycle after the header row is written and holds its
-fields until ``ctx_cmt_ready``. A parity error found on any row of the record
-changes the request to quarantine.
+fields until ``ctx_cmt_ready``. Its fields are one gated register that loads
+with the request, and ``act_cmt_valid`` alone is reset. A parity error found
+on any row of the record changes the request to quarantine.
 
 ============================ ===========================================
 event                        cycle, with the last beat on ``prs_rp_*``
