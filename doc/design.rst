@@ -332,9 +332,9 @@ The key is needed only with the commit request. It is written into one
 ``mdk_ram_1r1w`` and does not pass through the record slots. Its row is read
 in the cycle in which the commit request loads, and the macro output, which
 holds until the next read, drives ``act_cmt_ss_key`` while the request waits
-for ``ctx_cmt_ready``. At most 21 keys are queued (16 records waiting for
-their start, four in slots and one at the commit port), and the write pointer
-therefore cannot reach the row being read. The key rows carry no parity.
+for ``ctx_cmt_ready``. At most 20 keys wait in the macro (16 records waiting
+for their start and four in slots), and the write pointer therefore cannot
+reach the row being read. The key rows carry no parity.
 
 Start and record slots
 ~~~~~~~~~~~~~~~~~~~~~~
