@@ -197,7 +197,6 @@ module mdk_act (
   reg                         seg_second;
   integer                     seg;
 
-  // The first and second template segments are picked by one-hot and-or.
   always @* begin
     rs_present     = {READS{1'b0}};
     rs_len0        = {MDK_POS_W{1'b0}};
@@ -508,8 +507,7 @@ module mdk_act (
   wire                    wb_bad;
 
   // slot storage
-  // A slot is one word of record fields, read through one-hot selects by
-  // each stage that needs it.
+  // slot words
   localparam integer SLOT_ROW = 0;
   localparam integer SLOT_TO_UNDET = SLOT_ROW + MDK_WB_ROW_W;
   localparam integer SLOT_OUTCOME = SLOT_TO_UNDET + 1;
@@ -688,8 +686,7 @@ module mdk_act (
   end
 
   // record fields
-  // Each slot keeps its fields in four groups, one for each event that
-  // writes them.
+  // one gated group per writing event
   localparam integer START_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + 2 * MDK_POS_W + 2 +
       MDK_ACTION_W + 1 + MDK_BEATS_W;
   localparam integer CLOSE_W = 2 * MDK_POS_W;

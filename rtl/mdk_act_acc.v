@@ -116,7 +116,6 @@ module mdk_act_acc (
   wire [MDK_BEAT_W-1:0] emit_data;
   wire [MDK_BEAT_W-1:0] part_next;
 
-  // The selects are one-hot, so each lane is an and-or of its sources.
   genvar lane;
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_merge
