@@ -31,7 +31,6 @@ module mdk_act (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     prs_st_valid,
     prs_st_qsum,
     prs_st_nocall,
@@ -73,7 +72,6 @@ module mdk_act (
   localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
   localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam integer OUTB_W = 8;
   localparam integer READS = 2;
@@ -85,14 +83,15 @@ module mdk_act (
   localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2;
   localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
   localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
+  localparam integer QUEUE_PTR_W = MDK_INFLIGHT_W - 1;
 
   // Four records may sit between start and commit, which covers the
-  // start-to-commit latency of back-to-back 4-beat records. The key queue also
-  // holds the records that wait for their start and the one at the commit port.
+  // start-to-commit latency of back-to-back 4-beat records.
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
-  localparam integer KEY_DEPTH = MDK_INFLIGHT + SLOTS + 1;
-  localparam integer KEY_CNT_W = MDK_INFLIGHT_W;
+  localparam integer KEY_ADDR_W = 6;
+  localparam integer KEY_DEPTH = 1 << KEY_ADDR_W;
+  localparam integer KEY_CNT_W = KEY_ADDR_W + 1;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer OCC_W = 9;
   localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
@@ -143,7 +142,6 @@ module mdk_act (
   input wire prs_rp_sop;
   input wire prs_rp_eop;
   input wire [TAGS_W-1:0] prs_rp_tag;
-  input wire [POSS_W-1:0] prs_rp_pos;
   input wire prs_st_valid;
   input wire [READS*MDK_QSUM_W-1:0] prs_st_qsum;
   input wire [READS*MDK_NOCALL_W-1:0] prs_st_nocall;
@@ -181,40 +179,45 @@ module mdk_act (
   output wire act_idle;
 
   // template reads of the read structure
-  reg     [    READS-1:0] cfg_present;
-  reg     [MDK_POS_W-1:0] cfg_len0;
-  reg     [MDK_POS_W-1:0] cfg_len1;
-  reg     [MDK_POS_W-1:0] cfg_start0;
-  reg     [MDK_POS_W-1:0] cfg_start1;
-  reg     [    READS-1:0] rs_present;
-  reg     [MDK_POS_W-1:0] rs_len0;
-  reg     [MDK_POS_W-1:0] rs_len1;
-  reg     [MDK_POS_W-1:0] rs_start0;
-  reg     [MDK_POS_W-1:0] rs_start1;
-  reg     [MDK_POS_W-1:0] rs_offset;
-  integer                 seg;
+  reg     [        READS-1:0] cfg_present;
+  reg     [    MDK_POS_W-1:0] cfg_len0;
+  reg     [    MDK_POS_W-1:0] cfg_len1;
+  reg     [    MDK_POS_W-1:0] cfg_start0;
+  reg     [    MDK_POS_W-1:0] cfg_start1;
+  reg     [        READS-1:0] rs_present;
+  reg     [    MDK_POS_W-1:0] rs_len0;
+  reg     [    MDK_POS_W-1:0] rs_len1;
+  reg     [    MDK_POS_W-1:0] rs_start0;
+  reg     [    MDK_POS_W-1:0] rs_start1;
+  reg     [    MDK_POS_W-1:0] rs_offset;
+  reg     [MDK_SEG_LEN_W-1:0] seg_len;
+  reg     [              1:0] templates_seen;
+  reg                         seg_template;
+  reg                         seg_first;
+  reg                         seg_second;
+  integer                     seg;
 
   always @* begin
-    rs_present = {READS{1'b0}};
-    rs_len0    = {MDK_POS_W{1'b0}};
-    rs_len1    = {MDK_POS_W{1'b0}};
-    rs_start0  = {MDK_POS_W{1'b0}};
-    rs_start1  = {MDK_POS_W{1'b0}};
-    rs_offset  = {MDK_POS_W{1'b0}};
+    rs_present     = {READS{1'b0}};
+    rs_len0        = {MDK_POS_W{1'b0}};
+    rs_len1        = {MDK_POS_W{1'b0}};
+    rs_start0      = {MDK_POS_W{1'b0}};
+    rs_start1      = {MDK_POS_W{1'b0}};
+    rs_offset      = {MDK_POS_W{1'b0}};
+    templates_seen = 2'd0;
     for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
-      if (seg < csr_rs_count &&
-          csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE) begin
-        if (!rs_present[0]) begin
-          rs_present[0] = 1'b1;
-          rs_len0       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
-          rs_start0     = rs_offset;
-        end else if (!rs_present[1]) begin
-          rs_present[1] = 1'b1;
-          rs_len1       = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
-          rs_start1     = rs_offset;
-        end
-      end
-      rs_offset = rs_offset + csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+      seg_len = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
+      seg_template = (seg < csr_rs_count) &&
+          (csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE);
+      seg_first = seg_template && (templates_seen == 2'd0);
+      seg_second = seg_template && (templates_seen == 2'd1);
+      rs_present = rs_present | {seg_second, seg_first};
+      rs_len0 = rs_len0 | (seg_len & {MDK_POS_W{seg_first}});
+      rs_len1 = rs_len1 | (seg_len & {MDK_POS_W{seg_second}});
+      rs_start0 = rs_start0 | (rs_offset & {MDK_POS_W{seg_first}});
+      rs_start1 = rs_start1 | (rs_offset & {MDK_POS_W{seg_second}});
+      if (seg_first || seg_second) templates_seen = templates_seen + 2'd1;
+      rs_offset = rs_offset + seg_len;
     end
   end
 
@@ -261,21 +264,19 @@ module mdk_act (
   };
 
   // decision and adapter queues
-  // Both queues leave at start, so they share one read pointer. The pointers
-  // are one-hot, which makes each head an and-or of the entries.
-  reg     [      PAIR_W-1:0] pair_mem    [0:MDK_INFLIGHT-1];
-  reg     [       ADP_W-1:0] adp_mem     [0:MDK_INFLIGHT-1];
-  reg     [MDK_INFLIGHT-1:0] pair_wr_sel;
-  reg     [MDK_INFLIGHT-1:0] adp_wr_sel;
-  reg     [MDK_INFLIGHT-1:0] head_sel;
-  reg     [  FIFO_CNT_W-1:0] pair_level;
-  reg     [  FIFO_CNT_W-1:0] adp_level;
-  reg     [      PAIR_W-1:0] pair_or;
-  reg     [       ADP_W-1:0] adp_or;
-  wire                       pair_put;
-  wire                       adp_put;
-  integer                    head_entry;
-  integer                    put_entry;
+  // Both queues leave at start, so they share one read pointer.
+  wire    [     PAIR_W-1:0] pair_mem   [0:MDK_INFLIGHT-1];
+  wire    [      ADP_W-1:0] adp_mem    [0:MDK_INFLIGHT-1];
+  reg     [QUEUE_PTR_W-1:0] pair_wptr;
+  reg     [QUEUE_PTR_W-1:0] adp_wptr;
+  reg     [QUEUE_PTR_W-1:0] head_ptr;
+  reg     [ FIFO_CNT_W-1:0] pair_level;
+  reg     [ FIFO_CNT_W-1:0] adp_level;
+  reg     [     PAIR_W-1:0] pair_or;
+  reg     [      ADP_W-1:0] adp_or;
+  wire                      pair_put;
+  wire                      adp_put;
+  integer                   head_entry;
 
   assign pair_count = pair_level;
   assign adp_count  = adp_level;
@@ -288,15 +289,15 @@ module mdk_act (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_wr_sel <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
-      adp_wr_sel  <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
-      head_sel    <= {{(MDK_INFLIGHT - 1) {1'b0}}, 1'b1};
-      pair_level  <= {FIFO_CNT_W{1'b0}};
-      adp_level   <= {FIFO_CNT_W{1'b0}};
+      pair_wptr  <= {QUEUE_PTR_W{1'b0}};
+      adp_wptr   <= {QUEUE_PTR_W{1'b0}};
+      head_ptr   <= {QUEUE_PTR_W{1'b0}};
+      pair_level <= {FIFO_CNT_W{1'b0}};
+      adp_level  <= {FIFO_CNT_W{1'b0}};
     end else begin
-      if (pair_put) pair_wr_sel <= {pair_wr_sel[MDK_INFLIGHT-2:0], pair_wr_sel[MDK_INFLIGHT-1]};
-      if (adp_put) adp_wr_sel <= {adp_wr_sel[MDK_INFLIGHT-2:0], adp_wr_sel[MDK_INFLIGHT-1]};
-      if (start) head_sel <= {head_sel[MDK_INFLIGHT-2:0], head_sel[MDK_INFLIGHT-1]};
+      if (pair_put) pair_wptr <= pair_wptr + 1'b1;
+      if (adp_put) adp_wptr <= adp_wptr + 1'b1;
+      if (start) head_ptr <= head_ptr + 1'b1;
       if (pair_put && !start) pair_level <= pair_level + 1'b1;
       else if (start && !pair_put) pair_level <= pair_level - 1'b1;
       if (adp_put && !start) adp_level <= adp_level + 1'b1;
@@ -304,21 +305,42 @@ module mdk_act (
     end
   end
 
-  always @(posedge clk) begin
-    for (put_entry = 0; put_entry < MDK_INFLIGHT; put_entry = put_entry + 1) begin
-      if (pair_put && pair_wr_sel[put_entry]) pair_mem[put_entry] <= pair_word;
-      if (adp_put && adp_wr_sel[put_entry]) begin
-        adp_mem[put_entry] <= {adp_res_len, adp_res_trimmed, adp_res_perr};
-      end
+  genvar entry;
+  generate
+    for (entry = 0; entry < MDK_INFLIGHT; entry = entry + 1) begin : gen_queue_entry
+      localparam [QUEUE_PTR_W-1:0] ENTRY = entry;
+
+      mdk_greg #(
+          .WIDTH(PAIR_W),
+          .RESET(0)
+      ) u_pair (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(pair_put && pair_wptr == ENTRY),
+          .reg_d (pair_word),
+          .reg_q (pair_mem[entry])
+      );
+
+      mdk_greg #(
+          .WIDTH(ADP_W),
+          .RESET(0)
+      ) u_adp (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(adp_put && adp_wptr == ENTRY),
+          .reg_d ({adp_res_len, adp_res_trimmed, adp_res_perr}),
+          .reg_q (adp_mem[entry])
+      );
     end
-  end
+  endgenerate
 
   always @* begin
     pair_or = {PAIR_W{1'b0}};
     adp_or  = {ADP_W{1'b0}};
     for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
-      pair_or = pair_or | (pair_mem[head_entry] & {PAIR_W{head_sel[head_entry]}});
-      adp_or  = adp_or | (adp_mem[head_entry] & {ADP_W{head_sel[head_entry]}});
+      pair_or = pair_or |
+          (pair_mem[head_entry] & {PAIR_W{head_ptr == head_entry[QUEUE_PTR_W-1:0]}});
+      adp_or = adp_or | (adp_mem[head_entry] & {ADP_W{head_ptr == head_entry[QUEUE_PTR_W-1:0]}});
     end
   end
 
@@ -326,51 +348,43 @@ module mdk_act (
   assign adp_head  = adp_or;
 
   // key queue
-  // The key is read only at commit, so it waits in a queue of its own. Its
-  // pointers are one-hot, which makes the head an and-or of the entries.
-  reg     [ HALVES_W-1:0] key_mem       [0:KEY_DEPTH-1];
-  reg     [KEY_DEPTH-1:0] key_wr_sel;
-  reg     [KEY_DEPTH-1:0] key_rd_sel;
-  reg     [KEY_CNT_W-1:0] key_level;
-  reg     [ HALVES_W-1:0] key_or;
-  wire                    key_take;
-  wire                    key_put;
-  integer                 key_entry;
-  integer                 key_put_entry;
+  // The key is needed only with the commit request, so it waits in the
+  // register-file macro. Its row is read as the request loads, and the RAM
+  // output holds it until the request is taken. A key is written long before
+  // its commit, so a read never meets the write of its own row.
+  reg  [ KEY_ADDR_W:0] key_wptr;
+  reg  [ KEY_ADDR_W:0] key_rptr;
+  wire [KEY_CNT_W-1:0] key_level;
 
+  assign key_level = key_wptr - key_rptr;
   assign key_count = key_level;
   assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
   assign key_empty = (key_level == {KEY_CNT_W{1'b0}});
-  assign key_take  = key_pop && !key_empty;
-  assign key_put   = pair_res_valid && (!key_full || key_take);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_wr_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
-      key_rd_sel <= {{(KEY_DEPTH - 1) {1'b0}}, 1'b1};
-      key_level  <= {KEY_CNT_W{1'b0}};
+      key_wptr <= {(KEY_ADDR_W + 1) {1'b0}};
+      key_rptr <= {(KEY_ADDR_W + 1) {1'b0}};
     end else begin
-      if (key_put) key_wr_sel <= {key_wr_sel[KEY_DEPTH-2:0], key_wr_sel[KEY_DEPTH-1]};
-      if (key_take) key_rd_sel <= {key_rd_sel[KEY_DEPTH-2:0], key_rd_sel[KEY_DEPTH-1]};
-      if (key_put && !key_take) key_level <= key_level + 1'b1;
-      else if (key_take && !key_put) key_level <= key_level - 1'b1;
+      if (pair_res_valid) key_wptr <= key_wptr + 1'b1;
+      if (key_pop) key_rptr <= key_rptr + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    for (key_put_entry = 0; key_put_entry < KEY_DEPTH; key_put_entry = key_put_entry + 1) begin
-      if (key_put && key_wr_sel[key_put_entry]) key_mem[key_put_entry] <= pair_res_key;
-    end
-  end
-
-  always @* begin
-    key_or = {HALVES_W{1'b0}};
-    for (key_entry = 0; key_entry < KEY_DEPTH; key_entry = key_entry + 1) begin
-      key_or = key_or | (key_mem[key_entry] & {HALVES_W{key_rd_sel[key_entry]}});
-    end
-  end
-
-  assign key_head = key_or;
+  mdk_ram_1r1w #(
+      .WIDTH (HALVES_W),
+      .DEPTH (KEY_DEPTH),
+      .ADDR_W(KEY_ADDR_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_key_ram (
+      .clk      (clk),
+      .ram_wen  (pair_res_valid),
+      .ram_waddr(key_wptr[KEY_ADDR_W-1:0]),
+      .ram_wdata(pair_res_key),
+      .ram_ren  (key_pop),
+      .ram_raddr(key_rptr[KEY_ADDR_W-1:0]),
+      .ram_rdata(key_head)
+  );
 
   wire [      MDK_CTX_W-1:0] head_ctx;
   wire [  MDK_PROFILE_W-1:0] head_profile;
@@ -386,14 +400,48 @@ module mdk_act (
 
   // Sequence numbers of good records are consecutive, so only the newest one
   // is kept and the head's number is counted back from it.
-  reg [MDK_SEQ_W-1:0] tail_seq;
+  wire [MDK_SEQ_W-1:0] tail_seq;
 
-  always @(posedge clk) begin
-    if (pair_res_valid) tail_seq <= pair_res_seq;
-  end
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W),
+      .RESET(0)
+  ) u_tail_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pair_res_valid),
+      .reg_d (pair_res_seq),
+      .reg_q (tail_seq)
+  );
 
   assign head_seq = tail_seq - {{(MDK_SEQ_W - FIFO_CNT_W) {1'b0}}, pair_count} + 1'b1;
   assign {head_len, head_trimmed, head_adp_perr} = adp_head;
+
+  // profile settings through one-hot selects
+  localparam integer HEAD_SET_W = MDK_K_W + MDK_POS_W + 1 + MDK_ACTION_W;
+  localparam integer ST_SET_W = MDK_K_W + MDK_QUAL_W + MDK_NOCALL_W;
+
+  wire    [MDK_PROFILE_W-1:0] st_profile;
+  reg     [   HEAD_SET_W-1:0] head_settings;
+  reg     [     ST_SET_W-1:0] st_settings;
+  integer                     profile;
+
+  always @* begin
+    head_settings = {HEAD_SET_W{1'b0}};
+    st_settings   = {ST_SET_W{1'b0}};
+    for (profile = 0; profile < MDK_PROFILES; profile = profile + 1) begin
+      head_settings = head_settings | ({
+        csr_prof_k[profile*MDK_K_W+:MDK_K_W],
+        csr_prof_minlen[profile*MDK_POS_W+:MDK_POS_W],
+        csr_prof_mask[profile],
+        csr_prof_action[profile*MDK_ACTION_W+:MDK_ACTION_W]
+      } & {HEAD_SET_W{head_profile == profile[MDK_PROFILE_W-1:0]}});
+      st_settings = st_settings | ({
+        csr_prof_k[profile*MDK_K_W+:MDK_K_W],
+        csr_prof_qmean[profile*MDK_QUAL_W+:MDK_QUAL_W],
+        csr_prof_nocall[profile*MDK_NOCALL_W+:MDK_NOCALL_W]
+      } & {ST_SET_W{st_profile == profile[MDK_PROFILE_W-1:0]}});
+    end
+  end
 
   // profile of the head record
   wire [     MDK_K_W-1:0] head_k;
@@ -406,10 +454,7 @@ module mdk_act (
   wire                    head_trimmed_any;
   wire                    head_len_fail;
 
-  assign head_k = csr_prof_k[head_profile*MDK_K_W+:MDK_K_W];
-  assign head_minlen = csr_prof_minlen[head_profile*MDK_POS_W+:MDK_POS_W];
-  assign head_mask = csr_prof_mask[head_profile];
-  assign head_action = csr_prof_action[head_profile*MDK_ACTION_W+:MDK_ACTION_W];
+  assign {head_k, head_minlen, head_mask, head_action} = head_settings;
 
   // A record quarantined at start keeps every base.
   assign head_quar = head_pair_perr || head_adp_perr;
@@ -448,54 +493,58 @@ module mdk_act (
       (headers_due != COPIES_FULL) && (room_need <= WB_ROWS);
 
   // accumulator interface
-  wire                     acc_alloc;
-  wire [       SLOT_W-1:0] acc_alloc_slot;
-  wire [ MDK_WB_ROW_W-1:0] acc_alloc_row;
-  wire                     acc_close;
-  wire [       SLOT_W-1:0] acc_close_slot;
-  wire [    MDK_POS_W-1:0] acc_close_bytes;
-  wire [    MDK_POS_W-1:0] acc_close_q30;
-  wire [   MDK_WB_ROW_W:0] acc_wptr;
-  wire [      COUNT_W-1:0] acc_open_rows;
-  wire [       SLOT_W-1:0] wb_slot;
-  wire                     wb_hdr;
-  wire                     wb_bad;
+  wire                    acc_alloc;
+  wire [      SLOT_W-1:0] acc_alloc_slot;
+  wire [MDK_WB_ROW_W-1:0] acc_alloc_row;
+  wire                    acc_close;
+  wire [      SLOT_W-1:0] acc_close_slot;
+  wire [   MDK_POS_W-1:0] acc_close_bytes;
+  wire [   MDK_POS_W-1:0] acc_close_q30;
+  wire [  MDK_WB_ROW_W:0] acc_wptr;
+  wire [     COUNT_W-1:0] acc_open_rows;
+  wire [      SLOT_W-1:0] wb_slot;
+  wire                    wb_hdr;
+  wire                    wb_bad;
 
   // slot storage
-  reg  [    MDK_CTX_W-1:0] ring_ctx        [0:SLOTS-1];
-  reg  [MDK_PROFILE_W-1:0] ring_profile    [0:SLOTS-1];
-  reg  [  MDK_ROUTE_W-1:0] ring_route      [0:SLOTS-1];
-  reg                      ring_one_mm     [0:SLOTS-1];
-  reg                      ring_quar       [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_trim0      [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_trim1      [0:SLOTS-1];
-  reg                      ring_trimmed    [0:SLOTS-1];
-  reg                      ring_mask       [0:SLOTS-1];
-  reg  [ MDK_ACTION_W-1:0] ring_action     [0:SLOTS-1];
-  reg                      ring_len_fail   [0:SLOTS-1];
-  reg  [  MDK_BEATS_W-1:0] ring_beats      [0:SLOTS-1];
-  reg  [ MDK_WB_ROW_W-1:0] ring_row        [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_bytes      [0:SLOTS-1];
-  reg  [    MDK_POS_W-1:0] ring_q30        [0:SLOTS-1];
-  reg  [       OUTB_W-1:0] ring_outcome    [0:SLOTS-1];
-  reg                      ring_to_undet   [0:SLOTS-1];
+  // slot words
+  localparam integer SLOT_ROW = 0;
+  localparam integer SLOT_TO_UNDET = SLOT_ROW + MDK_WB_ROW_W;
+  localparam integer SLOT_OUTCOME = SLOT_TO_UNDET + 1;
+  localparam integer SLOT_Q30 = SLOT_OUTCOME + OUTB_W;
+  localparam integer SLOT_BYTES = SLOT_Q30 + MDK_POS_W;
+  localparam integer SLOT_BEATS = SLOT_BYTES + MDK_POS_W;
+  localparam integer SLOT_LEN_FAIL = SLOT_BEATS + MDK_BEATS_W;
+  localparam integer SLOT_ACTION = SLOT_LEN_FAIL + 1;
+  localparam integer SLOT_MASK = SLOT_ACTION + MDK_ACTION_W;
+  localparam integer SLOT_TRIMMED = SLOT_MASK + 1;
+  localparam integer SLOT_TRIM1 = SLOT_TRIMMED + 1;
+  localparam integer SLOT_TRIM0 = SLOT_TRIM1 + MDK_POS_W;
+  localparam integer SLOT_QUAR = SLOT_TRIM0 + MDK_POS_W;
+  localparam integer SLOT_ONE_MM = SLOT_QUAR + 1;
+  localparam integer SLOT_ROUTE = SLOT_ONE_MM + 1;
+  localparam integer SLOT_PROFILE = SLOT_ROUTE + MDK_ROUTE_W;
+  localparam integer SLOT_CTX = SLOT_PROFILE + MDK_PROFILE_W;
+  localparam integer SLOT_WORD_W = SLOT_CTX + MDK_CTX_W;
 
-  reg  [        SLOTS-1:0] slot_body_done;
-  reg  [        SLOTS-1:0] slot_hdr_done;
-  reg  [        SLOTS-1:0] slot_out_perr;
+  wire [SLOT_WORD_W-1:0] slot_word      [0:SLOTS-1];
 
-  wire [       SLOT_W-1:0] start_slot;
-  wire [       SLOT_W-1:0] rp_slot;
-  wire [       SLOT_W-1:0] st_slot;
-  wire [       SLOT_W-1:0] hdr_slot;
-  wire [       SLOT_W-1:0] cmt_slot;
-  wire                     rp_take;
-  wire                     hdr_load;
-  wire                     pre_we;
-  wire [       SLOT_W-1:0] pre_slot;
-  wire [       OUTB_W-1:0] pre_outcome;
-  wire                     pre_to_undet;
-  wire                     cmt_load;
+  reg  [      SLOTS-1:0] slot_body_done;
+  reg  [      SLOTS-1:0] slot_hdr_done;
+  reg  [      SLOTS-1:0] slot_out_perr;
+
+  wire [     SLOT_W-1:0] start_slot;
+  wire [     SLOT_W-1:0] rp_slot;
+  wire [     SLOT_W-1:0] st_slot;
+  wire [     SLOT_W-1:0] hdr_slot;
+  wire [     SLOT_W-1:0] cmt_slot;
+  wire                   rp_take;
+  wire                   hdr_load;
+  wire                   pre_we;
+  wire [     SLOT_W-1:0] pre_slot;
+  wire [     OUTB_W-1:0] pre_outcome;
+  wire                   pre_to_undet;
+  wire                   cmt_load;
 
   assign start_slot = start_ptr[SLOT_W-1:0];
   assign rp_slot = rp_ptr[SLOT_W-1:0];
@@ -504,27 +553,84 @@ module mdk_act (
   assign cmt_slot = cmt_ptr[SLOT_W-1:0];
   assign rp_take = prs_rp_valid && prs_rp_sop;
 
-  // profile thresholds of the record whose statistics arrive
-  wire [MDK_PROFILE_W-1:0] st_profile;
-  wire [      MDK_K_W-1:0] st_k;
-  wire [   MDK_QUAL_W-1:0] st_qmean;
-  wire [ MDK_NOCALL_W-1:0] st_nocall_max;
-  wire [       NEED_W-1:0] st_k_wide;
-  wire [       NEED_W-1:0] st_qmean_wide;
-  wire [ READS*NEED_W-1:0] st_need;
+  // slot reads
+  reg     [SLOT_WORD_W-1:0] hdr_word;
+  reg     [SLOT_WORD_W-1:0] cmt_word;
+  reg     [SLOT_WORD_W-1:0] rp_word;
+  reg     [SLOT_WORD_W-1:0] st_word;
+  reg     [SLOT_WORD_W-1:0] close_word;
+  integer                   read_slot;
 
-  assign st_profile = ring_profile[st_slot];
-  assign st_k = csr_prof_k[st_profile*MDK_K_W+:MDK_K_W];
-  assign st_qmean = csr_prof_qmean[st_profile*MDK_QUAL_W+:MDK_QUAL_W];
-  assign st_nocall_max = csr_prof_nocall[st_profile*MDK_NOCALL_W+:MDK_NOCALL_W];
-  assign st_k_wide = {{(NEED_W - MDK_K_W) {1'b0}}, st_k};
-  assign st_qmean_wide = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean};
-  assign st_need[0+:NEED_W] = st_qmean_wide *
-      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len0) ? st_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len0[MDK_K_W-1:0]});
-  assign st_need[NEED_W+:NEED_W] = st_qmean_wide *
-      (({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < cfg_len1) ? st_k_wide :
-      {{(NEED_W - MDK_K_W) {1'b0}}, cfg_len1[MDK_K_W-1:0]});
+  always @* begin
+    hdr_word   = {SLOT_WORD_W{1'b0}};
+    cmt_word   = {SLOT_WORD_W{1'b0}};
+    rp_word    = {SLOT_WORD_W{1'b0}};
+    st_word    = {SLOT_WORD_W{1'b0}};
+    close_word = {SLOT_WORD_W{1'b0}};
+    for (read_slot = 0; read_slot < SLOTS; read_slot = read_slot + 1) begin
+      hdr_word = hdr_word |
+          (slot_word[read_slot] & {SLOT_WORD_W{hdr_slot == read_slot[SLOT_W-1:0]}});
+      cmt_word = cmt_word |
+          (slot_word[read_slot] & {SLOT_WORD_W{cmt_slot == read_slot[SLOT_W-1:0]}});
+      rp_word = rp_word | (slot_word[read_slot] & {SLOT_WORD_W{rp_slot == read_slot[SLOT_W-1:0]}});
+      st_word = st_word | (slot_word[read_slot] & {SLOT_WORD_W{st_slot == read_slot[SLOT_W-1:0]}});
+      close_word = close_word |
+          (slot_word[read_slot] & {SLOT_WORD_W{acc_close_slot == read_slot[SLOT_W-1:0]}});
+    end
+  end
+
+  // profile thresholds of the record whose statistics arrive
+  wire [     MDK_K_W-1:0] st_k;
+  wire [  MDK_QUAL_W-1:0] st_qmean;
+  wire [MDK_NOCALL_W-1:0] st_nocall_max;
+  wire [READS*NEED_W-1:0] st_need;
+
+  assign st_profile = st_word[SLOT_PROFILE+:MDK_PROFILE_W];
+  assign {st_k, st_qmean, st_nocall_max} = st_settings;
+
+  // One multiplier makes both quality thresholds on alternate cycles, for the
+  // slot whose statistics come next. That slot's profile is written at its
+  // start, well before its statistics, and the slot moves on only when
+  // statistics arrive, at least four cycles apart, so both are fresh when used.
+  reg                  need_read;
+  wire [MDK_POS_W-1:0] need_len;
+  wire [   NEED_W-1:0] need_count;
+  wire [   NEED_W-1:0] need_product;
+
+  assign need_len = need_read ? cfg_len1 : cfg_len0;
+  assign need_count = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < need_len) ?
+      {{(NEED_W - MDK_K_W) {1'b0}}, st_k} : {{(NEED_W - MDK_K_W) {1'b0}}, need_len[MDK_K_W-1:0]};
+  assign need_product = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean} * need_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_read <= 1'b0;
+    end else begin
+      need_read <= !need_read;
+    end
+  end
+
+  mdk_greg #(
+      .WIDTH(NEED_W),
+      .RESET(0)
+  ) u_need0 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(!need_read),
+      .reg_d (need_product),
+      .reg_q (st_need[0+:NEED_W])
+  );
+
+  mdk_greg #(
+      .WIDTH(NEED_W),
+      .RESET(0)
+  ) u_need1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(need_read),
+      .reg_d (need_product),
+      .reg_q (st_need[NEED_W+:NEED_W])
+  );
 
   // quality and no-call tests as the statistics arrive
   // K of 0 needs no special case: its threshold and counts are zero.
@@ -545,16 +651,22 @@ module mdk_act (
     end
   endgenerate
 
-  assign st_qual_fail   = !ring_quar[st_slot] && |st_qual_low;
-  assign st_nocall_fail = !ring_quar[st_slot] && |st_nocall_high;
+  assign st_qual_fail   = !st_word[SLOT_QUAR] && |st_qual_low;
+  assign st_nocall_fail = !st_word[SLOT_QUAR] && |st_nocall_high;
 
   // copied header lanes
-  reg     [COPY_W-1:0] copy_lanes  [0:COPIES-1];
+  wire    [COPY_W-1:0] copy_lanes  [0:COPIES-1];
+  wire    [COPY_W-1:0] copy_word;
   reg     [COPIES-1:0] copy_wr_sel;
   reg     [COPIES-1:0] copy_rd_sel;
   reg     [COPY_W-1:0] copy_head;
   integer              copy;
-  integer              copy_entry;
+
+  // read identifier and the two leading bytes of the input header
+  assign copy_word = {
+    prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
+    prs_rp_data[0+:2*MDK_LANE_W]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -574,53 +686,108 @@ module mdk_act (
   end
 
   // record fields
-  always @(posedge clk) begin
-    if (start) begin
-      ring_ctx[start_slot]      <= head_ctx;
-      ring_profile[start_slot]  <= head_profile;
-      ring_route[start_slot]    <= head_route;
-      ring_one_mm[start_slot]   <= head_one_mm;
-      ring_quar[start_slot]     <= head_quar;
-      ring_trim0[start_slot]    <= head_trim0;
-      ring_trim1[start_slot]    <= head_trim1;
-      ring_trimmed[start_slot]  <= head_trimmed_any;
-      ring_mask[start_slot]     <= head_mask;
-      ring_action[start_slot]   <= head_action;
-      ring_len_fail[start_slot] <= head_len_fail;
-      ring_beats[start_slot]    <= rbuf_hd_beats;
+  // one gated group per writing event
+  localparam integer START_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + 2 * MDK_POS_W + 2 +
+      MDK_ACTION_W + 1 + MDK_BEATS_W;
+  localparam integer CLOSE_W = 2 * MDK_POS_W;
+  localparam integer PRE_W = OUTB_W + 1;
+
+  wire [START_W-1:0] start_word;
+
+  assign start_word = {
+    head_ctx,
+    head_profile,
+    head_route,
+    head_one_mm,
+    head_quar,
+    head_trim0,
+    head_trim1,
+    head_trimmed_any,
+    head_mask,
+    head_action,
+    head_len_fail,
+    rbuf_hd_beats
+  };
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : gen_slot
+      localparam [SLOT_W-1:0] SLOT = slot_index;
+
+      wire [     START_W-1:0] start_q;
+      wire [     CLOSE_W-1:0] close_q;
+      wire [       PRE_W-1:0] pre_q;
+      wire [MDK_WB_ROW_W-1:0] row_q;
+
+      mdk_greg #(
+          .WIDTH(START_W),
+          .RESET(0)
+      ) u_start (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(start && start_slot == SLOT),
+          .reg_d (start_word),
+          .reg_q (start_q)
+      );
+
+      mdk_greg #(
+          .WIDTH(MDK_WB_ROW_W),
+          .RESET(0)
+      ) u_row (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(acc_alloc && acc_alloc_slot == SLOT),
+          .reg_d (acc_alloc_row),
+          .reg_q (row_q)
+      );
+
+      mdk_greg #(
+          .WIDTH(CLOSE_W),
+          .RESET(0)
+      ) u_close (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(acc_close && acc_close_slot == SLOT),
+          .reg_d ({acc_close_bytes, acc_close_q30}),
+          .reg_q (close_q)
+      );
+
+      mdk_greg #(
+          .WIDTH(PRE_W),
+          .RESET(0)
+      ) u_pre (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(pre_we && pre_slot == SLOT),
+          .reg_d ({pre_outcome, pre_to_undet}),
+          .reg_q (pre_q)
+      );
+
+      assign slot_word[slot_index] = {start_q, close_q, pre_q, row_q};
     end
 
-    // read identifier and the two leading bytes of the input header
-    for (copy_entry = 0; copy_entry < COPIES; copy_entry = copy_entry + 1) begin
-      if (rp_take && copy_wr_sel[copy_entry]) begin
-        copy_lanes[copy_entry] <= {
-          prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
-          prs_rp_data[0+:2*MDK_LANE_W]
-        };
-      end
+    for (slot_index = 0; slot_index < COPIES; slot_index = slot_index + 1) begin : gen_copy
+      mdk_greg #(
+          .WIDTH(COPY_W),
+          .RESET(0)
+      ) u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(rp_take && copy_wr_sel[slot_index]),
+          .reg_d (copy_word),
+          .reg_q (copy_lanes[slot_index])
+      );
     end
-
-    if (acc_alloc) ring_row[acc_alloc_slot] <= acc_alloc_row;
-
-    if (acc_close) begin
-      ring_bytes[acc_close_slot] <= acc_close_bytes;
-      ring_q30[acc_close_slot]   <= acc_close_q30;
-    end
-
-    if (pre_we) begin
-      ring_outcome[pre_slot]  <= pre_outcome;
-      ring_to_undet[pre_slot] <= pre_to_undet;
-    end
-  end
+  endgenerate
 
   // statistics of the next header
   // A header is written within three cycles of its statistics, and
   // statistics come at least four cycles apart, so one set is held.
-  reg             st_held;
-  reg             st_qual_fail_held;
-  reg             st_nocall_fail_held;
-  reg             st_perr_held;
-  reg [UMI_W-1:0] st_umi_held;
+  reg              st_held;
+  wire             st_qual_fail_held;
+  wire             st_nocall_fail_held;
+  wire             st_perr_held;
+  wire [UMI_W-1:0] st_umi_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,14 +799,16 @@ module mdk_act (
     end
   end
 
-  always @(posedge clk) begin
-    if (prs_st_valid) begin
-      st_qual_fail_held   <= st_qual_fail;
-      st_nocall_fail_held <= st_nocall_fail;
-      st_perr_held        <= prs_st_perr;
-      st_umi_held         <= prs_st_umi;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(UMI_W + 3),
+      .RESET(0)
+  ) u_st_held (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(prs_st_valid),
+      .reg_d ({st_qual_fail, st_nocall_fail, prs_st_perr, prs_st_umi}),
+      .reg_q ({st_qual_fail_held, st_nocall_fail_held, st_perr_held, st_umi_held})
+  );
 
   // slot progress
   integer slot;
@@ -693,7 +862,7 @@ module mdk_act (
 
       reserved <= reserved + (start ? {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats} :
           {OCC_W{1'b0}}) - (acc_close ? {{(OCC_W - MDK_BEATS_W) {1'b0}},
-          ring_beats[acc_close_slot]} : {OCC_W{1'b0}});
+          close_word[SLOT_BEATS+:MDK_BEATS_W]} : {OCC_W{1'b0}});
 
       // The room figure lags by a cycle, which is safe because starts are at
       // least four cycles apart and every other change only frees rows.
@@ -703,15 +872,22 @@ module mdk_act (
   end
 
   // sequence numbers of records in flight, counted back from the last start
-  reg  [MDK_SEQ_W-1:0] start_seq;
+  wire [MDK_SEQ_W-1:0] start_seq;
   wire [   SLOT_W-1:0] wb_back;
   wire [    PTR_W-1:0] cmt_back;
   wire [MDK_SEQ_W-1:0] wb_seq;
   wire [MDK_SEQ_W-1:0] cmt_seq;
 
-  always @(posedge clk) begin
-    if (start) start_seq <= head_seq;
-  end
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W),
+      .RESET(0)
+  ) u_start_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(start),
+      .reg_d (head_seq),
+      .reg_q (start_seq)
+  );
 
   assign wb_back  = start_slot - wb_slot - 1'b1;
   assign cmt_back = start_ptr - cmt_ptr - 1'b1;
@@ -722,7 +898,7 @@ module mdk_act (
   // yield is the sum of the delivered lengths.
   wire [MDK_POS_W-1:0] cmt_yield;
 
-  assign cmt_yield = ring_trim0[cmt_slot] + ring_trim1[cmt_slot];
+  assign cmt_yield = cmt_word[SLOT_TRIM0+:MDK_POS_W] + cmt_word[SLOT_TRIM1+:MDK_POS_W];
 
   // lane pipeline
   wire                  lane_valid_s1;
@@ -742,10 +918,9 @@ module mdk_act (
       .prs_rp_sop  (prs_rp_sop),
       .prs_rp_eop  (prs_rp_eop),
       .prs_rp_tag  (prs_rp_tag),
-      .prs_rp_pos  (prs_rp_pos),
-      .act_rp_trim0(ring_trim0[rp_slot]),
-      .act_rp_trim1(ring_trim1[rp_slot]),
-      .act_rp_mask (ring_mask[rp_slot]),
+      .act_rp_trim0(rp_word[SLOT_TRIM0+:MDK_POS_W]),
+      .act_rp_trim1(rp_word[SLOT_TRIM1+:MDK_POS_W]),
+      .act_rp_mask (rp_word[SLOT_MASK]),
       .act_start0  (cfg_start0),
       .act_start1  (cfg_start1),
       .act_fill    (acc_fill_next),
@@ -773,20 +948,20 @@ module mdk_act (
   ) u_hdr (
       .act_hdr_ready      (hdr_ready),
       .act_hdr_slot       (hdr_slot),
-      .act_hdr_quar       (ring_quar[hdr_slot]),
+      .act_hdr_quar       (hdr_word[SLOT_QUAR]),
       .act_hdr_st_perr    (st_perr_held),
-      .act_hdr_trimmed    (ring_trimmed[hdr_slot]),
-      .act_hdr_one_mm     (ring_one_mm[hdr_slot]),
-      .act_hdr_route      (ring_route[hdr_slot]),
-      .act_hdr_ctx        (ring_ctx[hdr_slot]),
-      .act_hdr_profile    (ring_profile[hdr_slot]),
-      .act_hdr_action     (ring_action[hdr_slot]),
+      .act_hdr_trimmed    (hdr_word[SLOT_TRIMMED]),
+      .act_hdr_one_mm     (hdr_word[SLOT_ONE_MM]),
+      .act_hdr_route      (hdr_word[SLOT_ROUTE+:MDK_ROUTE_W]),
+      .act_hdr_ctx        (hdr_word[SLOT_CTX+:MDK_CTX_W]),
+      .act_hdr_profile    (hdr_word[SLOT_PROFILE+:MDK_PROFILE_W]),
+      .act_hdr_action     (hdr_word[SLOT_ACTION+:MDK_ACTION_W]),
       .act_hdr_qual_fail  (st_qual_fail_held),
       .act_hdr_nocall_fail(st_nocall_fail_held),
-      .act_hdr_len_fail   (ring_len_fail[hdr_slot]),
-      .act_hdr_trim       ({ring_trim1[hdr_slot], ring_trim0[hdr_slot]}),
-      .act_hdr_bytes      (ring_bytes[hdr_slot]),
-      .act_hdr_row        (ring_row[hdr_slot]),
+      .act_hdr_len_fail   (hdr_word[SLOT_LEN_FAIL]),
+      .act_hdr_trim       ({hdr_word[SLOT_TRIM1+:MDK_POS_W], hdr_word[SLOT_TRIM0+:MDK_POS_W]}),
+      .act_hdr_bytes      (hdr_word[SLOT_BYTES+:MDK_POS_W]),
+      .act_hdr_row        (hdr_word[SLOT_ROW+:MDK_WB_ROW_W]),
       .act_hdr_lanes      (copy_head),
       .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
@@ -862,14 +1037,14 @@ module mdk_act (
       .clk               (clk),
       .rst_n             (rst_n),
       .act_cmt_ready     (cmt_ready),
-      .act_cmt_pre       (ring_outcome[cmt_slot]),
-      .act_cmt_ctx_in    (ring_ctx[cmt_slot]),
-      .act_cmt_to_undet  (ring_to_undet[cmt_slot]),
-      .act_cmt_route_in  (ring_route[cmt_slot]),
+      .act_cmt_pre       (cmt_word[SLOT_OUTCOME+:OUTB_W]),
+      .act_cmt_ctx_in    (cmt_word[SLOT_CTX+:MDK_CTX_W]),
+      .act_cmt_to_undet  (cmt_word[SLOT_TO_UNDET]),
+      .act_cmt_route_in  (cmt_word[SLOT_ROUTE+:MDK_ROUTE_W]),
       .act_cmt_out_perr  (slot_out_perr[cmt_slot]),
-      .act_cmt_bytes     (ring_bytes[cmt_slot]),
-      .act_cmt_row_in    (ring_row[cmt_slot]),
-      .act_cmt_q30_in    (ring_q30[cmt_slot]),
+      .act_cmt_bytes     (cmt_word[SLOT_BYTES+:MDK_POS_W]),
+      .act_cmt_row_in    (cmt_word[SLOT_ROW+:MDK_WB_ROW_W]),
+      .act_cmt_q30_in    (cmt_word[SLOT_Q30+:MDK_POS_W]),
       .act_cmt_yield_in  (cmt_yield),
       .act_cmt_seq_in    (cmt_seq),
       .act_cmt_load      (cmt_load),
@@ -889,8 +1064,7 @@ module mdk_act (
       .act_cmt_seq       (act_cmt_seq)
   );
 
-  // The key leaves its queue when the commit request is taken.
-  assign key_pop = act_cmt_valid && ctx_cmt_ready;
+  assign key_pop = cmt_load;
   assign act_cmt_ss_key = key_head;
 
   // status

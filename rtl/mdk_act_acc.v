@@ -85,8 +85,8 @@ module mdk_act_acc (
   reg                   flush_due;
   reg  [    SLOT_W-1:0] rec_slot;
   reg  [    SLOT_W-1:0] next_slot;
-  reg  [ MDK_POS_W-1:0] rec_bytes;
-  reg  [ MDK_POS_W-1:0] rec_q30;
+  wire [ MDK_POS_W-1:0] rec_bytes;
+  wire [ MDK_POS_W-1:0] rec_q30;
 
   // row decisions
   wire [   COUNT_W-1:0] sum;
@@ -120,15 +120,22 @@ module mdk_act_acc (
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_merge
       wire below;
-      wire [MDK_LANE_W-1:0] upper;
+      wire take_comp;
+      wire take_pad;
+      wire keep_part;
+      wire [MDK_LANE_W-1:0] part_lane;
+      wire [MDK_LANE_W-1:0] comp_lane;
 
       assign below = lane < fill;
-      assign upper = (flush_due || !act_used_s1[lane]) ? PAD_LANE :
-          act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
-      assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = below ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : upper;
-      assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (below && !full) ?
-          part[lane*MDK_LANE_W+:MDK_LANE_W] : act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign take_comp = !below && !flush_due && act_used_s1[lane];
+      assign take_pad = !below && !take_comp;
+      assign keep_part = below && !full;
+      assign part_lane = part[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign comp_lane = act_comp_s1[lane*MDK_LANE_W+:MDK_LANE_W];
+      assign emit_data[lane*MDK_LANE_W+:MDK_LANE_W] = (part_lane & {MDK_LANE_W{below}}) |
+          (comp_lane & {MDK_LANE_W{take_comp}}) | (PAD_LANE & {MDK_LANE_W{take_pad}});
+      assign part_next[lane*MDK_LANE_W+:MDK_LANE_W] = (part_lane & {MDK_LANE_W{keep_part}}) |
+          (comp_lane & {MDK_LANE_W{!keep_part}});
     end
   endgenerate
 
@@ -178,15 +185,18 @@ module mdk_act_acc (
   // a body beat, because a record's body beats come without a gap.
   always @(posedge clk) begin
     part <= part_next;
-
-    if (act_alloc) begin
-      rec_bytes <= {MDK_POS_W{1'b0}};
-      rec_q30   <= {MDK_POS_W{1'b0}};
-    end else if (body) begin
-      rec_bytes <= rec_bytes + beat_bytes;
-      rec_q30   <= rec_q30 + beat_q30;
-    end
   end
+
+  mdk_greg #(
+      .WIDTH(2 * MDK_POS_W),
+      .RESET(0)
+  ) u_sums (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(act_alloc || body),
+      .reg_d (act_alloc ? {2 * MDK_POS_W{1'b0}} : {rec_bytes + beat_bytes, rec_q30 + beat_q30}),
+      .reg_q ({rec_bytes, rec_q30})
+  );
 
   // write port
   // A ready header takes the port at once and a body row emitted in the same
@@ -220,12 +230,20 @@ module mdk_act_acc (
 
   // The port is driven straight from the skid, the header builder or the
   // merge, because the write buffer registers it.
+  wire take_header;
+  wire take_merge;
+
+  assign take_header = act_hdr_wr_valid && !skid_valid;
+  assign take_merge = !act_hdr_wr_valid && !skid_valid;
   assign act_wb_we = emit || act_hdr_wr_valid || skid_valid;
   assign act_wb_hdr = act_hdr_wr_take;
-  assign act_wb_addr = skid_valid ? skid_addr :
-      act_hdr_wr_valid ? act_hdr_wr_addr : act_wptr[MDK_WB_ROW_W-1:0];
-  assign act_wb_data = skid_valid ? skid_data : act_hdr_wr_valid ? act_hdr_wr_data : emit_data;
-  assign act_wb_slot = skid_valid ? skid_slot : act_hdr_wr_valid ? act_hdr_wr_slot : rec_slot;
+  assign act_wb_addr = (skid_addr & {MDK_WB_ROW_W{skid_valid}}) |
+      (act_hdr_wr_addr & {MDK_WB_ROW_W{take_header}}) |
+      (act_wptr[MDK_WB_ROW_W-1:0] & {MDK_WB_ROW_W{take_merge}});
+  assign act_wb_data = (skid_data & {MDK_BEAT_W{skid_valid}}) |
+      (act_hdr_wr_data & {MDK_BEAT_W{take_header}}) | (emit_data & {MDK_BEAT_W{take_merge}});
+  assign act_wb_slot = (skid_slot & {SLOT_W{skid_valid}}) |
+      (act_hdr_wr_slot & {SLOT_W{take_header}}) | (rec_slot & {SLOT_W{take_merge}});
 
   // output parity check
   wire [MDK_LANES-1:0] lane_bad;

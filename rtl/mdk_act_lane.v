@@ -6,7 +6,6 @@ module mdk_act_lane (
     prs_rp_sop,
     prs_rp_eop,
     prs_rp_tag,
-    prs_rp_pos,
     act_rp_trim0,
     act_rp_trim1,
     act_rp_mask,
@@ -26,7 +25,6 @@ module mdk_act_lane (
   `include "mdk_record.vh"
 
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
-  localparam integer POSS_W = MDK_LANES * MDK_POS_W;
   localparam integer COUNT_W = 6;
   localparam integer SHIFT_W = 5;
   localparam integer SHIFTS_W = MDK_LANES * SHIFT_W;
@@ -49,12 +47,6 @@ module mdk_act_lane (
   input wire prs_rp_sop;
   input wire prs_rp_eop;
   input wire [TAGS_W-1:0] prs_rp_tag;
-
-  // The trim test works from the segment starts, so the lane positions are
-  // not needed here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [POSS_W-1:0] prs_rp_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // trim settings of the record that starts on the read pass
   input wire [MDK_POS_W-1:0] act_rp_trim0;
@@ -82,22 +74,29 @@ module mdk_act_lane (
   // below the read's limit, which is the trimmed length plus the segment
   // start less the body offset of the beat. The limit steps down by a beat
   // at every body beat and may go negative.
-  reg  [  LIMIT_W-1:0] limit0;
-  reg  [  LIMIT_W-1:0] limit1;
-  reg                  cur_mask;
+  wire [  LIMIT_W-1:0] limit0;
+  wire [  LIMIT_W-1:0] limit1;
+  wire                 cur_mask;
+  wire [  LIMIT_W-1:0] limit0_next;
+  wire [  LIMIT_W-1:0] limit1_next;
   wire [MDK_LANES-1:0] below0;
   wire [MDK_LANES-1:0] below1;
 
-  always @(posedge clk) begin
-    if (prs_rp_valid && prs_rp_sop) begin
-      limit0   <= {2'b00, act_rp_trim0} + {2'b00, act_start0};
-      limit1   <= {2'b00, act_rp_trim1} + {2'b00, act_start1};
-      cur_mask <= act_rp_mask;
-    end else if (prs_rp_valid) begin
-      limit0 <= limit0 - MDK_LANES[LIMIT_W-1:0];
-      limit1 <= limit1 - MDK_LANES[LIMIT_W-1:0];
-    end
-  end
+  assign limit0_next = prs_rp_sop ? {2'b00, act_rp_trim0} + {2'b00, act_start0} :
+      limit0 - MDK_LANES[LIMIT_W-1:0];
+  assign limit1_next = prs_rp_sop ? {2'b00, act_rp_trim1} + {2'b00, act_start1} :
+      limit1 - MDK_LANES[LIMIT_W-1:0];
+
+  mdk_greg #(
+      .WIDTH(2 * LIMIT_W + 1),
+      .RESET(0)
+  ) u_limit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(prs_rp_valid),
+      .reg_d ({limit0_next, limit1_next, prs_rp_sop ? act_rp_mask : cur_mask}),
+      .reg_q ({limit0, limit1, cur_mask})
+  );
 
   assign below0 = lanes_below(limit0);
   assign below1 = lanes_below(limit1);
@@ -276,11 +275,12 @@ module mdk_act_lane (
         assign arrive = net_valid[level][PARTNER] &&
             (net_dest[level][PARTNER*SHIFT_W+level] == SIDE[0]);
         assign net_valid[level+1][lane] = arrive || stay;
-        assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] = arrive ?
-            net_data[level][PARTNER*MDK_LANE_W+:MDK_LANE_W] :
-            net_data[level][lane*MDK_LANE_W+:MDK_LANE_W];
-        assign net_dest[level+1][lane*SHIFT_W+:SHIFT_W] = arrive ?
-            net_dest[level][PARTNER*SHIFT_W+:SHIFT_W] : net_dest[level][lane*SHIFT_W+:SHIFT_W];
+        assign net_data[level+1][lane*MDK_LANE_W+:MDK_LANE_W] =
+            (net_data[level][PARTNER*MDK_LANE_W+:MDK_LANE_W] & {MDK_LANE_W{arrive}}) |
+            (net_data[level][lane*MDK_LANE_W+:MDK_LANE_W] & {MDK_LANE_W{stay}});
+        assign net_dest[level+1][lane*SHIFT_W+:SHIFT_W] =
+            (net_dest[level][PARTNER*SHIFT_W+:SHIFT_W] & {SHIFT_W{arrive}}) |
+            (net_dest[level][lane*SHIFT_W+:SHIFT_W] & {SHIFT_W{stay}});
       end
     end
 

@@ -80,7 +80,13 @@ module mdk_act_sva #(
     input wire [          15:0] act_cmt_seq,
     input wire                  act_err_valid,
     input wire [           3:0] act_err_src,
-    input wire                  act_idle
+    input wire                  act_idle,
+    input wire [          25:0] st_need,
+    input wire [           3:0] st_profile,
+    input wire [         111:0] csr_prof_k,
+    input wire [          95:0] csr_prof_qmean,
+    input wire [           9:0] cfg_len0,
+    input wire [           9:0] cfg_len1
 );
 
   localparam integer MIN_BEATS = 4;
@@ -126,8 +132,9 @@ module mdk_act_sva #(
   assert property (!(pair_res_valid && key_full && !key_pop))
   else $error("%m: key queue overflow");
 
+  // The key row is read as the commit request loads.
   a_key_for_commit :
-  assert property (act_cmt_valid |-> !key_empty);
+  assert property (key_pop |-> !key_empty && cmt_load);
 
   a_key_held :
   assert property (act_cmt_valid && !ctx_cmt_ready |=> $stable(act_cmt_ss_key));
@@ -175,6 +182,23 @@ module mdk_act_sva #(
   a_stats_not_overrun :
   assert property (prs_st_valid |-> !st_held || hdr_load)
   else $error("%m: statistics arrived before the previous header was written");
+
+  // quality thresholds against a direct product of the profile settings
+  function automatic logic [12:0] threshold(input logic [3:0] profile, input logic [9:0] len);
+    logic [6:0] k;
+    logic [5:0] qmean;
+    k = csr_prof_k[7*profile+:7];
+    qmean = csr_prof_qmean[6*profile+:6];
+    return 13'(qmean) * ((10'(k) < len) ? 13'(k) : 13'(len));
+  endfunction
+
+  a_need_fresh :
+  assert property (prs_st_valid |-> st_need == {threshold(
+      st_profile, cfg_len1
+  ), threshold(
+      st_profile, cfg_len0
+  )})
+  else $error("%m: quality thresholds stale when statistics arrived");
 
   a_stats_after_sop :
   assert property (prs_st_valid |-> st_ptr != rp_ptr || (prs_rp_valid && prs_rp_sop));
@@ -429,22 +453,29 @@ bind mdk_act mdk_act_sva #(
     .act_cmt_seq       (act_cmt_seq),
     .act_err_valid     (act_err_valid),
     .act_err_src       (act_err_src),
-    .act_idle          (act_idle)
+    .act_idle          (act_idle),
+    .st_need           (st_need),
+    .st_profile        (st_profile),
+    .csr_prof_k        (csr_prof_k),
+    .csr_prof_qmean    (csr_prof_qmean),
+    .cfg_len0          (cfg_len0),
+    .cfg_len1          (cfg_len1)
 );
 
 module mdk_act_lane_sva #(
     parameter integer LANES = 32
 ) (
-    input wire                clk,
-    input wire                rst_n,
-    input wire                prs_rp_valid,
-    input wire                prs_rp_sop,
-    input wire [ 3*LANES-1:0] prs_rp_tag,
-    input wire [10*LANES-1:0] prs_rp_pos,
-    input wire [         9:0] act_rp_trim0,
-    input wire [         9:0] act_rp_trim1,
-    input wire [   LANES-1:0] below0,
-    input wire [   LANES-1:0] below1
+    input wire               clk,
+    input wire               rst_n,
+    input wire               prs_rp_valid,
+    input wire               prs_rp_sop,
+    input wire [3*LANES-1:0] prs_rp_tag,
+    input wire [        9:0] act_rp_trim0,
+    input wire [        9:0] act_rp_trim1,
+    input wire [        9:0] act_start0,
+    input wire [        9:0] act_start1,
+    input wire [  LANES-1:0] below0,
+    input wire [  LANES-1:0] below1
 );
 
   default clocking cb @(posedge clk);
@@ -452,34 +483,43 @@ module mdk_act_lane_sva #(
 
   default disable iff (!rst_n);
 
-  // trim test against the lane positions
-  logic       seen_sop;
-  logic [9:0] trim0;
-  logic [9:0] trim1;
+  // trim test against base positions counted from the body beats
+  logic        seen_sop;
+  logic [ 9:0] trim0;
+  logic [ 9:0] trim1;
+  logic [ 9:0] start0;
+  logic [ 9:0] start1;
+  logic [10:0] body_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_sop <= 1'b0;
     end else if (prs_rp_valid && prs_rp_sop) begin
-      seen_sop <= 1'b1;
-      trim0    <= act_rp_trim0;
-      trim1    <= act_rp_trim1;
+      seen_sop  <= 1'b1;
+      trim0     <= act_rp_trim0;
+      trim1     <= act_rp_trim1;
+      start0    <= act_start0;
+      start1    <= act_start1;
+      body_base <= '0;
+    end else if (prs_rp_valid) begin
+      body_base <= body_base + 11'(LANES);
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-    wire [2:0] tag = prs_rp_tag[3*lane+:3];
-    wire [9:0] pos = prs_rp_pos[10*lane+:10];
+    wire [ 2:0] tag = prs_rp_tag[3*lane+:3];
+    wire [11:0] pos0 = 12'(body_base) + 12'(lane) - 12'(start0);
+    wire [11:0] pos1 = 12'(body_base) + 12'(lane) - 12'(start1);
 
     a_limit0 :
     assert property (seen_sop && prs_rp_valid && !prs_rp_sop && tag == 3'd0 |->
-        below0[lane] == (pos < trim0))
-    else $error("%m: lane %0d position %0d against trim %0d", lane, pos, trim0);
+        below0[lane] == (pos0 < 12'(trim0)))
+    else $error("%m: lane %0d position %0d against trim %0d", lane, pos0, trim0);
 
     a_limit1 :
     assert property (seen_sop && prs_rp_valid && !prs_rp_sop && tag == 3'd1 |->
-        below1[lane] == (pos < trim1))
-    else $error("%m: lane %0d position %0d against trim %0d", lane, pos, trim1);
+        below1[lane] == (pos1 < 12'(trim1)))
+    else $error("%m: lane %0d position %0d against trim %0d", lane, pos1, trim1);
   end
 
 endmodule
@@ -492,9 +532,10 @@ bind mdk_act_lane mdk_act_lane_sva #(
     .prs_rp_valid(prs_rp_valid),
     .prs_rp_sop  (prs_rp_sop),
     .prs_rp_tag  (prs_rp_tag),
-    .prs_rp_pos  (prs_rp_pos),
     .act_rp_trim0(act_rp_trim0),
     .act_rp_trim1(act_rp_trim1),
+    .act_start0  (act_start0),
+    .act_start1  (act_start1),
     .below0      (below0),
     .below1      (below1)
 );
