@@ -50,6 +50,7 @@ module mdk_cnt (
   localparam integer CTX16_W = 16;
   localparam integer FLAGS_W = 4;
   localparam integer SS_ENTRY_W = 6;
+  localparam integer STAGE_W = MDK_CTX_W + FLAGS_W + 2 * MDK_POS_W + MDK_SEQ_W;
 
   localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
@@ -235,19 +236,20 @@ module mdk_cnt (
   reg  [  MDK_SAMPLE_W-1:0] cnt_sweep_idx;
 
   // record through the read stages
-  reg  [     MDK_CTX_W-1:0] cnt_c_s1;
-  reg  [       FLAGS_W-1:0] cnt_flags_s1;
-  reg  [     MDK_POS_W-1:0] cnt_q30_s1;
-  reg  [     MDK_POS_W-1:0] cnt_yield_s1;
-  reg  [     MDK_SEQ_W-1:0] cnt_seq_s1;
-  reg                       cnt_fwd_hit_s1;
-  reg  [     MDK_CTX_W-1:0] cnt_c_s2;
-  reg  [       FLAGS_W-1:0] cnt_flags_s2;
-  reg  [     MDK_POS_W-1:0] cnt_q30_s2;
-  reg  [     MDK_POS_W-1:0] cnt_yield_s2;
-  reg  [     MDK_SEQ_W-1:0] cnt_seq_s2;
-  reg  [      MDK_CR_W-1:0] cnt_row_c_s2;
+  wire [     MDK_CTX_W-1:0] cnt_c_s1;
+  wire [       FLAGS_W-1:0] cnt_flags_s1;
+  wire [     MDK_POS_W-1:0] cnt_q30_s1;
+  wire [     MDK_POS_W-1:0] cnt_yield_s1;
+  wire [     MDK_SEQ_W-1:0] cnt_seq_s1;
+  wire                      cnt_fwd_hit_s1;
+  wire [     MDK_CTX_W-1:0] cnt_c_s2;
+  wire [       FLAGS_W-1:0] cnt_flags_s2;
+  wire [     MDK_POS_W-1:0] cnt_q30_s2;
+  wire [     MDK_POS_W-1:0] cnt_yield_s2;
+  wire [     MDK_SEQ_W-1:0] cnt_seq_s2;
+  wire [      MDK_CR_W-1:0] cnt_row_c_s2;
   wire [      MDK_CR_W-1:0] cnt_ram_rdata;
+  wire [      MDK_CR_W-1:0] cnt_row_c_s1;
   wire                      cnt_sample_s1;
 
   // decision stage
@@ -271,21 +273,21 @@ module mdk_cnt (
   wire                      cnt_fail_s3;
 
   // write-back and forwarding
-  reg  [  MDK_SAMPLE_W-1:0] cnt_fwd_ctx;
-  reg  [      MDK_CR_W-1:0] cnt_fwd_row;
-  reg  [      MDK_CR_W-1:0] cnt_undet_row;
-  reg  [      MDK_CR_W-1:0] cnt_quar_row;
+  wire [  MDK_SAMPLE_W-1:0] cnt_fwd_ctx;
+  wire [      MDK_CR_W-1:0] cnt_fwd_row;
+  wire [      MDK_CR_W-1:0] cnt_undet_row;
+  wire [      MDK_CR_W-1:0] cnt_quar_row;
   reg                       cnt_ram_wr_s4;
 
   // events
   reg                       cnt_evt_a_valid;
-  reg  [MDK_EVT_TYPE_W-1:0] cnt_evt_a_type;
-  reg  [     MDK_CTX_W-1:0] cnt_evt_a_ctx;
-  reg  [      MDK_CR_W-1:0] cnt_evt_a_row;
+  wire [MDK_EVT_TYPE_W-1:0] cnt_evt_a_type;
+  wire [     MDK_CTX_W-1:0] cnt_evt_a_ctx;
+  wire [      MDK_CR_W-1:0] cnt_evt_a_row;
   reg                       cnt_evt_b_valid;
-  reg  [MDK_EVT_TYPE_W-1:0] cnt_evt_b_type;
-  reg  [     MDK_CTX_W-1:0] cnt_evt_b_ctx;
-  reg  [      MDK_CR_W-1:0] cnt_evt_b_row;
+  wire [MDK_EVT_TYPE_W-1:0] cnt_evt_b_type;
+  wire [     MDK_CTX_W-1:0] cnt_evt_b_ctx;
+  wire [      MDK_CR_W-1:0] cnt_evt_b_row;
   reg                       cnt_err_q_pend;
   wire                      cnt_pop_a;
   wire                      cnt_pop_b;
@@ -301,8 +303,8 @@ module mdk_cnt (
   reg  [     MDK_CTX_W-1:0] cnt_dr_ctx_s1;
   reg                       cnt_dr_hit_s1;
   reg                       cnt_dr_v2;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_ctx_s2;
-  reg  [      MDK_CR_W-1:0] cnt_dr_row_s2;
+  wire [     MDK_CTX_W-1:0] cnt_dr_ctx_s2;
+  wire [      MDK_CR_W-1:0] cnt_dr_row_s2;
   wire                      cnt_dr_decide;
   wire                      cnt_dr_bad;
   wire                      cnt_dr_nonzero;
@@ -311,9 +313,9 @@ module mdk_cnt (
   reg                       cnt_q_drained_s3;
   wire                      cnt_bad_q_used;
   reg                       cnt_evt_d_valid;
-  reg  [MDK_EVT_TYPE_W-1:0] cnt_evt_d_type;
-  reg  [     MDK_CTX_W-1:0] cnt_evt_d_ctx;
-  reg  [      MDK_CR_W-1:0] cnt_evt_d_row;
+  wire [MDK_EVT_TYPE_W-1:0] cnt_evt_d_type;
+  wire [     MDK_CTX_W-1:0] cnt_evt_d_ctx;
+  wire [      MDK_CR_W-1:0] cnt_evt_d_row;
   reg                       cnt_dr_err_pend;
   reg  [     MDK_CTX_W-1:0] cnt_dr_err_ctx;
 
@@ -330,9 +332,9 @@ module mdk_cnt (
   reg                       cnt_evt_d_scrub;
 
   // space-saving table
-  reg                       cnt_ss_v_s1;
-  reg                       cnt_ss_v_s2;
-  wire                      cnt_ss_decide;
+  wire                      cnt_ss_v_s1;
+  wire                      cnt_ss_v_s2;
+  wire                      cnt_ss_due;
   wire                      cnt_ss_err_pend;
   wire [    SS_ENTRY_W-1:0] cnt_ss_err_index;
   wire [     MDK_SEQ_W-1:0] cnt_ss_err_seq;
@@ -402,51 +404,53 @@ module mdk_cnt (
       .ram_rdata(cnt_ram_rdata)
   );
 
-  // stage 1: read issued
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_c_s1       <= {MDK_CTX_W{1'b0}};
-      cnt_flags_s1   <= {FLAGS_W{1'b0}};
-      cnt_q30_s1     <= {MDK_POS_W{1'b0}};
-      cnt_yield_s1   <= {MDK_POS_W{1'b0}};
-      cnt_seq_s1     <= {MDK_SEQ_W{1'b0}};
-      cnt_fwd_hit_s1 <= 1'b0;
-      cnt_ss_v_s1    <= 1'b0;
-    end else if (ctx_cnt_valid) begin
-      cnt_c_s1 <= ctx_cnt_ctx;
-      cnt_flags_s1 <= {ctx_cnt_inc_trim, ctx_cnt_inc_one_mm, ctx_cnt_inc_fail, ctx_cnt_inc_pass};
-      cnt_q30_s1 <= ctx_cnt_q30;
-      cnt_yield_s1 <= ctx_cnt_yield;
-      cnt_seq_s1 <= ctx_cnt_seq;
-      cnt_ss_v_s1 <= ctx_cnt_ss_valid;
-      cnt_fwd_hit_s1 <= cnt_w4 && cnt_ram_wr_s4 && (cnt_fwd_ctx == ctx_cnt_ctx[MDK_SAMPLE_W-1:0]);
-    end
-  end
+  // Stage 1: read issued. The stage registers hold data used only under
+  // the stage valid bits, so they have no reset.
+  mdk_greg #(
+      .WIDTH(STAGE_W + 2),
+      .RESET(0)
+  ) u_stage1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_cnt_valid),
+      .reg_d({
+        ctx_cnt_ss_valid,
+        cnt_w4 && cnt_ram_wr_s4 && (cnt_fwd_ctx == ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
+        ctx_cnt_seq,
+        ctx_cnt_yield,
+        ctx_cnt_q30,
+        ctx_cnt_inc_trim,
+        ctx_cnt_inc_one_mm,
+        ctx_cnt_inc_fail,
+        ctx_cnt_inc_pass,
+        ctx_cnt_ctx
+      }),
+      .reg_q({
+        cnt_ss_v_s1, cnt_fwd_hit_s1, cnt_seq_s1, cnt_yield_s1, cnt_q30_s1, cnt_flags_s1, cnt_c_s1
+      })
+  );
 
   // stage 2: row as read, or as last written by the record ahead
   assign cnt_sample_s1 = !cnt_c_s1[MDK_SAMPLE_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_c_s2     <= {MDK_CTX_W{1'b0}};
-      cnt_flags_s2 <= {FLAGS_W{1'b0}};
-      cnt_q30_s2   <= {MDK_POS_W{1'b0}};
-      cnt_yield_s2 <= {MDK_POS_W{1'b0}};
-      cnt_seq_s2   <= {MDK_SEQ_W{1'b0}};
-      cnt_ss_v_s2  <= 1'b0;
-      cnt_row_c_s2 <= ROW_ZERO;
-    end else if (cnt_adv && cnt_v1) begin
-      cnt_c_s2 <= cnt_c_s1;
-      cnt_flags_s2 <= cnt_flags_s1;
-      cnt_q30_s2 <= cnt_q30_s1;
-      cnt_yield_s2 <= cnt_yield_s1;
-      cnt_seq_s2 <= cnt_seq_s1;
-      cnt_ss_v_s2 <= cnt_ss_v_s1;
-      cnt_row_c_s2 <= (cnt_dr_issue && cnt_dr_idx == cnt_c_s1) ? ROW_ZERO :
-          cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
-          (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
-    end
-  end
+  assign cnt_row_c_s1 = (cnt_dr_issue && cnt_dr_idx == cnt_c_s1) ? ROW_ZERO :
+      cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
+      (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
+
+  mdk_greg #(
+      .WIDTH(STAGE_W + 1 + MDK_CR_W),
+      .RESET(0)
+  ) u_stage2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(cnt_adv && cnt_v1),
+      .reg_d({
+        cnt_row_c_s1, cnt_ss_v_s1, cnt_seq_s1, cnt_yield_s1, cnt_q30_s1, cnt_flags_s1, cnt_c_s1
+      }),
+      .reg_q({
+        cnt_row_c_s2, cnt_ss_v_s2, cnt_seq_s2, cnt_yield_s2, cnt_q30_s2, cnt_flags_s2, cnt_c_s2
+      })
+  );
 
   // Stage 3 keeps only the parity checks. The record and its row stay in the
   // stage 2 registers until the next record replaces them.
@@ -530,28 +534,47 @@ module mdk_cnt (
 
   // row updates and forwarding
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_fwd_ctx   <= {MDK_SAMPLE_W{1'b0}};
-      cnt_fwd_row   <= ROW_ZERO;
-      cnt_undet_row <= ROW_ZERO;
-      cnt_quar_row  <= ROW_ZERO;
-      cnt_ram_wr_s4 <= 1'b0;
-    end else begin
-      if (cnt_decide) begin
-        cnt_ram_wr_s4 <= cnt_sample_s3;
-        if (cnt_sample_s3) begin
-          cnt_fwd_ctx <= cnt_c_s2[MDK_SAMPLE_W-1:0];
-          cnt_fwd_row <= cnt_c_new;
-        end
-      end
-
-      // a record decided in the same cycle has already seen the clear
-      if (cnt_decide && cnt_undet_s3) cnt_undet_row <= cnt_c_new;
-      else if (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_UNDET) cnt_undet_row <= ROW_ZERO;
-      if (cnt_decide && cnt_final_q) cnt_quar_row <= cnt_f_new;
-      else if (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_QUAR) cnt_quar_row <= ROW_ZERO;
-    end
+    if (!rst_n) cnt_ram_wr_s4 <= 1'b0;
+    else if (cnt_decide) cnt_ram_wr_s4 <= cnt_sample_s3;
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_SAMPLE_W + MDK_CR_W),
+      .RESET(0)
+  ) u_fwd (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(cnt_decide && cnt_sample_s3),
+      .reg_d ({cnt_c_new, cnt_c_s2[MDK_SAMPLE_W-1:0]}),
+      .reg_q ({cnt_fwd_row, cnt_fwd_ctx})
+  );
+
+  // The undetermined and quarantine rows keep a reset of every bit, parity
+  // included, because no sweep passes over them. A record decided in the
+  // same cycle as a drain of the row has already seen the clear.
+  mdk_greg #(
+      .WIDTH(MDK_CR_W),
+      .RESET(1),
+      .RESET_VALUE(ROW_ZERO)
+  ) u_undet_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en((cnt_decide && cnt_undet_s3) || (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_UNDET)),
+      .reg_d ((cnt_decide && cnt_undet_s3) ? cnt_c_new : ROW_ZERO),
+      .reg_q (cnt_undet_row)
+  );
+
+  mdk_greg #(
+      .WIDTH(MDK_CR_W),
+      .RESET(1),
+      .RESET_VALUE(ROW_ZERO)
+  ) u_quar_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en((cnt_decide && cnt_final_q) || (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_QUAR)),
+      .reg_d ((cnt_decide && cnt_final_q) ? cnt_f_new : ROW_ZERO),
+      .reg_q (cnt_quar_row)
+  );
 
   // Slot a holds the record's own row when it fails parity, slot b the final
   // row when it fails parity or reaches half range. Decisions wait while
@@ -559,52 +582,76 @@ module mdk_cnt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_evt_a_valid <= 1'b0;
-      cnt_evt_a_type  <= {MDK_EVT_TYPE_W{1'b0}};
-      cnt_evt_a_ctx   <= {MDK_CTX_W{1'b0}};
-      cnt_evt_a_row   <= ROW_ZERO;
       cnt_evt_b_valid <= 1'b0;
-      cnt_evt_b_type  <= {MDK_EVT_TYPE_W{1'b0}};
-      cnt_evt_b_ctx   <= {MDK_CTX_W{1'b0}};
-      cnt_evt_b_row   <= ROW_ZERO;
     end else if (cnt_decide) begin
       cnt_evt_a_valid <= cnt_ctx_perr;
-      cnt_evt_a_type  <= MDK_EVT_COUNTERS_SUSPECT;
-      cnt_evt_a_ctx   <= cnt_c_s2;
-      cnt_evt_a_row   <= cnt_row_c_s2;
       cnt_evt_b_valid <= cnt_bad_q_used || cnt_overflow;
-      cnt_evt_b_type  <= cnt_bad_q_used ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS;
-      cnt_evt_b_ctx   <= cnt_final_q ? CTX_QUAR : cnt_c_s2;
-      cnt_evt_b_row   <= cnt_bad_q_used ? cnt_quar_row : cnt_sum;
     end else begin
       if (cnt_pop_a) cnt_evt_a_valid <= 1'b0;
       if (cnt_pop_b) cnt_evt_b_valid <= 1'b0;
     end
   end
 
+  // Slot a always posts as suspect, so only its context and row are held.
+  assign cnt_evt_a_type = MDK_EVT_COUNTERS_SUSPECT;
+
+  mdk_greg #(
+      .WIDTH(MDK_CTX_W + MDK_CR_W),
+      .RESET(0)
+  ) u_evt_a (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(cnt_decide && cnt_ctx_perr),
+      .reg_d ({cnt_row_c_s2, cnt_c_s2}),
+      .reg_q ({cnt_evt_a_row, cnt_evt_a_ctx})
+  );
+
+  mdk_greg #(
+      .WIDTH(MDK_EVT_TYPE_W + MDK_CTX_W + MDK_CR_W),
+      .RESET(0)
+  ) u_evt_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(cnt_decide && (cnt_bad_q_used || cnt_overflow)),
+      .reg_d({
+        cnt_bad_q_used ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS,
+        cnt_bad_q_used ? cnt_quar_row : cnt_sum,
+        cnt_final_q ? CTX_QUAR : cnt_c_s2
+      }),
+      .reg_q({cnt_evt_b_type, cnt_evt_b_row, cnt_evt_b_ctx})
+  );
+
   // slot d holds the drain's posts and the scrub's findings
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_evt_d_valid <= 1'b0;
       cnt_evt_d_scrub <= 1'b0;
-      cnt_evt_d_type  <= {MDK_EVT_TYPE_W{1'b0}};
-      cnt_evt_d_ctx   <= {MDK_CTX_W{1'b0}};
-      cnt_evt_d_row   <= ROW_ZERO;
     end else if (cnt_dr_post) begin
       cnt_evt_d_valid <= 1'b1;
       cnt_evt_d_scrub <= cnt_sc_s2;
-      cnt_evt_d_type  <= cnt_dr_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS;
-      cnt_evt_d_ctx   <= cnt_dr_ctx_s2;
-      cnt_evt_d_row   <= cnt_dr_row_s2;
     end else if (cnt_dr_done) begin
       cnt_evt_d_valid <= 1'b1;
       cnt_evt_d_scrub <= 1'b0;
-      cnt_evt_d_type  <= MDK_EVT_DRAIN_DONE;
-      cnt_evt_d_ctx   <= {MDK_CTX_W{1'b0}};
-      cnt_evt_d_row   <= {MDK_CR_W{1'b0}};
     end else if (cnt_pop_d) begin
       cnt_evt_d_valid <= 1'b0;
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_EVT_TYPE_W + MDK_CTX_W + MDK_CR_W),
+      .RESET(0)
+  ) u_evt_d (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(cnt_dr_post || cnt_dr_done),
+      .reg_d({
+        cnt_dr_post ? (cnt_dr_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS) :
+            MDK_EVT_DRAIN_DONE,
+        cnt_dr_post ? cnt_dr_row_s2 : {MDK_CR_W{1'b0}},
+        cnt_dr_post ? cnt_dr_ctx_s2 : {MDK_CTX_W{1'b0}}
+      }),
+      .reg_q({cnt_evt_d_type, cnt_evt_d_row, cnt_evt_d_ctx})
+  );
 
   assign cnt_pop_a = rng_cnt_evt_ready && cnt_evt_a_valid;
   assign cnt_pop_b = rng_cnt_evt_ready && !cnt_evt_a_valid && cnt_evt_b_valid;
@@ -700,8 +747,6 @@ module mdk_cnt (
       cnt_dr_ctx_s1  <= {MDK_CTX_W{1'b0}};
       cnt_dr_hit_s1  <= 1'b0;
       cnt_dr_v2      <= 1'b0;
-      cnt_dr_ctx_s2  <= {MDK_CTX_W{1'b0}};
-      cnt_dr_row_s2  <= ROW_ZERO;
     end else begin
       if (!cnt_drain_busy && csr_cmd_drain && cnt_sweep_done) begin
         cnt_drain_busy <= 1'b1;
@@ -725,14 +770,23 @@ module mdk_cnt (
         cnt_dr_v1 <= cnt_dr_issue || cnt_sc_issue;
         cnt_dr_v2 <= cnt_dr_v1;
       end
-      if (cnt_adv && cnt_dr_v1) begin
-        cnt_dr_ctx_s2 <= cnt_dr_ctx_s1;
-        cnt_dr_row_s2 <= !cnt_dr_ctx_s1[MDK_SAMPLE_W] ?
-            (cnt_dr_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
-            (cnt_dr_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
-      end
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_CTX_W + MDK_CR_W),
+      .RESET(0)
+  ) u_drain_s2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(cnt_adv && cnt_dr_v1),
+      .reg_d({
+        !cnt_dr_ctx_s1[MDK_SAMPLE_W] ? (cnt_dr_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
+            (cnt_dr_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row,
+        cnt_dr_ctx_s1
+      }),
+      .reg_q({cnt_dr_row_s2, cnt_dr_ctx_s2})
+  );
 
   // Counter scrub. A step reads one row in the drain's read slot and goes
   // through the drain's stages. A row that a record read in this frame or in
@@ -768,7 +822,7 @@ module mdk_cnt (
   end
 
   // space-saving table
-  assign cnt_ss_decide = cnt_decide && cnt_ss_v_s2;
+  assign cnt_ss_due = cnt_v3 && cnt_ss_v_s2;
 
   mdk_cnt_ss u_ss (
       .clk          (clk),
@@ -777,8 +831,8 @@ module mdk_cnt (
       .ss_clear     (csr_cmd_ss_clear),
       .ss_key_load  (ctx_cnt_valid && ctx_cnt_ss_valid),
       .ss_key_in    (ctx_cnt_ss_key),
-      .ss_decide    (cnt_ss_decide),
-      .ss_update    (cnt_ss_decide && !ctx_cnt_quar),
+      .ss_due       (cnt_ss_due),
+      .ss_update    (cnt_decide && cnt_ss_v_s2 && !ctx_cnt_quar),
       .ss_seq       (cnt_seq_s2),
       .csr_tbl_req  (csr_tbl_req),
       .csr_tbl_we   (csr_tbl_we),

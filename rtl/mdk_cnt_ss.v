@@ -5,7 +5,7 @@ module mdk_cnt_ss (
     ss_clear,
     ss_key_load,
     ss_key_in,
-    ss_decide,
+    ss_due,
     ss_update,
     ss_seq,
     csr_tbl_req,
@@ -30,25 +30,27 @@ module mdk_cnt_ss (
   localparam integer GROUP_W = 8;
   localparam integer GROUPS = ENTRIES / GROUP_W;
   localparam integer KEY_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
-  localparam integer KEY_HALF_W = KEY_W / 2;
+  localparam integer KEY_PAR_W = KEY_W / 8;
   localparam integer COUNT_W = 16;
-  localparam integer COUNT_HALF_W = COUNT_W / 2;
   localparam integer WORD_W = 32;
   localparam integer TBL_DATA_W = MDK_TBL_WORDS * WORD_W;
 
-  // One half of an entry: half 0 holds the low key, count and error bytes,
-  // half 1 the high ones, each byte group followed by its parity bits.
-  localparam integer H_KEY = 0;
-  localparam integer H_KEY_PAR = H_KEY + KEY_HALF_W;
-  localparam integer KEY_PAR_W = KEY_HALF_W / 8;
-  localparam integer H_COUNT = H_KEY_PAR + KEY_PAR_W;
-  localparam integer H_COUNT_PAR = H_COUNT + COUNT_HALF_W;
-  localparam integer H_ERROR = H_COUNT_PAR + 1;
-  localparam integer H_ERROR_PAR = H_ERROR + COUNT_HALF_W;
-  localparam integer HALF_W = H_ERROR_PAR + 1;
+  // stored entry, low bit first
+  localparam integer E_KEY = 0;
+  localparam integer E_KEY_PAR = E_KEY + KEY_W;
+  localparam integer E_COUNT = E_KEY_PAR + KEY_PAR_W;
+  localparam integer E_COUNT_PAR = E_COUNT + COUNT_W;
+  localparam integer E_ERROR = E_COUNT_PAR + 2;
+  localparam integer E_ERROR_PAR = E_ERROR + COUNT_W;
+  localparam integer E_VALID = E_ERROR_PAR + 2;
+  localparam integer E_VALID_PAR = E_VALID + 1;
+  localparam integer ENTRY_BITS = E_VALID_PAR + 1;
 
-  localparam [HALF_W-1:0] HALF_ZERO = {
-    1'b1, {COUNT_HALF_W{1'b0}}, 1'b1, {COUNT_HALF_W{1'b0}}, {KEY_PAR_W{1'b1}}, {KEY_HALF_W{1'b0}}
+  // the fields that an update computes before it writes
+  localparam integer FIELDS_W = 2 * (COUNT_W + 2);
+
+  localparam [ENTRY_BITS-1:0] ENTRY_ZERO = {
+    1'b1, 1'b0, 2'b11, {COUNT_W{1'b0}}, 2'b11, {COUNT_W{1'b0}}, {KEY_PAR_W{1'b1}}, {KEY_W{1'b0}}
   };
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
@@ -60,7 +62,7 @@ module mdk_cnt_ss (
   input wire ss_clear;
   input wire ss_key_load;
   input wire [KEY_W-1:0] ss_key_in;
-  input wire ss_decide;
+  input wire ss_due;
   input wire ss_update;
   input wire [MDK_SEQ_W-1:0] ss_seq;
 
@@ -82,11 +84,11 @@ module mdk_cnt_ss (
   input wire ss_err_take;
 
   // odd parity of each byte
-  function [KEY_W/8-1:0] key_parity(input [KEY_W-1:0] data);
+  function [KEY_PAR_W-1:0] key_parity(input [KEY_W-1:0] data);
     integer byte_index;
     begin
-      key_parity = {(KEY_W / 8) {1'b1}};
-      for (byte_index = 0; byte_index < KEY_W / 8; byte_index = byte_index + 1) begin
+      key_parity = {KEY_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < KEY_PAR_W; byte_index = byte_index + 1) begin
         key_parity[byte_index] = ~^data[byte_index*8+:8];
       end
     end
@@ -129,266 +131,182 @@ module mdk_cnt_ss (
   endfunction
 
   // entries
-  reg     [ENTRIES*HALF_W-1:0] ss_front;
-  reg     [ENTRIES*HALF_W-1:0] ss_back;
-  reg     [       ENTRIES-1:0] ss_valid;
-  reg     [       ENTRIES-1:0] ss_valid_par;
-  reg     [       ENTRIES-1:0] ss_key_seen;
-  reg     [       ENTRIES-1:0] ss_min_seen;
-  wire    [       ENTRIES-1:0] ss_key_equal;
-  wire    [       ENTRIES-1:0] ss_min_equal;
-  wire    [       ENTRIES-1:0] ss_load;
-  wire    [       ENTRIES-1:0] ss_hit;
-  wire    [       ENTRIES-1:0] ss_low;
-  reg                          ss_rot;
-  reg     [         KEY_W-1:0] ss_key;
-  wire    [    KEY_HALF_W-1:0] ss_key_half;
-  wire    [  COUNT_HALF_W-1:0] ss_next_min_half;
+  wire    [ENTRIES*ENTRY_BITS-1:0] ss_entries;
+  wire    [           ENTRIES-1:0] ss_entry_en;
+  wire    [        ENTRY_BITS-1:0] ss_entry_d;
+  wire    [        ENTRY_BITS-1:0] ss_new_entry;
+  wire    [           ENTRIES-1:0] ss_key_equal;
+  wire    [           ENTRIES-1:0] ss_low;
+  reg     [             KEY_W-1:0] ss_key;
+  wire    [         KEY_PAR_W-1:0] ss_key_par;
+
+  // choice of entry, one cycle ahead of the decision
+  wire    [           ENTRIES-1:0] ss_hit;
+  wire                             ss_hit_any;
+  wire    [           ENTRIES-1:0] ss_candidates;
+  reg     [           ENTRIES-1:0] ss_pick;
+  reg                              ss_pick_hit;
 
   // minimum and mask
-  reg     [       COUNT_W-1:0] ss_min;
-  reg     [       COUNT_W-1:0] ss_next_min;
-  reg                          ss_min_step;
-  reg     [       ENTRIES-1:0] ss_mask;
-  wire    [       ENTRIES-1:0] ss_mask_left;
-  wire                         ss_mask_empty;
-  wire    [       ENTRIES-1:0] ss_reload;
+  reg     [           COUNT_W-1:0] ss_min;
+  reg     [           COUNT_W-1:0] ss_next_min;
+  reg                              ss_min_step;
+  reg     [           ENTRIES-1:0] ss_mask;
+  wire    [           ENTRIES-1:0] ss_mask_left;
+  wire                             ss_mask_empty;
+  wire    [           ENTRIES-1:0] ss_reload;
 
   // update stages
-  wire                         ss_hit_any;
-  wire    [       ENTRIES-1:0] ss_pick;
-  reg                          ss_s1;
-  reg                          ss_hit_s1;
-  reg                          ss_s2;
-  reg     [       ENTRIES-1:0] ss_sel;
-  wire                         ss_write;
-  wire                         ss_clear_now;
-  reg                          ss_clear_pend;
-  wire                         ss_clear_apply;
+  reg                              ss_s1;
+  reg                              ss_bad_s1;
+  wire                             ss_write;
+  wire                             ss_clear_now;
+  reg                              ss_clear_pend;
+  wire                             ss_clear_apply;
 
   // read port
-  wire    [       ENTRIES-1:0] ss_read_sel;
-  reg     [        HALF_W-1:0] ss_read_front;
-  reg                          ss_read_valid;
-  reg                          ss_read_valid_par;
-  reg     [        HALF_W-1:0] ss_first_half;
-  wire    [        HALF_W-1:0] ss_half0;
-  wire    [        HALF_W-1:0] ss_half1;
-  wire    [         KEY_W-1:0] ss_read_key;
-  wire    [       KEY_W/8-1:0] ss_read_key_par;
-  wire    [       COUNT_W-1:0] ss_read_count;
-  wire    [               1:0] ss_read_count_par;
-  wire    [       COUNT_W-1:0] ss_read_error;
-  wire    [               1:0] ss_read_error_par;
-  wire                         ss_read_bad;
+  wire    [           ENTRIES-1:0] ss_read_sel;
+  reg     [        ENTRY_BITS-1:0] ss_read;
+  wire    [             KEY_W-1:0] ss_read_key;
+  wire    [           COUNT_W-1:0] ss_read_count;
+  wire    [           COUNT_W-1:0] ss_read_error;
+  wire                             ss_read_bad;
 
-  // new entry
-  wire    [       COUNT_W-1:0] ss_inc_in;
-  wire    [       COUNT_W-1:0] ss_inc_out;
-  wire    [         KEY_W-1:0] ss_new_key;
-  wire    [       KEY_W/8-1:0] ss_new_key_par;
-  wire    [       COUNT_W-1:0] ss_new_count;
-  wire    [               1:0] ss_new_count_par;
-  wire    [       COUNT_W-1:0] ss_new_error;
-  wire    [               1:0] ss_new_error_par;
-  wire    [        HALF_W-1:0] ss_new_half0;
-  wire    [        HALF_W-1:0] ss_new_half1;
-  wire    [        HALF_W-1:0] ss_wr_front;
-  reg     [        HALF_W-1:0] ss_wr_second;
-  reg                          ss_write_d1;
-  reg                          ss_clear_d1;
-  wire                         ss_clear_load;
+  // new fields
+  wire    [           COUNT_W-1:0] ss_inc_in;
+  wire    [           COUNT_W-1:0] ss_inc_out;
+  wire    [           COUNT_W-1:0] ss_new_count;
+  wire    [           COUNT_W-1:0] ss_new_error;
+  wire    [          FIELDS_W-1:0] ss_fields_d;
+  wire    [          FIELDS_W-1:0] ss_fields;
+  wire    [           COUNT_W-1:0] ss_fields_count;
 
   // window
-  reg                          ss_win_pend;
-  wire                         ss_win_start;
-  reg                          ss_win_s1;
-  wire    [       ENTRIES-1:0] ss_win_sel;
-  wire    [       ENTRY_W-1:0] ss_win_index;
+  reg                              ss_win_pend;
+  wire                             ss_win_start;
+  wire    [           ENTRIES-1:0] ss_win_sel;
+  wire    [           ENTRY_W-1:0] ss_win_index;
 
-  integer                      read_entry;
-  integer                      store_entry;
-
-  // The two halves of every entry swap places each cycle, so the compares
-  // and the read port see one half at a time. A key or minimum compare takes
-  // two cycles and a read takes the two halves in consecutive cycles.
-  //
-  // Only the front place is ever read, and the back place is a plain delay
-  // that holds the other half inverted, to suit flops with inverted outputs.
-  // An entry is written by loading the front place in two consecutive cycles,
-  // and it shows its new contents from the cycle after the first load.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ss_rot <= 1'b0;
-    else ss_rot <= !ss_rot;
-  end
+  integer                          read_entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ss_key <= {KEY_W{1'b0}};
     else if (ss_key_load) ss_key <= ss_key_in;
   end
 
-  assign ss_key_half = ss_rot ? ss_key[KEY_W-1:KEY_HALF_W] : ss_key[KEY_HALF_W-1:0];
-  assign ss_next_min_half = ss_rot ? ss_next_min[COUNT_W-1:COUNT_HALF_W] :
-      ss_next_min[COUNT_HALF_W-1:0];
+  assign ss_key_par = key_parity(ss_key);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_front     <= {ENTRIES{HALF_ZERO}};
-      ss_back      <= ~{ENTRIES{HALF_ZERO}};
-      ss_valid     <= {ENTRIES{1'b0}};
-      ss_valid_par <= {ENTRIES{1'b1}};
-    end else begin
-      for (store_entry = 0; store_entry < ENTRIES; store_entry = store_entry + 1) begin
-        if (ss_load[store_entry]) begin
-          ss_front[store_entry*HALF_W+:HALF_W] <= ss_wr_front;
-          ss_valid[store_entry]                <= !ss_clear_load;
-          ss_valid_par[store_entry]            <= ss_clear_load;
-        end else begin
-          ss_front[store_entry*HALF_W+:HALF_W] <= ~ss_back[store_entry*HALF_W+:HALF_W];
-        end
-        ss_back[store_entry*HALF_W+:HALF_W] <= ~ss_front[store_entry*HALF_W+:HALF_W];
-      end
-    end
-  end
+  // entry registers
+  assign ss_write = ss_s1;
+  assign ss_new_entry = {1'b0, 1'b1, ss_fields, ss_key_par, ss_key};
+  assign ss_entry_d = ss_clear_now ? ENTRY_ZERO : ss_new_entry;
 
-  // each compare covers one half per cycle and the last two cycles together
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_key_seen <= {ENTRIES{1'b0}};
-      ss_min_seen <= {ENTRIES{1'b0}};
-    end else begin
-      ss_key_seen <= ss_key_equal & {ENTRIES{!ss_clear_now}};
-      ss_min_seen <= ss_min_equal;
-    end
-  end
-
+  // The entries have no reset of their own. The sweep that follows every
+  // reset clears them whole, parity included, before any update or window read.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [ENTRY_W-1:0] NUMBER = entry;
 
-      assign ss_key_equal[entry] = ss_front[entry*HALF_W+H_KEY+:KEY_HALF_W] == ss_key_half;
-      assign ss_min_equal[entry] = ss_front[entry*HALF_W+H_COUNT+:COUNT_HALF_W] == ss_next_min_half;
-      assign ss_load[entry] = ss_clear_load || ((ss_write || ss_write_d1) && ss_sel[entry]);
+      assign ss_entry_en[entry] = ss_clear_now || (ss_write && ss_pick[entry]);
+
+      mdk_greg #(
+          .WIDTH(ENTRY_BITS),
+          .RESET(0)
+      ) u_entry (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(ss_entry_en[entry]),
+          .reg_d (ss_entry_d),
+          .reg_q (ss_entries[entry*ENTRY_BITS+:ENTRY_BITS])
+      );
+
+      assign ss_key_equal[entry] = ss_entries[entry*ENTRY_BITS+E_KEY+:KEY_W] == ss_key;
+      assign ss_hit[entry] = ss_entries[entry*ENTRY_BITS+E_VALID] && ss_key_equal[entry] &&
+          !ss_clear_now;
+      assign ss_low[entry] = ss_entries[entry*ENTRY_BITS+E_COUNT+:COUNT_W] == ss_next_min;
       assign ss_win_sel[entry] = ss_win_index == NUMBER;
     end
   endgenerate
 
-  assign ss_hit = ss_valid & ss_key_equal & ss_key_seen;
-  assign ss_low = ss_min_equal & ss_min_seen;
-
-  // update decision: the hit entry, else the lowest masked one
+  // The key compares and the choice of entry are registered in every cycle,
+  // so a decision uses the table as it stood one cycle earlier. Writes land
+  // at least three cycles before the next decision, and a clear empties the
+  // choice in its own cycle.
   assign ss_hit_any = |ss_hit;
-  assign ss_pick = first_one(ss_hit_any ? ss_hit : ss_mask);
+  assign ss_candidates = ss_hit_any ? ss_hit : ss_clear_now ? {ENTRIES{1'b1}} : ss_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_pick     <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
+      ss_pick_hit <= 1'b0;
+    end else begin
+      ss_pick     <= first_one(ss_candidates);
+      ss_pick_hit <= ss_hit_any;
+    end
+  end
+
+  // read port, the chosen entry at a decision and the window entry otherwise
+  assign ss_read_sel = ss_win_start ? ss_win_sel : ss_pick;
+
+  always @* begin
+    ss_read = {ENTRY_BITS{1'b0}};
+    for (read_entry = 0; read_entry < ENTRIES; read_entry = read_entry + 1) begin
+      ss_read = ss_read |
+          (ss_entries[read_entry*ENTRY_BITS+:ENTRY_BITS] & {ENTRY_BITS{ss_read_sel[read_entry]}});
+    end
+  end
+
+  assign ss_read_key = ss_read[E_KEY+:KEY_W];
+  assign ss_read_count = ss_read[E_COUNT+:COUNT_W];
+  assign ss_read_error = ss_read[E_ERROR+:COUNT_W];
+
+  assign ss_read_bad = (key_parity(
+      ss_read_key
+  ) != ss_read[E_KEY_PAR+:KEY_PAR_W]) || (count_parity(
+      ss_read_count
+  ) != ss_read[E_COUNT_PAR+:2]) || (count_parity(
+      ss_read_error
+  ) != ss_read[E_ERROR_PAR+:2]) || (ss_read[E_VALID] == ss_read[E_VALID_PAR]);
+
+  // A hit keeps its error and takes count + 1. A miss takes M as error and
+  // M + 1 as count. The key needs no read, because a hit entry holds the key.
+  assign ss_inc_in = ss_min_step ? ss_next_min : ss_read_count;
+  assign ss_inc_out = (&ss_inc_in) ? ss_inc_in : ss_inc_in + COUNT_ONE;
+
+  assign ss_new_count = ss_pick_hit ? ss_inc_out : ss_next_min;
+  assign ss_new_error = ss_pick_hit ? ss_read_error : ss_min;
+  assign ss_fields_d = {
+    count_parity(ss_new_error), ss_new_error, count_parity(ss_new_count), ss_new_count
+  };
+
+  mdk_greg #(
+      .WIDTH(FIELDS_W),
+      .RESET(0)
+  ) u_fields (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ss_update),
+      .reg_d (ss_fields_d),
+      .reg_q (ss_fields)
+  );
+
+  assign ss_fields_count = ss_fields[COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_s1     <= 1'b0;
-      ss_hit_s1 <= 1'b0;
-      ss_s2     <= 1'b0;
-      ss_sel    <= {ENTRIES{1'b0}};
+      ss_bad_s1 <= 1'b0;
     end else begin
-      ss_s1 <= ss_update;
-      ss_s2 <= ss_s1 && ss_hit_s1;
-      if (ss_update) begin
-        ss_hit_s1 <= ss_hit_any;
-        ss_sel    <= ss_pick;
-      end
-    end
-  end
-
-  // A miss is written in the cycle after the decision. A hit reads its entry
-  // in two cycles and is written in the second.
-  assign ss_write = (ss_s1 && !ss_hit_s1) || ss_s2;
-
-  // read port
-  assign ss_read_sel = (ss_s1 || ss_s2) ? ss_sel : ss_win_sel;
-
-  always @* begin
-    ss_read_front = {HALF_W{1'b0}};
-    ss_read_valid = 1'b0;
-    ss_read_valid_par = 1'b0;
-    for (read_entry = 0; read_entry < ENTRIES; read_entry = read_entry + 1) begin
-      ss_read_front = ss_read_front |
-          (ss_front[read_entry*HALF_W+:HALF_W] & {HALF_W{ss_read_sel[read_entry]}});
-      ss_read_valid = ss_read_valid | (ss_valid[read_entry] & ss_read_sel[read_entry]);
-      ss_read_valid_par = ss_read_valid_par | (ss_valid_par[read_entry] & ss_read_sel[read_entry]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ss_first_half <= HALF_ZERO;
-    else ss_first_half <= ss_read_front;
-  end
-
-  assign ss_half0 = ss_rot ? ss_first_half : ss_read_front;
-  assign ss_half1 = ss_rot ? ss_read_front : ss_first_half;
-
-  assign ss_read_key = {ss_half1[H_KEY+:KEY_HALF_W], ss_half0[H_KEY+:KEY_HALF_W]};
-  assign ss_read_key_par = {ss_half1[H_KEY_PAR+:KEY_PAR_W], ss_half0[H_KEY_PAR+:KEY_PAR_W]};
-  assign ss_read_count = {ss_half1[H_COUNT+:COUNT_HALF_W], ss_half0[H_COUNT+:COUNT_HALF_W]};
-  assign ss_read_count_par = {ss_half1[H_COUNT_PAR], ss_half0[H_COUNT_PAR]};
-  assign ss_read_error = {ss_half1[H_ERROR+:COUNT_HALF_W], ss_half0[H_ERROR+:COUNT_HALF_W]};
-  assign ss_read_error_par = {ss_half1[H_ERROR_PAR], ss_half0[H_ERROR_PAR]};
-
-  // new entry: a miss takes the key, M + 1 and M, a hit its own fields
-  assign ss_inc_in = ss_s2 ? ss_read_count : ss_next_min;
-  assign ss_inc_out = (&ss_inc_in) ? ss_inc_in : ss_inc_in + COUNT_ONE;
-
-  assign ss_new_key = ss_s1 ? ss_key : ss_read_key;
-  assign ss_new_count = ss_s1 ? ss_next_min : ss_inc_out;
-  assign ss_new_error = ss_s1 ? ss_min : ss_read_error;
-  assign ss_new_key_par = key_parity(ss_new_key);
-  assign ss_new_count_par = count_parity(ss_new_count);
-  assign ss_new_error_par = count_parity(ss_new_error);
-
-  // The key and error parity of a read entry are recomputed by the same
-  // trees that give the new parity, because a hit keeps those fields.
-  assign ss_read_bad = (ss_new_key_par != ss_read_key_par) ||
-      (ss_new_error_par != ss_read_error_par) ||
-      (count_parity(
-      ss_read_count
-  ) != ss_read_count_par) || (ss_read_valid == ss_read_valid_par);
-
-  assign ss_new_half0 = {
-    ss_new_error_par[0],
-    ss_new_error[COUNT_HALF_W-1:0],
-    ss_new_count_par[0],
-    ss_new_count[COUNT_HALF_W-1:0],
-    ss_new_key_par[KEY_PAR_W-1:0],
-    ss_new_key[KEY_HALF_W-1:0]
-  };
-  assign ss_new_half1 = {
-    ss_new_error_par[1],
-    ss_new_error[COUNT_W-1:COUNT_HALF_W],
-    ss_new_count_par[1],
-    ss_new_count[COUNT_W-1:COUNT_HALF_W],
-    ss_new_key_par[KEY_W/8-1:KEY_PAR_W],
-    ss_new_key[KEY_W-1:KEY_HALF_W]
-  };
-
-  // the front place takes the half of the next cycle, and one cycle later the
-  // other half
-  assign ss_clear_load = ss_clear_now || ss_clear_d1;
-  assign ss_wr_front = ss_clear_load ? HALF_ZERO : !ss_write ? ss_wr_second :
-      ss_rot ? ss_new_half0 : ss_new_half1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_wr_second <= HALF_ZERO;
-      ss_write_d1  <= 1'b0;
-      ss_clear_d1  <= 1'b0;
-    end else begin
-      ss_wr_second <= ss_rot ? ss_new_half1 : ss_new_half0;
-      ss_write_d1  <= ss_write;
-      ss_clear_d1  <= ss_clear_apply;
+      ss_s1     <= ss_update;
+      ss_bad_s1 <= ss_update && ss_pick_hit && ss_read_bad;
     end
   end
 
   // minimum and mask
-  assign ss_mask_left = ss_mask & ~ss_sel;
+  assign ss_mask_left = ss_mask & ~ss_pick;
   assign ss_mask_empty = ss_mask_left == {ENTRIES{1'b0}};
-  assign ss_reload = (ss_low & ~ss_sel) | (ss_sel & {ENTRIES{ss_new_count == ss_next_min}});
+  assign ss_reload = (ss_low & ~ss_pick) | (ss_pick & {ENTRIES{ss_fields_count == ss_next_min}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,34 +331,33 @@ module mdk_cnt_ss (
     end
   end
 
-  // The clear and the window wait for a cycle between two updates.
-  assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_s2 && !ss_decide;
-  assign ss_clear_now = ss_sweep || ss_clear_apply;
-  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_s2 && !ss_decide && !ss_clear_apply &&
-      !ss_err_pend;
-  assign ss_win_index = csr_tbl_index[ENTRY_W-1:0];
+  // The clear and the window wait for a cycle in which no record waits to
+  // decide, which is known from registers alone, so the window answer and the
+  // clear never depend on the hold input of the same cycle.
+  assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due;
+  assign ss_clear_now   = ss_sweep || ss_clear_apply;
+  assign ss_win_start   = ss_win_pend && !ss_s1 && !ss_due && !ss_clear_apply && !ss_err_pend;
+  assign ss_win_index   = csr_tbl_index[ENTRY_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_clear_pend <= 1'b0;
       ss_win_pend   <= 1'b0;
-      ss_win_s1     <= 1'b0;
     end else begin
       if (ss_clear) ss_clear_pend <= 1'b1;
       else if (ss_clear_apply) ss_clear_pend <= 1'b0;
       if (csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SPACE_SAVING) ss_win_pend <= 1'b1;
       else if (ss_win_start) ss_win_pend <= 1'b0;
-      ss_win_s1 <= ss_win_start;
     end
   end
 
-  assign cnt_tbl_ack = ss_win_s1;
+  assign cnt_tbl_ack = ss_win_start;
   assign cnt_tbl_perr = ss_read_bad;
   assign cnt_tbl_rdata = {
     {(TBL_DATA_W - 3 * WORD_W) {1'b0}},
     ss_read_error,
     ss_read_count,
-    ss_read_valid,
+    ss_read[E_VALID],
     {(WORD_W - 1 - (KEY_W - WORD_W)) {1'b0}},
     ss_read_key[KEY_W-1:WORD_W],
     ss_read_key[WORD_W-1:0]
@@ -452,10 +369,10 @@ module mdk_cnt_ss (
       ss_err_pend  <= 1'b0;
       ss_err_index <= {ENTRY_W{1'b0}};
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else if ((ss_s2 || ss_win_s1) && ss_read_bad) begin
+    end else if (ss_bad_s1 || (ss_win_start && ss_read_bad)) begin
       ss_err_pend  <= 1'b1;
-      ss_err_index <= ss_s2 ? entry_number(ss_sel) : ss_win_index;
-      ss_err_seq   <= ss_s2 ? ss_seq : {MDK_SEQ_W{1'b0}};
+      ss_err_index <= ss_bad_s1 ? entry_number(ss_pick) : ss_win_index;
+      ss_err_seq   <= ss_bad_s1 ? ss_seq : {MDK_SEQ_W{1'b0}};
     end else if (ss_err_take) begin
       ss_err_pend <= 1'b0;
     end

@@ -3,18 +3,21 @@ module mdk_cnt_ss_sva (
     rst_n,
     ss_sweep,
     ss_update,
+    ss_due,
+    ss_key_load,
     ss_s1,
-    ss_s2,
-    ss_hit_s1,
-    ss_sel,
+    ss_pick,
+    ss_pick_hit,
     ss_mask,
     ss_write,
     ss_mask_empty,
     ss_min,
     ss_next_min,
     ss_min_step,
-    ss_win_s1,
+    ss_entry_en,
+    ss_win_start,
     ss_clear_apply,
+    ss_bad_s1,
     ss_read_bad,
     ss_err_pend,
     ss_err_take
@@ -27,18 +30,21 @@ module mdk_cnt_ss_sva (
   input wire rst_n;
   input wire ss_sweep;
   input wire ss_update;
+  input wire ss_due;
+  input wire ss_key_load;
   input wire ss_s1;
-  input wire ss_s2;
-  input wire ss_hit_s1;
-  input wire [ENTRIES-1:0] ss_sel;
+  input wire [ENTRIES-1:0] ss_pick;
+  input wire ss_pick_hit;
   input wire [ENTRIES-1:0] ss_mask;
   input wire ss_write;
   input wire ss_mask_empty;
   input wire [COUNT_W-1:0] ss_min;
   input wire [COUNT_W-1:0] ss_next_min;
   input wire ss_min_step;
-  input wire ss_win_s1;
+  input wire [ENTRIES-1:0] ss_entry_en;
+  input wire ss_win_start;
   input wire ss_clear_apply;
+  input wire ss_bad_s1;
   input wire ss_read_bad;
   input wire ss_err_pend;
   input wire ss_err_take;
@@ -50,19 +56,29 @@ module mdk_cnt_ss_sva (
 
   // one update at a time, at most one every 4 cycles
   a_update_alone :
-  assert property (ss_update |-> !ss_s1 && !ss_s2 && !ss_sweep);
+  assert property (ss_update |-> ss_due && !ss_s1 && !ss_sweep);
   a_update_spacing :
   assert property (ss_update |=> !ss_update [* 3]);
   a_one_entry :
-  assert property (ss_s1 |-> $onehot(ss_sel));
-  a_write_pair :
-  assert property (ss_write |=> !ss_write);
+  assert property (ss_update |-> $onehot(ss_pick));
+
+  // the entry chosen a cycle ahead is still the one written
+  a_key_held :
+  assert property (ss_update |-> !ss_key_load);
+  a_pick_held :
+  assert property (ss_s1 |-> $stable(ss_pick) && $stable(ss_pick_hit));
+
+  // an entry is written only by an update, the clear or the sweep
+  a_entry_quiet :
+  assert property (!ss_write && !ss_clear_apply && !ss_sweep |-> ss_entry_en == '0);
+  a_entry_one :
+  assert property (ss_write |-> $onehot(ss_entry_en));
 
   // the read port and the table belong to one operation per cycle
   a_window_alone :
-  assert property (ss_win_s1 |-> !ss_s1 && !ss_s2);
+  assert property (ss_win_start |-> !ss_s1 && !ss_update && !ss_clear_apply);
   a_clear_alone :
-  assert property (ss_clear_apply |-> !ss_s1 && !ss_s2 && !ss_update);
+  assert property (ss_clear_apply |-> !ss_s1 && !ss_update);
 
   // minimum and mask
   a_mask_set :
@@ -73,18 +89,18 @@ module mdk_cnt_ss_sva (
 
   // a parity report is never overwritten
   a_report_room :
-  assert property ((ss_s2 || ss_win_s1) && ss_read_bad |-> !ss_err_pend || ss_err_take);
+  assert property (ss_bad_s1 || (ss_win_start && ss_read_bad) |-> !ss_err_pend || ss_err_take);
 
   c_hit :
-  cover property (ss_s2);
+  cover property (ss_s1 && ss_pick_hit);
   c_miss :
-  cover property (ss_s1 && !ss_hit_s1);
+  cover property (ss_s1 && !ss_pick_hit);
   c_reload :
   cover property (ss_write && ss_mask_empty);
   c_bad_hit :
-  cover property (ss_s2 && ss_read_bad);
+  cover property (ss_bad_s1);
   c_window_between :
-  cover property (ss_win_s1 && $past(ss_s2, 2));
+  cover property (ss_win_start && $past(ss_s1, 2));
 
 endmodule
 

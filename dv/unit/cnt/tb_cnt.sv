@@ -13,15 +13,16 @@ module tb_cnt;
   localparam int ENTRIES = 64;
   localparam int MAX_CYCLES = 3_000_000;
 
-  // stored layout of a table entry: two halves that swap places every cycle,
-  // the back one inverted
-  localparam int HALF_W = 45;
-  localparam int H_KEY = 0;
-  localparam int H_KEY_PAR = 24;
-  localparam int H_COUNT = 27;
-  localparam int H_COUNT_PAR = 35;
-  localparam int H_ERROR = 36;
-  localparam int H_ERROR_PAR = 44;
+  // stored layout of a table entry
+  localparam int ENTRY_BITS = 92;
+  localparam int E_KEY = 0;
+  localparam int E_KEY_PAR = 48;
+  localparam int E_COUNT = 54;
+  localparam int E_COUNT_PAR = 70;
+  localparam int E_ERROR = 72;
+  localparam int E_ERROR_PAR = 88;
+  localparam int E_VALID = 90;
+  localparam int E_VALID_PAR = 91;
 
   // counter fields
   localparam int FIELDS = 6;
@@ -222,56 +223,57 @@ module tb_cnt;
 
   // stored entry as the design holds it
   function automatic ss_entry_t peek_entry(int e);
-    logic [HALF_W-1:0] front;
-    logic [HALF_W-1:0] back;
-    logic [HALF_W-1:0] half[2];
+    logic [ENTRY_BITS-1:0] stored;
     ss_entry_t entry;
-    front = u_dut.u_ss.ss_front[e*HALF_W+:HALF_W];
-    back = ~u_dut.u_ss.ss_back[e*HALF_W+:HALF_W];
-    half[0] = u_dut.u_ss.ss_rot ? back : front;
-    half[1] = u_dut.u_ss.ss_rot ? front : back;
-    entry.valid = u_dut.u_ss.ss_valid[e];
-    entry.key = {half[1][H_KEY+:24], half[0][H_KEY+:24]};
-    entry.count = {half[1][H_COUNT+:8], half[0][H_COUNT+:8]};
-    entry.error = {half[1][H_ERROR+:8], half[0][H_ERROR+:8]};
+    stored = u_dut.u_ss.ss_entries[e*ENTRY_BITS+:ENTRY_BITS];
+    entry.valid = stored[E_VALID];
+    entry.key = stored[E_KEY+:48];
+    entry.count = stored[E_COUNT+:16];
+    entry.error = stored[E_ERROR+:16];
     entry.parity = {
-      u_dut.u_ss.ss_valid_par[e],
-      half[1][H_ERROR_PAR],
-      half[0][H_ERROR_PAR],
-      half[1][H_COUNT_PAR],
-      half[0][H_COUNT_PAR],
-      half[1][H_KEY_PAR+:3],
-      half[0][H_KEY_PAR+:3]
+      stored[E_VALID_PAR], stored[E_ERROR_PAR+:2], stored[E_COUNT_PAR+:2], stored[E_KEY_PAR+:6]
     };
     return entry;
   endfunction
 
   // flips one stored bit of entry e, in the design and in the model
+  int   flip_entry = -1;
+  int   flip_position;
+  bit   flip_pending = 1'b0;
+  event flip_now;
+
+  for (genvar g = 0; g < ENTRIES; g++) begin : g_flip
+    always @(flip_now) begin
+      if (flip_entry == g) begin
+        u_dut.u_ss.g_entry[g].u_entry.reg_value[flip_position] =
+            ~u_dut.u_ss.g_entry[g].u_entry.reg_value[flip_position];
+        flip_pending = 1'b0;
+      end
+    end
+  end
+
   task automatic flip_entry_bit(int e, int position);
-    int half;
-    int offset;
-    bit on_front;
-    if (position == 90) begin
-      u_dut.u_ss.ss_valid[e] = ~u_dut.u_ss.ss_valid[e];
-      m_table[e].valid = ~m_table[e].valid;
-      return;
-    end
-    if (position == 91) begin
-      u_dut.u_ss.ss_valid_par[e] = ~u_dut.u_ss.ss_valid_par[e];
-      m_table[e].parity[10] = ~m_table[e].parity[10];
-      return;
-    end
-    half = position / HALF_W;
-    offset = position % HALF_W;
-    on_front = (half == 0) == (u_dut.u_ss.ss_rot == 1'b0);
-    if (on_front) u_dut.u_ss.ss_front[e*HALF_W+offset] = ~u_dut.u_ss.ss_front[e*HALF_W+offset];
-    else u_dut.u_ss.ss_back[e*HALF_W+offset] = ~u_dut.u_ss.ss_back[e*HALF_W+offset];
-    if (offset < H_KEY_PAR) m_table[e].key[24*half+offset] ^= 1'b1;
-    else if (offset < H_COUNT) m_table[e].parity[3*half+offset-H_KEY_PAR] ^= 1'b1;
-    else if (offset < H_COUNT_PAR) m_table[e].count[8*half+offset-H_COUNT] ^= 1'b1;
-    else if (offset == H_COUNT_PAR) m_table[e].parity[6+half] ^= 1'b1;
-    else if (offset < H_ERROR_PAR) m_table[e].error[8*half+offset-H_ERROR] ^= 1'b1;
-    else m_table[e].parity[8+half] ^= 1'b1;
+    flip_entry = e;
+    flip_position = position;
+    flip_pending = 1'b1;
+
+    // An upset changes a gated register with its enable low, which the
+    // register checker would report, so checks are off until the next edge
+    // has passed.
+    $assertoff;
+    ->flip_now;
+    wait (!flip_pending);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+    if (position < E_KEY_PAR) m_table[e].key[position-E_KEY] ^= 1'b1;
+    else if (position < E_COUNT) m_table[e].parity[position-E_KEY_PAR] ^= 1'b1;
+    else if (position < E_COUNT_PAR) m_table[e].count[position-E_COUNT] ^= 1'b1;
+    else if (position < E_ERROR) m_table[e].parity[6+position-E_COUNT_PAR] ^= 1'b1;
+    else if (position < E_ERROR_PAR) m_table[e].error[position-E_ERROR] ^= 1'b1;
+    else if (position < E_VALID) m_table[e].parity[8+position-E_ERROR_PAR] ^= 1'b1;
+    else if (position == E_VALID) m_table[e].valid ^= 1'b1;
+    else m_table[e].parity[10] ^= 1'b1;
   endtask
 
   int n_compares = 0;
@@ -387,6 +389,8 @@ module tb_cnt;
   int hold_rate = 0;
   int ready_rate = 90;
   bit hold_n;
+  bit quar_n;
+  bit ready_n;
   bit accept_n;
   int next_seq = 1;
   int n_updates = 0;
@@ -410,8 +414,8 @@ module tb_cnt;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      ctx_cnt_valid = 1'b0;
-      ctx_cnt_hold  = 1'b0;
+      ctx_cnt_valid <= 1'b0;
+      ctx_cnt_hold  <= 1'b0;
     end else begin
       cycle++;
 
@@ -495,22 +499,23 @@ module tb_cnt;
                ));
         else exp_err.delete(found);
       end
-      rng_cnt_evt_ready = below(100) < ready_rate;
-      if (cnt_evt_valid && rng_cnt_evt_ready) begin
+      ready_n = below(100) < ready_rate;
+      rng_cnt_evt_ready <= ready_n;
+      if (cnt_evt_valid && ready_n) begin
         got_evt.push_back('{int'(cnt_evt_entry[7:0]), int'(cnt_evt_entry[23:8]),
                           cnt_evt_entry[32+:MDK_CR_W], cnt_evt_entry[32+:96]});
       end
 
       // schedule: stage 3 decides unless the unit holds
       hold_n = (stage_v[3] && cnt_ctx_stall) || (below(100) < hold_rate);
-      ctx_cnt_hold = hold_n;
-      ctx_cnt_quar = 1'b0;
-      if (stage_v[3]) ctx_cnt_quar = stage[3].quar || cnt_ctx_perr;
+      ctx_cnt_hold <= hold_n;
+      quar_n = stage_v[3] && (stage[3].quar || cnt_ctx_perr);
+      ctx_cnt_quar <= quar_n;
       if (stage_v[3] && !hold_n) begin
         if (cnt_ctx_perr) quar_by_perr.push_back(stage[3].seq);
-        m_count(stage[3], ctx_cnt_quar);
+        m_count(stage[3], quar_n);
         if (stage[3].ss_valid) begin
-          if (ctx_cnt_quar) begin
+          if (quar_n) begin
             n_quar_skips++;
           end else begin
             bit hit;
@@ -527,20 +532,20 @@ module tb_cnt;
       end
 
       accept_n = cnt_sweep_done && phase == 2'd0 && !hold_n && rec_q.size() != 0;
-      ctx_cnt_valid = accept_n;
+      ctx_cnt_valid <= accept_n;
       if (accept_n) begin
         rec_t rec;
         rec = rec_q[0];
-        ctx_cnt_ctx = MDK_CTX_W'(rec.ctx);
-        {ctx_cnt_inc_trim, ctx_cnt_inc_one_mm, ctx_cnt_inc_fail, ctx_cnt_inc_pass} = rec.flags;
-        ctx_cnt_q30 = MDK_POS_W'(rec.q30);
-        ctx_cnt_yield = MDK_POS_W'(rec.yield_bases);
-        ctx_cnt_ss_valid = rec.ss_valid;
-        ctx_cnt_ss_key = rec.key;
-        ctx_cnt_seq = MDK_SEQ_W'(rec.seq);
+        ctx_cnt_ctx <= MDK_CTX_W'(rec.ctx);
+        {ctx_cnt_inc_trim, ctx_cnt_inc_one_mm, ctx_cnt_inc_fail, ctx_cnt_inc_pass} <= rec.flags;
+        ctx_cnt_q30 <= MDK_POS_W'(rec.q30);
+        ctx_cnt_yield <= MDK_POS_W'(rec.yield_bases);
+        ctx_cnt_ss_valid <= rec.ss_valid;
+        ctx_cnt_ss_key <= rec.key;
+        ctx_cnt_seq <= MDK_SEQ_W'(rec.seq);
       end else begin
-        ctx_cnt_ss_key   = {rnd(), rnd()};
-        ctx_cnt_ss_valid = below(2);
+        ctx_cnt_ss_key   <= {rnd(), rnd()};
+        ctx_cnt_ss_valid <= below(2);
       end
     end
   end
@@ -583,24 +588,24 @@ module tb_cnt;
   task automatic window_read(int index);
     @(negedge clk);
     while (win_busy) @(negedge clk);
-    csr_tbl_sel = MDK_TBL_SPACE_SAVING;
-    csr_tbl_index = MDK_BC_BKT_W'(index);
-    csr_tbl_we = 1'b0;
-    csr_tbl_req = 1'b1;
+    csr_tbl_sel <= MDK_TBL_SPACE_SAVING;
+    csr_tbl_index <= MDK_BC_BKT_W'(index);
+    csr_tbl_we <= 1'b0;
+    csr_tbl_req <= 1'b1;
     win_index = index;
-    win_busy = 1'b1;
+    win_busy  = 1'b1;
     @(negedge clk);
-    csr_tbl_req = 1'b0;
+    csr_tbl_req <= 1'b0;
     while (win_busy) @(negedge clk);
   endtask
 
   task automatic clear_table();
     @(negedge clk);
-    csr_cmd_ss_clear = 1'b1;
+    csr_cmd_ss_clear <= 1'b1;
     clear_wait = 1'b1;
-    clear_age = 0;
+    clear_age  = 0;
     @(negedge clk);
-    csr_cmd_ss_clear = 1'b0;
+    csr_cmd_ss_clear <= 1'b0;
   endtask
 
   // keys: a few frequent ones, many rare ones, and pairs that share one half
@@ -705,7 +710,7 @@ module tb_cnt;
     e   = 9;
     key = m_table[e].key;
     @(negedge clk);
-    flip_entry_bit(e, H_COUNT + 3);
+    flip_entry_bit(e, E_COUNT + 3);
     window_read(e);
     push_record(UNDET, 1'b1, key, 1'b0);
     wait_records();
@@ -716,8 +721,8 @@ module tb_cnt;
     e   = 20;
     key = m_table[e].key;
     @(negedge clk);
-    flip_entry_bit(e, HALF_W + H_KEY_PAR + 1);
-    flip_entry_bit(e, HALF_W + H_ERROR + 2);
+    flip_entry_bit(e, E_KEY_PAR + 4);
+    flip_entry_bit(e, E_ERROR + 10);
     push_record(UNDET, 1'b1, key, 1'b0);
     wait_records();
     compare_table("after a parity upset and a hit");
@@ -726,7 +731,7 @@ module tb_cnt;
     e   = 33;
     key = m_table[e].key;
     @(negedge clk);
-    flip_entry_bit(e, HALF_W + 6);
+    flip_entry_bit(e, E_KEY + 30);
     push_record(UNDET, 1'b1, key, 1'b0);
     push_record(UNDET, 1'b1, key ^ (48'h1 << 30), 1'b0);
     wait_records();
@@ -735,7 +740,7 @@ module tb_cnt;
     // the valid parity bit, found by a window read
     e = 47;
     @(negedge clk);
-    flip_entry_bit(e, 91);
+    flip_entry_bit(e, E_VALID_PAR);
     window_read(e);
     push_record(UNDET, 1'b1, m_table[e].key, 1'b0);
     wait_records();
@@ -748,8 +753,8 @@ module tb_cnt;
   initial begin
     forever begin
       @(negedge clk);
-      csr_scrub_tick = 1'b0;
-      if (scrub_period > 0 && cycle % scrub_period == 0) csr_scrub_tick = 1'b1;
+      csr_scrub_tick <= 1'b0;
+      if (scrub_period > 0 && cycle % scrub_period == 0) csr_scrub_tick <= 1'b1;
     end
   end
 
@@ -911,9 +916,9 @@ module tb_cnt;
     flipped = u_dut.u_rows.peek(row);
     exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -1});
     @(negedge clk);
-    csr_cmd_drain = 1'b1;
+    csr_cmd_drain <= 1'b1;
     @(negedge clk);
-    csr_cmd_drain = 1'b0;
+    csr_cmd_drain <= 1'b0;
     while (!cnt_drain_busy) @(negedge clk);
     while (cnt_drain_busy) @(negedge clk);
     repeat (100) @(negedge clk);
@@ -962,7 +967,7 @@ module tb_cnt;
     m_clear();
     scrub_period = 0;
     repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     while (!cnt_sweep_done) @(negedge clk);
     repeat (4) @(negedge clk);
     compare_table("after reset");
