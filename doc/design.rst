@@ -296,6 +296,21 @@ in the entry therefore neither hides an open chunk nor makes one up, and the
 count of open chunks behind ``ctx_quiet`` stays exact. A record, a scrub step
 and the chunk flush all read an entry this way.
 
+The 68 bits fill two columns of ``fakeram7_256x34`` exactly, so the context
+RAM is built from that macro in both builds, 16 rows by 2 columns in the full
+build. The wrapper's one-hot row select is the cost of the narrow macro. The
+RAM address reaches all 32 macros, so the hold is kept off it. The
+write-back of phase 2 is made in every cycle of a held slot, which writes the
+same entry again, and the scrub address is driven through phase 1 while only
+its enable waits for the hold.
+
+The undetermined and quarantine entries are gated registers that reset to a
+closed entry with good parity and a clear open copy, because no sweep passes
+over them. The per-record fields of the read stages, the pending write-back
+and its context, the decision fields of stage 4 and the entry that the chunk
+flush holds are gated register groups without reset, read only under their
+stage valid bits or flush state.
+
 Rewrite unit
 ------------
 
@@ -456,6 +471,13 @@ own bad row, slot b for its final row at half range or a bad quarantine row,
 and slot d for the drain and the scrub. Slots a and b leave first, and a
 record is not decided while either is full.
 
+Fields that are held across cycles sit in gated register groups: the two
+read stages, the pending write-back with its context, the three event slots
+and the drain's read stage. They have no reset, because their readers are
+qualified by the stage and slot valid bits. The undetermined and quarantine
+rows are gated registers that keep a reset of every bit, parity included,
+because no sweep passes over them.
+
 A scrub step (``csr_scrub_tick``) reads the next row in phase 1 and passes the
 drain's stages. A row that the record in stage 1 read, or that the record one
 slot ahead still has to write, is skipped in that step. A bad row is posted
@@ -467,45 +489,53 @@ slot d or a drain or scrub report is waiting.
 Space-saving table
 ~~~~~~~~~~~~~~~~~~
 
-``mdk_cnt_ss`` holds the 64 entries in flops. Each entry is stored as two
-45-bit halves that change places every cycle, with valid and its parity bit
-apart. A half holds 24 key bits, their 3 parity bits, one count byte and one
-error byte, each byte with its parity bit. Half 0 holds the low bits and sits
-in the front place when ``ss_rot`` is 0. Every compare and the read port see
-only the front half, so a key or minimum compare covers the whole entry over
-two cycles, and an entry is read in two consecutive cycles. The back place
-holds the other half inverted and has no multiplexer. A write loads the front
-place in two consecutive cycles, and the entry shows its new contents from
-the cycle after the first load. The clear loads every entry the same way.
+``mdk_cnt_ss`` holds the 64 entries in gated registers, one ``mdk_greg`` of
+92 bits per entry. An entry is written only by an update that chose it, by
+the clear command and by the reset sweep, so no entry flop is clocked in a
+cycle that does not write it. The entries have no reset of their own. The
+reset sweep of the counter RAM clears them whole, parity included, before any
+update or window read can reach them.
 
-=========== =======================================================
-bits        front half
-=========== =======================================================
-23:0        key bits 23:0 (half 0) or 47:24 (half 1)
-26:24       odd parity of the three key bytes
-34:27       count bits 7:0 or 15:8
-35          count byte parity
-43:36       error bits 7:0 or 15:8
-44          error byte parity
-=========== =======================================================
+=========== =====================================
+bits        field
+=========== =====================================
+47:0        key
+53:48       odd parity of the six key bytes
+69:54       count
+71:70       count byte parities
+87:72       error
+89:88       error byte parities
+90          valid
+91          odd parity of valid
+=========== =====================================
 
-The key of a record with ``ctx_cnt_ss_valid`` is loaded at commit. In the
-decision cycle an entry hits when it is valid and its key matched in this
-cycle and the one before. The hit entry, or the lowest masked one, is
-registered in ``ss_sel``. A miss is written one cycle later. A hit reads its
-entry in the next two cycles, checks parity and writes it back in the second.
-The compare of every count with ``M + 1`` runs the same way, so the mask that
-a write reloads is ready in that cycle, and ``M + 1`` steps one cycle later
-on the shared incrementer. Updates are at least 4 cycles apart, so the table
-is stable for two cycles before every decision.
+Every cycle each entry compares its key with the loaded key and its count
+with ``M + 1``. The hit entry, or the lowest masked entry when nothing hits,
+is registered in ``ss_pick`` with ``ss_pick_hit``, so a decision uses the
+table as it stood one cycle before. The key of a record with
+``ctx_cnt_ss_valid`` is loaded at commit, three stages before its
+decision. Updates are at least 4 cycles apart and write one cycle after
+their decision, so the choice is always current. In the cycle of a clear the
+choice is set to entry 0 with no hit, which is what the cleared table gives.
 
-A window read of select 5 and the clear command wait for a cycle with no
-update in flight and no decision. The read takes the two halves through the
-same read port and answers on ``cnt_tbl_ack`` in the second cycle. A parity
-report of the table waits in ``ss_err_pend`` and enters the counter unit's
-report ahead of the quarantine and drain reports, so a decision cycle delays
-it by at most one cycle. The table is cleared by the reset sweep of the
-counter RAM.
+In the decision cycle the read port takes the chosen entry. A hit needs only
+its count and error fields and the parity bits. Its count goes through the
+incrementer that ``M + 1`` shares, and the new count and error with fresh
+parity are held in ``u_fields``. A miss takes ``M + 1`` and ``M`` instead. In
+the next cycle one entry is written with the held fields, the loaded key and
+its parity, and valid set. The key is not read, because a hit entry holds the
+loaded key. The mask is updated in the same cycle from the compares with
+``M + 1``, and ``M + 1`` steps one cycle later.
+
+A window read of select 5 and the clear command start only in a cycle in
+which no record waits in the decision stage (``ss_due``) and no write is
+made. That condition comes from registers, so the answer does not depend on
+the hold of the same cycle. The window takes the whole entry through the
+read port in one cycle and answers on ``cnt_tbl_ack`` in that cycle. A hit
+that fails its parity check is reported one cycle after its decision, and a
+window read that fails in its own cycle. A report waits in ``ss_err_pend``
+and enters the counter unit's report ahead of the quarantine and drain
+reports.
 
 Manager and rings
 -----------------

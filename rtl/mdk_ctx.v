@@ -109,11 +109,9 @@ module mdk_ctx (
   localparam [2:0] FL_CLOSE = 3'd4;
   localparam [2:0] FL_RETURN = 3'd5;
 
-`ifdef MDK_REDUCED
+  // The 68-bit entry fills two 34-bit columns exactly, so the context RAM
+  // takes narrow macros in both builds at the cost of a wider row select.
   localparam [8*24-1:0] CTX_MACRO = "fakeram7_256x34";
-`else
-  localparam [8*24-1:0] CTX_MACRO = "fakeram7_2048x39";
-`endif
 
   input wire clk;
   input wire rst_n;
@@ -259,6 +257,7 @@ module mdk_ctx (
   reg                         ctx_scrub_step;
   reg                         ctx_scrub_chk;
   reg                         ctx_scrub_found;
+  wire                        ctx_scrub_phase;
   wire                        ctx_scrub_slot;
   wire                        ctx_scrub_pending;
   wire                        ctx_scrub_read;
@@ -272,18 +271,18 @@ module mdk_ctx (
   wire                        ctx_in_sample;
 
   // record through the read stages
-  reg  [       MDK_CTX_W-1:0] ctx_c_s1;
-  reg  [          OUTB_W-1:0] ctx_outcome_s1;
-  reg  [     MDK_BEATS_W-1:0] ctx_beats_s1;
-  reg  [    MDK_WB_ROW_W-1:0] ctx_row_s1;
-  reg  [       MDK_SEQ_W-1:0] ctx_seq_s1;
-  reg                         ctx_fwd_hit_s1;
-  reg  [       MDK_CTX_W-1:0] ctx_c_s2;
-  reg  [          OUTB_W-1:0] ctx_outcome_s2;
-  reg  [     MDK_BEATS_W-1:0] ctx_beats_s2;
-  reg  [    MDK_WB_ROW_W-1:0] ctx_row_s2;
-  reg  [       MDK_SEQ_W-1:0] ctx_seq_s2;
-  reg  [         ENTRY_W-1:0] ctx_entry_c_s2;
+  wire [       MDK_CTX_W-1:0] ctx_c_s1;
+  wire [          OUTB_W-1:0] ctx_outcome_s1;
+  wire [     MDK_BEATS_W-1:0] ctx_beats_s1;
+  wire [    MDK_WB_ROW_W-1:0] ctx_row_s1;
+  wire [       MDK_SEQ_W-1:0] ctx_seq_s1;
+  wire                        ctx_fwd_hit_s1;
+  wire [       MDK_CTX_W-1:0] ctx_c_s2;
+  wire [          OUTB_W-1:0] ctx_outcome_s2;
+  wire [     MDK_BEATS_W-1:0] ctx_beats_s2;
+  wire [    MDK_WB_ROW_W-1:0] ctx_row_s2;
+  wire [       MDK_SEQ_W-1:0] ctx_seq_s2;
+  wire [         ENTRY_W-1:0] ctx_entry_c_s2;
   wire [         ENTRY_W-1:0] ctx_ram_rdata;
   wire                        ctx_sample_s1;
   wire                        ctx_undet_s1;
@@ -348,26 +347,26 @@ module mdk_ctx (
   wire                        ctx_decide;
 
   // pending write-back and forwarding
-  reg  [    MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
-  reg  [         ENTRY_W-1:0] ctx_fwd_entry;
-  reg  [         ENTRY_W-1:0] ctx_undet_entry;
-  reg  [         ENTRY_W-1:0] ctx_quar_entry;
+  wire [    MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
+  wire [         ENTRY_W-1:0] ctx_fwd_entry;
+  wire [         ENTRY_W-1:0] ctx_undet_entry;
+  wire [         ENTRY_W-1:0] ctx_quar_entry;
 
   // commands after the decision
   reg                         ctx_close_s4;
-  reg                         ctx_close_bad_s4;
+  wire                        ctx_close_bad_s4;
   reg                         ctx_q_err_s4;
   reg                         ctx_write_s4;
-  reg  [      MDK_FILL_W-1:0] ctx_offset_s4;
-  reg  [       MDK_CTX_W-1:0] ctx_final_s4;
-  reg  [          OUTB_W-1:0] ctx_outcome_s4;
+  wire [      MDK_FILL_W-1:0] ctx_offset_s4;
+  wire [       MDK_CTX_W-1:0] ctx_final_s4;
+  wire [          OUTB_W-1:0] ctx_outcome_s4;
   reg                         ctx_full_s4;
-  reg  [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
-  reg  [      MDK_RECS_W-1:0] ctx_recs_s4;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
+  wire [      MDK_RECS_W-1:0] ctx_recs_s4;
   reg                         ctx_ram_wr_s4;
-  reg  [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
-  reg  [      MDK_FILL_W-1:0] ctx_close_fill_s4;
-  reg  [      MDK_RECS_W-1:0] ctx_close_recs_s4;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
+  wire [      MDK_FILL_W-1:0] ctx_close_fill_s4;
+  wire [      MDK_RECS_W-1:0] ctx_close_recs_s4;
   // the push strobe is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        ctx_cmd_push;
@@ -389,7 +388,7 @@ module mdk_ctx (
   // chunk flush
   reg  [                 2:0] ctx_fl_state;
   reg  [       MDK_CTX_W-1:0] ctx_fl_idx;
-  reg  [         ENTRY_W-1:0] ctx_fl_entry;
+  wire [         ENTRY_W-1:0] ctx_fl_entry;
   wire                        ctx_fl_sample;
   wire                        ctx_fl_bad;
   wire                        ctx_fl_open;
@@ -467,8 +466,9 @@ module mdk_ctx (
   // read data. An entry that the record one slot ahead or the record in
   // stage 1 is still to write back is skipped, because its stored copy is
   // about to be replaced.
-  assign ctx_scrub_slot = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_chk &&
-      !ctx_scrub_found && !ctx_flush_busy && (ctx_ph == 2'd1) && (ctx_adv || !ctx_v1);
+  assign ctx_scrub_phase = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_chk &&
+      !ctx_scrub_found && !ctx_flush_busy && (ctx_ph == 2'd1);
+  assign ctx_scrub_slot = ctx_scrub_phase && (ctx_adv || !ctx_v1);
   assign ctx_scrub_pending = (ctx_v5 && ctx_ram_wr_s4 && ctx_fwd_ctx == ctx_sweep_idx) ||
       (ctx_v1 && ctx_sample_s1 && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
   assign ctx_scrub_read = ctx_scrub_slot && !ctx_scrub_pending;
@@ -493,8 +493,12 @@ module mdk_ctx (
     end
   end
 
-  // context RAM
-  assign ctx_ram_write = ctx_v6 && ctx_adv && ctx_ram_wr_s4;
+  // Context RAM. The address fans out to every macro of the tiling, so the
+  // hold is kept off it. The write-back does not wait for the hold, because
+  // phase 2 belongs to it alone and its entry stays put until the next
+  // decision, so a held slot writes the same entry again. The scrub address
+  // is driven through phase 1 and only its enable waits for the hold.
+  assign ctx_ram_write = ctx_v6 && ctx_ram_wr_s4;
 
   mdk_ram_sp #(
       .WIDTH (ENTRY_W),
@@ -508,7 +512,7 @@ module mdk_ctx (
       .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_fl_ram_write),
       .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
           (ctx_fl_ram_read || ctx_fl_ram_write) ? ctx_fl_idx[MDK_SAMPLE_W-1:0] :
-          (ctx_scrub_go || ctx_scrub_read) ? ctx_sweep_idx : act_cmt_ctx[MDK_SAMPLE_W-1:0]),
+          (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : act_cmt_ctx[MDK_SAMPLE_W-1:0]),
       .ram_wdata((!ctx_sweep_done || ctx_fl_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
       .ram_rdata(ctx_ram_rdata)
   );
@@ -520,20 +524,38 @@ module mdk_ctx (
     else if (ctx_start) ctx_scrub_s1 <= ctx_scrub_go;
   end
 
-  always @(posedge clk) begin
-    if (ctx_scrub_go) begin
-      ctx_c_s1       <= {1'b0, ctx_sweep_idx};
-      ctx_seq_s1     <= {MDK_SEQ_W{1'b0}};
-      ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx);
-    end else if (ctx_accept) begin
-      ctx_c_s1       <= act_cmt_ctx;
-      ctx_outcome_s1 <= act_cmt_outcome;
-      ctx_beats_s1   <= act_cmt_beats;
-      ctx_row_s1     <= act_cmt_row;
-      ctx_seq_s1     <= act_cmt_seq;
-      ctx_fwd_hit_s1 <= ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0]);
-    end
-  end
+  // A scrub finding takes the slot as a read of its context and leaves the
+  // record fields as they were.
+  mdk_greg #(
+      .WIDTH(MDK_CTX_W + MDK_SEQ_W + 1),
+      .RESET(0)
+  ) u_stage1_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_start),
+      .reg_d (ctx_scrub_go ? {
+        ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx),
+        {MDK_SEQ_W{1'b0}},
+        1'b0,
+        ctx_sweep_idx
+      } : {
+        ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0]),
+        act_cmt_seq,
+        act_cmt_ctx
+      }),
+      .reg_q({ctx_fwd_hit_s1, ctx_seq_s1, ctx_c_s1})
+  );
+
+  mdk_greg #(
+      .WIDTH(OUTB_W + MDK_BEATS_W + MDK_WB_ROW_W),
+      .RESET(0)
+  ) u_stage1_rec (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ctx_accept),
+      .reg_d ({act_cmt_row, act_cmt_beats, act_cmt_outcome}),
+      .reg_q ({ctx_row_s1, ctx_beats_s1, ctx_outcome_s1})
+  );
 
   // stage 2: entry as read, or as last written by the record ahead
   assign ctx_sample_s1 = !ctx_c_s1[MDK_SAMPLE_W];
@@ -544,17 +566,24 @@ module mdk_ctx (
     else if (ctx_adv && ctx_v1) ctx_scrub_s2 <= ctx_scrub_s1;
   end
 
-  always @(posedge clk) begin
-    if (ctx_adv && ctx_v1) begin
-      ctx_c_s2 <= ctx_c_s1;
-      ctx_outcome_s2 <= ctx_outcome_s1;
-      ctx_beats_s2 <= ctx_beats_s1;
-      ctx_row_s2 <= ctx_row_s1;
-      ctx_seq_s2 <= ctx_seq_s1;
-      ctx_entry_c_s2 <= ctx_sample_s1 ? (ctx_fwd_hit_s1 ? ctx_fwd_entry : ctx_ram_rdata) :
-          ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(ENTRY_W + MDK_CTX_W + OUTB_W + MDK_BEATS_W + MDK_WB_ROW_W + MDK_SEQ_W),
+      .RESET(0)
+  ) u_stage2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_adv && ctx_v1),
+      .reg_d({
+        ctx_sample_s1 ? (ctx_fwd_hit_s1 ? ctx_fwd_entry : ctx_ram_rdata) :
+            ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry,
+        ctx_seq_s1,
+        ctx_row_s1,
+        ctx_beats_s1,
+        ctx_outcome_s1,
+        ctx_c_s1
+      }),
+      .reg_q({ctx_entry_c_s2, ctx_seq_s2, ctx_row_s2, ctx_beats_s2, ctx_outcome_s2, ctx_c_s2})
+  );
 
   // parity and room, for the record's own context and for quarantine
   mdk_ctx_fit u_fit_c (
@@ -679,24 +708,42 @@ module mdk_ctx (
   assign ctx_cnt_quar = ctx_quarantine;
 
   // entry updates and forwarding
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_fwd_ctx     <= {MDK_SAMPLE_W{1'b0}};
-      ctx_fwd_entry   <= ENTRY_CLOSED;
-      ctx_undet_entry <= ENTRY_CLOSED;
-      ctx_quar_entry  <= ENTRY_CLOSED;
-    end else if (ctx_decide) begin
-      if (ctx_sample_s3) begin
-        ctx_fwd_ctx   <= ctx_c_s2[MDK_SAMPLE_W-1:0];
-        ctx_fwd_entry <= ctx_c_new;
-      end
-      if (ctx_undet_s3) ctx_undet_entry <= ctx_c_new;
-      if (ctx_final_q) ctx_quar_entry <= ctx_f_new;
-    end else if (ctx_fl_close) begin
-      if (ctx_fl_idx == CTX_UNDET) ctx_undet_entry <= ENTRY_CLOSED;
-      if (ctx_fl_idx == CTX_QUAR) ctx_quar_entry <= ENTRY_CLOSED;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(MDK_SAMPLE_W + ENTRY_W),
+      .RESET(0)
+  ) u_fwd (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ctx_decide && ctx_sample_s3),
+      .reg_d ({ctx_c_new, ctx_c_s2[MDK_SAMPLE_W-1:0]}),
+      .reg_q ({ctx_fwd_entry, ctx_fwd_ctx})
+  );
+
+  // The undetermined and quarantine entries are reset whole, parity and open
+  // copy included, because no sweep passes over them.
+  mdk_greg #(
+      .WIDTH(ENTRY_W),
+      .RESET(1),
+      .RESET_VALUE(ENTRY_CLOSED)
+  ) u_undet_entry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en((ctx_decide && ctx_undet_s3) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_UNDET)),
+      .reg_d(ctx_decide ? ctx_c_new : ENTRY_CLOSED),
+      .reg_q(ctx_undet_entry)
+  );
+
+  mdk_greg #(
+      .WIDTH(ENTRY_W),
+      .RESET(1),
+      .RESET_VALUE(ENTRY_CLOSED)
+  ) u_quar_entry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en((ctx_decide && ctx_final_q) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_QUAR)),
+      .reg_d(ctx_decide ? ctx_f_new : ENTRY_CLOSED),
+      .reg_q(ctx_quar_entry)
+  );
 
   // plan for stages 4 to 6
   always @(posedge clk or negedge rst_n) begin
@@ -717,19 +764,36 @@ module mdk_ctx (
     end
   end
 
-  always @(posedge clk) begin
-    if (ctx_decide) begin
-      ctx_close_bad_s4  <= ctx_f_bad;
-      ctx_close_base_s4 <= ctx_f_base;
-      ctx_close_fill_s4 <= ctx_f_fill;
-      ctx_close_recs_s4 <= ctx_f_recs;
-      ctx_offset_s4     <= ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}};
-      ctx_final_s4      <= ctx_final;
-      ctx_outcome_s4    <= ctx_outcome_final;
-      ctx_base_s4       <= ctx_f_fits ? ctx_f_base : ctx_head_base;
-      ctx_recs_s4       <= ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1};
-    end
-  end
+  mdk_greg #(
+      .WIDTH(1 + 2 * MDK_CHUNK_BASE_W + 2 * MDK_FILL_W + 2 * MDK_RECS_W + MDK_CTX_W + OUTB_W),
+      .RESET(0)
+  ) u_stage4 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_decide),
+      .reg_d({
+        ctx_f_bad,
+        ctx_f_base,
+        ctx_f_fill,
+        ctx_f_recs,
+        ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}},
+        ctx_final,
+        ctx_outcome_final,
+        ctx_f_fits ? ctx_f_base : ctx_head_base,
+        ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1}
+      }),
+      .reg_q({
+        ctx_close_bad_s4,
+        ctx_close_base_s4,
+        ctx_close_fill_s4,
+        ctx_close_recs_s4,
+        ctx_offset_s4,
+        ctx_final_s4,
+        ctx_outcome_s4,
+        ctx_base_s4,
+        ctx_recs_s4
+      })
+  );
 
   // commands, at most one per cycle
   assign ctx_wr_addr_s5 = {ctx_base_s4, {CHUNK_OFFSET_W{1'b0}}} |
@@ -912,11 +976,22 @@ module mdk_ctx (
   assign ctx_fl_ram_write = ctx_fl_close && ctx_fl_sample;
   assign ctx_fl_return = (ctx_fl_state == FL_RETURN) && ctx_head_valid && !ctx_cmd_full;
 
+  mdk_greg #(
+      .WIDTH(ENTRY_W),
+      .RESET(0)
+  ) u_fl_entry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_fl_state == FL_HOLD),
+      .reg_d (ctx_fl_sample ? ctx_ram_rdata : (ctx_fl_idx == CTX_UNDET) ? ctx_undet_entry :
+          ctx_quar_entry),
+      .reg_q(ctx_fl_entry)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_fl_state <= FL_IDLE;
       ctx_fl_idx   <= {MDK_CTX_W{1'b0}};
-      ctx_fl_entry <= ENTRY_CLOSED;
     end else begin
       case (ctx_fl_state)
         FL_IDLE: begin
@@ -931,8 +1006,6 @@ module mdk_ctx (
         FL_READ: ctx_fl_state <= FL_HOLD;
         FL_HOLD: begin
           ctx_fl_state <= FL_CLOSE;
-          ctx_fl_entry <= ctx_fl_sample ? ctx_ram_rdata :
-              (ctx_fl_idx == CTX_UNDET) ? ctx_undet_entry : ctx_quar_entry;
         end
         FL_CLOSE: begin
           if (ctx_fl_close) begin

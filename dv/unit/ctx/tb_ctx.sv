@@ -759,43 +759,49 @@ module tb_ctx;
   endfunction
 
   // stimulus changes on the falling edge
+  bit act_valid_n;
+  bit rdat_last_n;
+
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
+      act_valid_n = act_cmt_valid;
 
       // commit request
       if (act_taken) begin
-        act_cmt_valid = 1'b0;
+        act_cmt_valid <= 1'b0;
+        act_valid_n = 1'b0;
         act_taken = 1'b0;
         act_gap = (act_gap_max == 0) ? 0 : (chance(60) ? 0 : urange(0, act_gap_max));
       end
-      if (!act_cmt_valid && !act_pause && act_q.size() != 0) begin
+      if (!act_valid_n && !act_pause && act_q.size() != 0) begin
         if (act_gap != 0) begin
           act_gap--;
         end else begin
           act_cur = act_q.pop_front();
-          act_cmt_valid = 1'b1;
-          act_cmt_ctx = MDK_CTX_W'(act_cur.ctx);
-          act_cmt_outcome = act_cur.outcome;
-          act_cmt_beats = 6'(act_cur.beats);
-          act_cmt_row = MDK_WB_ROW_W'(act_cur.row);
-          act_cmt_inc_pass = act_cur.inc_pass;
-          act_cmt_inc_fail = act_cur.inc_fail;
-          act_cmt_inc_one_mm = act_cur.inc_one_mm;
-          act_cmt_inc_trim = act_cur.inc_trim;
-          act_cmt_q30 = 10'(act_cur.q30);
-          act_cmt_yield = 10'(act_cur.yield_bases);
-          act_cmt_seq = 16'(act_cur.seq);
-          act_cmt_ss_valid = act_cur.ctx == UNDET;
-          act_cmt_ss_key = {16'(rnd()), 32'(rnd())};
+          act_cmt_valid <= 1'b1;
+          act_valid_n = 1'b1;
+          act_cmt_ctx <= MDK_CTX_W'(act_cur.ctx);
+          act_cmt_outcome <= act_cur.outcome;
+          act_cmt_beats <= 6'(act_cur.beats);
+          act_cmt_row <= MDK_WB_ROW_W'(act_cur.row);
+          act_cmt_inc_pass <= act_cur.inc_pass;
+          act_cmt_inc_fail <= act_cur.inc_fail;
+          act_cmt_inc_one_mm <= act_cur.inc_one_mm;
+          act_cmt_inc_trim <= act_cur.inc_trim;
+          act_cmt_q30 <= 10'(act_cur.q30);
+          act_cmt_yield <= 10'(act_cur.yield_bases);
+          act_cmt_seq <= 16'(act_cur.seq);
+          act_cmt_ss_valid <= act_cur.ctx == UNDET;
+          act_cmt_ss_key <= {16'(rnd()), 32'(rnd())};
         end
       end
 
       // sinks
-      axw_cmd_ready = chance(cmd_ready_pct);
-      axw_rd_ready = chance(rd_ready_pct);
-      rng_ctx_evt_ready = chance(ctx_evt_ready_pct);
-      rng_cnt_evt_ready = chance(cnt_evt_ready_pct);
+      axw_cmd_ready <= chance(cmd_ready_pct);
+      axw_rd_ready <= chance(rd_ready_pct);
+      rng_ctx_evt_ready <= chance(ctx_evt_ready_pct);
+      rng_cnt_evt_ready <= chance(cnt_evt_ready_pct);
 
       // consumed ring slots are poisoned again
       while (seen_cons != int'(ctx_free_cons)) begin
@@ -813,29 +819,30 @@ module tb_ctx;
             prod_ring++;
           end
         end
-        csr_free_prod = 16'(prod_ring);
+        csr_free_prod <= 16'(prod_ring);
       end
 
       // read data, in order, after a random latency
-      axw_rdat_valid = 1'b0;
-      axw_rdat_last  = 1'b0;
-      axw_rdat_err   = 1'b0;
-      axw_rdat_data  = '0;
+      axw_rdat_valid <= 1'b0;
+      axw_rdat_last  <= 1'b0;
+      axw_rdat_err   <= 1'b0;
+      axw_rdat_data  <= '0;
       if (rd_q.size() != 0 && cycle >= rd_q[0].due && chance(80)) begin
         for (int lane = 0; lane < 4; lane++) begin
-          axw_rdat_data[64*lane+:64] = ring_word(rd_q[0].addr + 48'(32 * rd_beat + 8 * lane));
+          axw_rdat_data[64*lane+:64] <= ring_word(rd_q[0].addr + 48'(32 * rd_beat + 8 * lane));
         end
-        axw_rdat_valid = 1'b1;
-        axw_rdat_last  = rd_beat == rd_q[0].beats - 1;
+        axw_rdat_valid <= 1'b1;
+        rdat_last_n = rd_beat == rd_q[0].beats - 1;
+        axw_rdat_last <= rdat_last_n;
         // one error per failed batch, so that every error is logged
         if (read_err_per_mille != 0 && !read_draining && !ctx_pf_stopped &&
             (rnd() % 1000) < read_err_per_mille) begin
           read_draining = 1'b1;
-          axw_rdat_err  = 1'b1;
-          axw_rdat_data = {8{32'hbad0_bad0}};
+          axw_rdat_err  <= 1'b1;
+          axw_rdat_data <= {8{32'hbad0_bad0}};
           n_read_errs++;
         end
-        if (axw_rdat_last) begin
+        if (rdat_last_n) begin
           void'(rd_q.pop_front());
           rd_beat = 0;
         end else begin
@@ -844,10 +851,10 @@ module tb_ctx;
       end
 
       // software resumes prefetch some time after it stops
-      csr_cmd_resume = 1'b0;
+      csr_cmd_resume <= 1'b0;
       if (ctx_pf_stopped) begin
         if (resume_delay == 0) resume_delay = urange(5, 200);
-        else if (--resume_delay == 0) csr_cmd_resume = 1'b1;
+        else if (--resume_delay == 0) csr_cmd_resume <= 1'b1;
       end
     end
   end
@@ -1154,39 +1161,39 @@ module tb_ctx;
   task automatic apply_reset(logic [1:0] chunk_size, int ring_log2, logic [47:0] ring_base,
                              bit first_access);
     @(negedge clk);
-    rst_n = 1'b0;
-    act_cmt_valid = 1'b0;
+    rst_n <= 1'b0;
+    act_cmt_valid <= 1'b0;
     act_taken = 1'b0;
     rd_q.delete();
     rd_beat = 0;
-    axw_rdat_valid = 1'b0;
-    axw_rdat_last = 1'b0;
-    axw_rdat_err = 1'b0;
-    csr_cmd_resume = 1'b0;
+    axw_rdat_valid <= 1'b0;
+    axw_rdat_last  <= 1'b0;
+    axw_rdat_err   <= 1'b0;
+    csr_cmd_resume <= 1'b0;
     resume_delay = 0;
     model_reset();
-    csr_chunk_size = chunk_size;
-    csr_free_log2 = 4'(ring_log2);
-    csr_free_base = ring_base;
-    csr_free_prod = '0;
+    csr_chunk_size <= chunk_size;
+    csr_free_log2  <= 4'(ring_log2);
+    csr_free_base  <= ring_base;
+    csr_free_prod  <= '0;
     next_base = 36'h00100 + 36'(urange(0, 255) * 16);
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     if (!first_access) return;
     act_cur = make_record(5, 4);
-    act_cmt_valid = 1'b1;
-    act_cmt_ctx = MDK_CTX_W'(act_cur.ctx);
-    act_cmt_outcome = act_cur.outcome;
-    act_cmt_beats = 6'(act_cur.beats);
-    act_cmt_row = MDK_WB_ROW_W'(act_cur.row);
-    act_cmt_inc_pass = act_cur.inc_pass;
-    act_cmt_inc_fail = act_cur.inc_fail;
-    act_cmt_inc_one_mm = act_cur.inc_one_mm;
-    act_cmt_inc_trim = act_cur.inc_trim;
-    act_cmt_q30 = 10'(act_cur.q30);
-    act_cmt_yield = 10'(act_cur.yield_bases);
-    act_cmt_seq = 16'(act_cur.seq);
-    act_cmt_ss_valid = 1'b0;
+    act_cmt_valid <= 1'b1;
+    act_cmt_ctx <= MDK_CTX_W'(act_cur.ctx);
+    act_cmt_outcome <= act_cur.outcome;
+    act_cmt_beats <= 6'(act_cur.beats);
+    act_cmt_row <= MDK_WB_ROW_W'(act_cur.row);
+    act_cmt_inc_pass <= act_cur.inc_pass;
+    act_cmt_inc_fail <= act_cur.inc_fail;
+    act_cmt_inc_one_mm <= act_cur.inc_one_mm;
+    act_cmt_inc_trim <= act_cur.inc_trim;
+    act_cmt_q30 <= 10'(act_cur.q30);
+    act_cmt_yield <= 10'(act_cur.yield_bases);
+    act_cmt_seq <= 16'(act_cur.seq);
+    act_cmt_ss_valid <= 1'b0;
   endtask
 
   // An access arrives in the first cycle after reset, and the port must stay
@@ -1201,14 +1208,42 @@ module tb_ctx;
   endtask
 
   // upsets in stored state, applied while commit is idle
+
+  // a record in commit that will still write the context's entry
+  function automatic bit ctx_write_pending(int ctx);
+    return (act_cmt_valid && ctx_cmt_ready && int'(act_cmt_ctx) == ctx) ||
+        (u_ctx.ctx_v1 && int'(u_ctx.ctx_c_s1) == ctx) ||
+        ((u_ctx.ctx_v2 || u_ctx.ctx_v3) && int'(u_ctx.ctx_c_s2) == ctx) ||
+        ((u_ctx.ctx_v4 || u_ctx.ctx_v5 || u_ctx.ctx_v6) && u_ctx.ctx_ram_wr_s4 &&
+         int'(u_ctx.ctx_fwd_ctx) == ctx);
+  endfunction
+
+  // An upset changes a gated register with its enable low, which the
+  // register checker would report, so checks are off across the next edge.
+  task automatic register_upset_begin();
+    $assertoff;
+  endtask
+
+  task automatic register_upset_end();
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  endtask
+
   task automatic flip_ctx(int ctx, int bit_index);
     logic [ENTRY_W-1:0] stored;
     if (trace) $display("%0d: flip context %0d bit %0d", cycle, ctx, bit_index);
     stored = enc_entry(ctx);
     if (m_ctx_bad[ctx]) stored = m_ctx_raw[ctx];
-    if (ctx < MDK_SAMPLES) u_ctx.u_entries.flip_bit(ctx, bit_index);
-    else if (ctx == UNDET) u_ctx.ctx_undet_entry[bit_index] = ~u_ctx.ctx_undet_entry[bit_index];
-    else u_ctx.ctx_quar_entry[bit_index] = ~u_ctx.ctx_quar_entry[bit_index];
+    if (ctx < MDK_SAMPLES) begin
+      u_ctx.u_entries.flip_bit(ctx, bit_index);
+    end else begin
+      register_upset_begin();
+      if (ctx == UNDET)
+        u_ctx.u_undet_entry.reg_value[bit_index] = ~u_ctx.u_undet_entry.reg_value[bit_index];
+      else u_ctx.u_quar_entry.reg_value[bit_index] = ~u_ctx.u_quar_entry.reg_value[bit_index];
+      register_upset_end();
+    end
     m_ctx_raw[ctx] = stored ^ (ENTRY_W'(1) << bit_index);
     m_ctx_bad[ctx] = 1'b1;
   endtask
@@ -1218,9 +1253,15 @@ module tb_ctx;
     if (trace) $display("%0d: flip counters %0d bit %0d", cycle, ctx, bit_index);
     stored = enc_row(ctx);
     if (m_cnt_bad[ctx]) stored = m_cnt_raw[ctx];
-    if (ctx < MDK_SAMPLES) u_cnt.u_rows.flip_bit(ctx, bit_index);
-    else if (ctx == UNDET) u_cnt.cnt_undet_row[bit_index] = ~u_cnt.cnt_undet_row[bit_index];
-    else u_cnt.cnt_quar_row[bit_index] = ~u_cnt.cnt_quar_row[bit_index];
+    if (ctx < MDK_SAMPLES) begin
+      u_cnt.u_rows.flip_bit(ctx, bit_index);
+    end else begin
+      register_upset_begin();
+      if (ctx == UNDET)
+        u_cnt.u_undet_row.reg_value[bit_index] = ~u_cnt.u_undet_row.reg_value[bit_index];
+      else u_cnt.u_quar_row.reg_value[bit_index] = ~u_cnt.u_quar_row.reg_value[bit_index];
+      register_upset_end();
+    end
     m_cnt_raw[ctx] = stored ^ (MDK_CR_W'(1) << bit_index);
     m_cnt_bad[ctx] = 1'b1;
   endtask
@@ -1340,9 +1381,9 @@ module tb_ctx;
     repeat (steps) begin
       if (exact) model_scrub_step();
       @(negedge clk);
-      scrub_tick = 1'b1;
+      scrub_tick <= 1'b1;
       @(negedge clk);
-      scrub_tick = 1'b0;
+      scrub_tick <= 1'b0;
       wait_cycles(3);
     end
   endtask
@@ -1433,17 +1474,21 @@ module tb_ctx;
     keep_pct = cnt_evt_ready_pct;
     cnt_evt_ready_pct = 0;
     @(negedge clk);
-    csr_cmd_drain = 1'b1;
+    csr_cmd_drain <= 1'b1;
     @(negedge clk);
-    csr_cmd_drain = 1'b0;
+    csr_cmd_drain <= 1'b0;
     wait_cycles(ring_full_cycles);
     cnt_evt_ready_pct = keep_pct;
     waited = 0;
     while (cnt_drain_busy || exp_cnt_evt.size() != 0 || exp_cnt_err.size() != 0) begin
       @(posedge clk);
       if (++waited > 40 * CTXS)
-        $fatal(1, "drain did not finish, %0d events and %0d error reports left",
-               exp_cnt_evt.size(), exp_cnt_err.size());
+        $fatal(
+            1,
+            "drain did not finish, %0d events and %0d error reports left",
+            exp_cnt_evt.size(),
+            exp_cnt_err.size()
+        );
     end
   endtask
 
@@ -1494,9 +1539,9 @@ module tb_ctx;
     end
     flush_mode = 1'b1;
     @(negedge clk);
-    csr_cmd_flush = 1'b1;
+    csr_cmd_flush <= 1'b1;
     @(negedge clk);
-    csr_cmd_flush = 1'b0;
+    csr_cmd_flush <= 1'b0;
     if (!ctx_flush_busy) $fatal(1, "flush did not start");
     waited = 0;
     while (ctx_flush_busy || exp_cmd.size() != 0 || exp_ctx_err_cm.size() != 0) begin
@@ -1536,39 +1581,39 @@ module tb_ctx;
     rng_state = rng_state ^ (64'(seed) * 64'h1000_0000_01b3);
     void'(rnd());
 
-    csr_run = 1'b1;
-    csr_cmd_flush = 1'b0;
+    csr_run <= 1'b1;
+    csr_cmd_flush <= 1'b0;
     flush_mode = 1'b0;
-    csr_cmd_resume = 1'b0;
-    scrub_tick = 1'b0;
-    csr_cmd_drain = 1'b0;
-    csr_cmd_ss_clear = 1'b0;
-    csr_tbl_req = 1'b0;
-    csr_tbl_we = 1'b0;
-    csr_tbl_sel = '0;
-    csr_tbl_index = '0;
-    act_cmt_valid = 1'b0;
-    act_cmt_ctx = '0;
-    act_cmt_outcome = '0;
-    act_cmt_beats = 6'd1;
-    act_cmt_row = '0;
-    act_cmt_inc_pass = 1'b0;
-    act_cmt_inc_fail = 1'b0;
-    act_cmt_inc_one_mm = 1'b0;
-    act_cmt_inc_trim = 1'b0;
-    act_cmt_q30 = '0;
-    act_cmt_yield = '0;
-    act_cmt_ss_valid = 1'b0;
-    act_cmt_ss_key = '0;
-    act_cmt_seq = '0;
-    axw_cmd_ready = 1'b0;
-    axw_rd_ready = 1'b0;
-    rng_ctx_evt_ready = 1'b0;
-    rng_cnt_evt_ready = 1'b0;
-    axw_rdat_valid = 1'b0;
-    axw_rdat_data = '0;
-    axw_rdat_last = 1'b0;
-    axw_rdat_err = 1'b0;
+    csr_cmd_resume <= 1'b0;
+    scrub_tick <= 1'b0;
+    csr_cmd_drain <= 1'b0;
+    csr_cmd_ss_clear <= 1'b0;
+    csr_tbl_req <= 1'b0;
+    csr_tbl_we <= 1'b0;
+    csr_tbl_sel <= '0;
+    csr_tbl_index <= '0;
+    act_cmt_valid <= 1'b0;
+    act_cmt_ctx <= '0;
+    act_cmt_outcome <= '0;
+    act_cmt_beats <= 6'd1;
+    act_cmt_row <= '0;
+    act_cmt_inc_pass <= 1'b0;
+    act_cmt_inc_fail <= 1'b0;
+    act_cmt_inc_one_mm <= 1'b0;
+    act_cmt_inc_trim <= 1'b0;
+    act_cmt_q30 <= '0;
+    act_cmt_yield <= '0;
+    act_cmt_ss_valid <= 1'b0;
+    act_cmt_ss_key <= '0;
+    act_cmt_seq <= '0;
+    axw_cmd_ready <= 1'b0;
+    axw_rd_ready <= 1'b0;
+    rng_ctx_evt_ready <= 1'b0;
+    rng_cnt_evt_ready <= 1'b0;
+    axw_rdat_valid <= 1'b0;
+    axw_rdat_data <= '0;
+    axw_rdat_last <= 1'b0;
+    axw_rdat_err <= 1'b0;
     act_pause = 1'b0;
     knobs_default();
 
@@ -1603,10 +1648,10 @@ module tb_ctx;
     check_state();
     flip_ctx(14, MDK_CE_OPEN);
     flip_ctx(9, MDK_CE_OPEN);
-    csr_run = 1'b0;
+    csr_run <= 1'b0;
     flush_chunks();
     check_state();
-    csr_run = 1'b1;
+    csr_run <= 1'b1;
     $display("tb_ctx: open bit upsets done, %0d corrupt completions", n_corrupt_cpl);
 
     // context errors decided while a flush waits for commit to empty carry
@@ -1614,7 +1659,7 @@ module tb_ctx;
     act_q.push_back(make_record(40, 12));
     drain();
     wait_cycles(400);
-    csr_run = 1'b0;
+    csr_run <= 1'b0;
     flip_ctx(40, MDK_CE_FILL + 2);
     flip_ctx(QUAR, MDK_CE_BASE + 5);
     begin
@@ -1626,7 +1671,7 @@ module tb_ctx;
     flush_chunks(1'b1);
     if (n_flush_wait_decide == 0) $fatal(1, "no record was decided while the flush waited");
     check_state();
-    csr_run = 1'b1;
+    csr_run <= 1'b1;
     $display("tb_ctx: errors during a flush wait done");
 
     // one sample filled to exactly full, then a record that does not fit
@@ -1757,6 +1802,13 @@ module tb_ctx;
     read_lat_max = 200;
     queue_random(1500, 20);
     drain();
+
+    // the reduced build reads the free ring seldom, so traffic goes on until
+    // an error has been drawn
+    for (int extra = 0; extra < 8 && n_read_errs == 0; extra++) begin
+      queue_random(500, 20);
+      drain();
+    end
     knobs_default();
     wait_cycles(300);
     if (exp_ctx_err_rd.size() != 0)
@@ -1783,18 +1835,20 @@ module tb_ctx;
       for (int round = 0; round < 3; round++) begin
         wait_cycles(int'(urange(300, 2500)));
         @(negedge clk);
-        csr_cmd_drain = 1'b1;
+        csr_cmd_drain <= 1'b1;
         @(negedge clk);
-        csr_cmd_drain = 1'b0;
+        csr_cmd_drain <= 1'b0;
         // keep records on the rows the drain is about to read, and send
         // quarantined records while it takes the quarantine row
-        victims_sent  = 1'b0;
+        victims_sent = 1'b0;
         while (cnt_drain_busy) begin
           @(posedge clk);
           if (int'(u_cnt.cnt_dr_idx) == QUAR - 3 && !victims_sent) begin
             victims_sent = 1'b1;
             act_gap_max  = 0;
             for (int victim = 40 + 8 * round; victim < 48 + 8 * round; victim++) begin
+              // a write-back still owed to the entry would replace the upset
+              while (ctx_write_pending(victim)) @(posedge clk);
               flip_ctx(victim, int'(urange(0, ENTRY_W - 1)));
               act_q.push_front(make_record(victim, pick_beats()));
             end
@@ -1849,14 +1903,14 @@ module tb_ctx;
     $display("tb_ctx: 64 KiB chunks done, %0d records", n_records);
 
     // flush with the run bit clear, one entry upset, then a second run
-    csr_run = 1'b0;
+    csr_run <= 1'b0;
     act_q.push_back(make_record(3, 12));
     drain();
     flip_ctx(3, int'(urange(0, ENTRY_W - 1)));
     flush_chunks();
     check_state();
     $display("tb_ctx: flush done, %0d chunks returned", n_returned);
-    csr_run = 1'b1;
+    csr_run <= 1'b1;
     queue_random(500, 30);
     drain();
     check_state();
@@ -1865,10 +1919,10 @@ module tb_ctx;
     // nothing open and nothing prefetched can only be seen after a reset
     act_q.delete();
     apply_reset(MDK_CHUNK_4K, 4, 48'h0000_0000_1000, 1'b0);
-    csr_run = 1'b0;
+    csr_run <= 1'b0;
     wait_cycles(5000);
     if (!ctx_quiet) $fatal(1, "not quiet after reset with the run bit clear");
-    csr_run = 1'b1;
+    csr_run <= 1'b1;
     queue_random(200, 30);
     drain();
     check_state();
