@@ -3,7 +3,7 @@ set tilings {
   {mdk_ram_sp 124 1024 10 fakeram_256x128 4}
   {mdk_ram_sp 124 64 6 fakeram_256x128 1}
   {mdk_ram_sp 238 1024 10 fakeram7_256x256 4}
-  {mdk_ram_sp 66 4096 12 fakeram7_2048x39 4}
+  {mdk_ram_sp 68 4096 12 fakeram7_256x34 32}
   {mdk_ram_sp 77 4096 12 fakeram7_2048x39 4}
   {mdk_ram_sp 77 256 8 fakeram7_256x32 3}
   {mdk_ram_sp 64 64 6 fakeram7_64x256 1}
