@@ -4,7 +4,8 @@ UNIT_TESTS += test-adp test-csr
 
 MDK_ADP_SEED ?= 11
 MDK_CSR_SEED ?= 7
-MDK_ADP_RTL = rtl/mdk_adp.v rtl/mdk_adp_cfg.v rtl/mdk_adp_start.v
+MDK_ADP_RTL = rtl/mdk_adp.v $(wildcard rtl/mdk_adp_*.v) rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v \
+	dv/sva/mdk_greg_sva.sv
 MDK_CSR_RTL = rtl/mdk_csr.v $(wildcard rtl/mdk_csr_*.v) rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv
 
 .PHONY: test-adp test-csr

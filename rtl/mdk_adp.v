@@ -39,14 +39,14 @@ module mdk_adp (
   localparam integer CALC_W = MDK_POS_W + 3;
   localparam integer WIN_LANES = MDK_LANES + MDK_ADP_CARRY;
   localparam integer LANE_IDX_W = $clog2(MDK_LANES);
-  localparam integer CNT_W = $clog2(MDK_ADP_MAX + 1);
   localparam integer EDGE_W = LANE_IDX_W + 1;
   localparam [CALC_W-1:0] LANES_CALC = MDK_LANES[CALC_W-1:0];
   localparam integer CLASSES = 6;
   localparam integer CLASS_NOCALL = 4;
   localparam integer CLASS_OUTSIDE = 5;
-  localparam integer LANE_CLASS_W = READS * CLASSES;
   localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer HELD_W = 1 + READS * MDK_POS_W + MDK_LANES * (4 + MDK_BASE_W);
+  localparam integer ACC_W = MDK_POS_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -85,8 +85,8 @@ module mdk_adp (
   // configuration
   wire [READS*MDK_POS_W-1:0] adp_cfg_len;
   wire [READS*STOP_W-1:0] adp_cfg_stop;
-  wire [READS*CODE_W-1:0] adp_cfg_code;
-  wire [READS*MDK_ADP_LEN_W-1:0] adp_cfg_thr;
+  wire [CODE_W-1:0] adp_cfg_code;
+  wire [MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
   // record state
   reg adp_open;
@@ -117,63 +117,71 @@ module mdk_adp (
   reg adp_valid_s0;
   reg adp_sop_s0;
   reg adp_eop_s0;
-  reg adp_perr_s0;
-  reg [MDK_LANES*MDK_BASE_W-1:0] adp_base_s0;
-  reg [MDK_LANES-1:0] adp_nocall_s0;
-  reg [MDK_LANES-1:0] adp_read0_s0;
-  reg [MDK_LANES-1:0] adp_read1_s0;
-  reg [MDK_LANES-1:0] adp_start_s0;
-  reg [READS*MDK_POS_W-1:0] adp_pos0_s0;
-
-  // window and scoring
+  wire adp_perr_s0;
+  wire [MDK_LANES*MDK_BASE_W-1:0] adp_base_s0;
+  wire [MDK_LANES-1:0] adp_nocall_s0;
+  wire [MDK_LANES-1:0] adp_read0_s0;
+  wire [MDK_LANES-1:0] adp_read1_s0;
+  wire [MDK_LANES-1:0] adp_start_s0;
+  wire [READS*MDK_POS_W-1:0] adp_pos0_s0;
   wire adp_eval_carry_s0;
   wire adp_eval_last_s0;
   wire adp_eval_s0;
-  wire [WIN_LANES*MDK_BASE_W-1:0] adp_win_base_s0;
-  wire [WIN_LANES-1:0] adp_win_nocall_s0;
-  wire [WIN_LANES-1:0] adp_win_read0_s0;
-  wire [WIN_LANES-1:0] adp_win_read1_s0;
-  reg [WIN_LANES*LANE_CLASS_W-1:0] adp_win_class_s0;
-  reg [READS-1:0] adp_lane_read;
-  wire [MDK_LANES*CNT_W-1:0] adp_cnt_s0;
+
+  // held beat copy for read 1
+  reg adp_valid_s1;
+  reg adp_sop_s1;
+  reg adp_eop_s1;
+  reg adp_perr_s1;
+  reg adp_carry_s1;
+  reg adp_any1_s1;
+  reg [MDK_LANES*MDK_BASE_W-1:0] adp_base_s1;
+  reg [MDK_LANES-1:0] adp_nocall_s1;
+  reg [MDK_LANES-1:0] adp_read1_s1;
+  reg [MDK_LANES-1:0] adp_start1_s1;
+  reg [MDK_POS_W-1:0] adp_pos1_s1;
+
+  // scoring slot
+  wire adp_slot1;
+  reg [WIN_LANES*MDK_BASE_W-1:0] adp_win_base;
+  reg [WIN_LANES-1:0] adp_win_nocall;
+  reg [WIN_LANES-1:0] adp_win_read;
+  reg [WIN_LANES*CLASSES-1:0] adp_win_class;
+  wire [MDK_LANES-1:0] adp_slot_start;
+  wire [MDK_POS_W-1:0] adp_slot_pos;
+  wire [MDK_LANES-1:0] adp_pass;
   integer lane_win;
-  integer read_win;
   integer kind;
 
-  // stage 1
-  reg adp_valid_s1;
-  reg adp_first_s1;
-  reg adp_last_s1;
-  reg adp_perr_s1;
-  reg [READS*MDK_POS_W-1:0] adp_pos0_s1;
-  reg [MDK_LANES*CNT_W-1:0] adp_cnt_s1;
-  reg [READS*MDK_LANES-1:0] adp_start_s1;
-  reg [READS*MDK_LANES-1:0] adp_match_s1;
-  reg [MDK_ADP_LEN_W-1:0] adp_thr_s1;
-  reg adp_pass_s1;
-  reg [MDK_LANES-1:0] adp_scan_s1;
-  reg [READS*LANE_IDX_W-1:0] adp_idx_s1;
-  reg [READS-1:0] adp_found_s1;
-  integer lane_cmp;
-  integer read_enc;
+  // slot results
+  reg adp_slot1_s2;
+  reg [MDK_LANES-1:0] adp_match_s2;
+  reg [MDK_POS_W-1:0] adp_pos_s2;
+  reg adp_valid0_s2;
+  reg adp_first0_s2;
+  reg adp_valid1_s2;
+  reg adp_first1_s2;
+  reg adp_last1_s2;
+  reg adp_perr_s2;
+  reg [MDK_LANES-1:0] adp_scan_s2;
+  reg [LANE_IDX_W-1:0] adp_idx_s2;
+  reg adp_found_s2;
+  wire [MDK_POS_W-1:0] adp_start_pos_s2;
   integer level;
 
-  // record accumulation
-  reg [READS-1:0] adp_found_acc;
-  reg [READS*MDK_POS_W-1:0] adp_len_acc;
-  reg [READS-1:0] adp_found_new;
-  reg [READS*MDK_POS_W-1:0] adp_len_new;
-  reg [MDK_POS_W-1:0] adp_start_pos;
+  // record accumulators
+  reg [READS-1:0] adp_acc_en;
+  reg [READS*ACC_W-1:0] adp_acc_d;
+  wire [READS*ACC_W-1:0] adp_acc_q;
+  reg adp_hit;
+  reg adp_first;
   integer read_acc;
 
-  // stages 2 and 3
-  reg adp_last_s2;
-  reg adp_perr_s2;
-  reg adp_last_s3;
+  // results
+  reg [MDK_POS_W-1:0] adp_len0_s3;
+  reg adp_trimmed0_s3;
+  reg adp_done_s3;
   reg adp_perr_s3;
-  reg [READS*MDK_POS_W-1:0] adp_len_s3;
-  reg [READS-1:0] adp_found_s3;
-  integer read_out;
 
   mdk_adp_cfg u_cfg (
       .clk          (clk),
@@ -186,6 +194,7 @@ module mdk_adp (
       .csr_adp_minov(csr_adp_minov),
       .csr_adp_rate (csr_adp_rate),
       .csr_adp_sel  (csr_adp_sel),
+      .adp_slot_read(adp_slot1),
       .adp_cfg_len  (adp_cfg_len),
       .adp_cfg_stop (adp_cfg_stop),
       .adp_cfg_code (adp_cfg_code),
@@ -295,17 +304,32 @@ module mdk_adp (
     end
   end
 
-  always @(posedge clk) begin
-    if (adp_take) begin
-      adp_perr_s0   <= (adp_perr_s0 && !prs_adp_sop) || adp_perr_in;
-      adp_base_s0   <= adp_base_in;
-      adp_nocall_s0 <= adp_nocall_in;
-      adp_read0_s0  <= adp_read0_in;
-      adp_read1_s0  <= adp_read1_in;
-      adp_start_s0  <= adp_start_in;
-      adp_pos0_s0   <= adp_pos0_in;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(HELD_W),
+      .RESET(0)
+  ) u_held (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(adp_take),
+      .reg_d({
+        (adp_perr_s0 && !prs_adp_sop) || adp_perr_in,
+        adp_pos0_in,
+        adp_start_in,
+        adp_read1_in,
+        adp_read0_in,
+        adp_nocall_in,
+        adp_base_in
+      }),
+      .reg_q({
+        adp_perr_s0,
+        adp_pos0_s0,
+        adp_start_s0,
+        adp_read1_s0,
+        adp_read0_s0,
+        adp_nocall_s0,
+        adp_base_s0
+      })
+  );
 
   // A held beat is scored when the next beat of its record arrives, with that
   // beat's first lanes as carry. The last beat of a record is scored on the
@@ -314,135 +338,177 @@ module mdk_adp (
   assign adp_eval_last_s0 = adp_valid_s0 && adp_eop_s0;
   assign adp_eval_s0 = adp_eval_carry_s0 || adp_eval_last_s0;
 
-  // window lanes
-  assign adp_win_base_s0 = {adp_base_in[0+:MDK_ADP_CARRY*MDK_BASE_W], adp_base_s0};
-  assign adp_win_nocall_s0 = {adp_nocall_in[0+:MDK_ADP_CARRY], adp_nocall_s0};
-  assign adp_win_read0_s0 = {adp_read0_in[0+:MDK_ADP_CARRY], adp_read0_s0};
-  assign adp_win_read1_s0 = {adp_read1_in[0+:MDK_ADP_CARRY], adp_read1_s0};
-
-  // Each lane is classed by its base, as a no-call or as outside, once for
-  // each read.
-  always @* begin
-    for (lane_win = 0; lane_win < WIN_LANES; lane_win = lane_win + 1) begin
-      adp_lane_read = {adp_win_read1_s0[lane_win], adp_win_read0_s0[lane_win]};
-      for (read_win = 0; read_win < READS; read_win = read_win + 1) begin
-        for (kind = 0; kind < CLASSES; kind = kind + 1) begin
-          if (kind == CLASS_OUTSIDE) begin
-            adp_win_class_s0[LANE_CLASS_W*lane_win+CLASSES*read_win+kind] =
-                !adp_lane_read[read_win];
-          end else if (kind == CLASS_NOCALL) begin
-            adp_win_class_s0[LANE_CLASS_W*lane_win+CLASSES*read_win+kind] =
-                adp_lane_read[read_win] && adp_win_nocall_s0[lane_win];
-          end else begin
-            adp_win_class_s0[LANE_CLASS_W*lane_win+CLASSES*read_win+kind] =
-                adp_lane_read[read_win] && !adp_win_nocall_s0[lane_win] &&
-                adp_win_base_s0[MDK_BASE_W*lane_win+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
-          end
-        end
-      end
-    end
-  end
-
-  // scoring of 32 starts
-  genvar start;
-  generate
-    for (start = 0; start < MDK_LANES; start = start + 1) begin : g_start
-      mdk_adp_start u_start (
-          .adp_class_s0(adp_win_class_s0[LANE_CLASS_W*start+:MDK_ADP_MAX*LANE_CLASS_W]),
-          .adp_read0_s0(adp_read0_s0[start]),
-          .adp_read1_s0(adp_read1_s0[start]),
-          .adp_cfg_code(adp_cfg_code),
-          .adp_cnt_s0  (adp_cnt_s0[CNT_W*start+:CNT_W])
-      );
-    end
-  endgenerate
-
-  // stage 1
+  // Read 1 of a scored beat is scored one cycle later from this copy. Its
+  // carry lanes are then the first lanes of the held beat, which a carry
+  // evaluation has just replaced with the next beat.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) adp_valid_s1 <= 1'b0;
     else adp_valid_s1 <= adp_eval_s0;
   end
 
   always @(posedge clk) begin
-    adp_first_s1 <= adp_sop_s0;
-    adp_last_s1  <= adp_eop_s0;
-    adp_perr_s1  <= adp_perr_s0;
-    adp_pos0_s1  <= adp_pos0_s0;
-    adp_cnt_s1   <= adp_cnt_s0;
-    adp_start_s1 <= {adp_start_s0 & adp_read1_s0, adp_start_s0 & adp_read0_s0};
+    adp_sop_s1    <= adp_sop_s0;
+    adp_eop_s1    <= adp_eop_s0;
+    adp_perr_s1   <= adp_perr_s0;
+    adp_carry_s1  <= adp_eval_carry_s0;
+    adp_any1_s1   <= |(adp_start_s0 & adp_read1_s0);
+    adp_base_s1   <= adp_base_s0;
+    adp_nocall_s1 <= adp_nocall_s0;
+    adp_read1_s1  <= adp_read1_s0;
+    adp_start1_s1 <= adp_start_s0 & adp_read1_s0;
+    adp_pos1_s1   <= adp_pos0_s0[MDK_POS_W+:MDK_POS_W];
   end
 
-  // thresholds
-  always @* begin
-    for (lane_cmp = 0; lane_cmp < MDK_LANES; lane_cmp = lane_cmp + 1) begin
-      adp_thr_s1 = adp_start_s1[MDK_LANES+lane_cmp] ? adp_cfg_thr[MDK_ADP_LEN_W+:MDK_ADP_LEN_W] :
-          adp_cfg_thr[0+:MDK_ADP_LEN_W];
-      adp_pass_s1 = adp_cnt_s1[CNT_W*lane_cmp+:CNT_W] <= adp_thr_s1;
-      adp_match_s1[lane_cmp] = adp_start_s1[lane_cmp] && adp_pass_s1;
-      adp_match_s1[MDK_LANES+lane_cmp] = adp_start_s1[MDK_LANES+lane_cmp] && adp_pass_s1;
-    end
-  end
+  // Read 0 ends before read 1 starts, so a beat that follows one with read 1
+  // starts has no read 0 start and the slot is free for the copy. The header
+  // beat of the next record has no start either.
+  assign adp_slot1 = adp_valid_s1 && adp_any1_s1;
 
-  // earliest matching lane per read
+  // window lanes
   always @* begin
-    for (read_enc = 0; read_enc < READS; read_enc = read_enc + 1) begin
-      adp_scan_s1 = adp_match_s1[MDK_LANES*read_enc+:MDK_LANES];
-      adp_found_s1[read_enc] = |adp_scan_s1;
-      for (level = LANE_IDX_W - 1; level >= 0; level = level - 1) begin
-        adp_idx_s1[LANE_IDX_W*read_enc+level] = (adp_scan_s1 & ((1 << (1 << level)) - 1)) == 0;
-        if (adp_idx_s1[LANE_IDX_W*read_enc+level]) adp_scan_s1 = adp_scan_s1 >> (1 << level);
+    for (lane_win = 0; lane_win < WIN_LANES; lane_win = lane_win + 1) begin
+      if (lane_win < MDK_LANES) begin
+        adp_win_base[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_slot1 ?
+            adp_base_s1[MDK_BASE_W*lane_win+:MDK_BASE_W] :
+            adp_base_s0[MDK_BASE_W*lane_win+:MDK_BASE_W];
+        adp_win_nocall[lane_win] = adp_slot1 ? adp_nocall_s1[lane_win] : adp_nocall_s0[lane_win];
+        adp_win_read[lane_win] = adp_slot1 ? adp_read1_s1[lane_win] : adp_read0_s0[lane_win];
+      end else begin
+        adp_win_base[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_slot1 ?
+            adp_base_s0[MDK_BASE_W*(lane_win-MDK_LANES)+:MDK_BASE_W] :
+            adp_base_in[MDK_BASE_W*(lane_win-MDK_LANES)+:MDK_BASE_W];
+        adp_win_nocall[lane_win] = adp_slot1 ? adp_nocall_s0[lane_win-MDK_LANES] :
+            adp_nocall_in[lane_win-MDK_LANES];
+        adp_win_read[lane_win] = adp_slot1 ?
+            adp_carry_s1 && adp_read1_s0[lane_win-MDK_LANES] : adp_read0_in[lane_win-MDK_LANES];
       end
     end
   end
 
-  // Beats are scored in order, so the first beat with a match holds the
-  // earliest start.
+  // lane classes
   always @* begin
-    for (read_acc = 0; read_acc < READS; read_acc = read_acc + 1) begin
-      adp_start_pos = adp_pos0_s1[MDK_POS_W*read_acc+:MDK_POS_W] +
-          {{MDK_POS_W - LANE_IDX_W{1'b0}}, adp_idx_s1[LANE_IDX_W*read_acc+:LANE_IDX_W]};
-      if (adp_found_s1[read_acc] && (adp_first_s1 || !adp_found_acc[read_acc]))
-        adp_len_new[MDK_POS_W*read_acc+:MDK_POS_W] = adp_start_pos;
-      else adp_len_new[MDK_POS_W*read_acc+:MDK_POS_W] = adp_len_acc[MDK_POS_W*read_acc+:MDK_POS_W];
-      adp_found_new[read_acc] = adp_found_s1[read_acc] || (!adp_first_s1 && adp_found_acc[read_acc]);
+    for (lane_win = 0; lane_win < WIN_LANES; lane_win = lane_win + 1) begin
+      for (kind = 0; kind < CLASSES; kind = kind + 1) begin
+        if (kind == CLASS_OUTSIDE) begin
+          adp_win_class[CLASSES*lane_win+kind] = !adp_win_read[lane_win];
+        end else if (kind == CLASS_NOCALL) begin
+          adp_win_class[CLASSES*lane_win+kind] = adp_win_read[lane_win] && adp_win_nocall[lane_win];
+        end else begin
+          adp_win_class[CLASSES*lane_win+kind] = adp_win_read[lane_win] &&
+              !adp_win_nocall[lane_win] &&
+              adp_win_base[MDK_BASE_W*lane_win+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
+        end
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (adp_valid_s1) begin
-      adp_found_acc <= adp_found_new;
-      adp_len_acc   <= adp_len_new;
-    end
-  end
+  assign adp_slot_start = adp_slot1 ? adp_start1_s1 : adp_start_s0 & adp_read0_s0;
+  assign adp_slot_pos   = adp_slot1 ? adp_pos1_s1 : adp_pos0_s0[0+:MDK_POS_W];
 
-  // The accumulators hold a record's result for one cycle only, because the
-  // next record's header beat can be scored two cycles after its last beat.
+  // scoring of 32 starts
+  genvar start;
+  generate
+    for (start = 0; start < MDK_LANES; start = start + 1) begin : g_start
+      mdk_adp_start u_start (
+          .adp_class_s0(adp_win_class[CLASSES*start+:MDK_ADP_MAX*CLASSES]),
+          .adp_cfg_code(adp_cfg_code),
+          .adp_cfg_thr (adp_cfg_thr),
+          .adp_pass_s0 (adp_pass[start])
+      );
+    end
+  endgenerate
+
+  // slot results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adp_last_s2   <= 1'b0;
-      adp_last_s3   <= 1'b0;
-      adp_res_valid <= 1'b0;
+      adp_valid0_s2 <= 1'b0;
+      adp_valid1_s2 <= 1'b0;
     end else begin
-      adp_last_s2   <= adp_valid_s1 && adp_last_s1;
-      adp_last_s3   <= adp_last_s2;
-      adp_res_valid <= adp_last_s3;
+      adp_valid0_s2 <= adp_eval_s0;
+      adp_valid1_s2 <= adp_valid_s1;
     end
   end
 
   always @(posedge clk) begin
-    adp_perr_s2 <= adp_perr_s1;
-    adp_perr_s3 <= adp_perr_s2;
-    for (read_out = 0; read_out < READS; read_out = read_out + 1) begin
-      adp_len_s3[MDK_POS_W*read_out+:MDK_POS_W] <= adp_found_acc[read_out] ?
-          adp_len_acc[MDK_POS_W*read_out+:MDK_POS_W] : adp_cfg_len[MDK_POS_W*read_out+:MDK_POS_W];
-    end
-    adp_found_s3    <= adp_found_acc;
-    adp_res_len     <= adp_len_s3;
-    adp_res_trimmed <= adp_found_s3;
-    adp_res_perr    <= adp_perr_s3;
+    adp_slot1_s2  <= adp_slot1;
+    adp_match_s2  <= adp_slot_start & adp_pass;
+    adp_pos_s2    <= adp_slot_pos;
+    adp_first0_s2 <= adp_sop_s0;
+    adp_first1_s2 <= adp_sop_s1;
+    adp_last1_s2  <= adp_eop_s1;
+    adp_perr_s2   <= adp_perr_s1;
   end
 
-  assign adp_idle = !adp_open && !adp_valid_s0 && !adp_valid_s1 && !adp_last_s2 &&
-      !adp_last_s3 && !adp_res_valid;
+  // earliest matching lane
+  always @* begin
+    adp_scan_s2  = adp_match_s2;
+    adp_found_s2 = |adp_scan_s2;
+    for (level = LANE_IDX_W - 1; level >= 0; level = level - 1) begin
+      adp_idx_s2[level] = (adp_scan_s2 & ((1 << (1 << level)) - 1)) == 0;
+      if (adp_idx_s2[level]) adp_scan_s2 = adp_scan_s2 >> (1 << level);
+    end
+  end
+
+  assign adp_start_pos_s2 = adp_pos_s2 + {{MDK_POS_W - LANE_IDX_W{1'b0}}, adp_idx_s2};
+
+  // Beats are scored in order, so the first slot with a match holds the
+  // earliest start of its read. A record's first slot of each read clears
+  // the accumulator of that read.
+  always @* begin
+    for (read_acc = 0; read_acc < READS; read_acc = read_acc + 1) begin
+      adp_acc_en[read_acc] = (read_acc == 0) ? adp_valid0_s2 : adp_valid1_s2;
+      adp_first = (read_acc == 0) ? adp_first0_s2 : adp_first1_s2;
+      adp_hit = adp_found_s2 && (adp_slot1_s2 == (read_acc == 1));
+      adp_acc_d[ACC_W*read_acc+ACC_W-1] = adp_hit ||
+          (!adp_first && adp_acc_q[ACC_W*read_acc+ACC_W-1]);
+      if (adp_hit && (adp_first || !adp_acc_q[ACC_W*read_acc+ACC_W-1]))
+        adp_acc_d[ACC_W*read_acc+:MDK_POS_W] = adp_start_pos_s2;
+      else adp_acc_d[ACC_W*read_acc+:MDK_POS_W] = adp_acc_q[ACC_W*read_acc+:MDK_POS_W];
+    end
+  end
+
+  genvar acc;
+  generate
+    for (acc = 0; acc < READS; acc = acc + 1) begin : g_acc
+      mdk_greg #(
+          .WIDTH(ACC_W),
+          .RESET(0)
+      ) u_acc (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(adp_acc_en[acc]),
+          .reg_d (adp_acc_d[ACC_W*acc+:ACC_W]),
+          .reg_q (adp_acc_q[ACC_W*acc+:ACC_W])
+      );
+    end
+  endgenerate
+
+  // Read 0 of a record is final one cycle before read 1 and is taken from its
+  // accumulator then, because the next record can clear it in the cycle
+  // after.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adp_done_s3   <= 1'b0;
+      adp_res_valid <= 1'b0;
+    end else begin
+      adp_done_s3   <= adp_valid1_s2 && adp_last1_s2;
+      adp_res_valid <= adp_done_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    adp_len0_s3 <= adp_acc_q[ACC_W-1] ? adp_acc_q[0+:MDK_POS_W] : adp_cfg_len[0+:MDK_POS_W];
+    adp_trimmed0_s3 <= adp_acc_q[ACC_W-1];
+    adp_perr_s3 <= adp_perr_s2;
+    adp_res_len <= {
+      adp_acc_q[2*ACC_W-1] ? adp_acc_q[ACC_W+:MDK_POS_W] : adp_cfg_len[MDK_POS_W+:MDK_POS_W],
+      adp_len0_s3
+    };
+    adp_res_trimmed <= {adp_acc_q[2*ACC_W-1], adp_trimmed0_s3};
+    adp_res_perr <= adp_perr_s3;
+  end
+
+  assign adp_idle = !adp_open && !adp_valid_s0 && !adp_valid_s1 && !adp_valid0_s2 &&
+      !adp_valid1_s2 && !adp_done_s3 && !adp_res_valid;
 
 endmodule

@@ -9,6 +9,7 @@ module mdk_adp_cfg (
     csr_adp_minov,
     csr_adp_rate,
     csr_adp_sel,
+    adp_slot_read,
     adp_cfg_len,
     adp_cfg_stop,
     adp_cfg_code,
@@ -30,6 +31,7 @@ module mdk_adp_cfg (
   localparam integer CLASS_NOCALL = 4;
   localparam integer CLASS_OUTSIDE = 5;
   localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer STEP_W = MDK_ADP_MAX + MDK_ADP_LEN_W;
   localparam [MDK_ADP_LEN_W-1:0] ADP_MAX = MDK_ADP_MAX[MDK_ADP_LEN_W-1:0];
   localparam [MDK_ADP_LEN_W-1:0] MINOV_MIN = 1;
 
@@ -46,11 +48,16 @@ module mdk_adp_cfg (
   input wire [MDK_ADAPTERS*MDK_ADP_RATE_W-1:0] csr_adp_rate;
   input wire [READS-1:0] csr_adp_sel;
 
+  // read of the scoring slot
+  input wire adp_slot_read;
+
   // per template read
   output reg [READS*MDK_POS_W-1:0] adp_cfg_len;
   output reg [READS*STOP_W-1:0] adp_cfg_stop;
-  output reg [READS*CODE_W-1:0] adp_cfg_code;
-  output reg [READS*MDK_ADP_LEN_W-1:0] adp_cfg_thr;
+
+  // for the scoring slot
+  output reg [CODE_W-1:0] adp_cfg_code;
+  output wire [MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
   // template lengths
   reg [READS*MDK_POS_W-1:0] adp_tmpl_len;
@@ -72,12 +79,16 @@ module mdk_adp_cfg (
   reg [(MDK_ADP_MAX+1)*PROD_W-1:0] adp_prod;
   reg [MDK_ADP_MAX-1:0] adp_step_next;
   reg [MDK_ADP_LEN_W-1:0] adp_thr_next;
-  reg [READS*MDK_ADP_MAX-1:0] adp_cfg_step;
+  wire [READS*STEP_W-1:0] adp_step_q;
   integer pos;
 
-  // codes
-  reg [ADP_BASES_W-1:0] adp_bases_code;
-  reg [MDK_ADP_LEN_W-1:0] adp_alen_code;
+  // slot code
+  wire adp_slot_adapter;
+  wire [ADP_BASES_W-1:0] adp_slot_bases;
+  wire [MDK_ADP_LEN_W-1:0] adp_slot_alen;
+  wire [STEP_W-1:0] adp_slot_step;
+  integer base;
+  integer kind;
 
   // start limits
   reg [READS*STOP_W-1:0] adp_stop_next;
@@ -85,9 +96,6 @@ module mdk_adp_cfg (
   reg [MDK_ADP_LEN_W-1:0] adp_alen_read;
   reg [MDK_ADP_LEN_W-1:0] adp_minov_read;
   integer read;
-  integer read_code;
-  integer base;
-  integer kind;
 
   // template reads in body order
   always @* begin
@@ -151,10 +159,22 @@ module mdk_adp_cfg (
     end
   end
 
-  always @(posedge clk) begin
-    adp_cfg_step[MDK_ADP_MAX*adp_step_read+:MDK_ADP_MAX] <= adp_step_next;
-    adp_cfg_thr[MDK_ADP_LEN_W*adp_step_read+:MDK_ADP_LEN_W] <= adp_thr_next;
-  end
+  // steps and threshold per read
+  genvar step_reg;
+  generate
+    for (step_reg = 0; step_reg < READS; step_reg = step_reg + 1) begin : g_step
+      mdk_greg #(
+          .WIDTH(STEP_W),
+          .RESET(0)
+      ) u_step (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(adp_step_read == step_reg),
+          .reg_d ({adp_thr_next, adp_step_next}),
+          .reg_q (adp_step_q[STEP_W*step_reg+:STEP_W])
+      );
+    end
+  endgenerate
 
   // A read whose adapter is shorter than its minimum overlap gets a start
   // limit of zero, so it never matches.
@@ -169,23 +189,26 @@ module mdk_adp_cfg (
     end
   end
 
+  // slot adapter
+  assign adp_slot_adapter = csr_adp_sel[adp_slot_read];
+  assign adp_slot_bases = csr_adp_bases[ADP_BASES_W*adp_slot_adapter+:ADP_BASES_W];
+  assign adp_slot_alen = adp_alen[MDK_ADP_LEN_W*adp_slot_adapter+:MDK_ADP_LEN_W];
+  assign adp_slot_step = adp_step_q[STEP_W*adp_slot_read+:STEP_W];
+  assign adp_cfg_thr = adp_slot_step[MDK_ADP_MAX+:MDK_ADP_LEN_W];
+
   // Base codes: a window base of class c at adapter position i counts as a
   // match when bit c of code i is set. Positions past the adapter match
   // anything, no-calls included, and a base outside the start's read
   // mismatches only where the threshold steps.
   always @* begin
-    for (read_code = 0; read_code < READS; read_code = read_code + 1) begin
-      adp_alen_code  = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read_code]+:MDK_ADP_LEN_W];
-      adp_bases_code = csr_adp_bases[ADP_BASES_W*csr_adp_sel[read_code]+:ADP_BASES_W];
-      for (base = 0; base < MDK_ADP_MAX; base = base + 1) begin
-        for (kind = 0; kind < CLASSES; kind = kind + 1) begin
-          if (kind == CLASS_OUTSIDE) begin
-            adp_cfg_code[CODE_W*read_code+CLASSES*base+kind] = !adp_cfg_step[MDK_ADP_MAX*read_code+base];
-          end else begin
-            adp_cfg_code[CODE_W*read_code+CLASSES*base+kind] = (base >= adp_alen_code) ||
-                (kind != CLASS_NOCALL &&
-                 adp_bases_code[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0]);
-          end
+    for (base = 0; base < MDK_ADP_MAX; base = base + 1) begin
+      for (kind = 0; kind < CLASSES; kind = kind + 1) begin
+        if (kind == CLASS_OUTSIDE) begin
+          adp_cfg_code[CLASSES*base+kind] = !adp_slot_step[base];
+        end else begin
+          adp_cfg_code[CLASSES*base+kind] = (base >= adp_slot_alen) ||
+              (kind != CLASS_NOCALL &&
+               adp_slot_bases[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0]);
         end
       end
     end

@@ -14,7 +14,11 @@ module mdk_adp_sva (
     adp_idle,
     adp_open,
     adp_eval_carry_s0,
-    adp_eval_last_s0
+    adp_eval_last_s0,
+    adp_eval_s0,
+    adp_slot1,
+    adp_start_s0,
+    adp_read0_s0
 );
 
   `include "mdk_build.vh"
@@ -39,6 +43,10 @@ module mdk_adp_sva (
   input wire adp_open;
   input wire adp_eval_carry_s0;
   input wire adp_eval_last_s0;
+  input wire adp_eval_s0;
+  input wire adp_slot1;
+  input wire [MDK_LANES-1:0] adp_start_s0;
+  input wire [MDK_LANES-1:0] adp_read0_s0;
 
   localparam integer LATENCY = 5;
   localparam integer COUNT_W = 4;
@@ -68,6 +76,11 @@ module mdk_adp_sva (
   // one beat scored per cycle
   a_one_eval :
   assert property (@(posedge clk) disable iff (!rst_n) !(adp_eval_carry_s0 && adp_eval_last_s0));
+
+  // read 1 takes the scoring slot only when the held beat has no read 0 start
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adp_slot1 && adp_eval_s0 |-> (adp_start_s0 & adp_read0_s0) == {MDK_LANES{1'b0}});
 
   // one result per good record, at a fixed latency
   a_result_latency :
