@@ -146,23 +146,35 @@ module tb_mdk_adp;
 
   // configuration
   task automatic apply_config();
-    csr_rs_count = seg_count[3:0];
-    csr_rs_type  = '0;
-    csr_rs_len   = '0;
+    logic [MDK_SEGS*MDK_SEG_TYPE_W-1:0] rs_type;
+    logic [MDK_SEGS*MDK_SEG_LEN_W-1:0] rs_len;
+    logic [MDK_ADAPTERS*MDK_ADP_MAX*MDK_BASE_W-1:0] bases;
+    logic [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] lengths;
+    logic [MDK_ADAPTERS*MDK_ADP_LEN_W-1:0] overlaps;
+    logic [MDK_ADAPTERS*MDK_ADP_RATE_W-1:0] rates;
+    rs_type = '0;
+    rs_len  = '0;
     for (int s = 0; s < MDK_SEGS; s++) begin
-      csr_rs_type[MDK_SEG_TYPE_W*s+:MDK_SEG_TYPE_W] = seg_type[s][1:0];
-      csr_rs_len[MDK_SEG_LEN_W*s+:MDK_SEG_LEN_W] = seg_len[s][9:0];
+      rs_type[MDK_SEG_TYPE_W*s+:MDK_SEG_TYPE_W] = seg_type[s][1:0];
+      rs_len[MDK_SEG_LEN_W*s+:MDK_SEG_LEN_W] = seg_len[s][9:0];
     end
     for (int a = 0; a < MDK_ADAPTERS; a++) begin
-      csr_adp_len[MDK_ADP_LEN_W*a+:MDK_ADP_LEN_W] = adp_len[a][4:0];
-      csr_adp_minov[MDK_ADP_LEN_W*a+:MDK_ADP_LEN_W] = adp_minov[a][4:0];
-      csr_adp_rate[MDK_ADP_RATE_W*a+:MDK_ADP_RATE_W] = adp_rate[a][7:0];
+      lengths[MDK_ADP_LEN_W*a+:MDK_ADP_LEN_W]  = adp_len[a][4:0];
+      overlaps[MDK_ADP_LEN_W*a+:MDK_ADP_LEN_W] = adp_minov[a][4:0];
+      rates[MDK_ADP_RATE_W*a+:MDK_ADP_RATE_W]  = adp_rate[a][7:0];
       for (int i = 0; i < MDK_ADP_MAX; i++)
-      csr_adp_bases[MDK_ADP_MAX*MDK_BASE_W*a+MDK_BASE_W*i+:MDK_BASE_W] = adp_base[a][i][1:0];
+      bases[MDK_ADP_MAX*MDK_BASE_W*a+MDK_BASE_W*i+:MDK_BASE_W] = adp_base[a][i][1:0];
     end
-    csr_adp_sel = {adp_sel[1][0], adp_sel[0][0]};
-    tmpl_len = '{0, 0};
-    tmpl_off = '{0, 0};
+    csr_rs_count  <= seg_count[3:0];
+    csr_rs_type   <= rs_type;
+    csr_rs_len    <= rs_len;
+    csr_adp_bases <= bases;
+    csr_adp_len   <= lengths;
+    csr_adp_minov <= overlaps;
+    csr_adp_rate  <= rates;
+    csr_adp_sel   <= {adp_sel[1][0], adp_sel[0][0]};
+    tmpl_len   = '{0, 0};
+    tmpl_off   = '{0, 0};
     body_bases = 0;
     begin
       int found;
@@ -349,30 +361,34 @@ module tb_mdk_adp;
 
   // beat driver
   task automatic idle_inputs();
-    prs_adp_valid = 1'b0;
-    prs_adp_sop   = 1'b0;
-    prs_adp_eop   = 1'b0;
-    prs_adp_abort = 1'b0;
-    prs_adp_data  = {MDK_BEAT_W{1'bx}};
-    prs_adp_pos0  = {READS * POS0_W{1'bx}};
+    prs_adp_valid <= 1'b0;
+    prs_adp_sop   <= 1'b0;
+    prs_adp_eop   <= 1'b0;
+    prs_adp_abort <= 1'b0;
+    prs_adp_data  <= {MDK_BEAT_W{1'bx}};
+    prs_adp_pos0  <= {READS * POS0_W{1'bx}};
   endtask
 
   task automatic drive_beat(int beat);
     int b;
     int pos0;
-    prs_adp_valid = 1'b1;
-    prs_adp_sop   = (beat == 0);
-    prs_adp_eop   = (beat == rec_beats - 1);
-    prs_adp_abort = 1'b0;
+    logic [MDK_BEAT_W-1:0] data;
+    logic [READS*POS0_W-1:0] starts;
     for (int lane = 0; lane < MDK_LANES; lane++) begin
       b = beat * MDK_LANES + lane;
-      prs_adp_data[MDK_LANE_W*lane+:MDK_LANE_W] = {~^rec_byte[b] ^ rec_flip[b], rec_byte[b]};
+      data[MDK_LANE_W*lane+:MDK_LANE_W] = {~^rec_byte[b] ^ rec_flip[b], rec_byte[b]};
     end
     for (int r = 0; r < READS; r++) begin
       pos0 = beat * MDK_LANES - MDK_HDR_BYTES - tmpl_off[r];
-      if (tmpl_len[r] == 0) prs_adp_pos0[POS0_W*r+:POS0_W] = POS0_W'($urandom);
-      else prs_adp_pos0[POS0_W*r+:POS0_W] = POS0_W'(pos0);
+      if (tmpl_len[r] == 0) starts[POS0_W*r+:POS0_W] = POS0_W'($urandom);
+      else starts[POS0_W*r+:POS0_W] = POS0_W'(pos0);
     end
+    prs_adp_valid <= 1'b1;
+    prs_adp_sop   <= (beat == 0);
+    prs_adp_eop   <= (beat == rec_beats - 1);
+    prs_adp_abort <= 1'b0;
+    prs_adp_data  <= data;
+    prs_adp_pos0  <= starts;
   endtask
 
   task automatic gap_cycles(int count);
@@ -389,7 +405,7 @@ module tb_mdk_adp;
       if (beat == abort_after) begin
         @(negedge clk);
         idle_inputs();
-        prs_adp_abort = 1'b1;
+        prs_adp_abort <= 1'b1;
         aborts_sent++;
         return;
       end
@@ -423,14 +439,14 @@ module tb_mdk_adp;
     @(negedge clk);
     #0.2;
     idle_inputs();
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     exp_results.delete();
     exp_reports.delete();
     good_seq = 0;
     resets_done++;
     repeat ($urandom_range(1, 4)) @(negedge clk);
     #0.2;
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     start_now = 1'b1;
   endtask
 
@@ -650,6 +666,73 @@ module tb_mdk_adp;
     if (shared < 32) $fatal(1, "shared-beat case: only %0d layouts share a beat", shared);
   endtask
 
+  // directed: read 0 ends and read 1 starts in one beat, both trimmed there,
+  // with records back to back so that the read 1 slot of a last beat meets
+  // the next record's header beat
+  task automatic directed_two_reads_one_beat();
+    int end_lane;
+    int gap;
+    int boundary_beat;
+    int trim[READS];
+    int both;
+    both = 0;
+    for (int variant = 0; variant < 3 * MDK_LANES; variant++) begin
+      end_lane = variant % MDK_LANES;
+      gap = variant / MDK_LANES;
+      seg_count = (gap == 0) ? 3 : 4;
+      // read 0 covers bytes 40 to 96 + end_lane, so it ends in lane end_lane of beat 3
+      seg_type = (gap == 0) ?
+      '{MDK_SEG_INDEX, MDK_SEG_TEMPLATE, MDK_SEG_TEMPLATE, 0, 0, 0, 0, 0}
+      :
+      '{MDK_SEG_INDEX, MDK_SEG_TEMPLATE, MDK_SEG_SKIP, MDK_SEG_TEMPLATE, 0, 0, 0, 0};
+      seg_len = '{8, 57 + end_lane, 0, 0, 0, 0, 0, 0};
+      if (gap != 0) seg_len[2] = gap;
+      // read 1 ends in the same beat when it fits, otherwise it runs on
+      seg_len[seg_count-1] = (variant % 2 == 0 && end_lane + gap < MDK_LANES - 2) ?
+          MDK_LANES - 1 - end_lane - gap : 30 + variant % 40;
+      adp_len = '{8 + variant % 17, 5 + variant % 20};
+      adp_minov = '{1 + variant % 3, 1 + variant % 2};
+      adp_rate = '{(variant % 3 == 0) ? 0 : 32, (variant % 4 == 1) ? 0 : 48};
+      adp_sel = (variant % 4 == 3) ? '{1, 1} : '{variant % 2, 1 - variant % 2};
+      for (int a = 0; a < MDK_ADAPTERS; a++)
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      apply_config();
+      boundary_beat = (MDK_HDR_BYTES + tmpl_off[0] + tmpl_len[0] - 1) / MDK_LANES;
+      gap_cycles(3);
+      for (int rec = 0; rec < 4; rec++) begin
+        build_record(0, (rec == 3) ? 5 : 0, 0);
+        case (rec)
+          0: begin
+            plant(0, tmpl_len[0] - 1 - $urandom_range(0, 3), 0);
+            plant(1, 0, 0);
+          end
+          1: begin
+            plant(0, (tmpl_len[0] > adp_len[adp_sel[0]]) ? tmpl_len[0] - adp_len[adp_sel[0]] : 0,
+                  1);
+            plant(1, $urandom_range(0, (tmpl_len[1] > 4) ? 3 : tmpl_len[1] - 1), 1);
+          end
+          2: begin
+            plant(0, tmpl_len[0] - 2, 0);
+            plant(1, tmpl_len[1] - 1 - $urandom_range(0, (tmpl_len[1] > 3) ? 2 : 0), 0);
+          end
+          default: begin
+            plant(0, tmpl_len[0] - 1 - $urandom_range(0, 6), 1);
+            plant(1, $urandom_range(0, tmpl_len[1] - 1), 1);
+          end
+        endcase
+        for (int r = 0; r < READS; r++) trim[r] = model_trim(r, adp_sel[r]);
+        if (trim[0] < tmpl_len[0] && trim[1] < tmpl_len[1] &&
+            (MDK_HDR_BYTES + tmpl_off[0] + trim[0]) / MDK_LANES == boundary_beat &&
+            (MDK_HDR_BYTES + tmpl_off[1] + trim[1]) / MDK_LANES == boundary_beat)
+          both++;
+        send_record(0, -1, -1);
+      end
+      drain();
+    end
+    if (both < 100)
+      $fatal(1, "two-reads case: only %0d records trimmed both reads in one beat", both);
+  endtask
+
   // random runs with gaps, aborts and resets
   task automatic random_runs(int runs, int records);
     int abort_after;
@@ -676,23 +759,24 @@ module tb_mdk_adp;
   endtask
 
   initial begin
-    #0.5 rst_n = 1'b0;
+    #0.5 rst_n <= 1'b0;
     idle_inputs();
-    csr_rs_count = '0;
-    csr_rs_type = '0;
-    csr_rs_len = '0;
-    csr_adp_bases = '0;
-    csr_adp_len = '0;
-    csr_adp_minov = '0;
-    csr_adp_rate = '0;
-    csr_adp_sel = '0;
+    csr_rs_count  <= '0;
+    csr_rs_type   <= '0;
+    csr_rs_len    <= '0;
+    csr_adp_bases <= '0;
+    csr_adp_len   <= '0;
+    csr_adp_minov <= '0;
+    csr_adp_rate  <= '0;
+    csr_adp_sel   <= '0;
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
 
     directed_final_edge();
     directed_back_to_back();
     directed_abort_held();
     directed_shared_beat();
+    directed_two_reads_one_beat();
     random_runs(100, 60);
 
     if (trims_seen < 200 || tail_trims < 20 || edge_trims < 20 || resets_done == 0)
