@@ -14,6 +14,7 @@ rtl/mdk_prs_rot.v
 rtl/mdk_prs_rp.v
 rtl/mdk_adp.v
 rtl/mdk_adp_cfg.v
+rtl/mdk_adp_fa.v
 rtl/mdk_adp_start.v
 rtl/mdk_bcm.v
 rtl/mdk_bcm_table.v

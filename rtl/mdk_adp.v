@@ -45,7 +45,7 @@ module mdk_adp (
   localparam integer CLASS_NOCALL = 4;
   localparam integer CLASS_OUTSIDE = 5;
   localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
-  localparam integer HELD_W = 1 + READS * MDK_POS_W + MDK_LANES * (4 + MDK_BASE_W);
+  localparam integer HELD_W = 1 + READS * POS0_W + MDK_LANES * (4 + MDK_BASE_W);
   localparam integer ACC_W = MDK_POS_W + 1;
 
   input wire clk;
@@ -107,7 +107,6 @@ module mdk_adp (
   reg [MDK_LANES*MDK_BASE_W-1:0] adp_base_in;
   reg [MDK_LANES-1:0] adp_nocall_in;
   reg [MDK_LANES-1:0] adp_bad_in;
-  reg [READS*MDK_POS_W-1:0] adp_pos0_in;
   wire adp_perr_in;
   integer read_in;
   integer lane_in;
@@ -123,7 +122,7 @@ module mdk_adp (
   wire [MDK_LANES-1:0] adp_read0_s0;
   wire [MDK_LANES-1:0] adp_read1_s0;
   wire [MDK_LANES-1:0] adp_start_s0;
-  wire [READS*MDK_POS_W-1:0] adp_pos0_s0;
+  wire [READS*POS0_W-1:0] adp_pos0_s0;
   wire adp_eval_carry_s0;
   wire adp_eval_last_s0;
   wire adp_eval_s0;
@@ -142,6 +141,9 @@ module mdk_adp (
   reg [MDK_POS_W-1:0] adp_pos1_s1;
 
   // scoring slot
+  reg [CALC_W-1:0] adp_carry_end;
+  reg [MDK_ADP_CARRY-1:0] adp_carry_read0;
+  integer lane_carry;
   wire adp_slot1;
   reg [WIN_LANES*MDK_BASE_W-1:0] adp_win_base;
   reg [WIN_LANES-1:0] adp_win_nocall;
@@ -201,10 +203,9 @@ module mdk_adp (
       .adp_cfg_thr  (adp_cfg_thr)
   );
 
-  // Lane flags of an arriving beat count from its lane 0. They also serve as
-  // the carry lanes of the held beat, so they are cleared when no beat
-  // arrives. Ingress has checked the base count, so every read ends inside
-  // its record and the last beat never needs carry lanes.
+  // Lane flags of an arriving beat count from its lane 0. Ingress has checked
+  // the base count, so every read ends inside its record and the last beat
+  // never needs carry lanes.
   always @* begin
     adp_read0_in = {MDK_LANES{1'b0}};
     adp_read1_in = {MDK_LANES{1'b0}};
@@ -222,7 +223,7 @@ module mdk_adp (
 
       adp_calc_in = {{CALC_W - MDK_POS_W{1'b0}}, adp_cfg_len[MDK_POS_W*read_in+:MDK_POS_W]} -
           adp_pos_in;
-      if (adp_calc_in[CALC_W-1] || !prs_adp_valid) adp_calc_in = {CALC_W{1'b0}};
+      if (adp_calc_in[CALC_W-1]) adp_calc_in = {CALC_W{1'b0}};
       else if (adp_calc_in > LANES_CALC) adp_calc_in = LANES_CALC;
       adp_end_in = adp_calc_in[EDGE_W-1:0];
 
@@ -239,7 +240,6 @@ module mdk_adp (
         end
         if (lane_in >= adp_lo_in && lane_in < adp_stop_in) adp_start_in[lane_in] = 1'b1;
       end
-      adp_pos0_in[MDK_POS_W*read_in+:MDK_POS_W] = prs_adp_pos0[POS0_W*read_in+:MDK_POS_W];
     end
   end
 
@@ -313,7 +313,7 @@ module mdk_adp (
       .reg_en(adp_take),
       .reg_d({
         (adp_perr_s0 && !prs_adp_sop) || adp_perr_in,
-        adp_pos0_in,
+        prs_adp_pos0,
         adp_start_in,
         adp_read1_in,
         adp_read0_in,
@@ -356,13 +356,26 @@ module mdk_adp (
     adp_nocall_s1 <= adp_nocall_s0;
     adp_read1_s1  <= adp_read1_s0;
     adp_start1_s1 <= adp_start_s0 & adp_read1_s0;
-    adp_pos1_s1   <= adp_pos0_s0[MDK_POS_W+:MDK_POS_W];
+    adp_pos1_s1   <= adp_pos0_s0[POS0_W+:MDK_POS_W];
   end
 
   // Read 0 ends before read 1 starts, so a beat that follows one with read 1
   // starts has no read 0 start and the slot is free for the copy. The header
   // beat of the next record has no start either.
   assign adp_slot1 = adp_valid_s1 && adp_any1_s1;
+
+  // Carry lanes of read 0 are derived from the held beat, one beat on, to
+  // keep the input port off the scoring path. A held beat with a read 0
+  // start has the read begun, so only the read's end limits them.
+  always @* begin
+    adp_carry_end = {{CALC_W - MDK_POS_W{1'b0}}, adp_cfg_len[0+:MDK_POS_W]} -
+        {{CALC_W - POS0_W{adp_pos0_s0[POS0_W-1]}}, adp_pos0_s0[0+:POS0_W]} - LANES_CALC;
+    if (adp_carry_end[CALC_W-1]) adp_carry_end = {CALC_W{1'b0}};
+    else if (adp_carry_end > LANES_CALC) adp_carry_end = LANES_CALC;
+    for (lane_carry = 0; lane_carry < MDK_ADP_CARRY; lane_carry = lane_carry + 1) begin
+      adp_carry_read0[lane_carry] = lane_carry < adp_carry_end[EDGE_W-1:0];
+    end
+  end
 
   // window lanes
   always @* begin
@@ -380,7 +393,7 @@ module mdk_adp (
         adp_win_nocall[lane_win] = adp_slot1 ? adp_nocall_s0[lane_win-MDK_LANES] :
             adp_nocall_in[lane_win-MDK_LANES];
         adp_win_read[lane_win] = adp_slot1 ?
-            adp_carry_s1 && adp_read1_s0[lane_win-MDK_LANES] : adp_read0_in[lane_win-MDK_LANES];
+            adp_carry_s1 && adp_read1_s0[lane_win-MDK_LANES] : adp_carry_read0[lane_win-MDK_LANES];
       end
     end
   end

@@ -12,7 +12,7 @@ module mdk_adp_start (
   localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
   localparam integer PART = 3;
   localparam integer PARTS = MDK_ADP_MAX / PART;
-  localparam integer PART_CNT_W = $clog2(PARTS + 1);
+  localparam integer TRIPLES = (PARTS + 1) / PART;
   localparam integer CNT_W = $clog2(MDK_ADP_MAX + 1);
 
   // window lanes from this start on, the start lane first
@@ -28,13 +28,33 @@ module mdk_adp_start (
   reg [MDK_ADP_MAX-1:0] adp_miss_s0;
   integer pos;
 
-  // count
-  reg [PARTS-1:0] adp_sum_s0;
-  reg [PARTS-1:0] adp_carry_s0;
-  reg [PART_CNT_W-1:0] adp_sum_cnt_s0;
-  reg [PART_CNT_W-1:0] adp_carry_cnt_s0;
-  wire [CNT_W-1:0] adp_cnt_s0;
-  integer part;
+  // count tree
+  wire [PARTS-1:0] adp_a_sum_n;
+  wire [PARTS-1:0] adp_a_carry_n;
+  wire [TRIPLES-1:0] adp_b1_sum;
+  wire [TRIPLES-1:0] adp_b1_carry;
+  wire [TRIPLES-1:0] adp_b2_sum;
+  wire [TRIPLES-1:0] adp_b2_carry;
+  wire adp_c1_sum_n;
+  wire adp_c1_carry_n;
+  wire [1:0] adp_c2_sum_n;
+  wire [1:0] adp_c2_carry_n;
+  wire adp_c4_sum_n;
+  wire adp_c4_carry_n;
+  wire adp_d2_sum;
+  wire adp_d2_carry;
+  wire adp_d4_sum;
+  wire adp_d4_carry;
+  wire [PARTS:0] adp_a_sum_pad_n;
+  wire [PARTS:0] adp_a_carry_pad_n;
+  wire [CNT_W-1:0] adp_thr_n;
+  wire adp_e4_sum_n;
+  wire adp_e8_carry_n;
+  wire adp_e8_sum;
+  wire adp_e16_carry;
+  wire [CNT_W-1:0] adp_row_a;
+  wire [CNT_W-1:0] adp_row_b;
+  wire [CNT_W:0] adp_total;
 
   always @* begin
     for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
@@ -43,25 +63,112 @@ module mdk_adp_start (
     end
   end
 
-  // mismatch count
-  always @* begin
-    for (part = 0; part < PARTS; part = part + 1) begin
-      adp_sum_s0[part] = ^adp_miss_s0[PART*part+:PART];
-      adp_carry_s0[part] = (adp_miss_s0[PART*part] && adp_miss_s0[PART*part+1]) ||
-          (adp_miss_s0[PART*part] && adp_miss_s0[PART*part+2]) ||
-          (adp_miss_s0[PART*part+1] && adp_miss_s0[PART*part+2]);
+  // Every adder inverts both outputs, so the levels alternate in polarity
+  // and a pad input is 1 where the level takes inverted bits.
+  genvar part;
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_a
+      mdk_adp_fa u_fa (
+          .fa_a      (adp_miss_s0[PART*part]),
+          .fa_b      (adp_miss_s0[PART*part+1]),
+          .fa_c      (adp_miss_s0[PART*part+2]),
+          .fa_sum_n  (adp_a_sum_n[part]),
+          .fa_carry_n(adp_a_carry_n[part])
+      );
     end
-    adp_sum_cnt_s0   = {PART_CNT_W{1'b0}};
-    adp_carry_cnt_s0 = {PART_CNT_W{1'b0}};
-    for (part = 0; part < PARTS; part = part + 1) begin
-      adp_sum_cnt_s0   = adp_sum_cnt_s0 + {{PART_CNT_W - 1{1'b0}}, adp_sum_s0[part]};
-      adp_carry_cnt_s0 = adp_carry_cnt_s0 + {{PART_CNT_W - 1{1'b0}}, adp_carry_s0[part]};
+
+    assign adp_a_sum_pad_n   = {1'b1, adp_a_sum_n};
+    assign adp_a_carry_pad_n = {1'b1, adp_a_carry_n};
+
+    for (part = 0; part < TRIPLES; part = part + 1) begin : g_b
+      mdk_adp_fa u_fa1 (
+          .fa_a      (adp_a_sum_pad_n[PART*part]),
+          .fa_b      (adp_a_sum_pad_n[PART*part+1]),
+          .fa_c      (adp_a_sum_pad_n[PART*part+2]),
+          .fa_sum_n  (adp_b1_sum[part]),
+          .fa_carry_n(adp_b1_carry[part])
+      );
+      mdk_adp_fa u_fa2 (
+          .fa_a      (adp_a_carry_pad_n[PART*part]),
+          .fa_b      (adp_a_carry_pad_n[PART*part+1]),
+          .fa_c      (adp_a_carry_pad_n[PART*part+2]),
+          .fa_sum_n  (adp_b2_sum[part]),
+          .fa_carry_n(adp_b2_carry[part])
+      );
     end
-  end
+  endgenerate
 
-  assign adp_cnt_s0 = {{CNT_W - PART_CNT_W{1'b0}}, adp_sum_cnt_s0} +
-      {{CNT_W - PART_CNT_W - 1{1'b0}}, adp_carry_cnt_s0, 1'b0};
+  mdk_adp_fa u_c1 (
+      .fa_a      (adp_b1_sum[0]),
+      .fa_b      (adp_b1_sum[1]),
+      .fa_c      (adp_b1_sum[2]),
+      .fa_sum_n  (adp_c1_sum_n),
+      .fa_carry_n(adp_c1_carry_n)
+  );
 
-  assign adp_pass_s0 = adp_cnt_s0 <= adp_cfg_thr;
+  mdk_adp_fa u_c2a (
+      .fa_a      (adp_b1_carry[0]),
+      .fa_b      (adp_b1_carry[1]),
+      .fa_c      (adp_b1_carry[2]),
+      .fa_sum_n  (adp_c2_sum_n[0]),
+      .fa_carry_n(adp_c2_carry_n[0])
+  );
+
+  mdk_adp_fa u_c2b (
+      .fa_a      (adp_b2_sum[0]),
+      .fa_b      (adp_b2_sum[1]),
+      .fa_c      (adp_b2_sum[2]),
+      .fa_sum_n  (adp_c2_sum_n[1]),
+      .fa_carry_n(adp_c2_carry_n[1])
+  );
+
+  mdk_adp_fa u_c4 (
+      .fa_a      (adp_b2_carry[0]),
+      .fa_b      (adp_b2_carry[1]),
+      .fa_c      (adp_b2_carry[2]),
+      .fa_sum_n  (adp_c4_sum_n),
+      .fa_carry_n(adp_c4_carry_n)
+  );
+
+  mdk_adp_fa u_d2 (
+      .fa_a      (adp_c1_carry_n),
+      .fa_b      (adp_c2_sum_n[0]),
+      .fa_c      (adp_c2_sum_n[1]),
+      .fa_sum_n  (adp_d2_sum),
+      .fa_carry_n(adp_d2_carry)
+  );
+
+  mdk_adp_fa u_d4 (
+      .fa_a      (adp_c2_carry_n[0]),
+      .fa_b      (adp_c2_carry_n[1]),
+      .fa_c      (adp_c4_sum_n),
+      .fa_sum_n  (adp_d4_sum),
+      .fa_carry_n(adp_d4_carry)
+  );
+
+  // The threshold joins the tree as 31 - thr, so a start passes when the
+  // sum stays below 32.
+  assign adp_thr_n = ~adp_cfg_thr;
+
+  mdk_adp_fa u_e4 (
+      .fa_a      (adp_d2_carry),
+      .fa_b      (adp_d4_sum),
+      .fa_c      (adp_thr_n[2]),
+      .fa_sum_n  (adp_e4_sum_n),
+      .fa_carry_n(adp_e8_carry_n)
+  );
+
+  mdk_adp_fa u_e8 (
+      .fa_a      (adp_c4_carry_n),
+      .fa_b      (!adp_d4_carry),
+      .fa_c      (adp_cfg_thr[3]),
+      .fa_sum_n  (adp_e8_sum),
+      .fa_carry_n(adp_e16_carry)
+  );
+
+  assign adp_row_a   = {adp_e16_carry, adp_e8_sum, !adp_e4_sum_n, adp_d2_sum, !adp_c1_sum_n};
+  assign adp_row_b   = {adp_thr_n[4], !adp_e8_carry_n, 1'b0, adp_thr_n[1:0]};
+  assign adp_total   = {1'b0, adp_row_a} + {1'b0, adp_row_b};
+  assign adp_pass_s0 = !adp_total[CNT_W];
 
 endmodule
