@@ -153,6 +153,7 @@ module mdk_adp (
   wire [MDK_POS_W-1:0] adp_slot_pos;
   wire [MDK_LANES-1:0] adp_pass;
   integer lane_win;
+  integer lane_class;
   integer kind;
 
   // slot results
@@ -400,16 +401,16 @@ module mdk_adp (
 
   // lane classes
   always @* begin
-    for (lane_win = 0; lane_win < WIN_LANES; lane_win = lane_win + 1) begin
+    for (lane_class = 0; lane_class < WIN_LANES; lane_class = lane_class + 1) begin
       for (kind = 0; kind < CLASSES; kind = kind + 1) begin
         if (kind == CLASS_OUTSIDE) begin
-          adp_win_class[CLASSES*lane_win+kind] = !adp_win_read[lane_win];
+          adp_win_class[CLASSES*lane_class+kind] = !adp_win_read[lane_class];
         end else if (kind == CLASS_NOCALL) begin
-          adp_win_class[CLASSES*lane_win+kind] = adp_win_read[lane_win] && adp_win_nocall[lane_win];
+          adp_win_class[CLASSES*lane_class+kind] = adp_win_read[lane_class] && adp_win_nocall[lane_class];
         end else begin
-          adp_win_class[CLASSES*lane_win+kind] = adp_win_read[lane_win] &&
-              !adp_win_nocall[lane_win] &&
-              adp_win_base[MDK_BASE_W*lane_win+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
+          adp_win_class[CLASSES*lane_class+kind] = adp_win_read[lane_class] &&
+              !adp_win_nocall[lane_class] &&
+              adp_win_base[MDK_BASE_W*lane_class+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
         end
       end
     end
