@@ -20,7 +20,8 @@ MDK_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 
 	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
 MDK_MACRO_LIBS = $(foreach macro,$(MDK_MACROS),$(MDK_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 MDK_SEQ_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-MDK_READ_MACROS = $(foreach lib,$(MDK_MACRO_LIBS) $(MDK_SEQ_LIB),read_liberty -lib $(lib);)
+MDK_SIMPLE_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MDK_READ_MACROS = $(foreach lib,$(MDK_MACRO_LIBS) $(MDK_SEQ_LIB) $(MDK_SIMPLE_LIB),read_liberty -lib $(lib);)
 
 # Yosys runs abc, which hangs under a long TMPDIR.
 MDK_YOSYS = TMPDIR=/tmp $(YOSYS)
