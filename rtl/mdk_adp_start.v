@@ -24,126 +24,127 @@ module mdk_adp_start (
 
   output wire adp_pass_s0;
 
-  // mismatches
-  reg [MDK_ADP_MAX-1:0] adp_miss_s0;
+  // matches
+  reg [MDK_ADP_MAX-1:0] adp_good_s0;
   integer pos;
 
   // count tree
-  wire [PARTS-1:0] adp_a_sum_n;
-  wire [PARTS-1:0] adp_a_carry_n;
-  wire [TRIPLES-1:0] adp_b1_sum;
-  wire [TRIPLES-1:0] adp_b1_carry;
-  wire [TRIPLES-1:0] adp_b2_sum;
-  wire [TRIPLES-1:0] adp_b2_carry;
-  wire adp_c1_sum_n;
-  wire adp_c1_carry_n;
-  wire [1:0] adp_c2_sum_n;
-  wire [1:0] adp_c2_carry_n;
-  wire adp_c4_sum_n;
-  wire adp_c4_carry_n;
-  wire adp_d2_sum;
-  wire adp_d2_carry;
-  wire adp_d4_sum;
-  wire adp_d4_carry;
-  wire [PARTS:0] adp_a_sum_pad_n;
-  wire [PARTS:0] adp_a_carry_pad_n;
+  wire [PARTS-1:0] adp_a_sum;
+  wire [PARTS-1:0] adp_a_carry;
+  wire [TRIPLES-1:0] adp_b1_sum_n;
+  wire [TRIPLES-1:0] adp_b1_carry_n;
+  wire [TRIPLES-1:0] adp_b2_sum_n;
+  wire [TRIPLES-1:0] adp_b2_carry_n;
+  wire adp_c1_sum;
+  wire adp_c1_carry;
+  wire [1:0] adp_c2_sum;
+  wire [1:0] adp_c2_carry;
+  wire adp_c4_sum;
+  wire adp_c4_carry;
+  wire adp_d2_sum_n;
+  wire adp_d2_carry_n;
+  wire adp_d4_sum_n;
+  wire adp_d4_carry_n;
+  wire [PARTS:0] adp_a_sum_pad;
+  wire [PARTS:0] adp_a_carry_pad;
   wire [CNT_W-1:0] adp_thr_n;
-  wire adp_e4_sum_n;
-  wire adp_e8_carry_n;
-  wire adp_e8_sum;
-  wire adp_e16_carry;
+  wire adp_e4_sum;
+  wire adp_e8_carry;
+  wire adp_e8_sum_n;
+  wire adp_e16_carry_n;
   wire [CNT_W-1:0] adp_row_a;
   wire [CNT_W-1:0] adp_row_b;
   wire [CNT_W:0] adp_total;
 
   always @* begin
     for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
-      adp_miss_s0[pos] = ~|(adp_class_s0[CLASSES*pos+:CLASSES] &
-                            adp_cfg_code[CLASSES*pos+:CLASSES]);
+      adp_good_s0[pos] = |(adp_class_s0[CLASSES*pos+:CLASSES] & adp_cfg_code[CLASSES*pos+:CLASSES]);
     end
   end
 
-  // Every adder inverts both outputs, so the levels alternate in polarity
-  // and a pad input is 1 where the level takes inverted bits.
+  // The tree counts mismatches but takes match bits. Every adder inverts
+  // both outputs, so the first level gives true mismatch sums and carries,
+  // the levels alternate in polarity from there, and a pad input is 1 where
+  // a level takes inverted bits.
   genvar part;
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_a
       mdk_adp_fa u_fa (
-          .fa_a      (adp_miss_s0[PART*part]),
-          .fa_b      (adp_miss_s0[PART*part+1]),
-          .fa_c      (adp_miss_s0[PART*part+2]),
-          .fa_sum_n  (adp_a_sum_n[part]),
-          .fa_carry_n(adp_a_carry_n[part])
+          .fa_a      (adp_good_s0[PART*part]),
+          .fa_b      (adp_good_s0[PART*part+1]),
+          .fa_c      (adp_good_s0[PART*part+2]),
+          .fa_sum_n  (adp_a_sum[part]),
+          .fa_carry_n(adp_a_carry[part])
       );
     end
 
-    assign adp_a_sum_pad_n   = {1'b1, adp_a_sum_n};
-    assign adp_a_carry_pad_n = {1'b1, adp_a_carry_n};
+    assign adp_a_sum_pad   = {1'b0, adp_a_sum};
+    assign adp_a_carry_pad = {1'b0, adp_a_carry};
 
     for (part = 0; part < TRIPLES; part = part + 1) begin : g_b
       mdk_adp_fa u_fa1 (
-          .fa_a      (adp_a_sum_pad_n[PART*part]),
-          .fa_b      (adp_a_sum_pad_n[PART*part+1]),
-          .fa_c      (adp_a_sum_pad_n[PART*part+2]),
-          .fa_sum_n  (adp_b1_sum[part]),
-          .fa_carry_n(adp_b1_carry[part])
+          .fa_a      (adp_a_sum_pad[PART*part]),
+          .fa_b      (adp_a_sum_pad[PART*part+1]),
+          .fa_c      (adp_a_sum_pad[PART*part+2]),
+          .fa_sum_n  (adp_b1_sum_n[part]),
+          .fa_carry_n(adp_b1_carry_n[part])
       );
       mdk_adp_fa u_fa2 (
-          .fa_a      (adp_a_carry_pad_n[PART*part]),
-          .fa_b      (adp_a_carry_pad_n[PART*part+1]),
-          .fa_c      (adp_a_carry_pad_n[PART*part+2]),
-          .fa_sum_n  (adp_b2_sum[part]),
-          .fa_carry_n(adp_b2_carry[part])
+          .fa_a      (adp_a_carry_pad[PART*part]),
+          .fa_b      (adp_a_carry_pad[PART*part+1]),
+          .fa_c      (adp_a_carry_pad[PART*part+2]),
+          .fa_sum_n  (adp_b2_sum_n[part]),
+          .fa_carry_n(adp_b2_carry_n[part])
       );
     end
   endgenerate
 
   mdk_adp_fa u_c1 (
-      .fa_a      (adp_b1_sum[0]),
-      .fa_b      (adp_b1_sum[1]),
-      .fa_c      (adp_b1_sum[2]),
-      .fa_sum_n  (adp_c1_sum_n),
-      .fa_carry_n(adp_c1_carry_n)
+      .fa_a      (adp_b1_sum_n[0]),
+      .fa_b      (adp_b1_sum_n[1]),
+      .fa_c      (adp_b1_sum_n[2]),
+      .fa_sum_n  (adp_c1_sum),
+      .fa_carry_n(adp_c1_carry)
   );
 
   mdk_adp_fa u_c2a (
-      .fa_a      (adp_b1_carry[0]),
-      .fa_b      (adp_b1_carry[1]),
-      .fa_c      (adp_b1_carry[2]),
-      .fa_sum_n  (adp_c2_sum_n[0]),
-      .fa_carry_n(adp_c2_carry_n[0])
+      .fa_a      (adp_b1_carry_n[0]),
+      .fa_b      (adp_b1_carry_n[1]),
+      .fa_c      (adp_b1_carry_n[2]),
+      .fa_sum_n  (adp_c2_sum[0]),
+      .fa_carry_n(adp_c2_carry[0])
   );
 
   mdk_adp_fa u_c2b (
-      .fa_a      (adp_b2_sum[0]),
-      .fa_b      (adp_b2_sum[1]),
-      .fa_c      (adp_b2_sum[2]),
-      .fa_sum_n  (adp_c2_sum_n[1]),
-      .fa_carry_n(adp_c2_carry_n[1])
+      .fa_a      (adp_b2_sum_n[0]),
+      .fa_b      (adp_b2_sum_n[1]),
+      .fa_c      (adp_b2_sum_n[2]),
+      .fa_sum_n  (adp_c2_sum[1]),
+      .fa_carry_n(adp_c2_carry[1])
   );
 
   mdk_adp_fa u_c4 (
-      .fa_a      (adp_b2_carry[0]),
-      .fa_b      (adp_b2_carry[1]),
-      .fa_c      (adp_b2_carry[2]),
-      .fa_sum_n  (adp_c4_sum_n),
-      .fa_carry_n(adp_c4_carry_n)
+      .fa_a      (adp_b2_carry_n[0]),
+      .fa_b      (adp_b2_carry_n[1]),
+      .fa_c      (adp_b2_carry_n[2]),
+      .fa_sum_n  (adp_c4_sum),
+      .fa_carry_n(adp_c4_carry)
   );
 
   mdk_adp_fa u_d2 (
-      .fa_a      (adp_c1_carry_n),
-      .fa_b      (adp_c2_sum_n[0]),
-      .fa_c      (adp_c2_sum_n[1]),
-      .fa_sum_n  (adp_d2_sum),
-      .fa_carry_n(adp_d2_carry)
+      .fa_a      (adp_c1_carry),
+      .fa_b      (adp_c2_sum[0]),
+      .fa_c      (adp_c2_sum[1]),
+      .fa_sum_n  (adp_d2_sum_n),
+      .fa_carry_n(adp_d2_carry_n)
   );
 
   mdk_adp_fa u_d4 (
-      .fa_a      (adp_c2_carry_n[0]),
-      .fa_b      (adp_c2_carry_n[1]),
-      .fa_c      (adp_c4_sum_n),
-      .fa_sum_n  (adp_d4_sum),
-      .fa_carry_n(adp_d4_carry)
+      .fa_a      (adp_c2_carry[0]),
+      .fa_b      (adp_c2_carry[1]),
+      .fa_c      (adp_c4_sum),
+      .fa_sum_n  (adp_d4_sum_n),
+      .fa_carry_n(adp_d4_carry_n)
   );
 
   // The threshold joins the tree as 31 - thr, so a start passes when the
@@ -151,23 +152,23 @@ module mdk_adp_start (
   assign adp_thr_n = ~adp_cfg_thr;
 
   mdk_adp_fa u_e4 (
-      .fa_a      (adp_d2_carry),
-      .fa_b      (adp_d4_sum),
-      .fa_c      (adp_thr_n[2]),
-      .fa_sum_n  (adp_e4_sum_n),
-      .fa_carry_n(adp_e8_carry_n)
+      .fa_a      (adp_d2_carry_n),
+      .fa_b      (adp_d4_sum_n),
+      .fa_c      (adp_cfg_thr[2]),
+      .fa_sum_n  (adp_e4_sum),
+      .fa_carry_n(adp_e8_carry)
   );
 
   mdk_adp_fa u_e8 (
-      .fa_a      (adp_c4_carry_n),
-      .fa_b      (!adp_d4_carry),
-      .fa_c      (adp_cfg_thr[3]),
-      .fa_sum_n  (adp_e8_sum),
-      .fa_carry_n(adp_e16_carry)
+      .fa_a      (adp_c4_carry),
+      .fa_b      (!adp_d4_carry_n),
+      .fa_c      (adp_thr_n[3]),
+      .fa_sum_n  (adp_e8_sum_n),
+      .fa_carry_n(adp_e16_carry_n)
   );
 
-  assign adp_row_a   = {adp_e16_carry, adp_e8_sum, !adp_e4_sum_n, adp_d2_sum, !adp_c1_sum_n};
-  assign adp_row_b   = {adp_thr_n[4], !adp_e8_carry_n, 1'b0, adp_thr_n[1:0]};
+  assign adp_row_a   = {!adp_e16_carry_n, !adp_e8_sum_n, adp_e4_sum, !adp_d2_sum_n, adp_c1_sum};
+  assign adp_row_b   = {adp_thr_n[4], adp_e8_carry, 1'b0, adp_thr_n[1:0]};
   assign adp_total   = {1'b0, adp_row_a} + {1'b0, adp_row_b};
   assign adp_pass_s0 = !adp_total[CNT_W];
 
