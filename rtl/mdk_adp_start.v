@@ -35,26 +35,29 @@ module mdk_adp_start (
   wire [TRIPLES-1:0] adp_b1_carry_n;
   wire [TRIPLES-1:0] adp_b2_sum_n;
   wire [TRIPLES-1:0] adp_b2_carry_n;
-  wire adp_c1_sum;
   wire adp_c1_carry;
   wire [1:0] adp_c2_sum;
   wire [1:0] adp_c2_carry;
   wire adp_c4_sum;
   wire adp_c4_carry;
-  wire adp_d2_sum_n;
   wire adp_d2_carry_n;
   wire adp_d4_sum_n;
   wire adp_d4_carry_n;
   wire [PARTS:0] adp_a_sum_pad;
   wire [PARTS:0] adp_a_carry_pad;
   wire [CNT_W-1:0] adp_thr_n;
-  wire adp_e4_sum;
   wire adp_e8_carry;
   wire adp_e8_sum_n;
   wire adp_e16_carry_n;
-  wire [CNT_W-1:0] adp_row_a;
-  wire [CNT_W-1:0] adp_row_b;
-  wire [CNT_W:0] adp_total;
+  wire adp_e8_both;
+
+  // Sums left alone in the three lowest columns cannot carry, so only the
+  // carries out of them are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire adp_c1_sum;
+  wire adp_d2_sum_n;
+  wire adp_e4_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
@@ -63,9 +66,12 @@ module mdk_adp_start (
   end
 
   // The tree counts mismatches but takes match bits. Every adder inverts
-  // both outputs, so the first level gives true mismatch sums and carries,
-  // the levels alternate in polarity from there, and a pad input is 1 where
-  // a level takes inverted bits.
+  // both outputs, so the first level gives true mismatch sums and carries and
+  // the levels alternate in polarity from there. The threshold joins the
+  // tree as 31 - thr, in the free inputs where it can, so a start passes when
+  // the sum stays below 32.
+  assign adp_thr_n = ~adp_cfg_thr;
+
   genvar part;
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_a
@@ -78,8 +84,8 @@ module mdk_adp_start (
       );
     end
 
-    assign adp_a_sum_pad   = {1'b0, adp_a_sum};
-    assign adp_a_carry_pad = {1'b0, adp_a_carry};
+    assign adp_a_sum_pad   = {adp_thr_n[0], adp_a_sum};
+    assign adp_a_carry_pad = {adp_thr_n[1], adp_a_carry};
 
     for (part = 0; part < TRIPLES; part = part + 1) begin : g_b
       mdk_adp_fa u_fa1 (
@@ -147,10 +153,6 @@ module mdk_adp_start (
       .fa_carry_n(adp_d4_carry_n)
   );
 
-  // The threshold joins the tree as 31 - thr, so a start passes when the
-  // sum stays below 32.
-  assign adp_thr_n = ~adp_cfg_thr;
-
   mdk_adp_fa u_e4 (
       .fa_a      (adp_d2_carry_n),
       .fa_b      (adp_d4_sum_n),
@@ -167,9 +169,10 @@ module mdk_adp_start (
       .fa_carry_n(adp_e16_carry_n)
   );
 
-  assign adp_row_a   = {!adp_e16_carry_n, !adp_e8_sum_n, adp_e4_sum, !adp_d2_sum_n, adp_c1_sum};
-  assign adp_row_b   = {adp_thr_n[4], adp_e8_carry, 1'b0, adp_thr_n[1:0]};
-  assign adp_total   = {1'b0, adp_row_a} + {1'b0, adp_row_b};
-  assign adp_pass_s0 = !adp_total[CNT_W];
+  // The lower columns sum to at most 15, so the total reaches 32 exactly
+  // when two of the three weight-16 terms are set.
+  assign adp_e8_both = !adp_e8_sum_n && adp_e8_carry;
+  assign adp_pass_s0 = !((!adp_e16_carry_n && adp_thr_n[4]) || (!adp_e16_carry_n && adp_e8_both) ||
+                         (adp_thr_n[4] && adp_e8_both));
 
 endmodule
