@@ -166,38 +166,68 @@ presents ``adp_res_*`` once per good record at a fixed latency after its eop.
 length when no adapter matched) and ``adp_res_trimmed`` marks the trimmed
 ones. ``prs_adp_abort`` discards the record in progress.
 
-Each beat is held with its bases, no-call flags and, per lane, the template
-read it belongs to and whether a start with the minimum overlap begins there.
-The held beat is scored when the next beat of its record arrives. Its 32
-starts then see a window of 55 lanes, the held beat and the first 23 lanes of
-the arriving beat. The last beat of a record is scored on the next clock
-without carry lanes, because every overlap in it ends inside it.
+Each beat is held (s0) with its bases, no-call flags and, per lane, the
+template read it belongs to and whether a start with the minimum overlap
+begins there. The held beat is scored when the next beat of its record
+arrives. Its 32 starts then see a window of 55 lanes, the held beat and the
+first 23 lanes of the arriving beat. The last beat of a record is scored on
+the next clock without carry lanes, because every overlap in it ends inside
+it.
 
-A beat can hold the end of template read 0 and the start of template read 1,
-so the adapter is not chosen per beat. Instead every window lane is classed
-once for each read as one of its four bases, a no-call, or outside that read.
-``mdk_adp_cfg`` turns the adapter of each read into a code per adapter
-position that says which classes count as a match there. Positions past the
-adapter's length match every class, and an outside lane counts as a mismatch
-exactly where the threshold steps (``floor(L * rate / 256)`` grows with
-``L``), so a start whose overlap is cut by the read's end is compared with
-the full-length threshold. Each start takes the classes of its own read and
-counts its mismatches over 24 positions.
+One scoring array serves one template read per cycle. Read 0 of a beat is
+scored from s0 as the beat is evaluated. Read 1 is scored one cycle later
+from a copy of the held beat (s1), whose carry lanes are then the first lanes
+of the next beat, which s0 holds by that time. The array is never claimed
+twice, because read 0 ends before read 1 starts, so a beat evaluated right
+after one with read 1 starts has no read 0 start. The header beat of the next
+record has no start either, which lets a record follow a last beat with read
+1 starts without a gap. The carry lanes of read 0 are derived from the held
+beat's own position, so the input port does not reach the scoring array.
 
-======= ============================================================
+``mdk_adp_cfg`` turns the adapter of the slot's read into a code per adapter
+position that says which lane classes count as a match there. A window lane
+is classed as one of its four bases, a no-call, or outside the read.
+Positions past the adapter's length match every class, and an outside lane
+counts as a mismatch exactly where the threshold steps (``floor(L * rate /
+256)`` grows with ``L``), so a start whose overlap is cut by the read's end is
+compared with the full-length threshold. The threshold steps of the two reads
+are derived on alternate cycles by one circuit, settle within three cycles of
+a configuration write and are held in gated registers.
+
+Each start counts the mismatches of its 24 positions in a carry-save tree of
+full-adder cells (``mdk_adp_fa``, the library's ``FAx1`` under
+``MDK_SYNTH_MACROS``), and ``31 - thr`` enters the tree so that the start
+passes when the sum stays below 32. The earliest passing start of the slot's
+read goes to that read's accumulator, which the read's first slot of a record
+clears.
+
+======= ==============================================================
 cycle   work (eop beat taken in cycle ``t``)
-======= ============================================================
-t+1     classes, mismatch counts of the 32 starts
-t+2     threshold compare, earliest start per read, record accumulators
-t+3     result with the full length for untrimmed reads
+======= ==============================================================
+t+1     read 0 of the last beat scored from s0
+t+2     read 0 earliest start and accumulator, read 1 scored from s1
+t+3     read 0 result with the full length when untrimmed, read 1
+        earliest start and accumulator
 t+4     result register
 t+5     ``adp_res_*``
-======= ============================================================
+======= ==============================================================
 
-The accumulators hold a record's result for one cycle only, because the next
-record's header beat can be scored two cycles after the last beat. The
-threshold steps of the two reads are derived on alternate cycles by one
-circuit and settle within three cycles of a configuration write.
+Read 0 is taken from its accumulator at t+3 and read 1 at t+4, because the
+next record's first slots can clear them one cycle later, and the result
+leaves five cycles after ``prs_adp_eop``.
+
+============== ==================================================== =====================
+registers      contents                                             loaded
+============== ==================================================== =====================
+s0 (gated)     bases, no-calls, read and start flags per lane,      every accepted beat
+               lane 0 positions, parity flag of the record
+s1             the s0 fields that read 1 needs                      every cycle
+s2             passing starts of the slot, its read and position    every cycle
+accumulators   found bit and earliest start, one gated group per    each slot of the read
+               read
+steps          threshold steps and threshold, one gated group per   alternate cycles
+               read
+============== ==================================================== =====================
 
 Template lanes are parity-checked as their beat arrives. A beat with a bad
 template lane is reported once on ``adp_err_*`` with its beat number and the

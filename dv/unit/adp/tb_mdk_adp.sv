@@ -731,6 +731,7 @@ module tb_mdk_adp;
     end
     if (both < 100)
       $fatal(1, "two-reads case: only %0d records trimmed both reads in one beat", both);
+    $display("tb_mdk_adp: %0d records trimmed both reads in one beat", both);
   endtask
 
   // random runs with gaps, aborts and resets
