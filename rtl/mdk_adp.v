@@ -152,13 +152,15 @@ module mdk_adp (
   wire [MDK_LANES-1:0] adp_slot_start;
   wire [MDK_POS_W-1:0] adp_slot_pos;
   wire [MDK_LANES-1:0] adp_pass;
+  reg [MDK_LANES-1:0] adp_scan;
+  reg [LANE_IDX_W-1:0] adp_idx;
+  reg adp_found;
   integer lane_win;
   integer lane_class;
   integer kind;
 
   // slot results
   reg adp_slot1_s2;
-  reg [MDK_LANES-1:0] adp_match_s2;
   reg [MDK_POS_W-1:0] adp_pos_s2;
   reg adp_valid0_s2;
   reg adp_first0_s2;
@@ -166,7 +168,6 @@ module mdk_adp (
   reg adp_first1_s2;
   reg adp_last1_s2;
   reg adp_perr_s2;
-  reg [MDK_LANES-1:0] adp_scan_s2;
   reg [LANE_IDX_W-1:0] adp_idx_s2;
   reg adp_found_s2;
   wire [MDK_POS_W-1:0] adp_start_pos_s2;
@@ -432,6 +433,16 @@ module mdk_adp (
     end
   endgenerate
 
+  // earliest passing start
+  always @* begin
+    adp_scan  = adp_slot_start & adp_pass;
+    adp_found = |adp_scan;
+    for (level = LANE_IDX_W - 1; level >= 0; level = level - 1) begin
+      adp_idx[level] = (adp_scan & ((1 << (1 << level)) - 1)) == 0;
+      if (adp_idx[level]) adp_scan = adp_scan >> (1 << level);
+    end
+  end
+
   // slot results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,22 +456,13 @@ module mdk_adp (
 
   always @(posedge clk) begin
     adp_slot1_s2  <= adp_slot1;
-    adp_match_s2  <= adp_slot_start & adp_pass;
+    adp_found_s2  <= adp_found;
+    adp_idx_s2    <= adp_idx;
     adp_pos_s2    <= adp_slot_pos;
     adp_first0_s2 <= adp_sop_s0;
     adp_first1_s2 <= adp_sop_s1;
     adp_last1_s2  <= adp_eop_s1;
     adp_perr_s2   <= adp_perr_s1;
-  end
-
-  // earliest matching lane
-  always @* begin
-    adp_scan_s2  = adp_match_s2;
-    adp_found_s2 = |adp_scan_s2;
-    for (level = LANE_IDX_W - 1; level >= 0; level = level - 1) begin
-      adp_idx_s2[level] = (adp_scan_s2 & ((1 << (1 << level)) - 1)) == 0;
-      if (adp_idx_s2[level]) adp_scan_s2 = adp_scan_s2 >> (1 << level);
-    end
   end
 
   assign adp_start_pos_s2 = adp_pos_s2 + {{MDK_POS_W - LANE_IDX_W{1'b0}}, adp_idx_s2};

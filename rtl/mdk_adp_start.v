@@ -163,7 +163,7 @@ module mdk_adp_start (
 
   mdk_adp_fa u_e8 (
       .fa_a      (adp_c4_carry),
-      .fa_b      (!adp_d4_carry_n),
+      .fa_b      (adp_e8_carry),
       .fa_c      (adp_thr_n[3]),
       .fa_sum_n  (adp_e8_sum_n),
       .fa_carry_n(adp_e16_carry_n)
@@ -171,7 +171,7 @@ module mdk_adp_start (
 
   // The lower columns sum to at most 15, so the total reaches 32 exactly
   // when two of the three weight-16 terms are set.
-  assign adp_e8_both = !adp_e8_sum_n && adp_e8_carry;
+  assign adp_e8_both = !adp_e8_sum_n && !adp_d4_carry_n;
   assign adp_pass_s0 = !((!adp_e16_carry_n && adp_thr_n[4]) || (!adp_e16_carry_n && adp_e8_both) ||
                          (adp_thr_n[4] && adp_e8_both));
 
