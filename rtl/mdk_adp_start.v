@@ -156,7 +156,7 @@ module mdk_adp_start (
   mdk_adp_fa u_e4 (
       .fa_a      (adp_d2_carry_n),
       .fa_b      (adp_d4_sum_n),
-      .fa_c      (adp_cfg_thr[2]),
+      .fa_c      (!adp_thr_n[2]),
       .fa_sum_n  (adp_e4_sum),
       .fa_carry_n(adp_e8_carry)
   );
