@@ -145,6 +145,7 @@ module mdk_adp (
   reg [MDK_ADP_CARRY-1:0] adp_carry_read0;
   integer lane_carry;
   wire adp_slot1;
+  wire adp_slot1_next;
   reg [WIN_LANES*MDK_BASE_W-1:0] adp_win_base;
   reg [WIN_LANES-1:0] adp_win_nocall;
   reg [WIN_LANES-1:0] adp_win_read;
@@ -152,7 +153,9 @@ module mdk_adp (
   wire [MDK_LANES-1:0] adp_slot_start;
   wire [MDK_POS_W-1:0] adp_slot_pos;
   wire [MDK_LANES-1:0] adp_pass;
-  reg [MDK_LANES-1:0] adp_scan;
+  reg [MDK_LANES-1:0] adp_enc_found;
+  reg [MDK_LANES*LANE_IDX_W-1:0] adp_enc_idx;
+  integer node;
   reg [LANE_IDX_W-1:0] adp_idx;
   reg adp_found;
   integer lane_win;
@@ -198,6 +201,7 @@ module mdk_adp (
       .csr_adp_minov(csr_adp_minov),
       .csr_adp_rate (csr_adp_rate),
       .csr_adp_sel  (csr_adp_sel),
+      .adp_slot_next(adp_slot1_next),
       .adp_slot_read(adp_slot1),
       .adp_cfg_len  (adp_cfg_len),
       .adp_cfg_stop (adp_cfg_stop),
@@ -365,6 +369,7 @@ module mdk_adp (
   // starts has no read 0 start and the slot is free for the copy. The header
   // beat of the next record has no start either.
   assign adp_slot1 = adp_valid_s1 && adp_any1_s1;
+  assign adp_slot1_next = adp_eval_s0 && |(adp_start_s0 & adp_read1_s0);
 
   // Carry lanes of read 0 are derived from the held beat, one beat on, to
   // keep the input port off the scoring path. A held beat with a read 0
@@ -433,14 +438,24 @@ module mdk_adp (
     end
   endgenerate
 
-  // earliest passing start
+  // Earliest passing start, found by halves in five levels. A serial scan
+  // here costs more time than the scoring path has left.
   always @* begin
-    adp_scan  = adp_slot_start & adp_pass;
-    adp_found = |adp_scan;
-    for (level = LANE_IDX_W - 1; level >= 0; level = level - 1) begin
-      adp_idx[level] = (adp_scan & ((1 << (1 << level)) - 1)) == 0;
-      if (adp_idx[level]) adp_scan = adp_scan >> (1 << level);
+    adp_enc_found = adp_slot_start & adp_pass;
+    adp_enc_idx   = {MDK_LANES * LANE_IDX_W{1'b0}};
+    for (level = 0; level < LANE_IDX_W; level = level + 1) begin
+      for (node = 0; node < (MDK_LANES >> (level + 1)); node = node + 1) begin
+        if (adp_enc_found[2*node]) begin
+          adp_enc_idx[LANE_IDX_W*node+:LANE_IDX_W] = adp_enc_idx[LANE_IDX_W*2*node+:LANE_IDX_W];
+        end else begin
+          adp_enc_idx[LANE_IDX_W*node+:LANE_IDX_W] =
+              adp_enc_idx[LANE_IDX_W*(2*node+1)+:LANE_IDX_W] | (1 << level);
+        end
+        adp_enc_found[node] = adp_enc_found[2*node] || adp_enc_found[2*node+1];
+      end
     end
+    adp_found = adp_enc_found[0];
+    adp_idx   = adp_enc_idx[0+:LANE_IDX_W];
   end
 
   // slot results

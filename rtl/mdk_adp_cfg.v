@@ -9,6 +9,7 @@ module mdk_adp_cfg (
     csr_adp_minov,
     csr_adp_rate,
     csr_adp_sel,
+    adp_slot_next,
     adp_slot_read,
     adp_cfg_len,
     adp_cfg_stop,
@@ -48,7 +49,8 @@ module mdk_adp_cfg (
   input wire [MDK_ADAPTERS*MDK_ADP_RATE_W-1:0] csr_adp_rate;
   input wire [READS-1:0] csr_adp_sel;
 
-  // read of the scoring slot
+  // read of the scoring slot, one cycle ahead and current
+  input wire adp_slot_next;
   input wire adp_slot_read;
 
   // per template read
@@ -83,7 +85,7 @@ module mdk_adp_cfg (
   integer pos;
 
   // slot code
-  wire adp_slot_adapter;
+  reg adp_slot_adapter;
   wire [ADP_BASES_W-1:0] adp_slot_bases;
   wire [MDK_ADP_LEN_W-1:0] adp_slot_alen;
   wire [STEP_W-1:0] adp_slot_step;
@@ -189,8 +191,12 @@ module mdk_adp_cfg (
     end
   end
 
-  // slot adapter
-  assign adp_slot_adapter = csr_adp_sel[adp_slot_read];
+  // The slot's adapter is chosen a cycle ahead, which keeps the adapter
+  // select off the scoring path.
+  always @(posedge clk) begin
+    adp_slot_adapter <= csr_adp_sel[adp_slot_next];
+  end
+
   assign adp_slot_bases = csr_adp_bases[ADP_BASES_W*adp_slot_adapter+:ADP_BASES_W];
   assign adp_slot_alen = adp_alen[MDK_ADP_LEN_W*adp_slot_adapter+:MDK_ADP_LEN_W];
   assign adp_slot_step = adp_step_q[STEP_W*adp_slot_read+:STEP_W];
