@@ -181,8 +181,9 @@ of the next beat, which s0 holds by that time. The array is never claimed
 twice, because read 0 ends before read 1 starts, so a beat evaluated right
 after one with read 1 starts has no read 0 start. The header beat of the next
 record has no start either, which lets a record follow a last beat with read
-1 starts without a gap. The carry lanes of read 0 are derived from the held
-beat's own position, so the input port does not reach the scoring array.
+1 starts without a gap. Which carry lanes belong to read 0 is derived from
+the held beat's own position rather than from ``prs_adp_pos0`` of the
+arriving beat, which keeps the position arithmetic off the scoring path.
 
 ``mdk_adp_cfg`` turns the adapter of the slot's read into a code per adapter
 position that says which lane classes count as a match there. A window lane
@@ -197,17 +198,17 @@ a configuration write and are held in gated registers.
 Each start counts the mismatches of its 24 positions in a carry-save tree of
 full-adder cells (``mdk_adp_fa``, the library's ``FAx1`` under
 ``MDK_SYNTH_MACROS``), and ``31 - thr`` enters the tree so that the start
-passes when the sum stays below 32. The earliest passing start of the slot's
-read goes to that read's accumulator, which the read's first slot of a record
-clears.
+passes when the sum stays below 32. The earliest passing start of the slot
+is found in the same cycle and goes to its read's accumulator in the next,
+and the read's first slot of a record clears that accumulator.
 
 ======= ==============================================================
 cycle   work (eop beat taken in cycle ``t``)
 ======= ==============================================================
-t+1     read 0 of the last beat scored from s0
-t+2     read 0 earliest start and accumulator, read 1 scored from s1
+t+1     read 0 of the last beat scored from s0, earliest passing start
+t+2     read 0 accumulator, read 1 scored from s1
 t+3     read 0 result with the full length when untrimmed, read 1
-        earliest start and accumulator
+        accumulator
 t+4     result register
 t+5     ``adp_res_*``
 ======= ==============================================================
@@ -222,7 +223,8 @@ registers      contents                                             loaded
 s0 (gated)     bases, no-calls, read and start flags per lane,      every accepted beat
                lane 0 positions, parity flag of the record
 s1             the s0 fields that read 1 needs                      every cycle
-s2             passing starts of the slot, its read and position    every cycle
+s2             earliest passing start of the slot, its read and     every cycle
+               lane 0 position
 accumulators   found bit and earliest start, one gated group per    each slot of the read
                read
 steps          threshold steps and threshold, one gated group per   alternate cycles
