@@ -41,10 +41,10 @@ module mdk_adp (
   localparam integer LANE_IDX_W = $clog2(MDK_LANES);
   localparam integer EDGE_W = LANE_IDX_W + 1;
   localparam [CALC_W-1:0] LANES_CALC = MDK_LANES[CALC_W-1:0];
-  localparam integer CLASSES = 6;
-  localparam integer CLASS_NOCALL = 4;
-  localparam integer CLASS_OUTSIDE = 5;
-  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer CLASSES = 5;
+  localparam integer CLASS_OUTSIDE = 4;
+  localparam integer CODE_BITS = 6;
+  localparam integer CODE_W = MDK_ADP_MAX * CODE_BITS;
   localparam integer HELD_W = 1 + READS * POS0_W + MDK_LANES * (4 + MDK_BASE_W);
   localparam integer ACC_W = MDK_POS_W + 1;
 
@@ -405,14 +405,13 @@ module mdk_adp (
     end
   end
 
-  // lane classes
+  // A no-call in the read gets no class bit, so it matches only past the
+  // adapter's length.
   always @* begin
     for (lane_class = 0; lane_class < WIN_LANES; lane_class = lane_class + 1) begin
       for (kind = 0; kind < CLASSES; kind = kind + 1) begin
         if (kind == CLASS_OUTSIDE) begin
           adp_win_class[CLASSES*lane_class+kind] = !adp_win_read[lane_class];
-        end else if (kind == CLASS_NOCALL) begin
-          adp_win_class[CLASSES*lane_class+kind] = adp_win_read[lane_class] && adp_win_nocall[lane_class];
         end else begin
           adp_win_class[CLASSES*lane_class+kind] = adp_win_read[lane_class] &&
               !adp_win_nocall[lane_class] &&

@@ -28,10 +28,11 @@ module mdk_adp_cfg (
   localparam integer PROD_W = MDK_ADP_RATE_W + 1;
   localparam integer PROD_TOP = PROD_W - 1;
   localparam integer COUNT_W = 2;
-  localparam integer CLASSES = 6;
-  localparam integer CLASS_NOCALL = 4;
-  localparam integer CLASS_OUTSIDE = 5;
-  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer BASES = 4;
+  localparam integer CODE_BITS = 6;
+  localparam integer CODE_ANY = 4;
+  localparam integer CODE_OUTSIDE = 5;
+  localparam integer CODE_W = MDK_ADP_MAX * CODE_BITS;
   localparam integer STEP_W = MDK_ADP_MAX + MDK_ADP_LEN_W;
   localparam [MDK_ADP_LEN_W-1:0] ADP_MAX = MDK_ADP_MAX[MDK_ADP_LEN_W-1:0];
   localparam [MDK_ADP_LEN_W-1:0] MINOV_MIN = 1;
@@ -202,21 +203,18 @@ module mdk_adp_cfg (
   assign adp_slot_step = adp_step_q[STEP_W*adp_slot_read+:STEP_W];
   assign adp_cfg_thr = adp_slot_step[MDK_ADP_MAX+:MDK_ADP_LEN_W];
 
-  // Base codes: a window base of class c at adapter position i counts as a
-  // match when bit c of code i is set. Positions past the adapter match
-  // anything, no-calls included, and a base outside the start's read
-  // mismatches only where the threshold steps.
+  // Code of position i: the adapter base one-hot in bits 0 to 3, bit 4 past
+  // the adapter's length, where every lane matches, no-calls included, and
+  // bit 5 where a lane outside the start's read matches, which is wherever
+  // the threshold does not step.
   always @* begin
     for (base = 0; base < MDK_ADP_MAX; base = base + 1) begin
-      for (kind = 0; kind < CLASSES; kind = kind + 1) begin
-        if (kind == CLASS_OUTSIDE) begin
-          adp_cfg_code[CLASSES*base+kind] = !adp_slot_step[base];
-        end else begin
-          adp_cfg_code[CLASSES*base+kind] = (base >= adp_slot_alen) ||
-              (kind != CLASS_NOCALL &&
-               adp_slot_bases[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0]);
-        end
+      for (kind = 0; kind < BASES; kind = kind + 1) begin
+        adp_cfg_code[CODE_BITS*base+kind] =
+            adp_slot_bases[MDK_BASE_W*base+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
       end
+      adp_cfg_code[CODE_BITS*base+CODE_ANY] = base >= adp_slot_alen;
+      adp_cfg_code[CODE_BITS*base+CODE_OUTSIDE] = !adp_slot_step[base];
     end
   end
 

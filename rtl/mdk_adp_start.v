@@ -8,8 +8,13 @@ module mdk_adp_start (
   `include "mdk_build.vh"
   `include "mdk_record.vh"
 
-  localparam integer CLASSES = 6;
-  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer CLASSES = 5;
+  localparam integer CLASS_OUTSIDE = 4;
+  localparam integer BASES = 4;
+  localparam integer CODE_BITS = 6;
+  localparam integer CODE_ANY = 4;
+  localparam integer CODE_OUTSIDE = 5;
+  localparam integer CODE_W = MDK_ADP_MAX * CODE_BITS;
   localparam integer PART = 3;
   localparam integer PARTS = MDK_ADP_MAX / PART;
   localparam integer TRIPLES = (PARTS + 1) / PART;
@@ -61,7 +66,9 @@ module mdk_adp_start (
 
   always @* begin
     for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
-      adp_good_s0[pos] = |(adp_class_s0[CLASSES*pos+:CLASSES] & adp_cfg_code[CLASSES*pos+:CLASSES]);
+      adp_good_s0[pos] = adp_cfg_code[CODE_BITS*pos+CODE_ANY] ||
+          |(adp_class_s0[CLASSES*pos+:BASES] & adp_cfg_code[CODE_BITS*pos+:BASES]) ||
+          (adp_class_s0[CLASSES*pos+CLASS_OUTSIDE] && adp_cfg_code[CODE_BITS*pos+CODE_OUTSIDE]);
     end
   end
 
