@@ -185,13 +185,14 @@ record has no start either, which lets a record follow a last beat with read
 the held beat's own position rather than from ``prs_adp_pos0`` of the
 arriving beat, which keeps the position arithmetic off the scoring path.
 
+A window lane is marked with its base when it is a called base of the slot's
+read, or as outside the read, and a no-call in the read carries no mark.
 ``mdk_adp_cfg`` turns the adapter of the slot's read into a code per adapter
-position that says which lane classes count as a match there. A window lane
-is classed as one of its four bases, a no-call, or outside the read.
-Positions past the adapter's length match every class, and an outside lane
-counts as a mismatch exactly where the threshold steps (``floor(L * rate /
-256)`` grows with ``L``), so a start whose overlap is cut by the read's end is
-compared with the full-length threshold. The threshold steps of the two reads
+position: the adapter base, a bit for positions past the adapter's length,
+which match every lane, and a bit for the positions where an outside lane
+matches. An outside lane counts as a mismatch exactly where the threshold
+steps (``floor(L * rate / 256)`` grows with ``L``), so a start whose overlap
+is cut by the read's end is compared with the full-length threshold. The threshold steps of the two reads
 are derived on alternate cycles by one circuit, settle within three cycles of
 a configuration write and are held in gated registers.
 
