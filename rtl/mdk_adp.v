@@ -371,9 +371,10 @@ module mdk_adp (
   assign adp_slot1 = adp_valid_s1 && adp_any1_s1;
   assign adp_slot1_next = adp_eval_s0 && |(adp_start_s0 & adp_read1_s0);
 
-  // Carry lanes of read 0 are derived from the held beat, one beat on, to
-  // keep the input port off the scoring path. A held beat with a read 0
-  // start has the read begun, so only the read's end limits them.
+  // Carry lanes of read 0 are derived from the held beat's position, one beat
+  // on, to keep the arriving beat's position arithmetic off the scoring path.
+  // A held beat with a read 0 start has the read begun, so only the read's
+  // end limits them.
   always @* begin
     adp_carry_end = {{CALC_W - MDK_POS_W{1'b0}}, adp_cfg_len[0+:MDK_POS_W]} -
         {{CALC_W - POS0_W{adp_pos0_s0[POS0_W-1]}}, adp_pos0_s0[0+:POS0_W]} - LANES_CALC;
@@ -437,8 +438,7 @@ module mdk_adp (
     end
   endgenerate
 
-  // Earliest passing start, found by halves in five levels. A serial scan
-  // here costs more time than the scoring path has left.
+  // earliest passing start, by halves
   always @* begin
     adp_enc_found = adp_slot_start & adp_pass;
     adp_enc_idx   = {MDK_LANES * LANE_IDX_W{1'b0}};
