@@ -1,82 +1,185 @@
 module mdk_adp_start (
     adp_class_s0,
-    adp_read0_s0,
-    adp_read1_s0,
     adp_cfg_code,
-    adp_cnt_s0
+    adp_cfg_thr,
+    adp_pass_s0
 );
 
   `include "mdk_build.vh"
   `include "mdk_record.vh"
 
-  localparam integer READS = 2;
-  localparam integer CLASSES = 6;
-  localparam integer LANE_CLASS_W = READS * CLASSES;
-  localparam integer CODE_W = MDK_ADP_MAX * CLASSES;
+  localparam integer CLASSES = 5;
+  localparam integer CLASS_OUTSIDE = 4;
+  localparam integer BASES = 4;
+  localparam integer CODE_BITS = 6;
+  localparam integer CODE_ANY = 4;
+  localparam integer CODE_OUTSIDE = 5;
+  localparam integer CODE_W = MDK_ADP_MAX * CODE_BITS;
   localparam integer PART = 3;
   localparam integer PARTS = MDK_ADP_MAX / PART;
-  localparam integer PART_CNT_W = $clog2(PARTS + 1);
+  localparam integer TRIPLES = (PARTS + 1) / PART;
   localparam integer CNT_W = $clog2(MDK_ADP_MAX + 1);
 
   // window lanes from this start on, the start lane first
-  input wire [MDK_ADP_MAX*LANE_CLASS_W-1:0] adp_class_s0;
+  input wire [MDK_ADP_MAX*CLASSES-1:0] adp_class_s0;
 
-  // read of the start
-  input wire adp_read0_s0;
-  input wire adp_read1_s0;
+  // adapter and threshold of the slot's read
+  input wire [CODE_W-1:0] adp_cfg_code;
+  input wire [MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
-  // adapter of each read
-  input wire [READS*CODE_W-1:0] adp_cfg_code;
+  output wire adp_pass_s0;
 
-  output wire [CNT_W-1:0] adp_cnt_s0;
-
-  // mismatches
-  reg [MDK_ADP_MAX-1:0] adp_miss_s0;
-  reg [READS-1:0] adp_good_s0;
+  // matches
+  reg [MDK_ADP_MAX-1:0] adp_good_s0;
   integer pos;
-  integer read;
-  integer kind;
 
-  // count
-  reg [PARTS-1:0] adp_sum_s0;
-  reg [PARTS-1:0] adp_carry_s0;
-  reg [PART_CNT_W-1:0] adp_sum_cnt_s0;
-  reg [PART_CNT_W-1:0] adp_carry_cnt_s0;
-  integer part;
+  // count tree
+  wire [PARTS-1:0] adp_a_sum;
+  wire [PARTS-1:0] adp_a_carry;
+  wire [TRIPLES-1:0] adp_b1_sum_n;
+  wire [TRIPLES-1:0] adp_b1_carry_n;
+  wire [TRIPLES-1:0] adp_b2_sum_n;
+  wire [TRIPLES-1:0] adp_b2_carry_n;
+  wire adp_c1_carry;
+  wire [1:0] adp_c2_sum;
+  wire [1:0] adp_c2_carry;
+  wire adp_c4_sum;
+  wire adp_c4_carry;
+  wire adp_d2_carry_n;
+  wire adp_d4_sum_n;
+  wire adp_d4_carry_n;
+  wire [PARTS:0] adp_a_sum_pad;
+  wire [PARTS:0] adp_a_carry_pad;
+  wire [CNT_W-1:0] adp_thr_n;
+  wire adp_e8_carry;
+  wire adp_e8_sum_n;
+  wire adp_e16_carry_n;
+  wire adp_e8_both;
 
-  // Each lane is classed once for either read, and the start picks the class
-  // of its own read.
+  // Sums left alone in the three lowest columns cannot carry, so only the
+  // carries out of them are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire adp_c1_sum;
+  wire adp_d2_sum_n;
+  wire adp_e4_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @* begin
     for (pos = 0; pos < MDK_ADP_MAX; pos = pos + 1) begin
-      for (read = 0; read < READS; read = read + 1) begin
-        adp_good_s0[read] = 1'b0;
-        for (kind = 0; kind < CLASSES; kind = kind + 1) begin
-          adp_good_s0[read] = adp_good_s0[read] ||
-              (adp_class_s0[LANE_CLASS_W*pos+CLASSES*read+kind] &&
-               adp_cfg_code[CODE_W*read+CLASSES*pos+kind]);
-        end
-      end
-      adp_miss_s0[pos] = !((adp_read0_s0 && adp_good_s0[0]) || (adp_read1_s0 && adp_good_s0[1]));
+      adp_good_s0[pos] = adp_cfg_code[CODE_BITS*pos+CODE_ANY] ||
+          |(adp_class_s0[CLASSES*pos+:BASES] & adp_cfg_code[CODE_BITS*pos+:BASES]) ||
+          (adp_class_s0[CLASSES*pos+CLASS_OUTSIDE] && adp_cfg_code[CODE_BITS*pos+CODE_OUTSIDE]);
     end
   end
 
-  // mismatch count
-  always @* begin
-    for (part = 0; part < PARTS; part = part + 1) begin
-      adp_sum_s0[part] = ^adp_miss_s0[PART*part+:PART];
-      adp_carry_s0[part] = (adp_miss_s0[PART*part] && adp_miss_s0[PART*part+1]) ||
-          (adp_miss_s0[PART*part] && adp_miss_s0[PART*part+2]) ||
-          (adp_miss_s0[PART*part+1] && adp_miss_s0[PART*part+2]);
-    end
-    adp_sum_cnt_s0   = {PART_CNT_W{1'b0}};
-    adp_carry_cnt_s0 = {PART_CNT_W{1'b0}};
-    for (part = 0; part < PARTS; part = part + 1) begin
-      adp_sum_cnt_s0   = adp_sum_cnt_s0 + {{PART_CNT_W - 1{1'b0}}, adp_sum_s0[part]};
-      adp_carry_cnt_s0 = adp_carry_cnt_s0 + {{PART_CNT_W - 1{1'b0}}, adp_carry_s0[part]};
-    end
-  end
+  // The tree counts mismatches but takes match bits. Every adder inverts
+  // both outputs, so the first level gives true mismatch sums and carries and
+  // the levels alternate in polarity from there. The threshold joins the
+  // tree as 31 - thr, in the free inputs where it can, so a start passes when
+  // the sum stays below 32.
+  assign adp_thr_n = ~adp_cfg_thr;
 
-  assign adp_cnt_s0 = {{CNT_W - PART_CNT_W{1'b0}}, adp_sum_cnt_s0} +
-      {{CNT_W - PART_CNT_W - 1{1'b0}}, adp_carry_cnt_s0, 1'b0};
+  genvar part;
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_a
+      mdk_adp_fa u_fa (
+          .fa_a      (adp_good_s0[PART*part]),
+          .fa_b      (adp_good_s0[PART*part+1]),
+          .fa_c      (adp_good_s0[PART*part+2]),
+          .fa_sum_n  (adp_a_sum[part]),
+          .fa_carry_n(adp_a_carry[part])
+      );
+    end
+
+    assign adp_a_sum_pad   = {adp_thr_n[0], adp_a_sum};
+    assign adp_a_carry_pad = {adp_thr_n[1], adp_a_carry};
+
+    for (part = 0; part < TRIPLES; part = part + 1) begin : g_b
+      mdk_adp_fa u_fa1 (
+          .fa_a      (adp_a_sum_pad[PART*part]),
+          .fa_b      (adp_a_sum_pad[PART*part+1]),
+          .fa_c      (adp_a_sum_pad[PART*part+2]),
+          .fa_sum_n  (adp_b1_sum_n[part]),
+          .fa_carry_n(adp_b1_carry_n[part])
+      );
+      mdk_adp_fa u_fa2 (
+          .fa_a      (adp_a_carry_pad[PART*part]),
+          .fa_b      (adp_a_carry_pad[PART*part+1]),
+          .fa_c      (adp_a_carry_pad[PART*part+2]),
+          .fa_sum_n  (adp_b2_sum_n[part]),
+          .fa_carry_n(adp_b2_carry_n[part])
+      );
+    end
+  endgenerate
+
+  mdk_adp_fa u_c1 (
+      .fa_a      (adp_b1_sum_n[0]),
+      .fa_b      (adp_b1_sum_n[1]),
+      .fa_c      (adp_b1_sum_n[2]),
+      .fa_sum_n  (adp_c1_sum),
+      .fa_carry_n(adp_c1_carry)
+  );
+
+  mdk_adp_fa u_c2a (
+      .fa_a      (adp_b1_carry_n[0]),
+      .fa_b      (adp_b1_carry_n[1]),
+      .fa_c      (adp_b1_carry_n[2]),
+      .fa_sum_n  (adp_c2_sum[0]),
+      .fa_carry_n(adp_c2_carry[0])
+  );
+
+  mdk_adp_fa u_c2b (
+      .fa_a      (adp_b2_sum_n[0]),
+      .fa_b      (adp_b2_sum_n[1]),
+      .fa_c      (adp_b2_sum_n[2]),
+      .fa_sum_n  (adp_c2_sum[1]),
+      .fa_carry_n(adp_c2_carry[1])
+  );
+
+  mdk_adp_fa u_c4 (
+      .fa_a      (adp_b2_carry_n[0]),
+      .fa_b      (adp_b2_carry_n[1]),
+      .fa_c      (adp_b2_carry_n[2]),
+      .fa_sum_n  (adp_c4_sum),
+      .fa_carry_n(adp_c4_carry)
+  );
+
+  mdk_adp_fa u_d2 (
+      .fa_a      (adp_c1_carry),
+      .fa_b      (adp_c2_sum[0]),
+      .fa_c      (adp_c2_sum[1]),
+      .fa_sum_n  (adp_d2_sum_n),
+      .fa_carry_n(adp_d2_carry_n)
+  );
+
+  mdk_adp_fa u_d4 (
+      .fa_a      (adp_c2_carry[0]),
+      .fa_b      (adp_c2_carry[1]),
+      .fa_c      (adp_c4_sum),
+      .fa_sum_n  (adp_d4_sum_n),
+      .fa_carry_n(adp_d4_carry_n)
+  );
+
+  mdk_adp_fa u_e4 (
+      .fa_a      (adp_d2_carry_n),
+      .fa_b      (adp_d4_sum_n),
+      .fa_c      (!adp_thr_n[2]),
+      .fa_sum_n  (adp_e4_sum),
+      .fa_carry_n(adp_e8_carry)
+  );
+
+  mdk_adp_fa u_e8 (
+      .fa_a      (adp_c4_carry),
+      .fa_b      (adp_e8_carry),
+      .fa_c      (adp_thr_n[3]),
+      .fa_sum_n  (adp_e8_sum_n),
+      .fa_carry_n(adp_e16_carry_n)
+  );
+
+  // The lower columns sum to at most 15, so the total reaches 32 exactly
+  // when two of the three weight-16 terms are set.
+  assign adp_e8_both = !adp_e8_sum_n && !adp_d4_carry_n;
+  assign adp_pass_s0 = !((!adp_e16_carry_n && adp_thr_n[4]) || (!adp_e16_carry_n && adp_e8_both) ||
+                         (adp_thr_n[4] && adp_e8_both));
 
 endmodule
