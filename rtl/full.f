@@ -32,6 +32,7 @@ rtl/mdk_cnt_ss.v
 rtl/mdk_axw.v
 rtl/mdk_axw_iss.v
 rtl/mdk_axw_rd.v
+rtl/mdk_axw_flags.v
 rtl/mdk_axw_trk.v
 rtl/mdk_axw_wr.v
 rtl/mdk_rng.v

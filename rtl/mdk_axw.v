@@ -245,8 +245,9 @@ module mdk_axw (
 
   // write path and tracker status
   wire                               wr_perr;
-  wire    [           MDK_TRK_W-1:0] wr_perr_seq;
   wire    [        MDK_WB_ROW_W-1:0] wr_perr_row;
+  wire                               wr_burst_done;
+  wire                               wr_burst_perr;
   wire                               wr_idle;
   wire                               trk_resp_err;
   wire                               trk_parity_err;
@@ -261,16 +262,16 @@ module mdk_axw (
 
   // error reports
   reg     [         ERR_SOURCES-1:0] err_pending;
-  reg     [     MDK_ERR_INDEX_W-1:0] err_held_index    [0:ERR_SOURCES-1];
+  wire    [           MDK_TRK_W-1:0] err_held_index    [0:ERR_SOURCES-1];
   reg     [         ERR_SOURCES-1:0] err_new;
-  reg     [     MDK_ERR_INDEX_W-1:0] err_new_index     [0:ERR_SOURCES-1];
+  reg     [           MDK_TRK_W-1:0] err_new_index     [0:ERR_SOURCES-1];
   reg     [         ERR_SOURCES-1:0] err_grant;
   reg     [       MDK_ERR_SRC_W-1:0] err_grant_src;
   reg     [     MDK_ERR_INDEX_W-1:0] err_grant_index;
-  reg     [           MDK_SEQ_W-1:0] err_held_seq;
+  wire    [           MDK_SEQ_W-1:0] err_held_seq;
+  wire    [         ERR_SOURCES-1:0] err_take;
   reg     [       MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
   integer                            pick_source;
-  integer                            held_source;
 
   assign m_axi_awsize  = MDK_AXI_SIZE_32B;
   assign m_axi_awburst = MDK_AXI_BURST_INCR;
@@ -340,34 +341,35 @@ module mdk_axw (
 
   // write buffer and write data
   mdk_axw_wr u_wr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .act_wb_we   (act_wb_we),
-      .act_wb_addr (act_wb_addr),
-      .act_wb_data (act_wb_data),
-      .axw_wb_rptr (axw_wb_rptr),
-      .wq_push     (wq_push),
-      .wq_kind     (wq_kind),
-      .wq_row      (wq_row),
-      .wq_beats    (wq_beats),
-      .wq_header   (wq_header),
-      .wq_ctx      (wq_ctx),
-      .wq_outcome  (wq_outcome),
-      .wq_full     (wq_full),
-      .ring_push   (ring_push),
-      .ring_data   (ring_data),
-      .ring_strb   (ring_strb),
-      .ring_busy   (ring_busy),
-      .m_axi_wvalid(m_axi_wvalid),
-      .m_axi_wready(m_axi_wready),
-      .m_axi_wdata (m_axi_wdata),
-      .m_axi_wstrb (m_axi_wstrb),
-      .m_axi_wuser (m_axi_wuser),
-      .m_axi_wlast (m_axi_wlast),
-      .wr_perr     (wr_perr),
-      .wr_perr_seq (wr_perr_seq),
-      .wr_perr_row (wr_perr_row),
-      .wr_idle     (wr_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .act_wb_we    (act_wb_we),
+      .act_wb_addr  (act_wb_addr),
+      .act_wb_data  (act_wb_data),
+      .axw_wb_rptr  (axw_wb_rptr),
+      .wq_push      (wq_push),
+      .wq_kind      (wq_kind),
+      .wq_row       (wq_row),
+      .wq_beats     (wq_beats),
+      .wq_header    (wq_header),
+      .wq_ctx       (wq_ctx),
+      .wq_outcome   (wq_outcome),
+      .wq_full      (wq_full),
+      .ring_push    (ring_push),
+      .ring_data    (ring_data),
+      .ring_strb    (ring_strb),
+      .ring_busy    (ring_busy),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wuser  (m_axi_wuser),
+      .m_axi_wlast  (m_axi_wlast),
+      .wr_perr      (wr_perr),
+      .wr_perr_row  (wr_perr_row),
+      .wr_burst_done(wr_burst_done),
+      .wr_burst_perr(wr_burst_perr),
+      .wr_idle      (wr_idle)
   );
 
   // burst tracker and responses
@@ -394,8 +396,8 @@ module mdk_axw (
       .trk_room_any     (trk_room_any),
       .trk_ring_room    (trk_ring_room),
       .trk_stopped      (trk_stopped),
-      .wr_perr          (wr_perr),
-      .wr_perr_seq      (wr_perr_seq),
+      .wr_burst_done    (wr_burst_done),
+      .wr_burst_perr    (wr_burst_perr),
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready),
       .m_axi_bresp      (m_axi_bresp),
@@ -456,11 +458,11 @@ module mdk_axw (
   // still waiting is dropped, which only happens in a burst of errors.
   always @(*) begin
     err_new            = {trk_scrub_err, trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
-    err_new_index[4]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_scrub_index};
-    err_new_index[3]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_ring_index};
-    err_new_index[2]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
-    err_new_index[1]   = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, trk_err_index};
-    err_new_index[0]   = {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
+    err_new_index[4]   = trk_scrub_index;
+    err_new_index[3]   = trk_ring_index;
+    err_new_index[2]   = trk_err_index;
+    err_new_index[1]   = trk_err_index;
+    err_new_index[0]   = {{(MDK_TRK_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
     err_source_code[4] = MDK_ERR_TRACKER;
     err_source_code[3] = MDK_ERR_WRITE_RESP;
     err_source_code[2] = MDK_ERR_WRITE_RESP;
@@ -471,10 +473,10 @@ module mdk_axw (
     err_grant_index    = {MDK_ERR_INDEX_W{1'b0}};
     for (pick_source = 0; pick_source < ERR_SOURCES; pick_source = pick_source + 1) begin
       if (err_pending[pick_source]) begin
-        err_grant              = {ERR_SOURCES{1'b0}};
+        err_grant = {ERR_SOURCES{1'b0}};
         err_grant[pick_source] = 1'b1;
-        err_grant_src          = err_source_code[pick_source];
-        err_grant_index        = err_held_index[pick_source];
+        err_grant_src = err_source_code[pick_source];
+        err_grant_index = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, err_held_index[pick_source]};
       end
     end
   end
@@ -487,16 +489,35 @@ module mdk_axw (
     end
   end
 
-  always @(posedge clk) begin
-    for (held_source = 0; held_source < ERR_SOURCES; held_source = held_source + 1) begin
-      if (err_new[held_source] && (!err_pending[held_source] || err_grant[held_source])) begin
-        err_held_index[held_source] <= err_new_index[held_source];
-      end
+  genvar held_source;
+  generate
+    for (held_source = 0; held_source < ERR_SOURCES; held_source = held_source + 1) begin : gen_held
+      assign err_take[held_source] = err_new[held_source]
+          && (!err_pending[held_source] || err_grant[held_source]);
+
+      mdk_greg #(
+          .WIDTH(MDK_TRK_W),
+          .RESET(0)
+      ) u_index (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(err_take[held_source]),
+          .reg_d (err_new_index[held_source]),
+          .reg_q (err_held_index[held_source])
+      );
     end
-    if (err_new[ERR_RESP] && (!err_pending[ERR_RESP] || err_grant[ERR_RESP])) begin
-      err_held_seq <= trk_err_seq;
-    end
-  end
+  endgenerate
+
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W),
+      .RESET(0)
+  ) u_held_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(err_take[ERR_RESP]),
+      .reg_d (trk_err_seq),
+      .reg_q (err_held_seq)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -109,8 +109,8 @@ module mdk_axw_iss (
   // write address channel
   output reg m_axi_awvalid;
   input wire m_axi_awready;
-  output reg [MDK_ADDR_W-1:0] m_axi_awaddr;
-  output reg [LEN_W-1:0] m_axi_awlen;
+  output wire [MDK_ADDR_W-1:0] m_axi_awaddr;
+  output wire [LEN_W-1:0] m_axi_awlen;
 
   // tracker
   input wire trk_room_entry;
@@ -192,6 +192,8 @@ module mdk_axw_iss (
   wire                       grant_cmd;
   wire                       grant_ring;
   wire                       issue_burst;
+  reg  [     MDK_ADDR_W-1:0] aw_addr_d;
+  reg  [          LEN_W-1:0] aw_len_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) iss_up <= 1'b0;
@@ -290,26 +292,33 @@ module mdk_axw_iss (
   assign issue_burst = grant_ring || (grant_cmd && cmd_is_write);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_awvalid <= 1'b0;
-      m_axi_awaddr  <= {MDK_ADDR_W{1'b0}};
-      m_axi_awlen   <= {LEN_W{1'b0}};
-    end else if (issue_burst) begin
-      m_axi_awvalid <= 1'b1;
-      if (grant_ring) begin
-        m_axi_awaddr <= rng_wr_addr;
-        m_axi_awlen  <= {LEN_W{1'b0}};
-      end else if (split_pending) begin
-        m_axi_awaddr <= split_addr;
-        m_axi_awlen  <= {{(LEN_W - MDK_BEATS_W) {1'b0}}, split_beats - 1'b1};
-      end else begin
-        m_axi_awaddr <= cmd_addr;
-        m_axi_awlen  <= {{(LEN_W - MDK_BEATS_W) {1'b0}}, first_beats - 1'b1};
-      end
-    end else if (m_axi_awready) begin
-      m_axi_awvalid <= 1'b0;
+    if (!rst_n) m_axi_awvalid <= 1'b0;
+    else if (issue_burst) m_axi_awvalid <= 1'b1;
+    else if (m_axi_awready) m_axi_awvalid <= 1'b0;
+  end
+
+  always @(*) begin
+    if (grant_ring) begin
+      aw_addr_d = rng_wr_addr;
+      aw_len_d  = {LEN_W{1'b0}};
+    end else if (split_pending) begin
+      aw_addr_d = split_addr;
+      aw_len_d  = {{(LEN_W - MDK_BEATS_W) {1'b0}}, split_beats - 1'b1};
+    end else begin
+      aw_addr_d = cmd_addr;
+      aw_len_d  = {{(LEN_W - MDK_BEATS_W) {1'b0}}, first_beats - 1'b1};
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_ADDR_W + LEN_W)
+  ) u_aw (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(issue_burst),
+      .reg_d ({aw_addr_d, aw_len_d}),
+      .reg_q ({m_axi_awaddr, m_axi_awlen})
+  );
 
   // tracker allocation
   assign trk_alloc = grant_cmd && (cmd_is_write || cmd_is_cpl);

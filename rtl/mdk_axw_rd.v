@@ -44,8 +44,8 @@ module mdk_axw_rd (
   // read channels
   output reg m_axi_arvalid;
   input wire m_axi_arready;
-  output reg [MDK_ADDR_W-1:0] m_axi_araddr;
-  output reg [LEN_W-1:0] m_axi_arlen;
+  output wire [MDK_ADDR_W-1:0] m_axi_araddr;
+  output wire [LEN_W-1:0] m_axi_arlen;
   input wire m_axi_rvalid;
   output reg m_axi_rready;
   input wire [MDK_DATA_W-1:0] m_axi_rdata;
@@ -71,18 +71,20 @@ module mdk_axw_rd (
       && reads_in_flight != READ_LIMIT[READ_COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
-      m_axi_araddr  <= {MDK_ADDR_W{1'b0}};
-      m_axi_arlen   <= {LEN_W{1'b0}};
-    end else if (ar_take) begin
-      m_axi_arvalid <= 1'b1;
-      m_axi_araddr  <= ctx_rd_addr;
-      m_axi_arlen   <= ctx_rd_len;
-    end else if (m_axi_arready) begin
-      m_axi_arvalid <= 1'b0;
-    end
+    if (!rst_n) m_axi_arvalid <= 1'b0;
+    else if (ar_take) m_axi_arvalid <= 1'b1;
+    else if (m_axi_arready) m_axi_arvalid <= 1'b0;
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_ADDR_W + LEN_W)
+  ) u_ar (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ar_take),
+      .reg_d ({ctx_rd_addr, ctx_rd_len}),
+      .reg_q ({m_axi_araddr, m_axi_arlen})
+  );
 
   // reads in flight
   always @(posedge clk or negedge rst_n) begin

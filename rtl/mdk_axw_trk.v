@@ -21,8 +21,8 @@ module mdk_axw_trk (
     trk_room_any,
     trk_ring_room,
     trk_stopped,
-    wr_perr,
-    wr_perr_seq,
+    wr_burst_done,
+    wr_burst_perr,
     m_axi_bvalid,
     m_axi_bready,
     m_axi_bresp,
@@ -64,8 +64,8 @@ module mdk_axw_trk (
   localparam integer ENTRY_BYTES = 13;
   localparam integer ENTRY_DATA_W = ENTRY_BYTES * BYTE_W;
   localparam integer ENTRY_W = ENTRY_BYTES * (BYTE_W + 1);
-  localparam integer RING_Q_DEPTH = 16;
-  localparam integer RING_Q_CNT_W = 5;
+  localparam integer RING_Q_DEPTH = 12;
+  localparam integer RING_Q_CNT_W = 4;
   localparam integer BEAT_SHIFT = 5;
   localparam integer RING_SPAN_W = 20;
   localparam integer RING_LOW_W = RING_SPAN_W - BEAT_SHIFT;
@@ -112,9 +112,9 @@ module mdk_axw_trk (
   output wire trk_ring_room;
   output reg trk_stopped;
 
-  // parity errors seen on W
-  input wire wr_perr;
-  input wire [MDK_TRK_W-1:0] wr_perr_seq;
+  // record bursts done on W, and whether a beat failed its parity check
+  input wire wr_burst_done;
+  input wire wr_burst_perr;
 
   // write responses
   input wire m_axi_bvalid;
@@ -140,7 +140,7 @@ module mdk_axw_trk (
 
   // status and error reports
   output reg axw_write_error;
-  output reg [MDK_ADDR_W-1:0] axw_werr_addr;
+  output wire [MDK_ADDR_W-1:0] axw_werr_addr;
   output wire trk_resp_err;
   output wire trk_parity_err;
   output wire [MDK_TRK_W-1:0] trk_err_index;
@@ -166,9 +166,8 @@ module mdk_axw_trk (
   reg     [               CNT_W-1:0] rec_ret_cnt;
   wire                               alloc_record;
 
-  // error flags of record bursts, indexed by record burst number
-  reg     [     MDK_TRK_ENTRIES-1:0] resp_bits;
-  reg     [     MDK_TRK_ENTRIES-1:0] parity_bits;
+  // error flags of record bursts, in record burst order
+  reg     [               CNT_W-1:0] rec_w_cnt;
 
   // ring writes on the bus
   wire    [            RING_Q_W-1:0] ring_q_wdata;
@@ -223,11 +222,11 @@ module mdk_axw_trk (
   // head entry
   reg                                head_valid;
   reg                                head_cpl;
-  reg     [             CTX16_W-1:0] head_ctx;
-  reg     [          MDK_ADDR_W-1:0] head_addr;
-  reg     [          MDK_RECS_W-1:0] head_records;
-  reg     [     MDK_CPL_BYTES_W-1:0] head_bytes;
-  reg     [      MDK_CPL_FLAG_W-1:0] head_flags;
+  wire    [             CTX16_W-1:0] head_ctx;
+  wire    [          MDK_ADDR_W-1:0] head_addr;
+  wire    [          MDK_RECS_W-1:0] head_records;
+  wire    [     MDK_CPL_BYTES_W-1:0] head_bytes;
+  wire    [      MDK_CPL_FLAG_W-1:0] head_flags;
   reg                                head_perr;
   wire                               head_answered;
   wire                               head_resp_err;
@@ -239,9 +238,9 @@ module mdk_axw_trk (
 
   // contexts with a failed burst, kept until the head passes their limit
   reg     [           CAM_DEPTH-1:0] cam_valid;
-  reg     [             CTX16_W-1:0] cam_ctx          [0:CAM_DEPTH-1];
-  reg     [                     1:0] cam_flags        [0:CAM_DEPTH-1];
-  reg     [               CNT_W-1:0] cam_limit        [0:CAM_DEPTH-1];
+  wire    [             CTX16_W-1:0] cam_ctx          [0:CAM_DEPTH-1];
+  wire    [                     1:0] cam_flags        [0:CAM_DEPTH-1];
+  wire    [               CNT_W-1:0] cam_limit        [0:CAM_DEPTH-1];
   reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
@@ -255,7 +254,14 @@ module mdk_axw_trk (
   reg                                cam_found_free;
   integer                            scan_slot;
   integer                            valid_slot;
-  integer                            data_slot;
+
+  // write error event fields
+  wire                               evt_load;
+  wire                               evt_parity;
+  wire    [          MDK_ADDR_W-1:0] evt_addr;
+  wire    [             CTX16_W-1:0] evt_ctx;
+  wire                               werr_load;
+  wire    [          MDK_ADDR_W-1:0] werr_addr_d;
 
   // Ring writes take no entry, only a burst slot that their own response
   // frees. Retirement can then wait for the ring unit without holding back
@@ -346,28 +352,36 @@ module mdk_axw_trk (
   // single upset never confuses bursts with completions.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid   <= 1'b0;
-      head_cpl     <= 1'b0;
-      head_ctx     <= {CTX16_W{1'b0}};
-      head_addr    <= {MDK_ADDR_W{1'b0}};
-      head_records <= {MDK_RECS_W{1'b0}};
-      head_bytes   <= {MDK_CPL_BYTES_W{1'b0}};
-      head_flags   <= {MDK_CPL_FLAG_W{1'b0}};
-      head_perr    <= 1'b0;
+      head_valid <= 1'b0;
+      head_cpl   <= 1'b0;
+      head_perr  <= 1'b0;
     end else if (s2_move) begin
       head_valid <= 1'b1;
-      head_cpl     <= read_perr[F_KIND_A/BYTE_W] ? read_data[F_KIND_B+:2] == TRK_CPL
+      head_cpl   <= read_perr[F_KIND_A/BYTE_W] ? read_data[F_KIND_B+:2] == TRK_CPL
           : read_data[F_KIND_A+:2] == TRK_CPL;
-      head_ctx <= read_data[F_CTX+:CTX16_W];
-      head_addr <= read_data[F_ADDR+:MDK_ADDR_W];
-      head_records <= read_data[F_RECORDS+:MDK_RECS_W];
-      head_bytes <= read_data[F_BYTES+:MDK_CPL_BYTES_W];
-      head_flags <= read_data[F_FLAGS+:MDK_CPL_FLAG_W];
       head_perr <= |read_perr;
     end else if (head_retire) begin
       head_valid <= 1'b0;
     end
   end
+
+  // head fields, read only while head_valid is set
+  mdk_greg #(
+      .WIDTH(CTX16_W + MDK_ADDR_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W),
+      .RESET(0)
+  ) u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(s2_move),
+      .reg_d({
+        read_data[F_CTX+:CTX16_W],
+        read_data[F_ADDR+:MDK_ADDR_W],
+        read_data[F_RECORDS+:MDK_RECS_W],
+        read_data[F_BYTES+:MDK_CPL_BYTES_W],
+        read_data[F_FLAGS+:MDK_CPL_FLAG_W]
+      }),
+      .reg_q({head_ctx, head_addr, head_records, head_bytes, head_flags})
+  );
 
   // write responses
   always @(posedge clk or negedge rst_n) begin
@@ -389,14 +403,33 @@ module mdk_axw_trk (
     end
   end
 
-  always @(posedge clk) begin
-    if (alloc_record) begin
-      resp_bits[rec_alloc_cnt[MDK_TRK_W-1:0]]   <= 1'b0;
-      parity_bits[rec_alloc_cnt[MDK_TRK_W-1:0]] <= 1'b0;
-    end
-    if (b_record && b_error) resp_bits[rec_resp_cnt[MDK_TRK_W-1:0]] <= 1'b1;
-    if (wr_perr) parity_bits[wr_perr_seq] <= 1'b1;
+  // Both flag stores are written in record burst order and read at
+  // retirement. A burst is answered only after its last W beat, so its
+  // parity flag is always written before it is read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_w_cnt <= {CNT_W{1'b0}};
+    else if (wr_burst_done) rec_w_cnt <= rec_w_cnt + 1'b1;
   end
+
+  mdk_axw_flags u_resp_flags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flag_wr      (b_record),
+      .flag_wr_value(b_error),
+      .flag_wr_ptr  (rec_resp_cnt),
+      .flag_rd_ptr  (rec_ret_cnt),
+      .flag_rd_value(head_resp_err)
+  );
+
+  mdk_axw_flags u_parity_flags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flag_wr      (wr_burst_done),
+      .flag_wr_value(wr_burst_perr),
+      .flag_wr_ptr  (rec_w_cnt),
+      .flag_rd_ptr  (rec_ret_cnt),
+      .flag_rd_value(head_data_err)
+  );
 
   // Stop at the response, not at retirement, so that no later burst starts.
   always @(posedge clk or negedge rst_n) begin
@@ -449,8 +482,6 @@ module mdk_axw_trk (
 
   // retirement
   assign head_answered = rec_resp_cnt != rec_ret_cnt;
-  assign head_resp_err = resp_bits[rec_ret_cnt[MDK_TRK_W-1:0]];
-  assign head_data_err = parity_bits[rec_ret_cnt[MDK_TRK_W-1:0]];
   assign head_needs_event = head_resp_err || head_data_err || head_perr;
   assign retire_burst = head_valid && !head_cpl && head_answered
       && (!head_needs_event || !axw_evt_valid);
@@ -504,18 +535,25 @@ module mdk_axw_trk (
     end
   end
 
-  always @(posedge clk) begin
-    for (data_slot = 0; data_slot < CAM_DEPTH; data_slot = data_slot + 1) begin
-      if (cam_insert && |cam_match && cam_match[data_slot]) begin
-        cam_flags[data_slot] <= cam_flags[data_slot] | insert_flags;
-        cam_limit[data_slot] <= alloc_cnt;
-      end else if (cam_insert && !(|cam_match) && cam_first_free[data_slot]) begin
-        cam_ctx[data_slot]   <= head_ctx;
-        cam_flags[data_slot] <= insert_flags;
-        cam_limit[data_slot] <= alloc_cnt;
-      end
+  genvar cam_slot;
+  generate
+    for (cam_slot = 0; cam_slot < CAM_DEPTH; cam_slot = cam_slot + 1) begin : gen_cam
+      wire slot_hit = cam_insert && (|cam_match ? cam_match[cam_slot] : cam_first_free[cam_slot]);
+
+      mdk_greg #(
+          .WIDTH(CTX16_W + 2 + CNT_W),
+          .RESET(0)
+      ) u_slot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .reg_en(slot_hit),
+          .reg_d({
+            head_ctx, (cam_match[cam_slot] ? cam_flags[cam_slot] : 2'b00) | insert_flags, alloc_cnt
+          }),
+          .reg_q({cam_ctx[cam_slot], cam_flags[cam_slot], cam_limit[cam_slot]})
+      );
     end
-  end
+  endgenerate
 
   // With every slot taken, later completions are flagged until the head
   // passes the last failed burst's limit, so no failure goes unreported.
@@ -550,25 +588,36 @@ module mdk_axw_trk (
   end
 
   // write error event, posted before any later completion
+  assign evt_load = retire_burst && head_needs_event;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axw_evt_valid <= 1'b0;
-      axw_evt_entry <= {MDK_RING_ENTRY_W{1'b0}};
-    end else if (retire_burst && head_needs_event) begin
-      axw_evt_valid <= 1'b1;
-      axw_evt_entry <= {
-        32'd0,
-        15'd0,
-        !head_resp_err,
-        head_addr[MDK_ADDR_W-1:32],
-        head_addr[31:0],
-        8'd0,
-        head_ctx,
-        MDK_EVT_WRITE_ERROR
-      };
-    end else if (rng_axw_evt_ready) begin
-      axw_evt_valid <= 1'b0;
-    end
+    if (!rst_n) axw_evt_valid <= 1'b0;
+    else if (evt_load) axw_evt_valid <= 1'b1;
+    else if (rng_axw_evt_ready) axw_evt_valid <= 1'b0;
+  end
+
+  mdk_greg #(
+      .WIDTH(1 + MDK_ADDR_W + CTX16_W),
+      .RESET(0)
+  ) u_evt (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(evt_load),
+      .reg_d ({!head_resp_err, head_addr, head_ctx}),
+      .reg_q ({evt_parity, evt_addr, evt_ctx})
+  );
+
+  always @(*) begin
+    axw_evt_entry = {
+      32'd0,
+      15'd0,
+      evt_parity,
+      evt_addr[MDK_ADDR_W-1:32],
+      evt_addr[31:0],
+      8'd0,
+      evt_ctx,
+      MDK_EVT_WRITE_ERROR
+    };
   end
 
   // error reports
@@ -586,11 +635,18 @@ module mdk_axw_trk (
 
   // A record burst is known as failed when it retires, a ring write at its
   // response.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) axw_werr_addr <= {MDK_ADDR_W{1'b0}};
-    else if (trk_ring_err) axw_werr_addr <= {ring_high, ring_q_addr, {BEAT_SHIFT{1'b0}}};
-    else if (trk_resp_err) axw_werr_addr <= head_addr;
-  end
+  assign werr_load = trk_ring_err || trk_resp_err;
+  assign werr_addr_d = trk_ring_err ? {ring_high, ring_q_addr, {BEAT_SHIFT{1'b0}}} : head_addr;
+
+  mdk_greg #(
+      .WIDTH(MDK_ADDR_W)
+  ) u_werr_addr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(werr_load),
+      .reg_d (werr_addr_d),
+      .reg_q (axw_werr_addr)
+  );
 
   // Patrol scrub. A step checks one outstanding entry in a cycle in which the
   // read ahead does not need the port, and takes the port from it once the

@@ -24,8 +24,9 @@ module mdk_axw_wr (
     m_axi_wuser,
     m_axi_wlast,
     wr_perr,
-    wr_perr_seq,
     wr_perr_row,
+    wr_burst_done,
+    wr_burst_perr,
     wr_idle
 );
 
@@ -74,15 +75,16 @@ module mdk_axw_wr (
   // write data channel
   output reg m_axi_wvalid;
   input wire m_axi_wready;
-  output reg [MDK_DATA_W-1:0] m_axi_wdata;
+  output wire [MDK_DATA_W-1:0] m_axi_wdata;
   output reg [MDK_KEEP_W-1:0] m_axi_wstrb;
-  output reg [MDK_KEEP_W-1:0] m_axi_wuser;
+  output wire [MDK_KEEP_W-1:0] m_axi_wuser;
   output reg m_axi_wlast;
 
-  // parity errors by burst
+  // parity errors by beat and by record burst
   output wire wr_perr;
-  output reg [MDK_TRK_W-1:0] wr_perr_seq;
   output wire [MDK_WB_ROW_W-1:0] wr_perr_row;
+  output wire wr_burst_done;
+  output wire wr_burst_perr;
 
   output wire wr_idle;
 
@@ -108,8 +110,8 @@ module mdk_axw_wr (
   reg     [MDK_WB_ROW_W-1:0] cur_row;
   reg     [ MDK_BEATS_W-1:0] cur_left;
   reg                        cur_header;
-  reg     [     CTX16_W-1:0] cur_ctx;
-  reg     [      OUTB_W-1:0] cur_outcome;
+  wire    [     CTX16_W-1:0] cur_ctx;
+  wire    [      OUTB_W-1:0] cur_outcome;
   wire                       cur_last;
   wire                       fetch_go;
   wire                       fetch_done;
@@ -128,14 +130,17 @@ module mdk_axw_wr (
   wire    [  MDK_BEAT_W-1:0] wb_rdata;
 
   // ring write data
-  reg     [  MDK_DATA_W-1:0] ring_data_q;
-  reg     [  MDK_KEEP_W-1:0] ring_strb_q;
+  wire    [  MDK_DATA_W-1:0] ring_data_q;
+  wire    [  MDK_KEEP_W-1:0] ring_strb_q;
 
   // header merge and parity check
   reg     [  MDK_BEAT_W-1:0] merged;
   reg     [   MDK_LANES-1:0] lane_perr;
   reg     [  MDK_KEEP_W-1:0] ring_user;
+  reg     [  MDK_DATA_W-1:0] w_data;
+  reg     [  MDK_KEEP_W-1:0] w_user;
   reg                        w_perr;
+  reg                        w_burst_perr;
   reg                        w_ring;
   reg     [MDK_WB_ROW_W-1:0] w_row;
   wire                       w_fire;
@@ -174,21 +179,17 @@ module mdk_axw_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_valid   <= 1'b0;
-      cur_kind    <= WQ_RECORD;
-      cur_row     <= {MDK_WB_ROW_W{1'b0}};
-      cur_left    <= {MDK_BEATS_W{1'b0}};
-      cur_header  <= 1'b0;
-      cur_ctx     <= {CTX16_W{1'b0}};
-      cur_outcome <= {OUTB_W{1'b0}};
+      cur_valid  <= 1'b0;
+      cur_kind   <= WQ_RECORD;
+      cur_row    <= {MDK_WB_ROW_W{1'b0}};
+      cur_left   <= {MDK_BEATS_W{1'b0}};
+      cur_header <= 1'b0;
     end else if (wq_pop) begin
-      cur_valid   <= 1'b1;
-      cur_kind    <= wq_head_kind;
-      cur_row     <= wq_head_row;
-      cur_left    <= wq_head_beats;
-      cur_header  <= wq_head_header;
-      cur_ctx     <= wq_head_ctx;
-      cur_outcome <= wq_head_outcome;
+      cur_valid  <= 1'b1;
+      cur_kind   <= wq_head_kind;
+      cur_row    <= wq_head_row;
+      cur_left   <= wq_head_beats;
+      cur_header <= wq_head_header;
     end else if (fetch_done) begin
       cur_valid <= 1'b0;
     end else if (fetch_read) begin
@@ -197,6 +198,17 @@ module mdk_axw_wr (
       cur_header <= 1'b0;
     end
   end
+
+  mdk_greg #(
+      .WIDTH(CTX16_W + OUTB_W),
+      .RESET(0)
+  ) u_cur_fields (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(wq_pop),
+      .reg_d ({wq_head_ctx, wq_head_outcome}),
+      .reg_q ({cur_ctx, cur_outcome})
+  );
 
   // A row is free once its read is issued, because the RAM output register
   // holds the data until the beat moves on.
@@ -276,12 +288,16 @@ module mdk_axw_wr (
   end
 
   // ring write data
-  always @(posedge clk) begin
-    if (ring_push) begin
-      ring_data_q <= ring_data;
-      ring_strb_q <= ring_strb;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(MDK_DATA_W + MDK_KEEP_W),
+      .RESET(0)
+  ) u_ring_data (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ring_push),
+      .reg_d ({ring_data, ring_strb}),
+      .reg_q ({ring_data_q, ring_strb_q})
+  );
 
   // output register
   always @(posedge clk or negedge rst_n) begin
@@ -304,24 +320,35 @@ module mdk_axw_wr (
     end
   end
 
-  always @(posedge clk) begin
-    if (s2_move) begin
-      for (out_lane = 0; out_lane < MDK_LANES; out_lane = out_lane + 1) begin
-        m_axi_wdata[out_lane*BYTE_W+:BYTE_W] <= s2_ring ? ring_data_q[out_lane*BYTE_W+:BYTE_W]
-            : merged[out_lane*MDK_LANE_W+:BYTE_W];
-        m_axi_wuser[out_lane] <= s2_ring ? ring_user[out_lane] : merged[out_lane*MDK_LANE_W+BYTE_W];
-      end
+  always @(*) begin
+    for (out_lane = 0; out_lane < MDK_LANES; out_lane = out_lane + 1) begin
+      w_data[out_lane*BYTE_W+:BYTE_W] = s2_ring ? ring_data_q[out_lane*BYTE_W+:BYTE_W]
+          : merged[out_lane*MDK_LANE_W+:BYTE_W];
+      w_user[out_lane] = s2_ring ? ring_user[out_lane] : merged[out_lane*MDK_LANE_W+BYTE_W];
     end
   end
 
-  // record burst count for the tracker's parity flags
+  mdk_greg #(
+      .WIDTH(MDK_DATA_W + MDK_KEEP_W),
+      .RESET(0)
+  ) u_w_data (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(s2_move),
+      .reg_d ({w_data, w_user}),
+      .reg_q ({m_axi_wdata, m_axi_wuser})
+  );
+
+  // parity errors by beat for the log, by record burst for the tracker
   assign w_fire = m_axi_wvalid && m_axi_wready;
   assign wr_perr = w_fire && w_perr;
   assign wr_perr_row = w_row;
+  assign wr_burst_done = w_fire && m_axi_wlast && !w_ring;
+  assign wr_burst_perr = w_burst_perr || w_perr;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wr_perr_seq <= {MDK_TRK_W{1'b0}};
-    else if (w_fire && m_axi_wlast && !w_ring) wr_perr_seq <= wr_perr_seq + 1'b1;
+    if (!rst_n) w_burst_perr <= 1'b0;
+    else if (w_fire) w_burst_perr <= !m_axi_wlast && wr_burst_perr;
   end
 
   assign wr_idle = wq_empty && !cur_valid && !s2_valid && !m_axi_wvalid && !ring_busy;

@@ -22,7 +22,7 @@ module tb_axw;
   // Reset starts high and falls at once, so the asynchronous reset sees an
   // edge before the first clock.
   logic rst_n = 1'b1;
-  initial #1 rst_n = 1'b0;
+  initial #1 rst_n <= 1'b0;
   always #5 clk = ~clk;
 
   longint cycle = 0;
@@ -338,9 +338,9 @@ module tb_axw;
     return base + longint'(ENTRY_BYTES) * longint'(index & ((1 << log2) - 1));
   endfunction
 
-  // Drivers change inputs one time unit after the edge with blocking
-  // assignments and look at ready in the middle of the cycle. Verilator 5.052
-  // loses an NBA raise that follows an NBA drop in one time step.
+  // Drivers change inputs one time unit after the edge and look at ready in
+  // the middle of the cycle. A valid is never dropped and raised again in one
+  // time step, because Verilator 5.052 can lose the second of two such updates.
   task automatic tick();
     @(posedge clk);
     #1;
@@ -589,8 +589,8 @@ module tb_axw;
         cfg_p_parity = 3;
       end
       "tracker": begin
-        cfg_records   = 300;
-        cfg_lat_min   = 500;
+        cfg_records = 300;
+        cfg_lat_min = 500;
         cfg_trk_flips = 6;
         rec_flips_left = 6;
       end
@@ -790,8 +790,9 @@ module tb_axw;
             for (int half = 0; half < 2; half++) begin
               if (failed_ring[aw.addr].strb[half*16] && (!w.strb[half*16]
                   || w.data[half*128+:128] != failed_ring[aw.addr].data[half*128+:128])) begin
-                fail($sformatf("ring write at %h does not repeat the failed entry in half %0d",
-                               aw.addr, half));
+                fail($sformatf(
+                     "ring write at %h does not repeat the failed entry in half %0d", aw.addr, half
+                     ));
               end
             end
             failed_ring.delete(aw.addr);
@@ -1082,7 +1083,7 @@ module tb_axw;
     int   outcome = $urandom & 8'hff;
     cmd_t cmd;
     while (wb_used() > MDK_WB_ROWS - beats) begin
-      act_wb_we = 1'b0;
+      act_wb_we <= 1'b0;
       tick();
     end
     for (int b = 0; b < beats; b++) begin
@@ -1098,10 +1099,10 @@ module tb_axw;
         row[lane*9+8] = ~row[lane*9+8];
         wb_flipped[r][lane] = 1'b1;
       end
-      wb_rows[r]  = row;
-      act_wb_we   = 1'b1;
-      act_wb_addr = r[MDK_WB_ROW_W-1:0];
-      act_wb_data = row;
+      wb_rows[r] = row;
+      act_wb_we   <= 1'b1;
+      act_wb_addr <= r[MDK_WB_ROW_W-1:0];
+      act_wb_data <= row;
       tick();
       wb_wptr = (wb_wptr + 1) & (2 * MDK_WB_ROWS - 1);
     end
@@ -1204,7 +1205,7 @@ module tb_axw;
       queue_record(ctx, beats, chance(cfg_p_release));
       records_queued++;
     end
-    act_wb_we = 1'b0;
+    act_wb_we <= 1'b0;
     foreach (open_chunk[ctx]) close_chunk(ctx);
     writer_done = 1;
   endtask
@@ -1213,27 +1214,35 @@ module tb_axw;
   task automatic run_sender();
     while (!writer_done || cmd_q.size() > 0) begin
       cmd_t cmd;
-      while (cmd_q.size() == 0 && !writer_done) tick();
+      int   gap;
+      if (cmd_q.size() == 0) begin
+        ctx_cmd_valid <= 1'b0;
+        while (cmd_q.size() == 0 && !writer_done) tick();
+      end
       if (cmd_q.size() == 0) break;
       cmd = cmd_q.pop_front();
-      repeat (cfg_cmd_gap == 0 ? 0 : ($urandom % (cfg_cmd_gap + 1))) tick();
-      ctx_cmd_valid = 1'b1;
-      ctx_cmd_kind = 2'(cmd.kind);
-      ctx_cmd_addr = cmd.addr;
-      ctx_cmd_beats = MDK_BEATS_W'(cmd.beats);
-      ctx_cmd_row = MDK_WB_ROW_W'(cmd.row);
-      ctx_cmd_ctx = 16'(cmd.ctx);
-      ctx_cmd_outcome = 8'(cmd.outcome);
-      ctx_cmd_records = MDK_RECS_W'(cmd.records);
-      ctx_cmd_bytes = MDK_CPL_BYTES_W'(cmd.bytes);
-      ctx_cmd_flags = 8'(cmd.flags);
-      ctx_cmd_seq = 16'(cmd.seq);
+      gap = cfg_cmd_gap == 0 ? 0 : ($urandom % (cfg_cmd_gap + 1));
+      if (gap != 0) begin
+        ctx_cmd_valid <= 1'b0;
+        repeat (gap) tick();
+      end
+      ctx_cmd_valid <= 1'b1;
+      ctx_cmd_kind <= 2'(cmd.kind);
+      ctx_cmd_addr <= cmd.addr;
+      ctx_cmd_beats <= MDK_BEATS_W'(cmd.beats);
+      ctx_cmd_row <= MDK_WB_ROW_W'(cmd.row);
+      ctx_cmd_ctx <= 16'(cmd.ctx);
+      ctx_cmd_outcome <= 8'(cmd.outcome);
+      ctx_cmd_records <= MDK_RECS_W'(cmd.records);
+      ctx_cmd_bytes <= MDK_CPL_BYTES_W'(cmd.bytes);
+      ctx_cmd_flags <= 8'(cmd.flags);
+      ctx_cmd_seq <= 16'(cmd.seq);
       do @(negedge clk); while (!axw_cmd_ready);
       tick();
       if (cmd.cpl >= 0) cpls[cmd.cpl].accept_time = cycle;
-      ctx_cmd_valid = 1'b0;
       last_progress = cycle;
     end
+    ctx_cmd_valid <= 1'b0;
   endtask
 
   // owner of each tracker entry, for upsets placed by entry
@@ -1350,28 +1359,34 @@ module tb_axw;
   task automatic send_events(int source);
     for (int i = 0; i < cfg_events; i++) begin
       bit [127:0] entry;
+      int         gap;
       entry = {$urandom, $urandom, $urandom, 32'h0};
       entry[7:0] = source == 0 ? MDK_EVT_COUNTERS : MDK_EVT_FREE_BAD;
       entry[23:8] = 16'(i);
       entry[30:24] = 7'(source);
       entry[31] = 1'b0;
-      if (i > 0) repeat ($urandom % 60) tick();
+      gap = i > 0 ? $urandom % 60 : 0;
+      if (gap != 0) begin
+        if (source == 0) cnt_evt_valid <= 1'b0;
+        else ctx_evt_valid <= 1'b0;
+        repeat (gap) tick();
+      end
       if (source == 0) begin
         exp_cnt_evt.push_back(entry);
-        cnt_evt_valid = 1'b1;
-        cnt_evt_entry = entry;
+        cnt_evt_valid <= 1'b1;
+        cnt_evt_entry <= entry;
         do @(negedge clk); while (!rng_cnt_evt_ready);
         tick();
-        cnt_evt_valid = 1'b0;
       end else begin
         exp_ctx_evt.push_back(entry);
-        ctx_evt_valid = 1'b1;
-        ctx_evt_entry = entry;
+        ctx_evt_valid <= 1'b1;
+        ctx_evt_entry <= entry;
         do @(negedge clk); while (!rng_ctx_evt_ready);
         tick();
-        ctx_evt_valid = 1'b0;
       end
     end
+    if (source == 0) cnt_evt_valid <= 1'b0;
+    else ctx_evt_valid <= 1'b0;
   endtask
 
 
@@ -1380,19 +1395,24 @@ module tb_axw;
   task automatic run_reader();
     for (int i = 0; i < cfg_reads; i++) begin
       ar_t ar;
+      int  gap;
       ar.addr = READ_REGION + longint'($urandom % 4096) * LINE_BYTES;
       ar.len  = $urandom % 4;
       if ((ar.addr & 4095) + (ar.len + 1) * LINE_BYTES > 4096) ar.len = 0;
-      repeat ($urandom % 80) tick();
+      gap = $urandom % 80;
+      if (gap != 0) begin
+        ctx_rd_valid <= 1'b0;
+        repeat (gap) tick();
+      end
       r_exp_q.push_back(ar);
       rdat_exp_q.push_back(ar);
-      ctx_rd_valid = 1'b1;
-      ctx_rd_addr  = ar.addr;
-      ctx_rd_len   = 8'(ar.len);
+      ctx_rd_valid <= 1'b1;
+      ctx_rd_addr  <= ar.addr;
+      ctx_rd_len   <= 8'(ar.len);
       do @(negedge clk); while (!axw_rd_ready);
       tick();
-      ctx_rd_valid = 1'b0;
     end
+    ctx_rd_valid <= 1'b0;
   endtask
 
   ar_t rdat_exp_q[$];
@@ -1580,7 +1600,7 @@ module tb_axw;
 
   // resume some time after delivery stops
   initial begin
-    csr_cmd_resume = 1'b0;
+    csr_cmd_resume <= 1'b0;
     forever begin
       @(posedge clk);
       if (rst_n && axw_stopped) begin
@@ -1783,11 +1803,11 @@ module tb_axw;
   endtask
 
   task automatic quiet_inputs();
-    act_wb_we = 1'b0;
-    ctx_cmd_valid = 1'b0;
-    cnt_evt_valid = 1'b0;
-    ctx_evt_valid = 1'b0;
-    ctx_rd_valid = 1'b0;
+    act_wb_we <= 1'b0;
+    ctx_cmd_valid <= 1'b0;
+    cnt_evt_valid <= 1'b0;
+    ctx_evt_valid <= 1'b0;
+    ctx_rd_valid <= 1'b0;
   endtask
 
   // patrol scrub of the tracker, with the write responses held so that every
@@ -1798,9 +1818,9 @@ module tb_axw;
   task automatic scrub_steps(int steps);
     repeat (steps) begin
       @(negedge clk);
-      scrub_tick = 1'b1;
+      scrub_tick <= 1'b1;
       @(negedge clk);
-      scrub_tick = 1'b0;
+      scrub_tick <= 1'b0;
       repeat (2) @(negedge clk);
     end
   endtask
@@ -1872,41 +1892,41 @@ module tb_axw;
   endtask
 
   initial begin
-    csr_irq_enable = '0;
-    csr_cpl_base = '0;
-    csr_evt_base = '0;
-    csr_cpl_log2 = 4'd2;
-    csr_evt_log2 = 4'd2;
-    csr_irq_count = '0;
-    csr_irq_timeout = '0;
-    act_wb_we = 1'b0;
-    act_wb_addr = '0;
-    act_wb_data = '0;
-    ctx_cmd_valid = 1'b0;
-    ctx_cmd_kind = '0;
-    ctx_cmd_addr = '0;
-    ctx_cmd_beats = '0;
-    ctx_cmd_row = '0;
-    ctx_cmd_ctx = '0;
-    ctx_cmd_outcome = '0;
-    ctx_cmd_records = '0;
-    ctx_cmd_bytes = '0;
-    ctx_cmd_flags = '0;
-    ctx_cmd_seq = '0;
-    scrub_tick = 1'b0;
-    cnt_evt_valid = 1'b0;
-    cnt_evt_entry = '0;
-    ctx_evt_valid = 1'b0;
-    ctx_evt_entry = '0;
-    ctx_rd_valid = 1'b0;
-    ctx_rd_addr = '0;
-    ctx_rd_len = '0;
+    csr_irq_enable <= '0;
+    csr_cpl_base <= '0;
+    csr_evt_base <= '0;
+    csr_cpl_log2 <= 4'd2;
+    csr_evt_log2 <= 4'd2;
+    csr_irq_count <= '0;
+    csr_irq_timeout <= '0;
+    act_wb_we <= 1'b0;
+    act_wb_addr <= '0;
+    act_wb_data <= '0;
+    ctx_cmd_valid <= 1'b0;
+    ctx_cmd_kind <= '0;
+    ctx_cmd_addr <= '0;
+    ctx_cmd_beats <= '0;
+    ctx_cmd_row <= '0;
+    ctx_cmd_ctx <= '0;
+    ctx_cmd_outcome <= '0;
+    ctx_cmd_records <= '0;
+    ctx_cmd_bytes <= '0;
+    ctx_cmd_flags <= '0;
+    ctx_cmd_seq <= '0;
+    scrub_tick <= 1'b0;
+    cnt_evt_valid <= 1'b0;
+    cnt_evt_entry <= '0;
+    ctx_evt_valid <= 1'b0;
+    ctx_evt_entry <= '0;
+    ctx_rd_valid <= 1'b0;
+    ctx_rd_addr <= '0;
+    ctx_rd_len <= '0;
     wb_wptr = 0;
     next_chunk_page = 0;
     #2;
     configure();
     repeat (5) tick();
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     if (cfg_reset_at > 0) begin
       fork
         run_traffic();
@@ -1914,13 +1934,13 @@ module tb_axw;
       join_any
       disable fork;
       $display("[%0d] reset in mid-traffic", cycle);
-      rst_n = 1'b0;
+      rst_n <= 1'b0;
       quiet_inputs();
       tick();
       forget_traffic();
       repeat (3) tick();
       configure();
-      rst_n = 1'b1;
+      rst_n <= 1'b1;
     end
     if (cfg_scrub) begin
       fork
