@@ -174,10 +174,12 @@ module mdk_rng (
   reg     [                 1:0] src_turn;
 
   // write under way
-  reg     [          SLOT_W-1:0] wr_slot;
+  wire    [          SLOT_W-1:0] wr_slot;
   reg                            wr_pair;
-  reg     [           IDX_W-1:0] wr_index;
-  reg     [      MDK_ADDR_W-1:0] wr_entry_addr;
+  wire    [           IDX_W-1:0] wr_index;
+  wire    [      MDK_ADDR_W-1:0] wr_entry_addr;
+  wire    [          SLOT_W-1:0] pick_slot;
+  wire    [      MDK_ADDR_W-1:0] pick_addr;
   reg                            prefer_evt;
   wire                           pick_cpl;
   wire                           pick_evt;
@@ -358,15 +360,22 @@ module mdk_rng (
   end
 
   // the write's slot and address load while no write is offered
-  always @(posedge clk) begin
-    if (!rng_wr_valid) begin
-      wr_slot <= pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
-      wr_index <= pick_index;
-      wr_entry_addr <= pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}}, pick_index & ring_mask(
-          pick_log2
-      ), {ENTRY_SHIFT{1'b0}}};
-    end
-  end
+  assign pick_slot = pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
+  assign pick_addr = pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}},
+      pick_index & ring_mask(
+      pick_log2
+  ), {ENTRY_SHIFT{1'b0}}};
+
+  mdk_greg #(
+      .WIDTH(SLOT_W + IDX_W + MDK_ADDR_W),
+      .RESET(0)
+  ) u_wr_fields (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(!rng_wr_valid),
+      .reg_d ({pick_slot, pick_index, pick_addr}),
+      .reg_q ({wr_slot, wr_index, wr_entry_addr})
+  );
 
   function [IDX_W-1:0] ring_mask(input [MDK_RING_LOG2_W-1:0] log2);
     begin

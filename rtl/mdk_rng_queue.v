@@ -82,9 +82,9 @@ module mdk_rng_queue #(
   output reg q_tag_waiting;
   output wire q_idle;
 
-  reg     [     WIDTH-1:0] q_mem       [0:DEPTH-1];
+  wire    [     WIDTH-1:0] q_mem           [0:DEPTH-1];
   reg     [     DEPTH-1:0] q_tag;
-  reg     [           1:0] q_state     [0:DEPTH-1];
+  reg     [           1:0] q_state         [0:DEPTH-1];
   reg     [     PTR_W-1:0] q_head;
   reg     [     PTR_W-1:0] q_tail;
   wire    [     PTR_W-1:0] q_count;
@@ -137,11 +137,24 @@ module mdk_rng_queue #(
   assign tail_slot = q_tail[SLOT_W-1:0];
 
   // entry storage
-  always @(posedge clk) begin
-    if (q_push) begin
-      q_mem[tail_slot] <= q_push_data;
-      q_tag[tail_slot] <= q_push_tag;
+  genvar mem_slot;
+  generate
+    for (mem_slot = 0; mem_slot < DEPTH; mem_slot = mem_slot + 1) begin : gen_entry
+      mdk_greg #(
+          .WIDTH(WIDTH),
+          .RESET(0)
+      ) u_entry (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(q_push && tail_slot == mem_slot[SLOT_W-1:0]),
+          .reg_d (q_push_data),
+          .reg_q (q_mem[mem_slot])
+      );
     end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (q_push) q_tag[tail_slot] <= q_push_tag;
   end
 
   // An entry sits in the slot given by the low bits of its ring index, so a
@@ -178,8 +191,8 @@ module mdk_rng_queue #(
     end
   end
 
-  assign wait_after  = {1'b0, scan_wait[DEPTH-1:1]};
-  assign next_wait   = wait_after[first_step];
+  assign wait_after = {1'b0, scan_wait[DEPTH-1:1]};
+  assign next_wait = wait_after[first_step];
   assign first_index = q_prod + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
   assign first_used0 = ring_held + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
   assign first_used1 = first_used0 + 1'b1;
