@@ -68,6 +68,7 @@ module mdk_axw (
     axw_rwr_done,
     axw_rwr_done_ring,
     axw_rwr_done_err,
+    axw_ring_busy,
     axw_cpl_valid,
     rng_cpl_ready,
     axw_cpl_ctx,
@@ -188,6 +189,7 @@ module mdk_axw (
   output wire axw_rwr_done;
   output wire axw_rwr_done_ring;
   output wire axw_rwr_done_err;
+  output wire axw_ring_busy;
 
   // completions and events
   output wire axw_cpl_valid;
@@ -452,7 +454,8 @@ module mdk_axw (
       .rd_idle       (rd_idle)
   );
 
-  assign axw_stopped = trk_stopped;
+  assign axw_stopped   = trk_stopped;
+  assign axw_ring_busy = ring_busy;
 
   // Each source holds one report. A second report from a source that is
   // still waiting is dropped, which only happens in a burst of errors.

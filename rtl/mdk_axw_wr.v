@@ -67,6 +67,8 @@ module mdk_axw_wr (
   input wire [CTX16_W-1:0] wq_ctx;
   input wire [OUTB_W-1:0] wq_outcome;
   output wire wq_full;
+  // The ring unit holds the granted beat's data and strobes until ring_busy
+  // falls, so they are not copied here.
   input wire ring_push;
   input wire [MDK_DATA_W-1:0] ring_data;
   input wire [MDK_KEEP_W-1:0] ring_strb;
@@ -128,10 +130,6 @@ module mdk_axw_wr (
   reg     [      OUTB_W-1:0] s2_outcome;
   wire                       s2_move;
   wire    [  MDK_BEAT_W-1:0] wb_rdata;
-
-  // ring write data
-  wire    [  MDK_DATA_W-1:0] ring_data_q;
-  wire    [  MDK_KEEP_W-1:0] ring_strb_q;
 
   // header merge and parity check
   reg     [  MDK_BEAT_W-1:0] merged;
@@ -278,7 +276,7 @@ module mdk_axw_wr (
     end
     for (check_lane = 0; check_lane < MDK_LANES; check_lane = check_lane + 1) begin
       lane_perr[check_lane] = ~^wb_rdata[check_lane*MDK_LANE_W+:MDK_LANE_W];
-      ring_user[check_lane] = ~^ring_data_q[check_lane*BYTE_W+:BYTE_W];
+      ring_user[check_lane] = ~^ring_data[check_lane*BYTE_W+:BYTE_W];
     end
     if (s2_header) begin
       lane_perr[MDK_HDR_CTX]     = 1'b0;
@@ -286,18 +284,6 @@ module mdk_axw_wr (
       lane_perr[MDK_HDR_OUTCOME] = 1'b0;
     end
   end
-
-  // ring write data
-  mdk_greg #(
-      .WIDTH(MDK_DATA_W + MDK_KEEP_W),
-      .RESET(0)
-  ) u_ring_data (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(ring_push),
-      .reg_d ({ring_data, ring_strb}),
-      .reg_q ({ring_data_q, ring_strb_q})
-  );
 
   // output register
   always @(posedge clk or negedge rst_n) begin
@@ -311,7 +297,7 @@ module mdk_axw_wr (
     end else if (s2_move) begin
       m_axi_wvalid <= 1'b1;
       m_axi_wlast  <= s2_last;
-      m_axi_wstrb  <= s2_ring ? ring_strb_q : {MDK_KEEP_W{1'b1}};
+      m_axi_wstrb  <= s2_ring ? ring_strb : {MDK_KEEP_W{1'b1}};
       w_perr       <= !s2_ring && |lane_perr;
       w_ring       <= s2_ring;
       w_row        <= s2_row;
@@ -322,7 +308,7 @@ module mdk_axw_wr (
 
   always @(*) begin
     for (out_lane = 0; out_lane < MDK_LANES; out_lane = out_lane + 1) begin
-      w_data[out_lane*BYTE_W+:BYTE_W] = s2_ring ? ring_data_q[out_lane*BYTE_W+:BYTE_W]
+      w_data[out_lane*BYTE_W+:BYTE_W] = s2_ring ? ring_data[out_lane*BYTE_W+:BYTE_W]
           : merged[out_lane*MDK_LANE_W+:BYTE_W];
       w_user[out_lane] = s2_ring ? ring_user[out_lane] : merged[out_lane*MDK_LANE_W+BYTE_W];
     end

@@ -40,6 +40,7 @@ module mdk_rng (
     axw_rwr_done,
     axw_rwr_done_ring,
     axw_rwr_done_err,
+    axw_ring_busy,
     rng_cpl_prod,
     rng_evt_prod,
     rng_irq_status,
@@ -128,6 +129,7 @@ module mdk_rng (
   input wire axw_rwr_done;
   input wire axw_rwr_done_ring;
   input wire axw_rwr_done_err;
+  input wire axw_ring_busy;
 
   // status
   output wire [IDX_W-1:0] rng_cpl_prod;
@@ -347,7 +349,7 @@ module mdk_rng (
       rng_wr_ring  <= 1'b0;
       wr_pair      <= 1'b0;
       prefer_evt   <= 1'b0;
-    end else if (!rng_wr_valid) begin
+    end else if (!rng_wr_valid && !axw_ring_busy) begin
       if (pick_cpl || pick_evt) begin
         rng_wr_valid <= 1'b1;
         prefer_evt   <= pick_cpl;
@@ -359,7 +361,9 @@ module mdk_rng (
     end
   end
 
-  // the write's slot and address load while no write is offered
+  // The write's slot and address load while no write is offered and the
+  // manager holds no ring beat, because the manager reads the granted beat's
+  // data from here until that beat reaches W.
   assign pick_slot = pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
   assign pick_addr = pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}},
       pick_index & ring_mask(
@@ -372,7 +376,7 @@ module mdk_rng (
   ) u_wr_fields (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(!rng_wr_valid),
+      .reg_en(!rng_wr_valid && !axw_ring_busy),
       .reg_d ({pick_slot, pick_index, pick_addr}),
       .reg_q ({wr_slot, wr_index, wr_entry_addr})
   );

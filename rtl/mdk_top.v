@@ -340,6 +340,7 @@ module mdk_top (
   wire                                     axw_rwr_done;
   wire                                     axw_rwr_done_ring;
   wire                                     axw_rwr_done_err;
+  wire                                     axw_ring_busy;
 
   // delivery status
   wire                                     axw_stopped;
@@ -854,6 +855,7 @@ module mdk_top (
       .axw_rwr_done     (axw_rwr_done),
       .axw_rwr_done_ring(axw_rwr_done_ring),
       .axw_rwr_done_err (axw_rwr_done_err),
+      .axw_ring_busy    (axw_ring_busy),
       .axw_cpl_valid    (axw_cpl_valid),
       .rng_cpl_ready    (rng_cpl_ready),
       .axw_cpl_ctx      (axw_cpl_ctx),
@@ -918,6 +920,7 @@ module mdk_top (
       .axw_rwr_done      (axw_rwr_done),
       .axw_rwr_done_ring (axw_rwr_done_ring),
       .axw_rwr_done_err  (axw_rwr_done_err),
+      .axw_ring_busy     (axw_ring_busy),
       .rng_cpl_prod      (rng_cpl_prod),
       .rng_evt_prod      (rng_evt_prod),
       .rng_irq_status    (rng_irq_status),

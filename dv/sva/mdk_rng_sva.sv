@@ -23,6 +23,7 @@ module mdk_rng_sva (
     input wire         axw_rwr_done,
     input wire         axw_rwr_done_ring,
     input wire         axw_rwr_done_err,
+    input wire         axw_ring_busy,
     input wire [ 15:0] rng_cpl_prod,
     input wire [ 15:0] rng_evt_prod,
     input wire [  5:0] rng_irq_status,
@@ -50,6 +51,9 @@ module mdk_rng_sva (
   a_write_shape :
   assert property (rng_wr_valid |-> rng_wr_addr[4:0] == 5'd0
       && (rng_wr_strb == '1 || rng_wr_strb == STRB_LOW || rng_wr_strb == STRB_HIGH));
+  // the manager reads a granted beat from here until it reaches W
+  a_beat_held :
+  assert property (axw_ring_busy |-> !rng_wr_valid && $stable({rng_wr_data, rng_wr_strb}));
   a_unused_half_zero :
   assert property (rng_wr_valid && rng_wr_strb == STRB_LOW |-> rng_wr_data[255:128] == '0);
 

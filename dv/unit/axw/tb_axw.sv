@@ -129,6 +129,7 @@ module tb_axw;
   logic                         axw_rwr_done;
   logic                         axw_rwr_done_ring;
   logic                         axw_rwr_done_err;
+  logic                         axw_ring_busy;
   logic                         axw_cpl_valid;
   logic                         rng_cpl_ready;
   logic  [                15:0] axw_cpl_ctx;
@@ -242,6 +243,7 @@ module tb_axw;
       .axw_rwr_done     (axw_rwr_done),
       .axw_rwr_done_ring(axw_rwr_done_ring),
       .axw_rwr_done_err (axw_rwr_done_err),
+      .axw_ring_busy    (axw_ring_busy),
       .axw_cpl_valid    (axw_cpl_valid),
       .rng_cpl_ready    (rng_cpl_ready),
       .axw_cpl_ctx      (axw_cpl_ctx),
@@ -305,6 +307,7 @@ module tb_axw;
       .axw_rwr_done      (axw_rwr_done),
       .axw_rwr_done_ring (axw_rwr_done_ring),
       .axw_rwr_done_err  (axw_rwr_done_err),
+      .axw_ring_busy     (axw_ring_busy),
       .rng_cpl_prod      (rng_cpl_prod),
       .rng_evt_prod      (rng_evt_prod),
       .rng_irq_status    (rng_irq_status),
