@@ -520,26 +520,89 @@ entries may share one beat when the ring base is 32-byte aligned, with
 and 4 events until their writes have their responses, because a write that
 gets SLVERR is written again. A completion is kept without the bits that no
 chunk can set (context bits 15:13, address bits 11:0 and flag bits 7:4), and
-they are written as zero. Ring writes take no tracker
-entry. They hold only an outstanding-burst slot, which their own response
-frees, so a completion waits only for the record bursts before it. Of the 256
-outstanding-burst slots, 4 are reserved for completion-ring writes: record
-bursts and event-ring writes are issued only while fewer than 252 bursts are
-outstanding. A full completion ring therefore cannot block event writes, and
-event writes cannot take the slots that an acknowledged completion needs.
-A write error is posted as an event when its burst retires, and the first
-completion of the same context queued behind the failed burst carries the
-write error flag (an 8-entry table of failed contexts, flagging
-conservatively when it overflows). While the table has overflowed, every
-completion leaving the tracker takes the write error flag, and the data
-parity flag only if a failed burst had a parity error. Free-ring reads from
-``mdk_ctx`` go through ``ctx_rd_*`` and come back on ``axw_rdat_*``.
+they are written as zero. Free-ring reads from ``mdk_ctx`` go through
+``ctx_rd_*`` and come back on ``axw_rdat_*``.
+
+Ring writes take no tracker entry. They hold only an outstanding-burst slot,
+which their own response frees, so a completion waits only for the record
+bursts before it. Of the 256 outstanding-burst slots, 4 are reserved for
+completion-ring writes: record bursts and event-ring writes are issued only
+while fewer than 252 bursts are outstanding. A full completion ring therefore
+cannot block event writes, and event writes cannot take the slots that an
+acknowledged completion needs. At most 12 ring writes can be outstanding (one
+per queue entry of ``mdk_rng``), and the queue that matches them to their
+responses has 12 entries.
+
+Write data path
+~~~~~~~~~~~~~~~
+
+Every burst, ring write and release enters an 8-entry queue in address order
+when its address is issued, so W never waits for an address. The fetch stage
+reads one buffer row a cycle, the RAM output register holds it as the read
+stage, and the W output register follows. A beat moves on whenever the W
+register is empty or accepted, so bursts run back to back with no idle cycle.
+A release advances ``axw_wb_rptr`` over the record's rows without reading
+them.
+
+The read stage checks the parity of every lane read from the buffer. In a
+record's first beat, lanes 12 to 14 take the final context and outcome with
+fresh parity and are not checked, because the stored bytes are never sent. A
+failed lane is reported once per beat (source 9, the row), and the burst's
+data parity flag is the OR over its beats, taken when its last beat leaves W.
+
+A ring beat's data and strobes are not copied into the manager.
+``mdk_rng`` keeps the granted write's slot, index and address registers, and
+so its entry data, until ``axw_ring_busy`` falls as the beat enters the W
+register, and offers no new write while it is set. Only one ring beat is in
+the write path at a time.
+
+Burst tracker
+~~~~~~~~~~~~~
 
 A record burst's tracker entry keeps the record's sequence number in the
 fields that a completion uses for its counts, so a write-response error is
 logged with it when the burst retires. The queue of ring writes in flight
 keeps each write's beat address, which goes to ``axw_werr_addr`` when its
 response is an error.
+
+The response error and the data parity error of each record burst are kept in
+two flag stores of 256 entries, indexed by record burst number. Responses and
+last W beats both come in burst order, so each store is written in order and
+read in order at retirement. A store collects 16 flags in a stage register
+and copies them whole into one of 16 group registers, so no flag needs its
+own load multiplexer. A read whose group (lap bit included) is the one being
+collected comes from the stage. A burst is answered only after its last W
+beat, so both flags are written before the burst can retire.
+
+A write error or a data parity error is posted as an event when its burst
+retires, and the first completion of the same context queued behind the
+failed burst carries the write error or data parity flag (an 8-entry table of
+failed contexts, flagging conservatively when it overflows). While the table
+has overflowed, every completion leaving the tracker takes the write error
+flag, and the data parity flag only if a failed burst had a parity error.
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Groups of flops that hold under one enable sit in ``mdk_greg``. Fields
+without a reset are read only while the valid bit beside them is set.
+
+====================================== ========= ===== ==========================
+group                                  bits      reset read while
+====================================== ========= ===== ==========================
+completion queue entry (8)             79        no    entry waiting or sent
+event queue entry (4)                  128       no    entry waiting or sent
+offered ring write                     67        no    ``rng_wr_valid`` or busy
+W data and user bits                   288       no    ``m_axi_wvalid``
+write and read address                 56 each   yes   always (port)
+header context and outcome             24        no    fetch valid
+tracker head fields                    99        no    head valid
+failed-context table entry (8)         27        no    entry live
+write error event fields               65        no    ``axw_evt_valid``
+error flag stage and groups (2 x 17)   16        no    group written
+error log index per source (5)         8         no    source pending
+error log sequence                     16        no    source pending
+====================================== ========= ===== ==========================
 
 Patrol scrub
 ------------
