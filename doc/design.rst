@@ -581,6 +581,13 @@ failed contexts, flagging conservatively when it overflows). While the table
 has overflowed, every completion leaving the tracker takes the write error
 flag, and the data parity flag only if a failed burst had a parity error.
 
+The manager has five report sources (write buffer, tracker entry, record
+burst response, ring write response and tracker scrub). Each holds one report
+for the error log, and one report a cycle is sent, in the reverse of that
+order. A report that arrives while its source still holds an unsent
+one is dropped and counted on ``axw_err_lost``, which ``mdk_csr`` adds to the
+overflow count.
+
 Register groups
 ~~~~~~~~~~~~~~~
 

@@ -87,6 +87,7 @@ module mdk_axw (
     axw_err_src,
     axw_err_index,
     axw_err_seq,
+    axw_err_lost,
     axw_idle
 );
 
@@ -103,6 +104,7 @@ module mdk_axw (
   localparam integer RING_SPAN_W = 20;
   localparam integer ERR_SOURCES = 5;
   localparam integer ERR_RESP = 2;
+  localparam integer ERR_LOST_W = 3;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
 
@@ -212,6 +214,7 @@ module mdk_axw (
   output reg [MDK_ERR_SRC_W-1:0] axw_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] axw_err_index;
   output reg [MDK_SEQ_W-1:0] axw_err_seq;
+  output reg [ERR_LOST_W-1:0] axw_err_lost;
   output wire axw_idle;
 
   // issue to tracker and write path
@@ -274,6 +277,7 @@ module mdk_axw (
   wire    [         ERR_SOURCES-1:0] err_take;
   reg     [       MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
   integer                            pick_source;
+  integer                            lost_source;
 
   assign m_axi_awsize  = MDK_AXI_SIZE_32B;
   assign m_axi_awburst = MDK_AXI_BURST_INCR;
@@ -458,7 +462,7 @@ module mdk_axw (
   assign axw_ring_busy = ring_busy;
 
   // Each source holds one report. A second report from a source that is
-  // still waiting is dropped, which only happens in a burst of errors.
+  // still waiting is dropped and counted on axw_err_lost.
   always @(*) begin
     err_new            = {trk_scrub_err, trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
     err_new_index[4]   = trk_scrub_index;
@@ -533,6 +537,15 @@ module mdk_axw (
       axw_err_src   <= err_grant_src;
       axw_err_index <= err_grant_index;
       axw_err_seq   <= err_grant[ERR_RESP] ? err_held_seq : {MDK_SEQ_W{1'b0}};
+    end
+  end
+
+  // lost reports
+  always @(*) begin
+    axw_err_lost = {ERR_LOST_W{1'b0}};
+    for (lost_source = 0; lost_source < ERR_SOURCES; lost_source = lost_source + 1) begin
+      axw_err_lost = axw_err_lost + {{(ERR_LOST_W - 1) {1'b0}},
+          err_new[lost_source] && !err_take[lost_source]};
     end
   end
 

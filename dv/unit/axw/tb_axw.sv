@@ -148,6 +148,7 @@ module tb_axw;
   logic  [   MDK_ERR_SRC_W-1:0] axw_err_src;
   logic  [ MDK_ERR_INDEX_W-1:0] axw_err_index;
   logic  [       MDK_SEQ_W-1:0] axw_err_seq;
+  logic  [                 2:0] axw_err_lost;
   logic                         axw_idle;
   logic  [      MDK_ADDR_W-1:0] csr_cpl_base;
   logic  [ MDK_RING_LOG2_W-1:0] csr_cpl_log2;
@@ -262,6 +263,7 @@ module tb_axw;
       .axw_err_src      (axw_err_src),
       .axw_err_index    (axw_err_index),
       .axw_err_seq      (axw_err_seq),
+      .axw_err_lost     (axw_err_lost),
       .axw_idle         (axw_idle)
   );
 
@@ -462,6 +464,7 @@ module tb_axw;
   int got_resp_reports;
   int read_error_pulses;
   int got_tracker_reports;
+  int lost_reports;
 
   // progress counters
   int records_queued;
@@ -641,6 +644,20 @@ module tb_axw;
         cfg_contexts = 40;
         cfg_p_berr = 20;
         cfg_lenient_flags = 1;
+      end
+      // Every row carries a bad lane and W runs back to back, so a write buffer
+      // report meets its waiting one whenever a response error is logged.
+      "storm": begin
+        cfg_records = 400;
+        cfg_contexts = 4;
+        cfg_p_release = 0;
+        cfg_p_parity = 100;
+        cfg_p_berr = 10;
+        cfg_p_aw = 100;
+        cfg_p_w = 100;
+        cfg_lat_min = 50;
+        cfg_lat_max = 200;
+        cfg_cmd_gap = 0;
       end
       "scrub": begin
         cfg_records = 40;
@@ -1618,6 +1635,10 @@ module tb_axw;
   // error reports
 
   always @(posedge clk) begin
+    if (rst_n) lost_reports += int'(axw_err_lost);
+  end
+
+  always @(posedge clk) begin
     if (rst_n && axw_err_valid) begin
       case (axw_err_src)
         MDK_ERR_WRITE_BUF: begin
@@ -1795,6 +1816,7 @@ module tb_axw;
     got_resp_reports = 0;
     read_error_pulses = 0;
     got_tracker_reports = 0;
+    lost_reports = 0;
     cpl_consumed = 0;
     evt_consumed = 0;
     cpl_handshakes = 0;
@@ -1970,22 +1992,35 @@ module tb_axw;
         fail($sformatf("record %0d not answered", i));
       end
     end
-    if (got_wbuf_total != exp_wbuf_total) begin
+    // every report is logged or counted as lost
+    if (got_wbuf_total > exp_wbuf_total) begin
       fail($sformatf("%0d write buffer reports, expected %0d", got_wbuf_total, exp_wbuf_total));
     end
-    if (got_resp_reports != exp_resp_reports) begin
+    if (got_resp_reports > exp_resp_reports) begin
       fail($sformatf("%0d write response reports, expected %0d", got_resp_reports, exp_resp_reports
            ));
+    end
+    if (got_tracker_reports > exp_tracker_reports) begin
+      fail($sformatf("%0d tracker reports, expected %0d", got_tracker_reports, exp_tracker_reports
+           ));
+    end
+    if (exp_wbuf_total + exp_resp_reports + exp_tracker_reports - got_wbuf_total
+        - got_resp_reports - got_tracker_reports != lost_reports) begin
+      fail($sformatf(
+           "%0d reports missing, %0d counted as lost",
+           exp_wbuf_total + exp_resp_reports + exp_tracker_reports - got_wbuf_total
+                     - got_resp_reports - got_tracker_reports,
+           lost_reports
+           ));
+    end
+    if (test_name == "storm" && lost_reports == 0) begin
+      fail("no report met a waiting one");
     end
     if (read_error_pulses != read_errors_sent) begin
       fail($sformatf("%0d read error pulses, expected %0d", read_error_pulses, read_errors_sent));
     end
     if (test_name == "overflow" && !overflow_seen) begin
       fail("the failed-context table never overflowed");
-    end
-    if (got_tracker_reports != exp_tracker_reports) begin
-      fail($sformatf("%0d tracker reports, expected %0d", got_tracker_reports, exp_tracker_reports
-           ));
     end
     if (int'(rng_cpl_prod) != (cpls.size() & 16'hffff))
       fail("completion producer index at the end");
@@ -2008,9 +2043,9 @@ module tb_axw;
         test_name, records.size(), bursts.size(), cpls.size(), evt_consumed, ring_fail_count,
         irq_fires);
     $display(
-        "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged",
+        "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged, %0d reports lost",
         test_name, exp_resp_reports - ring_fail_count, exp_wbuf_total, exp_tracker_reports,
-        read_errors_sent, flagged_write, flagged_parity);
+        read_errors_sent, flagged_write, flagged_parity, lost_reports);
     $display("TEST PASSED");
     $finish;
   end
