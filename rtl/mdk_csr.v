@@ -136,7 +136,8 @@ module mdk_csr (
     axw_err_valid,
     axw_err_src,
     axw_err_index,
-    axw_err_seq
+    axw_err_seq,
+    axw_err_lost
 );
 
   `include "mdk_build.vh"
@@ -151,6 +152,8 @@ module mdk_csr (
   localparam integer RESP_W = 2;
   localparam integer SOURCES = 9;
   localparam integer BCM_DROP_W = 3;
+  localparam integer AXW_LOST_W = 3;
+  localparam integer LOST_W = 4;
   localparam integer SS_ENTRIES = 64;
   localparam integer SCRUB_COUNT_W = MDK_SCRUB_INTERVAL_W + 2;
   localparam [MDK_K_W-1:0] K_LIMIT = MDK_K_MAX[MDK_K_W-1:0];
@@ -326,6 +329,7 @@ module mdk_csr (
   input wire [MDK_ERR_SRC_W-1:0] axw_err_src;
   input wire [MDK_ERR_INDEX_W-1:0] axw_err_index;
   input wire [MDK_SEQ_W-1:0] axw_err_seq;
+  input wire [AXW_LOST_W-1:0] axw_err_lost;
 
   // port state
   reg csr_live;
@@ -915,7 +919,7 @@ module mdk_csr (
 
   mdk_csr_errlog #(
       .SOURCES(SOURCES),
-      .LOST_W (BCM_DROP_W)
+      .LOST_W (LOST_W)
   ) u_errlog (
       .clk(clk),
       .rst_n(rst_n),
@@ -963,7 +967,7 @@ module mdk_csr (
         prs_err_seq,
         rbuf_err_seq
       }),
-      .log_lost(bcm_err_dropped),
+      .log_lost({1'b0, bcm_err_dropped} + {1'b0, axw_err_lost}),
       .log_pop(csr_log_pop),
       .log_head(csr_log_head),
       .log_count(csr_log_count),

@@ -391,6 +391,7 @@ module mdk_top (
   wire [            MDK_ERR_SRC_W-1:0]     axw_err_src;
   wire [          MDK_ERR_INDEX_W-1:0]     axw_err_index;
   wire [                MDK_SEQ_W-1:0]     axw_err_seq;
+  wire [                          2:0]     axw_err_lost;
 
   // ingress
   mdk_ing u_ing (
@@ -874,6 +875,7 @@ module mdk_top (
       .axw_err_src      (axw_err_src),
       .axw_err_index    (axw_err_index),
       .axw_err_seq      (axw_err_seq),
+      .axw_err_lost     (axw_err_lost),
       .axw_idle         (axw_idle)
   );
 
@@ -1067,7 +1069,8 @@ module mdk_top (
       .axw_err_valid      (axw_err_valid),
       .axw_err_src        (axw_err_src),
       .axw_err_index      (axw_err_index),
-      .axw_err_seq        (axw_err_seq)
+      .axw_err_seq        (axw_err_seq),
+      .axw_err_lost       (axw_err_lost)
   );
 
 endmodule
