@@ -338,6 +338,7 @@ module mdk_top (
   wire                                     axw_rwr_done;
   wire                                     axw_rwr_done_ring;
   wire                                     axw_rwr_done_err;
+  wire                                     axw_ring_busy;
 
   // delivery status
   wire                                     axw_stopped;
@@ -388,6 +389,7 @@ module mdk_top (
   wire [            MDK_ERR_SRC_W-1:0]     axw_err_src;
   wire [          MDK_ERR_INDEX_W-1:0]     axw_err_index;
   wire [                MDK_SEQ_W-1:0]     axw_err_seq;
+  wire [                          2:0]     axw_err_lost;
 
   // ingress
   mdk_ing u_ing (
@@ -850,6 +852,7 @@ module mdk_top (
       .axw_rwr_done     (axw_rwr_done),
       .axw_rwr_done_ring(axw_rwr_done_ring),
       .axw_rwr_done_err (axw_rwr_done_err),
+      .axw_ring_busy    (axw_ring_busy),
       .axw_cpl_valid    (axw_cpl_valid),
       .rng_cpl_ready    (rng_cpl_ready),
       .axw_cpl_ctx      (axw_cpl_ctx),
@@ -868,6 +871,7 @@ module mdk_top (
       .axw_err_src      (axw_err_src),
       .axw_err_index    (axw_err_index),
       .axw_err_seq      (axw_err_seq),
+      .axw_err_lost     (axw_err_lost),
       .axw_idle         (axw_idle)
   );
 
@@ -914,6 +918,7 @@ module mdk_top (
       .axw_rwr_done      (axw_rwr_done),
       .axw_rwr_done_ring (axw_rwr_done_ring),
       .axw_rwr_done_err  (axw_rwr_done_err),
+      .axw_ring_busy     (axw_ring_busy),
       .rng_cpl_prod      (rng_cpl_prod),
       .rng_evt_prod      (rng_evt_prod),
       .rng_irq_status    (rng_irq_status),
@@ -1060,7 +1065,8 @@ module mdk_top (
       .axw_err_valid      (axw_err_valid),
       .axw_err_src        (axw_err_src),
       .axw_err_index      (axw_err_index),
-      .axw_err_seq        (axw_err_seq)
+      .axw_err_seq        (axw_err_seq),
+      .axw_err_lost       (axw_err_lost)
   );
 
 endmodule
