@@ -117,6 +117,7 @@ module tb_mdk_csr;
   reg [SOURCES*16-1:0] err_index;
   reg [SOURCES*16-1:0] err_seq;
   reg [2:0] err_dropped;
+  reg [2:0] err_axw_lost;
 
   mdk_csr dut (
       .clk                (clk),
@@ -256,7 +257,8 @@ module tb_mdk_csr;
       .axw_err_valid      (err_valid[8]),
       .axw_err_src        (err_src[32+:4]),
       .axw_err_index      (err_index[128+:16]),
-      .axw_err_seq        (err_seq[128+:16])
+      .axw_err_seq        (err_seq[128+:16]),
+      .axw_err_lost       (err_axw_lost)
   );
 
   int cycle = 0;
@@ -526,8 +528,9 @@ module tb_mdk_csr;
           stage_q.push_back(e);
         end
       end
-      // reports dropped inside the barcode match unit
-      for (int d = 0; d < int'(err_dropped); d++) if (m_overflow != 16'hffff) m_overflow++;
+      // reports dropped inside the barcode match unit and the manager
+      for (int d = 0; d < int'(err_dropped) + int'(err_axw_lost); d++)
+        if (m_overflow != 16'hffff) m_overflow++;
     end
   end
 
@@ -888,6 +891,7 @@ module tb_mdk_csr;
     idle_port();
     err_valid   <= '0;
     err_dropped <= '0;
+    err_axw_lost <= '0;
     rec_pulse   <= '0;
     reset_model();
 
@@ -1099,10 +1103,12 @@ module tb_mdk_csr;
         err_seq[16*u+:16] <= 16'($urandom);
       end
       err_dropped <= ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
+      err_axw_lost <= ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
     end
     @(negedge clk);
     err_valid   <= '0;
     err_dropped <= '0;
+    err_axw_lost <= '0;
     repeat (12) @(negedge clk);
   endtask
 
@@ -1141,14 +1147,16 @@ module tb_mdk_csr;
     err_dropped <= 3'd7;
     @(negedge clk);
     err_dropped <= 3'd3;
+    err_axw_lost <= 3'd2;
     err_valid   <= '1;
     @(negedge clk);
     err_dropped <= '0;
+    err_axw_lost <= '0;
     err_valid   <= '0;
     repeat (12) @(negedge clk);
     rd(16'h1c0);
-    if (m_overflow != overflow_before + 16'd10)
-      $fatal(1, "model overflow %0d after 10 dropped reports", m_overflow);
+    if (m_overflow != overflow_before + 16'd12)
+      $fatal(1, "model overflow %0d after 12 dropped reports", m_overflow);
     drain_log();
     // full rounds on consecutive cycles, where only a draining slot takes a
     // new report and the room left decides how many of those enter
@@ -1329,6 +1337,7 @@ module tb_mdk_csr;
     rec_pulse <= '0;
     err_valid <= '0;
     err_dropped <= '0;
+    err_axw_lost <= '0;
     err_src <= '0;
     err_index <= '0;
     err_seq <= '0;
