@@ -190,7 +190,11 @@ module tb_top;
       .s_axil_rresp  (s_axil_rresp)
   );
 
+`ifdef MDK_GLS
+  `include "mdk_gls_backdoor.svh"
+`else
   `include "mdk_tb_backdoor.svh"
+`endif
   `include "mdk_tb_files.svh"
   `include "mdk_tb_compare.svh"
   `include "mdk_tb_space.svh"
@@ -583,8 +587,13 @@ module tb_top;
         stop_space_watch();
         clear_space_table();
         space_watch = run_value("space_watch", 0) != 0;
-      end else if (run_text.exists("scrub_wait")) scrub_pause();
-      else apply_upset();
+      end else if (run_text.exists("scrub_wait")) begin
+`ifdef MDK_GLS
+        $fatal(1, "the scrub upsets need the RTL hierarchy");
+`else
+        scrub_pause();
+`endif
+      end else apply_upset();
       u_stream.stop_after = -1;
     end
     if (refill_after >= 0) begin
@@ -666,7 +675,9 @@ module tb_top;
     release_reset();
   endtask
 
+`ifndef MDK_GLS
   `include "mdk_tb_campaign.svh"
+`endif
 
   initial begin
     string dir;
@@ -674,7 +685,11 @@ module tb_top;
     apply_reset(1'b1);
     release_reset();
     if (file_exists({dir, "/campaign.txt"})) begin
+`ifdef MDK_GLS
+      $fatal(1, "the upset campaign needs the RTL hierarchy");
+`else
       run_campaign(dir);
+`endif
     end else if (file_exists({dir, "/phase2/run.txt"})) begin
       run_phase(dir, 1'b1);
       reset_in_traffic();
