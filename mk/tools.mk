@@ -28,7 +28,7 @@ MDK_YOSYS = TMPDIR=/tmp $(YOSYS)
 MDK_BUILDS := $(basename $(notdir $(MDK_FILELISTS)))
 mdk_filelist = $(filter %/$(1).f $(1).f,$(MDK_FILELISTS))
 
-.PHONY: lint elab synth synth-units pnr test-lib
+.PHONY: lint elab test-lib
 .PHONY: $(addprefix lint-,$(MDK_BUILDS)) $(addprefix elab-,$(MDK_BUILDS))
 
 # lint
@@ -62,48 +62,6 @@ $(addprefix elab-,$(MDK_BUILDS)): elab-%: mdk-platform-check
 mdk-platform-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -d "$(MDK_PLATFORM_DIR)" || { echo "no platform in $(MDK_PLATFORM_DIR)"; exit 1; }
-
-# synthesis and layout in the OpenROAD flow
-MDK_FLOW_DIR = $(CURDIR)/$(MDK_BUILD_DIR)/flow
-MDK_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(MDK_FLOW_DIR)
-MDK_FLOW_FULL = $(MDK_FLOW) MDK_BUILD=full MDK_FILELIST=$(CURDIR)/$(call mdk_filelist,full)
-MDK_FLOW_REDUCED = $(MDK_FLOW) MDK_BUILD=reduced \
-	MDK_FILELIST=$(CURDIR)/$(call mdk_filelist,reduced)
-
-synth: mdk-platform-check
-	$(MDK_FLOW_FULL) synth
-	$(MDK_FLOW_FULL) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
-		RUN_LOG_NAME_STEM=synth_timing
-	@awk -f syn/macro_bits.awk $(MDK_FLOW_DIR)/reports/asap7/mdk_full/base/synth_stat.txt
-
-# Each unit is synthesized on its own, as the top of its own run, so no constant
-# crosses its ports and the sum runs a little above the flat count of synth.
-MDK_UNITS := mdk_ing mdk_rbuf mdk_prs mdk_adp mdk_bcm mdk_pair mdk_act mdk_ctx mdk_cnt \
-	mdk_axw mdk_rng mdk_csr
-MDK_UNITS_DIR = $(CURDIR)/$(MDK_BUILD_DIR)/flow-units
-MDK_UNIT_STAT = $(MDK_UNITS_DIR)/$(1)/reports/asap7/mdk_full/base/synth_stat.txt
-
-.PHONY: synth-units $(addprefix synth-unit-,$(MDK_UNITS))
-
-synth-units: $(addprefix synth-unit-,$(MDK_UNITS))
-	@awk -v units="$(MDK_UNITS)" -f syn/unit_cells.awk doc/design.rst \
-		$(foreach unit,$(MDK_UNITS),$(call MDK_UNIT_STAT,$(unit)))
-
-$(addprefix synth-unit-,$(MDK_UNITS)): synth-unit-%: mdk-platform-check
-	rm -rf $(MDK_UNITS_DIR)/$*
-	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* synth \
-		> $(MDK_UNITS_DIR)-$*.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*.log; exit 1; }
-	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* run \
-		RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
-		> $(MDK_UNITS_DIR)-$*-timing.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*-timing.log; exit 1; }
-	@awk '/^=== $* ===$$/ { top = 1 } top && $$NF == "cells" { print "$*: " $$1 " cells"; exit }' \
-		$(call MDK_UNIT_STAT,$*)
-	@awk '/slack \(/ { print "$*: worst setup slack " $$1 " ps"; found = 1; exit } \
-		END { exit !found }' $(MDK_UNITS_DIR)-$*-timing.log
-
-pnr: mdk-platform-check
-	$(MDK_FLOW_REDUCED)
 
 # wrapper tests
 MDK_LIB_DIR = $(MDK_BUILD_DIR)/test-lib

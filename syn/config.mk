@@ -1,4 +1,6 @@
 export PLATFORM = asap7
+
+# A unit run sets DESIGN_NAME to the unit on the command line.
 export DESIGN_NAME = mdk_top
 
 # build selection
@@ -46,5 +48,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-export CORE_UTILIZATION = 40
+# Utilization counts the macros, and a unit whose macros outweigh its logic
+# (mdk_rbuf, mdk_bcm) needs the room to set them in one row with their halos,
+# so every unit runs at 30 percent.
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60

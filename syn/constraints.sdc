@@ -1,20 +1,78 @@
-current_design mdk_top
-
 # clock, in picoseconds
 set clk_period 2600
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Every other port is taken to be registered on the far side, with a quarter
-# of the period spent outside the block.
-set io_max [expr {$clk_period * 0.25}]
+# port budget
+# One budget serves the block ports and every unit port. A unit port is split
+# between the two units: 30 percent of the period for the register-to-output
+# path of the driver, 70 percent for the input-to-register path of the
+# receiver. The two shares add up to one period, so a path that is
+# combinational from input to output has no time left and fails.
+set share_driver 0.30
+set share_config 0.10
 set io_min 50
 
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+# Ports named csr_* carry registers of mdk_csr. Their driver is given 10
+# percent, which leaves the receiver time to pass a register value on to an
+# output (table window select, ring size).
+set data_inputs {}
+set config_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[string match csr_* [get_full_name $port]]} {
+    lappend config_inputs $port
+  } else {
+    lappend data_inputs $port
+  }
+}
+set data_outputs {}
+set config_outputs {}
+foreach port [all_outputs] {
+  if {[string match csr_* [get_full_name $port]]} {
+    lappend config_outputs $port
+  } else {
+    lappend data_outputs $port
+  }
+}
 
-# rst_n only reaches the reset synchronizer, whose flops are cleared
-# asynchronously, so its arrival time has no meaning.
-set_false_path -from [get_ports rst_n]
+# Port delays are taken from the clock at a register of the design, not at the
+# clk port. The register on the far side of a unit port hangs on the same tree,
+# so its own insertion delay is not counted against the hold margin here.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[get_full_name [get_nets -of_objects $pin]] == "clk"} {
+    set reference_pin $pin
+    break
+  }
+}
+set reference [list -clock clk -reference_pin $reference_pin]
+
+proc constrain_inputs {ports share reference io_min clk_period} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_input_delay -max [expr {$clk_period * $share}] {*}$reference $ports
+  set_input_delay -min $io_min {*}$reference $ports
+}
+
+# The negative minimum asks every output to hold at least io_min past the edge,
+# which is what the minimum input delay of the next unit assumes.
+proc constrain_outputs {ports share reference io_min clk_period} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_output_delay -max [expr {$clk_period * (1.0 - $share)}] {*}$reference $ports
+  set_output_delay -min [expr {-$io_min}] {*}$reference $ports
+}
+
+constrain_inputs $data_inputs $share_driver $reference $io_min $clk_period
+constrain_inputs $config_inputs $share_config $reference $io_min $clk_period
+constrain_outputs $data_outputs $share_driver $reference $io_min $clk_period
+constrain_outputs $config_outputs $share_config $reference $io_min $clk_period
+
+# reset synchronizer
+# rst_n is asynchronous only where it clears the synchronizer flops. Into a unit
+# it is the synchronized reset, released on a clock edge, and is timed like data.
+set reset_sync_cells [get_cells -quiet -hierarchical *u_rst_sync*]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_sync_cells
+}
