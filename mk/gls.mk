@@ -19,7 +19,8 @@ $(GLS_NETLIST): $(REDUCED_F) $(GLS_RTL) $(wildcard rtl/include/*.vh) syn/config.
 
 # one top-level test on the netlist
 # The units' own checkers bind to RTL modules that the netlist no longer has, so
-# only the port protocol checkers are built in.
+# only the port protocol checkers are built in. The generated model is compiled
+# without optimization, which takes a fraction of the time on files this large.
 GLS_KIND ?= match
 GLS_SEED ?= 1
 GLS_CASE = $(GLS_DIR)/cases/$(GLS_KIND)-$(GLS_SEED)
@@ -28,7 +29,8 @@ GLS_SIM = $(GLS_OBJ)/Vtb_top
 GLS_CHECKERS = dv/sva/mdk_axi4_mgr_chk.sv dv/sva/mdk_axil_chk.sv dv/sva/mdk_axis_chk.sv
 GLS_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
 	--x-initial unique --x-assign unique --timescale 1ns/1ps -j $(MDK_JOBS) \
-	-Irtl/include -Idv/gls -Idv/tb +define+MDK_GLS +define+MDK_REDUCED --top-module tb_top
+	-Irtl/include -Idv/gls -Idv/tb +define+MDK_GLS +define+MDK_REDUCED --top-module tb_top \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 $(GLS_SIM): $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) \
 		$(wildcard dv/gls/*.svh)
