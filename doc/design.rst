@@ -616,3 +616,159 @@ mdk_csr   10,000
 The budgets of ``mdk_bcm``, ``mdk_pair``, ``mdk_ctx``, ``mdk_cnt`` and
 ``mdk_axw`` include their patrol scrub, and that of ``mdk_cnt`` the
 space-saving table.
+
+Layout and netlist
+------------------
+
+The block is laid out with the OpenROAD flow on the ASAP7 PDK, from one
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``). The full build and the reduced build
+(``rtl/reduced.f``: 256 samples, 128 barcodes per index read, 2 KiB record
+store) are both far past 40,000 cells, because the reduced build shrinks only
+the RAMs. Layout therefore runs on the reduced build one unit at a time, with
+the unit as the top of its own run. The glue that ``mdk_top`` adds between
+the units (the reset synchronizer and the wiring of the unit ports) is
+covered by synthesis only. ``make synth`` synthesizes the full build flat and
+reports its setup slack after synthesis, which also times every path between
+units.
+
+============================ ===================================================
+target                       action
+============================ ===================================================
+``make pnr-<unit>``          one unit of the reduced build, from synthesis to
+                             the detailed route and the final reports
+``make pnr``                 every unit of ``mdk_top`` in turn, then the summary
+``make io-paths-<unit>``     synthesis of one unit and its port path depths
+``make gls``                 one top-level test on the synthesized netlist
+``make gls-reset``           reset from unknown state on the netlist, in Icarus
+============================ ===================================================
+
+Each layout runs with ``NUM_CORES=2`` in ``build/pnr/<unit>``, with its log in
+``build/pnr/<unit>.log``, and is timed by ``/usr/bin/time`` into
+``time.txt`` there. Runs are long and large (about 30,000 cells route in an
+hour, and 60,000 cells need 18 GB), so they are kept out of CI.
+
+Flow settings
+~~~~~~~~~~~~~
+
+Every run uses the same settings. Both corners are analyzed (``CORNERS = WC
+BC``), each with the platform's NLDM libraries and the Liberty views of the
+memory macros. The LEF and Liberty views of all eight macros are listed for
+every unit, and a unit places the ones it holds with a halo of 2 µm. The core
+utilization is 30 percent and the placement density 0.60 for every unit.
+Utilization counts the macro area, and at 40 percent the five record store
+macros of ``mdk_rbuf`` did not fit side by side in the core, so the lower
+figure is used throughout.
+
+Port budget
+~~~~~~~~~~~
+
+The constraint file names no design and serves ``mdk_top`` and every unit.
+The clock is 2.60 ns. A path that crosses a unit port is shared between the
+two units, and the budget is split so that the two halves always fit one
+period in the assembled block.
+
+================== ============== ============== ===================================
+port               input delay    output delay   time left inside the unit
+================== ============== ============== ===================================
+data port          0.30 T (max)   0.70 T (max)   0.70 T input to register, 0.30 T
+                                                 register to output, none input to
+                                                 output
+``csr_*`` port     0.10 T (max)   0.90 T (max)   0.90 T input to register, 0.20 T
+                                                 input to output into a data port
+every port         50 ps (min)    -50 ps (min)
+================== ============== ============== ===================================
+
+The ``csr_*`` ports carry registers of ``mdk_csr``, whose own run holds each
+of them to 10 percent of the period from register to output. A unit can then
+pass a register value on to an output (a table window select, a ring size)
+within 0.20 T. Any other path from an input to an output has no time and
+fails its unit run, because the unit on either side may already use its own
+share. The minimum output delay of -50 ps asks every output to change no
+earlier than 50 ps after the clock, which is the minimum input delay that the
+next unit assumes.
+
+Port delays are taken from the clock at a register of the design
+(``-reference_pin``), not at the ``clk`` port. The register on the far side
+of a port hangs on the same clock tree in the assembled block, so the
+insertion delay of the unit's own tree must not count against its hold
+margin. Without it, the inputs of ``mdk_rbuf`` failed hold by up to 210 ps
+after clock tree synthesis, and the hold repair ran out of buffers. ``rst_n`` is
+false only into the reset synchronizer, where it clears flops
+asynchronously. Into a unit it is the synchronized reset and is timed like
+data.
+
+The split was chosen from the depths that ``make io-paths`` reports for each
+unit after synthesis, with port delays of zero, at the slow corner and
+without wires. The units register most outputs, but a few ports are
+combinational on both sides, so registering every port on one side does not
+hold for this design. The table gives the worst arrival of each kind
+(``-`` where the unit has no such path).
+
+========= ============== ============== ============== ==============
+unit      input to       ``csr_*`` to   input to       register to
+          output (ps)    output (ps)    register (ps)  output (ps)
+========= ============== ============== ============== ==============
+mdk_ing   ``-``          ``-``          270            210
+mdk_rbuf  ``-``          ``-``          343            463
+mdk_prs   ``-``          ``-``          671            340
+mdk_adp   ``-``          ``-``          1,295          165
+mdk_bcm   ``-``          212            446            586
+mdk_pair  ``-``          ``-``          238            592
+mdk_act   ``-``          ``-``          1,495          729
+mdk_ctx   417            ``-``          867            588
+mdk_cnt   ``-``          835            957            964
+mdk_axw   392            ``-``          670            826
+mdk_rng   252            298            1,425          476
+mdk_csr   ``-``          ``-``          1,735          550
+========= ============== ============== ============== ==============
+
+The paths over budget are these. ``mdk_rng`` grants an event source from
+the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
+``mdk_ctx`` holds the counter port from ``cnt_ctx_perr`` (to
+``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
+``m_axi_awready`` and from the tracker count (826 ps). ``mdk_cnt`` checks
+parity of the space-saving table between ``csr_tbl_index`` and
+``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). ``mdk_csr`` drives
+``csr_errlog_pending`` 550 ps after the clock. Each needs a register at the
+port, on one side or the other.
+
+Sign-off report
+~~~~~~~~~~~~~~~
+
+After the flow, ``syn/pnr_report.tcl`` reloads the final database with its
+extracted parasitics and writes ``pnr_summary.rpt`` next to the flow's
+reports. ``syn/pnr_summary.py`` reads it and the router's violation report
+(``5_route_drc.rpt``) and prints one line per unit. A unit fails on any of
+these, and on a missing report or a line that cannot be parsed:
+
+- a signal net without routing,
+- a router DRC violation,
+- negative worst setup or hold slack at WC or at BC.
+
+Cells are counted without fill and tap cells, and utilization is the area of
+the cells and macros over the core area.
+
+Netlist tests
+~~~~~~~~~~~~~
+
+Both tests use the reduced ``mdk_top`` synthesized flat by the flow
+(``1_2_yosys.v``), the platform's Verilog cell models read from the PDK, and
+the macro models of ``dv/macros``.
+
+``make gls`` builds ``tb_top`` in Verilator with the defines ``MDK_GLS`` and
+``MDK_REDUCED`` and runs one test folder generated for the reduced build
+(``match``, seed 1) against the model's expected results, as the RTL run
+does. The checkers that bind inside units are left out, and the three port
+protocol checkers are kept. Under ``MDK_GLS`` the bench reads counter rows
+from the counter macro models and from the flops of the undetermined and
+quarantine rows by their netlist names. Upset tests need the RTL's RAM
+models and stop with an error on the netlist.
+
+``make gls-reset`` runs ``dv/gls/tb_gls_reset.v`` in Icarus, where every
+flop, latch and macro output starts unknown. Reset is held for 16 cycles
+with all inputs idle and every ready input high. From the first clock edge
+after ``rst_n`` rises, for 200 cycles, each control output must be 0 or 1:
+``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``m_axi_arvalid``, ``m_axi_rready``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid`` and ``irq``.
