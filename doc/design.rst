@@ -645,8 +645,8 @@ target                       action
 
 Each layout runs with ``NUM_CORES=2`` in ``build/pnr/<unit>``, with its log in
 ``build/pnr/<unit>.log``, and is timed by ``/usr/bin/time`` into
-``time.txt`` there. Runs are long and large (about 30,000 cells route in an
-hour, and 60,000 cells need 18 GB), so they are kept out of CI.
+``time.txt`` there. The runs take from minutes to hours each, so they are
+kept out of CI.
 
 Flow settings
 ~~~~~~~~~~~~~
