@@ -906,28 +906,30 @@ Cell budgets
 ------------
 
 The full build must fit 120,000 standard cells outside macros, counted flat
-by ``make synth``. Each unit has a budget below. ``make synth-units``
+by ``make synth``. Each unit has a budget below, and ``make synth-units``
 synthesizes each unit of the full build on its own, with the same flow
-settings, and prints its cells and flops against the budget. A unit
-synthesized alone keeps the logic that constants at its ports would remove in
-the flat run, so the sum is a little above the flat count. The budgets leave
-7,000 cells for the top-level glue and margin.
+settings, and prints its cells outside macros and its flops against the
+budget. A unit synthesized alone keeps the logic that constants at its ports
+would remove in the flat run, and its RAM wrappers' row selects count in the
+unit, so the flat count runs about a tenth below the sum of the units. The
+budgets sum to 103,000 and leave 5,000 for the top-level glue and the RAM
+tilings, which puts the flat estimate near 108,000 with room below the limit.
 
 ========= ======
 unit      budget
 ========= ======
 mdk_ing   2,000
-mdk_rbuf  3,000
+mdk_rbuf  4,000
 mdk_prs   12,000
-mdk_adp   12,000
-mdk_bcm   9,000
-mdk_pair  5,000
-mdk_act   20,000
-mdk_ctx   8,000
-mdk_cnt   16,000
-mdk_axw   10,000
-mdk_rng   6,000
-mdk_csr   10,000
+mdk_adp   10,000
+mdk_bcm   7,500
+mdk_pair  4,500
+mdk_act   16,000
+mdk_ctx   5,000
+mdk_cnt   18,000
+mdk_axw   7,500
+mdk_rng   4,500
+mdk_csr   12,000
 ========= ======
 
 The budgets of ``mdk_bcm``, ``mdk_pair``, ``mdk_ctx``, ``mdk_cnt`` and
