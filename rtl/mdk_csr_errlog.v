@@ -191,6 +191,15 @@ module mdk_csr_errlog (
       .fifo_count(log_count)
   );
 
-  assign log_pending = !log_empty || (log_slot_valid != {SOURCES{1'b0}});
+  // The interrupt cause is registered because it leaves the unit on a csr_ port,
+  // whose budget assumes a register. It follows the log one cycle late.
+  reg log_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_pending_q <= 1'b0;
+    else log_pending_q <= !log_empty || (log_slot_valid != {SOURCES{1'b0}});
+  end
+
+  assign log_pending = log_pending_q;
 
 endmodule
