@@ -1,7 +1,7 @@
 # counter unit test: space-saving table and counter scrub
 CNT_BUILD ?= $(MDK_BUILD_DIR)/cnt
 CNT_SEEDS ?= 5 17
-CNT_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_ram_sp.v rtl/mdk_cnt_ss.v rtl/mdk_cnt.v dv/sva/mdk_cnt_sva.sv \
+CNT_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_cnt_ss.v rtl/mdk_cnt.v dv/sva/mdk_cnt_sva.sv \
 	dv/sva/mdk_cnt_ss_sva.sv dv/sva/mdk_greg_sva.sv dv/unit/cnt/tb_cnt.sv
 CNT_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \

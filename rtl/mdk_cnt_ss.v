@@ -49,6 +49,14 @@ module mdk_cnt_ss (
   // the fields that an update computes before it writes
   localparam integer FIELDS_W = 2 * (COUNT_W + 2);
 
+  // compare copy in flops, low bit first
+  localparam integer F_KEY = 0;
+  localparam integer F_COUNT = F_KEY + KEY_W;
+  localparam integer F_VALID = F_COUNT + COUNT_W;
+  localparam integer F_VALID_PAR = F_VALID + 1;
+  localparam integer FLOP_BITS = F_VALID_PAR + 1;
+  localparam [FLOP_BITS-1:0] FLOP_ZERO = {1'b1, 1'b0, {COUNT_W{1'b0}}, {KEY_W{1'b0}}};
+
   localparam [ENTRY_BITS-1:0] ENTRY_ZERO = {
     1'b1, 1'b0, 2'b11, {COUNT_W{1'b0}}, 2'b11, {COUNT_W{1'b0}}, {KEY_PAR_W{1'b1}}, {KEY_W{1'b0}}
   };
@@ -130,15 +138,22 @@ module mdk_cnt_ss (
     end
   endfunction
 
-  // entries
-  wire    [ENTRIES*ENTRY_BITS-1:0] ss_entries;
+  // compare copy
+  wire    [ ENTRIES*FLOP_BITS-1:0] ss_flops;
   wire    [           ENTRIES-1:0] ss_entry_en;
-  wire    [        ENTRY_BITS-1:0] ss_entry_d;
-  wire    [        ENTRY_BITS-1:0] ss_new_entry;
+  wire    [         FLOP_BITS-1:0] ss_flop_d;
+  wire    [           ENTRIES-1:0] ss_valid;
+  wire    [           ENTRIES-1:0] ss_valid_par;
   wire    [           ENTRIES-1:0] ss_key_equal;
   wire    [           ENTRIES-1:0] ss_low;
   reg     [             KEY_W-1:0] ss_key;
   wire    [         KEY_PAR_W-1:0] ss_key_par;
+
+  // full copy
+  wire    [        ENTRY_BITS-1:0] ss_new_entry;
+  wire                             ss_copy_ren;
+  wire    [           ENTRY_W-1:0] ss_copy_raddr;
+  wire    [        ENTRY_BITS-1:0] ss_copy;
 
   // choice of entry, one cycle ahead of the decision
   wire    [           ENTRIES-1:0] ss_hit;
@@ -146,6 +161,7 @@ module mdk_cnt_ss (
   wire    [           ENTRIES-1:0] ss_candidates;
   reg     [           ENTRIES-1:0] ss_pick;
   reg                              ss_pick_hit;
+  wire    [           ENTRY_W-1:0] ss_pick_index;
 
   // minimum and mask
   reg     [           COUNT_W-1:0] ss_min;
@@ -157,6 +173,8 @@ module mdk_cnt_ss (
   wire    [           ENTRIES-1:0] ss_reload;
 
   // update stages
+  reg                              ss_loaded;
+  reg                              ss_near;
   reg                              ss_s1;
   reg                              ss_bad_s1;
   wire                             ss_write;
@@ -164,12 +182,12 @@ module mdk_cnt_ss (
   reg                              ss_clear_pend;
   wire                             ss_clear_apply;
 
-  // read port
-  wire    [           ENTRIES-1:0] ss_read_sel;
-  reg     [        ENTRY_BITS-1:0] ss_read;
-  wire    [             KEY_W-1:0] ss_read_key;
+  // checks of the chosen entry
+  wire                             ss_pick_valid;
+  wire                             ss_pick_valid_par;
   wire    [           COUNT_W-1:0] ss_read_count;
   wire    [           COUNT_W-1:0] ss_read_error;
+  wire                             ss_fields_bad;
   wire                             ss_read_bad;
 
   // new fields
@@ -184,10 +202,14 @@ module mdk_cnt_ss (
   // window
   reg                              ss_win_pend;
   wire                             ss_win_start;
+  reg                              ss_win_s1;
+  reg     [           ENTRY_W-1:0] ss_win_index;
   wire    [           ENTRIES-1:0] ss_win_sel;
-  wire    [           ENTRY_W-1:0] ss_win_index;
-
-  integer                          read_entry;
+  wire                             ss_win_valid;
+  wire                             ss_win_valid_par;
+  wire                             ss_win_empty;
+  wire    [        ENTRY_BITS-1:0] ss_win_entry;
+  wire                             ss_win_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ss_key <= {KEY_W{1'b0}};
@@ -196,13 +218,13 @@ module mdk_cnt_ss (
 
   assign ss_key_par = key_parity(ss_key);
 
-  // entry registers
+  // entry writes
   assign ss_write = ss_s1;
   assign ss_new_entry = {1'b0, 1'b1, ss_fields, ss_key_par, ss_key};
-  assign ss_entry_d = ss_clear_now ? ENTRY_ZERO : ss_new_entry;
+  assign ss_flop_d = ss_clear_now ? FLOP_ZERO : {1'b0, 1'b1, ss_fields_count, ss_key};
 
-  // The entries have no reset of their own. The sweep that follows every
-  // reset clears them whole, parity included, before any update or window read.
+  // The flops have no reset of their own. The sweep that follows every reset
+  // empties them before any update or window read.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
@@ -211,23 +233,42 @@ module mdk_cnt_ss (
       assign ss_entry_en[entry] = ss_clear_now || (ss_write && ss_pick[entry]);
 
       mdk_greg #(
-          .WIDTH(ENTRY_BITS),
+          .WIDTH(FLOP_BITS),
           .RESET(0)
       ) u_entry (
           .clk   (clk),
           .rst_n (rst_n),
           .reg_en(ss_entry_en[entry]),
-          .reg_d (ss_entry_d),
-          .reg_q (ss_entries[entry*ENTRY_BITS+:ENTRY_BITS])
+          .reg_d (ss_flop_d),
+          .reg_q (ss_flops[entry*FLOP_BITS+:FLOP_BITS])
       );
 
-      assign ss_key_equal[entry] = ss_entries[entry*ENTRY_BITS+E_KEY+:KEY_W] == ss_key;
-      assign ss_hit[entry] = ss_entries[entry*ENTRY_BITS+E_VALID] && ss_key_equal[entry] &&
-          !ss_clear_now;
-      assign ss_low[entry] = ss_entries[entry*ENTRY_BITS+E_COUNT+:COUNT_W] == ss_next_min;
+      assign ss_valid[entry] = ss_flops[entry*FLOP_BITS+F_VALID];
+      assign ss_valid_par[entry] = ss_flops[entry*FLOP_BITS+F_VALID_PAR];
+      assign ss_key_equal[entry] = ss_flops[entry*FLOP_BITS+F_KEY+:KEY_W] == ss_key;
+      assign ss_hit[entry] = ss_valid[entry] && ss_key_equal[entry] && !ss_clear_now;
+      assign ss_low[entry] = ss_flops[entry*FLOP_BITS+F_COUNT+:COUNT_W] == ss_next_min;
       assign ss_win_sel[entry] = ss_win_index == NUMBER;
     end
   endgenerate
+
+  // A clear or the sweep empties the flops in one cycle and leaves the
+  // register file as it was. A row is read from the register file only while
+  // its flops say that an update has written it since.
+  mdk_ram_1r1w #(
+      .WIDTH (ENTRY_BITS),
+      .DEPTH (ENTRIES),
+      .ADDR_W(ENTRY_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_copy (
+      .clk      (clk),
+      .ram_wen  (ss_write),
+      .ram_waddr(ss_pick_index),
+      .ram_wdata(ss_new_entry),
+      .ram_ren  (ss_copy_ren),
+      .ram_raddr(ss_copy_raddr),
+      .ram_rdata(ss_copy)
+  );
 
   // The key compares and the choice of entry are registered in every cycle,
   // so a decision uses the table as it stood one cycle earlier. Writes land
@@ -246,28 +287,44 @@ module mdk_cnt_ss (
     end
   end
 
-  // read port, the chosen entry at a decision and the window entry otherwise
-  assign ss_read_sel = ss_win_start ? ss_win_sel : ss_pick;
+  assign ss_pick_index = entry_number(ss_pick);
 
-  always @* begin
-    ss_read = {ENTRY_BITS{1'b0}};
-    for (read_entry = 0; read_entry < ENTRIES; read_entry = read_entry + 1) begin
-      ss_read = ss_read |
-          (ss_entries[read_entry*ENTRY_BITS+:ENTRY_BITS] & {ENTRY_BITS{ss_read_sel[read_entry]}});
+  // The update reads the row of the choice one cycle before it decides. The
+  // choice is the same in both cycles, because the key and the table do not
+  // change in between, except for a clear, after which the decision is a
+  // miss and ignores the row.
+  assign ss_copy_ren   = ss_win_start || ss_near || ss_due;
+  assign ss_copy_raddr = ss_win_start ? csr_tbl_index[ENTRY_W-1:0] : ss_pick_index;
+
+  // update read window, from the second cycle after the key load until the
+  // record reaches the decision stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_loaded <= 1'b0;
+      ss_near   <= 1'b0;
+    end else begin
+      ss_loaded <= ss_key_load;
+      if (ss_loaded) ss_near <= 1'b1;
+      else if (ss_due) ss_near <= 1'b0;
     end
   end
 
-  assign ss_read_key = ss_read[E_KEY+:KEY_W];
-  assign ss_read_count = ss_read[E_COUNT+:COUNT_W];
-  assign ss_read_error = ss_read[E_ERROR+:COUNT_W];
+  // checks of the chosen entry
+  assign ss_pick_valid = |(ss_valid & ss_pick);
+  assign ss_pick_valid_par = |(ss_valid_par & ss_pick);
+  assign ss_read_count = ss_copy[E_COUNT+:COUNT_W];
+  assign ss_read_error = ss_copy[E_ERROR+:COUNT_W];
 
-  assign ss_read_bad = (key_parity(
-      ss_read_key
-  ) != ss_read[E_KEY_PAR+:KEY_PAR_W]) || (count_parity(
+  assign ss_fields_bad = (count_parity(
       ss_read_count
-  ) != ss_read[E_COUNT_PAR+:2]) || (count_parity(
+  ) != ss_copy[E_COUNT_PAR+:2]) || (count_parity(
       ss_read_error
-  ) != ss_read[E_ERROR_PAR+:2]) || (ss_read[E_VALID] == ss_read[E_VALID_PAR]);
+  ) != ss_copy[E_ERROR_PAR+:2]);
+
+  // On a hit the stored key parity is checked against the record's key, which
+  // equals the flop key, so an upset of either copy of the key is seen.
+  assign ss_read_bad = ss_fields_bad || (ss_copy[E_KEY_PAR+:KEY_PAR_W] != ss_key_par) ||
+      (ss_pick_valid == ss_pick_valid_par);
 
   // A hit keeps its error and takes count + 1. A miss takes M as error and
   // M + 1 as count. The key needs no read, because a hit entry holds the key.
@@ -331,36 +388,56 @@ module mdk_cnt_ss (
     end
   end
 
-  // The clear and the window wait for a cycle in which no record waits to
-  // decide, which is known from registers alone, so the window answer and the
-  // clear never depend on the hold input of the same cycle.
+  // The clear waits for a cycle in which no record waits to decide. The
+  // window read also stays off the register file while an update may need
+  // its row in the next cycle. Both are known from registers alone, so
+  // neither depends on the hold input of the same cycle.
   assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due;
-  assign ss_clear_now   = ss_sweep || ss_clear_apply;
-  assign ss_win_start   = ss_win_pend && !ss_s1 && !ss_due && !ss_clear_apply && !ss_err_pend;
-  assign ss_win_index   = csr_tbl_index[ENTRY_W-1:0];
+  assign ss_clear_now = ss_sweep || ss_clear_apply;
+  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_near && !ss_clear_now &&
+      !ss_err_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_clear_pend <= 1'b0;
       ss_win_pend   <= 1'b0;
+      ss_win_s1     <= 1'b0;
+      ss_win_index  <= {ENTRY_W{1'b0}};
     end else begin
       if (ss_clear) ss_clear_pend <= 1'b1;
       else if (ss_clear_apply) ss_clear_pend <= 1'b0;
       if (csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SPACE_SAVING) ss_win_pend <= 1'b1;
       else if (ss_win_start) ss_win_pend <= 1'b0;
+      ss_win_s1 <= ss_win_start;
+      if (ss_win_start) ss_win_index <= csr_tbl_index[ENTRY_W-1:0];
     end
   end
 
-  assign cnt_tbl_ack = ss_win_start;
-  assign cnt_tbl_perr = ss_read_bad;
+  // window answer, one cycle after the read. No entry is written in the
+  // cycle of the read, so the flops still show the table as it was read.
+  assign ss_win_valid = |(ss_valid & ss_win_sel);
+  assign ss_win_valid_par = |(ss_valid_par & ss_win_sel);
+  assign ss_win_empty = !ss_win_valid && ss_win_valid_par;
+  assign ss_win_entry = ss_win_empty ? ENTRY_ZERO : ss_copy;
+
+  assign ss_win_bad = (key_parity(
+      ss_win_entry[E_KEY+:KEY_W]
+  ) != ss_win_entry[E_KEY_PAR+:KEY_PAR_W]) || (count_parity(
+      ss_win_entry[E_COUNT+:COUNT_W]
+  ) != ss_win_entry[E_COUNT_PAR+:2]) || (count_parity(
+      ss_win_entry[E_ERROR+:COUNT_W]
+  ) != ss_win_entry[E_ERROR_PAR+:2]) || (ss_win_valid == ss_win_valid_par);
+
+  assign cnt_tbl_ack = ss_win_s1;
+  assign cnt_tbl_perr = ss_win_bad;
   assign cnt_tbl_rdata = {
     {(TBL_DATA_W - 3 * WORD_W) {1'b0}},
-    ss_read_error,
-    ss_read_count,
-    ss_read[E_VALID],
+    ss_win_entry[E_ERROR+:COUNT_W],
+    ss_win_entry[E_COUNT+:COUNT_W],
+    ss_win_valid,
     {(WORD_W - 1 - (KEY_W - WORD_W)) {1'b0}},
-    ss_read_key[KEY_W-1:WORD_W],
-    ss_read_key[WORD_W-1:0]
+    ss_win_entry[E_KEY+WORD_W+:KEY_W-WORD_W],
+    ss_win_entry[E_KEY+:WORD_W]
   };
 
   // parity reports, a hit with its record's sequence and a window read with 0
@@ -369,9 +446,9 @@ module mdk_cnt_ss (
       ss_err_pend  <= 1'b0;
       ss_err_index <= {ENTRY_W{1'b0}};
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else if (ss_bad_s1 || (ss_win_start && ss_read_bad)) begin
+    end else if (ss_bad_s1 || (ss_win_s1 && ss_win_bad)) begin
       ss_err_pend  <= 1'b1;
-      ss_err_index <= ss_bad_s1 ? entry_number(ss_pick) : ss_win_index;
+      ss_err_index <= ss_bad_s1 ? ss_pick_index : ss_win_index;
       ss_err_seq   <= ss_bad_s1 ? ss_seq : {MDK_SEQ_W{1'b0}};
     end else if (ss_err_take) begin
       ss_err_pend <= 1'b0;

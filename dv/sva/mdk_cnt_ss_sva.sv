@@ -16,9 +16,11 @@ module mdk_cnt_ss_sva (
     ss_min_step,
     ss_entry_en,
     ss_win_start,
+    ss_win_s1,
+    ss_win_bad,
+    ss_near,
     ss_clear_apply,
     ss_bad_s1,
-    ss_read_bad,
     ss_err_pend,
     ss_err_take
 );
@@ -43,9 +45,11 @@ module mdk_cnt_ss_sva (
   input wire ss_min_step;
   input wire [ENTRIES-1:0] ss_entry_en;
   input wire ss_win_start;
+  input wire ss_win_s1;
+  input wire ss_win_bad;
+  input wire ss_near;
   input wire ss_clear_apply;
   input wire ss_bad_s1;
-  input wire ss_read_bad;
   input wire ss_err_pend;
   input wire ss_err_take;
 
@@ -77,6 +81,12 @@ module mdk_cnt_ss_sva (
   // the read port and the table belong to one operation per cycle
   a_window_alone :
   assert property (ss_win_start |-> !ss_s1 && !ss_update && !ss_clear_apply);
+  a_window_quiet :
+  assert property (ss_win_start |-> ss_entry_en == '0);
+  a_update_row :
+  assert property (ss_update |-> !$past(ss_win_start) && ($past(ss_near) || $past(ss_due)));
+  a_update_same_pick :
+  assert property (ss_update && ss_pick_hit |-> $past(ss_pick) == ss_pick);
   a_clear_alone :
   assert property (ss_clear_apply |-> !ss_s1 && !ss_update);
 
@@ -89,7 +99,7 @@ module mdk_cnt_ss_sva (
 
   // a parity report is never overwritten
   a_report_room :
-  assert property (ss_bad_s1 || (ss_win_start && ss_read_bad) |-> !ss_err_pend || ss_err_take);
+  assert property (ss_bad_s1 || (ss_win_s1 && ss_win_bad) |-> !ss_err_pend || ss_err_take);
 
   c_hit :
   cover property (ss_s1 && ss_pick_hit);

@@ -149,6 +149,7 @@ module tb_cnt;
   } ss_entry_t;
 
   ss_entry_t m_table[ENTRIES];
+  bit [ENTRIES-1:0] m_upset;
   bit [15:0] m_min;
   bit [ENTRIES-1:0] m_mask;
 
@@ -174,6 +175,7 @@ module tb_cnt;
     end
     m_min  = 16'd0;
     m_mask = '1;
+    m_upset = '0;
   endfunction
 
   typedef struct {
@@ -214,6 +216,7 @@ module tb_cnt;
       m_table[e].valid = 1'b1;
     end
     m_table[e].parity = fresh_parity(m_table[e]);
+    m_upset[e] = 1'b0;
     m_mask[e] = 1'b0;
     if (m_mask == '0) begin
       m_min = saturate_inc(m_min);
@@ -221,32 +224,97 @@ module tb_cnt;
     end
   endfunction
 
-  // stored entry as the design holds it
+  // stored entry as the design holds it, the key and the valid pair from the
+  // flops and the rest from the register file
+  localparam int FLOP_BITS = 66;
+  localparam int F_COUNT = 48;
+  localparam int F_VALID = 64;
+  localparam int F_VALID_PAR = 65;
+
+
+  function automatic logic [FLOP_BITS-1:0] peek_flops(int e);
+    return u_dut.u_ss.ss_flops[e*FLOP_BITS+:FLOP_BITS];
+  endfunction
+
+  function automatic logic [ENTRY_BITS-1:0] peek_copy(int e);
+    return u_dut.u_ss.u_copy.mem[e];
+  endfunction
+
+  function automatic bit entry_empty(int e);
+    logic [FLOP_BITS-1:0] flops;
+    flops = peek_flops(e);
+    return !flops[F_VALID] && flops[F_VALID_PAR];
+  endfunction
+
   function automatic ss_entry_t peek_entry(int e);
+    logic [FLOP_BITS-1:0] flops;
     logic [ENTRY_BITS-1:0] stored;
     ss_entry_t entry;
-    stored = u_dut.u_ss.ss_entries[e*ENTRY_BITS+:ENTRY_BITS];
-    entry.valid = stored[E_VALID];
-    entry.key = stored[E_KEY+:48];
+    flops = peek_flops(e);
+    stored = peek_copy(e);
+    if (entry_empty(e)) begin
+      entry = '{1'b0, 48'd0, 16'd0, 16'd0, 11'd0};
+      entry.parity = fresh_parity(entry);
+      return entry;
+    end
+    entry.valid = flops[F_VALID];
+    entry.key = flops[0+:48];
     entry.count = stored[E_COUNT+:16];
     entry.error = stored[E_ERROR+:16];
     entry.parity = {
-      stored[E_VALID_PAR], stored[E_ERROR_PAR+:2], stored[E_COUNT_PAR+:2], stored[E_KEY_PAR+:6]
+      flops[F_VALID_PAR], stored[E_ERROR_PAR+:2], stored[E_COUNT_PAR+:2], stored[E_KEY_PAR+:6]
     };
     return entry;
   endfunction
 
-  // flips one stored bit of entry e, in the design and in the model
+  // both copies of a written entry agree unless an upset has not been
+  // overwritten yet
+  task automatic compare_copies(string when);
+    logic [FLOP_BITS-1:0] flops;
+    logic [ENTRY_BITS-1:0] stored;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_empty(e) || m_upset[e]) continue;
+      flops  = peek_flops(e);
+      stored = peek_copy(e);
+      if (stored[E_KEY+:48] != flops[0+:48] || stored[E_COUNT+:16] != flops[F_COUNT+:16] ||
+          stored[E_VALID] != flops[F_VALID] || stored[E_VALID_PAR] != flops[F_VALID_PAR])
+        fail($sformatf(
+             "%s: entry %0d flops key %h count %0d valid %b%b, register file %h %0d %b%b",
+             when,
+             e,
+             flops[0+:48],
+             flops[F_COUNT+:16],
+             flops[F_VALID_PAR],
+             flops[F_VALID],
+             stored[E_KEY+:48],
+             stored[E_COUNT+:16],
+             stored[E_VALID_PAR],
+             stored[E_VALID]
+             ));
+    end
+  endtask
+
+  // flips one stored bit of entry e, in the design and in the model. Key and
+  // valid bits are flipped in the flops, every other bit in the register file.
   int   flip_entry = -1;
   int   flip_position;
   bit   flip_pending = 1'b0;
   event flip_now;
 
+  function automatic int flop_position(int position);
+    if (position < E_KEY_PAR) return position;
+    if (position == E_VALID) return F_VALID;
+    if (position == E_VALID_PAR) return F_VALID_PAR;
+    return -1;
+  endfunction
+
   for (genvar g = 0; g < ENTRIES; g++) begin : g_flip
     always @(flip_now) begin
       if (flip_entry == g) begin
-        u_dut.u_ss.g_entry[g].u_entry.reg_value[flip_position] =
-            ~u_dut.u_ss.g_entry[g].u_entry.reg_value[flip_position];
+        if (flop_position(flip_position) >= 0)
+          u_dut.u_ss.g_entry[g].u_entry.reg_value[flop_position(flip_position)] =
+              ~u_dut.u_ss.g_entry[g].u_entry.reg_value[flop_position(flip_position)];
+        else u_dut.u_ss.u_copy.flip_bit(g, flip_position);
         flip_pending = 1'b0;
       end
     end
@@ -256,6 +324,7 @@ module tb_cnt;
     flip_entry = e;
     flip_position = position;
     flip_pending = 1'b1;
+    m_upset[e] = 1'b1;
 
     // An upset changes a gated register with its enable low, which the
     // register checker would report, so checks are off until the next edge
@@ -299,6 +368,7 @@ module tb_cnt;
              m_table[e].parity
              ));
     end
+    compare_copies(when);
     if (u_dut.u_ss.ss_min != m_min)
       fail($sformatf("%s: M %0d, model %0d", when, u_dut.u_ss.ss_min, m_min));
     if (u_dut.u_ss.ss_mask != m_mask)
