@@ -43,8 +43,9 @@ module mdk_cnt_ss (
   localparam integer E_ERROR = E_COUNT_PAR + 2;
   localparam integer E_ERROR_PAR = E_ERROR + COUNT_W;
   localparam integer E_VALID = E_ERROR_PAR + 2;
-  localparam integer E_VALID_PAR = E_VALID + 1;
-  localparam integer ENTRY_BITS = E_VALID_PAR + 1;
+
+  // the register file holds every field but the valid pair
+  localparam integer COPY_BITS = E_VALID;
 
   // the fields that an update computes before it writes
   localparam integer FIELDS_W = 2 * (COUNT_W + 2);
@@ -57,8 +58,8 @@ module mdk_cnt_ss (
   localparam integer FLOP_BITS = F_VALID_PAR + 1;
   localparam [FLOP_BITS-1:0] FLOP_ZERO = {1'b1, 1'b0, {COUNT_W{1'b0}}, {KEY_W{1'b0}}};
 
-  localparam [ENTRY_BITS-1:0] ENTRY_ZERO = {
-    1'b1, 1'b0, 2'b11, {COUNT_W{1'b0}}, 2'b11, {COUNT_W{1'b0}}, {KEY_PAR_W{1'b1}}, {KEY_W{1'b0}}
+  localparam [COPY_BITS-1:0] COPY_ZERO = {
+    2'b11, {COUNT_W{1'b0}}, 2'b11, {COUNT_W{1'b0}}, {KEY_PAR_W{1'b1}}, {KEY_W{1'b0}}
   };
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
@@ -150,10 +151,10 @@ module mdk_cnt_ss (
   wire    [         KEY_PAR_W-1:0] ss_key_par;
 
   // full copy
-  wire    [        ENTRY_BITS-1:0] ss_new_entry;
+  wire    [         COPY_BITS-1:0] ss_new_entry;
   wire                             ss_copy_ren;
   wire    [           ENTRY_W-1:0] ss_copy_raddr;
-  wire    [        ENTRY_BITS-1:0] ss_copy;
+  wire    [         COPY_BITS-1:0] ss_copy;
 
   // choice of entry, one cycle ahead of the decision
   wire    [           ENTRIES-1:0] ss_hit;
@@ -208,7 +209,7 @@ module mdk_cnt_ss (
   wire                             ss_win_valid;
   wire                             ss_win_valid_par;
   wire                             ss_win_empty;
-  wire    [        ENTRY_BITS-1:0] ss_win_entry;
+  wire    [         COPY_BITS-1:0] ss_win_entry;
   wire                             ss_win_bad;
 
   always @(posedge clk or negedge rst_n) begin
@@ -220,7 +221,7 @@ module mdk_cnt_ss (
 
   // entry writes
   assign ss_write = ss_s1;
-  assign ss_new_entry = {1'b0, 1'b1, ss_fields, ss_key_par, ss_key};
+  assign ss_new_entry = {ss_fields, ss_key_par, ss_key};
   assign ss_flop_d = ss_clear_now ? FLOP_ZERO : {1'b0, 1'b1, ss_fields_count, ss_key};
 
   // The flops have no reset of their own. The sweep that follows every reset
@@ -256,7 +257,7 @@ module mdk_cnt_ss (
   // register file as it was. A row is read from the register file only while
   // its flops say that an update has written it since.
   mdk_ram_1r1w #(
-      .WIDTH (ENTRY_BITS),
+      .WIDTH (COPY_BITS),
       .DEPTH (ENTRIES),
       .ADDR_W(ENTRY_W),
       .MACRO ("fakeregfile_64x64")
@@ -418,7 +419,7 @@ module mdk_cnt_ss (
   assign ss_win_valid = |(ss_valid & ss_win_sel);
   assign ss_win_valid_par = |(ss_valid_par & ss_win_sel);
   assign ss_win_empty = !ss_win_valid && ss_win_valid_par;
-  assign ss_win_entry = ss_win_empty ? ENTRY_ZERO : ss_copy;
+  assign ss_win_entry = ss_win_empty ? COPY_ZERO : ss_copy;
 
   assign ss_win_bad = (key_parity(
       ss_win_entry[E_KEY+:KEY_W]

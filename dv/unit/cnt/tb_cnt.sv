@@ -237,7 +237,7 @@ module tb_cnt;
   endfunction
 
   function automatic logic [ENTRY_BITS-1:0] peek_copy(int e);
-    return u_dut.u_ss.u_copy.mem[e];
+    return ENTRY_BITS'(u_dut.u_ss.u_copy.mem[e]);
   endfunction
 
   function automatic bit entry_empty(int e);
@@ -276,20 +276,15 @@ module tb_cnt;
       if (entry_empty(e) || m_upset[e]) continue;
       flops  = peek_flops(e);
       stored = peek_copy(e);
-      if (stored[E_KEY+:48] != flops[0+:48] || stored[E_COUNT+:16] != flops[F_COUNT+:16] ||
-          stored[E_VALID] != flops[F_VALID] || stored[E_VALID_PAR] != flops[F_VALID_PAR])
+      if (stored[E_KEY+:48] != flops[0+:48] || stored[E_COUNT+:16] != flops[F_COUNT+:16])
         fail($sformatf(
-             "%s: entry %0d flops key %h count %0d valid %b%b, register file %h %0d %b%b",
+             "%s: entry %0d flops key %h count %0d, register file %h %0d",
              when,
              e,
              flops[0+:48],
              flops[F_COUNT+:16],
-             flops[F_VALID_PAR],
-             flops[F_VALID],
              stored[E_KEY+:48],
-             stored[E_COUNT+:16],
-             stored[E_VALID_PAR],
-             stored[E_VALID]
+             stored[E_COUNT+:16]
              ));
     end
   endtask
