@@ -86,7 +86,7 @@ module mdk_ctx_prefetch (
   output reg ctx_rd_valid;
   input wire axw_rd_ready;
   output wire [MDK_ADDR_W-1:0] ctx_rd_addr;
-  output reg [7:0] ctx_rd_len;
+  output wire [7:0] ctx_rd_len;
   input wire axw_rdat_valid;
   input wire [MDK_DATA_W-1:0] axw_rdat_data;
   input wire axw_rdat_last;
@@ -94,8 +94,8 @@ module mdk_ctx_prefetch (
 
   // chunk at the head
   output reg pf_head_valid;
-  output reg [MDK_CHUNK_BASE_W-1:0] pf_head_base;
-  output reg [BASE_PAR_W-1:0] pf_head_par;
+  output wire [MDK_CHUNK_BASE_W-1:0] pf_head_base;
+  output wire [BASE_PAR_W-1:0] pf_head_par;
   input wire pf_head_pop;
 
   // events and errors
@@ -104,8 +104,8 @@ module mdk_ctx_prefetch (
   output wire [MDK_RING_ENTRY_W-1:0] pf_evt_entry;
   output reg pf_err_valid;
   input wire pf_err_taken;
-  output reg [MDK_ERR_SRC_W-1:0] pf_err_src;
-  output reg [MDK_ERR_INDEX_W-1:0] pf_err_index;
+  output wire [MDK_ERR_SRC_W-1:0] pf_err_src;
+  output wire [MDK_ERR_INDEX_W-1:0] pf_err_index;
 
   // status
   output reg [MDK_RING_IDX_W-1:0] ctx_free_cons;
@@ -132,15 +132,16 @@ module mdk_ctx_prefetch (
   // ring geometry
   wire [          SIZE_W-1:0] pf_size;
   wire [  MDK_RING_IDX_W-1:0] pf_mask;
-  reg  [  MDK_RING_IDX_W-1:0] pf_rd_idx;
+  wire [  MDK_RING_IDX_W-1:0] pf_rd_idx;
+  wire                        pf_drain_end;
   reg                         pf_draining;
 
   // request sizing
   reg  [                 1:0] pf_iss_state;
-  reg  [         COUNT_W-1:0] pf_avail_s1;
-  reg  [         COUNT_W-1:0] pf_room_s1;
-  reg  [         COUNT_W-1:0] pf_to_end_s1;
-  reg  [      MDK_ADDR_W-1:3] pf_addr_s1;
+  wire [         COUNT_W-1:0] pf_avail_s1;
+  wire [         COUNT_W-1:0] pf_room_s1;
+  wire [         COUNT_W-1:0] pf_to_end_s1;
+  wire [      MDK_ADDR_W-1:3] pf_addr_s1;
   wire [  MDK_RING_IDX_W-1:0] pf_avail;
   wire [         COUNT_W-1:0] pf_inflight;
   wire [  MDK_RING_IDX_W-1:0] pf_slot;
@@ -153,8 +154,9 @@ module mdk_ctx_prefetch (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         COUNT_W-1:0] pf_last_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [         COUNT_W-1:0] pf_req_count;
-  reg  [          LANE_W-1:0] pf_req_last;
+  wire [         COUNT_W-1:0] pf_req_count;
+  wire [          LANE_W-1:0] pf_req_last;
+  wire                        pf_req_load;
   wire [         COUNT_W-1:0] pf_capacity;
   wire                        pf_small;
   wire                        pf_issue_go;
@@ -199,32 +201,36 @@ module mdk_ctx_prefetch (
   // head stage
   wire                        pf_rd_issue;
   reg                         pf_rd_pend;
-  reg  [          LANE_W-1:0] pf_rd_bank;
+  wire [          LANE_W-1:0] pf_rd_bank;
   reg                         pf_rd_bad;
-  reg  [        MDK_PF_W-1:0] pf_rd_pos;
-  reg  [  MDK_RING_IDX_W-1:0] pf_rd_ring;
-  reg  [  MDK_RING_IDX_W-1:0] pf_out_idx;
+  wire [        MDK_PF_W-1:0] pf_rd_pos;
+  wire [  MDK_RING_IDX_W-1:0] pf_rd_ring;
+  wire [  MDK_RING_IDX_W-1:0] pf_out_idx;
   wire [           ROW_W-1:0] pf_rd_row;
   reg                         pf_rd_fresh;
-  reg  [           ROW_W-1:0] pf_pend_row;
+  wire [           ROW_W-1:0] pf_pend_row;
   wire                        pf_rd_perr;
   wire                        pf_rd_drop;
   wire                        pf_rd_to_head;
   wire                        pf_report_free;
-  reg  [           ROW_W-1:0] pf_evt_row;
+  wire [           ROW_W-1:0] pf_evt_row;
   reg                         pf_evt_bad;
   reg                         pf_rerr_pend;
-  reg  [  MDK_RING_IDX_W-1:0] pf_rerr_slot;
+  wire [  MDK_RING_IDX_W-1:0] pf_rerr_slot;
+  wire                        pf_read_fail;
+  wire                        pf_err_load;
+  wire [   MDK_ERR_SRC_W-1:0] pf_err_src_d;
+  wire [ MDK_ERR_INDEX_W-1:0] pf_err_index_d;
 
   // patrol scrub
   reg                         pf_scrub_step;
-  reg  [        MDK_PF_W-1:0] pf_scrub_pos;
+  wire [        MDK_PF_W-1:0] pf_scrub_pos;
   reg                         pf_scrub_chk;
   reg  [          LANE_W-1:0] pf_scrub_chk_bank;
   reg                         pf_scrub_chk_bad;
   reg                         pf_scrub_report;
   reg                         pf_scrub_last_valid;
-  reg  [        MDK_PF_W-1:0] pf_scrub_last_pos;
+  wire [        MDK_PF_W-1:0] pf_scrub_last_pos;
   wire [        MDK_PF_W-1:0] pf_scrub_offset;
   wire                        pf_scrub_held;
   wire [          LANE_W-1:0] pf_scrub_bank;
@@ -261,19 +267,21 @@ module mdk_ctx_prefetch (
       !pf_draining && !pf_desc_full && (pf_avail != {MDK_RING_IDX_W{1'b0}});
 
   // sizing, first step
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_avail_s1  <= {COUNT_W{1'b0}};
-      pf_room_s1   <= {COUNT_W{1'b0}};
-      pf_to_end_s1 <= {COUNT_W{1'b0}};
-      pf_addr_s1   <= {(MDK_ADDR_W - 3) {1'b0}};
-    end else if (pf_issue_go) begin
-      pf_avail_s1 <= (|pf_avail[MDK_RING_IDX_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_avail[COUNT_W-1:0];
-      pf_room_s1 <= pf_capacity - {1'b0, pf_ram_count} - pf_inflight;
-      pf_to_end_s1 <= (|pf_to_end[SIZE_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_to_end[COUNT_W-1:0];
-      pf_addr_s1 <= csr_free_base[MDK_ADDR_W-1:3] + {{(MDK_ADDR_W - MDK_RING_IDX_W - 3) {1'b0}}, pf_slot};
-    end
-  end
+  mdk_greg #(
+      .WIDTH(3 * COUNT_W + MDK_ADDR_W - 3),
+      .RESET(1)
+  ) u_size (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(pf_issue_go),
+      .reg_d({
+        (|pf_avail[MDK_RING_IDX_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_avail[COUNT_W-1:0],
+        pf_capacity - {1'b0, pf_ram_count} - pf_inflight,
+        (|pf_to_end[SIZE_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_to_end[COUNT_W-1:0],
+        csr_free_base[MDK_ADDR_W-1:3] + {{(MDK_ADDR_W - MDK_RING_IDX_W - 3) {1'b0}}, pf_slot}
+      }),
+      .reg_q({pf_avail_s1, pf_room_s1, pf_to_end_s1, pf_addr_s1})
+  );
 
   // sizing, second step
   assign pf_to_page = PAGE_SLOTS - {1'b0, pf_addr_s1[11:3]};
@@ -286,25 +294,33 @@ module mdk_ctx_prefetch (
   assign ctx_rd_addr = {pf_addr_s1[MDK_ADDR_W-1:5], 5'b00000};
   assign pf_req_done = ctx_rd_valid && axw_rd_ready;
 
+  assign pf_req_load = pf_iss_state == ISS_SIZE && pf_count != {COUNT_W{1'b0}} &&
+      !ctx_pf_stopped && !pf_draining;
+
+  mdk_greg #(
+      .WIDTH(8 + COUNT_W + LANE_W),
+      .RESET(1)
+  ) u_request (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_req_load),
+      .reg_d ({{1'b0, pf_last_lane[COUNT_W-2:2]}, pf_count, pf_last_lane[LANE_W-1:0]}),
+      .reg_q ({ctx_rd_len, pf_req_count, pf_req_last})
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_iss_state <= ISS_IDLE;
       ctx_rd_valid <= 1'b0;
-      ctx_rd_len   <= 8'd0;
-      pf_req_count <= {COUNT_W{1'b0}};
-      pf_req_last  <= {LANE_W{1'b0}};
     end else begin
       case (pf_iss_state)
         ISS_IDLE: begin
           if (pf_issue_go) pf_iss_state <= ISS_SIZE;
         end
         ISS_SIZE: begin
-          if (pf_count != {COUNT_W{1'b0}} && !ctx_pf_stopped && !pf_draining) begin
+          if (pf_req_load) begin
             pf_iss_state <= ISS_REQ;
             ctx_rd_valid <= 1'b1;
-            ctx_rd_len   <= {1'b0, pf_last_lane[COUNT_W-2:2]};
-            pf_req_count <= pf_count;
-            pf_req_last  <= pf_last_lane[LANE_W-1:0];
           end else begin
             pf_iss_state <= ISS_IDLE;
           end
@@ -427,11 +443,9 @@ module mdk_ctx_prefetch (
     if (!rst_n) begin
       ctx_free_cons  <= {MDK_RING_IDX_W{1'b0}};
       pf_first       <= 1'b1;
-      pf_rd_idx      <= {MDK_RING_IDX_W{1'b0}};
       pf_draining    <= 1'b0;
       ctx_pf_stopped <= 1'b0;
       pf_rerr_pend   <= 1'b0;
-      pf_rerr_slot   <= {MDK_RING_IDX_W{1'b0}};
     end else begin
       if (pf_rerr_pend && !pf_err_valid) pf_rerr_pend <= 1'b0;
       ctx_free_cons <= ctx_free_cons + {{(MDK_RING_IDX_W - TAKE_W) {1'b0}}, pf_take};
@@ -439,22 +453,42 @@ module mdk_ctx_prefetch (
 
       // A failed beat and every later beat already requested are dropped, and
       // the ring is read again from the first entry not taken.
-      if (axw_rdat_valid && axw_rdat_err && !pf_draining) begin
+      if (pf_read_fail) begin
         ctx_pf_stopped <= 1'b1;
         pf_draining    <= 1'b1;
         pf_rerr_pend   <= 1'b1;
-        pf_rerr_slot   <= ctx_free_cons & pf_mask;
       end else if (csr_cmd_resume) begin
         ctx_pf_stopped <= 1'b0;
       end
-      if (pf_draining && pf_desc_empty && pf_iss_state != ISS_REQ) begin
-        pf_draining <= 1'b0;
-        pf_rd_idx   <= ctx_free_cons;
-      end else if (pf_req_done) begin
-        pf_rd_idx <= pf_rd_idx + {{(MDK_RING_IDX_W - COUNT_W) {1'b0}}, pf_req_count};
-      end
+      if (pf_drain_end) pf_draining <= 1'b0;
     end
   end
+
+  assign pf_read_fail = axw_rdat_valid && axw_rdat_err && !pf_draining;
+  assign pf_drain_end = pf_draining && pf_desc_empty && pf_iss_state != ISS_REQ;
+
+  mdk_greg #(
+      .WIDTH(MDK_RING_IDX_W),
+      .RESET(1)
+  ) u_rerr_slot (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_read_fail),
+      .reg_d (ctx_free_cons & pf_mask),
+      .reg_q (pf_rerr_slot)
+  );
+
+  mdk_greg #(
+      .WIDTH(MDK_RING_IDX_W),
+      .RESET(1)
+  ) u_rd_idx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(pf_drain_end || pf_req_done),
+      .reg_d (pf_drain_end ? ctx_free_cons :
+          pf_rd_idx + {{(MDK_RING_IDX_W - COUNT_W) {1'b0}}, pf_req_count}),
+      .reg_q(pf_rd_idx)
+  );
 
   // Head stage. The row read ahead of the head is copied out of its bank in
   // its first cycle, because its RAM slot is free from then on and the scrub
@@ -470,9 +504,17 @@ module mdk_ctx_prefetch (
     else pf_rd_fresh <= pf_rd_issue;
   end
 
-  always @(posedge clk) begin
-    if (pf_rd_fresh) pf_pend_row <= pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W];
-  end
+  mdk_greg #(
+      .WIDTH(ROW_W),
+      .RESET(0)
+  ) u_pend_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_rd_fresh),
+      .reg_d (pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W]),
+      .reg_q (pf_pend_row)
+  );
+
   assign pf_rd_perr = pf_rd_row[PAR_LSB+:BASE_PAR_W] != base_parity(
       pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB]
   );
@@ -482,12 +524,10 @@ module mdk_ctx_prefetch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_out_idx <= {MDK_RING_IDX_W{1'b0}};
       pf_rd_pend <= 1'b0;
       pf_rd_bad  <= 1'b0;
     end else begin
       if (pf_rd_issue) begin
-        pf_out_idx <= pf_out_idx + 1'b1;
         pf_rd_pend <= 1'b1;
         pf_rd_bad  <= pf_bank_bad[pf_rd_bank_now];
       end else if (pf_rd_drop || pf_rd_to_head) begin
@@ -496,19 +536,50 @@ module mdk_ctx_prefetch (
     end
   end
 
+  mdk_greg #(
+      .WIDTH(MDK_RING_IDX_W),
+      .RESET(1)
+  ) u_out_idx (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_rd_issue),
+      .reg_d (pf_out_idx + 1'b1),
+      .reg_q (pf_out_idx)
+  );
+
   // row data, used only while its valid bit is set
-  always @(posedge clk) begin
-    if (pf_rd_issue) begin
-      pf_rd_bank <= pf_rd_bank_now;
-      pf_rd_pos  <= pf_rp[MDK_PF_W-1:0];
-      pf_rd_ring <= pf_out_idx;
-    end
-    if (pf_rd_to_head) begin
-      pf_head_base <= pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB];
-      pf_head_par  <= pf_rd_row[PAR_LSB+:BASE_PAR_W];
-    end
-    if (pf_rd_drop) pf_evt_row <= pf_rd_row;
-  end
+  mdk_greg #(
+      .WIDTH(LANE_W + MDK_PF_W + MDK_RING_IDX_W),
+      .RESET(0)
+  ) u_rd_slot (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_rd_issue),
+      .reg_d ({pf_rd_bank_now, pf_rp[MDK_PF_W-1:0], pf_out_idx}),
+      .reg_q ({pf_rd_bank, pf_rd_pos, pf_rd_ring})
+  );
+
+  mdk_greg #(
+      .WIDTH(MDK_CHUNK_BASE_W + BASE_PAR_W),
+      .RESET(0)
+  ) u_head (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_rd_to_head),
+      .reg_d ({pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB], pf_rd_row[PAR_LSB+:BASE_PAR_W]}),
+      .reg_q ({pf_head_base, pf_head_par})
+  );
+
+  mdk_greg #(
+      .WIDTH(ROW_W),
+      .RESET(0)
+  ) u_evt_row (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_rd_drop),
+      .reg_d (pf_rd_row),
+      .reg_q (pf_evt_row)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pf_head_valid <= 1'b0;
@@ -522,8 +593,6 @@ module mdk_ctx_prefetch (
       pf_evt_valid <= 1'b0;
       pf_evt_bad   <= 1'b0;
       pf_err_valid <= 1'b0;
-      pf_err_src   <= {MDK_ERR_SRC_W{1'b0}};
-      pf_err_index <= {MDK_ERR_INDEX_W{1'b0}};
     end else begin
       if (pf_rd_drop) begin
         pf_evt_valid <= 1'b1;
@@ -533,24 +602,29 @@ module mdk_ctx_prefetch (
       end
 
       // a read error is logged ahead of any row waiting at the head
-      if (pf_rerr_pend && !pf_err_valid) begin
-        pf_err_valid <= 1'b1;
-        pf_err_src   <= MDK_ERR_READ_RESP;
-        pf_err_index <= pf_rerr_slot;
-      end else if (pf_rd_drop) begin
-        pf_err_valid <= 1'b1;
-        pf_err_src <= pf_rd_bad ? MDK_ERR_FREE_ENTRY : MDK_ERR_PREFETCH;
-        pf_err_index <= pf_rd_bad ? (pf_rd_ring & pf_mask) :
-            {{(MDK_ERR_INDEX_W - MDK_PF_W) {1'b0}}, pf_rd_pos};
-      end else if (pf_scrub_report && !pf_err_valid) begin
-        pf_err_valid <= 1'b1;
-        pf_err_src   <= MDK_ERR_PREFETCH;
-        pf_err_index <= {{(MDK_ERR_INDEX_W - MDK_PF_W) {1'b0}}, pf_scrub_pos};
-      end else if (pf_err_taken) begin
-        pf_err_valid <= 1'b0;
-      end
+      if (pf_err_load) pf_err_valid <= 1'b1;
+      else if (pf_err_taken) pf_err_valid <= 1'b0;
     end
   end
+
+  assign pf_err_load = (pf_rerr_pend && !pf_err_valid) || pf_rd_drop ||
+      (pf_scrub_report && !pf_err_valid);
+  assign pf_err_src_d = (pf_rerr_pend && !pf_err_valid) ? MDK_ERR_READ_RESP :
+      (pf_rd_drop && pf_rd_bad) ? MDK_ERR_FREE_ENTRY : MDK_ERR_PREFETCH;
+  assign pf_err_index_d = (pf_rerr_pend && !pf_err_valid) ? pf_rerr_slot :
+      (pf_rd_drop && pf_rd_bad) ? (pf_rd_ring & pf_mask) :
+      {{(MDK_ERR_INDEX_W - MDK_PF_W) {1'b0}}, pf_rd_drop ? pf_rd_pos : pf_scrub_pos};
+
+  mdk_greg #(
+      .WIDTH(MDK_ERR_SRC_W + MDK_ERR_INDEX_W),
+      .RESET(1)
+  ) u_err (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_err_load),
+      .reg_d ({pf_err_src_d, pf_err_index_d}),
+      .reg_q ({pf_err_src, pf_err_index})
+  );
 
   assign pf_evt_entry = {
     {WORD_W{1'b0}},
@@ -582,13 +656,11 @@ module mdk_ctx_prefetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_scrub_step       <= 1'b0;
-      pf_scrub_pos        <= {MDK_PF_W{1'b0}};
       pf_scrub_chk        <= 1'b0;
       pf_scrub_chk_bank   <= {LANE_W{1'b0}};
       pf_scrub_chk_bad    <= 1'b0;
       pf_scrub_report     <= 1'b0;
       pf_scrub_last_valid <= 1'b0;
-      pf_scrub_last_pos   <= {MDK_PF_W{1'b0}};
     end else begin
       if (pf_scrub_tick) pf_scrub_step <= 1'b1;
       else if (pf_scrub_slot) pf_scrub_step <= 1'b0;
@@ -599,15 +671,35 @@ module mdk_ctx_prefetch (
       end
       if (pf_scrub_new) pf_scrub_report <= 1'b1;
       else if (pf_scrub_next) pf_scrub_report <= 1'b0;
-      if (pf_scrub_next) pf_scrub_pos <= pf_scrub_pos + 1'b1;
       if (pf_scrub_new) begin
         pf_scrub_last_valid <= 1'b1;
-        pf_scrub_last_pos   <= pf_scrub_pos;
       end else if (pf_rd_issue && pf_rp[MDK_PF_W-1:0] == pf_scrub_last_pos) begin
         pf_scrub_last_valid <= 1'b0;
       end
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_PF_W),
+      .RESET(1)
+  ) u_scrub_pos (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_scrub_next),
+      .reg_d (pf_scrub_pos + 1'b1),
+      .reg_q (pf_scrub_pos)
+  );
+
+  mdk_greg #(
+      .WIDTH(MDK_PF_W),
+      .RESET(1)
+  ) u_scrub_last (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_scrub_new),
+      .reg_d (pf_scrub_pos),
+      .reg_q (pf_scrub_last_pos)
+  );
 
   // status
   assign pf_empty = (pf_ram_count == {PTR_W{1'b0}}) && !pf_rd_pend && !pf_head_valid;
