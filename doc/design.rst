@@ -392,6 +392,31 @@ and its context, the decision fields of stage 4 and the entry that the chunk
 flush holds are gated register groups without reset, read only under their
 stage valid bits or flush state.
 
+Free-chunk prefetch registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers of ``mdk_ctx_prefetch`` that hold a value across cycles are
+gated groups. The groups without reset are read only while the head stage's
+``pf_rd_pend``, ``pf_head_valid`` or ``pf_evt_valid`` is set. The issue state,
+the valid bits and the single-bit flags stay on ``clk``.
+
+=========================== ===== ===== ==================================
+group (full build)          bits  reset loaded when
+=========================== ===== ===== ==================================
+request sizing              75    yes   a request is sized (``pf_issue_go``)
+request length and lanes    20    yes   the request is issued
+ring read index             16    yes   a request is accepted or a drain ends
+failed ring slot            16    yes   a read response has an error
+head read index             16    yes   the head stage reads a row
+head read slot              26    no    the head stage reads a row
+row read ahead              64    no    the first cycle of that read
+head chunk and parity       41    no    the row moves to the head
+dropped row                 64    no    the row is dropped
+error report                20    yes   an error is logged
+scrub position              8     yes   the scrub moves on
+last scrub finding          8     yes   the scrub finds a bad row
+=========================== ===== ===== ==================================
+
 Rewrite unit
 ------------
 
@@ -596,53 +621,81 @@ slot d or a drain or scrub report is waiting.
 Space-saving table
 ~~~~~~~~~~~~~~~~~~
 
-``mdk_cnt_ss`` holds the 64 entries in gated registers, one ``mdk_greg`` of
-92 bits per entry. An entry is written only by an update that chose it, by
-the clear command and by the reset sweep, so no entry flop is clocked in a
-cycle that does not write it. The entries have no reset of their own. The
-reset sweep of the counter RAM clears them whole, parity included, before any
-update or window read can reach them.
+``mdk_cnt_ss`` keeps two copies of every entry. The fields that the parallel
+compares need (key, count and the valid pair) sit in flops, one ``mdk_greg``
+of 66 bits per entry. Every other field, and the key and count again, sit in a
+64 by 90 register file (``u_copy``, two ``fakeregfile_64x64`` side by side).
+An update writes both copies in the same cycle. The clear command and the
+reset sweep write only the flops, because the register file takes one row per
+cycle. They leave the valid pair at valid 0 with parity 1, and a row whose
+flops show that pair is treated as empty, so its stale contents are never
+used. The flops have no reset of their own and are emptied by the reset sweep
+of the counter RAM before any update or window read can reach them.
 
-=========== =====================================
-bits        field
-=========== =====================================
-47:0        key
-53:48       odd parity of the six key bytes
-69:54       count
-71:70       count byte parities
-87:72       error
-89:88       error byte parities
-90          valid
-91          odd parity of valid
-=========== =====================================
+=========== ================================ =========================
+bits        field                            kept in
+=========== ================================ =========================
+47:0        key                              flops and register file
+53:48       odd parity of the six key bytes  register file
+69:54       count                            flops and register file
+71:70       count byte parities              register file
+87:72       error                            register file
+89:88       error byte parities              register file
+valid       valid                            flops
+valid par   odd parity of valid              flops
+=========== ================================ =========================
 
-Every cycle each entry compares its key with the loaded key and its count
-with ``M + 1``. The hit entry, or the lowest masked entry when nothing hits,
-is registered in ``ss_pick`` with ``ss_pick_hit``, so a decision uses the
-table as it stood one cycle before. The key of a record with
-``ctx_cnt_ss_valid`` is loaded at commit, three stages before its
-decision. Updates are at least 4 cycles apart and write one cycle after
-their decision, so the choice is always current. In the cycle of a clear the
-choice is set to entry 0 with no hit, which is what the cleared table gives.
+The bit numbers are those of the register file row. The flop entry holds the
+key in bits 47:0, the count in 63:48, valid in bit 64 and its parity in bit
+65.
 
-In the decision cycle the read port takes the chosen entry. A hit needs only
-its count and error fields and the parity bits. Its count goes through the
-incrementer that ``M + 1`` shares, and the new count and error with fresh
-parity are held in ``u_fields``. A miss takes ``M + 1`` and ``M`` instead. In
-the next cycle one entry is written with the held fields, the loaded key and
-its parity, and valid set. The key is not read, because a hit entry holds the
-loaded key. The mask is updated in the same cycle from the compares with
-``M + 1``, and ``M + 1`` steps one cycle later.
+Every cycle each entry compares its flop key with the loaded key and its flop
+count with ``M + 1``. The hit entry, or the lowest masked entry when nothing
+hits, is registered in ``ss_pick`` with ``ss_pick_hit``, so a decision uses
+the table as it stood one cycle before. The key of a record with
+``ctx_cnt_ss_valid`` is loaded at commit, three stages before its decision.
+Updates are at least 4 cycles apart and write one cycle after their decision,
+so the choice is always current. In the cycle of a clear the choice is set
+to entry 0 with no hit, which is what the cleared table gives.
+
+The register file is read with the number of ``ss_pick`` in every cycle from
+the second cycle after the key load until the decision, so the row arrives
+in the decision cycle with one cycle of read latency. The choice does not
+change between the read and the decision, because the key and the table
+stand still then. A clear in between makes the decision a miss, which does
+not use the row. A hit takes its count and error from the row. The count
+goes through the incrementer that ``M + 1`` shares, and the new count and
+error with fresh parity are held in ``u_fields``. A miss takes ``M + 1`` and
+``M`` instead. In the next cycle one entry is written in both copies with the
+held fields, the loaded key and its parity, and valid set. The mask is
+updated in the same cycle from the flop compares with ``M + 1``, and
+``M + 1`` steps one cycle later.
+
+A hit checks the count and error parities of the row, the row's key parity
+against the parity of the loaded key, and the flop valid pair. Because a hit
+entry's flop key equals the loaded key, an upset flop key bit shows as a key
+parity mismatch when a record with the upset key hits it. An upset of the key
+copy in the register file is found by a window read and is overwritten by the
+next hit. An upset of a flop count bit is not checked. It can only change
+which entries a mask reload selects, and the next write of the entry replaces
+it.
 
 A window read of select 5 and the clear command start only in a cycle in
 which no record waits in the decision stage (``ss_due``) and no write is
-made. That condition comes from registers, so the answer does not depend on
-the hold of the same cycle. The window takes the whole entry through the
-read port in one cycle and answers on ``cnt_tbl_ack`` in that cycle. A hit
-that fails its parity check is reported one cycle after its decision, and a
-window read that fails in its own cycle. A report waits in ``ss_err_pend``
-and enters the counter unit's report ahead of the quarantine and drain
-reports.
+made. The window also waits while an update may need the register file in
+the next cycle, which is from the second cycle after a key load until the
+decision. With a record in every 4-cycle slot the window therefore starts in
+the cycle after the previous update's write, and it waits at most one record
+slot longer than it would for the flops alone. Those conditions come from
+registers, so the answer does not depend on the hold of the same cycle. The
+window reads the row in its start cycle and answers on ``cnt_tbl_ack`` one
+cycle later with the row, or with the empty entry when the flops show one,
+and the flop valid pair. No entry is written in the start cycle, so the
+answer shows the table as of that cycle. The whole row and the valid pair
+are checked. A hit that fails its check is reported one cycle after its
+decision, and a window read in the cycle of its answer. A report waits in
+``ss_err_pend`` and enters the counter unit's report ahead of the quarantine
+and drain reports.
 
 Manager and rings
 -----------------
