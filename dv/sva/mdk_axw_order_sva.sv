@@ -39,6 +39,7 @@ module mdk_axw_order_sva #(
     input wire         axw_rwr_done_ring,
     input wire         axw_cpl_valid,
     input wire         rng_cpl_ready,
+    input wire         rng_axw_evt_ready,
     input wire [ 15:0] axw_cpl_ctx,
     input wire [ 47:0] axw_cpl_addr,
     input wire [  9:0] axw_cpl_records,
@@ -305,8 +306,11 @@ module mdk_axw_order_sva #(
 
       // waits
       // A stopped unit holds its ring writes and completions until the resume
-      // command, so the waits count only while it runs.
-      cpl_wait <= cpl_due && rng_cpl_ready && !axw_cpl_valid && !axw_stopped ? cpl_wait + 1 : 0;
+      // command, and a completion behind a write-error event waits for the
+      // event ring, so the waits count only while the unit runs and both
+      // rings take entries.
+      cpl_wait <= cpl_due && rng_cpl_ready && rng_axw_evt_ready && !axw_cpl_valid && !axw_stopped ?
+          cpl_wait + 1 : 0;
       if (rng_wr_valid && !rng_wr_ring && !axw_rwr_ready && cpl_ring_pending < RESERVE
           && !axw_stopped) begin
         if (m_axi_awready && m_axi_wready) ring_wait <= ring_wait + 1;
