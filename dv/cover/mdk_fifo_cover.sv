@@ -1,0 +1,11 @@
+module mdk_fifo_cover (
+    clk,
+    rst_n,
+    fifo_full
+);
+  input wire clk;
+  input wire rst_n;
+  input wire fifo_full;
+
+  c_fifo_full : cover property (@(posedge clk) disable iff (!rst_n) fifo_full);
+endmodule
