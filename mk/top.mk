@@ -18,6 +18,7 @@ TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks
 	prefetch_upset:1 context_upset:1 counter_upset:1 flush:1 bucket_upset:1 ring_full:1 \
 	write_error:1 space_saving:1 space_saving:2 drain:1 drain:2 \
 	ring_retry:1 ring_taken:1 tracker_full:1 ring_offset:1 ring_offset:2
+TOP_RUNS += scrub_interval:1 scrub_prefetch_traffic:1
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend

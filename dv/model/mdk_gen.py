@@ -18,6 +18,10 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset")
+SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
+
+# cycles allowed past a full scrub pass for the read, the check and the report
+SCRUB_SLACK = 32
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
                "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
@@ -1148,6 +1152,9 @@ def kind_drain(scenario):
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
+    if kind in SCRUB_TIMING_KINDS:
+        generate_scrub_timing(kind, seed, build, out)
+        return
     if kind not in KINDS:
         import mdk_integrity
         mdk_integrity.generate_kind(kind, seed, build, out)
@@ -1221,6 +1228,35 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
     write_test(scenario, out)
 
 
+def generate_scrub_timing(kind, seed, build, out):
+    import mdk_integrity
+    if kind == "scrub_interval":
+        mdk_integrity.generate_kind("scrub_context", seed, build, out)
+        lower_scrub_interval(out, mdk_integrity.REG_SCRUB_CTRL)
+    elif kind == "scrub_prefetch_traffic":
+        # The records after the upset stream at once, so the pass runs under
+        # commit traffic, and the bench times the finding against one pass.
+        scenario = mdk_integrity.integrity_scenario(seed, build)
+        mdk_integrity.kind_scrub_prefetch(scenario)
+        scenario.extra_run.update(scrub_deadline=mdk_integrity.PREFETCH_PASS + SCRUB_SLACK,
+                                  scrub_source=mdk_integrity.ERR_PREFETCH)
+        write_test(scenario, out)
+        mdk_integrity.enable_scrub(out)
+
+
+def lower_scrub_interval(out, register):
+    # The slow setting holds for the reads that follow, so the step count is
+    # well past 4 when INTERVAL drops to 0. The context pass must still end
+    # within the folder's wait, which it only does if the count restarts.
+    path = os.path.join(out, "csr.txt")
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    at = lines.index("W %03x %08x" % (register, 1))
+    slow = 0xFFFF0001
+    lines[at:at] = ["W %03x %08x" % (register, slow)] + ["R %03x %08x" % (register, slow)] * 8
+    write_lines(path, lines)
+
+
 def reset_point(scenario):
     target = len(scenario.beats) // 2
     while scenario.beats[target].last or scenario.beats[target - 1].last:
@@ -1232,7 +1268,8 @@ def main():
     import mdk_integrity
     parser = argparse.ArgumentParser(description="Generate one top-level test folder.")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--test", required=True, choices=KINDS + mdk_integrity.KINDS)
+    parser.add_argument("--test", required=True,
+                        choices=KINDS + mdk_integrity.KINDS + SCRUB_TIMING_KINDS)
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", default="full", choices=sorted(BUILDS))
     parser.add_argument("--chunk-kib", type=int, choices=(4, 16, 64))
