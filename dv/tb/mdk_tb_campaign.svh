@@ -8,7 +8,12 @@ task automatic scrub_pause();
   int wait_cycles;
   wait_cycles = int'(run_value("scrub_wait", 0));
   if (run_text.exists("rewrite_bit")) rewrite_bucket(wait_cycles);
-  else begin
+  else if (run_text.exists("scrub_deadline")) begin
+    apply_upset();
+    fork
+      scrub_deadline_check();
+    join_none
+  end else begin
     apply_upset();
     repeat (wait_cycles) @(posedge clk);
   end
@@ -17,6 +22,30 @@ task automatic scrub_pause();
       window_reads();
     join_none
   end
+endtask
+
+// scrub finding under traffic
+// The stream resumes at once, and the scrub must report the entry within the
+// deadline. The report is taken from the unit ports inside the block, so that
+// it is timed to the cycle.
+task automatic scrub_deadline_check();
+  longint limit;
+  int source;
+  int index;
+  limit = run_value("scrub_deadline", 0);
+  source = int'(run_value("scrub_source", 0));
+  index = int'(run_value("upset_index", 0));
+  for (longint waited = 0; waited < limit; waited++) begin
+    @(posedge clk);
+    if (u_dut.ctx_err_valid && int'(u_dut.ctx_err_src) == source &&
+        int'(u_dut.ctx_err_index) == index)
+      return;
+    if (u_dut.axw_err_valid && int'(u_dut.axw_err_src) == source &&
+        int'(u_dut.axw_err_index) == index)
+      return;
+  end
+  difference($sformatf("scrub source %0d index %0d not reported within %0d cycles", source,
+                       index, limit));
 endtask
 
 // a window read of the upset bucket, with or without a parity error
