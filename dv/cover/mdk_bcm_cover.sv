@@ -41,15 +41,24 @@ module mdk_bcm_cover (
     end
   end
 
-  for (genvar read = 0; read < INDEX_READS; read++) begin : g_read
-    wire [COUNT_W-1:0] nocalls = nocalls_of[bcm_res_seq[SLOTS_W-1:0]][read];
-    wire [MDK_MATCH_W-1:0] match = bcm_res_match[read*MDK_MATCH_W+:MDK_MATCH_W];
+  // index reads 1 and 2
+  wire [COUNT_W-1:0] nocalls_1 = nocalls_of[bcm_res_seq[SLOTS_W-1:0]][0];
+  wire [MDK_MATCH_W-1:0] match_1 = bcm_res_match[0*MDK_MATCH_W+:MDK_MATCH_W];
 
-    c_one_nocall_matches : cover property (@(posedge clk) disable iff (!rst_n)
-        bcm_res_valid && nocalls == 1 && match == MDK_MATCH_ONE && bcm_res_one_mm[read]);
-    c_two_nocalls_no_match : cover property (@(posedge clk) disable iff (!rst_n)
-        bcm_res_valid && nocalls == 2 && match == MDK_MATCH_NONE);
-    c_ambiguous : cover property (@(posedge clk) disable iff (!rst_n)
-        bcm_res_valid && match == MDK_MATCH_AMBIGUOUS);
-  end
+  c_one_nocall_matches_1 : cover property (@(posedge clk) disable iff (!rst_n)
+      bcm_res_valid && nocalls_1 == 1 && match_1 == MDK_MATCH_ONE && bcm_res_one_mm[0]);
+  c_two_nocalls_no_match_1 : cover property (@(posedge clk) disable iff (!rst_n)
+      bcm_res_valid && nocalls_1 == 2 && match_1 == MDK_MATCH_NONE);
+  c_ambiguous_1 : cover property (@(posedge clk) disable iff (!rst_n)
+      bcm_res_valid && match_1 == MDK_MATCH_AMBIGUOUS);
+
+  wire [COUNT_W-1:0] nocalls_2 = nocalls_of[bcm_res_seq[SLOTS_W-1:0]][1];
+  wire [MDK_MATCH_W-1:0] match_2 = bcm_res_match[1*MDK_MATCH_W+:MDK_MATCH_W];
+
+  c_one_nocall_matches_2 : cover property (@(posedge clk) disable iff (!rst_n)
+      bcm_res_valid && nocalls_2 == 1 && match_2 == MDK_MATCH_ONE && bcm_res_one_mm[1]);
+  c_two_nocalls_no_match_2 : cover property (@(posedge clk) disable iff (!rst_n)
+      bcm_res_valid && nocalls_2 == 2 && match_2 == MDK_MATCH_NONE);
+  c_ambiguous_2 : cover property (@(posedge clk) disable iff (!rst_n)
+      bcm_res_valid && match_2 == MDK_MATCH_AMBIGUOUS);
 endmodule

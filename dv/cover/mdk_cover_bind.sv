@@ -127,7 +127,10 @@ bind mdk_rng mdk_rng_cover u_mdk_rng_cover (
     .axw_cpl_valid(axw_cpl_valid)
 );
 
-bind mdk_fifo mdk_fifo_cover u_mdk_fifo_cover (
+bind mdk_fifo mdk_fifo_cover #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_mdk_fifo_cover (
     .clk(clk),
     .rst_n(rst_n),
     .fifo_full(fifo_full)

@@ -29,9 +29,6 @@ module mdk_csr_cover (
   `include "mdk_ring.vh"
   `include "mdk_table.vh"
 
-  localparam integer SOURCES = 15;
-  localparam integer TABLES = 6;
-
   input wire clk;
   input wire rst_n;
   input wire csr_tbl_req;
@@ -69,18 +66,58 @@ module mdk_csr_cover (
   endfunction
 
   // error log sources
-  for (genvar source = 1; source <= SOURCES; source++) begin : g_source
-    c_error_source : cover property (@(posedge clk) disable iff (!rst_n)
-        reported(MDK_ERR_SRC_W'(source)));
-  end
+  c_source_record_store : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(1)));
+  c_source_index_bytes : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(2)));
+  c_source_template_bytes : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(3)));
+  c_source_barcode_bucket : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(4)));
+  c_source_pair_bucket : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(5)));
+  c_source_rewrite_output : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(6)));
+  c_source_context_entry : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(7)));
+  c_source_counter_row : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(8)));
+  c_source_write_buffer : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(9)));
+  c_source_burst_tracker : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(10)));
+  c_source_prefetch_fifo : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(11)));
+  c_source_free_ring_entry : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(12)));
+  c_source_write_response : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(13)));
+  c_source_read_response : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(14)));
+  c_source_space_saving : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(15)));
 
   // table windows
-  for (genvar table_sel = 0; table_sel < TABLES; table_sel++) begin : g_table
-    c_window_read : cover property (@(posedge clk) disable iff (!rst_n)
-        csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(table_sel));
-    if (table_sel != MDK_TBL_SPACE_SAVING) begin : g_write
-      c_window_write : cover property (@(posedge clk) disable iff (!rst_n)
-          csr_tbl_req && csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(table_sel));
-    end
-  end
+  c_read_bc1a : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(0));
+  c_read_bc1b : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(1));
+  c_read_bc2a : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(2));
+  c_read_bc2b : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(3));
+  c_read_pair : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(4));
+  c_read_space_saving : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && !csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(5));
+  c_write_bc1a : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(0));
+  c_write_bc1b : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(1));
+  c_write_bc2a : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(2));
+  c_write_bc2b : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(3));
+  c_write_pair : cover property (@(posedge clk) disable iff (!rst_n)
+      csr_tbl_req && csr_tbl_we && csr_tbl_sel == MDK_TBL_SEL_W'(4));
 endmodule

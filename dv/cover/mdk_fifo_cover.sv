@@ -1,4 +1,7 @@
-module mdk_fifo_cover (
+module mdk_fifo_cover #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 4
+) (
     clk,
     rst_n,
     fifo_full

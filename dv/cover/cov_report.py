@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+import argparse
+import glob
+import os
+import sys
+from collections import defaultdict
+
+FIELD = "\x01"
+VALUE = "\x02"
+KINDS = ("line", "branch")
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            if not text.startswith("C '"):
+                continue
+            key, count = text[3:].rsplit("' ", 1)
+            fields = {}
+            for item in key.split(FIELD):
+                if VALUE in item:
+                    name, value = item.split(VALUE, 1)
+                    fields[name] = value
+            fields["count"] = int(count)
+            points.append(fields)
+    return points
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            columns = text.split("\t")
+            if len(columns) != 5 or columns[2] not in KINDS + ("all",) or not columns[4].strip():
+                sys.exit(f"{path}:{number}: need file, lines, kind, anchor and reason, tab separated")
+            source, lines, kind, anchor, reason = columns
+            first, _, last = lines.partition("-")
+            exclusions.append((source, int(first), int(last or first), kind, anchor, reason, number))
+    return exclusions
+
+
+def check_anchors(exclusions, path):
+    stale = 0
+    for source, first, last, _, anchor, _, number in exclusions:
+        try:
+            with open(source, encoding="utf-8") as text:
+                lines = text.read().split("\n")
+        except OSError:
+            print(f"{path}:{number}: {source} does not exist")
+            stale += 1
+            continue
+        if first > len(lines) or anchor not in lines[first - 1]:
+            print(f"{path}:{number}: line {first} of {source} no longer holds '{anchor}'")
+            stale += 1
+    return stale
+
+
+def excluded_by(source, line, kind, exclusions):
+    for index, (path, first, last, which, _, _, _) in enumerate(exclusions):
+        if path == source and first <= line <= last and which in (kind, "all"):
+            return index
+    return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="folder of the runs' data files")
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--expect-data", required=True)
+    parser.add_argument("--file-list", required=True)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+    failures = []
+
+    # inputs
+    for name in args.names:
+        if not glob.glob(os.path.join(args.expect_data, name + "*.dat")):
+            failures.append(f"no coverage data for {name}")
+    files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    if not files:
+        sys.exit(f"coverage: no data files in {args.data}")
+    exclusions = read_exclusions(args.exclude)
+    if check_anchors(exclusions, args.exclude):
+        failures.append("exclusions that no longer match the source")
+
+    # Each run's file is read on its own, because verilator_coverage merges
+    # points of different instances into one with a wildcard hierarchy.
+    hits = defaultdict(int)
+    covers = defaultdict(int)
+    for path in files:
+        for point in read_points(path):
+            source = point.get("f", "")
+            kind = point.get("t", "")
+            if kind in KINDS and source.startswith("rtl/"):
+                place = (source, int(point["l"]), kind, point.get("o", ""), point.get("S", ""))
+                hits[place] += point["count"]
+            elif kind == "user" and source.startswith("dv/cover/"):
+                covers[point["h"]] += point["count"]
+
+    counted = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+    dropped = defaultdict(lambda: defaultdict(int))
+    used = set()
+    missed = []
+    for (source, line, kind, what, span), count in hits.items():
+        index = excluded_by(source, line, kind, exclusions)
+        if index is not None:
+            dropped[source][kind] += 1
+            used.add(index)
+            continue
+        counted[source][kind][0] += count > 0
+        counted[source][kind][1] += 1
+        if not count:
+            missed.append(f"  {source}:{line} {kind} {what}")
+
+    # A file of plain assignments and instances has no points, but it must
+    # still be part of the build.
+    with open(args.file_list, encoding="utf-8") as listing:
+        built = {text.strip() for text in listing}
+    for source in sorted(glob.glob("rtl/*.v") + glob.glob("rtl/lib/*.v")):
+        if source in counted or source in dropped:
+            continue
+        if source in built:
+            print(f"{source}: no procedural code, no points")
+        else:
+            failures.append(f"{source} is in no build and has no points")
+
+    # per file
+    print(f"{'file':32} {'lines':>15} {'branches':>15} {'excluded':>9}")
+    totals = {kind: [0, 0] for kind in KINDS}
+    skipped = {kind: 0 for kind in KINDS}
+    for source in sorted(set(counted) | set(dropped)):
+        row = []
+        for kind in KINDS:
+            hit, total = counted[source][kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            skipped[kind] += dropped[source][kind]
+            row.append(f"{hit:5}/{total:5} {percent(hit, total):5.1f}%")
+        gone = dropped[source]["line"] + dropped[source]["branch"]
+        print(f"{source:32} {row[0]:>15} {row[1]:>15} {gone:9}")
+    line_figure = percent(*totals["line"])
+    branch_figure = percent(*totals["branch"])
+    print(f"{'total':32} {totals['line'][0]:5}/{totals['line'][1]:5} {line_figure:5.1f}% "
+          f"{totals['branch'][0]:5}/{totals['branch'][1]:5} {branch_figure:5.1f}% "
+          f"{skipped['line'] + skipped['branch']:9}")
+    print(f"excluded: {skipped['line']} line and {skipped['branch']} branch points")
+    for index, (source, first, last, kind, _, reason, _) in enumerate(exclusions):
+        state = "" if index in used else " (excludes nothing)"
+        print(f"  {source}:{first}-{last} {kind}: {reason}{state}")
+    if missed:
+        print("not reached:")
+        print("\n".join(sorted(missed)))
+
+    # cover points
+    print(f"cover points: {sum(1 for count in covers.values() if count)} of {len(covers)} hit")
+    for name in sorted(covers):
+        print(f"  {covers[name]:8} {name}")
+        if not covers[name]:
+            failures.append(f"cover point not hit: {name}")
+    if not covers:
+        failures.append("no cover points in the data")
+
+    if line_figure < args.target:
+        failures.append(f"line coverage {line_figure:.1f}% below {args.target:g}%")
+    if branch_figure < args.target:
+        failures.append(f"branch coverage {branch_figure:.1f}% below {args.target:g}%")
+    for failure in failures:
+        print(f"coverage: {failure}")
+    print("coverage: FAIL" if failures else "coverage: PASS")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
