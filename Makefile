@@ -14,7 +14,7 @@ include $(wildcard mk/*.mk)
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 test: test-units test-top-all
 
