@@ -256,6 +256,19 @@ scrub_rewrite  one bad bucket over three passes,   two log entries, one per upse
                second upset of the same bucket
 ============== =================================== ==================================
 
+Two more kinds check the scrub timing and run in ``make test-top``.
+``scrub_interval`` is ``scrub_context`` with a different register script.
+``SCRUB_CTRL`` is first written with ``INTERVAL`` 0xFFFF, read back eight
+times, and then written with ``INTERVAL`` 0, so the running step count is
+already past the new step length. The context pass must still end within the
+folder's wait of 18,384 cycles, which holds only when the write restarts the
+count. ``scrub_prefetch_traffic`` is ``scrub_prefetch`` with the stream
+resumed as soon as the upset is in, so the prefetch pass runs under commit
+traffic. The bench watches the error reports at the unit ports inside the
+block and fails the run unless source 11 with the upset row arrives within
+1,056 cycles (one prefetch pass and 32 cycles for the read, the check and the
+report). Both are compared with the model like the other scrub kinds.
+
 Upset campaign
 --------------
 
@@ -373,3 +386,136 @@ fault counts as caught when the test fails by an assertion, a mismatch or its
 cycle watchdog. A fault that does not build, or that runs out of wall-clock
 time, is not caught. Faults of a unit run only once the unit's own tests pass
 (``dv/mutants/units.txt``).
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the hits
+of the test plan's cover points. The unit testbenches and the top-level
+testbench are rebuilt with ``--coverage-line --coverage-user``. Each unit
+bench runs on the seeds of its own target, and the top-level bench runs the
+folders listed in ``COV_TOP_RUNS`` of ``mk/coverage.mk``, a subset of the
+top-level and scrub runs plus one campaign folder. The throughput folders
+are left out because they add run time and no coverage. Every run writes its
+own data file, ``verilator_coverage`` merges them, and
+``dv/cover/cov_report.py`` counts the merged points.
+
+A line point is a block of statements and a branch point is one arm of an
+``if`` or ``case``, as Verilator emits them. A point is counted once per
+source location and is hit when any instance in any run reached it. Every
+``.v`` file in ``rtl`` and ``rtl/lib`` is counted, together with the code that
+``rtl/include/mdk_ram_model.vh`` brings into the RAM wrappers. Code under
+``MDK_SYNTH_MACROS`` or ``MDK_ENABLE_VIEW`` is not elaborated in simulation
+and has no points.
+
+The target fails when line or branch coverage is below 90 percent, when a
+cover point was never hit, when a run or a data file is missing, when a file
+of ``rtl`` has no points, or when an exclusion no longer matches its source
+line. It prints the counted and excluded points per file and in total, every
+exclusion with its reason and the count of every cover point, and lists the points that no run reached. The
+coverage build of the top level takes about 30 minutes of compile on a loaded
+machine with 2 compile threads, and the unit builds run beside it. The runs
+themselves take about 2 minutes on 4 jobs.
+
+=================== ======== ============================
+figure              target   measured
+=================== ======== ============================
+line coverage       90 %     777 of 777 points (100.0 %)
+branch coverage     90 %     1,210 of 1,214 (99.7 %)
+cover points hit    all      all but three (see below)
+=================== ======== ============================
+
+The four branch points that no run reaches are in ``mdk_adp_cfg.v``,
+``mdk_axw_trk.v`` and ``mdk_ctx.v`` (two). Three cover points are not hit,
+so the target fails: ``c_read_error_response``, because the host model of
+the top-level testbench never answers a free-ring read with an error (the
+``mdk_axw`` unit test does), and ``c_shared_tracker_full`` and
+``c_bursts_at_limit``, because no passing run keeps 252 bursts outstanding
+(``tracker_full`` is a known failing run).
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.txt`` holds every exclusion as a file, a line range, the
+kind of point, the text that the first line of the range must still hold and
+the reason. The report fails when that text has moved, so an exclusion never
+drifts onto other code.
+
+==================================== ======== ====== ==========================================
+file                                 lines    kind   reason
+==================================== ======== ====== ==========================================
+``rtl/include/mdk_ram_model.vh``     21-28    all    parameter checks and random start contents
+                                                     of the behavioral RAM model. The fatal
+                                                     branches fire only on a wrongly sized
+                                                     instance.
+``rtl/include/mdk_ram_model.vh``     31-52    all    test hooks of the behavioral RAM model
+                                                     (``flip_bit``, ``poke``, ``peek``), which
+                                                     only the testbench calls
+``rtl/include/mdk_signed_digits.vh`` 2-24     all    constant function for the hash multipliers,
+                                                     evaluated during elaboration and never
+                                                     called at run time
+``rtl/lib/mdk_greg.v``               37-41    branch the hold arm of the load enable, which is
+                                                     constant 1 in simulation and exists for the
+                                                     enable view of proofs and equivalence runs
+==================================== ======== ====== ==========================================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SystemVerilog cover properties in ``dv/cover``, bound to
+``mdk_top`` and to the ports of the units that ``design.rst`` describes. They
+are compiled only into the coverage build. A point bound to a module that has
+several instances is one point for all instances of equal parameters, because
+Verilator merges their counts. The FIFO point is therefore kept per width and
+depth, and the other points are written out one by one instead of in
+generate loops.
+
+=================================== =========== ==============================================
+cover point                         bound to    condition
+=================================== =========== ==============================================
+c_stream_backpressure               mdk_top     a beat waits with ``s_axis_tready`` low
+c_shared_tracker_full               mdk_top     252 or more write bursts outstanding
+c_bursts_at_limit                   mdk_top     256 write bursts outstanding
+c_write_error_response              mdk_top     a write response with SLVERR
+c_read_error_response               mdk_top     a free-ring read response with SLVERR
+c_reset_mid_traffic                 mdk_top     reset while bursts are outstanding and a beat
+                                                is offered
+c_access_after_reset                mdk_top     a register access within three cycles after
+                                                ``rst_n`` rises
+c_interrupt                         mdk_top     ``irq`` rises
+c_bad_magic, c_bad_version,         mdk_ing     a record as sent with a bad magic, version or
+c_bad_base_count                                base count (below 96 or above 992)
+c_bad_keep, c_early_tlast,          mdk_ing     a beat with ``tkeep`` not all ones, tlast
+c_late_tlast                                    before or missing at the beat that the base
+                                                count gives
+c_malformed                         mdk_ing     a record dropped as malformed
+c_one_nocall_matches_1, _2          mdk_bcm     index read 1 or 2 with one no-call matches
+                                                at distance one
+c_two_nocalls_no_match_1, _2        mdk_bcm     index read 1 or 2 with two no-calls has no
+                                                match
+c_ambiguous_1, _2                   mdk_bcm     index read 1 or 2 is ambiguous, which needs
+                                                two barcodes closer than distance three
+c_route_sample_one_mismatch,        mdk_act     the pair result of each route
+c_route_no_match,
+c_route_ambiguous,
+c_route_unknown_pair
+c_delivered, c_flagged, c_dropped,  mdk_act     a commit with each outcome
+c_quarantined
+c_failed_to_undetermined            mdk_act     a record that failed its profile commits to
+                                                the undetermined context with route 4
+c_trim_cut, c_trim_mask             mdk_act     a trimmed record commits under a profile that
+                                                cuts or masks
+c_source_record_store to            mdk_csr     an error report of each of the 15 log
+c_source_space_saving                           sources
+c_read_bc1a to c_read_space_saving, mdk_csr     a table window read of each table, and a
+c_write_bc1a to c_write_pair                    write of each writable table
+c_free_ring_empty_burst             mdk_ctx     a commit of the same context as the last one
+                                                waits while the free ring is empty
+c_close_with_writes_outstanding     mdk_axw     a completion command with writes outstanding,
+                                                and within 8 cycles a write command of the
+                                                same context
+c_event_ring_full_at_drain          mdk_cnt     a drain post waits on the event ring
+c_completion_ring_full              mdk_rng     a completion waits while its ring is full
+c_event_ring_full                   mdk_rng     the event ring is full
+c_fifo_full                         mdk_fifo    a FIFO full, one point per width and depth
+=================================== =========== ==============================================
