@@ -75,15 +75,14 @@ def main():
     parser.add_argument("--data", required=True, help="folder of the runs' data files")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("--expect-data", required=True)
     parser.add_argument("--file-list", required=True)
-    parser.add_argument("names", nargs="*")
+    parser.add_argument("names", nargs="*", help="runs that must have left a data file")
     args = parser.parse_args()
     failures = []
 
     # inputs
     for name in args.names:
-        if not glob.glob(os.path.join(args.expect_data, name + "*.dat")):
+        if not glob.glob(os.path.join(args.data, name + "*.dat")):
             failures.append(f"no coverage data for {name}")
     files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
     if not files:
