@@ -12,6 +12,12 @@ COV_EXCLUDE := dv/cover/exclusions.txt
 COV_TARGET := 90
 COV_REPORT := PYTHONDONTWRITEBYTECODE=1 python3 dv/cover/cov_report.py
 
+# This file is read before the top-level one, so prerequisites name the
+# top-level folders and sources here again.
+COV_CASES := $(or $(TOP_DIR),$(BUILD)/top)/cases
+COV_TOP_DEPS := $(FULL_F) $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F)) \
+	$(wildcard dv/sva/*.sv dv/tb/*.sv dv/tb/*.svh rtl/include/*.vh) $(COV_DV)
+
 # A subset of the top-level runs. The throughput folders and all campaign
 # folders but one add run time and no coverage.
 COV_TOP_RUNS := smoke:1 match:1 match:2 actions:1 actions:2 chunks:1 chunks:2 \
@@ -27,21 +33,20 @@ coverage: coverage-top coverage-units
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
 	$(COV_REPORT) --data $(COV_DATA) --file-list $(FULL_F) --exclude $(COV_EXCLUDE) \
 		--target $(COV_TARGET) \
-		$(foreach run,$(COV_TOP_RUNS),top-$(call top_names,$(run))) $(COV_UNIT_NAMES) \
+		$(foreach run,$(COV_TOP_RUNS),top-$(subst :,-,$(run))) $(COV_UNIT_NAMES) \
 		| tee $(COV_DIR)/report.txt
 	grep -q "^coverage: PASS" $(COV_DIR)/report.txt
 
-$(COV_TOP_SIM): $(FULL_F) $(TOP_RTL) $(TOP_DV) $(COV_DV) $(wildcard dv/tb/*.svh) \
-	$(wildcard rtl/include/*.vh)
+$(COV_TOP_SIM): $(COV_TOP_DEPS)
 	mkdir -p $(COV_TOP_OBJ)
 	$(VERILATOR) $(TOP_FLAGS) $(COV_FLAGS) -Mdir $(COV_TOP_OBJ) $(MDK_WAIVERS) -f $(FULL_F) \
 		$(TOP_DV) $(COV_DV) > $(COV_DIR)/top-build.log 2>&1 || \
 		{ tail -n 40 $(COV_DIR)/top-build.log; exit 1; }
 
 # top-level runs, one data file each
-COV_TOP_DATA := $(foreach run,$(COV_TOP_RUNS),$(COV_DATA)/top-$(call top_names,$(run)).dat)
+COV_TOP_DATA := $(foreach run,$(COV_TOP_RUNS),$(COV_DATA)/top-$(subst :,-,$(run)).dat)
 
-$(COV_DATA)/top-campaign-%.dat: $(COV_TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
+$(COV_DATA)/top-campaign-%.dat: $(COV_TOP_SIM) $(COV_CASES)/campaign-%.done
 	mkdir -p $(COV_DATA) $(COV_DIR)/logs
 	$(COV_TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
 		+verilator+coverage+file+$@.run +testdir=$(TOP_CASES)/campaign-$* \
@@ -49,7 +54,7 @@ $(COV_DATA)/top-campaign-%.dat: $(COV_TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	grep -q "TEST PASSED" $(COV_DIR)/logs/campaign-$*.log
 	mv $@.run $@
 
-$(COV_DATA)/top-%.dat: $(COV_TOP_SIM) $(TOP_DIR)/cases/%.done
+$(COV_DATA)/top-%.dat: $(COV_TOP_SIM) $(COV_CASES)/%.done
 	mkdir -p $(COV_DATA) $(COV_DIR)/logs
 	$(COV_TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*) \
 		+verilator+coverage+file+$@.run +testdir=$(TOP_CASES)/$* \
