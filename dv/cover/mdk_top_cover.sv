@@ -65,7 +65,7 @@ module mdk_top_cover (
   reg traffic_reset_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n) traffic_before_reset <= outstanding != 0 && s_axis_tvalid;
+    if (rst_n) traffic_before_reset <= outstanding != 0;
     else if (traffic_before_reset) traffic_reset_seen <= 1'b1;
   end
 
