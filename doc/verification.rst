@@ -413,25 +413,38 @@ cover point was never hit, when a run or a data file is missing, when a file
 of ``rtl`` has no points, or when an exclusion no longer matches its source
 line. It prints the counted and excluded points per file and in total, every
 exclusion with its reason and the count of every cover point, and lists the points that no run reached. The
-coverage build of the top level takes about 30 minutes of compile on a loaded
-machine with 2 compile threads, and the unit builds run beside it. The runs
-themselves take about 2 minutes on 4 jobs.
+coverage build of the top level takes 11 to 30 minutes with 2 compile
+threads, depending on the load of the machine, and the unit builds run beside
+it. The runs themselves take about 2 minutes on 4 jobs.
 
 =================== ======== ============================
 figure              target   measured
 =================== ======== ============================
 line coverage       90 %     777 of 777 points (100.0 %)
 branch coverage     90 %     1,210 of 1,214 (99.7 %)
-cover points hit    all      all but three (see below)
+cover points hit    all      60 of 72
 =================== ======== ============================
 
 The four branch points that no run reaches are in ``mdk_adp_cfg.v``,
-``mdk_axw_trk.v`` and ``mdk_ctx.v`` (two). Three cover points are not hit,
-so the target fails: ``c_read_error_response``, because the host model of
-the top-level testbench never answers a free-ring read with an error (the
-``mdk_axw`` unit test does), and ``c_shared_tracker_full`` and
-``c_bursts_at_limit``, because no passing run keeps 252 bursts outstanding
-(``tracker_full`` is a known failing run).
+``mdk_axw_trk.v`` and ``mdk_ctx.v`` (two). The target fails on the cover
+points that no run hits, which are gaps of the top-level tests.
+
+=============================== ===============================================
+cover point                     reason
+=============================== ===============================================
+c_read_error_response,          the host model never answers a free-ring read
+c_source_read_response          with an error (the ``mdk_axw`` unit test does)
+c_shared_tracker_full,          no passing run keeps 252 bursts outstanding
+c_bursts_at_limit               (``tracker_full`` is a known failing run)
+c_source_index_bytes,           no top-level kind upsets index or template
+c_source_template_bytes         bytes on their way through the parser
+c_source_space_saving           no top-level kind upsets the space-saving table
+c_read_bc2b                     no run reads barcode table 2B through the
+                                window
+c_fifo_full of the tracker ring no run fills these FIFOs
+FIFO, the prefetch descriptor
+FIFO and both ring queues
+=============================== ===============================================
 
 Exclusions
 ~~~~~~~~~~
