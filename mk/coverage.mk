@@ -32,7 +32,7 @@ COV_TOP_RUNS := smoke:1 match:1 match:2 actions:1 actions:2 chunks:1 chunks:2 \
 coverage: coverage-top coverage-units
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
 	$(COV_REPORT) --data $(COV_DATA) --file-list $(FULL_F) --exclude $(COV_EXCLUDE) \
-		--target $(COV_TARGET) \
+		--target $(COV_TARGET) --known dv/cover/known_unhit.txt \
 		$(foreach run,$(COV_TOP_RUNS),top-$(subst :,-,$(run))) $(COV_UNIT_NAMES) \
 		| tee $(COV_DIR)/report.txt
 	grep -q "^coverage: PASS" $(COV_DIR)/report.txt

@@ -43,6 +43,20 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_known(path):
+    known = {}
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            name, _, reason = text.partition("\t")
+            if not reason.strip():
+                sys.exit(f"{path}:{number}: need a cover point and a reason, tab separated")
+            known[name] = reason
+    return known
+
+
 def check_anchors(exclusions, path):
     stale = 0
     for source, first, last, _, anchor, _, number in exclusions:
@@ -76,6 +90,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--file-list", required=True)
+    parser.add_argument("--known", help="cover points known not to be hit, with reasons")
     parser.add_argument("names", nargs="*", help="runs that must have left a data file")
     args = parser.parse_args()
     failures = []
@@ -160,11 +175,18 @@ def main():
         print("\n".join(sorted(missed)))
 
     # cover points
+    known = read_known(args.known) if args.known else {}
     print(f"cover points: {sum(1 for count in covers.values() if count)} of {len(covers)} hit")
     for name in sorted(covers):
         print(f"  {covers[name]:8} {name}")
-        if not covers[name]:
+        if covers[name] and name in known:
+            print(f"  known issue, now hit: {name}")
+        elif not covers[name] and name in known:
+            print(f"  known issue, not hit: {name}: {known[name]}")
+        elif not covers[name]:
             failures.append(f"cover point not hit: {name}")
+    for name in sorted(set(known) - set(covers)):
+        failures.append(f"known unhit point {name} is not in the data")
     if not covers:
         failures.append("no cover points in the data")
 
