@@ -14,7 +14,7 @@ include $(wildcard mk/*.mk)
 
 all: ci
 
-ci: lint test elab mutants coverage
+ci: lint test elab coverage formal mutants
 
 test: test-units test-top-all
 

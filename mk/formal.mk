@@ -11,7 +11,6 @@ formal_task = $(word 2,$(subst -, ,$(1)))
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
-ci: formal
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: PASS"
