@@ -1,7 +1,13 @@
 # standard cells and flops per unit from the units' own Yosys stat reports,
 # against the unit budgets in the design document's table
 FILENAME ~ /design\.rst$/ {
-  if ($1 ~ /^mdk_[a-z_]+$/ && $2 ~ /^[0-9,]+$/) {
+  if ($0 == "Cell budgets") {
+    in_budgets = 1
+  } else if (in_budgets && $0 ~ /^-+$/ && prev != "Cell budgets") {
+    in_budgets = 0
+  }
+  prev = $0
+  if (in_budgets && $1 ~ /^mdk_[a-z_]+$/ && $2 ~ /^[0-9,]+$/) {
     value = $2
     gsub(",", "", value)
     budget[$1] = value + 0
