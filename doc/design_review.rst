@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design by engineers who had no part in it. Each
 row is a failing case they showed, the fix now in the design, and the test or
 run that covers it. "Not yet covered" means that no test exercises the case
-yet.
+yet. Rows 30 to 34 come from the same kind of review of the change to gated
+register groups and reset.
 
 Findings
 --------
@@ -270,9 +271,8 @@ design chapter and the RTL by an engineer who had no part in them.
        steps until the count wraps, about 260,000 cycles.
      - low
      - A ``SCRUB_CTRL`` write restarts the step count.
-     - ``test-csr`` checks the pace after interval writes, but no case
-       lowers the interval below a running count, so the fix is not yet
-       covered by a test that fails without it
+     - top-level ``scrub_interval`` (interval 0xFFFF, then 0 while the count
+       runs, and the context pass must still end within its pass time)
    * - 28
      - A record with more than 4 failing bucket reads is followed by another
        failing record within 8 cycles. The first record's unsent reports are
@@ -288,3 +288,47 @@ design chapter and the RTL by an engineer who had no part in them.
      - Kept, because it keeps the suspect post ahead of any later post, and
        specified as an exception of the scrub.
      - ``test-cnt`` (a finding that waits while the ring is full)
+   * - 30
+     - The undetermined and quarantine contexts and their counter rows sit in
+       registers. Without reset of their data and parity bits, the first
+       undetermined record after power-up or a reset in mid-traffic reads
+       random parity, is quarantined and closes a corrupt chunk.
+     - high
+     - Those entries are gated registers that keep their reset on every bit,
+       parity included.
+     - ``test-cnt`` and ``test-ctx`` from random initial state; top-level
+       ``reset`` runs (reset in mid-traffic, then undetermined and
+       quarantined records)
+   * - 31
+     - The reset synchronizer starts at 0 in a random-state simulation, so the
+       internal reset never has a falling edge. A gated register whose enable
+       is low sees no clock edge and keeps its random value.
+     - high
+     - Every clock gate is open while the internal reset is asserted (its
+       test input is driven by the reset).
+     - ``test-lib`` (a gated register with its enable low is reset with the
+       reset low from time 0), and every test from random initial state
+   * - 32
+     - SymbiYosys places every flop on the global clock, so a group written as
+       a plain load on a gated clock loads on every step and the proofs cover
+       another circuit.
+     - high
+     - ``mdk_greg`` has an enable view (``MDK_ENABLE_VIEW``) in which it is a
+       register with a load enable on ``clk``.
+     - ``make formal`` reads that view and fails if a latch or clock gate is
+       left in the proved netlist
+   * - 33
+     - A testbench task writes a block input with a blocking assignment at the
+       clock edge. A raw-clock flop takes it, a gated register behind the
+       gate's latch does not.
+     - medium
+     - Every testbench drives block inputs with nonblocking assignments.
+     - every unit and top-level test
+   * - 34
+     - A space-saving window read in several words could tear against an
+       update.
+     - note
+     - A window read takes one whole entry from the register-file copy in one
+       cycle, and waits while an update holds the read port.
+     - ``test-cnt`` (window reads under traffic) and the top-level
+       ``space_saving`` runs
