@@ -297,8 +297,9 @@ design chapter and the RTL by an engineer who had no part in them.
      - Those entries are gated registers that keep their reset on every bit,
        parity included.
      - ``test-cnt`` and ``test-ctx`` from random initial state; top-level
-       ``reset`` runs (reset in mid-traffic, then undetermined and
-       quarantined records)
+       ``reset`` runs (reset in mid-traffic, then a second phase that sends
+       undetermined records) and the upset runs (quarantined records after
+       a start from random state)
    * - 31
      - The reset synchronizer starts at 0 in a random-state simulation, so the
        internal reset never has a falling edge. A gated register whose enable
