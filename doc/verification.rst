@@ -533,7 +533,11 @@ mutants`` applies each fault to a copy of the tree and runs that test. A
 fault counts as caught when the test fails by an assertion, a mismatch or its
 cycle watchdog. A fault that does not build, or that runs out of wall-clock
 time, is not caught. Faults of a unit run only once the unit's own tests pass
-(``dv/mutants/units.txt``).
+(``dv/mutants/units.txt``). A row whose line is gone leaves the table, a row
+whose line moved follows it by its text, and a later draw adds rows of the
+same class. Faults that survive their test are listed in
+``dv/mutants/known_survivors.tsv``, each proved equivalent (``dv/mutants/eqy``)
+or waived with its reason.
 
 Coverage
 --------
@@ -557,7 +561,8 @@ source location and is hit when any instance in any run reached it. Every
 and has no points.
 
 The target fails when line or branch coverage is below 90 percent, when a
-cover point was never hit, when a run or a data file is missing, when a file
+cover point was never hit and is not listed with its reason in
+``dv/cover/known_unhit.txt``, when a run or a data file is missing, when a file
 of ``rtl`` has no points, or when an exclusion no longer matches its source
 line. It prints the counted and excluded points per file and in total, every
 exclusion with its reason and the count of every cover point, and lists the points that no run reached. The
@@ -574,8 +579,10 @@ cover points hit    all      60 of 72
 =================== ======== ============================
 
 The four branch points that no run reaches are in ``mdk_adp_cfg.v``,
-``mdk_axw_trk.v`` and ``mdk_ctx.v`` (two). The target fails on the cover
-points that no run hits, which are gaps of the top-level tests.
+``mdk_axw_trk.v`` and ``mdk_ctx.v`` (two). The cover points that no run hits
+are gaps of the top-level tests. They are listed in
+``dv/cover/known_unhit.txt``, which the report prints beside the counts, and
+a listed point that a run starts to hit is reported as such.
 
 =============================== ===============================================
 cover point                     reason
