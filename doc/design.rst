@@ -1101,9 +1101,11 @@ the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
 ``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
 ``m_axi_awready`` and from the tracker count (826 ps). ``mdk_cnt`` checks
 parity of the space-saving table between ``csr_tbl_index`` and
-``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). ``mdk_csr`` drives
-``csr_errlog_pending`` 550 ps after the clock. Each needs a register at the
-port, on one side or the other.
+``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). Each needs a register
+at the port, on one side or the other. The table was measured before the
+space-saving table moved its entries into a register file, which now starts
+the window's parity check at the register file's output, and before
+``csr_errlog_pending`` (550 ps then) was given a flop of its own.
 
 Sign-off report
 ~~~~~~~~~~~~~~~
