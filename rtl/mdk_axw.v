@@ -105,6 +105,7 @@ module mdk_axw (
   localparam integer ERR_SOURCES = 5;
   localparam integer ERR_RESP = 2;
   localparam integer ERR_LOST_W = 3;
+  localparam integer ERR_INDEX_W = (MDK_TRK_W > MDK_WB_ROW_W) ? MDK_TRK_W : MDK_WB_ROW_W;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
 
@@ -267,9 +268,9 @@ module mdk_axw (
 
   // error reports
   reg     [         ERR_SOURCES-1:0] err_pending;
-  wire    [           MDK_TRK_W-1:0] err_held_index    [0:ERR_SOURCES-1];
+  wire    [         ERR_INDEX_W-1:0] err_held_index    [0:ERR_SOURCES-1];
   reg     [         ERR_SOURCES-1:0] err_new;
-  reg     [           MDK_TRK_W-1:0] err_new_index     [0:ERR_SOURCES-1];
+  reg     [         ERR_INDEX_W-1:0] err_new_index     [0:ERR_SOURCES-1];
   reg     [         ERR_SOURCES-1:0] err_grant;
   reg     [       MDK_ERR_SRC_W-1:0] err_grant_src;
   reg     [     MDK_ERR_INDEX_W-1:0] err_grant_index;
@@ -277,6 +278,7 @@ module mdk_axw (
   wire    [         ERR_SOURCES-1:0] err_take;
   reg     [       MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
   integer                            pick_source;
+  integer                            index_source;
   integer                            lost_source;
 
   assign m_axi_awsize  = MDK_AXI_SIZE_32B;
@@ -465,11 +467,13 @@ module mdk_axw (
   // still waiting is dropped and counted on axw_err_lost.
   always @(*) begin
     err_new            = {trk_scrub_err, trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
-    err_new_index[4]   = trk_scrub_index;
-    err_new_index[3]   = trk_ring_index;
-    err_new_index[2]   = trk_err_index;
-    err_new_index[1]   = trk_err_index;
-    err_new_index[0]   = {{(MDK_TRK_W - MDK_WB_ROW_W) {1'b0}}, wr_perr_row};
+    for (index_source = 0; index_source < ERR_SOURCES; index_source = index_source + 1)
+      err_new_index[index_source] = {ERR_INDEX_W{1'b0}};
+    err_new_index[4][MDK_TRK_W-1:0]    = trk_scrub_index;
+    err_new_index[3][MDK_TRK_W-1:0]    = trk_ring_index;
+    err_new_index[2][MDK_TRK_W-1:0]    = trk_err_index;
+    err_new_index[1][MDK_TRK_W-1:0]    = trk_err_index;
+    err_new_index[0][MDK_WB_ROW_W-1:0] = wr_perr_row;
     err_source_code[4] = MDK_ERR_TRACKER;
     err_source_code[3] = MDK_ERR_WRITE_RESP;
     err_source_code[2] = MDK_ERR_WRITE_RESP;
@@ -483,7 +487,7 @@ module mdk_axw (
         err_grant = {ERR_SOURCES{1'b0}};
         err_grant[pick_source] = 1'b1;
         err_grant_src = err_source_code[pick_source];
-        err_grant_index = {{(MDK_ERR_INDEX_W - MDK_TRK_W) {1'b0}}, err_held_index[pick_source]};
+        err_grant_index = {{(MDK_ERR_INDEX_W - ERR_INDEX_W) {1'b0}}, err_held_index[pick_source]};
       end
     end
   end
@@ -503,7 +507,7 @@ module mdk_axw (
           && (!err_pending[held_source] || err_grant[held_source]);
 
       mdk_greg #(
-          .WIDTH(MDK_TRK_W),
+          .WIDTH(ERR_INDEX_W),
           .RESET(0)
       ) u_index (
           .clk   (clk),

@@ -11,7 +11,7 @@ module mdk_axw_flags (
   `include "mdk_build.vh"
 
   localparam integer PTR_W = MDK_TRK_W + 1;
-  localparam integer SLOT_W = 4;
+  localparam integer SLOT_W = (MDK_TRK_W > 4) ? 4 : MDK_TRK_W - 1;
   localparam integer SLOTS = 1 << SLOT_W;
   localparam integer GROUP_W = MDK_TRK_W - SLOT_W;
   localparam integer GROUPS = 1 << GROUP_W;
@@ -36,8 +36,8 @@ module mdk_axw_flags (
   wire [GROUP_W-1:0] rd_group;
   wire [ SLOT_W-1:0] rd_slot;
 
-  // A group of 16 flags is collected in the stage and copied out whole, so
-  // the group registers need no per-bit load multiplexer.
+  // A group of flags (16 at full size) is collected in the stage and copied
+  // out whole, so the group registers need no per-bit load multiplexer.
   always @(*) begin
     stage_d = stage_q;
     stage_d[flag_wr_ptr[SLOT_W-1:0]] = flag_wr_value;

@@ -127,6 +127,7 @@ module mdk_axw_formal (
   logic axw_rdat_last;
   logic axw_rdat_err;
   logic rng_wr_valid;
+  logic axw_ring_busy;
   logic axw_rwr_ready;
   logic rng_wr_ring;
   logic [MDK_ADDR_W-1:0] rng_wr_addr;
@@ -227,6 +228,7 @@ module mdk_axw_formal (
       .rng_wr_strb      (rng_wr_strb),
       .axw_rwr_done     (axw_rwr_done),
       .axw_rwr_done_ring(axw_rwr_done_ring),
+      .axw_ring_busy    (axw_ring_busy),
       .axw_rwr_done_err (axw_rwr_done_err),
       .axw_cpl_valid    (axw_cpl_valid),
       .rng_cpl_ready    (cpl_ready),
@@ -369,12 +371,18 @@ module mdk_axw_formal (
 
   // ring writer
   // A ring write holds its fields until it is taken, and its data carries a
-  // mark and the write's number in both halves.
+  // mark and the write's number in both halves. After the take the writer
+  // keeps the taken write's fields and offers nothing while the manager
+  // reports the beat busy.
   logic [COUNT_W-1:0] ring_accepted = '0;
+  logic [COUNT_W-1:0] ring_number;
   logic ring_waiting = 1'b0;
   logic held_ring = 1'b0;
   logic [1:0] held_slot = '0;
   logic [1:0] held_halves = '0;
+  logic taken_ring = 1'b0;
+  logic [1:0] taken_slot = '0;
+  logic [1:0] taken_halves = '0;
   logic [MDK_ADDR_W-1:0] ring_base;
   logic ring_take;
 
@@ -386,11 +394,12 @@ module mdk_axw_formal (
   always_comb begin
     rng_wr_data = '0;
     rng_wr_data[31:24] = RING_MARK;
-    rng_wr_data[39:32] = ring_accepted;
+    rng_wr_data[39:32] = ring_number;
     rng_wr_data[159:152] = RING_MARK;
-    rng_wr_data[167:160] = ring_accepted;
+    rng_wr_data[167:160] = ring_number;
   end
   assign ring_take = rng_wr_valid && axw_rwr_ready;
+  assign ring_number = axw_ring_busy ? ring_accepted - 1'b1 : ring_accepted;
 
   always_ff @(posedge clk) begin
     ring_waiting <= rng_wr_valid && !axw_rwr_ready;
@@ -398,12 +407,19 @@ module mdk_axw_formal (
     held_slot <= ring_slot;
     held_halves <= ring_halves;
     if (ring_take) ring_accepted <= ring_accepted + 1'b1;
+    if (ring_take) begin
+      taken_ring   <= ring_select;
+      taken_slot   <= ring_slot;
+      taken_halves <= ring_halves;
+    end
   end
 
   always_comb begin
     assume (ring_halves != 2'b00);
     if (ring_waiting) assume (ring_valid && ring_select == held_ring && ring_slot == held_slot
         && ring_halves == held_halves);
+    if (axw_ring_busy) assume (!ring_valid && ring_select == taken_ring && ring_slot == taken_slot
+        && ring_halves == taken_halves);
   end
 
   // write addresses

@@ -7,6 +7,7 @@ module mdk_rng_formal (
     // ring writes and their responses
     input logic write_ready,
     input logic done_pulse,
+    input logic busy_drop,
 
     // host
     input logic consume,
@@ -72,6 +73,7 @@ module mdk_rng_formal (
   logic [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
   logic [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
   logic axw_rwr_done;
+  logic manager_busy = 1'b0;
   logic [IDX_W-1:0] cpl_cons = '0;
 
   mdk_rng u_dut (
@@ -116,6 +118,7 @@ module mdk_rng_formal (
       .axw_rwr_done     (axw_rwr_done),
       .axw_rwr_done_ring(1'b0),
       .axw_rwr_done_err (1'b0),
+      .axw_ring_busy    (manager_busy),
       .rng_cpl_prod     (rng_cpl_prod),
       .rng_evt_prod     (rng_evt_prod),
       .rng_irq_status   (rng_irq_status),
@@ -168,8 +171,17 @@ module mdk_rng_formal (
       end
     end
     queue_count <= queue_count + 4'(write_take) - 4'(axw_rwr_done);
+    if (write_take) manager_busy <= 1'b1;
+    else if (busy_drop) manager_busy <= 1'b0;
     if (write_take) entries_written <= entries_written + IDX_W'(write_entries);
     if (axw_rwr_done) entries_done <= entries_done + IDX_W'(entry_queue[0]);
+  end
+
+  // The manager keeps a taken beat busy until it enters W, takes no other
+  // write meanwhile, and cannot answer that beat before it has left.
+  always_comb begin
+    if (manager_busy) assume (!write_ready);
+    if (manager_busy && queue_count == 4'd1) assume (!done_pulse);
   end
 
   // host

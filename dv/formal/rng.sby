@@ -4,9 +4,9 @@ ring_cover
 
 [options]
 ring: mode bmc
-ring: depth 18
+ring: depth 20
 ring_cover: mode cover
-ring_cover: depth 16
+ring_cover: depth 20
 
 [engines]
 ring: abc bmc3
