@@ -393,7 +393,9 @@ choices, limited only by these rules:
 
 * a record's rows are written before its command, and a row is reused only
   after ``axw_wb_rptr`` has passed it;
-* commands, ring writes and write responses hold until they are taken;
+* commands, ring writes and write responses hold until they are taken, and
+  a taken ring write keeps its fields and offers nothing new while
+  ``axw_ring_busy`` is set;
 * a ring write is one 32-byte beat inside its own ring, with either half or
   both halves strobed;
 * a write response follows the last data beat of its burst and is OKAY;
@@ -476,7 +478,9 @@ Completions arrive at free times, each carrying its number, on a completion
 ring of 2 or 4 entries whose base is 32-byte aligned or 16 bytes past a
 boundary. Ring writes are taken at free times and answered in order with
 OKAY, and the host advances its consumer index up to the producer index.
-The event sources are idle.
+After a take the harness keeps ``axw_ring_busy`` set for a free number of
+cycles, takes no other write meanwhile and does not answer the busy beat
+before it falls, as the manager does. The event sources are idle.
 
 ============================ ===============================================
 property                     statement
@@ -499,10 +503,10 @@ property                     statement
 ============ ============ ===== ===========================================
 task         engine       depth checks
 ============ ============ ===== ===========================================
-ring         abc bmc3     18    the properties above
-ring_cover   smtbmc yices 16    two entries in one beat at step 9, a full
-                                4-entry ring at step 12, the second pass at
-                                step 14
+ring         abc bmc3     20    the properties above
+ring_cover   smtbmc yices 20    two entries in one beat at step 11, a full
+                                4-entry ring at step 15, the second pass at
+                                step 18
 ============ ============ ===== ===========================================
 
 A failing task of the abc engine prints no trace with this version of

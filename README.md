@@ -106,7 +106,7 @@ the ASAP7 platform (`FLOW_HOME`).
 | line coverage of `rtl/`, unit and top-level tests | 90% | 777 of 777 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,210 of 1,214 points (99.7%) | `make coverage` |
 | test plan cover points hit | all | 60 of 72, the rest listed below | `make coverage` |
-| formal proofs of the manager and ring unit | pass | pass, bounded at depths 13 to 18 | `make formal` |
+| formal proofs of the manager and ring unit | pass | pass, bounded at depths 13 to 20 | `make formal` |
 
 Cells per unit, each unit synthesized on its own (`make synth-units`), against
 the budgets of the design chapter. A unit alone keeps logic that constants at
@@ -150,7 +150,7 @@ state. `make gls` fails (known issues).
 | layout | `make pnr` has run for four units only. mdk_rbuf routes clean but misses hold by 9 ps at both corners (an earlier port budget of half a period each side). mdk_rng misses setup by 198 ps after global route on `cnt_evt_valid` to `rng_axw_evt_ready`, a ready that depends on another unit's valid in the same cycle. `make io-paths` finds the same kind of path in mdk_ctx (`cnt_ctx_perr` to `ctx_cnt_hold`), mdk_axw (`m_axi_awready` and the tracker count to `axw_rwr_ready`) and mdk_cnt (`csr_tbl_index` to `cnt_tbl_perr`); each needs one side registered before the unit runs pass under the split port budget. The other eight units have not been laid out. |
 | netlist test | `make gls` (the `match` test on the reduced netlist in Verilator) stops on the AXI4 checker's write-burst overrun at 13,105 ns, while the same folder passes on the reduced RTL with and without the macro tiling. Not diagnosed. A race between flops on gated clocks and flops on `clk` in a zero-delay netlist simulation is the first suspect. |
 | space-saving parity | the table keeps key and count in flops for its parallel compares and a full copy of every entry with parity in a register file. An upset of a flop count bit is not detected (it can only change which entry a minimum reload picks), and an upset of the register file's key copy is seen by a window read but not by a hit. |
-| formal depth | every proof is bounded (depths 13 to 18 at 4 tracker entries); abc pdr did not converge in 5 minutes. The ring unit's event entries, its retry after SLVERR, stop and resume, and reset are not in its proof. |
+| formal depth | every proof is bounded (depths 13 to 20 at 4 tracker entries); abc pdr did not converge in 5 minutes. The ring unit's event entries, its retry after SLVERR, stop and resume, and reset are not in its proof. |
 | tracker reserve test | the top-level `tracker_full` run fails (a listed known run): its stimulus keeps at most 251 bursts outstanding and no completion-ring write lands in the reserve. The reserve is proved instead (`make formal`, `a_reserve_shared` and the completion-ring wait), and the cover points of a full tracker are listed as unhit. |
 | unhit cover points | 12 of 72 (`dv/cover/known_unhit.txt`): free-ring read error responses and their error-log source, upsets of index bytes, template bytes and space-saving entries at the top level, the window read of table 2B, a full tracker (252 and 256 bursts), and full FIFOs for the tracker's ring FIFO, the prefetch descriptors and both ring response queues. |
 | untested cases | no test has a record and a context scrub finding on the same context in the same commit slot, and the tracker scrub pass time is checked only with commit idle. `SCRUB_CTRL.INTERVAL` lowered below a running step count and the prefetch pass under commit traffic have directed runs (`scrub_interval`, `scrub_prefetch_traffic`). |
