@@ -577,13 +577,13 @@ it. The runs themselves take about 2 minutes on 4 jobs.
 =================== ======== ============================
 figure              target   measured
 =================== ======== ============================
-line coverage       90 %     777 of 777 points (100.0 %)
-branch coverage     90 %     1,210 of 1,214 (99.7 %)
+line coverage       90 %     694 of 694 points (100.0 %)
+branch coverage     90 %     973 of 978 (99.5 %)
 cover points hit    all      60 of 72
 =================== ======== ============================
 
-The four branch points that no run reaches are in ``mdk_adp_cfg.v``,
-``mdk_axw_trk.v`` and ``mdk_ctx.v`` (two). The cover points that no run hits
+The five branch points that no run reaches are in ``mdk_adp_cfg.v``,
+``mdk_axw_trk.v``, ``mdk_cnt_ss.v`` and ``mdk_ctx.v`` (two). The cover points that no run hits
 are gaps of the top-level tests. They are listed in
 ``dv/cover/known_unhit.txt``, which the report prints beside the counts, and
 a listed point that a run starts to hit is reported as such.

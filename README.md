@@ -57,6 +57,12 @@ reduced build's synthesized netlist), `make gls-reset` (the netlist leaves
 reset from unknown state with known control outputs, in Icarus) and
 `make model` (the Murphi protocol models, Debian package `rumur`).
 
+On this 8-core machine with `make -j4`, the parts took: the whole `test`
+target about 24 minutes, `coverage` 20, `mutants` 20 and `formal` about 4,
+each measured alone while other builds ran. The last complete `.ci/run`
+stopped after 27 minutes at a proof that no longer elaborated, which was then
+fixed, so a full run of this tree has not been timed end to end.
+
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with
 the ASAP7 platform (`FLOW_HOME`).
@@ -103,8 +109,8 @@ the ASAP7 platform (`FLOW_HOME`).
 | SRAM, full build | 1.6 Mbit | 1,568,768 bits in 82 macros | `make synth` |
 | standard cells outside macros, full build | 120,000 | 102,565 | `make synth` |
 | worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +485.6 ps, register to register | `make synth` |
-| line coverage of `rtl/`, unit and top-level tests | 90% | 777 of 777 points (100.0%) | `make coverage` |
-| branch coverage of `rtl/` | 90% | 1,210 of 1,214 points (99.7%) | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests | 90% | 694 of 694 points (100.0%) | `make coverage` |
+| branch coverage of `rtl/` | 90% | 973 of 978 points (99.5%) | `make coverage` |
 | test plan cover points hit | all | 60 of 72, the rest listed below | `make coverage` |
 | formal proofs of the manager and ring unit | pass | pass, bounded at depths 13 to 20 | `make formal` |
 
