@@ -14,6 +14,7 @@ gls-netlist: $(GLS_NETLIST)
 $(GLS_NETLIST): $(REDUCED_F) $(GLS_RTL) $(wildcard rtl/include/*.vh) syn/config.mk \
 		| mdk-platform-check
 	rm -rf $(GLS_FLOW_DIR)
+	mkdir -p $(GLS_DIR)
 	$(MDK_FLOW_REDUCED) WORK_HOME=$(GLS_FLOW_DIR) synth > $(GLS_DIR)-synth.log 2>&1 \
 		|| { tail -n 20 $(GLS_DIR)-synth.log; exit 1; }
 
