@@ -1126,23 +1126,50 @@ the cells and macros over the core area.
 Netlist tests
 ~~~~~~~~~~~~~
 
-Both tests use the reduced ``mdk_top`` synthesized flat by the flow
-(``1_2_yosys.v``), the platform's Verilog cell models read from the PDK, and
-the macro models of ``dv/macros``.
+Both tests simulate the reduced ``mdk_top`` as the flow synthesizes it flat
+(``1_2_yosys.v``), without delays, with the macro models of ``dv/macros`` and
+the platform's Verilog cell models read where the PDK keeps them. Every
+gated register group is a platform clock gate (``ICGx1_ASAP7_75t_R``) driving
+plain flops, as in the layout.
 
-``make gls`` builds ``tb_top`` in Verilator with the defines ``MDK_GLS`` and
+===================== ========= ============================ ==========================================
+target                simulator flop models                  check
+===================== ========= ============================ ==========================================
+``make gls``          Verilator ``dv/gls/mdk_gls_cells.v``   one top-level test against the model
+``make gls-reset``    Icarus    platform                     control outputs known after reset from X
+===================== ========= ============================ ==========================================
+
+``make gls`` builds ``tb_top`` with the defines ``MDK_GLS`` and
 ``MDK_REDUCED`` and runs one test folder generated for the reduced build
-(``match``, seed 1) against the model's expected results, as the RTL run
-does. The checkers that bind inside units are left out, and the three port
-protocol checkers are kept. Under ``MDK_GLS`` the bench reads counter rows
-from the counter macro models and from the flops of the undetermined and
-quarantine rows by their netlist names. Upset tests need the RTL's RAM
-models and stop with an error on the netlist.
+(``match``, seed 1). The bench compares memory, rings, registers, interrupts,
+counters and the error log with the model's expected results exactly as in
+the RTL run, and any difference fails the target. The checkers that bind
+inside units are left out, and the three port protocol checkers are kept.
+Under ``MDK_GLS`` the bench reads counter rows from the counter macro models
+and from the flops of the undetermined and quarantine rows
+(``u_cnt.u_undet_row``, ``u_cnt.u_quar_row``) by their netlist names. Upset
+tests need the RTL's RAM models and stop with an error on the netlist.
 
-``make gls-reset`` runs ``dv/gls/tb_gls_reset.v`` in Icarus, where every
-flop, latch and macro output starts unknown. Reset is held for 16 cycles
-with all inputs idle and every ready input high. From the first clock edge
-after ``rst_n`` rises, for 200 cycles, each control output must be 0 or 1:
+The platform models keep the state of a flop in a sequential UDP, which
+Verilator updates at once instead of as a nonblocking assignment. Verilator
+also evaluates the fan-in of every clock ahead of the other flops, and that
+includes each flop that drives the enable or test input of a clock gate. With
+the platform models such a flop takes its new value before the flops that
+sample it on the same edge, on ``clk`` and on gated clocks alike, so a value
+skips a register stage. ``make gls`` therefore reads ``dv/gls/mdk_gls_cells.v``
+ahead of the platform files. It replaces the two flop cells of the netlist
+(``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) with models that
+load through nonblocking assignments, and Verilator keeps the first
+definition of a module that it reads twice. The clock gate and every
+combinational cell keep the platform model. The target stops before the
+build if the netlist holds a flop or latch cell that has no replacement.
+Icarus schedules UDP outputs as events, so ``make gls-reset`` uses the
+platform models unchanged.
+
+``make gls-reset`` runs ``dv/gls/tb_gls_reset.v``, where every flop, latch
+and macro output starts unknown. Reset is held for 16 cycles with all inputs
+idle and every ready input high. From the first clock edge after ``rst_n``
+rises, for 200 cycles, each control output must be 0 or 1:
 ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
 ``m_axi_arvalid``, ``m_axi_rready``, ``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid`` and ``irq``.

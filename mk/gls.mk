@@ -22,22 +22,30 @@ $(GLS_NETLIST): $(REDUCED_F) $(GLS_RTL) $(wildcard rtl/include/*.vh) syn/config.
 # The units' own checkers bind to RTL modules that the netlist no longer has, so
 # only the port protocol checkers are built in. The generated model is compiled
 # without optimization, which takes a fraction of the time on files this large.
+# The flop overrides are read ahead of the platform's models, and Verilator keeps
+# the first definition of a module that it reads twice.
 GLS_KIND ?= match
 GLS_SEED ?= 1
 GLS_CASE = $(GLS_DIR)/cases/$(GLS_KIND)-$(GLS_SEED)
 GLS_OBJ = $(GLS_DIR)/obj
 GLS_SIM = $(GLS_OBJ)/Vtb_top
 GLS_CHECKERS = dv/sva/mdk_axi4_mgr_chk.sv dv/sva/mdk_axil_chk.sv dv/sva/mdk_axis_chk.sv
-GLS_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+GLS_FLOPS = dv/gls/mdk_gls_cells.v
+GLS_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-MODDUP \
 	--x-initial unique --x-assign unique --timescale 1ns/1ps -j $(MDK_JOBS) \
 	-Irtl/include -Idv/gls -Idv/tb +define+MDK_GLS +define+MDK_REDUCED --top-module tb_top \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-$(GLS_SIM): $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CHECKERS) $(wildcard dv/tb/*.sv dv/tb/*.svh) \
-		$(wildcard dv/gls/*.svh)
+$(GLS_SIM): $(GLS_NETLIST) $(GLS_FLOPS) $(GLS_MACROS) $(GLS_CHECKERS) \
+		$(wildcard dv/tb/*.sv dv/tb/*.svh) $(wildcard dv/gls/*.svh)
 	mkdir -p $(GLS_DIR)
-	$(VERILATOR) $(GLS_FLAGS) -Mdir $(GLS_OBJ) $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) \
-		$(GLS_CHECKERS) $(wildcard dv/tb/*.sv) > $(GLS_DIR)/build.log 2>&1 \
+	@for cell in $$(grep -oE '^ *(DFF|SDF|DHL|DLL)[A-Za-z0-9]*_ASAP7_75t_R' $(GLS_NETLIST) \
+			| sort -u); do \
+		grep -q "^module $$cell " $(GLS_FLOPS) \
+			|| { echo "gls: the netlist uses $$cell, which has no override"; exit 1; }; \
+	done
+	$(VERILATOR) $(GLS_FLAGS) -Mdir $(GLS_OBJ) $(GLS_FLOPS) $(GLS_NETLIST) $(GLS_CELLS) \
+		$(GLS_MACROS) $(GLS_CHECKERS) $(wildcard dv/tb/*.sv) > $(GLS_DIR)/build.log 2>&1 \
 		|| { tail -n 40 $(GLS_DIR)/build.log; exit 1; }
 
 gls: $(GLS_SIM)
