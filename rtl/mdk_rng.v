@@ -69,6 +69,13 @@ module mdk_rng (
   localparam integer EVT_SLOT_W = 2;
   localparam integer ENTRY_SHIFT = 4;
   localparam integer SOURCES = 3;
+  localparam integer TURN_W = 2;
+  localparam [TURN_W-1:0] TURN_CNT = 2'd0;
+  localparam [TURN_W-1:0] TURN_CTX = 2'd1;
+  localparam [TURN_W-1:0] TURN_AXW = 2'd2;
+  localparam integer STORE_DEPTH = 16;
+  localparam integer STORE_ADDR_W = 4;
+  localparam integer KEPT_W = MDK_RING_ENTRY_W - 1;
   localparam integer COAL_W = 17;
   localparam integer TIMER_W = 16;
   localparam integer RINGS = 2;
@@ -140,15 +147,19 @@ module mdk_rng (
 
   reg                            rng_up;
 
+  // completion stage
+  reg                            stage_full;
+  wire                           stage_load;
+  wire    [           CPL_W-1:0] stage_fields;
+
   // completion queue
   wire                           cpl_full;
   wire    [           CPL_W-1:0] cpl_push_data;
+  wire    [          SLOT_W-1:0] cpl_push_slot;
   wire                           cpl_cand;
   wire    [          SLOT_W-1:0] cpl_cand_slot;
   wire    [           IDX_W-1:0] cpl_cand_index;
   wire                           cpl_cand_pair;
-  wire    [           CPL_W-1:0] cpl_data0;
-  wire    [           CPL_W-1:0] cpl_data1;
   wire    [                 1:0] cpl_written;
   // completions are never tagged
   /* verilator lint_off UNUSEDSIGNAL */
@@ -158,26 +169,42 @@ module mdk_rng (
 
   // event queue
   wire                           evt_full;
+  wire                           evt_room;
   wire                           evt_push;
   reg     [MDK_RING_ENTRY_W-1:0] evt_push_entry;
+  wire    [      EVT_SLOT_W-1:0] evt_push_slot;
   wire                           evt_cand;
   wire    [      EVT_SLOT_W-1:0] evt_cand_slot;
   wire    [           IDX_W-1:0] evt_cand_index;
   wire                           evt_cand_pair;
-  wire    [MDK_RING_ENTRY_W-1:0] evt_data0;
-  wire    [MDK_RING_ENTRY_W-1:0] evt_data1;
   wire    [                 1:0] evt_written;
   wire                           evt_tag_waiting;
   wire                           evt_idle;
 
-  // event sources, round robin
+  // event sources, round robin on a registered turn
   wire    [         SOURCES-1:0] src_valid;
-  reg     [         SOURCES-1:0] src_grant;
-  reg     [                 1:0] src_turn;
+  wire    [         SOURCES-1:0] src_at_turn;
+  wire    [         SOURCES-1:0] src_ready;
+  wire    [         SOURCES-1:0] src_want;
+  reg     [          TURN_W-1:0] src_turn;
+  reg     [          TURN_W-1:0] turn_next;
+  wire                           turn_hold;
+
+  // entry store
+  wire                           store_wen;
+  wire    [    STORE_ADDR_W-1:0] store_waddr;
+  wire    [          KEPT_W-1:0] store_wdata;
+  wire                           store_ren;
+  wire    [    STORE_ADDR_W-1:0] store_raddr;
+  wire    [    STORE_ADDR_W-1:0] pick_row;
+  wire    [          KEPT_W-1:0] store_rdata;
+  wire    [          KEPT_W-1:0] first_kept;
 
   // write under way
   wire    [          SLOT_W-1:0] wr_slot;
   reg                            wr_pair;
+  reg                            wr_fetch;
+  wire                           wr_load;
   wire    [           IDX_W-1:0] wr_index;
   wire    [      MDK_ADDR_W-1:0] wr_entry_addr;
   wire    [          SLOT_W-1:0] pick_slot;
@@ -185,16 +212,15 @@ module mdk_rng (
   reg                            prefer_evt;
   wire                           pick_cpl;
   wire                           pick_evt;
+  wire                           pick_pair;
   wire                           wr_fire;
   wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
   wire                           wr_phase;
   wire    [      MDK_ADDR_W-1:0] pick_base;
   wire    [ MDK_RING_LOG2_W-1:0] pick_log2;
   wire    [           IDX_W-1:0] pick_index;
-  wire    [MDK_RING_ENTRY_W-1:0] cpl_format0;
-  wire    [MDK_RING_ENTRY_W-1:0] cpl_format1;
-  reg     [MDK_RING_ENTRY_W-1:0] entry0;
-  reg     [MDK_RING_ENTRY_W-1:0] entry1;
+  wire    [MDK_RING_ENTRY_W-1:0] entry_first;
+  wire    [MDK_RING_ENTRY_W-1:0] entry_last;
 
   // interrupt
   reg     [          COAL_W-1:0] coal_count      [0:RINGS-1];
@@ -213,7 +239,11 @@ module mdk_rng (
   end
 
   // completions
-  assign rng_cpl_ready = rng_up && !cpl_full;
+  // An accepted completion waits one cycle in the stage and enters the store
+  // in the next, when no event is taken. Every ready output then comes from
+  // flops, and the store needs one write port.
+  assign rng_cpl_ready = rng_up && !stage_full && !cpl_full;
+  assign stage_load = axw_cpl_valid && rng_cpl_ready;
   assign cpl_push_data = {
     axw_cpl_ctx[MDK_CTX_W-1:0],
     axw_cpl_addr[MDK_ADDR_W-1:CHUNK_SHIFT],
@@ -222,16 +252,31 @@ module mdk_rng (
     axw_cpl_flags[FLAGS_USED_W-1:0]
   };
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_full <= 1'b0;
+    else stage_full <= stage_load;
+  end
+
+  mdk_greg #(
+      .WIDTH(CPL_W),
+      .RESET(0)
+  ) u_stage (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(stage_load),
+      .reg_d (cpl_push_data),
+      .reg_q (stage_fields)
+  );
+
   mdk_rng_queue #(
-      .WIDTH (CPL_W),
       .DEPTH (CPL_DEPTH),
       .SLOT_W(SLOT_W)
   ) u_cpl_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .q_push       (axw_cpl_valid && rng_cpl_ready),
-      .q_push_data  (cpl_push_data),
+      .q_push       (stage_full),
       .q_push_tag   (1'b0),
+      .q_push_slot  (cpl_push_slot),
       .q_full       (cpl_full),
       .csr_log2     (csr_cpl_log2),
       .csr_cons     (csr_cpl_cons),
@@ -243,9 +288,6 @@ module mdk_rng (
       .q_take       (wr_fire && rng_wr_ring == MDK_RING_CPL[0]),
       .q_take_slot  (wr_slot),
       .q_take_pair  (wr_pair),
-      .q_rd_slot    (wr_slot),
-      .q_rd_data0   (cpl_data0),
-      .q_rd_data1   (cpl_data1),
       .q_done       (axw_rwr_done && axw_rwr_done_ring == MDK_RING_CPL[0]),
       .q_done_err   (axw_rwr_done_err),
       .q_prod       (rng_cpl_prod),
@@ -256,62 +298,66 @@ module mdk_rng (
 
   // events
   assign src_valid = {axw_evt_valid, ctx_evt_valid, cnt_evt_valid};
+  assign evt_room = rng_up && !evt_full && !stage_full;
+
+  assign src_at_turn = {src_turn == TURN_AXW, src_turn == TURN_CTX, src_turn == TURN_CNT};
+  assign src_ready = {SOURCES{evt_room}} & src_at_turn;
+  assign rng_cnt_evt_ready = src_ready[0];
+  assign rng_ctx_evt_ready = src_ready[1];
+  assign rng_axw_evt_ready = src_ready[2];
+  assign evt_push = |(src_valid & src_ready);
+
+  // The turn for the next cycle goes to the next source in order that is
+  // valid and not taken now. A source that waits for room keeps it, so the
+  // first free cycle is not lost.
+  assign src_want = src_valid & ~src_ready;
+  assign turn_hold = !evt_room && |(src_valid & src_at_turn);
 
   always @(*) begin
-    src_grant = {SOURCES{1'b0}};
-    if (rng_up && !evt_full) begin
-      case (src_turn)
-        2'd1: begin
-          if (src_valid[1]) src_grant = 3'b010;
-          else if (src_valid[2]) src_grant = 3'b100;
-          else if (src_valid[0]) src_grant = 3'b001;
-        end
-        2'd2: begin
-          if (src_valid[2]) src_grant = 3'b100;
-          else if (src_valid[0]) src_grant = 3'b001;
-          else if (src_valid[1]) src_grant = 3'b010;
-        end
-        default: begin
-          if (src_valid[0]) src_grant = 3'b001;
-          else if (src_valid[1]) src_grant = 3'b010;
-          else if (src_valid[2]) src_grant = 3'b100;
-        end
-      endcase
-    end
+    turn_next = src_turn;
+    case (src_turn)
+      TURN_CNT: begin
+        if (src_want[1]) turn_next = TURN_CTX;
+        else if (src_want[2]) turn_next = TURN_AXW;
+        else if (src_want[0]) turn_next = TURN_CNT;
+      end
+      TURN_CTX: begin
+        if (src_want[2]) turn_next = TURN_AXW;
+        else if (src_want[0]) turn_next = TURN_CNT;
+        else if (src_want[1]) turn_next = TURN_CTX;
+      end
+      default: begin
+        if (src_want[0]) turn_next = TURN_CNT;
+        else if (src_want[1]) turn_next = TURN_CTX;
+        else if (src_want[2]) turn_next = TURN_AXW;
+      end
+    endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) src_turn <= 2'd0;
-    else if (src_grant[0]) src_turn <= 2'd1;
-    else if (src_grant[1]) src_turn <= 2'd2;
-    else if (src_grant[2]) src_turn <= 2'd0;
+    if (!rst_n) src_turn <= TURN_CNT;
+    else if (!turn_hold) src_turn <= turn_next;
   end
 
-  assign rng_cnt_evt_ready = src_grant[0];
-  assign rng_ctx_evt_ready = src_grant[1];
-  assign rng_axw_evt_ready = src_grant[2];
-  assign evt_push = |src_grant;
-
   always @(*) begin
-    case (1'b1)
-      src_grant[2]: evt_push_entry = axw_evt_entry;
-      src_grant[1]: evt_push_entry = ctx_evt_entry;
-      default:      evt_push_entry = cnt_evt_entry;
+    case (src_turn)
+      TURN_AXW: evt_push_entry = axw_evt_entry;
+      TURN_CTX: evt_push_entry = ctx_evt_entry;
+      default:  evt_push_entry = cnt_evt_entry;
     endcase
   end
 
   // Write-error events from the manager are tagged, because they must reach
   // the ring ahead of any completion that the manager releases after them.
   mdk_rng_queue #(
-      .WIDTH (MDK_RING_ENTRY_W),
       .DEPTH (EVT_DEPTH),
       .SLOT_W(EVT_SLOT_W)
   ) u_evt_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .q_push       (evt_push),
-      .q_push_data  (evt_push_entry),
-      .q_push_tag   (src_grant[2]),
+      .q_push_tag   (src_turn == TURN_AXW),
+      .q_push_slot  (evt_push_slot),
       .q_full       (evt_full),
       .csr_log2     (csr_evt_log2),
       .csr_cons     (csr_evt_cons),
@@ -323,9 +369,6 @@ module mdk_rng (
       .q_take       (wr_fire && rng_wr_ring == MDK_RING_EVT[0]),
       .q_take_slot  (wr_slot[EVT_SLOT_W-1:0]),
       .q_take_pair  (wr_pair),
-      .q_rd_slot    (wr_slot[EVT_SLOT_W-1:0]),
-      .q_rd_data0   (evt_data0),
-      .q_rd_data1   (evt_data1),
       .q_done       (axw_rwr_done && axw_rwr_done_ring == MDK_RING_EVT[0]),
       .q_done_err   (axw_rwr_done_err),
       .q_prod       (rng_evt_prod),
@@ -334,9 +377,59 @@ module mdk_rng (
       .q_idle       (evt_idle)
   );
 
+  // entry store
+  // Completions take rows 0 to 7 and events rows 8 to 11, as formatted
+  // entries without the phase bit. A row is written only while its slot is
+  // free and read only while it waits, so no read meets a write of its row.
+  assign store_wen   = stage_full || evt_push;
+  assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {2'b10, evt_push_slot};
+  assign store_wdata = without_phase(stage_full ? cpl_entry(stage_fields, 1'b0) : evt_push_entry);
+
+  // the phase bit is set on the way out
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [KEPT_W-1:0] without_phase(input [MDK_RING_ENTRY_W-1:0] entry);
+    begin
+      without_phase = {entry[MDK_RING_ENTRY_W-1:MDK_RING_PHASE+1], entry[MDK_RING_PHASE-1:0]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pick_row = pick_cpl ? {1'b0, cpl_cand_slot} : {2'b10, evt_cand_slot};
+  assign store_ren = wr_fetch || (wr_load && (pick_cpl || pick_evt));
+  assign store_raddr = wr_fetch ? {rng_wr_ring, wr_slot[SLOT_W-1:1], 1'b1} : pick_row;
+
+  mdk_ram_1r1w #(
+      .WIDTH (KEPT_W),
+      .DEPTH (STORE_DEPTH),
+      .ADDR_W(STORE_ADDR_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_store (
+      .clk      (clk),
+      .ram_wen  (store_wen),
+      .ram_waddr(store_waddr),
+      .ram_wdata(store_wdata),
+      .ram_ren  (store_ren),
+      .ram_raddr(store_raddr),
+      .ram_rdata(store_rdata)
+  );
+
+  // A pair is read in two cycles, and its first entry waits here.
+  mdk_greg #(
+      .WIDTH(KEPT_W),
+      .RESET(0)
+  ) u_first (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(wr_fetch),
+      .reg_d (store_rdata),
+      .reg_q (first_kept)
+  );
+
   // choose the next write
   assign pick_cpl = cpl_cand && !evt_tag_waiting && (!prefer_evt || !evt_cand);
   assign pick_evt = evt_cand && !pick_cpl;
+  assign pick_pair = pick_cpl ? cpl_cand_pair : evt_cand_pair;
+  assign wr_load = !rng_wr_valid && !axw_ring_busy && !wr_fetch;
   assign wr_fire = rng_wr_valid && axw_rwr_ready;
 
   assign pick_base = pick_cpl ? csr_cpl_base : csr_evt_base;
@@ -348,22 +441,26 @@ module mdk_rng (
       rng_wr_valid <= 1'b0;
       rng_wr_ring  <= 1'b0;
       wr_pair      <= 1'b0;
+      wr_fetch     <= 1'b0;
       prefer_evt   <= 1'b0;
-    end else if (!rng_wr_valid && !axw_ring_busy) begin
+    end else if (wr_load) begin
       if (pick_cpl || pick_evt) begin
-        rng_wr_valid <= 1'b1;
+        rng_wr_valid <= !pick_pair;
+        wr_fetch     <= pick_pair;
         prefer_evt   <= pick_cpl;
+        rng_wr_ring  <= pick_cpl ? MDK_RING_CPL[0] : MDK_RING_EVT[0];
+        wr_pair      <= pick_pair;
       end
-      rng_wr_ring <= pick_cpl ? MDK_RING_CPL[0] : MDK_RING_EVT[0];
-      wr_pair     <= pick_cpl ? cpl_cand_pair : evt_cand_pair;
+    end else if (wr_fetch) begin
+      wr_fetch     <= 1'b0;
+      rng_wr_valid <= 1'b1;
     end else if (axw_rwr_ready) begin
       rng_wr_valid <= 1'b0;
     end
   end
 
-  // The write's slot and address load while no write is offered and the
-  // manager holds no ring beat, because the manager reads the granted beat's
-  // data from here until that beat reaches W.
+  // The write's slot and address load only with a new pick, because the
+  // manager reads the granted beat's data from here until that beat reaches W.
   assign pick_slot = pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
   assign pick_addr = pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}},
       pick_index & ring_mask(
@@ -376,7 +473,7 @@ module mdk_rng (
   ) u_wr_fields (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(!rng_wr_valid && !axw_ring_busy),
+      .reg_en(wr_load && (pick_cpl || pick_evt)),
       .reg_d ({pick_slot, pick_index, pick_addr}),
       .reg_q ({wr_slot, wr_index, wr_entry_addr})
   );
@@ -391,22 +488,17 @@ module mdk_rng (
   assign wr_log2 = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
   assign wr_phase = ~wr_index[wr_log2];
 
-  assign cpl_format0 = cpl_entry(cpl_data0, wr_phase);
-  assign cpl_format1 = cpl_entry(cpl_data1, wr_phase);
+  assign entry_first = {
+    first_kept[KEPT_W-1:MDK_RING_PHASE], wr_phase, first_kept[MDK_RING_PHASE-1:0]
+  };
+  assign entry_last = {
+    store_rdata[KEPT_W-1:MDK_RING_PHASE], wr_phase, store_rdata[MDK_RING_PHASE-1:0]
+  };
 
   always @(*) begin
-    if (rng_wr_ring == MDK_RING_CPL[0]) begin
-      entry0 = cpl_format0;
-      entry1 = cpl_format1;
-    end else begin
-      entry0 = evt_data0;
-      entry1 = evt_data1;
-      entry0[MDK_RING_PHASE] = wr_phase;
-      entry1[MDK_RING_PHASE] = wr_phase;
-    end
-    if (wr_pair) rng_wr_data = {entry1, entry0};
-    else if (wr_entry_addr[ENTRY_SHIFT]) rng_wr_data = {entry0, {HALF_W{1'b0}}};
-    else rng_wr_data = {{HALF_W{1'b0}}, entry0};
+    if (wr_pair) rng_wr_data = {entry_last, entry_first};
+    else if (wr_entry_addr[ENTRY_SHIFT]) rng_wr_data = {entry_last, {HALF_W{1'b0}}};
+    else rng_wr_data = {{HALF_W{1'b0}}, entry_last};
   end
 
   function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
@@ -499,6 +591,6 @@ module mdk_rng (
     end
   end
 
-  assign rng_idle = cpl_idle && evt_idle && !rng_wr_valid;
+  assign rng_idle = cpl_idle && evt_idle && !stage_full && !wr_fetch && !rng_wr_valid;
 
 endmodule

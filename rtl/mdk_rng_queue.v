@@ -1,13 +1,12 @@
 module mdk_rng_queue #(
-    parameter integer WIDTH  = 128,
     parameter integer DEPTH  = 8,
     parameter integer SLOT_W = 3
 ) (
     clk,
     rst_n,
     q_push,
-    q_push_data,
     q_push_tag,
+    q_push_slot,
     q_full,
     csr_log2,
     csr_cons,
@@ -19,9 +18,6 @@ module mdk_rng_queue #(
     q_take,
     q_take_slot,
     q_take_pair,
-    q_rd_slot,
-    q_rd_data0,
-    q_rd_data1,
     q_done,
     q_done_err,
     q_prod,
@@ -52,8 +48,8 @@ module mdk_rng_queue #(
 
   // new entries
   input wire q_push;
-  input wire [WIDTH-1:0] q_push_data;
   input wire q_push_tag;
+  output wire [SLOT_W-1:0] q_push_slot;
   output wire q_full;
 
   // ring geometry
@@ -69,9 +65,6 @@ module mdk_rng_queue #(
   input wire q_take;
   input wire [SLOT_W-1:0] q_take_slot;
   input wire q_take_pair;
-  input wire [SLOT_W-1:0] q_rd_slot;
-  output wire [WIDTH-1:0] q_rd_data0;
-  output wire [WIDTH-1:0] q_rd_data1;
 
   // responses in issue order
   input wire q_done;
@@ -82,7 +75,6 @@ module mdk_rng_queue #(
   output reg q_tag_waiting;
   output wire q_idle;
 
-  wire    [     WIDTH-1:0] q_mem           [0:DEPTH-1];
   reg     [     DEPTH-1:0] q_tag;
   reg     [           1:0] q_state         [0:DEPTH-1];
   reg     [     PTR_W-1:0] q_head;
@@ -136,31 +128,13 @@ module mdk_rng_queue #(
   assign head_next = head_slot + 1'b1;
   assign tail_slot = q_tail[SLOT_W-1:0];
 
-  // entry storage
-  genvar mem_slot;
-  generate
-    for (mem_slot = 0; mem_slot < DEPTH; mem_slot = mem_slot + 1) begin : gen_entry
-      mdk_greg #(
-          .WIDTH(WIDTH),
-          .RESET(0)
-      ) u_entry (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(q_push && tail_slot == mem_slot[SLOT_W-1:0]),
-          .reg_d (q_push_data),
-          .reg_q (q_mem[mem_slot])
-      );
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (q_push) q_tag[tail_slot] <= q_push_tag;
   end
 
-  // An entry sits in the slot given by the low bits of its ring index, so a
-  // pair always starts in an even slot and one row read serves both.
-  assign q_rd_data1 = q_mem[{q_rd_slot[SLOT_W-1:1], 1'b1}];
-  assign q_rd_data0 = q_rd_slot[0] ? q_rd_data1 : q_mem[{q_rd_slot[SLOT_W-1:1], 1'b0}];
+  // Entry data lives outside in the slot given by the low bits of its ring
+  // index, so a pair always starts in an even slot.
+  assign q_push_slot = tail_slot;
 
   // The oldest waiting entry goes next. Two entries share a beat when the
   // first has an even index in a ring based on a 32-byte boundary, and
@@ -168,10 +142,10 @@ module mdk_rng_queue #(
   // The host may take an entry that has landed before its response, so its
   // consumer index can lead the producer index. The ring then counts as empty,
   // and a failed entry can always be written again.
-  assign ring_mask  = ~({IDX_W{1'b1}} << csr_log2);
-  assign ring_used  = q_prod - csr_cons;
-  assign host_ahead = ring_used[IDX_W-1] && ring_used[IDX_W-2:0] != {(IDX_W - 1) {1'b0}};
-  assign ring_held  = host_ahead ? {IDX_W{1'b0}} : ring_used;
+  assign ring_mask   = ~({IDX_W{1'b1}} << csr_log2);
+  assign ring_used   = q_prod - csr_cons;
+  assign host_ahead  = ring_used[IDX_W-1] && ring_used[IDX_W-2:0] != {(IDX_W - 1) {1'b0}};
+  assign ring_held   = host_ahead ? {IDX_W{1'b0}} : ring_used;
 
   always @(*) begin
     for (step = 0; step < DEPTH; step = step + 1) begin

@@ -30,7 +30,12 @@ module mdk_rng_sva (
     input wire         rng_idle,
     input wire         irq,
     input wire         pick_cpl,
-    input wire         evt_tag_waiting
+    input wire         evt_tag_waiting,
+    input wire         stage_full,
+    input wire         evt_room,
+    input wire         evt_push,
+    input wire [  2:0] src_valid,
+    input wire [  2:0] src_ready
 );
 
   localparam logic [31:0] STRB_LOW = 32'h0000_ffff;
@@ -65,9 +70,26 @@ module mdk_rng_sva (
   // event sources
   a_one_event_grant :
   assert property ($onehot0({rng_cnt_evt_ready, rng_ctx_evt_ready, rng_axw_evt_ready}));
-  a_grant_needs_valid :
-  assert property ((rng_cnt_evt_ready -> cnt_evt_valid) && (rng_ctx_evt_ready -> ctx_evt_valid)
-      && (rng_axw_evt_ready -> axw_evt_valid));
+  a_grant_has_room :
+  assert property (|src_ready |-> !u_evt_queue.q_full && !stage_full);
+  a_one_store_write :
+  assert property (!(stage_full && evt_push));
+
+  // A source that was already valid is taken in any cycle with room, so
+  // events arrive at one per clock while the queue has room.
+  a_no_dead_cycle :
+  assert property (evt_room && |(src_valid & $past(src_valid)) |-> evt_push);
+
+  // Round robin takes a waiting source within three cycles with room.
+  logic [2:0] src_wait[3];
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int source = 0; source < 3; source++) begin
+      if (!rst_n || !src_valid[source] || src_ready[source]) src_wait[source] <= '0;
+      else if (evt_room) src_wait[source] <= src_wait[source] + 1'b1;
+    end
+  end
+  a_source_served :
+  assert property (src_wait[0] <= 3'd2 && src_wait[1] <= 3'd2 && src_wait[2] <= 3'd2);
 
   // A completion is never chosen while a write-error event waits.
   a_event_before_completion :
@@ -109,6 +131,10 @@ module mdk_rng_sva (
   cover property (axw_cpl_valid && !rng_cpl_ready);
   c_rewrite :
   cover property (axw_rwr_done && axw_rwr_done_err);
+  c_event_stream :
+  cover property (evt_push && $past(evt_push) && $past(evt_push, 2));
+  c_completion_beside_event :
+  cover property (stage_full && $past(evt_push));
 
 endmodule
 

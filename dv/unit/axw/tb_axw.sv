@@ -47,6 +47,7 @@ module tb_axw;
   int                           cfg_p_rerr;
   int                           cfg_cmd_gap;
   int                           cfg_events;
+  int                           cfg_event_gap;
   int                           cfg_reads;
   int                           cfg_cons_pause;
   int                           cfg_reset_at;
@@ -545,6 +546,7 @@ module tb_axw;
     cfg_p_rerr = 0;
     cfg_cmd_gap = 3;
     cfg_events = 60;
+    cfg_event_gap = 60;
     cfg_reads = 60;
     cfg_cons_pause = 30;
     cfg_reset_at = 0;
@@ -613,6 +615,20 @@ module tb_axw;
         cfg_cons_pause = 80;
         cfg_p_ring_berr = 4;
         cfg_max_beats = 4;
+      end
+      // Both event sources offer an event in every cycle beside completions
+      // and write errors, with short responses so that the queue drains.
+      "events": begin
+        cfg_records = 400;
+        cfg_events = 600;
+        cfg_event_gap = 0;
+        cfg_lat_max = 40;
+        cfg_cons_pause = 0;
+        cfg_cpl_log2 = 4;
+        cfg_evt_log2 = 5;
+        cfg_p_close = 30;
+        cfg_p_berr = 1;
+        cfg_p_ring_berr = 2;
       end
       // The host takes each entry of a 2-entry completion ring as it lands,
       // and the third completion-ring write lands but gets SLVERR.
@@ -1385,7 +1401,7 @@ module tb_axw;
       entry[23:8] = 16'(i);
       entry[30:24] = 7'(source);
       entry[31] = 1'b0;
-      gap = i > 0 ? $urandom % 60 : 0;
+      gap = i > 0 && cfg_event_gap > 0 ? $urandom % cfg_event_gap : 0;
       if (gap != 0) begin
         if (source == 0) cnt_evt_valid <= 1'b0;
         else ctx_evt_valid <= 1'b0;
