@@ -4,9 +4,9 @@ ring_cover
 
 [options]
 ring: mode bmc
-ring: depth 20
+ring: depth 22
 ring_cover: mode cover
-ring_cover: depth 20
+ring_cover: depth 22
 
 [engines]
 ring: abc bmc3
