@@ -13,6 +13,7 @@ set tilings {
   {mdk_ram_1r1w 128 256 8 fakeregfile_128x64 4}
   {mdk_ram_1r1w 64 256 8 fakeregfile_128x64 2}
   {mdk_ram_1r1w 90 64 6 fakeregfile_64x64 2}
+  {mdk_ram_1r1w 127 16 4 fakeregfile_64x64 2}
 }
 
 set lib_dir $::env(MDK_PLATFORM_DIR)/lib/NLDM
