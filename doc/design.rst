@@ -741,9 +741,7 @@ entries may share one beat when the ring base is 32-byte aligned, with
 ``rng_wr_strb`` marking the written halves) and advances a producer index when
 ``axw_rwr_done`` reports that entry's response. It keeps up to 8 completions
 and 4 events until their writes have their responses, because a write that
-gets SLVERR is written again. A completion is kept without the bits that no
-chunk can set (context bits 15:13, address bits 11:0 and flag bits 7:4), and
-they are written as zero. Free-ring reads from ``mdk_ctx`` go through
+gets SLVERR is written again. Free-ring reads from ``mdk_ctx`` go through
 ``ctx_rd_*`` and come back on ``axw_rdat_*``.
 
 Ring writes take no tracker entry. They hold only an outstanding-burst slot,
@@ -755,6 +753,60 @@ cannot block event writes, and event writes cannot take the slots that an
 acknowledged completion needs. At most 12 ring writes can be outstanding (one
 per queue entry of ``mdk_rng``), and the queue that matches them to their
 responses has 12 entries.
+
+Ring unit
+~~~~~~~~~
+
+The entries that wait for a write or its response are kept in a 16 by 127
+register file (``u_store``, two ``fakeregfile_64x64`` side by side).
+Completions take rows 0 to 7 and events rows 8 to 11, each in the row given
+by the low bits of its ring index. A row holds the formatted entry without
+its phase bit, which is added on the way out. A completion is formatted
+without the bits that no chunk can set (context bits 15:13, address bits 11:0
+and flag bits 7:4), and they are written as zero. The queues in
+``mdk_rng_queue`` keep only the state of each slot and the order of the
+writes in flight.
+
+Every ready output of the unit comes from flops. The event sources take turns
+in the order counters, contexts, manager. The turn is a register that moves,
+for the next cycle, to the next source that is valid and not taken. A source
+that holds the turn while the event queue is full keeps it until the queue
+has room. A source that was valid in the previous cycle is therefore taken
+in every cycle with room, which is a cycle in which the event queue is not
+full and no completion is written, so events enter at one per clock. A
+waiting source is taken within three cycles with room.
+
+An accepted completion waits one cycle in a stage register (``u_stage``) and
+is written to the store in the next cycle, in which no event is taken,
+because the store has one write port. ``rng_cpl_ready`` is low while the
+stage is full, so completions enter at most every other cycle.
+
+======= ====================================================================
+cycle   offered write
+======= ====================================================================
+``t``   the oldest waiting entry is picked and its row is read
+``t+1`` single entry: ``rng_wr_valid``, data from the store output
+``t+1`` pair: the first entry moves to ``u_first``, the second row is read
+``t+2`` pair: ``rng_wr_valid``, data from ``u_first`` and the store output
+======= ====================================================================
+
+The store output and ``u_first`` hold while a write is offered and while
+``axw_ring_busy`` is set, because the store is read only with a new pick or
+the second row of a pair. A row is written only while its slot is free and
+read only while its entry waits, so no read meets a write of its own row.
+
+The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
+2.60 ns clock, slow corner, no wires), with the entries in flops and in the
+register file. The store adds 8,192 bits of macros to the block.
+
+========================================= ============ ===========
+figure                                    flops        register file
+========================================= ============ ===========
+standard cells outside macros             7,234        4,417
+flops                                     1,426        488
+clock gates                               13           3
+worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps
+========================================= ============ ===========
 
 Write data path
 ~~~~~~~~~~~~~~~
@@ -820,8 +872,8 @@ without a reset are read only while the valid bit beside them is set.
 ====================================== ========= ===== ==========================
 group                                  bits      reset read while
 ====================================== ========= ===== ==========================
-completion queue entry (8)             79        no    entry waiting or sent
-event queue entry (4)                  128       no    entry waiting or sent
+completion stage                       80        no    stage full
+first entry of a pair                  127       no    ``rng_wr_valid`` or busy
 offered ring write                     67        no    ``rng_wr_valid`` or busy
 W data and user bits                   288       no    ``m_axi_wvalid``
 write and read address                 56 each   yes   always (port)
@@ -1091,21 +1143,20 @@ mdk_act   ``-``          ``-``          1,495          729
 mdk_ctx   417            ``-``          867            588
 mdk_cnt   ``-``          835            957            964
 mdk_axw   392            ``-``          670            826
-mdk_rng   252            298            1,425          476
+mdk_rng   ``-``          353            1,399          455
 mdk_csr   ``-``          ``-``          1,735          550
 ========= ============== ============== ============== ==============
 
-The paths over budget are these. ``mdk_rng`` grants an event source from
-the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
-``mdk_ctx`` holds the counter port from ``cnt_ctx_perr`` (to
-``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
+The paths over budget are these. ``mdk_ctx`` holds the counter port from
+``cnt_ctx_perr`` (to ``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
 ``m_axi_awready`` and from the tracker count (826 ps). ``mdk_cnt`` checks
 parity of the space-saving table between ``csr_tbl_index`` and
 ``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). Each needs a register
 at the port, on one side or the other. The table was measured before the
 space-saving table moved its entries into a register file, which now starts
 the window's parity check at the register file's output, and before
-``csr_errlog_pending`` (550 ps then) was given a flop of its own.
+``csr_errlog_pending`` (550 ps then) was given a flop of its own. The row of
+``mdk_rng`` was measured after its ready outputs moved onto flops.
 
 Sign-off report
 ~~~~~~~~~~~~~~~
