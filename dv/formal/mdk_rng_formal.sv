@@ -1,20 +1,29 @@
 module mdk_rng_formal (
     input logic clk,
 
-    // completions from the manager
+    // producers
     input logic cpl_offer,
+    input logic [2:0] event_offer,
 
-    // ring writes and their responses
+    // manager
     input logic write_ready,
     input logic done_pulse,
+    input logic done_error,
     input logic busy_drop,
+    input logic resume,
 
     // host
-    input logic consume,
+    input logic cpl_consume,
+    input logic evt_consume,
+
+    // reset in mid-operation
+    input logic reset_request,
 
     // held from the first cycle
-    input logic size_pick,
-    input logic offset_pick
+    input logic cpl_size_pick,
+    input logic cpl_offset_pick,
+    input logic evt_size_pick,
+    input logic evt_offset_pick
 );
 
   `include "mdk_build.vh"
@@ -24,45 +33,83 @@ module mdk_rng_formal (
   `include "mdk_iface.vh"
 
   localparam int IDX_W = MDK_RING_IDX_W;
-  localparam int IN_FLIGHT = 8;
+  localparam int RINGS = 2;
+  localparam int SLOTS = 4;
+  localparam int SOURCES = 3;
+  localparam int IN_FLIGHT = 12;
+  localparam int CPL = MDK_RING_CPL;
+  localparam int EVT = MDK_RING_EVT;
+
+  localparam logic [1:0] SLOT_EMPTY = 2'd0;
+  localparam logic [1:0] SLOT_SENT = 2'd1;
+  localparam logic [1:0] SLOT_FAILED = 2'd2;
+  localparam logic [1:0] SLOT_ACKED = 2'd3;
 
   // reset and the held choices
   logic started = 1'b0;
   logic rst_n;
-  logic [1:0] held_choices;
+  logic [3:0] held_choices;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    held_choices <= {size_pick, offset_pick};
+    held_choices <= {cpl_size_pick, cpl_offset_pick, evt_size_pick, evt_offset_pick};
   end
 
-  always_comb if (started) assume ({size_pick, offset_pick} == held_choices);
+  always_comb begin
+    if (started) begin
+      assume ({cpl_size_pick, cpl_offset_pick, evt_size_pick, evt_offset_pick} == held_choices);
+    end
+  end
 
-  assign rst_n = started;
+  assign rst_n = started && !reset_request;
+
+  // task choices
+  // Each proof task leaves out what it does not check, to keep its depth.
+`ifdef RNG_NO_EVENTS
+  always_comb assume (event_offer == '0);
+`endif
+`ifdef RNG_NO_COMPLETIONS
+  always_comb assume (!cpl_offer);
+`endif
+`ifdef RNG_NO_ERRORS
+  always_comb assume (!done_error && !reset_request);
+`endif
 
   // ring geometry
-  // The ring has 2 or 4 entries, and its base sits on a 32-byte boundary or
+  // Each ring has 2 or 4 entries, and its base sits on a 32-byte boundary or
   // 16 bytes past one.
-  logic [MDK_RING_LOG2_W-1:0] log2_size;
-  logic [IDX_W-1:0] size;
-  logic [MDK_ADDR_W-1:0] cpl_base;
+  logic [MDK_RING_LOG2_W-1:0] log2_size[RINGS];
+  logic [IDX_W-1:0] size[RINGS];
+  logic [IDX_W-1:0] mask[RINGS];
+  logic [MDK_ADDR_W-1:0] base[RINGS];
+  logic offset[RINGS];
 
-  assign log2_size = size_pick ? 4'd2 : 4'd1;
-  assign size = size_pick ? 16'd4 : 16'd2;
-  assign cpl_base = {32'd1, 11'd0, offset_pick, 4'd0};
+  assign log2_size[CPL] = cpl_size_pick ? 4'd2 : 4'd1;
+  assign log2_size[EVT] = evt_size_pick ? 4'd2 : 4'd1;
+  assign offset[CPL] = cpl_offset_pick;
+  assign offset[EVT] = evt_offset_pick;
+  assign base[CPL] = {32'd1, 11'd0, cpl_offset_pick, 4'd0};
+  assign base[EVT] = {32'd2, 11'd0, evt_offset_pick, 4'd0};
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      size[ring] = IDX_W'(1) << log2_size[ring];
+      mask[ring] = size[ring] - 1'b1;
+    end
+  end
 
   // unit ports
   logic rng_cpl_ready;
-  logic rng_cnt_evt_ready;
-  logic rng_ctx_evt_ready;
-  logic rng_axw_evt_ready;
+  logic [SOURCES-1:0] evt_valid;
+  logic [SOURCES-1:0] evt_ready;
+  logic [MDK_RING_ENTRY_W-1:0] evt_entry[SOURCES];
   logic rng_wr_valid;
   logic rng_wr_ring;
   logic [MDK_ADDR_W-1:0] rng_wr_addr;
   logic [MDK_DATA_W-1:0] rng_wr_data;
   logic [MDK_KEEP_W-1:0] rng_wr_strb;
-  logic [IDX_W-1:0] rng_cpl_prod;
-  logic [IDX_W-1:0] rng_evt_prod;
+  logic [IDX_W-1:0] prod[RINGS];
+  logic [IDX_W-1:0] cons[RINGS];
   logic [MDK_IRQ_W-1:0] rng_irq_status;
   logic rng_idle;
   logic irq;
@@ -73,195 +120,453 @@ module mdk_rng_formal (
   logic [MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
   logic [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
   logic axw_rwr_done;
-  logic manager_busy = 1'b0;
-  logic [IDX_W-1:0] cpl_cons = '0;
+  logic done_ring;
+  logic manager_busy;
 
   mdk_rng u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .csr_cpl_base     (cpl_base),
-      .csr_cpl_log2     (log2_size),
-      .csr_cpl_cons     (cpl_cons),
-      .csr_evt_base     (48'h2_0000),
-      .csr_evt_log2     (4'd1),
-      .csr_evt_cons     (rng_evt_prod),
-      .csr_irq_enable   ({MDK_IRQ_W{1'b0}}),
-      .csr_irq_clear    ({MDK_IRQ_W{1'b0}}),
-      .csr_irq_count    (16'd0),
-      .csr_irq_timeout  (16'd0),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_cpl_base      (base[CPL]),
+      .csr_cpl_log2      (log2_size[CPL]),
+      .csr_cpl_cons      (cons[CPL]),
+      .csr_evt_base      (base[EVT]),
+      .csr_evt_log2      (log2_size[EVT]),
+      .csr_evt_cons      (cons[EVT]),
+      .csr_irq_enable    ({MDK_IRQ_W{1'b0}}),
+      .csr_irq_clear     ({MDK_IRQ_W{1'b0}}),
+      .csr_irq_count     (16'd0),
+      .csr_irq_timeout   (16'd0),
       .csr_errlog_pending(1'b0),
-      .ing_rec_malformed(1'b0),
-      .axw_write_error  (1'b0),
-      .axw_read_error   (1'b0),
-      .axw_cpl_valid    (axw_cpl_valid),
-      .rng_cpl_ready    (rng_cpl_ready),
-      .axw_cpl_ctx      (axw_cpl_ctx),
-      .axw_cpl_addr     (axw_cpl_addr),
-      .axw_cpl_records  (axw_cpl_records),
-      .axw_cpl_bytes    (axw_cpl_bytes),
-      .axw_cpl_flags    (axw_cpl_flags),
-      .cnt_evt_valid    (1'b0),
-      .rng_cnt_evt_ready(rng_cnt_evt_ready),
-      .cnt_evt_entry    ({MDK_RING_ENTRY_W{1'b0}}),
-      .ctx_evt_valid    (1'b0),
-      .rng_ctx_evt_ready(rng_ctx_evt_ready),
-      .ctx_evt_entry    ({MDK_RING_ENTRY_W{1'b0}}),
-      .axw_evt_valid    (1'b0),
-      .rng_axw_evt_ready(rng_axw_evt_ready),
-      .axw_evt_entry    ({MDK_RING_ENTRY_W{1'b0}}),
-      .rng_wr_valid     (rng_wr_valid),
-      .axw_rwr_ready    (write_ready),
-      .rng_wr_ring      (rng_wr_ring),
-      .rng_wr_addr      (rng_wr_addr),
-      .rng_wr_data      (rng_wr_data),
-      .rng_wr_strb      (rng_wr_strb),
-      .axw_rwr_done     (axw_rwr_done),
-      .axw_rwr_done_ring(1'b0),
-      .axw_rwr_done_err (1'b0),
-      .axw_ring_busy    (manager_busy),
-      .rng_cpl_prod     (rng_cpl_prod),
-      .rng_evt_prod     (rng_evt_prod),
-      .rng_irq_status   (rng_irq_status),
-      .rng_idle         (rng_idle),
-      .irq              (irq)
+      .ing_rec_malformed (1'b0),
+      .axw_write_error   (1'b0),
+      .axw_read_error    (1'b0),
+      .axw_cpl_valid     (axw_cpl_valid),
+      .rng_cpl_ready     (rng_cpl_ready),
+      .axw_cpl_ctx       (axw_cpl_ctx),
+      .axw_cpl_addr      (axw_cpl_addr),
+      .axw_cpl_records   (axw_cpl_records),
+      .axw_cpl_bytes     (axw_cpl_bytes),
+      .axw_cpl_flags     (axw_cpl_flags),
+      .cnt_evt_valid     (evt_valid[0]),
+      .rng_cnt_evt_ready (evt_ready[0]),
+      .cnt_evt_entry     (evt_entry[0]),
+      .ctx_evt_valid     (evt_valid[1]),
+      .rng_ctx_evt_ready (evt_ready[1]),
+      .ctx_evt_entry     (evt_entry[1]),
+      .axw_evt_valid     (evt_valid[2]),
+      .rng_axw_evt_ready (evt_ready[2]),
+      .axw_evt_entry     (evt_entry[2]),
+      .rng_wr_valid      (rng_wr_valid),
+      .axw_rwr_ready     (write_ready),
+      .rng_wr_ring       (rng_wr_ring),
+      .rng_wr_addr       (rng_wr_addr),
+      .rng_wr_data       (rng_wr_data),
+      .rng_wr_strb       (rng_wr_strb),
+      .axw_rwr_done      (axw_rwr_done),
+      .axw_rwr_done_ring (done_ring),
+      .axw_rwr_done_err  (done_error),
+      .axw_ring_busy     (manager_busy),
+      .rng_cpl_prod      (prod[CPL]),
+      .rng_evt_prod      (prod[EVT]),
+      .rng_irq_status    (rng_irq_status),
+      .rng_idle          (rng_idle),
+      .irq               (irq)
   );
 
-  // completions
-  // Each completion carries its number in every field that the ring keeps.
-  logic [7:0] cpl_offered = '0;
-  logic cpl_waiting = 1'b0;
-  logic cpl_take;
+  // entry contents
+  // Each completion carries its number in every field that the ring keeps,
+  // and each event carries its source and its number at that source in every
+  // byte, bit 31 included, so a phase bit not written by the unit shows.
+  function automatic logic [MDK_RING_ENTRY_W-1:0] cpl_entry(input logic [7:0] number,
+                                                            input logic phase);
+    logic [MDK_RING_ENTRY_W-1:0] entry;
+    entry = '0;
+    entry[7:0] = number;
+    entry[19:16] = number[3:0];
+    entry[MDK_RING_PHASE] = phase;
+    entry[51:44] = number;
+    entry[87:80] = number;
+    entry[103:96] = number;
+    return entry;
+  endfunction
 
-  assign axw_cpl_valid = started && (cpl_offer || cpl_waiting);
-  assign axw_cpl_ctx = {8'd0, cpl_offered};
-  assign axw_cpl_addr = {28'd0, cpl_offered, 12'd0};
-  assign axw_cpl_records = {2'd0, cpl_offered};
-  assign axw_cpl_bytes = {9'd0, cpl_offered};
-  assign axw_cpl_flags = {4'd0, cpl_offered[3:0]};
-  assign cpl_take = axw_cpl_valid && rng_cpl_ready;
+  function automatic logic [MDK_RING_ENTRY_W-1:0] event_entry(input logic [7:0] tag);
+    return {16{tag}};
+  endfunction
+
+  function automatic logic [MDK_RING_ENTRY_W-1:0] event_written(input logic [7:0] tag,
+                                                                input logic phase);
+    logic [MDK_RING_ENTRY_W-1:0] entry;
+    entry = event_entry(tag);
+    entry[MDK_RING_PHASE] = phase;
+    return entry;
+  endfunction
+
+  // completions
+  logic [7:0] cpl_taken;
+  logic cpl_waiting;
+
+  assign axw_cpl_valid = rst_n && (cpl_offer || cpl_waiting);
+  assign axw_cpl_ctx = {8'd0, cpl_taken};
+  assign axw_cpl_addr = {28'd0, cpl_taken, 12'd0};
+  assign axw_cpl_records = {2'd0, cpl_taken};
+  assign axw_cpl_bytes = {9'd0, cpl_taken};
+  assign axw_cpl_flags = {4'd0, cpl_taken[3:0]};
 
   always_ff @(posedge clk) begin
-    cpl_waiting <= axw_cpl_valid && !rng_cpl_ready;
-    if (cpl_take) cpl_offered <= cpl_offered + 1'b1;
+    if (!rst_n) begin
+      cpl_taken <= '0;
+      cpl_waiting <= 1'b0;
+    end else begin
+      cpl_waiting <= axw_cpl_valid && !rng_cpl_ready;
+      if (axw_cpl_valid && rng_cpl_ready) cpl_taken <= cpl_taken + 1'b1;
+    end
   end
 
-  // ring writes and responses
-  // The entries of every accepted write are kept in a short queue until its
-  // response, which the harness gives in order at a free time.
-  logic write_take;
-  logic [1:0] write_entries;
-  logic [1:0] entry_queue[IN_FLIGHT+1];
-  logic [3:0] queue_count = '0;
-  logic [IDX_W-1:0] entries_written = '0;
-  logic [IDX_W-1:0] entries_done = '0;
+  // events
+  // A source holds its valid and entry until the unit takes it.
+  logic [5:0] evt_taken[SOURCES];
+  logic [SOURCES-1:0] evt_waiting;
 
-  initial for (int index = 0; index <= IN_FLIGHT; index++) entry_queue[index] = '0;
-
-  assign write_take = rng_wr_valid && write_ready;
-  assign write_entries = 2'(|rng_wr_strb[15:0]) + 2'(|rng_wr_strb[31:16]);
-  assign axw_rwr_done = started && done_pulse && queue_count != 4'd0;
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      evt_valid[source] = rst_n && (event_offer[source] || evt_waiting[source]);
+      evt_entry[source] = event_entry({2'(source), evt_taken[source]});
+    end
+  end
 
   always_ff @(posedge clk) begin
-    for (int index = 0; index <= IN_FLIGHT; index++) begin
-      if (axw_rwr_done) begin
-        if (index < IN_FLIGHT) entry_queue[index] <= entry_queue[index+1];
-        if (write_take && index == int'(queue_count) - 1) entry_queue[index] <= write_entries;
-      end else if (write_take && index == int'(queue_count)) begin
-        entry_queue[index] <= write_entries;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (!rst_n) begin
+        evt_taken[source] <= '0;
+        evt_waiting[source] <= 1'b0;
+      end else begin
+        evt_waiting[source] <= evt_valid[source] && !evt_ready[source];
+        if (evt_valid[source] && evt_ready[source]) evt_taken[source] <= evt_taken[source] + 1'b1;
       end
     end
-    queue_count <= queue_count + 4'(write_take) - 4'(axw_rwr_done);
-    if (write_take) manager_busy <= 1'b1;
-    else if (busy_drop) manager_busy <= 1'b0;
-    if (write_take) entries_written <= entries_written + IDX_W'(write_entries);
-    if (axw_rwr_done) entries_done <= entries_done + IDX_W'(entry_queue[0]);
   end
 
-  // The manager keeps a taken beat busy until it enters W, takes no other
-  // write meanwhile, and cannot answer that beat before it has left.
+  // offered write, one 16-byte half at a time
+  logic write_take;
+  logic [1:0] half_used;
+  logic [IDX_W-1:0] half_place[2];
+  logic [IDX_W-1:0] half_slot[2];
+  logic [MDK_RING_ENTRY_W-1:0] half_data[2];
+  logic [7:0] half_tag[2];
+  logic half_phase[2];
+  logic [1:0] half_state[2];
+  logic [1:0] half_fresh;
+  logic [IDX_W-1:0] half_number[2];
+  logic [5:0] half_sequence[2];
+  logic [1:0] half_source[2];
+  logic [MDK_ADDR_W-1:0] beat_base;
+  logic [IDX_W-1:0] low_place;
+  logic [IDX_W-1:0] fresh[RINGS];
+  logic [5:0] evt_written[SOURCES];
+  logic [1:0] slot_state[RINGS][SLOTS];
+  logic [IDX_W-1:0] slot_index[RINGS][SLOTS];
+  logic [7:0] slot_tag[RINGS][SLOTS];
+  logic slot_phase[RINGS][SLOTS];
+
+  assign write_take = rng_wr_valid && write_ready;
+  assign half_used = {|rng_wr_strb[31:16], |rng_wr_strb[15:0]};
+  assign half_data[0] = rng_wr_data[127:0];
+  assign half_data[1] = rng_wr_data[255:128];
+
+  // Places count 16-byte entries from the ring base, so with a base 16 bytes
+  // past a boundary the low half of the first beat is place -1.
+  assign beat_base = {base[rng_wr_ring][MDK_ADDR_W-1:5], 5'd0};
+  assign low_place = IDX_W'((rng_wr_addr - beat_base) >> 4) - IDX_W'(offset[rng_wr_ring]);
+
   always_comb begin
-    if (manager_busy) assume (!write_ready);
-    if (manager_busy && queue_count == 4'd1) assume (!done_pulse);
+    for (int half = 0; half < 2; half++) begin
+      half_place[half] = low_place + IDX_W'(half);
+      half_slot[half] = half_place[half] & mask[rng_wr_ring];
+      half_tag[half] = half_data[half][7:0];
+      half_phase[half] = half_data[half][MDK_RING_PHASE];
+      half_state[half] = slot_state[rng_wr_ring][half_slot[half][1:0]];
+      half_fresh[half] = half_used[half] && half_state[half] != SLOT_FAILED;
+      half_source[half] = half_tag[half][7:6];
+      half_sequence[half] = half_tag[half][5:0];
+    end
+
+    // a second new entry in the beat follows the first
+    half_number[0] = fresh[rng_wr_ring];
+    half_number[1] = fresh[rng_wr_ring] + IDX_W'(half_fresh[0]);
+  end
+
+  function automatic logic [5:0] next_sequence(input int half);
+    logic [5:0] sequence_number;
+    sequence_number = evt_written[half_source[half]];
+    if (half == 1 && half_fresh[0] && half_source[0] == half_source[1]) begin
+      sequence_number = sequence_number + 1'b1;
+    end
+    return sequence_number;
+  endfunction
+
+  // manager
+  // Accepted writes wait in a queue for their responses, which come in order
+  // at free times. A beat that the manager still holds (busy) is not answered,
+  // and after an error response no write is taken until the resume command.
+  localparam int FLIGHT_W = 7;
+
+  logic [FLIGHT_W-1:0] flight[IN_FLIGHT];
+  logic [3:0] flight_count;
+  logic [FLIGHT_W-1:0] flight_new;
+  logic [FLIGHT_W-1:0] flight_head;
+  logic stopped;
+
+  assign flight_new = {rng_wr_ring, half_used, half_slot[1][1:0], half_slot[0][1:0]};
+  assign flight_head = flight[0];
+  assign done_ring = flight_head[6];
+  assign axw_rwr_done = rst_n && done_pulse && flight_count != 4'd0
+      && !(manager_busy && flight_count == 4'd1);
+
+  always_comb begin
+    if (manager_busy || stopped || flight_count == 4'(IN_FLIGHT)) assume (!write_ready);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_count <= '0;
+      manager_busy <= 1'b0;
+      stopped <= 1'b0;
+      for (int entry = 0; entry < IN_FLIGHT; entry++) flight[entry] <= '0;
+    end else begin
+      for (int entry = 0; entry < IN_FLIGHT; entry++) begin
+        if (axw_rwr_done) begin
+          if (entry < IN_FLIGHT - 1) flight[entry] <= flight[entry+1];
+          if (write_take && entry == int'(flight_count) - 1) flight[entry] <= flight_new;
+        end else if (write_take && entry == int'(flight_count)) begin
+          flight[entry] <= flight_new;
+        end
+      end
+      flight_count <= flight_count + 4'(write_take) - 4'(axw_rwr_done);
+
+      if (write_take) manager_busy <= 1'b1;
+      else if (busy_drop) manager_busy <= 1'b0;
+
+      if (axw_rwr_done && done_error) stopped <= 1'b1;
+      else if (resume) stopped <= 1'b0;
+    end
   end
 
   // host
   // The host takes an entry only once the producer index has passed it.
   always_ff @(posedge clk) begin
-    if (consume && cpl_cons != rng_cpl_prod) cpl_cons <= cpl_cons + 1'b1;
+    if (!rst_n) begin
+      cons[CPL] <= '0;
+      cons[EVT] <= '0;
+    end else begin
+      if (cpl_consume && cons[CPL] != prod[CPL]) cons[CPL] <= cons[CPL] + 1'b1;
+      if (evt_consume && cons[EVT] != prod[EVT]) cons[EVT] <= cons[EVT] + 1'b1;
+    end
   end
 
-  // expected entries
-  function automatic logic [MDK_RING_ENTRY_W-1:0] entry_of(input logic [IDX_W-1:0] number);
-    logic [MDK_RING_ENTRY_W-1:0] entry;
-    entry = '0;
-    entry[7:0] = number[7:0];
-    entry[19:16] = number[3:0];
-    entry[MDK_RING_PHASE] = ((number >> log2_size) & 16'd1) == 16'd0;
-    entry[51:44] = number[7:0];
-    entry[87:80] = number[7:0];
-    entry[103:96] = number[7:0];
-    return entry;
-  endfunction
-
-  logic [MDK_ADDR_W-1:0] beat_base;
-  logic [IDX_W-1:0] low_slot;
-  logic [IDX_W-1:0] first_entry_slot;
-  logic [IDX_W-1:0] second_number;
-  logic low_used;
-  logic high_used;
-  logic [MDK_RING_ENTRY_W-1:0] first_entry;
-  logic [MDK_RING_ENTRY_W-1:0] second_entry;
-
-  // Slot numbers count 16-byte places from the ring base, so with a base 16
-  // bytes past a boundary the low half of the first beat is slot -1.
-  assign beat_base = {cpl_base[MDK_ADDR_W-1:5], 5'd0};
-  assign low_slot = IDX_W'((rng_wr_addr - beat_base) >> 4) - IDX_W'(offset_pick);
-  assign low_used = |rng_wr_strb[15:0];
-  assign high_used = |rng_wr_strb[31:16];
-  assign first_entry_slot = low_used ? low_slot : low_slot + 1'b1;
-  assign first_entry = low_used ? rng_wr_data[127:0] : rng_wr_data[255:128];
-  assign second_number = entries_written + 1'b1;
-  assign second_entry = rng_wr_data[255:128];
-
-  // properties
-  always_comb begin
-    if (started) begin
-      if (rng_wr_valid) begin
-        // completion entries are written in order, each once, whole
-        a_ring_select : assert (rng_wr_ring == 1'(MDK_RING_CPL));
-        a_write_aligned : assert (rng_wr_addr[4:0] == 5'd0);
-        a_write_strobes : assert (rng_wr_strb == {{16{high_used}}, {16{low_used}}}
-            && (low_used || high_used));
-        a_entry_slot : assert (first_entry_slot == (entries_written & (size - 1'b1)));
-        a_entry_data : assert (first_entry == entry_of(entries_written));
-        if (low_used && high_used) begin
-          a_pair_data : assert (second_entry == entry_of(second_number));
-          a_pair_slot : assert (((low_slot + 1'b1) & (size - 1'b1)) == (second_number & (size - 1'b1)));
+  // host memory, one record per ring slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        fresh[ring] <= '0;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          slot_state[ring][slot] <= SLOT_EMPTY;
+          slot_index[ring][slot] <= '0;
+          slot_tag[ring][slot] <= '0;
+          slot_phase[ring][slot] <= 1'b0;
         end
-
-        // only completions that were taken, and never into a slot the host holds
-        a_entry_taken : assert (entries_written[7:0] != cpl_offered);
-        a_ring_room : assert (IDX_W'(entries_written + IDX_W'(write_entries) - cpl_cons) <= size);
+      end
+      for (int source = 0; source < SOURCES; source++) evt_written[source] <= '0;
+    end else begin
+      if (axw_rwr_done) begin
+        for (int half = 0; half < 2; half++) begin
+          if (flight_head[4+half]) begin
+            slot_state[done_ring][flight_head[2*half+:2]] <= done_error ? SLOT_FAILED : SLOT_ACKED;
+          end
+        end
       end
 
-      // the producer index follows the responses
-      a_producer : assert (IDX_W'(entries_done - rng_cpl_prod) <= IDX_W'(2 * IN_FLIGHT));
-      a_in_flight : assert (int'(queue_count) <= IN_FLIGHT);
-
-      // idle means every taken completion is in the ring
-      if (rng_idle) begin
-        a_idle_written : assert (entries_written[7:0] == cpl_offered && entries_done
-            == entries_written && rng_cpl_prod == entries_done);
+      if (write_take) begin
+        for (int half = 0; half < 2; half++) begin
+          if (half_used[half]) slot_state[rng_wr_ring][half_slot[half][1:0]] <= SLOT_SENT;
+          if (half_fresh[half]) begin
+            slot_index[rng_wr_ring][half_slot[half][1:0]] <= half_number[half];
+            slot_tag[rng_wr_ring][half_slot[half][1:0]] <= half_tag[half];
+            slot_phase[rng_wr_ring][half_slot[half][1:0]] <= half_phase[half];
+          end
+        end
+        fresh[rng_wr_ring] <= fresh[rng_wr_ring] + IDX_W'(half_fresh[0]) + IDX_W'(half_fresh[1]);
+        if (rng_wr_ring == 1'(EVT)) begin
+          for (int source = 0; source < SOURCES; source++) begin
+            evt_written[source] <= evt_written[source]
+                + 6'(half_fresh[0] && half_source[0] == 2'(source))
+                + 6'(half_fresh[1] && half_source[1] == 2'(source));
+          end
+        end
       end
     end
   end
 
-  // reachability
+  // producer indices as last seen, and the offered write as last seen
+  logic [IDX_W-1:0] prod_seen[RINGS];
+  logic offer_held;
+  logic offer_ring;
+  logic [MDK_ADDR_W-1:0] offer_addr;
+  logic [MDK_DATA_W-1:0] offer_data;
+  logic [MDK_KEEP_W-1:0] offer_strb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prod_seen[CPL] <= '0;
+      prod_seen[EVT] <= '0;
+      offer_held <= 1'b0;
+    end else begin
+      prod_seen[CPL] <= prod[CPL];
+      prod_seen[EVT] <= prod[EVT];
+      offer_held <= rng_wr_valid && !write_ready;
+    end
+    offer_ring <= rng_wr_ring;
+    offer_addr <= rng_wr_addr;
+    offer_data <= rng_wr_data;
+    offer_strb <= rng_wr_strb;
+  end
+
+  // properties
+  // beat shape
   always_comb begin
-    if (started) begin
-      c_pair : cover (write_take && low_used && high_used);
-      c_full : cover (IDX_W'(rng_cpl_prod - cpl_cons) == size && size == 16'd4);
-      c_wrap : cover (write_take && entries_written == 16'd5);
+    if (rst_n && rng_wr_valid) begin
+      a_write_aligned : assert (rng_wr_addr[4:0] == 5'd0);
+      a_write_strobes : assert (rng_wr_strb == {{16{half_used[1]}}, {16{half_used[0]}}}
+          && half_used != 2'b00);
+      a_write_pair : assert (half_used != 2'b11 || !offset[rng_wr_ring]);
+    end
+  end
+
+  // entries
+  for (genvar half = 0; half < 2; half++) begin : gen_half
+    logic [1:0] slot;
+
+    assign slot = half_slot[half][1:0];
+
+    always_comb begin
+      if (rst_n && rng_wr_valid && half_used[half]) begin
+        a_write_in_ring : assert (half_place[half] < size[rng_wr_ring]);
+        if (rng_wr_ring == 1'(CPL)) begin
+          a_entry_data_cpl : assert (half_data[half] == cpl_entry(half_tag[half], half_phase[half]));
+        end else begin
+          a_entry_data_evt : assert (half_data[half] == event_written(half_tag[half], half_phase[half]));
+        end
+
+        // no slot is written again before its last write has a response
+        a_slot_free : assert (half_state[half] != SLOT_SENT);
+
+        if (!half_fresh[half]) begin
+          // a failed entry is written again whole, to its own slot
+          a_retry_same : assert (half_tag[half] == slot_tag[rng_wr_ring][slot]
+              && half_phase[half] == slot_phase[rng_wr_ring][slot]);
+        end else begin
+          // a new entry takes the next index, its slot and the phase of its pass
+          a_fresh_slot : assert (half_slot[half] == (half_number[half] & mask[rng_wr_ring]));
+          a_fresh_phase : assert (half_phase[half] == !half_number[half][log2_size[rng_wr_ring]]);
+          a_ring_room : assert (IDX_W'(half_number[half] - cons[rng_wr_ring]) < size[rng_wr_ring]);
+          if (rng_wr_ring == 1'(CPL)) begin
+            a_cpl_order : assert (IDX_W'(half_tag[half]) == half_number[half]
+                && half_tag[half] < cpl_taken);
+          end else begin
+            a_evt_order : assert (half_source[half] != 2'd3
+                && half_sequence[half] == next_sequence(half)
+                && half_sequence[half] < evt_taken[half_source[half]]);
+          end
+        end
+      end
+    end
+  end
+
+  // the unit holds an offered write until it is taken, also while stopped
+  always_comb begin
+    if (rst_n && offer_held) begin
+      a_offer_held : assert (rng_wr_valid && rng_wr_ring == offer_ring && rng_wr_addr == offer_addr
+          && rng_wr_data == offer_data && rng_wr_strb == offer_strb);
+    end
+  end
+
+  // producer indices pass only entries with an OKAY response
+  for (genvar ring = 0; ring < RINGS; ring++) begin : gen_ring
+    logic [IDX_W-1:0] passed;
+    logic [IDX_W-1:0] first;
+    logic [IDX_W-1:0] second;
+
+    assign passed = prod[ring] - prod_seen[ring];
+    assign first = prod_seen[ring];
+    assign second = prod_seen[ring] + 1'b1;
+
+    always_comb begin
+      if (rst_n) begin
+        a_producer_step : assert (passed <= IDX_W'(2));
+        if (passed != '0) begin
+          a_producer_first : assert (slot_state[ring][2'(first & mask[ring])] == SLOT_ACKED
+              && slot_index[ring][2'(first & mask[ring])] == first);
+        end
+        if (passed == IDX_W'(2)) begin
+          a_producer_second : assert (slot_state[ring][2'(second & mask[ring])] == SLOT_ACKED
+              && slot_index[ring][2'(second & mask[ring])] == second);
+        end
+      end
+      if (rst_n && rng_idle) begin
+        a_idle_slots : assert (slot_state[ring][0] != SLOT_SENT && slot_state[ring][0] != SLOT_FAILED
+            && slot_state[ring][1] != SLOT_SENT && slot_state[ring][1] != SLOT_FAILED
+            && slot_state[ring][2] != SLOT_SENT && slot_state[ring][2] != SLOT_FAILED
+            && slot_state[ring][3] != SLOT_SENT && slot_state[ring][3] != SLOT_FAILED);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) a_in_flight : assert (flight_count != 4'(IN_FLIGHT) || !rng_wr_valid);
+  end
+
+  // idle means every accepted entry is in its ring with an OKAY response
+  always_comb begin
+    if (rst_n && rng_idle) begin
+      a_idle_cpl : assert (IDX_W'(cpl_taken) == fresh[CPL] && prod[CPL] == fresh[CPL]);
+      a_idle_evt : assert (evt_written[0] == evt_taken[0] && evt_written[1] == evt_taken[1]
+          && evt_written[2] == evt_taken[2] && prod[EVT] == fresh[EVT]);
+      a_idle_flight : assert (flight_count == 4'd0);
+    end
+  end
+
+  // reset takes nothing, offers nothing and starts both rings again
+  always_comb begin
+    if (started && !rst_n) begin
+      a_reset_quiet : assert (!rng_wr_valid && !rng_cpl_ready && evt_ready == '0);
+      a_reset_clear : assert (prod[CPL] == '0 && prod[EVT] == '0 && rng_idle);
+    end
+  end
+
+  // reachability
+  logic resumed;
+  logic reset_in_traffic;
+
+  always_ff @(posedge clk) begin
+    if (!started) begin
+      resumed <= 1'b0;
+      reset_in_traffic <= 1'b0;
+    end else begin
+      if (rst_n && stopped && resume) resumed <= 1'b1;
+      if (!rst_n && (flight_count != 4'd0 || !rng_idle)) reset_in_traffic <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_pair_cpl : cover (write_take && !rng_wr_ring && half_used == 2'b11);
+      c_pair_evt : cover (write_take && rng_wr_ring && half_used == 2'b11);
+      c_full : cover (IDX_W'(prod[CPL] - cons[CPL]) == size[CPL] && size[CPL] == 16'd4);
+      c_second_pass : cover (write_take && !half_phase[0] && half_fresh[0]);
+      c_sources : cover (evt_written[0] != '0 && evt_written[1] != '0 && evt_written[2] != '0);
+      c_retry : cover (write_take && half_used[0] && !half_fresh[0]);
+      c_resume : cover (axw_rwr_done && !done_error && resumed);
+      c_reset_traffic : cover (write_take && reset_in_traffic);
     end
   end
 
