@@ -7,9 +7,9 @@ TOP_CASES := $(BUILD)/tests
 TOP_GEN := PYTHONDONTWRITEBYTECODE=1 python3 dv/model/mdk_gen.py
 TOP_MODEL_SRC := $(wildcard dv/model/*.py)
 TOP_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F))
-TOP_DV := $(wildcard dv/sva/*.sv) $(wildcard dv/tb/*.sv)
+TOP_DV := $(wildcard dv/sva/*.sv) $(wildcard dv/tb/*.sv) $(COV_DV)
 TOP_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	--timescale 1ns/1ps -j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_top
+	--timescale 1ns/1ps -j $(TOP_JOBS) -Irtl/include -Idv/tb --top-module tb_top $(COV_FLAGS)
 
 # each run is a test kind and a seed, used for the generator and the simulator
 TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks:1 chunks:2 \
@@ -62,14 +62,16 @@ $(TOP_DIR)/cases/%.done: $(TOP_MODEL_SRC)
 $(TOP_LOGS)/%.log: $(TOP_SIM) $(TOP_DIR)/cases/%.done
 	mkdir -p $(TOP_LOGS)
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*) \
-		+testdir=$(TOP_CASES)/$* > $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
+		+verilator+coverage+file+$(TOP_LOGS)/$*.dat +testdir=$(TOP_CASES)/$* > $@.run 2>&1 || \
+		{ tail -n 30 $@.run; exit 1; }
 	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 
 $(TOP_LOGS)/stress-%.log: $(TOP_SIM) $(TOP_DIR)/cases/%.done
 	mkdir -p $(TOP_LOGS)
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*)7 $(STRESS_KNOBS) \
-		+testdir=$(TOP_CASES)/$* > $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
+		+verilator+coverage+file+$(TOP_LOGS)/stress-$*.dat +testdir=$(TOP_CASES)/$* > $@.run 2>&1 || \
+		{ tail -n 30 $@.run; exit 1; }
 	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 

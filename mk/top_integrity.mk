@@ -27,7 +27,8 @@ CAMPAIGN_ALLOWED := a_w_parity
 $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	mkdir -p $(TOP_LOGS)
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
-		+testdir=$(TOP_CASES)/campaign-$* > $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
+		+verilator+coverage+file+$(TOP_LOGS)/campaign-$*.dat +testdir=$(TOP_CASES)/campaign-$* \
+		> $@.run 2>&1 || { tail -n 30 $@.run; exit 1; }
 	grep -q "TEST PASSED" $@.run || { tail -n 30 $@.run; exit 1; }
 	! grep "%Error" $@.run | grep -v "$(CAMPAIGN_ALLOWED)" || exit 1
 	mv $@.run $@
