@@ -14,13 +14,21 @@ include $(wildcard mk/*.mk)
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+# The longest chains start first: the mutants, then the top-level build and
+# its slowest runs.
+ci: mutants test coverage formal lint elab
 
-test: test-units test-top-all
+test: test-top-all test-units
 
 test-units: $(UNIT_TESTS)
 
-test-top-all: $(TOP_TESTS)
+TOP_SLOWEST := throughput12-1 throughput32-1 ring_full-1 throughput_mix-1 campaign-8 campaign-4 \
+	campaign-7 campaign-6 campaign-5 throughput4-1 campaign-2 campaign-3 campaign-1
+
+test-top-all: $(foreach run,$(TOP_SLOWEST),$(TOP_LOGS)/$(run).log) $(TOP_TESTS)
+
+# Mutant builds find the unit builds in the compiler cache.
+mutants: test-units
 
 clean:
 	rm -rf $(BUILD)

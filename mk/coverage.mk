@@ -4,19 +4,16 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 COV_DIR := $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
-COV_TOP_OBJ := $(COV_DIR)/top
-COV_TOP_SIM := $(COV_TOP_OBJ)/Vtb_top
 COV_FLAGS := --coverage-line --coverage-user
 COV_DV := $(wildcard dv/cover/*.sv)
 COV_EXCLUDE := dv/cover/exclusions.txt
 COV_TARGET := 90
 COV_REPORT := PYTHONDONTWRITEBYTECODE=1 python3 dv/cover/cov_report.py
 
-# This file is read before the top-level one, so prerequisites name the
-# top-level folders and sources here again.
-COV_CASES := $(or $(TOP_DIR),$(BUILD)/top)/cases
-COV_TOP_DEPS := $(FULL_F) $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F)) \
-	$(wildcard dv/sva/*.sv dv/tb/*.sv dv/tb/*.svh rtl/include/*.vh) $(COV_DV)
+# The top-level bench is built once, with coverage, and every top-level run
+# of the test target writes its own data file beside its log. This file is
+# read before the top-level one, so the log folder is named here again.
+COV_TOP_LOGS := $(or $(TOP_DIR),$(BUILD)/top)/logs
 
 # A subset of the top-level runs. The throughput folders and all campaign
 # folders but one add run time and no coverage.
@@ -37,30 +34,12 @@ coverage: coverage-top coverage-units
 		| tee $(COV_DIR)/report.txt
 	grep -q "^coverage: PASS" $(COV_DIR)/report.txt
 
-$(COV_TOP_SIM): $(COV_TOP_DEPS)
-	mkdir -p $(COV_TOP_OBJ)
-	$(VERILATOR) $(TOP_FLAGS) $(COV_FLAGS) -Mdir $(COV_TOP_OBJ) $(MDK_WAIVERS) -f $(FULL_F) \
-		$(TOP_DV) $(COV_DV) > $(COV_DIR)/top-build.log 2>&1 || \
-		{ tail -n 40 $(COV_DIR)/top-build.log; exit 1; }
-
 # top-level runs, one data file each
 COV_TOP_DATA := $(foreach run,$(COV_TOP_RUNS),$(COV_DATA)/top-$(subst :,-,$(run)).dat)
 
-$(COV_DATA)/top-campaign-%.dat: $(COV_TOP_SIM) $(COV_CASES)/campaign-%.done
-	mkdir -p $(COV_DATA) $(COV_DIR)/logs
-	$(COV_TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
-		+verilator+coverage+file+$@.run +testdir=$(TOP_CASES)/campaign-$* \
-		> $(COV_DIR)/logs/campaign-$*.log 2>&1 || { tail -n 30 $(COV_DIR)/logs/campaign-$*.log; exit 1; }
-	grep -q "TEST PASSED" $(COV_DIR)/logs/campaign-$*.log
-	mv $@.run $@
-
-$(COV_DATA)/top-%.dat: $(COV_TOP_SIM) $(COV_CASES)/%.done
-	mkdir -p $(COV_DATA) $(COV_DIR)/logs
-	$(COV_TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$(call top_seed,$*) \
-		+verilator+coverage+file+$@.run +testdir=$(TOP_CASES)/$* \
-		> $(COV_DIR)/logs/$*.log 2>&1 || { tail -n 30 $(COV_DIR)/logs/$*.log; exit 1; }
-	grep -q "TEST PASSED" $(COV_DIR)/logs/$*.log || { tail -n 30 $(COV_DIR)/logs/$*.log; exit 1; }
-	mv $@.run $@
+$(COV_DATA)/top-%.dat: $(COV_TOP_LOGS)/%.log
+	mkdir -p $(COV_DATA)
+	cp $(COV_TOP_LOGS)/$*.dat $@
 
 coverage-top: $(COV_TOP_DATA)
 

@@ -11,6 +11,7 @@ MDK_FILELISTS ?= $(or $(FULL_F),rtl/full.f) $(or $(REDUCED_F),rtl/reduced.f)
 MDK_BUILD_DIR ?= $(or $(BUILD),build)
 MDK_WAIVERS ?= $(wildcard rtl/lint_waivers.vlt)
 MDK_JOBS ?= 2
+TOP_JOBS ?= $(MDK_JOBS)
 MDK_SEED ?= 1
 MDK_SLANG_FLAGS ?= -Wextra
 
@@ -22,6 +23,14 @@ MDK_MACRO_LIBS = $(foreach macro,$(MDK_MACROS),$(MDK_PLATFORM_DIR)/lib/NLDM/$(ma
 MDK_SEQ_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 MDK_SIMPLE_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 MDK_READ_MACROS = $(foreach lib,$(MDK_MACRO_LIBS) $(MDK_SEQ_LIB) $(MDK_SIMPLE_LIB),read_liberty -lib $(lib);)
+
+# compiler cache
+# A mutant's build differs from its unit's build in one source line, so most
+# of its generated C++ is found in the cache.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(MDK_BUILD_DIR))/ccache
+endif
 
 # Yosys runs abc, which hangs under a long TMPDIR.
 MDK_YOSYS = TMPDIR=/tmp $(YOSYS)

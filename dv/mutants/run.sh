@@ -10,6 +10,12 @@ out=build/mutants
 limit=${MUTANT_TIMEOUT:-900}
 jobs=${MUTANT_JOBS:-4}
 
+# every copy shares this tree's compiler cache
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
 enabled() {
   awk -v t="$1" '$2 == t && $3 == "yes" { found = 1 } END { exit !found }' dv/mutants/units.txt
 }
