@@ -380,7 +380,7 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on ``mdk_axw``, the unit that orders bursts,
 completions and ring writes between commit and the host, and on ``mdk_rng``,
-which writes the completion ring. Both units are read in
+which writes the completion and event rings. Both units are read in
 the ``MDK_FORMAL`` build, which has 4 tracker entries, 2 of them reserved for
 completion-ring writes. The write buffer keeps its 128 rows, because the
 manager's row arithmetic needs them. The RTL is read with ``MDK_ENABLE_VIEW``, so
@@ -469,55 +469,7 @@ after a released one at step 11, a completion waiting for two responses at
 step 9, a completion-ring write offered with 2 bursts outstanding at step 7,
 and all 4 slots taken at step 12. A wait longer than a progress bound shows
 within the depth only when the wait starts by step 2 for
-``a_cpl_ring_progress`` and by step 6 for ``a_cpl_progress``. ``make formal``
-takes about 3 minutes for both units, and up to twice that on a loaded
-machine.
-
-``mdk_rng`` has a harness of its own, ``dv/formal/mdk_rng_formal.sv``.
-Completions arrive at free times, each carrying its number, on a completion
-ring of 2 or 4 entries whose base is 32-byte aligned or 16 bytes past a
-boundary. Ring writes are taken at free times and answered in order with
-OKAY, and the host advances its consumer index up to the producer index.
-After a take the harness keeps ``axw_ring_busy`` set for a free number of
-cycles, takes no other write meanwhile and does not answer the busy beat
-before it falls, as the manager does. The event sources are idle.
-
-============================ ===============================================
-property                     statement
-============================ ===============================================
-``a_entry_*``, ``a_pair_*``  completion entries are written in order, each
-                             once, to slot ``n mod size`` with the phase of
-                             its pass and every kept field intact, and two
-                             entries share a beat only as neighbours
-``a_write_*``                every ring write is one aligned beat whose
-                             strobes cover whole entries
-``a_entry_taken``            only completions that were taken are written
-``a_ring_room``              no entry is written into a slot that the host
-                             has not yet consumed
-``a_producer``               ``rng_cpl_prod`` never passes an entry whose
-                             write has no response
-``a_idle_written``           ``rng_idle`` means every taken completion is in
-                             the ring and the producer index is past it
-============================ ===============================================
-
-============ ============ ===== ===========================================
-task         engine       depth checks
-============ ============ ===== ===========================================
-ring         abc bmc3     20    the properties above
-ring_cover   smtbmc yices 20    two entries in one beat at step 11, a full
-                                4-entry ring at step 15, the second pass at
-                                step 18
-============ ============ ===== ===========================================
-
-A failing task of the abc engine prints no trace with this version of
-SymbiYosys, because its witness conversion stops. The same task run with
-``smtbmc yices`` in its engine line gives the trace.
-
-Not proved: event entries and their sharing of the ring writer, the retry
-after SLVERR, write and read error responses with the stop and the resume,
-free-ring reads, interrupt coalescing, reset under traffic, and any size
-above the ``MDK_FORMAL`` build. The ring properties have no concurrent
-version in a bound checker yet.
+``a_cpl_ring_progress`` and by step 6 for ``a_cpl_progress``.
 
 The same properties are written as concurrent assertions in
 ``dv/sva/mdk_axw_order_sva.sv``, bound to ``mdk_axw`` in every top-level run
@@ -526,6 +478,111 @@ writes and completions from the unit's inputs and a copy of the write buffer.
 It leaves out bytes whose W parity shows an upset and completions that carry
 an error flag, so the upset campaign does not trip it, and its progress
 counts stop while the unit is stopped by a write error.
+
+``mdk_rng`` has a harness of its own, ``dv/formal/mdk_rng_formal.sv``.
+Completions and the three event sources (``cnt``, ``ctx`` and ``axw``) offer
+entries at free times and hold each valid and its entry until the unit takes
+it. A completion carries its number in every field that the ring keeps, and
+an event carries its source and its number at that source in every byte,
+bit 31 included. Each ring has 2 or 4 entries, and its base is 32-byte
+aligned or 16 bytes past a boundary. The harness takes ring writes at free
+times and answers them in order, OKAY or SLVERR, at free times. After a take
+it keeps ``axw_ring_busy`` set for a free number of cycles and does not
+answer the busy beat. After an SLVERR it takes no write until a free resume,
+as the manager does. The host advances each consumer index up to the
+producer index. A free input resets the unit and the harness together in any
+cycle after the first.
+
+The harness keeps one record per ring slot in host memory: the index and the
+entry last written there, and whether that write is in flight, failed or
+acknowledged. A write to a slot whose last write failed is a retry, and any
+other write carries new entries.
+
+============================ ===============================================
+property                     statement
+============================ ===============================================
+``a_write_*``                every ring write is one aligned beat whose
+                             strobes cover whole entries inside the ring,
+                             and two entries share a beat only in a ring
+                             based on a 32-byte boundary
+``a_entry_data_cpl``,        every entry is written intact, except the
+``a_entry_data_evt``         phase bit, which the unit sets
+``a_slot_free``              a slot is not written while its previous write
+                             waits for its response
+``a_retry_same``             a slot whose write failed is written again with
+                             the same entry and phase
+``a_fresh_slot``,            a new entry with ring index ``n`` goes to slot
+``a_fresh_phase``            ``n mod size`` with the phase of its pass
+``a_cpl_order``              completions are written in the order they were
+                             taken, each once, and only taken ones
+``a_evt_order``              the events of each source are written in the
+                             order they were taken from it, each once, and
+                             only taken ones
+``a_ring_room``              a new entry never goes into a slot that the
+                             host has not consumed
+``a_offer_held``             an offered write keeps its fields until it is
+                             taken, also while the manager is stopped
+``a_producer_*``             a producer index moves by at most two entries,
+                             and only past entries whose write had an OKAY
+                             response
+``a_in_flight``              at most 12 ring writes are in flight
+``a_idle_*``                 ``rng_idle`` means that every taken completion
+                             and event is in its ring with an OKAY response,
+                             no write is in flight and both producer indices
+                             are past them
+``a_reset_quiet``,           during reset the unit takes and offers nothing,
+``a_reset_clear``            reads both producer indices as 0 and is idle
+============================ ===============================================
+
+The order across event sources is not specified, so only the order within
+each source is checked. Every ordering rule of the specification for events
+concerns the events of one source.
+
+The bounded tasks split the inputs, because all of them together double the
+solver time with every step past step 10.
+
+============ ============ ========== =========================================
+task         engine       depth      inputs and checks
+============ ============ ========== =========================================
+cpl          abc bmc3     16         completions, SLVERR, stop, resume and
+                                     reset, with the event sources idle
+evt          abc bmc3     16         events of all three sources, SLVERR,
+                                     stop, resume and reset, with no
+                                     completions
+mix          abc bmc3     12         completions and events sharing the
+                                     writer, all responses OKAY, no reset
+ring_cover   smtbmc yices 16         every input free: the covers below
+shape        smtbmc yices unbounded  k-induction of ``a_write_*``,
+                                     ``a_offer_held``, ``a_producer_step``
+                                     and ``a_reset_*``
+============ ============ ========== =========================================
+
+The other properties stay bounded. They compare the unit with the harness's
+counters and host memory, and k-induction starts from states in which the
+two disagree (a queue entry in the unit that the harness never offered, for
+example). Proving them unbounded needs invariants that tie each queue entry
+of ``mdk_rng_queue`` to the harness record, which are not written. The
+covers reach two completions in one beat, two events in one beat, a full
+4-entry completion ring, an entry of the second pass, an event of every
+source written, a retry, an OKAY response after a resume and a write after a
+reset in mid-traffic.
+
+A failing task of the abc engine prints no trace with this version of
+SymbiYosys, because its witness conversion stops. The same task run with
+``smtbmc yices`` in its engine line gives the trace.
+
+Not proved: free-ring reads, interrupt coalescing and any size above the
+``MDK_FORMAL`` build. ``make formal`` fails on any failed, undecided or
+timed-out task.
+
+The same ring properties are written as concurrent assertions in
+``dv/sva/mdk_rng_ring_sva.sv``, bound to ``mdk_rng`` in the unit bench
+(``test-axw``, ``test-rng``) and in every top-level run. It keeps the
+entries that each ring owes (completions in acceptance order, events in one
+queue per source, with the phase bit cleared), a record per slot and the
+writes in flight, and checks every taken write against them. Holding an
+offered write is checked by ``a_write_stable`` and quiet reset outputs by
+``a_quiet_in_reset`` of ``dv/sva/mdk_rng_sva.sv``.
 
 Mutants
 -------
@@ -547,14 +604,14 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL and the hits
-of the test plan's cover points. The unit testbenches and the top-level
-testbench are rebuilt with ``--coverage-line --coverage-user``. Each unit
-bench runs on the seeds of its own target, and the top-level bench runs the
-folders listed in ``COV_TOP_RUNS`` of ``mk/coverage.mk``, a subset of the
-top-level and scrub runs plus one campaign folder. The throughput folders
-are left out because they add run time and no coverage. Every run writes its
-own data file, ``verilator_coverage`` merges them, and
-``dv/cover/cov_report.py`` counts the merged points.
+of the test plan's cover points. The unit testbenches are rebuilt with
+``--coverage-line --coverage-user`` and run on the seeds of their own
+targets. The top-level testbench is built once, with the same options, for
+the test target itself, and every top-level run writes its own data file
+beside its log. The report merges the top-level runs listed in
+``COV_TOP_RUNS`` of ``mk/coverage.mk``, a subset of the top-level and scrub
+runs plus one campaign folder. ``verilator_coverage`` merges the data files,
+and ``dv/cover/cov_report.py`` counts the merged points.
 
 A line point is a block of statements and a branch point is one arm of an
 ``if`` or ``case``, as Verilator emits them. A point is counted once per
@@ -569,10 +626,8 @@ cover point was never hit and is not listed with its reason in
 ``dv/cover/known_unhit.txt``, when a run or a data file is missing, when a file
 of ``rtl`` has no points, or when an exclusion no longer matches its source
 line. It prints the counted and excluded points per file and in total, every
-exclusion with its reason and the count of every cover point, and lists the points that no run reached. The
-coverage build of the top level takes 11 to 30 minutes with 2 compile
-threads, depending on the load of the machine, and the unit builds run beside
-it. The runs themselves take about 2 minutes on 4 jobs.
+exclusion with its reason and the count of every cover point, and lists the
+points that no run reached.
 
 =================== ======== ============================
 figure              target   measured
@@ -691,3 +746,40 @@ c_completion_ring_full              mdk_rng     a completion waits while its rin
 c_event_ring_full                   mdk_rng     the event ring is full
 c_fifo_full                         mdk_fifo    a FIFO full, one point per width and depth
 =================================== =========== ==============================================
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages that the checks use and calls ``make -j8
+ci MDK_JOBS=1 TOP_JOBS=2 MUTANT_JOBS=3`` on an 8-core machine. Every
+Verilator build then compiles on one thread, except the top-level build,
+which leads the longest chain and takes two. The mutant run keeps three
+copies going inside its own make job.
+
+=============== =============================================================
+chain           contents
+=============== =============================================================
+top level       one build of ``tb_top`` with coverage, then every top-level,
+                stress, throughput, scrub and campaign run, slowest first
+units           the unit benches and their runs, then the mutants
+coverage        the unit benches rebuilt with coverage and their runs, then
+                the merge of their data and the top-level runs' data
+formal          the nine SymbiYosys tasks, one job each
+lint, elab      Verilator, slang and Yosys on both builds
+=============== =============================================================
+
+The top-level build decides the run time. Its C++ compile is serial for most
+of its length, because the stimulus process of ``tb_top`` becomes one
+coroutine of about 104,000 lines once Verilator has inlined every task into
+it, and g++ takes about 12 minutes over that one file at ``-Os`` (about
+100 seconds at ``-O0``, which slows every run several times and is not
+used). The unit benches are compiled at ``-Os`` as well, since their runs
+take seconds and ``-O0`` does not shorten their builds.
+
+Each mutant rebuilds its unit bench in a copy of the tree, and the bench
+differs from the unit test's build in one source line. When ``ccache`` is
+installed, ``mk/tools.mk`` sets ``OBJCACHE`` so that Verilator's makefiles
+compile through it, and ``dv/mutants/run.sh`` gives every copy the cache of
+the tree that runs it. The mutants wait for the unit tests, so the cache
+holds every unchanged file and a mutant recompiles only the generated files
+that contain its line.
