@@ -553,15 +553,18 @@ mix          abc bmc3     12         completions and events sharing the
                                      writer, all responses OKAY, no reset
 ring_cover   smtbmc yices 16         every input free: the covers below
 shape        smtbmc yices unbounded  k-induction of ``a_write_*``,
-                                     ``a_offer_held``, ``a_producer_step``
-                                     and ``a_reset_*``
+                                     ``a_producer_step`` and ``a_reset_*``
 ============ ============ ========== =========================================
 
-The other properties stay bounded. They compare the unit with the harness's
-counters and host memory, and k-induction starts from states in which the
-two disagree (a queue entry in the unit that the harness never offered, for
-example). Proving them unbounded needs invariants that tie each queue entry
-of ``mdk_rng_queue`` to the harness record, which are not written. The
+The shape properties close by induction at depth 1. The other properties
+stay bounded. They compare the unit with the harness's counters and host
+memory, and k-induction starts from states in which the two disagree (a
+queue entry in the unit that the harness never offered, for example).
+``a_offer_held`` reads only the unit, but the offered beat is read from a
+queue entry that an unreachable start state lets the next push overwrite,
+and its induction did not close within 8 steps. Proving these unbounded
+needs invariants that tie each entry of ``mdk_rng_queue`` to its state and
+to the harness record, which are not written. The
 covers reach two completions in one beat, two events in one beat, a full
 4-entry completion ring, an entry of the second pass, an event of every
 source written, a retry, an OKAY response after a resume and a write after a

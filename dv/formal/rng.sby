@@ -15,7 +15,7 @@ mix: depth 12
 ring_cover: mode cover
 ring_cover: depth 16
 shape: mode prove
-shape: depth 8
+shape: depth 4
 shape: timeout 600
 
 [engines]
@@ -41,7 +41,7 @@ select -assert-none t:mdk_clk_gate t:$dlatch t:$adlatch t:$dlatchsr
 # Only the properties that k-induction proves stay in the shape task. The
 # others compare the unit with the harness's counters and host memory, and
 # induction starts from states in which the two disagree.
-shape: chformal -assert -remove t:$check t:$assert %u n:a_write_* n:*.a_write_in_ring %u n:a_reset_* %u n:a_offer_held %u n:*.a_producer_step %u %d
+shape: chformal -assert -remove t:$check t:$assert %u n:a_write_* n:*.a_write_in_ring %u n:a_reset_* %u n:*.a_producer_step %u %d
 
 [files]
 rtl/lib/mdk_clk_gate.v
