@@ -565,10 +565,13 @@ queue entry that an unreachable start state lets the next push overwrite,
 and its induction did not close within 8 steps. Proving these unbounded
 needs invariants that tie each entry of ``mdk_rng_queue`` to its state and
 to the harness record, which are not written. The
-covers reach two completions in one beat, two events in one beat, a full
-4-entry completion ring, an entry of the second pass, an event of every
-source written, a retry, an OKAY response after a resume and a write after a
-reset in mid-traffic.
+cover task shows what the depths reach: two completions and two events in
+one beat at step 7, a retry at step 8, an OKAY response after a resume and a
+write after a reset in mid-traffic at step 9, an event of every source
+written at step 11, an entry of the second pass at step 13 and a full
+4-entry completion ring at step 14. On a machine shared with other builds
+the tasks took 2.4 minutes (cpl), 8.1 (evt), 2.4 (mix), 14.4 (ring_cover)
+and 6 seconds (shape), each as its own make job.
 
 A failing task of the abc engine prints no trace with this version of
 SymbiYosys, because its witness conversion stops. The same task run with
