@@ -570,7 +570,7 @@ one beat at step 7, a retry at step 8, an OKAY response after a resume and a
 write after a reset in mid-traffic at step 9, an event of every source
 written at step 11, an entry of the second pass at step 13 and a full
 4-entry completion ring at step 14. On a machine shared with other builds
-the tasks took 2.4 minutes (cpl), 8.1 (evt), 2.4 (mix), 14.4 (ring_cover)
+the tasks took 2.7 minutes (cpl), 8.1 (evt), 2.4 (mix), 14.4 (ring_cover)
 and 6 seconds (shape), each as its own make job.
 
 A failing task of the abc engine prints no trace with this version of
