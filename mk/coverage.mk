@@ -16,7 +16,7 @@ COV_REPORT := PYTHONDONTWRITEBYTECODE=1 python3 dv/cover/cov_report.py
 COV_TOP_LOGS := $(or $(TOP_DIR),$(BUILD)/top)/logs
 
 # A subset of the top-level runs. The throughput folders and all campaign
-# folders but one add run time and no coverage.
+# folders but one add no coverage.
 COV_TOP_RUNS := smoke:1 match:1 match:2 actions:1 actions:2 chunks:1 chunks:2 \
 	backpressure:1 malformed:1 malformed:2 freering:1 rings:1 reset:1 reset:2 \
 	prefetch_upset:1 context_upset:1 counter_upset:1 flush:1 bucket_upset:1 ring_full:1 \
