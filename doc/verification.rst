@@ -551,7 +551,7 @@ evt          abc bmc3     16         events of all three sources, SLVERR,
                                      completions
 mix          abc bmc3     12         completions and events sharing the
                                      writer, all responses OKAY, no reset
-ring_cover   smtbmc yices 16         every input free: the covers below
+ring_cover   smtbmc yices 18         every input free: the covers below
 shape        smtbmc yices unbounded  k-induction of ``a_write_*``,
                                      ``a_producer_step`` and ``a_reset_*``
 ============ ============ ========== =========================================

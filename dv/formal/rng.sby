@@ -13,7 +13,7 @@ evt: depth 16
 mix: mode bmc
 mix: depth 12
 ring_cover: mode cover
-ring_cover: depth 16
+ring_cover: depth 18
 shape: mode prove
 shape: depth 4
 shape: timeout 600
