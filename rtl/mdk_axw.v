@@ -243,7 +243,7 @@ module mdk_axw (
   wire    [             CTX16_W-1:0] wq_ctx;
   wire    [              OUTB_W-1:0] wq_outcome;
   wire                               wq_full;
-  wire                               ring_push;
+  wire                               ring_take;
   wire    [          MDK_DATA_W-1:0] ring_data;
   wire    [          MDK_KEEP_W-1:0] ring_strb;
   wire                               ring_busy;
@@ -276,6 +276,7 @@ module mdk_axw (
   reg     [     MDK_ERR_INDEX_W-1:0] err_grant_index;
   wire    [           MDK_SEQ_W-1:0] err_held_seq;
   wire    [         ERR_SOURCES-1:0] err_take;
+  reg     [          ERR_LOST_W-1:0] err_lost_d;
   reg     [       MDK_ERR_SRC_W-1:0] err_source_code   [0:ERR_SOURCES-1];
   integer                            pick_source;
   integer                            index_source;
@@ -340,7 +341,7 @@ module mdk_axw (
       .wq_ctx           (wq_ctx),
       .wq_outcome       (wq_outcome),
       .wq_full          (wq_full),
-      .ring_push        (ring_push),
+      .ring_take        (ring_take),
       .ring_data        (ring_data),
       .ring_strb        (ring_strb),
       .ring_busy        (ring_busy),
@@ -363,7 +364,7 @@ module mdk_axw (
       .wq_ctx       (wq_ctx),
       .wq_outcome   (wq_outcome),
       .wq_full      (wq_full),
-      .ring_push    (ring_push),
+      .ring_take    (ring_take),
       .ring_data    (ring_data),
       .ring_strb    (ring_strb),
       .ring_busy    (ring_busy),
@@ -544,13 +545,18 @@ module mdk_axw (
     end
   end
 
-  // lost reports
+  // lost reports, counted a cycle late
   always @(*) begin
-    axw_err_lost = {ERR_LOST_W{1'b0}};
+    err_lost_d = {ERR_LOST_W{1'b0}};
     for (lost_source = 0; lost_source < ERR_SOURCES; lost_source = lost_source + 1) begin
-      axw_err_lost = axw_err_lost + {{(ERR_LOST_W - 1) {1'b0}},
+      err_lost_d = err_lost_d + {{(ERR_LOST_W - 1) {1'b0}},
           err_new[lost_source] && !err_take[lost_source]};
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) axw_err_lost <= {ERR_LOST_W{1'b0}};
+    else axw_err_lost <= err_lost_d;
   end
 
   assign axw_idle = iss_idle && wr_idle && trk_idle && rd_idle && !(|err_pending);

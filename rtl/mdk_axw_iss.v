@@ -47,7 +47,7 @@ module mdk_axw_iss (
     wq_ctx,
     wq_outcome,
     wq_full,
-    ring_push,
+    ring_take,
     ring_data,
     ring_strb,
     ring_busy,
@@ -139,7 +139,7 @@ module mdk_axw_iss (
   output wire [CTX16_W-1:0] wq_ctx;
   output wire [OUTB_W-1:0] wq_outcome;
   input wire wq_full;
-  output wire ring_push;
+  output wire ring_take;
   output wire [MDK_DATA_W-1:0] ring_data;
   output wire [MDK_KEEP_W-1:0] ring_strb;
   input wire ring_busy;
@@ -187,6 +187,8 @@ module mdk_axw_iss (
   wire                       cmd_is_undefined;
   wire                       cmd_req;
   wire                       ring_room;
+  reg                        ring_held;
+  wire                       ring_offer;
   wire                       ring_req;
   reg                        prefer_ring;
   wire                       grant_cmd;
@@ -256,19 +258,30 @@ module mdk_axw_iss (
       || (cmd_is_cpl && trk_room_entry)
       || cmd_is_undefined;
 
+  // Take a ring write whenever no ring beat is held, and issue it in the same
+  // cycle or later. The ready then comes from flops only, because the port
+  // has no time for a path from AW or the tracker counts. The ring unit keeps
+  // the write's fields until ring_busy falls.
+  assign axw_rwr_ready = iss_up && !ring_busy;
+  assign ring_take = rng_wr_valid && axw_rwr_ready;
+  assign ring_offer = ring_take || ring_held;
+
   assign ring_room = (rng_wr_ring == MDK_RING_CPL[0]) ? trk_room_any : trk_room_common;
-  assign ring_req = iss_up && rng_wr_valid && aw_free && !trk_stopped && !wq_full && !ring_busy
-      && trk_ring_room && ring_room;
+  assign ring_req = ring_offer && aw_free && !trk_stopped && !wq_full && trk_ring_room && ring_room;
 
   // ring writes and commands take turns
   assign grant_ring = ring_req && (prefer_ring || !cmd_req);
   assign grant_cmd = cmd_req && !grant_ring;
-  assign axw_rwr_ready = grant_ring;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prefer_ring <= 1'b0;
-    else if (grant_ring) prefer_ring <= 1'b0;
-    else if (grant_cmd) prefer_ring <= 1'b1;
+    if (!rst_n) begin
+      prefer_ring <= 1'b0;
+      ring_held   <= 1'b0;
+    end else begin
+      if (grant_ring) prefer_ring <= 1'b0;
+      else if (grant_cmd) prefer_ring <= 1'b1;
+      ring_held <= ring_offer && !grant_ring;
+    end
   end
 
   // command retirement
@@ -340,7 +353,6 @@ module mdk_axw_iss (
   assign wq_push = grant_ring || (grant_cmd && (cmd_is_write || cmd_is_release));
   assign wq_ctx = cmd_ctx;
   assign wq_outcome = cmd_outcome;
-  assign ring_push = grant_ring;
   assign ring_data = rng_wr_data;
   assign ring_strb = rng_wr_strb;
 

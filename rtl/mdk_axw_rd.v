@@ -53,10 +53,10 @@ module mdk_axw_rd (
   input wire m_axi_rlast;
 
   // read data to the prefetcher
-  output wire axw_rdat_valid;
+  output reg axw_rdat_valid;
   output wire [MDK_DATA_W-1:0] axw_rdat_data;
-  output wire axw_rdat_last;
-  output wire axw_rdat_err;
+  output reg axw_rdat_last;
+  output reg axw_rdat_err;
   output reg axw_read_error;
   output wire rd_idle;
 
@@ -64,6 +64,7 @@ module mdk_axw_rd (
   wire                    ar_take;
   wire                    r_fire;
   wire                    r_done;
+  wire                    r_error;
 
   // one read request in the address register at a time
   assign ar_take = ctx_rd_valid && axw_rd_ready;
@@ -99,20 +100,42 @@ module mdk_axw_rd (
     else m_axi_rready <= 1'b1;
   end
 
-  assign r_fire = m_axi_rvalid && m_axi_rready;
-  assign r_done = r_fire && m_axi_rlast;
-  assign axw_rdat_valid = r_fire;
-  assign axw_rdat_data = m_axi_rdata;
-  assign axw_rdat_last = m_axi_rlast;
-  assign axw_rdat_err = m_axi_rresp != MDK_AXI_RESP_OKAY;
+  assign r_fire  = m_axi_rvalid && m_axi_rready;
+  assign r_done  = r_fire && m_axi_rlast;
+  assign r_error = m_axi_rresp != MDK_AXI_RESP_OKAY;
+
+  // Read data is registered before it goes on, because no input may reach an
+  // output of the unit without a flop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_rdat_valid <= 1'b0;
+      axw_rdat_last  <= 1'b0;
+      axw_rdat_err   <= 1'b0;
+    end else begin
+      axw_rdat_valid <= r_fire;
+      axw_rdat_last  <= m_axi_rlast;
+      axw_rdat_err   <= r_error;
+    end
+  end
+
+  mdk_greg #(
+      .WIDTH(MDK_DATA_W),
+      .RESET(0)
+  ) u_rdat (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(r_fire),
+      .reg_d (m_axi_rdata),
+      .reg_q (axw_rdat_data)
+  );
 
   // Only the interrupt cause is raised here. The prefetcher logs the error
   // because it knows the ring slot.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) axw_read_error <= 1'b0;
-    else axw_read_error <= r_fire && axw_rdat_err;
+    else axw_read_error <= r_fire && r_error;
   end
 
-  assign rd_idle = !m_axi_arvalid && reads_in_flight == {READ_COUNT_W{1'b0}};
+  assign rd_idle = !m_axi_arvalid && reads_in_flight == {READ_COUNT_W{1'b0}} && !axw_rdat_valid;
 
 endmodule

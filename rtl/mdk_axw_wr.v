@@ -13,7 +13,7 @@ module mdk_axw_wr (
     wq_ctx,
     wq_outcome,
     wq_full,
-    ring_push,
+    ring_take,
     ring_data,
     ring_strb,
     ring_busy,
@@ -67,9 +67,9 @@ module mdk_axw_wr (
   input wire [CTX16_W-1:0] wq_ctx;
   input wire [OUTB_W-1:0] wq_outcome;
   output wire wq_full;
-  // The ring unit holds the granted beat's data and strobes until ring_busy
+  // The ring unit holds the taken beat's data and strobes until ring_busy
   // falls, so they are not copied here.
-  input wire ring_push;
+  input wire ring_take;
   input wire [MDK_DATA_W-1:0] ring_data;
   input wire [MDK_KEEP_W-1:0] ring_strb;
   output reg ring_busy;
@@ -259,7 +259,7 @@ module mdk_axw_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ring_busy <= 1'b0;
-    else if (ring_push) ring_busy <= 1'b1;
+    else if (ring_take) ring_busy <= 1'b1;
     else if (s2_move && s2_ring) ring_busy <= 1'b0;
   end
 

@@ -278,6 +278,15 @@ module mdk_axw_sva (
   c_scrub_find :
   cover property (u_trk.trk_scrub_err);
 
+  // a taken ring write is held until issued, and a requesting one loses at
+  // most one turn to commands
+  a_ring_held_busy :
+  assert property (u_iss.ring_held |-> u_wr.ring_busy && !axw_rwr_ready);
+  a_ring_turn :
+  assert property (u_iss.ring_req && !u_iss.grant_ring |=> !u_iss.ring_req || u_iss.grant_ring);
+  c_ring_held :
+  cover property (u_iss.ring_held && u_iss.grant_ring);
+
   c_split :
   cover property (u_iss.split_pending);
   c_tracker_full :
