@@ -532,17 +532,15 @@ module mdk_axw (
   );
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axw_err_valid <= 1'b0;
-      axw_err_src   <= {MDK_ERR_SRC_W{1'b0}};
-      axw_err_index <= {MDK_ERR_INDEX_W{1'b0}};
-      axw_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else begin
-      axw_err_valid <= |err_grant;
-      axw_err_src   <= err_grant_src;
-      axw_err_index <= err_grant_index;
-      axw_err_seq   <= err_grant[ERR_RESP] ? err_held_seq : {MDK_SEQ_W{1'b0}};
-    end
+    if (!rst_n) axw_err_valid <= 1'b0;
+    else axw_err_valid <= |err_grant;
+  end
+
+  // report fields, read only with axw_err_valid
+  always @(posedge clk) begin
+    axw_err_src   <= err_grant_src;
+    axw_err_index <= err_grant_index;
+    axw_err_seq   <= err_grant[ERR_RESP] ? err_held_seq : {MDK_SEQ_W{1'b0}};
   end
 
   // lost reports, counted a cycle late

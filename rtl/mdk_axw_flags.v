@@ -5,6 +5,7 @@ module mdk_axw_flags (
     flag_wr_value,
     flag_wr_ptr,
     flag_rd_ptr,
+    flag_rd_step,
     flag_rd_value
 );
 
@@ -24,20 +25,24 @@ module mdk_axw_flags (
   input wire flag_wr_value;
   input wire [PTR_W-1:0] flag_wr_ptr;
 
-  // reads of written entries only
+  // reads of written entries only, in index order
   input wire [PTR_W-1:0] flag_rd_ptr;
+  input wire flag_rd_step;
   output wire flag_rd_value;
 
   wire [  SLOTS-1:0] stage_q;
   reg  [  SLOTS-1:0] stage_d;
   wire               group_done;
-  wire [  SLOTS-1:0] group_q    [0:GROUPS-1];
-  wire               rd_staged;
+  wire [GROUP_W-1:0] wr_group;
   wire [GROUP_W-1:0] rd_group;
+  wire [GROUP_W-1:0] rd_next_group;
   wire [ SLOT_W-1:0] rd_slot;
+  wire               rd_staged;
+  wire [  SLOTS-1:0] ram_rdata;
+  reg                ram_fresh;
 
-  // A group of flags (16 at full size) is collected in the stage and copied
-  // out whole, so the group registers need no per-bit load multiplexer.
+  // A group of flags (16 at full size) is collected in the stage and written
+  // whole as one row of the register file.
   always @(*) begin
     stage_d = stage_q;
     stage_d[flag_wr_ptr[SLOT_W-1:0]] = flag_wr_value;
@@ -55,27 +60,38 @@ module mdk_axw_flags (
   );
 
   assign group_done = flag_wr && &flag_wr_ptr[SLOT_W-1:0];
+  assign wr_group = flag_wr_ptr[MDK_TRK_W-1:SLOT_W];
 
-  genvar group;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : gen_group
-      mdk_greg #(
-          .WIDTH(SLOTS),
-          .RESET(0)
-      ) u_group (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(group_done && flag_wr_ptr[MDK_TRK_W-1:SLOT_W] == group[GROUP_W-1:0]),
-          .reg_d (stage_d),
-          .reg_q (group_q[group])
-      );
-    end
-  endgenerate
-
-  // The lap bit keeps an entry one lap behind the writer out of the stage.
-  assign rd_staged = flag_rd_ptr[PTR_W-1:SLOT_W] == flag_wr_ptr[PTR_W-1:SLOT_W];
+  // The row of the next read pointer is read every cycle, so the output
+  // always holds the reader's group.
   assign rd_group = flag_rd_ptr[MDK_TRK_W-1:SLOT_W];
   assign rd_slot = flag_rd_ptr[SLOT_W-1:0];
-  assign flag_rd_value = rd_staged ? stage_q[rd_slot] : group_q[rd_group][rd_slot];
+  assign rd_next_group = (flag_rd_step && &rd_slot) ? rd_group + 1'b1 : rd_group;
+
+  mdk_ram_1r1w #(
+      .WIDTH (SLOTS),
+      .DEPTH (GROUPS),
+      .ADDR_W(GROUP_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_flag_ram (
+      .clk      (clk),
+      .ram_wen  (group_done),
+      .ram_waddr(wr_group),
+      .ram_wdata(stage_d),
+      .ram_ren  (1'b1),
+      .ram_raddr(rd_next_group),
+      .ram_rdata(ram_rdata)
+  );
+
+  // A row read on the edge that writes it is not valid. The stage still holds
+  // that group in the next cycle, so it is read from there instead.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ram_fresh <= 1'b0;
+    else ram_fresh <= group_done && rd_next_group == wr_group;
+  end
+
+  // The lap bit keeps an entry one lap behind the writer out of the stage.
+  assign rd_staged = ram_fresh || flag_rd_ptr[PTR_W-1:SLOT_W] == flag_wr_ptr[PTR_W-1:SLOT_W];
+  assign flag_rd_value = rd_staged ? stage_q[rd_slot] : ram_rdata[rd_slot];
 
 endmodule

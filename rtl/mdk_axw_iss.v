@@ -146,56 +146,57 @@ module mdk_axw_iss (
 
   output wire iss_idle;
 
-  reg                        iss_up;
+  reg                            iss_up;
 
   // command queue
-  wire [          CMD_W-1:0] cmd_wdata;
-  wire [          CMD_W-1:0] cmd_rdata;
-  wire                       cmd_full;
-  wire                       cmd_empty;
-  wire                       cmd_pop;
+  wire [              CMD_W-1:0] cmd_wdata;
+  wire [              CMD_W-1:0] cmd_rdata;
+  wire                           cmd_full;
+  wire                           cmd_empty;
+  wire                           cmd_pop;
   // occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      CMD_CNT_W-1:0] cmd_count;
+  wire [          CMD_CNT_W-1:0] cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ MDK_CMD_KIND_W-1:0] cmd_kind;
-  wire [     MDK_ADDR_W-1:0] cmd_addr;
-  wire [    MDK_BEATS_W-1:0] cmd_beats;
-  wire [   MDK_WB_ROW_W-1:0] cmd_row;
-  wire [        CTX16_W-1:0] cmd_ctx;
-  wire [         OUTB_W-1:0] cmd_outcome;
-  wire [     MDK_RECS_W-1:0] cmd_records;
-  wire [MDK_CPL_BYTES_W-1:0] cmd_bytes;
-  wire [ MDK_CPL_FLAG_W-1:0] cmd_flags;
-  wire [      MDK_SEQ_W-1:0] cmd_seq;
+  wire [     MDK_CMD_KIND_W-1:0] cmd_kind;
+  wire [         MDK_ADDR_W-1:0] cmd_addr;
+  wire [        MDK_BEATS_W-1:0] cmd_beats;
+  wire [       MDK_WB_ROW_W-1:0] cmd_row;
+  wire [            CTX16_W-1:0] cmd_ctx;
+  wire [             OUTB_W-1:0] cmd_outcome;
+  wire [         MDK_RECS_W-1:0] cmd_records;
+  wire [    MDK_CPL_BYTES_W-1:0] cmd_bytes;
+  wire [     MDK_CPL_FLAG_W-1:0] cmd_flags;
+  wire [          MDK_SEQ_W-1:0] cmd_seq;
 
   // page split
-  reg                        split_pending;
-  reg  [     MDK_ADDR_W-1:0] split_addr;
-  reg  [    MDK_BEATS_W-1:0] split_beats;
-  reg  [   MDK_WB_ROW_W-1:0] split_row;
-  wire [   PAGE_BEATS_W-1:0] page_offset;
-  wire [     PAGE_BEATS_W:0] page_room;
-  wire                       page_cross;
-  wire [    MDK_BEATS_W-1:0] first_beats;
+  reg                            split_pending;
+  wire [MDK_ADDR_W-1:PAGE_SHIFT] split_page;
+  wire [         MDK_ADDR_W-1:0] split_addr;
+  wire [        MDK_BEATS_W-1:0] split_beats;
+  wire [       MDK_WB_ROW_W-1:0] split_row;
+  wire [       PAGE_BEATS_W-1:0] page_offset;
+  wire [         PAGE_BEATS_W:0] page_room;
+  wire                           page_cross;
+  wire [        MDK_BEATS_W-1:0] first_beats;
 
   // requests and grants
-  wire                       aw_free;
-  wire                       cmd_is_write;
-  wire                       cmd_is_release;
-  wire                       cmd_is_cpl;
-  wire                       cmd_is_undefined;
-  wire                       cmd_req;
-  wire                       ring_room;
-  reg                        ring_held;
-  wire                       ring_offer;
-  wire                       ring_req;
-  reg                        prefer_ring;
-  wire                       grant_cmd;
-  wire                       grant_ring;
-  wire                       issue_burst;
-  reg  [     MDK_ADDR_W-1:0] aw_addr_d;
-  reg  [          LEN_W-1:0] aw_len_d;
+  wire                           aw_free;
+  wire                           cmd_is_write;
+  wire                           cmd_is_release;
+  wire                           cmd_is_cpl;
+  wire                           cmd_is_undefined;
+  wire                           cmd_req;
+  wire                           ring_room;
+  reg                            ring_held;
+  wire                           ring_offer;
+  wire                           ring_req;
+  reg                            prefer_ring;
+  wire                           grant_cmd;
+  wire                           grant_ring;
+  wire                           issue_burst;
+  reg  [         MDK_ADDR_W-1:0] aw_addr_d;
+  reg  [              LEN_W-1:0] aw_len_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) iss_up <= 1'b0;
@@ -288,18 +289,27 @@ module mdk_axw_iss (
   assign cmd_pop = grant_cmd && !(cmd_is_write && !split_pending && page_cross);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      split_pending <= 1'b0;
-      split_addr    <= {MDK_ADDR_W{1'b0}};
-      split_beats   <= {MDK_BEATS_W{1'b0}};
-      split_row     <= {MDK_WB_ROW_W{1'b0}};
-    end else if (grant_cmd && cmd_is_write) begin
-      split_pending <= !split_pending && page_cross;
-      split_addr    <= {cmd_addr[MDK_ADDR_W-1:PAGE_SHIFT] + 1'b1, {PAGE_SHIFT{1'b0}}};
-      split_beats   <= cmd_beats - first_beats;
-      split_row     <= cmd_row + {{(MDK_WB_ROW_W - MDK_BEATS_W) {1'b0}}, first_beats};
-    end
+    if (!rst_n) split_pending <= 1'b0;
+    else if (grant_cmd && cmd_is_write) split_pending <= !split_pending && page_cross;
   end
+
+  // second half fields, read only while split_pending is set
+  mdk_greg #(
+      .WIDTH(MDK_ADDR_W - PAGE_SHIFT + MDK_BEATS_W + MDK_WB_ROW_W),
+      .RESET(0)
+  ) u_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(grant_cmd && cmd_is_write),
+      .reg_d({
+        cmd_addr[MDK_ADDR_W-1:PAGE_SHIFT] + 1'b1,
+        cmd_beats - first_beats,
+        cmd_row + {{(MDK_WB_ROW_W - MDK_BEATS_W) {1'b0}}, first_beats}
+      }),
+      .reg_q({split_page, split_beats, split_row})
+  );
+
+  assign split_addr  = {split_page, {PAGE_SHIFT{1'b0}}};
 
   // write address register
   assign issue_burst = grant_ring || (grant_cmd && cmd_is_write);
@@ -324,7 +334,8 @@ module mdk_axw_iss (
   end
 
   mdk_greg #(
-      .WIDTH(MDK_ADDR_W + LEN_W)
+      .WIDTH(MDK_ADDR_W + LEN_W),
+      .RESET(0)
   ) u_aw (
       .clk   (clk),
       .rst_n (rst_n),

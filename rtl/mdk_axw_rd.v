@@ -78,7 +78,8 @@ module mdk_axw_rd (
   end
 
   mdk_greg #(
-      .WIDTH(MDK_ADDR_W + LEN_W)
+      .WIDTH(MDK_ADDR_W + LEN_W),
+      .RESET(0)
   ) u_ar (
       .clk   (clk),
       .rst_n (rst_n),

@@ -65,7 +65,7 @@ module mdk_axw_trk (
   localparam integer ENTRY_DATA_W = ENTRY_BYTES * BYTE_W;
   localparam integer ENTRY_W = ENTRY_BYTES * (BYTE_W + 1);
   localparam integer RING_Q_DEPTH = 12;
-  localparam integer RING_Q_CNT_W = 4;
+  localparam integer RING_Q_PTR_W = 4;
   localparam integer BEAT_SHIFT = 5;
   localparam integer RING_SPAN_W = 20;
   localparam integer RING_LOW_W = RING_SPAN_W - BEAT_SHIFT;
@@ -134,7 +134,7 @@ module mdk_axw_trk (
   output reg [MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
 
   // write error events
-  output reg axw_evt_valid;
+  output wire axw_evt_valid;
   input wire rng_axw_evt_ready;
   output reg [MDK_RING_ENTRY_W-1:0] axw_evt_entry;
 
@@ -180,10 +180,14 @@ module mdk_axw_trk (
   wire    [ MDK_ADDR_W-1:BEAT_SHIFT] ring_base;
   wire    [MDK_ADDR_W-1:RING_SPAN_W] ring_high;
   wire    [               CNT_W-1:0] ring_q_seq;
-  // occupancy is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [        RING_Q_CNT_W-1:0] ring_q_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [        RING_Q_PTR_W-1:0] ring_q_count;
+  reg     [        RING_Q_PTR_W-1:0] ring_q_wr;
+  reg     [        RING_Q_PTR_W-1:0] ring_q_rd;
+  wire    [        RING_Q_PTR_W-1:0] ring_q_rd_next;
+  wire                               ring_q_pop;
+  reg                                ring_q_fresh;
+  wire    [            RING_Q_W-1:0] ring_q_ram_rdata;
+  wire    [            RING_Q_W-1:0] ring_q_last;
   wire                               b_fire;
   wire                               b_error;
   wire                               b_record;
@@ -256,7 +260,6 @@ module mdk_axw_trk (
   integer                            valid_slot;
 
   // write error event fields
-  wire                               evt_load;
   wire                               evt_parity;
   wire    [          MDK_ADDR_W-1:0] evt_addr;
   wire    [             CTX16_W-1:0] evt_ctx;
@@ -403,9 +406,9 @@ module mdk_axw_trk (
     end
   end
 
-  // Both flag stores are written in record burst order and read at
-  // retirement. A burst is answered only after its last W beat, so its
-  // parity flag is always written before it is read.
+  // Both flag stores are written in record burst order and read in that
+  // order at retirement. A burst is answered only after its last W beat, so
+  // its parity flag is always written before it is read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rec_w_cnt <= {CNT_W{1'b0}};
     else if (wr_burst_done) rec_w_cnt <= rec_w_cnt + 1'b1;
@@ -418,6 +421,7 @@ module mdk_axw_trk (
       .flag_wr_value(b_error),
       .flag_wr_ptr  (rec_resp_cnt),
       .flag_rd_ptr  (rec_ret_cnt),
+      .flag_rd_step (retire_burst),
       .flag_rd_value(head_resp_err)
   );
 
@@ -428,6 +432,7 @@ module mdk_axw_trk (
       .flag_wr_value(wr_burst_perr),
       .flag_wr_ptr  (rec_w_cnt),
       .flag_rd_ptr  (rec_ret_cnt),
+      .flag_rd_step (retire_burst),
       .flag_rd_value(head_data_err)
   );
 
@@ -449,21 +454,53 @@ module mdk_axw_trk (
   assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt;
   assign trk_ring_room = !ring_q_full;
 
-  mdk_fifo #(
-      .WIDTH(RING_Q_W),
-      .DEPTH(RING_Q_DEPTH),
-      .CNT_W(RING_Q_CNT_W)
-  ) u_ring_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (trk_ring_issue),
-      .fifo_wdata(ring_q_wdata),
-      .fifo_full (ring_q_full),
-      .fifo_pop  (b_fire && ring_q_match),
-      .fifo_rdata(ring_q_rdata),
-      .fifo_empty(ring_q_empty),
-      .fifo_count(ring_q_count)
+  // The queue sits in a register file of 16 rows, with the same read-ahead
+  // and copy of the last push as the write queue of the data path.
+  assign ring_q_count = ring_q_wr - ring_q_rd;
+  assign ring_q_empty = ring_q_wr == ring_q_rd;
+  assign ring_q_full = ring_q_count == RING_Q_DEPTH[RING_Q_PTR_W-1:0];
+  assign ring_q_pop = b_fire && ring_q_match;
+  assign ring_q_rd_next = ring_q_rd + {{(RING_Q_PTR_W - 1) {1'b0}}, ring_q_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q_wr    <= {RING_Q_PTR_W{1'b0}};
+      ring_q_rd    <= {RING_Q_PTR_W{1'b0}};
+      ring_q_fresh <= 1'b0;
+    end else begin
+      if (trk_ring_issue) ring_q_wr <= ring_q_wr + 1'b1;
+      ring_q_rd    <= ring_q_rd_next;
+      ring_q_fresh <= trk_ring_issue && ring_q_wr == ring_q_rd_next;
+    end
+  end
+
+  mdk_ram_1r1w #(
+      .WIDTH (RING_Q_W),
+      .DEPTH (1 << RING_Q_PTR_W),
+      .ADDR_W(RING_Q_PTR_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_ring_ram (
+      .clk      (clk),
+      .ram_wen  (trk_ring_issue),
+      .ram_waddr(ring_q_wr),
+      .ram_wdata(ring_q_wdata),
+      .ram_ren  (1'b1),
+      .ram_raddr(ring_q_rd_next),
+      .ram_rdata(ring_q_ram_rdata)
   );
+
+  mdk_greg #(
+      .WIDTH(RING_Q_W),
+      .RESET(0)
+  ) u_ring_last (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(trk_ring_issue),
+      .reg_d (ring_q_wdata),
+      .reg_q (ring_q_last)
+  );
+
+  assign ring_q_rdata = ring_q_fresh ? ring_q_last : ring_q_ram_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,8 +521,8 @@ module mdk_axw_trk (
   assign head_answered = rec_resp_cnt != rec_ret_cnt;
   assign head_needs_event = head_resp_err || head_data_err || head_perr;
   assign retire_burst = head_valid && !head_cpl && head_answered
-      && (!head_needs_event || !axw_evt_valid);
-  assign axw_cpl_valid = head_valid && head_cpl && !axw_evt_valid;
+      && (!head_needs_event || rng_axw_evt_ready);
+  assign axw_cpl_valid = head_valid && head_cpl;
   assign retire_cpl = axw_cpl_valid && rng_cpl_ready;
   assign head_retire = retire_burst || retire_cpl;
 
@@ -587,25 +624,12 @@ module mdk_axw_trk (
     end
   end
 
-  // write error event, posted before any later completion
-  assign evt_load = retire_burst && head_needs_event;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) axw_evt_valid <= 1'b0;
-    else if (evt_load) axw_evt_valid <= 1'b1;
-    else if (rng_axw_evt_ready) axw_evt_valid <= 1'b0;
-  end
-
-  mdk_greg #(
-      .WIDTH(1 + MDK_ADDR_W + CTX16_W),
-      .RESET(0)
-  ) u_evt (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(evt_load),
-      .reg_d ({!head_resp_err, head_addr, head_ctx}),
-      .reg_q ({evt_parity, evt_addr, evt_ctx})
-  );
+  // A failed burst stays at the head until its event is taken, so the event
+  // is read from the head fields and precedes every later completion.
+  assign axw_evt_valid = head_valid && !head_cpl && head_answered && head_needs_event;
+  assign evt_parity = !head_resp_err;
+  assign evt_addr = head_addr;
+  assign evt_ctx = head_ctx;
 
   always @(*) begin
     axw_evt_entry = {
@@ -691,7 +715,6 @@ module mdk_axw_trk (
     end
   end
 
-  assign trk_idle = alloc_cnt == ret_cnt && in_flight == {CNT_W{1'b0}} && !axw_evt_valid
-      && !axw_rwr_done;
+  assign trk_idle = alloc_cnt == ret_cnt && in_flight == {CNT_W{1'b0}} && !axw_rwr_done;
 
 endmodule

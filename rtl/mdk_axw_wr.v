@@ -40,7 +40,7 @@ module mdk_axw_wr (
   localparam integer OUTB_W = 8;
   localparam integer BYTE_W = 8;
   localparam integer WQ_DEPTH = 8;
-  localparam integer WQ_CNT_W = 4;
+  localparam integer WQ_PTR_W = 3;
   localparam integer WQ_W = 2 + MDK_WB_ROW_W + MDK_BEATS_W + 1 + CTX16_W + OUTB_W;
   localparam integer PTR_W = MDK_WB_ROW_W + 1;
 
@@ -78,7 +78,7 @@ module mdk_axw_wr (
   output reg m_axi_wvalid;
   input wire m_axi_wready;
   output wire [MDK_DATA_W-1:0] m_axi_wdata;
-  output reg [MDK_KEEP_W-1:0] m_axi_wstrb;
+  output wire [MDK_KEEP_W-1:0] m_axi_wstrb;
   output wire [MDK_KEEP_W-1:0] m_axi_wuser;
   output reg m_axi_wlast;
 
@@ -95,10 +95,12 @@ module mdk_axw_wr (
   wire    [        WQ_W-1:0] wq_rdata;
   wire                       wq_empty;
   wire                       wq_pop;
-  // occupancy is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [    WQ_CNT_W-1:0] wq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [      WQ_PTR_W:0] wq_wr_ptr;
+  reg     [      WQ_PTR_W:0] wq_rd_ptr;
+  wire    [      WQ_PTR_W:0] wq_rd_next;
+  reg                        wq_fresh;
+  wire    [        WQ_W-1:0] wq_ram_rdata;
+  wire    [        WQ_W-1:0] wq_last;
   wire    [             1:0] wq_head_kind;
   wire    [MDK_WB_ROW_W-1:0] wq_head_row;
   wire    [ MDK_BEATS_W-1:0] wq_head_beats;
@@ -119,50 +121,81 @@ module mdk_axw_wr (
   wire                       fetch_done;
   wire                       fetch_read;
   wire                       fetch_release;
+  wire                       fetch_beat;
 
   // buffer read
   reg                        s2_valid;
   reg                        s2_ring;
   reg                        s2_last;
   reg                        s2_header;
-  reg     [MDK_WB_ROW_W-1:0] s2_row;
-  reg     [     CTX16_W-1:0] s2_ctx;
-  reg     [      OUTB_W-1:0] s2_outcome;
+  wire    [MDK_WB_ROW_W-1:0] s2_row;
+  wire    [     CTX16_W-1:0] s2_ctx;
+  wire    [      OUTB_W-1:0] s2_outcome;
   wire                       s2_move;
   wire    [  MDK_BEAT_W-1:0] wb_rdata;
 
   // header merge and parity check
   reg     [  MDK_BEAT_W-1:0] merged;
   reg     [   MDK_LANES-1:0] lane_perr;
-  reg     [  MDK_KEEP_W-1:0] ring_user;
+  reg     [  MDK_KEEP_W-1:0] lane_parity;
   reg     [  MDK_DATA_W-1:0] w_data;
   reg     [  MDK_KEEP_W-1:0] w_user;
   reg                        w_perr;
   reg                        w_burst_perr;
   reg                        w_ring;
-  reg     [MDK_WB_ROW_W-1:0] w_row;
+  wire    [MDK_WB_ROW_W-1:0] w_row;
   wire                       w_fire;
   integer                    check_lane;
-  integer                    out_lane;
 
   // queue
   assign wq_wdata = {wq_kind, wq_row, wq_beats, wq_header, wq_ctx, wq_outcome};
 
-  mdk_fifo #(
-      .WIDTH(WQ_W),
-      .DEPTH(WQ_DEPTH),
-      .CNT_W(WQ_CNT_W)
-  ) u_wq_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (wq_push),
-      .fifo_wdata(wq_wdata),
-      .fifo_full (wq_full),
-      .fifo_pop  (wq_pop),
-      .fifo_rdata(wq_rdata),
-      .fifo_empty(wq_empty),
-      .fifo_count(wq_count)
+  // The queue sits in a register file. Its row at the next read pointer is
+  // read every cycle, and an entry pushed on the edge that reads its row comes
+  // from a copy of the last push.
+  assign wq_empty = wq_wr_ptr == wq_rd_ptr;
+  assign wq_full = wq_wr_ptr == {~wq_rd_ptr[WQ_PTR_W], wq_rd_ptr[WQ_PTR_W-1:0]};
+  assign wq_rd_next = wq_rd_ptr + {{WQ_PTR_W{1'b0}}, wq_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_wr_ptr <= {(WQ_PTR_W + 1) {1'b0}};
+      wq_rd_ptr <= {(WQ_PTR_W + 1) {1'b0}};
+      wq_fresh  <= 1'b0;
+    end else begin
+      if (wq_push) wq_wr_ptr <= wq_wr_ptr + 1'b1;
+      wq_rd_ptr <= wq_rd_next;
+      wq_fresh  <= wq_push && wq_wr_ptr[WQ_PTR_W-1:0] == wq_rd_next[WQ_PTR_W-1:0];
+    end
+  end
+
+  mdk_ram_1r1w #(
+      .WIDTH (WQ_W),
+      .DEPTH (WQ_DEPTH),
+      .ADDR_W(WQ_PTR_W),
+      .MACRO ("fakeregfile_64x64")
+  ) u_wq_ram (
+      .clk      (clk),
+      .ram_wen  (wq_push),
+      .ram_waddr(wq_wr_ptr[WQ_PTR_W-1:0]),
+      .ram_wdata(wq_wdata),
+      .ram_ren  (1'b1),
+      .ram_raddr(wq_rd_next[WQ_PTR_W-1:0]),
+      .ram_rdata(wq_ram_rdata)
   );
+
+  mdk_greg #(
+      .WIDTH(WQ_W),
+      .RESET(0)
+  ) u_wq_last (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(wq_push),
+      .reg_d (wq_wdata),
+      .reg_q (wq_last)
+  );
+
+  assign wq_rdata = wq_fresh ? wq_last : wq_ram_rdata;
 
   assign {wq_head_kind, wq_head_row, wq_head_beats, wq_head_header, wq_head_ctx,
           wq_head_outcome} = wq_rdata;
@@ -173,6 +206,7 @@ module mdk_axw_wr (
   assign fetch_read = fetch_go && cur_kind == WQ_RECORD;
   assign fetch_release = fetch_go && cur_kind == WQ_RELEASE;
   assign fetch_done = fetch_go && (cur_kind != WQ_RECORD || cur_last);
+  assign fetch_beat = fetch_go && !fetch_release;
   assign wq_pop = !wq_empty && (!cur_valid || fetch_done);
 
   always @(posedge clk or negedge rst_n) begin
@@ -237,25 +271,30 @@ module mdk_axw_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid   <= 1'b0;
-      s2_ring    <= 1'b0;
-      s2_last    <= 1'b0;
-      s2_header  <= 1'b0;
-      s2_row     <= {MDK_WB_ROW_W{1'b0}};
-      s2_ctx     <= {CTX16_W{1'b0}};
-      s2_outcome <= {OUTB_W{1'b0}};
-    end else if (fetch_go && !fetch_release) begin
-      s2_valid   <= 1'b1;
-      s2_ring    <= cur_kind == WQ_RING;
-      s2_last    <= cur_kind == WQ_RING || cur_last;
-      s2_header  <= cur_kind == WQ_RECORD && cur_header;
-      s2_row     <= cur_row;
-      s2_ctx     <= cur_ctx;
-      s2_outcome <= cur_outcome;
+      s2_valid  <= 1'b0;
+      s2_ring   <= 1'b0;
+      s2_last   <= 1'b0;
+      s2_header <= 1'b0;
+    end else if (fetch_beat) begin
+      s2_valid  <= 1'b1;
+      s2_ring   <= cur_kind == WQ_RING;
+      s2_last   <= cur_kind == WQ_RING || cur_last;
+      s2_header <= cur_kind == WQ_RECORD && cur_header;
     end else if (s2_move) begin
       s2_valid <= 1'b0;
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_WB_ROW_W + CTX16_W + OUTB_W),
+      .RESET(0)
+  ) u_s2_fields (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(fetch_beat),
+      .reg_d ({cur_row, cur_ctx, cur_outcome}),
+      .reg_q ({s2_row, s2_ctx, s2_outcome})
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ring_busy <= 1'b0;
@@ -264,7 +303,8 @@ module mdk_axw_wr (
   end
 
   // Header bytes 12 to 14 take the final context and outcome with fresh
-  // parity, and only the lanes read from the buffer are checked.
+  // parity, so their check passes by construction. A ring beat shares the
+  // lane parity trees and takes the tree output as its user bits.
   always @(*) begin
     merged = wb_rdata;
     if (s2_header) begin
@@ -275,13 +315,11 @@ module mdk_axw_wr (
       merged[MDK_HDR_OUTCOME*MDK_LANE_W+:MDK_LANE_W] = {~^s2_outcome, s2_outcome};
     end
     for (check_lane = 0; check_lane < MDK_LANES; check_lane = check_lane + 1) begin
-      lane_perr[check_lane] = ~^wb_rdata[check_lane*MDK_LANE_W+:MDK_LANE_W];
-      ring_user[check_lane] = ~^ring_data[check_lane*BYTE_W+:BYTE_W];
-    end
-    if (s2_header) begin
-      lane_perr[MDK_HDR_CTX]     = 1'b0;
-      lane_perr[MDK_HDR_CTX+1]   = 1'b0;
-      lane_perr[MDK_HDR_OUTCOME] = 1'b0;
+      w_data[check_lane*BYTE_W+:BYTE_W] = s2_ring ? ring_data[check_lane*BYTE_W+:BYTE_W]
+          : merged[check_lane*MDK_LANE_W+:BYTE_W];
+      lane_parity[check_lane] = ~^w_data[check_lane*BYTE_W+:BYTE_W];
+      lane_perr[check_lane] = lane_parity[check_lane] != merged[check_lane*MDK_LANE_W+BYTE_W];
+      w_user[check_lane] = s2_ring ? lane_parity[check_lane] : merged[check_lane*MDK_LANE_W+BYTE_W];
     end
   end
 
@@ -290,39 +328,27 @@ module mdk_axw_wr (
     if (!rst_n) begin
       m_axi_wvalid <= 1'b0;
       m_axi_wlast  <= 1'b0;
-      m_axi_wstrb  <= {MDK_KEEP_W{1'b0}};
       w_perr       <= 1'b0;
       w_ring       <= 1'b0;
-      w_row        <= {MDK_WB_ROW_W{1'b0}};
     end else if (s2_move) begin
       m_axi_wvalid <= 1'b1;
       m_axi_wlast  <= s2_last;
-      m_axi_wstrb  <= s2_ring ? ring_strb : {MDK_KEEP_W{1'b1}};
       w_perr       <= !s2_ring && |lane_perr;
       w_ring       <= s2_ring;
-      w_row        <= s2_row;
     end else if (m_axi_wready) begin
       m_axi_wvalid <= 1'b0;
     end
   end
 
-  always @(*) begin
-    for (out_lane = 0; out_lane < MDK_LANES; out_lane = out_lane + 1) begin
-      w_data[out_lane*BYTE_W+:BYTE_W] = s2_ring ? ring_data[out_lane*BYTE_W+:BYTE_W]
-          : merged[out_lane*MDK_LANE_W+:BYTE_W];
-      w_user[out_lane] = s2_ring ? ring_user[out_lane] : merged[out_lane*MDK_LANE_W+BYTE_W];
-    end
-  end
-
   mdk_greg #(
-      .WIDTH(MDK_DATA_W + MDK_KEEP_W),
+      .WIDTH(MDK_DATA_W + 2 * MDK_KEEP_W + MDK_WB_ROW_W),
       .RESET(0)
   ) u_w_data (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(s2_move),
-      .reg_d ({w_data, w_user}),
-      .reg_q ({m_axi_wdata, m_axi_wuser})
+      .reg_d ({w_data, w_user, s2_ring ? ring_strb : {MDK_KEEP_W{1'b1}}, s2_row}),
+      .reg_q ({m_axi_wdata, m_axi_wuser, m_axi_wstrb, w_row})
   );
 
   // parity errors by beat for the log, by record burst for the tracker

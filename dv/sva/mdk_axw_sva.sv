@@ -278,6 +278,20 @@ module mdk_axw_sva (
   c_scrub_find :
   cover property (u_trk.trk_scrub_err);
 
+  // queues in register files: no push when full, no pop when empty
+  a_wq_push :
+  assert property (u_wr.wq_push |-> !u_wr.wq_full);
+  a_wq_pop :
+  assert property (u_wr.wq_pop |-> !u_wr.wq_empty);
+  a_ring_q_push :
+  assert property (u_trk.trk_ring_issue |-> !u_trk.ring_q_full);
+  a_ring_q_pop :
+  assert property (u_trk.ring_q_pop |-> !u_trk.ring_q_empty);
+  c_wq_full :
+  cover property (u_wr.wq_full);
+  c_ring_q_full :
+  cover property (u_trk.ring_q_full);
+
   // a taken ring write is held until issued, and a requesting one loses at
   // most one turn to commands
   a_ring_held_busy :
