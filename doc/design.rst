@@ -744,7 +744,17 @@ and 4 events until their writes have their responses, because a write that
 gets SLVERR is written again. A completion is kept without the bits that no
 chunk can set (context bits 15:13, address bits 11:0 and flag bits 7:4), and
 they are written as zero. Free-ring reads from ``mdk_ctx`` go through
-``ctx_rd_*`` and come back on ``axw_rdat_*``.
+``ctx_rd_*`` and come back on ``axw_rdat_*`` one cycle after the R beat,
+from a register.
+
+``axw_rwr_ready`` is driven from flops. It is asserted whenever the manager
+holds no ring beat, and a write taken on it waits in the manager until its
+address can be issued, which may be in the same cycle. A taken write
+competes with commands for the write address register under the same rules
+as before the take: it alternates with commands, needs a free
+outstanding-burst slot (from the reserve for a completion-ring write) and is
+not issued while delivery is stopped. Its place in the W order is therefore
+set when its address is issued, not when it is taken.
 
 Ring writes take no tracker entry. They hold only an outstanding-burst slot,
 which their own response frees, so a completion waits only for the record
@@ -760,7 +770,11 @@ Write data path
 ~~~~~~~~~~~~~~~
 
 Every burst, ring write and release enters an 8-entry queue in address order
-when its address is issued, so W never waits for an address. The fetch stage
+when its address is issued, so W never waits for an address. The queue is
+kept in a register file whose row at the next read pointer is read in every
+cycle. An entry pushed on the edge that reads its row is taken from a copy of
+the last push, because the register file does not return a row that is
+written on the same edge. The fetch stage
 reads one buffer row a cycle, the RAM output register holds it as the read
 stage, and the W output register follows. A beat moves on whenever the W
 register is empty or accepted, so bursts run back to back with no idle cycle.
@@ -773,11 +787,12 @@ fresh parity and are not checked, because the stored bytes are never sent. A
 failed lane is reported once per beat (source 9, the row), and the burst's
 data parity flag is the OR over its beats, taken when its last beat leaves W.
 
-A ring beat's data and strobes are not copied into the manager.
-``mdk_rng`` keeps the granted write's slot, index and address registers, and
-so its entry data, until ``axw_ring_busy`` falls as the beat enters the W
-register, and offers no new write while it is set. Only one ring beat is in
-the write path at a time.
+A ring beat's ring select, address, data and strobes are not copied into the
+manager. ``axw_ring_busy`` rises in the cycle after the take and falls as the
+beat enters the W register. ``mdk_rng`` keeps the taken write's slot, index
+and address registers, and so its entry data, while it is set, and offers no
+new write. Only one ring beat is in the manager at a time. A ring beat's user
+bits come from the same parity trees that check the record lanes.
 
 Burst tracker
 ~~~~~~~~~~~~~
@@ -792,13 +807,19 @@ The response error and the data parity error of each record burst are kept in
 two flag stores of 256 entries, indexed by record burst number. Responses and
 last W beats both come in burst order, so each store is written in order and
 read in order at retirement. A store collects 16 flags in a stage register
-and copies them whole into one of 16 group registers, so no flag needs its
-own load multiplexer. A read whose group (lap bit included) is the one being
-collected comes from the stage. A burst is answered only after its last W
-beat, so both flags are written before the burst can retire.
+and writes them as one row of its own register file (16 rows of 16 bits).
+The row of the next read pointer is read in every cycle. A read whose group
+(lap bit included) is the one being collected comes from the stage, and so
+does a read in the cycle after its group was written, when the register file
+output is not yet valid. A burst is answered only after its last W beat, so
+both flags are written before the burst can retire.
 
-A write error or a data parity error is posted as an event when its burst
-retires, and the first completion of the same context queued behind the
+The queue of ring writes in flight (12 entries) sits in a register file of 16
+rows, read ahead and bypassed in the same way as the write queue.
+
+A write error or a data parity error is posted as an event from the tracker
+head. The failed burst retires when ``mdk_rng`` takes the event, so the event
+precedes every later completion, and the first completion of the same context queued behind the
 failed burst carries the write error or data parity flag (an 8-entry table of
 failed contexts, flagging conservatively when it overflows). While the table
 has overflowed, every completion leaving the tracker takes the write error
@@ -823,16 +844,49 @@ group                                  bits      reset read while
 completion queue entry (8)             79        no    entry waiting or sent
 event queue entry (4)                  128       no    entry waiting or sent
 offered ring write                     67        no    ``rng_wr_valid`` or busy
-W data and user bits                   288       no    ``m_axi_wvalid``
-write and read address                 56 each   yes   always (port)
+W data, user bits, strobes and row     327       no    ``m_axi_wvalid``
+write and read address                 56 each   no    address valid
+free-ring read data                    256       no    ``axw_rdat_valid``
+second half of a split write           49        no    split pending
+read stage row, context and outcome    31        no    read stage valid
 header context and outcome             24        no    fetch valid
+last push of the write queue           40        no    copy selected
+last push of the ring write queue      25        no    copy selected
 tracker head fields                    99        no    head valid
 failed-context table entry (8)         27        no    entry live
-write error event fields               65        no    ``axw_evt_valid``
-error flag stage and groups (2 x 17)   16        no    group written
+error flag stage (2)                   16        no    group collected
 error log index per source (5)         8         no    source pending
 error log sequence                     16        no    source pending
 ====================================== ========= ===== ==========================
+
+The report fields of ``axw_err_*`` load in every cycle without a reset and
+are read only with ``axw_err_valid``.
+
+Area
+~~~~
+
+The figures come from ``make synth-unit-mdk_axw`` (the unit alone, full
+build, 2.60 ns clock, slow corner, no wires) before and after the port and
+area changes of this section. The worst slack that the target prints
+includes the port budget, so the worst register-to-register slack is given
+beside it.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            9,837        6,846
+flops                                     2,553        1,681
+clock gates                               76           28
+register file macros (128x64 and 64x64)   9 and 0      9 and 4
+worst setup slack, ports included         -370.3 ps    +202.0 ps
+worst register-to-register setup slack    not measured +1,589.4 ps
+========================================= ============ ===========
+
+The four 64 x 64 register files (two flag stores, the write queue and the
+ring write queue) add 16,384 bits of SRAM. They replace about 1,400 flops
+with their load gates and read multiplexers. The worst path with ports
+ends at ``axw_cpl_flags``, from the retirement count through the
+failed-context compare.
 
 Patrol scrub
 ------------
@@ -1090,7 +1144,7 @@ mdk_pair  ``-``          ``-``          238            592
 mdk_act   ``-``          ``-``          1,495          729
 mdk_ctx   417            ``-``          867            588
 mdk_cnt   ``-``          835            957            964
-mdk_axw   392            ``-``          670            826
+mdk_axw   ``-``          ``-``          625            578
 mdk_rng   252            298            1,425          476
 mdk_csr   ``-``          ``-``          1,735          550
 ========= ============== ============== ============== ==============
@@ -1098,14 +1152,17 @@ mdk_csr   ``-``          ``-``          1,735          550
 The paths over budget are these. ``mdk_rng`` grants an event source from
 the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
 ``mdk_ctx`` holds the counter port from ``cnt_ctx_perr`` (to
-``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
-``m_axi_awready`` and from the tracker count (826 ps). ``mdk_cnt`` checks
+``ctx_cnt_hold``). ``mdk_cnt`` checks
 parity of the space-saving table between ``csr_tbl_index`` and
 ``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). Each needs a register
 at the port, on one side or the other. The table was measured before the
 space-saving table moved its entries into a register file, which now starts
 the window's parity check at the register file's output, and before
-``csr_errlog_pending`` (550 ps then) was given a flop of its own.
+``csr_errlog_pending`` (550 ps then) was given a flop of its own. The
+``mdk_axw`` row was measured after its ring-write ready, read data and
+lost-report count were moved onto flops. Before that change the unit drove
+``axw_rwr_ready`` from ``m_axi_awready`` (392 ps) and from the tracker count
+(826 ps).
 
 Sign-off report
 ~~~~~~~~~~~~~~~
