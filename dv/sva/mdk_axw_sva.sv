@@ -301,6 +301,25 @@ module mdk_axw_sva (
   c_ring_held :
   cover property (u_iss.ring_held && u_iss.grant_ring);
 
+  // A held ring write whose burst slot is free waits at most for the write
+  // queue to drain (8 bursts of up to 32 beats) while AW and W are ready.
+  localparam int HELD_BOUND = 8 * 32 + 8;
+  int ring_held_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_held_wait <= 0;
+    end else if (u_iss.ring_held && !u_iss.grant_ring && !axw_stopped && u_iss.trk_ring_room
+        && u_iss.ring_room) begin
+      if (m_axi_awready && m_axi_wready) ring_held_wait <= ring_held_wait + 1;
+    end else begin
+      ring_held_wait <= 0;
+    end
+  end
+
+  a_ring_held_progress :
+  assert property (ring_held_wait <= HELD_BOUND);
+
   c_split :
   cover property (u_iss.split_pending);
   c_tracker_full :
