@@ -750,11 +750,11 @@ from a register.
 ``axw_rwr_ready`` is driven from flops. It is asserted whenever the manager
 holds no ring beat, and a write taken on it waits in the manager until its
 address can be issued, which may be in the same cycle. A taken write
-competes with commands for the write address register under the same rules
-as before the take: it alternates with commands, needs a free
-outstanding-burst slot (from the reserve for a completion-ring write) and is
-not issued while delivery is stopped. Its place in the W order is therefore
-set when its address is issued, not when it is taken.
+competes with commands for the write address register. It alternates with
+them, needs a free outstanding-burst slot (one of the reserve for a
+completion-ring write) and is not issued while delivery is stopped. Its place
+in the W order is therefore set when its address is issued, not when it is
+taken.
 
 Ring writes take no tracker entry. They hold only an outstanding-burst slot,
 which their own response frees, so a completion waits only for the record
@@ -819,11 +819,12 @@ rows, read ahead and bypassed in the same way as the write queue.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
-precedes every later completion, and the first completion of the same context queued behind the
-failed burst carries the write error or data parity flag (an 8-entry table of
-failed contexts, flagging conservatively when it overflows). While the table
-has overflowed, every completion leaving the tracker takes the write error
-flag, and the data parity flag only if a failed burst had a parity error.
+precedes every later completion, and the first completion of the same context
+queued behind the failed burst carries the write error or data parity flag (an
+8-entry table of failed contexts, flagging conservatively when it overflows).
+While the table has overflowed, every completion leaving the tracker takes the
+write error flag, and the data parity flag only if a failed burst had a parity
+error.
 
 The manager has five report sources (write buffer, tracker entry, record
 burst response, ring write response and tracker scrub). Each holds one report
@@ -883,8 +884,10 @@ worst register-to-register setup slack    not measured +1,589.4 ps
 ========================================= ============ ===========
 
 The four 64 x 64 register files (two flag stores, the write queue and the
-ring write queue) add 16,384 bits of SRAM. They replace about 1,400 flops
-with their load gates and read multiplexers. The worst path with ports
+ring write queue) add 16,384 bits of SRAM. They replace about 1,070 flops
+(the flag groups and the queue entries) with their load gates and read
+multiplexers. The free-ring read data register adds 256 flops, which take
+the place of as many port buffers. The worst path with ports
 ends at ``axw_cpl_flags``, from the retirement count through the
 failed-context compare.
 
