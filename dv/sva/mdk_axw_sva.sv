@@ -278,6 +278,48 @@ module mdk_axw_sva (
   c_scrub_find :
   cover property (u_trk.trk_scrub_err);
 
+  // queues in register files: no push when full, no pop when empty
+  a_wq_push :
+  assert property (u_wr.wq_push |-> !u_wr.wq_full);
+  a_wq_pop :
+  assert property (u_wr.wq_pop |-> !u_wr.wq_empty);
+  a_ring_q_push :
+  assert property (u_trk.trk_ring_issue |-> !u_trk.ring_q_full);
+  a_ring_q_pop :
+  assert property (u_trk.ring_q_pop |-> !u_trk.ring_q_empty);
+  c_wq_full :
+  cover property (u_wr.wq_full);
+  c_ring_q_full :
+  cover property (u_trk.ring_q_full);
+
+  // a taken ring write is held until issued, and a requesting one loses at
+  // most one turn to commands
+  a_ring_held_busy :
+  assert property (u_iss.ring_held |-> u_wr.ring_busy && !axw_rwr_ready);
+  a_ring_turn :
+  assert property (u_iss.ring_req && !u_iss.grant_ring |=> !u_iss.ring_req || u_iss.grant_ring);
+  c_ring_held :
+  cover property (u_iss.ring_held && u_iss.grant_ring);
+
+  // A held ring write whose burst slot is free waits at most for the write
+  // queue to drain (8 bursts of up to 32 beats) while AW and W are ready.
+  localparam int HELD_BOUND = 8 * 32 + 8;
+  int ring_held_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_held_wait <= 0;
+    end else if (u_iss.ring_held && !u_iss.grant_ring && !axw_stopped && u_iss.trk_ring_room
+        && u_iss.ring_room) begin
+      if (m_axi_awready && m_axi_wready) ring_held_wait <= ring_held_wait + 1;
+    end else begin
+      ring_held_wait <= 0;
+    end
+  end
+
+  a_ring_held_progress :
+  assert property (ring_held_wait <= HELD_BOUND);
+
   c_split :
   cover property (u_iss.split_pending);
   c_tracker_full :
