@@ -452,18 +452,26 @@ module mdk_cnt (
       })
   );
 
+  // The record's own row is checked as it enters stage 2, so the context unit
+  // has the result a cycle before the decision and holds its port from
+  // registers only. It stays valid until the next record's row is read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_ctx_perr <= 1'b0;
+    end else if (cnt_adv && cnt_v1) begin
+      cnt_ctx_perr <= cnt_row_c_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] !=
+          row_parity(cnt_row_c_s1[MDK_CR_DATA_W-1:0]);
+    end
+  end
+
   // Stage 3 keeps only the parity checks. The record and its row stay in the
   // stage 2 registers until the next record replaces them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_ctx_perr <= 1'b0;
       cnt_bad_q_s3 <= 1'b0;
       cnt_q_drained_s3 <= 1'b0;
     end else if (cnt_adv && cnt_v2) begin
       cnt_q_drained_s3 <= cnt_dr_v1 && (cnt_dr_ctx_s1 == CTX_QUAR);
-      cnt_ctx_perr <= cnt_row_c_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
-          cnt_row_c_s2[MDK_CR_DATA_W-1:0]
-      );
       cnt_bad_q_s3 <= cnt_quar_row[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
           cnt_quar_row[MDK_CR_DATA_W-1:0]
       );
