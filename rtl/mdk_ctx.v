@@ -238,6 +238,20 @@ module mdk_ctx (
     end
   endfunction
 
+  // commit request register
+  reg                         ctx_v0;
+  wire                        ctx_take;
+  wire [       MDK_CTX_W-1:0] ctx_c_s0;
+  wire [          OUTB_W-1:0] ctx_outcome_s0;
+  wire [     MDK_BEATS_W-1:0] ctx_beats_s0;
+  wire [    MDK_WB_ROW_W-1:0] ctx_row_s0;
+  wire [       MDK_SEQ_W-1:0] ctx_seq_s0;
+  wire                        ctx_sample_s0;
+
+  // counter unit state, registered at the port
+  reg                         ctx_cnt_swept;
+  reg                         ctx_cnt_stall_q;
+
   // schedule
   reg  [                 1:0] ctx_ph;
   wire                        ctx_hold;
@@ -268,7 +282,6 @@ module mdk_ctx (
   reg                         ctx_scrub_s2;
   reg                         ctx_scrub_s4;
   wire [         UNITS_W-1:0] ctx_units;
-  wire                        ctx_in_sample;
 
   // record through the read stages
   wire [       MDK_CTX_W-1:0] ctx_c_s1;
@@ -301,41 +314,37 @@ module mdk_ctx (
   wire [    MDK_CE_PAR_W-1:0] ctx_par_q_s2;
   wire                        ctx_open_q_s2;
 
-  // decision stage
+  // chunk decision, made in stage 2 and held for stage 3
+  wire                        ctx_sample_s2;
+  wire                        ctx_undet_s2;
+  wire                        ctx_quar_s2;
+  wire                        ctx_quarantine_s2;
+  wire                        ctx_use_q_s2;
+  wire                        ctx_f_bad_s2;
+  wire                        ctx_f_open_s2;
+  wire                        ctx_f_fits_s2;
+  wire                        ctx_f_full_s2;
+  wire                        ctx_release_s2;
+  wire                        ctx_write_s2;
   reg                         ctx_bad_c_s3;
-  reg                         ctx_bad_q_s3;
-  reg  [      MDK_FILL_W-1:0] ctx_sum_c_s3;
-  reg  [      MDK_FILL_W-1:0] ctx_sum_q_s3;
-  reg                         ctx_fits_c_s3;
-  reg                         ctx_fits_q_s3;
-  reg                         ctx_full_c_s3;
-  reg                         ctx_full_q_s3;
-  reg  [    MDK_CE_PAR_W-1:0] ctx_par_c_s3;
-  reg  [    MDK_CE_PAR_W-1:0] ctx_par_q_s3;
-  reg                         ctx_open_c_s3;
-  reg                         ctx_open_q_s3;
   reg                         ctx_corrupt_s3;
-  wire                        ctx_sample_s3;
-  wire                        ctx_undet_s3;
-  wire                        ctx_quar_s3;
-  wire                        ctx_quarantine;
-  wire                        ctx_use_q;
-  wire                        ctx_final_q;
-  wire [         ENTRY_W-1:0] ctx_f_entry;
-  wire                        ctx_f_bad;
-  wire                        ctx_f_open;
-  wire                        ctx_f_fits;
-  wire                        ctx_f_full;
+  reg                         ctx_quarantine;
+  reg                         ctx_use_q;
+  reg                         ctx_final_q;
+  reg                         ctx_f_bad;
+  reg                         ctx_f_fits;
+  reg                         ctx_q_err_s3;
+  reg                         ctx_release;
+  reg                         ctx_write;
+  reg                         ctx_close;
+  reg                         ctx_open;
+  reg                         ctx_full;
   wire [      MDK_FILL_W-1:0] ctx_f_sum;
   wire [    MDK_CE_PAR_W-1:0] ctx_f_par;
+  wire [         ENTRY_W-1:0] ctx_f_entry;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_f_base;
   wire [      MDK_FILL_W-1:0] ctx_f_fill;
   wire [      MDK_RECS_W-1:0] ctx_f_recs;
-  wire                        ctx_release;
-  wire                        ctx_write;
-  wire                        ctx_close;
-  wire                        ctx_open;
-  wire                        ctx_full;
   wire [         ENTRY_W-1:0] ctx_fit_entry;
   wire [   MDK_CE_DATA_W-1:0] ctx_open_data;
   wire [         ENTRY_W-1:0] ctx_open_entry;
@@ -421,12 +430,72 @@ module mdk_ctx (
   // starts, and only its entry is forwarded. Older entries come from the RAM
   // so that an upset there is always seen.
   assign ctx_adv = !ctx_hold;
-  assign ctx_slot_free = ctx_sweep_done && cnt_sweep_done && (ctx_ph == 2'd0) &&
-      !(ctx_v4 && ctx_close_s4 && ctx_cmd_full) && !ctx_flush_busy;
-  assign ctx_cmt_ready = ctx_slot_free && !ctx_scrub_found;
-  assign ctx_accept = act_cmt_valid && ctx_cmt_ready;
+  assign ctx_slot_free = ctx_sweep_done && ctx_cnt_swept && (ctx_ph == 2'd0) &&
+      !(ctx_v4 && ctx_close_s4 && ctx_cmd_full);
+  assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found &&
+      (ctx_fl_state == FL_IDLE || ctx_fl_state == FL_WAIT);
   assign ctx_start = ctx_accept || ctx_scrub_go;
-  assign ctx_in_sample = !act_cmt_ctx[MDK_SAMPLE_W];
+
+  // The request waits in its own register, so no port of the counter unit or
+  // of the commit handshake follows an input through logic. A request taken
+  // before a chunk flush starts is still committed ahead of it.
+  assign ctx_cmt_ready = ctx_sweep_done && ctx_cnt_swept && !ctx_flush_busy &&
+      (!ctx_v0 || ctx_accept);
+  assign ctx_take = act_cmt_valid && ctx_cmt_ready;
+  assign ctx_sample_s0 = !ctx_c_s0[MDK_SAMPLE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_v0 <= 1'b0;
+      ctx_cnt_swept <= 1'b0;
+      ctx_cnt_stall_q <= 1'b1;
+    end else begin
+      if (ctx_take) ctx_v0 <= 1'b1;
+      else if (ctx_accept) ctx_v0 <= 1'b0;
+      ctx_cnt_swept   <= cnt_sweep_done;
+      ctx_cnt_stall_q <= cnt_ctx_stall;
+    end
+  end
+
+  mdk_greg #(
+      .WIDTH(MDK_CTX_W + OUTB_W + MDK_BEATS_W + MDK_WB_ROW_W + 4 + 2 * MDK_POS_W + 1 + HALVES_W +
+             MDK_SEQ_W),
+      .RESET(0)
+  ) u_stage0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_take),
+      .reg_d({
+        act_cmt_ctx,
+        act_cmt_outcome,
+        act_cmt_beats,
+        act_cmt_row,
+        act_cmt_inc_pass,
+        act_cmt_inc_fail,
+        act_cmt_inc_one_mm,
+        act_cmt_inc_trim,
+        act_cmt_q30,
+        act_cmt_yield,
+        act_cmt_ss_valid,
+        act_cmt_ss_key,
+        act_cmt_seq
+      }),
+      .reg_q({
+        ctx_c_s0,
+        ctx_outcome_s0,
+        ctx_beats_s0,
+        ctx_row_s0,
+        ctx_cnt_inc_pass,
+        ctx_cnt_inc_fail,
+        ctx_cnt_inc_one_mm,
+        ctx_cnt_inc_trim,
+        ctx_cnt_q30,
+        ctx_cnt_yield,
+        ctx_cnt_ss_valid,
+        ctx_cnt_ss_key,
+        ctx_seq_s0
+      })
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,7 +546,7 @@ module mdk_ctx (
 
   // A bad entry takes the next commit slot as a read of that context, so it
   // is closed and logged in order with the records around it.
-  assign ctx_scrub_go = ctx_scrub_found && ctx_slot_free;
+  assign ctx_scrub_go = ctx_scrub_found && ctx_slot_free && !ctx_flush_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,12 +576,12 @@ module mdk_ctx (
       .MACRO (CTX_MACRO)
   ) u_entries (
       .clk(clk),
-      .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_in_sample) || ctx_scrub_go ||
+      .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_sample_s0) || ctx_scrub_go ||
               ctx_scrub_read || ctx_ram_write || ctx_fl_ram_read || ctx_fl_ram_write),
       .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_fl_ram_write),
       .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
           (ctx_fl_ram_read || ctx_fl_ram_write) ? ctx_fl_idx[MDK_SAMPLE_W-1:0] :
-          (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : act_cmt_ctx[MDK_SAMPLE_W-1:0]),
+          (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : ctx_c_s0[MDK_SAMPLE_W-1:0]),
       .ram_wdata((!ctx_sweep_done || ctx_fl_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
       .ram_rdata(ctx_ram_rdata)
   );
@@ -539,9 +608,9 @@ module mdk_ctx (
         1'b0,
         ctx_sweep_idx
       } : {
-        ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0]),
-        act_cmt_seq,
-        act_cmt_ctx
+        ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_c_s0[MDK_SAMPLE_W-1:0]),
+        ctx_seq_s0,
+        ctx_c_s0
       }),
       .reg_q({ctx_fwd_hit_s1, ctx_seq_s1, ctx_c_s1})
   );
@@ -553,7 +622,7 @@ module mdk_ctx (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(ctx_accept),
-      .reg_d ({act_cmt_row, act_cmt_beats, act_cmt_outcome}),
+      .reg_d ({ctx_row_s0, ctx_beats_s0, ctx_outcome_s0}),
       .reg_q ({ctx_row_s1, ctx_beats_s1, ctx_outcome_s1})
   );
 
@@ -610,61 +679,75 @@ module mdk_ctx (
       .fit_open (ctx_open_q_s2)
   );
 
-  // Stage 3 keeps only the checks. The record and its entry stay in the stage
-  // 2 registers until the next record replaces them at the end of stage 5.
+  // The chunk decision is made in stage 2, where the counter unit's check of
+  // the record's row is already registered, and stage 3 holds it. Stage 3
+  // then drives the hold and the counter port from registers alone.
+  assign ctx_sample_s2 = !ctx_c_s2[MDK_SAMPLE_W];
+  assign ctx_undet_s2 = ctx_c_s2 == CTX_UNDET;
+  assign ctx_quar_s2 = !ctx_sample_s2 && !ctx_undet_s2;
+  assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_bad_c_s2 || cnt_ctx_perr);
+  assign ctx_use_q_s2 = ctx_quarantine_s2 && !ctx_quar_s2;
+
+  assign ctx_f_bad_s2 = ctx_use_q_s2 ? ctx_bad_q_s2 : ctx_bad_c_s2;
+  assign ctx_f_open_s2 = ctx_use_q_s2 ? ctx_open_q_s2 : ctx_open_c_s2;
+  assign ctx_f_fits_s2 = ctx_use_q_s2 ? ctx_fits_q_s2 : ctx_fits_c_s2;
+  assign ctx_f_full_s2 = ctx_use_q_s2 ? ctx_full_q_s2 : ctx_full_c_s2;
+
+  assign ctx_release_s2 = !ctx_scrub_s2 && !ctx_quarantine_s2 &&
+      (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
+  assign ctx_write_s2 = !ctx_scrub_s2 && !ctx_release_s2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_bad_c_s3   <= 1'b0;
       ctx_corrupt_s3 <= 1'b0;
+      ctx_quarantine <= 1'b0;
+      ctx_use_q      <= 1'b0;
+      ctx_final_q    <= 1'b0;
+      ctx_f_bad      <= 1'b0;
+      ctx_f_fits     <= 1'b0;
+      ctx_q_err_s3   <= 1'b0;
+      ctx_release    <= 1'b0;
+      ctx_write      <= 1'b0;
+      ctx_close      <= 1'b0;
+      ctx_open       <= 1'b0;
+      ctx_full       <= 1'b0;
     end else if (ctx_adv && ctx_v2) begin
       ctx_bad_c_s3 <= ctx_bad_c_s2;
-      ctx_corrupt_s3 <= ctx_bad_c_s2 && (!ctx_c_s2[MDK_SAMPLE_W] || ctx_c_s2 == CTX_UNDET) &&
-          ctx_open_c_s2;
+      ctx_corrupt_s3 <= ctx_bad_c_s2 && (ctx_sample_s2 || ctx_undet_s2) && ctx_open_c_s2;
+      ctx_quarantine <= ctx_quarantine_s2;
+      ctx_use_q <= ctx_use_q_s2;
+      ctx_final_q <= ctx_quarantine_s2 || ctx_quar_s2;
+      ctx_f_bad <= ctx_f_bad_s2;
+      ctx_f_fits <= ctx_f_fits_s2;
+      ctx_q_err_s3 <= ctx_use_q_s2 && ctx_bad_q_s2;
+      ctx_release <= ctx_release_s2;
+      ctx_write <= ctx_write_s2;
+      ctx_close <= ctx_write_s2 && ctx_f_open_s2 && (ctx_f_bad_s2 || !ctx_f_fits_s2);
+      ctx_open <= ctx_write_s2 && !ctx_f_fits_s2;
+      ctx_full <= ctx_write_s2 && (ctx_f_fits_s2 ? ctx_f_full_s2 :
+          ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
     end
   end
 
-  always @(posedge clk) begin
-    if (ctx_adv && ctx_v2) begin
-      ctx_bad_q_s3  <= ctx_bad_q_s2;
-      ctx_sum_c_s3  <= ctx_sum_c_s2;
-      ctx_sum_q_s3  <= ctx_sum_q_s2;
-      ctx_fits_c_s3 <= ctx_fits_c_s2;
-      ctx_fits_q_s3 <= ctx_fits_q_s2;
-      ctx_full_c_s3 <= ctx_full_c_s2;
-      ctx_full_q_s3 <= ctx_full_q_s2;
-      ctx_par_c_s3  <= ctx_par_c_s2;
-      ctx_par_q_s3  <= ctx_par_q_s2;
-      ctx_open_c_s3 <= ctx_open_c_s2;
-      ctx_open_q_s3 <= ctx_open_q_s2;
-    end
-  end
+  mdk_greg #(
+      .WIDTH(MDK_FILL_W + MDK_CE_PAR_W),
+      .RESET(0)
+  ) u_stage3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_adv && ctx_v2),
+      .reg_d({
+        ctx_use_q_s2 ? ctx_sum_q_s2 : ctx_sum_c_s2, ctx_use_q_s2 ? ctx_par_q_s2 : ctx_par_c_s2
+      }),
+      .reg_q({ctx_f_sum, ctx_f_par})
+  );
 
-  // stage 3: final context and chunk decision
-  assign ctx_sample_s3 = !ctx_c_s2[MDK_SAMPLE_W];
-  assign ctx_undet_s3 = ctx_c_s2 == CTX_UNDET;
-  assign ctx_quar_s3 = !ctx_sample_s3 && !ctx_undet_s3;
-  assign ctx_quarantine = !ctx_scrub_s2 && (ctx_bad_c_s3 || cnt_ctx_perr);
-  assign ctx_use_q = ctx_quarantine && !ctx_quar_s3;
-  assign ctx_final_q = ctx_quarantine || ctx_quar_s3;
-
+  // stage 3: final context and new entries
   assign ctx_f_entry = ctx_use_q ? ctx_quar_entry : ctx_entry_c_s2;
-  assign ctx_f_bad = ctx_use_q ? ctx_bad_q_s3 : ctx_bad_c_s3;
-  assign ctx_f_open = ctx_use_q ? ctx_open_q_s3 : ctx_open_c_s3;
-  assign ctx_f_fits = ctx_use_q ? ctx_fits_q_s3 : ctx_fits_c_s3;
-  assign ctx_f_full = ctx_use_q ? ctx_full_q_s3 : ctx_full_c_s3;
-  assign ctx_f_sum = ctx_use_q ? ctx_sum_q_s3 : ctx_sum_c_s3;
-  assign ctx_f_par = ctx_use_q ? ctx_par_q_s3 : ctx_par_c_s3;
   assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
   assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
   assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
-
-  assign ctx_release = !ctx_scrub_s2 && !ctx_quarantine &&
-      (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
-  assign ctx_write = !ctx_scrub_s2 && !ctx_release;
-  assign ctx_close = ctx_write && ctx_f_open && (ctx_f_bad || !ctx_f_fits);
-  assign ctx_open = ctx_write && !ctx_f_fits;
-  assign ctx_full = ctx_write && (ctx_f_fits ? ctx_f_full :
-      ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
 
   assign ctx_fit_entry = {
     1'b1, ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
@@ -700,7 +783,7 @@ module mdk_ctx (
 
   // The stage that owns the cycle stalls the whole schedule when it lacks a
   // chunk, event room or command room.
-  assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || (cnt_ctx_stall && !ctx_scrub_s2) ||
+  assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || (ctx_cnt_stall_q && !ctx_scrub_s2) ||
       (ctx_corrupt_s3 && ctx_cmd_full))) || (ctx_v4 && ctx_close_s4 && ctx_cmd_full) ||
       (ctx_v5 && !ctx_scrub_s4 && ctx_cmd_full) || (ctx_v6 && ctx_full_s4 && ctx_cmd_full);
 
@@ -714,7 +797,7 @@ module mdk_ctx (
   ) u_fwd (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(ctx_decide && ctx_sample_s3),
+      .reg_en(ctx_decide && ctx_sample_s2),
       .reg_d ({ctx_c_new, ctx_c_s2[MDK_SAMPLE_W-1:0]}),
       .reg_q ({ctx_fwd_entry, ctx_fwd_ctx})
   );
@@ -728,7 +811,7 @@ module mdk_ctx (
   ) u_undet_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_undet_s3) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_UNDET)),
+      .reg_en((ctx_decide && ctx_undet_s2) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_UNDET)),
       .reg_d(ctx_decide ? ctx_c_new : ENTRY_CLOSED),
       .reg_q(ctx_undet_entry)
   );
@@ -756,10 +839,10 @@ module mdk_ctx (
       ctx_scrub_s4  <= 1'b0;
     end else if (ctx_decide) begin
       ctx_close_s4  <= ctx_close;
-      ctx_q_err_s4  <= ctx_use_q && ctx_bad_q_s3;
+      ctx_q_err_s4  <= ctx_q_err_s3;
       ctx_write_s4  <= ctx_write;
       ctx_full_s4   <= ctx_full;
-      ctx_ram_wr_s4 <= ctx_sample_s3;
+      ctx_ram_wr_s4 <= ctx_sample_s2;
       ctx_scrub_s4  <= ctx_scrub_s2;
     end
   end
@@ -952,16 +1035,8 @@ module mdk_ctx (
 
   // counter side of the schedule
   assign ctx_cnt_valid = ctx_accept;
-  assign ctx_cnt_ctx = act_cmt_ctx;
-  assign ctx_cnt_inc_pass = act_cmt_inc_pass;
-  assign ctx_cnt_inc_fail = act_cmt_inc_fail;
-  assign ctx_cnt_inc_one_mm = act_cmt_inc_one_mm;
-  assign ctx_cnt_inc_trim = act_cmt_inc_trim;
-  assign ctx_cnt_q30 = act_cmt_q30;
-  assign ctx_cnt_yield = act_cmt_yield;
-  assign ctx_cnt_ss_valid = act_cmt_ss_valid;
-  assign ctx_cnt_ss_key = act_cmt_ss_key;
-  assign ctx_cnt_seq = act_cmt_seq;
+  assign ctx_cnt_ctx = ctx_c_s0;
+  assign ctx_cnt_seq = ctx_seq_s0;
 
   // Chunk flush. Commit is closed while it runs. Once the free-ring reads in
   // flight have landed, every context is read and its open chunk closed, and
@@ -998,7 +1073,8 @@ module mdk_ctx (
           if (csr_cmd_flush && ctx_sweep_done) ctx_fl_state <= FL_WAIT;
         end
         FL_WAIT: begin
-          if (!(ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) && ctx_pf_reads_idle) begin
+          if (!(ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) &&
+              ctx_pf_reads_idle) begin
             ctx_fl_state <= FL_READ;
             ctx_fl_idx   <= {MDK_CTX_W{1'b0}};
           end
@@ -1021,7 +1097,8 @@ module mdk_ctx (
   end
 
   // status
-  assign ctx_idle  = !(ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) && ctx_cmd_empty;
+  assign ctx_idle = !(ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) &&
+      ctx_cmd_empty;
   assign ctx_quiet = (ctx_open_count == {OPEN_CNT_W{1'b0}}) && ctx_pf_empty && ctx_pf_reads_idle;
 
 endmodule

@@ -157,8 +157,8 @@ module mdk_ctx_sva (
   assert property (!ctx_sweep_done |-> !ctx_cmt_ready);
   a_flush_closed :
   assert property (ctx_flush_busy |-> !ctx_cmt_ready);
-  a_ready_phase :
-  assert property (ctx_cmt_ready |-> ctx_ph == 2'd0);
+  a_accept_phase :
+  assert property (ctx_accept |-> ctx_ph == 2'd0);
 
   // command handshake
   a_cmd_stable :

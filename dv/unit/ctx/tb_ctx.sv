@@ -902,7 +902,7 @@ module tb_ctx;
         n_drain_fwd++;
       end
       if (u_ctx.ctx_accept && u_ctx.ctx_v4 && u_ctx.ctx_ram_wr_s4 &&
-          u_ctx.ctx_fwd_ctx == act_cmt_ctx[MDK_SAMPLE_W-1:0] && !act_cmt_ctx[MDK_SAMPLE_W]) begin
+          u_ctx.ctx_fwd_ctx == u_ctx.ctx_c_s0[MDK_SAMPLE_W-1:0] && !u_ctx.ctx_c_s0[MDK_SAMPLE_W]) begin
         n_hazard++;
       end
 
@@ -1212,6 +1212,7 @@ module tb_ctx;
   // a record in commit that will still write the context's entry
   function automatic bit ctx_write_pending(int ctx);
     return (act_cmt_valid && ctx_cmt_ready && int'(act_cmt_ctx) == ctx) ||
+        (u_ctx.ctx_v0 && int'(u_ctx.ctx_c_s0) == ctx) ||
         (u_ctx.ctx_v1 && int'(u_ctx.ctx_c_s1) == ctx) ||
         ((u_ctx.ctx_v2 || u_ctx.ctx_v3) && int'(u_ctx.ctx_c_s2) == ctx) ||
         ((u_ctx.ctx_v4 || u_ctx.ctx_v5 || u_ctx.ctx_v6) && u_ctx.ctx_ram_wr_s4 &&
