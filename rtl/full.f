@@ -25,7 +25,10 @@ rtl/mdk_act_cmt.v
 rtl/mdk_act_hdr.v
 rtl/mdk_act_lane.v
 rtl/mdk_ctx.v
+rtl/mdk_ctx_check.v
 rtl/mdk_ctx_fit.v
+rtl/mdk_ctx_decide.v
+rtl/mdk_ctx_flush.v
 rtl/mdk_ctx_prefetch.v
 rtl/mdk_ctx_cmd.v
 rtl/mdk_cnt.v

@@ -94,20 +94,11 @@ module mdk_ctx (
   localparam integer CHUNK_OFFSET_W = 12;
   localparam integer UNIT_SHIFT = 5;
   localparam integer ENTRY_W = MDK_CE_W + 1;
-  localparam integer ENTRY_COPY = MDK_CE_W;
-  localparam integer OPEN_BYTE = MDK_CE_OPEN / 8;
 
   localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
   localparam [MDK_SAMPLE_W-1:0] LAST_SAMPLE = {MDK_SAMPLE_W{1'b1}};
   localparam [ENTRY_W-1:0] ENTRY_CLOSED = {1'b0, {MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
-
-  localparam [2:0] FL_IDLE = 3'd0;
-  localparam [2:0] FL_WAIT = 3'd1;
-  localparam [2:0] FL_READ = 3'd2;
-  localparam [2:0] FL_HOLD = 3'd3;
-  localparam [2:0] FL_CLOSE = 3'd4;
-  localparam [2:0] FL_RETURN = 3'd5;
 
   // The 68-bit entry fills two 34-bit columns exactly, so the context RAM
   // takes narrow macros in both builds at the cost of a wider row select.
@@ -205,39 +196,6 @@ module mdk_ctx (
   output wire ctx_quiet;
   output reg ctx_sweep_done;
 
-  // odd parity of each byte
-  function [MDK_CE_PAR_W-1:0] entry_parity(input [MDK_CE_DATA_W-1:0] data);
-    integer byte_index;
-    integer bit_index;
-    begin
-      entry_parity = {MDK_CE_PAR_W{1'b1}};
-      for (byte_index = 0; byte_index < MDK_CE_PAR_W; byte_index = byte_index + 1) begin
-        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-          if (byte_index * 8 + bit_index < MDK_CE_DATA_W) begin
-            entry_parity[byte_index] = entry_parity[byte_index] ^ data[byte_index*8+bit_index];
-          end
-        end
-      end
-    end
-  endfunction
-
-  // parity bytes or open bit copies disagree
-  function entry_bad(input [ENTRY_W-1:0] entry);
-    begin
-      entry_bad = (entry[MDK_CE_DATA_W+:MDK_CE_PAR_W] != entry_parity(entry[MDK_CE_DATA_W-1:0])) ||
-          (entry[ENTRY_COPY] != entry[MDK_CE_OPEN]);
-    end
-  endfunction
-
-  // open bit, from the copy when its own byte is bad
-  function entry_open(input [ENTRY_W-1:0] entry);
-    reg [MDK_CE_PAR_W-1:0] byte_bad;
-    begin
-      byte_bad   = entry[MDK_CE_DATA_W+:MDK_CE_PAR_W] ^ entry_parity(entry[MDK_CE_DATA_W-1:0]);
-      entry_open = byte_bad[OPEN_BYTE] ? entry[ENTRY_COPY] : entry[MDK_CE_OPEN];
-    end
-  endfunction
-
   // commit request register
   reg                         ctx_v0;
   wire                        ctx_take;
@@ -277,10 +235,14 @@ module mdk_ctx (
   wire                        ctx_scrub_read;
   wire                        ctx_scrub_skip;
   wire                        ctx_scrub_bad;
+  // the scrub reads only the check of an entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        ctx_scrub_open;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        ctx_scrub_go;
   reg                         ctx_scrub_s1;
   reg                         ctx_scrub_s2;
-  reg                         ctx_scrub_s4;
+  wire                        ctx_scrub_s4;
   wire [         UNITS_W-1:0] ctx_units;
 
   // record through the read stages
@@ -300,59 +262,26 @@ module mdk_ctx (
   wire                        ctx_sample_s1;
   wire                        ctx_undet_s1;
 
-  // fit of both candidate entries
-  wire                        ctx_bad_c_s2;
-  wire [      MDK_FILL_W-1:0] ctx_sum_c_s2;
-  wire                        ctx_fits_c_s2;
-  wire                        ctx_full_c_s2;
-  wire [    MDK_CE_PAR_W-1:0] ctx_par_c_s2;
-  wire                        ctx_open_c_s2;
-  wire                        ctx_bad_q_s2;
-  wire [      MDK_FILL_W-1:0] ctx_sum_q_s2;
-  wire                        ctx_fits_q_s2;
-  wire                        ctx_full_q_s2;
-  wire [    MDK_CE_PAR_W-1:0] ctx_par_q_s2;
-  wire                        ctx_open_q_s2;
-
-  // chunk decision, made in stage 2 and held for stage 3
+  // chunk decision
   wire                        ctx_sample_s2;
   wire                        ctx_undet_s2;
-  wire                        ctx_quar_s2;
-  wire                        ctx_quarantine_s2;
-  wire                        ctx_use_q_s2;
-  wire                        ctx_f_bad_s2;
-  wire                        ctx_f_open_s2;
-  wire                        ctx_f_fits_s2;
-  wire                        ctx_f_full_s2;
-  wire                        ctx_release_s2;
-  wire                        ctx_write_s2;
-  reg                         ctx_bad_c_s3;
-  reg                         ctx_corrupt_s3;
-  reg                         ctx_quarantine;
-  reg                         ctx_use_q;
-  reg                         ctx_final_q;
-  reg                         ctx_f_bad;
-  reg                         ctx_f_fits;
-  reg                         ctx_q_err_s3;
-  reg                         ctx_release;
-  reg                         ctx_write;
-  reg                         ctx_close;
-  reg                         ctx_open;
-  reg                         ctx_full;
-  wire [      MDK_FILL_W-1:0] ctx_f_sum;
-  wire [    MDK_CE_PAR_W-1:0] ctx_f_par;
-  wire [         ENTRY_W-1:0] ctx_f_entry;
-  wire [MDK_CHUNK_BASE_W-1:0] ctx_f_base;
-  wire [      MDK_FILL_W-1:0] ctx_f_fill;
-  wire [      MDK_RECS_W-1:0] ctx_f_recs;
+  wire                        ctx_bad_c_s3;
+  wire                        ctx_corrupt_s3;
+  wire                        ctx_quarantine;
+  wire                        ctx_final_q;
+  wire                        ctx_release;
+  wire                        ctx_write;
+  wire                        ctx_close;
+  wire                        ctx_open;
+  wire                        ctx_full;
+  // the fit is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        ctx_f_fits;
   wire [         ENTRY_W-1:0] ctx_fit_entry;
-  wire [   MDK_CE_DATA_W-1:0] ctx_open_data;
-  wire [         ENTRY_W-1:0] ctx_open_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         ENTRY_W-1:0] ctx_f_new;
   wire [         ENTRY_W-1:0] ctx_c_new;
   wire [      MDK_ADDR_W-1:0] ctx_wr_addr_s5;
-  wire [       MDK_CTX_W-1:0] ctx_final;
-  wire [          OUTB_W-1:0] ctx_outcome_final;
   wire                        ctx_decide;
 
   // pending write-back and forwarding
@@ -362,17 +291,17 @@ module mdk_ctx (
   wire [         ENTRY_W-1:0] ctx_quar_entry;
 
   // commands after the decision
-  reg                         ctx_close_s4;
+  wire                        ctx_close_s4;
   wire                        ctx_close_bad_s4;
-  reg                         ctx_q_err_s4;
-  reg                         ctx_write_s4;
+  wire                        ctx_q_err_s4;
+  wire                        ctx_write_s4;
   wire [      MDK_FILL_W-1:0] ctx_offset_s4;
   wire [       MDK_CTX_W-1:0] ctx_final_s4;
   wire [          OUTB_W-1:0] ctx_outcome_s4;
-  reg                         ctx_full_s4;
+  wire                        ctx_full_s4;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
   wire [      MDK_RECS_W-1:0] ctx_recs_s4;
-  reg                         ctx_ram_wr_s4;
+  wire                        ctx_ram_wr_s4;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   wire [      MDK_FILL_W-1:0] ctx_close_fill_s4;
   wire [      MDK_RECS_W-1:0] ctx_close_recs_s4;
@@ -395,10 +324,9 @@ module mdk_ctx (
   wire [ MDK_ERR_INDEX_W-1:0] ctx_cm_err_index;
 
   // chunk flush
-  reg  [                 2:0] ctx_fl_state;
-  reg  [       MDK_CTX_W-1:0] ctx_fl_idx;
-  wire [         ENTRY_W-1:0] ctx_fl_entry;
-  wire                        ctx_fl_sample;
+  wire                        ctx_fl_admit;
+  wire [       MDK_CTX_W-1:0] ctx_fl_idx;
+  wire [     MDK_CE_OPEN-1:0] ctx_fl_entry;
   wire                        ctx_fl_bad;
   wire                        ctx_fl_open;
   wire                        ctx_fl_ram_read;
@@ -432,8 +360,7 @@ module mdk_ctx (
   assign ctx_adv = !ctx_hold;
   assign ctx_slot_free = ctx_sweep_done && ctx_cnt_swept && (ctx_ph == 2'd0) &&
       !(ctx_v4 && ctx_close_s4 && ctx_cmd_full);
-  assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found &&
-      (ctx_fl_state == FL_IDLE || ctx_fl_state == FL_WAIT);
+  assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found && ctx_fl_admit;
   assign ctx_start = ctx_accept || ctx_scrub_go;
 
   // The request waits in its own register, so no port of the counter unit or
@@ -542,7 +469,12 @@ module mdk_ctx (
       (ctx_v1 && ctx_sample_s1 && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
   assign ctx_scrub_read = ctx_scrub_slot && !ctx_scrub_pending;
   assign ctx_scrub_skip = ctx_scrub_slot && ctx_scrub_pending;
-  assign ctx_scrub_bad = entry_bad(ctx_ram_rdata);
+
+  mdk_ctx_check u_scrub_check (
+      .check_entry(ctx_ram_rdata),
+      .check_bad  (ctx_scrub_bad),
+      .check_open (ctx_scrub_open)
+  );
 
   // A bad entry takes the next commit slot as a read of that context, so it
   // is closed and logged in order with the records around it.
@@ -654,128 +586,55 @@ module mdk_ctx (
       .reg_q({ctx_entry_c_s2, ctx_seq_s2, ctx_row_s2, ctx_beats_s2, ctx_outcome_s2, ctx_c_s2})
   );
 
-  // parity and room, for the record's own context and for quarantine
-  mdk_ctx_fit u_fit_c (
-      .fit_entry(ctx_entry_c_s2),
-      .fit_beats(ctx_beats_s2),
-      .fit_units(ctx_units),
-      .fit_bad  (ctx_bad_c_s2),
-      .fit_sum  (ctx_sum_c_s2),
-      .fit_fits (ctx_fits_c_s2),
-      .fit_full (ctx_full_c_s2),
-      .fit_par  (ctx_par_c_s2),
-      .fit_open (ctx_open_c_s2)
-  );
-
-  mdk_ctx_fit u_fit_q (
-      .fit_entry(ctx_quar_entry),
-      .fit_beats(ctx_beats_s2),
-      .fit_units(ctx_units),
-      .fit_bad  (ctx_bad_q_s2),
-      .fit_sum  (ctx_sum_q_s2),
-      .fit_fits (ctx_fits_q_s2),
-      .fit_full (ctx_full_q_s2),
-      .fit_par  (ctx_par_q_s2),
-      .fit_open (ctx_open_q_s2)
-  );
-
-  // The chunk decision is made in stage 2, where the counter unit's check of
-  // the record's row is already registered, and stage 3 holds it. Stage 3
-  // then drives the hold and the counter port from registers alone.
+  // parity, room and the chunk decision
   assign ctx_sample_s2 = !ctx_c_s2[MDK_SAMPLE_W];
-  assign ctx_undet_s2 = ctx_c_s2 == CTX_UNDET;
-  assign ctx_quar_s2 = !ctx_sample_s2 && !ctx_undet_s2;
-  assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_bad_c_s2 || cnt_ctx_perr);
-  assign ctx_use_q_s2 = ctx_quarantine_s2 && !ctx_quar_s2;
+  assign ctx_undet_s2  = ctx_c_s2 == CTX_UNDET;
 
-  assign ctx_f_bad_s2 = ctx_use_q_s2 ? ctx_bad_q_s2 : ctx_bad_c_s2;
-  assign ctx_f_open_s2 = ctx_use_q_s2 ? ctx_open_q_s2 : ctx_open_c_s2;
-  assign ctx_f_fits_s2 = ctx_use_q_s2 ? ctx_fits_q_s2 : ctx_fits_c_s2;
-  assign ctx_f_full_s2 = ctx_use_q_s2 ? ctx_full_q_s2 : ctx_full_c_s2;
-
-  assign ctx_release_s2 = !ctx_scrub_s2 && !ctx_quarantine_s2 &&
-      (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
-  assign ctx_write_s2 = !ctx_scrub_s2 && !ctx_release_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_bad_c_s3   <= 1'b0;
-      ctx_corrupt_s3 <= 1'b0;
-      ctx_quarantine <= 1'b0;
-      ctx_use_q      <= 1'b0;
-      ctx_final_q    <= 1'b0;
-      ctx_f_bad      <= 1'b0;
-      ctx_f_fits     <= 1'b0;
-      ctx_q_err_s3   <= 1'b0;
-      ctx_release    <= 1'b0;
-      ctx_write      <= 1'b0;
-      ctx_close      <= 1'b0;
-      ctx_open       <= 1'b0;
-      ctx_full       <= 1'b0;
-    end else if (ctx_adv && ctx_v2) begin
-      ctx_bad_c_s3 <= ctx_bad_c_s2;
-      ctx_corrupt_s3 <= ctx_bad_c_s2 && (ctx_sample_s2 || ctx_undet_s2) && ctx_open_c_s2;
-      ctx_quarantine <= ctx_quarantine_s2;
-      ctx_use_q <= ctx_use_q_s2;
-      ctx_final_q <= ctx_quarantine_s2 || ctx_quar_s2;
-      ctx_f_bad <= ctx_f_bad_s2;
-      ctx_f_fits <= ctx_f_fits_s2;
-      ctx_q_err_s3 <= ctx_use_q_s2 && ctx_bad_q_s2;
-      ctx_release <= ctx_release_s2;
-      ctx_write <= ctx_write_s2;
-      ctx_close <= ctx_write_s2 && ctx_f_open_s2 && (ctx_f_bad_s2 || !ctx_f_fits_s2);
-      ctx_open <= ctx_write_s2 && !ctx_f_fits_s2;
-      ctx_full <= ctx_write_s2 && (ctx_f_fits_s2 ? ctx_f_full_s2 :
-          ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
-    end
-  end
-
-  mdk_greg #(
-      .WIDTH(MDK_FILL_W + MDK_CE_PAR_W),
-      .RESET(0)
-  ) u_stage3 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_en(ctx_adv && ctx_v2),
-      .reg_d({
-        ctx_use_q_s2 ? ctx_sum_q_s2 : ctx_sum_c_s2, ctx_use_q_s2 ? ctx_par_q_s2 : ctx_par_c_s2
-      }),
-      .reg_q({ctx_f_sum, ctx_f_par})
+  mdk_ctx_decide u_decide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_adv          (ctx_adv),
+      .ctx_v2           (ctx_v2),
+      .ctx_decide       (ctx_decide),
+      .ctx_scrub_s2     (ctx_scrub_s2),
+      .ctx_c_s2         (ctx_c_s2),
+      .ctx_entry_c_s2   (ctx_entry_c_s2),
+      .ctx_beats_s2     (ctx_beats_s2),
+      .ctx_outcome_s2   (ctx_outcome_s2),
+      .ctx_units        (ctx_units),
+      .cnt_ctx_perr     (cnt_ctx_perr),
+      .ctx_quar_entry   (ctx_quar_entry),
+      .ctx_head_base    (ctx_head_base),
+      .ctx_head_par     (ctx_head_par),
+      .ctx_bad_c_s3     (ctx_bad_c_s3),
+      .ctx_corrupt_s3   (ctx_corrupt_s3),
+      .ctx_quarantine   (ctx_quarantine),
+      .ctx_final_q      (ctx_final_q),
+      .ctx_release      (ctx_release),
+      .ctx_write        (ctx_write),
+      .ctx_close        (ctx_close),
+      .ctx_open         (ctx_open),
+      .ctx_full         (ctx_full),
+      .ctx_f_fits       (ctx_f_fits),
+      .ctx_fit_entry    (ctx_fit_entry),
+      .ctx_f_new        (ctx_f_new),
+      .ctx_c_new        (ctx_c_new),
+      .ctx_close_s4     (ctx_close_s4),
+      .ctx_q_err_s4     (ctx_q_err_s4),
+      .ctx_write_s4     (ctx_write_s4),
+      .ctx_full_s4      (ctx_full_s4),
+      .ctx_ram_wr_s4    (ctx_ram_wr_s4),
+      .ctx_scrub_s4     (ctx_scrub_s4),
+      .ctx_close_bad_s4 (ctx_close_bad_s4),
+      .ctx_close_base_s4(ctx_close_base_s4),
+      .ctx_close_fill_s4(ctx_close_fill_s4),
+      .ctx_close_recs_s4(ctx_close_recs_s4),
+      .ctx_offset_s4    (ctx_offset_s4),
+      .ctx_final_s4     (ctx_final_s4),
+      .ctx_outcome_s4   (ctx_outcome_s4),
+      .ctx_base_s4      (ctx_base_s4),
+      .ctx_recs_s4      (ctx_recs_s4)
   );
-
-  // stage 3: final context and new entries
-  assign ctx_f_entry = ctx_use_q ? ctx_quar_entry : ctx_entry_c_s2;
-  assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
-  assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
-  assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
-
-  assign ctx_fit_entry = {
-    1'b1, ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
-  };
-
-  // The base sits in the low bytes of the entry, so its parity bits come
-  // straight from the prefetch row and only the other fields get new parity.
-  assign ctx_open_data = {
-    1'b0,
-    1'b1,
-    {{(MDK_RECS_W - 1) {1'b0}}, 1'b1},
-    {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2},
-    {MDK_CHUNK_BASE_W{1'b0}}
-  };
-  assign ctx_open_entry = {
-    1'b1,
-    entry_parity(ctx_open_data) ^ {{(MDK_CE_PAR_W - BASE_PAR_W) {1'b0}}, ~ctx_head_par},
-    ctx_open_data[MDK_CE_DATA_W-1:MDK_CHUNK_BASE_W],
-    ctx_head_base
-  };
-
-  assign ctx_f_new = !ctx_write ? ctx_f_entry : ctx_full ? ENTRY_CLOSED :
-      ctx_f_fits ? ctx_fit_entry : ctx_open_entry;
-  assign ctx_c_new = ctx_bad_c_s3 ? ENTRY_CLOSED : !ctx_final_q ? ctx_f_new : ctx_entry_c_s2;
-
-  assign ctx_final = ctx_final_q ? CTX_QUAR : ctx_c_s2;
-  assign ctx_outcome_final = ctx_quarantine ?
-      {1'b1, ctx_outcome_s2[OUTB_W-2:MDK_OUTCOME_W], MDK_OUT_QUARANTINED} : ctx_outcome_s2;
 
   assign ctx_decide = ctx_v3 && ctx_adv;
   assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_fl_return;
@@ -828,56 +687,6 @@ module mdk_ctx (
       .reg_q(ctx_quar_entry)
   );
 
-  // plan for stages 4 to 6
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_close_s4  <= 1'b0;
-      ctx_q_err_s4  <= 1'b0;
-      ctx_write_s4  <= 1'b0;
-      ctx_full_s4   <= 1'b0;
-      ctx_ram_wr_s4 <= 1'b0;
-      ctx_scrub_s4  <= 1'b0;
-    end else if (ctx_decide) begin
-      ctx_close_s4  <= ctx_close;
-      ctx_q_err_s4  <= ctx_q_err_s3;
-      ctx_write_s4  <= ctx_write;
-      ctx_full_s4   <= ctx_full;
-      ctx_ram_wr_s4 <= ctx_sample_s2;
-      ctx_scrub_s4  <= ctx_scrub_s2;
-    end
-  end
-
-  mdk_greg #(
-      .WIDTH(1 + 2 * MDK_CHUNK_BASE_W + 2 * MDK_FILL_W + 2 * MDK_RECS_W + MDK_CTX_W + OUTB_W),
-      .RESET(0)
-  ) u_stage4 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_en(ctx_decide),
-      .reg_d({
-        ctx_f_bad,
-        ctx_f_base,
-        ctx_f_fill,
-        ctx_f_recs,
-        ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}},
-        ctx_final,
-        ctx_outcome_final,
-        ctx_f_fits ? ctx_f_base : ctx_head_base,
-        ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1}
-      }),
-      .reg_q({
-        ctx_close_bad_s4,
-        ctx_close_base_s4,
-        ctx_close_fill_s4,
-        ctx_close_recs_s4,
-        ctx_offset_s4,
-        ctx_final_s4,
-        ctx_outcome_s4,
-        ctx_base_s4,
-        ctx_recs_s4
-      })
-  );
-
   // commands, at most one per cycle
   assign ctx_wr_addr_s5 = {ctx_base_s4, {CHUNK_OFFSET_W{1'b0}}} |
       {{(MDK_ADDR_W - MDK_FILL_W - UNIT_SHIFT) {1'b0}}, ctx_offset_s4, {UNIT_SHIFT{1'b0}}};
@@ -913,7 +722,7 @@ module mdk_ctx (
       .ctx_fl_push_close(ctx_fl_push_close),
       .ctx_fl_return(ctx_fl_return),
       .ctx_fl_idx(ctx_fl_idx),
-      .ctx_fl_entry(ctx_fl_entry[MDK_CE_OPEN-1:0]),
+      .ctx_fl_entry(ctx_fl_entry),
       .ctx_fl_bad(ctx_fl_bad),
       .ctx_head_base(ctx_head_base),
       .ctx_cmd_push(ctx_cmd_push),
@@ -1035,66 +844,35 @@ module mdk_ctx (
 
   // counter side of the schedule
   assign ctx_cnt_valid = ctx_accept;
-  assign ctx_cnt_ctx = ctx_c_s0;
-  assign ctx_cnt_seq = ctx_seq_s0;
+  assign ctx_cnt_ctx   = ctx_c_s0;
+  assign ctx_cnt_seq   = ctx_seq_s0;
 
-  // Chunk flush. Commit is closed while it runs. Once the free-ring reads in
-  // flight have landed, every context is read and its open chunk closed, and
-  // then every prefetched chunk goes back in a completion of zero records.
-  assign ctx_flush_busy = ctx_fl_state != FL_IDLE;
-  assign ctx_fl_sample = !ctx_fl_idx[MDK_SAMPLE_W];
-  assign ctx_fl_bad = entry_bad(ctx_fl_entry);
-  assign ctx_fl_open = entry_open(ctx_fl_entry);
-  assign ctx_fl_ram_read = (ctx_fl_state == FL_READ) && ctx_fl_sample;
-  assign ctx_fl_close = (ctx_fl_state == FL_CLOSE) && (!ctx_fl_open || !ctx_cmd_full);
-  assign ctx_fl_push_close = ctx_fl_close && ctx_fl_open;
-  assign ctx_fl_ram_write = ctx_fl_close && ctx_fl_sample;
-  assign ctx_fl_return = (ctx_fl_state == FL_RETURN) && ctx_head_valid && !ctx_cmd_full;
-
-  mdk_greg #(
-      .WIDTH(ENTRY_W),
-      .RESET(0)
-  ) u_fl_entry (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_en(ctx_fl_state == FL_HOLD),
-      .reg_d (ctx_fl_sample ? ctx_ram_rdata : (ctx_fl_idx == CTX_UNDET) ? ctx_undet_entry :
-          ctx_quar_entry),
-      .reg_q(ctx_fl_entry)
+  // chunk flush
+  mdk_ctx_flush u_flush (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_cmd_flush    (csr_cmd_flush),
+      .ctx_sweep_done   (ctx_sweep_done),
+      .ctx_busy         (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
+      .ctx_cmd_full     (ctx_cmd_full),
+      .ctx_ram_rdata    (ctx_ram_rdata),
+      .ctx_undet_entry  (ctx_undet_entry),
+      .ctx_quar_entry   (ctx_quar_entry),
+      .pf_head_valid    (ctx_head_valid),
+      .pf_empty         (ctx_pf_empty),
+      .pf_reads_idle    (ctx_pf_reads_idle),
+      .ctx_flush_busy   (ctx_flush_busy),
+      .ctx_fl_admit     (ctx_fl_admit),
+      .ctx_fl_idx       (ctx_fl_idx),
+      .ctx_fl_entry     (ctx_fl_entry),
+      .ctx_fl_bad       (ctx_fl_bad),
+      .ctx_fl_open      (ctx_fl_open),
+      .ctx_fl_ram_read  (ctx_fl_ram_read),
+      .ctx_fl_ram_write (ctx_fl_ram_write),
+      .ctx_fl_close     (ctx_fl_close),
+      .ctx_fl_push_close(ctx_fl_push_close),
+      .ctx_fl_return    (ctx_fl_return)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_fl_state <= FL_IDLE;
-      ctx_fl_idx   <= {MDK_CTX_W{1'b0}};
-    end else begin
-      case (ctx_fl_state)
-        FL_IDLE: begin
-          if (csr_cmd_flush && ctx_sweep_done) ctx_fl_state <= FL_WAIT;
-        end
-        FL_WAIT: begin
-          if (!(ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) &&
-              ctx_pf_reads_idle) begin
-            ctx_fl_state <= FL_READ;
-            ctx_fl_idx   <= {MDK_CTX_W{1'b0}};
-          end
-        end
-        FL_READ: ctx_fl_state <= FL_HOLD;
-        FL_HOLD: begin
-          ctx_fl_state <= FL_CLOSE;
-        end
-        FL_CLOSE: begin
-          if (ctx_fl_close) begin
-            ctx_fl_idx   <= ctx_fl_idx + 1'b1;
-            ctx_fl_state <= (ctx_fl_idx == CTX_QUAR) ? FL_RETURN : FL_READ;
-          end
-        end
-        default: begin
-          if (ctx_pf_empty) ctx_fl_state <= FL_IDLE;
-        end
-      endcase
-    end
-  end
 
   // status
   assign ctx_idle = !(ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) &&

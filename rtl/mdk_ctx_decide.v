@@ -1,0 +1,344 @@
+module mdk_ctx_decide (
+    clk,
+    rst_n,
+    ctx_adv,
+    ctx_v2,
+    ctx_decide,
+    ctx_scrub_s2,
+    ctx_c_s2,
+    ctx_entry_c_s2,
+    ctx_beats_s2,
+    ctx_outcome_s2,
+    ctx_units,
+    cnt_ctx_perr,
+    ctx_quar_entry,
+    ctx_head_base,
+    ctx_head_par,
+    ctx_bad_c_s3,
+    ctx_corrupt_s3,
+    ctx_quarantine,
+    ctx_final_q,
+    ctx_release,
+    ctx_write,
+    ctx_close,
+    ctx_open,
+    ctx_full,
+    ctx_f_fits,
+    ctx_fit_entry,
+    ctx_f_new,
+    ctx_c_new,
+    ctx_close_s4,
+    ctx_q_err_s4,
+    ctx_write_s4,
+    ctx_full_s4,
+    ctx_ram_wr_s4,
+    ctx_scrub_s4,
+    ctx_close_bad_s4,
+    ctx_close_base_s4,
+    ctx_close_fill_s4,
+    ctx_close_recs_s4,
+    ctx_offset_s4,
+    ctx_final_s4,
+    ctx_outcome_s4,
+    ctx_base_s4,
+    ctx_recs_s4
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_iface.vh"
+
+  localparam integer OUTB_W = 8;
+  localparam integer UNITS_W = MDK_FILL_W + 1;
+  localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
+  localparam integer ENTRY_W = MDK_CE_W + 1;
+
+  localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
+  localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
+  localparam [ENTRY_W-1:0] ENTRY_CLOSED = {1'b0, {MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // schedule
+  input wire ctx_adv;
+  input wire ctx_v2;
+  input wire ctx_decide;
+
+  // record and its entry in stage 2
+  input wire ctx_scrub_s2;
+  input wire [MDK_CTX_W-1:0] ctx_c_s2;
+  input wire [ENTRY_W-1:0] ctx_entry_c_s2;
+  input wire [MDK_BEATS_W-1:0] ctx_beats_s2;
+  input wire [OUTB_W-1:0] ctx_outcome_s2;
+  input wire [UNITS_W-1:0] ctx_units;
+  input wire cnt_ctx_perr;
+  input wire [ENTRY_W-1:0] ctx_quar_entry;
+  input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
+  input wire [BASE_PAR_W-1:0] ctx_head_par;
+
+  // decision in stage 3
+  output reg ctx_bad_c_s3;
+  output reg ctx_corrupt_s3;
+  output reg ctx_quarantine;
+  output reg ctx_final_q;
+  output reg ctx_release;
+  output reg ctx_write;
+  output reg ctx_close;
+  output reg ctx_open;
+  output reg ctx_full;
+  output reg ctx_f_fits;
+  output wire [ENTRY_W-1:0] ctx_fit_entry;
+  output wire [ENTRY_W-1:0] ctx_f_new;
+  output wire [ENTRY_W-1:0] ctx_c_new;
+
+  // plan for stages 4 to 6
+  output reg ctx_close_s4;
+  output reg ctx_q_err_s4;
+  output reg ctx_write_s4;
+  output reg ctx_full_s4;
+  output reg ctx_ram_wr_s4;
+  output reg ctx_scrub_s4;
+  output wire ctx_close_bad_s4;
+  output wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
+  output wire [MDK_FILL_W-1:0] ctx_close_fill_s4;
+  output wire [MDK_RECS_W-1:0] ctx_close_recs_s4;
+  output wire [MDK_FILL_W-1:0] ctx_offset_s4;
+  output wire [MDK_CTX_W-1:0] ctx_final_s4;
+  output wire [OUTB_W-1:0] ctx_outcome_s4;
+  output wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
+  output wire [MDK_RECS_W-1:0] ctx_recs_s4;
+
+  // odd parity of each byte
+  function [MDK_CE_PAR_W-1:0] entry_parity(input [MDK_CE_DATA_W-1:0] data);
+    integer byte_index;
+    integer bit_index;
+    begin
+      entry_parity = {MDK_CE_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < MDK_CE_PAR_W; byte_index = byte_index + 1) begin
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          if (byte_index * 8 + bit_index < MDK_CE_DATA_W) begin
+            entry_parity[byte_index] = entry_parity[byte_index] ^ data[byte_index*8+bit_index];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // fit of both candidate entries
+  wire                        ctx_bad_c_s2;
+  wire [      MDK_FILL_W-1:0] ctx_sum_c_s2;
+  wire                        ctx_fits_c_s2;
+  wire                        ctx_full_c_s2;
+  wire [    MDK_CE_PAR_W-1:0] ctx_par_c_s2;
+  wire                        ctx_open_c_s2;
+  wire                        ctx_bad_q_s2;
+  wire [      MDK_FILL_W-1:0] ctx_sum_q_s2;
+  wire                        ctx_fits_q_s2;
+  wire                        ctx_full_q_s2;
+  wire [    MDK_CE_PAR_W-1:0] ctx_par_q_s2;
+  wire                        ctx_open_q_s2;
+
+  // decision in stage 2
+  wire                        ctx_sample_s2;
+  wire                        ctx_undet_s2;
+  wire                        ctx_quar_s2;
+  wire                        ctx_quarantine_s2;
+  wire                        ctx_use_q_s2;
+  wire                        ctx_f_bad_s2;
+  wire                        ctx_f_open_s2;
+  wire                        ctx_f_fits_s2;
+  wire                        ctx_f_full_s2;
+  wire                        ctx_release_s2;
+  wire                        ctx_write_s2;
+
+  // stage 3
+  reg                         ctx_use_q;
+  reg                         ctx_f_bad;
+  reg                         ctx_q_err_s3;
+  wire [      MDK_FILL_W-1:0] ctx_f_sum;
+  wire [    MDK_CE_PAR_W-1:0] ctx_f_par;
+  wire [         ENTRY_W-1:0] ctx_f_entry;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_f_base;
+  wire [      MDK_FILL_W-1:0] ctx_f_fill;
+  wire [      MDK_RECS_W-1:0] ctx_f_recs;
+  wire [   MDK_CE_DATA_W-1:0] ctx_open_data;
+  wire [         ENTRY_W-1:0] ctx_open_entry;
+  wire [       MDK_CTX_W-1:0] ctx_final;
+  wire [          OUTB_W-1:0] ctx_outcome_final;
+
+  // parity and room, for the record's own context and for quarantine
+  mdk_ctx_fit u_fit_c (
+      .fit_entry(ctx_entry_c_s2),
+      .fit_beats(ctx_beats_s2),
+      .fit_units(ctx_units),
+      .fit_bad  (ctx_bad_c_s2),
+      .fit_sum  (ctx_sum_c_s2),
+      .fit_fits (ctx_fits_c_s2),
+      .fit_full (ctx_full_c_s2),
+      .fit_par  (ctx_par_c_s2),
+      .fit_open (ctx_open_c_s2)
+  );
+
+  mdk_ctx_fit u_fit_q (
+      .fit_entry(ctx_quar_entry),
+      .fit_beats(ctx_beats_s2),
+      .fit_units(ctx_units),
+      .fit_bad  (ctx_bad_q_s2),
+      .fit_sum  (ctx_sum_q_s2),
+      .fit_fits (ctx_fits_q_s2),
+      .fit_full (ctx_full_q_s2),
+      .fit_par  (ctx_par_q_s2),
+      .fit_open (ctx_open_q_s2)
+  );
+
+  // The chunk decision is made in stage 2, where the counter unit's check of
+  // the record's row is already registered, and stage 3 holds it. Stage 3
+  // then drives the hold and the counter port from registers alone.
+  assign ctx_sample_s2 = !ctx_c_s2[MDK_SAMPLE_W];
+  assign ctx_undet_s2 = ctx_c_s2 == CTX_UNDET;
+  assign ctx_quar_s2 = !ctx_sample_s2 && !ctx_undet_s2;
+  assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_bad_c_s2 || cnt_ctx_perr);
+  assign ctx_use_q_s2 = ctx_quarantine_s2 && !ctx_quar_s2;
+
+  assign ctx_f_bad_s2 = ctx_use_q_s2 ? ctx_bad_q_s2 : ctx_bad_c_s2;
+  assign ctx_f_open_s2 = ctx_use_q_s2 ? ctx_open_q_s2 : ctx_open_c_s2;
+  assign ctx_f_fits_s2 = ctx_use_q_s2 ? ctx_fits_q_s2 : ctx_fits_c_s2;
+  assign ctx_f_full_s2 = ctx_use_q_s2 ? ctx_full_q_s2 : ctx_full_c_s2;
+
+  assign ctx_release_s2 = !ctx_scrub_s2 && !ctx_quarantine_s2 &&
+      (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
+  assign ctx_write_s2 = !ctx_scrub_s2 && !ctx_release_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_bad_c_s3   <= 1'b0;
+      ctx_corrupt_s3 <= 1'b0;
+      ctx_quarantine <= 1'b0;
+      ctx_use_q      <= 1'b0;
+      ctx_final_q    <= 1'b0;
+      ctx_f_bad      <= 1'b0;
+      ctx_f_fits     <= 1'b0;
+      ctx_q_err_s3   <= 1'b0;
+      ctx_release    <= 1'b0;
+      ctx_write      <= 1'b0;
+      ctx_close      <= 1'b0;
+      ctx_open       <= 1'b0;
+      ctx_full       <= 1'b0;
+    end else if (ctx_adv && ctx_v2) begin
+      ctx_bad_c_s3 <= ctx_bad_c_s2;
+      ctx_corrupt_s3 <= ctx_bad_c_s2 && (ctx_sample_s2 || ctx_undet_s2) && ctx_open_c_s2;
+      ctx_quarantine <= ctx_quarantine_s2;
+      ctx_use_q <= ctx_use_q_s2;
+      ctx_final_q <= ctx_quarantine_s2 || ctx_quar_s2;
+      ctx_f_bad <= ctx_f_bad_s2;
+      ctx_f_fits <= ctx_f_fits_s2;
+      ctx_q_err_s3 <= ctx_use_q_s2 && ctx_bad_q_s2;
+      ctx_release <= ctx_release_s2;
+      ctx_write <= ctx_write_s2;
+      ctx_close <= ctx_write_s2 && ctx_f_open_s2 && (ctx_f_bad_s2 || !ctx_f_fits_s2);
+      ctx_open <= ctx_write_s2 && !ctx_f_fits_s2;
+      ctx_full <= ctx_write_s2 && (ctx_f_fits_s2 ? ctx_f_full_s2 :
+          ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
+    end
+  end
+
+  mdk_greg #(
+      .WIDTH(MDK_FILL_W + MDK_CE_PAR_W),
+      .RESET(0)
+  ) u_stage3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_adv && ctx_v2),
+      .reg_d({
+        ctx_use_q_s2 ? ctx_sum_q_s2 : ctx_sum_c_s2, ctx_use_q_s2 ? ctx_par_q_s2 : ctx_par_c_s2
+      }),
+      .reg_q({ctx_f_sum, ctx_f_par})
+  );
+
+  // stage 3: final context and new entries
+  assign ctx_f_entry = ctx_use_q ? ctx_quar_entry : ctx_entry_c_s2;
+  assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
+  assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
+  assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
+
+  assign ctx_fit_entry = {
+    1'b1, ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
+  };
+
+  // The base sits in the low bytes of the entry, so its parity bits come
+  // straight from the prefetch row and only the other fields get new parity.
+  assign ctx_open_data = {
+    1'b0,
+    1'b1,
+    {{(MDK_RECS_W - 1) {1'b0}}, 1'b1},
+    {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2},
+    {MDK_CHUNK_BASE_W{1'b0}}
+  };
+  assign ctx_open_entry = {
+    1'b1,
+    entry_parity(ctx_open_data) ^ {{(MDK_CE_PAR_W - BASE_PAR_W) {1'b0}}, ~ctx_head_par},
+    ctx_open_data[MDK_CE_DATA_W-1:MDK_CHUNK_BASE_W],
+    ctx_head_base
+  };
+
+  assign ctx_f_new = !ctx_write ? ctx_f_entry : ctx_full ? ENTRY_CLOSED :
+      ctx_f_fits ? ctx_fit_entry : ctx_open_entry;
+  assign ctx_c_new = ctx_bad_c_s3 ? ENTRY_CLOSED : !ctx_final_q ? ctx_f_new : ctx_entry_c_s2;
+
+  assign ctx_final = ctx_final_q ? CTX_QUAR : ctx_c_s2;
+  assign ctx_outcome_final = ctx_quarantine ?
+      {1'b1, ctx_outcome_s2[OUTB_W-2:MDK_OUTCOME_W], MDK_OUT_QUARANTINED} : ctx_outcome_s2;
+
+  // plan for stages 4 to 6
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_close_s4  <= 1'b0;
+      ctx_q_err_s4  <= 1'b0;
+      ctx_write_s4  <= 1'b0;
+      ctx_full_s4   <= 1'b0;
+      ctx_ram_wr_s4 <= 1'b0;
+      ctx_scrub_s4  <= 1'b0;
+    end else if (ctx_decide) begin
+      ctx_close_s4  <= ctx_close;
+      ctx_q_err_s4  <= ctx_q_err_s3;
+      ctx_write_s4  <= ctx_write;
+      ctx_full_s4   <= ctx_full;
+      ctx_ram_wr_s4 <= ctx_sample_s2;
+      ctx_scrub_s4  <= ctx_scrub_s2;
+    end
+  end
+
+  mdk_greg #(
+      .WIDTH(1 + 2 * MDK_CHUNK_BASE_W + 2 * MDK_FILL_W + 2 * MDK_RECS_W + MDK_CTX_W + OUTB_W),
+      .RESET(0)
+  ) u_stage4 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ctx_decide),
+      .reg_d({
+        ctx_f_bad,
+        ctx_f_base,
+        ctx_f_fill,
+        ctx_f_recs,
+        ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}},
+        ctx_final,
+        ctx_outcome_final,
+        ctx_f_fits ? ctx_f_base : ctx_head_base,
+        ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1}
+      }),
+      .reg_q({
+        ctx_close_bad_s4,
+        ctx_close_base_s4,
+        ctx_close_fill_s4,
+        ctx_close_recs_s4,
+        ctx_offset_s4,
+        ctx_final_s4,
+        ctx_outcome_s4,
+        ctx_base_s4,
+        ctx_recs_s4
+      })
+  );
+
+endmodule
