@@ -235,10 +235,6 @@ module mdk_ctx (
   wire                        ctx_scrub_read;
   wire                        ctx_scrub_skip;
   wire                        ctx_scrub_bad;
-  // the scrub reads only the check of an entry
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                        ctx_scrub_open;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                        ctx_scrub_go;
   reg                         ctx_scrub_s1;
   reg                         ctx_scrub_s2;
@@ -261,6 +257,11 @@ module mdk_ctx (
   wire [         ENTRY_W-1:0] ctx_ram_rdata;
   wire                        ctx_sample_s1;
   wire                        ctx_undet_s1;
+  wire [         ENTRY_W-1:0] ctx_entry_c_s1;
+  wire                        ctx_bad_c_s1;
+  wire                        ctx_open_c_s1;
+  wire                        ctx_bad_c_s2;
+  wire                        ctx_open_c_s2;
 
   // chunk decision
   wire                        ctx_sample_s2;
@@ -469,12 +470,7 @@ module mdk_ctx (
       (ctx_v1 && ctx_sample_s1 && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
   assign ctx_scrub_read = ctx_scrub_slot && !ctx_scrub_pending;
   assign ctx_scrub_skip = ctx_scrub_slot && ctx_scrub_pending;
-
-  mdk_ctx_check u_scrub_check (
-      .check_entry(ctx_ram_rdata),
-      .check_bad  (ctx_scrub_bad),
-      .check_open (ctx_scrub_open)
-  );
+  assign ctx_scrub_bad = ctx_bad_c_s1;
 
   // A bad entry takes the next commit slot as a read of that context, so it
   // is closed and logged in order with the records around it.
@@ -567,23 +563,44 @@ module mdk_ctx (
     else if (ctx_adv && ctx_v1) ctx_scrub_s2 <= ctx_scrub_s1;
   end
 
+  // A scrub step checks its entry a cycle after the read, when stage 1 never
+  // holds a record, so the scrub and the record's own entry share one check.
+  assign ctx_entry_c_s1 = (ctx_scrub_chk || (ctx_sample_s1 && !ctx_fwd_hit_s1)) ? ctx_ram_rdata :
+      ctx_sample_s1 ? ctx_fwd_entry : ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry;
+
+  mdk_ctx_check u_check (
+      .check_entry(ctx_entry_c_s1),
+      .check_bad  (ctx_bad_c_s1),
+      .check_open (ctx_open_c_s1)
+  );
+
   mdk_greg #(
-      .WIDTH(ENTRY_W + MDK_CTX_W + OUTB_W + MDK_BEATS_W + MDK_WB_ROW_W + MDK_SEQ_W),
+      .WIDTH(2 + ENTRY_W + MDK_CTX_W + OUTB_W + MDK_BEATS_W + MDK_WB_ROW_W + MDK_SEQ_W),
       .RESET(0)
   ) u_stage2 (
       .clk(clk),
       .rst_n(rst_n),
       .reg_en(ctx_adv && ctx_v1),
       .reg_d({
-        ctx_sample_s1 ? (ctx_fwd_hit_s1 ? ctx_fwd_entry : ctx_ram_rdata) :
-            ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry,
+        ctx_bad_c_s1,
+        ctx_open_c_s1,
+        ctx_entry_c_s1,
         ctx_seq_s1,
         ctx_row_s1,
         ctx_beats_s1,
         ctx_outcome_s1,
         ctx_c_s1
       }),
-      .reg_q({ctx_entry_c_s2, ctx_seq_s2, ctx_row_s2, ctx_beats_s2, ctx_outcome_s2, ctx_c_s2})
+      .reg_q({
+        ctx_bad_c_s2,
+        ctx_open_c_s2,
+        ctx_entry_c_s2,
+        ctx_seq_s2,
+        ctx_row_s2,
+        ctx_beats_s2,
+        ctx_outcome_s2,
+        ctx_c_s2
+      })
   );
 
   // parity, room and the chunk decision
@@ -599,6 +616,8 @@ module mdk_ctx (
       .ctx_scrub_s2     (ctx_scrub_s2),
       .ctx_c_s2         (ctx_c_s2),
       .ctx_entry_c_s2   (ctx_entry_c_s2),
+      .ctx_bad_c_s2     (ctx_bad_c_s2),
+      .ctx_open_c_s2    (ctx_open_c_s2),
       .ctx_beats_s2     (ctx_beats_s2),
       .ctx_outcome_s2   (ctx_outcome_s2),
       .ctx_units        (ctx_units),

@@ -7,6 +7,8 @@ module mdk_ctx_decide (
     ctx_scrub_s2,
     ctx_c_s2,
     ctx_entry_c_s2,
+    ctx_bad_c_s2,
+    ctx_open_c_s2,
     ctx_beats_s2,
     ctx_outcome_s2,
     ctx_units,
@@ -70,6 +72,8 @@ module mdk_ctx_decide (
   input wire ctx_scrub_s2;
   input wire [MDK_CTX_W-1:0] ctx_c_s2;
   input wire [ENTRY_W-1:0] ctx_entry_c_s2;
+  input wire ctx_bad_c_s2;
+  input wire ctx_open_c_s2;
   input wire [MDK_BEATS_W-1:0] ctx_beats_s2;
   input wire [OUTB_W-1:0] ctx_outcome_s2;
   input wire [UNITS_W-1:0] ctx_units;
@@ -126,20 +130,6 @@ module mdk_ctx_decide (
     end
   endfunction
 
-  // fit of both candidate entries
-  wire                        ctx_bad_c_s2;
-  wire [      MDK_FILL_W-1:0] ctx_sum_c_s2;
-  wire                        ctx_fits_c_s2;
-  wire                        ctx_full_c_s2;
-  wire [    MDK_CE_PAR_W-1:0] ctx_par_c_s2;
-  wire                        ctx_open_c_s2;
-  wire                        ctx_bad_q_s2;
-  wire [      MDK_FILL_W-1:0] ctx_sum_q_s2;
-  wire                        ctx_fits_q_s2;
-  wire                        ctx_full_q_s2;
-  wire [    MDK_CE_PAR_W-1:0] ctx_par_q_s2;
-  wire                        ctx_open_q_s2;
-
   // decision in stage 2
   wire                        ctx_sample_s2;
   wire                        ctx_undet_s2;
@@ -150,11 +140,12 @@ module mdk_ctx_decide (
   wire                        ctx_f_open_s2;
   wire                        ctx_f_fits_s2;
   wire                        ctx_f_full_s2;
+  wire [      MDK_FILL_W-1:0] ctx_f_sum_s2;
+  wire [    MDK_CE_PAR_W-1:0] ctx_f_par_s2;
   wire                        ctx_release_s2;
   wire                        ctx_write_s2;
 
   // stage 3
-  reg                         ctx_use_q;
   reg                         ctx_f_bad;
   reg                         ctx_q_err_s3;
   wire [      MDK_FILL_W-1:0] ctx_f_sum;
@@ -168,31 +159,6 @@ module mdk_ctx_decide (
   wire [       MDK_CTX_W-1:0] ctx_final;
   wire [          OUTB_W-1:0] ctx_outcome_final;
 
-  // parity and room, for the record's own context and for quarantine
-  mdk_ctx_fit u_fit_c (
-      .fit_entry(ctx_entry_c_s2),
-      .fit_beats(ctx_beats_s2),
-      .fit_units(ctx_units),
-      .fit_bad  (ctx_bad_c_s2),
-      .fit_sum  (ctx_sum_c_s2),
-      .fit_fits (ctx_fits_c_s2),
-      .fit_full (ctx_full_c_s2),
-      .fit_par  (ctx_par_c_s2),
-      .fit_open (ctx_open_c_s2)
-  );
-
-  mdk_ctx_fit u_fit_q (
-      .fit_entry(ctx_quar_entry),
-      .fit_beats(ctx_beats_s2),
-      .fit_units(ctx_units),
-      .fit_bad  (ctx_bad_q_s2),
-      .fit_sum  (ctx_sum_q_s2),
-      .fit_fits (ctx_fits_q_s2),
-      .fit_full (ctx_full_q_s2),
-      .fit_par  (ctx_par_q_s2),
-      .fit_open (ctx_open_q_s2)
-  );
-
   // The chunk decision is made in stage 2, where the counter unit's check of
   // the record's row is already registered, and stage 3 holds it. Stage 3
   // then drives the hold and the counter port from registers alone.
@@ -202,10 +168,22 @@ module mdk_ctx_decide (
   assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_bad_c_s2 || cnt_ctx_perr);
   assign ctx_use_q_s2 = ctx_quarantine_s2 && !ctx_quar_s2;
 
-  assign ctx_f_bad_s2 = ctx_use_q_s2 ? ctx_bad_q_s2 : ctx_bad_c_s2;
-  assign ctx_f_open_s2 = ctx_use_q_s2 ? ctx_open_q_s2 : ctx_open_c_s2;
-  assign ctx_f_fits_s2 = ctx_use_q_s2 ? ctx_fits_q_s2 : ctx_fits_c_s2;
-  assign ctx_f_full_s2 = ctx_use_q_s2 ? ctx_full_q_s2 : ctx_full_c_s2;
+  // The entry that takes the record is chosen before its fit. The choice
+  // rests only on registers and on the counter unit's check, which holds
+  // through stage 3, so the same selection serves the new entries there.
+  assign ctx_f_entry = ctx_use_q_s2 ? ctx_quar_entry : ctx_entry_c_s2;
+
+  mdk_ctx_fit u_fit (
+      .fit_entry(ctx_f_entry),
+      .fit_beats(ctx_beats_s2),
+      .fit_units(ctx_units),
+      .fit_bad  (ctx_f_bad_s2),
+      .fit_sum  (ctx_f_sum_s2),
+      .fit_fits (ctx_f_fits_s2),
+      .fit_full (ctx_f_full_s2),
+      .fit_par  (ctx_f_par_s2),
+      .fit_open (ctx_f_open_s2)
+  );
 
   assign ctx_release_s2 = !ctx_scrub_s2 && !ctx_quarantine_s2 &&
       (ctx_outcome_s2[MDK_OUTCOME_W-1:0] == MDK_OUT_DROPPED);
@@ -216,7 +194,6 @@ module mdk_ctx_decide (
       ctx_bad_c_s3   <= 1'b0;
       ctx_corrupt_s3 <= 1'b0;
       ctx_quarantine <= 1'b0;
-      ctx_use_q      <= 1'b0;
       ctx_final_q    <= 1'b0;
       ctx_f_bad      <= 1'b0;
       ctx_f_fits     <= 1'b0;
@@ -230,11 +207,10 @@ module mdk_ctx_decide (
       ctx_bad_c_s3 <= ctx_bad_c_s2;
       ctx_corrupt_s3 <= ctx_bad_c_s2 && (ctx_sample_s2 || ctx_undet_s2) && ctx_open_c_s2;
       ctx_quarantine <= ctx_quarantine_s2;
-      ctx_use_q <= ctx_use_q_s2;
       ctx_final_q <= ctx_quarantine_s2 || ctx_quar_s2;
       ctx_f_bad <= ctx_f_bad_s2;
       ctx_f_fits <= ctx_f_fits_s2;
-      ctx_q_err_s3 <= ctx_use_q_s2 && ctx_bad_q_s2;
+      ctx_q_err_s3 <= ctx_use_q_s2 && ctx_f_bad_s2;
       ctx_release <= ctx_release_s2;
       ctx_write <= ctx_write_s2;
       ctx_close <= ctx_write_s2 && ctx_f_open_s2 && (ctx_f_bad_s2 || !ctx_f_fits_s2);
@@ -251,14 +227,11 @@ module mdk_ctx_decide (
       .clk(clk),
       .rst_n(rst_n),
       .reg_en(ctx_adv && ctx_v2),
-      .reg_d({
-        ctx_use_q_s2 ? ctx_sum_q_s2 : ctx_sum_c_s2, ctx_use_q_s2 ? ctx_par_q_s2 : ctx_par_c_s2
-      }),
+      .reg_d({ctx_f_sum_s2, ctx_f_par_s2}),
       .reg_q({ctx_f_sum, ctx_f_par})
   );
 
   // stage 3: final context and new entries
-  assign ctx_f_entry = ctx_use_q ? ctx_quar_entry : ctx_entry_c_s2;
   assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
   assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
   assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];

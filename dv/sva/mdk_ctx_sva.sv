@@ -53,7 +53,10 @@ module mdk_ctx_sva (
     ctx_scrub_read,
     ctx_scrub_go,
     ctx_scrub_s2,
-    ctx_scrub_s4
+    ctx_scrub_s4,
+    ctx_scrub_chk,
+    cnt_ctx_perr,
+    cnt_ctx_stall
 );
 
   `include "mdk_build.vh"
@@ -121,6 +124,9 @@ module mdk_ctx_sva (
   input wire ctx_scrub_go;
   input wire ctx_scrub_s2;
   input wire ctx_scrub_s4;
+  input wire ctx_scrub_chk;
+  input wire cnt_ctx_perr;
+  input wire cnt_ctx_stall;
 
   function automatic logic [MDK_CE_PAR_W-1:0] entry_parity(input logic [MDK_CE_DATA_W-1:0] data);
     logic [MDK_CE_PAR_W-1:0] parity;
@@ -237,6 +243,17 @@ module mdk_ctx_sva (
       !ctx_accept);
   a_scrub_slot :
   assert property (ctx_scrub_go |-> !ctx_accept && ctx_ph == 2'd0);
+
+  // The counter port is sampled a cycle early: the row check must hold from
+  // stage 2 into stage 3, and a stall must never be raised under a decision.
+  a_perr_stable :
+  assert property (ctx_v2 && !ctx_hold |=> $stable(cnt_ctx_perr));
+  a_stall_seen :
+  assert property (ctx_decide && !ctx_scrub_s2 |-> !cnt_ctx_stall);
+
+  // the scrub's check and a record in stage 1 never share the entry check
+  a_scrub_check_alone :
+  assert property (ctx_scrub_chk |-> !ctx_v1);
 
   // predicted parity equals generated parity when nothing is upset
   a_fit_parity :
