@@ -130,117 +130,120 @@ module mdk_ctx_prefetch (
   endfunction
 
   // ring geometry
-  wire [          SIZE_W-1:0] pf_size;
-  wire [  MDK_RING_IDX_W-1:0] pf_mask;
-  wire [  MDK_RING_IDX_W-1:0] pf_rd_idx;
-  wire                        pf_drain_end;
-  reg                         pf_draining;
+  wire [         SIZE_W-1:0] pf_size;
+  wire [ MDK_RING_IDX_W-1:0] pf_mask;
+  wire [ MDK_RING_IDX_W-1:0] pf_rd_idx;
+  wire                       pf_drain_end;
+  reg                        pf_draining;
 
   // request sizing
-  reg  [                 1:0] pf_iss_state;
-  wire [         COUNT_W-1:0] pf_avail_s1;
-  wire [         COUNT_W-1:0] pf_room_s1;
-  wire [         COUNT_W-1:0] pf_to_end_s1;
-  wire [      MDK_ADDR_W-1:3] pf_addr_s1;
-  wire [  MDK_RING_IDX_W-1:0] pf_avail;
-  wire [         COUNT_W-1:0] pf_inflight;
-  wire [  MDK_RING_IDX_W-1:0] pf_slot;
-  wire [          SIZE_W-1:0] pf_to_end;
-  wire [         COUNT_W-1:0] pf_to_page;
-  wire [         COUNT_W-1:0] pf_min_a;
-  wire [         COUNT_W-1:0] pf_min_b;
-  wire [         COUNT_W-1:0] pf_count;
+  reg  [                1:0] pf_iss_state;
+  wire [        COUNT_W-1:0] pf_avail_s1;
+  wire [        COUNT_W-1:0] pf_room_s1;
+  wire [        COUNT_W-1:0] pf_to_end_s1;
+  wire [     MDK_ADDR_W-1:3] pf_addr_s1;
+  wire [ MDK_RING_IDX_W-1:0] pf_avail;
+  wire [        COUNT_W-1:0] pf_inflight;
+  wire [ MDK_RING_IDX_W-1:0] pf_slot;
+  wire [         SIZE_W-1:0] pf_to_end;
+  wire [        COUNT_W-1:0] pf_to_page;
+  wire [        COUNT_W-1:0] pf_min_a;
+  wire [        COUNT_W-1:0] pf_min_b;
+  wire [        COUNT_W-1:0] pf_count;
   // the last lane stays below 4 * 128, so its top bit is never used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         COUNT_W-1:0] pf_last_lane;
+  wire [        COUNT_W-1:0] pf_last_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         COUNT_W-1:0] pf_req_count;
-  wire [          LANE_W-1:0] pf_req_last;
-  wire                        pf_req_load;
-  wire [         COUNT_W-1:0] pf_capacity;
-  wire                        pf_small;
-  wire                        pf_issue_go;
-  wire                        pf_req_done;
+  wire [        COUNT_W-1:0] pf_req_count;
+  wire [         LANE_W-1:0] pf_req_last;
+  wire                       pf_req_load;
+  wire [        COUNT_W-1:0] pf_capacity;
+  wire                       pf_small;
+  wire                       pf_issue_go;
+  wire                       pf_req_done;
 
   // outstanding requests
-  wire                        pf_desc_push;
-  wire                        pf_desc_pop;
-  wire [          LANE_W-1:0] pf_desc_last;
-  wire                        pf_desc_full;
-  wire                        pf_desc_empty;
+  wire                       pf_desc_push;
+  wire                       pf_desc_pop;
+  wire [         LANE_W-1:0] pf_desc_last;
+  wire                       pf_desc_full;
+  wire                       pf_desc_empty;
   // the request queue's fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      DESC_CNT_W-1:0] pf_desc_count;
+  wire [     DESC_CNT_W-1:0] pf_desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // arriving beats
-  reg                         pf_first;
-  wire [          LANE_W-1:0] pf_lane0;
-  wire [          LANE_W-1:0] pf_first_lane;
-  wire [          LANE_W-1:0] pf_last_lane_now;
-  wire [          TAKE_W-1:0] pf_take;
-  wire                        pf_beat_use;
-  wire [           BANKS-1:0] pf_lane_bad;
-  wire [         ROW_W*4-1:0] pf_lane_row;
-  wire [                 3:0] pf_align_mask;
+  reg                        pf_first;
+  wire [         LANE_W-1:0] pf_lane0;
+  wire [         LANE_W-1:0] pf_first_lane;
+  wire [         LANE_W-1:0] pf_last_lane_now;
+  wire [         TAKE_W-1:0] pf_take;
+  wire                       pf_beat_use;
+  wire [          BANKS-1:0] pf_lane_bad;
+  wire [        ROW_W*4-1:0] pf_lane_row;
+  wire [                3:0] pf_align_mask;
 
   // storage
-  wire [           PTR_W-1:0] pf_wp;
-  wire [           PTR_W-1:0] pf_rp;
-  wire [           PTR_W-1:0] pf_ram_count;
-  wire [          LANE_W-1:0] pf_rd_bank_now;
-  wire [     BANK_ADDR_W-1:0] pf_head_row_addr;
-  wire [     BANK_ADDR_W-1:0] pf_rd_row_addr;
-  wire [           BANKS-1:0] pf_bank_bad;
-  wire [           BANKS-1:0] pf_bank_wen;
-  wire [   BANK_ADDR_W*4-1:0] pf_bank_waddr;
-  wire [         ROW_W*4-1:0] pf_bank_wdata;
-  wire [           BANKS-1:0] pf_bank_ren;
-  wire [         ROW_W*4-1:0] pf_bank_rdata;
+  wire [          PTR_W-1:0] pf_wp;
+  wire [          PTR_W-1:0] pf_rp;
+  wire [          PTR_W-1:0] pf_ram_count;
+  wire [         LANE_W-1:0] pf_rd_bank_now;
+  wire [    BANK_ADDR_W-1:0] pf_head_row_addr;
+  wire [    BANK_ADDR_W-1:0] pf_rd_row_addr;
+  wire [          BANKS-1:0] pf_bank_bad;
+  wire [          BANKS-1:0] pf_bank_wen;
+  wire [  BANK_ADDR_W*4-1:0] pf_bank_waddr;
+  wire [        ROW_W*4-1:0] pf_bank_wdata;
+  wire [          BANKS-1:0] pf_bank_ren;
+  wire [        ROW_W*4-1:0] pf_bank_rdata;
 
   // head stage
-  wire                        pf_rd_issue;
-  reg                         pf_rd_pend;
-  wire [          LANE_W-1:0] pf_rd_bank;
-  reg                         pf_rd_bad;
-  wire [        MDK_PF_W-1:0] pf_rd_pos;
-  wire [  MDK_RING_IDX_W-1:0] pf_rd_ring;
-  wire [  MDK_RING_IDX_W-1:0] pf_out_idx;
-  wire [           ROW_W-1:0] pf_rd_row;
-  reg                         pf_rd_fresh;
-  wire [           ROW_W-1:0] pf_pend_row;
-  wire                        pf_rd_perr;
-  wire                        pf_rd_drop;
-  wire                        pf_rd_to_head;
-  wire                        pf_report_free;
-  wire [           ROW_W-1:0] pf_evt_row;
-  reg                         pf_evt_bad;
-  reg                         pf_rerr_pend;
-  wire [  MDK_RING_IDX_W-1:0] pf_rerr_slot;
-  wire                        pf_read_fail;
-  wire                        pf_err_load;
-  wire [   MDK_ERR_SRC_W-1:0] pf_err_src_d;
-  wire [ MDK_ERR_INDEX_W-1:0] pf_err_index_d;
+  wire                       pf_rd_issue;
+  reg                        pf_rd_pend;
+  wire [         LANE_W-1:0] pf_rd_bank;
+  reg                        pf_rd_bad;
+  wire [       MDK_PF_W-1:0] pf_rd_pos;
+  wire [ MDK_RING_IDX_W-1:0] pf_rd_ring;
+  wire [ MDK_RING_IDX_W-1:0] pf_out_idx;
+  wire [          ROW_W-1:0] pf_rd_row;
+  reg                        pf_rd_fresh;
+  wire [          ROW_W-1:0] pf_pend_row;
+  wire [         LANE_W-1:0] pf_bank_sel;
+  wire [          ROW_W-1:0] pf_bank_row;
+  wire                       pf_bank_perr;
+  wire                       pf_pend_perr;
+  wire                       pf_rd_perr;
+  wire                       pf_rd_drop;
+  wire                       pf_rd_to_head;
+  wire                       pf_report_free;
+  wire [          ROW_W-1:0] pf_evt_row;
+  reg                        pf_evt_bad;
+  reg                        pf_rerr_pend;
+  wire [ MDK_RING_IDX_W-1:0] pf_rerr_slot;
+  wire                       pf_read_fail;
+  wire                       pf_err_load;
+  wire [  MDK_ERR_SRC_W-1:0] pf_err_src_d;
+  wire [MDK_ERR_INDEX_W-1:0] pf_err_index_d;
 
   // patrol scrub
-  reg                         pf_scrub_step;
-  wire [        MDK_PF_W-1:0] pf_scrub_pos;
-  reg                         pf_scrub_chk;
-  reg  [          LANE_W-1:0] pf_scrub_chk_bank;
-  reg                         pf_scrub_chk_bad;
-  reg                         pf_scrub_report;
-  reg                         pf_scrub_last_valid;
-  wire [        MDK_PF_W-1:0] pf_scrub_last_pos;
-  wire [        MDK_PF_W-1:0] pf_scrub_offset;
-  wire                        pf_scrub_held;
-  wire [          LANE_W-1:0] pf_scrub_bank;
-  wire [     BANK_ADDR_W-1:0] pf_scrub_row_addr;
-  wire                        pf_scrub_slot;
-  wire                        pf_scrub_read;
-  wire [MDK_ADDR_W-1:PAR_LSB] pf_scrub_row;
-  wire                        pf_scrub_perr;
-  wire                        pf_scrub_new;
-  wire                        pf_scrub_next;
+  reg                        pf_scrub_step;
+  wire [       MDK_PF_W-1:0] pf_scrub_pos;
+  reg                        pf_scrub_chk;
+  reg  [         LANE_W-1:0] pf_scrub_chk_bank;
+  reg                        pf_scrub_chk_bad;
+  reg                        pf_scrub_report;
+  reg                        pf_scrub_last_valid;
+  wire [       MDK_PF_W-1:0] pf_scrub_last_pos;
+  wire [       MDK_PF_W-1:0] pf_scrub_offset;
+  wire                       pf_scrub_held;
+  wire [         LANE_W-1:0] pf_scrub_bank;
+  wire [    BANK_ADDR_W-1:0] pf_scrub_row_addr;
+  wire                       pf_scrub_slot;
+  wire                       pf_scrub_read;
+  wire                       pf_scrub_perr;
+  wire                       pf_scrub_new;
+  wire                       pf_scrub_next;
 
   // ring geometry
   assign pf_size = {{(SIZE_W - 1) {1'b0}}, 1'b1} << csr_free_log2;
@@ -497,7 +500,16 @@ module mdk_ctx_prefetch (
   assign pf_rd_bank_now = csr_free_base[4:3] + (pf_small ? {1'b0, pf_rp[0]} : pf_rp[LANE_W-1:0]);
   assign pf_head_row_addr = pf_small ? pf_rp[MDK_PF_W-2:1] : pf_rp[MDK_PF_W-1:LANE_W];
   assign pf_rd_row_addr = pf_scrub_read ? pf_scrub_row_addr : pf_head_row_addr;
-  assign pf_rd_row = pf_rd_fresh ? pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W] : pf_pend_row;
+
+  // A row read by the head arrives in the cycle after its issue and a row
+  // read by the scrub in the cycle after the scrub read, and the two reads
+  // never share a cycle, so one bank select and one parity check serve both.
+  assign pf_bank_sel = pf_rd_fresh ? pf_rd_bank : pf_scrub_chk_bank;
+  assign pf_bank_row = pf_bank_rdata[ROW_W*pf_bank_sel+:ROW_W];
+  assign pf_bank_perr = pf_bank_row[PAR_LSB+:BASE_PAR_W] != base_parity(
+      pf_bank_row[MDK_ADDR_W-1:CHUNK_LSB]
+  );
+  assign pf_rd_row = pf_rd_fresh ? pf_bank_row : pf_pend_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pf_rd_fresh <= 1'b0;
@@ -505,19 +517,17 @@ module mdk_ctx_prefetch (
   end
 
   mdk_greg #(
-      .WIDTH(ROW_W),
+      .WIDTH(1 + ROW_W),
       .RESET(0)
   ) u_pend_row (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(pf_rd_fresh),
-      .reg_d (pf_bank_rdata[ROW_W*pf_rd_bank+:ROW_W]),
-      .reg_q (pf_pend_row)
+      .reg_d ({pf_bank_perr, pf_bank_row}),
+      .reg_q ({pf_pend_perr, pf_pend_row})
   );
 
-  assign pf_rd_perr = pf_rd_row[PAR_LSB+:BASE_PAR_W] != base_parity(
-      pf_rd_row[MDK_ADDR_W-1:CHUNK_LSB]
-  );
+  assign pf_rd_perr = pf_rd_fresh ? pf_bank_perr : pf_pend_perr;
   assign pf_report_free = !pf_evt_valid && !pf_err_valid && !pf_rerr_pend && !pf_scrub_report;
   assign pf_rd_drop = pf_rd_pend && (pf_rd_bad || pf_rd_perr) && pf_report_free;
   assign pf_rd_to_head = pf_rd_pend && !pf_rd_bad && !pf_rd_perr && !pf_head_valid;
@@ -644,10 +654,7 @@ module mdk_ctx_prefetch (
       pf_scrub_pos[MDK_PF_W-1:LANE_W];
   assign pf_scrub_slot = pf_scrub_step && !pf_scrub_chk && !pf_scrub_report && !pf_rd_issue;
   assign pf_scrub_read = pf_scrub_slot && pf_scrub_held;
-  assign pf_scrub_row = pf_bank_rdata[ROW_W*pf_scrub_chk_bank+PAR_LSB+:MDK_ADDR_W-PAR_LSB];
-  assign pf_scrub_perr = !pf_scrub_chk_bad && pf_scrub_row[PAR_LSB+:BASE_PAR_W] != base_parity(
-      pf_scrub_row[MDK_ADDR_W-1:CHUNK_LSB]
-  );
+  assign pf_scrub_perr = !pf_scrub_chk_bad && pf_bank_perr;
   assign pf_scrub_new = pf_scrub_chk && pf_scrub_perr &&
       !(pf_scrub_last_valid && pf_scrub_last_pos == pf_scrub_pos);
   assign pf_scrub_next = (pf_scrub_slot && !pf_scrub_held) || (pf_scrub_chk && !pf_scrub_new) ||

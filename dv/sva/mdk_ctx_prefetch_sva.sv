@@ -35,7 +35,9 @@ module mdk_ctx_prefetch_sva (
     pf_rd_to_head,
     pf_rd_issue,
     pf_scrub_read,
-    pf_scrub_new
+    pf_scrub_new,
+    pf_rd_fresh,
+    pf_scrub_chk
 );
 
   `include "mdk_build.vh"
@@ -84,6 +86,8 @@ module mdk_ctx_prefetch_sva (
   input wire pf_rd_issue;
   input wire pf_scrub_read;
   input wire pf_scrub_new;
+  input wire pf_rd_fresh;
+  input wire pf_scrub_chk;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -137,6 +141,8 @@ module mdk_ctx_prefetch_sva (
   // the scrub reads only in cycles without a head read
   a_scrub_port :
   assert property (!(pf_scrub_read && pf_rd_issue));
+  a_bank_check_shared :
+  assert property (!(pf_rd_fresh && pf_scrub_chk));
 
   c_scrub_find :
   cover property (pf_scrub_new);
