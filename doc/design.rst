@@ -410,6 +410,10 @@ in the entry therefore neither hides an open chunk nor makes one up, and the
 count of open chunks behind ``ctx_quiet`` stays exact. A record, a scrub step
 and the chunk flush all read an entry this way.
 
+One parity check serves both the record whose entry enters the stage 2
+registers and the patrol scrub, whose check comes in the cycle after its read
+in phase 1, when stage 1 never holds a record.
+
 The 68 bits fill two columns of ``fakeram7_256x34`` exactly, so the context
 RAM is built from that macro in both builds, 16 rows by 2 columns in the full
 build. The wrapper's one-hot row select is the cost of the narrow macro. The
@@ -420,10 +424,91 @@ its enable waits for the hold.
 
 The undetermined and quarantine entries are gated registers that reset to a
 closed entry with good parity and a clear open copy, because no sweep passes
-over them. The per-record fields of the read stages, the pending write-back
-and its context, the decision fields of stage 4 and the entry that the chunk
-flush holds are gated register groups without reset, read only under their
-stage valid bits or flush state.
+over them. The request register, the per-record fields of the read stages,
+the pending write-back and its context, the decision fields of stages 3 and 4
+and the entry that the chunk flush holds are gated register groups without
+reset, read only under their stage valid bits or flush state.
+
+Commit schedule
+~~~~~~~~~~~~~~~
+
+A commit request is taken into the request register of ``mdk_ctx`` when that
+register is empty or its record starts in the same cycle. The record then
+starts in the next phase 0 that is free, so ``ctx_cmt_ready`` and every
+``ctx_cnt_*`` output come from registers, and the handshake adds one cycle
+or none before the start. The register counts as busy for ``ctx_idle``. A
+request taken before a chunk flush starts is committed ahead of the flush.
+
+====== ======= ================================================================
+phase  valid   work
+====== ======= ================================================================
+0      start   context and counter RAM reads, ``ctx_cnt_valid``
+1      ``v1``  entry from the RAM, the forwarded write-back or a register,
+               checked and held in the stage 2 registers
+2      ``v2``  the entry that takes the record (its own or quarantine) is
+               chosen with ``cnt_ctx_perr`` and fitted, and the decision is
+               held in the stage 3 registers
+3      ``v3``  new entries written, chunk taken from the prefetch, corrupt
+               completion
+0      ``v4``  completion of a closed chunk
+1      ``v5``  write or release
+2      ``v6``  completion of a full chunk, write-back to the context RAM
+====== ======= ================================================================
+
+The counter port is timed as follows, so no input of ``mdk_ctx`` reaches an
+output through logic.
+
+=================== ====== ====================================================
+signal              port   timing
+=================== ====== ====================================================
+``ctx_cnt_valid``   out    phase 0, with the record fields from the request
+                           register
+``ctx_cnt_hold``    out    from registers, and holds both schedules
+``ctx_cnt_quar``    out    phase 3, registered at the end of phase 2
+``cnt_ctx_perr``    in     registered by ``mdk_cnt`` at the end of phase 1 and
+                           held until the next record's phase 1
+``cnt_ctx_stall``   in     sampled every cycle, and may rise only at the end of
+                           phase 3
+``cnt_sweep_done``  in     sampled every cycle
+=================== ====== ====================================================
+
+A decision held by ``cnt_ctx_stall`` starts one cycle after the stall falls.
+``mdk_cnt`` raises the stall only as a decision or a drain step leaves phase
+3, so the sampled copy is set whenever the stall is set in phase 3. The
+checker of ``mdk_ctx`` asserts both timing rules of the inputs.
+
+================== ============================================================
+file               contents
+================== ============================================================
+mdk_ctx.v          ports, request register, schedule, reset sweep and context
+                   scrub, context RAM, stages 1 and 2, entry registers, open
+                   chunk count, errors
+mdk_ctx_check.v    parity and open-bit check of one entry
+mdk_ctx_decide.v   fit and chunk decision, new entries, stage 4 fields
+mdk_ctx_fit.v      room, new fill and predicted parity of one entry
+mdk_ctx_cmd.v      command queue
+mdk_ctx_flush.v    chunk flush sequence
+mdk_ctx_prefetch.v free-chunk prefetch and its scrub
+================== ============================================================
+
+The cell counts below come from ``make synth-unit-mdk_ctx`` (full build, the
+unit alone, 2.60 ns, slow corner, no wires). The worst setup path of every
+step ends at the ``ctx_quiet`` output, within its 780 ps share.
+
+============================================ ====== ===========
+step                                         cells  worst slack
+============================================ ====== ===========
+counter port from registers                  11,505 +251.7 ps
+decision, flush and check as modules         11,432 +254.0 ps
+one fit for the chosen entry, shared check   11,303 +278.6 ps
+one bank select and check in the prefetch    11,036 +247.2 ps
+============================================ ====== ===========
+
+The unit remains above its budget. About half of it is the prefetch, where the
+256 bad-entry marks sit in flops with their write decode and read select. The
+row select of the 32 context RAM macros, the command queue with its input
+select and the registers that hold entries and stage fields make up most of
+the rest.
 
 Free-chunk prefetch registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,7 +527,7 @@ ring read index             16    yes   a request is accepted or a drain ends
 failed ring slot            16    yes   a read response has an error
 head read index             16    yes   the head stage reads a row
 head read slot              26    no    the head stage reads a row
-row read ahead              64    no    the first cycle of that read
+row read ahead and check    65    no    the first cycle of that read
 head chunk and parity       41    no    the row moves to the head
 dropped row                 64    no    the row is dropped
 error report                20    yes   an error is logged
@@ -852,8 +937,10 @@ The prefetch step checks the row at its FIFO position when the position lies
 between the read and write pointers and the row holds a chunk, in a cycle in
 which the head stage does not read. The row read ahead of the head is copied
 into a register in its first cycle, so the banks' read ports are free
-otherwise. The tracker step checks an outstanding entry in a cycle in which
-the read-ahead does not use the RAM, and takes the port after three cycles.
+otherwise. The head's read and the scrub's read return in different cycles,
+so they share one bank select and one parity check. The tracker step checks
+an outstanding entry in a cycle in which the read-ahead does not use the RAM,
+and takes the port after three cycles.
 The entry read ahead waits in the RAM output register, so after a scrub read
 it is read again in the next cycle and the head does not take it in that
 cycle. Both scrubs keep the index of their last finding, which the head
@@ -1088,7 +1175,7 @@ mdk_adp   ``-``          ``-``          1,295          165
 mdk_bcm   ``-``          212            446            586
 mdk_pair  ``-``          ``-``          238            592
 mdk_act   ``-``          ``-``          1,495          729
-mdk_ctx   417            ``-``          867            588
+mdk_ctx   ``-``          ``-``          877            548
 mdk_cnt   ``-``          835            957            964
 mdk_axw   392            ``-``          670            826
 mdk_rng   252            298            1,425          476
@@ -1097,15 +1184,16 @@ mdk_csr   ``-``          ``-``          1,735          550
 
 The paths over budget are these. ``mdk_rng`` grants an event source from
 the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
-``mdk_ctx`` holds the counter port from ``cnt_ctx_perr`` (to
-``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
+``mdk_axw`` drives ``axw_rwr_ready`` from
 ``m_axi_awready`` and from the tracker count (826 ps). ``mdk_cnt`` checks
 parity of the space-saving table between ``csr_tbl_index`` and
 ``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). Each needs a register
 at the port, on one side or the other. The table was measured before the
 space-saving table moved its entries into a register file, which now starts
 the window's parity check at the register file's output, and before
-``csr_errlog_pending`` (550 ps then) was given a flop of its own.
+``csr_errlog_pending`` (550 ps then) was given a flop of its own. The row of
+``mdk_ctx`` was measured after its counter port and commit handshake moved
+onto registers (see "Commit schedule").
 
 Sign-off report
 ~~~~~~~~~~~~~~~
