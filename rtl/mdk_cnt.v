@@ -250,6 +250,7 @@ module mdk_cnt (
   wire [      MDK_CR_W-1:0] cnt_row_c_s2;
   wire [      MDK_CR_W-1:0] cnt_ram_rdata;
   wire [      MDK_CR_W-1:0] cnt_row_c_s1;
+  wire                      cnt_row_bad_s1;
   wire                      cnt_sample_s1;
 
   // decision stage
@@ -455,13 +456,13 @@ module mdk_cnt (
   // The record's own row is checked as it enters stage 2, so the context unit
   // has the result a cycle before the decision and holds its port from
   // registers only. It stays valid until the next record's row is read.
+  assign cnt_row_bad_s1 = cnt_row_c_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+      cnt_row_c_s1[MDK_CR_DATA_W-1:0]
+  );
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_ctx_perr <= 1'b0;
-    end else if (cnt_adv && cnt_v1) begin
-      cnt_ctx_perr <= cnt_row_c_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] !=
-          row_parity(cnt_row_c_s1[MDK_CR_DATA_W-1:0]);
-    end
+    if (!rst_n) cnt_ctx_perr <= 1'b0;
+    else if (cnt_adv && cnt_v1) cnt_ctx_perr <= cnt_row_bad_s1;
   end
 
   // Stage 3 keeps only the parity checks. The record and its row stay in the
