@@ -24,6 +24,10 @@ rtl/mdk_act_acc.v
 rtl/mdk_act_cmt.v
 rtl/mdk_act_hdr.v
 rtl/mdk_act_lane.v
+rtl/mdk_act_prof.v
+rtl/mdk_act_queue.v
+rtl/mdk_act_room.v
+rtl/mdk_act_slot.v
 rtl/mdk_ctx.v
 rtl/mdk_ctx_fit.v
 rtl/mdk_ctx_prefetch.v

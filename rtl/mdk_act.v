@@ -75,26 +75,17 @@ module mdk_act (
   localparam integer UMI_W = MDK_UMI_MAX * MDK_LANE_W;
   localparam integer OUTB_W = 8;
   localparam integer READS = 2;
-  localparam integer NEED_W = MDK_QUAL_W + MDK_K_W;
   localparam integer COUNT_W = 6;
   localparam integer FILL_W = 5;
   localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
-  localparam integer PAIR_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2;
-  localparam integer ADP_W = READS * MDK_POS_W + READS + 1;
-  localparam integer FIFO_CNT_W = MDK_INFLIGHT_W;
-  localparam integer QUEUE_PTR_W = MDK_INFLIGHT_W - 1;
 
   // Four records may sit between start and commit, which covers the
   // start-to-commit latency of back-to-back 4-beat records.
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
-  localparam integer KEY_ADDR_W = 6;
-  localparam integer KEY_DEPTH = 1 << KEY_ADDR_W;
-  localparam integer KEY_CNT_W = KEY_ADDR_W + 1;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer OCC_W = 9;
-  localparam [OCC_W-1:0] WB_ROWS = MDK_WB_ROWS[OCC_W-1:0];
   localparam [PTR_W-1:0] SLOTS_FULL = SLOTS[PTR_W-1:0];
 
   // Three copied headers cover the records between start and header write
@@ -177,215 +168,12 @@ module mdk_act (
   output reg [MDK_ERR_INDEX_W-1:0] act_err_index;
   output reg [MDK_SEQ_W-1:0] act_err_seq;
   output wire act_idle;
-
-  // template reads of the read structure
-  reg     [        READS-1:0] cfg_present;
-  reg     [    MDK_POS_W-1:0] cfg_len0;
-  reg     [    MDK_POS_W-1:0] cfg_len1;
-  reg     [    MDK_POS_W-1:0] cfg_start0;
-  reg     [    MDK_POS_W-1:0] cfg_start1;
-  reg     [        READS-1:0] rs_present;
-  reg     [    MDK_POS_W-1:0] rs_len0;
-  reg     [    MDK_POS_W-1:0] rs_len1;
-  reg     [    MDK_POS_W-1:0] rs_start0;
-  reg     [    MDK_POS_W-1:0] rs_start1;
-  reg     [    MDK_POS_W-1:0] rs_offset;
-  reg     [MDK_SEG_LEN_W-1:0] seg_len;
-  reg     [              1:0] templates_seen;
-  reg                         seg_template;
-  reg                         seg_first;
-  reg                         seg_second;
-  integer                     seg;
-
-  always @* begin
-    rs_present     = {READS{1'b0}};
-    rs_len0        = {MDK_POS_W{1'b0}};
-    rs_len1        = {MDK_POS_W{1'b0}};
-    rs_start0      = {MDK_POS_W{1'b0}};
-    rs_start1      = {MDK_POS_W{1'b0}};
-    rs_offset      = {MDK_POS_W{1'b0}};
-    templates_seen = 2'd0;
-    for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
-      seg_len = csr_rs_len[seg*MDK_SEG_LEN_W+:MDK_SEG_LEN_W];
-      seg_template = (seg < csr_rs_count) &&
-          (csr_rs_type[seg*MDK_SEG_TYPE_W+:MDK_SEG_TYPE_W] == MDK_SEG_TEMPLATE);
-      seg_first = seg_template && (templates_seen == 2'd0);
-      seg_second = seg_template && (templates_seen == 2'd1);
-      rs_present = rs_present | {seg_second, seg_first};
-      rs_len0 = rs_len0 | (seg_len & {MDK_POS_W{seg_first}});
-      rs_len1 = rs_len1 | (seg_len & {MDK_POS_W{seg_second}});
-      rs_start0 = rs_start0 | (rs_offset & {MDK_POS_W{seg_first}});
-      rs_start1 = rs_start1 | (rs_offset & {MDK_POS_W{seg_second}});
-      if (seg_first || seg_second) templates_seen = templates_seen + 2'd1;
-      rs_offset = rs_offset + seg_len;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_present <= {READS{1'b0}};
-      cfg_len0    <= {MDK_POS_W{1'b0}};
-      cfg_len1    <= {MDK_POS_W{1'b0}};
-      cfg_start0  <= {MDK_POS_W{1'b0}};
-      cfg_start1  <= {MDK_POS_W{1'b0}};
-    end else begin
-      cfg_present <= rs_present;
-      cfg_len0    <= rs_len0;
-      cfg_len1    <= rs_len1;
-      cfg_start0  <= rs_start0;
-      cfg_start1  <= rs_start1;
-    end
-  end
-
   // result queues
-  wire                  start;
-  wire                  pair_empty;
-  wire [    PAIR_W-1:0] pair_head;
-  wire                  adp_empty;
-  wire [     ADP_W-1:0] adp_head;
-  wire                  key_pop;
-  wire [  HALVES_W-1:0] key_head;
-  wire [FIFO_CNT_W-1:0] pair_count;
-
-  // The other queue levels are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                  pair_full;
-  wire                  adp_full;
-  wire [FIFO_CNT_W-1:0] adp_count;
-  wire                  key_full;
-  wire                  key_empty;
-  wire [ KEY_CNT_W-1:0] key_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [    PAIR_W-1:0] pair_word;
-
-  assign pair_word = {
-    pair_res_ctx, pair_res_profile, pair_res_route, pair_res_one_mm, pair_res_perr
-  };
-
-  // decision and adapter queues
-  // Both queues leave at start, so they share one read pointer.
-  wire    [     PAIR_W-1:0] pair_mem   [0:MDK_INFLIGHT-1];
-  wire    [      ADP_W-1:0] adp_mem    [0:MDK_INFLIGHT-1];
-  reg     [QUEUE_PTR_W-1:0] pair_wptr;
-  reg     [QUEUE_PTR_W-1:0] adp_wptr;
-  reg     [QUEUE_PTR_W-1:0] head_ptr;
-  reg     [ FIFO_CNT_W-1:0] pair_level;
-  reg     [ FIFO_CNT_W-1:0] adp_level;
-  reg     [     PAIR_W-1:0] pair_or;
-  reg     [      ADP_W-1:0] adp_or;
-  wire                      pair_put;
-  wire                      adp_put;
-  integer                   head_entry;
-
-  assign pair_count = pair_level;
-  assign adp_count  = adp_level;
-  assign pair_full  = (pair_level == MDK_INFLIGHT[FIFO_CNT_W-1:0]);
-  assign adp_full   = (adp_level == MDK_INFLIGHT[FIFO_CNT_W-1:0]);
-  assign pair_empty = (pair_level == {FIFO_CNT_W{1'b0}});
-  assign adp_empty  = (adp_level == {FIFO_CNT_W{1'b0}});
-  assign pair_put   = pair_res_valid && (!pair_full || start);
-  assign adp_put    = adp_res_valid && (!adp_full || start);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_wptr  <= {QUEUE_PTR_W{1'b0}};
-      adp_wptr   <= {QUEUE_PTR_W{1'b0}};
-      head_ptr   <= {QUEUE_PTR_W{1'b0}};
-      pair_level <= {FIFO_CNT_W{1'b0}};
-      adp_level  <= {FIFO_CNT_W{1'b0}};
-    end else begin
-      if (pair_put) pair_wptr <= pair_wptr + 1'b1;
-      if (adp_put) adp_wptr <= adp_wptr + 1'b1;
-      if (start) head_ptr <= head_ptr + 1'b1;
-      if (pair_put && !start) pair_level <= pair_level + 1'b1;
-      else if (start && !pair_put) pair_level <= pair_level - 1'b1;
-      if (adp_put && !start) adp_level <= adp_level + 1'b1;
-      else if (start && !adp_put) adp_level <= adp_level - 1'b1;
-    end
-  end
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < MDK_INFLIGHT; entry = entry + 1) begin : gen_queue_entry
-      localparam [QUEUE_PTR_W-1:0] ENTRY = entry;
-
-      mdk_greg #(
-          .WIDTH(PAIR_W),
-          .RESET(0)
-      ) u_pair (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(pair_put && pair_wptr == ENTRY),
-          .reg_d (pair_word),
-          .reg_q (pair_mem[entry])
-      );
-
-      mdk_greg #(
-          .WIDTH(ADP_W),
-          .RESET(0)
-      ) u_adp (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(adp_put && adp_wptr == ENTRY),
-          .reg_d ({adp_res_len, adp_res_trimmed, adp_res_perr}),
-          .reg_q (adp_mem[entry])
-      );
-    end
-  endgenerate
-
-  always @* begin
-    pair_or = {PAIR_W{1'b0}};
-    adp_or  = {ADP_W{1'b0}};
-    for (head_entry = 0; head_entry < MDK_INFLIGHT; head_entry = head_entry + 1) begin
-      pair_or = pair_or |
-          (pair_mem[head_entry] & {PAIR_W{head_ptr == head_entry[QUEUE_PTR_W-1:0]}});
-      adp_or = adp_or | (adp_mem[head_entry] & {ADP_W{head_ptr == head_entry[QUEUE_PTR_W-1:0]}});
-    end
-  end
-
-  assign pair_head = pair_or;
-  assign adp_head  = adp_or;
-
-  // key queue
-  // The key is needed only with the commit request, so it waits in the
-  // register-file macro. Its row is read as the request loads, and the RAM
-  // output holds it until the request is taken. A key is written long before
-  // its commit, so a read never meets the write of its own row.
-  reg  [ KEY_ADDR_W:0] key_wptr;
-  reg  [ KEY_ADDR_W:0] key_rptr;
-  wire [KEY_CNT_W-1:0] key_level;
-
-  assign key_level = key_wptr - key_rptr;
-  assign key_count = key_level;
-  assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
-  assign key_empty = (key_level == {KEY_CNT_W{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_wptr <= {(KEY_ADDR_W + 1) {1'b0}};
-      key_rptr <= {(KEY_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (pair_res_valid) key_wptr <= key_wptr + 1'b1;
-      if (key_pop) key_rptr <= key_rptr + 1'b1;
-    end
-  end
-
-  mdk_ram_1r1w #(
-      .WIDTH (HALVES_W),
-      .DEPTH (KEY_DEPTH),
-      .ADDR_W(KEY_ADDR_W),
-      .MACRO ("fakeregfile_64x64")
-  ) u_key_ram (
-      .clk      (clk),
-      .ram_wen  (pair_res_valid),
-      .ram_waddr(key_wptr[KEY_ADDR_W-1:0]),
-      .ram_wdata(pair_res_key),
-      .ram_ren  (key_pop),
-      .ram_raddr(key_rptr[KEY_ADDR_W-1:0]),
-      .ram_rdata(key_head)
-  );
-
+  wire                       start;
+  wire                       pair_empty;
+  wire                       adp_empty;
+  wire                       key_pop;
+  wire [       HALVES_W-1:0] key_head;
   wire [      MDK_CTX_W-1:0] head_ctx;
   wire [  MDK_PROFILE_W-1:0] head_profile;
   wire [    MDK_ROUTE_W-1:0] head_route;
@@ -396,78 +184,36 @@ module mdk_act (
   wire [          READS-1:0] head_trimmed;
   wire                       head_adp_perr;
 
-  assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr} = pair_head;
-
-  // Sequence numbers of good records are consecutive, so only the newest one
-  // is kept and the head's number is counted back from it.
-  wire [MDK_SEQ_W-1:0] tail_seq;
-
-  mdk_greg #(
-      .WIDTH(MDK_SEQ_W),
-      .RESET(0)
-  ) u_tail_seq (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(pair_res_valid),
-      .reg_d (pair_res_seq),
-      .reg_q (tail_seq)
+  mdk_act_queue u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pair_res_valid  (pair_res_valid),
+      .pair_res_ctx    (pair_res_ctx),
+      .pair_res_profile(pair_res_profile),
+      .pair_res_route  (pair_res_route),
+      .pair_res_one_mm (pair_res_one_mm),
+      .pair_res_perr   (pair_res_perr),
+      .pair_res_seq    (pair_res_seq),
+      .pair_res_key    (pair_res_key),
+      .adp_res_valid   (adp_res_valid),
+      .adp_res_len     (adp_res_len),
+      .adp_res_trimmed (adp_res_trimmed),
+      .adp_res_perr    (adp_res_perr),
+      .start           (start),
+      .key_pop         (key_pop),
+      .pair_empty      (pair_empty),
+      .adp_empty       (adp_empty),
+      .head_ctx        (head_ctx),
+      .head_profile    (head_profile),
+      .head_route      (head_route),
+      .head_one_mm     (head_one_mm),
+      .head_pair_perr  (head_pair_perr),
+      .head_seq        (head_seq),
+      .head_len        (head_len),
+      .head_trimmed    (head_trimmed),
+      .head_adp_perr   (head_adp_perr),
+      .key_head        (key_head)
   );
-
-  assign head_seq = tail_seq - {{(MDK_SEQ_W - FIFO_CNT_W) {1'b0}}, pair_count} + 1'b1;
-  assign {head_len, head_trimmed, head_adp_perr} = adp_head;
-
-  // profile settings through one-hot selects
-  localparam integer HEAD_SET_W = MDK_K_W + MDK_POS_W + 1 + MDK_ACTION_W;
-  localparam integer ST_SET_W = MDK_K_W + MDK_QUAL_W + MDK_NOCALL_W;
-
-  wire    [MDK_PROFILE_W-1:0] st_profile;
-  reg     [   HEAD_SET_W-1:0] head_settings;
-  reg     [     ST_SET_W-1:0] st_settings;
-  integer                     profile;
-
-  always @* begin
-    head_settings = {HEAD_SET_W{1'b0}};
-    st_settings   = {ST_SET_W{1'b0}};
-    for (profile = 0; profile < MDK_PROFILES; profile = profile + 1) begin
-      head_settings = head_settings | ({
-        csr_prof_k[profile*MDK_K_W+:MDK_K_W],
-        csr_prof_minlen[profile*MDK_POS_W+:MDK_POS_W],
-        csr_prof_mask[profile],
-        csr_prof_action[profile*MDK_ACTION_W+:MDK_ACTION_W]
-      } & {HEAD_SET_W{head_profile == profile[MDK_PROFILE_W-1:0]}});
-      st_settings = st_settings | ({
-        csr_prof_k[profile*MDK_K_W+:MDK_K_W],
-        csr_prof_qmean[profile*MDK_QUAL_W+:MDK_QUAL_W],
-        csr_prof_nocall[profile*MDK_NOCALL_W+:MDK_NOCALL_W]
-      } & {ST_SET_W{st_profile == profile[MDK_PROFILE_W-1:0]}});
-    end
-  end
-
-  // profile of the head record
-  wire [     MDK_K_W-1:0] head_k;
-  wire [   MDK_POS_W-1:0] head_minlen;
-  wire                    head_mask;
-  wire [MDK_ACTION_W-1:0] head_action;
-  wire                    head_quar;
-  wire [   MDK_POS_W-1:0] head_trim0;
-  wire [   MDK_POS_W-1:0] head_trim1;
-  wire                    head_trimmed_any;
-  wire                    head_len_fail;
-
-  assign {head_k, head_minlen, head_mask, head_action} = head_settings;
-
-  // A record quarantined at start keeps every base.
-  assign head_quar = head_pair_perr || head_adp_perr;
-  assign head_trim0 = !cfg_present[0] ? {MDK_POS_W{1'b0}} :
-      head_quar ? cfg_len0 : head_len[0+:MDK_POS_W];
-  assign head_trim1 = !cfg_present[1] ? {MDK_POS_W{1'b0}} :
-      head_quar ? cfg_len1 : head_len[MDK_POS_W+:MDK_POS_W];
-  assign head_trimmed_any = !head_quar && |(head_trimmed & cfg_present);
-
-  // The length test needs only the trimmed lengths, so it is done at start.
-  assign head_len_fail = !head_quar &&
-      ((cfg_present[0] && (head_trim0 < head_minlen)) ||
-       (cfg_present[1] && (head_trim1 < head_minlen)));
 
   // slot pointers
   reg  [PTR_W-1:0] start_ptr;
@@ -480,17 +226,6 @@ module mdk_act (
 
   assign slots_used  = start_ptr - cmt_ptr;
   assign headers_due = start_ptr - hdr_ptr;
-
-  // start
-  reg  [MDK_BEATS_W-1:0] rd_left;
-  reg  [      OCC_W-1:0] occupied;
-  reg  [      OCC_W-1:0] reserved;
-  wire [      OCC_W-1:0] room_need;
-
-  assign room_need = occupied + {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats};
-  assign start = !pair_empty && !adp_empty && rbuf_hd_valid &&
-      (rd_left == {MDK_BEATS_W{1'b0}}) && (slots_used != SLOTS_FULL) &&
-      (headers_due != COPIES_FULL) && (room_need <= WB_ROWS);
 
   // accumulator interface
   wire                    acc_alloc;
@@ -527,11 +262,18 @@ module mdk_act (
   localparam integer SLOT_CTX = SLOT_PROFILE + MDK_PROFILE_W;
   localparam integer SLOT_WORD_W = SLOT_CTX + MDK_CTX_W;
 
-  wire [SLOT_WORD_W-1:0] slot_word      [0:SLOTS-1];
+  wire [SLOT_WORD_W-1:0] hdr_word;
+  wire [SLOT_WORD_W-1:0] cmt_word;
+  wire [SLOT_WORD_W-1:0] rp_word;
+  wire [SLOT_WORD_W-1:0] st_word;
+  wire [      SLOTS-1:0] slot_body_done;
+  wire [      SLOTS-1:0] slot_hdr_done;
+  wire [      SLOTS-1:0] slot_out_perr;
 
-  reg  [      SLOTS-1:0] slot_body_done;
-  reg  [      SLOTS-1:0] slot_hdr_done;
-  reg  [      SLOTS-1:0] slot_out_perr;
+  // Only the beat count of the closing slot is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_WORD_W-1:0] close_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [     SLOT_W-1:0] start_slot;
   wire [     SLOT_W-1:0] rp_slot;
@@ -553,106 +295,138 @@ module mdk_act (
   assign cmt_slot = cmt_ptr[SLOT_W-1:0];
   assign rp_take = prs_rp_valid && prs_rp_sop;
 
-  // slot reads
-  reg     [SLOT_WORD_W-1:0] hdr_word;
-  reg     [SLOT_WORD_W-1:0] cmt_word;
-  reg     [SLOT_WORD_W-1:0] rp_word;
-  reg     [SLOT_WORD_W-1:0] st_word;
-  reg     [SLOT_WORD_W-1:0] close_word;
-  integer                   read_slot;
+  // start
+  wire room_ok;
 
-  always @* begin
-    hdr_word   = {SLOT_WORD_W{1'b0}};
-    cmt_word   = {SLOT_WORD_W{1'b0}};
-    rp_word    = {SLOT_WORD_W{1'b0}};
-    st_word    = {SLOT_WORD_W{1'b0}};
-    close_word = {SLOT_WORD_W{1'b0}};
-    for (read_slot = 0; read_slot < SLOTS; read_slot = read_slot + 1) begin
-      hdr_word = hdr_word |
-          (slot_word[read_slot] & {SLOT_WORD_W{hdr_slot == read_slot[SLOT_W-1:0]}});
-      cmt_word = cmt_word |
-          (slot_word[read_slot] & {SLOT_WORD_W{cmt_slot == read_slot[SLOT_W-1:0]}});
-      rp_word = rp_word | (slot_word[read_slot] & {SLOT_WORD_W{rp_slot == read_slot[SLOT_W-1:0]}});
-      st_word = st_word | (slot_word[read_slot] & {SLOT_WORD_W{st_slot == read_slot[SLOT_W-1:0]}});
-      close_word = close_word |
-          (slot_word[read_slot] & {SLOT_WORD_W{acc_close_slot == read_slot[SLOT_W-1:0]}});
-    end
-  end
+  assign start = !pair_empty && !adp_empty && rbuf_hd_valid && room_ok &&
+      (slots_used != SLOTS_FULL) && (headers_due != COPIES_FULL);
 
-  // profile thresholds of the record whose statistics arrive
-  wire [     MDK_K_W-1:0] st_k;
-  wire [  MDK_QUAL_W-1:0] st_qmean;
-  wire [MDK_NOCALL_W-1:0] st_nocall_max;
-  wire [READS*NEED_W-1:0] st_need;
-
-  assign st_profile = st_word[SLOT_PROFILE+:MDK_PROFILE_W];
-  assign {st_k, st_qmean, st_nocall_max} = st_settings;
-
-  // One multiplier makes both quality thresholds on alternate cycles, for the
-  // slot whose statistics come next. That slot's profile is written at its
-  // start, well before its statistics, and the slot moves on only when
-  // statistics arrive, at least four cycles apart, so both are fresh when used.
-  reg                  need_read;
-  wire [MDK_POS_W-1:0] need_len;
-  wire [   NEED_W-1:0] need_count;
-  wire [   NEED_W-1:0] need_product;
-
-  assign need_len = need_read ? cfg_len1 : cfg_len0;
-  assign need_count = ({{(MDK_POS_W - MDK_K_W) {1'b0}}, st_k} < need_len) ?
-      {{(NEED_W - MDK_K_W) {1'b0}}, st_k} : {{(NEED_W - MDK_K_W) {1'b0}}, need_len[MDK_K_W-1:0]};
-  assign need_product = {{(NEED_W - MDK_QUAL_W) {1'b0}}, st_qmean} * need_count;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      need_read <= 1'b0;
-    end else begin
-      need_read <= !need_read;
-    end
-  end
-
-  mdk_greg #(
-      .WIDTH(NEED_W),
-      .RESET(0)
-  ) u_need0 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(!need_read),
-      .reg_d (need_product),
-      .reg_q (st_need[0+:NEED_W])
+  mdk_act_room #(
+      .OCC_W  (OCC_W),
+      .COUNT_W(COUNT_W)
+  ) u_room (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .rbuf_hd_beats(rbuf_hd_beats),
+      .acc_close    (acc_close),
+      .close_beats  (close_word[SLOT_BEATS+:MDK_BEATS_W]),
+      .acc_wptr     (acc_wptr),
+      .axw_wb_rptr  (axw_wb_rptr),
+      .acc_open_rows(acc_open_rows),
+      .room_ok      (room_ok)
   );
 
-  mdk_greg #(
-      .WIDTH(NEED_W),
-      .RESET(0)
-  ) u_need1 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(need_read),
-      .reg_d (need_product),
-      .reg_q (st_need[NEED_W+:NEED_W])
+  // profile tests
+  wire [   MDK_POS_W-1:0] cfg_start0;
+  wire [   MDK_POS_W-1:0] cfg_start1;
+  wire [     MDK_K_W-1:0] head_k;
+  wire                    head_mask;
+  wire [MDK_ACTION_W-1:0] head_action;
+  wire                    head_quar;
+  wire [   MDK_POS_W-1:0] head_trim0;
+  wire [   MDK_POS_W-1:0] head_trim1;
+  wire                    head_trimmed_any;
+  wire                    head_len_fail;
+  wire                    st_qual_fail;
+  wire                    st_nocall_fail;
+
+  mdk_act_prof u_prof (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_rs_count    (csr_rs_count),
+      .csr_rs_type     (csr_rs_type),
+      .csr_rs_len      (csr_rs_len),
+      .csr_prof_k      (csr_prof_k),
+      .csr_prof_qmean  (csr_prof_qmean),
+      .csr_prof_nocall (csr_prof_nocall),
+      .csr_prof_minlen (csr_prof_minlen),
+      .csr_prof_mask   (csr_prof_mask),
+      .csr_prof_action (csr_prof_action),
+      .head_profile    (head_profile),
+      .head_len        (head_len),
+      .head_trimmed    (head_trimmed),
+      .head_pair_perr  (head_pair_perr),
+      .head_adp_perr   (head_adp_perr),
+      .st_profile      (st_word[SLOT_PROFILE+:MDK_PROFILE_W]),
+      .st_quar         (st_word[SLOT_QUAR]),
+      .prs_st_qsum     (prs_st_qsum),
+      .prs_st_nocall   (prs_st_nocall),
+      .cfg_start0      (cfg_start0),
+      .cfg_start1      (cfg_start1),
+      .head_k          (head_k),
+      .head_mask       (head_mask),
+      .head_action     (head_action),
+      .head_quar       (head_quar),
+      .head_trim0      (head_trim0),
+      .head_trim1      (head_trim1),
+      .head_trimmed_any(head_trimmed_any),
+      .head_len_fail   (head_len_fail),
+      .st_qual_fail    (st_qual_fail),
+      .st_nocall_fail  (st_nocall_fail)
   );
 
-  // quality and no-call tests as the statistics arrive
-  // K of 0 needs no special case: its threshold and counts are zero.
-  wire [READS-1:0] st_qual_low;
-  wire [READS-1:0] st_nocall_high;
-  wire             st_qual_fail;
-  wire             st_nocall_fail;
+  // fields written at start
+  localparam integer START_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + 2 * MDK_POS_W + 2 +
+      MDK_ACTION_W + 1 + MDK_BEATS_W;
 
-  genvar read;
-  generate
-    for (read = 0; read < READS; read = read + 1) begin : gen_st_test
-      wire [NEED_W-1:0] qsum;
+  wire [START_W-1:0] start_word;
 
-      assign qsum = {{(NEED_W - MDK_QSUM_W) {1'b0}}, prs_st_qsum[read*MDK_QSUM_W+:MDK_QSUM_W]};
-      assign st_qual_low[read] = cfg_present[read] && (qsum < st_need[read*NEED_W+:NEED_W]);
-      assign st_nocall_high[read] = cfg_present[read] &&
-          (prs_st_nocall[read*MDK_NOCALL_W+:MDK_NOCALL_W] > st_nocall_max);
-    end
-  endgenerate
+  assign start_word = {
+    head_ctx,
+    head_profile,
+    head_route,
+    head_one_mm,
+    head_quar,
+    head_trim0,
+    head_trim1,
+    head_trimmed_any,
+    head_mask,
+    head_action,
+    head_len_fail,
+    rbuf_hd_beats
+  };
 
-  assign st_qual_fail   = !st_word[SLOT_QUAR] && |st_qual_low;
-  assign st_nocall_fail = !st_word[SLOT_QUAR] && |st_nocall_high;
+  mdk_act_slot #(
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .START_W(START_W),
+      .OUTB_W (OUTB_W)
+  ) u_slot (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .start_slot     (start_slot),
+      .start_word     (start_word),
+      .acc_alloc      (acc_alloc),
+      .acc_alloc_slot (acc_alloc_slot),
+      .acc_alloc_row  (acc_alloc_row),
+      .acc_close      (acc_close),
+      .acc_close_slot (acc_close_slot),
+      .acc_close_bytes(acc_close_bytes),
+      .acc_close_q30  (acc_close_q30),
+      .pre_we         (pre_we),
+      .pre_slot       (pre_slot),
+      .pre_outcome    (pre_outcome),
+      .pre_to_undet   (pre_to_undet),
+      .act_wb_we      (act_wb_we),
+      .wb_hdr         (wb_hdr),
+      .wb_bad         (wb_bad),
+      .wb_slot        (wb_slot),
+      .cmt_load       (cmt_load),
+      .hdr_slot       (hdr_slot),
+      .cmt_slot       (cmt_slot),
+      .rp_slot        (rp_slot),
+      .st_slot        (st_slot),
+      .hdr_word       (hdr_word),
+      .cmt_word       (cmt_word),
+      .rp_word        (rp_word),
+      .st_word        (st_word),
+      .close_word     (close_word),
+      .slot_body_done (slot_body_done),
+      .slot_hdr_done  (slot_hdr_done),
+      .slot_out_perr  (slot_out_perr)
+  );
 
   // copied header lanes
   wire    [COPY_W-1:0] copy_lanes  [0:COPIES-1];
@@ -685,97 +459,18 @@ module mdk_act (
     end
   end
 
-  // record fields
-  // one gated group per writing event
-  localparam integer START_W = MDK_CTX_W + MDK_PROFILE_W + MDK_ROUTE_W + 2 + 2 * MDK_POS_W + 2 +
-      MDK_ACTION_W + 1 + MDK_BEATS_W;
-  localparam integer CLOSE_W = 2 * MDK_POS_W;
-  localparam integer PRE_W = OUTB_W + 1;
-
-  wire [START_W-1:0] start_word;
-
-  assign start_word = {
-    head_ctx,
-    head_profile,
-    head_route,
-    head_one_mm,
-    head_quar,
-    head_trim0,
-    head_trim1,
-    head_trimmed_any,
-    head_mask,
-    head_action,
-    head_len_fail,
-    rbuf_hd_beats
-  };
-
-  genvar slot_index;
+  genvar copy_index;
   generate
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : gen_slot
-      localparam [SLOT_W-1:0] SLOT = slot_index;
-
-      wire [     START_W-1:0] start_q;
-      wire [     CLOSE_W-1:0] close_q;
-      wire [       PRE_W-1:0] pre_q;
-      wire [MDK_WB_ROW_W-1:0] row_q;
-
-      mdk_greg #(
-          .WIDTH(START_W),
-          .RESET(0)
-      ) u_start (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(start && start_slot == SLOT),
-          .reg_d (start_word),
-          .reg_q (start_q)
-      );
-
-      mdk_greg #(
-          .WIDTH(MDK_WB_ROW_W),
-          .RESET(0)
-      ) u_row (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(acc_alloc && acc_alloc_slot == SLOT),
-          .reg_d (acc_alloc_row),
-          .reg_q (row_q)
-      );
-
-      mdk_greg #(
-          .WIDTH(CLOSE_W),
-          .RESET(0)
-      ) u_close (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(acc_close && acc_close_slot == SLOT),
-          .reg_d ({acc_close_bytes, acc_close_q30}),
-          .reg_q (close_q)
-      );
-
-      mdk_greg #(
-          .WIDTH(PRE_W),
-          .RESET(0)
-      ) u_pre (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(pre_we && pre_slot == SLOT),
-          .reg_d ({pre_outcome, pre_to_undet}),
-          .reg_q (pre_q)
-      );
-
-      assign slot_word[slot_index] = {start_q, close_q, pre_q, row_q};
-    end
-
-    for (slot_index = 0; slot_index < COPIES; slot_index = slot_index + 1) begin : gen_copy
+    for (copy_index = 0; copy_index < COPIES; copy_index = copy_index + 1) begin : gen_copy
       mdk_greg #(
           .WIDTH(COPY_W),
           .RESET(0)
       ) u_copy (
           .clk   (clk),
           .rst_n (rst_n),
-          .reg_en(rp_take && copy_wr_sel[slot_index]),
+          .reg_en(rp_take && copy_wr_sel[copy_index]),
           .reg_d (copy_word),
-          .reg_q (copy_lanes[slot_index])
+          .reg_q (copy_lanes[copy_index])
       );
     end
   endgenerate
@@ -810,30 +505,7 @@ module mdk_act (
       .reg_q ({st_qual_fail_held, st_nocall_fail_held, st_perr_held, st_umi_held})
   );
 
-  // slot progress
-  integer slot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_body_done <= {SLOTS{1'b0}};
-      slot_hdr_done  <= {SLOTS{1'b0}};
-      slot_out_perr  <= {SLOTS{1'b0}};
-    end else begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (cmt_load && cmt_slot == slot[SLOT_W-1:0]) begin
-          slot_body_done[slot] <= 1'b0;
-          slot_hdr_done[slot]  <= 1'b0;
-          slot_out_perr[slot]  <= 1'b0;
-        end else begin
-          if (acc_close && acc_close_slot == slot[SLOT_W-1:0]) slot_body_done[slot] <= 1'b1;
-          if (act_wb_we && wb_hdr && wb_slot == slot[SLOT_W-1:0]) slot_hdr_done[slot] <= 1'b1;
-          if (wb_bad && wb_slot == slot[SLOT_W-1:0]) slot_out_perr[slot] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // pointers, read pass spacing and write-buffer room
+  // slot pointers and read pass start
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_ptr    <= {PTR_W{1'b0}};
@@ -843,9 +515,6 @@ module mdk_act (
       cmt_ptr      <= {PTR_W{1'b0}};
       act_rd_start <= 1'b0;
       act_prs_k    <= {MDK_K_W{1'b0}};
-      rd_left      <= {MDK_BEATS_W{1'b0}};
-      reserved     <= {OCC_W{1'b0}};
-      occupied     <= {OCC_W{1'b0}};
     end else begin
       if (start) start_ptr <= start_ptr + 1'b1;
       if (rp_take) rp_ptr <= rp_ptr + 1'b1;
@@ -855,19 +524,6 @@ module mdk_act (
 
       act_rd_start <= start;
       if (start) act_prs_k <= head_k;
-
-      // The next record may start in the cycle its predecessor's last row is read.
-      if (start) rd_left <= rbuf_hd_beats - 1'b1;
-      else if (rd_left != {MDK_BEATS_W{1'b0}}) rd_left <= rd_left - 1'b1;
-
-      reserved <= reserved + (start ? {{(OCC_W - MDK_BEATS_W) {1'b0}}, rbuf_hd_beats} :
-          {OCC_W{1'b0}}) - (acc_close ? {{(OCC_W - MDK_BEATS_W) {1'b0}},
-          close_word[SLOT_BEATS+:MDK_BEATS_W]} : {OCC_W{1'b0}});
-
-      // The room figure lags by a cycle, which is safe because starts are at
-      // least four cycles apart and every other change only frees rows.
-      occupied <= {{(OCC_W - MDK_WB_ROW_W - 1) {1'b0}}, acc_wptr - axw_wb_rptr} + reserved -
-          {{(OCC_W - COUNT_W) {1'b0}}, acc_open_rows};
     end
   end
 
