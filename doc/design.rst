@@ -458,6 +458,25 @@ each record on its read pass, writes it into the write buffer and asks for its
 commit. Records pass every stage in start order, and each stage keeps its own
 pointer into the record slots.
 
+The unit is divided into the modules below. ``mdk_act`` holds the slot
+pointers and the start condition and connects the others.
+
+================= ==========================================================
+module            contents
+================= ==========================================================
+``mdk_act``       slot pointers, start, copied header lanes, held
+                  statistics, error report
+``mdk_act_queue`` decision, adapter and key queues, head sequence number
+``mdk_act_prof``  template reads of the read structure, profile selects,
+                  length, quality and no-call tests
+``mdk_act_room``  read-pass spacing and write-buffer room
+``mdk_act_slot``  record slot registers, slot reads and slot progress
+``mdk_act_lane``  lane classification, compaction, Q30 count
+``mdk_act_acc``   accumulator, skid row, write port and row parity check
+``mdk_act_hdr``   header builder, outcome and fail action
+``mdk_act_cmt``   commit request register
+================= ==========================================================
+
 Result queues
 ~~~~~~~~~~~~~
 
