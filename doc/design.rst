@@ -716,19 +716,24 @@ it.
 A window read of select 5 and the clear command start only in a cycle in
 which no record waits in the decision stage (``ss_due``) and no write is
 made. The window also waits while an update may need the register file in
-the next cycle, which is from the second cycle after a key load until the
+the next two cycles, which is from the first cycle after a key load until the
 decision. With a record in every 4-cycle slot the window therefore starts in
 the cycle after the previous update's write, and it waits at most one record
 slot longer than it would for the flops alone. Those conditions come from
-registers, so the answer does not depend on the hold of the same cycle. The
-window reads the row in its start cycle and answers on ``cnt_tbl_ack`` one
-cycle later with the row, or with the empty entry when the flops show one,
-and the flop valid pair. No entry is written in the start cycle, so the
-answer shows the table as of that cycle. The whole row and the valid pair
-are checked. A hit that fails its check is reported one cycle after its
-decision, and a window read in the cycle of its answer. A report waits in
-``ss_err_pend`` and enters the counter unit's report ahead of the quarantine
-and drain reports.
+registers, so the answer does not depend on the hold of the same cycle.
+
+The window reads the row in its start cycle and checks the whole row and the
+flop valid pair in the next. The check result, the valid bit and the empty
+flag are registered there, and the answer leaves on ``cnt_tbl_ack`` one
+cycle later, two cycles after the start. Its data are the register file
+output, forced to the empty entry when the flops showed one. Nothing reads
+the register file in the check cycle and the clear waits for it, so the
+answer shows the table as of the start cycle. Every window output then
+comes from a register or the register file output through one gate, which
+keeps the parity tree off the port paths. A hit that fails its check is
+reported one cycle after its decision, and a window read in the cycle of its
+answer. A report waits in ``ss_err_pend`` and enters the counter unit's
+report ahead of the quarantine and drain reports.
 
 Manager and rings
 -----------------
@@ -1099,10 +1104,12 @@ The paths over budget are these. ``mdk_rng`` grants an event source from
 the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
 ``mdk_ctx`` holds the counter port from ``cnt_ctx_perr`` (to
 ``ctx_cnt_hold``). ``mdk_axw`` drives ``axw_rwr_ready`` from
-``m_axi_awready`` and from the tracker count (826 ps). ``mdk_cnt`` checks
-parity of the space-saving table between ``csr_tbl_index`` and
-``cnt_tbl_perr`` (835 ps, and 964 ps from ``ss_s1``). Each needs a register
-at the port, on one side or the other. The table was measured before the
+``m_axi_awready`` and from the tracker count (826 ps). Each needs a register
+at the port, on one side or the other. ``mdk_cnt`` checked the parity of a
+space-saving window read between ``csr_tbl_index`` and ``cnt_tbl_perr``
+(835 ps, and 964 ps from ``ss_s1``). It now registers the check result, and
+``make io-paths-mdk_cnt`` gives no input-to-output path, 731 ps from input
+to register and 376 ps from register to output (``cnt_evt_entry``). The table was measured before the
 space-saving table moved its entries into a register file, which now starts
 the window's parity check at the register file's output, and before
 ``csr_errlog_pending`` (550 ps then) was given a flop of its own.

@@ -211,6 +211,10 @@ module mdk_cnt_ss (
   wire                             ss_win_empty;
   wire    [         COPY_BITS-1:0] ss_win_entry;
   wire                             ss_win_bad;
+  reg                              ss_win_s2;
+  reg                              ss_win_valid_s2;
+  reg                              ss_win_empty_s2;
+  reg                              ss_win_bad_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ss_key <= {KEY_W{1'b0}};
@@ -393,10 +397,10 @@ module mdk_cnt_ss (
   // window read also stays off the register file while an update may need
   // its row in the next cycle. Both are known from registers alone, so
   // neither depends on the hold input of the same cycle.
-  assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due;
+  assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due && !ss_win_s1;
   assign ss_clear_now = ss_sweep || ss_clear_apply;
-  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_near && !ss_clear_now &&
-      !ss_err_pend;
+  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_near && !ss_loaded &&
+      !ss_clear_now && !ss_err_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,7 +418,7 @@ module mdk_cnt_ss (
     end
   end
 
-  // window answer, one cycle after the read. No entry is written in the
+  // Window check, one cycle after the read. No entry is written in the
   // cycle of the read, so the flops still show the table as it was read.
   assign ss_win_valid = |(ss_valid & ss_win_sel);
   assign ss_win_valid_par = |(ss_valid_par & ss_win_sel);
@@ -429,16 +433,35 @@ module mdk_cnt_ss (
       ss_win_entry[E_ERROR+:COUNT_W]
   ) != ss_win_entry[E_ERROR_PAR+:2]) || (ss_win_valid == ss_win_valid_par);
 
-  assign cnt_tbl_ack = ss_win_s1;
-  assign cnt_tbl_perr = ss_win_bad;
+  // The answer leaves a cycle after the check, so the check stays off the
+  // port paths. The register file is not read in the check cycle, so its
+  // output still holds the row.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_win_s2       <= 1'b0;
+      ss_win_valid_s2 <= 1'b0;
+      ss_win_empty_s2 <= 1'b0;
+      ss_win_bad_s2   <= 1'b0;
+    end else begin
+      ss_win_s2 <= ss_win_s1;
+      if (ss_win_s1) begin
+        ss_win_valid_s2 <= ss_win_valid;
+        ss_win_empty_s2 <= ss_win_empty;
+        ss_win_bad_s2   <= ss_win_bad;
+      end
+    end
+  end
+
+  assign cnt_tbl_ack = ss_win_s2;
+  assign cnt_tbl_perr = ss_win_bad_s2;
   assign cnt_tbl_rdata = {
     {(TBL_DATA_W - 3 * WORD_W) {1'b0}},
-    ss_win_entry[E_ERROR+:COUNT_W],
-    ss_win_entry[E_COUNT+:COUNT_W],
-    ss_win_valid,
+    ss_copy[E_ERROR+:COUNT_W] & {COUNT_W{!ss_win_empty_s2}},
+    ss_copy[E_COUNT+:COUNT_W] & {COUNT_W{!ss_win_empty_s2}},
+    ss_win_valid_s2,
     {(WORD_W - 1 - (KEY_W - WORD_W)) {1'b0}},
-    ss_win_entry[E_KEY+WORD_W+:KEY_W-WORD_W],
-    ss_win_entry[E_KEY+:WORD_W]
+    ss_copy[E_KEY+WORD_W+:KEY_W-WORD_W] & {(KEY_W - WORD_W) {!ss_win_empty_s2}},
+    ss_copy[E_KEY+:WORD_W] & {WORD_W{!ss_win_empty_s2}}
   };
 
   // parity reports, a hit with its record's sequence and a window read with 0
@@ -447,7 +470,7 @@ module mdk_cnt_ss (
       ss_err_pend  <= 1'b0;
       ss_err_index <= {ENTRY_W{1'b0}};
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else if (ss_bad_s1 || (ss_win_s1 && ss_win_bad)) begin
+    end else if (ss_bad_s1 || (ss_win_s2 && ss_win_bad_s2)) begin
       ss_err_pend  <= 1'b1;
       ss_err_index <= ss_bad_s1 ? ss_pick_index : ss_win_index;
       ss_err_seq   <= ss_bad_s1 ? ss_seq : {MDK_SEQ_W{1'b0}};

@@ -17,7 +17,9 @@ module mdk_cnt_ss_sva (
     ss_entry_en,
     ss_win_start,
     ss_win_s1,
-    ss_win_bad,
+    ss_win_s2,
+    ss_win_bad_s2,
+    ss_copy_ren,
     ss_near,
     ss_clear_apply,
     ss_bad_s1,
@@ -46,7 +48,9 @@ module mdk_cnt_ss_sva (
   input wire [ENTRIES-1:0] ss_entry_en;
   input wire ss_win_start;
   input wire ss_win_s1;
-  input wire ss_win_bad;
+  input wire ss_win_s2;
+  input wire ss_win_bad_s2;
+  input wire ss_copy_ren;
   input wire ss_near;
   input wire ss_clear_apply;
   input wire ss_bad_s1;
@@ -83,6 +87,8 @@ module mdk_cnt_ss_sva (
   assert property (ss_win_start |-> !ss_s1 && !ss_update && !ss_clear_apply);
   a_window_quiet :
   assert property (ss_win_start |-> ss_entry_en == '0);
+  a_window_row_held :
+  assert property (ss_win_s1 |-> !ss_copy_ren && !ss_clear_apply);
   a_update_row :
   assert property (ss_update |-> !$past(ss_win_start) && ($past(ss_near) || $past(ss_due)));
   a_update_same_pick :
@@ -99,7 +105,7 @@ module mdk_cnt_ss_sva (
 
   // a parity report is never overwritten
   a_report_room :
-  assert property (ss_bad_s1 || (ss_win_s1 && ss_win_bad) |-> !ss_err_pend || ss_err_take);
+  assert property (ss_bad_s1 || (ss_win_s2 && ss_win_bad_s2) |-> !ss_err_pend || ss_err_take);
 
   c_hit :
   cover property (ss_s1 && ss_pick_hit);
