@@ -654,73 +654,135 @@ slot d or a drain or scrub report is waiting.
 Space-saving table
 ~~~~~~~~~~~~~~~~~~
 
-``mdk_cnt_ss`` keeps two copies of every entry. The fields that the parallel
-compares need (key, count and the valid pair) sit in flops, one ``mdk_greg``
-of 66 bits per entry. Every other field, and the key and count again, sit in a
-64 by 90 register file (``u_copy``, two ``fakeregfile_64x64`` side by side).
-An update writes both copies in the same cycle. The clear command and the
-reset sweep write only the flops, because the register file takes one row per
-cycle. They leave the valid pair at valid 0 with parity 1, and a row whose
-flops show that pair is treated as empty, so its stale contents are never
-used. The flops have no reset of their own and are emptied by the reset sweep
-of the counter RAM before any update or window read can reach them.
+``mdk_cnt_ss`` keeps two copies of every entry. The flops hold what the
+parallel compares need, which is the key signature, the count and the valid
+pair, in one ``mdk_greg`` of 30 bits per entry. A 64 by 90 register file
+(``u_copy``, two ``fakeregfile_64x64`` side by side) holds the full key, the
+count and the error, each with its byte parities. An update writes both
+copies in the same cycle. The clear command and the reset sweep write only
+the flops, because the register file takes one row per cycle. They leave the
+valid pair at valid 0 with parity 1, and a row whose flops show that pair is
+treated as empty, so its stale contents are never used. The flops have no
+reset of their own and are emptied by the reset sweep of the counter RAM
+before any update or window read can reach them.
 
 =========== ================================ =========================
 bits        field                            kept in
 =========== ================================ =========================
-47:0        key                              flops and register file
+47:0        key                              register file
 53:48       odd parity of the six key bytes  register file
 69:54       count                            flops and register file
 71:70       count byte parities              register file
 87:72       error                            register file
 89:88       error byte parities              register file
+signature   12-bit key signature             flops
 valid       valid                            flops
 valid par   odd parity of valid              flops
 =========== ================================ =========================
 
 The bit numbers are those of the register file row. The flop entry holds the
-key in bits 47:0, the count in 63:48, valid in bit 64 and its parity in bit
-65.
+signature in bits 11:0, the count in 27:12, valid in bit 28 and its parity in
+bit 29. The signature is the fold of the four half keys that the
+specification defines. Keeping 12 bits of key per entry in flops instead of
+48 removes 2,304 flops and the same number of compare bits.
 
-Every cycle each entry compares its flop key with the loaded key and its flop
-count with ``M + 1``. The hit entry, or the lowest masked entry when nothing
-hits, is registered in ``ss_pick`` with ``ss_pick_hit``, so a decision uses
-the table as it stood one cycle before. The key of a record with
-``ctx_cnt_ss_valid`` is loaded at commit, three stages before its decision.
-Updates are at least 4 cycles apart and write one cycle after their decision,
-so the choice is always current. In the cycle of a clear the choice is set
-to entry 0 with no hit, which is what the cleared table gives.
+Search
+^^^^^^
 
-The register file is read with the number of ``ss_pick`` in every cycle from
-the second cycle after the key load until the decision, so the row arrives
-in the decision cycle with one cycle of read latency. The choice does not
-change between the read and the decision, because the key and the table
-stand still then. A clear in between makes the decision a miss, which does
-not use the row. A hit takes its count and error from the row. The count
-goes through the incrementer that ``M + 1`` shares, and the new count and
-error with fresh parity are held in ``u_fields``. A miss takes ``M + 1`` and
-``M`` instead. In the next cycle one entry is written in both copies with the
-held fields, the loaded key and its parity, and valid set. The mask is
-updated in the same cycle from the flop compares with ``M + 1``, and
-``M + 1`` steps one cycle later.
+The key of a record with ``ctx_cnt_ss_valid`` is loaded at commit, three
+stages before its decision. From the next cycle on, every valid entry whose
+flop signature equals the key's is a candidate. Candidates are read from the
+register file one per cycle, lowest entry first, and a read (a probe) hits
+when the key of the row equals the record's key. A probe that misses is
+marked in ``ss_tried``, and the next candidate is read in the cycle in which
+the miss is seen. When no candidate is left, the lowest masked entry is read
+instead, because that is the entry a miss replaces. The register file is not
+read again until the decision, so the row of a hit is still on its output
+when the decision uses it. The previous update writes in the key load cycle,
+so the search always sees the table that the decision updates.
 
-A hit checks the count and error parities of the row, the row's key parity
-against the parity of the loaded key, and the flop valid pair. Because a hit
-entry's flop key equals the loaded key, an upset flop key bit shows as a key
-parity mismatch when a record with the upset key hits it. An upset of the key
-copy in the register file is found by a window read and is overwritten by the
-next hit. An upset of a flop count bit is not checked. It can only change
-which entries a mask reload selects, and the next write of the entry replaces
+The decision comes three cycles after the key load, and by then two reads
+have been verified. With three or more candidates and no hit among the first
+two, the search may need more reads, and ``ss_stall`` then holds the
+decision through ``cnt_ctx_stall``. The hold is set from registers (a probe
+outstanding with candidates left behind it) and costs at most one cycle per
+candidate beyond the second. Each of the 63 other entries shares a random
+key's signature with probability 1/4,096, so fewer than one update in 8,000
+waits a cycle. A clear during a search ends it as a miss on entry 0, which is what
+the cleared table gives.
+
+======================== ============================= ===================
+candidates               reads, cycles after key load  decision
+======================== ============================= ===================
+none                     replaced entry at 1           not held
+hit is the first         1                             not held
+one, no hit              1, replaced entry at 2        not held
+two, hit or not          1, 2, replaced entry at 3     not held
+n of three or more       up to n + 1                   held up to n - 2
+======================== ============================= ===================
+
+Update
+^^^^^^
+
+A hit takes its count and error from the row. The count goes through the
+incrementer that ``M + 1`` shares, and the new count and error with fresh
+parity are held in ``u_fields``. A miss takes ``M + 1`` and ``M`` instead.
+In the next cycle one entry is written in both copies with the held fields,
+the loaded key, its parity and signature, and valid set. The mask is updated
+in the same cycle from the flop compares with ``M + 1``, and ``M + 1`` steps
+one cycle later.
+
+The count bank compares every flop count with one value. In a write cycle
+the value is ``M + 1``, for the mask reload. In every other cycle it is the
+count on the register file output, which checks the flop count of a probed
+entry. The signature bank compares with the record's signature while a
+search runs and with the signature of the row key in the cycle after the
+replaced entry is read.
+
+Checks
+^^^^^^
+
+Every row that the search reads is checked in the cycle after its read. The
+first entry that fails in a search is reported with the record's sequence
+number, quarantined or not, and the update then goes ahead with fresh
+parity on every byte.
+
+=================== ===========================================================
+row read            fails when
+=================== ===========================================================
+probe that hits     a byte parity of the row, the flop valid pair, or a flop
+                    count other than the row count
+probe that misses   a byte parity of the row, the flop valid pair, or a row
+                    key whose signature differs from the record's
+replaced entry      (unless empty) a byte parity of the row, the flop valid
+                    pair, a row count other than ``M``, or a flop signature
+                    other than that of the row key
+window read         (unless empty) a byte parity of the row or the flop valid
+                    pair
+=================== ===========================================================
+
+A probe that misses with a matching signature is a signature collision and
+not an error. A masked entry was last written when its count was ``M``, so a
+replaced entry with any other row count has an upset in one copy. The flop
+count of an entry is compared only when a probe hits it, so an upset there
+is found at the next hit, or shows as a wrong count when the entry is
+replaced. An upset of a flop signature bit can make the entry miss its own
+key, and the table then takes the key a second time. The upset is found
+when the entry is replaced, or when a key with the changed signature probes
 it.
+
+Window and clear
+^^^^^^^^^^^^^^^^
 
 A window read of select 5 and the clear command start only in a cycle in
 which no record waits in the decision stage (``ss_due``) and no write is
-made. The window also waits while an update may need the register file in
-the next two cycles, which is from the first cycle after a key load until the
-decision. With a record in every 4-cycle slot the window therefore starts in
-the cycle after the previous update's write, and it waits at most one record
-slot longer than it would for the flops alone. Those conditions come from
-registers, so the answer does not depend on the hold of the same cycle.
+made. The window also waits while a search may read the register file in
+the next two cycles, which is from the key load until the decision. With a
+record in every 4-cycle slot the window therefore starts in the cycle after
+the previous update's write, and it waits at most one record slot longer
+than it would for the flops alone. Apart from the key load, those conditions
+come from registers, so the answer does not depend on the hold of the same
+cycle.
 
 The window reads the row in its start cycle and checks the whole row and the
 flop valid pair in the next. The check result, the valid bit and the empty
@@ -730,10 +792,31 @@ output, forced to the empty entry when the flops showed one. Nothing reads
 the register file in the check cycle and the clear waits for it, so the
 answer shows the table as of the start cycle. Every window output then
 comes from a register or the register file output through one gate, which
-keeps the parity tree off the port paths. A hit that fails its check is
-reported one cycle after its decision, and a window read in the cycle of its
-answer. A report waits in ``ss_err_pend`` and enters the counter unit's
-report ahead of the quarantine and drain reports.
+keeps the parity tree off the port paths.
+
+A search reports a failed check in the cycle after the read, and a window
+read in the cycle of its answer. A report waits in ``ss_err_pend`` and enters
+the counter unit's report ahead of the quarantine and drain reports.
+
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The figures below come from ``make synth-unit-mdk_cnt`` (the unit alone,
+2.60 ns clock, slow corner, no wires), with the table's key compares in
+flops and after the move to signatures. The worst path before the change
+was the window's parity check to ``cnt_tbl_perr``, and after it the event
+slot multiplexer to ``cnt_evt_entry``. Both are port paths, so no
+register-to-register path has less slack.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            22,905       14,172
+flops                                     5,424        3,192
+clock gates                               74           74
+worst setup slack, port budget included   +10.7 ps     +404.3 ps
+========================================= ============ ===========
 
 Manager and rings
 -----------------
@@ -1108,8 +1191,8 @@ the valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``).
 at the port, on one side or the other. ``mdk_cnt`` checked the parity of a
 space-saving window read between ``csr_tbl_index`` and ``cnt_tbl_perr``
 (835 ps, and 964 ps from ``ss_s1``). It now registers the check result, and
-``make io-paths-mdk_cnt`` gives no input-to-output path, 731 ps from input
-to register and 376 ps from register to output (``cnt_evt_entry``). The table was measured before the
+``make io-paths-mdk_cnt`` gives no input-to-output path, 857 ps from input
+to register and 382 ps from register to output (``cnt_evt_entry``). The table was measured before the
 space-saving table moved its entries into a register file, which now starts
 the window's parity check at the register file's output, and before
 ``csr_errlog_pending`` (550 ps then) was given a flop of its own.

@@ -362,10 +362,29 @@ Empty entries therefore fill in index order, and ties at the minimum are
 broken toward the lowest entry number. A table window read of table 5 (entry
 ``TBL_INDEX``, 0 to 63) returns the entry between two updates. An update is
 never seen in part. The clear command also takes effect between two updates.
-An entry's parity is checked when an update hits it and when the window reads
-it. A hit on an entry that fails the check is logged (source 15) and the
-update goes ahead with fresh parity. A window read reports it in
-``TBL_STATUS`` and logs it too.
+
+Beside its stored copy, each entry keeps a search copy of its valid bit with
+parity, its count and a 12-bit signature of its key. The signature is the
+XOR of the four half keys, with half 1A as it is and halves 1B, 2A and 2B
+rotated left by 3, 5 and 9 bits within their 12 bits. An update reads the
+valid entries whose search signature equals its key's signature, in entry
+order, up to the first one whose stored key is the record's key. When none
+is, it also reads the lowest masked entry, which it replaces. Each entry read
+fails its check in the cases below, and the first one that fails is logged
+(source 15) with the record's sequence number. The update then goes ahead
+with fresh parity.
+
+* Any entry read, unless empty (valid 0 with good parity): a parity bit of
+  the stored copy fails, or the valid bit fails its parity.
+* The entry that holds the key: its search count differs from its stored
+  count.
+* An entry read that does not hold the key: the signature of its stored key
+  differs from the record's.
+* The replaced entry: its stored count is not ``M``, or its search signature
+  is not the signature of its stored key.
+
+A window read checks the parity of the stored copy and of the valid bit,
+reports a failure in ``TBL_STATUS`` and logs it with sequence 0.
 
 The following cases complete the rules above.
 
@@ -379,8 +398,15 @@ The following cases complete the rules above.
   on every byte. An upset data bit therefore stays in the entry with good
   parity, and a record whose key equals an upset key hits that entry.
 * If more than one valid entry holds ``k``, which only an upset can cause, the
-  lowest-numbered one is updated.
-* A hit's log entry carries the record's sequence number. A window read's
+  lowest-numbered one whose search signature matches is updated.
+* An upset of a search signature can hide an entry from its own key, which is
+  then counted in a second entry. The upset is logged when the entry is
+  replaced or when a key with the changed signature reads it.
+* A record quarantined at commit updates nothing, but the entries that its
+  search read are checked and logged as above.
+* When three or more valid entries share the signature of a record's key,
+  its commit can wait one cycle for each of them beyond the second.
+* An update's log entry carries the record's sequence number. A window read's
   carries sequence 0.
 * A window read or a clear that arrives while an update is in progress waits
   for the update to finish and never delays a record.

@@ -14,15 +14,13 @@ module tb_cnt;
   localparam int MAX_CYCLES = 3_000_000;
 
   // stored layout of a table entry
-  localparam int ENTRY_BITS = 92;
+  localparam int ENTRY_BITS = 90;
   localparam int E_KEY = 0;
   localparam int E_KEY_PAR = 48;
   localparam int E_COUNT = 54;
   localparam int E_COUNT_PAR = 70;
   localparam int E_ERROR = 72;
   localparam int E_ERROR_PAR = 88;
-  localparam int E_VALID = 90;
-  localparam int E_VALID_PAR = 91;
 
   // counter fields
   localparam int FIELDS = 6;
@@ -139,13 +137,16 @@ module tb_cnt;
     if (errors > 20) $fatal(1, "too many mismatches");
   endtask
 
-  // space-saving model
+  // space-saving model, with the flop copy and the register file row apart
   typedef struct {
     bit valid;
+    bit valid_par;
+    bit [11:0] sig;
+    bit [15:0] flop_count;
     bit [47:0] key;
     bit [15:0] count;
     bit [15:0] error;
-    bit [10:0] parity;  // key bytes 0 to 5, count bytes, error bytes, valid
+    bit [9:0] parity;  // key bytes 0 to 5, count bytes, error bytes
   } ss_entry_t;
 
   ss_entry_t m_table[ENTRIES];
@@ -153,15 +154,42 @@ module tb_cnt;
   bit [15:0] m_min;
   bit [ENTRIES-1:0] m_mask;
 
-  function automatic bit [10:0] fresh_parity(ss_entry_t entry);
-    bit [10:0] parity;
+  function automatic bit [11:0] rotate_left(bit [11:0] value, int amount);
+    return 12'((value << amount) | (value >> (12 - amount)));
+  endfunction
+
+  // half keys 1A, 1B, 2A and 2B rotated left by 0, 3, 5 and 9 bits and xored
+  function automatic bit [11:0] key_signature(bit [47:0] key);
+    return key[11:0] ^ rotate_left(key[23:12], 3) ^ rotate_left(key[35:24], 5) ^
+        rotate_left(key[47:36], 9);
+  endfunction
+
+  // a key other than base with the same signature
+  function automatic bit [47:0] colliding_key(bit [47:0] base, bit [47:0] random_key);
+    bit [47:0] key;
+    key = random_key;
+    key[11:0] ^= key_signature(key) ^ key_signature(base);
+    if (key == base) key[12] ^= 1'b1;
+    key[11:0] ^= key_signature(key) ^ key_signature(base);
+    return key;
+  endfunction
+
+  function automatic bit [9:0] fresh_parity(ss_entry_t entry);
+    bit [9:0] parity;
     for (int b = 0; b < 6; b++) parity[b] = ~^entry.key[8*b+:8];
-    parity[6]  = ~^entry.count[7:0];
-    parity[7]  = ~^entry.count[15:8];
-    parity[8]  = ~^entry.error[7:0];
-    parity[9]  = ~^entry.error[15:8];
-    parity[10] = ~entry.valid;
+    parity[6] = ~^entry.count[7:0];
+    parity[7] = ~^entry.count[15:8];
+    parity[8] = ~^entry.error[7:0];
+    parity[9] = ~^entry.error[15:8];
     return parity;
+  endfunction
+
+  function automatic bit entry_empty_model(int e);
+    return !m_table[e].valid && m_table[e].valid_par;
+  endfunction
+
+  function automatic bit row_bad(int e);
+    return m_table[e].parity != fresh_parity(m_table[e]);
   endfunction
 
   function automatic bit [15:0] saturate_inc(bit [15:0] value);
@@ -170,7 +198,7 @@ module tb_cnt;
 
   function automatic void m_clear();
     for (int e = 0; e < ENTRIES; e++) begin
-      m_table[e] = '{1'b0, 48'd0, 16'd0, 16'd0, 11'd0};
+      m_table[e] = '{1'b0, 1'b1, 12'd0, 16'd0, 48'd0, 16'd0, 16'd0, 10'd0};
       m_table[e].parity = fresh_parity(m_table[e]);
     end
     m_min  = 16'd0;
@@ -186,51 +214,89 @@ module tb_cnt;
   } err_t;
 
   err_t exp_err[$];
+  int n_probes_false = 0;
+  int n_victim_checks = 0;
 
-  function automatic void m_update(bit [47:0] key, int seq);
+  // Candidates are valid entries whose flop signature equals the key's, read
+  // in entry order until one holds the key. Without a hit the lowest masked
+  // entry is read. The first entry read that fails a check is reported.
+  function automatic int m_search(bit [47:0] key, int seq, bit report, output int victim);
     int hit;
-    int e;
+    bit reported;
+    bit bad;
     hit = -1;
+    reported = !report;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!m_table[e].valid || m_table[e].sig != key_signature(key)) continue;
+      bad = m_table[e].valid_par || row_bad(e);
+      if (m_table[e].key == key) bad = bad || m_table[e].flop_count != m_table[e].count;
+      else bad = bad || key_signature(m_table[e].key) != key_signature(key);
+      if (bad && !reported) begin
+        exp_err.push_back('{MDK_ERR_SPACE_SAVING, e, seq, -1});
+        reported = 1'b1;
+      end
+      if (m_table[e].key == key) begin
+        hit = e;
+        break;
+      end
+      if (report) n_probes_false++;
+    end
+    victim = -1;
     for (int n = 0; n < ENTRIES; n++) begin
-      if (m_table[n].valid && m_table[n].key == key) begin
-        hit = n;
+      if (m_mask[n]) begin
+        victim = n;
         break;
       end
     end
+    if (hit < 0 && !entry_empty_model(victim)) begin
+      if (report) n_victim_checks++;
+      bad = (m_table[victim].valid == m_table[victim].valid_par) || row_bad(victim) ||
+          m_table[victim].count != m_min ||
+          m_table[victim].sig != key_signature(m_table[victim].key);
+      if (bad && !reported) exp_err.push_back('{MDK_ERR_SPACE_SAVING, victim, seq, -1});
+    end
+    return hit;
+  endfunction
+
+  function automatic void m_update(bit [47:0] key, int seq);
+    int hit;
+    int victim;
+    int e;
+    hit = m_search(key, seq, 1'b0, victim);
     if (hit >= 0) begin
       e = hit;
-      if (m_table[e].parity != fresh_parity(m_table[e]))
-        exp_err.push_back('{MDK_ERR_SPACE_SAVING, e, seq, -1});
       m_table[e].count = saturate_inc(m_table[e].count);
     end else begin
-      e = -1;
-      for (int n = 0; n < ENTRIES; n++) begin
-        if (m_mask[n]) begin
-          e = n;
-          break;
-        end
-      end
+      e = victim;
       m_table[e].key   = key;
       m_table[e].error = m_min;
       m_table[e].count = saturate_inc(m_min);
-      m_table[e].valid = 1'b1;
     end
+    m_table[e].valid = 1'b1;
+    m_table[e].valid_par = 1'b0;
+    m_table[e].sig = key_signature(key);
+    m_table[e].flop_count = m_table[e].count;
     m_table[e].parity = fresh_parity(m_table[e]);
     m_upset[e] = 1'b0;
     m_mask[e] = 1'b0;
     if (m_mask == '0) begin
       m_min = saturate_inc(m_min);
-      for (int n = 0; n < ENTRIES; n++) m_mask[n] = (m_table[n].count == m_min);
+      for (int n = 0; n < ENTRIES; n++) m_mask[n] = (m_table[n].flop_count == m_min);
     end
   endfunction
 
-  // stored entry as the design holds it, the key and the valid pair from the
-  // flops and the rest from the register file
-  localparam int FLOP_BITS = 66;
-  localparam int F_COUNT = 48;
-  localparam int F_VALID = 64;
-  localparam int F_VALID_PAR = 65;
+  // stored entry as the design holds it
+  localparam int FLOP_BITS = 30;
+  localparam int F_SIG = 0;
+  localparam int F_COUNT = 12;
+  localparam int F_VALID = 28;
+  localparam int F_VALID_PAR = 29;
 
+  // flop fields in the upset positions, above the register file row
+  localparam int P_VALID = 90;
+  localparam int P_VALID_PAR = 91;
+  localparam int P_SIG = 92;
+  localparam int P_FLOP_COUNT = 104;
 
   function automatic logic [FLOP_BITS-1:0] peek_flops(int e);
     return u_dut.u_ss.ss_flops[e*FLOP_BITS+:FLOP_BITS];
@@ -252,54 +318,48 @@ module tb_cnt;
     ss_entry_t entry;
     flops = peek_flops(e);
     stored = peek_copy(e);
-    if (entry_empty(e)) begin
-      entry = '{1'b0, 48'd0, 16'd0, 16'd0, 11'd0};
-      entry.parity = fresh_parity(entry);
-      return entry;
-    end
     entry.valid = flops[F_VALID];
-    entry.key = flops[0+:48];
+    entry.valid_par = flops[F_VALID_PAR];
+    entry.sig = flops[F_SIG+:12];
+    entry.flop_count = flops[F_COUNT+:16];
+    entry.key = stored[E_KEY+:48];
     entry.count = stored[E_COUNT+:16];
     entry.error = stored[E_ERROR+:16];
-    entry.parity = {
-      flops[F_VALID_PAR], stored[E_ERROR_PAR+:2], stored[E_COUNT_PAR+:2], stored[E_KEY_PAR+:6]
-    };
+    entry.parity = {stored[E_ERROR_PAR+:2], stored[E_COUNT_PAR+:2], stored[E_KEY_PAR+:6]};
     return entry;
   endfunction
 
   // both copies of a written entry agree unless an upset has not been
   // overwritten yet
   task automatic compare_copies(string when);
-    logic [FLOP_BITS-1:0] flops;
-    logic [ENTRY_BITS-1:0] stored;
+    ss_entry_t got;
     for (int e = 0; e < ENTRIES; e++) begin
       if (entry_empty(e) || m_upset[e]) continue;
-      flops  = peek_flops(e);
-      stored = peek_copy(e);
-      if (stored[E_KEY+:48] != flops[0+:48] || stored[E_COUNT+:16] != flops[F_COUNT+:16])
+      got = peek_entry(e);
+      if (got.sig != key_signature(got.key) || got.flop_count != got.count)
         fail($sformatf(
-             "%s: entry %0d flops key %h count %0d, register file %h %0d",
+             "%s: entry %0d flops signature %h count %0d, register file key %h count %0d",
              when,
              e,
-             flops[0+:48],
-             flops[F_COUNT+:16],
-             stored[E_KEY+:48],
-             stored[E_COUNT+:16]
+             got.sig,
+             got.flop_count,
+             got.key,
+             got.count
              ));
     end
   endtask
 
-  // flips one stored bit of entry e, in the design and in the model. Key and
-  // valid bits are flipped in the flops, every other bit in the register file.
+  // flips one stored bit of entry e, in the design and in the model
   int   flip_entry = -1;
   int   flip_position;
   bit   flip_pending = 1'b0;
   event flip_now;
 
   function automatic int flop_position(int position);
-    if (position < E_KEY_PAR) return position;
-    if (position == E_VALID) return F_VALID;
-    if (position == E_VALID_PAR) return F_VALID_PAR;
+    if (position == P_VALID) return F_VALID;
+    if (position == P_VALID_PAR) return F_VALID_PAR;
+    if (position >= P_FLOP_COUNT) return F_COUNT + position - P_FLOP_COUNT;
+    if (position >= P_SIG) return F_SIG + position - P_SIG;
     return -1;
   endfunction
 
@@ -335,32 +395,50 @@ module tb_cnt;
     else if (position < E_COUNT_PAR) m_table[e].count[position-E_COUNT] ^= 1'b1;
     else if (position < E_ERROR) m_table[e].parity[6+position-E_COUNT_PAR] ^= 1'b1;
     else if (position < E_ERROR_PAR) m_table[e].error[position-E_ERROR] ^= 1'b1;
-    else if (position < E_VALID) m_table[e].parity[8+position-E_ERROR_PAR] ^= 1'b1;
-    else if (position == E_VALID) m_table[e].valid ^= 1'b1;
-    else m_table[e].parity[10] ^= 1'b1;
+    else if (position < P_VALID) m_table[e].parity[8+position-E_ERROR_PAR] ^= 1'b1;
+    else if (position == P_VALID) m_table[e].valid ^= 1'b1;
+    else if (position == P_VALID_PAR) m_table[e].valid_par ^= 1'b1;
+    else if (position < P_FLOP_COUNT) m_table[e].sig[position-P_SIG] ^= 1'b1;
+    else m_table[e].flop_count[position-P_FLOP_COUNT] ^= 1'b1;
   endtask
 
   int n_compares = 0;
 
   task automatic compare_table(string when);
     ss_entry_t got;
+    ss_entry_t want;
     for (int e = 0; e < ENTRIES; e++) begin
-      got = peek_entry(e);
-      if (got != m_table[e])
+      got  = peek_entry(e);
+      want = m_table[e];
+
+      // a register file row behind empty flops is never used
+      if (entry_empty_model(e)) begin
+        got.key = want.key;
+        got.count = want.count;
+        got.error = want.error;
+        got.parity = want.parity;
+      end
+      if (got != want)
         fail($sformatf(
-             "%s: entry %0d holds valid %0d key %h count %0d error %0d parity %h, model %0d %h %0d %0d %h",
+             "%s: entry %0d holds valid %0d%0d signature %h count %0d key %h count %0d error %0d parity %h, model %0d%0d %h %0d %h %0d %0d %h",
              when,
              e,
              got.valid,
+             got.valid_par,
+             got.sig,
+             got.flop_count,
              got.key,
              got.count,
              got.error,
              got.parity,
-             m_table[e].valid,
-             m_table[e].key,
-             m_table[e].count,
-             m_table[e].error,
-             m_table[e].parity
+             want.valid,
+             want.valid_par,
+             want.sig,
+             want.flop_count,
+             want.key,
+             want.count,
+             want.error,
+             want.parity
              ));
     end
     compare_copies(when);
@@ -475,6 +553,7 @@ module tb_cnt;
   bit clear_last = 1'b0;
   int clear_age = 0;
   int quar_by_perr[$];
+  int n_stall_cycles = 0;
   int n_found_by_record = 0;
 
   always @(negedge clk) begin
@@ -493,12 +572,15 @@ module tb_cnt;
         if (!win_busy) fail("window acknowledge without a request");
         expected = m_table[win_index];
         want = '0;
-        want[31:0] = expected.key[31:0];
-        want[47:32] = expected.key[47:32];
-        want[63] = expected.valid;
-        want[79:64] = expected.count;
-        want[95:80] = expected.error;
-        bad = expected.parity != fresh_parity(expected);
+        bad = 1'b0;
+        if (!entry_empty_model(win_index)) begin
+          want[31:0] = expected.key[31:0];
+          want[47:32] = expected.key[47:32];
+          want[63] = expected.valid;
+          want[79:64] = expected.count;
+          want[95:80] = expected.error;
+          bad = row_bad(win_index) || expected.valid == expected.valid_par;
+        end
         if (cnt_tbl_rdata != want || cnt_tbl_perr != bad)
           fail($sformatf(
                "window read of entry %0d gave %h perr %0d, model %h perr %0d",
@@ -512,6 +594,8 @@ module tb_cnt;
         win_busy = 1'b0;
         n_win++;
       end
+
+      if (u_dut.u_ss.ss_stall) n_stall_cycles++;
 
       // a clear in the last cycle is still writing the back halves
       if (compare_in >= 0) begin
@@ -562,7 +646,10 @@ module tb_cnt;
                cnt_err_index,
                cnt_err_seq
                ));
-        else exp_err.delete(found);
+        else begin
+          if (cnt_err_src == MDK_ERR_SPACE_SAVING) ss_reports.push_back(int'(cnt_err_index));
+          exp_err.delete(found);
+        end
       end
       ready_n = below(100) < ready_rate;
       rng_cnt_evt_ready <= ready_n;
@@ -583,10 +670,8 @@ module tb_cnt;
           if (quar_n) begin
             n_quar_skips++;
           end else begin
-            bit hit;
-            hit = 1'b0;
-            foreach (m_table[n]) if (m_table[n].valid && m_table[n].key == stage[3].key) hit = 1'b1;
-            if (hit) n_hits++;
+            int victim;
+            if (m_search(stage[3].key, stage[3].seq, 1'b0, victim) >= 0) n_hits++;
             else n_misses++;
             m_update(stage[3].key, stage[3].seq);
             update_cycles.push_back(cycle);
@@ -608,6 +693,13 @@ module tb_cnt;
         ctx_cnt_ss_valid <= rec.ss_valid;
         ctx_cnt_ss_key <= rec.key;
         ctx_cnt_seq <= MDK_SEQ_W'(rec.seq);
+
+        // The search runs on the table as it stands at the key load, and its
+        // reports can come before the decision.
+        if (rec.ss_valid) begin
+          int victim;
+          void'(m_search(rec.key, rec.seq, 1'b1, victim));
+        end
       end else begin
         ctx_cnt_ss_key   <= {rnd(), rnd()};
         ctx_cnt_ss_valid <= below(2);
@@ -762,6 +854,32 @@ module tb_cnt;
     for (int e = 0; e < ENTRIES; e++) window_read(e);
   endtask
 
+  // reports of the space-saving table since the last mark
+  int ss_reports[$];
+
+  task automatic expect_report(int e, string what);
+    repeat (20) @(negedge clk);
+    if (!(e inside {ss_reports})) fail($sformatf("%s: entry %0d not reported", what, e));
+    ss_reports.delete();
+  endtask
+
+  function automatic int victim_entry();
+    for (int n = 0; n < ENTRIES; n++) if (m_mask[n]) return n;
+    return -1;
+  endfunction
+
+  // a key that no valid entry shares a signature with
+  function automatic bit [47:0] lone_key();
+    bit [47:0] key;
+    bit clash;
+    do begin
+      key   = {rnd(), rnd()};
+      clash = 1'b0;
+      foreach (m_table[n]) if (m_table[n].valid && m_table[n].sig == key_signature(key)) clash = 1'b1;
+    end while (clash);
+    return key;
+  endfunction
+
   task automatic phase_parity();
     int e;
     bit [47:0] key;
@@ -770,6 +888,7 @@ module tb_cnt;
     for (int n = 0; n < 200; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
     wait_records();
     if (m_table[9].valid == 0 || m_table[47].valid == 0) fail("table not full before the upsets");
+    ss_reports.delete();
 
     // a count bit, then a hit on the entry
     e   = 9;
@@ -779,6 +898,7 @@ module tb_cnt;
     window_read(e);
     push_record(UNDET, 1'b1, key, 1'b0);
     wait_records();
+    expect_report(e, "register file count bit");
     compare_table("after a count upset and a hit");
     window_read(e);
 
@@ -790,14 +910,18 @@ module tb_cnt;
     flip_entry_bit(e, E_ERROR + 10);
     push_record(UNDET, 1'b1, key, 1'b0);
     wait_records();
+    expect_report(e, "key parity and error bits");
     compare_table("after a parity upset and a hit");
 
-    // a key bit: the record with the old key misses, the new key hits
+    // A register file key bit. The record with the old key probes the entry
+    // by its flop signature and finds the row changed.
     e   = 33;
     key = m_table[e].key;
     @(negedge clk);
     flip_entry_bit(e, E_KEY + 30);
     push_record(UNDET, 1'b1, key, 1'b0);
+    wait_records();
+    expect_report(e, "register file key bit");
     push_record(UNDET, 1'b1, key ^ (48'h1 << 30), 1'b0);
     wait_records();
     compare_table("after a key upset");
@@ -805,11 +929,83 @@ module tb_cnt;
     // the valid parity bit, found by a window read
     e = 47;
     @(negedge clk);
-    flip_entry_bit(e, E_VALID_PAR);
+    flip_entry_bit(e, P_VALID_PAR);
     window_read(e);
+    expect_report(e, "valid parity bit by the window");
     push_record(UNDET, 1'b1, m_table[e].key, 1'b0);
     wait_records();
+    expect_report(e, "valid parity bit by a hit");
     compare_table("after a valid parity upset");
+
+    // a flop count bit, found when the entry is hit
+    e   = 12;
+    key = m_table[e].key;
+    @(negedge clk);
+    flip_entry_bit(e, P_FLOP_COUNT + 2);
+    push_record(UNDET, 1'b1, key, 1'b0);
+    wait_records();
+    expect_report(e, "flop count bit");
+    compare_table("after a flop count upset");
+
+    // a flop signature bit, found by a record whose key has the new signature
+    e   = 25;
+    key = m_table[e].key;
+    @(negedge clk);
+    flip_entry_bit(e, P_SIG + 7);
+    key = colliding_key(key ^ (48'h1 << 7), {rnd(), rnd()});
+    push_record(UNDET, 1'b1, key, 1'b0);
+    wait_records();
+    expect_report(e, "flop signature bit by a probe");
+    compare_table("after a flop signature upset");
+
+    // a flop signature bit of the entry that the next miss replaces
+    e = victim_entry();
+    @(negedge clk);
+    flip_entry_bit(e, P_SIG + 1);
+    push_record(UNDET, 1'b1, lone_key(), 1'b0);
+    wait_records();
+    expect_report(e, "flop signature bit of the replaced entry");
+    compare_table("after a replaced signature upset");
+
+    // a count and its parity bit of the entry that the next miss replaces,
+    // which only the comparison with M finds
+    e = victim_entry();
+    @(negedge clk);
+    flip_entry_bit(e, E_COUNT + 9);
+    flip_entry_bit(e, E_COUNT_PAR + 1);
+    push_record(UNDET, 1'b1, lone_key(), 1'b0);
+    wait_records();
+    expect_report(e, "count of the replaced entry");
+    compare_table("after a replaced count upset");
+  endtask
+
+  // Keys that share one signature are told apart by the register file key.
+  // From the third candidate on, the decision waits a cycle per probe.
+  task automatic phase_collide();
+    bit [47:0] family[6];
+    int stalls_before;
+    hold_rate  = 0;
+    ready_rate = 100;
+    clear_table();
+    wait_records();
+    family[0] = {rnd(), rnd()};
+    for (int n = 1; n < 6; n++) family[n] = colliding_key(family[0], {rnd(), rnd()});
+    for (int n = 0; n < 40; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
+    for (int n = 0; n < 4; n++) push_record(UNDET, 1'b1, family[n], 1'b0);
+    wait_records();
+    compare_table("family stored");
+    stalls_before = n_stall_cycles;
+    push_record(UNDET, 1'b1, family[3], 1'b0);
+    push_record(UNDET, 1'b1, family[0], 1'b0);
+    push_record(UNDET, 1'b1, family[5], 1'b0);
+    push_record(UNDET, 1'b1, family[2], 1'b1);
+    wait_records();
+    compare_table("family hits and a miss");
+    if (n_stall_cycles == stalls_before) fail("no decision waited for a third candidate");
+    for (int n = 0; n < 64; n++) push_record(UNDET, 1'b1, family[below(6)], 1'b0);
+    wait_records();
+    compare_table("family traffic");
+    for (int e = 0; e < ENTRIES; e++) window_read(e);
   endtask
 
   // counter scrub
@@ -840,6 +1036,13 @@ module tb_cnt;
     foreach (got_evt[i])
     if (got_evt[i].kind == kind && got_evt[i].ctx == ctx) return got_evt[i].words;
     return '0;
+  endfunction
+
+  // A quarantined record adds its bases to the quarantine row, which posts at
+  // half range whenever the earlier phases have brought it there.
+  function automatic void drop_quarantine_posts();
+    for (int i = got_evt.size() - 1; i >= 0; i--)
+    if (got_evt[i].kind == MDK_EVT_COUNTERS && got_evt[i].ctx == QUAR) got_evt.delete(i);
   endfunction
 
   task automatic check_row(int ctx, string when);
@@ -889,12 +1092,14 @@ module tb_cnt;
     m_rows[row] = '{0, 0, 0, 0, 0, 0};
     check_row(row, "after the scrub finding");
     check_row(row + 1, "after the record finding");
+    drop_quarantine_posts();
     if (got_evt.size() != 2 || got_evt[0].ctx != row || got_evt[1].ctx != row + 1 ||
         got_evt[1].kind != MDK_EVT_COUNTERS_SUSPECT)
       fail("scrub finding and the later record's post out of order");
 
     // a full pass finds nothing more
     repeat (4 * MDK_SAMPLES + 100) @(negedge clk);
+    drop_quarantine_posts();
     if (got_evt.size() != 2) fail("scrub posted a good row");
   endtask
 
@@ -1028,6 +1233,8 @@ module tb_cnt;
       rare[100+n] = {frequent[n][47:24], rare[100+n][23:0]};
       rare[120+n] = {rare[120+n][47:24], frequent[n][23:0]};
     end
+    // rare keys that share a signature with a frequent one
+    for (int n = 0; n < 24; n++) rare[140+n] = colliding_key(frequent[n%8], rare[140+n]);
     foreach (m_rows[c]) m_rows[c] = '{0, 0, 0, 0, 0, 0};
     m_clear();
     scrub_period = 0;
@@ -1038,6 +1245,7 @@ module tb_cnt;
     compare_table("after reset");
 
     phase_fill();
+    phase_collide();
     phase_random(3000);
     phase_parity();
     phase_scrub_quiet();
@@ -1057,7 +1265,10 @@ module tb_cnt;
     $display("tb_cnt: %0d updates (%0d hits, %0d misses), %0d skipped as quarantined, %0d compares",
              n_updates, n_hits, n_misses, n_quar_skips, n_compares);
     $display("tb_cnt: %0d window reads, %0d clears", n_win, n_clear_applied);
-    if (n_quar_skips == 0 || n_clear_applied < 4 || n_win < 100)
+    $display("tb_cnt: %0d false probes, %0d replaced entries checked, %0d stall cycles",
+             n_probes_false, n_victim_checks, n_stall_cycles);
+    if (n_quar_skips == 0 || n_clear_applied < 4 || n_win < 100 || n_probes_false == 0 ||
+        n_victim_checks == 0)
       fail("coverage of the table cases");
     if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
     $display("TEST PASSED");
