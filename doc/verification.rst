@@ -593,18 +593,19 @@ offered write is checked by ``a_write_stable`` and quiet reset outputs by
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists 30 deliberate one-line faults, 15 on lines
-of control logic and 15 on datapath lines, drawn once with ``shuf`` by
-``dv/mutants/draw.sh``, each with the test that must catch it. ``make
-mutants`` applies each fault to a copy of the tree and runs that test. A
-fault counts as caught when the test fails by an assertion, a mismatch or its
-cycle watchdog. A fault that does not build, or that runs out of wall-clock
-time, is not caught. Faults of a unit run only once the unit's own tests pass
-(``dv/mutants/units.txt``). A row whose line is gone leaves the table, a row
-whose line moved follows it by its text, and a later draw adds rows of the
-same class. Faults that survive their test are listed in
-``dv/mutants/known_survivors.tsv``, each proved equivalent (``dv/mutants/eqy``)
-or waived with its reason.
+``dv/mutants/mutants.tsv`` lists 31 deliberate one-line faults, 15 on lines
+of control logic and 16 on datapath lines, drawn with ``shuf`` by
+``dv/mutants/draw.sh``, each with the test that must catch it. M17 and M32
+were drawn on two lines that later became one, so they apply the same fault
+and the table holds 30 distinct faults. ``make mutants`` applies each fault
+to a copy of the tree and runs that test. A fault counts as caught when the
+test fails by an assertion, a mismatch or its cycle watchdog. A fault that
+does not build, or that runs out of wall-clock time, is not caught. Faults of
+a unit run only once the unit's own tests pass (``dv/mutants/units.txt``). A
+row whose line is gone leaves the table, a row whose line moved follows it by
+its text, and a later draw adds rows of the same class. Faults that survive
+their test are listed in ``dv/mutants/known_survivors.tsv``, each proved
+equivalent or waived with its reason.
 
 Coverage
 --------
