@@ -8,7 +8,7 @@ import numpy as np
 
 from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, TEMPLATE, UMI,
                        UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile, RunConfig,
-                       with_phase)
+                       SpaceSaving, with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
 from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
@@ -17,13 +17,14 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
-         "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset")
+         "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
+         "space_upset", "parity_malformed", "ring_load")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
 SCRUB_SLACK = 32
 RUN_DECIMAL = ("wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct",
-               "bresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
+               "bresp_err_at", "rresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog")
 CHUNK_CODES = {4: 0, 16: 1, 64: 2}
 
 MIXED_CASES = {"exact": 0.82, "mismatch_a": 0.04, "mismatch_b": 0.04, "nocall_a": 0.03,
@@ -145,7 +146,8 @@ def csr_script(config, loads, checks):
         lines.append("P %03x 1 0" % REG_TBL_STATUS)
     if checks and loads:
         lines.append("# table window read back")
-        for table, bucket, slots in (loads[0], loads[-1]):
+        shown = [loads[0]] + [load for load in loads if load[0] == 3][:1] + [loads[-1]]
+        for table, bucket, slots in shown:
             lines += window_read(table, bucket, slots)
     lines.append("# run")
     lines.append("W %03x %08x" % (REG_CTRL, 1))
@@ -203,7 +205,8 @@ class Scenario:
         self.beats = []
         self.record_count = 0
         self.run = {"wlat_min": 1, "wlat_max": 40, "rlat_min": 1, "rlat_max": 40,
-                    "ready_pct": 100, "gap_pct": 0, "bresp_err_at": -1, "cons_delay": 0,
+                    "ready_pct": 100, "gap_pct": 0, "bresp_err_at": -1, "rresp_err_at": -1,
+                    "cons_delay": 0,
                     "cpl_cons_delay": -1}
         self.extra_run = {}
         self.checks = False
@@ -803,13 +806,17 @@ def kind_throughput_mix(scenario, blocks, beats_per_block):
 # has committed and the writes have settled, applies the upset through the
 # backdoor and streams the rest, so the model knows which record meets it.
 
-UPSET_CODES = {"context": 1, "counter": 2, "prefetch": 3, "bucket": 4}
+UPSET_CODES = {"context": 1, "counter": 2, "prefetch": 3, "bucket": 4, "space": 5}
 FAULT_SHAPE = [(TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (TEMPLATE, 100)]
+ERR_INDEX_BYTES = 2
+ERR_TEMPLATE_BYTES = 3
+ERR_READ_RESPONSE = 14
+ERR_SPACE_SAVING = 15
 
 
-def fault_samples(scenario, sample_count, barcode_count=4, cpl_log2=6):
+def fault_samples(scenario, sample_count, barcode_count=4, cpl_log2=6, shape=FAULT_SHAPE):
     rng = scenario.rng
-    scenario.configure(FAULT_SHAPE, cpl_log2=cpl_log2)
+    scenario.configure(shape, cpl_log2=cpl_log2)
     for index_read in range(2):
         scenario.set_barcodes(index_read, random_barcodes(rng, 8, barcode_count))
     samples = [int(sample) for sample in
@@ -992,20 +999,111 @@ def kind_ring_taken(scenario):
 
 
 def kind_tracker_full(scenario):
-    # Write responses after 2,500 cycles or more keep every shared slot of the
-    # tracker busy with 4-beat records, so completion-ring writes go out in the
-    # reserve, while a 2-entry completion ring often waits on the host and
-    # counter posts go to a 2-entry event ring.
+    # 16 KiB chunks take 128 records of 4 beats, so completions are rare and
+    # record bursts can hold all 252 shared slots while responses take 2,500
+    # cycles or more. Eight samples in turn close their chunks within a few
+    # records of each other, and the eight completions leave the tracker
+    # together. Both ring bases sit 16 bytes off, so each entry is a write of
+    # its own and the completion writes need the reserve.
     rng = scenario.rng
-    config = scenario.configure(SPACE_SHAPE, cpl_log2=1, evt_log2=1)
+    config = scenario.configure(SPACE_SHAPE, chunk_kib=16, cpl_log2=3, evt_log2=4)
+    config.cpl_base += 0x10
+    config.evt_base += 0x10
     for index_read in range(2):
         scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
-    samples = rng.choice(scenario.build.samples, 6, replace=False)
+    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 8, replace=False)]
     scenario.assign_pairs(1.0, samples, [0])
-    for _ in range(1500):
-        scenario.mixed_record({"exact": 1.0}, unknown_rate=0.0)
-    scenario.run.update(wlat_min=2500, wlat_max=3000, cpl_cons_delay=600, cons_delay=500)
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    for number in range(1400):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    scenario.run.update(wlat_min=2500, wlat_max=3000, cpl_cons_delay=200, cons_delay=200)
     scenario.extra_run["tracker_fill"] = 1
+
+
+# parity errors on the ingress beats of malformed records
+# The bench flips one bit of an index byte of one malformed record and of a
+# template byte of another on their way from ingress to the parser and the
+# adapter finder. Both records are dropped at ingress, so nothing of them is
+# stored or written, and each upset leaves one log entry with the sequence
+# number of the next good record.
+
+def kind_parity_malformed(scenario):
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 8)
+    layout = scenario.config.layout()
+    index_start = next(start for kind, start, _, _ in layout if kind == INDEX)
+    template_start = next(start for kind, start, _, _ in layout if kind == TEMPLATE)
+    targets = ((ERR_INDEX_BYTES, index_start + 2), (ERR_TEMPLATE_BYTES, template_start + 5))
+    good = 0
+    upsets = []
+    for source, base in targets:
+        for _ in range(20):
+            sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
+            good += 1
+        plans = [ReadPlan() for _ in scenario.template_lengths()]
+        beats = corrupt(rng, build_good(scenario, plans), "keep_last")
+        beat = 1 + base // BEAT_BYTES
+        if beat >= len(beats) - 1:
+            raise ValueError("the upset byte must lie before the last beat")
+        upsets.append((scenario.record_count, beat, 9 * (base % BEAT_BYTES) + int(rng.integers(8)),
+                       source, good))
+        scenario.add_beats(beats)
+    for _ in range(20):
+        sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
+    block = scenario.simulate()
+    block.delivery.errors += [(source, beat, sequence) for _, beat, _, source, sequence in upsets]
+    scenario.check_error_log = True
+    scenario.extra_run["beat_upsets"] = len(upsets)
+    for number, (record, beat, bit_index, _, _) in enumerate(upsets):
+        scenario.extra_run.update({"beat_upset%d_record" % number: record,
+                                   "beat_upset%d_beat" % number: beat,
+                                   "beat_upset%d_bit" % number: bit_index})
+
+
+# ring writes in flight
+# 1,024-byte records fill a 4 KiB chunk every 4 records and post a yield event
+# about every 9 records of a sample, while responses take 1,800 cycles or more.
+# More completions and events wait for their ring write responses than the
+# ring unit keeps (8 and 4), with few record bursts outstanding, and both ring
+# bases sit 16 bytes off so that no two entries share a write.
+
+def kind_ring_load(scenario):
+    rng = scenario.rng
+    config = scenario.configure(full_beat_structure(32), cpl_log2=4, evt_log2=4)
+    config.cpl_base += 0x10
+    config.evt_base += 0x10
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 2, replace=False)]
+    scenario.assign_pairs(1.0, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    for number in range(240):
+        sample_record(scenario, by_sample, samples[number % 2])
+    scenario.run.update(wlat_min=1800, wlat_max=2000, cons_delay=0, cpl_cons_delay=0)
+
+
+# free-ring read errors
+
+def kind_read_error(scenario):
+    # The host raises its producer index one entry at a time while reads take
+    # over 1,000 cycles, so many one-entry reads are in flight, and the sixth
+    # read is answered with SLVERR. Prefetch stops until the resume command and
+    # then reads again from its consumer index, so every chunk is used in ring
+    # order as without the error.
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 48)
+    for _ in range(240):
+        sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
+    block = scenario.simulate()
+    block.delivery.errors.append((ERR_READ_RESPONSE, UNKNOWN_FIELD, 0))
+    scenario.check_error_log = True
+    scenario.run.update(rlat_min=1000, rlat_max=1400, rresp_err_at=5)
+    scenario.extra_run.update(free_trickle=len(scenario.free_entries) - 8, trickle_gap=16,
+                              read_error=1)
 
 
 # space-saving table
@@ -1116,6 +1214,91 @@ def kind_space_saving(scenario):
         raise ValueError("the table must be full and past its first minimum")
 
 
+# space-saving entry upset
+
+class TracedSpace(SpaceSaving):
+    # every update as (record sequence, entry, hit)
+    def __init__(self):
+        self.trace = []
+        self.sequence = 0
+        super().__init__()
+
+    def update(self, key):
+        hit = key in self.where
+        entry = super().update(key)
+        self.trace.append((self.sequence, entry, hit))
+        return entry
+
+
+class SpaceUpsetBlock(Block):
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.space = TracedSpace()
+        self.space_pause = None
+
+    def process(self, header, body, read_id):
+        self.space.sequence = len(self.records)
+        return super().process(header, body, read_id)
+
+    def apply_upsets(self, sequence):
+        upsets = self.upsets.get(sequence, ())
+        if any(upset[0] == "space_parity" for upset in upsets):
+            self.space_pause = (sequence, self.space.table())
+            self.upsets[sequence] = [upset for upset in upsets if upset[0] != "space_parity"]
+            super().apply_upsets(sequence)
+            self.upsets[sequence] = upsets
+            return
+        super().apply_upsets(sequence)
+
+
+# register file row bit of the error field's low byte parity
+SPACE_ERROR_PARITY_BIT = 88
+
+
+def kind_space_upset(scenario):
+    # A parity bit of one entry's error field is flipped at a pause. The window
+    # read at the pause reports it, and the first record that hits the entry
+    # reports it again and rewrites it with fresh parity.
+    rng = scenario.rng
+    scenario.block_class = SpaceUpsetBlock
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=8)
+    first = random_barcodes(rng, 10, 12)
+    close = list(first[0])
+    close[1] = (close[1] + 1) % 4
+    close[8] = (close[8] + 2) % 4
+    close = tuple(close)
+    if any(sum(a != b for a, b in zip(close, other)) < 3 for other in first[1:]):
+        raise ValueError("the close barcode lies near a third one")
+    scenario.set_barcodes(0, first + [close])
+    scenario.set_barcodes(1, random_barcodes(rng, 10, 12))
+    samples = rng.choice(scenario.build.samples, 8, replace=False)
+    scenario.assign_pairs(0.5, samples, [0])
+    pool = UndeterminedPool(scenario, (first[0], close), 40)
+    space_traffic(scenario, pool, 250)
+    pause = scenario.record_count
+    scenario.upsets.setdefault(pause, []).append(("space_parity",))
+    scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=pause)
+    space_traffic(scenario, pool, 150)
+    block = scenario.simulate()
+
+    # the entry whose next update after the pause is a hit
+    first_update = {}
+    for sequence, entry, hit in block.space.trace:
+        if sequence >= pause and entry not in first_update:
+            first_update[entry] = (sequence, hit)
+    candidates = sorted((sequence, entry) for entry, (sequence, hit) in first_update.items()
+                        if hit)
+    if not candidates or block.space_pause is None:
+        raise ValueError("no entry is hit after the pause")
+    sequence, entry = candidates[0]
+    block.delivery.errors += [(ERR_SPACE_SAVING, entry, 0), (ERR_SPACE_SAVING, entry, sequence)]
+    scenario.check_error_log = True
+    scenario.extra_run.update(upset_kind=UPSET_CODES["space"], upset_index=entry,
+                              upset_bit=SPACE_ERROR_PARITY_BIT)
+    scenario.extra_run.update(("upset_word%d" % number, word)
+                              for number, word in enumerate(block.space_pause[1][entry]))
+
+
 # drain under traffic
 # No context reaches half range, so the only events are the drains' posts and
 # markers, whose timing the model cannot know. The bench checks them against
@@ -1215,6 +1398,14 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_tracker_full(scenario)
     elif kind == "ring_offset":
         kind_ring_offset(scenario)
+    elif kind == "read_error":
+        kind_read_error(scenario)
+    elif kind == "space_upset":
+        kind_space_upset(scenario)
+    elif kind == "parity_malformed":
+        kind_parity_malformed(scenario)
+    elif kind == "ring_load":
+        kind_ring_load(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":

@@ -1,17 +1,18 @@
 import os
 
-from mdk_gen import (UPSET_CODES, Scenario, fault_samples, random_adapter, random_profiles,
-                     sample_record, write_lines, write_test)
+from mdk_gen import (SCRUB_SLACK, UPSET_CODES, Scenario, fault_samples, random_adapter,
+                     random_profiles, sample_record, write_lines, write_test)
 from mdk_model import (DROP, ERR_BARCODE_BUCKET, ERR_CONTEXT, ERR_COUNTER, ERR_PREFETCH, FLAG,
-                       INDEX, SKIP, TEMPLATE, UMI, Block, ModelError, index_reads, match_indexes,
-                       record_body, split_records)
+                       INDEX, SKIP, TEMPLATE, UMI, UNKNOWN_FIELD, Block, ModelError, index_reads,
+                       match_indexes, record_body, split_records)
 from mdk_stim import random_barcodes
 from mdk_tables import MATCH_ONE, buckets_read
 
 KINDS = ("scrub_bucket", "scrub_pair", "scrub_context", "scrub_counter", "scrub_prefetch",
-         "scrub_meet", "scrub_rewrite", "campaign")
+         "scrub_meet", "scrub_rewrite", "campaign", "context_meet", "scrub_tracker_traffic")
 
 ERR_PAIR_BUCKET = 5
+ERR_TRACKER = 10
 PAIR_SELECT = 4
 REG_SCRUB_CTRL = 0x030
 
@@ -19,6 +20,7 @@ REG_SCRUB_CTRL = 0x030
 BUCKET_PASS = 4096
 ENTRY_PASS = 16384
 PREFETCH_PASS = 1024
+TRACKER_PASS = 1024
 
 # campaign
 CAMPAIGN_RECORDS = 3000
@@ -267,6 +269,100 @@ def kind_scrub_meet(scenario):
         raise ValueError("no record read the upset bucket")
 
 
+# a record and a context scrub finding in one commit slot
+# The bench aims the first record of the target sample after the pause at the
+# scrub step that reads its upset entry. Whether the record reads the entry
+# first or the finding takes the slot first depends on the cycle, so the folder
+# holds both outcomes and the bench compares with the one whose log entry it
+# sees: the record's own sequence number, or 0 for the scrub.
+
+MEET_CONTEXT_BIT = 36 + 11 + 3
+MEET_LEADS = (4, 8, 12)
+MEET_VARIANT = "scrub_first"
+
+
+def kind_context_meet(scenario):
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 4)
+    for number in range(40):
+        sample_record(scenario, by_sample, samples[number % 4])
+    target = samples[int(rng.integers(4))]
+    other = next(sample for sample in samples if sample != target)
+    at = position(scenario)
+
+    # one record of another sample times the path from the stream to commit
+    sample_record(scenario, by_sample, other)
+    calibrate_beats = len(scenario.beats)
+    meet = scenario.record_count
+    sample_record(scenario, by_sample, target)
+    for number in range(40):
+        sample_record(scenario, by_sample, target if number % 2 else samples[number // 2 % 4])
+    scenario.extra_run.update(pause_beats=at[1], pause_records=at[0], meet_context=target,
+                              meet_bit=MEET_CONTEXT_BIT, meet_calibrate_beats=calibrate_beats,
+                              meet_lead=MEET_LEADS[scenario.seed % len(MEET_LEADS)])
+
+    # one chunk pool for both outcomes
+    pool = []
+    draw = scenario.chunk_pool
+
+    def same_pool(count):
+        if not pool:
+            pool.extend(draw(count))
+        return pool[:count]
+
+    scenario.chunk_pool = same_pool
+    scenario.upsets = {meet: [("context", target, MEET_CONTEXT_BIT)]}
+    first = scenario.simulate()
+    if not first.records[meet].outcome & 0x80:
+        raise ValueError("the record must meet the upset entry")
+    scenario.alternative = ({meet: [("scrub_context", target, MEET_CONTEXT_BIT)]}, first)
+
+
+def write_context_meet(scenario, out):
+    # the scrub finds the entry first, and the record opens a new chunk
+    upsets, first = scenario.alternative
+    free_entries = scenario.free_entries
+    block = IntegrityBlock(scenario.config, scenario.barcodes, scenario.pairs, pool_of(first))
+    block.upsets = upsets
+    block.run(scenario.beats)
+    if block.delivery.next_free > len(free_entries):
+        raise ValueError("the scrub outcome needs more free chunks than the folder holds")
+    block.free_entries = free_entries
+    block.check_invariants()
+    scenario.block = block
+    write_test(scenario, os.path.join(out, MEET_VARIANT))
+    scenario.block = first
+
+
+def pool_of(block):
+    return block.delivery.free_entries
+
+
+# tracker scrub under commit traffic
+# At three points of the stream the bench flips a bit of the tracker entry
+# written last, waits for the scrub to report it and flips the bit back, so the
+# burst retires clean and the only trace is one log entry per upset. Responses
+# take 1,300 cycles or more, so the entry is still outstanding at the deadline.
+
+TRACKER_UPSETS = 3
+TRAFFIC_SHAPE = [(TEMPLATE, 151), (INDEX, 8), (INDEX, 8), (TEMPLATE, 151)]
+
+
+def kind_scrub_tracker_traffic(scenario):
+    samples, by_sample = fault_samples(scenario, 16, shape=TRAFFIC_SHAPE)
+    for number in range(480):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    beats = len(scenario.beats)
+    scenario.run.update(wlat_min=1300, wlat_max=1500)
+    scenario.extra_run.update(tracker_upsets=TRACKER_UPSETS,
+                              tracker_deadline=TRACKER_PASS + SCRUB_SLACK)
+    scenario.extra_run.update(("tracker_upset%d" % number, beats * (number + 1) // (TRACKER_UPSETS + 1))
+                              for number in range(TRACKER_UPSETS))
+    block = scenario.simulate()
+    block.delivery.errors += [(ERR_TRACKER, UNKNOWN_FIELD, 0)] * TRACKER_UPSETS
+    scenario.check_error_log = True
+
+
 # campaign
 
 def campaign_profiles(rng, lengths):
@@ -369,11 +465,18 @@ def generate_kind(kind, seed, build, out):
         kind_scrub_meet(scenario)
     elif kind == "campaign":
         kind_campaign(scenario)
+    elif kind == "context_meet":
+        kind_context_meet(scenario)
+    elif kind == "scrub_tracker_traffic":
+        kind_scrub_tracker_traffic(scenario)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:
         scenario.simulate()
     write_test(scenario, out)
     enable_scrub(out)
+    if kind == "context_meet":
+        write_context_meet(scenario, out)
+        enable_scrub(os.path.join(out, MEET_VARIANT))
     if kind == "campaign":
         write_campaign(scenario, out)

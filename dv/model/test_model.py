@@ -553,6 +553,34 @@ class GeneratorTest(unittest.TestCase):
                 run = dict(line.split() for line in handle if not line.startswith("#"))
             self.assertIn("refill_after_records", run)
 
+    def test_context_meet_holds_both_outcomes(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("context_meet", 1, FULL, folder)
+            logs = []
+            for sub in ("", "scrub_first"):
+                with open(os.path.join(folder, sub, "expect_misc.txt")) as handle:
+                    logs.append([line.split()[1:] for line in handle
+                                 if line.startswith("errlog ")])
+                with open(os.path.join(folder, sub, "free.txt")) as handle:
+                    logs[-1].append(handle.read())
+            record_log, scrub_log = logs
+            self.assertEqual(record_log[0][:2], scrub_log[0][:2])
+            self.assertNotEqual(record_log[0][2], "0")
+            self.assertEqual(scrub_log[0][2], "0")
+            self.assertEqual(record_log[-1], scrub_log[-1])
+
+    def test_space_upset_logs_window_then_hit(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("space_upset", 1, FULL, folder)
+            with open(os.path.join(folder, "expect_misc.txt")) as handle:
+                log = [line.split()[1:] for line in handle if line.startswith("errlog ")]
+            with open(os.path.join(folder, "run.txt")) as handle:
+                run = dict(line.split() for line in handle if not line.startswith("#"))
+            self.assertEqual(len(log), 2)
+            self.assertEqual(log[0], ["f", run["upset_index"], "0"])
+            self.assertEqual(log[1][:2], ["f", run["upset_index"]])
+            self.assertGreaterEqual(int(log[1][2], 16), int(run["pause_records"], 16))
+
     def test_reduced_build(self):
         with tempfile.TemporaryDirectory() as folder:
             mdk_gen.generate_kind("match", 3, REDUCED, folder)
