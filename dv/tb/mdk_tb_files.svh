@@ -30,7 +30,7 @@ endfunction
 function automatic bit run_key_decimal(input string key);
   case (key)
     "wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct", "bresp_err_at",
-        "cons_delay", "cpl_cons_delay", "watchdog":
+        "rresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog":
     return 1'b1;
     default: return 1'b0;
   endcase

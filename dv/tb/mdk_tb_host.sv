@@ -51,6 +51,7 @@ module mdk_tb_host (
     logic [47:0] addr;
     int          beats;
     longint      due;
+    bit          fail;
   } read_t;
 
   // knobs
@@ -60,6 +61,8 @@ module mdk_tb_host (
   int rlat_max = 1;
   int ready_pct = 100;
   int bresp_err_at = -1;
+  // read burst rresp_err_at (numbered from 0) is answered with SLVERR on every beat
+  int rresp_err_at = -1;
   // Completion-ring burst cpl_err_first (numbered from 0) gets SLVERR, and so
   // do its rewrites to the same address until it has failed cpl_err_count times.
   int cpl_err_first = -1;
@@ -107,6 +110,9 @@ module mdk_tb_host (
   int most_outstanding = 0;
   int reserve_writes = 0;
   logic [47:0] failed_addr = '0;
+  int reads_accepted = 0;
+  logic [47:0] failed_read_addr = '0;
+  int failed_read_beats = 0;
 
   initial begin
     m_axi_awready <= 1'b0;
@@ -222,6 +228,7 @@ module mdk_tb_host (
     cpl_failures = 0;
     most_outstanding = 0;
     reserve_writes = 0;
+    reads_accepted = 0;
   endtask
 
   // A completion may only be written once every burst of its chunk has its
@@ -345,6 +352,7 @@ module mdk_tb_host (
       bursts_accepted = 0;
       bursts_answered = 0;
       cpl_bursts = 0;
+      reads_accepted = 0;
     end else begin
       cycle++;
 
@@ -410,6 +418,12 @@ module mdk_tb_host (
         request.addr = m_axi_araddr & ~48'h1f;
         request.beats = int'(m_axi_arlen) + 1;
         request.due = cycle + longint'(draw(rlat_min, rlat_max));
+        request.fail = reads_accepted == rresp_err_at;
+        if (request.fail) begin
+          failed_read_addr = m_axi_araddr;
+          failed_read_beats = request.beats;
+        end
+        reads_accepted++;
         r_queue.push_back(request);
         for (int beat = 0; beat < request.beats; beat++) begin
           logic [47:0] word;
@@ -435,7 +449,7 @@ module mdk_tb_host (
           word = r_queue[0].addr + 48'(32 * r_beat);
           m_axi_rvalid <= 1'b1;
           m_axi_rdata <= memory.exists(word) ? memory[word] : '0;
-          m_axi_rresp <= RESP_OKAY;
+          m_axi_rresp <= r_queue[0].fail ? RESP_SLVERR : RESP_OKAY;
           m_axi_rlast <= r_beat == r_queue[0].beats - 1;
         end else begin
           m_axi_rvalid <= 1'b0;

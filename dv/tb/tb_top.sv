@@ -200,6 +200,7 @@ module tb_top;
   `include "mdk_tb_space.svh"
   `include "mdk_tb_drain.svh"
   `include "mdk_tb_protocol.svh"
+  `include "mdk_tb_directed.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -407,6 +408,7 @@ module tb_top;
   localparam int UPSET_COUNTER = 2;
   localparam int UPSET_PREFETCH = 3;
   localparam int UPSET_BUCKET = 4;
+  localparam int UPSET_SPACE = 5;
   localparam longint SETTLE_CYCLES = 500;
 
   // Every record sent so far has committed and its writes have their
@@ -463,6 +465,7 @@ module tb_top;
                         slot * (table_sel == 4 ? MDK_PS_W : MDK_BCS_W) + bit_index);
         check_upset_bucket();
       end
+      UPSET_SPACE: space_upset();
       default: $fatal(1, "unknown upset kind %0d", kind);
     endcase
   endtask
@@ -542,12 +545,16 @@ module tb_top;
     u_host.rlat_max = int'(run_value("rlat_max", 1));
     u_host.ready_pct = int'(run_value("ready_pct", 100));
     u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
+    u_host.rresp_err_at = int'(run_value("rresp_err_at", -1));
     u_host.cons_delay = int'(run_value("cons_delay", 0));
     u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
     u_host.cpl_err_first = int'(run_value("cpl_err_first", -1));
     u_host.cpl_err_count = int'(run_value("cpl_err_count", 0));
     u_host.clear_memory();
     u_host.load_expected({dir, "/expect_mem.txt"});
+    // either outcome of a context meet may write its words until one is chosen
+    if (run_text.exists("meet_context"))
+      u_host.load_expected({dir, "/", meet_variant, "/expect_mem.txt"});
     u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
                      48'(run_value("evt_base", 0)), int'(run_value("evt_log2", 1)));
     u_host.load_free({dir, "/free.txt"}, 48'(run_value("free_base", 0)),
@@ -565,7 +572,14 @@ module tb_top;
     refill_after = int'(run_value("refill_after_records", -1));
     initial_prod = free_entries;
     if (refill_after >= 0) initial_prod = free_entries - int'(run_value("refill_entries", 0));
+    if (run_text.exists("free_trickle")) initial_prod = 0;
     u_regs.write(REG_FREE_PROD, 32'(initial_prod));
+    if (run_text.exists("free_trickle")) begin
+      fork
+        trickle_free(int'(run_value("free_trickle", 0)), int'(run_value("trickle_gap", 1)),
+                     free_entries);
+      join_none
+    end
 
     // traffic
     reset_after = stop_for_reset ? int'(run_value("reset_after_beats", -1)) : -1;
@@ -577,6 +591,16 @@ module tb_top;
     if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
     u_stream.playing = 1'b1;
     space_watch = run_value("space_watch", 0) != 0;
+    if (run_text.exists("tracker_upsets")) begin
+      fork
+        tracker_scrub_upsets();
+      join_none
+    end
+    if (run_text.exists("beat_upsets")) begin
+      fork
+        beat_upsets();
+      join_none
+    end
     restructure_pauses();
     if (pause_beats >= 0) begin
       while (u_stream.beats_sent < pause_beats) @(posedge clk);
@@ -593,7 +617,8 @@ module tb_top;
 `else
         scrub_pause();
 `endif
-      end else apply_upset();
+      end else if (run_text.exists("meet_context")) context_meet();
+      else apply_upset();
       u_stream.stop_after = -1;
     end
     if (refill_after >= 0) begin
@@ -605,11 +630,13 @@ module tb_top;
       return;
     end
     if (run_text.exists("write_error_addr")) resume_after_write_error();
+    if (run_text.exists("read_error")) resume_after_read_error();
     if (run_text.exists("drain_first")) drains_in_traffic();
     if (u_host.cpl_err_count != 0) resume_ring_errors();
     while (!u_stream.done()) @(posedge clk);
     u_stream.playing = 1'b0;
     stop_space_watch();
+    meet_select(dir);
 
     // stop and wait for the last writes, completions and events
     u_regs.write(MDK_REG_CTRL, 32'd0);
