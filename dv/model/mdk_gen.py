@@ -1024,6 +1024,70 @@ def kind_tracker_full(scenario):
     scenario.extra_run["tracker_fill"] = 1
 
 
+# parity errors on the ingress beats of malformed records
+# The bench flips one bit of an index byte of one malformed record and of a
+# template byte of another on their way from ingress to the parser and the
+# adapter finder. Both records are dropped at ingress, so nothing of them is
+# stored or written, and each upset leaves one log entry with the sequence
+# number of the next good record.
+
+def kind_parity_malformed(scenario):
+    rng = scenario.rng
+    samples, by_sample = fault_samples(scenario, 8)
+    layout = scenario.config.layout()
+    index_start = next(start for kind, start, _, _ in layout if kind == INDEX)
+    template_start = next(start for kind, start, _, _ in layout if kind == TEMPLATE)
+    targets = ((ERR_INDEX_BYTES, index_start + 2), (ERR_TEMPLATE_BYTES, template_start + 5))
+    good = 0
+    upsets = []
+    for source, base in targets:
+        for _ in range(20):
+            sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
+            good += 1
+        plans = [ReadPlan() for _ in scenario.template_lengths()]
+        beats = corrupt(rng, build_good(scenario, plans), "keep_last")
+        beat = 1 + base // BEAT_BYTES
+        if beat >= len(beats) - 1:
+            raise ValueError("the upset byte must lie before the last beat")
+        upsets.append((scenario.record_count, beat, 9 * (base % BEAT_BYTES) + int(rng.integers(8)),
+                       source, good))
+        scenario.add_beats(beats)
+    for _ in range(20):
+        sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
+    block = scenario.simulate()
+    block.delivery.errors += [(source, beat, sequence) for _, beat, _, source, sequence in upsets]
+    scenario.check_error_log = True
+    scenario.extra_run["beat_upsets"] = len(upsets)
+    for number, (record, beat, bit_index, _, _) in enumerate(upsets):
+        scenario.extra_run.update({"beat_upset%d_record" % number: record,
+                                   "beat_upset%d_beat" % number: beat,
+                                   "beat_upset%d_bit" % number: bit_index})
+
+
+# ring writes in flight
+# 1,024-byte records fill a 4 KiB chunk every 4 records and post a yield event
+# about every 9 records of a sample, while responses take 1,800 cycles or more.
+# More completions and events wait for their ring write responses than the
+# ring unit keeps (8 and 4), with few record bursts outstanding, and both ring
+# bases sit 16 bytes off so that no two entries share a write.
+
+def kind_ring_load(scenario):
+    rng = scenario.rng
+    config = scenario.configure(full_beat_structure(32), cpl_log2=4, evt_log2=4)
+    config.cpl_base += 0x10
+    config.evt_base += 0x10
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 2, replace=False)]
+    scenario.assign_pairs(1.0, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    for number in range(240):
+        sample_record(scenario, by_sample, samples[number % 2])
+    scenario.run.update(wlat_min=1800, wlat_max=2000, cons_delay=0, cpl_cons_delay=0)
+
+
 # free-ring read errors
 
 def kind_read_error(scenario):
