@@ -166,9 +166,11 @@ bucket_upset     an upset in one of two close barcodes: every record that
 ring_full        a 2-entry completion ring left full while counter posts
                  keep the event ring busy
 tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
-                 records, so record bursts hold all 252 shared tracker slots
-                 and completion-ring writes must use the 4 reserved ones,
-                 with 2-entry completion and event rings
+                 records in 16 KiB chunks, so record bursts hold all 252
+                 shared slots. Eight samples in turn close their chunks
+                 together. The first four completions fill a 4-entry ring
+                 whose host waits 4,000 cycles, and the other four are
+                 written after that in the reserved slots
 write_error      a write error response on a record burst, the stop, the
                  event and the resume
 ring_retry       the third completion-ring write and its rewrite get SLVERR
@@ -177,6 +179,26 @@ ring_retry       the third completion-ring write and its rewrite get SLVERR
 ring_taken       a completion-ring write gets SLVERR after the host has
                  taken its entry, so the host's consumer index leads
                  ``CPL_PROD`` of a 2-entry ring, then the resume
+ring_load        1,024-byte records close a 4 KiB chunk every 4 records and
+                 post yield events often, with responses after 1,800 to
+                 2,000 cycles, so more completions and events wait for ring
+                 write responses than the ring unit keeps
+read_error       the host raises ``FREE_PROD`` one entry every 16 cycles
+                 while reads take 1,000 to 1,400 cycles, and answers the
+                 sixth read with SLVERR. The bench checks the stop, the
+                 read-error cause and that the log entry (source 14) names a
+                 slot of the failed read, then resumes. Chunks are used in
+                 ring order as without the error
+space_upset      a parity bit of one space-saving entry is flipped at a
+                 pause. The window read then reports it (``TBL_STATUS`` and
+                 source 15 with sequence 0) and returns the entry's data, and
+                 the first record that hits the entry logs it again with its
+                 own sequence number
+parity_malformed one bit of an index byte of one malformed record and of a
+                 template byte of another is inverted on the beat bus behind
+                 ingress. Each is logged once (source 2 or 3, the beat) with
+                 the sequence number of the next good record, and nothing of
+                 either record is written
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
@@ -256,7 +278,7 @@ scrub_rewrite  one bad bucket over three passes,   two log entries, one per upse
                second upset of the same bucket
 ============== =================================== ==================================
 
-Two more kinds check the scrub timing and run in ``make test-top``.
+Four more kinds check the scrub under traffic and run in ``make test-top``.
 ``scrub_interval`` is ``scrub_context`` with a different register script.
 ``SCRUB_CTRL`` is first written with ``INTERVAL`` 0xFFFF, read back eight
 times, and then written with ``INTERVAL`` 0, so the running step count is
@@ -268,6 +290,30 @@ traffic. The bench watches the error reports at the unit ports inside the
 block and fails the run unless source 11 with the upset row arrives within
 1,056 cycles (one prefetch pass and 32 cycles for the read, the check and the
 report). Both are compared with the model like the other scrub kinds.
+
+``scrub_tracker_traffic`` streams 480 records of 11 beats over 16 samples
+with write responses after 1,300 to 1,500 cycles, so records commit at full
+rate throughout. At three points of the stream the bench flips a bit of the
+tracker entry written last and watches the manager's error reports. The
+report (source 10 with that entry) must arrive within 1,056 cycles (one
+tracker pass and 32 cycles), and the bench prints each wait and the longest.
+The bit is then flipped back, so the burst retires clean and the model
+expects one log entry per upset with sequence 0.
+
+``context_meet`` makes a record and a context scrub finding meet on one
+context. The stream pauses, and one record of another sample gives the
+cycles from the stream's release to that record's context read. With the
+stream paused every context read is a scrub step, so the bench knows when
+the scrub will read the target entry. It upsets the entry and releases the
+stream so that the target's next record reads its entry 4 cycles before,
+in, or 4 cycles after that scrub step (seeds 1, 2 and 3). Whether the record
+reads the bad entry first (the record is quarantined and the corrupt
+completion carries its sequence number) or the finding takes the commit
+slot first (sequence 0, and the record opens a new chunk) depends on the
+cycle. The folder holds both outcomes, and the bench compares with the one
+whose log entry it reads. The run fails unless the report comes within 16
+cycles before and 64 cycles after the scrub step, so that the two requests
+did meet.
 
 Upset campaign
 --------------
@@ -446,7 +492,7 @@ property                     statement
 ``a_reserve_shared`` and ``a_bursts_bounded`` together mean that a
 completion-ring write always finds a free outstanding-burst slot while fewer
 completion-ring writes than the reserve are in flight. This is the case that
-the top-level ``tracker_full`` run was meant to reach by stimulus.
+the top-level ``tracker_full`` run reaches by stimulus.
 
 The proofs run as four tasks of ``dv/formal/axw.sby``. Every proof is
 bounded.
@@ -591,18 +637,22 @@ a listed point that a run starts to hit is reported as such.
 =============================== ===============================================
 cover point                     reason
 =============================== ===============================================
-c_read_error_response,          the host model never answers a free-ring read
-c_source_read_response          with an error (the ``mdk_axw`` unit test does)
-c_shared_tracker_full,          no passing run keeps 252 bursts outstanding
-c_bursts_at_limit               (``tracker_full`` is a known failing run)
-c_source_index_bytes,           no top-level kind upsets index or template
-c_source_template_bytes         bytes on their way through the parser
-c_source_space_saving           no top-level kind upsets the space-saving table
-c_read_bc2b                     no run reads barcode table 2B through the
-                                window
-c_fifo_full of the tracker ring no run fills these FIFOs
-FIFO, the prefetch descriptor
-FIFO and both ring queues
+c_read_error_response,          reached by ``read_error``, whose coverage has
+c_source_read_response          not been measured
+c_shared_tracker_full,          ``tracker_full`` keeps 252 bursts outstanding
+c_bursts_at_limit               and writes a completion in the reserve, but
+                                its coverage has not been measured, and no
+                                run has shown 256 outstanding
+c_source_index_bytes,           ``parity_malformed`` is written for them but
+c_source_template_bytes         has not been built or run
+c_source_space_saving           reached by ``space_upset``, whose coverage has
+                                not been measured
+c_read_bc2b                     the checked register script of ``smoke`` and
+                                ``actions`` now reads a bucket of table 2B,
+                                not yet measured
+c_fifo_full of the tracker ring ``ring_load`` aims at the tracker's ring FIFO
+FIFO, the prefetch descriptor   and the ring queues, and ``read_error`` at the
+FIFO and both ring queues       descriptor FIFO, not yet measured
 =============================== ===============================================
 
 Exclusions
