@@ -643,8 +643,10 @@ c_shared_tracker_full,          ``tracker_full`` keeps 252 bursts outstanding
 c_bursts_at_limit               and writes a completion in the reserve, but
                                 its coverage has not been measured, and no
                                 run has shown 256 outstanding
-c_source_index_bytes,           ``parity_malformed`` is written for them but
-c_source_template_bytes         has not been built or run
+c_source_index_bytes,           ``parity_malformed`` aims at them, but it
+c_source_template_bytes         stops at the ingress checker's
+                                ``a_beat_parity``, which sees the forced bit
+                                (a listed known failing run)
 c_source_space_saving           reached by ``space_upset``, whose coverage has
                                 not been measured
 c_read_bc2b                     the checked register script of ``smoke`` and
