@@ -223,9 +223,13 @@ task automatic beat_upsets();
       if (record == target && int'(u_dut.ing_beat_num) == beat) begin
         beat_forced = u_dut.ing_beat_data;
         beat_forced[bit_index] = ~beat_forced[bit_index];
+        // The ingress checker sees the forced bit on its own output, so
+        // assertions pause for the one clock edge of the upset.
+        $assertoff;
         force u_dut.ing_beat_data = beat_forced;
         @(negedge clk);
         release u_dut.ing_beat_data;
+        $asserton;
         $display("beat upset: record %0d beat %0d bit %0d", target, beat, bit_index);
         done = 1'b1;
       end
