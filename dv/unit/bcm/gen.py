@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Script for the barcode match testbench.
 
-Expected matches come from comparing each read with the whole barcode set, not
-from a walk of the tables.
+Expected matches come from comparing each read with the whole barcode set. A
+walk of the written rows must agree with it, and it alone decides for tables
+that hold some barcodes in one half table only.
 """
 
 import argparse
@@ -40,6 +41,12 @@ class Build:
     def slot_data(self, choice, quot, other, ident):
         return (1 | (choice << 1) | (quot << 2) | (other << (2 + self.quot_w))
                 | (ident << (14 + self.quot_w)))
+
+    def slot_fields(self, data):
+        """(valid, choice, quotient, other half, ID) of a stored slot."""
+        return (data & 1, (data >> 1) & 1, (data >> 2) & ((1 << self.quot_w) - 1),
+                (data >> (2 + self.quot_w)) & 0xFFF,
+                (data >> (14 + self.quot_w)) & ((1 << self.id_w) - 1))
 
 
 def parity_bits(data):
@@ -136,6 +143,7 @@ class Run:
         self.lengths = lengths
         self.sets = []
         self.tables = [Table(build, rng) for _ in range(TABLES)]
+        self.one_sided = False
         for read, length in enumerate(lengths):
             self.sets.append(self.make_set(length, counts[read], close))
         self.place()
@@ -191,6 +199,40 @@ def near(codes, bases, nocall):
     mismatch = (codes != np.array(bases, dtype=np.int8)) | np.array(nocall, dtype=bool)
     dist = np.count_nonzero(mismatch, axis=1)
     return [(int(ident), int(dist[ident])) for ident in np.nonzero(dist <= 1)[0]]
+
+
+def table_hits(run, read, bases, nocall):
+    """(ID, distance) of every counted hit in the stored rows of the read's two
+    half tables: distance at most 1 in table A, exactly 1 in table B."""
+    build = run.build
+    length = len(bases)
+    cut = split(length)
+    hits = []
+    for half in range(2):
+        own = range(cut) if half == 0 else range(cut, length)
+        rest = range(cut, length) if half == 0 else range(cut)
+        if any(nocall[p] for p in own):
+            continue
+        key = half_key([bases[p] for p in own])
+        for choice in range(2):
+            bucket, quot = build.mix(choice, key)
+            for data in run.tables[2 * read + half].row_data(bucket):
+                valid, slot_choice, slot_quot, other, ident = build.slot_fields(data)
+                if not valid or slot_choice != choice or slot_quot != quot:
+                    continue
+                dist = sum(1 for pos, p in enumerate(rest)
+                           if nocall[p] or ((other >> (2 * pos)) & 3) != bases[p])
+                if dist == 1 or (half == 0 and dist == 0):
+                    hits.append((ident, dist))
+    return sorted(hits)
+
+
+def outcome(found):
+    if len(found) == 1:
+        return (MATCH_ONE, found[0][0], int(found[0][1] == 1))
+    if found:
+        return (MATCH_AMBIGUOUS, 0, 0)
+    return (MATCH_NONE, 0, 0)
 
 
 class Writer:
@@ -273,6 +315,7 @@ class Writer:
         halves = [0] * TABLES
         masks = [0] * TABLES
         expect = []
+        walked = []
         for read in range(2):
             if read >= len(run.lengths):
                 expect.append((MATCH_UNUSED, 0, 0))
@@ -283,13 +326,12 @@ class Writer:
             halves[2 * read + 1] = half_key(bases[cut:])
             masks[2 * read] = sum(1 << p for p in range(cut) if nocall[p])
             masks[2 * read + 1] = sum(1 << p for p in range(len(bases) - cut) if nocall[cut + p])
-            found = near(run.arrays[read], bases, nocall)
-            if len(found) == 1:
-                expect.append((MATCH_ONE, found[0][0], int(found[0][1] == 1)))
-            elif found:
-                expect.append((MATCH_AMBIGUOUS, 0, 0))
+            from_rows = outcome(table_hits(run, read, bases, nocall))
+            walked.append(from_rows)
+            if run.one_sided:
+                expect.append(from_rows)
             else:
-                expect.append((MATCH_NONE, 0, 0))
+                expect.append(outcome(near(run.arrays[read], bases, nocall)))
 
         # every bucket read for the record that fails, 1A choice 0 first
         reports = []
@@ -302,6 +344,10 @@ class Writer:
                     reports.append((tbl << 10) | bucket)
         table_perr = bool(reports)
         self.reports += len(reports)
+
+        # with every barcode in both half tables, the row walk and the set must agree
+        if not table_perr:
+            assert walked == expect[:len(walked)], (walked, expect)
 
         check = 0 if table_perr else 1
         self.seq = (self.seq + 1) & 0xFFFF
@@ -419,6 +465,75 @@ def directed(rng, writer, run):
         assert got[0][0] == MATCH_AMBIGUOUS, got
         cases += 1
     return cases
+
+
+def one_sided(rng, writer, build, count):
+    """Barcodes held in one half table only. Host software writes raw rows, so
+    such a table is legal, and the count follows the rows: an exact read of a
+    barcode held only in table B has no match."""
+    lengths = [10, 8]
+    run = Run(build, rng, lengths, [count, count], 0.0)
+    sides = []
+    for read in range(2):
+        idents = rng.sample(range(len(run.sets[read])), 2 * (len(run.sets[read]) // 3))
+        middle = len(idents) // 2
+        for ident in idents[:middle]:
+            run.tables[2 * read + 1].remove(ident)
+        for ident in idents[middle:]:
+            run.tables[2 * read].remove(ident)
+        sides.append([(ident, "A") for ident in idents[:middle]]
+                     + [(ident, "B") for ident in idents[middle:]])
+    for table in run.tables:
+        table.freeze()
+    run.one_sided = True
+
+    # every row is written, so nothing of earlier runs is left
+    writer.config(2)
+    writer.write_rows(run, only_used=False)
+    writer.line("S")
+
+    cases = 0
+    for read, length in enumerate(lengths):
+        cut = split(length)
+        other_read = 1 - read
+        single = set(ident for ident, _ in sides[other_read])
+        both = [i for i in range(len(run.sets[other_read])) if i not in single]
+        for ident, side in rng.sample(sides[read], min(24, len(sides[read]))):
+            code = list(run.sets[read][ident])
+            pos_a = rng.randrange(cut)
+            pos_b = cut + rng.randrange(length - cut)
+            sub_a = list(code)
+            sub_a[pos_a] = (sub_a[pos_a] + rng.randrange(1, 4)) % 4
+            sub_b = list(code)
+            sub_b[pos_b] = (sub_b[pos_b] + rng.randrange(1, 4)) % 4
+            clean = [0] * length
+            nc_a = [int(p == pos_a) for p in range(length)]
+            nc_b = [int(p == pos_b) for p in range(length)]
+            hit = (MATCH_ONE, ident, 0)
+            hit_mm = (MATCH_ONE, ident, 1)
+            miss = (MATCH_NONE, 0, 0)
+            if side == "A":
+                plan = ((code, clean, hit), (sub_b, clean, hit_mm), (code, nc_b, hit_mm),
+                        (sub_a, clean, miss), (code, nc_a, miss))
+            else:
+                plan = ((code, clean, miss), (sub_a, clean, hit_mm), (code, nc_a, hit_mm),
+                        (sub_b, clean, miss), (code, nc_b, miss))
+            partner = run.sets[other_read][rng.choice(both)]
+            for bases, nocall, want in plan:
+                reads = [None, None]
+                reads[read] = (bases, nocall)
+                reads[other_read] = (list(partner), [0] * lengths[other_read])
+                counted = dict(table_hits(run, read, bases, nocall))
+                if want == miss:
+                    assert ident not in counted, (counted, ident)
+                else:
+                    assert counted.get(ident) == want[2], (counted, want)
+                writer.lookup(run, reads, False)
+                cases += 1
+    writer.line("S")
+    stats = traffic(rng, writer, run, 300)
+    writer.line("S")
+    return cases, stats
 
 
 def scrub_cases(rng, writer, run):
@@ -613,6 +728,11 @@ def main():
     writer.config(0)
     totals += traffic(rng, writer, Run(build, rng, [], [], 0.0), 50)
     writer.line("S")
+
+    # barcodes in one half table only
+    cases, stats = one_sided(rng, writer, build, min(full, 96))
+    totals += stats
+    print("gen: %d one-sided records" % cases)
     writer.line("E")
     writer.out.close()
 
