@@ -107,6 +107,12 @@ bind mdk_axw mdk_axw_cover u_mdk_axw_cover (
     .ctx_cmd_ctx(ctx_cmd_ctx)
 );
 
+bind mdk_axw_trk mdk_axw_trk_cover u_mdk_axw_trk_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ring_q_full(ring_q_full)
+);
+
 bind mdk_cnt mdk_cnt_cover u_mdk_cnt_cover (
     .clk(clk),
     .rst_n(rst_n),
