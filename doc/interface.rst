@@ -67,8 +67,8 @@ m_axi_ar*           out         read address: araddr 48, arlen 8, arsize 3,
                                 arburst 2, arcache 4, arprot 3
 m_axi_r*            in          rvalid, rdata 256, rresp 2, rlast (rready
                                 out)
-s_axil_*            in/ AXI4-Lite subordinate, 16-bit address, 32-bit data
-                    out
+s_axil_*            in/ ``-``   AXI4-Lite subordinate, 16-bit address,
+                    out         32-bit data
 irq                 out 1       level interrupt, active high
 =================== === ======= ==========================================
 
@@ -826,6 +826,12 @@ Where the scrub meets other requests on one entry:
   completion that a later record causes, and the suspect post before any
   event that a later record causes. The two rings are written independently,
   so a later record's event can land before the corrupt completion.
+* A record and the context scrub that reach one bad entry in the same frame
+  are served in commit order, and the ports do not decide which comes first.
+  Either order can occur. If the record reads the entry first, it is
+  quarantined and its read logs the error. If the scrub comes first, the
+  scrub logs the finding and the record sees the reinitialized entry. The
+  error log's sequence number tells which happened.
 
 Ordering and conflicts
 ----------------------
