@@ -37,6 +37,8 @@ module mdk_rng_ring_sva (
     input wire         rng_idle
 );
 
+  `include "mdk_build.vh"
+
   localparam int CPL = 0;
   localparam int EVT = 1;
   localparam int SOURCES = 3;
@@ -87,10 +89,12 @@ module mdk_rng_ring_sva (
 
   function automatic logic [127:0] cpl_format();
     logic [127:0] entry;
+    // The ring unit keeps only the bits that a chunk can set and writes the
+    // others as zero, which matters when an upset entry reaches the port.
     entry = '0;
-    entry[15:0] = axw_cpl_ctx;
-    entry[23:16] = axw_cpl_flags;
-    entry[63:32] = axw_cpl_addr[31:0];
+    entry[15:0] = 16'(axw_cpl_ctx[MDK_CTX_W-1:0]);
+    entry[19:16] = axw_cpl_flags[3:0];
+    entry[63:32] = {axw_cpl_addr[31:12], 12'd0};
     entry[79:64] = axw_cpl_addr[47:32];
     entry[95:80] = 16'(axw_cpl_records);
     entry[112:96] = axw_cpl_bytes;
@@ -299,7 +303,9 @@ module mdk_rng_ring_sva (
   // completions in acceptance order, events in the order of their source
   a_cpl_order :
   assert property (write_take && !rng_wr_ring |-> (!is_fresh[0] || in_order[0])
-      && (!is_fresh[1] || in_order[1]));
+      && (!is_fresh[1] || in_order[1]))
+  else $error("%m: completion halves %h %h, oldest owed %h", half[0], half[1],
+              cpl_owed.size() != 0 ? cpl_owed[0] : 128'd0);
   a_evt_order :
   assert property (write_take && rng_wr_ring |-> (!is_fresh[0] || in_order[0])
       && (!is_fresh[1] || in_order[1]));
