@@ -1032,6 +1032,11 @@ Utilization counts the macro area, and at 40 percent the five record store
 macros of ``mdk_rbuf`` did not fit side by side in the core, so the lower
 figure is used throughout.
 
+Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``). The repair
+after clock tree synthesis and global route works on estimated wires, and
+with no margin ``mdk_bcm`` left a register-to-output path on a gated clock
+branch at -10.8 ps in the BC corner after the detailed route.
+
 Port budget
 ~~~~~~~~~~~
 

@@ -53,3 +53,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # so every unit runs at 30 percent.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
+
+# hold repair margin, in ps
+# Repair after clock tree synthesis and global route sees estimated wires, and
+# the extracted routes have taken up to 11 ps of hold away from paths that it
+# left at zero (register to output on a gated clock branch). The margin keeps
+# those paths positive after the detailed route.
+export HOLD_SLACK_MARGIN = 20
