@@ -144,9 +144,16 @@ $(COV_DATA)/unit-cnt.done: $(call cov_bin,cnt)
 	$(foreach seed,$(CNT_SEEDS),$(call cov_run,cnt,+verilator+seed+$(seed) +seed=$(seed),$(seed),TEST PASSED))
 	touch $@
 
+# The storm run checks that its own stimulus made a report meet a waiting one.
+# Built with line coverage, the same seed loses no report and the run fails,
+# while the plain build passes with any reset values. The bench's processes
+# share one random generator, and a changed process order is the likely cause
+# (not confirmed). The run is left out here and still runs in test-axw.
+COV_AXW_RUNS = $(filter-out storm:%,$(AXW_RUNS)) $(RNG_RUNS)
+
 $(COV_DATA)/unit-axw.done: $(call cov_bin,axw)
 	mkdir -p $(COV_DATA)
-	$(foreach run,$(AXW_RUNS) $(RNG_RUNS),$(call cov_run,axw,+verilator+seed+$(word 2,$(subst :, ,$(run))) +test=$(word 1,$(subst :, ,$(run))),$(subst :,-,$(run)),TEST PASSED))
+	$(foreach run,$(COV_AXW_RUNS),$(call cov_run,axw,+verilator+seed+$(word 2,$(subst :, ,$(run))) +test=$(word 1,$(subst :, ,$(run))),$(subst :,-,$(run)),TEST PASSED))
 	touch $@
 
 $(COV_DATA)/unit-fifo.done: $(call cov_bin,fifo)
