@@ -611,13 +611,14 @@ queue entry that an unreachable start state lets the next push overwrite,
 and its induction did not close within 8 steps. Proving these unbounded
 needs invariants that tie each entry of ``mdk_rng_queue`` to its state and
 to the harness record, which are not written. The
-cover task shows what the depths reach: two completions and two events in
-one beat at step 7, a retry at step 8, an OKAY response after a resume and a
-write after a reset in mid-traffic at step 9, an event of every source
-written at step 11, an entry of the second pass at step 13 and a full
-4-entry completion ring at step 14. On a machine shared with other builds
-the tasks took 2.7 minutes (cpl), 8.1 (evt), 2.4 (mix), 14.4 (ring_cover)
-and 6 seconds (shape), each as its own make job.
+cover task shows what the depths reach on the ring unit with its registered
+event turn and completion stage: two completions in one beat and a retry at
+step 8, two events in one beat, an OKAY response after a resume and a write
+after a reset in mid-traffic at step 9, an event of every source written at
+step 11, an entry of the second pass at step 13 and a full 4-entry completion
+ring at step 16. In a ``.ci/run`` on the shared machine the ring unit's tasks
+took 8.2 minutes for the cover task and 7.6 for ``evt``, each as its own
+make job.
 
 A failing task of the abc engine prints no trace with this version of
 SymbiYosys, because its witness conversion stops. The same task run with
@@ -685,13 +686,13 @@ points that no run reached.
 =================== ======== ============================
 figure              target   measured
 =================== ======== ============================
-line coverage       90 %     694 of 694 points (100.0 %)
-branch coverage     90 %     973 of 978 (99.5 %)
-cover points hit    all      60 of 72
+line coverage       90 %     709 of 709 points (100.0 %)
+branch coverage     90 %     1,009 of 1,014 (99.5 %)
+cover points hit    all      60 of 71
 =================== ======== ============================
 
 The five branch points that no run reaches are in ``mdk_adp_cfg.v``,
-``mdk_axw_trk.v``, ``mdk_cnt_ss.v`` and ``mdk_ctx.v`` (two). The cover points that no run hits
+``mdk_axw_trk.v``, ``mdk_cnt_ss.v``, ``mdk_ctx.v`` and ``mdk_ctx_flush.v``. The cover points that no run hits
 are gaps of the top-level tests. They are listed in
 ``dv/cover/known_unhit.txt``, which the report prints beside the counts, and
 a listed point that a run starts to hit is reported as such.
@@ -711,12 +712,10 @@ c_source_template_bytes         stops at the ingress checker's
                                 (a listed known failing run)
 c_source_space_saving           reached by ``space_upset``, whose coverage has
                                 not been measured
-c_read_bc2b                     the checked register script of ``smoke`` and
-                                ``actions`` now reads a bucket of table 2B,
-                                not yet measured
-c_fifo_full of the tracker ring ``ring_load`` aims at the tracker's ring FIFO
-FIFO, the prefetch descriptor   and the ring queues, and ``read_error`` at the
-FIFO and both ring queues       descriptor FIFO, not yet measured
+c_ring_queue_full of the        ``ring_load`` aims at the tracker's ring-write
+tracker, c_fifo_full of the     queue and the ring queues, and ``read_error``
+prefetch descriptor FIFO and    at the descriptor FIFO, not yet in the
+both ring queues                coverage run list
 =============================== ===============================================
 
 Exclusions

@@ -45,9 +45,13 @@ model's, no combinational loop, undriven or multiply driven net), `coverage`
 (line and branch coverage of `rtl/` and the test plan's cover points),
 `formal` (SymbiYosys proofs of the manager and the ring unit at small sizes)
 and `mutants` (deliberate one-line faults, each run against its unit's test on
-a copy of the tree). `.ci/run` installs what the checks need and calls
-`make -j4 ci`. Top-level runs that fail on the current RTL are listed in
-`KNOWN_FAIL_RUNS` of `mk/top.mk`, and cover points that no test reaches yet in
+a copy of the tree). The top-level testbench is built once with coverage
+instrumentation and serves both `test` and `coverage`, and the mutant builds
+share a compiler cache (`ccache`). `.ci/run` installs what the checks need and
+calls `make -j$(nproc) ci` with one Verilator job per build, two for the
+top-level build and three mutant copies at a time. Top-level runs that fail on the current RTL are listed in
+`KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in `CAMPAIGN_KNOWN_FAIL` of
+`mk/top_integrity.mk`), and cover points that no test reaches yet in
 `dv/cover/known_unhit.txt`. Both are reported without failing the run, and
 each is a known issue below.
 
@@ -57,14 +61,18 @@ reduced build's synthesized netlist), `make gls-reset` (the netlist leaves
 reset from unknown state with known control outputs, in Icarus) and
 `make model` (the Murphi protocol models, Debian package `rumur`).
 
-On this 8-core machine with `make -j4`, the parts took: the whole `test`
-target about 24 minutes, `coverage` 20, `mutants` 20 and `formal` about 4,
-each measured alone while other builds ran. The last complete `.ci/run`
-stopped after 27 minutes at a proof that no longer elaborated, which was then
-fixed, so a full run of this tree has not been timed end to end.
+A `.ci/run` on a clean clone of this tree, with an empty HOME, on this 8-core
+machine while two layouts and other builds ran, stopped after 1,811 seconds
+(30 minutes) at the campaign run that is now listed as known failing. Every
+part that had finished by then passed: lint, elab, the unit tests, formal and
+the mutants. Resumed in the same clone with its finished targets kept, the
+rest (the remaining top-level runs, the campaign, the scrub tests, the known
+runs and coverage) passed in 578 seconds, so a complete run takes about 40
+minutes here. The top-level build is the longest chain, because the bench's
+stimulus process is compiled as one C++ file for about 18 minutes.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
-with Yices, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with
+with Yices, Icarus Verilog 13, ccache, Python 3 with NumPy, and the OpenROAD flow with
 the ASAP7 platform (`FLOW_HOME`).
 
 ## Features
@@ -101,22 +109,25 @@ the ASAP7 platform (`FLOW_HOME`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| ingress acceptance, 2x151+2x10 records, 4,096 samples, responses after 200 to 768 cycles | 97% | 99.84% (W busy 97.31%) | `make test-throughput` |
-| ingress acceptance, 128-byte records | 95% | 99.31% (W busy 98.70%) | `make test-throughput` |
-| ingress acceptance, 1,024-byte records | 97% | 99.85% (W busy 97.50%) | `make test-throughput` |
-| ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.73% (W busy 97.02%) | `make test-throughput` |
-| single-bit upsets flagged under traffic over 8 runs | 99.5% | 2,008 of 2,013 (99.75%) | `make test-campaign` |
-| SRAM, full build | 1.6 Mbit | 1,568,768 bits in 82 macros | `make synth` |
-| standard cells outside macros, full build | 120,000 | 102,565 | `make synth` |
-| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +485.6 ps, register to register | `make synth` |
-| line coverage of `rtl/`, unit and top-level tests | 90% | 694 of 694 points (100.0%) | `make coverage` |
-| branch coverage of `rtl/` | 90% | 973 of 978 points (99.5%) | `make coverage` |
-| test plan cover points hit | all | 60 of 72, the rest listed below | `make coverage` |
-| formal proofs of the manager and ring unit | pass | pass, bounded at depths 13 to 20 | `make formal` |
+| ingress acceptance, 2x151+2x10 records, 4,096 samples, responses after 200 to 768 cycles | 97% | 99.83% (W busy 97.31%) | `make test-throughput` |
+| ingress acceptance, 128-byte records | 95% | 99.28% (W busy 98.66%) | `make test-throughput` |
+| ingress acceptance, 1,024-byte records | 97% | 99.83% (W busy 97.49%) | `make test-throughput` |
+| ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.67% (W busy 96.94%) | `make test-throughput` |
+| single-bit upsets flagged under traffic over 8 runs | 99.5% | 2,012 of 2,016 (99.80%) | `make test-campaign` |
+| SRAM, full build | 1.6 Mbit | 1,593,344 bits in 88 macros | `make synth` |
+| standard cells outside macros, full build | 120,000 | 90,601 | `make synth` |
+| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +385.2 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
+| line coverage of `rtl/`, unit and top-level tests | 90% | 709 of 709 points (100.0%) | `make coverage` |
+| branch coverage of `rtl/` | 90% | 1,009 of 1,014 points (99.5%) | `make coverage` |
+| test plan cover points hit | all | 60 of 71, the rest listed below | `make coverage` |
+| formal proofs of the manager and ring unit | pass | pass: the ring unit's write-shape properties unbounded (k-induction), the rest bounded at depths 12 to 20 | `make formal` |
 
-Cells per unit, each unit synthesized on its own (`make synth-units`), against
-the budgets of the design chapter. A unit alone keeps logic that constants at
-its ports remove in the flat run, so the sum is above the flat count.
+Cells per unit, each unit synthesized on its own (`make synth-unit-<unit>`,
+the rows of `make synth-units`), against the budgets of the design chapter.
+The rows of mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng were measured after
+their last change, the others before it and unchanged since. A unit alone
+keeps logic that constants at its ports remove in the flat run, so the sum is
+above the flat count.
 
 | unit | cells | flops | budget |
 |---|---|---|---|
@@ -126,46 +137,54 @@ its ports remove in the flat run, so the sum is above the flat count.
 | mdk_adp | 9,783 | 619 | 10,000 |
 | mdk_bcm | 7,654 | 641 | 7,500 |
 | mdk_pair | 4,639 | 397 | 4,500 |
-| mdk_act | 15,338 | 2,735 | 16,000 |
-| mdk_ctx | 11,383 | 1,650 | 5,000 |
-| mdk_cnt | 22,899 | 5,424 | 18,000 |
-| mdk_axw | 9,828 | 2,553 | 7,500 |
-| mdk_rng | 7,234 | 1,426 | 4,500 |
+| mdk_act | 15,731 | 2,735 | 16,000 |
+| mdk_ctx | 11,036 | 1,763 | 5,000 |
+| mdk_cnt | 14,172 | 3,192 | 18,000 |
+| mdk_axw | 6,846 | 1,681 | 7,500 |
+| mdk_rng | 4,417 | 488 | 4,500 |
 | mdk_csr | 10,708 | 2,594 | 12,000 |
-| sum | 114,906 | 20,611 | 103,000 |
+| sum | 100,426 | 16,682 | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
-2.60 ns). Only these units have been through the flow so far.
+2.60 ns). Only these units have been through the flow so far. mdk_adp and
+mdk_bcm ran on their current RTL, and the rows of mdk_ing, mdk_pair and
+mdk_rbuf come from earlier runs.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
 | mdk_ing | 1,488 | 1,838 of 1,838 | 0 | +486.4 ps | +38.8 ps | +644.9 ps | +5.5 ps | pass |
 | mdk_pair | 2,879 | 3,543 of 3,543 | 0 | +181.7 ps | +64.1 ps | +383.9 ps | +4.4 ps | pass |
+| mdk_adp | 9,935 | 11,105 of 11,105 | 0 | +291.9 ps | +25.1 ps | +672.7 ps | +9.5 ps | pass |
+| mdk_bcm | 5,717 | 6,642 of 6,642 | 0 | +79.7 ps | +9.9 ps | +294.9 ps | -10.8 ps | fails hold |
 | mdk_rbuf | 2,796 | 3,805 of 3,805 | 0 | +674.8 ps | -8.0 ps | +979.1 ps | -9.0 ps | fails hold |
-| mdk_rng | | | | -198 ps after global route | | | | fails setup, stopped |
 
-The netlist test `make gls-reset` passes: every control output of the
-reduced build's netlist is known for 200 cycles after reset from unknown
-state. `make gls` fails (known issues).
+The netlist tests pass. `make gls` runs the `match` test (seed 1) on the
+reduced build's synthesized netlist in Verilator against the model's expected
+results (about 7 minutes), and `make gls-reset` shows every control output of
+the netlist known for 200 cycles after reset from unknown state, in Icarus.
 
 ## Known issues
 
 | item | status |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_bcm (+154), mdk_pair (+139), mdk_ctx (+6,383), mdk_cnt (+4,899), mdk_axw (+2,328) and mdk_rng (+2,734) are over their own budgets (`make synth-units`). The space-saving table alone is about 17,600 cells (64 parallel 48-bit key compares and 16-bit count compares in flops), the context unit still carries the command FIFO, two fit copies and the prefetch, and the ring unit keeps 12 queue entries that repeat data the tracker already held. |
-| layout | `make pnr` has run for four units only. mdk_rbuf routes clean but misses hold by 9 ps at both corners (an earlier port budget of half a period each side). mdk_rng misses setup by 198 ps after global route on `cnt_evt_valid` to `rng_axw_evt_ready`, a ready that depends on another unit's valid in the same cycle. `make io-paths` finds the same kind of path in mdk_ctx (`cnt_ctx_perr` to `ctx_cnt_hold`), mdk_axw (`m_axi_awready` and the tracker count to `axw_rwr_ready`) and mdk_cnt (`csr_tbl_index` to `cnt_tbl_perr`); each needs one side registered before the unit runs pass under the split port budget. The other eight units have not been laid out. |
-| netlist test | `make gls` (the `match` test on the reduced netlist in Verilator) stops on the AXI4 checker's write-burst overrun at 13,105 ns, while the same folder passes on the reduced RTL with and without the macro tiling. Not diagnosed. A race between flops on gated clocks and flops on `clk` in a zero-delay netlist simulation is the first suspect. |
-| space-saving parity | the table keeps key and count in flops for its parallel compares and a full copy of every entry with parity in a register file. An upset of a flop count bit is not detected (it can only change which entry a minimum reload picks), and an upset of the register file's key copy is seen by a window read but not by a hit. |
-| formal depth | every proof is bounded (depths 13 to 20 at 4 tracker entries); abc pdr did not converge in 5 minutes. The ring unit's event entries, its retry after SLVERR, stop and resume, and reset are not in its proof. |
-| tracker reserve test | the top-level `tracker_full` run fails (a listed known run): its stimulus keeps at most 251 bursts outstanding and no completion-ring write lands in the reserve. The reserve is proved instead (`make formal`, `a_reserve_shared` and the completion-ring wait), and the cover points of a full tracker are listed as unhit. |
-| unhit cover points | 12 of 72 (`dv/cover/known_unhit.txt`): free-ring read error responses and their error-log source, upsets of index bytes, template bytes and space-saving entries at the top level, the window read of table 2B, a full tracker (252 and 256 bursts), and full FIFOs for the tracker's ring FIFO, the prefetch descriptors and both ring response queues. |
-| untested cases | no test has a record and a context scrub finding on the same context in the same commit slot, and the tracker scrub pass time is checked only with commit idle. `SCRUB_CTRL.INTERVAL` lowered below a running step count and the prefetch pass under commit traffic have directed runs (`scrub_interval`, `scrub_prefetch_traffic`). |
-| campaign misses | 5 of 2,013 upsets went unflagged in the last campaign: write-buffer row 112 bit 109, row 126 bit 111 and row 98 bit 115, and context entries 1221 bit 43 and 1223 bit 5. The three write-buffer bits all sit in lane 12, the lane of header byte 12, which the read stage replaces with the final context and fresh parity, so a header row's stored byte never leaves the block; a row already read and waiting to be rewritten is never read again either. An upset context entry is flagged by every read (record, scrub or flush), so an unflagged one was replaced by a pending write-back before any read, which the specification allows. Neither was confirmed for these five one by one. The campaign checks separately that no corrupted byte reached host memory without a flag, and every run passed that check. |
+| unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154) and mdk_pair (+139) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
+| SRAM margin | the register files that now hold the ring unit's entries and the manager's queues and flag stores bring the full build to 1,593,344 bits, 6,656 bits under 1.6 Mbit (`make synth`). |
+| layout | `make pnr` has passed for mdk_ing, mdk_pair and mdk_adp. mdk_bcm misses hold by 10.8 ps at BC from a gated register (`u_copy_s5`) to the output `bcm_res_seq`, and mdk_rbuf by 9 ps at both corners; the flow's hold repair works on estimated wires and found nothing before the detailed route. A hold repair margin of 20 ps is now set for every unit but has not yet been through a layout; failing that, the output is driven from a flop on `clk`. mdk_rng and mdk_axw now have no input-to-output path (`make io-paths`), and their layouts were still running when these results were taken. mdk_prs, mdk_act, mdk_ctx, mdk_cnt and mdk_csr have not been laid out. Each layout took about three hours on this shared machine. |
+| manager bench under coverage | the `storm` run of the manager's unit bench fails when built with line coverage (no lost report, which the run requires of its own stimulus) and passes in the plain build with any reset values. The bench's processes share one random generator, and a changed process order is the likely cause, not confirmed. The coverage target leaves that run out, and `test-axw` keeps it. |
+| hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
+| formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
+| full tracker | `tracker_full` passes and writes a completion in the tracker's reserve (253 bursts outstanding at most). No run keeps 256 bursts outstanding, so that cover point stays unhit. |
+| unhit cover points | 11 of 71 (`dv/cover/known_unhit.txt`): free-ring read error responses and their error-log source, upsets of index bytes, template bytes and space-saving entries at the top level, a full tracker (252 and 256 bursts), and full queues for the tracker's ring writes, the prefetch descriptors and both ring response queues. The new directed runs aimed at most of them (`read_error`, `space_upset`, `tracker_full`, `ring_load`) pass but are not yet in the coverage run list of `mk/coverage.mk`, so their hits are not counted. |
+| ingress upset run | `parity_malformed:1` (upsets of index and template bytes between ingress and the record store, then a malformed record) is a listed known failing run. It stops on the ingress checker's `a_beat_parity`, which sees the bit that the bench forces on the ingress output. The bench turns assertions off for that clock edge with `$assertoff`, which does not stop this bound checker in Verilator, so the run still fails there and its expected log entries are not reached. |
+| unflagged record in the campaign | `campaign-3` (a listed known failing campaign run, `CAMPAIGN_KNOWN_FAIL` in `mk/top_integrity.mk`) writes record 385 to host memory changed and without any flag, while every upset of the run is flagged. It first failed after this revision's manager, context and counter changes, and it is not diagnosed. The manager now keeps its per-burst error flags in register-file rows of 16 flags that are rewritten whole, the first place to look for a flag lost between two bursts. This is corrupted data leaving the block unflagged, so a release needs it fixed. |
+| campaign misses | 4 of 2,016 upsets went unflagged: write-buffer row 110 bit 279 (a parity bit), row 126 bit 111, row 124 bit 119 and row 108 bit 115. Each is printed by its run, and none was diagnosed one by one. Apart from `campaign-3`, no run found a corrupted byte in host memory without a flag. |
+| ring entries | the ring unit keeps its 12 waiting entries in a register file without parity, as it kept them in flops before. An upset there reaches the ring unflagged. |
+| space-saving signature stalls | the space-saving table finds a key by a 12-bit signature held in flops and reads the matching entries from its register file one per cycle. With three or more entries sharing one signature, the decision waits one cycle per extra entry (`cnt_ctx_stall`); random keys meet this in fewer than 1 of 8,000 updates. |
 | scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
 | counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
 | mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
 | reset sweep | the context sweep takes 4,096 cycles, one row per cycle. |
 | small free ring | a free ring of 2 entries gives the prefetch 130 places (128 in the FIFO and 2 staged), because each entry keeps to the FIFO bank of its 8-byte lane. |
 | ring pairing | two ring entries share a beat only when the ring base is 32-byte aligned. A base 16 bytes past a 32-byte boundary is written one entry per beat. |
-| key queue parity | the rewrite unit's key queue (64 x 64 register file) stores the undetermined index keys without parity; every error-log source code is taken, so a finding there has no code yet. |
-| surviving mutants | M44 (the write-buffer room figure made 64 rows pessimistic) survives `test-act` but is killed by `make test-throughput` (1,024-byte records fall to 77.11% acceptance, run by hand on a copy); the mutant run does not use that target because it needs the top-level build, so M44 is waived with that reason. M35 is waived with a reason, and M18 (proved with sby by k-induction) and M39 (eqy) are equivalent (`dv/mutants/known_survivors.tsv`). |
+| key queue parity | the rewrite unit's key queue (64 x 64 register file) stores the undetermined index keys without parity, and no error-log source code is free for a finding there. |
+| surviving mutants | M44 (the write-buffer room figure made 64 rows pessimistic) survives `test-act` but is killed by `make test-throughput` (1,024-byte records fall to 77.11% acceptance, run by hand on a copy); the mutant run does not use that target because it needs the top-level build, so M44 is waived with that reason. M35 is waived with a reason (`dv/mutants/known_survivors.tsv`). M17 and M32 apply the same fault to the same line, so the 31 rows hold 30 distinct faults. |
