@@ -16,8 +16,6 @@ module mdk_ctx_fit (
 
   localparam integer UNITS_W = MDK_FILL_W + 1;
   localparam integer ENTRY_W = MDK_CE_W + 1;
-  localparam integer ENTRY_COPY = MDK_CE_W;
-  localparam integer OPEN_BYTE = MDK_CE_OPEN / 8;
 
   input wire [ENTRY_W-1:0] fit_entry;
   input wire [MDK_BEATS_W-1:0] fit_beats;
@@ -29,21 +27,7 @@ module mdk_ctx_fit (
   output wire [MDK_CE_PAR_W-1:0] fit_par;
   output wire fit_open;
 
-  // odd parity of each byte
-  function [MDK_CE_PAR_W-1:0] entry_parity(input [MDK_CE_DATA_W-1:0] data);
-    integer byte_index;
-    integer bit_index;
-    begin
-      entry_parity = {MDK_CE_PAR_W{1'b1}};
-      for (byte_index = 0; byte_index < MDK_CE_PAR_W; byte_index = byte_index + 1) begin
-        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-          if (byte_index * 8 + bit_index < MDK_CE_DATA_W) begin
-            entry_parity[byte_index] = entry_parity[byte_index] ^ data[byte_index*8+bit_index];
-          end
-        end
-      end
-    end
-  endfunction
+  `include "mdk_ctx_parity.vh"
 
   // Carry into each bit of fill plus beats, by parallel prefix and apart from
   // the adder.
@@ -79,7 +63,6 @@ module mdk_ctx_fit (
 
   wire [MDK_CE_DATA_W-1:0] fit_data;
   wire [MDK_CE_PAR_W-1:0] fit_stored_par;
-  wire [MDK_CE_PAR_W-1:0] fit_byte_bad;
   wire [MDK_FILL_W-1:0] fit_fill;
   wire [MDK_RECS_W-1:0] fit_recs;
   wire [MDK_FILL_W-1:0] fit_beats_ext;
@@ -94,17 +77,16 @@ module mdk_ctx_fit (
   assign fit_beats_ext = {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, fit_beats};
 
   // check and room
-  assign fit_byte_bad = fit_stored_par ^ entry_parity(fit_data);
-  assign fit_bad = (|fit_byte_bad) || (fit_entry[ENTRY_COPY] != fit_data[MDK_CE_OPEN]);
+  mdk_ctx_check u_check (
+      .check_entry(fit_entry),
+      .check_bad  (fit_bad),
+      .check_open (fit_open)
+  );
+
   assign fit_total = {1'b0, fit_fill} + {1'b0, fit_beats_ext};
   assign fit_sum = fit_total[MDK_FILL_W-1:0];
   assign fit_fits = fit_data[MDK_CE_OPEN] && !fit_bad && (fit_total <= fit_units);
   assign fit_full = fit_total == fit_units;
-
-  // The copy of the open bit is used only when the byte that holds the open
-  // bit fails its check, so no single upset can hide an open chunk or make up
-  // one.
-  assign fit_open = fit_byte_bad[OPEN_BYTE] ? fit_entry[ENTRY_COPY] : fit_data[MDK_CE_OPEN];
 
   // The parity of the appended entry comes from the stored parity and the
   // adder carries, never from the new fields, so an adder fault is caught at
