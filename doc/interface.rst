@@ -578,7 +578,7 @@ offset name              access description
 0x1AC  DROPPED           RO     records dropped by a profile
 0x1B0  QUARANTINED       RO     records written to quarantine
 0x1C0  ERRLOG_STATUS     RO     4:0 entries, 31:16 overflow count
-0x1C4  ERRLOG_ENTRY      RO     head entry: 3:0 source, 31:16 index
+0x1C4  ERRLOG_ENTRY      RO     head entry: 4:0 source, 31:16 index
 0x1C8  ERRLOG_SEQ        RO     head entry: 15:0 record sequence
 0x1CC  ERRLOG_POP        WO     any write removes the head entry
 0x1D0  WRITE_ERROR_ADDR  RO     address of the last failed write burst or ring
@@ -734,6 +734,11 @@ source location                   index
 13     write response             tracker entry
 14     read response              ring slot
 15     space-saving table         entry
+16     ring entry store           row
+17     rewrite key queue          row
+18     manager write queue        row
+19     burst error flags          row
+20     ring write queue           row
 ====== ========================== =============================
 
 Integrity

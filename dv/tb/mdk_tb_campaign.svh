@@ -419,7 +419,7 @@ task automatic pop_report();
   u_regs.read(MDK_REG_ERRLOG_SEQ, sequence_number);
   u_regs.write(MDK_REG_ERRLOG_POP, 32'd1);
   report.cycle = cycle;
-  report.source = int'(entry[3:0]);
+  report.source = int'(entry[4:0]);
   report.index = int'(entry[31:16]);
   report.sequence_number = int'(sequence_number[15:0]);
   reports.push_back(report);

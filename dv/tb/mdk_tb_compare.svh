@@ -183,7 +183,7 @@ task automatic compare_error_log();
     u_regs.write(MDK_REG_ERRLOG_POP, 32'd1);
     found = 1'b0;
     while (next < expect_errlog.size() && !found) begin
-      if (entry[3:0] == expect_errlog[next][35:32] &&
+      if (entry[4:0] == expect_errlog[next][36:32] &&
           (entry[31:16] == expect_errlog[next][31:16] || expect_errlog[next][31:16] == '1) &&
           (sequence_number[15:0] == expect_errlog[next][15:0] || expect_errlog[next][15:0] == '1))
         found = 1'b1;

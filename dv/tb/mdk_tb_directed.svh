@@ -38,10 +38,10 @@ task automatic resume_after_read_error();
   last_slot = int'((u_host.failed_read_addr + 48'(32 * u_host.failed_read_beats) -
                     u_host.free_base) >> 3) - 1;
   slot = int'(entry[31:16]);
-  if (entry[3:0] != 4'd14 || slot < first_slot % ring_slots ||
+  if (entry[4:0] != 5'd14 || slot < first_slot % ring_slots ||
       slot > (last_slot < ring_slots ? last_slot : ring_slots - 1))
     difference($sformatf("read error log entry: source %0d slot %0d, expected 14 and a slot %0d to %0d",
-                         entry[3:0], slot, first_slot, last_slot));
+                         entry[4:0], slot, first_slot, last_slot));
   $display("prefetch stopped after a read error at %012h (%0d beats), %0d records sent",
            u_host.failed_read_addr, u_host.failed_read_beats, u_stream.records_sent);
   u_regs.write(MDK_REG_IRQ_STATUS, 32'd1 << MDK_IRQ_READ_ERROR);

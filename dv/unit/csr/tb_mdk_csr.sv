@@ -113,7 +113,7 @@ module tb_mdk_csr;
 
   // error reports
   reg [SOURCES-1:0] err_valid;
-  reg [SOURCES*4-1:0] err_src;
+  reg [SOURCES*MDK_ERR_SRC_W-1:0] err_src;
   reg [SOURCES*16-1:0] err_index;
   reg [SOURCES*16-1:0] err_seq;
   reg [2:0] err_dropped;
@@ -222,40 +222,40 @@ module tb_mdk_csr;
       .ctx_rec_dropped    (rec_pulse[3]),
       .ctx_rec_quarantined(rec_pulse[4]),
       .rbuf_err_valid     (err_valid[0]),
-      .rbuf_err_src       (err_src[0+:4]),
+      .rbuf_err_src       (err_src[0+:MDK_ERR_SRC_W]),
       .rbuf_err_index     (err_index[0+:16]),
       .rbuf_err_seq       (err_seq[0+:16]),
       .prs_err_valid      (err_valid[1]),
-      .prs_err_src        (err_src[4+:4]),
+      .prs_err_src        (err_src[5+:MDK_ERR_SRC_W]),
       .prs_err_index      (err_index[16+:16]),
       .prs_err_seq        (err_seq[16+:16]),
       .adp_err_valid      (err_valid[2]),
-      .adp_err_src        (err_src[8+:4]),
+      .adp_err_src        (err_src[10+:MDK_ERR_SRC_W]),
       .adp_err_index      (err_index[32+:16]),
       .adp_err_seq        (err_seq[32+:16]),
       .bcm_err_valid      (err_valid[3]),
-      .bcm_err_src        (err_src[12+:4]),
+      .bcm_err_src        (err_src[15+:MDK_ERR_SRC_W]),
       .bcm_err_index      (err_index[48+:16]),
       .bcm_err_seq        (err_seq[48+:16]),
       .bcm_err_dropped    (err_dropped),
       .pair_err_valid     (err_valid[4]),
-      .pair_err_src       (err_src[16+:4]),
+      .pair_err_src       (err_src[20+:MDK_ERR_SRC_W]),
       .pair_err_index     (err_index[64+:16]),
       .pair_err_seq       (err_seq[64+:16]),
       .act_err_valid      (err_valid[5]),
-      .act_err_src        (err_src[20+:4]),
+      .act_err_src        (err_src[25+:MDK_ERR_SRC_W]),
       .act_err_index      (err_index[80+:16]),
       .act_err_seq        (err_seq[80+:16]),
       .ctx_err_valid      (err_valid[6]),
-      .ctx_err_src        (err_src[24+:4]),
+      .ctx_err_src        (err_src[30+:MDK_ERR_SRC_W]),
       .ctx_err_index      (err_index[96+:16]),
       .ctx_err_seq        (err_seq[96+:16]),
       .cnt_err_valid      (err_valid[7]),
-      .cnt_err_src        (err_src[28+:4]),
+      .cnt_err_src        (err_src[35+:MDK_ERR_SRC_W]),
       .cnt_err_index      (err_index[112+:16]),
       .cnt_err_seq        (err_seq[112+:16]),
       .axw_err_valid      (err_valid[8]),
-      .axw_err_src        (err_src[32+:4]),
+      .axw_err_src        (err_src[40+:MDK_ERR_SRC_W]),
       .axw_err_index      (err_index[128+:16]),
       .axw_err_seq        (err_seq[128+:16]),
       .axw_err_lost       (err_axw_lost)
@@ -470,7 +470,7 @@ module tb_mdk_csr;
       16'h020: return {26'b0, rng_irq_status};
       16'h1a0, 16'h1a4, 16'h1a8, 16'h1ac, 16'h1b0: return m_counter[(addr-16'h1a0)>>2];
       16'h1c0: return {m_overflow, 11'b0, 5'(log_q.size())};
-      16'h1c4: return (log_q.size() == 0) ? 0 : {log_q[0].index, 12'b0, log_q[0].src};
+      16'h1c4: return (log_q.size() == 0) ? 0 : {log_q[0].index, 11'b0, log_q[0].src};
       16'h1c8: return (log_q.size() == 0) ? 0 : {16'b0, log_q[0].seq};
       16'h1d0: return axw_werr_addr[31:0];
       16'h1d4: return {16'b0, axw_werr_addr[47:32]};
@@ -489,7 +489,7 @@ module tb_mdk_csr;
   // error log model: per-unit staging, oldest first into 16 entries
 
   typedef struct {
-    bit [3:0] src;
+    bit [MDK_ERR_SRC_W-1:0] src;
     bit [15:0] index;
     bit [15:0] seq;
     int unit;
@@ -521,7 +521,7 @@ module tb_mdk_csr;
         if (busy_unit || log_q.size() + stage_q.size() >= MDK_ERRLOG_DEPTH) begin
           if (m_overflow != 16'hffff) m_overflow++;
         end else begin
-          e.src   = err_src[4*u+:4];
+          e.src   = err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W];
           e.index = err_index[16*u+:16];
           e.seq   = err_seq[16*u+:16];
           e.unit  = u;
@@ -1098,7 +1098,7 @@ module tb_mdk_csr;
       @(negedge clk);
       for (int u = 0; u < SOURCES; u++) begin
         err_valid[u] <= ($urandom_range(0, 99) < density);
-        err_src[4*u+:4] <= 4'($urandom_range(1, 15));
+        err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] <= MDK_ERR_SRC_W'($urandom_range(1, 20));
         err_index[16*u+:16] <= 16'($urandom);
         err_seq[16*u+:16] <= 16'($urandom);
       end
@@ -1132,7 +1132,7 @@ module tb_mdk_csr;
     @(negedge clk);
     err_valid <= '1;
     for (int u = 0; u < SOURCES; u++) begin
-      err_src[4*u+:4] <= 4'(u + 1);
+      err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] <= MDK_ERR_SRC_W'(u + 1);
       err_index[16*u+:16] <= 16'(100 + u);
       err_seq[16*u+:16] <= 16'(200 + u);
     end
@@ -1165,7 +1165,7 @@ module tb_mdk_csr;
         @(negedge clk);
         err_valid <= '1;
         for (int u = 0; u < SOURCES; u++) begin
-          err_src[4*u+:4] <= 4'(u + 1);
+          err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] <= MDK_ERR_SRC_W'(u + 1);
           err_index[16*u+:16] <= 16'(16 * c + u);
           err_seq[16*u+:16] <= 16'($urandom);
         end
