@@ -481,7 +481,8 @@ word bits   field
 ==== ====== ===============================================
 0    15:0   context
 0    23:16  flags: 0 corrupt context, 1 write error, 2 returned
-            unused by a flush, 3 data parity error after commit
+            unused by a flush, 3 data parity error after commit,
+            4 entry parity error in the ring unit
 0    31     phase
 1    31:0   chunk address, bits 31:0
 2    15:0   chunk address, bits 47:32
@@ -489,8 +490,12 @@ word bits   field
 3    16:0   bytes used in the chunk
 ==== ====== ===============================================
 
-Event entry: word 0 holds the type in bits 7:0, the context in bits 23:8 and
-the phase in bit 31.
+Event entry: word 0 holds the type in bits 7:0, the context in bits 23:8,
+the entry parity error flag in bit 24 and the phase in bit 31.
+
+Flag 4 of a completion and bit 24 of an event are set when the entry failed
+its parity check while it waited in the ring unit. The entry's other fields
+are then written as read and cannot be trusted.
 
 ==== =================== ==============================================
 type name                words 1 to 3

@@ -14,11 +14,13 @@ localparam integer MDK_CPLF_CORRUPT = 0;
 localparam integer MDK_CPLF_WRITE_ERROR = 1;
 localparam integer MDK_CPLF_RETURNED = 2;
 localparam integer MDK_CPLF_DATA_PARITY = 3;
+localparam integer MDK_CPLF_ENTRY_PARITY = 4;
 localparam integer MDK_CPL_BYTES_W = 17;
 
 // event entry
-// word 0: [7:0] type, [23:8] context; words 1 to 3: type-specific
+// word 0: [7:0] type, [23:8] context, [24] entry parity; words 1 to 3: type-specific
 localparam integer MDK_EVT_TYPE_W = 8;
+localparam integer MDK_EVT_ENTRY_PARITY = 24;
 localparam [7:0] MDK_EVT_COUNTERS = 8'h01;
 localparam [7:0] MDK_EVT_COUNTERS_SUSPECT = 8'h02;
 localparam [7:0] MDK_EVT_DRAIN_DONE = 8'h03;

@@ -145,6 +145,8 @@
 #define MDK_CPLF_WRITE_ERROR (1u << 1)
 #define MDK_CPLF_RETURNED (1u << 2)
 #define MDK_CPLF_DATA_PARITY (1u << 3)
+#define MDK_CPLF_ENTRY_PARITY (1u << 4)
+#define MDK_EVT_ENTRY_PARITY (1u << 24)
 #define MDK_EVT_COUNTERS 0x01u
 #define MDK_EVT_COUNTERS_SUSPECT 0x02u
 #define MDK_EVT_DRAIN_DONE 0x03u
