@@ -1033,6 +1033,20 @@ fresh parity and are not checked, because the stored bytes are never sent. A
 failed lane is reported once per beat (source 9, the row), and the burst's
 data parity flag is the OR over its beats, taken when its last beat leaves W.
 
+A write queue row keeps the kind and the beat count twice, in two separate
+bytes, and the buffer row, header bit, context and outcome once. Each of its
+6 bytes carries an odd parity bit, generated as the entry is pushed because
+the command arrives without parity, so a row uses 54 of the 64 bits of its
+register file. The entry is checked as it is popped. A failed byte in the
+first copy of kind and beats selects the second copy, so the W beats of a
+burst always match the length that AW has already carried. A record burst
+whose entry fails in any byte is sent with every strobe low, with user bits
+computed from the data sent, and with its data parity flag set. Its lanes are
+not reported, because a failed row field can point at rows of another
+record. A ring write or a release uses only the kind and beat count, so it
+goes on unchanged. Every failed entry is reported once (source 18, the queue
+row 0 to 7).
+
 A ring beat's ring select, address, data and strobes are not copied into the
 manager. ``axw_ring_busy`` rises in the cycle after the take and falls as the
 beat enters the W register. ``mdk_rng`` keeps the taken write's slot, index
@@ -1060,8 +1074,27 @@ does a read in the cycle after its group was written, when the register file
 output is not yet valid. A burst is answered only after its last W beat, so
 both flags are written before the burst can retire.
 
+A register file row also holds an odd parity bit for each 8 flags (18 bits),
+generated from the stage as the row is written. A read from the register file
+checks the byte that holds the flag, and a flag whose byte fails reads as
+set. The burst then retires as failed in that store. A failed response flag
+gives a write error event, a write response report (source 13) and the write
+error flag on a completion queued behind the burst, as a real error response
+does, except that delivery does not stop. A failed parity flag gives
+the data parity event and flag. The first failed read of a row in each pass
+is reported (source 19) as its burst retires, with the row in index bits 3:0,
+bit 4 set for the response store and bit 5 for the data parity store. Both
+stores are read at the same pointer, so one report covers both when they fail
+together. Reads from the stage are not checked, because the stage is flops.
+
 The queue of ring writes in flight (12 entries) sits in a register file of 16
-rows, read ahead and bypassed in the same way as the write queue.
+rows, read ahead and bypassed in the same way as the write queue. A row keeps
+the ring select and the burst number twice, in separate bytes, and the low
+beat address once, each byte with odd parity (54 bits). Responses are matched
+with the copy that passes its check, so a single upset can change only the
+address, which is used for nothing but ``axw_werr_addr`` when that ring write
+fails. A failed row is reported (source 20, the row 0 to 15) when its
+response pops it.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
@@ -1072,12 +1105,14 @@ While the table has overflowed, every completion leaving the tracker takes the
 write error flag, and the data parity flag only if a failed burst had a parity
 error.
 
-The manager has five report sources (write buffer, tracker entry, record
-burst response, ring write response and tracker scrub). Each holds one report
-for the error log, and one report a cycle is sent, in the reverse of that
-order. A report that arrives while its source still holds an unsent
-one is dropped and counted on ``axw_err_lost``, which ``mdk_csr`` adds to the
-overflow count.
+The manager has eight report sources (write buffer, tracker entry, record
+burst response, ring write response, tracker scrub, write queue, flag stores
+and ring write queue). Each holds one report for the error log, and one report
+a cycle is sent, in the reverse of that order. A report that arrives while its
+source still holds an unsent one is dropped and counted on ``axw_err_lost``,
+which ``mdk_csr`` adds to the overflow count. A source gets at most one new
+report a cycle and one source is granted, so no more than 7 reports are lost
+in a cycle, which the 3-bit count holds.
 
 Register groups
 ~~~~~~~~~~~~~~~
@@ -1097,12 +1132,12 @@ free-ring read data                    256       no    ``axw_rdat_valid``
 second half of a split write           49        no    split pending
 read stage row, context and outcome    31        no    read stage valid
 header context and outcome             24        no    fetch valid
-last push of the write queue           40        no    copy selected
-last push of the ring write queue      25        no    copy selected
+last push of the write queue           54        no    copy selected
+last push of the ring write queue      54        no    copy selected
 tracker head fields                    99        no    head valid
 failed-context table entry (8)         27        no    entry live
 error flag stage (2)                   16        no    group collected
-error log index per source (5)         8         no    source pending
+error log index per source (8)         8         no    source pending
 error log sequence                     16        no    source pending
 ====================================== ========= ===== ==========================
 
@@ -1136,6 +1171,20 @@ multiplexers. The free-ring read data register adds 256 flops, which take
 the place of as many port buffers. The worst path with ports
 ends at ``axw_cpl_flags``, from the retirement count through the
 failed-context compare.
+
+Row parity on the four register files was measured the same way, before and
+after. The rows stay inside their 64-bit macros, so no SRAM is added. The
+worst path with ports now ends at ``axw_idle``, from the burst counts through
+the in-flight compare, a path that the parity logic does not touch.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            6,847        7,241
+flops                                     1,681        1,712
+clock gates                               28           31
+worst setup slack, ports included         +202.0 ps    +176.2 ps
+========================================= ============ ===========
 
 Patrol scrub
 ------------

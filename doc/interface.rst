@@ -694,6 +694,18 @@ free-ring entry misaligned or     entry skipped, logged, posted as free entry
 above 48 bits                     bad
 parity error after commit (write  logged; write error event with bit 16 set
 buffer, tracker)                  for the chunk
+parity error in a manager write   logged; a record burst is sent with its
+queue entry                       length and every strobe low, and acts as a
+                                  write buffer parity error; a ring write or
+                                  release goes on unchanged
+parity error in a burst error     logged; the flag reads as set, so the burst
+flag row                          acts as a write response error (response
+                                  flags, without the delivery stop) or as a
+                                  parity error after commit (data parity
+                                  flags)
+parity error in a ring write      logged; the ring write goes on unchanged,
+queue entry                       but the failed address register may hold a
+                                  wrong address if its response is an error
 write response error              logged, write-error interrupt, delivery
                                   stops at a record boundary; a write error
                                   event names the context and address; the
@@ -741,9 +753,10 @@ source location                   index
 15     space-saving table         entry
 16     ring entry store           row
 17     rewrite key queue          row
-18     manager write queue        row
-19     burst error flags          row
-20     ring write queue           row
+18     manager write queue        row 0 to 7
+19     burst error flags          row in 3:0, bit 4 response flags,
+                                  bit 5 data parity flags
+20     ring write queue           row 0 to 15
 ====== ========================== =============================
 
 Integrity
@@ -754,8 +767,21 @@ Bytes that the block moves keep their parity, and bytes that it computes get
 parity from the values that produce them. Parity is checked at the record
 store output, on index and template bytes, at the rewrite output and on the W
 channel. Every barcode, pair, context, counter, tracker and prefetch entry is
-stored with one parity bit per byte of data. An error found before commit
-quarantines the record. An error found after commit is logged and reported.
+stored with one parity bit per byte of data, and so is every row of the
+manager's write queue, burst error flags and ring write queue. An error found
+before commit quarantines the record. An error found after commit is logged
+and reported.
+
+The manager's register files hold no record bytes. A write queue entry and a
+ring write queue entry keep the fields that decide the W beat count and the
+response matching (kind and beat count, ring select and burst number) twice
+in separate bytes, and the copy that passes its check is used. A failed
+manager row therefore never changes an address, a burst length or the number
+of W beats, and no burst crosses a 4 KiB boundary because of it. A burst
+error flag row holds one parity bit per 8 flags. The error log index of
+source 19 names the row, which is shared by both flag stores, and whether the
+response flags (bit 4) or the data parity flags (bit 5) failed. A row is
+logged once each time the tracker passes it.
 
 Patrol scrub
 ~~~~~~~~~~~~

@@ -102,9 +102,12 @@ module mdk_axw (
   localparam integer LEN_W = 8;
   localparam integer BEAT_SHIFT = 5;
   localparam integer RING_SPAN_W = 20;
-  localparam integer ERR_SOURCES = 5;
+  localparam integer ERR_SOURCES = 8;
   localparam integer ERR_RESP = 2;
   localparam integer ERR_LOST_W = 3;
+  localparam integer WQ_PTR_W = 3;
+  localparam integer FLAG_INDEX_W = 6;
+  localparam integer RING_Q_PTR_W = 4;
   localparam integer ERR_INDEX_W = (MDK_TRK_W > MDK_WB_ROW_W) ? MDK_TRK_W : MDK_WB_ROW_W;
   localparam [3:0] AXI_CACHE = 4'b0011;
   localparam [2:0] AXI_PROT = 3'b000;
@@ -252,6 +255,8 @@ module mdk_axw (
   // write path and tracker status
   wire                               wr_perr;
   wire    [        MDK_WB_ROW_W-1:0] wr_perr_row;
+  wire                               wr_wq_err;
+  wire    [            WQ_PTR_W-1:0] wr_wq_err_row;
   wire                               wr_burst_done;
   wire                               wr_burst_perr;
   wire                               wr_idle;
@@ -263,6 +268,10 @@ module mdk_axw (
   wire    [           MDK_SEQ_W-1:0] trk_err_seq;
   wire                               trk_scrub_err;
   wire    [           MDK_TRK_W-1:0] trk_scrub_index;
+  wire                               trk_flag_err;
+  wire    [        FLAG_INDEX_W-1:0] trk_flag_index;
+  wire                               trk_ring_q_err;
+  wire    [        RING_Q_PTR_W-1:0] trk_ring_q_index;
   wire                               trk_idle;
   wire                               rd_idle;
 
@@ -376,6 +385,8 @@ module mdk_axw (
       .m_axi_wlast  (m_axi_wlast),
       .wr_perr      (wr_perr),
       .wr_perr_row  (wr_perr_row),
+      .wr_wq_err    (wr_wq_err),
+      .wr_wq_err_row(wr_wq_err_row),
       .wr_burst_done(wr_burst_done),
       .wr_burst_perr(wr_burst_perr),
       .wr_idle      (wr_idle)
@@ -433,6 +444,10 @@ module mdk_axw (
       .trk_err_seq      (trk_err_seq),
       .trk_scrub_err    (trk_scrub_err),
       .trk_scrub_index  (trk_scrub_index),
+      .trk_flag_err     (trk_flag_err),
+      .trk_flag_index   (trk_flag_index),
+      .trk_ring_q_err   (trk_ring_q_err),
+      .trk_ring_q_index (trk_ring_q_index),
       .trk_idle         (trk_idle)
   );
 
@@ -465,24 +480,41 @@ module mdk_axw (
   assign axw_ring_busy = ring_busy;
 
   // Each source holds one report. A second report from a source that is
-  // still waiting is dropped and counted on axw_err_lost.
+  // still waiting is dropped and counted on axw_err_lost. At most one source
+  // is granted, so no more than 7 reports are lost in a cycle.
   always @(*) begin
-    err_new            = {trk_scrub_err, trk_ring_err, trk_resp_err, trk_parity_err, wr_perr};
-    for (index_source = 0; index_source < ERR_SOURCES; index_source = index_source + 1)
+    err_new = {
+      trk_ring_q_err,
+      trk_flag_err,
+      wr_wq_err,
+      trk_scrub_err,
+      trk_ring_err,
+      trk_resp_err,
+      trk_parity_err,
+      wr_perr
+    };
+    for (index_source = 0; index_source < ERR_SOURCES; index_source = index_source + 1) begin
       err_new_index[index_source] = {ERR_INDEX_W{1'b0}};
+    end
+    err_new_index[7][RING_Q_PTR_W-1:0] = trk_ring_q_index;
+    err_new_index[6][FLAG_INDEX_W-1:0] = trk_flag_index;
+    err_new_index[5][WQ_PTR_W-1:0]     = wr_wq_err_row;
     err_new_index[4][MDK_TRK_W-1:0]    = trk_scrub_index;
     err_new_index[3][MDK_TRK_W-1:0]    = trk_ring_index;
     err_new_index[2][MDK_TRK_W-1:0]    = trk_err_index;
     err_new_index[1][MDK_TRK_W-1:0]    = trk_err_index;
     err_new_index[0][MDK_WB_ROW_W-1:0] = wr_perr_row;
-    err_source_code[4] = MDK_ERR_TRACKER;
-    err_source_code[3] = MDK_ERR_WRITE_RESP;
-    err_source_code[2] = MDK_ERR_WRITE_RESP;
-    err_source_code[1] = MDK_ERR_TRACKER;
-    err_source_code[0] = MDK_ERR_WRITE_BUF;
-    err_grant          = {ERR_SOURCES{1'b0}};
-    err_grant_src      = {MDK_ERR_SRC_W{1'b0}};
-    err_grant_index    = {MDK_ERR_INDEX_W{1'b0}};
+    err_source_code[7]                 = MDK_ERR_RING_QUEUE;
+    err_source_code[6]                 = MDK_ERR_BURST_FLAGS;
+    err_source_code[5]                 = MDK_ERR_WRITE_QUEUE;
+    err_source_code[4]                 = MDK_ERR_TRACKER;
+    err_source_code[3]                 = MDK_ERR_WRITE_RESP;
+    err_source_code[2]                 = MDK_ERR_WRITE_RESP;
+    err_source_code[1]                 = MDK_ERR_TRACKER;
+    err_source_code[0]                 = MDK_ERR_WRITE_BUF;
+    err_grant                          = {ERR_SOURCES{1'b0}};
+    err_grant_src                      = {MDK_ERR_SRC_W{1'b0}};
+    err_grant_index                    = {MDK_ERR_INDEX_W{1'b0}};
     for (pick_source = 0; pick_source < ERR_SOURCES; pick_source = pick_source + 1) begin
       if (err_pending[pick_source]) begin
         err_grant = {ERR_SOURCES{1'b0}};

@@ -6,7 +6,9 @@ module mdk_axw_flags (
     flag_wr_ptr,
     flag_rd_ptr,
     flag_rd_step,
-    flag_rd_value
+    flag_rd_value,
+    flag_rd_perr,
+    flag_rd_row
 );
 
   `include "mdk_build.vh"
@@ -16,6 +18,9 @@ module mdk_axw_flags (
   localparam integer SLOTS = 1 << SLOT_W;
   localparam integer GROUP_W = MDK_TRK_W - SLOT_W;
   localparam integer GROUPS = 1 << GROUP_W;
+  localparam integer BYTE_W = 8;
+  localparam integer BYTE_SHIFT = 3;
+  localparam integer PAR_W = (SLOTS + BYTE_W - 1) / BYTE_W;
 
   input wire clk;
   input wire rst_n;
@@ -30,16 +35,29 @@ module mdk_axw_flags (
   input wire flag_rd_step;
   output wire flag_rd_value;
 
-  wire [  SLOTS-1:0] stage_q;
-  reg  [  SLOTS-1:0] stage_d;
-  wire               group_done;
-  wire [GROUP_W-1:0] wr_group;
-  wire [GROUP_W-1:0] rd_group;
-  wire [GROUP_W-1:0] rd_next_group;
-  wire [ SLOT_W-1:0] rd_slot;
-  wire               rd_staged;
-  wire [  SLOTS-1:0] ram_rdata;
-  reg                ram_fresh;
+  // a read from a row that failed its parity check, once per pass of the row
+  output wire flag_rd_perr;
+  output wire [GROUP_W-1:0] flag_rd_row;
+
+  wire    [  SLOTS-1:0] stage_q;
+  reg     [  SLOTS-1:0] stage_d;
+  reg                   ram_fresh;
+  wire                  group_done;
+  wire    [GROUP_W-1:0] wr_group;
+  wire    [GROUP_W-1:0] rd_group;
+  wire    [GROUP_W-1:0] rd_next_group;
+  wire    [ SLOT_W-1:0] rd_slot;
+  wire                  rd_staged;
+  reg     [  PAR_W-1:0] stage_parity;
+  wire    [  SLOTS-1:0] ram_rdata;
+  wire    [  PAR_W-1:0] ram_rparity;
+  reg     [  PAR_W-1:0] ram_byte_bad;
+  reg     [  SLOTS-1:0] slot_bad;
+  wire                  rd_bad;
+  reg                   rd_logged;
+  integer               parity_bit;
+  integer               check_bit;
+  integer               slot;
 
   // A group of flags (16 at full size) is collected in the stage and written
   // whole as one row of the register file.
@@ -68,8 +86,17 @@ module mdk_axw_flags (
   assign rd_slot = flag_rd_ptr[SLOT_W-1:0];
   assign rd_next_group = (flag_rd_step && &rd_slot) ? rd_group + 1'b1 : rd_group;
 
+  // row parity, one bit per 8 flags
+  always @(*) begin
+    stage_parity = {PAR_W{1'b1}};
+    for (parity_bit = 0; parity_bit < SLOTS; parity_bit = parity_bit + 1) begin
+      stage_parity[parity_bit>>BYTE_SHIFT] = stage_parity[parity_bit>>BYTE_SHIFT]
+          ^ stage_d[parity_bit];
+    end
+  end
+
   mdk_ram_1r1w #(
-      .WIDTH (SLOTS),
+      .WIDTH (SLOTS + PAR_W),
       .DEPTH (GROUPS),
       .ADDR_W(GROUP_W),
       .MACRO ("fakeregfile_64x64")
@@ -77,10 +104,10 @@ module mdk_axw_flags (
       .clk      (clk),
       .ram_wen  (group_done),
       .ram_waddr(wr_group),
-      .ram_wdata(stage_d),
+      .ram_wdata({stage_parity, stage_d}),
       .ram_ren  (1'b1),
       .ram_raddr(rd_next_group),
-      .ram_rdata(ram_rdata)
+      .ram_rdata({ram_rparity, ram_rdata})
   );
 
   // A row read on the edge that writes it is not valid. The stage still holds
@@ -92,6 +119,30 @@ module mdk_axw_flags (
 
   // The lap bit keeps an entry one lap behind the writer out of the stage.
   assign rd_staged = ram_fresh || flag_rd_ptr[PTR_W-1:SLOT_W] == flag_wr_ptr[PTR_W-1:SLOT_W];
-  assign flag_rd_value = rd_staged ? stage_q[rd_slot] : ram_rdata[rd_slot];
+
+  always @(*) begin
+    ram_byte_bad = ~ram_rparity;
+    for (check_bit = 0; check_bit < SLOTS; check_bit = check_bit + 1) begin
+      ram_byte_bad[check_bit>>BYTE_SHIFT] = ram_byte_bad[check_bit>>BYTE_SHIFT]
+          ^ ram_rdata[check_bit];
+    end
+  end
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) slot_bad[slot] = ram_byte_bad[slot>>BYTE_SHIFT];
+  end
+
+  // A flag whose byte fails its check reads as set, so no error is lost.
+  assign rd_bad = !rd_staged && slot_bad[rd_slot];
+  assign flag_rd_value = rd_staged ? stage_q[rd_slot] : ram_rdata[rd_slot] || rd_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_logged <= 1'b0;
+    else if (flag_rd_step && &rd_slot) rd_logged <= 1'b0;
+    else if (flag_rd_step && rd_bad) rd_logged <= 1'b1;
+  end
+
+  assign flag_rd_perr = rd_bad && !rd_logged;
+  assign flag_rd_row  = rd_group;
 
 endmodule

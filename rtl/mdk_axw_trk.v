@@ -49,6 +49,10 @@ module mdk_axw_trk (
     trk_err_seq,
     trk_scrub_err,
     trk_scrub_index,
+    trk_flag_err,
+    trk_flag_index,
+    trk_ring_q_err,
+    trk_ring_q_index,
     trk_idle
 );
 
@@ -69,7 +73,18 @@ module mdk_axw_trk (
   localparam integer BEAT_SHIFT = 5;
   localparam integer RING_SPAN_W = 20;
   localparam integer RING_LOW_W = RING_SPAN_W - BEAT_SHIFT;
-  localparam integer RING_Q_W = 1 + RING_LOW_W + CNT_W;
+  localparam integer RING_COPY_W = 1 + CNT_W;
+  localparam integer RING_COPY_BYTES = (RING_COPY_W + BYTE_W - 1) / BYTE_W;
+  localparam integer RING_ADDR_BYTES = (RING_LOW_W + BYTE_W - 1) / BYTE_W;
+  localparam integer RING_Q_BYTES = 2 * RING_COPY_BYTES + RING_ADDR_BYTES;
+  localparam integer RING_Q_DATA_W = RING_Q_BYTES * BYTE_W;
+  localparam integer RING_Q_W = RING_Q_BYTES * (BYTE_W + 1);
+  localparam integer F_RING_COPY_A = 0;
+  localparam integer F_RING_COPY_B = RING_COPY_BYTES * BYTE_W;
+  localparam integer F_RING_ADDR = 2 * RING_COPY_BYTES * BYTE_W;
+  localparam integer FLAG_SLOT_W = (MDK_TRK_W > 4) ? 4 : MDK_TRK_W - 1;
+  localparam integer FLAG_ROW_W = MDK_TRK_W - FLAG_SLOT_W;
+  localparam integer FLAG_STORE_BIT = 4;
   localparam integer CAM_DEPTH = 8;
   localparam [CNT_W-1:0] COMMON_LIMIT = CNT_W'(MDK_TRK_ENTRIES - MDK_TRK_CPL_RESERVE);
   localparam [CNT_W-1:0] ALL_LIMIT = CNT_W'(MDK_TRK_ENTRIES);
@@ -149,6 +164,10 @@ module mdk_axw_trk (
   output wire [MDK_SEQ_W-1:0] trk_err_seq;
   output wire trk_scrub_err;
   output wire [MDK_TRK_W-1:0] trk_scrub_index;
+  output wire trk_flag_err;
+  output reg [FLAG_STORE_BIT+1:0] trk_flag_index;
+  output wire trk_ring_q_err;
+  output wire [RING_Q_PTR_W-1:0] trk_ring_q_index;
   output wire trk_idle;
 
   // tracker entries
@@ -169,9 +188,27 @@ module mdk_axw_trk (
   // error flags of record bursts, in record burst order
   reg     [               CNT_W-1:0] rec_w_cnt;
 
+  // flag store reads from a failed row
+  wire                               resp_flag_perr;
+  wire                               parity_flag_perr;
+  wire    [          FLAG_ROW_W-1:0] resp_flag_row;
+  // both stores are read at the same pointer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [          FLAG_ROW_W-1:0] parity_flag_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ring writes on the bus
-  wire    [            RING_Q_W-1:0] ring_q_wdata;
+  reg     [       RING_Q_DATA_W-1:0] ring_q_wbytes;
+  reg     [            RING_Q_W-1:0] ring_q_wdata;
   wire    [            RING_Q_W-1:0] ring_q_rdata;
+  // the padding bits of each field's last byte are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [       RING_Q_DATA_W-1:0] ring_q_rbytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [        RING_Q_BYTES-1:0] ring_q_rperr;
+  wire                               ring_q_copy_a_bad;
+  integer                            ring_write_byte;
+  integer                            ring_read_byte;
   wire                               ring_q_full;
   wire                               ring_q_empty;
   wire                               ring_q_match;
@@ -242,9 +279,9 @@ module mdk_axw_trk (
 
   // contexts with a failed burst, kept until the head passes their limit
   reg     [           CAM_DEPTH-1:0] cam_valid;
-  wire    [             CTX16_W-1:0] cam_ctx          [0:CAM_DEPTH-1];
-  wire    [                     1:0] cam_flags        [0:CAM_DEPTH-1];
-  wire    [               CNT_W-1:0] cam_limit        [0:CAM_DEPTH-1];
+  wire    [             CTX16_W-1:0] cam_ctx           [0:CAM_DEPTH-1];
+  wire    [                     1:0] cam_flags         [0:CAM_DEPTH-1];
+  wire    [               CNT_W-1:0] cam_limit         [0:CAM_DEPTH-1];
   reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
@@ -422,7 +459,9 @@ module mdk_axw_trk (
       .flag_wr_ptr  (rec_resp_cnt),
       .flag_rd_ptr  (rec_ret_cnt),
       .flag_rd_step (retire_burst),
-      .flag_rd_value(head_resp_err)
+      .flag_rd_value(head_resp_err),
+      .flag_rd_perr (resp_flag_perr),
+      .flag_rd_row  (resp_flag_row)
   );
 
   mdk_axw_flags u_parity_flags (
@@ -433,8 +472,19 @@ module mdk_axw_trk (
       .flag_wr_ptr  (rec_w_cnt),
       .flag_rd_ptr  (rec_ret_cnt),
       .flag_rd_step (retire_burst),
-      .flag_rd_value(head_data_err)
+      .flag_rd_value(head_data_err),
+      .flag_rd_perr (parity_flag_perr),
+      .flag_rd_row  (parity_flag_row)
   );
+
+  // one report for both stores, whose reads share the row
+  assign trk_flag_err = retire_burst && (resp_flag_perr || parity_flag_perr);
+  always @(*) begin
+    trk_flag_index = {(FLAG_STORE_BIT + 2) {1'b0}};
+    trk_flag_index[FLAG_ROW_W-1:0] = resp_flag_row;
+    trk_flag_index[FLAG_STORE_BIT] = resp_flag_perr;
+    trk_flag_index[FLAG_STORE_BIT+1] = parity_flag_perr;
+  end
 
   // Stop at the response, not at retirement, so that no later burst starts.
   always @(posedge clk or negedge rst_n) begin
@@ -448,9 +498,40 @@ module mdk_axw_trk (
     end
   end
 
-  // ring writes are answered at their response
-  assign ring_q_wdata = {trk_ring_sel, trk_ring_addr, burst_cnt};
-  assign {ring_q_ring, ring_q_addr, ring_q_seq} = ring_q_rdata;
+  // Ring writes are answered at their response. Ring select and burst number
+  // are kept twice in separate bytes, so that a single upset can only change
+  // the address, which is used for nothing but the error address.
+  always @(*) begin
+    ring_q_wbytes = {RING_Q_DATA_W{1'b0}};
+    ring_q_wbytes[F_RING_COPY_A+:RING_COPY_W] = {trk_ring_sel, burst_cnt};
+    ring_q_wbytes[F_RING_COPY_B+:RING_COPY_W] = {trk_ring_sel, burst_cnt};
+    ring_q_wbytes[F_RING_ADDR+:RING_LOW_W] = trk_ring_addr;
+    for (
+        ring_write_byte = 0; ring_write_byte < RING_Q_BYTES; ring_write_byte = ring_write_byte + 1
+    ) begin
+      ring_q_wdata[ring_write_byte*(BYTE_W+1)+:BYTE_W+1] = {
+        ~^ring_q_wbytes[ring_write_byte*BYTE_W+:BYTE_W],
+        ring_q_wbytes[ring_write_byte*BYTE_W+:BYTE_W]
+      };
+    end
+  end
+
+  always @(*) begin
+    for (
+        ring_read_byte = 0; ring_read_byte < RING_Q_BYTES; ring_read_byte = ring_read_byte + 1
+    ) begin
+      ring_q_rbytes[ring_read_byte*BYTE_W+:BYTE_W] = ring_q_rdata[ring_read_byte*(BYTE_W+1)+:BYTE_W];
+      ring_q_rperr[ring_read_byte] = ~^ring_q_rdata[ring_read_byte*(BYTE_W+1)+:BYTE_W+1];
+    end
+  end
+
+  assign ring_q_copy_a_bad = |ring_q_rperr[RING_COPY_BYTES-1:0];
+  assign {ring_q_ring, ring_q_seq} = ring_q_copy_a_bad ? ring_q_rbytes[F_RING_COPY_B+:RING_COPY_W]
+      : ring_q_rbytes[F_RING_COPY_A+:RING_COPY_W];
+  assign ring_q_addr = ring_q_rbytes[F_RING_ADDR+:RING_LOW_W];
+  assign trk_ring_q_err = ring_q_pop && |ring_q_rperr;
+  assign trk_ring_q_index = ring_q_rd;
+
   assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt;
   assign trk_ring_room = !ring_q_full;
 

@@ -25,6 +25,8 @@ module mdk_axw_wr (
     m_axi_wlast,
     wr_perr,
     wr_perr_row,
+    wr_wq_err,
+    wr_wq_err_row,
     wr_burst_done,
     wr_burst_perr,
     wr_idle
@@ -41,8 +43,20 @@ module mdk_axw_wr (
   localparam integer BYTE_W = 8;
   localparam integer WQ_DEPTH = 8;
   localparam integer WQ_PTR_W = 3;
-  localparam integer WQ_W = 2 + MDK_WB_ROW_W + MDK_BEATS_W + 1 + CTX16_W + OUTB_W;
   localparam integer PTR_W = MDK_WB_ROW_W + 1;
+
+  // Kind and beats are kept twice in separate bytes, so that a single upset
+  // never changes the number of W beats or the kind of an entry.
+  localparam integer COPY_W = 2 + MDK_BEATS_W;
+  localparam integer COPY_BYTES = (COPY_W + BYTE_W - 1) / BYTE_W;
+  localparam integer REST_W = MDK_WB_ROW_W + 1 + CTX16_W + OUTB_W;
+  localparam integer REST_BYTES = (REST_W + BYTE_W - 1) / BYTE_W;
+  localparam integer WQ_BYTES = 2 * COPY_BYTES + REST_BYTES;
+  localparam integer WQ_DATA_W = WQ_BYTES * BYTE_W;
+  localparam integer WQ_W = WQ_BYTES * (BYTE_W + 1);
+  localparam integer F_COPY_A = 0;
+  localparam integer F_COPY_B = COPY_BYTES * BYTE_W;
+  localparam integer F_REST = 2 * COPY_BYTES * BYTE_W;
 
   // write queue kinds
   localparam [1:0] WQ_RECORD = 2'd0;
@@ -85,14 +99,21 @@ module mdk_axw_wr (
   // parity errors by beat and by record burst
   output wire wr_perr;
   output wire [MDK_WB_ROW_W-1:0] wr_perr_row;
+  output wire wr_wq_err;
+  output wire [WQ_PTR_W-1:0] wr_wq_err_row;
   output wire wr_burst_done;
   output wire wr_burst_perr;
 
   output wire wr_idle;
 
   // queue
-  wire    [        WQ_W-1:0] wq_wdata;
+  reg     [   WQ_DATA_W-1:0] wq_wbytes;
+  reg     [        WQ_W-1:0] wq_wdata;
   wire    [        WQ_W-1:0] wq_rdata;
+  reg     [   WQ_DATA_W-1:0] wq_rbytes;
+  reg     [    WQ_BYTES-1:0] wq_rperr;
+  wire                       wq_copy_a_bad;
+  wire                       wq_head_bad;
   wire                       wq_empty;
   wire                       wq_pop;
   reg     [      WQ_PTR_W:0] wq_wr_ptr;
@@ -107,6 +128,8 @@ module mdk_axw_wr (
   wire                       wq_head_header;
   wire    [     CTX16_W-1:0] wq_head_ctx;
   wire    [      OUTB_W-1:0] wq_head_outcome;
+  integer                    wq_write_byte;
+  integer                    wq_read_byte;
 
   // fetch
   reg                        cur_valid;
@@ -114,6 +137,7 @@ module mdk_axw_wr (
   reg     [MDK_WB_ROW_W-1:0] cur_row;
   reg     [ MDK_BEATS_W-1:0] cur_left;
   reg                        cur_header;
+  reg                        cur_bad;
   wire    [     CTX16_W-1:0] cur_ctx;
   wire    [      OUTB_W-1:0] cur_outcome;
   wire                       cur_last;
@@ -128,6 +152,7 @@ module mdk_axw_wr (
   reg                        s2_ring;
   reg                        s2_last;
   reg                        s2_header;
+  reg                        s2_bad;
   wire    [MDK_WB_ROW_W-1:0] s2_row;
   wire    [     CTX16_W-1:0] s2_ctx;
   wire    [      OUTB_W-1:0] s2_outcome;
@@ -140,15 +165,27 @@ module mdk_axw_wr (
   reg     [  MDK_KEEP_W-1:0] lane_parity;
   reg     [  MDK_DATA_W-1:0] w_data;
   reg     [  MDK_KEEP_W-1:0] w_user;
+  reg     [  MDK_KEEP_W-1:0] w_strb;
   reg                        w_perr;
   reg                        w_burst_perr;
   reg                        w_ring;
+  reg                        w_bad;
   wire    [MDK_WB_ROW_W-1:0] w_row;
   wire                       w_fire;
   integer                    check_lane;
 
-  // queue
-  assign wq_wdata = {wq_kind, wq_row, wq_beats, wq_header, wq_ctx, wq_outcome};
+  // queue entry with a parity bit per byte
+  always @(*) begin
+    wq_wbytes = {WQ_DATA_W{1'b0}};
+    wq_wbytes[F_COPY_A+:COPY_W] = {wq_kind, wq_beats};
+    wq_wbytes[F_COPY_B+:COPY_W] = {wq_kind, wq_beats};
+    wq_wbytes[F_REST+:REST_W] = {wq_row, wq_header, wq_ctx, wq_outcome};
+    for (wq_write_byte = 0; wq_write_byte < WQ_BYTES; wq_write_byte = wq_write_byte + 1) begin
+      wq_wdata[wq_write_byte*(BYTE_W+1)+:BYTE_W+1] = {
+        ~^wq_wbytes[wq_write_byte*BYTE_W+:BYTE_W], wq_wbytes[wq_write_byte*BYTE_W+:BYTE_W]
+      };
+    end
+  end
 
   // The queue sits in a register file. Its row at the next read pointer is
   // read every cycle, and an entry pushed on the edge that reads its row comes
@@ -197,8 +234,23 @@ module mdk_axw_wr (
 
   assign wq_rdata = wq_fresh ? wq_last : wq_ram_rdata;
 
-  assign {wq_head_kind, wq_head_row, wq_head_beats, wq_head_header, wq_head_ctx,
-          wq_head_outcome} = wq_rdata;
+  always @(*) begin
+    for (wq_read_byte = 0; wq_read_byte < WQ_BYTES; wq_read_byte = wq_read_byte + 1) begin
+      wq_rbytes[wq_read_byte*BYTE_W+:BYTE_W] = wq_rdata[wq_read_byte*(BYTE_W+1)+:BYTE_W];
+      wq_rperr[wq_read_byte] = ~^wq_rdata[wq_read_byte*(BYTE_W+1)+:BYTE_W+1];
+    end
+  end
+
+  // A failed byte in the first copy of kind and beats selects the second.
+  assign wq_copy_a_bad = |wq_rperr[COPY_BYTES-1:0];
+  assign {wq_head_kind, wq_head_beats} = wq_copy_a_bad ? wq_rbytes[F_COPY_B+:COPY_W]
+      : wq_rbytes[F_COPY_A+:COPY_W];
+  assign {wq_head_row, wq_head_header, wq_head_ctx, wq_head_outcome} = wq_rbytes[F_REST+:REST_W];
+  assign wq_head_bad = |wq_rperr;
+
+  // one report per failed entry, at its pop
+  assign wr_wq_err = wq_pop && wq_head_bad;
+  assign wr_wq_err_row = wq_rd_ptr[WQ_PTR_W-1:0];
 
   // fetch
   assign cur_last = cur_left == {{(MDK_BEATS_W - 1) {1'b0}}, 1'b1};
@@ -216,12 +268,14 @@ module mdk_axw_wr (
       cur_row    <= {MDK_WB_ROW_W{1'b0}};
       cur_left   <= {MDK_BEATS_W{1'b0}};
       cur_header <= 1'b0;
+      cur_bad    <= 1'b0;
     end else if (wq_pop) begin
       cur_valid  <= 1'b1;
       cur_kind   <= wq_head_kind;
       cur_row    <= wq_head_row;
       cur_left   <= wq_head_beats;
       cur_header <= wq_head_header;
+      cur_bad    <= wq_head_bad;
     end else if (fetch_done) begin
       cur_valid <= 1'b0;
     end else if (fetch_read) begin
@@ -275,11 +329,13 @@ module mdk_axw_wr (
       s2_ring   <= 1'b0;
       s2_last   <= 1'b0;
       s2_header <= 1'b0;
+      s2_bad    <= 1'b0;
     end else if (fetch_beat) begin
       s2_valid  <= 1'b1;
       s2_ring   <= cur_kind == WQ_RING;
       s2_last   <= cur_kind == WQ_RING || cur_last;
       s2_header <= cur_kind == WQ_RECORD && cur_header;
+      s2_bad    <= cur_kind == WQ_RECORD && cur_bad;
     end else if (s2_move) begin
       s2_valid <= 1'b0;
     end
@@ -319,8 +375,17 @@ module mdk_axw_wr (
           : merged[check_lane*MDK_LANE_W+:BYTE_W];
       lane_parity[check_lane] = ~^w_data[check_lane*BYTE_W+:BYTE_W];
       lane_perr[check_lane] = lane_parity[check_lane] != merged[check_lane*MDK_LANE_W+BYTE_W];
-      w_user[check_lane] = s2_ring ? lane_parity[check_lane] : merged[check_lane*MDK_LANE_W+BYTE_W];
+      w_user[check_lane] = (s2_ring || s2_bad) ? lane_parity[check_lane]
+          : merged[check_lane*MDK_LANE_W+BYTE_W];
     end
+  end
+
+  // A record burst whose queue entry failed may read the wrong rows, so it
+  // goes out with every strobe low and its lane checks are not reported.
+  always @(*) begin
+    if (s2_ring) w_strb = ring_strb;
+    else if (s2_bad) w_strb = {MDK_KEEP_W{1'b0}};
+    else w_strb = {MDK_KEEP_W{1'b1}};
   end
 
   // output register
@@ -330,11 +395,13 @@ module mdk_axw_wr (
       m_axi_wlast  <= 1'b0;
       w_perr       <= 1'b0;
       w_ring       <= 1'b0;
+      w_bad        <= 1'b0;
     end else if (s2_move) begin
       m_axi_wvalid <= 1'b1;
       m_axi_wlast  <= s2_last;
-      w_perr       <= !s2_ring && |lane_perr;
+      w_perr       <= !s2_ring && !s2_bad && |lane_perr;
       w_ring       <= s2_ring;
+      w_bad        <= s2_bad;
     end else if (m_axi_wready) begin
       m_axi_wvalid <= 1'b0;
     end
@@ -347,7 +414,7 @@ module mdk_axw_wr (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(s2_move),
-      .reg_d ({w_data, w_user, s2_ring ? ring_strb : {MDK_KEEP_W{1'b1}}, s2_row}),
+      .reg_d ({w_data, w_user, w_strb, s2_row}),
       .reg_q ({m_axi_wdata, m_axi_wuser, m_axi_wstrb, w_row})
   );
 
@@ -356,7 +423,7 @@ module mdk_axw_wr (
   assign wr_perr = w_fire && w_perr;
   assign wr_perr_row = w_row;
   assign wr_burst_done = w_fire && m_axi_wlast && !w_ring;
-  assign wr_burst_perr = w_burst_perr || w_perr;
+  assign wr_burst_perr = w_burst_perr || w_perr || w_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) w_burst_perr <= 1'b0;
