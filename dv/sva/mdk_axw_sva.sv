@@ -63,7 +63,7 @@ module mdk_axw_sva (
     input wire [  7:0] axw_wb_rptr,
     input wire         axw_stopped,
     input wire         axw_err_valid,
-    input wire [  3:0] axw_err_src,
+    input wire [  4:0] axw_err_src,
     input wire         axw_idle,
     input wire         trk_alloc,
     input wire [  1:0] trk_alloc_kind,
@@ -76,7 +76,7 @@ module mdk_axw_sva (
   localparam int RESERVE = 4;
   localparam int PAGE_BEATS = 128;
   localparam int READS = 8;
-  localparam bit [3:0] ERR_READ_RESP = 4'd14;
+  localparam bit [4:0] ERR_READ_RESP = 5'd14;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -289,6 +289,64 @@ module mdk_axw_sva (
   assert property (u_trk.ring_q_pop |-> !u_trk.ring_q_empty);
   c_wq_full :
   cover property (u_wr.wq_full);
+
+  // register file parity
+  localparam int WQ_BYTES = 6;
+  localparam int RING_Q_BYTES = 6;
+  logic [WQ_BYTES-1:0] wq_push_ok;
+  logic [RING_Q_BYTES-1:0] ring_q_push_ok;
+  logic [31:0] w_lane_ok;
+
+  always_comb begin
+    for (int i = 0; i < WQ_BYTES; i++) wq_push_ok[i] = ^u_wr.wq_wdata[i*9+:9];
+    for (int i = 0; i < RING_Q_BYTES; i++) ring_q_push_ok[i] = ^u_trk.ring_q_wdata[i*9+:9];
+    for (int i = 0; i < 32; i++) w_lane_ok[i] = ^{m_axi_wuser[i], m_axi_wdata[i*8+:8]};
+  end
+
+  a_wq_push_parity :
+  assert property (u_wr.wq_push |-> &wq_push_ok);
+  a_ring_q_push_parity :
+  assert property (trk_ring_issue |-> &ring_q_push_ok);
+  a_resp_flags_parity :
+  assert property (u_trk.u_resp_flags.group_done |->
+      ^{u_trk.u_resp_flags.stage_parity[0], u_trk.u_resp_flags.stage_d[7:0]}
+      && ^{u_trk.u_resp_flags.stage_parity[1], u_trk.u_resp_flags.stage_d[15:8]});
+  a_parity_flags_parity :
+  assert property (u_trk.u_parity_flags.group_done |->
+      ^{u_trk.u_parity_flags.stage_parity[0], u_trk.u_parity_flags.stage_d[7:0]}
+      && ^{u_trk.u_parity_flags.stage_parity[1], u_trk.u_parity_flags.stage_d[15:8]});
+
+  // A record burst from a failed queue entry writes no byte and carries the
+  // data parity flag, and every other bad lane on W reaches the flag too.
+  a_wq_bad_no_strobe :
+  assert property (m_axi_wvalid && u_wr.w_bad |-> m_axi_wstrb == '0 && &w_lane_ok);
+  a_wq_bad_flagged :
+  assert property (u_wr.wr_burst_done && u_wr.w_bad |-> u_wr.wr_burst_perr);
+  a_w_lane_flagged :
+  assert property (m_axi_wvalid && !(&w_lane_ok) |-> u_wr.w_perr && !u_wr.w_ring);
+  a_wq_bad_reported :
+  assert property (u_wr.wq_pop && u_wr.wq_head_bad |-> u_wr.wr_wq_err);
+
+  // a flag read from a failed row reads as set
+  a_resp_flag_bad_set :
+  assert property (u_trk.u_resp_flags.rd_bad |-> u_trk.head_resp_err);
+  a_parity_flag_bad_set :
+  assert property (u_trk.u_parity_flags.rd_bad |-> u_trk.head_data_err);
+  a_flag_bad_reported :
+  assert property (u_trk.retire_burst && (u_trk.u_resp_flags.rd_bad && !u_trk.u_resp_flags.rd_logged
+      || u_trk.u_parity_flags.rd_bad && !u_trk.u_parity_flags.rd_logged) |-> u_trk.trk_flag_err);
+
+  // failed ring write queue rows
+  a_ring_q_reported :
+  assert property (u_trk.ring_q_pop && |u_trk.ring_q_rperr |-> u_trk.trk_ring_q_err);
+
+  c_wq_bad :
+  cover property (u_wr.wr_wq_err);
+  c_flag_bad :
+  cover property (u_trk.trk_flag_err);
+  c_ring_q_bad :
+  cover property (u_trk.trk_ring_q_err);
+
   c_ring_q_full :
   cover property (u_trk.ring_q_full);
 

@@ -54,6 +54,9 @@ module tb_axw;
   int                           cfg_cpl_log2;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
+  int                           cfg_wq_flips;
+  int                           cfg_flag_flips;
+  int                           cfg_ring_q_flips;
   int                           cfg_p_close;
   int                           cfg_cpl_err_first;
   int                           cfg_cpl_err_count;
@@ -369,6 +372,8 @@ module tb_axw;
     bit responded;
     bit failed;
     bit trk_flip;
+    bit wq_flip;
+    bit resp_flag_flip;
     longint b_time;
   } burst_t;
 
@@ -446,7 +451,11 @@ module tb_axw;
   // expected events per source, and write-error events from the manager
   bit [127:0] exp_cnt_evt[$];
   bit [127:0] exp_ctx_evt[$];
-  bit [127:0] exp_axw_evt[$];
+  typedef struct {
+    int id;
+    bit [127:0] entry;
+  } burst_evt_t;
+  burst_evt_t exp_axw_evt[$];
   axw_evt_t axw_evt_seen[$];
 
   // expected error reports
@@ -458,6 +467,11 @@ module tb_axw;
     longint addr;
   } fail_t;
   fail_t exp_rec_fail[$];
+
+  // register file upsets: expected reports by index
+  int exp_rf_reports[int];
+  int exp_rf_total;
+  int got_rf_total;
   longint exp_ring_fail[$];
   int read_errors_sent;
   int exp_tracker_reports;
@@ -553,6 +567,9 @@ module tb_axw;
     cfg_cpl_log2 = 3;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
+    cfg_wq_flips = 0;
+    cfg_flag_flips = 0;
+    cfg_ring_q_flips = 0;
     cfg_p_close = 5;
     cfg_cpl_err_first = -1;
     cfg_cpl_err_count = 0;
@@ -674,6 +691,32 @@ module tb_axw;
         cfg_lat_min = 50;
         cfg_lat_max = 200;
         cfg_cmd_gap = 0;
+      end
+      // W runs slowly, so that the write queue holds entries behind its head
+      "wq_upset": begin
+        cfg_records = 600;
+        cfg_p_w = 30;
+        cfg_p_berr = 2;
+        cfg_wq_flips = 12;
+      end
+      // The host leaves a small completion ring full for long stretches, so
+      // retirement lags the responses by more than a flag row.
+      "flag_upset": begin
+        cfg_records = 900;
+        cfg_lat_min = 300;
+        cfg_cons_pause = 97;
+        cfg_cpl_log2 = 1;
+        cfg_p_close = 10;
+        cfg_p_berr = 2;
+        cfg_flag_flips = 8;
+      end
+      "ring_q_upset": begin
+        cfg_records = 500;
+        cfg_events = 300;
+        cfg_event_gap = 4;
+        cfg_lat_min = 200;
+        cfg_p_close = 20;
+        cfg_ring_q_flips = 10;
       end
       "scrub": begin
         cfg_records = 40;
@@ -809,7 +852,9 @@ module tb_axw;
         w_t w = w_q.pop_front();
         if (w.last != (beat == aw.len))
           fail($sformatf("wlast wrong on beat %0d of %0d", beat, aw.len + 1));
-        if (aw.ring < 0 && w.strb != '1) fail("record beat without full strobes");
+        if (aw.ring < 0 && w.strb != (bursts[aw.burst].wq_flip ? '0 : '1)) begin
+          fail($sformatf("record burst %0d beat strobes %h", aw.burst, w.strb));
+        end
         if (aw.ring >= 0 && w.strb != '1 && w.strb != 32'hffff_0000 && w.strb != 32'h0000_ffff) begin
           fail($sformatf("ring write strobes %h", w.strb));
         end
@@ -860,14 +905,10 @@ module tb_axw;
       if (b.resp != MDK_AXI_RESP_OKAY) begin
         bursts[id].failed = 1;
         records[rec].failed = 1;
-        chunks[bursts[id].chunk].failed = 1;
-        chunks[bursts[id].chunk].max_fail_b = cycle;
-        exp_resp_reports++;
-        exp_rec_fail.push_back('{rec + 1, event_addr(id)});
-        exp_axw_evt.push_back(write_error_event(bursts[id].ctx, event_addr(id), 1'b0));
-      end else if (bursts[id].parity || bursts[id].trk_flip) begin
-        if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = cycle;
-        exp_axw_evt.push_back(write_error_event(bursts[id].ctx, event_addr(id), 1'b1));
+        expect_burst_failure(id);
+      end else begin
+        if (bursts[id].resp_flag_flip) expect_burst_failure(id);
+        else if (bursts[id].parity || bursts[id].trk_flip) expect_parity_event(id);
       end
       if (b.resp == MDK_AXI_RESP_OKAY) records[rec].bursts_ok++;
       if (records[rec].bursts_ok == records[rec].bursts) check_record(rec);
@@ -880,6 +921,31 @@ module tb_axw;
     end
     if (b.aw.ring >= 0) ring_beat_busy[b.aw.addr]--;
     last_progress = cycle;
+  endtask
+
+  // Events and logged failures are kept in burst order, because a flag store
+  // upset can add one for a burst that has already been answered.
+  task automatic push_axw_event(int id, bit [127:0] entry);
+    int at = exp_axw_evt.size();
+    while (at > 0 && exp_axw_evt[at-1].id > id) at--;
+    exp_axw_evt.insert(at, '{id, entry});
+  endtask
+
+  task automatic expect_burst_failure(int id);
+    int rec = bursts[id].record;
+    int at = exp_rec_fail.size();
+    chunks[bursts[id].chunk].failed = 1;
+    if (bursts[id].b_time > chunks[bursts[id].chunk].max_fail_b)
+      chunks[bursts[id].chunk].max_fail_b = bursts[id].b_time;
+    exp_resp_reports++;
+    while (at > 0 && exp_rec_fail[at-1].seq > rec + 1) at--;
+    exp_rec_fail.insert(at, '{rec + 1, event_addr(id)});
+    push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b0));
+  endtask
+
+  task automatic expect_parity_event(int id);
+    if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = bursts[id].b_time;
+    push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b1));
   endtask
 
   // an event reports the burst address as the tracker holds it
@@ -899,8 +965,16 @@ module tb_axw;
 
   // record image in host memory
   task automatic check_record(int rec);
+    int first_beats = bursts[records[rec].first_burst].beats;
     for (int i = 0; i < records[rec].beats * LINE_BYTES; i++) begin
       longint addr = records[rec].addr + i;
+      int id = records[rec].first_burst + (i / LINE_BYTES >= first_beats ? 1 : 0);
+      // host memory starts as zero with zero parity bits
+      if (bursts[id].wq_flip) begin
+        if (mem_byte(addr) != 8'h00 || mem_parity(addr) != 1'b0)
+          fail($sformatf("record %0d byte %0d written by a burst without strobes", rec, i));
+        continue;
+      end
       if (mem_byte(
               addr
           ) != records[rec].bytes[i] || mem_parity(
@@ -1206,6 +1280,8 @@ module tb_axw;
         burst.responded = 0;
         burst.failed = 0;
         burst.trk_flip = 0;
+        burst.wq_flip = 0;
+        burst.resp_flag_flip = 0;
         burst.b_time = 0;
         for (int b = first_row; b < first_row + count; b++) begin
           int r = (row0 + b) & (MDK_WB_ROWS - 1);
@@ -1333,6 +1409,137 @@ module tb_axw;
         rec_flips_left--;
       end
       rec_allocs++;
+    end
+  end
+
+  // Register file upsets. Each is placed at a falling edge in a row that will
+  // be read from the register file, never from a bypass copy.
+  localparam int WQ_ROW_BITS = 54;
+  localparam int RING_Q_ROW_BITS = 54;
+  localparam int FLAG_ROW_BITS = 18;
+  localparam int FLAG_SLOTS = 16;
+  localparam int FLAG_LAP = 512;
+
+  int rf_upsets;
+  int wq_owner[8];
+  int wq_record_pushes;
+  int flag_watch_end;
+
+  function automatic int rf_key(int source, int index);
+    return source * 65536 + index;
+  endfunction
+
+  task automatic expect_rf_report(int source, int index);
+    automatic int key = rf_key(source, index);
+    if (exp_rf_reports.exists(key)) exp_rf_reports[key]++;
+    else exp_rf_reports[key] = 1;
+    exp_rf_total++;
+    rf_upsets++;
+  endtask
+
+  // write queue: the owner of each row, and an upset in an entry with another
+  // entry ahead of it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_record_pushes = 0;
+    end else if (u_axw.u_wr.wq_push) begin
+      automatic int row = int'(u_axw.u_wr.wq_wr_ptr[2:0]);
+      wq_owner[row] = -1;
+      if (u_axw.u_wr.wq_kind == 2'd0) begin
+        wq_owner[row] = wq_record_pushes;
+        wq_record_pushes++;
+      end
+      if (cfg_wq_flips > 0 && chance(15)) begin
+        fork
+          begin
+            @(negedge clk);
+            if (4'(u_axw.u_wr.wq_wr_ptr - u_axw.u_wr.wq_rd_ptr) >= 4'd2 && cfg_wq_flips > 0) begin
+              automatic int id = wq_owner[row];
+              u_axw.u_wr.u_wq_ram.flip_bit(row, $urandom % WQ_ROW_BITS);
+              expect_rf_report(MDK_ERR_WRITE_QUEUE, row);
+              if (id >= 0) begin
+                bursts[id].wq_flip = 1;
+                bursts[id].parity = 1;
+                chunks[bursts[id].chunk].parity = 1;
+              end
+              cfg_wq_flips--;
+            end
+          end
+        join_none
+      end
+    end
+  end
+
+  // flag stores: a byte of a written row that the reader has not reached
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      flag_watch_end = -1;
+    end else if (cfg_flag_flips > 0 && flag_watch_end < 0 && chance(2)) begin
+      automatic bit parity_store = $urandom % 2;
+      automatic int writer = parity_store ? int'(u_axw.u_trk.rec_w_cnt)
+          : int'(u_axw.u_trk.rec_resp_cnt);
+      automatic int reader = int'(u_axw.u_trk.rec_ret_cnt);
+      automatic int first = ((reader >> 3) + 1) << 3;
+      automatic int row_end = ((first >> 4) + 1) * FLAG_SLOTS;
+      // distances from the reader, one lap of the pointers
+      if ((row_end - reader) % FLAG_LAP <= (writer - reader + FLAG_LAP) % FLAG_LAP) begin
+        automatic int byte_index = (first >> 3) & 1;
+        automatic int row = (first >> 4) % (FLAG_LAP / FLAG_SLOTS / 2);
+        automatic int flip = chance(20) ? FLAG_SLOTS + byte_index : byte_index * 8 + $urandom % 8;
+        automatic int base = rec_b_ptr - ((rec_b_ptr - reader) % FLAG_LAP);
+        automatic int start = base + (first - reader + FLAG_LAP) % FLAG_LAP;
+        if (parity_store) u_axw.u_trk.u_parity_flags.u_flag_ram.flip_bit(row, flip);
+        else u_axw.u_trk.u_resp_flags.u_flag_ram.flip_bit(row, flip);
+        expect_rf_report(MDK_ERR_BURST_FLAGS, (parity_store ? 32 : 16) + row);
+        for (int id = start; id < start + 8; id++) begin
+          if (parity_store) begin
+            if (!bursts[id].parity) begin
+              bursts[id].parity = 1;
+              if (bursts[id].responded && !bursts[id].failed && !bursts[id].resp_flag_flip
+                  && !bursts[id].trk_flip) begin
+                expect_parity_event(id);
+              end
+            end
+            chunks[bursts[id].chunk].parity = 1;
+          end else if (!bursts[id].resp_flag_flip) begin
+            bursts[id].resp_flag_flip = 1;
+            if (bursts[id].responded && !bursts[id].failed) begin
+              drop_parity_event(id);
+              expect_burst_failure(id);
+            end
+          end
+        end
+        flag_watch_end = start + 8;
+        cfg_flag_flips--;
+      end
+    end else if (flag_watch_end >= 0 && rec_b_ptr >= flag_watch_end
+        && int'(u_axw.u_trk.rec_ret_cnt) == flag_watch_end % FLAG_LAP) begin
+      flag_watch_end = -1;
+    end
+  end
+
+  // A write error replaces the parity event of the same burst.
+  task automatic drop_parity_event(int id);
+    foreach (exp_axw_evt[i]) begin
+      if (exp_axw_evt[i].id == id) begin
+        exp_axw_evt.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  // ring write queue: any entry, since its response comes long after the push
+  always @(posedge clk) begin
+    if (rst_n && u_axw.u_trk.trk_ring_issue && cfg_ring_q_flips > 0 && chance(10)) begin
+      automatic int row = int'(u_axw.u_trk.ring_q_wr);
+      fork
+        begin
+          @(negedge clk);
+          u_axw.u_trk.u_ring_ram.flip_bit(row, $urandom % RING_Q_ROW_BITS);
+          expect_rf_report(MDK_ERR_RING_QUEUE, row);
+        end
+      join_none
+      cfg_ring_q_flips--;
     end
   end
 
@@ -1542,7 +1749,7 @@ module tb_axw;
       MDK_EVT_WRITE_ERROR: begin
         if (exp_axw_evt.size() == 0)
           fail($sformatf("write error event %h with none expected", entry));
-        want = exp_axw_evt.pop_front();
+        want = exp_axw_evt.pop_front().entry;
       end
       default: fail($sformatf("event of unknown type %h", entry));
     endcase
@@ -1694,6 +1901,14 @@ module tb_axw;
           got_tracker_reports++;
           trk_report_index.push_back(int'(axw_err_index));
         end
+        MDK_ERR_WRITE_QUEUE, MDK_ERR_BURST_FLAGS, MDK_ERR_RING_QUEUE: begin
+          automatic int key = rf_key(int'(axw_err_src), int'(axw_err_index));
+          if (!exp_rf_reports.exists(key) || exp_rf_reports[key] == 0) begin
+            fail($sformatf("register file report source %0d index %h", axw_err_src, axw_err_index));
+          end
+          exp_rf_reports[key]--;
+          got_rf_total++;
+        end
         default: fail($sformatf("error source %0d", axw_err_src));
       endcase
     end
@@ -1821,6 +2036,9 @@ module tb_axw;
     exp_wbuf_reports.delete();
     exp_rec_fail.delete();
     exp_ring_fail.delete();
+    exp_rf_reports.delete();
+    exp_rf_total = 0;
+    got_rf_total = 0;
     mem_data.delete();
     mem_par.delete();
     cpl_accept.delete();
@@ -2020,14 +2238,21 @@ module tb_axw;
       fail($sformatf("%0d tracker reports, expected %0d", got_tracker_reports, exp_tracker_reports
            ));
     end
-    if (exp_wbuf_total + exp_resp_reports + exp_tracker_reports - got_wbuf_total
-        - got_resp_reports - got_tracker_reports != lost_reports) begin
+    if (got_rf_total > exp_rf_total) begin
+      fail($sformatf("%0d register file reports, expected %0d", got_rf_total, exp_rf_total));
+    end
+    if (exp_wbuf_total + exp_resp_reports + exp_tracker_reports + exp_rf_total - got_wbuf_total
+        - got_resp_reports - got_tracker_reports - got_rf_total != lost_reports) begin
       fail($sformatf(
            "%0d reports missing, %0d counted as lost",
-           exp_wbuf_total + exp_resp_reports + exp_tracker_reports - got_wbuf_total
-                     - got_resp_reports - got_tracker_reports,
+           exp_wbuf_total + exp_resp_reports + exp_tracker_reports + exp_rf_total - got_wbuf_total
+                     - got_resp_reports - got_tracker_reports - got_rf_total,
            lost_reports
            ));
+    end
+    if (cfg_wq_flips + cfg_flag_flips + cfg_ring_q_flips != 0) begin
+      fail($sformatf("%0d, %0d and %0d register file upsets never placed", cfg_wq_flips,
+                     cfg_flag_flips, cfg_ring_q_flips));
     end
     if (test_name == "storm" && lost_reports == 0) begin
       fail("no report met a waiting one");
@@ -2062,6 +2287,9 @@ module tb_axw;
         "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged, %0d reports lost",
         test_name, exp_resp_reports - ring_fail_count, exp_wbuf_total, exp_tracker_reports,
         read_errors_sent, flagged_write, flagged_parity, lost_reports);
+    if (exp_rf_total != 0) begin
+      $display("%s: %0d register file upsets, %0d reports", test_name, rf_upsets, got_rf_total);
+    end
     $display("TEST PASSED");
     $finish;
   end
