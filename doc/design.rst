@@ -1063,6 +1063,19 @@ logged with it when the burst retires. The queue of ring writes in flight
 keeps each write's beat address, which goes to ``axw_werr_addr`` when its
 response is an error.
 
+A tracker entry has 13 data bytes with odd parity and a check byte with its
+own parity (126 bits of the two ``fakeregfile_128x64`` columns). The check
+byte is the XOR of bytes 0 to 8, which hold the first kind copy, the context
+and the address. When exactly one of these bytes fails its parity check as
+the entry is read, the XOR of the check byte and the other eight restores it.
+The entry is still reported (source 10) and still raises its event, but the
+event and ``axw_werr_addr`` name the burst's own chunk. This matters when a
+burst's data has also failed, because an upset in a chunk bit of the address
+would otherwise send its data parity event to another chunk and leave the
+record's own chunk without any flag. The other bytes (counts, flags, the
+second kind copy) are not restored. A completion entry that fails is flagged
+as before.
+
 The response error and the data parity error of each record burst are kept in
 two flag stores of 256 entries, indexed by record burst number. Responses and
 last W beats both come in burst order, so each store is written in order and

@@ -693,7 +693,10 @@ parity error in a prefetch row    row discarded, posted as free chunk corrupt,
 free-ring entry misaligned or     entry skipped, logged, posted as free entry
 above 48 bits                     bad
 parity error after commit (write  logged; write error event with bit 16 set
-buffer, tracker)                  for the chunk
+buffer, tracker)                  for the chunk; a single failed byte of a
+                                  tracker entry's context or address is
+                                  restored, so the event names the burst's
+                                  own chunk
 parity error in a manager write   logged; a record burst is sent with its
 queue entry                       length and every strobe low, and acts as a
                                   write buffer parity error; a ring write or

@@ -67,7 +67,9 @@ module mdk_axw_trk (
   localparam integer CNT_W = MDK_TRK_W + 1;
   localparam integer ENTRY_BYTES = 13;
   localparam integer ENTRY_DATA_W = ENTRY_BYTES * BYTE_W;
-  localparam integer ENTRY_W = ENTRY_BYTES * (BYTE_W + 1);
+  localparam integer CHECK_BYTES = 9;
+  localparam integer F_CHECK = ENTRY_BYTES * (BYTE_W + 1);
+  localparam integer ENTRY_W = F_CHECK + BYTE_W + 1;
   localparam integer RING_Q_DEPTH = 12;
   localparam integer RING_Q_PTR_W = 4;
   localparam integer BEAT_SHIFT = 5;
@@ -238,13 +240,17 @@ module mdk_axw_trk (
   wire    [           MDK_TRK_W-1:0] trk_raddr;
   reg                                s2_valid;
   wire                               s2_move;
+  reg     [              BYTE_W-1:0] alloc_check;
+  reg     [        ENTRY_DATA_W-1:0] read_raw;
   // the top bit of the last byte is spare
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [        ENTRY_DATA_W-1:0] read_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg     [         ENTRY_BYTES-1:0] read_perr;
+  reg     [           ENTRY_BYTES:0] read_perr;
+  reg     [              BYTE_W-1:0] read_syndrome;
   integer                            write_byte;
   integer                            read_byte;
+  integer                            check_byte;
 
   // patrol scrub
   reg                                scrub_step;
@@ -339,11 +345,15 @@ module mdk_axw_trk (
       alloc_data[F_RECORDS+:MDK_SEQ_W] = trk_alloc_seq;
     end
     alloc_data[F_KIND_B+:2] = trk_alloc_kind;
+    alloc_check = {BYTE_W{1'b0}};
     for (write_byte = 0; write_byte < ENTRY_BYTES; write_byte = write_byte + 1) begin
       alloc_word[write_byte*(BYTE_W+1)+:BYTE_W+1] = {
         ~^alloc_data[write_byte*BYTE_W+:BYTE_W], alloc_data[write_byte*BYTE_W+:BYTE_W]
       };
+      if (write_byte < CHECK_BYTES)
+        alloc_check = alloc_check ^ alloc_data[write_byte*BYTE_W+:BYTE_W];
     end
+    alloc_word[F_CHECK+:BYTE_W+1] = {~^alloc_check, alloc_check};
   end
 
   mdk_ram_1r1w #(
@@ -383,8 +393,26 @@ module mdk_axw_trk (
 
   always @(*) begin
     for (read_byte = 0; read_byte < ENTRY_BYTES; read_byte = read_byte + 1) begin
-      read_data[read_byte*BYTE_W+:BYTE_W] = trk_rdata[read_byte*(BYTE_W+1)+:BYTE_W];
+      read_raw[read_byte*BYTE_W+:BYTE_W] = trk_rdata[read_byte*(BYTE_W+1)+:BYTE_W];
       read_perr[read_byte] = ~^trk_rdata[read_byte*(BYTE_W+1)+:BYTE_W+1];
+    end
+    read_perr[ENTRY_BYTES] = ~^trk_rdata[F_CHECK+:BYTE_W+1];
+  end
+
+  // The check byte is the XOR of the kind, context and address bytes. Byte
+  // parity tells which of them failed, and the XOR of the others restores it,
+  // so a write error event names the burst's own chunk even when one of these
+  // bytes took an upset. The entry is still reported as failed.
+  always @(*) begin
+    read_syndrome = trk_rdata[F_CHECK+:BYTE_W];
+    for (check_byte = 0; check_byte < CHECK_BYTES; check_byte = check_byte + 1) begin
+      read_syndrome = read_syndrome ^ read_raw[check_byte*BYTE_W+:BYTE_W];
+    end
+    read_data = read_raw;
+    for (check_byte = 0; check_byte < CHECK_BYTES; check_byte = check_byte + 1) begin
+      if (read_perr[check_byte]) begin
+        read_data[check_byte*BYTE_W+:BYTE_W] = read_raw[check_byte*BYTE_W+:BYTE_W] ^ read_syndrome;
+      end
     end
   end
 

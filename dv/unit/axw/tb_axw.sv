@@ -14,7 +14,7 @@ module tb_axw;
   localparam int TRK_CPL_KIND = 1;
   localparam int TRK_BYTES_BIT = 88;
   localparam int TRK_ADDR_BIT = 31;
-  localparam longint TRK_ADDR_MASK = 1 << 10;
+  localparam int TRK_CHUNK_BIT = 60;
 
   // clock, reset and test knobs
 
@@ -55,6 +55,8 @@ module tb_axw;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
   int                           cfg_wq_flips;
+  int                           cfg_trk_addr_bit;
+  bit                           cfg_flip_parity_bursts;
   int                           cfg_flag_flips;
   int                           cfg_ring_q_flips;
   int                           cfg_p_close;
@@ -568,6 +570,8 @@ module tb_axw;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
     cfg_wq_flips = 0;
+    cfg_trk_addr_bit = TRK_ADDR_BIT;
+    cfg_flip_parity_bursts = 0;
     cfg_flag_flips = 0;
     cfg_ring_q_flips = 0;
     cfg_p_close = 5;
@@ -691,6 +695,16 @@ module tb_axw;
         cfg_lat_min = 50;
         cfg_lat_max = 200;
         cfg_cmd_gap = 0;
+      end
+      // A burst with a bad write buffer lane also takes an upset in a chunk
+      // bit of its tracker address, and its event must still name its chunk.
+      "tracker_parity": begin
+        cfg_records = 400;
+        cfg_lat_min = 500;
+        cfg_p_parity = 10;
+        rec_flips_left = 6;
+        cfg_trk_addr_bit = TRK_CHUNK_BIT;
+        cfg_flip_parity_bursts = 1;
       end
       // W runs slowly, so that the write queue holds entries behind its head
       "wq_upset": begin
@@ -948,9 +962,10 @@ module tb_axw;
     push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b1));
   endtask
 
-  // an event reports the burst address as the tracker holds it
+  // A single upset in the address bytes of a tracker entry is restored, so an
+  // event always names the burst's own address.
   function automatic longint event_addr(int id);
-    return bursts[id].trk_flip ? bursts[id].addr ^ TRK_ADDR_MASK : bursts[id].addr;
+    return bursts[id].addr;
   endfunction
 
   function automatic bit [127:0] write_error_event(int ctx, longint addr, bit parity);
@@ -1394,14 +1409,16 @@ module tb_axw;
     end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind != TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
-      if (rec_flips_left > 0 && chance(10) && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
-        // flip an address bit of a record burst, which comes back in its event
+      if (rec_flips_left > 0 && chance(cfg_flip_parity_bursts ? 100 : 10)
+          && (!cfg_flip_parity_bursts || bursts[rec_allocs].parity)
+          && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+        // flip an address bit of a record burst, which its event must not show
         automatic int which = rec_allocs;
         automatic int entry = index;
         fork
           begin
             @(negedge clk);
-            u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_ADDR_BIT);
+            u_axw.u_trk.u_trk_ram.flip_bit(entry, cfg_trk_addr_bit);
             bursts[which].trk_flip = 1;
             exp_tracker_reports++;
           end
@@ -2249,6 +2266,9 @@ module tb_axw;
                      - got_resp_reports - got_tracker_reports - got_rf_total,
            lost_reports
            ));
+    end
+    if (cfg_flip_parity_bursts && rec_flips_left != 0) begin
+      fail($sformatf("%0d tracker upsets on bursts with a bad lane never placed", rec_flips_left));
     end
     if (cfg_wq_flips + cfg_flag_flips + cfg_ring_q_flips != 0) begin
       fail($sformatf("%0d, %0d and %0d register file upsets never placed", cfg_wq_flips,
