@@ -1,6 +1,6 @@
 # patrol scrub tests and the upset campaign, on the top-level simulator
 SCRUB_RUNS := scrub_bucket:1 scrub_bucket:2 scrub_pair:1 scrub_context:1 scrub_counter:1 \
-	scrub_prefetch:1 scrub_meet:1 scrub_rewrite:1
+	scrub_prefetch:1 scrub_meet:1 scrub_rewrite:1 campaign_replay:3
 CAMPAIGN_RUNS := campaign:1 campaign:2 campaign:3 campaign:4 campaign:5 campaign:6 \
 	campaign:7 campaign:8
 
@@ -26,7 +26,7 @@ CAMPAIGN_ALLOWED := a_w_parity
 
 # Campaign runs that fail on the current RTL, each a listed known issue of the
 # README. They run and print their state, and their upsets still count.
-CAMPAIGN_KNOWN_FAIL := 3
+CAMPAIGN_KNOWN_FAIL :=
 
 $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	mkdir -p $(TOP_LOGS)
@@ -37,6 +37,16 @@ $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 		tail -n 30 $@.run; \
 		echo " $(CAMPAIGN_KNOWN_FAIL) " | grep -q " $* " || exit 1; \
 		echo "campaign-$*: known failing run"; }
+	mv $@.run $@
+
+# The first upsets of campaign seed 3, up to a tracker address upset in the
+# entry of a burst whose data took an earlier upset, run like a campaign folder.
+$(TOP_LOGS)/campaign_replay-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign_replay-%.done
+	mkdir -p $(TOP_LOGS)
+	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
+		+verilator+coverage+file+$(TOP_LOGS)/campaign_replay-$*.dat \
+		+testdir=$(TOP_CASES)/campaign_replay-$* > $@.run 2>&1 && grep -q "TEST PASSED" $@.run \
+		&& ! grep "%Error" $@.run | grep -v "$(CAMPAIGN_ALLOWED)" || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 
 # A run fails by itself on a changed record without a flag or a bench

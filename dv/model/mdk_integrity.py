@@ -9,7 +9,8 @@ from mdk_stim import random_barcodes
 from mdk_tables import MATCH_ONE, buckets_read
 
 KINDS = ("scrub_bucket", "scrub_pair", "scrub_context", "scrub_counter", "scrub_prefetch",
-         "scrub_meet", "scrub_rewrite", "campaign", "context_meet", "scrub_tracker_traffic")
+         "scrub_meet", "scrub_rewrite", "campaign", "context_meet", "scrub_tracker_traffic",
+         "campaign_replay")
 
 ERR_PAIR_BUCKET = 5
 ERR_TRACKER = 10
@@ -27,6 +28,10 @@ CAMPAIGN_RECORDS = 3000
 CAMPAIGN_UPSETS = 252
 CAMPAIGN_RAMS = ("barcode", "pair", "context", "counter", "store", "wbuf", "prefetch", "tracker")
 CAMPAIGN_WEIGHTS = (22, 10, 16, 16, 14, 10, 6, 6)
+# In the campaign of seed 3, upset 23 (write buffer, stream beat 4428) changes
+# a data byte of record 385, and upset 27 (tracker, beat 4916) flips bit 36 of
+# the address in the entry of that record's burst. The replay stops after it.
+REPLAY_UPSETS = 27
 CAMPAIGN_SHAPES = (
     [(TEMPLATE, 151), (INDEX, 10), (INDEX, 10), (TEMPLATE, 151)],
     [(UMI, 8), (TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (SKIP, 3), (TEMPLATE, 97)],
@@ -399,6 +404,11 @@ def kind_campaign(scenario):
                               chunk_bytes=config.chunk_bytes)
 
 
+def kind_campaign_replay(scenario):
+    kind_campaign(scenario)
+    scenario.campaign = scenario.campaign[:REPLAY_UPSETS]
+
+
 def kind_mixed_setup(scenario, config):
     rng = scenario.rng
     for index_read, (_, length) in enumerate(
@@ -465,6 +475,8 @@ def generate_kind(kind, seed, build, out):
         kind_scrub_meet(scenario)
     elif kind == "campaign":
         kind_campaign(scenario)
+    elif kind == "campaign_replay":
+        kind_campaign_replay(scenario)
     elif kind == "context_meet":
         kind_context_meet(scenario)
     elif kind == "scrub_tracker_traffic":
@@ -478,5 +490,5 @@ def generate_kind(kind, seed, build, out):
     if kind == "context_meet":
         write_context_meet(scenario, out)
         enable_scrub(os.path.join(out, MEET_VARIANT))
-    if kind == "campaign":
+    if kind in ("campaign", "campaign_replay"):
         write_campaign(scenario, out)
