@@ -1185,18 +1185,19 @@ the place of as many port buffers. The worst path with ports
 ends at ``axw_cpl_flags``, from the retirement count through the
 failed-context compare.
 
-Row parity on the four register files was measured the same way, before and
-after. The rows stay inside their 64-bit macros, so no SRAM is added. The
-worst path with ports now ends at ``axw_idle``, from the burst counts through
-the in-flight compare, a path that the parity logic does not touch.
+Row parity on the four register files and the tracker's check byte were
+measured the same way, before and after. The rows stay inside their macros,
+so no SRAM is added. Parity alone gave 7,241 cells, and the check byte adds
+the rest. The worst path with ports now runs from the data parity flag
+store through its row check to ``axw_evt_valid``.
 
 ========================================= ============ ===========
 figure                                    before       after
 ========================================= ============ ===========
-standard cells                            6,847        7,241
+standard cells                            6,847        7,497
 flops                                     1,681        1,712
 clock gates                               28           31
-worst setup slack, ports included         +202.0 ps    +176.2 ps
+worst setup slack, ports included         +202.0 ps    +186.1 ps
 ========================================= ============ ===========
 
 Patrol scrub

@@ -393,6 +393,13 @@ row carries an upset, because the block sends the stored parity on. Campaign
 runs therefore continue past failed assertions, and the make target fails a
 run on any failed assertion other than that one.
 
+``campaign_replay`` (seed 3, in ``make test-scrub``) is the campaign folder
+of seed 3 cut after its first 27 upsets, and runs like a campaign folder. Its
+23rd upset changes a data byte of record 385 in the write buffer, and its
+27th flips address bit 36 in the tracker entry of that record's burst. The
+run passes only if the burst's data parity event still names the record's
+chunk.
+
 ``make test-campaign`` runs 8 folders (seeds 1 to 8), prints every miss,
 the flagged count per RAM and the total, and fails when fewer than 2,000
 upsets were injected or fewer than 99.5 percent of them were flagged. An
@@ -420,6 +427,20 @@ test-axw       mdk_axw and its bench's host memory model
 test-rng       mdk_rng
 test-csr       mdk_csr access rules and error log
 ============== ===============================================================
+
+The manager bench places upsets through the RAM models' ``flip_bit`` hook
+and keeps its own expectation of each outcome. ``wq_upset`` flips a bit of
+a write queue row that has another entry ahead of it. A record burst from
+that row must reach W with its length and every strobe low, leave host
+memory unwritten and raise its data parity event and completion flag.
+``flag_upset`` flips a bit of a written flag store row before the tracker
+reaches its byte, and every burst of that byte must retire as a write error
+(response flags) or with a data parity event (parity flags).
+``ring_q_upset`` flips a bit of a ring write queue row while its write is
+outstanding. Each upset must appear once in the error log with its source
+and row. ``tracker_parity`` flips address bit 36 of the tracker entry of
+bursts that carry a bad lane, and their events must still name their own
+address.
 
 Formal proofs
 -------------
