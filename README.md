@@ -140,10 +140,10 @@ above the flat count.
 | mdk_act | 15,731 | 2,735 | 16,000 |
 | mdk_ctx | 11,036 | 1,763 | 5,000 |
 | mdk_cnt | 14,172 | 3,192 | 18,000 |
-| mdk_axw | 6,846 | 1,681 | 7,500 |
+| mdk_axw | 7,497 | 1,712 | 7,500 |
 | mdk_rng | 4,417 | 488 | 4,500 |
 | mdk_csr | 10,708 | 2,594 | 12,000 |
-| sum | 100,426 | 16,682 | 103,000 |
+| sum | 101,077 | 16,713 | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far. mdk_adp and
