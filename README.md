@@ -176,7 +176,7 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 | full tracker | `tracker_full` passes and writes a completion in the tracker's reserve (253 bursts outstanding at most). No run keeps 256 bursts outstanding, so that cover point stays unhit. |
 | unhit cover points | 11 of 71 (`dv/cover/known_unhit.txt`): free-ring read error responses and their error-log source, upsets of index bytes, template bytes and space-saving entries at the top level, a full tracker (252 and 256 bursts), and full queues for the tracker's ring writes, the prefetch descriptors and both ring response queues. The new directed runs aimed at most of them (`read_error`, `space_upset`, `tracker_full`, `ring_load`) pass but are not yet in the coverage run list of `mk/coverage.mk`, so their hits are not counted. |
 | ingress upset run | `parity_malformed:1` (upsets of index and template bytes between ingress and the record store, then a malformed record) is a listed known failing run. It stops on the ingress checker's `a_beat_parity`, which sees the bit that the bench forces on the ingress output. The bench turns assertions off for that clock edge with `$assertoff`, which does not stop this bound checker in Verilator, so the run still fails there and its expected log entries are not reached. |
-| unflagged record in the campaign | `campaign-3` (a listed known failing campaign run, `CAMPAIGN_KNOWN_FAIL` in `mk/top_integrity.mk`) writes record 385 to host memory changed and without any flag, while every upset of the run is flagged. It first failed after this revision's manager, context and counter changes, and it is not diagnosed. The manager now keeps its per-burst error flags in register-file rows of 16 flags that are rewritten whole, the first place to look for a flag lost between two bursts. This is corrupted data leaving the block unflagged, so a release needs it fixed. |
+| unflagged record in the campaign | In `campaign-3`, upset 23 changes a data byte of record 385 in the write buffer, and upset 27 flips address bit 36 in the tracker entry of that record's burst. The burst's data parity event then named another chunk, so the record's own chunk carried no flag. Tracker entries now carry a check byte that restores a single failed kind, context or address byte, and `campaign-3` is no longer listed as failing. With the RTL before the check byte, `campaign_replay-3` (its first 27 upsets) fails as `campaign-3` did. The manager bench run `tracker_parity` fails without the check byte and passes with it. `campaign-3` and `campaign_replay-3` have not yet been run on the RTL with the check byte. |
 | campaign misses | 4 of 2,016 upsets went unflagged: write-buffer row 110 bit 279 (a parity bit), row 126 bit 111, row 124 bit 119 and row 108 bit 115. Each is printed by its run, and none was diagnosed one by one. Apart from `campaign-3`, no run found a corrupted byte in host memory without a flag. |
 | ring entries | the ring unit keeps its 12 waiting entries in a register file without parity, as it kept them in flops before. An upset there reaches the ring unflagged. |
 | space-saving signature stalls | the space-saving table finds a key by a 12-bit signature held in flops and reads the matching entries from its register file one per cycle. With three or more entries sharing one signature, the decision waits one cycle per extra entry (`cnt_ctx_stall`); random keys meet this in fewer than 1 of 8,000 updates. |
