@@ -79,6 +79,7 @@ module mdk_act (
   localparam integer FILL_W = 5;
   localparam integer COPY_LANES = 2 + MDK_HDR_READ_ID_BYTES;
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
+  localparam integer KEY_ADDR_W = 6;
 
   // Four records may sit between start and commit, which covers the
   // start-to-commit latency of back-to-back 4-beat records.
@@ -164,7 +165,7 @@ module mdk_act (
 
   // error report and status
   output reg act_err_valid;
-  output wire [MDK_ERR_SRC_W-1:0] act_err_src;
+  output reg [MDK_ERR_SRC_W-1:0] act_err_src;
   output reg [MDK_ERR_INDEX_W-1:0] act_err_index;
   output reg [MDK_SEQ_W-1:0] act_err_seq;
   output wire act_idle;
@@ -172,8 +173,12 @@ module mdk_act (
   wire                       start;
   wire                       pair_empty;
   wire                       adp_empty;
+  wire                       key_free;
   wire                       key_pop;
+  wire                       key_ready;
   wire [       HALVES_W-1:0] key_head;
+  wire                       key_perr;
+  wire [     KEY_ADDR_W-1:0] key_row;
   wire [      MDK_CTX_W-1:0] head_ctx;
   wire [  MDK_PROFILE_W-1:0] head_profile;
   wire [    MDK_ROUTE_W-1:0] head_route;
@@ -200,6 +205,7 @@ module mdk_act (
       .adp_res_trimmed (adp_res_trimmed),
       .adp_res_perr    (adp_res_perr),
       .start           (start),
+      .key_free        (key_free),
       .key_pop         (key_pop),
       .pair_empty      (pair_empty),
       .adp_empty       (adp_empty),
@@ -212,7 +218,10 @@ module mdk_act (
       .head_len        (head_len),
       .head_trimmed    (head_trimmed),
       .head_adp_perr   (head_adp_perr),
-      .key_head        (key_head)
+      .key_ready       (key_ready),
+      .key_head        (key_head),
+      .key_perr        (key_perr),
+      .key_row         (key_row)
   );
 
   // slot pointers
@@ -668,26 +677,57 @@ module mdk_act (
       .act_wb_bad      (wb_bad)
   );
 
-  // output parity errors
-  assign act_err_src = MDK_ERR_ACT;
+  // error reports
+  // A bad key is reported in the first cycle without a write buffer report,
+  // and no commit loads while it waits, so neither report is lost.
+  reg                   key_report;
+  wire [KEY_ADDR_W-1:0] key_report_row;
+  wire [ MDK_SEQ_W-1:0] key_report_seq;
+  wire                  key_bad;
+
+  assign key_bad = cmt_load && key_perr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) key_report <= 1'b0;
+    else if (key_bad) key_report <= 1'b1;
+    else if (!wb_bad) key_report <= 1'b0;
+  end
+
+  mdk_greg #(
+      .WIDTH(KEY_ADDR_W + MDK_SEQ_W),
+      .RESET(0)
+  ) u_key_report (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(key_bad),
+      .reg_d ({key_row, cmt_seq}),
+      .reg_q ({key_report_row, key_report_seq})
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_err_valid <= 1'b0;
+      act_err_src   <= MDK_ERR_ACT;
     end else begin
-      act_err_valid <= wb_bad;
+      act_err_valid <= wb_bad || key_report;
+      act_err_src   <= wb_bad ? MDK_ERR_ACT : MDK_ERR_KEY_QUEUE;
     end
   end
 
   always @(posedge clk) begin
-    act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
-    act_err_seq   <= wb_seq;
+    if (wb_bad) begin
+      act_err_index <= {{(MDK_ERR_INDEX_W - MDK_WB_ROW_W) {1'b0}}, act_wb_addr};
+      act_err_seq   <= wb_seq;
+    end else begin
+      act_err_index <= {{(MDK_ERR_INDEX_W - KEY_ADDR_W) {1'b0}}, key_report_row};
+      act_err_seq   <= key_report_seq;
+    end
   end
 
   // commit request
   wire cmt_ready;
 
-  assign cmt_ready = (cmt_ptr != start_ptr) && slot_hdr_done[cmt_slot];
+  assign cmt_ready = (cmt_ptr != start_ptr) && slot_hdr_done[cmt_slot] && key_ready && !key_report;
 
   mdk_act_cmt u_cmt (
       .clk               (clk),
@@ -698,6 +738,7 @@ module mdk_act (
       .act_cmt_to_undet  (cmt_word[SLOT_TO_UNDET]),
       .act_cmt_route_in  (cmt_word[SLOT_ROUTE+:MDK_ROUTE_W]),
       .act_cmt_out_perr  (slot_out_perr[cmt_slot]),
+      .act_cmt_key_perr  (key_perr),
       .act_cmt_bytes     (cmt_word[SLOT_BYTES+:MDK_POS_W]),
       .act_cmt_row_in    (cmt_word[SLOT_ROW+:MDK_WB_ROW_W]),
       .act_cmt_q30_in    (cmt_word[SLOT_Q30+:MDK_POS_W]),
@@ -720,6 +761,7 @@ module mdk_act (
       .act_cmt_seq       (act_cmt_seq)
   );
 
+  assign key_free = !act_cmt_valid || ctx_cmt_ready;
   assign key_pop = cmt_load;
   assign act_cmt_ss_key = key_head;
 

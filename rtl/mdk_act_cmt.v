@@ -7,6 +7,7 @@ module mdk_act_cmt (
     act_cmt_to_undet,
     act_cmt_route_in,
     act_cmt_out_perr,
+    act_cmt_key_perr,
     act_cmt_bytes,
     act_cmt_row_in,
     act_cmt_q30_in,
@@ -48,6 +49,7 @@ module mdk_act_cmt (
   input wire act_cmt_to_undet;
   input wire [MDK_ROUTE_W-1:0] act_cmt_route_in;
   input wire act_cmt_out_perr;
+  input wire act_cmt_key_perr;
   input wire [MDK_POS_W-1:0] act_cmt_bytes;
   input wire [MDK_WB_ROW_W-1:0] act_cmt_row_in;
   input wire [MDK_POS_W-1:0] act_cmt_q30_in;
@@ -79,8 +81,10 @@ module mdk_act_cmt (
   wire                   dropped;
   wire [     ROWS_W-1:0] rows;
 
-  // A parity error at the rewrite output overrides the outcome in the header.
-  assign quar = (act_cmt_pre[MDK_OUTCOME_W-1:0] == MDK_OUT_QUARANTINED) || act_cmt_out_perr;
+  // A parity error at the rewrite output or in the key overrides the outcome
+  // in the header.
+  assign quar = (act_cmt_pre[MDK_OUTCOME_W-1:0] == MDK_OUT_QUARANTINED) || act_cmt_out_perr ||
+      act_cmt_key_perr;
   assign delivered = act_cmt_pre[MDK_OUTCOME_W-1:0] == MDK_OUT_DELIVERED;
   assign outcome = quar ? {1'b1, act_cmt_pre[MDK_OUTB_TRIMMED], act_cmt_pre[MDK_OUTB_ONE_MISMATCH],
       act_cmt_route_in, MDK_OUT_QUARANTINED} : act_cmt_pre;

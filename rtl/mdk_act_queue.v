@@ -14,6 +14,7 @@ module mdk_act_queue (
     adp_res_trimmed,
     adp_res_perr,
     start,
+    key_free,
     key_pop,
     pair_empty,
     adp_empty,
@@ -26,7 +27,10 @@ module mdk_act_queue (
     head_len,
     head_trimmed,
     head_adp_perr,
-    key_head
+    key_ready,
+    key_head,
+    key_perr,
+    key_row
 );
 
   `include "mdk_build.vh"
@@ -42,6 +46,8 @@ module mdk_act_queue (
   localparam integer KEY_ADDR_W = 6;
   localparam integer KEY_DEPTH = 1 << KEY_ADDR_W;
   localparam integer KEY_CNT_W = KEY_ADDR_W + 1;
+  localparam integer KEY_PAR_W = (HALVES_W + 7) / 8;
+  localparam integer KEY_ROW_W = HALVES_W + KEY_PAR_W;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +70,7 @@ module mdk_act_queue (
 
   // head record
   input wire start;
+  input wire key_free;
   input wire key_pop;
   output wire pair_empty;
   output wire adp_empty;
@@ -76,7 +83,10 @@ module mdk_act_queue (
   output wire [READS*MDK_POS_W-1:0] head_len;
   output wire [READS-1:0] head_trimmed;
   output wire head_adp_perr;
+  output wire key_ready;
   output wire [HALVES_W-1:0] key_head;
+  output wire key_perr;
+  output wire [KEY_ADDR_W-1:0] key_row;
 
   wire [    PAIR_W-1:0] pair_head;
   wire [     ADP_W-1:0] adp_head;
@@ -183,31 +193,45 @@ module mdk_act_queue (
   assign adp_head  = adp_or;
 
   // key queue
-  // The key is needed only with the commit request, so it waits in the
-  // register-file macro. Its row is read as the request loads, and the RAM
-  // output holds it until the request is taken. A key is written long before
-  // its commit, so a read never meets the write of its own row.
+  // The head key is read ahead into the register-file output, so that its
+  // parity is known before the commit request loads. The output then holds
+  // the popped key for the request, and the next row is read only once the
+  // request is taken. A row is read only after the edge that writes it, so a
+  // read never meets the write of its own row.
   reg  [ KEY_ADDR_W:0] key_wptr;
   reg  [ KEY_ADDR_W:0] key_rptr;
   wire [KEY_CNT_W-1:0] key_level;
+  reg                  key_held;
+  wire                 key_fetch;
+  wire [KEY_ROW_W-1:0] key_wdata;
+  wire [KEY_ROW_W-1:0] key_rdata;
+  wire [KEY_PAR_W-1:0] key_check;
 
   assign key_level = key_wptr - key_rptr;
   assign key_count = key_level;
   assign key_full  = (key_level == KEY_DEPTH[KEY_CNT_W-1:0]);
   assign key_empty = (key_level == {KEY_CNT_W{1'b0}});
+  assign key_fetch = !key_held && !key_empty && key_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_wptr <= {(KEY_ADDR_W + 1) {1'b0}};
       key_rptr <= {(KEY_ADDR_W + 1) {1'b0}};
+      key_held <= 1'b0;
     end else begin
       if (pair_res_valid) key_wptr <= key_wptr + 1'b1;
       if (key_pop) key_rptr <= key_rptr + 1'b1;
+      if (key_fetch) key_held <= 1'b1;
+      else if (key_pop) key_held <= 1'b0;
     end
   end
 
+  // The keys come from the half-key registers without parity, so it is
+  // generated here.
+  assign key_wdata = {key_parity(pair_res_key), pair_res_key};
+
   mdk_ram_1r1w #(
-      .WIDTH (HALVES_W),
+      .WIDTH (KEY_ROW_W),
       .DEPTH (KEY_DEPTH),
       .ADDR_W(KEY_ADDR_W),
       .MACRO ("fakeregfile_64x64")
@@ -215,11 +239,32 @@ module mdk_act_queue (
       .clk      (clk),
       .ram_wen  (pair_res_valid),
       .ram_waddr(key_wptr[KEY_ADDR_W-1:0]),
-      .ram_wdata(pair_res_key),
-      .ram_ren  (key_pop),
+      .ram_wdata(key_wdata),
+      .ram_ren  (key_fetch),
       .ram_raddr(key_rptr[KEY_ADDR_W-1:0]),
-      .ram_rdata(key_head)
+      .ram_rdata(key_rdata)
   );
+
+  assign key_ready = key_held;
+  assign key_head  = key_rdata[HALVES_W-1:0];
+  assign key_check = key_parity(key_head) ^ key_rdata[KEY_ROW_W-1:HALVES_W];
+  assign key_perr  = |key_check;
+  assign key_row   = key_rptr[KEY_ADDR_W-1:0];
+
+  function [KEY_PAR_W-1:0] key_parity(input [HALVES_W-1:0] key);
+    integer byte_index;
+    integer bit_index;
+    begin
+      key_parity = {KEY_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < KEY_PAR_W; byte_index = byte_index + 1) begin
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          if (byte_index * 8 + bit_index < HALVES_W) begin
+            key_parity[byte_index] = key_parity[byte_index] ^ key[byte_index*8+bit_index];
+          end
+        end
+      end
+    end
+  endfunction
 
   assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr} = pair_head;
 

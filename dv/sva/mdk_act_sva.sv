@@ -21,6 +21,9 @@ module mdk_act_sva #(
     input wire                  key_full,
     input wire                  key_pop,
     input wire                  key_empty,
+    input wire                  key_ready,
+    input wire                  key_perr,
+    input wire                  key_report,
     input wire                  start,
     input wire                  rbuf_hd_valid,
     input wire [           5:0] rbuf_hd_beats,
@@ -79,7 +82,7 @@ module mdk_act_sva #(
     input wire [          47:0] act_cmt_ss_key,
     input wire [          15:0] act_cmt_seq,
     input wire                  act_err_valid,
-    input wire [           3:0] act_err_src,
+    input wire [           4:0] act_err_src,
     input wire                  act_idle,
     input wire [          25:0] st_need,
     input wire [           3:0] st_profile,
@@ -132,9 +135,19 @@ module mdk_act_sva #(
   assert property (!(pair_res_valid && key_full && !key_pop))
   else $error("%m: key queue overflow");
 
-  // The key row is read as the commit request loads.
+  // The head key is read ahead, and a request loads only with it in hand.
   a_key_for_commit :
-  assert property (key_pop |-> !key_empty && cmt_load);
+  assert property (key_pop |-> !key_empty && cmt_load && key_ready);
+
+  a_key_report_holds_commit :
+  assert property (key_report |-> !cmt_load);
+
+  a_key_error_reported :
+  assert property (cmt_load && key_perr |=> key_report);
+
+  a_key_error_quarantines :
+  assert property (cmt_load && key_perr |=> act_cmt_valid && act_cmt_outcome[1:0] == 2'd3 &&
+      !act_cmt_ss_valid);
 
   a_key_held :
   assert property (act_cmt_valid && !ctx_cmt_ready |=> $stable(act_cmt_ss_key));
@@ -350,7 +363,7 @@ module mdk_act_sva #(
 
   // errors and status
   a_err_source :
-  assert property (act_err_valid |-> act_err_src == 4'd6);
+  assert property (act_err_valid |-> act_err_src == 5'd6 || act_err_src == 5'd17);
 
   a_idle_means_empty :
   assert property (act_idle |-> !act_cmt_valid && start_ptr == cmt_ptr && !act_wb_we);
@@ -394,6 +407,9 @@ bind mdk_act mdk_act_sva #(
     .key_full          (u_queue.key_full),
     .key_pop           (key_pop),
     .key_empty         (u_queue.key_empty),
+    .key_ready         (key_ready),
+    .key_perr          (key_perr),
+    .key_report        (key_report),
     .start             (start),
     .rbuf_hd_valid     (rbuf_hd_valid),
     .rbuf_hd_beats     (rbuf_hd_beats),

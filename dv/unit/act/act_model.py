@@ -23,6 +23,7 @@ LANES = 32
 PROFILES = 16
 UMI_MAX = 12
 Q30 = 30
+KEY_ROW_BITS = 48 + 6
 
 # record fields, most significant first, as the bench's packed structs
 PHASE_FIELDS = [
@@ -45,6 +46,7 @@ REC_FIELDS = [
     ("exp_pass", 1), ("exp_fail", 1), ("exp_one_mm", 1), ("exp_trim", 1),
     ("exp_q30", 10), ("exp_yield", 10), ("exp_ss", 1),
     ("row_base", 20), ("err_mask", 32),
+    ("key_upset", 1), ("key_bit", 6),
 ]
 BEAT_FIELDS = [("tag", 96), ("data", 288)]
 
@@ -177,7 +179,8 @@ class Generator:
         self.beats = []
         self.rows = []
         self.stats = {"records": 0, "quarantined": 0, "dropped": 0, "flagged": 0,
-                      "flush": 0, "parity_rows": 0, "empty_body": 0}
+                      "flush": 0, "parity_rows": 0, "empty_body": 0,
+                      "key_upsets": 0}
 
     # one record through the rewrite rules
     def record(self, structure, profiles, rates, over):
@@ -344,7 +347,12 @@ class Generator:
         for r, row in enumerate(out_rows):
             if any(lane_bad(lane) for lane in row):
                 err_mask |= 1 << r
-        quar = quar_pre or err_mask != 0
+        # key queue upset, made by the bench in the stored row
+        key_rate = rates.get("key", 0.0)
+        key_upset = over.get("key_upset", int(key_rate > 0 and rng.random() < key_rate))
+        key_bit = int(rng.integers(0, KEY_ROW_BITS)) if key_upset else 0
+
+        quar = quar_pre or err_mask != 0 or bool(key_upset)
         if quar:
             outcome_final = (OUT_QUARANTINED | (route << 2) | (one_mm << 5) | (trimmed << 6)
                              | (1 << 7))
@@ -363,6 +371,7 @@ class Generator:
         self.stats["flagged"] += int(final == OUT_FLAGGED)
         self.stats["flush"] += int(nbytes % LANES != 0)
         self.stats["parity_rows"] += bin(err_mask).count("1")
+        self.stats["key_upsets"] += key_upset
         self.stats["empty_body"] += int(nbytes == 0)
 
         beat_base = len(self.beats)
@@ -392,6 +401,7 @@ class Generator:
             "exp_ss": int(not quar and route_final in
                           (ROUTE_NO_MATCH, ROUTE_AMBIGUOUS, ROUTE_UNKNOWN_PAIR)),
             "row_base": row_base, "err_mask": err_mask,
+            "key_upset": key_upset, "key_bit": key_bit,
         }))
 
     def phase(self, structure, profiles, count, knobs=None, rates=None, directed=None):
@@ -502,7 +512,7 @@ def build(seed):
 
     # commit at most every fourth cycle and rows released some cycles later
     paced = {"measure": 2, "cmt_spacing": 1, "release_wait": 12}
-    gen.phase(accept, random_profiles(rng, accept), 200, knobs=paced)
+    gen.phase(accept, random_profiles(rng, accept), 200, knobs=paced, rates={"key": 0.05})
     gen.phase(small, random_profiles(rng, small), 300, knobs=paced)
 
     # short records under a slow commit fill every slot before the buffer
@@ -526,10 +536,11 @@ def build(seed):
     for knobs in slow_knobs:
         structure = random_structure(rng)
         gen.phase(structure, random_profiles(rng, structure), 120, knobs=knobs,
-                  rates={"flip": 0.08, "perr": 0.05})
+                  rates={"flip": 0.08, "perr": 0.05, "key": 0.05})
 
     # reset in mid-traffic
-    gen.phase(accept, random_profiles(rng, accept), 120, knobs={"reset_at": 50})
+    gen.phase(accept, random_profiles(rng, accept), 120, knobs={"reset_at": 50},
+              rates={"key": 0.1})
     structure = random_structure(rng)
     gen.phase(structure, random_profiles(rng, structure), 120,
               knobs={"reset_at": 70, "ready_pct": 40, "release_pct": 50})

@@ -69,6 +69,8 @@ module tb_mdk_act;
     logic         exp_ss;
     logic [19:0]  row_base;
     logic [31:0]  err_mask;
+    logic         key_upset;
+    logic [5:0]   key_bit;
   } rec_t;
 
   typedef struct packed {
@@ -148,7 +150,7 @@ module tb_mdk_act;
   wire  [ 47:0] act_cmt_ss_key;
   wire  [ 15:0] act_cmt_seq;
   wire          act_err_valid;
-  wire  [  3:0] act_err_src;
+  wire  [  4:0] act_err_src;
   wire  [ 15:0] act_err_index;
   wire  [ 15:0] act_err_seq;
   wire          act_idle;
@@ -244,6 +246,21 @@ module tb_mdk_act;
   int             rel_queue             [ $];
   int             err_rows              [int][$];
 
+  // key queue upsets, made in the stored row after its write
+  typedef struct {
+    longint due;
+    int     row;
+    int     bit_index;
+  } key_flip_t;
+  typedef struct {
+    int seq;
+    int row;
+  } key_report_t;
+  int             key_pushes = 0;
+  int             key_reports = 0;
+  key_flip_t      key_flip_queue        [ $];
+  key_report_t    key_report_queue      [ $];
+
   // read-pass replay
   int             rp_cur = -1;
   int             rp_beat = 0;
@@ -291,6 +308,9 @@ module tb_mdk_act;
     st_rec_queue.delete();
     rel_queue.delete();
     err_rows.delete();
+    key_pushes = 0;
+    key_flip_queue.delete();
+    key_report_queue.delete();
     rp_cur = -1;
     last_start_cycle = -1;
     exp_first_row = 0;
@@ -323,6 +343,11 @@ module tb_mdk_act;
       pair_res_perr    <= recs[pr_next].pair_perr;
       pair_res_seq     <= recs[pr_next].seq;
       pair_res_key     <= recs[pr_next].key;
+      if (recs[pr_next].key_upset) begin
+        key_flip_queue.push_back('{cycle + 2, key_pushes % 64, int'(recs[pr_next].key_bit)});
+        key_report_queue.push_back('{int'(recs[pr_next].seq), key_pushes % 64});
+      end
+      key_pushes++;
       pr_next++;
     end
     if (adp_go && ad_next < st_next && (ad_next - started) < MDK_INFLIGHT) begin
@@ -359,6 +384,15 @@ module tb_mdk_act;
       end
     end else if (rst_n && running) begin
       feed(1'b0);
+    end
+  end
+
+  // The row is written on the edge after the push and read ahead at the
+  // earliest on the edge after that, so the upset goes in between.
+  always @(negedge clk) begin
+    while (key_flip_queue.size() > 0 && key_flip_queue[0].due <= cycle) begin
+      dut.u_queue.u_key_ram.flip_bit(key_flip_queue[0].row, key_flip_queue[0].bit_index);
+      void'(key_flip_queue.pop_front());
     end
   end
 
@@ -473,7 +507,23 @@ module tb_mdk_act;
         wb_busy[act_wb_addr] = 1'b1;
       end
 
-      if (act_err_valid) begin
+      if (act_err_valid && act_err_src == MDK_ERR_KEY_QUEUE) begin
+        if (key_report_queue.size() == 0) begin
+          fail($sformatf("key queue report for row %0d unexpected", act_err_index));
+        end
+        if (int'(act_err_seq) != key_report_queue[0].seq ||
+            int'(act_err_index) != key_report_queue[0].row) begin
+          fail($sformatf(
+               "key queue report seq %h row %0d, expected seq %h row %0d",
+               act_err_seq,
+               act_err_index,
+               key_report_queue[0].seq,
+               key_report_queue[0].row
+               ));
+        end
+        void'(key_report_queue.pop_front());
+        key_reports++;
+      end else if (act_err_valid) begin
         if (act_err_src != MDK_ERR_ACT) fail("error source");
         err_rows[int'(act_err_seq)].push_back(int'(act_err_index));
         err_total++;
@@ -508,6 +558,8 @@ module tb_mdk_act;
     rec_t r;
     int   row;
     r = recs[cmt_next];
+    // an upset data bit of the key shows in the request as read
+    if (r.key_upset && r.key_bit < HALVES_W) r.key[r.key_bit] = ~r.key[r.key_bit];
     if (cmt_next >= ph_end) fail("commit beyond the phase");
     if (act_cmt_seq !== r.seq) begin
       fail($sformatf("record %0d: commit seq %h, expected %h", cmt_next, act_cmt_seq, r.seq));
@@ -675,6 +727,9 @@ module tb_mdk_act;
       end
       running = 1'b0;
       wait_idle();
+      if (key_report_queue.size() != 0) begin
+        fail($sformatf("phase %0d: %0d key queue reports missing", index, key_report_queue.size()));
+      end
       if (ph.measure != 0) begin
         int permille;
         permille = int'((meas_beats * 1000) / (meas_last - meas_first));
@@ -692,6 +747,8 @@ module tb_mdk_act;
     if (err_rows.size() != 0) fail("parity reports left over");
     $display("tb_mdk_act: %0d records committed, %0d lost to resets, %0d parity reports",
              committed_total, lost, err_total);
+    $display("tb_mdk_act: %0d key queue reports", key_reports);
+    if (key_reports == 0) fail("no key queue upset was reported");
     $display("TEST PASSED");
     $finish;
   end
