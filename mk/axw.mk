@@ -15,7 +15,20 @@ AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:
 	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:71
 RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 events:79
 
+# the ring unit alone, with entries upset in its store
+RNG_BIN := $(RNG_DIR)/obj/Vtb_rng
+RNG_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v \
+	rtl/mdk_rng_queue.v rtl/mdk_rng.v
+RNG_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_rng_sva.sv dv/sva/mdk_rng_ring_sva.sv \
+	dv/unit/axw/tb_rng.sv
+RNG_ALONE_RUNS := upsets:83 upsets:89 upsets_dense:97 clean:101
+
 axw_run = $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
+	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \
+	{ tail -n 20 $(2)/$(subst :,-,$(1)).log; exit 1; }; \
+	grep -q "TEST PASSED" $(2)/$(subst :,-,$(1)).log || exit 1;
+
+rng_run = $(RNG_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
 	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \
 	{ tail -n 20 $(2)/$(subst :,-,$(1)).log; exit 1; }; \
 	grep -q "TEST PASSED" $(2)/$(subst :,-,$(1)).log || exit 1;
@@ -33,7 +46,13 @@ test-axw: $(AXW_BIN)
 	$(foreach run,$(AXW_RUNS),$(call axw_run,$(run),$(AXW_DIR)))
 	@echo "test-axw: PASS"
 
-test-rng: $(AXW_BIN)
+$(RNG_BIN): $(RNG_RTL) $(RNG_DV) $(wildcard rtl/include/*.vh)
+	mkdir -p $(RNG_DIR)
+	$(VERILATOR) $(subst tb_axw,tb_rng,$(AXW_FLAGS)) -Mdir $(RNG_DIR)/obj $(RNG_RTL) $(RNG_DV) \
+		> $(RNG_DIR)/build.log 2>&1 || { tail -n 40 $(RNG_DIR)/build.log; exit 1; }
+
+test-rng: $(AXW_BIN) $(RNG_BIN)
 	mkdir -p $(RNG_DIR)
 	$(foreach run,$(RNG_RUNS),$(call axw_run,$(run),$(RNG_DIR)))
+	$(foreach run,$(RNG_ALONE_RUNS),$(call rng_run,$(run),$(RNG_DIR)))
 	@echo "test-rng: PASS"

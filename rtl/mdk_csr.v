@@ -137,7 +137,11 @@ module mdk_csr (
     axw_err_src,
     axw_err_index,
     axw_err_seq,
-    axw_err_lost
+    axw_err_lost,
+    rng_err_valid,
+    rng_err_src,
+    rng_err_index,
+    rng_err_seq
 );
 
   `include "mdk_build.vh"
@@ -150,7 +154,7 @@ module mdk_csr (
   `include "mdk_csr_map.vh"
   localparam integer STRB_W = DATA_W / 8;
   localparam integer RESP_W = 2;
-  localparam integer SOURCES = 9;
+  localparam integer SOURCES = 10;
   localparam integer BCM_DROP_W = 3;
   localparam integer AXW_LOST_W = 3;
   localparam integer LOST_W = 4;
@@ -324,6 +328,10 @@ module mdk_csr (
   input wire [MDK_ERR_INDEX_W-1:0] axw_err_index;
   input wire [MDK_SEQ_W-1:0] axw_err_seq;
   input wire [AXW_LOST_W-1:0] axw_err_lost;
+  input wire rng_err_valid;
+  input wire [MDK_ERR_SRC_W-1:0] rng_err_src;
+  input wire [MDK_ERR_INDEX_W-1:0] rng_err_index;
+  input wire [MDK_SEQ_W-1:0] rng_err_seq;
 
   // port state
   reg csr_live;
@@ -722,6 +730,7 @@ module mdk_csr (
       .clk(clk),
       .rst_n(rst_n),
       .log_rep_valid({
+        rng_err_valid,
         axw_err_valid,
         cnt_err_valid,
         ctx_err_valid,
@@ -733,6 +742,7 @@ module mdk_csr (
         rbuf_err_valid
       }),
       .log_rep_src({
+        rng_err_src,
         axw_err_src,
         cnt_err_src,
         ctx_err_src,
@@ -744,6 +754,7 @@ module mdk_csr (
         rbuf_err_src
       }),
       .log_rep_index({
+        rng_err_index,
         axw_err_index,
         cnt_err_index,
         ctx_err_index,
@@ -755,6 +766,7 @@ module mdk_csr (
         rbuf_err_index
       }),
       .log_rep_seq({
+        rng_err_seq,
         axw_err_seq,
         cnt_err_seq,
         ctx_err_seq,

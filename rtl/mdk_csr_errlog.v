@@ -16,7 +16,7 @@ module mdk_csr_errlog (
   `include "mdk_build.vh"
   `include "mdk_ring.vh"
 
-  parameter integer SOURCES = 9;
+  parameter integer SOURCES = 10;
   parameter integer LOST_W = 3;
 
   localparam integer ENTRY_W = MDK_ERR_SRC_W + MDK_ERR_INDEX_W + MDK_SEQ_W;

@@ -45,7 +45,11 @@ module mdk_rng (
     rng_evt_prod,
     rng_irq_status,
     rng_idle,
-    irq
+    irq,
+    rng_err_valid,
+    rng_err_src,
+    rng_err_index,
+    rng_err_seq
 );
 
   `include "mdk_build.vh"
@@ -75,7 +79,12 @@ module mdk_rng (
   localparam [TURN_W-1:0] TURN_AXW = 2'd2;
   localparam integer STORE_DEPTH = 16;
   localparam integer STORE_ADDR_W = 4;
-  localparam integer KEPT_W = MDK_RING_ENTRY_W - 1;
+  localparam integer EVT_LOW_W = MDK_EVT_ENTRY_PARITY;
+  localparam integer EVT_TOP_W = 16;
+  localparam integer EVT_KEPT_W = EVT_LOW_W + 2 * WORD_W + EVT_TOP_W;
+  localparam integer ROW_DATA_W = 8 * (((CPL_W > EVT_KEPT_W ? CPL_W : EVT_KEPT_W) + 7) / 8);
+  localparam integer ROW_PAR_W = ROW_DATA_W / 8;
+  localparam integer STORE_W = ROW_DATA_W + ROW_PAR_W;
   localparam integer COAL_W = 17;
   localparam integer TIMER_W = 16;
   localparam integer RINGS = 2;
@@ -145,6 +154,12 @@ module mdk_rng (
   output wire rng_idle;
   output reg irq;
 
+  // error report
+  output reg rng_err_valid;
+  output wire [MDK_ERR_SRC_W-1:0] rng_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] rng_err_index;
+  output wire [MDK_SEQ_W-1:0] rng_err_seq;
+
   reg                            rng_up;
 
   // completion stage
@@ -193,12 +208,18 @@ module mdk_rng (
   // entry store
   wire                           store_wen;
   wire    [    STORE_ADDR_W-1:0] store_waddr;
-  wire    [          KEPT_W-1:0] store_wdata;
+  reg     [      ROW_DATA_W-1:0] store_wrow;
+  wire    [         STORE_W-1:0] store_wdata;
   wire                           store_ren;
   wire    [    STORE_ADDR_W-1:0] store_raddr;
   wire    [    STORE_ADDR_W-1:0] pick_row;
-  wire    [          KEPT_W-1:0] store_rdata;
-  wire    [          KEPT_W-1:0] first_kept;
+  wire    [         STORE_W-1:0] store_rdata;
+  wire    [      ROW_DATA_W-1:0] row_data;
+  wire                           row_perr;
+  wire    [      ROW_DATA_W-1:0] first_data;
+  wire                           first_perr;
+  reg                            check_valid;
+  reg     [    STORE_ADDR_W-1:0] check_row;
 
   // write under way
   wire    [          SLOT_W-1:0] wr_slot;
@@ -378,28 +399,46 @@ module mdk_rng (
   );
 
   // entry store
-  // Completions take rows 0 to 7 and events rows 8 to 11, as formatted
-  // entries without the phase bit. A row is written only while its slot is
+  // Completions take rows 0 to 7 and events rows 8 to 11. A completion row
+  // holds the stage fields and an event row the bits that events can set, each
+  // with the odd parity of every byte. A row is written only while its slot is
   // free and read only while it waits, so no read meets a write of its row.
   assign store_wen   = stage_full || evt_push;
   assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {2'b10, evt_push_slot};
-  assign store_wdata = without_phase(stage_full ? cpl_entry(stage_fields, 1'b0) : evt_push_entry);
+  assign store_wdata = {row_parity(store_wrow), store_wrow};
 
-  // the phase bit is set on the way out
+  always @(*) begin
+    store_wrow = {ROW_DATA_W{1'b0}};
+    if (stage_full) store_wrow[CPL_W-1:0] = stage_fields;
+    else store_wrow[EVT_KEPT_W-1:0] = event_kept(evt_push_entry);
+  end
+
+  // Event sources leave bits 30:24 of word 0 and 31:16 of word 3 clear, and
+  // the phase bit is set on the way out.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [KEPT_W-1:0] without_phase(input [MDK_RING_ENTRY_W-1:0] entry);
+  function [EVT_KEPT_W-1:0] event_kept(input [MDK_RING_ENTRY_W-1:0] entry);
     begin
-      without_phase = {entry[MDK_RING_ENTRY_W-1:MDK_RING_PHASE+1], entry[MDK_RING_PHASE-1:0]};
+      event_kept = {entry[3*WORD_W+:EVT_TOP_W], entry[WORD_W+:2*WORD_W], entry[EVT_LOW_W-1:0]};
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function [ROW_PAR_W-1:0] row_parity(input [ROW_DATA_W-1:0] data);
+    integer byte_index;
+    begin
+      row_parity = {ROW_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < ROW_PAR_W; byte_index = byte_index + 1) begin
+        row_parity[byte_index] = ~^data[8*byte_index+:8];
+      end
+    end
+  endfunction
 
   assign pick_row = pick_cpl ? {1'b0, cpl_cand_slot} : {2'b10, evt_cand_slot};
   assign store_ren = wr_fetch || (wr_load && (pick_cpl || pick_evt));
   assign store_raddr = wr_fetch ? {rng_wr_ring, wr_slot[SLOT_W-1:1], 1'b1} : pick_row;
 
   mdk_ram_1r1w #(
-      .WIDTH (KEPT_W),
+      .WIDTH (STORE_W),
       .DEPTH (STORE_DEPTH),
       .ADDR_W(STORE_ADDR_W),
       .MACRO ("fakeregfile_64x64")
@@ -413,16 +452,43 @@ module mdk_rng (
       .ram_rdata(store_rdata)
   );
 
+  // row check
+  assign row_data = store_rdata[ROW_DATA_W-1:0];
+  assign row_perr = row_parity(row_data) != store_rdata[STORE_W-1:ROW_DATA_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_valid <= 1'b0;
+    else check_valid <= store_ren;
+  end
+
+  always @(posedge clk) begin
+    if (store_ren) check_row <= store_raddr;
+  end
+
+  // A failed row is reported once per read. A retried write reads its row
+  // again and reports it again.
+  assign rng_err_src = MDK_ERR_RING_ENTRY;
+  assign rng_err_seq = {MDK_SEQ_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rng_err_valid <= 1'b0;
+    else rng_err_valid <= check_valid && row_perr;
+  end
+
+  always @(posedge clk) begin
+    rng_err_index <= {{(MDK_ERR_INDEX_W - STORE_ADDR_W) {1'b0}}, check_row};
+  end
+
   // A pair is read in two cycles, and its first entry waits here.
   mdk_greg #(
-      .WIDTH(KEPT_W),
+      .WIDTH(ROW_DATA_W + 1),
       .RESET(0)
   ) u_first (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(wr_fetch),
-      .reg_d (store_rdata),
-      .reg_q (first_kept)
+      .reg_d ({row_perr, row_data}),
+      .reg_q ({first_perr, first_data})
   );
 
   // choose the next write
@@ -488,12 +554,33 @@ module mdk_rng (
   assign wr_log2 = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
   assign wr_phase = ~wr_index[wr_log2];
 
-  assign entry_first = {
-    first_kept[KEPT_W-1:MDK_RING_PHASE], wr_phase, first_kept[MDK_RING_PHASE-1:0]
-  };
-  assign entry_last = {
-    store_rdata[KEPT_W-1:MDK_RING_PHASE], wr_phase, store_rdata[MDK_RING_PHASE-1:0]
-  };
+  assign entry_first = ring_entry(rng_wr_ring, first_data, wr_phase, first_perr);
+  assign entry_last = ring_entry(rng_wr_ring, row_data, wr_phase, row_perr);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [MDK_RING_ENTRY_W-1:0] ring_entry(input ring, input [ROW_DATA_W-1:0] data, input phase,
+                                             input perr);
+    reg [EVT_TOP_W-1:0] top;
+    reg [ 2*WORD_W-1:0] middle;
+    reg [EVT_LOW_W-1:0] low;
+    begin
+      {top, middle, low} = data[EVT_KEPT_W-1:0];
+      if (ring == MDK_RING_CPL[0]) begin
+        ring_entry = cpl_entry(data[CPL_W-1:0], phase, perr);
+      end else begin
+        ring_entry = {
+          {(WORD_W - EVT_TOP_W) {1'b0}},
+          top,
+          middle,
+          phase,
+          {(MDK_RING_PHASE - EVT_LOW_W - 1) {1'b0}},
+          perr,
+          low
+        };
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     if (wr_pair) rng_wr_data = {entry_last, entry_first};
@@ -501,7 +588,7 @@ module mdk_rng (
     else rng_wr_data = {{HALF_W{1'b0}}, entry_last};
   end
 
-  function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
+  function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase, input perr);
     reg [MDK_CTX_W-1:0] ctx_used;
     reg [CHUNK_W-1:0] chunk;
     reg [MDK_RECS_W-1:0] records;
@@ -515,6 +602,7 @@ module mdk_rng (
       ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_used};
       addr = {chunk, {CHUNK_SHIFT{1'b0}}};
       flags = {{(MDK_CPL_FLAG_W - FLAGS_USED_W) {1'b0}}, flags_used};
+      flags[MDK_CPLF_ENTRY_PARITY] = perr;
       cpl_entry = {
         {(WORD_W - MDK_CPL_BYTES_W) {1'b0}},
         bytes,

@@ -390,6 +390,10 @@ module mdk_top (
   wire [          MDK_ERR_INDEX_W-1:0]     axw_err_index;
   wire [                MDK_SEQ_W-1:0]     axw_err_seq;
   wire [                          2:0]     axw_err_lost;
+  wire                                     rng_err_valid;
+  wire [            MDK_ERR_SRC_W-1:0]     rng_err_src;
+  wire [          MDK_ERR_INDEX_W-1:0]     rng_err_index;
+  wire [                MDK_SEQ_W-1:0]     rng_err_seq;
 
   // ingress
   mdk_ing u_ing (
@@ -923,7 +927,11 @@ module mdk_top (
       .rng_evt_prod      (rng_evt_prod),
       .rng_irq_status    (rng_irq_status),
       .rng_idle          (rng_idle),
-      .irq               (irq)
+      .irq               (irq),
+      .rng_err_valid     (rng_err_valid),
+      .rng_err_src       (rng_err_src),
+      .rng_err_index     (rng_err_index),
+      .rng_err_seq       (rng_err_seq)
   );
 
   // registers
@@ -1066,7 +1074,11 @@ module mdk_top (
       .axw_err_src        (axw_err_src),
       .axw_err_index      (axw_err_index),
       .axw_err_seq        (axw_err_seq),
-      .axw_err_lost       (axw_err_lost)
+      .axw_err_lost       (axw_err_lost),
+      .rng_err_valid      (rng_err_valid),
+      .rng_err_src        (rng_err_src),
+      .rng_err_index      (rng_err_index),
+      .rng_err_seq        (rng_err_seq)
   );
 
 endmodule

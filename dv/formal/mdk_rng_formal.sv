@@ -113,6 +113,7 @@ module mdk_rng_formal (
   logic [MDK_IRQ_W-1:0] rng_irq_status;
   logic rng_idle;
   logic irq;
+  logic rng_err_valid;
   logic axw_cpl_valid;
   logic [15:0] axw_cpl_ctx;
   logic [MDK_ADDR_W-1:0] axw_cpl_addr;
@@ -170,13 +171,20 @@ module mdk_rng_formal (
       .rng_evt_prod      (prod[EVT]),
       .rng_irq_status    (rng_irq_status),
       .rng_idle          (rng_idle),
-      .irq               (irq)
+      .irq               (irq),
+      .rng_err_valid     (rng_err_valid),
+      .rng_err_src       (),
+      .rng_err_index     (),
+      .rng_err_seq       ()
   );
 
   // entry contents
   // Each completion carries its number in every field that the ring keeps,
   // and each event carries its source and its number at that source in every
-  // byte, bit 31 included, so a phase bit not written by the unit shows.
+  // byte that an event can set. Bits 31:24 of word 0 and 31:16 of word 3 are
+  // left clear, as by every event source, and the flag bits of a completion
+  // (bit 20) and an event (bit 24) must come out clear, because no row is
+  // upset here.
   function automatic logic [MDK_RING_ENTRY_W-1:0] cpl_entry(input logic [7:0] number,
                                                             input logic phase);
     logic [MDK_RING_ENTRY_W-1:0] entry;
@@ -191,7 +199,7 @@ module mdk_rng_formal (
   endfunction
 
   function automatic logic [MDK_RING_ENTRY_W-1:0] event_entry(input logic [7:0] tag);
-    return {16{tag}};
+    return {16'd0, {10{tag}}, 8'd0, {3{tag}}};
   endfunction
 
   function automatic logic [MDK_RING_ENTRY_W-1:0] event_written(input logic [7:0] tag,
@@ -541,6 +549,11 @@ module mdk_rng_formal (
       a_reset_quiet : assert (!rng_wr_valid && !rng_cpl_ready && evt_ready == '0);
       a_reset_clear : assert (prod[CPL] == '0 && prod[EVT] == '0 && rng_idle);
     end
+  end
+
+  // no row is upset here, so no read fails its check
+  always_comb begin
+    if (rst_n) a_no_entry_report : assert (!rng_err_valid);
   end
 
   // reachability

@@ -171,7 +171,9 @@ endmodule
 
 bind mdk_csr_window mdk_csr_window_sva u_sva (.*);
 
-module mdk_csr_errlog_sva (
+module mdk_csr_errlog_sva #(
+    parameter integer SOURCES = 10
+) (
     clk,
     rst_n,
     log_count,
@@ -188,7 +190,6 @@ module mdk_csr_errlog_sva (
   `include "mdk_build.vh"
   `include "mdk_ring.vh"
 
-  localparam integer SOURCES = 9;
   localparam integer LOG_CNT_W = $clog2(MDK_ERRLOG_DEPTH + 1);
   localparam integer SLOT_CNT_W = $clog2(SOURCES + 1);
 
@@ -228,4 +229,4 @@ module mdk_csr_errlog_sva (
 
 endmodule
 
-bind mdk_csr_errlog mdk_csr_errlog_sva u_sva (.*);
+bind mdk_csr_errlog mdk_csr_errlog_sva #(.SOURCES(SOURCES)) u_sva (.*);

@@ -43,6 +43,8 @@ module mdk_rng_ring_sva (
   localparam int EVT = 1;
   localparam int SOURCES = 3;
   localparam int PHASE = 31;
+  localparam int CPL_FLAG = 20;
+  localparam int EVT_FLAG = 24;
 
   typedef enum logic [1:0] {
     SLOT_SENT,
@@ -106,6 +108,23 @@ module mdk_rng_ring_sva (
     cleared = entry;
     cleared[PHASE] = 1'b0;
     return cleared;
+  endfunction
+
+  // An entry that failed its check in the store is written with its flag set
+  // and its fields as read, which differ from those taken in at most one bit
+  // for a single upset.
+  function automatic logic flagged(input logic ring, input logic [127:0] entry);
+    return ring ? entry[EVT_FLAG] : entry[CPL_FLAG];
+  endfunction
+
+  function automatic logic owed_match(input logic ring, input logic [127:0] entry,
+                                      input logic [127:0] owed);
+    logic [127:0] cleared;
+    cleared = no_phase(entry);
+    if (!flagged(ring, entry)) return cleared == owed;
+    if (ring) cleared[EVT_FLAG] = 1'b0;
+    else cleared[CPL_FLAG] = 1'b0;
+    return $countones(cleared ^ owed) <= 1;
   endfunction
 
   // the offered beat, one 16-byte half at a time
@@ -172,12 +191,12 @@ module mdk_rng_ring_sva (
       // oldest one owed by one of the sources.
       in_order[h] = 1'b0;
       if (is_fresh[h] && !rng_wr_ring) begin
-        in_order[h] = cpl_next < cpl_owed.size() && no_phase(half[h]) == cpl_owed[cpl_next];
+        in_order[h] = cpl_next < cpl_owed.size() && owed_match(1'b0, half[h], cpl_owed[cpl_next]);
         cpl_next++;
       end else if (is_fresh[h]) begin
         for (int s = 0; s < SOURCES; s++) begin
           if (!in_order[h] && evt_next[s] < evt_owed[s].size()
-              && no_phase(half[h]) == evt_owed[s][evt_next[s]]) begin
+              && owed_match(1'b1, half[h], evt_owed[s][evt_next[s]])) begin
             in_order[h] = 1'b1;
             source[h] = s;
           end

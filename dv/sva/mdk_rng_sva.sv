@@ -35,8 +35,26 @@ module mdk_rng_sva (
     input wire         evt_room,
     input wire         evt_push,
     input wire [  2:0] src_valid,
-    input wire [  2:0] src_ready
+    input wire [  2:0] src_ready,
+    input wire [ 15:0] axw_cpl_ctx,
+    input wire [ 47:0] axw_cpl_addr,
+    input wire [  7:0] axw_cpl_flags,
+    input wire [127:0] evt_push_entry,
+    input wire         store_wen,
+    input wire [  3:0] store_waddr,
+    input wire [116:0] store_wdata,
+    input wire [116:0] store_rdata,
+    input wire         check_valid,
+    input wire [  3:0] check_row,
+    input wire         row_perr,
+    input wire         rng_err_valid,
+    input wire [  4:0] rng_err_src,
+    input wire [ 15:0] rng_err_index,
+    input wire [ 15:0] rng_err_seq
 );
+
+  `include "mdk_build.vh"
+
 
   localparam logic [31:0] STRB_LOW = 32'h0000_ffff;
   localparam logic [31:0] STRB_HIGH = 32'hffff_0000;
@@ -125,6 +143,46 @@ module mdk_rng_sva (
   a_irq_registered :
   assert property (irq == $past(|(rng_irq_status & csr_irq_enable)));
 
+  // The store keeps only the bits that a completion or event can set.
+  a_cpl_unkept_clear :
+  assert property (axw_cpl_valid && rng_cpl_ready |-> axw_cpl_ctx[15:MDK_CTX_W] == '0
+      && axw_cpl_addr[11:0] == '0 && axw_cpl_flags[7:4] == '0);
+  a_evt_unkept_clear :
+  assert property (evt_push |-> evt_push_entry[31:24] == '0 && evt_push_entry[127:112] == '0);
+
+  // Against a copy of every row as written, a row read back unchanged passes
+  // its check and a row with one bit changed fails it.
+  logic [116:0] row_written[16];
+  logic [ 15:0] row_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_known <= '0;
+    end else if (store_wen) begin
+      row_written[store_waddr] <= store_wdata;
+      row_known[store_waddr]   <= 1'b1;
+    end
+  end
+
+  a_row_read_written :
+  assert property (check_valid |-> row_known[check_row]);
+  a_row_clean_passes :
+  assert property (check_valid && store_rdata == row_written[check_row] |-> !row_perr);
+  a_row_upset_fails :
+  assert property (check_valid && $countones(
+      store_rdata ^ row_written[check_row]
+  ) == 1 |-> row_perr);
+
+  // one report for every failed read, with its row
+  a_report_failed_read :
+  assert property (check_valid && row_perr |=> rng_err_valid && rng_err_index == 16'($past(
+      check_row
+  )));
+  a_report_only_failed :
+  assert property (rng_err_valid |-> $past(check_valid && row_perr));
+  a_report_fields :
+  assert property (rng_err_valid |-> rng_err_src == 5'd16 && rng_err_seq == '0);
+
   c_pair_write :
   cover property (rng_wr_valid && rng_wr_strb == '1);
   c_cpl_full :
@@ -135,6 +193,8 @@ module mdk_rng_sva (
   cover property (evt_push && $past(evt_push) && $past(evt_push, 2));
   c_completion_beside_event :
   cover property (stage_full && $past(evt_push));
+  c_row_failed :
+  cover property (check_valid && row_perr);
 
 endmodule
 

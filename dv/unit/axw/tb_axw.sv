@@ -1396,11 +1396,10 @@ module tb_axw;
     for (int i = 0; i < cfg_events; i++) begin
       bit [127:0] entry;
       int         gap;
-      entry = {$urandom, $urandom, $urandom, 32'h0};
+      // word 0 bits 31:24 and word 3 bits 31:16 stay clear, as in every source
+      entry = {16'h0, 16'($urandom), $urandom, $urandom, 32'h0};
       entry[7:0] = source == 0 ? MDK_EVT_COUNTERS : MDK_EVT_FREE_BAD;
       entry[23:8] = 16'(i);
-      entry[30:24] = 7'(source);
-      entry[31] = 1'b0;
       gap = i > 0 && cfg_event_gap > 0 ? $urandom % cfg_event_gap : 0;
       if (gap != 0) begin
         if (source == 0) cnt_evt_valid <= 1'b0;

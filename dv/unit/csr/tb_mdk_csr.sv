@@ -9,7 +9,7 @@ module tb_mdk_csr;
   `include "mdk_regs.vh"
 
   localparam integer TBL_DATA_W = MDK_TBL_WORDS * 32;
-  localparam integer SOURCES = 9;
+  localparam integer SOURCES = 10;
   localparam integer WATCHDOG = 2000000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -258,7 +258,11 @@ module tb_mdk_csr;
       .axw_err_src        (err_src[40+:MDK_ERR_SRC_W]),
       .axw_err_index      (err_index[128+:16]),
       .axw_err_seq        (err_seq[128+:16]),
-      .axw_err_lost       (err_axw_lost)
+      .axw_err_lost       (err_axw_lost),
+      .rng_err_valid      (err_valid[9]),
+      .rng_err_src        (err_src[45+:MDK_ERR_SRC_W]),
+      .rng_err_index      (err_index[144+:16]),
+      .rng_err_seq        (err_seq[144+:16])
   );
 
   int cycle = 0;
@@ -1128,7 +1132,7 @@ module tb_mdk_csr;
 
   task automatic test_error_log();
     bit [15:0] overflow_before;
-    // all nine at once, then a burst that overflows
+    // all ten at once, the ring unit last, then a burst that overflows
     @(negedge clk);
     err_valid <= '1;
     for (int u = 0; u < SOURCES; u++) begin

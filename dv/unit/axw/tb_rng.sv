@@ -1,0 +1,436 @@
+module tb_rng;
+
+  `include "mdk_build.vh"
+  `include "mdk_record.vh"
+  `include "mdk_table.vh"
+  `include "mdk_ring.vh"
+  `include "mdk_iface.vh"
+
+  localparam int RING_LOG2 = 4;
+  localparam int RING_SIZE = 1 << RING_LOG2;
+  localparam int STORE_W = 117;
+  localparam int ROW_DATA_W = 104;
+  localparam int CPL_FIELDS_W = MDK_CTX_W + 36 + MDK_RECS_W + MDK_CPL_BYTES_W + 4;
+  localparam int WATCHDOG = 5000;
+  localparam longint CPL_BASE = 48'h0000_1234_5000;
+  localparam longint EVT_BASE = 48'h0000_0abc_d000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  initial #1 rst_n <= 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  longint last_progress = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  string test_name;
+  int cfg_completions;
+  int cfg_events;
+  int cfg_p_upset;
+  int cfg_p_offer;
+  int cfg_lat_max;
+
+  task automatic fail(string message);
+    $fatal(1, "tb_rng: cycle %0d: %s", cycle, message);
+  endtask
+
+  // unit ports
+  logic                        axw_cpl_valid;
+  wire                         rng_cpl_ready;
+  logic [                15:0] axw_cpl_ctx;
+  logic [      MDK_ADDR_W-1:0] axw_cpl_addr;
+  logic [      MDK_RECS_W-1:0] axw_cpl_records;
+  logic [ MDK_CPL_BYTES_W-1:0] axw_cpl_bytes;
+  logic [  MDK_CPL_FLAG_W-1:0] axw_cpl_flags;
+  logic                        cnt_evt_valid;
+  wire                         rng_cnt_evt_ready;
+  logic [MDK_RING_ENTRY_W-1:0] cnt_evt_entry;
+  wire                         rng_wr_valid;
+  logic                        axw_rwr_ready;
+  wire                         rng_wr_ring;
+  wire  [      MDK_ADDR_W-1:0] rng_wr_addr;
+  wire  [      MDK_DATA_W-1:0] rng_wr_data;
+  wire  [      MDK_KEEP_W-1:0] rng_wr_strb;
+  logic                        axw_rwr_done;
+  logic                        axw_rwr_done_ring;
+  logic                        axw_ring_busy;
+  logic [  MDK_RING_IDX_W-1:0] csr_cpl_cons;
+  logic [  MDK_RING_IDX_W-1:0] csr_evt_cons;
+  wire  [  MDK_RING_IDX_W-1:0] rng_cpl_prod;
+  wire  [  MDK_RING_IDX_W-1:0] rng_evt_prod;
+  wire  [       MDK_IRQ_W-1:0] rng_irq_status;
+  wire                         rng_idle;
+  wire                         irq;
+  wire                         rng_err_valid;
+  wire  [   MDK_ERR_SRC_W-1:0] rng_err_src;
+  wire  [ MDK_ERR_INDEX_W-1:0] rng_err_index;
+  wire  [       MDK_SEQ_W-1:0] rng_err_seq;
+
+  mdk_rng u_rng (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_cpl_base      (CPL_BASE),
+      .csr_cpl_log2      (MDK_RING_LOG2_W'(RING_LOG2)),
+      .csr_cpl_cons      (csr_cpl_cons),
+      .csr_evt_base      (EVT_BASE),
+      .csr_evt_log2      (MDK_RING_LOG2_W'(RING_LOG2)),
+      .csr_evt_cons      (csr_evt_cons),
+      .csr_irq_enable    ({MDK_IRQ_W{1'b0}}),
+      .csr_irq_clear     ({MDK_IRQ_W{1'b0}}),
+      .csr_irq_count     (16'd1),
+      .csr_irq_timeout   (16'd0),
+      .csr_errlog_pending(1'b0),
+      .ing_rec_malformed (1'b0),
+      .axw_write_error   (1'b0),
+      .axw_read_error    (1'b0),
+      .axw_cpl_valid     (axw_cpl_valid),
+      .rng_cpl_ready     (rng_cpl_ready),
+      .axw_cpl_ctx       (axw_cpl_ctx),
+      .axw_cpl_addr      (axw_cpl_addr),
+      .axw_cpl_records   (axw_cpl_records),
+      .axw_cpl_bytes     (axw_cpl_bytes),
+      .axw_cpl_flags     (axw_cpl_flags),
+      .cnt_evt_valid     (cnt_evt_valid),
+      .rng_cnt_evt_ready (rng_cnt_evt_ready),
+      .cnt_evt_entry     (cnt_evt_entry),
+      .ctx_evt_valid     (1'b0),
+      .rng_ctx_evt_ready (),
+      .ctx_evt_entry     ('0),
+      .axw_evt_valid     (1'b0),
+      .rng_axw_evt_ready (),
+      .axw_evt_entry     ('0),
+      .rng_wr_valid      (rng_wr_valid),
+      .axw_rwr_ready     (axw_rwr_ready),
+      .rng_wr_ring       (rng_wr_ring),
+      .rng_wr_addr       (rng_wr_addr),
+      .rng_wr_data       (rng_wr_data),
+      .rng_wr_strb       (rng_wr_strb),
+      .axw_rwr_done      (axw_rwr_done),
+      .axw_rwr_done_ring (axw_rwr_done_ring),
+      .axw_rwr_done_err  (1'b0),
+      .axw_ring_busy     (axw_ring_busy),
+      .rng_cpl_prod      (rng_cpl_prod),
+      .rng_evt_prod      (rng_evt_prod),
+      .rng_irq_status    (rng_irq_status),
+      .rng_idle          (rng_idle),
+      .irq               (irq),
+      .rng_err_valid     (rng_err_valid),
+      .rng_err_src       (rng_err_src),
+      .rng_err_index     (rng_err_index),
+      .rng_err_seq       (rng_err_seq)
+  );
+
+  // expected entries
+  // A completion row holds {context, chunk, records, bytes, flags 3:0} and an
+  // event row {word 3 bits 15:0, words 2 and 1, word 0 bits 23:0}, each from
+  // bit 0, with the parity of the 13 data bytes above bit 103.
+  typedef struct {
+    logic [ROW_DATA_W-1:0] row;
+    int                    upset_bit;
+  } owed_t;
+
+  owed_t cpl_owed[$];
+  owed_t evt_owed[$];
+  int cpl_stored = 0;
+  int evt_stored = 0;
+  int cpl_done = 0;
+  int evt_done = 0;
+  int upsets = 0;
+  int flagged = 0;
+  int reports = 0;
+  int report_owed[16];
+
+  function automatic logic [127:0] entry_of(input logic ring, input owed_t owed, input logic phase);
+    logic [ROW_DATA_W-1:0] row;
+    logic [127:0] entry;
+    logic [MDK_CTX_W-1:0] ctx;
+    logic [35:0] chunk;
+    logic [MDK_RECS_W-1:0] records;
+    logic [MDK_CPL_BYTES_W-1:0] bytes;
+    logic [3:0] flags;
+    row = owed.row;
+    if (owed.upset_bit >= 0 && owed.upset_bit < ROW_DATA_W)
+      row[owed.upset_bit] = ~row[owed.upset_bit];
+    entry = '0;
+    if (ring == MDK_RING_CPL[0]) begin
+      {ctx, chunk, records, bytes, flags} = row[CPL_FIELDS_W-1:0];
+      entry[15:0] = 16'(ctx);
+      entry[19:16] = flags;
+      entry[MDK_CPLF_ENTRY_PARITY+16] = owed.upset_bit >= 0;
+      entry[63:32] = {chunk[19:0], 12'd0};
+      entry[79:64] = chunk[35:20];
+      entry[95:80] = 16'(records);
+      entry[127:96] = 32'(bytes);
+    end else begin
+      entry[23:0] = row[23:0];
+      entry[MDK_EVT_ENTRY_PARITY] = owed.upset_bit >= 0;
+      entry[95:32] = row[87:24];
+      entry[111:96] = row[103:88];
+    end
+    entry[MDK_RING_PHASE] = phase;
+    return entry;
+  endfunction
+
+  // completion source
+  logic [CPL_FIELDS_W-1:0] cpl_fields;
+  int cpl_sent = 0;
+
+  task automatic next_completion();
+    axw_cpl_ctx     <= 16'($urandom_range(MDK_CTX_COUNT - 1));
+    axw_cpl_addr    <= {$urandom, $urandom} & 48'hffff_ffff_f000;
+    axw_cpl_records <= MDK_RECS_W'($urandom);
+    axw_cpl_bytes   <= MDK_CPL_BYTES_W'($urandom);
+    axw_cpl_flags   <= 8'($urandom_range(15));
+  endtask
+
+  // event source
+  int evt_sent = 0;
+
+  task automatic next_event();
+    logic [127:0] entry;
+    entry = {16'd0, 16'($urandom), $urandom, $urandom, 8'd0, 24'($urandom)};
+    cnt_evt_entry <= entry;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axw_cpl_valid <= 1'b0;
+      cnt_evt_valid <= 1'b0;
+    end else begin
+      if (axw_cpl_valid && rng_cpl_ready) begin
+        owed_t owed;
+        owed.row = ROW_DATA_W'({
+          axw_cpl_ctx[MDK_CTX_W-1:0],
+          axw_cpl_addr[47:12],
+          axw_cpl_records,
+          axw_cpl_bytes,
+          axw_cpl_flags[3:0]
+        });
+        owed.upset_bit = -1;
+        cpl_owed.push_back(owed);
+        cpl_sent++;
+        axw_cpl_valid <= 1'b0;
+      end
+      if (cnt_evt_valid && rng_cnt_evt_ready) begin
+        owed_t owed;
+        owed.row = {cnt_evt_entry[111:96], cnt_evt_entry[95:32], cnt_evt_entry[23:0]};
+        owed.upset_bit = -1;
+        evt_owed.push_back(owed);
+        evt_sent++;
+        cnt_evt_valid <= 1'b0;
+      end
+      if ((!axw_cpl_valid || rng_cpl_ready) && cpl_sent + 32'(axw_cpl_valid && rng_cpl_ready)
+          < cfg_completions && $urandom_range(
+              99
+          ) < cfg_p_offer) begin
+        axw_cpl_valid <= 1'b1;
+        next_completion();
+      end
+      if ((!cnt_evt_valid || rng_cnt_evt_ready) && evt_sent + 32'(cnt_evt_valid && rng_cnt_evt_ready)
+          < cfg_events && $urandom_range(
+              99
+          ) < cfg_p_offer) begin
+        cnt_evt_valid <= 1'b1;
+        next_event();
+      end
+    end
+  end
+
+  // Upsets are made at the falling edge after the store write, before the
+  // row can be read. Rows 0 to 7 take completions and 8 to 11 events, each in
+  // the order the unit took them.
+  int written_row = -1;
+
+  always @(posedge clk) begin
+    written_row = (rst_n && u_rng.store_wen) ? int'(u_rng.store_waddr) : -1;
+  end
+
+  always @(negedge clk) begin
+    if (written_row >= 0) begin
+      int bit_index;
+      bit upset;
+      upset = $urandom_range(99) < cfg_p_upset;
+      bit_index = upset ? $urandom_range(STORE_W - 1) : -1;
+      if (written_row < 8) begin
+        if (cpl_stored - cpl_done >= cpl_owed.size())
+          fail("completion row written with none taken");
+        cpl_owed[cpl_stored-cpl_done].upset_bit = bit_index;
+        cpl_stored++;
+      end else begin
+        if (evt_stored - evt_done >= evt_owed.size()) fail("event row written with none taken");
+        evt_owed[evt_stored-evt_done].upset_bit = bit_index;
+        evt_stored++;
+      end
+      if (upset) begin
+        u_rng.u_store.flip_bit(written_row, bit_index);
+        report_owed[written_row]++;
+        upsets++;
+      end
+      written_row = -1;
+    end
+  end
+
+  // manager
+  // A taken beat is held for one to three cycles with busy set, and its
+  // response comes, in order, some cycles after that.
+  typedef struct {
+    longint due;
+    logic   ring;
+  } response_t;
+
+  response_t responses[$];
+  int busy_left = 0;
+  logic [127:0] ring_mem[2][RING_SIZE];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axw_rwr_ready <= 1'b0;
+      axw_ring_busy <= 1'b0;
+      axw_rwr_done  <= 1'b0;
+      busy_left = 0;
+    end else begin
+      axw_rwr_done <= 1'b0;
+      if (responses.size() > 0 && responses[0].due <= cycle) begin
+        axw_rwr_done      <= 1'b1;
+        axw_rwr_done_ring <= responses[0].ring;
+        void'(responses.pop_front());
+      end
+
+      if (rng_wr_valid && axw_rwr_ready) begin
+        longint base;
+        longint place;
+        base = rng_wr_ring ? EVT_BASE : CPL_BASE;
+        for (int half = 0; half < 2; half++) begin
+          if (rng_wr_strb[16*half]) begin
+            place = (longint'(rng_wr_addr) + 16 * half - base) / 16;
+            if (place < 0 || place >= RING_SIZE)
+              fail($sformatf("ring write outside the ring at %h", rng_wr_addr));
+            ring_mem[rng_wr_ring][place] = rng_wr_data[128*half+:128];
+          end
+        end
+        busy_left = 1 + $urandom_range(2);
+        responses.push_back('{cycle + busy_left + 1 + $urandom_range(cfg_lat_max), rng_wr_ring});
+        axw_rwr_ready <= 1'b0;
+        axw_ring_busy <= 1'b1;
+      end else if (busy_left > 0) begin
+        busy_left--;
+        if (busy_left == 0) begin
+          axw_ring_busy <= 1'b0;
+          axw_rwr_ready <= 1'b1;
+        end
+      end else begin
+        axw_rwr_ready <= 1'b1;
+      end
+    end
+  end
+
+  // host
+  // Every entry that a producer index passes is compared at once, and the
+  // host frees it in the same cycle.
+
+  task automatic consume(input logic ring, input logic [MDK_RING_IDX_W-1:0] index);
+    owed_t owed;
+    logic [127:0] want;
+    logic [127:0] seen;
+    if (ring == MDK_RING_CPL[0]) begin
+      if (cpl_owed.size() == 0) fail("completion produced with none owed");
+      owed = cpl_owed.pop_front();
+      cpl_done++;
+    end else begin
+      if (evt_owed.size() == 0) fail("event produced with none owed");
+      owed = evt_owed.pop_front();
+      evt_done++;
+    end
+    want = entry_of(ring, owed, !index[RING_LOG2]);
+    seen = ring_mem[ring][index[RING_LOG2-1:0]];
+    if (seen !== want) begin
+      fail($sformatf(
+           "%s entry %0d (upset bit %0d): %h, expected %h",
+           ring ? "event" : "completion",
+           index,
+           owed.upset_bit,
+           seen,
+           want
+           ));
+    end
+    if (owed.upset_bit >= 0) flagged++;
+    last_progress = cycle;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      csr_cpl_cons <= '0;
+      csr_evt_cons <= '0;
+    end else begin
+      for (logic [MDK_RING_IDX_W-1:0] index = csr_cpl_cons; index != rng_cpl_prod; index++) begin
+        consume(MDK_RING_CPL[0], index);
+      end
+      for (logic [MDK_RING_IDX_W-1:0] index = csr_evt_cons; index != rng_evt_prod; index++) begin
+        consume(MDK_RING_EVT[0], index);
+      end
+      csr_cpl_cons <= rng_cpl_prod;
+      csr_evt_cons <= rng_evt_prod;
+    end
+  end
+
+  // error reports
+  always @(posedge clk) begin
+    if (rst_n && rng_err_valid) begin
+      if (rng_err_src != MDK_ERR_RING_ENTRY || rng_err_seq != '0) begin
+        fail($sformatf("report source %0d sequence %0d", rng_err_src, rng_err_seq));
+      end
+      if (rng_err_index >= 16 || report_owed[rng_err_index] == 0) begin
+        fail($sformatf("report for row %0d, which was not upset", rng_err_index));
+      end
+      report_owed[rng_err_index]--;
+      reports++;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "upsets";
+    cfg_completions = 400;
+    cfg_events = 400;
+    cfg_p_upset = 20;
+    cfg_p_offer = 70;
+    cfg_lat_max = 20;
+    case (test_name)
+      "upsets": ;
+      "upsets_dense": begin
+        cfg_p_upset = 60;
+        cfg_p_offer = 100;
+        cfg_lat_max = 4;
+      end
+      "clean":  cfg_p_upset = 0;
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+    for (int row = 0; row < 16; row++) report_owed[row] = 0;
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (cpl_done < cfg_completions || evt_done < cfg_events) begin
+      @(posedge clk);
+      if (cycle - last_progress > WATCHDOG) begin
+        fail($sformatf("stalled with %0d completions and %0d events written", cpl_done, evt_done));
+      end
+    end
+    repeat (20) @(posedge clk);
+
+    if (!rng_idle) fail("unit not idle at the end");
+    for (int row = 0; row < 16; row++) begin
+      if (report_owed[row] != 0)
+        fail($sformatf("row %0d: %0d reports missing", row, report_owed[row]));
+    end
+    if (flagged != upsets || reports != upsets) begin
+      fail($sformatf("%0d upsets, %0d entries flagged, %0d reports", upsets, flagged, reports));
+    end
+    if (cfg_p_upset != 0 && upsets == 0) fail("no upset was made");
+    $display("tb_rng: %0d completions, %0d events, %0d upsets flagged and reported", cpl_done,
+             evt_done, upsets);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
