@@ -47,9 +47,7 @@ module mdk_rng (
     rng_idle,
     irq,
     rng_err_valid,
-    rng_err_src,
-    rng_err_index,
-    rng_err_seq
+    rng_err_row
 );
 
   `include "mdk_build.vh"
@@ -60,7 +58,6 @@ module mdk_rng (
 
   localparam integer CTX16_W = 16;
   localparam integer WORD_W = 32;
-  localparam integer HALF_W = MDK_DATA_W / 2;
   localparam integer HALF_KEEP_W = MDK_KEEP_W / 2;
   localparam integer IDX_W = MDK_RING_IDX_W;
   localparam integer CHUNK_SHIFT = 12;
@@ -82,7 +79,9 @@ module mdk_rng (
   localparam integer EVT_LOW_W = MDK_EVT_ENTRY_PARITY;
   localparam integer EVT_TOP_W = 16;
   localparam integer EVT_KEPT_W = EVT_LOW_W + 2 * WORD_W + EVT_TOP_W;
-  localparam integer ROW_DATA_W = 8 * (((CPL_W > EVT_KEPT_W ? CPL_W : EVT_KEPT_W) + 7) / 8);
+  localparam integer ROW_DATA_W = EVT_KEPT_W;
+  localparam integer CPL_SPARE = EVT_LOW_W;
+  localparam integer CPL_BYTES_TOP = 3 * WORD_W + EVT_TOP_W;
   localparam integer ROW_PAR_W = ROW_DATA_W / 8;
   localparam integer STORE_W = ROW_DATA_W + ROW_PAR_W;
   localparam integer COAL_W = 17;
@@ -154,11 +153,9 @@ module mdk_rng (
   output wire rng_idle;
   output reg irq;
 
-  // error report
+  // error report, logged with source 16 and sequence 0
   output reg rng_err_valid;
-  output wire [MDK_ERR_SRC_W-1:0] rng_err_src;
-  output reg [MDK_ERR_INDEX_W-1:0] rng_err_index;
-  output wire [MDK_SEQ_W-1:0] rng_err_seq;
+  output reg [STORE_ADDR_W-1:0] rng_err_row;
 
   reg                            rng_up;
 
@@ -399,29 +396,39 @@ module mdk_rng (
   );
 
   // entry store
-  // Completions take rows 0 to 7 and events rows 8 to 11. A completion row
-  // holds the stage fields and an event row the bits that events can set, each
-  // with the odd parity of every byte. A row is written only while its slot is
-  // free and read only while it waits, so no read meets a write of its row.
+  // Completions take rows 0 to 7 and events rows 8 to 11, as formatted entries
+  // without the bits that no entry can set, and with the odd parity of every
+  // byte. A row is written only while its slot is free and read only while it
+  // waits, so no read meets a write of its row.
   assign store_wen   = stage_full || evt_push;
   assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {2'b10, evt_push_slot};
   assign store_wdata = {row_parity(store_wrow), store_wrow};
 
   always @(*) begin
     store_wrow = {ROW_DATA_W{1'b0}};
-    if (stage_full) store_wrow[CPL_W-1:0] = stage_fields;
-    else store_wrow[EVT_KEPT_W-1:0] = event_kept(evt_push_entry);
+    if (stage_full) store_wrow = cpl_kept(stage_fields);
+    else store_wrow = event_kept(evt_push_entry);
   end
 
-  // Event sources leave bits 30:24 of word 0 and 31:16 of word 3 clear, and
-  // the phase bit is set on the way out.
+  // Event sources leave bits 31:24 of word 0 and 31:16 of word 3 clear.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [EVT_KEPT_W-1:0] event_kept(input [MDK_RING_ENTRY_W-1:0] entry);
+  function [ROW_DATA_W-1:0] event_kept(input [MDK_RING_ENTRY_W-1:0] entry);
     begin
       event_kept = {entry[3*WORD_W+:EVT_TOP_W], entry[WORD_W+:2*WORD_W], entry[EVT_LOW_W-1:0]};
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A completion uses the event layout. The top bit of its byte count does not
+  // fit and takes the place of address bit 0, which no chunk sets.
+  function [ROW_DATA_W-1:0] cpl_kept(input [CPL_W-1:0] fields);
+    reg [MDK_RING_ENTRY_W-1:0] entry;
+    begin
+      entry = cpl_entry(fields, 1'b0, 1'b0);
+      cpl_kept = event_kept(entry);
+      cpl_kept[CPL_SPARE] = entry[CPL_BYTES_TOP];
+    end
+  endfunction
 
   function [ROW_PAR_W-1:0] row_parity(input [ROW_DATA_W-1:0] data);
     integer byte_index;
@@ -467,16 +474,13 @@ module mdk_rng (
 
   // A failed row is reported once per read. A retried write reads its row
   // again and reports it again.
-  assign rng_err_src = MDK_ERR_RING_ENTRY;
-  assign rng_err_seq = {MDK_SEQ_W{1'b0}};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rng_err_valid <= 1'b0;
     else rng_err_valid <= check_valid && row_perr;
   end
 
   always @(posedge clk) begin
-    rng_err_index <= {{(MDK_ERR_INDEX_W - STORE_ADDR_W) {1'b0}}, check_row};
+    rng_err_row <= check_row;
   end
 
   // A pair is read in two cycles, and its first entry waits here.
@@ -557,35 +561,35 @@ module mdk_rng (
   assign entry_first = ring_entry(rng_wr_ring, first_data, wr_phase, first_perr);
   assign entry_last = ring_entry(rng_wr_ring, row_data, wr_phase, row_perr);
 
-  /* verilator lint_off UNUSEDSIGNAL */
   function [MDK_RING_ENTRY_W-1:0] ring_entry(input ring, input [ROW_DATA_W-1:0] data, input phase,
                                              input perr);
     reg [EVT_TOP_W-1:0] top;
     reg [ 2*WORD_W-1:0] middle;
     reg [EVT_LOW_W-1:0] low;
     begin
-      {top, middle, low} = data[EVT_KEPT_W-1:0];
+      {top, middle, low} = data;
+      ring_entry = {
+        {(WORD_W - EVT_TOP_W) {1'b0}},
+        top,
+        middle,
+        phase,
+        {(MDK_RING_PHASE - EVT_LOW_W) {1'b0}},
+        low
+      };
       if (ring == MDK_RING_CPL[0]) begin
-        ring_entry = cpl_entry(data[CPL_W-1:0], phase, perr);
+        ring_entry[WORD_W] = 1'b0;
+        ring_entry[CPL_BYTES_TOP] = data[CPL_SPARE];
+        ring_entry[CTX16_W+MDK_CPLF_ENTRY_PARITY] = perr;
       end else begin
-        ring_entry = {
-          {(WORD_W - EVT_TOP_W) {1'b0}},
-          top,
-          middle,
-          phase,
-          {(MDK_RING_PHASE - EVT_LOW_W - 1) {1'b0}},
-          perr,
-          low
-        };
+        ring_entry[MDK_EVT_ENTRY_PARITY] = perr;
       end
     end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
+  // A single entry is placed in both halves and the strobes select one. The
+  // other half is never written, and no gating is needed on 128 data bits.
   always @(*) begin
-    if (wr_pair) rng_wr_data = {entry_last, entry_first};
-    else if (wr_entry_addr[ENTRY_SHIFT]) rng_wr_data = {entry_last, {HALF_W{1'b0}}};
-    else rng_wr_data = {{HALF_W{1'b0}}, entry_last};
+    rng_wr_data = {entry_last, wr_pair ? entry_first : entry_last};
   end
 
   function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase, input perr);

@@ -72,6 +72,7 @@ module mdk_top (
   localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
   localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
   localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
+  localparam integer RNG_ROW_W = 4;
   localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
   localparam integer POS0_W = MDK_POS_W + 1;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;
@@ -391,9 +392,7 @@ module mdk_top (
   wire [                MDK_SEQ_W-1:0]     axw_err_seq;
   wire [                          2:0]     axw_err_lost;
   wire                                     rng_err_valid;
-  wire [            MDK_ERR_SRC_W-1:0]     rng_err_src;
-  wire [          MDK_ERR_INDEX_W-1:0]     rng_err_index;
-  wire [                MDK_SEQ_W-1:0]     rng_err_seq;
+  wire [                RNG_ROW_W-1:0]     rng_err_row;
 
   // ingress
   mdk_ing u_ing (
@@ -929,9 +928,7 @@ module mdk_top (
       .rng_idle          (rng_idle),
       .irq               (irq),
       .rng_err_valid     (rng_err_valid),
-      .rng_err_src       (rng_err_src),
-      .rng_err_index     (rng_err_index),
-      .rng_err_seq       (rng_err_seq)
+      .rng_err_row       (rng_err_row)
   );
 
   // registers
@@ -1076,9 +1073,9 @@ module mdk_top (
       .axw_err_seq        (axw_err_seq),
       .axw_err_lost       (axw_err_lost),
       .rng_err_valid      (rng_err_valid),
-      .rng_err_src        (rng_err_src),
-      .rng_err_index      (rng_err_index),
-      .rng_err_seq        (rng_err_seq)
+      .rng_err_src        (MDK_ERR_RING_ENTRY),
+      .rng_err_index      ({{(MDK_ERR_INDEX_W - RNG_ROW_W) {1'b0}}, rng_err_row}),
+      .rng_err_seq        ({MDK_SEQ_W{1'b0}})
   );
 
 endmodule

@@ -173,9 +173,7 @@ module mdk_rng_formal (
       .rng_idle          (rng_idle),
       .irq               (irq),
       .rng_err_valid     (rng_err_valid),
-      .rng_err_src       (),
-      .rng_err_index     (),
-      .rng_err_seq       ()
+      .rng_err_row       ()
   );
 
   // entry contents

@@ -48,9 +48,7 @@ module mdk_rng_sva (
     input wire [  3:0] check_row,
     input wire         row_perr,
     input wire         rng_err_valid,
-    input wire [  4:0] rng_err_src,
-    input wire [ 15:0] rng_err_index,
-    input wire [ 15:0] rng_err_seq
+    input wire [  3:0] rng_err_row
 );
 
   `include "mdk_build.vh"
@@ -77,8 +75,8 @@ module mdk_rng_sva (
   // the manager reads a granted beat from here until it reaches W
   a_beat_held :
   assert property (axw_ring_busy |-> !rng_wr_valid && $stable({rng_wr_data, rng_wr_strb}));
-  a_unused_half_zero :
-  assert property (rng_wr_valid && rng_wr_strb == STRB_LOW |-> rng_wr_data[255:128] == '0);
+  a_single_in_both_halves :
+  assert property (rng_wr_valid && rng_wr_strb != '1 |-> rng_wr_data[255:128] == rng_wr_data[127:0]);
 
   // every response belongs to a write of that ring
   a_done_expected :
@@ -175,13 +173,9 @@ module mdk_rng_sva (
 
   // one report for every failed read, with its row
   a_report_failed_read :
-  assert property (check_valid && row_perr |=> rng_err_valid && rng_err_index == 16'($past(
-      check_row
-  )));
+  assert property (check_valid && row_perr |=> rng_err_valid && rng_err_row == $past(check_row));
   a_report_only_failed :
   assert property (rng_err_valid |-> $past(check_valid && row_perr));
-  a_report_fields :
-  assert property (rng_err_valid |-> rng_err_src == 5'd16 && rng_err_seq == '0);
 
   c_pair_write :
   cover property (rng_wr_valid && rng_wr_strb == '1);

@@ -10,7 +10,6 @@ module tb_rng;
   localparam int RING_SIZE = 1 << RING_LOG2;
   localparam int STORE_W = 117;
   localparam int ROW_DATA_W = 104;
-  localparam int CPL_FIELDS_W = MDK_CTX_W + 36 + MDK_RECS_W + MDK_CPL_BYTES_W + 4;
   localparam int WATCHDOG = 5000;
   localparam longint CPL_BASE = 48'h0000_1234_5000;
   localparam longint EVT_BASE = 48'h0000_0abc_d000;
@@ -63,9 +62,7 @@ module tb_rng;
   wire                         rng_idle;
   wire                         irq;
   wire                         rng_err_valid;
-  wire  [   MDK_ERR_SRC_W-1:0] rng_err_src;
-  wire  [ MDK_ERR_INDEX_W-1:0] rng_err_index;
-  wire  [       MDK_SEQ_W-1:0] rng_err_seq;
+  wire  [                 3:0] rng_err_row;
 
   mdk_rng u_rng (
       .clk               (clk),
@@ -116,15 +113,14 @@ module tb_rng;
       .rng_idle          (rng_idle),
       .irq               (irq),
       .rng_err_valid     (rng_err_valid),
-      .rng_err_src       (rng_err_src),
-      .rng_err_index     (rng_err_index),
-      .rng_err_seq       (rng_err_seq)
+      .rng_err_row       (rng_err_row)
   );
 
   // expected entries
-  // A completion row holds {context, chunk, records, bytes, flags 3:0} and an
-  // event row {word 3 bits 15:0, words 2 and 1, word 0 bits 23:0}, each from
-  // bit 0, with the parity of the 13 data bytes above bit 103.
+  // A row holds word 0 bits 23:0, words 1 and 2 and word 3 bits 15:0 of the
+  // entry from bit 0, with the parity of the 13 data bytes above bit 103. A
+  // completion keeps bit 16 of its byte count in row bit 24, the place of
+  // address bit 0.
   typedef struct {
     logic [ROW_DATA_W-1:0] row;
     int                    upset_bit;
@@ -141,39 +137,47 @@ module tb_rng;
   int reports = 0;
   int report_owed[16];
 
+  function automatic logic [ROW_DATA_W-1:0] row_of(input logic ring, input logic [127:0] entry);
+    logic [ROW_DATA_W-1:0] row;
+    row = {entry[111:96], entry[95:32], entry[23:0]};
+    if (ring == MDK_RING_CPL[0]) row[24] = entry[112];
+    return row;
+  endfunction
+
   function automatic logic [127:0] entry_of(input logic ring, input owed_t owed, input logic phase);
     logic [ROW_DATA_W-1:0] row;
     logic [127:0] entry;
-    logic [MDK_CTX_W-1:0] ctx;
-    logic [35:0] chunk;
-    logic [MDK_RECS_W-1:0] records;
-    logic [MDK_CPL_BYTES_W-1:0] bytes;
-    logic [3:0] flags;
     row = owed.row;
     if (owed.upset_bit >= 0 && owed.upset_bit < ROW_DATA_W)
       row[owed.upset_bit] = ~row[owed.upset_bit];
     entry = '0;
+    entry[23:0] = row[23:0];
+    entry[95:32] = row[87:24];
+    entry[111:96] = row[103:88];
     if (ring == MDK_RING_CPL[0]) begin
-      {ctx, chunk, records, bytes, flags} = row[CPL_FIELDS_W-1:0];
-      entry[15:0] = 16'(ctx);
-      entry[19:16] = flags;
-      entry[MDK_CPLF_ENTRY_PARITY+16] = owed.upset_bit >= 0;
-      entry[63:32] = {chunk[19:0], 12'd0};
-      entry[79:64] = chunk[35:20];
-      entry[95:80] = 16'(records);
-      entry[127:96] = 32'(bytes);
+      entry[32] = 1'b0;
+      entry[112] = row[24];
+      entry[16+MDK_CPLF_ENTRY_PARITY] = owed.upset_bit >= 0;
     end else begin
-      entry[23:0] = row[23:0];
       entry[MDK_EVT_ENTRY_PARITY] = owed.upset_bit >= 0;
-      entry[95:32] = row[87:24];
-      entry[111:96] = row[103:88];
     end
     entry[MDK_RING_PHASE] = phase;
     return entry;
   endfunction
 
+  function automatic logic [127:0] cpl_written();
+    logic [127:0] entry;
+    entry = '0;
+    entry[15:0] = 16'(axw_cpl_ctx[MDK_CTX_W-1:0]);
+    entry[19:16] = axw_cpl_flags[3:0];
+    entry[63:32] = {axw_cpl_addr[31:12], 12'd0};
+    entry[79:64] = axw_cpl_addr[47:32];
+    entry[95:80] = 16'(axw_cpl_records);
+    entry[127:96] = 32'(axw_cpl_bytes);
+    return entry;
+  endfunction
+
   // completion source
-  logic [CPL_FIELDS_W-1:0] cpl_fields;
   int cpl_sent = 0;
 
   task automatic next_completion();
@@ -200,13 +204,7 @@ module tb_rng;
     end else begin
       if (axw_cpl_valid && rng_cpl_ready) begin
         owed_t owed;
-        owed.row = ROW_DATA_W'({
-          axw_cpl_ctx[MDK_CTX_W-1:0],
-          axw_cpl_addr[47:12],
-          axw_cpl_records,
-          axw_cpl_bytes,
-          axw_cpl_flags[3:0]
-        });
+        owed.row = row_of(MDK_RING_CPL[0], cpl_written());
         owed.upset_bit = -1;
         cpl_owed.push_back(owed);
         cpl_sent++;
@@ -214,7 +212,7 @@ module tb_rng;
       end
       if (cnt_evt_valid && rng_cnt_evt_ready) begin
         owed_t owed;
-        owed.row = {cnt_evt_entry[111:96], cnt_evt_entry[95:32], cnt_evt_entry[23:0]};
+        owed.row = row_of(MDK_RING_EVT[0], cnt_evt_entry);
         owed.upset_bit = -1;
         evt_owed.push_back(owed);
         evt_sent++;
@@ -377,13 +375,10 @@ module tb_rng;
   // error reports
   always @(posedge clk) begin
     if (rst_n && rng_err_valid) begin
-      if (rng_err_src != MDK_ERR_RING_ENTRY || rng_err_seq != '0) begin
-        fail($sformatf("report source %0d sequence %0d", rng_err_src, rng_err_seq));
+      if (report_owed[rng_err_row] == 0) begin
+        fail($sformatf("report for row %0d, which was not upset", rng_err_row));
       end
-      if (rng_err_index >= 16 || report_owed[rng_err_index] == 0) begin
-        fail($sformatf("report for row %0d, which was not upset", rng_err_index));
-      end
-      report_owed[rng_err_index]--;
+      report_owed[rng_err_row]--;
       reports++;
     end
   end
