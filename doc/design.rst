@@ -572,8 +572,8 @@ decision 16      context, profile, route, one-mismatch bit, at start
                  lookup parity error
 adapter  16      trimmed length and trimmed bit of each     at start
                  template read, parity error
-key      64      ``pair_res_key``                           when the commit
-                                                            request loads
+key      64      ``pair_res_key`` and the odd parity of     when the commit
+                 each of its bytes                          request loads
 ======== ======= ========================================== =================
 
 The decision and adapter queues leave together at start and share one binary
@@ -586,13 +586,29 @@ counted back from the last start. The bound checker asserts that every
 ``pair_res_seq`` follows the one before it.
 
 The key is needed only with the commit request. It is written into one
-``fakeregfile_64x64`` macro (4,096 bits, 48 of 64 columns used) through
-``mdk_ram_1r1w`` and does not pass through the record slots. Its row is read
-in the cycle in which the commit request loads, and the macro output, which
-holds until the next read, drives ``act_cmt_ss_key`` while the request waits
-for ``ctx_cmt_ready``. At most 20 keys wait in the macro (16 records waiting
-for their start and four in slots), and the write pointer therefore cannot
-reach the row being read. The key rows carry no parity.
+``fakeregfile_64x64`` macro (4,096 bits, 54 of 64 columns used) through
+``mdk_ram_1r1w`` and does not pass through the record slots. Each row holds
+the key and the odd parity of its six bytes in bits 53:48. The parity is
+generated at the write, because ``pair_res_key`` comes from the half-key
+registers without parity.
+
+The head key is read ahead. Its row is read as soon as the queue holds it and
+the macro output is free, which is when no commit request waits or the
+waiting one is taken in that cycle. The macro output then holds the head key,
+and its parity is checked there before the request loads. After the load the
+same output drives ``act_cmt_ss_key`` while the request waits for
+``ctx_cmt_ready``. A request loads only while the head key is held, so a
+request taken in one cycle lets the next one load one cycle later at the
+earliest. ``mdk_ctx`` takes at most one request per 4-cycle frame, which hides
+that cycle. At most 20 keys wait in the macro (16 records waiting for their
+start and four in slots), so the write pointer cannot reach the row being
+read, and a row is read only after the edge that writes it.
+
+A key that fails its check quarantines the record as a bad row of the record
+does, and the request then carries no space-saving update. The key row is
+reported on ``act_err_*`` as source 17 with the record's sequence number. The
+report is sent in the first cycle without a write buffer report, and no
+request loads while it waits, so neither report is lost.
 
 Start and record slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -702,7 +718,7 @@ computed from the tests and is always written after the body. The commit
 request is loaded in the cycle after the header row is written and holds its
 fields until ``ctx_cmt_ready``. Its fields are one gated register that loads
 with the request, and ``act_cmt_valid`` alone is reset. A parity error found
-on any row of the record changes the request to quarantine.
+on any row of the record or in its key changes the request to quarantine.
 
 ============================ ===========================================
 event                        cycle, with the last beat on ``prs_rp_*``
@@ -712,7 +728,10 @@ last body row written        t+1, or t+2 after an overflow, one more
                              when a header takes the port
 header row written           one cycle after the later of body close and
                              statistics, one more when the skid is busy
-commit request valid         two cycles after the header row
+commit request valid         two cycles after the header row, one more
+                             when the previous request is taken in the
+                             cycle of the load, and later while a key
+                             report waits
 ============================ ===========================================
 
 Counters
@@ -961,15 +980,43 @@ responses has 12 entries.
 Ring unit
 ~~~~~~~~~
 
-The entries that wait for a write or its response are kept in a 16 by 127
+The entries that wait for a write or its response are kept in a 16 by 117
 register file (``u_store``, two ``fakeregfile_64x64`` side by side).
 Completions take rows 0 to 7 and events rows 8 to 11, each in the row given
 by the low bits of its ring index. A row holds the formatted entry without
-its phase bit, which is added on the way out. A completion is formatted
-without the bits that no chunk can set (context bits 15:13, address bits 11:0
-and flag bits 7:4), and they are written as zero. The queues in
-``mdk_rng_queue`` keep only the state of each slot and the order of the
-writes in flight.
+the bits that no entry sets, and the odd parity of each of its 13 data bytes.
+Both kinds use one layout, so the entry is taken from the row without a
+multiplexer per bit.
+
+========= ==================================================================
+row bits  contents
+========= ==================================================================
+23:0      word 0 bits 23:0
+87:24     words 1 and 2 (for a completion, bit 24 holds bit 16 of the byte
+          count in the place of address bit 0)
+103:88    word 3 bits 15:0
+116:104   odd parity, bit 104 + k for row bits 8k + 7 to 8k
+========= ==================================================================
+
+No chunk sets context bits 15:13, address bits 11:0 or flag bits 7:4, and no
+event source sets bits 31:24 of word 0 or bits 31:16 of word 3, which the
+bound checker asserts at the ports. These bits are written as zero. The phase
+bit comes from the ring index and the entry parity flag (completion flag 4,
+event bit 24) from the row check, both on the way out. The row with its
+parity fits the two macros, so the parity adds no SRAM.
+The queues in ``mdk_rng_queue`` keep only the state of each slot and the
+order of the writes in flight.
+
+Every row read from the store is checked in the following cycle, in which it
+is either offered as a single entry, moved to ``u_first`` with its check
+result as the first entry of a pair, or offered as the second entry of a
+pair. A failed entry is still written, with its flag set and its other fields
+as read. The row is reported on ``rng_err_*`` one cycle after the check
+(source 16, the row as index, sequence 0). The store is read at most once per
+cycle, so the report needs no holding register. A report that finds the
+unit's error log slot still full is counted as overflow. A write retried
+after an error response reads its row again, so a bad row is reported at
+every write of its entry.
 
 Every ready output of the unit comes from flops. The event sources take turns
 in the order counters, contexts, manager. The turn is a register that moves,
@@ -1000,17 +1047,25 @@ the second row of a pair. A row is written only while its slot is free and
 read only while its entry waits, so no read meets a write of its own row.
 
 The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
-2.60 ns clock, slow corner, no wires), with the entries in flops and in the
-register file. The store adds 8,192 bits of macros to the block.
+2.60 ns clock, slow corner, no wires), with the entries in flops, in the
+register file, and in the register file with row parity and the error report.
+The store adds 8,192 bits of macros to the block in both register-file
+versions.
 
-========================================= ============ ===========
-figure                                    flops        register file
-========================================= ============ ===========
-standard cells outside macros             7,234        4,417
-flops                                     1,426        488
-clock gates                               13           3
-worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps
-========================================= ============ ===========
+========================================= ============ ============= ============
+figure                                    flops        register file with parity
+========================================= ============ ============= ============
+standard cells outside macros             7,234        4,417         4,512
+flops                                     1,426        488           476
+clock gates                               13           3             3
+worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured
+worst setup slack, port budget included   not measured +165.4 ps     +130.3 ps
+========================================= ============ ============= ============
+
+The parity version is 12 cells above the unit's budget of 4,500. Of its
+cells, 42 are buffers that drive the bits of ``rng_wr_data`` that are always
+zero (word 0 bits 30:25 and word 3 bits 31:17 of both halves) from a tie
+cell.
 
 Write data path
 ~~~~~~~~~~~~~~~
@@ -1089,7 +1144,7 @@ without a reset are read only while the valid bit beside them is set.
 group                                  bits      reset read while
 ====================================== ========= ===== ==========================
 completion stage                       80        no    stage full
-first entry of a pair                  127       no    ``rng_wr_valid`` or busy
+first entry of a pair and its check    105       no    ``rng_wr_valid`` or busy
 offered ring write                     67        no    ``rng_wr_valid`` or busy
 W data, user bits, strobes and row     327       no    ``m_axi_wvalid``
 write and read address                 56 each   no    address valid

@@ -692,8 +692,13 @@ parity error in a prefetch row    row discarded, posted as free chunk corrupt,
                                   logged; the next row is used
 free-ring entry misaligned or     entry skipped, logged, posted as free entry
 above 48 bits                     bad
+parity error in the rewrite key   record quarantined without a space-saving
+queue                             update, logged
 parity error after commit (write  logged; write error event with bit 16 set
 buffer, tracker)                  for the chunk
+parity error in a ring entry      entry written with its entry parity flag
+waiting in the ring unit          and its fields as read, logged at every
+                                  write of the entry
 write response error              logged, write-error interrupt, delivery
                                   stops at a record boundary; a write error
                                   event names the context and address; the
@@ -707,7 +712,7 @@ ring                              until resume
 The error log holds 16 entries of source, index and record sequence, in
 arrival order. Reports in one cycle enter in the order of the sources' units
 (record store, parser, adapter finder, barcode match, pair table, rewrite,
-contexts, counters, manager) within 9 cycles. A report that cannot enter,
+contexts, counters, manager, ring unit) within 10 cycles. A report that cannot enter,
 because the log is full or its unit still has a report waiting, increments
 the overflow count instead.
 
@@ -753,8 +758,9 @@ Every byte carries an odd parity bit from the stream port to the W channel.
 Bytes that the block moves keep their parity, and bytes that it computes get
 parity from the values that produce them. Parity is checked at the record
 store output, on index and template bytes, at the rewrite output and on the W
-channel. Every barcode, pair, context, counter, tracker and prefetch entry is
-stored with one parity bit per byte of data. An error found before commit
+channel. Every barcode, pair, context, counter, tracker and prefetch entry,
+every key waiting for its record's commit and every ring entry waiting for
+its write is stored with one parity bit per byte of data. An error found before commit
 quarantines the record. An error found after commit is logged and reported.
 
 Patrol scrub

@@ -137,13 +137,13 @@ above the flat count.
 | mdk_adp | 9,783 | 619 | 10,000 |
 | mdk_bcm | 7,654 | 641 | 7,500 |
 | mdk_pair | 4,639 | 397 | 4,500 |
-| mdk_act | 15,731 | 2,735 | 16,000 |
+| mdk_act | 15,555 | 2,763 | 16,000 |
 | mdk_ctx | 11,036 | 1,763 | 5,000 |
 | mdk_cnt | 14,172 | 3,192 | 18,000 |
 | mdk_axw | 6,846 | 1,681 | 7,500 |
-| mdk_rng | 4,417 | 488 | 4,500 |
+| mdk_rng | 4,512 | 476 | 4,500 |
 | mdk_csr | 10,708 | 2,594 | 12,000 |
-| sum | 100,426 | 16,682 | 103,000 |
+| sum | 100,345 | 16,698 | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far. mdk_adp and
@@ -167,10 +167,11 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 
 | item | status |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154) and mdk_pair (+139) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
+| unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154), mdk_pair (+139) and mdk_rng (+12, after its entry parity) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
 | SRAM margin | the register files that now hold the ring unit's entries and the manager's queues and flag stores bring the full build to 1,593,344 bits, 6,656 bits under 1.6 Mbit (`make synth`). |
 | layout | `make pnr` has passed for mdk_ing, mdk_pair and mdk_adp. mdk_bcm misses hold by 10.8 ps at BC from a gated register (`u_copy_s5`) to the output `bcm_res_seq`, and mdk_rbuf by 9 ps at both corners; the flow's hold repair works on estimated wires and found nothing before the detailed route. A hold repair margin of 20 ps is now set for every unit but has not yet been through a layout; failing that, the output is driven from a flop on `clk`. mdk_rng and mdk_axw now have no input-to-output path (`make io-paths`), and their layouts were still running when these results were taken. mdk_prs, mdk_act, mdk_ctx, mdk_cnt and mdk_csr have not been laid out. Each layout took about three hours on this shared machine. |
 | manager bench under coverage | the `storm` run of the manager's unit bench fails when built with line coverage (no lost report, which the run requires of its own stimulus) and passes in the plain build with any reset values. The bench's processes share one random generator, and a changed process order is the likely cause, not confirmed. The coverage target leaves that run out, and `test-axw` keeps it. |
+| rewrite unit output timing | `make synth-unit-mdk_act` reports -5.0 ps of setup slack, port budget included, from `hdr_ptr` to the lane 12 parity bit of `act_wb_data`. The path is unchanged by the key queue parity, and the same target gave +5.4 ps on the same start point before it, so the change of the mapped netlist is the likely cause. The unit's worst register-to-output arrival in the design chapter's port table is 729 ps against a budget of 780 ps, so the path needs a register or a shorter select. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | full tracker | `tracker_full` passes and writes a completion in the tracker's reserve (253 bursts outstanding at most). No run keeps 256 bursts outstanding, so that cover point stays unhit. |
