@@ -205,7 +205,7 @@ module mdk_rng (
   // entry store
   wire                           store_wen;
   wire    [    STORE_ADDR_W-1:0] store_waddr;
-  reg     [      ROW_DATA_W-1:0] store_wrow;
+  wire    [      ROW_DATA_W-1:0] store_wrow;
   wire    [         STORE_W-1:0] store_wdata;
   wire                           store_ren;
   wire    [    STORE_ADDR_W-1:0] store_raddr;
@@ -402,13 +402,8 @@ module mdk_rng (
   // waits, so no read meets a write of its row.
   assign store_wen   = stage_full || evt_push;
   assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {2'b10, evt_push_slot};
+  assign store_wrow  = stage_full ? cpl_kept(stage_fields) : event_kept(evt_push_entry);
   assign store_wdata = {row_parity(store_wrow), store_wrow};
-
-  always @(*) begin
-    store_wrow = {ROW_DATA_W{1'b0}};
-    if (stage_full) store_wrow = cpl_kept(stage_fields);
-    else store_wrow = event_kept(evt_push_entry);
-  end
 
   // Event sources leave bits 31:24 of word 0 and 31:16 of word 3 clear.
   /* verilator lint_off UNUSEDSIGNAL */
