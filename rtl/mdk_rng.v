@@ -419,7 +419,7 @@ module mdk_rng (
   function [ROW_DATA_W-1:0] cpl_kept(input [CPL_W-1:0] fields);
     reg [MDK_RING_ENTRY_W-1:0] entry;
     begin
-      entry = cpl_entry(fields, 1'b0, 1'b0);
+      entry = cpl_entry(fields, 1'b0);
       cpl_kept = event_kept(entry);
       cpl_kept[CPL_SPARE] = entry[CPL_BYTES_TOP];
     end
@@ -587,7 +587,7 @@ module mdk_rng (
     rng_wr_data = {entry_last, wr_pair ? entry_first : entry_last};
   end
 
-  function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase, input perr);
+  function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
     reg [MDK_CTX_W-1:0] ctx_used;
     reg [CHUNK_W-1:0] chunk;
     reg [MDK_RECS_W-1:0] records;
@@ -601,7 +601,6 @@ module mdk_rng (
       ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_used};
       addr = {chunk, {CHUNK_SHIFT{1'b0}}};
       flags = {{(MDK_CPL_FLAG_W - FLAGS_USED_W) {1'b0}}, flags_used};
-      flags[MDK_CPLF_ENTRY_PARITY] = perr;
       cpl_entry = {
         {(WORD_W - MDK_CPL_BYTES_W) {1'b0}},
         bytes,
