@@ -1003,20 +1003,20 @@ event source sets bits 31:24 of word 0 or bits 31:16 of word 3, which the
 bound checker asserts at the ports. These bits are written as zero. The phase
 bit comes from the ring index and the entry parity flag (completion flag 4,
 event bit 24) from the row check, both on the way out. The row with its
-parity fits the two macros, so the parity adds no SRAM.
-The queues in ``mdk_rng_queue`` keep only the state of each slot and the
-order of the writes in flight.
+parity fits the two macros, so the parity adds no SRAM. The queues in
+``mdk_rng_queue`` keep only the state of each slot and the order of the
+writes in flight.
 
 Every row read from the store is checked in the following cycle, in which it
 is either offered as a single entry, moved to ``u_first`` with its check
 result as the first entry of a pair, or offered as the second entry of a
 pair. A failed entry is still written, with its flag set and its other fields
-as read. The row is reported on ``rng_err_*`` one cycle after the check
-(source 16, the row as index, sequence 0). The store is read at most once per
-cycle, so the report needs no holding register. A report that finds the
-unit's error log slot still full is counted as overflow. A write retried
-after an error response reads its row again, so a bad row is reported at
-every write of its entry.
+as read. The row is reported on ``rng_err_valid`` and ``rng_err_row`` one
+cycle after the check, and ``mdk_top`` adds source 16 and sequence 0 on the
+way to the error log. The store is read at most once per cycle, so the report
+needs no holding register. A report that finds the unit's error log slot
+still full is counted as overflow. A write retried after an error response
+reads its row again, so a bad row is reported at every write of its entry.
 
 Every ready output of the unit comes from flops. The event sources take turns
 in the order counters, contexts, manager. The turn is a register that moves,
@@ -1041,9 +1041,10 @@ cycle   offered write
 ``t+2`` pair: ``rng_wr_valid``, data from ``u_first`` and the store output
 ======= ====================================================================
 
-The store output and ``u_first`` hold while a write is offered and while
-``axw_ring_busy`` is set, because the store is read only with a new pick or
-the second row of a pair. A row is written only while its slot is free and
+A single entry is placed in both halves of the beat, and its strobes select
+the half that is written. The store output and ``u_first`` hold while a write
+is offered and while ``axw_ring_busy`` is set, because the store is read only
+with a new pick or the second row of a pair. A row is written only while its slot is free and
 read only while its entry waits, so no read meets a write of its own row.
 
 The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
