@@ -1056,15 +1056,16 @@ versions.
 ========================================= ============ ============= ============
 figure                                    flops        register file with parity
 ========================================= ============ ============= ============
-standard cells outside macros             7,234        4,417         4,512
+standard cells outside macros             7,234        4,417         4,523
 flops                                     1,426        488           476
 clock gates                               13           3             3
 worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured
-worst setup slack, port budget included   not measured +165.4 ps     +130.3 ps
+worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps
 ========================================= ============ ============= ============
 
-The parity version is 12 cells above the unit's budget of 4,500. Of its
-cells, 42 are buffers that drive the bits of ``rng_wr_data`` that are always
+The parity version is 23 cells above the unit's budget of 4,500. Three
+versions of it with the same logic but different source text gave 4,512 to
+4,533 cells. Of its cells, 42 are buffers that drive the bits of ``rng_wr_data`` that are always
 zero (word 0 bits 30:25 and word 3 bits 31:17 of both halves) from a tie
 cell.
 

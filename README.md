@@ -141,9 +141,9 @@ above the flat count.
 | mdk_ctx | 11,036 | 1,763 | 5,000 |
 | mdk_cnt | 14,172 | 3,192 | 18,000 |
 | mdk_axw | 6,846 | 1,681 | 7,500 |
-| mdk_rng | 4,512 | 476 | 4,500 |
+| mdk_rng | 4,523 | 476 | 4,500 |
 | mdk_csr | 10,708 | 2,594 | 12,000 |
-| sum | 100,345 | 16,698 | 103,000 |
+| sum | 100,356 | 16,698 | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far. mdk_adp and
@@ -167,7 +167,7 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 
 | item | status |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154), mdk_pair (+139) and mdk_rng (+12, after its entry parity) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
+| unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154), mdk_pair (+139) and mdk_rng (+23, after its entry parity) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
 | SRAM margin | the register files that now hold the ring unit's entries and the manager's queues and flag stores bring the full build to 1,593,344 bits, 6,656 bits under 1.6 Mbit (`make synth`). |
 | layout | `make pnr` has passed for mdk_ing, mdk_pair and mdk_adp. mdk_bcm misses hold by 10.8 ps at BC from a gated register (`u_copy_s5`) to the output `bcm_res_seq`, and mdk_rbuf by 9 ps at both corners; the flow's hold repair works on estimated wires and found nothing before the detailed route. A hold repair margin of 20 ps is now set for every unit but has not yet been through a layout; failing that, the output is driven from a flop on `clk`. mdk_rng and mdk_axw now have no input-to-output path (`make io-paths`), and their layouts were still running when these results were taken. mdk_prs, mdk_act, mdk_ctx, mdk_cnt and mdk_csr have not been laid out. Each layout took about three hours on this shared machine. |
 | manager bench under coverage | the `storm` run of the manager's unit bench fails when built with line coverage (no lost report, which the run requires of its own stimulus) and passes in the plain build with any reset values. The bench's processes share one random generator, and a changed process order is the likely cause, not confirmed. The coverage target leaves that run out, and `test-axw` keeps it. |
