@@ -413,11 +413,14 @@ test-adp       mdk_adp against a plain model of the trim rule
 test-bcm       mdk_bcm against a Python model that compares each read with
                the whole barcode set
 test-pair      mdk_pair against a Python model of the placed pairs
-test-act       mdk_act against a NumPy model of the rewrite
+test-act       mdk_act against a NumPy model of the rewrite, with key
+               queue rows upset in the macro model
 test-ctx       mdk_ctx and mdk_cnt against a bench model of chunk packing
                and counters
 test-axw       mdk_axw and its bench's host memory model
-test-rng       mdk_rng
+test-rng       mdk_rng with the manager, and alone (``tb_rng``) with
+               stored entries upset in the macro model, each flag and
+               error log report checked
 test-csr       mdk_csr access rules and error log
 ============== ===============================================================
 
