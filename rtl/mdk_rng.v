@@ -45,7 +45,9 @@ module mdk_rng (
     rng_evt_prod,
     rng_irq_status,
     rng_idle,
-    irq
+    irq,
+    rng_err_valid,
+    rng_err_row
 );
 
   `include "mdk_build.vh"
@@ -56,7 +58,6 @@ module mdk_rng (
 
   localparam integer CTX16_W = 16;
   localparam integer WORD_W = 32;
-  localparam integer HALF_W = MDK_DATA_W / 2;
   localparam integer HALF_KEEP_W = MDK_KEEP_W / 2;
   localparam integer IDX_W = MDK_RING_IDX_W;
   localparam integer CHUNK_SHIFT = 12;
@@ -75,7 +76,14 @@ module mdk_rng (
   localparam [TURN_W-1:0] TURN_AXW = 2'd2;
   localparam integer STORE_DEPTH = 16;
   localparam integer STORE_ADDR_W = 4;
-  localparam integer KEPT_W = MDK_RING_ENTRY_W - 1;
+  localparam integer EVT_LOW_W = MDK_EVT_ENTRY_PARITY;
+  localparam integer EVT_TOP_W = 16;
+  localparam integer EVT_KEPT_W = EVT_LOW_W + 2 * WORD_W + EVT_TOP_W;
+  localparam integer ROW_DATA_W = EVT_KEPT_W;
+  localparam integer CPL_SPARE = EVT_LOW_W;
+  localparam integer CPL_BYTES_TOP = 3 * WORD_W + EVT_TOP_W;
+  localparam integer ROW_PAR_W = ROW_DATA_W / 8;
+  localparam integer STORE_W = ROW_DATA_W + ROW_PAR_W;
   localparam integer COAL_W = 17;
   localparam integer TIMER_W = 16;
   localparam integer RINGS = 2;
@@ -145,6 +153,10 @@ module mdk_rng (
   output wire rng_idle;
   output reg irq;
 
+  // error report, logged with source 16 and sequence 0
+  output reg rng_err_valid;
+  output reg [STORE_ADDR_W-1:0] rng_err_row;
+
   reg                            rng_up;
 
   // completion stage
@@ -193,12 +205,18 @@ module mdk_rng (
   // entry store
   wire                           store_wen;
   wire    [    STORE_ADDR_W-1:0] store_waddr;
-  wire    [          KEPT_W-1:0] store_wdata;
+  wire    [      ROW_DATA_W-1:0] store_wrow;
+  wire    [         STORE_W-1:0] store_wdata;
   wire                           store_ren;
   wire    [    STORE_ADDR_W-1:0] store_raddr;
   wire    [    STORE_ADDR_W-1:0] pick_row;
-  wire    [          KEPT_W-1:0] store_rdata;
-  wire    [          KEPT_W-1:0] first_kept;
+  wire    [         STORE_W-1:0] store_rdata;
+  wire    [      ROW_DATA_W-1:0] row_data;
+  wire                           row_perr;
+  wire    [      ROW_DATA_W-1:0] first_data;
+  wire                           first_perr;
+  reg                            check_valid;
+  reg     [    STORE_ADDR_W-1:0] check_row;
 
   // write under way
   wire    [          SLOT_W-1:0] wr_slot;
@@ -378,28 +396,51 @@ module mdk_rng (
   );
 
   // entry store
-  // Completions take rows 0 to 7 and events rows 8 to 11, as formatted
-  // entries without the phase bit. A row is written only while its slot is
-  // free and read only while it waits, so no read meets a write of its row.
+  // Completions take rows 0 to 7 and events rows 8 to 11, as formatted entries
+  // without the bits that no entry can set, and with the odd parity of every
+  // byte. A row is written only while its slot is free and read only while it
+  // waits, so no read meets a write of its row.
   assign store_wen   = stage_full || evt_push;
   assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {2'b10, evt_push_slot};
-  assign store_wdata = without_phase(stage_full ? cpl_entry(stage_fields, 1'b0) : evt_push_entry);
+  assign store_wrow  = stage_full ? cpl_kept(stage_fields) : event_kept(evt_push_entry);
+  assign store_wdata = {row_parity(store_wrow), store_wrow};
 
-  // the phase bit is set on the way out
+  // Event sources leave bits 31:24 of word 0 and 31:16 of word 3 clear.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [KEPT_W-1:0] without_phase(input [MDK_RING_ENTRY_W-1:0] entry);
+  function [ROW_DATA_W-1:0] event_kept(input [MDK_RING_ENTRY_W-1:0] entry);
     begin
-      without_phase = {entry[MDK_RING_ENTRY_W-1:MDK_RING_PHASE+1], entry[MDK_RING_PHASE-1:0]};
+      event_kept = {entry[3*WORD_W+:EVT_TOP_W], entry[WORD_W+:2*WORD_W], entry[EVT_LOW_W-1:0]};
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A completion uses the event layout. The top bit of its byte count does not
+  // fit and takes the place of address bit 0, which no chunk sets.
+  function [ROW_DATA_W-1:0] cpl_kept(input [CPL_W-1:0] fields);
+    reg [MDK_RING_ENTRY_W-1:0] entry;
+    begin
+      entry = cpl_entry(fields, 1'b0);
+      cpl_kept = event_kept(entry);
+      cpl_kept[CPL_SPARE] = entry[CPL_BYTES_TOP];
+    end
+  endfunction
+
+  function [ROW_PAR_W-1:0] row_parity(input [ROW_DATA_W-1:0] data);
+    integer byte_index;
+    begin
+      row_parity = {ROW_PAR_W{1'b1}};
+      for (byte_index = 0; byte_index < ROW_PAR_W; byte_index = byte_index + 1) begin
+        row_parity[byte_index] = ~^data[8*byte_index+:8];
+      end
+    end
+  endfunction
 
   assign pick_row = pick_cpl ? {1'b0, cpl_cand_slot} : {2'b10, evt_cand_slot};
   assign store_ren = wr_fetch || (wr_load && (pick_cpl || pick_evt));
   assign store_raddr = wr_fetch ? {rng_wr_ring, wr_slot[SLOT_W-1:1], 1'b1} : pick_row;
 
   mdk_ram_1r1w #(
-      .WIDTH (KEPT_W),
+      .WIDTH (STORE_W),
       .DEPTH (STORE_DEPTH),
       .ADDR_W(STORE_ADDR_W),
       .MACRO ("fakeregfile_64x64")
@@ -413,16 +454,40 @@ module mdk_rng (
       .ram_rdata(store_rdata)
   );
 
+  // row check
+  assign row_data = store_rdata[ROW_DATA_W-1:0];
+  assign row_perr = row_parity(row_data) != store_rdata[STORE_W-1:ROW_DATA_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_valid <= 1'b0;
+    else check_valid <= store_ren;
+  end
+
+  always @(posedge clk) begin
+    if (store_ren) check_row <= store_raddr;
+  end
+
+  // A failed row is reported once per read. A retried write reads its row
+  // again and reports it again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rng_err_valid <= 1'b0;
+    else rng_err_valid <= check_valid && row_perr;
+  end
+
+  always @(posedge clk) begin
+    rng_err_row <= check_row;
+  end
+
   // A pair is read in two cycles, and its first entry waits here.
   mdk_greg #(
-      .WIDTH(KEPT_W),
+      .WIDTH(ROW_DATA_W + 1),
       .RESET(0)
   ) u_first (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(wr_fetch),
-      .reg_d (store_rdata),
-      .reg_q (first_kept)
+      .reg_d ({row_perr, row_data}),
+      .reg_q ({first_perr, first_data})
   );
 
   // choose the next write
@@ -488,17 +553,38 @@ module mdk_rng (
   assign wr_log2 = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
   assign wr_phase = ~wr_index[wr_log2];
 
-  assign entry_first = {
-    first_kept[KEPT_W-1:MDK_RING_PHASE], wr_phase, first_kept[MDK_RING_PHASE-1:0]
-  };
-  assign entry_last = {
-    store_rdata[KEPT_W-1:MDK_RING_PHASE], wr_phase, store_rdata[MDK_RING_PHASE-1:0]
-  };
+  assign entry_first = ring_entry(rng_wr_ring, first_data, wr_phase, first_perr);
+  assign entry_last = ring_entry(rng_wr_ring, row_data, wr_phase, row_perr);
 
+  function [MDK_RING_ENTRY_W-1:0] ring_entry(input ring, input [ROW_DATA_W-1:0] data, input phase,
+                                             input perr);
+    reg [EVT_TOP_W-1:0] top;
+    reg [ 2*WORD_W-1:0] middle;
+    reg [EVT_LOW_W-1:0] low;
+    begin
+      {top, middle, low} = data;
+      ring_entry = {
+        {(WORD_W - EVT_TOP_W) {1'b0}},
+        top,
+        middle,
+        phase,
+        {(MDK_RING_PHASE - EVT_LOW_W) {1'b0}},
+        low
+      };
+      if (ring == MDK_RING_CPL[0]) begin
+        ring_entry[WORD_W] = 1'b0;
+        ring_entry[CPL_BYTES_TOP] = data[CPL_SPARE];
+        ring_entry[CTX16_W+MDK_CPLF_ENTRY_PARITY] = perr;
+      end else begin
+        ring_entry[MDK_EVT_ENTRY_PARITY] = perr;
+      end
+    end
+  endfunction
+
+  // A single entry is placed in both halves and the strobes select one. The
+  // other half is never written, and no gating is needed on 128 data bits.
   always @(*) begin
-    if (wr_pair) rng_wr_data = {entry_last, entry_first};
-    else if (wr_entry_addr[ENTRY_SHIFT]) rng_wr_data = {entry_last, {HALF_W{1'b0}}};
-    else rng_wr_data = {{HALF_W{1'b0}}, entry_last};
+    rng_wr_data = {entry_last, wr_pair ? entry_first : entry_last};
   end
 
   function [MDK_RING_ENTRY_W-1:0] cpl_entry(input [CPL_W-1:0] fields, input phase);
