@@ -340,7 +340,6 @@ module mdk_cnt (
   wire [    SS_ENTRY_W-1:0] cnt_ss_err_index;
   wire [     MDK_SEQ_W-1:0] cnt_ss_err_seq;
   wire                      cnt_ss_err_take;
-  wire                      cnt_ss_stall;
 
   // Decisions move with the context unit's schedule, one stage per cycle in
   // which it does not hold.
@@ -678,7 +677,7 @@ module mdk_cnt (
   // A scrub finding must be posted before the posts of any later record,
   // which would leave by slot a or b ahead of it, so decisions wait for it.
   assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid ||
-      (cnt_evt_d_valid && cnt_evt_d_scrub) || cnt_ss_stall;
+      (cnt_evt_d_valid && cnt_evt_d_scrub);
 
   // errors, the record's own row first and the quarantine row next
   always @(posedge clk or negedge rst_n) begin
@@ -841,10 +840,9 @@ module mdk_cnt (
       .ss_clear     (csr_cmd_ss_clear),
       .ss_key_load  (ctx_cnt_valid && ctx_cnt_ss_valid),
       .ss_key_in    (ctx_cnt_ss_key),
+      .ss_seq_in    (ctx_cnt_seq),
       .ss_due       (cnt_ss_due),
       .ss_update    (cnt_decide && cnt_ss_v_s2 && !ctx_cnt_quar),
-      .ss_seq       (cnt_seq_s2),
-      .ss_stall     (cnt_ss_stall),
       .csr_tbl_req  (csr_tbl_req),
       .csr_tbl_we   (csr_tbl_we),
       .csr_tbl_sel  (csr_tbl_sel),

@@ -5,10 +5,9 @@ module mdk_cnt_ss (
     ss_clear,
     ss_key_load,
     ss_key_in,
+    ss_seq_in,
     ss_due,
     ss_update,
-    ss_seq,
-    ss_stall,
     csr_tbl_req,
     csr_tbl_we,
     csr_tbl_sel,
@@ -32,8 +31,8 @@ module mdk_cnt_ss (
   localparam integer GROUPS = ENTRIES / GROUP_W;
   localparam integer KEY_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
   localparam integer KEY_PAR_W = KEY_W / 8;
-  localparam integer SIG_W = MDK_HALF_KEY_W;
   localparam integer COUNT_W = 16;
+  localparam integer COUNT_PAR_W = COUNT_W / 8;
   localparam integer WORD_W = 32;
   localparam integer TBL_DATA_W = MDK_TBL_WORDS * WORD_W;
 
@@ -42,20 +41,20 @@ module mdk_cnt_ss (
   localparam integer E_KEY_PAR = E_KEY + KEY_W;
   localparam integer E_COUNT = E_KEY_PAR + KEY_PAR_W;
   localparam integer E_COUNT_PAR = E_COUNT + COUNT_W;
-  localparam integer E_ERROR = E_COUNT_PAR + 2;
+  localparam integer E_ERROR = E_COUNT_PAR + COUNT_PAR_W;
   localparam integer E_ERROR_PAR = E_ERROR + COUNT_W;
-  localparam integer COPY_BITS = E_ERROR_PAR + 2;
+  localparam integer COPY_BITS = E_ERROR_PAR + COUNT_PAR_W;
 
   // the fields that an update computes before it writes
-  localparam integer FIELDS_W = 2 * (COUNT_W + 2);
+  localparam integer FIELDS_W = 2 * (COUNT_W + COUNT_PAR_W);
 
-  // compare copy in flops, low bit first
-  localparam integer F_SIG = 0;
-  localparam integer F_COUNT = F_SIG + SIG_W;
-  localparam integer F_VALID = F_COUNT + COUNT_W;
+  // The flop copy holds the row up to the error field, then the valid pair.
+  localparam integer F_VALID = E_ERROR;
   localparam integer F_VALID_PAR = F_VALID + 1;
   localparam integer FLOP_BITS = F_VALID_PAR + 1;
-  localparam [FLOP_BITS-1:0] FLOP_ZERO = {1'b1, 1'b0, {COUNT_W{1'b0}}, {SIG_W{1'b0}}};
+  localparam [FLOP_BITS-1:0] FLOP_ZERO = {
+    1'b1, 1'b0, {COUNT_PAR_W{1'b1}}, {COUNT_W{1'b0}}, {KEY_PAR_W{1'b1}}, {KEY_W{1'b0}}
+  };
 
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [ENTRIES-1:0] FIRST_ENTRY = {{(ENTRIES - 1) {1'b0}}, 1'b1};
@@ -68,10 +67,9 @@ module mdk_cnt_ss (
   input wire ss_clear;
   input wire ss_key_load;
   input wire [KEY_W-1:0] ss_key_in;
+  input wire [MDK_SEQ_W-1:0] ss_seq_in;
   input wire ss_due;
   input wire ss_update;
-  input wire [MDK_SEQ_W-1:0] ss_seq;
-  output wire ss_stall;
 
   // window
   input wire csr_tbl_req;
@@ -101,26 +99,9 @@ module mdk_cnt_ss (
     end
   endfunction
 
-  function [1:0] count_parity(input [COUNT_W-1:0] data);
+  function [COUNT_PAR_W-1:0] count_parity(input [COUNT_W-1:0] data);
     begin
       count_parity = {~^data[15:8], ~^data[7:0]};
-    end
-  endfunction
-
-  // The signature folds the four half keys, each rotated by its own amount,
-  // so that keys that differ by the same bases in two halves still differ.
-  function [SIG_W-1:0] signature(input [KEY_W-1:0] key);
-    reg [SIG_W-1:0] half_1a;
-    reg [SIG_W-1:0] half_1b;
-    reg [SIG_W-1:0] half_2a;
-    reg [SIG_W-1:0] half_2b;
-    begin
-      half_1a   = key[0+:SIG_W];
-      half_1b   = key[SIG_W+:SIG_W];
-      half_2a   = key[2*SIG_W+:SIG_W];
-      half_2b   = key[3*SIG_W+:SIG_W];
-      signature = half_1a ^ {half_1b[SIG_W-4:0], half_1b[SIG_W-1-:3]} ^
-          {half_2a[SIG_W-6:0], half_2a[SIG_W-1-:5]} ^ {half_2b[SIG_W-10:0], half_2b[SIG_W-1-:9]};
     end
   endfunction
 
@@ -154,121 +135,115 @@ module mdk_cnt_ss (
     end
   endfunction
 
-  // compare copy
-  wire    [ ENTRIES*FLOP_BITS-1:0] ss_flops;
-  wire    [           ENTRIES-1:0] ss_entry_en;
-  wire    [         FLOP_BITS-1:0] ss_flop_d;
-  wire    [           ENTRIES-1:0] ss_valid;
-  wire    [           ENTRIES-1:0] ss_valid_par;
-  wire    [           ENTRIES-1:0] ss_sig_equal;
-  wire    [           ENTRIES-1:0] ss_count_equal;
-  reg     [             KEY_W-1:0] ss_key;
-  wire    [         KEY_PAR_W-1:0] ss_key_par;
-  wire    [             SIG_W-1:0] ss_key_sig;
-  wire    [             SIG_W-1:0] ss_sig_ref;
-  wire    [           COUNT_W-1:0] ss_count_ref;
+  // both copies
+  wire    [          ENTRIES-1:0] ss_entry_en;
+  wire    [        FLOP_BITS-1:0] ss_flop_d;
+  wire    [        COPY_BITS-1:0] ss_new_entry;
+  wire                            ss_copy_ren;
+  wire    [          ENTRY_W-1:0] ss_copy_raddr;
+  wire    [        COPY_BITS-1:0] ss_copy;
+  wire    [            KEY_W-1:0] ss_row_key;
+  wire    [          COUNT_W-1:0] ss_row_count;
+  wire    [          COUNT_W-1:0] ss_row_error;
+  wire                            ss_row_bad;
 
-  // full copy
-  wire    [         COPY_BITS-1:0] ss_new_entry;
-  wire                             ss_copy_ren;
-  wire    [           ENTRY_W-1:0] ss_copy_raddr;
-  wire    [         COPY_BITS-1:0] ss_copy;
-  wire    [             KEY_W-1:0] ss_row_key;
-  wire    [           COUNT_W-1:0] ss_row_count;
-  wire    [           COUNT_W-1:0] ss_row_error;
-  wire                             ss_row_bad;
-  wire                             ss_row_match;
+  // parallel compares
+  reg     [            KEY_W-1:0] ss_key;
+  reg     [        MDK_SEQ_W-1:0] ss_key_seq;
+  wire    [        KEY_PAR_W-1:0] ss_key_par;
+  wire    [            KEY_W-1:0] ss_key_ref;
+  wire    [          COUNT_W-1:0] ss_count_ref;
+  wire    [          ENTRIES-1:0] ss_valid;
+  wire    [          ENTRIES-1:0] ss_valid_par;
+  wire    [          ENTRIES-1:0] ss_key_equal;
+  wire    [          ENTRIES-1:0] ss_count_equal;
+  wire    [          ENTRIES-1:0] ss_key_bad;
+  wire    [          ENTRIES-1:0] ss_count_bad;
+  wire    [          ENTRIES-1:0] ss_pair_bad;
 
-  // search for the record's entry
-  reg                              ss_loaded;
-  reg                              ss_near;
-  reg     [           ENTRIES-1:0] ss_tried;
-  reg                              ss_probe_s1;
-  reg                              ss_more_s1;
-  reg                              ss_check_s1;
-  reg                              ss_done;
-  reg                              ss_done_hit;
-  reg                              ss_reported;
-  reg     [           ENTRIES-1:0] ss_pick;
-  wire    [           ENTRY_W-1:0] ss_pick_index;
-  wire                             ss_searching;
-  wire                             ss_verify_hit;
-  wire    [           ENTRIES-1:0] ss_candidates;
-  wire    [           ENTRIES-1:0] ss_probe;
-  wire                             ss_probe_more;
-  wire    [           ENTRIES-1:0] ss_victim;
-  wire                             ss_step;
-  wire                             ss_issue_probe;
-  wire                             ss_issue_check;
-  wire                             ss_hit_now;
+  // search
+  reg                             ss_loaded;
+  reg                             ss_near;
+  wire                            ss_search;
+  wire    [          ENTRIES-1:0] ss_hits;
+  wire                            ss_hit_now;
+  wire    [          ENTRIES-1:0] ss_pick_now;
+  wire    [          ENTRIES-1:0] ss_flop_bad;
+  reg                             ss_hit;
+  reg     [          ENTRIES-1:0] ss_pick;
+  wire    [          ENTRY_W-1:0] ss_pick_index;
+  reg                             ss_read_s1;
+  reg                             ss_flop_bad_s1;
+  reg     [          ENTRY_W-1:0] ss_flop_bad_index;
 
-  // checks of the entries read
-  wire                             ss_pick_valid;
-  wire                             ss_pick_valid_par;
-  wire                             ss_pick_empty;
-  wire                             ss_probe_bad;
-  wire                             ss_check_bad;
-  wire                             ss_found_bad;
+  // checks of the entry read
+  wire    [          ENTRIES-1:0] ss_check_sel;
+  wire                            ss_sel_valid;
+  wire                            ss_sel_empty;
+  wire                            ss_sel_bad;
+  wire                            ss_read_bad;
+  wire                            ss_found_bad;
+  wire    [          ENTRY_W-1:0] ss_found_index;
+  wire    [          ENTRIES-1:0] ss_reload_check;
+  wire                            ss_reload_bad;
 
   // minimum and mask
-  reg     [           COUNT_W-1:0] ss_min;
-  reg     [           COUNT_W-1:0] ss_next_min;
-  reg                              ss_min_step;
-  reg     [           ENTRIES-1:0] ss_mask;
-  wire    [           ENTRIES-1:0] ss_mask_left;
-  wire                             ss_mask_empty;
-  wire    [           ENTRIES-1:0] ss_reload;
+  reg     [          COUNT_W-1:0] ss_min;
+  reg     [          COUNT_W-1:0] ss_next_min;
+  reg                             ss_min_step;
+  reg     [          ENTRIES-1:0] ss_mask;
+  wire    [          ENTRIES-1:0] ss_mask_left;
+  wire                            ss_mask_empty;
+  wire    [          ENTRIES-1:0] ss_reload;
 
   // update stages
-  reg                              ss_s1;
-  wire                             ss_write;
-  wire                             ss_clear_now;
-  reg                              ss_clear_pend;
-  wire                             ss_clear_apply;
+  reg                             ss_s1;
+  wire                            ss_write;
+  wire                            ss_clear_now;
+  reg                             ss_clear_pend;
+  wire                            ss_clear_apply;
 
   // new fields
-  wire    [           COUNT_W-1:0] ss_inc_in;
-  wire    [           COUNT_W-1:0] ss_inc_out;
-  wire    [           COUNT_W-1:0] ss_new_count;
-  wire    [           COUNT_W-1:0] ss_new_error;
-  wire    [          FIELDS_W-1:0] ss_fields_d;
-  wire    [          FIELDS_W-1:0] ss_fields;
-  wire    [           COUNT_W-1:0] ss_fields_count;
+  wire    [          COUNT_W-1:0] ss_inc_in;
+  wire    [          COUNT_W-1:0] ss_inc_out;
+  wire    [          COUNT_W-1:0] ss_new_count;
+  wire    [          COUNT_W-1:0] ss_new_error;
+  wire    [         FIELDS_W-1:0] ss_fields_d;
+  wire    [         FIELDS_W-1:0] ss_fields;
+  wire    [          COUNT_W-1:0] ss_fields_count;
 
   // window
-  reg                              ss_win_pend;
-  wire                             ss_win_start;
-  reg                              ss_win_s1;
-  reg     [           ENTRY_W-1:0] ss_win_index;
-  wire    [           ENTRIES-1:0] ss_win_sel;
-  wire                             ss_win_valid;
-  wire                             ss_win_valid_par;
-  wire                             ss_win_empty;
-  wire                             ss_win_bad;
-  reg                              ss_win_s2;
-  reg                              ss_win_valid_s2;
-  reg                              ss_win_empty_s2;
-  reg                              ss_win_bad_s2;
+  reg                             ss_win_pend;
+  wire                            ss_win_start;
+  reg                             ss_win_s1;
+  reg     [          ENTRY_W-1:0] ss_win_index;
+  wire    [          ENTRIES-1:0] ss_win_sel;
+  reg                             ss_win_s2;
+  reg                             ss_win_valid_s2;
+  reg                             ss_win_empty_s2;
+  reg                             ss_win_bad_s2;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ss_key <= {KEY_W{1'b0}};
-    else if (ss_key_load) ss_key <= ss_key_in;
+    if (!rst_n) begin
+      ss_key     <= {KEY_W{1'b0}};
+      ss_key_seq <= {MDK_SEQ_W{1'b0}};
+    end else if (ss_key_load) begin
+      ss_key     <= ss_key_in;
+      ss_key_seq <= ss_seq_in;
+    end
   end
 
   assign ss_key_par = key_parity(ss_key);
-  assign ss_key_sig = signature(ss_key);
 
   // entry writes
   assign ss_write = ss_s1;
   assign ss_new_entry = {ss_fields, ss_key_par, ss_key};
-  assign ss_flop_d = ss_clear_now ? FLOP_ZERO : {1'b0, 1'b1, ss_fields_count, ss_key_sig};
+  assign ss_flop_d = ss_clear_now ? FLOP_ZERO : {1'b0, 1'b1, ss_new_entry[F_VALID-1:0]};
 
-  // The two compare banks serve more than one purpose. The signature bank
-  // looks for the record's key while a search runs and checks the signature
-  // of a replaced entry in the cycle after its row is read. The count bank
-  // finds the counts at M + 1 in a write cycle and checks the count of a
-  // probed entry in every other cycle.
-  assign ss_sig_ref = ss_check_s1 ? signature(ss_row_key) : ss_key_sig;
+  // The key bank compares with the record's key in the search cycle and with
+  // the row key when a row is checked. The count bank compares with M + 1 in
+  // a write cycle, for the mask reload, and with the row count otherwise.
+  assign ss_key_ref = ss_loaded ? ss_key : ss_row_key;
   assign ss_count_ref = ss_write ? ss_next_min : ss_row_count;
 
   // The flops have no reset of their own. The sweep that follows every reset
@@ -277,6 +252,8 @@ module mdk_cnt_ss (
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [ENTRY_W-1:0] NUMBER = entry;
+
+      wire [FLOP_BITS-1:0] flop_entry;
 
       assign ss_entry_en[entry] = ss_clear_now || (ss_write && ss_pick[entry]);
 
@@ -288,13 +265,20 @@ module mdk_cnt_ss (
           .rst_n (rst_n),
           .reg_en(ss_entry_en[entry]),
           .reg_d (ss_flop_d),
-          .reg_q (ss_flops[entry*FLOP_BITS+:FLOP_BITS])
+          .reg_q (flop_entry)
       );
 
-      assign ss_valid[entry] = ss_flops[entry*FLOP_BITS+F_VALID];
-      assign ss_valid_par[entry] = ss_flops[entry*FLOP_BITS+F_VALID_PAR];
-      assign ss_sig_equal[entry] = ss_flops[entry*FLOP_BITS+F_SIG+:SIG_W] == ss_sig_ref;
-      assign ss_count_equal[entry] = ss_flops[entry*FLOP_BITS+F_COUNT+:COUNT_W] == ss_count_ref;
+      assign ss_valid[entry] = flop_entry[F_VALID];
+      assign ss_valid_par[entry] = flop_entry[F_VALID_PAR];
+      assign ss_pair_bad[entry] = flop_entry[F_VALID] == flop_entry[F_VALID_PAR];
+
+      assign ss_key_equal[entry] = flop_entry[E_KEY+:KEY_W] == ss_key_ref;
+      assign ss_count_equal[entry] = flop_entry[E_COUNT+:COUNT_W] == ss_count_ref;
+      assign ss_key_bad[entry] =
+          flop_entry[E_KEY_PAR+:KEY_PAR_W] != key_parity(flop_entry[E_KEY+:KEY_W]);
+      assign ss_count_bad[entry] =
+          flop_entry[E_COUNT_PAR+:COUNT_PAR_W] != count_parity(flop_entry[E_COUNT+:COUNT_W]);
+
       assign ss_win_sel[entry] = ss_win_index == NUMBER;
     end
   endgenerate
@@ -320,17 +304,16 @@ module mdk_cnt_ss (
   assign ss_row_key = ss_copy[E_KEY+:KEY_W];
   assign ss_row_count = ss_copy[E_COUNT+:COUNT_W];
   assign ss_row_error = ss_copy[E_ERROR+:COUNT_W];
-  assign ss_row_match = ss_row_key == ss_key;
 
   assign ss_row_bad = (key_parity(
       ss_row_key
   ) != ss_copy[E_KEY_PAR+:KEY_PAR_W]) || (count_parity(
       ss_row_count
-  ) != ss_copy[E_COUNT_PAR+:2]) || (count_parity(
+  ) != ss_copy[E_COUNT_PAR+:COUNT_PAR_W]) || (count_parity(
       ss_row_error
-  ) != ss_copy[E_ERROR_PAR+:2]);
+  ) != ss_copy[E_ERROR_PAR+:COUNT_PAR_W]);
 
-  // search, from the cycle after the key load until the entry is known
+  // search, in the cycle after the key load
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_loaded <= 1'b0;
@@ -342,97 +325,72 @@ module mdk_cnt_ss (
     end
   end
 
-  // Entries whose flop signature matches are probed one per cycle in entry
-  // order, and a probe hits when the full key in its row matches. When no
-  // candidate is left, the lowest masked entry is read instead, so that the
-  // entry a miss replaces is checked too.
-  assign ss_searching = (ss_loaded || ss_near || ss_due) && !ss_done && !ss_clear_now;
-  assign ss_verify_hit = ss_probe_s1 && ss_row_match;
-  assign ss_candidates = ss_valid & ss_sig_equal & ~ss_tried;
-  assign ss_probe = first_one(ss_candidates);
-  assign ss_probe_more = |(ss_candidates & ~ss_probe);
-  assign ss_victim = first_one(ss_mask);
-
-  assign ss_step = ss_searching && !ss_verify_hit;
-  assign ss_issue_probe = ss_step && (|ss_candidates);
-  assign ss_issue_check = ss_step && !(|ss_candidates);
-  assign ss_hit_now = ss_done ? ss_done_hit : ss_verify_hit;
+  assign ss_search = ss_loaded && !ss_clear_now;
+  assign ss_hits = ss_valid & ss_key_equal;
+  assign ss_hit_now = |ss_hits;
+  assign ss_pick_now = ss_hit_now ? first_one(ss_hits) : first_one(ss_mask);
+  assign ss_flop_bad = ss_key_bad | ss_pair_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ss_tried    <= {ENTRIES{1'b0}};
-      ss_probe_s1 <= 1'b0;
-      ss_more_s1  <= 1'b0;
-      ss_check_s1 <= 1'b0;
-      ss_done     <= 1'b0;
-      ss_done_hit <= 1'b0;
-      ss_pick     <= FIRST_ENTRY;
+      ss_hit     <= 1'b0;
+      ss_pick    <= FIRST_ENTRY;
+      ss_read_s1 <= 1'b0;
     end else begin
-      ss_probe_s1 <= ss_issue_probe;
-      ss_more_s1  <= ss_issue_probe && ss_probe_more;
-      ss_check_s1 <= ss_issue_check;
-      if (ss_key_load) begin
-        ss_tried    <= {ENTRIES{1'b0}};
-        ss_done     <= 1'b0;
-        ss_done_hit <= 1'b0;
-      end else if (ss_clear_now) begin
-        ss_done     <= 1'b1;
-        ss_done_hit <= 1'b0;
-      end else if (ss_searching) begin
-        if (ss_issue_probe) ss_tried <= ss_tried | ss_probe;
-        ss_done     <= !ss_issue_probe;
-        ss_done_hit <= ss_verify_hit;
-      end
+      ss_read_s1 <= ss_search;
 
       // a clear leaves entry 0 as the one a miss replaces
-      if (ss_clear_now) ss_pick <= FIRST_ENTRY;
-      else if (ss_issue_probe) ss_pick <= ss_probe;
-      else if (ss_issue_check) ss_pick <= ss_victim;
+      if (ss_clear_now) begin
+        ss_hit  <= 1'b0;
+        ss_pick <= FIRST_ENTRY;
+      end else if (ss_search) begin
+        ss_hit  <= ss_hit_now;
+        ss_pick <= ss_pick_now;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_flop_bad_s1    <= 1'b0;
+      ss_flop_bad_index <= {ENTRY_W{1'b0}};
+    end else if (ss_search) begin
+      ss_flop_bad_s1    <= |ss_flop_bad;
+      ss_flop_bad_index <= entry_number(first_one(ss_flop_bad));
     end
   end
 
   assign ss_pick_index = entry_number(ss_pick);
 
-  // A probe that leaves other candidates behind may need another cycle, so
-  // the decision waits for it. This comes from registers alone.
-  assign ss_stall = ss_due && ss_probe_s1 && ss_more_s1 && !ss_done;
+  assign ss_copy_ren = ss_win_start || ss_search;
+  assign ss_copy_raddr = ss_win_start ? csr_tbl_index[ENTRY_W-1:0] : entry_number(ss_pick_now);
 
-  assign ss_copy_ren = ss_win_start || ss_issue_probe || ss_issue_check;
-  assign ss_copy_raddr = ss_win_start ? csr_tbl_index[ENTRY_W-1:0] :
-      entry_number(ss_issue_probe ? ss_probe : ss_victim);
+  // An entry that is read is checked in both copies in the next cycle. Both
+  // banks then compare with its row, so a differing key or count shows there.
+  assign ss_check_sel = ss_win_s1 ? ss_win_sel : ss_pick;
+  assign ss_sel_valid = |(ss_valid & ss_check_sel);
+  assign ss_sel_empty = !ss_sel_valid && (|(ss_valid_par & ss_check_sel));
+  assign ss_sel_bad = ss_row_bad ||
+      (|(ss_check_sel & (ss_key_bad | ss_count_bad | ss_pair_bad | ~ss_key_equal |
+                         ~ss_count_equal)));
 
-  // checks of the entries read
-  assign ss_pick_valid = |(ss_valid & ss_pick);
-  assign ss_pick_valid_par = |(ss_valid_par & ss_pick);
-  assign ss_pick_empty = !ss_pick_valid && ss_pick_valid_par;
+  // A masked entry was written at M, so the replaced row must hold M.
+  assign ss_read_bad = !ss_sel_empty && (ss_sel_bad || (!ss_hit && ss_row_count != ss_min));
+  assign ss_found_bad = ss_read_s1 && !ss_clear_now && (ss_flop_bad_s1 || ss_read_bad);
+  assign ss_found_index = ss_flop_bad_s1 ? ss_flop_bad_index : ss_pick_index;
 
-  // A probe whose key differs must still share the signature, or one of the
-  // two copies is upset. A hit entry's flop count must equal its row count.
-  assign ss_probe_bad = ss_probe_s1 && !ss_done &&
-      ((ss_pick_valid == ss_pick_valid_par) || ss_row_bad ||
-       (ss_row_match ? !(|(ss_count_equal & ss_pick)) : (signature(ss_row_key) != ss_key_sig)));
-
-  // The replaced entry was masked, so its count must be M, and its flop
-  // signature must be that of its row key.
-  assign ss_check_bad = ss_check_s1 && !ss_pick_empty &&
-      ((ss_pick_valid == ss_pick_valid_par) || ss_row_bad || (ss_row_count != ss_min) ||
-       !(|(ss_sig_equal & ss_pick)));
-
-  assign ss_found_bad = (ss_probe_bad || ss_check_bad) && !ss_reported;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ss_reported <= 1'b0;
-    else if (ss_key_load) ss_reported <= 1'b0;
-    else if (ss_found_bad) ss_reported <= 1'b1;
-  end
+  // The flop counts decide the mask reload, so their parity is checked there.
+  // The written entry is left out, because its new count is used instead.
+  assign ss_reload_check = ss_count_bad & ~ss_pick;
+  assign ss_reload_bad = ss_write && ss_mask_empty && (|ss_reload_check);
 
   // A hit keeps its error and takes count + 1. A miss takes M as error and
   // M + 1 as count. The key needs no read, because a hit entry holds the key.
   assign ss_inc_in = ss_min_step ? ss_next_min : ss_row_count;
   assign ss_inc_out = (&ss_inc_in) ? ss_inc_in : ss_inc_in + COUNT_ONE;
 
-  assign ss_new_count = ss_hit_now ? ss_inc_out : ss_next_min;
-  assign ss_new_error = ss_hit_now ? ss_row_error : ss_min;
+  assign ss_new_count = ss_hit ? ss_inc_out : ss_next_min;
+  assign ss_new_error = ss_hit ? ss_row_error : ss_min;
   assign ss_fields_d = {
     count_parity(ss_new_error), ss_new_error, count_parity(ss_new_count), ss_new_count
   };
@@ -485,9 +443,9 @@ module mdk_cnt_ss (
   end
 
   // The clear waits for a cycle in which no record waits to decide. The
-  // window read also stays off the register file while a search may read it
-  // or still needs its row at the decision. Except for the key load, both
-  // are known from registers alone.
+  // window read also stays off the register file from the key load until
+  // the decision, which still needs the row read by the search. Except for
+  // the key load, both are known from registers alone.
   assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due && !ss_win_s1;
   assign ss_clear_now = ss_sweep || ss_clear_apply;
   assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_near && !ss_loaded &&
@@ -509,13 +467,6 @@ module mdk_cnt_ss (
     end
   end
 
-  // Window check, one cycle after the read. No entry is written in the
-  // cycle of the read, so the flops still show the table as it was read.
-  assign ss_win_valid = |(ss_valid & ss_win_sel);
-  assign ss_win_valid_par = |(ss_valid_par & ss_win_sel);
-  assign ss_win_empty = !ss_win_valid && ss_win_valid_par;
-  assign ss_win_bad = !ss_win_empty && (ss_row_bad || (ss_win_valid == ss_win_valid_par));
-
   // The answer leaves a cycle after the check, so the check stays off the
   // port paths. The register file is not read in the check cycle, so its
   // output still holds the row.
@@ -528,9 +479,9 @@ module mdk_cnt_ss (
     end else begin
       ss_win_s2 <= ss_win_s1;
       if (ss_win_s1) begin
-        ss_win_valid_s2 <= ss_win_valid;
-        ss_win_empty_s2 <= ss_win_empty;
-        ss_win_bad_s2   <= ss_win_bad;
+        ss_win_valid_s2 <= ss_sel_valid;
+        ss_win_empty_s2 <= ss_sel_empty;
+        ss_win_bad_s2   <= !ss_sel_empty && ss_sel_bad;
       end
     end
   end
@@ -547,17 +498,18 @@ module mdk_cnt_ss (
     ss_copy[E_KEY+:WORD_W] & {WORD_W{!ss_win_empty_s2}}
   };
 
-  // parity reports, a search with its record's sequence and a window read
+  // parity reports, an update with its record's sequence and a window read
   // with 0
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_err_pend  <= 1'b0;
       ss_err_index <= {ENTRY_W{1'b0}};
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else if (ss_found_bad || (ss_win_s2 && ss_win_bad_s2)) begin
-      ss_err_pend  <= 1'b1;
-      ss_err_index <= ss_found_bad ? ss_pick_index : ss_win_index;
-      ss_err_seq   <= ss_found_bad ? ss_seq : {MDK_SEQ_W{1'b0}};
+    end else if (ss_found_bad || ss_reload_bad || (ss_win_s2 && ss_win_bad_s2)) begin
+      ss_err_pend <= 1'b1;
+      ss_err_index <= ss_found_bad ? ss_found_index :
+          ss_reload_bad ? entry_number(first_one(ss_reload_check)) : ss_win_index;
+      ss_err_seq <= (ss_found_bad || ss_reload_bad) ? ss_key_seq : {MDK_SEQ_W{1'b0}};
     end else if (ss_err_take) begin
       ss_err_pend <= 1'b0;
     end

@@ -23,17 +23,13 @@ module mdk_cnt_ss_sva (
     ss_loaded,
     ss_clear_apply,
     ss_clear_now,
-    ss_searching,
-    ss_done,
-    ss_done_hit,
-    ss_probe_s1,
-    ss_more_s1,
-    ss_check_s1,
-    ss_verify_hit,
-    ss_issue_probe,
-    ss_issue_check,
-    ss_stall,
+    ss_search,
+    ss_hit,
+    ss_hits,
+    ss_read_s1,
+    ss_flop_bad_s1,
     ss_found_bad,
+    ss_reload_bad,
     ss_err_pend,
     ss_err_take
 );
@@ -65,17 +61,13 @@ module mdk_cnt_ss_sva (
   input wire ss_loaded;
   input wire ss_clear_apply;
   input wire ss_clear_now;
-  input wire ss_searching;
-  input wire ss_done;
-  input wire ss_done_hit;
-  input wire ss_probe_s1;
-  input wire ss_more_s1;
-  input wire ss_check_s1;
-  input wire ss_verify_hit;
-  input wire ss_issue_probe;
-  input wire ss_issue_check;
-  input wire ss_stall;
+  input wire ss_search;
+  input wire ss_hit;
+  input wire [ENTRIES-1:0] ss_hits;
+  input wire ss_read_s1;
+  input wire ss_flop_bad_s1;
   input wire ss_found_bad;
+  input wire ss_reload_bad;
   input wire ss_err_pend;
   input wire ss_err_take;
 
@@ -83,6 +75,16 @@ module mdk_cnt_ss_sva (
   endclocking
 
   default disable iff (!rst_n);
+
+  // set once the record loaded last has been searched, or a clear has ended
+  // its search
+  logic searched;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) searched <= 1'b0;
+    else if (ss_key_load) searched <= 1'b0;
+    else if (ss_loaded || ss_clear_now) searched <= 1'b1;
+  end
 
   // one update at a time, at most one every 4 cycles
   a_update_alone :
@@ -98,9 +100,7 @@ module mdk_cnt_ss_sva (
   a_key_after_decision :
   assert property (ss_key_load |-> !ss_loaded && !ss_near && !ss_due);
   a_pick_held :
-  assert property (ss_update && ss_done |=> $stable(ss_pick));
-  a_pick_write :
-  assert property (ss_s1 |-> !ss_issue_probe && !ss_issue_check);
+  assert property (ss_update |=> $stable(ss_pick));
 
   // an entry is written only by an update, the clear or the sweep
   a_entry_quiet :
@@ -108,22 +108,19 @@ module mdk_cnt_ss_sva (
   a_entry_one :
   assert property (ss_write |-> $onehot(ss_entry_en));
 
-  // The decision finds the search over, or over in its own cycle. The row of
-  // a hit is still on the register file output.
-  a_update_found :
-  assert property (ss_update |-> ss_done || (ss_probe_s1 && !ss_more_s1));
-  a_row_held :
-  assert property (ss_done && ss_done_hit && (ss_near || ss_due) |-> !ss_copy_ren);
+  // The search takes the cycle after the key load whatever the keys, and
+  // its row is checked in the next, so a record in the decision stage never
+  // waits for the table.
+  a_search_one_cycle :
+  assert property (ss_loaded |=> searched);
+  a_decision_ready :
+  assert property (ss_due |-> searched && !ss_loaded && !ss_read_s1);
+  a_read_after_search :
+  assert property (ss_read_s1 |-> $past(ss_search));
   a_search_reads_alone :
-  assert property (ss_issue_probe || ss_issue_check |-> !ss_win_start);
-  a_probe_one_read :
-  assert property (!(ss_issue_probe && ss_issue_check));
-  a_stall_only_search :
-  assert property (ss_stall |-> ss_due && ss_probe_s1 && !ss_done);
-  a_stall_ends :
-  assert property (ss_stall |-> ##[1:ENTRIES] !ss_stall);
-  a_check_after_search :
-  assert property (ss_check_s1 |-> !ss_searching);
+  assert property (ss_search |-> !ss_win_start && !ss_write);
+  a_row_held :
+  assert property (searched && (ss_near || ss_due) && !ss_loaded |-> !ss_copy_ren);
 
   // the read port and the table belong to one operation per cycle
   a_window_alone :
@@ -131,7 +128,7 @@ module mdk_cnt_ss_sva (
   a_window_quiet :
   assert property (ss_win_start |-> ss_entry_en == '0);
   a_window_row_held :
-  assert property (ss_win_s1 |-> !ss_copy_ren && !ss_clear_apply);
+  assert property (ss_win_s1 |-> !ss_copy_ren && !ss_clear_apply && !ss_write && !ss_loaded);
   a_clear_alone :
   assert property (ss_clear_apply |-> !ss_s1 && !ss_update);
 
@@ -144,26 +141,27 @@ module mdk_cnt_ss_sva (
 
   // a parity report is never overwritten
   a_report_room :
-  assert property (ss_found_bad || (ss_win_s2 && ss_win_bad_s2) |-> !ss_err_pend || ss_err_take);
+  assert property (ss_found_bad || ss_reload_bad || (ss_win_s2 && ss_win_bad_s2) |->
+      !ss_err_pend || ss_err_take);
   a_report_one :
-  assert property (!(ss_found_bad && ss_win_s2 && ss_win_bad_s2));
+  assert property ($onehot0({ss_found_bad, ss_reload_bad, ss_win_s2 && ss_win_bad_s2}));
 
   c_hit :
-  cover property (ss_update && ss_done_hit);
-  c_hit_late :
-  cover property (ss_update && !ss_done && ss_verify_hit);
+  cover property (ss_update && ss_hit);
   c_miss :
-  cover property (ss_update && !ss_done && !ss_verify_hit);
-  c_false_probe :
-  cover property (ss_probe_s1 && !ss_verify_hit && !ss_done);
-  c_stall :
-  cover property (ss_stall);
+  cover property (ss_update && !ss_hit);
+  c_two_hits :
+  cover property (ss_search && !$onehot0(ss_hits));
   c_reload :
   cover property (ss_write && ss_mask_empty);
-  c_bad_entry :
-  cover property (ss_found_bad);
+  c_bad_flops :
+  cover property (ss_found_bad && ss_flop_bad_s1);
+  c_bad_read :
+  cover property (ss_found_bad && !ss_flop_bad_s1);
+  c_bad_reload :
+  cover property (ss_reload_bad);
   c_clear_in_search :
-  cover property (ss_clear_apply && (ss_loaded || ss_near) && !ss_done);
+  cover property (ss_clear_apply && (ss_loaded || ss_read_s1));
   c_window_between :
   cover property (ss_win_start && $past(ss_s1, 2));
 

@@ -141,8 +141,10 @@ module tb_cnt;
   typedef struct {
     bit valid;
     bit valid_par;
-    bit [11:0] sig;
+    bit [47:0] flop_key;
+    bit [5:0] flop_key_par;
     bit [15:0] flop_count;
+    bit [1:0] flop_count_par;
     bit [47:0] key;
     bit [15:0] count;
     bit [15:0] error;
@@ -158,30 +160,49 @@ module tb_cnt;
     return 12'((value << amount) | (value >> (12 - amount)));
   endfunction
 
-  // half keys 1A, 1B, 2A and 2B rotated left by 0, 3, 5 and 9 bits and xored
-  function automatic bit [11:0] key_signature(bit [47:0] key);
+  // A linear fold of the four half keys (1A, 1B, 2A and 2B rotated left by
+  // 0, 3, 5 and 9 bits). Keys that share it are the worst case for any
+  // table that narrows its search by a signature like this one.
+  function automatic bit [11:0] fold_signature(bit [47:0] key);
     return key[11:0] ^ rotate_left(key[23:12], 3) ^ rotate_left(key[35:24], 5) ^
         rotate_left(key[47:36], 9);
   endfunction
 
-  // a key other than base with the same signature
+  // a key other than base with the same fold signature
   function automatic bit [47:0] colliding_key(bit [47:0] base, bit [47:0] random_key);
     bit [47:0] key;
     key = random_key;
-    key[11:0] ^= key_signature(key) ^ key_signature(base);
+    key[11:0] ^= fold_signature(key) ^ fold_signature(base);
     if (key == base) key[12] ^= 1'b1;
-    key[11:0] ^= key_signature(key) ^ key_signature(base);
+    key[11:0] ^= fold_signature(key) ^ fold_signature(base);
     return key;
   endfunction
 
-  function automatic bit [9:0] fresh_parity(ss_entry_t entry);
-    bit [9:0] parity;
-    for (int b = 0; b < 6; b++) parity[b] = ~^entry.key[8*b+:8];
-    parity[6] = ~^entry.count[7:0];
-    parity[7] = ~^entry.count[15:8];
-    parity[8] = ~^entry.error[7:0];
-    parity[9] = ~^entry.error[15:8];
+  // Index read 1 stays as in base. In index read 2, base b of half A and
+  // base b + 4 (mod 6) of half B change by the same two bits, which leaves
+  // the fold unchanged. Two such pairs give 16 keys with one signature.
+  function automatic bit [47:0] structured_key(bit [47:0] base, int first, int second, int value);
+    bit [47:0] key;
+    key = base;
+    key[24+2*first+:2] ^= 2'(value);
+    key[36+2*((first+4)%6)+:2] ^= 2'(value);
+    key[24+2*second+:2] ^= 2'(value >> 2);
+    key[36+2*((second+4)%6)+:2] ^= 2'(value >> 2);
+    return key;
+  endfunction
+
+  function automatic bit [5:0] key_parity(bit [47:0] key);
+    bit [5:0] parity;
+    for (int b = 0; b < 6; b++) parity[b] = ~^key[8*b+:8];
     return parity;
+  endfunction
+
+  function automatic bit [1:0] count_parity(bit [15:0] count);
+    return {~^count[15:8], ~^count[7:0]};
+  endfunction
+
+  function automatic bit [9:0] fresh_parity(ss_entry_t entry);
+    return {count_parity(entry.error), count_parity(entry.count), key_parity(entry.key)};
   endfunction
 
   function automatic bit entry_empty_model(int e);
@@ -192,13 +213,31 @@ module tb_cnt;
     return m_table[e].parity != fresh_parity(m_table[e]);
   endfunction
 
+  function automatic bit pair_bad(int e);
+    return m_table[e].valid == m_table[e].valid_par;
+  endfunction
+
+  function automatic bit flop_key_bad(int e);
+    return m_table[e].flop_key_par != key_parity(m_table[e].flop_key);
+  endfunction
+
+  function automatic bit flop_count_bad(int e);
+    return m_table[e].flop_count_par != count_parity(m_table[e].flop_count);
+  endfunction
+
+  // an entry that is read fails in either copy or where the copies differ
+  function automatic bit read_bad(int e);
+    return row_bad(e) || pair_bad(e) || flop_key_bad(e) || flop_count_bad(e) ||
+        m_table[e].flop_key != m_table[e].key || m_table[e].flop_count != m_table[e].count;
+  endfunction
+
   function automatic bit [15:0] saturate_inc(bit [15:0] value);
     return (value == 16'hffff) ? value : value + 16'd1;
   endfunction
 
   function automatic void m_clear();
     for (int e = 0; e < ENTRIES; e++) begin
-      m_table[e] = '{1'b0, 1'b1, 12'd0, 16'd0, 48'd0, 16'd0, 16'd0, 10'd0};
+      m_table[e] = '{1'b0, 1'b1, 48'd0, 6'h3f, 16'd0, 2'b11, 48'd0, 16'd0, 16'd0, 10'd0};
       m_table[e].parity = fresh_parity(m_table[e]);
     end
     m_min  = 16'd0;
@@ -214,47 +253,41 @@ module tb_cnt;
   } err_t;
 
   err_t exp_err[$];
-  int n_probes_false = 0;
   int n_victim_checks = 0;
+  int n_flop_findings = 0;
+  int n_read_findings = 0;
+  int n_reload_findings = 0;
 
-  // Candidates are valid entries whose flop signature equals the key's, read
-  // in entry order until one holds the key. Without a hit the lowest masked
-  // entry is read. The first entry read that fails a check is reported.
+  function automatic int lowest_masked();
+    for (int n = 0; n < ENTRIES; n++) if (m_mask[n]) return n;
+    return -1;
+  endfunction
+
+  // Every entry's flop key parity and valid pair are checked at the compare.
+  // The hit (the lowest valid entry whose flop key is the record's) or else
+  // the lowest masked entry is read and checked in both copies. One finding
+  // per search is reported, a flop finding first.
   function automatic int m_search(bit [47:0] key, int seq, bit report, output int victim);
     int hit;
-    bit reported;
-    bit bad;
-    hit = -1;
-    reported = !report;
+    int read;
+    int found;
+    hit   = -1;
+    found = -1;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (!m_table[e].valid || m_table[e].sig != key_signature(key)) continue;
-      bad = m_table[e].valid_par || row_bad(e);
-      if (m_table[e].key == key) bad = bad || m_table[e].flop_count != m_table[e].count;
-      else bad = bad || key_signature(m_table[e].key) != key_signature(key);
-      if (bad && !reported) begin
-        exp_err.push_back('{MDK_ERR_SPACE_SAVING, e, seq, -1});
-        reported = 1'b1;
-      end
-      if (m_table[e].key == key) begin
-        hit = e;
-        break;
-      end
-      if (report) n_probes_false++;
+      if ((flop_key_bad(e) || pair_bad(e)) && found < 0) found = e;
+      if (m_table[e].valid && m_table[e].flop_key == key && hit < 0) hit = e;
     end
-    victim = -1;
-    for (int n = 0; n < ENTRIES; n++) begin
-      if (m_mask[n]) begin
-        victim = n;
-        break;
+    victim = lowest_masked();
+    read   = (hit >= 0) ? hit : victim;
+    if (report && found >= 0) n_flop_findings++;
+    if (!entry_empty_model(read)) begin
+      if (report && hit < 0) n_victim_checks++;
+      if (found < 0 && (read_bad(read) || (hit < 0 && m_table[read].count != m_min))) begin
+        found = read;
+        if (report) n_read_findings++;
       end
     end
-    if (hit < 0 && !entry_empty_model(victim)) begin
-      if (report) n_victim_checks++;
-      bad = (m_table[victim].valid == m_table[victim].valid_par) || row_bad(victim) ||
-          m_table[victim].count != m_min ||
-          m_table[victim].sig != key_signature(m_table[victim].key);
-      if (bad && !reported) exp_err.push_back('{MDK_ERR_SPACE_SAVING, victim, seq, -1});
-    end
+    if (report && found >= 0) exp_err.push_back('{MDK_ERR_SPACE_SAVING, found, seq, -1});
     return hit;
   endfunction
 
@@ -268,60 +301,75 @@ module tb_cnt;
       m_table[e].count = saturate_inc(m_table[e].count);
     end else begin
       e = victim;
-      m_table[e].key   = key;
       m_table[e].error = m_min;
       m_table[e].count = saturate_inc(m_min);
     end
+    m_table[e].key = key;
     m_table[e].valid = 1'b1;
     m_table[e].valid_par = 1'b0;
-    m_table[e].sig = key_signature(key);
+    m_table[e].flop_key = key;
+    m_table[e].flop_key_par = key_parity(key);
     m_table[e].flop_count = m_table[e].count;
+    m_table[e].flop_count_par = count_parity(m_table[e].count);
     m_table[e].parity = fresh_parity(m_table[e]);
     m_upset[e] = 1'b0;
     m_mask[e] = 1'b0;
+
+    // the reload checks the parity of every other flop count
     if (m_mask == '0) begin
+      for (int n = 0; n < ENTRIES; n++) begin
+        if (n != e && flop_count_bad(n)) begin
+          exp_err.push_back('{MDK_ERR_SPACE_SAVING, n, seq, -1});
+          n_reload_findings++;
+          break;
+        end
+      end
       m_min = saturate_inc(m_min);
       for (int n = 0; n < ENTRIES; n++) m_mask[n] = (m_table[n].flop_count == m_min);
     end
   endfunction
 
-  // stored entry as the design holds it
-  localparam int FLOP_BITS = 30;
-  localparam int F_SIG = 0;
-  localparam int F_COUNT = 12;
-  localparam int F_VALID = 28;
-  localparam int F_VALID_PAR = 29;
+  // flop copy as the design holds it: the row up to the error, then valid
+  // and its parity
+  localparam int FLOP_BITS = 74;
+  localparam int F_VALID = 72;
+  localparam int F_VALID_PAR = 73;
 
-  // flop fields in the upset positions, above the register file row
+  // upset positions above the register file row
   localparam int P_VALID = 90;
   localparam int P_VALID_PAR = 91;
-  localparam int P_SIG = 92;
-  localparam int P_FLOP_COUNT = 104;
+  localparam int P_FLOP = 92;
+  localparam int P_FLOP_KEY = P_FLOP + E_KEY;
+  localparam int P_FLOP_KEY_PAR = P_FLOP + E_KEY_PAR;
+  localparam int P_FLOP_COUNT = P_FLOP + E_COUNT;
+  localparam int P_FLOP_COUNT_PAR = P_FLOP + E_COUNT_PAR;
 
-  function automatic logic [FLOP_BITS-1:0] peek_flops(int e);
-    return u_dut.u_ss.ss_flops[e*FLOP_BITS+:FLOP_BITS];
-  endfunction
+  wire [FLOP_BITS-1:0] dut_flops[ENTRIES];
+
+  for (genvar g = 0; g < ENTRIES; g++) begin : g_peek
+    assign dut_flops[g] = u_dut.u_ss.g_entry[g].flop_entry;
+  end
 
   function automatic logic [ENTRY_BITS-1:0] peek_copy(int e);
     return ENTRY_BITS'(u_dut.u_ss.u_copy.mem[e]);
   endfunction
 
   function automatic bit entry_empty(int e);
-    logic [FLOP_BITS-1:0] flops;
-    flops = peek_flops(e);
-    return !flops[F_VALID] && flops[F_VALID_PAR];
+    return !dut_flops[e][F_VALID] && dut_flops[e][F_VALID_PAR];
   endfunction
 
   function automatic ss_entry_t peek_entry(int e);
     logic [FLOP_BITS-1:0] flops;
     logic [ENTRY_BITS-1:0] stored;
     ss_entry_t entry;
-    flops = peek_flops(e);
+    flops = dut_flops[e];
     stored = peek_copy(e);
     entry.valid = flops[F_VALID];
     entry.valid_par = flops[F_VALID_PAR];
-    entry.sig = flops[F_SIG+:12];
-    entry.flop_count = flops[F_COUNT+:16];
+    entry.flop_key = flops[E_KEY+:48];
+    entry.flop_key_par = flops[E_KEY_PAR+:6];
+    entry.flop_count = flops[E_COUNT+:16];
+    entry.flop_count_par = flops[E_COUNT_PAR+:2];
     entry.key = stored[E_KEY+:48];
     entry.count = stored[E_COUNT+:16];
     entry.error = stored[E_ERROR+:16];
@@ -336,12 +384,13 @@ module tb_cnt;
     for (int e = 0; e < ENTRIES; e++) begin
       if (entry_empty(e) || m_upset[e]) continue;
       got = peek_entry(e);
-      if (got.sig != key_signature(got.key) || got.flop_count != got.count)
+      if (got.flop_key != got.key || got.flop_count != got.count ||
+          got.flop_key_par != got.parity[5:0] || got.flop_count_par != got.parity[7:6])
         fail($sformatf(
-             "%s: entry %0d flops signature %h count %0d, register file key %h count %0d",
+             "%s: entry %0d flops key %h count %0d, register file key %h count %0d",
              when,
              e,
-             got.sig,
+             got.flop_key,
              got.flop_count,
              got.key,
              got.count
@@ -358,8 +407,7 @@ module tb_cnt;
   function automatic int flop_position(int position);
     if (position == P_VALID) return F_VALID;
     if (position == P_VALID_PAR) return F_VALID_PAR;
-    if (position >= P_FLOP_COUNT) return F_COUNT + position - P_FLOP_COUNT;
-    if (position >= P_SIG) return F_SIG + position - P_SIG;
+    if (position >= P_FLOP) return position - P_FLOP;
     return -1;
   endfunction
 
@@ -398,8 +446,12 @@ module tb_cnt;
     else if (position < P_VALID) m_table[e].parity[8+position-E_ERROR_PAR] ^= 1'b1;
     else if (position == P_VALID) m_table[e].valid ^= 1'b1;
     else if (position == P_VALID_PAR) m_table[e].valid_par ^= 1'b1;
-    else if (position < P_FLOP_COUNT) m_table[e].sig[position-P_SIG] ^= 1'b1;
-    else m_table[e].flop_count[position-P_FLOP_COUNT] ^= 1'b1;
+    else if (position < P_FLOP_KEY_PAR) m_table[e].flop_key[position-P_FLOP_KEY] ^= 1'b1;
+    else if (position < P_FLOP_COUNT)
+      m_table[e].flop_key_par[position-P_FLOP_KEY_PAR] ^= 1'b1;
+    else if (position < P_FLOP_COUNT_PAR)
+      m_table[e].flop_count[position-P_FLOP_COUNT] ^= 1'b1;
+    else m_table[e].flop_count_par[position-P_FLOP_COUNT_PAR] ^= 1'b1;
   endtask
 
   int n_compares = 0;
@@ -420,21 +472,25 @@ module tb_cnt;
       end
       if (got != want)
         fail($sformatf(
-             "%s: entry %0d holds valid %0d%0d signature %h count %0d key %h count %0d error %0d parity %h, model %0d%0d %h %0d %h %0d %0d %h",
+             "%s: entry %0d holds valid %0d%0d flops %h/%h %0d/%h row %h %0d %0d parity %h, model %0d%0d %h/%h %0d/%h %h %0d %0d %h",
              when,
              e,
              got.valid,
              got.valid_par,
-             got.sig,
+             got.flop_key,
+             got.flop_key_par,
              got.flop_count,
+             got.flop_count_par,
              got.key,
              got.count,
              got.error,
              got.parity,
              want.valid,
              want.valid_par,
-             want.sig,
+             want.flop_key,
+             want.flop_key_par,
              want.flop_count,
+             want.flop_count_par,
              want.key,
              want.count,
              want.error,
@@ -542,6 +598,7 @@ module tb_cnt;
   int n_quar_skips = 0;
   int compare_in = -1;
   int update_cycles[$];
+  int update_stalls[$];
   int cycle = 0;
 
   // the bench reads the design's outputs only between clock edges
@@ -554,6 +611,7 @@ module tb_cnt;
   int clear_age = 0;
   int quar_by_perr[$];
   int n_stall_cycles = 0;
+  int n_spacing_checked = 0;
   int n_found_by_record = 0;
 
   always @(negedge clk) begin
@@ -579,7 +637,7 @@ module tb_cnt;
           want[63] = expected.valid;
           want[79:64] = expected.count;
           want[95:80] = expected.error;
-          bad = row_bad(win_index) || expected.valid == expected.valid_par;
+          bad = read_bad(win_index);
         end
         if (cnt_tbl_rdata != want || cnt_tbl_perr != bad)
           fail($sformatf(
@@ -595,7 +653,7 @@ module tb_cnt;
         n_win++;
       end
 
-      if (u_dut.u_ss.ss_stall) n_stall_cycles++;
+      if (stage_v[3] && cnt_ctx_stall) n_stall_cycles++;
 
       // a clear in the last cycle is still writing the back halves
       if (compare_in >= 0) begin
@@ -675,6 +733,7 @@ module tb_cnt;
             else n_misses++;
             m_update(stage[3].key, stage[3].seq);
             update_cycles.push_back(cycle);
+            update_stalls.push_back(n_stall_cycles);
             n_updates++;
             compare_in = 3;
           end
@@ -803,6 +862,7 @@ module tb_cnt;
     wait_records();
     if (m_mask != (64'd1 << 40)) fail($sformatf("directed mask %h", m_mask));
     update_cycles.delete();
+    update_stalls.delete();
     push_record(UNDET, 1'b1, 48'h7777_8888_9999, 1'b0);
     push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
     push_record(UNDET, 1'b1, 48'haaaa_bbbb_cccc, 1'b0);
@@ -863,22 +923,40 @@ module tb_cnt;
     ss_reports.delete();
   endtask
 
-  function automatic int victim_entry();
-    for (int n = 0; n < ENTRIES; n++) if (m_mask[n]) return n;
-    return -1;
-  endfunction
-
-  // a key that no valid entry shares a signature with
+  // a key that no valid entry holds in either copy
   function automatic bit [47:0] lone_key();
     bit [47:0] key;
     bit clash;
     do begin
       key   = {rnd(), rnd()};
       clash = 1'b0;
-      foreach (m_table[n]) if (m_table[n].valid && m_table[n].sig == key_signature(key)) clash = 1'b1;
+      foreach (m_table[n]) if (m_table[n].flop_key == key || m_table[n].key == key) clash = 1'b1;
     end while (clash);
     return key;
   endfunction
+
+  // Decisions of records queued back to back come exactly 4 cycles apart
+  // unless an event post held one
+  task automatic check_spacing(int first, string what, inout int checked);
+    for (int n = first + 1; n < update_cycles.size(); n++) begin
+      if (update_stalls[n] != update_stalls[n-1]) continue;
+      checked++;
+      if (update_cycles[n] - update_cycles[n-1] != 4)
+        fail($sformatf(
+             "%s: update %0d decided %0d cycles after the one before",
+             what,
+             n,
+             update_cycles[n] - update_cycles[n-1]
+             ));
+    end
+  endtask
+
+  task automatic refill(int count);
+    clear_table();
+    wait_records();
+    for (int n = 0; n < count; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
+    wait_records();
+  endtask
 
   task automatic phase_parity();
     int e;
@@ -890,7 +968,7 @@ module tb_cnt;
     if (m_table[9].valid == 0 || m_table[47].valid == 0) fail("table not full before the upsets");
     ss_reports.delete();
 
-    // a count bit, then a hit on the entry
+    // a register file count bit, found by the window and by a hit
     e   = 9;
     key = m_table[e].key;
     @(negedge clk);
@@ -902,7 +980,7 @@ module tb_cnt;
     compare_table("after a count upset and a hit");
     window_read(e);
 
-    // a key parity bit and an error bit in the high half
+    // a key parity bit and an error bit in the high half, found by a hit
     e   = 20;
     key = m_table[e].key;
     @(negedge clk);
@@ -913,8 +991,8 @@ module tb_cnt;
     expect_report(e, "key parity and error bits");
     compare_table("after a parity upset and a hit");
 
-    // A register file key bit. The record with the old key probes the entry
-    // by its flop signature and finds the row changed.
+    // A register file key bit. The record hits by the flop key, finds the
+    // row key different and writes the row again with its own key.
     e   = 33;
     key = m_table[e].key;
     @(negedge clk);
@@ -926,7 +1004,7 @@ module tb_cnt;
     wait_records();
     compare_table("after a key upset");
 
-    // the valid parity bit, found by a window read
+    // the valid parity bit, found by a window read and by the next compare
     e = 47;
     @(negedge clk);
     flip_entry_bit(e, P_VALID_PAR);
@@ -934,7 +1012,7 @@ module tb_cnt;
     expect_report(e, "valid parity bit by the window");
     push_record(UNDET, 1'b1, m_table[e].key, 1'b0);
     wait_records();
-    expect_report(e, "valid parity bit by a hit");
+    expect_report(e, "valid parity bit by the compare");
     compare_table("after a valid parity upset");
 
     // a flop count bit, found when the entry is hit
@@ -944,32 +1022,12 @@ module tb_cnt;
     flip_entry_bit(e, P_FLOP_COUNT + 2);
     push_record(UNDET, 1'b1, key, 1'b0);
     wait_records();
-    expect_report(e, "flop count bit");
+    expect_report(e, "flop count bit by a hit");
     compare_table("after a flop count upset");
 
-    // a flop signature bit, found by a record whose key has the new signature
-    e   = 25;
-    key = m_table[e].key;
-    @(negedge clk);
-    flip_entry_bit(e, P_SIG + 7);
-    key = colliding_key(key ^ (48'h1 << 7), {rnd(), rnd()});
-    push_record(UNDET, 1'b1, key, 1'b0);
-    wait_records();
-    expect_report(e, "flop signature bit by a probe");
-    compare_table("after a flop signature upset");
-
-    // a flop signature bit of the entry that the next miss replaces
-    e = victim_entry();
-    @(negedge clk);
-    flip_entry_bit(e, P_SIG + 1);
-    push_record(UNDET, 1'b1, lone_key(), 1'b0);
-    wait_records();
-    expect_report(e, "flop signature bit of the replaced entry");
-    compare_table("after a replaced signature upset");
-
-    // a count and its parity bit of the entry that the next miss replaces,
-    // which only the comparison with M finds
-    e = victim_entry();
+    // a register file count and its parity bit of the entry that the next
+    // miss replaces, which only the comparisons with M and the flops find
+    e = lowest_masked();
     @(negedge clk);
     flip_entry_bit(e, E_COUNT + 9);
     flip_entry_bit(e, E_COUNT_PAR + 1);
@@ -977,33 +1035,120 @@ module tb_cnt;
     wait_records();
     expect_report(e, "count of the replaced entry");
     compare_table("after a replaced count upset");
+
+    // a flop count bit and a flop count parity bit of entries above M,
+    // found by the mask reload and then by a hit that rewrites them
+    for (int variant = 0; variant < 2; variant++) begin
+      int reload_before;
+      e = -1;
+      while (e < 0) begin
+        for (int n = ENTRIES - 1; n >= 0; n--) if (!m_mask[n]) e = n;
+        if (e < 0) begin
+          push_record(UNDET, 1'b1, lone_key(), 1'b0);
+          wait_records();
+        end
+      end
+      key = m_table[e].key;
+      @(negedge clk);
+      flip_entry_bit(e, variant == 0 ? P_FLOP_COUNT + 11 : P_FLOP_COUNT_PAR);
+      reload_before = n_reload_findings;
+      for (int n = 0; n < ENTRIES; n++)
+        if (m_mask[n] && n != e) push_record(UNDET, 1'b1, m_table[n].key, 1'b0);
+      wait_records();
+      if (n_reload_findings == reload_before) fail("no reload after the flop count upset");
+      expect_report(e, variant == 0 ? "flop count bit by the reload" :
+                        "flop count parity bit by the reload");
+      push_record(UNDET, 1'b1, key, 1'b0);
+      wait_records();
+      expect_report(e, "flop count upset by the hit after the reload");
+      compare_table("after a flop count upset and a reload");
+    end
+
+    // Upsets that only a clear or a replacement removes. Each is found by
+    // the next compare, whatever the record's key.
+    for (int variant = 0; variant < 4; variant++) begin
+      refill(30);
+      e   = 3 + 7 * variant;
+      key = m_table[e].key;
+      @(negedge clk);
+      case (variant)
+        0: flip_entry_bit(e, P_FLOP_KEY + 17);
+        1: flip_entry_bit(e, P_FLOP_KEY_PAR + 5);
+        2: flip_entry_bit(e, P_VALID);
+        default: flip_entry_bit(e, P_FLOP_KEY + 47);
+      endcase
+      push_record(UNDET, 1'b1, lone_key(), 1'b0);
+      wait_records();
+      expect_report(e, "flop upset by an unrelated record");
+      window_read(e);
+      if (variant != 2) expect_report(e, "flop upset by the window");
+
+      // the entry's own key misses it and is counted in a second entry
+      push_record(UNDET, 1'b1, key, 1'b0);
+      wait_records();
+      expect_report(e, "flop upset by its own key");
+      compare_table("after a flop key or valid upset");
+    end
+    refill(0);
+    ss_reports.delete();
   endtask
 
-  // Keys that share one signature are told apart by the register file key.
-  // From the third candidate on, the decision waits a cycle per probe.
+  // Keys that a 12-bit fold cannot tell apart are stored, hit and replaced
+  // with every decision 4 cycles after the one before.
   task automatic phase_collide();
-    bit [47:0] family[6];
-    int stalls_before;
+    bit [47:0] base;
+    bit [47:0] family[16];
+    bit [47:0] others[8];
+    int first;
+    int checked;
     hold_rate  = 0;
     ready_rate = 100;
     clear_table();
     wait_records();
-    family[0] = {rnd(), rnd()};
-    for (int n = 1; n < 6; n++) family[n] = colliding_key(family[0], {rnd(), rnd()});
+    base = {rnd(), rnd()};
+    for (int n = 0; n < 16; n++) family[n] = structured_key(base, 1, 3, n);
+    for (int n = 0; n < 8; n++) others[n] = structured_key(base, 0, 2, n + 1);
+    for (int n = 0; n < 16; n++)
+      if (fold_signature(family[n]) != fold_signature(base) ||
+          (n < 8 && fold_signature(others[n]) != fold_signature(base)))
+        fail("structured keys do not share one fold signature");
+
     for (int n = 0; n < 40; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
-    for (int n = 0; n < 4; n++) push_record(UNDET, 1'b1, family[n], 1'b0);
+    for (int n = 0; n < 16; n++) push_record(UNDET, 1'b1, family[n], 1'b0);
     wait_records();
     compare_table("family stored");
-    stalls_before = n_stall_cycles;
-    push_record(UNDET, 1'b1, family[3], 1'b0);
-    push_record(UNDET, 1'b1, family[0], 1'b0);
-    push_record(UNDET, 1'b1, family[5], 1'b0);
-    push_record(UNDET, 1'b1, family[2], 1'b1);
+
+    // hits across the family and misses with the same signature, then two
+    // quarantined records that update nothing
+    first = update_cycles.size();
+    for (int n = 0; n < 16; n++) push_record(UNDET, 1'b1, family[15-n], 1'b0);
+    for (int n = 0; n < 8; n++) push_record(UNDET, 1'b1, others[n], 1'b0);
+    for (int n = 0; n < 16; n++) push_record(UNDET, 1'b1, family[n], 1'b0);
     wait_records();
-    compare_table("family hits and a miss");
-    if (n_stall_cycles == stalls_before) fail("no decision waited for a third candidate");
-    for (int n = 0; n < 64; n++) push_record(UNDET, 1'b1, family[below(6)], 1'b0);
+    checked = 0;
+    check_spacing(first, "family", checked);
+    push_record(UNDET, 1'b1, family[4], 1'b1);
+    push_record(UNDET, 1'b1, others[7], 1'b1);
     wait_records();
+    compare_table("family hits and misses");
+
+    // the table full, back-to-back misses and hits of colliding keys
+    for (int n = 40; n < 64; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
+    wait_records();
+    if (m_mask == '1 && m_min == 0) fail("table not full before the burst");
+    first = update_cycles.size();
+    for (int n = 0; n < 160; n++) begin
+      case (below(4))
+        0: push_record(UNDET, 1'b1, family[below(16)], 1'b0);
+        1: push_record(UNDET, 1'b1, others[below(8)], 1'b0);
+        2: push_record(UNDET, 1'b1, structured_key(base, below(6), below(6), below(16)), 1'b0);
+        default: push_record(UNDET, 1'b1, colliding_key(base, {rnd(), rnd()}), 1'b0);
+      endcase
+    end
+    wait_records();
+    check_spacing(first, "full table", checked);
+    if (checked < 150) fail($sformatf("only %0d decision pairs checked for spacing", checked));
+    n_spacing_checked += checked;
     compare_table("family traffic");
     for (int e = 0; e < ENTRIES; e++) window_read(e);
   endtask
@@ -1233,7 +1378,7 @@ module tb_cnt;
       rare[100+n] = {frequent[n][47:24], rare[100+n][23:0]};
       rare[120+n] = {rare[120+n][47:24], frequent[n][23:0]};
     end
-    // rare keys that share a signature with a frequent one
+    // rare keys that share a fold signature with a frequent one
     for (int n = 0; n < 24; n++) rare[140+n] = colliding_key(frequent[n%8], rare[140+n]);
     foreach (m_rows[c]) m_rows[c] = '{0, 0, 0, 0, 0, 0};
     m_clear();
@@ -1265,10 +1410,12 @@ module tb_cnt;
     $display("tb_cnt: %0d updates (%0d hits, %0d misses), %0d skipped as quarantined, %0d compares",
              n_updates, n_hits, n_misses, n_quar_skips, n_compares);
     $display("tb_cnt: %0d window reads, %0d clears", n_win, n_clear_applied);
-    $display("tb_cnt: %0d false probes, %0d replaced entries checked, %0d stall cycles",
-             n_probes_false, n_victim_checks, n_stall_cycles);
-    if (n_quar_skips == 0 || n_clear_applied < 4 || n_win < 100 || n_probes_false == 0 ||
-        n_victim_checks == 0)
+    $display("tb_cnt: %0d replaced entries checked, %0d decision pairs 4 cycles apart",
+             n_victim_checks, n_spacing_checked);
+    $display("tb_cnt: findings at the compare %0d, at the read %0d, at the reload %0d",
+             n_flop_findings, n_read_findings, n_reload_findings);
+    if (n_quar_skips == 0 || n_clear_applied < 4 || n_win < 100 || n_victim_checks == 0 ||
+        n_flop_findings == 0 || n_read_findings == 0 || n_reload_findings == 0)
       fail("coverage of the table cases");
     if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
     $display("TEST PASSED");
