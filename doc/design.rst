@@ -759,71 +759,63 @@ Space-saving table
 ~~~~~~~~~~~~~~~~~~
 
 ``mdk_cnt_ss`` keeps two copies of every entry. The flops hold what the
-parallel compares need, which is the key signature, the count and the valid
-pair, in one ``mdk_greg`` of 30 bits per entry. A 64 by 90 register file
-(``u_copy``, two ``fakeregfile_64x64`` side by side) holds the full key, the
-count and the error, each with its byte parities. An update writes both
-copies in the same cycle. The clear command and the reset sweep write only
-the flops, because the register file takes one row per cycle. They leave the
-valid pair at valid 0 with parity 1, and a row whose flops show that pair is
-treated as empty, so its stale contents are never used. The flops have no
-reset of their own and are emptied by the reset sweep of the counter RAM
-before any update or window read can reach them.
+parallel compares need, which is the key, the count and the valid pair, each
+with its parity, in one ``mdk_greg`` of 74 bits per entry. A 64 by 90
+register file (``u_copy``, two ``fakeregfile_64x64`` side by side) holds the
+key, the count and the error, each with its byte parities. An update writes
+both copies in the same cycle. The clear command and the reset sweep write
+only the flops, because the register file takes one row per cycle. They
+leave key 0, count 0 and the valid pair at valid 0 with parity 1, all with
+good parity, and a row whose flops show that pair is treated as empty, so
+its stale contents are never used. The flops have no reset of their own and
+are emptied by the reset sweep of the counter RAM before any update or
+window read can reach them.
 
 =========== ================================ =========================
 bits        field                            kept in
 =========== ================================ =========================
-47:0        key                              register file
-53:48       odd parity of the six key bytes  register file
+47:0        key                              flops and register file
+53:48       odd parity of the six key bytes  flops and register file
 69:54       count                            flops and register file
-71:70       count byte parities              register file
+71:70       count byte parities              flops and register file
 87:72       error                            register file
 89:88       error byte parities              register file
-signature   12-bit key signature             flops
-valid       valid                            flops
-valid par   odd parity of valid              flops
 =========== ================================ =========================
 
-The bit numbers are those of the register file row. The flop entry holds the
-signature in bits 11:0, the count in 27:12, valid in bit 28 and its parity in
-bit 29. The signature is the fold of the four half keys that the
-specification defines. Keeping 12 bits of key per entry in flops instead of
-48 removes 2,304 flops and the same number of compare bits.
+The flop entry holds bits 71:0 of the row in the same places, valid in bit
+72 and its odd parity in bit 73.
 
 Search
 ^^^^^^
 
-The key of a record with ``ctx_cnt_ss_valid`` is loaded at commit, three
-stages before its decision. From the next cycle on, every valid entry whose
-flop signature equals the key's is a candidate. Candidates are read from the
-register file one per cycle, lowest entry first, and a read (a probe) hits
-when the key of the row equals the record's key. A probe that misses is
-marked in ``ss_tried``, and the next candidate is read in the cycle in which
-the miss is seen. When no candidate is left, the lowest masked entry is read
-instead, because that is the entry a miss replaces. The register file is not
-read again until the decision, so the row of a hit is still on its output
-when the decision uses it. The previous update writes in the key load cycle,
-so the search always sees the table that the decision updates.
+The key and sequence number of a record with ``ctx_cnt_ss_valid`` are
+loaded at commit, three stages before its decision. In the next cycle the
+key bank compares every flop key with the record's key. The hit is the
+lowest valid entry whose key matches, and without a hit the lowest masked
+entry is chosen, because that is the entry a miss replaces. The chosen
+entry's row is read in the same cycle and checked in the next. The register
+file is not read again until the decision, so the row of a hit is still on
+its output when the decision uses it. The previous update writes in the key
+load cycle, so the search always sees the table that the decision updates.
 
-The decision comes three cycles after the key load, and by then two reads
-have been verified. With three or more candidates and no hit among the first
-two, the search may need more reads, and ``ss_stall`` then holds the
-decision through ``cnt_ctx_stall``. The hold is set from registers (a probe
-outstanding with candidates left behind it) and costs at most one cycle per
-candidate beyond the second. Each of the 63 other entries shares a random
-key's signature with probability 1/4,096, so fewer than one update in 8,000
-waits a cycle. A clear during a search ends it as a miss on entry 0, which is what
-the cleared table gives.
+The search takes one cycle for any set of keys, and the decision comes two
+cycles after it at the earliest, so the table never holds a decision and
+``cnt_ctx_stall`` has no term from it. A clear during a search ends it as a
+miss on entry 0, which is what the cleared table gives, and drops its
+findings.
 
-======================== ============================= ===================
-candidates               reads, cycles after key load  decision
-======================== ============================= ===================
-none                     replaced entry at 1           not held
-hit is the first         1                             not held
-one, no hit              1, replaced entry at 2        not held
-two, hit or not          1, 2, replaced entry at 3     not held
-n of three or more       up to n + 1                   held up to n - 2
-======================== ============================= ===================
+=================== ==========================================================
+cycle               step
+=================== ==========================================================
+key load            key and sequence number loaded, previous update written
+key load + 1        compares, flop checks of every entry, hit or replaced
+                    entry chosen and its row read
+key load + 2        both copies of the chosen entry checked, finding reported
+decision            new count and error held in ``u_fields``
+decision + 1        both copies written, mask and ``M`` updated, flop counts
+                    checked if the mask reloads
+decision + 2        ``M + 1`` steps on the shared incrementer
+=================== ==========================================================
 
 Update
 ^^^^^^
@@ -832,95 +824,113 @@ A hit takes its count and error from the row. The count goes through the
 incrementer that ``M + 1`` shares, and the new count and error with fresh
 parity are held in ``u_fields``. A miss takes ``M + 1`` and ``M`` instead.
 In the next cycle one entry is written in both copies with the held fields,
-the loaded key, its parity and signature, and valid set. The mask is updated
-in the same cycle from the flop compares with ``M + 1``, and ``M + 1`` steps
-one cycle later.
+the loaded key and its parity, and valid set. A hit therefore also writes
+the row key again from the record's key. The mask is updated in the same
+cycle from the flop compares with ``M + 1``, and ``M + 1`` steps one cycle
+later.
 
-The count bank compares every flop count with one value. In a write cycle
-the value is ``M + 1``, for the mask reload. In every other cycle it is the
-count on the register file output, which checks the flop count of a probed
-entry. The signature bank compares with the record's signature while a
-search runs and with the signature of the row key in the cycle after the
-replaced entry is read.
+Each bank compares every entry with one value. The key bank takes the
+record's key in the search cycle and the row key in every other cycle, so
+the flop key of an entry that is read is compared with its row. The count
+bank takes ``M + 1`` in a write cycle, for the mask reload, and the row
+count in every other cycle.
 
 Checks
 ^^^^^^
 
-Every row that the search reads is checked in the cycle after its read. The
-first entry that fails in a search is reported with the record's sequence
-number, quarantined or not, and the update then goes ahead with fresh
-parity on every byte.
+Every field that decides an update or answers a window read is checked in
+the cycle that uses it. The flop checks of the search cycle cover all 64
+entries, because every flop key and valid bit takes part in the compare.
 
-=================== ===========================================================
-row read            fails when
-=================== ===========================================================
-probe that hits     a byte parity of the row, the flop valid pair, or a flop
-                    count other than the row count
-probe that misses   a byte parity of the row, the flop valid pair, or a row
-                    key whose signature differs from the record's
-replaced entry      (unless empty) a byte parity of the row, the flop valid
-                    pair, a row count other than ``M``, or a flop signature
-                    other than that of the row key
-window read         (unless empty) a byte parity of the row or the flop valid
-                    pair
-=================== ===========================================================
+=================== ================ =========================================
+check point         entries          fails when
+=================== ================ =========================================
+search cycle        all              a flop key byte parity, or a valid pair
+                                     with equal bits
+row check of a hit  the hit entry    a byte parity of the row, a flop count
+                                     byte parity, a flop key or flop count
+                                     other than the row's, or the valid pair
+row check of a miss the replaced     as for a hit, or a row count other
+                    entry, unless    than ``M``
+                    empty
+mask reload         all but the one  a flop count byte parity
+                    written
+window read         the entry read,  as for a hit
+                    unless empty
+=================== ================ =========================================
 
-A probe that misses with a matching signature is a signature collision and
-not an error. A masked entry was last written when its count was ``M``, so a
-replaced entry with any other row count has an upset in one copy. The flop
-count of an entry is compared only when a probe hits it, so an upset there
-is found at the next hit, or shows as a wrong count when the entry is
-replaced. An upset of a flop signature bit can make the entry miss its own
-key, and the table then takes the key a second time. The upset is found
-when the entry is replaced, or when a key with the changed signature probes
-it.
+A search reports at most one finding, in the cycle after its row is read.
+The lowest-numbered entry that fails in the search cycle goes ahead of the
+row check. The finding carries the record's sequence number, quarantined or
+not, and the update then goes ahead with fresh parity on every byte. A mask
+reload reports the lowest-numbered failing entry with the sequence number of
+the record whose write reloaded it. A masked entry was last written when its
+count was ``M``, so a replaced row with any other count has an upset in one
+copy.
+
+An upset flop key or valid bit is found by the next update, whatever its
+key. The entry keeps the upset until a miss replaces it or the table is
+cleared, and every update reports it again. An upset flop key also hides
+the entry from its own key, which the table then takes a second time. An
+upset flop count is found when the entry is read or at the next reload, and
+a hit rewrites it.
 
 Window and clear
 ^^^^^^^^^^^^^^^^
 
 A window read of select 5 and the clear command start only in a cycle in
 which no record waits in the decision stage (``ss_due``) and no write is
-made. The window also waits while a search may read the register file in
-the next two cycles, which is from the key load until the decision. With a
-record in every 4-cycle slot the window therefore starts in the cycle after
-the previous update's write, and it waits at most one record slot longer
-than it would for the flops alone. Apart from the key load, those conditions
-come from registers, so the answer does not depend on the hold of the same
-cycle.
+made. The window also waits from the key load until the decision, because
+the search reads the register file and the decision still needs the row.
+With a record in every 4-cycle slot the window therefore starts in the cycle
+after the previous update's write, and it waits at most one record slot
+longer than it would for the flops alone. Apart from the key load, those
+conditions come from registers, so the answer does not depend on the hold
+of the same cycle.
 
-The window reads the row in its start cycle and checks the whole row and the
-flop valid pair in the next. The check result, the valid bit and the empty
-flag are registered there, and the answer leaves on ``cnt_tbl_ack`` one
-cycle later, two cycles after the start. Its data are the register file
-output, forced to the empty entry when the flops showed one. Nothing reads
-the register file in the check cycle and the clear waits for it, so the
-answer shows the table as of the start cycle. Every window output then
-comes from a register or the register file output through one gate, which
-keeps the parity tree off the port paths.
+The window reads the row in its start cycle and checks it in the next, in
+both copies as the table above gives. The check result, the valid bit and
+the empty flag are registered there, and the answer leaves on
+``cnt_tbl_ack`` one cycle later, two cycles after the start. Its data are
+the register file output, forced to the empty entry when the flops showed
+one. Nothing reads the register file in the check cycle and the clear waits
+for it, so the answer shows the table as of the start cycle. Every window
+output then comes from a register or the register file output through one
+gate, which keeps the parity trees off the port paths.
 
-A search reports a failed check in the cycle after the read, and a window
-read in the cycle of its answer. A report waits in ``ss_err_pend`` and enters
-the counter unit's report ahead of the quarantine and drain reports.
-
+A window read reports a failed check in the cycle of its answer, with
+sequence 0. A report waits in ``ss_err_pend`` and enters the counter unit's
+report ahead of the quarantine and drain reports. At most one report arises
+in a cycle, and each finds ``ss_err_pend`` free or taken in the same cycle.
 
 Area and timing
 ~~~~~~~~~~~~~~~
 
 The figures below come from ``make synth-unit-mdk_cnt`` (the unit alone,
-2.60 ns clock, slow corner, no wires), with the table's key compares in
-flops and after the move to signatures. The worst path before the change
-was the window's parity check to ``cnt_tbl_perr``, and after it the event
-slot multiplexer to ``cnt_evt_entry``. Both are port paths, so no
-register-to-register path has less slack.
+2.60 ns clock, slow corner, no wires), with the table searched by a 12-bit
+signature in flops (before) and by the full flop keys (after). In both the
+worst path is a port path of the event slot multiplexer to
+``cnt_evt_entry``, so no register-to-register path, the search cycle
+included, has less slack.
 
 ========================================= ============ ===========
 figure                                    before       after
 ========================================= ============ ===========
-standard cells                            22,905       14,172
-flops                                     5,424        3,192
+standard cells                            14,613       26,463
+flops                                     3,192        5,963
 clock gates                               74           74
-worst setup slack, port budget included   +10.7 ps     +404.3 ps
+worst setup slack, port budget included   +395.7 ps    +405.8 ps
 ========================================= ============ ===========
+
+The unit is above its budget of 18,000 cells. The flop copy grows from 30 to
+74 bits per entry, and the 64 key compares and the parity trees of the flop
+keys and counts add about 5,500 XOR gates. Taking each byte parity from the
+compare's XOR gates instead (the stored key XOR the reference, with the
+reference's parity folded back in) gave 29,067 cells, because the fold
+costs a gate per byte and entry, so the parity trees read the flops
+directly. With one register file read port and 6,656 bits of SRAM left in
+the block, no search over stored rows can be both exact and of fixed
+length, so the keys stay in flops.
 
 Manager and rings
 -----------------

@@ -363,28 +363,32 @@ broken toward the lowest entry number. A table window read of table 5 (entry
 ``TBL_INDEX``, 0 to 63) returns the entry between two updates. An update is
 never seen in part. The clear command also takes effect between two updates.
 
-Beside its stored copy, each entry keeps a search copy of its valid bit with
-parity, its count and a 12-bit signature of its key. The signature is the
-XOR of the four half keys, with half 1A as it is and halves 1B, 2A and 2B
-rotated left by 3, 5 and 9 bits within their 12 bits. An update reads the
-valid entries whose search signature equals its key's signature, in entry
-order, up to the first one whose stored key is the record's key. When none
-is, it also reads the lowest masked entry, which it replaces. Each entry read
-fails its check in the cases below, and the first one that fails is logged
-(source 15) with the record's sequence number. The update then goes ahead
-with fresh parity.
+Beside its stored copy, each entry keeps a search copy of its key, its
+count and its valid bit, each with its parity. An update compares its key
+with the search key of every entry at once, so its timing does not depend on
+the keys. It reads the lowest valid entry whose search key is the record's
+key, or when none is, the lowest masked entry, which it replaces. The
+update's checks and the entries they cover are given below. A failing entry
+is logged (source 15) with the record's sequence number, and the update then
+goes ahead with fresh parity.
 
-* Any entry read, unless empty (valid 0 with good parity): a parity bit of
-  the stored copy fails, or the valid bit fails its parity.
-* The entry that holds the key: its search count differs from its stored
-  count.
-* An entry read that does not hold the key: the signature of its stored key
-  differs from the record's.
-* The replaced entry: its stored count is not ``M``, or its search signature
-  is not the signature of its stored key.
+* Every entry: its search key fails a byte parity, or its valid bit fails
+  its parity.
+* The entry read, unless empty (valid 0 with good parity): a parity bit of
+  the stored copy fails, the search count fails a byte parity, or the search
+  key or count differs from the stored one. The replaced entry also fails
+  when its stored count is not ``M``.
+* When the mask empties, every entry but the one updated: its search count
+  fails a byte parity.
 
-A window read checks the parity of the stored copy and of the valid bit,
-reports a failure in ``TBL_STATUS`` and logs it with sequence 0.
+From its search an update logs at most one entry, which is the
+lowest-numbered entry that fails the first check, or else the entry read if
+it fails. When the mask empties, it logs the lowest-numbered entry that
+fails the last check.
+
+A window read checks the entry as an update checks the entry it reads,
+except for the comparison with ``M``. It reports a failure in
+``TBL_STATUS`` and logs it with sequence 0.
 
 The following cases complete the rules above.
 
@@ -394,18 +398,18 @@ The following cases complete the rules above.
 * ``M`` saturates at 65,535 like the counts. When the mask empties with ``M``
   at 65,535, ``M`` stays there and the mask is set for every entry whose count
   is 65,535. A miss then takes a count of 65,535.
-* A hit rewrites the entry as read, with its count increased and fresh parity
-  on every byte. An upset data bit therefore stays in the entry with good
-  parity, and a record whose key equals an upset key hits that entry.
-* If more than one valid entry holds ``k``, which only an upset can cause, the
-  lowest-numbered one whose search signature matches is updated.
-* An upset of a search signature can hide an entry from its own key, which is
-  then counted in a second entry. The upset is logged when the entry is
-  replaced or when a key with the changed signature reads it.
-* A record quarantined at commit updates nothing, but the entries that its
-  search read are checked and logged as above.
-* When three or more valid entries share the signature of a record's key,
-  its commit can wait one cycle for each of them beyond the second.
+* A hit rewrites the entry with the record's key, its count increased and
+  fresh parity on every byte. An upset count or error bit therefore stays in
+  the entry with good parity, and an upset stored key is replaced.
+* If more than one valid entry holds ``k`` in its search key, which only an
+  upset can cause, the lowest-numbered one is updated.
+* An upset of a search key can hide an entry from its own key, which is then
+  counted in a second entry. An upset search key or valid bit is logged by
+  every update until the entry is replaced or the table is cleared.
+* A record quarantined at commit updates nothing, but its search checks and
+  logs as above.
+* A clear that takes effect while an update's search runs ends the search
+  as a miss, and the search logs nothing.
 * An update's log entry carries the record's sequence number. A window read's
   carries sequence 0.
 * A window read or a clear that arrives while an update is in progress waits

@@ -136,92 +136,92 @@ module mdk_cnt_ss (
   endfunction
 
   // both copies
-  wire    [          ENTRIES-1:0] ss_entry_en;
-  wire    [        FLOP_BITS-1:0] ss_flop_d;
-  wire    [        COPY_BITS-1:0] ss_new_entry;
-  wire                            ss_copy_ren;
-  wire    [          ENTRY_W-1:0] ss_copy_raddr;
-  wire    [        COPY_BITS-1:0] ss_copy;
-  wire    [            KEY_W-1:0] ss_row_key;
-  wire    [          COUNT_W-1:0] ss_row_count;
-  wire    [          COUNT_W-1:0] ss_row_error;
-  wire                            ss_row_bad;
+  wire [  ENTRIES-1:0] ss_entry_en;
+  wire [FLOP_BITS-1:0] ss_flop_d;
+  wire [COPY_BITS-1:0] ss_new_entry;
+  wire                 ss_copy_ren;
+  wire [  ENTRY_W-1:0] ss_copy_raddr;
+  wire [COPY_BITS-1:0] ss_copy;
+  wire [    KEY_W-1:0] ss_row_key;
+  wire [  COUNT_W-1:0] ss_row_count;
+  wire [  COUNT_W-1:0] ss_row_error;
+  wire                 ss_row_bad;
 
   // parallel compares
-  reg     [            KEY_W-1:0] ss_key;
-  reg     [        MDK_SEQ_W-1:0] ss_key_seq;
-  wire    [        KEY_PAR_W-1:0] ss_key_par;
-  wire    [            KEY_W-1:0] ss_key_ref;
-  wire    [          COUNT_W-1:0] ss_count_ref;
-  wire    [          ENTRIES-1:0] ss_valid;
-  wire    [          ENTRIES-1:0] ss_valid_par;
-  wire    [          ENTRIES-1:0] ss_key_equal;
-  wire    [          ENTRIES-1:0] ss_count_equal;
-  wire    [          ENTRIES-1:0] ss_key_bad;
-  wire    [          ENTRIES-1:0] ss_count_bad;
-  wire    [          ENTRIES-1:0] ss_pair_bad;
+  reg  [    KEY_W-1:0] ss_key;
+  reg  [MDK_SEQ_W-1:0] ss_key_seq;
+  wire [KEY_PAR_W-1:0] ss_key_par;
+  wire [    KEY_W-1:0] ss_key_ref;
+  wire [  COUNT_W-1:0] ss_count_ref;
+  wire [  ENTRIES-1:0] ss_valid;
+  wire [  ENTRIES-1:0] ss_valid_par;
+  wire [  ENTRIES-1:0] ss_key_equal;
+  wire [  ENTRIES-1:0] ss_count_equal;
+  wire [  ENTRIES-1:0] ss_key_bad;
+  wire [  ENTRIES-1:0] ss_count_bad;
+  wire [  ENTRIES-1:0] ss_pair_bad;
 
   // search
-  reg                             ss_loaded;
-  reg                             ss_near;
-  wire                            ss_search;
-  wire    [          ENTRIES-1:0] ss_hits;
-  wire                            ss_hit_now;
-  wire    [          ENTRIES-1:0] ss_pick_now;
-  wire    [          ENTRIES-1:0] ss_flop_bad;
-  reg                             ss_hit;
-  reg     [          ENTRIES-1:0] ss_pick;
-  wire    [          ENTRY_W-1:0] ss_pick_index;
-  reg                             ss_read_s1;
-  reg                             ss_flop_bad_s1;
-  reg     [          ENTRY_W-1:0] ss_flop_bad_index;
+  reg                  ss_loaded;
+  reg                  ss_near;
+  wire                 ss_search;
+  wire [  ENTRIES-1:0] ss_hits;
+  wire                 ss_hit_now;
+  wire [  ENTRIES-1:0] ss_pick_now;
+  wire [  ENTRIES-1:0] ss_flop_bad;
+  reg                  ss_hit;
+  reg  [  ENTRIES-1:0] ss_pick;
+  wire [  ENTRY_W-1:0] ss_pick_index;
+  reg                  ss_read_s1;
+  reg                  ss_flop_bad_s1;
+  reg  [  ENTRY_W-1:0] ss_flop_bad_index;
 
   // checks of the entry read
-  wire    [          ENTRIES-1:0] ss_check_sel;
-  wire                            ss_sel_valid;
-  wire                            ss_sel_empty;
-  wire                            ss_sel_bad;
-  wire                            ss_read_bad;
-  wire                            ss_found_bad;
-  wire    [          ENTRY_W-1:0] ss_found_index;
-  wire    [          ENTRIES-1:0] ss_reload_check;
-  wire                            ss_reload_bad;
+  wire [  ENTRIES-1:0] ss_check_sel;
+  wire                 ss_sel_valid;
+  wire                 ss_sel_empty;
+  wire                 ss_sel_bad;
+  wire                 ss_read_bad;
+  wire                 ss_found_bad;
+  wire [  ENTRY_W-1:0] ss_found_index;
+  wire [  ENTRIES-1:0] ss_reload_check;
+  wire                 ss_reload_bad;
 
   // minimum and mask
-  reg     [          COUNT_W-1:0] ss_min;
-  reg     [          COUNT_W-1:0] ss_next_min;
-  reg                             ss_min_step;
-  reg     [          ENTRIES-1:0] ss_mask;
-  wire    [          ENTRIES-1:0] ss_mask_left;
-  wire                            ss_mask_empty;
-  wire    [          ENTRIES-1:0] ss_reload;
+  reg  [  COUNT_W-1:0] ss_min;
+  reg  [  COUNT_W-1:0] ss_next_min;
+  reg                  ss_min_step;
+  reg  [  ENTRIES-1:0] ss_mask;
+  wire [  ENTRIES-1:0] ss_mask_left;
+  wire                 ss_mask_empty;
+  wire [  ENTRIES-1:0] ss_reload;
 
   // update stages
-  reg                             ss_s1;
-  wire                            ss_write;
-  wire                            ss_clear_now;
-  reg                             ss_clear_pend;
-  wire                            ss_clear_apply;
+  reg                  ss_s1;
+  wire                 ss_write;
+  wire                 ss_clear_now;
+  reg                  ss_clear_pend;
+  wire                 ss_clear_apply;
 
   // new fields
-  wire    [          COUNT_W-1:0] ss_inc_in;
-  wire    [          COUNT_W-1:0] ss_inc_out;
-  wire    [          COUNT_W-1:0] ss_new_count;
-  wire    [          COUNT_W-1:0] ss_new_error;
-  wire    [         FIELDS_W-1:0] ss_fields_d;
-  wire    [         FIELDS_W-1:0] ss_fields;
-  wire    [          COUNT_W-1:0] ss_fields_count;
+  wire [  COUNT_W-1:0] ss_inc_in;
+  wire [  COUNT_W-1:0] ss_inc_out;
+  wire [  COUNT_W-1:0] ss_new_count;
+  wire [  COUNT_W-1:0] ss_new_error;
+  wire [ FIELDS_W-1:0] ss_fields_d;
+  wire [ FIELDS_W-1:0] ss_fields;
+  wire [  COUNT_W-1:0] ss_fields_count;
 
   // window
-  reg                             ss_win_pend;
-  wire                            ss_win_start;
-  reg                             ss_win_s1;
-  reg     [          ENTRY_W-1:0] ss_win_index;
-  wire    [          ENTRIES-1:0] ss_win_sel;
-  reg                             ss_win_s2;
-  reg                             ss_win_valid_s2;
-  reg                             ss_win_empty_s2;
-  reg                             ss_win_bad_s2;
+  reg                  ss_win_pend;
+  wire                 ss_win_start;
+  reg                  ss_win_s1;
+  reg  [  ENTRY_W-1:0] ss_win_index;
+  wire [  ENTRIES-1:0] ss_win_sel;
+  reg                  ss_win_s2;
+  reg                  ss_win_valid_s2;
+  reg                  ss_win_empty_s2;
+  reg                  ss_win_bad_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,10 +274,12 @@ module mdk_cnt_ss (
 
       assign ss_key_equal[entry] = flop_entry[E_KEY+:KEY_W] == ss_key_ref;
       assign ss_count_equal[entry] = flop_entry[E_COUNT+:COUNT_W] == ss_count_ref;
-      assign ss_key_bad[entry] =
-          flop_entry[E_KEY_PAR+:KEY_PAR_W] != key_parity(flop_entry[E_KEY+:KEY_W]);
-      assign ss_count_bad[entry] =
-          flop_entry[E_COUNT_PAR+:COUNT_PAR_W] != count_parity(flop_entry[E_COUNT+:COUNT_W]);
+      assign ss_key_bad[entry] = flop_entry[E_KEY_PAR+:KEY_PAR_W] != key_parity(
+          flop_entry[E_KEY+:KEY_W]
+      );
+      assign ss_count_bad[entry] = flop_entry[E_COUNT_PAR+:COUNT_PAR_W] != count_parity(
+          flop_entry[E_COUNT+:COUNT_W]
+      );
 
       assign ss_win_sel[entry] = ss_win_index == NUMBER;
     end
@@ -385,7 +387,8 @@ module mdk_cnt_ss (
   assign ss_reload_bad = ss_write && ss_mask_empty && (|ss_reload_check);
 
   // A hit keeps its error and takes count + 1. A miss takes M as error and
-  // M + 1 as count. The key needs no read, because a hit entry holds the key.
+  // M + 1 as count. Both write the record's key, which also rewrites an
+  // upset row key on a hit.
   assign ss_inc_in = ss_min_step ? ss_next_min : ss_row_count;
   assign ss_inc_out = (&ss_inc_in) ? ss_inc_in : ss_inc_in + COUNT_ONE;
 
@@ -507,8 +510,9 @@ module mdk_cnt_ss (
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
     end else if (ss_found_bad || ss_reload_bad || (ss_win_s2 && ss_win_bad_s2)) begin
       ss_err_pend <= 1'b1;
-      ss_err_index <= ss_found_bad ? ss_found_index :
-          ss_reload_bad ? entry_number(first_one(ss_reload_check)) : ss_win_index;
+      ss_err_index <= ss_found_bad ? ss_found_index : ss_reload_bad ? entry_number(
+          first_one(ss_reload_check)
+      ) : ss_win_index;
       ss_err_seq <= (ss_found_bad || ss_reload_bad) ? ss_key_seq : {MDK_SEQ_W{1'b0}};
     end else if (ss_err_take) begin
       ss_err_pend <= 1'b0;

@@ -240,8 +240,8 @@ module tb_cnt;
       m_table[e] = '{1'b0, 1'b1, 48'd0, 6'h3f, 16'd0, 2'b11, 48'd0, 16'd0, 16'd0, 10'd0};
       m_table[e].parity = fresh_parity(m_table[e]);
     end
-    m_min  = 16'd0;
-    m_mask = '1;
+    m_min   = 16'd0;
+    m_mask  = '1;
     m_upset = '0;
   endfunction
 
@@ -415,8 +415,11 @@ module tb_cnt;
     always @(flip_now) begin
       if (flip_entry == g) begin
         if (flop_position(flip_position) >= 0)
-          u_dut.u_ss.g_entry[g].u_entry.reg_value[flop_position(flip_position)] =
-              ~u_dut.u_ss.g_entry[g].u_entry.reg_value[flop_position(flip_position)];
+          u_dut.u_ss.g_entry[g].u_entry.reg_value[flop_position(
+            flip_position
+          )] = ~u_dut.u_ss.g_entry[g].u_entry.reg_value[flop_position(
+            flip_position
+          )];
         else u_dut.u_ss.u_copy.flip_bit(g, flip_position);
         flip_pending = 1'b0;
       end
@@ -447,10 +450,8 @@ module tb_cnt;
     else if (position == P_VALID) m_table[e].valid ^= 1'b1;
     else if (position == P_VALID_PAR) m_table[e].valid_par ^= 1'b1;
     else if (position < P_FLOP_KEY_PAR) m_table[e].flop_key[position-P_FLOP_KEY] ^= 1'b1;
-    else if (position < P_FLOP_COUNT)
-      m_table[e].flop_key_par[position-P_FLOP_KEY_PAR] ^= 1'b1;
-    else if (position < P_FLOP_COUNT_PAR)
-      m_table[e].flop_count[position-P_FLOP_COUNT] ^= 1'b1;
+    else if (position < P_FLOP_COUNT) m_table[e].flop_key_par[position-P_FLOP_KEY_PAR] ^= 1'b1;
+    else if (position < P_FLOP_COUNT_PAR) m_table[e].flop_count[position-P_FLOP_COUNT] ^= 1'b1;
     else m_table[e].flop_count_par[position-P_FLOP_COUNT_PAR] ^= 1'b1;
   endtask
 
@@ -1053,11 +1054,11 @@ module tb_cnt;
       flip_entry_bit(e, variant == 0 ? P_FLOP_COUNT + 11 : P_FLOP_COUNT_PAR);
       reload_before = n_reload_findings;
       for (int n = 0; n < ENTRIES; n++)
-        if (m_mask[n] && n != e) push_record(UNDET, 1'b1, m_table[n].key, 1'b0);
+      if (m_mask[n] && n != e) push_record(UNDET, 1'b1, m_table[n].key, 1'b0);
       wait_records();
       if (n_reload_findings == reload_before) fail("no reload after the flop count upset");
-      expect_report(e, variant == 0 ? "flop count bit by the reload" :
-                        "flop count parity bit by the reload");
+      expect_report(
+          e, variant == 0 ? "flop count bit by the reload" : "flop count parity bit by the reload");
       push_record(UNDET, 1'b1, key, 1'b0);
       wait_records();
       expect_report(e, "flop count upset by the hit after the reload");
@@ -1109,8 +1110,15 @@ module tb_cnt;
     for (int n = 0; n < 16; n++) family[n] = structured_key(base, 1, 3, n);
     for (int n = 0; n < 8; n++) others[n] = structured_key(base, 0, 2, n + 1);
     for (int n = 0; n < 16; n++)
-      if (fold_signature(family[n]) != fold_signature(base) ||
-          (n < 8 && fold_signature(others[n]) != fold_signature(base)))
+      if (fold_signature(
+              family[n]
+          ) != fold_signature(
+              base
+          ) || (n < 8 && fold_signature(
+              others[n]
+          ) != fold_signature(
+              base
+          )))
         fail("structured keys do not share one fold signature");
 
     for (int n = 0; n < 40; n++) push_record(UNDET, 1'b1, rare[n], 1'b0);
@@ -1138,7 +1146,9 @@ module tb_cnt;
     if (m_mask == '1 && m_min == 0) fail("table not full before the burst");
     first = update_cycles.size();
     for (int n = 0; n < 160; n++) begin
-      case (below(4))
+      case (below(
+          4
+      ))
         0: push_record(UNDET, 1'b1, family[below(16)], 1'b0);
         1: push_record(UNDET, 1'b1, others[below(8)], 1'b0);
         2: push_record(UNDET, 1'b1, structured_key(base, below(6), below(6), below(16)), 1'b0);
