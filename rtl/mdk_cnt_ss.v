@@ -169,6 +169,7 @@ module mdk_cnt_ss (
   wire                 ss_hit_now;
   wire [  ENTRIES-1:0] ss_pick_now;
   wire [  ENTRIES-1:0] ss_flop_bad;
+  wire [  ENTRY_W-1:0] ss_flop_bad_first;
   reg                  ss_hit;
   reg  [  ENTRIES-1:0] ss_pick;
   wire [  ENTRY_W-1:0] ss_pick_index;
@@ -186,6 +187,7 @@ module mdk_cnt_ss (
   wire [  ENTRY_W-1:0] ss_found_index;
   wire [  ENTRIES-1:0] ss_reload_check;
   wire                 ss_reload_bad;
+  wire [  ENTRY_W-1:0] ss_reload_index;
 
   // minimum and mask
   reg  [  COUNT_W-1:0] ss_min;
@@ -332,6 +334,7 @@ module mdk_cnt_ss (
   assign ss_hit_now = |ss_hits;
   assign ss_pick_now = ss_hit_now ? first_one(ss_hits) : first_one(ss_mask);
   assign ss_flop_bad = ss_key_bad | ss_pair_bad;
+  assign ss_flop_bad_first = entry_number(first_one(ss_flop_bad));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,7 +361,7 @@ module mdk_cnt_ss (
       ss_flop_bad_index <= {ENTRY_W{1'b0}};
     end else if (ss_search) begin
       ss_flop_bad_s1    <= |ss_flop_bad;
-      ss_flop_bad_index <= entry_number(first_one(ss_flop_bad));
+      ss_flop_bad_index <= ss_flop_bad_first;
     end
   end
 
@@ -385,6 +388,7 @@ module mdk_cnt_ss (
   // The written entry is left out, because its new count is used instead.
   assign ss_reload_check = ss_count_bad & ~ss_pick;
   assign ss_reload_bad = ss_write && ss_mask_empty && (|ss_reload_check);
+  assign ss_reload_index = entry_number(first_one(ss_reload_check));
 
   // A hit keeps its error and takes count + 1. A miss takes M as error and
   // M + 1 as count. Both write the record's key, which also rewrites an
@@ -510,9 +514,7 @@ module mdk_cnt_ss (
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
     end else if (ss_found_bad || ss_reload_bad || (ss_win_s2 && ss_win_bad_s2)) begin
       ss_err_pend <= 1'b1;
-      ss_err_index <= ss_found_bad ? ss_found_index : ss_reload_bad ? entry_number(
-          first_one(ss_reload_check)
-      ) : ss_win_index;
+      ss_err_index <= ss_found_bad ? ss_found_index : ss_reload_bad ? ss_reload_index : ss_win_index;
       ss_err_seq <= (ss_found_bad || ss_reload_bad) ? ss_key_seq : {MDK_SEQ_W{1'b0}};
     end else if (ss_err_take) begin
       ss_err_pend <= 1'b0;
