@@ -916,18 +916,18 @@ included, has less slack.
 ========================================= ============ ===========
 figure                                    before       after
 ========================================= ============ ===========
-standard cells                            14,613       26,463
+standard cells                            14,613       27,765
 flops                                     3,192        5,963
 clock gates                               74           74
-worst setup slack, port budget included   +395.7 ps    +405.8 ps
+worst setup slack, port budget included   +395.7 ps    +397.2 ps
 ========================================= ============ ===========
 
 The unit is above its budget of 18,000 cells. The flop copy grows from 30 to
 74 bits per entry, and the 64 key compares and the parity trees of the flop
 keys and counts add about 5,500 XOR gates. Taking each byte parity from the
 compare's XOR gates instead (the stored key XOR the reference, with the
-reference's parity folded back in) gave 29,067 cells, because the fold
-costs a gate per byte and entry, so the parity trees read the flops
+reference's parity folded back in) came to about 2,600 cells more, because
+the fold costs a gate per byte and entry, so the parity trees read the flops
 directly. With one register file read port and 6,656 bits of SRAM left in
 the block, no search over stored rows can be both exact and of fixed
 length, so the keys stay in flops.
