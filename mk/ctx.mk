@@ -1,7 +1,7 @@
 # commit unit test: contexts, free-chunk prefetch and counters
 CTX_BUILD ?= $(MDK_BUILD_DIR)/ctx
 CTX_SEEDS ?= 11 23
-CTX_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v \
+CTX_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v rtl/lib/mdk_ram_1r1w_mask.v \
 	rtl/mdk_ctx_check.v rtl/mdk_ctx_fit.v rtl/mdk_ctx_decide.v rtl/mdk_ctx_flush.v rtl/mdk_ctx_prefetch.v \
 	rtl/mdk_ctx_cmd.v rtl/mdk_ctx.v rtl/mdk_cnt.v rtl/mdk_cnt_ss.v \
 	dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_ctx_sva.sv dv/sva/mdk_ctx_prefetch_sva.sv \

@@ -18,7 +18,8 @@ MDK_SLANG_FLAGS ?= -Wextra
 # platform macros, read as black boxes from their Liberty views
 MDK_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 MDK_MACROS := fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
-	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
+	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 \
+	fakeregfile_32x46
 MDK_MACRO_LIBS = $(foreach macro,$(MDK_MACROS),$(MDK_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 MDK_SEQ_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 MDK_SIMPLE_LIB = $(MDK_PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz

@@ -61,6 +61,12 @@ module mdk_ctx_prefetch (
   localparam integer PAGE_SLOTS_INT = MDK_AXI_4K / 8;
   localparam [COUNT_W-1:0] PAGE_SLOTS = PAGE_SLOTS_INT[COUNT_W-1:0];
 
+  localparam integer MARK_LANES = 2 * BANKS;
+  localparam integer MARK_W = 2 * MARK_LANES;
+  localparam integer MARK_ROWS = (MDK_PF_ENTRIES > MARK_LANES) ? MDK_PF_ENTRIES / MARK_LANES : 1;
+  localparam integer MARK_ADDR_W = (MDK_PF_W > 4) ? MDK_PF_W - 3 : 1;
+  localparam integer MARK_COL_W = 3;
+
   localparam [1:0] ISS_IDLE = 2'd0;
   localparam [1:0] ISS_SIZE = 2'd1;
   localparam [1:0] ISS_REQ = 2'd2;
@@ -129,6 +135,30 @@ module mdk_ctx_prefetch (
     end
   endfunction
 
+  // Place of a FIFO position among the bad-entry marks, as its group of four
+  // ring entries that arrive in one beat and its bank.
+  function [MDK_PF_W-1:0] mark_place(input [MDK_PF_W-1:0] position, input two_lanes,
+                                     input [LANE_W-1:0] base_lane);
+    begin
+      if (two_lanes) begin
+        mark_place = {position[MDK_PF_W-2:1], base_lane + {1'b0, position[0]}};
+      end else begin
+        mark_place = position + {{(MDK_PF_W - LANE_W) {1'b0}}, base_lane};
+      end
+    end
+  endfunction
+
+  // the column bits of a place pick the mark within its row
+  function [MARK_ADDR_W-1:0] mark_row(input [MDK_PF_W-1:0] mark_index);
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [MDK_PF_W:0] padded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      padded   = {1'b0, mark_index};
+      mark_row = padded[MARK_ADDR_W+MARK_COL_W-1:MARK_COL_W];
+    end
+  endfunction
+
   // ring geometry
   wire [         SIZE_W-1:0] pf_size;
   wire [ MDK_RING_IDX_W-1:0] pf_mask;
@@ -191,18 +221,37 @@ module mdk_ctx_prefetch (
   wire [         LANE_W-1:0] pf_rd_bank_now;
   wire [    BANK_ADDR_W-1:0] pf_head_row_addr;
   wire [    BANK_ADDR_W-1:0] pf_rd_row_addr;
-  wire [          BANKS-1:0] pf_bank_bad;
   wire [          BANKS-1:0] pf_bank_wen;
   wire [  BANK_ADDR_W*4-1:0] pf_bank_waddr;
   wire [        ROW_W*4-1:0] pf_bank_wdata;
   wire [          BANKS-1:0] pf_bank_ren;
   wire [        ROW_W*4-1:0] pf_bank_rdata;
 
+  // bad-entry marks
+  wire [       MDK_PF_W-1:0] pf_mark_wplace;
+  wire [       MDK_PF_W-1:0] pf_mark_hplace;
+  wire [       MDK_PF_W-1:0] pf_mark_splace;
+  wire [    MARK_ADDR_W-1:0] pf_mark_waddr;
+  wire [    MARK_ADDR_W-1:0] pf_mark_head_addr;
+  wire [    MARK_ADDR_W-1:0] pf_mark_scrub_addr;
+  wire [    MARK_ADDR_W-1:0] pf_mark_raddr;
+  wire                       pf_mark_wen;
+  reg  [         MARK_W-1:0] pf_mark_wdata;
+  reg  [         MARK_W-1:0] pf_mark_wmask;
+  wire                       pf_mark_ren;
+  wire [         MARK_W-1:0] pf_mark_rdata;
+  wire [     MARK_COL_W-1:0] pf_mark_col;
+  wire                       pf_mark_bit;
+  wire                       pf_mark_perr;
+  wire                       pf_head_blocked;
+  wire                       pf_scrub_blocked;
+
   // head stage
   wire                       pf_rd_issue;
   reg                        pf_rd_pend;
   wire [         LANE_W-1:0] pf_rd_bank;
-  reg                        pf_rd_bad;
+  wire                       pf_rd_bad;
+  wire                       pf_pend_bad;
   wire [       MDK_PF_W-1:0] pf_rd_pos;
   wire [ MDK_RING_IDX_W-1:0] pf_rd_ring;
   wire [ MDK_RING_IDX_W-1:0] pf_out_idx;
@@ -231,7 +280,6 @@ module mdk_ctx_prefetch (
   wire [       MDK_PF_W-1:0] pf_scrub_pos;
   reg                        pf_scrub_chk;
   reg  [         LANE_W-1:0] pf_scrub_chk_bank;
-  reg                        pf_scrub_chk_bad;
   reg                        pf_scrub_report;
   reg                        pf_scrub_last_valid;
   wire [       MDK_PF_W-1:0] pf_scrub_last_pos;
@@ -415,15 +463,6 @@ module mdk_ctx_prefetch (
       assign pf_bank_ren[bank] = (pf_rd_issue && (pf_rd_bank_now == bank[LANE_W-1:0])) ||
           (pf_scrub_read && (pf_scrub_bank == bank[LANE_W-1:0]));
 
-      // bad entries are kept whole, so their mark sits beside the bank
-      reg [BANK_DEPTH-1:0] bad_mark;
-
-      always @(posedge clk) begin
-        if (pf_bank_wen[bank]) bad_mark[entry_row] <= pf_lane_bad[bank];
-      end
-
-      assign pf_bank_bad[bank] = bad_mark[pf_rd_row_addr];
-
       mdk_ram_1r1w #(
           .WIDTH (ROW_W),
           .DEPTH (BANK_DEPTH),
@@ -440,6 +479,66 @@ module mdk_ctx_prefetch (
       );
     end
   endgenerate
+
+  // Bad entries are kept whole, so their marks sit in a RAM of their own. A
+  // beat's entries share one group, and the marks of two groups share a row,
+  // each mark with an odd parity bit beside it.
+  assign pf_mark_wplace = mark_place(pf_wp[MDK_PF_W-1:0], pf_small, csr_free_base[4:3]);
+  assign pf_mark_hplace = mark_place(pf_rp[MDK_PF_W-1:0], pf_small, csr_free_base[4:3]);
+  assign pf_mark_splace = mark_place(pf_scrub_pos, pf_small, csr_free_base[4:3]);
+  assign pf_mark_waddr = mark_row(pf_mark_wplace);
+  assign pf_mark_head_addr = mark_row(pf_mark_hplace);
+  assign pf_mark_scrub_addr = mark_row(pf_mark_splace);
+  assign pf_mark_wen = pf_beat_use;
+
+  always @(*) begin
+    pf_mark_wdata = {MARK_W{1'b0}};
+    pf_mark_wmask = {MARK_W{1'b0}};
+    if (pf_mark_wplace[LANE_W]) begin
+      pf_mark_wdata = {~pf_lane_bad, {BANKS{1'b0}}, pf_lane_bad, {BANKS{1'b0}}};
+      pf_mark_wmask = {pf_bank_wen, {BANKS{1'b0}}, pf_bank_wen, {BANKS{1'b0}}};
+    end else begin
+      pf_mark_wdata = {{BANKS{1'b0}}, ~pf_lane_bad, {BANKS{1'b0}}, pf_lane_bad};
+      pf_mark_wmask = {{BANKS{1'b0}}, pf_bank_wen, {BANKS{1'b0}}, pf_bank_wen};
+    end
+  end
+
+  // A read of the row that a beat writes in the same cycle waits a cycle.
+  assign pf_head_blocked = pf_mark_wen && (pf_mark_waddr == pf_mark_head_addr);
+  assign pf_scrub_blocked = pf_mark_wen && (pf_mark_waddr == pf_mark_scrub_addr);
+  assign pf_mark_ren = pf_rd_issue || pf_scrub_read;
+  assign pf_mark_raddr = pf_scrub_read ? pf_mark_scrub_addr : pf_mark_head_addr;
+
+  mdk_ram_1r1w_mask #(
+      .WIDTH (MARK_W),
+      .DEPTH (MARK_ROWS),
+      .ADDR_W(MARK_ADDR_W),
+      .MACRO ("fakeregfile_32x46")
+  ) u_marks (
+      .clk      (clk),
+      .ram_wen  (pf_mark_wen),
+      .ram_waddr(pf_mark_waddr),
+      .ram_wdata(pf_mark_wdata),
+      .ram_wmask(pf_mark_wmask),
+      .ram_ren  (pf_mark_ren),
+      .ram_raddr(pf_mark_raddr),
+      .ram_rdata(pf_mark_rdata)
+  );
+
+  mdk_greg #(
+      .WIDTH(MARK_COL_W),
+      .RESET(0)
+  ) u_mark_col (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(pf_mark_ren),
+      .reg_d (pf_scrub_read ? pf_mark_splace[MARK_COL_W-1:0] : pf_mark_hplace[MARK_COL_W-1:0]),
+      .reg_q (pf_mark_col)
+  );
+
+  // a mark that fails its parity makes the row corrupt, whatever it says
+  assign pf_mark_bit  = pf_mark_rdata[{1'b0, pf_mark_col}];
+  assign pf_mark_perr = pf_mark_bit == pf_mark_rdata[{1'b1, pf_mark_col}];
 
   // arrival bookkeeping
   always @(posedge clk or negedge rst_n) begin
@@ -496,7 +595,7 @@ module mdk_ctx_prefetch (
   // Head stage. The row read ahead of the head is copied out of its bank in
   // its first cycle, because its RAM slot is free from then on and the scrub
   // may read the bank.
-  assign pf_rd_issue = !pf_rd_pend && (pf_ram_count != {PTR_W{1'b0}});
+  assign pf_rd_issue = !pf_rd_pend && (pf_ram_count != {PTR_W{1'b0}}) && !pf_head_blocked;
   assign pf_rd_bank_now = csr_free_base[4:3] + (pf_small ? {1'b0, pf_rp[0]} : pf_rp[LANE_W-1:0]);
   assign pf_head_row_addr = pf_small ? pf_rp[MDK_PF_W-2:1] : pf_rp[MDK_PF_W-1:LANE_W];
   assign pf_rd_row_addr = pf_scrub_read ? pf_scrub_row_addr : pf_head_row_addr;
@@ -517,17 +616,18 @@ module mdk_ctx_prefetch (
   end
 
   mdk_greg #(
-      .WIDTH(1 + ROW_W),
+      .WIDTH(2 + ROW_W),
       .RESET(0)
   ) u_pend_row (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(pf_rd_fresh),
-      .reg_d ({pf_bank_perr, pf_bank_row}),
-      .reg_q ({pf_pend_perr, pf_pend_row})
+      .reg_d ({pf_mark_bit && !pf_mark_perr, pf_bank_perr || pf_mark_perr, pf_bank_row}),
+      .reg_q ({pf_pend_bad, pf_pend_perr, pf_pend_row})
   );
 
-  assign pf_rd_perr = pf_rd_fresh ? pf_bank_perr : pf_pend_perr;
+  assign pf_rd_bad  = pf_rd_fresh ? pf_mark_bit && !pf_mark_perr : pf_pend_bad;
+  assign pf_rd_perr = pf_rd_fresh ? pf_bank_perr || pf_mark_perr : pf_pend_perr;
   assign pf_report_free = !pf_evt_valid && !pf_err_valid && !pf_rerr_pend && !pf_scrub_report;
   assign pf_rd_drop = pf_rd_pend && (pf_rd_bad || pf_rd_perr) && pf_report_free;
   assign pf_rd_to_head = pf_rd_pend && !pf_rd_bad && !pf_rd_perr && !pf_head_valid;
@@ -535,11 +635,9 @@ module mdk_ctx_prefetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_rd_pend <= 1'b0;
-      pf_rd_bad  <= 1'b0;
     end else begin
       if (pf_rd_issue) begin
         pf_rd_pend <= 1'b1;
-        pf_rd_bad  <= pf_bank_bad[pf_rd_bank_now];
       end else if (pf_rd_drop || pf_rd_to_head) begin
         pf_rd_pend <= 1'b0;
       end
@@ -652,9 +750,10 @@ module mdk_ctx_prefetch (
       (pf_small ? {1'b0, pf_scrub_pos[0]} : pf_scrub_pos[LANE_W-1:0]);
   assign pf_scrub_row_addr = pf_small ? pf_scrub_pos[MDK_PF_W-2:1] :
       pf_scrub_pos[MDK_PF_W-1:LANE_W];
-  assign pf_scrub_slot = pf_scrub_step && !pf_scrub_chk && !pf_scrub_report && !pf_rd_issue;
+  assign pf_scrub_slot = pf_scrub_step && !pf_scrub_chk && !pf_scrub_report && !pf_rd_issue &&
+      !pf_scrub_blocked;
   assign pf_scrub_read = pf_scrub_slot && pf_scrub_held;
-  assign pf_scrub_perr = !pf_scrub_chk_bad && pf_bank_perr;
+  assign pf_scrub_perr = pf_mark_perr || (!pf_mark_bit && pf_bank_perr);
   assign pf_scrub_new = pf_scrub_chk && pf_scrub_perr &&
       !(pf_scrub_last_valid && pf_scrub_last_pos == pf_scrub_pos);
   assign pf_scrub_next = (pf_scrub_slot && !pf_scrub_held) || (pf_scrub_chk && !pf_scrub_new) ||
@@ -665,17 +764,13 @@ module mdk_ctx_prefetch (
       pf_scrub_step       <= 1'b0;
       pf_scrub_chk        <= 1'b0;
       pf_scrub_chk_bank   <= {LANE_W{1'b0}};
-      pf_scrub_chk_bad    <= 1'b0;
       pf_scrub_report     <= 1'b0;
       pf_scrub_last_valid <= 1'b0;
     end else begin
       if (pf_scrub_tick) pf_scrub_step <= 1'b1;
       else if (pf_scrub_slot) pf_scrub_step <= 1'b0;
       pf_scrub_chk <= pf_scrub_read;
-      if (pf_scrub_read) begin
-        pf_scrub_chk_bank <= pf_scrub_bank;
-        pf_scrub_chk_bad  <= pf_bank_bad[pf_scrub_bank];
-      end
+      if (pf_scrub_read) pf_scrub_chk_bank <= pf_scrub_bank;
       if (pf_scrub_new) pf_scrub_report <= 1'b1;
       else if (pf_scrub_next) pf_scrub_report <= 1'b0;
       if (pf_scrub_new) begin

@@ -35,7 +35,8 @@ export ADDER_MAP_FILE =
 
 # memory macros
 MDK_MACROS = fakeram_256x128 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
-	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
+	fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 \
+	fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MDK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MDK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
