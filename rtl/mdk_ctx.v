@@ -327,7 +327,8 @@ module mdk_ctx (
   // chunk flush
   wire                        ctx_fl_admit;
   wire [       MDK_CTX_W-1:0] ctx_fl_idx;
-  wire [     MDK_CE_OPEN-1:0] ctx_fl_entry;
+  wire                        ctx_fl_read;
+  wire                        ctx_fl_hold;
   wire                        ctx_fl_bad;
   wire                        ctx_fl_open;
   wire                        ctx_fl_ram_read;
@@ -521,16 +522,16 @@ module mdk_ctx (
     else if (ctx_start) ctx_scrub_s1 <= ctx_scrub_go;
   end
 
-  // A scrub finding takes the slot as a read of its context and leaves the
-  // record fields as they were.
+  // A scrub finding or a flush step takes the slot as a read of its context
+  // and leaves the record fields as they were.
   mdk_greg #(
       .WIDTH(MDK_CTX_W + MDK_SEQ_W + 1),
       .RESET(0)
   ) u_stage1_ctx (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(ctx_start),
-      .reg_d (ctx_scrub_go ? {
+      .reg_en(ctx_start || ctx_fl_read),
+      .reg_d (ctx_fl_read ? {1'b0, {MDK_SEQ_W{1'b0}}, ctx_fl_idx} : ctx_scrub_go ? {
         ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx),
         {MDK_SEQ_W{1'b0}},
         1'b0,
@@ -580,7 +581,7 @@ module mdk_ctx (
   ) u_stage2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(ctx_adv && ctx_v1),
+      .reg_en((ctx_adv && ctx_v1) || ctx_fl_hold),
       .reg_d({
         ctx_bad_c_s1,
         ctx_open_c_s1,
@@ -740,9 +741,7 @@ module mdk_ctx (
       .ctx_units(ctx_units),
       .ctx_fl_push_close(ctx_fl_push_close),
       .ctx_fl_return(ctx_fl_return),
-      .ctx_fl_idx(ctx_fl_idx),
-      .ctx_fl_entry(ctx_fl_entry),
-      .ctx_fl_bad(ctx_fl_bad),
+      .ctx_bad_c_s2(ctx_bad_c_s2),
       .ctx_head_base(ctx_head_base),
       .ctx_cmd_push(ctx_cmd_push),
       .ctx_cmd_full(ctx_cmd_full),
@@ -866,7 +865,10 @@ module mdk_ctx (
   assign ctx_cnt_ctx   = ctx_c_s0;
   assign ctx_cnt_seq   = ctx_seq_s0;
 
-  // chunk flush
+  // chunk flush, its entry in stage 2
+  assign ctx_fl_bad  = ctx_bad_c_s2;
+  assign ctx_fl_open = ctx_open_c_s2;
+
   mdk_ctx_flush u_flush (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -874,18 +876,15 @@ module mdk_ctx (
       .ctx_sweep_done   (ctx_sweep_done),
       .ctx_busy         (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
       .ctx_cmd_full     (ctx_cmd_full),
-      .ctx_ram_rdata    (ctx_ram_rdata),
-      .ctx_undet_entry  (ctx_undet_entry),
-      .ctx_quar_entry   (ctx_quar_entry),
+      .ctx_fl_open      (ctx_fl_open),
       .pf_head_valid    (ctx_head_valid),
       .pf_empty         (ctx_pf_empty),
       .pf_reads_idle    (ctx_pf_reads_idle),
       .ctx_flush_busy   (ctx_flush_busy),
       .ctx_fl_admit     (ctx_fl_admit),
       .ctx_fl_idx       (ctx_fl_idx),
-      .ctx_fl_entry     (ctx_fl_entry),
-      .ctx_fl_bad       (ctx_fl_bad),
-      .ctx_fl_open      (ctx_fl_open),
+      .ctx_fl_read      (ctx_fl_read),
+      .ctx_fl_hold      (ctx_fl_hold),
       .ctx_fl_ram_read  (ctx_fl_ram_read),
       .ctx_fl_ram_write (ctx_fl_ram_write),
       .ctx_fl_close     (ctx_fl_close),

@@ -28,9 +28,7 @@ module mdk_ctx_cmd (
     ctx_units,
     ctx_fl_push_close,
     ctx_fl_return,
-    ctx_fl_idx,
-    ctx_fl_entry,
-    ctx_fl_bad,
+    ctx_bad_c_s2,
     ctx_head_base,
     ctx_cmd_push,
     ctx_cmd_full,
@@ -106,9 +104,7 @@ module mdk_ctx_cmd (
   // chunk flush
   input wire ctx_fl_push_close;
   input wire ctx_fl_return;
-  input wire [MDK_CTX_W-1:0] ctx_fl_idx;
-  input wire [MDK_CE_OPEN-1:0] ctx_fl_entry;
-  input wire ctx_fl_bad;
+  input wire ctx_bad_c_s2;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
 
   // queue state
@@ -142,12 +138,14 @@ module mdk_ctx_cmd (
   wire ctx_cmd_is_cpl;
 
   // A command is a kind, a context, an address and either the write fields
-  // or the completion fields.
+  // or the completion fields. A corrupt entry and the flush both close the
+  // chunk of the entry in stage 2, which the flush reads only while the
+  // schedule is empty.
   always @(*) begin
     ctx_cmd_push  = 1'b0;
     ctx_cmd_wdata = {CMD_W{1'b0}};
-    if (ctx_v3 && ctx_corrupt_s3) begin
-      ctx_cmd_push = ctx_adv;
+    if ((ctx_v3 && ctx_corrupt_s3) || ctx_fl_push_close) begin
+      ctx_cmd_push = ctx_fl_push_close || ctx_adv;
       ctx_cmd_wdata = {
         MDK_CMD_CPL,
         ctx_c_s2,
@@ -157,7 +155,7 @@ module mdk_ctx_cmd (
         ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W],
         1'b0,
         ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W],
-        FLAG_CORRUPT
+        ctx_bad_c_s2 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
       };
     end else if (ctx_v4 && ctx_close_s4) begin
       ctx_cmd_push = ctx_adv;
@@ -195,19 +193,6 @@ module mdk_ctx_cmd (
         ctx_recs_s4,
         ctx_units,
         {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_fl_push_close) begin
-      ctx_cmd_push = 1'b1;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_fl_idx,
-        ctx_fl_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
-        {CHUNK_OFFSET_W{1'b0}},
-        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
-        ctx_fl_entry[MDK_CE_RECS+:MDK_RECS_W],
-        1'b0,
-        ctx_fl_entry[MDK_CE_FILL+:MDK_FILL_W],
-        ctx_fl_bad ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
       };
     end else if (ctx_fl_return) begin
       ctx_cmd_push = 1'b1;

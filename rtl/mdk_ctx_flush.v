@@ -5,18 +5,15 @@ module mdk_ctx_flush (
     ctx_sweep_done,
     ctx_busy,
     ctx_cmd_full,
-    ctx_ram_rdata,
-    ctx_undet_entry,
-    ctx_quar_entry,
+    ctx_fl_open,
     pf_head_valid,
     pf_empty,
     pf_reads_idle,
     ctx_flush_busy,
     ctx_fl_admit,
     ctx_fl_idx,
-    ctx_fl_entry,
-    ctx_fl_bad,
-    ctx_fl_open,
+    ctx_fl_read,
+    ctx_fl_hold,
     ctx_fl_ram_read,
     ctx_fl_ram_write,
     ctx_fl_close,
@@ -28,9 +25,6 @@ module mdk_ctx_flush (
   `include "mdk_record.vh"
   `include "mdk_table.vh"
 
-  localparam integer ENTRY_W = MDK_CE_W + 1;
-
-  localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
 
   localparam [2:0] FL_IDLE = 3'd0;
@@ -46,62 +40,41 @@ module mdk_ctx_flush (
   input wire ctx_sweep_done;
   input wire ctx_busy;
   input wire ctx_cmd_full;
-  input wire [ENTRY_W-1:0] ctx_ram_rdata;
-  input wire [ENTRY_W-1:0] ctx_undet_entry;
-  input wire [ENTRY_W-1:0] ctx_quar_entry;
+  input wire ctx_fl_open;
   input wire pf_head_valid;
   input wire pf_empty;
   input wire pf_reads_idle;
   output wire ctx_flush_busy;
   output wire ctx_fl_admit;
   output reg [MDK_CTX_W-1:0] ctx_fl_idx;
-  output wire [MDK_CE_OPEN-1:0] ctx_fl_entry;
-  output wire ctx_fl_bad;
-  output wire ctx_fl_open;
+  output wire ctx_fl_read;
+  output wire ctx_fl_hold;
   output wire ctx_fl_ram_read;
   output wire ctx_fl_ram_write;
   output wire ctx_fl_close;
   output wire ctx_fl_push_close;
   output wire ctx_fl_return;
 
-  reg  [        2:0] ctx_fl_state;
-  wire               ctx_fl_sample;
-  wire [ENTRY_W-1:0] ctx_fl_held;
+  reg  [2:0] ctx_fl_state;
+  wire       ctx_fl_sample;
 
   // Commit is closed while the flush runs. Records taken before it started
   // are still admitted while it waits for the schedule to empty.
   assign ctx_flush_busy = ctx_fl_state != FL_IDLE;
   assign ctx_fl_admit = (ctx_fl_state == FL_IDLE) || (ctx_fl_state == FL_WAIT);
   assign ctx_fl_sample = !ctx_fl_idx[MDK_SAMPLE_W];
-  assign ctx_fl_ram_read = (ctx_fl_state == FL_READ) && ctx_fl_sample;
+  assign ctx_fl_read = ctx_fl_state == FL_READ;
+  assign ctx_fl_hold = ctx_fl_state == FL_HOLD;
+  assign ctx_fl_ram_read = ctx_fl_read && ctx_fl_sample;
   assign ctx_fl_close = (ctx_fl_state == FL_CLOSE) && (!ctx_fl_open || !ctx_cmd_full);
   assign ctx_fl_push_close = ctx_fl_close && ctx_fl_open;
   assign ctx_fl_ram_write = ctx_fl_close && ctx_fl_sample;
   assign ctx_fl_return = (ctx_fl_state == FL_RETURN) && pf_head_valid && !ctx_cmd_full;
 
-  mdk_greg #(
-      .WIDTH(ENTRY_W),
-      .RESET(0)
-  ) u_fl_entry (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_en(ctx_fl_state == FL_HOLD),
-      .reg_d (ctx_fl_sample ? ctx_ram_rdata : (ctx_fl_idx == CTX_UNDET) ? ctx_undet_entry :
-          ctx_quar_entry),
-      .reg_q(ctx_fl_held)
-  );
-
-  assign ctx_fl_entry = ctx_fl_held[MDK_CE_OPEN-1:0];
-
-  mdk_ctx_check u_check (
-      .check_entry(ctx_fl_held),
-      .check_bad  (ctx_fl_bad),
-      .check_open (ctx_fl_open)
-  );
-
   // Once the free-ring reads in flight have landed, every context is read and
   // its open chunk closed, and then every prefetched chunk goes back in a
-  // completion of zero records.
+  // completion of zero records. The schedule is empty by then, so each entry
+  // is read into stage 1 and checked into stage 2 like a record's.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_fl_state <= FL_IDLE;
