@@ -108,7 +108,7 @@ module mdk_ctx_cmd (
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
 
   // queue state
-  output reg ctx_cmd_push;
+  output wire ctx_cmd_push;
   output wire ctx_cmd_full;
   output wire ctx_cmd_empty;
 
@@ -126,7 +126,16 @@ module mdk_ctx_cmd (
   output wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
   output wire [MDK_SEQ_W-1:0] ctx_cmd_seq;
 
-  reg [CMD_W-1:0] ctx_cmd_wdata;
+  wire ctx_sel_entry;
+  wire ctx_sel_close;
+  wire ctx_sel_write;
+  wire ctx_sel_full;
+  wire ctx_sel_addr;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_cpl_base;
+  wire [MDK_RECS_W-1:0] ctx_cpl_recs;
+  wire [UNITS_W-1:0] ctx_cpl_units;
+  wire [MDK_CPL_FLAG_W-1:0] ctx_cpl_flags;
+  wire [CMD_W-1:0] ctx_cmd_wdata;
   wire [CMD_W-1:0] ctx_cmd_rdata;
   // the command queue's fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,77 +146,46 @@ module mdk_ctx_cmd (
   wire [DETAIL_W-1:0] ctx_cmd_detail;
   wire ctx_cmd_is_cpl;
 
+  // Stages 3 to 6 each own one phase of the slot and the flush runs only on an
+  // empty schedule, so at most one source is selected in a cycle and the
+  // fields are merged without priority.
+  assign ctx_sel_entry = (ctx_v3 && ctx_corrupt_s3) || ctx_fl_push_close;
+  assign ctx_sel_close = ctx_v4 && ctx_close_s4;
+  assign ctx_sel_write = ctx_v5 && !ctx_scrub_s4;
+  assign ctx_sel_full = ctx_v6 && ctx_full_s4;
+  assign ctx_sel_addr = ctx_sel_write && ctx_write_s4;
+
+  assign ctx_cmd_push = ((ctx_v3 && ctx_corrupt_s3) || ctx_sel_close || ctx_sel_write ||
+      ctx_sel_full) ? ctx_adv : ctx_fl_push_close || ctx_fl_return;
+
+  // chunk of a completion
+  assign ctx_cpl_base =
+      ({MDK_CHUNK_BASE_W{ctx_sel_entry}} & ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W]) |
+      ({MDK_CHUNK_BASE_W{ctx_sel_close}} & ctx_close_base_s4) |
+      ({MDK_CHUNK_BASE_W{ctx_sel_full}} & ctx_base_s4) |
+      ({MDK_CHUNK_BASE_W{ctx_fl_return}} & ctx_head_base);
+  assign ctx_cpl_recs = ({MDK_RECS_W{ctx_sel_entry}} & ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W]) |
+      ({MDK_RECS_W{ctx_sel_close}} & ctx_close_recs_s4) |
+      ({MDK_RECS_W{ctx_sel_full}} & ctx_recs_s4);
+  assign ctx_cpl_units = ({UNITS_W{ctx_sel_entry}} &
+      {1'b0, ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W]}) |
+      ({UNITS_W{ctx_sel_close}} & {1'b0, ctx_close_fill_s4}) |
+      ({UNITS_W{ctx_sel_full}} & ctx_units);
+  assign ctx_cpl_flags = ({MDK_CPL_FLAG_W{(ctx_sel_entry && ctx_bad_c_s2) ||
+      (ctx_sel_close && ctx_close_bad_s4)}} & FLAG_CORRUPT) |
+      ({MDK_CPL_FLAG_W{ctx_fl_return}} & FLAG_RETURNED);
+
   // A command is a kind, a context, an address and either the write fields
-  // or the completion fields. A corrupt entry and the flush both close the
-  // chunk of the entry in stage 2, which the flush reads only while the
-  // schedule is empty.
-  always @(*) begin
-    ctx_cmd_push  = 1'b0;
-    ctx_cmd_wdata = {CMD_W{1'b0}};
-    if ((ctx_v3 && ctx_corrupt_s3) || ctx_fl_push_close) begin
-      ctx_cmd_push = ctx_fl_push_close || ctx_adv;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_c_s2,
-        ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W],
-        {CHUNK_OFFSET_W{1'b0}},
-        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
-        ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W],
-        1'b0,
-        ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W],
-        ctx_bad_c_s2 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_v4 && ctx_close_s4) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_final_s4,
-        ctx_close_base_s4,
-        {CHUNK_OFFSET_W{1'b0}},
-        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
-        ctx_close_recs_s4,
-        1'b0,
-        ctx_close_fill_s4,
-        ctx_close_bad_s4 ? FLAG_CORRUPT : {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_v5 && !ctx_scrub_s4) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE,
-        ctx_final_s4,
-        ctx_write_s4 ? ctx_wr_addr_s5 : {MDK_ADDR_W{1'b0}},
-        {(DETAIL_W - WRITE_DETAIL_W) {1'b0}},
-        ctx_seq_s2,
-        ctx_beats_s2,
-        ctx_row_s2,
-        ctx_outcome_s4
-      };
-    end else if (ctx_v6 && ctx_full_s4) begin
-      ctx_cmd_push = ctx_adv;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        ctx_final_s4,
-        ctx_base_s4,
-        {CHUNK_OFFSET_W{1'b0}},
-        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
-        ctx_recs_s4,
-        ctx_units,
-        {MDK_CPL_FLAG_W{1'b0}}
-      };
-    end else if (ctx_fl_return) begin
-      ctx_cmd_push = 1'b1;
-      ctx_cmd_wdata = {
-        MDK_CMD_CPL,
-        {MDK_CTX_W{1'b0}},
-        ctx_head_base,
-        {CHUNK_OFFSET_W{1'b0}},
-        {(DETAIL_W - CPL_DETAIL_W) {1'b0}},
-        {MDK_RECS_W{1'b0}},
-        {UNITS_W{1'b0}},
-        FLAG_RETURNED
-      };
-    end
-  end
+  // or the completion fields.
+  assign ctx_cmd_wdata = {
+    ctx_sel_write ? (ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE) : MDK_CMD_CPL,
+    ({MDK_CTX_W{ctx_sel_entry}} & ctx_c_s2) |
+        ({MDK_CTX_W{ctx_sel_close || ctx_sel_write || ctx_sel_full}} & ctx_final_s4),
+    ({MDK_ADDR_W{ctx_sel_addr}} & ctx_wr_addr_s5) | {ctx_cpl_base, {CHUNK_OFFSET_W{1'b0}}},
+    ctx_sel_write ? {{(DETAIL_W - WRITE_DETAIL_W) {1'b0}}, ctx_seq_s2, ctx_beats_s2, ctx_row_s2,
+        ctx_outcome_s4} : {{(DETAIL_W - CPL_DETAIL_W) {1'b0}}, ctx_cpl_recs, ctx_cpl_units,
+        ctx_cpl_flags}
+  };
 
   mdk_fifo #(
       .WIDTH(CMD_W),

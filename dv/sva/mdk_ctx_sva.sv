@@ -56,7 +56,9 @@ module mdk_ctx_sva (
     ctx_scrub_s4,
     ctx_scrub_chk,
     cnt_ctx_perr,
-    cnt_ctx_stall
+    cnt_ctx_stall,
+    ctx_fl_push_close,
+    ctx_fl_return
 );
 
   `include "mdk_build.vh"
@@ -127,6 +129,8 @@ module mdk_ctx_sva (
   input wire ctx_scrub_chk;
   input wire cnt_ctx_perr;
   input wire cnt_ctx_stall;
+  input wire ctx_fl_push_close;
+  input wire ctx_fl_return;
 
   function automatic logic [MDK_CE_PAR_W-1:0] entry_parity(input logic [MDK_CE_DATA_W-1:0] data);
     logic [MDK_CE_PAR_W-1:0] parity;
@@ -165,6 +169,10 @@ module mdk_ctx_sva (
   assert property (ctx_flush_busy |-> !ctx_cmt_ready);
   a_accept_phase :
   assert property (ctx_accept |-> ctx_ph == 2'd0);
+
+  // the command select merges its sources without priority
+  a_cmd_sources_exclusive :
+  assert property ($onehot0({ctx_v3, ctx_v4, ctx_v5, ctx_v6, ctx_fl_push_close || ctx_fl_return}));
 
   // command handshake
   a_cmd_stable :
