@@ -2,9 +2,9 @@
 CTX_BUILD ?= $(MDK_BUILD_DIR)/ctx
 CTX_SEEDS ?= 11 23
 CTX_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_sp.v rtl/lib/mdk_ram_1r1w.v rtl/lib/mdk_ram_1r1w_mask.v \
-	rtl/mdk_ctx_check.v rtl/mdk_ctx_fit.v rtl/mdk_ctx_decide.v rtl/mdk_ctx_flush.v rtl/mdk_ctx_prefetch.v \
-	rtl/mdk_ctx_cmd.v rtl/mdk_ctx.v rtl/mdk_cnt.v rtl/mdk_cnt_ss.v \
-	dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_ctx_sva.sv dv/sva/mdk_ctx_prefetch_sva.sv \
+	rtl/mdk_ctx_check.v rtl/mdk_ctx_fit.v rtl/mdk_ctx_decide.v rtl/mdk_ctx_flush.v rtl/mdk_ctx_prefetch.v rtl/mdk_ctx_pf_issue.v rtl/mdk_ctx_pf_marks.v \
+	rtl/mdk_ctx_cmd.v rtl/mdk_ctx.v rtl/mdk_ctx_sched.v rtl/mdk_ctx_read.v rtl/mdk_ctx_status.v rtl/mdk_cnt.v rtl/mdk_cnt_ss.v \
+	dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_ctx_sva.sv dv/sva/mdk_ctx_prefetch_sva.sv dv/sva/mdk_ctx_pf_marks_sva.sv \
 	dv/sva/mdk_cnt_sva.sv dv/unit/ctx/tb_ctx.sv
 CTX_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \

@@ -30,11 +30,16 @@ rtl/mdk_act_queue.v
 rtl/mdk_act_room.v
 rtl/mdk_act_slot.v
 rtl/mdk_ctx.v
+rtl/mdk_ctx_sched.v
+rtl/mdk_ctx_read.v
+rtl/mdk_ctx_status.v
 rtl/mdk_ctx_check.v
 rtl/mdk_ctx_fit.v
 rtl/mdk_ctx_decide.v
 rtl/mdk_ctx_flush.v
 rtl/mdk_ctx_prefetch.v
+rtl/mdk_ctx_pf_issue.v
+rtl/mdk_ctx_pf_marks.v
 rtl/mdk_ctx_cmd.v
 rtl/mdk_cnt.v
 rtl/mdk_cnt_ss.v

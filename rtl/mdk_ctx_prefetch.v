@@ -48,7 +48,6 @@ module mdk_ctx_prefetch (
   localparam integer ROW_W = MDK_FREE_ENTRY_W;
   localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
   localparam integer PTR_W = MDK_PF_W + 1;
-  localparam integer SIZE_W = MDK_RING_IDX_W + 1;
   localparam integer COUNT_W = MDK_PF_W + 2;
   localparam integer DESC_DEPTH = 16;
   localparam integer DESC_CNT_W = 5;
@@ -57,19 +56,6 @@ module mdk_ctx_prefetch (
   localparam integer WORD_W = 32;
   localparam integer CHUNK_LSB = 12;
   localparam integer PAR_LSB = CHUNK_LSB - BASE_PAR_W;
-  localparam [COUNT_W-1:0] PF_CAPACITY = MDK_PF_ENTRIES[COUNT_W-1:0];
-  localparam integer PAGE_SLOTS_INT = MDK_AXI_4K / 8;
-  localparam [COUNT_W-1:0] PAGE_SLOTS = PAGE_SLOTS_INT[COUNT_W-1:0];
-
-  localparam integer MARK_LANES = 2 * BANKS;
-  localparam integer MARK_W = 2 * MARK_LANES;
-  localparam integer MARK_ROWS = (MDK_PF_ENTRIES > MARK_LANES) ? MDK_PF_ENTRIES / MARK_LANES : 1;
-  localparam integer MARK_ADDR_W = (MDK_PF_W > 4) ? MDK_PF_W - 3 : 1;
-  localparam integer MARK_COL_W = 3;
-
-  localparam [1:0] ISS_IDLE = 2'd0;
-  localparam [1:0] ISS_SIZE = 2'd1;
-  localparam [1:0] ISS_REQ = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -89,7 +75,7 @@ module mdk_ctx_prefetch (
   input wire pf_scrub_tick;
 
   // free ring reads
-  output reg ctx_rd_valid;
+  output wire ctx_rd_valid;
   input wire axw_rd_ready;
   output wire [MDK_ADDR_W-1:0] ctx_rd_addr;
   output wire [7:0] ctx_rd_len;
@@ -135,61 +121,18 @@ module mdk_ctx_prefetch (
     end
   endfunction
 
-  // Place of a FIFO position among the bad-entry marks, as its group of four
-  // ring entries that arrive in one beat and its bank.
-  function [MDK_PF_W-1:0] mark_place(input [MDK_PF_W-1:0] position, input two_lanes,
-                                     input [LANE_W-1:0] base_lane);
-    begin
-      if (two_lanes) begin
-        mark_place = {position[MDK_PF_W-2:1], base_lane + {1'b0, position[0]}};
-      end else begin
-        mark_place = position + {{(MDK_PF_W - LANE_W) {1'b0}}, base_lane};
-      end
-    end
-  endfunction
-
-  // the column bits of a place pick the mark within its row
-  function [MARK_ADDR_W-1:0] mark_row(input [MDK_PF_W-1:0] mark_index);
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [MDK_PF_W:0] padded;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      padded   = {1'b0, mark_index};
-      mark_row = padded[MARK_ADDR_W+MARK_COL_W-1:MARK_COL_W];
-    end
-  endfunction
-
-  // ring geometry
-  wire [         SIZE_W-1:0] pf_size;
+  // ring geometry and requests
   wire [ MDK_RING_IDX_W-1:0] pf_mask;
-  wire [ MDK_RING_IDX_W-1:0] pf_rd_idx;
+  wire                       pf_small;
+  // read only by the bound checker and the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        COUNT_W-1:0] pf_capacity;
+  wire [        COUNT_W-1:0] pf_inflight;
+  wire [                1:0] pf_iss_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       pf_drain_end;
   reg                        pf_draining;
-
-  // request sizing
-  reg  [                1:0] pf_iss_state;
-  wire [        COUNT_W-1:0] pf_avail_s1;
-  wire [        COUNT_W-1:0] pf_room_s1;
-  wire [        COUNT_W-1:0] pf_to_end_s1;
-  wire [     MDK_ADDR_W-1:3] pf_addr_s1;
-  wire [ MDK_RING_IDX_W-1:0] pf_avail;
-  wire [        COUNT_W-1:0] pf_inflight;
-  wire [ MDK_RING_IDX_W-1:0] pf_slot;
-  wire [         SIZE_W-1:0] pf_to_end;
-  wire [        COUNT_W-1:0] pf_to_page;
-  wire [        COUNT_W-1:0] pf_min_a;
-  wire [        COUNT_W-1:0] pf_min_b;
-  wire [        COUNT_W-1:0] pf_count;
-  // the last lane stays below 4 * 128, so its top bit is never used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        COUNT_W-1:0] pf_last_lane;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [        COUNT_W-1:0] pf_req_count;
   wire [         LANE_W-1:0] pf_req_last;
-  wire                       pf_req_load;
-  wire [        COUNT_W-1:0] pf_capacity;
-  wire                       pf_small;
-  wire                       pf_issue_go;
   wire                       pf_req_done;
 
   // outstanding requests
@@ -228,23 +171,10 @@ module mdk_ctx_prefetch (
   wire [        ROW_W*4-1:0] pf_bank_rdata;
 
   // bad-entry marks
-  wire [       MDK_PF_W-1:0] pf_mark_wplace;
-  wire [       MDK_PF_W-1:0] pf_mark_hplace;
-  wire [       MDK_PF_W-1:0] pf_mark_splace;
-  wire [    MARK_ADDR_W-1:0] pf_mark_waddr;
-  wire [    MARK_ADDR_W-1:0] pf_mark_head_addr;
-  wire [    MARK_ADDR_W-1:0] pf_mark_scrub_addr;
-  wire [    MARK_ADDR_W-1:0] pf_mark_raddr;
-  wire                       pf_mark_wen;
-  reg  [         MARK_W-1:0] pf_mark_wdata;
-  reg  [         MARK_W-1:0] pf_mark_wmask;
-  wire                       pf_mark_ren;
-  wire [         MARK_W-1:0] pf_mark_rdata;
-  wire [     MARK_COL_W-1:0] pf_mark_col;
-  wire                       pf_mark_bit;
-  wire                       pf_mark_perr;
   wire                       pf_head_blocked;
   wire                       pf_scrub_blocked;
+  wire                       pf_mark_bit;
+  wire                       pf_mark_perr;
 
   // head stage
   wire                       pf_rd_issue;
@@ -293,13 +223,7 @@ module mdk_ctx_prefetch (
   wire                       pf_scrub_new;
   wire                       pf_scrub_next;
 
-  // ring geometry
-  assign pf_size = {{(SIZE_W - 1) {1'b0}}, 1'b1} << csr_free_log2;
-  assign pf_mask = pf_size[MDK_RING_IDX_W-1:0] - 1'b1;
-  assign pf_avail = csr_free_prod - pf_rd_idx;
-  assign pf_inflight = pf_rd_idx[COUNT_W-1:0] - ctx_free_cons[COUNT_W-1:0];
-  assign pf_slot = pf_rd_idx & pf_mask;
-  assign pf_to_end = pf_size - {1'b0, pf_slot};
+  // FIFO pointers
   assign pf_ram_count = pf_wp - pf_rp;
 
   // Every entry taken gets the next FIFO position and every row read the next
@@ -307,84 +231,36 @@ module mdk_ctx_prefetch (
   assign pf_wp = ctx_free_cons[PTR_W-1:0];
   assign pf_rp = pf_out_idx[PTR_W-1:0];
 
-  // A two-entry ring leaves only two lanes in use, so it gets half the FIFO.
-  assign pf_small = pf_mask[1:0] == 2'b01;
-  assign pf_capacity = pf_small ? {1'b0, PF_CAPACITY[COUNT_W-1:1]} : PF_CAPACITY;
-
-  // After a read error no read starts until every burst of the failed batch
-  // has come back, so nothing arrives out of turn.
-  assign pf_issue_go = (pf_iss_state == ISS_IDLE) && (csr_run || pf_need) && !pf_stop &&
-      !ctx_pf_stopped &&
-      !pf_draining && !pf_desc_full && (pf_avail != {MDK_RING_IDX_W{1'b0}});
-
-  // sizing, first step
-  mdk_greg #(
-      .WIDTH(3 * COUNT_W + MDK_ADDR_W - 3),
-      .RESET(1)
-  ) u_size (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_en(pf_issue_go),
-      .reg_d({
-        (|pf_avail[MDK_RING_IDX_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_avail[COUNT_W-1:0],
-        pf_capacity - {1'b0, pf_ram_count} - pf_inflight,
-        (|pf_to_end[SIZE_W-1:COUNT_W-1]) ? PF_CAPACITY : pf_to_end[COUNT_W-1:0],
-        csr_free_base[MDK_ADDR_W-1:3] + {{(MDK_ADDR_W - MDK_RING_IDX_W - 3) {1'b0}}, pf_slot}
-      }),
-      .reg_q({pf_avail_s1, pf_room_s1, pf_to_end_s1, pf_addr_s1})
+  // request sizing and issue
+  mdk_ctx_pf_issue u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_run       (csr_run),
+      .csr_free_base (csr_free_base),
+      .csr_free_log2 (csr_free_log2),
+      .csr_free_prod (csr_free_prod),
+      .pf_need       (pf_need),
+      .pf_stop       (pf_stop),
+      .ctx_pf_stopped(ctx_pf_stopped),
+      .pf_draining   (pf_draining),
+      .pf_ram_count  (pf_ram_count),
+      .ctx_free_cons (ctx_free_cons),
+      .pf_desc_full  (pf_desc_full),
+      .pf_desc_empty (pf_desc_empty),
+      .ctx_rd_valid  (ctx_rd_valid),
+      .axw_rd_ready  (axw_rd_ready),
+      .ctx_rd_addr   (ctx_rd_addr),
+      .ctx_rd_len    (ctx_rd_len),
+      .pf_req_done   (pf_req_done),
+      .pf_req_last   (pf_req_last),
+      .pf_mask       (pf_mask),
+      .pf_small      (pf_small),
+      .pf_capacity   (pf_capacity),
+      .pf_inflight   (pf_inflight),
+      .pf_iss_state  (pf_iss_state),
+      .pf_drain_end  (pf_drain_end),
+      .pf_reads_idle (pf_reads_idle)
   );
-
-  // sizing, second step
-  assign pf_to_page = PAGE_SLOTS - {1'b0, pf_addr_s1[11:3]};
-  assign pf_min_a = (pf_avail_s1 < pf_room_s1) ? pf_avail_s1 : pf_room_s1;
-  assign pf_min_b = (pf_to_end_s1 < pf_to_page) ? pf_to_end_s1 : pf_to_page;
-  assign pf_count = (pf_min_a < pf_min_b) ? pf_min_a : pf_min_b;
-  assign pf_last_lane = {{(COUNT_W - 2) {1'b0}}, pf_addr_s1[4:3]} + pf_count - 1'b1;
-
-  // the sizing registers hold still while a request waits
-  assign ctx_rd_addr = {pf_addr_s1[MDK_ADDR_W-1:5], 5'b00000};
-  assign pf_req_done = ctx_rd_valid && axw_rd_ready;
-
-  assign pf_req_load = pf_iss_state == ISS_SIZE && pf_count != {COUNT_W{1'b0}} &&
-      !ctx_pf_stopped && !pf_draining;
-
-  mdk_greg #(
-      .WIDTH(8 + COUNT_W + LANE_W),
-      .RESET(1)
-  ) u_request (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(pf_req_load),
-      .reg_d ({{1'b0, pf_last_lane[COUNT_W-2:2]}, pf_count, pf_last_lane[LANE_W-1:0]}),
-      .reg_q ({ctx_rd_len, pf_req_count, pf_req_last})
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_iss_state <= ISS_IDLE;
-      ctx_rd_valid <= 1'b0;
-    end else begin
-      case (pf_iss_state)
-        ISS_IDLE: begin
-          if (pf_issue_go) pf_iss_state <= ISS_SIZE;
-        end
-        ISS_SIZE: begin
-          if (pf_req_load) begin
-            pf_iss_state <= ISS_REQ;
-            ctx_rd_valid <= 1'b1;
-          end else begin
-            pf_iss_state <= ISS_IDLE;
-          end
-        end
-        default: begin
-          if (axw_rd_ready) begin
-            pf_iss_state <= ISS_IDLE;
-            ctx_rd_valid <= 1'b0;
-          end
-        end
-      endcase
-    end
-  end
 
   // outstanding requests, the lane of each one's last entry
   assign pf_desc_push = pf_req_done;
@@ -480,65 +356,25 @@ module mdk_ctx_prefetch (
     end
   endgenerate
 
-  // Bad entries are kept whole, so their marks sit in a RAM of their own. A
-  // beat's entries share one group, and the marks of two groups share a row,
-  // each mark with an odd parity bit beside it.
-  assign pf_mark_wplace = mark_place(pf_wp[MDK_PF_W-1:0], pf_small, csr_free_base[4:3]);
-  assign pf_mark_hplace = mark_place(pf_rp[MDK_PF_W-1:0], pf_small, csr_free_base[4:3]);
-  assign pf_mark_splace = mark_place(pf_scrub_pos, pf_small, csr_free_base[4:3]);
-  assign pf_mark_waddr = mark_row(pf_mark_wplace);
-  assign pf_mark_head_addr = mark_row(pf_mark_hplace);
-  assign pf_mark_scrub_addr = mark_row(pf_mark_splace);
-  assign pf_mark_wen = pf_beat_use;
-
-  always @(*) begin
-    pf_mark_wdata = {MARK_W{1'b0}};
-    pf_mark_wmask = {MARK_W{1'b0}};
-    if (pf_mark_wplace[LANE_W]) begin
-      pf_mark_wdata = {~pf_lane_bad, {BANKS{1'b0}}, pf_lane_bad, {BANKS{1'b0}}};
-      pf_mark_wmask = {pf_bank_wen, {BANKS{1'b0}}, pf_bank_wen, {BANKS{1'b0}}};
-    end else begin
-      pf_mark_wdata = {{BANKS{1'b0}}, ~pf_lane_bad, {BANKS{1'b0}}, pf_lane_bad};
-      pf_mark_wmask = {{BANKS{1'b0}}, pf_bank_wen, {BANKS{1'b0}}, pf_bank_wen};
-    end
-  end
-
-  // A read of the row that a beat writes in the same cycle waits a cycle.
-  assign pf_head_blocked = pf_mark_wen && (pf_mark_waddr == pf_mark_head_addr);
-  assign pf_scrub_blocked = pf_mark_wen && (pf_mark_waddr == pf_mark_scrub_addr);
-  assign pf_mark_ren = pf_rd_issue || pf_scrub_read;
-  assign pf_mark_raddr = pf_scrub_read ? pf_mark_scrub_addr : pf_mark_head_addr;
-
-  mdk_ram_1r1w_mask #(
-      .WIDTH (MARK_W),
-      .DEPTH (MARK_ROWS),
-      .ADDR_W(MARK_ADDR_W),
-      .MACRO ("fakeregfile_32x46")
-  ) u_marks (
-      .clk      (clk),
-      .ram_wen  (pf_mark_wen),
-      .ram_waddr(pf_mark_waddr),
-      .ram_wdata(pf_mark_wdata),
-      .ram_wmask(pf_mark_wmask),
-      .ram_ren  (pf_mark_ren),
-      .ram_raddr(pf_mark_raddr),
-      .ram_rdata(pf_mark_rdata)
+  // Bad entries are kept whole, so their marks sit beside the banks.
+  mdk_ctx_pf_marks u_marks (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pf_base_lane    (csr_free_base[4:3]),
+      .pf_small        (pf_small),
+      .pf_wp           (pf_wp[MDK_PF_W-1:0]),
+      .pf_rp           (pf_rp[MDK_PF_W-1:0]),
+      .pf_scrub_pos    (pf_scrub_pos),
+      .pf_beat_use     (pf_beat_use),
+      .pf_bank_wen     (pf_bank_wen),
+      .pf_lane_bad     (pf_lane_bad),
+      .pf_rd_issue     (pf_rd_issue),
+      .pf_scrub_read   (pf_scrub_read),
+      .pf_head_blocked (pf_head_blocked),
+      .pf_scrub_blocked(pf_scrub_blocked),
+      .pf_mark_bit     (pf_mark_bit),
+      .pf_mark_perr    (pf_mark_perr)
   );
-
-  mdk_greg #(
-      .WIDTH(MARK_COL_W),
-      .RESET(0)
-  ) u_mark_col (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(pf_mark_ren),
-      .reg_d (pf_scrub_read ? pf_mark_splace[MARK_COL_W-1:0] : pf_mark_hplace[MARK_COL_W-1:0]),
-      .reg_q (pf_mark_col)
-  );
-
-  // a mark that fails its parity makes the row corrupt, whatever it says
-  assign pf_mark_bit  = pf_mark_rdata[{1'b0, pf_mark_col}];
-  assign pf_mark_perr = pf_mark_bit == pf_mark_rdata[{1'b1, pf_mark_col}];
 
   // arrival bookkeeping
   always @(posedge clk or negedge rst_n) begin
@@ -567,7 +403,6 @@ module mdk_ctx_prefetch (
   end
 
   assign pf_read_fail = axw_rdat_valid && axw_rdat_err && !pf_draining;
-  assign pf_drain_end = pf_draining && pf_desc_empty && pf_iss_state != ISS_REQ;
 
   mdk_greg #(
       .WIDTH(MDK_RING_IDX_W),
@@ -578,18 +413,6 @@ module mdk_ctx_prefetch (
       .reg_en(pf_read_fail),
       .reg_d (ctx_free_cons & pf_mask),
       .reg_q (pf_rerr_slot)
-  );
-
-  mdk_greg #(
-      .WIDTH(MDK_RING_IDX_W),
-      .RESET(1)
-  ) u_rd_idx (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_en(pf_drain_end || pf_req_done),
-      .reg_d (pf_drain_end ? ctx_free_cons :
-          pf_rd_idx + {{(MDK_RING_IDX_W - COUNT_W) {1'b0}}, pf_req_count}),
-      .reg_q(pf_rd_idx)
   );
 
   // Head stage. The row read ahead of the head is copied out of its bank in
@@ -626,7 +449,7 @@ module mdk_ctx_prefetch (
       .reg_q ({pf_pend_bad, pf_pend_perr, pf_pend_row})
   );
 
-  assign pf_rd_bad  = pf_rd_fresh ? pf_mark_bit && !pf_mark_perr : pf_pend_bad;
+  assign pf_rd_bad = pf_rd_fresh ? pf_mark_bit && !pf_mark_perr : pf_pend_bad;
   assign pf_rd_perr = pf_rd_fresh ? pf_bank_perr || pf_mark_perr : pf_pend_perr;
   assign pf_report_free = !pf_evt_valid && !pf_err_valid && !pf_rerr_pend && !pf_scrub_report;
   assign pf_rd_drop = pf_rd_pend && (pf_rd_bad || pf_rd_perr) && pf_report_free;
@@ -805,6 +628,5 @@ module mdk_ctx_prefetch (
 
   // status
   assign pf_empty = (pf_ram_count == {PTR_W{1'b0}}) && !pf_rd_pend && !pf_head_valid;
-  assign pf_reads_idle = pf_desc_empty && (pf_iss_state == ISS_IDLE);
 
 endmodule

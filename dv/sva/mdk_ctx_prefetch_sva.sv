@@ -37,12 +37,7 @@ module mdk_ctx_prefetch_sva (
     pf_scrub_read,
     pf_scrub_new,
     pf_rd_fresh,
-    pf_scrub_chk,
-    pf_mark_wen,
-    pf_mark_waddr,
-    pf_mark_ren,
-    pf_mark_raddr,
-    pf_head_blocked
+    pf_scrub_chk
 );
 
   `include "mdk_build.vh"
@@ -53,7 +48,6 @@ module mdk_ctx_prefetch_sva (
   localparam integer COUNT_W = MDK_PF_W + 2;
   localparam integer PTR_W = MDK_PF_W + 1;
   localparam integer BANK_ADDR_W = MDK_PF_W - 2;
-  localparam integer MARK_ADDR_W = (MDK_PF_W > 4) ? MDK_PF_W - 3 : 1;
 
   input wire clk;
   input wire rst_n;
@@ -94,11 +88,6 @@ module mdk_ctx_prefetch_sva (
   input wire pf_scrub_new;
   input wire pf_rd_fresh;
   input wire pf_scrub_chk;
-  input wire pf_mark_wen;
-  input wire [MARK_ADDR_W-1:0] pf_mark_waddr;
-  input wire pf_mark_ren;
-  input wire [MARK_ADDR_W-1:0] pf_mark_raddr;
-  input wire pf_head_blocked;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -137,10 +126,6 @@ module mdk_ctx_prefetch_sva (
         pf_bank_waddr[bank*BANK_ADDR_W+:BANK_ADDR_W] == pf_rd_row_addr));
   end
 
-  // nor does the mark RAM
-  a_mark_no_same_row :
-  assert property (!(pf_mark_wen && pf_mark_ren && pf_mark_waddr == pf_mark_raddr));
-
   // head, events and errors
   a_head_load :
   assert property (pf_rd_to_head |-> !pf_head_valid);
@@ -163,8 +148,6 @@ module mdk_ctx_prefetch_sva (
   cover property (pf_scrub_new);
   c_stopped :
   cover property (ctx_pf_stopped);
-  c_head_blocked :
-  cover property (pf_head_blocked && pf_ram_count != '0);
   c_full :
   cover property (pf_ram_count == PTR_W'(MDK_PF_ENTRIES));
 

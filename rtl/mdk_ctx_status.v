@@ -1,0 +1,155 @@
+module mdk_ctx_status (
+    clk,
+    rst_n,
+    ctx_adv,
+    ctx_v4,
+    ctx_decide,
+    ctx_c_s2,
+    ctx_seq_s2,
+    ctx_bad_c_s3,
+    ctx_corrupt_s3,
+    ctx_final_q,
+    ctx_release,
+    ctx_write,
+    ctx_close,
+    ctx_open,
+    ctx_full,
+    ctx_q_err_s4,
+    ctx_fl_idx,
+    ctx_fl_close,
+    ctx_fl_bad,
+    ctx_fl_open,
+    ctx_pf_err_valid,
+    ctx_pf_err_taken,
+    ctx_pf_err_src,
+    ctx_pf_err_index,
+    ctx_open_count,
+    ctx_rec_delivered,
+    ctx_rec_dropped,
+    ctx_rec_quarantined,
+    ctx_err_valid,
+    ctx_err_src,
+    ctx_err_index,
+    ctx_err_seq
+);
+
+  `include "mdk_build.vh"
+  `include "mdk_ring.vh"
+
+  localparam integer OPEN_CNT_W = MDK_CTX_W + 1;
+
+  localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // decision of the record in stage 3
+  input wire ctx_adv;
+  input wire ctx_v4;
+  input wire ctx_decide;
+  input wire [MDK_CTX_W-1:0] ctx_c_s2;
+  input wire [MDK_SEQ_W-1:0] ctx_seq_s2;
+  input wire ctx_bad_c_s3;
+  input wire ctx_corrupt_s3;
+  input wire ctx_final_q;
+  input wire ctx_release;
+  input wire ctx_write;
+  input wire ctx_close;
+  input wire ctx_open;
+  input wire ctx_full;
+  input wire ctx_q_err_s4;
+
+  // chunk flush
+  input wire [MDK_CTX_W-1:0] ctx_fl_idx;
+  input wire ctx_fl_close;
+  input wire ctx_fl_bad;
+  input wire ctx_fl_open;
+
+  // prefetch errors
+  input wire ctx_pf_err_valid;
+  output wire ctx_pf_err_taken;
+  input wire [MDK_ERR_SRC_W-1:0] ctx_pf_err_src;
+  input wire [MDK_ERR_INDEX_W-1:0] ctx_pf_err_index;
+
+  // counts, outcomes and errors
+  output reg [OPEN_CNT_W-1:0] ctx_open_count;
+  output reg ctx_rec_delivered;
+  output reg ctx_rec_dropped;
+  output reg ctx_rec_quarantined;
+  output reg ctx_err_valid;
+  output reg [MDK_ERR_SRC_W-1:0] ctx_err_src;
+  output reg [MDK_ERR_INDEX_W-1:0] ctx_err_index;
+  output reg [MDK_SEQ_W-1:0] ctx_err_seq;
+
+  // open chunks
+  wire [     OPEN_CNT_W-1:0] ctx_open_up;
+  wire [     OPEN_CNT_W-1:0] ctx_open_down;
+
+  // errors
+  wire                       ctx_cm_err;
+  wire                       ctx_fl_err;
+  wire [MDK_ERR_INDEX_W-1:0] ctx_cm_err_index;
+
+  // open chunk count
+  assign ctx_open_up = {{(OPEN_CNT_W - 1) {1'b0}}, ctx_open};
+  assign ctx_open_down = {
+    {(OPEN_CNT_W - 2) {1'b0}}, {1'b0, ctx_corrupt_s3} + {1'b0, ctx_close} + {1'b0, ctx_full}
+  };
+
+  // An upset of two bits can still mislead the open bit and its copy, so the
+  // count stops at zero rather than wrap.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_open_count <= {OPEN_CNT_W{1'b0}};
+    end else if (ctx_decide) begin
+      ctx_open_count <= (ctx_open_count + ctx_open_up < ctx_open_down) ? {OPEN_CNT_W{1'b0}} :
+          ctx_open_count + ctx_open_up - ctx_open_down;
+    end else if (ctx_fl_close && ctx_fl_open && ctx_open_count != {OPEN_CNT_W{1'b0}}) begin
+      ctx_open_count <= ctx_open_count - 1'b1;
+    end
+  end
+
+  // record outcomes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_rec_delivered   <= 1'b0;
+      ctx_rec_dropped     <= 1'b0;
+      ctx_rec_quarantined <= 1'b0;
+    end else begin
+      ctx_rec_delivered   <= ctx_decide && ctx_write && !ctx_final_q;
+      ctx_rec_dropped     <= ctx_decide && ctx_release;
+      ctx_rec_quarantined <= ctx_decide && ctx_write && ctx_final_q;
+    end
+  end
+
+  // Errors, commit first. Records still in commit when a flush starts are
+  // decided while it waits, so only the flush's own close takes its index.
+  assign ctx_fl_err = ctx_fl_close && ctx_fl_bad;
+  assign ctx_cm_err = (ctx_decide && ctx_bad_c_s3) || (ctx_v4 && ctx_adv && ctx_q_err_s4) ||
+      ctx_fl_err;
+  assign ctx_cm_err_index = {
+    {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, ctx_fl_err ? ctx_fl_idx : ctx_v4 ? CTX_QUAR : ctx_c_s2
+  };
+  assign ctx_pf_err_taken = ctx_pf_err_valid && !ctx_cm_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_err_valid <= 1'b0;
+      ctx_err_src   <= {MDK_ERR_SRC_W{1'b0}};
+      ctx_err_index <= {MDK_ERR_INDEX_W{1'b0}};
+      ctx_err_seq   <= {MDK_SEQ_W{1'b0}};
+    end else begin
+      ctx_err_valid <= ctx_cm_err || ctx_pf_err_valid;
+      if (ctx_cm_err) begin
+        ctx_err_src   <= MDK_ERR_CONTEXT;
+        ctx_err_index <= ctx_cm_err_index;
+        ctx_err_seq   <= ctx_fl_err ? {MDK_SEQ_W{1'b0}} : ctx_seq_s2;
+      end else if (ctx_pf_err_valid) begin
+        ctx_err_src   <= ctx_pf_err_src;
+        ctx_err_index <= ctx_pf_err_index;
+        ctx_err_seq   <= {MDK_SEQ_W{1'b0}};
+      end
+    end
+  end
+
+endmodule
