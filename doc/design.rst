@@ -331,7 +331,9 @@ the read data is the and-or of every row's output with it, so no decoder sits
 in the data path. The macros hold their outputs while they are not enabled,
 so read data holds until the next read. Without ``MDK_SYNTH_MACROS`` the
 wrappers are behavioral models with random initial contents and the test
-hooks ``flip_bit``, ``poke`` and ``peek``.
+hooks ``flip_bit``, ``poke`` and ``peek``. ``mdk_ram_1r1w_mask`` adds a bit
+write mask (``ram_wmask``) for an array that fits one macro, and is used only
+for the prefetch's bad-entry marks.
 
 Registers and clock gates
 -------------------------
@@ -410,9 +412,12 @@ in the entry therefore neither hides an open chunk nor makes one up, and the
 count of open chunks behind ``ctx_quiet`` stays exact. A record, a scrub step
 and the chunk flush all read an entry this way.
 
-One parity check serves both the record whose entry enters the stage 2
-registers and the patrol scrub, whose check comes in the cycle after its read
-in phase 1, when stage 1 never holds a record.
+One parity check serves the record whose entry enters the stage 2 registers,
+the patrol scrub and the chunk flush. The scrub's check comes in the cycle
+after its read in phase 1, when stage 1 never holds a record. The flush starts
+only once the schedule is empty, so it reads each entry into stage 1 and
+checks it into the stage 2 registers like a record, and its completion is
+built from stage 2 exactly as the corrupt completion of a record is.
 
 The 68 bits fill two columns of ``fakeram7_256x34`` exactly, so the context
 RAM is built from that macro in both builds, 16 rows by 2 columns in the full
@@ -425,9 +430,9 @@ its enable waits for the hold.
 The undetermined and quarantine entries are gated registers that reset to a
 closed entry with good parity and a clear open copy, because no sweep passes
 over them. The request register, the per-record fields of the read stages,
-the pending write-back and its context, the decision fields of stages 3 and 4
-and the entry that the chunk flush holds are gated register groups without
-reset, read only under their stage valid bits or flush state.
+the pending write-back and its context and the decision fields of stages 3
+and 4 are gated register groups without reset, read only under their stage
+valid bits or flush state.
 
 Commit schedule
 ~~~~~~~~~~~~~~~
@@ -480,16 +485,27 @@ checker of ``mdk_ctx`` asserts both timing rules of the inputs.
 ================== ============================================================
 file               contents
 ================== ============================================================
-mdk_ctx.v          ports, request register, schedule, reset sweep and context
-                   scrub, context RAM, stages 1 and 2, entry registers, open
-                   chunk count, errors
+mdk_ctx.v          ports, context RAM, entry registers and forwarding, unit
+                   wiring
+mdk_ctx_sched.v    request register, schedule and hold, reset sweep, context
+                   scrub
+mdk_ctx_read.v     stages 1 and 2, entry select and check
 mdk_ctx_check.v    parity and open-bit check of one entry
 mdk_ctx_decide.v   fit and chunk decision, new entries, stage 4 fields
 mdk_ctx_fit.v      room, new fill and predicted parity of one entry
-mdk_ctx_cmd.v      command queue
+mdk_ctx_cmd.v      command select and queue
 mdk_ctx_flush.v    chunk flush sequence
-mdk_ctx_prefetch.v free-chunk prefetch and its scrub
+mdk_ctx_status.v   open chunk count, record outcomes, errors
+mdk_ctx_prefetch.v free-chunk prefetch, head stage and its scrub
+mdk_ctx_pf_issue.v free-ring request sizing and issue
+mdk_ctx_pf_marks.v bad-entry marks
 ================== ============================================================
+
+The stages 3 to 6 each own one phase of the slot, and the flush sends
+completions only while the schedule is empty, so no two sources of the
+command queue meet in a cycle. The queue's input select is an and-or of its
+sources without priority, and the checker of ``mdk_ctx`` asserts that the
+sources are exclusive.
 
 The cell counts below come from ``make synth-unit-mdk_ctx`` (full build, the
 unit alone, 2.60 ns, slow corner, no wires). The worst setup path of every
@@ -510,6 +526,34 @@ row select of the 32 context RAM macros, the command queue with its input
 select and the registers that hold entries and stage fields make up most of
 the rest.
 
+Bad-entry marks
+~~~~~~~~~~~~~~~
+
+A free-ring entry that fails its checks is kept whole in its bank, because
+its event carries the entry as read. A good row leaves no spare bit either,
+since every 64-bit value is a possible bad entry. The 256 marks that tell the
+two apart are therefore kept in a ``fakeregfile_32x46`` macro of their own
+(``mdk_ram_1r1w_mask``, 1,472 bits), which the macro's bit mask lets each beat
+write without a read. The entries of one read beat lie in one group of four
+FIFO positions (position plus the lane of the ring base, over four, or the
+position over two for a ring of two entries), so a beat writes one row. A
+row holds the marks of two groups in bits 7:0 and the odd parity bit of each
+mark in bits 15:8. Bits 45:16 are never written.
+
+The head and the scrub read the mark with the bank row, and both arrive in
+the next cycle. A mark that fails its parity check makes the row corrupt,
+so the row is dropped, logged (source 11) and posted as a corrupt free chunk
+whatever the mark says. A good mark of a bad entry skips the row's own parity
+check, as a bad entry carries none.
+
+The macro returns noise on a read of the row that is written in the same
+cycle, masked columns included. A head or scrub read whose mark row the
+arriving beat writes therefore waits a cycle. Two beats in a row at most
+write one mark row, so the wait is two cycles at most. It occurs only when
+the position read lies in the mark row of the arriving entries, near the
+FIFO's write pointer. The checker of ``mdk_ctx_pf_marks`` asserts that no
+read meets a write of its row.
+
 Free-chunk prefetch registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -527,7 +571,8 @@ ring read index             16    yes   a request is accepted or a drain ends
 failed ring slot            16    yes   a read response has an error
 head read index             16    yes   the head stage reads a row
 head read slot              26    no    the head stage reads a row
-row read ahead and check    65    no    the first cycle of that read
+row read ahead and check    66    no    the first cycle of that read
+mark column                 3     no    the head or the scrub reads a mark
 head chunk and parity       41    no    the row moves to the head
 dropped row                 64    no    the row is dropped
 error report                20    yes   an error is logged
@@ -1156,7 +1201,8 @@ between the read and write pointers and the row holds a chunk, in a cycle in
 which the head stage does not read. The row read ahead of the head is copied
 into a register in its first cycle, so the banks' read ports are free
 otherwise. The head's read and the scrub's read return in different cycles,
-so they share one bank select and one parity check. The tracker step checks
+so they share one bank select, one parity check and the read port of the
+bad-entry marks. The tracker step checks
 an outstanding entry in a cycle in which the read-ahead does not use the RAM,
 and takes the port after three cycles.
 The entry read ahead waits in the RAM output register, so after a scrub read
@@ -1330,7 +1376,7 @@ Flow settings
 
 Every run uses the same settings. Both corners are analyzed (``CORNERS = WC
 BC``), each with the platform's NLDM libraries and the Liberty views of the
-memory macros. The LEF and Liberty views of all eight macros are listed for
+memory macros. The LEF and Liberty views of all nine macros are listed for
 every unit, and a unit places the ones it holds with a halo of 2 µm. The core
 utilization is 30 percent and the placement density 0.60 for every unit.
 Utilization counts the macro area, and at 40 percent the five record store

@@ -627,6 +627,7 @@ module mdk_ctx_prefetch (
   );
 
   // status
-  assign pf_empty = (pf_ram_count == {PTR_W{1'b0}}) && !pf_rd_pend && !pf_head_valid;
+  // the pointers are compared directly to keep the subtractor off ctx_quiet
+  assign pf_empty = (pf_wp == pf_rp) && !pf_rd_pend && !pf_head_valid;
 
 endmodule
