@@ -507,24 +507,49 @@ command queue meet in a cycle. The queue's input select is an and-or of its
 sources without priority, and the checker of ``mdk_ctx`` asserts that the
 sources are exclusive.
 
-The cell counts below come from ``make synth-unit-mdk_ctx`` (full build, the
-unit alone, 2.60 ns, slow corner, no wires). The worst setup path of every
-step ends at the ``ctx_quiet`` output, within its 780 ps share.
+The figures below come from ``make synth-unit-mdk_ctx`` (full build, the
+unit alone, 2.60 ns, slow corner, no wires), one run after each step. The
+first row is the tree before the steps. The flops exclude the clock gates
+(24, and 25 after the first step). The worst setup path of every step ends at the ``ctx_quiet`` output,
+within its 780 ps share.
 
-============================================ ====== ===========
-step                                         cells  worst slack
-============================================ ====== ===========
-counter port from registers                  11,505 +251.7 ps
-decision, flush and check as modules         11,432 +254.0 ps
-one fit for the chosen entry, shared check   11,303 +278.6 ps
-one bank select and check in the prefetch    11,036 +247.2 ps
-============================================ ====== ===========
+=============================================== ====== ===== ===========
+step                                            cells  flops worst slack
+=============================================== ====== ===== ===========
+before the steps                                11,142 1,763 +248.9 ps
+bad-entry marks in a register file              9,204  1,509 +127.8 ps
+flush entry through stages 1 and 2              8,907  1,441 +112.3 ps
+command select without priority                 8,730  1,441 +127.7 ps
+modules split out of both files                 8,713  1,441 +72.2 ps
+prefetch empty from the pointers                8,847  1,441 +281.8 ps
+=============================================== ====== ===== ===========
 
-The unit remains above its budget. About half of it is the prefetch, where the
-256 bad-entry marks sit in flops with their write decode and read select. The
-row select of the 32 context RAM macros, the command queue with its input
-select and the registers that hold entries and stage fields make up most of
-the rest.
+The last step adds no logic but changes the mapping, which moves the count
+by about 130 cells. It takes the ring index subtraction off ``ctx_quiet``.
+
+The unit remains about 3,850 cells above its budget. Synthesized alone, the
+modules count as follows.
+
+==================== ====== ===== ============================================
+module               cells  flops largest parts
+==================== ====== ===== ============================================
+mdk_ctx_prefetch     3,477  462   request sizing, read-ahead, head and dropped
+                                  row registers, parity of four arriving
+                                  entries, bank select and check
+mdk_ctx_decide       1,387  175   fit, new entries, stage 4 fields
+mdk_ctx_read         1,006  176   stage 1 and 2 registers, entry select, check
+mdk_ctx_cmd          934    206   two 100-bit queue entries, input select
+mdk_ctx_status       467    55    error merge, open chunk count
+mdk_ctx_sched        412    151   request register, schedule, scrub
+mdk_ctx_flush        164    16    flush sequence
+==================== ====== ===== ============================================
+
+The rest, about 1,000 cells, sits in ``mdk_ctx`` itself, mostly the one-hot
+row select of the 32 context RAM macros and the pending write-back,
+undetermined and quarantine entry registers. Built from ``fakeram7_2048x39``
+the context RAM would need two macro rows in place of 16, but it would add
+40,960 bits of SRAM, far more than the 5,184 bits that the full build has
+left.
 
 Bad-entry marks
 ~~~~~~~~~~~~~~~
