@@ -1275,6 +1275,9 @@ module tb_ctx;
     int bit_index;
     int bank;
     int bank_row;
+    int mark_row;
+    int mark_column;
+    bit in_mark;
     logic [63:0] row;
     rows = int'(9'(u_ctx.u_prefetch.pf_wp - u_ctx.u_prefetch.pf_rp));
     if (rows < 2) return;
@@ -1290,19 +1293,29 @@ module tb_ctx;
     if (csr_free_log2 == 1) begin
       bank = (int'(csr_free_base[4:3]) + position % 2) % 4;
       bank_row = (position % 128) / 2;
+      mark_row = (position % (MDK_PF_ENTRIES / 2)) / 4;
+      mark_column = ((position % (MDK_PF_ENTRIES / 2)) / 2 % 2) * 4 + bank;
     end else begin
       bank = (int'(csr_free_base[4:3]) + position % 4) % 4;
       bank_row = (position % 256) / 4;
+      mark_row = ((position + int'(csr_free_base[4:3])) % MDK_PF_ENTRIES) / 8;
+      mark_column = (position + int'(csr_free_base[4:3])) % 8;
     end
-    case (bank)
-      0: u_ctx.u_prefetch.gen_bank[0].u_bank.flip_bit(bank_row, bit_index);
-      1: u_ctx.u_prefetch.gen_bank[1].u_bank.flip_bit(bank_row, bit_index);
-      2: u_ctx.u_prefetch.gen_bank[2].u_bank.flip_bit(bank_row, bit_index);
-      default: u_ctx.u_prefetch.gen_bank[3].u_bank.flip_bit(bank_row, bit_index);
-    endcase
+    // a good row's mark or its parity bit, which makes the row corrupt as read
+    in_mark = produced[ring].good && rnd() % 4 == 0;
+    if (in_mark) begin
+      u_ctx.u_prefetch.u_marks.u_marks.flip_bit(mark_row, mark_column + 8 * int'(rnd() % 2));
+    end else begin
+      case (bank)
+        0: u_ctx.u_prefetch.gen_bank[0].u_bank.flip_bit(bank_row, bit_index);
+        1: u_ctx.u_prefetch.gen_bank[1].u_bank.flip_bit(bank_row, bit_index);
+        2: u_ctx.u_prefetch.gen_bank[2].u_bank.flip_bit(bank_row, bit_index);
+        default: u_ctx.u_prefetch.gen_bank[3].u_bank.flip_bit(bank_row, bit_index);
+      endcase
+    end
     $display(
-        "tb_ctx: upset in prefetch row %0d, ring %0d, bit %0d, good %0b, rp %0d wp %0d out %0d",
-        position, ring, bit_index, produced[ring].good, u_ctx.u_prefetch.pf_rp,
+        "tb_ctx: upset in prefetch row %0d, ring %0d, bit %0d, mark %0b, good %0b, rp %0d wp %0d out %0d",
+        position, ring, bit_index, in_mark, produced[ring].good, u_ctx.u_prefetch.pf_rp,
         u_ctx.u_prefetch.pf_wp, u_ctx.u_prefetch.pf_out_idx);
     if (produced[ring].good) begin
       logic [35:0] base;
@@ -1314,7 +1327,7 @@ module tb_ctx;
           parity[byte_index] ^= base[byte_index*8+bit_pos];
         end
       end
-      row = {16'd0, base, parity, 7'd0} ^ (64'd1 << bit_index);
+      row = {16'd0, base, parity, 7'd0} ^ (in_mark ? 64'd0 : 64'd1 << bit_index);
       for (int index = 0; index < supply.size(); index++) begin
         if (supply[index].ring == ring) begin
           supply.delete(index);
