@@ -510,8 +510,8 @@ sources are exclusive.
 The figures below come from ``make synth-unit-mdk_ctx`` (full build, the
 unit alone, 2.60 ns, slow corner, no wires), one run after each step. The
 first row is the tree before the steps. The flops exclude the clock gates
-(24, and 25 after the first step). The worst setup path of every step ends at the ``ctx_quiet`` output,
-within its 780 ps share.
+(24, and 25 after the first step). The worst setup path of every step ends
+at the ``ctx_quiet`` output, within its 780 ps share.
 
 =============================================== ====== ===== ===========
 step                                            cells  flops worst slack
@@ -524,8 +524,9 @@ modules split out of both files                 8,713  1,441 +72.2 ps
 prefetch empty from the pointers                8,847  1,441 +281.8 ps
 =============================================== ====== ===== ===========
 
-The last step adds no logic but changes the mapping, which moves the count
-by about 130 cells. It takes the ring index subtraction off ``ctx_quiet``.
+The last step changes the structure of one compare but not its function.
+It takes the ring index subtraction off ``ctx_quiet``, and the mapper's
+result moves by about 130 cells with it.
 
 The unit remains about 3,850 cells above its budget. Synthesized alone, the
 modules count as follows.
@@ -571,12 +572,12 @@ so the row is dropped, logged (source 11) and posted as a corrupt free chunk
 whatever the mark says. A good mark of a bad entry skips the row's own parity
 check, as a bad entry carries none.
 
-The macro returns noise on a read of the row that is written in the same
-cycle, masked columns included. A head or scrub read whose mark row the
-arriving beat writes therefore waits a cycle. Two beats in a row at most
-write one mark row, so the wait is two cycles at most. It occurs only when
-the position read lies in the mark row of the arriving entries, near the
-FIFO's write pointer. The checker of ``mdk_ctx_pf_marks`` asserts that no
+A read of the row that is written in the same cycle is not defined for the
+macro, masked columns included, and the model returns noise. A head or scrub
+read whose mark row the arriving beat writes therefore waits a cycle. A burst
+writes each mark row in at most two consecutive beats, so a read waits at
+most two cycles for one burst. The wait occurs only when the position read
+lies in the mark row of the arriving entries, near the FIFO's write pointer. The checker of ``mdk_ctx_pf_marks`` asserts that no
 read meets a write of its row.
 
 Free-chunk prefetch registers
