@@ -331,7 +331,9 @@ the read data is the and-or of every row's output with it, so no decoder sits
 in the data path. The macros hold their outputs while they are not enabled,
 so read data holds until the next read. Without ``MDK_SYNTH_MACROS`` the
 wrappers are behavioral models with random initial contents and the test
-hooks ``flip_bit``, ``poke`` and ``peek``.
+hooks ``flip_bit``, ``poke`` and ``peek``. ``mdk_ram_1r1w_mask`` adds a bit
+write mask (``ram_wmask``) for an array that fits one macro, and is used only
+for the prefetch's bad-entry marks.
 
 Registers and clock gates
 -------------------------
@@ -410,9 +412,12 @@ in the entry therefore neither hides an open chunk nor makes one up, and the
 count of open chunks behind ``ctx_quiet`` stays exact. A record, a scrub step
 and the chunk flush all read an entry this way.
 
-One parity check serves both the record whose entry enters the stage 2
-registers and the patrol scrub, whose check comes in the cycle after its read
-in phase 1, when stage 1 never holds a record.
+One parity check serves the record whose entry enters the stage 2 registers,
+the patrol scrub and the chunk flush. The scrub's check comes in the cycle
+after its read in phase 1, when stage 1 never holds a record. The flush starts
+only once the schedule is empty, so it reads each entry into stage 1 and
+checks it into the stage 2 registers like a record, and its completion is
+built from stage 2 exactly as the corrupt completion of a record is.
 
 The 68 bits fill two columns of ``fakeram7_256x34`` exactly, so the context
 RAM is built from that macro in both builds, 16 rows by 2 columns in the full
@@ -425,9 +430,9 @@ its enable waits for the hold.
 The undetermined and quarantine entries are gated registers that reset to a
 closed entry with good parity and a clear open copy, because no sweep passes
 over them. The request register, the per-record fields of the read stages,
-the pending write-back and its context, the decision fields of stages 3 and 4
-and the entry that the chunk flush holds are gated register groups without
-reset, read only under their stage valid bits or flush state.
+the pending write-back and its context and the decision fields of stages 3
+and 4 are gated register groups without reset, read only under their stage
+valid bits or flush state.
 
 Commit schedule
 ~~~~~~~~~~~~~~~
@@ -480,35 +485,100 @@ checker of ``mdk_ctx`` asserts both timing rules of the inputs.
 ================== ============================================================
 file               contents
 ================== ============================================================
-mdk_ctx.v          ports, request register, schedule, reset sweep and context
-                   scrub, context RAM, stages 1 and 2, entry registers, open
-                   chunk count, errors
+mdk_ctx.v          ports, context RAM, entry registers and forwarding, unit
+                   wiring
+mdk_ctx_sched.v    request register, schedule and hold, reset sweep, context
+                   scrub
+mdk_ctx_read.v     stages 1 and 2, entry select and check
 mdk_ctx_check.v    parity and open-bit check of one entry
 mdk_ctx_decide.v   fit and chunk decision, new entries, stage 4 fields
 mdk_ctx_fit.v      room, new fill and predicted parity of one entry
-mdk_ctx_cmd.v      command queue
+mdk_ctx_cmd.v      command select and queue
 mdk_ctx_flush.v    chunk flush sequence
-mdk_ctx_prefetch.v free-chunk prefetch and its scrub
+mdk_ctx_status.v   open chunk count, record outcomes, errors
+mdk_ctx_prefetch.v free-chunk prefetch, head stage and its scrub
+mdk_ctx_pf_issue.v free-ring request sizing and issue
+mdk_ctx_pf_marks.v bad-entry marks
 ================== ============================================================
 
-The cell counts below come from ``make synth-unit-mdk_ctx`` (full build, the
-unit alone, 2.60 ns, slow corner, no wires). The worst setup path of every
-step ends at the ``ctx_quiet`` output, within its 780 ps share.
+The stages 3 to 6 each own one phase of the slot, and the flush sends
+completions only while the schedule is empty, so no two sources of the
+command queue meet in a cycle. The queue's input select is an and-or of its
+sources without priority, and the checker of ``mdk_ctx`` asserts that the
+sources are exclusive.
 
-============================================ ====== ===========
-step                                         cells  worst slack
-============================================ ====== ===========
-counter port from registers                  11,505 +251.7 ps
-decision, flush and check as modules         11,432 +254.0 ps
-one fit for the chosen entry, shared check   11,303 +278.6 ps
-one bank select and check in the prefetch    11,036 +247.2 ps
-============================================ ====== ===========
+The figures below come from ``make synth-unit-mdk_ctx`` (full build, the
+unit alone, 2.60 ns, slow corner, no wires), one run after each step. The
+first row is the tree before the steps. The flops exclude the clock gates
+(24, and 25 after the first step). The worst setup path of every step ends
+at the ``ctx_quiet`` output, within its 780 ps share.
 
-The unit remains above its budget. About half of it is the prefetch, where the
-256 bad-entry marks sit in flops with their write decode and read select. The
-row select of the 32 context RAM macros, the command queue with its input
-select and the registers that hold entries and stage fields make up most of
-the rest.
+=============================================== ====== ===== ===========
+step                                            cells  flops worst slack
+=============================================== ====== ===== ===========
+before the steps                                11,142 1,763 +248.9 ps
+bad-entry marks in a register file              9,204  1,509 +127.8 ps
+flush entry through stages 1 and 2              8,907  1,441 +112.3 ps
+command select without priority                 8,730  1,441 +127.7 ps
+modules split out of both files                 8,713  1,441 +72.2 ps
+prefetch empty from the pointers                8,847  1,441 +281.8 ps
+=============================================== ====== ===== ===========
+
+The last step changes the structure of one compare but not its function.
+It takes the ring index subtraction off ``ctx_quiet``, and the mapper's
+result moves by about 130 cells with it.
+
+The unit remains about 3,850 cells above its budget. Synthesized alone, the
+modules count as follows.
+
+==================== ====== ===== ============================================
+module               cells  flops largest parts
+==================== ====== ===== ============================================
+mdk_ctx_prefetch     3,477  462   request sizing, read-ahead, head and dropped
+                                  row registers, parity of four arriving
+                                  entries, bank select and check
+mdk_ctx_decide       1,387  175   fit, new entries, stage 4 fields
+mdk_ctx_read         1,006  176   stage 1 and 2 registers, entry select, check
+mdk_ctx_cmd          934    206   two 100-bit queue entries, input select
+mdk_ctx_status       467    55    error merge, open chunk count
+mdk_ctx_sched        412    151   request register, schedule, scrub
+mdk_ctx_flush        164    16    flush sequence
+==================== ====== ===== ============================================
+
+The rest, about 1,000 cells, sits in ``mdk_ctx`` itself, mostly the one-hot
+row select of the 32 context RAM macros and the pending write-back,
+undetermined and quarantine entry registers. Built from ``fakeram7_2048x39``
+the context RAM would need two macro rows in place of 16, but it would add
+40,960 bits of SRAM, far more than the 5,184 bits that the full build has
+left.
+
+Bad-entry marks
+~~~~~~~~~~~~~~~
+
+A free-ring entry that fails its checks is kept whole in its bank, because
+its event carries the entry as read. A good row leaves no spare bit either,
+since every 64-bit value is a possible bad entry. The 256 marks that tell the
+two apart are therefore kept in a ``fakeregfile_32x46`` macro of their own
+(``mdk_ram_1r1w_mask``, 1,472 bits), which the macro's bit mask lets each beat
+write without a read. The entries of one read beat lie in one group of four
+FIFO positions (position plus the lane of the ring base, over four, or the
+position over two for a ring of two entries), so a beat writes one row. A
+row holds the marks of two groups in bits 7:0 and the odd parity bit of each
+mark in bits 15:8. Bits 45:16 are never written.
+
+The head and the scrub read the mark with the bank row, and both arrive in
+the next cycle. A mark that fails its parity check makes the row corrupt,
+so the row is dropped, logged (source 11) and posted as a corrupt free chunk
+whatever the mark says. A good mark of a bad entry skips the row's own parity
+check, as a bad entry carries none.
+
+A read of the row that is written in the same cycle is not defined for the
+macro, masked columns included, and the model returns noise. A head or scrub
+read whose mark row the arriving beat writes therefore waits a cycle. A burst
+writes each mark row in at most two consecutive beats, so a read waits at
+most two cycles for one burst. The wait occurs only when the position read
+lies in the mark row of the arriving entries, near the FIFO's write pointer. The checker of ``mdk_ctx_pf_marks`` asserts that no
+read meets a write of its row.
 
 Free-chunk prefetch registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,7 +597,8 @@ ring read index             16    yes   a request is accepted or a drain ends
 failed ring slot            16    yes   a read response has an error
 head read index             16    yes   the head stage reads a row
 head read slot              26    no    the head stage reads a row
-row read ahead and check    65    no    the first cycle of that read
+row read ahead and check    66    no    the first cycle of that read
+mark column                 3     no    the head or the scrub reads a mark
 head chunk and parity       41    no    the row moves to the head
 dropped row                 64    no    the row is dropped
 error report                20    yes   an error is logged
@@ -1286,7 +1357,8 @@ between the read and write pointers and the row holds a chunk, in a cycle in
 which the head stage does not read. The row read ahead of the head is copied
 into a register in its first cycle, so the banks' read ports are free
 otherwise. The head's read and the scrub's read return in different cycles,
-so they share one bank select and one parity check. The tracker step checks
+so they share one bank select, one parity check and the read port of the
+bad-entry marks. The tracker step checks
 an outstanding entry in a cycle in which the read-ahead does not use the RAM,
 and takes the port after three cycles.
 The entry read ahead waits in the RAM output register, so after a scrub read
@@ -1460,7 +1532,7 @@ Flow settings
 
 Every run uses the same settings. Both corners are analyzed (``CORNERS = WC
 BC``), each with the platform's NLDM libraries and the Liberty views of the
-memory macros. The LEF and Liberty views of all eight macros are listed for
+memory macros. The LEF and Liberty views of all nine macros are listed for
 every unit, and a unit places the ones it holds with a halo of 2 µm. The core
 utilization is 30 percent and the placement density 0.60 for every unit.
 Utilization counts the macro area, and at 40 percent the five record store
