@@ -96,6 +96,16 @@ module mdk_csr_cover (
       reported(MDK_ERR_SRC_W'(14)));
   c_source_space_saving : cover property (@(posedge clk) disable iff (!rst_n)
       reported(MDK_ERR_SRC_W'(15)));
+  c_source_ring_entry_store : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(16)));
+  c_source_rewrite_key_queue : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(17)));
+  c_source_manager_write_queue : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(18)));
+  c_source_burst_error_flags : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(19)));
+  c_source_ring_write_queue : cover property (@(posedge clk) disable iff (!rst_n)
+      reported(MDK_ERR_SRC_W'(20)));
 
   // table windows
   c_read_bc1a : cover property (@(posedge clk) disable iff (!rst_n)
