@@ -18,7 +18,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
-         "space_upset", "parity_malformed", "ring_load")
+         "space_upset", "parity_malformed", "ring_load", "tracker_limit")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -998,6 +998,19 @@ def kind_ring_taken(scenario):
     scenario.extra_run["cpl_taken_early"] = 1
 
 
+def turn_samples(scenario, count):
+    # samples that take records in turn, each with its own exact barcode pairs
+    rng = scenario.rng
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    samples = [int(sample) for sample in rng.choice(scenario.build.samples, count, replace=False)]
+    scenario.assign_pairs(1.0, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    return samples, by_sample
+
+
 def kind_tracker_full(scenario):
     # 16 KiB chunks take 128 records of 4 beats, so completions are rare and
     # record bursts can hold all 252 shared slots while responses take 2,500
@@ -1007,21 +1020,35 @@ def kind_tracker_full(scenario):
     # and record bursts hold the shared slots again, so those four ring writes
     # go out in the reserve. Both ring bases sit 16 bytes off, so each entry is
     # a write of its own.
-    rng = scenario.rng
     config = scenario.configure(SPACE_SHAPE, chunk_kib=16, cpl_log2=2, evt_log2=4)
     config.cpl_base += 0x10
     config.evt_base += 0x10
-    for index_read in range(2):
-        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
-    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 8, replace=False)]
-    scenario.assign_pairs(1.0, samples, [0])
-    by_sample = {}
-    for id1, id2, sample, _ in scenario.pair_list:
-        by_sample.setdefault(sample, []).append((id1, id2))
+    samples, by_sample = turn_samples(scenario, 8)
     for number in range(1800):
         sample_record(scenario, by_sample, samples[number % len(samples)])
     scenario.run.update(wlat_min=2500, wlat_max=3000, cpl_cons_delay=4000, cons_delay=200)
     scenario.extra_run["tracker_fill"] = 1
+
+
+# all 256 outstanding-burst slots in use
+# The stream offers a beat in 15 percent of cycles, so 4-beat records arrive
+# about every 27 cycles and responses after 8,000 cycles or more keep the 252
+# shared slots taken. Responses then come about as far apart as the records,
+# and 4 completion-ring writes must go out between two of them. The 8 samples
+# close their chunks within a few records of each other. The ring base is
+# 32-byte aligned, so the second entry of a beat waits for the response to the
+# first, and the entries queued behind it leave as 4 writes at once.
+
+BURST_LIMIT = 256
+
+
+def kind_tracker_limit(scenario):
+    scenario.configure(SPACE_SHAPE, chunk_kib=16, cpl_log2=3, evt_log2=5)
+    samples, by_sample = turn_samples(scenario, 8)
+    for number in range(3200):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    scenario.run.update(wlat_min=8000, wlat_max=8800, gap_pct=85, cons_delay=200)
+    scenario.extra_run.update(tracker_fill=1, tracker_limit=BURST_LIMIT)
 
 
 # parity errors on the ingress beats of malformed records
@@ -1072,17 +1099,10 @@ def kind_parity_malformed(scenario):
 # bases sit 16 bytes off so that no two entries share a write.
 
 def kind_ring_load(scenario):
-    rng = scenario.rng
     config = scenario.configure(full_beat_structure(32), cpl_log2=4, evt_log2=4)
     config.cpl_base += 0x10
     config.evt_base += 0x10
-    for index_read in range(2):
-        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
-    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 2, replace=False)]
-    scenario.assign_pairs(1.0, samples, [0])
-    by_sample = {}
-    for id1, id2, sample, _ in scenario.pair_list:
-        by_sample.setdefault(sample, []).append((id1, id2))
+    samples, by_sample = turn_samples(scenario, 2)
     for number in range(240):
         sample_record(scenario, by_sample, samples[number % 2])
     scenario.run.update(wlat_min=1800, wlat_max=2000, cons_delay=0, cpl_cons_delay=0)
@@ -1408,6 +1428,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_parity_malformed(scenario)
     elif kind == "ring_load":
         kind_ring_load(scenario)
+    elif kind == "tracker_limit":
+        kind_tracker_limit(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":
@@ -1448,6 +1470,10 @@ def lower_scrub_interval(out, register):
     slow = 0xFFFF0001
     lines[at:at] = ["W %03x %08x" % (register, slow)] + ["R %03x %08x" % (register, slow)] * 8
     write_lines(path, lines)
+
+    # the bench times the scrub steps after each of these writes
+    with open(os.path.join(out, "run.txt"), "a") as handle:
+        handle.write("scrub_steps 1\n")
 
 
 def reset_point(scenario):

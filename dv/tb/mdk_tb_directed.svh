@@ -4,7 +4,11 @@
 localparam int MEET_TOLERANCE = 16;
 localparam int CONTEXT_PASS = 16384;
 localparam int TRACKER_BIT = 5;
+localparam int FRAME_CYCLES = 4;
+localparam longint NOT_MEASURED = -(longint'(1) << 40);
 string meet_variant = "scrub_first";
+// target record's context read less the scrub step's read, in cycles
+longint meet_offset = NOT_MEASURED;
 
 // free ring raised one entry at a time
 task automatic trickle_free(input int count, input int gap, input int entries);
@@ -61,6 +65,18 @@ task automatic meet_select(input string dir);
   u_regs.read(MDK_REG_ERRLOG_SEQ, sequence_number);
   chosen = sequence_number[15:0] == 16'd0 ? {dir, "/", meet_variant} : dir;
   $display("context meet: log sequence %0d, compared with %s", sequence_number[15:0], chosen);
+
+  // Only requests in one frame may be served in either order. A record that
+  // reads the entry a frame or more before the scrub step is quarantined, and
+  // one that reads it a frame or more after sees the reinitialized entry.
+  if (meet_offset == NOT_MEASURED)
+    difference("context meet: the target record's commit was not seen");
+  else if (meet_offset <= -FRAME_CYCLES && sequence_number[15:0] == 16'd0)
+    difference($sformatf("context meet: the record read its entry %0d cycles before the scrub step, but the scrub logged the finding",
+                         -meet_offset));
+  else if (meet_offset >= FRAME_CYCLES && sequence_number[15:0] != 16'd0)
+    difference($sformatf("context meet: the record read its entry %0d cycles after the scrub step, but was quarantined",
+                         meet_offset));
   u_host.expected.delete();
   u_host.load_expected({chosen, "/expect_mem.txt"});
   load_expectations(chosen);
@@ -137,6 +153,8 @@ task automatic context_meet();
   longint released;
   longint handshake;
   longint latency;
+  longint commit_latency;
+  longint commit;
   longint due;
   longint start;
   longint reported;
@@ -164,6 +182,7 @@ task automatic context_meet();
     difference("context meet: the timing record's context read was not seen");
     return;
   end
+  commit_latency = handshake - released;
   settle(int'(run_value("pause_records", 0)) + 1);
 
   // where the scrub is
@@ -179,17 +198,27 @@ task automatic context_meet();
   u_stream.stop_after = -1;
 
   // the finding or the quarantine, near the aimed cycle
+  // The target's record is the first after the release, and its context read
+  // follows its commit handshake as the timing record's did.
   reported = -1;
-  while (reported < 0 && cycle < due + 2000) begin
+  commit = -1;
+  while ((reported < 0 || commit < 0) && cycle < due + 2000) begin
     @(posedge clk);
-    if (u_dut.ctx_err_valid && int'(u_dut.ctx_err_src) == 7 &&
+    if (commit < 0 && u_dut.act_cmt_valid && u_dut.ctx_cmt_ready &&
+        int'(u_dut.act_cmt_ctx) == target)
+      commit = cycle;
+    if (reported < 0 && u_dut.ctx_err_valid && int'(u_dut.ctx_err_src) == 7 &&
         int'(u_dut.ctx_err_index) == target) begin
       reported = cycle;
       reported_seq = 16'(u_dut.ctx_err_seq);
     end
   end
-  $display("context meet: context %0d, record read aimed at %0d (scrub read at %0d), %s",
-           target, due + longint'(lead) - 8, due, reported < 0 ? "no report" :
+  if (commit >= 0) meet_offset = commit + latency - commit_latency - due;
+  $display("context meet: context %0d, record read aimed at %0d (scrub read at %0d), %s, %s",
+           target, due + longint'(lead) - 8, due,
+           commit < 0 ? "record not committed" :
+           $sformatf("record read at %0d", commit + latency - commit_latency),
+           reported < 0 ? "no report" :
            $sformatf("reported at %0d with sequence %0d", reported, reported_seq));
   if (reported < 0 || reported < due - MEET_TOLERANCE || reported > due + 4 * MEET_TOLERANCE)
     difference($sformatf("context meet: the finding of context %0d did not come near cycle %0d",
@@ -200,6 +229,7 @@ endtask
 // One bit of the named beat of the named record (counted from 0 over every
 // record sent) is forced to its inverse for that beat's cycle, after ingress
 // has made its parity, so the parser and the adapter finder see a bad byte.
+// The ingress checker skips its parity check for that beat alone.
 logic [MDK_BEAT_W-1:0] beat_forced;
 
 task automatic beat_upsets();
@@ -223,19 +253,111 @@ task automatic beat_upsets();
       if (record == target && int'(u_dut.ing_beat_num) == beat) begin
         beat_forced = u_dut.ing_beat_data;
         beat_forced[bit_index] = ~beat_forced[bit_index];
-        // The ingress checker sees the forced bit on its own output, so
-        // assertions pause for the one clock edge of the upset.
-        $assertoff;
+        u_dut.u_ing.u_sva.beat_upset = 1'b1;
         force u_dut.ing_beat_data = beat_forced;
         @(negedge clk);
         release u_dut.ing_beat_data;
-        $asserton;
+        u_dut.u_ing.u_sva.beat_upset = 1'b0;
         $display("beat upset: record %0d beat %0d bit %0d", target, beat, bit_index);
         done = 1'b1;
       end
     end
   end
 endtask
+
+// bursts outstanding at most, checked when the phase has settled
+always @(negedge u_host.watch_on) begin
+  if (run_text.exists("tracker_limit") &&
+      u_host.most_outstanding < int'(run_value("tracker_limit", 0)))
+    difference($sformatf("at most %0d bursts were outstanding, expected %0d",
+                         u_host.most_outstanding, run_value("tracker_limit", 0)));
+end
+
+// completion-ring writes against the bursts outstanding
+// Responses come in order, so a queue of the bursts' kinds follows the port.
+bit burst_to_cpl_ring[$];
+int cpl_ring_in_flight = 0;
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    burst_to_cpl_ring.delete();
+    cpl_ring_in_flight = 0;
+  end else if (run_text.exists("tracker_limit")) begin
+    if (m_axi_bvalid && m_axi_bready && burst_to_cpl_ring.size() != 0)
+      cpl_ring_in_flight -= int'(burst_to_cpl_ring.pop_front());
+    if (m_axi_awvalid && m_axi_awready) begin
+      burst_to_cpl_ring.push_back(u_host.in_cpl_ring(m_axi_awaddr));
+      if (u_host.in_cpl_ring(m_axi_awaddr)) begin
+        cpl_ring_in_flight++;
+        $display("completion-ring write %012h at %0d: %0d bursts outstanding, %0d of them to the ring",
+                 m_axi_awaddr, cycle, burst_to_cpl_ring.size(), cpl_ring_in_flight);
+      end
+    end
+  end
+end
+
+// scrub steps after each SCRUB_CTRL write
+// The register script runs before the stream plays, so every context read in
+// that time is a scrub step. A write takes effect once both its address and
+// its data are taken, and its window ends where the next write takes effect.
+logic [15:0] scrub_write_addr;
+logic [31:0] scrub_write_data;
+longint scrub_addr_cycle = 0;
+longint scrub_data_cycle = 0;
+longint scrub_written = -1;
+longint scrub_step = 0;
+longint scrub_reads[$];
+
+task automatic close_scrub_window(input longint ended);
+  longint first;
+  longint last;
+  first = -1;
+  while (scrub_reads.size() != 0 && scrub_reads[0] < ended) begin
+    longint read_cycle;
+    read_cycle = scrub_reads.pop_front();
+    if (first < 0) first = read_cycle;
+    else if (read_cycle - last != scrub_step)
+      difference($sformatf("scrub: steps %0d cycles apart at %0d, expected %0d",
+                           read_cycle - last, read_cycle, scrub_step));
+    last = read_cycle;
+  end
+  if (first >= 0 && first - scrub_written < scrub_step - FRAME_CYCLES)
+    difference($sformatf("scrub: first step %0d cycles after a SCRUB_CTRL write, expected %0d",
+                         first - scrub_written, scrub_step));
+  if (first < 0 && ended - scrub_written > scrub_step + FRAME_CYCLES)
+    difference($sformatf("scrub: no step in %0d cycles after a SCRUB_CTRL write, expected one every %0d",
+                         ended - scrub_written, scrub_step));
+  scrub_written = -1;
+endtask
+
+always @(posedge clk) begin
+  if (run_text.exists("scrub_steps") && !u_stream.playing) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      scrub_write_addr = s_axil_awaddr;
+      scrub_addr_cycle = cycle;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      scrub_write_data = s_axil_wdata;
+      scrub_data_cycle = cycle;
+    end
+    if (u_dut.u_ctx.u_entries.ram_ce && !u_dut.u_ctx.u_entries.ram_we)
+      scrub_reads.push_back(cycle);
+
+    // window boundaries
+    if (s_axil_bvalid && s_axil_bready) begin
+      longint effect;
+      effect = scrub_addr_cycle > scrub_data_cycle ? scrub_addr_cycle : scrub_data_cycle;
+      if (scrub_written >= 0) close_scrub_window(effect);
+      while (scrub_reads.size() != 0 && scrub_reads[0] < effect) void'(scrub_reads.pop_front());
+      if (scrub_write_addr == MDK_REG_SCRUB_CTRL && scrub_write_data[0]) begin
+        scrub_written = effect;
+        scrub_step = 4 * (longint'(scrub_write_data[31:16]) + 1);
+        $display("scrub: SCRUB_CTRL %08h at %0d, a step every %0d cycles", scrub_write_data,
+                 effect, scrub_step);
+      end
+    end
+  end
+end
 
 // space-saving entry upset at a pause, seen by the window
 task automatic space_upset();
