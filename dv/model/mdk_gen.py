@@ -1031,13 +1031,13 @@ def kind_tracker_full(scenario):
 
 
 # all 256 outstanding-burst slots in use
-# The stream offers a beat in 15 percent of cycles, so 4-beat records arrive
-# about every 27 cycles and responses after 8,000 cycles or more keep the 252
-# shared slots taken. Responses then come about as far apart as the records,
-# and 4 completion-ring writes must go out between two of them. The 8 samples
-# close their chunks within a few records of each other. The ring base is
-# 32-byte aligned, so the second entry of a beat waits for the response to the
-# first, and the entries queued behind it leave as 4 writes at once.
+# The stream offers a beat in 25 percent of cycles and responses take 8,000
+# cycles or more, so record bursts keep the 252 shared slots taken. Eight
+# samples close their 16 KiB chunks within a few records of each other. Their
+# completions fill an 8-entry ring at a 32-byte aligned base, and the host
+# takes them only 60,000 cycles later, when the next eight wait in the ring
+# unit. The host's consumer index frees no burst slot, so the four beats of
+# these entries go out while the shared slots are still all taken.
 
 BURST_LIMIT = 256
 
@@ -1047,7 +1047,8 @@ def kind_tracker_limit(scenario):
     samples, by_sample = turn_samples(scenario, 8)
     for number in range(3200):
         sample_record(scenario, by_sample, samples[number % len(samples)])
-    scenario.run.update(wlat_min=8000, wlat_max=8800, gap_pct=85, cons_delay=200)
+    scenario.run.update(wlat_min=8000, wlat_max=8800, gap_pct=75, cons_delay=200,
+                        cpl_cons_delay=60000)
     scenario.extra_run.update(tracker_fill=1, tracker_limit=BURST_LIMIT)
 
 
