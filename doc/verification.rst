@@ -171,6 +171,16 @@ tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
                  together. The first four completions fill a 4-entry ring
                  whose host waits 4,000 cycles, and the other four are
                  written after that in the reserved slots
+tracker_limit    4-beat records offered in 25 percent of cycles and write
+                 responses after 8,000 to 8,800 cycles, so record bursts
+                 hold the 252 shared slots. Eight samples close their 16 KiB
+                 chunks together into an 8-entry completion ring at a
+                 32-byte aligned base, and the host takes the entries only
+                 60,000 cycles after the first. The next eight completions
+                 then wait, and the host's consumer index releases them as
+                 four writes while the shared slots are all taken. The bench
+                 prints each completion-ring write with the bursts
+                 outstanding
 write_error      a write error response on a record burst, the stop, the
                  event and the resume
 ring_retry       the third completion-ring write and its rewrite get SLVERR
@@ -198,7 +208,11 @@ parity_malformed one bit of an index byte of one malformed record and of a
                  template byte of another is inverted on the beat bus behind
                  ingress. Each is logged once (source 2 or 3, the beat) with
                  the sequence number of the next good record, and nothing of
-                 either record is written
+                 either record is written. The ingress checker skips its
+                 beat parity assertion for the upset beat alone, and the
+                 stream pauses for one cycle after that beat, because the
+                 released beat bus holds the forced value until ingress
+                 loads the next beat
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
@@ -222,7 +236,8 @@ write-error interrupt cause and ``WRITE_ERROR_ADDR`` against the failed
 burst, waits 200 cycles and gives the resume command. The host also records
 the most bursts outstanding at once and counts the completion-ring bursts
 accepted while 252 or more were outstanding, and ``tracker_full`` fails
-unless both reach the reserve.
+unless both reach the reserve. ``tracker_limit`` fails unless 256 bursts were
+outstanding at once.
 
 The drain kind cannot be compared with an event list, because the rows that a
 drain posts depend on when it passes each row. The bench checks instead that
@@ -284,7 +299,14 @@ Four more kinds check the scrub under traffic and run in ``make test-top``.
 times, and then written with ``INTERVAL`` 0, so the running step count is
 already past the new step length. The context pass must still end within the
 folder's wait of 18,384 cycles, which holds only when the write restarts the
-count. ``scrub_prefetch_traffic`` is ``scrub_prefetch`` with the stream
+count. Until the stream starts, every context read is a scrub step, so the
+bench also times the steps after each ``SCRUB_CTRL`` write. The first step
+may come within two frames of the write or ``4 * (INTERVAL + 1)`` cycles
+after it, and every later step must follow exactly that many cycles after
+the one before. While ``INTERVAL`` is 0xFFFF only the step at the write may
+come, and with ``INTERVAL`` 0 a step is due every 4 cycles. The block takes
+its first step 2 cycles after the write.
+``scrub_prefetch_traffic`` is ``scrub_prefetch`` with the stream
 resumed as soon as the upset is in, so the prefetch pass runs under commit
 traffic. The bench watches the error reports at the unit ports inside the
 block and fails the run unless source 11 with the upset row arrives within
@@ -305,15 +327,22 @@ context. The stream pauses, and one record of another sample gives the
 cycles from the stream's release to that record's context read. With the
 stream paused every context read is a scrub step, so the bench knows when
 the scrub will read the target entry. It upsets the entry and releases the
-stream so that the target's next record reads its entry 4 cycles before,
-in, or 4 cycles after that scrub step (seeds 1, 2 and 3). Whether the record
-reads the bad entry first (the record is quarantined and the corrupt
-completion carries its sequence number) or the finding takes the commit
-slot first (sequence 0, and the record opens a new chunk) depends on the
-cycle. The folder holds both outcomes, and the bench compares with the one
-whose log entry it reads. The run fails unless the report comes within 16
+stream so that the target's next record reads its entry in the same cycle
+as that scrub step, 4 cycles after it or 4 cycles before it (seeds 1, 2 and
+3). Whether the record reads the bad entry first (the record is quarantined
+and the corrupt completion carries its sequence number) or the finding takes
+the commit slot first (sequence 0, and the record opens a new chunk) depends
+on the cycle. The folder holds both outcomes, and the bench compares with the
+one whose log entry it reads. The run fails unless the report comes within 16
 cycles before and 64 cycles after the scrub step, so that the two requests
 did meet.
+
+Either order is allowed only within one frame. The bench takes the cycle of
+the target record's commit handshake and adds the handshake-to-read delay of
+the timing record, which gives the cycle of the record's context read. A
+record that reads the entry 4 cycles or more before the scrub step must be
+the one quarantined, and one that reads it 4 cycles or more after must see
+the reinitialized entry, so the log sequence must then be 0.
 
 Upset campaign
 --------------
@@ -697,25 +726,30 @@ are gaps of the top-level tests. They are listed in
 ``dv/cover/known_unhit.txt``, which the report prints beside the counts, and
 a listed point that a run starts to hit is reported as such.
 
+Each aiming run was also run alone and its data file read. ``read_error``
+hits ``c_read_error_response`` and ``c_source_read_response``,
+``space_upset`` hits ``c_source_space_saving``, ``tracker_full`` hits
+``c_shared_tracker_full`` and ``ring_load`` fills the ring unit's event
+queue, so these points are no longer listed. ``tracker_limit`` was added for
+``c_bursts_at_limit`` and keeps 256 bursts outstanding for 235 cycles.
+
 =============================== ===============================================
 cover point                     reason
 =============================== ===============================================
-c_read_error_response,          reached by ``read_error``, whose coverage has
-c_source_read_response          not been measured
-c_shared_tracker_full,          ``tracker_full`` keeps 252 bursts outstanding
-c_bursts_at_limit               and writes a completion in the reserve, but
-                                its coverage has not been measured, and no
-                                run has shown 256 outstanding
-c_source_index_bytes,           ``parity_malformed`` aims at them, but it
-c_source_template_bytes         stops at the ingress checker's
-                                ``a_beat_parity``, which sees the forced bit
-                                (a listed known failing run)
-c_source_space_saving           reached by ``space_upset``, whose coverage has
-                                not been measured
-c_ring_queue_full of the        ``ring_load`` aims at the tracker's ring-write
-tracker, c_fifo_full of the     queue and the ring queues, and ``read_error``
-prefetch descriptor FIFO and    at the descriptor FIFO, not yet in the
-both ring queues                coverage run list
+c_source_index_bytes,           PARITY_REASON_1
+c_source_template_bytes         PARITY_REASON_2
+c_ring_queue_full of the        ``ring_load`` leaves 8 completions and 4 events
+tracker                         waiting for ring write responses, and the
+                                count stays 0
+c_fifo_full of the completion   ``ring_load`` fills the event queue of the ring
+queue of the ring unit          unit but not its completion queue
+c_fifo_full of the prefetch     ``read_error`` keeps many one-entry free-ring
+descriptor FIFO                 reads in flight, and the count stays 0
+c_source_ring_entry_store,      these RAMs and queues get their parity checks
+c_source_rewrite_key_queue,     from their designers, and the upset campaign
+c_source_manager_write_queue,   reaches them once the checks are in
+c_source_burst_error_flags,
+c_source_ring_write_queue
 =============================== ===============================================
 
 Exclusions
@@ -790,8 +824,13 @@ c_failed_to_undetermined            mdk_act     a record that failed its profile
                                                 the undetermined context with route 4
 c_trim_cut, c_trim_mask             mdk_act     a trimmed record commits under a profile that
                                                 cuts or masks
-c_source_record_store to            mdk_csr     an error report of each of the 15 log
-c_source_space_saving                           sources
+c_source_record_store to            mdk_csr     an error report of each of the 20 log
+c_source_space_saving,                          sources, at the reporting unit's port
+c_source_ring_entry_store,
+c_source_rewrite_key_queue,
+c_source_manager_write_queue,
+c_source_burst_error_flags,
+c_source_ring_write_queue
 c_read_bc1a to c_read_space_saving, mdk_csr     a table window read of each table, and a
 c_write_bc1a to c_write_pair                    write of each writable table
 c_free_ring_empty_burst             mdk_ctx     a commit of the same context as the last one
