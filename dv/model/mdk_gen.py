@@ -18,7 +18,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
-         "space_upset", "parity_malformed", "ring_load")
+         "space_upset", "parity_malformed", "ring_load", "tracker_limit")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -998,6 +998,19 @@ def kind_ring_taken(scenario):
     scenario.extra_run["cpl_taken_early"] = 1
 
 
+def turn_samples(scenario, count):
+    # samples that take records in turn, each with its own exact barcode pairs
+    rng = scenario.rng
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
+    samples = [int(sample) for sample in rng.choice(scenario.build.samples, count, replace=False)]
+    scenario.assign_pairs(1.0, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    return samples, by_sample
+
+
 def kind_tracker_full(scenario):
     # 16 KiB chunks take 128 records of 4 beats, so completions are rare and
     # record bursts can hold all 252 shared slots while responses take 2,500
@@ -1007,21 +1020,36 @@ def kind_tracker_full(scenario):
     # and record bursts hold the shared slots again, so those four ring writes
     # go out in the reserve. Both ring bases sit 16 bytes off, so each entry is
     # a write of its own.
-    rng = scenario.rng
     config = scenario.configure(SPACE_SHAPE, chunk_kib=16, cpl_log2=2, evt_log2=4)
     config.cpl_base += 0x10
     config.evt_base += 0x10
-    for index_read in range(2):
-        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
-    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 8, replace=False)]
-    scenario.assign_pairs(1.0, samples, [0])
-    by_sample = {}
-    for id1, id2, sample, _ in scenario.pair_list:
-        by_sample.setdefault(sample, []).append((id1, id2))
+    samples, by_sample = turn_samples(scenario, 8)
     for number in range(1800):
         sample_record(scenario, by_sample, samples[number % len(samples)])
     scenario.run.update(wlat_min=2500, wlat_max=3000, cpl_cons_delay=4000, cons_delay=200)
     scenario.extra_run["tracker_fill"] = 1
+
+
+# all 256 outstanding-burst slots in use
+# The stream offers a beat in 25 percent of cycles and responses take 8,000
+# cycles or more, so record bursts keep the 252 shared slots taken. Eight
+# samples close their 16 KiB chunks within a few records of each other. Their
+# completions fill an 8-entry ring at a 32-byte aligned base, and the host
+# takes them only 60,000 cycles later, when the next eight wait in the ring
+# unit. The host's consumer index frees no burst slot, so the four beats of
+# these entries go out while the shared slots are still all taken.
+
+BURST_LIMIT = 256
+
+
+def kind_tracker_limit(scenario):
+    scenario.configure(SPACE_SHAPE, chunk_kib=16, cpl_log2=3, evt_log2=5)
+    samples, by_sample = turn_samples(scenario, 8)
+    for number in range(3200):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    scenario.run.update(wlat_min=8000, wlat_max=8800, gap_pct=75, cons_delay=200,
+                        cpl_cons_delay=60000)
+    scenario.extra_run.update(tracker_fill=1, tracker_limit=BURST_LIMIT)
 
 
 # parity errors on the ingress beats of malformed records
@@ -1072,17 +1100,10 @@ def kind_parity_malformed(scenario):
 # bases sit 16 bytes off so that no two entries share a write.
 
 def kind_ring_load(scenario):
-    rng = scenario.rng
     config = scenario.configure(full_beat_structure(32), cpl_log2=4, evt_log2=4)
     config.cpl_base += 0x10
     config.evt_base += 0x10
-    for index_read in range(2):
-        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 4))
-    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 2, replace=False)]
-    scenario.assign_pairs(1.0, samples, [0])
-    by_sample = {}
-    for id1, id2, sample, _ in scenario.pair_list:
-        by_sample.setdefault(sample, []).append((id1, id2))
+    samples, by_sample = turn_samples(scenario, 2)
     for number in range(240):
         sample_record(scenario, by_sample, samples[number % 2])
     scenario.run.update(wlat_min=1800, wlat_max=2000, cons_delay=0, cpl_cons_delay=0)
@@ -1408,6 +1429,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_parity_malformed(scenario)
     elif kind == "ring_load":
         kind_ring_load(scenario)
+    elif kind == "tracker_limit":
+        kind_tracker_limit(scenario)
     elif kind == "throughput4":
         kind_throughput(scenario, [(TEMPLATE, 38), (INDEX, 10), (INDEX, 10), (TEMPLATE, 38)])
     elif kind == "throughput32":
@@ -1448,6 +1471,10 @@ def lower_scrub_interval(out, register):
     slow = 0xFFFF0001
     lines[at:at] = ["W %03x %08x" % (register, slow)] + ["R %03x %08x" % (register, slow)] * 8
     write_lines(path, lines)
+
+    # the bench times the scrub steps after each of these writes
+    with open(os.path.join(out, "run.txt"), "a") as handle:
+        handle.write("scrub_steps 1\n")
 
 
 def reset_point(scenario):
