@@ -43,57 +43,72 @@ endtask
 task automatic compare_ring(input string name, ref logic [127:0] seen[$],
                             ref logic [127:0] expected[$], input bit prefix);
   int count;
-  count = seen.size() < expected.size() ? seen.size() : expected.size();
-  for (int index = 0; index < count; index++) begin
-    if (seen[index] !== expected[index])
-      difference($sformatf("%s entry %0d: expected %s seen %s", name, index,
-                           entry_text(expected[index]), entry_text(seen[index])));
-  end
-  if (seen.size() > expected.size())
-    for (int index = expected.size(); index < seen.size(); index++)
-      difference($sformatf("%s entry %0d: not expected, seen %s", name, index,
-                           entry_text(seen[index])));
-  if (!prefix && seen.size() < expected.size())
-    for (int index = seen.size(); index < expected.size(); index++)
-      difference($sformatf("%s entry %0d: expected %s, never written", name, index,
-                           entry_text(expected[index])));
+
+  fork
+    begin
+      count = seen.size() < expected.size() ? seen.size() : expected.size();
+      for (int index = 0; index < count; index++) begin
+        if (seen[index] !== expected[index])
+          difference($sformatf("%s entry %0d: expected %s seen %s", name, index,
+                               entry_text(expected[index]), entry_text(seen[index])));
+      end
+      if (seen.size() > expected.size())
+        for (int index = expected.size(); index < seen.size(); index++)
+          difference($sformatf("%s entry %0d: not expected, seen %s", name, index,
+                               entry_text(seen[index])));
+      if (!prefix && seen.size() < expected.size())
+        for (int index = seen.size(); index < expected.size(); index++)
+          difference($sformatf("%s entry %0d: expected %s, never written", name, index,
+                               entry_text(expected[index])));
+    end
+  join
 endtask
 
 task automatic compare_register(input string name, input logic [15:0] addr,
                                 input longint expected, input logic [31:0] mask);
   logic [31:0] data;
-  u_regs.read(addr, data);
-  if ((data & mask) !== (32'(expected) & mask))
-    difference($sformatf("register %s (%03h): expected %0d seen %0d", name, addr,
-                         32'(expected) & mask, data & mask));
+
+  fork
+    begin
+      u_regs.read(addr, data);
+      if ((data & mask) !== (32'(expected) & mask))
+        difference($sformatf("register %s (%03h): expected %0d seen %0d", name, addr,
+                             32'(expected) & mask, data & mask));
+    end
+  join
 endtask
 
 task automatic compare_registers();
   string name;
-  if (expect_global.exists("RECORDS_IN"))
-    compare_register("RECORDS_IN", MDK_REG_RECORDS_IN, expect_global["RECORDS_IN"], '1);
-  if (expect_global.exists("MALFORMED"))
-    compare_register("MALFORMED", MDK_REG_MALFORMED, expect_global["MALFORMED"], '1);
-  if (expect_global.exists("DELIVERED"))
-    compare_register("DELIVERED", MDK_REG_DELIVERED, expect_global["DELIVERED"], '1);
-  if (expect_global.exists("DROPPED"))
-    compare_register("DROPPED", MDK_REG_DROPPED, expect_global["DROPPED"], '1);
-  if (expect_global.exists("QUARANTINED"))
-    compare_register("QUARANTINED", MDK_REG_QUARANTINED, expect_global["QUARANTINED"], '1);
-  if (expect_misc.exists("free_cons"))
-    compare_register("FREE_CONS", REG_FREE_CONS, expect_misc["free_cons"], 32'hffff);
-  if (expect_misc.exists("cpl_prod"))
-    compare_register("CPL_PROD", REG_CPL_PROD, expect_misc["cpl_prod"], 32'hffff);
-  if (expect_misc.exists("evt_prod"))
-    compare_register("EVT_PROD", REG_EVT_PROD, expect_misc["evt_prod"], 32'hffff);
-  if (expect_global.first(name) != 0) begin
-    do begin
-      case (name)
-        "RECORDS_IN", "MALFORMED", "DELIVERED", "DROPPED", "QUARANTINED": ;
-        default: difference($sformatf("expect_cnt.txt names an unknown counter %s", name));
-      endcase
-    end while (expect_global.next(name) != 0);
-  end
+
+  fork
+    begin
+      if (expect_global.exists("RECORDS_IN"))
+        compare_register("RECORDS_IN", MDK_REG_RECORDS_IN, expect_global["RECORDS_IN"], '1);
+      if (expect_global.exists("MALFORMED"))
+        compare_register("MALFORMED", MDK_REG_MALFORMED, expect_global["MALFORMED"], '1);
+      if (expect_global.exists("DELIVERED"))
+        compare_register("DELIVERED", MDK_REG_DELIVERED, expect_global["DELIVERED"], '1);
+      if (expect_global.exists("DROPPED"))
+        compare_register("DROPPED", MDK_REG_DROPPED, expect_global["DROPPED"], '1);
+      if (expect_global.exists("QUARANTINED"))
+        compare_register("QUARANTINED", MDK_REG_QUARANTINED, expect_global["QUARANTINED"], '1);
+      if (expect_misc.exists("free_cons"))
+        compare_register("FREE_CONS", REG_FREE_CONS, expect_misc["free_cons"], 32'hffff);
+      if (expect_misc.exists("cpl_prod"))
+        compare_register("CPL_PROD", REG_CPL_PROD, expect_misc["cpl_prod"], 32'hffff);
+      if (expect_misc.exists("evt_prod"))
+        compare_register("EVT_PROD", REG_EVT_PROD, expect_misc["evt_prod"], 32'hffff);
+      if (expect_global.first(name) != 0) begin
+        do begin
+          case (name)
+            "RECORDS_IN", "MALFORMED", "DELIVERED", "DROPPED", "QUARANTINED": ;
+            default: difference($sformatf("expect_cnt.txt names an unknown counter %s", name));
+          endcase
+        end while (expect_global.next(name) != 0);
+      end
+    end
+  join
 endtask
 
 // interrupt causes that follow from the predicted counts
@@ -139,23 +154,28 @@ task automatic compare_counters();
   int seen[6];
   int expected[6];
   string names[6];
-  names = '{"passing", "failing", "one-mismatch", "trimmed", "Q30", "yield"};
-  for (int context_number = 0; context_number < MDK_CTX_COUNT; context_number++) begin
-    read_counter_row(context_number, row);
-    seen[0] = int'(row[MDK_CR_PASS+:MDK_CNT_NARROW_W]);
-    seen[1] = int'(row[MDK_CR_FAIL+:MDK_CNT_NARROW_W]);
-    seen[2] = int'(row[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W]);
-    seen[3] = int'(row[MDK_CR_TRIM+:MDK_CNT_NARROW_W]);
-    seen[4] = int'(row[MDK_CR_Q30+:MDK_CNT_WIDE_W]);
-    seen[5] = int'(row[MDK_CR_YIELD+:MDK_CNT_WIDE_W]);
-    if (expect_rows.exists(context_number)) expected = expect_rows[context_number];
-    else expected = '{0, 0, 0, 0, 0, 0};
-    for (int field = 0; field < 6; field++) begin
-      if (seen[field] != expected[field])
-        difference($sformatf("counter row %0d %s: expected %0d seen %0d", context_number,
-                             names[field], expected[field], seen[field]));
+
+  fork
+    begin
+      names = '{"passing", "failing", "one-mismatch", "trimmed", "Q30", "yield"};
+      for (int context_number = 0; context_number < MDK_CTX_COUNT; context_number++) begin
+        read_counter_row(context_number, row);
+        seen[0] = int'(row[MDK_CR_PASS+:MDK_CNT_NARROW_W]);
+        seen[1] = int'(row[MDK_CR_FAIL+:MDK_CNT_NARROW_W]);
+        seen[2] = int'(row[MDK_CR_ONE_MM+:MDK_CNT_NARROW_W]);
+        seen[3] = int'(row[MDK_CR_TRIM+:MDK_CNT_NARROW_W]);
+        seen[4] = int'(row[MDK_CR_Q30+:MDK_CNT_WIDE_W]);
+        seen[5] = int'(row[MDK_CR_YIELD+:MDK_CNT_WIDE_W]);
+        if (expect_rows.exists(context_number)) expected = expect_rows[context_number];
+        else expected = '{0, 0, 0, 0, 0, 0};
+        for (int field = 0; field < 6; field++) begin
+          if (seen[field] != expected[field])
+            difference($sformatf("counter row %0d %s: expected %0d seen %0d", context_number,
+                                 names[field], expected[field], seen[field]));
+        end
+      end
     end
-  end
+  join
 endtask
 
 // The log keeps what it can hold and counts the rest as overflow, so the

@@ -21,37 +21,51 @@ end
 task automatic drain_in_traffic(input int after_records);
   int beats_before;
   longint started;
-  while (u_stream.records_sent < after_records) @(posedge clk);
-  if (u_stream.done()) $fatal(1, "the stream ended before drain %0d", drains_issued + 1);
-  beats_before = u_stream.beats_sent;
-  started = cycle;
-  stall_longest = 0;
-  stall_watch = 1'b1;
-  u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_DRAIN);
-  drains_issued++;
-  drain_wait();
-  stall_watch = 1'b0;
-  $display("drain %0d after %0d records: %0d cycles, %0d beats taken, longest stall %0d",
-           drains_issued, after_records, cycle - started, u_stream.beats_sent - beats_before,
-           stall_longest);
-  if (stall_longest >= longint'(u_host.cons_delay))
-    difference($sformatf("drain %0d: the stream stalled %0d cycles while the drain ran",
-                         drains_issued, stall_longest));
+
+  fork
+    begin
+      while (u_stream.records_sent < after_records) @(posedge clk);
+      if (u_stream.done()) $fatal(1, "the stream ended before drain %0d", drains_issued + 1);
+      beats_before = u_stream.beats_sent;
+      started = cycle;
+      stall_longest = 0;
+      stall_watch = 1'b1;
+      u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_DRAIN);
+      drains_issued++;
+      drain_wait();
+      stall_watch = 1'b0;
+      $display("drain %0d after %0d records: %0d cycles, %0d beats taken, longest stall %0d",
+               drains_issued, after_records, cycle - started, u_stream.beats_sent - beats_before,
+               stall_longest);
+      if (stall_longest >= longint'(u_host.cons_delay))
+        difference($sformatf("drain %0d: the stream stalled %0d cycles while the drain ran",
+                             drains_issued, stall_longest));
+    end
+  join
 endtask
 
 // Polls leave gaps, so that the host's consumer index writes get the bus.
 task automatic drain_wait();
   logic [31:0] status;
-  forever begin
-    u_regs.read(MDK_REG_STATUS, status);
-    if (!status[MDK_ST_DRAIN_BUSY]) break;
-    repeat (20) @(posedge clk);
-  end
+
+  fork
+    begin
+      forever begin
+        u_regs.read(MDK_REG_STATUS, status);
+        if (!status[MDK_ST_DRAIN_BUSY]) break;
+        repeat (20) @(posedge clk);
+      end
+    end
+  join
 endtask
 
 task automatic drains_in_traffic();
-  drain_in_traffic(int'(run_value("drain_first", 0)));
-  drain_in_traffic(int'(run_value("drain_second", 0)));
+  fork
+    begin
+      drain_in_traffic(int'(run_value("drain_first", 0)));
+      drain_in_traffic(int'(run_value("drain_second", 0)));
+    end
+  join
 endtask
 
 function automatic int event_field(input logic [127:0] entry, input int field);
@@ -78,73 +92,78 @@ task automatic check_drains();
   logic [31:0] records_in;
   logic [31:0] malformed;
   logic [31:0] producer;
-  markers = 0;
-  foreach (posted[context_number, field]) posted[context_number][field] = 0;
-  foreach (u_host.seen_evt[index]) begin
-    logic [127:0] entry;
-    int kind;
-    int context_number;
-    bit zero;
-    entry = u_host.seen_evt[index];
-    kind = int'(entry[7:0]);
-    context_number = int'(entry[23:8]);
-    if (kind == EVT_TYPE_DRAIN_DONE) begin
-      markers++;
-      in_drain.delete();
-    end else if (kind != EVT_TYPE_COUNTERS || context_number >= MDK_CTX_COUNT) begin
-      difference($sformatf("event %0d: type %0d context %0d in a drain test", index, kind,
-                           context_number));
-    end else begin
-      if (in_drain.exists(context_number))
-        difference($sformatf("event %0d: context %0d posted twice by one drain", index,
-                             context_number));
-      in_drain[context_number] = 1'b1;
-      zero = 1'b1;
-      for (int field = 0; field < 6; field++) begin
-        int value;
-        value = event_field(entry, field);
-        posted[context_number][field] = posted[context_number][field] + value;
-        if (value != 0) zero = 1'b0;
+
+  fork
+    begin
+      markers = 0;
+      foreach (posted[context_number, field]) posted[context_number][field] = 0;
+      foreach (u_host.seen_evt[index]) begin
+        logic [127:0] entry;
+        int kind;
+        int context_number;
+        bit zero;
+        entry = u_host.seen_evt[index];
+        kind = int'(entry[7:0]);
+        context_number = int'(entry[23:8]);
+        if (kind == EVT_TYPE_DRAIN_DONE) begin
+          markers++;
+          in_drain.delete();
+        end else if (kind != EVT_TYPE_COUNTERS || context_number >= MDK_CTX_COUNT) begin
+          difference($sformatf("event %0d: type %0d context %0d in a drain test", index, kind,
+                               context_number));
+        end else begin
+          if (in_drain.exists(context_number))
+            difference($sformatf("event %0d: context %0d posted twice by one drain", index,
+                                 context_number));
+          in_drain[context_number] = 1'b1;
+          zero = 1'b1;
+          for (int field = 0; field < 6; field++) begin
+            int value;
+            value = event_field(entry, field);
+            posted[context_number][field] = posted[context_number][field] + value;
+            if (value != 0) zero = 1'b0;
+          end
+          if (zero) difference($sformatf("event %0d: a drain posted the empty row of %0d", index,
+                                         context_number));
+        end
       end
-      if (zero) difference($sformatf("event %0d: a drain posted the empty row of %0d", index,
-                                     context_number));
-    end
-  end
-  if (markers != drains_issued)
-    difference($sformatf("%0d drain-done events for %0d drains", markers, drains_issued));
+      if (markers != drains_issued)
+        difference($sformatf("%0d drain-done events for %0d drains", markers, drains_issued));
 
-  for (int context_number = 0; context_number < MDK_CTX_COUNT; context_number++) begin
-    int total[6];
-    bit kept;
-    if (expect_rows.exists(context_number)) total = expect_rows[context_number];
-    else total = '{0, 0, 0, 0, 0, 0};
-    kept = 1'b0;
-    for (int field = 0; field < 6; field++) begin
-      if (posted[context_number][field] > total[field])
-        difference($sformatf("context %0d field %0d: %0d posted, %0d counted by the model",
-                             context_number, field, posted[context_number][field], total[field]));
-      total[field] -= posted[context_number][field];
-      if (total[field] != 0) kept = 1'b1;
-    end
-    if (kept) expect_rows[context_number] = total;
-    else expect_rows.delete(context_number);
-  end
+      for (int context_number = 0; context_number < MDK_CTX_COUNT; context_number++) begin
+        int total[6];
+        bit kept;
+        if (expect_rows.exists(context_number)) total = expect_rows[context_number];
+        else total = '{0, 0, 0, 0, 0, 0};
+        kept = 1'b0;
+        for (int field = 0; field < 6; field++) begin
+          if (posted[context_number][field] > total[field])
+            difference($sformatf("context %0d field %0d: %0d posted, %0d counted by the model",
+                                 context_number, field, posted[context_number][field], total[field]));
+          total[field] -= posted[context_number][field];
+          if (total[field] != 0) kept = 1'b1;
+        end
+        if (kept) expect_rows[context_number] = total;
+        else expect_rows.delete(context_number);
+      end
 
-  counted = 0;
-  for (int context_number = 0; context_number < MDK_CTX_COUNT; context_number++) begin
-    counted += posted[context_number][0] + posted[context_number][1];
-    read_counter_row(context_number, row);
-    counted += int'(row[MDK_CR_PASS+:MDK_CNT_NARROW_W]) + int'(row[MDK_CR_FAIL+:MDK_CNT_NARROW_W]);
-  end
-  u_regs.read(MDK_REG_RECORDS_IN, records_in);
-  u_regs.read(MDK_REG_MALFORMED, malformed);
-  if (32'(counted) + malformed != records_in)
-    difference($sformatf("posted and stored counts %0d plus %0d malformed, RECORDS_IN %0d", counted,
-                         malformed, records_in));
-  u_regs.read(REG_EVT_PROD, producer);
-  if (producer[15:0] != 16'(u_host.seen_evt.size()))
-    difference($sformatf("EVT_PROD %0d, %0d events seen", producer[15:0], u_host.seen_evt.size()));
-  $display("drains: %0d events, %0d markers, %0d records counted", u_host.seen_evt.size(),
-           markers, counted);
-  expect_evt = u_host.seen_evt;
+      counted = 0;
+      for (int context_number = 0; context_number < MDK_CTX_COUNT; context_number++) begin
+        counted += posted[context_number][0] + posted[context_number][1];
+        read_counter_row(context_number, row);
+        counted += int'(row[MDK_CR_PASS+:MDK_CNT_NARROW_W]) + int'(row[MDK_CR_FAIL+:MDK_CNT_NARROW_W]);
+      end
+      u_regs.read(MDK_REG_RECORDS_IN, records_in);
+      u_regs.read(MDK_REG_MALFORMED, malformed);
+      if (32'(counted) + malformed != records_in)
+        difference($sformatf("posted and stored counts %0d plus %0d malformed, RECORDS_IN %0d", counted,
+                             malformed, records_in));
+      u_regs.read(REG_EVT_PROD, producer);
+      if (producer[15:0] != 16'(u_host.seen_evt.size()))
+        difference($sformatf("EVT_PROD %0d, %0d events seen", producer[15:0], u_host.seen_evt.size()));
+      $display("drains: %0d events, %0d markers, %0d records counted", u_host.seen_evt.size(),
+               markers, counted);
+      expect_evt = u_host.seen_evt;
+    end
+  join
 endtask

@@ -27,57 +27,91 @@ function automatic int split_word(input string line, output string word, output 
 endfunction
 
 // run.txt keys are hex except the latencies, percentages, delays and the watchdog
+localparam int RUN_DECIMAL_KEYS = 11;
+localparam string RUN_DECIMAL[RUN_DECIMAL_KEYS] = '{
+    "wlat_min",
+    "wlat_max",
+    "rlat_min",
+    "rlat_max",
+    "ready_pct",
+    "gap_pct",
+    "bresp_err_at",
+    "rresp_err_at",
+    "cons_delay",
+    "cpl_cons_delay",
+    "watchdog"
+};
+
 function automatic bit run_key_decimal(input string key);
-  case (key)
-    "wlat_min", "wlat_max", "rlat_min", "rlat_max", "ready_pct", "gap_pct", "bresp_err_at",
-        "rresp_err_at", "cons_delay", "cpl_cons_delay", "watchdog":
-    return 1'b1;
-    default: return 1'b0;
-  endcase
+  foreach (RUN_DECIMAL[index]) if (RUN_DECIMAL[index] == key) return 1'b1;
+  return 1'b0;
 endfunction
+
+// Values are converted once here, so run_value stays a small lookup where it
+// is inlined. A plusarg of the same name overrides a decimal knob, for stress
+// runs.
+longint run_number[string];
 
 task automatic read_run(input string path);
   int file;
   string line;
   string key;
   string value;
-  run_text.delete();
-  file = $fopen(path, "r");
-  if (file == 0) $fatal(1, "cannot open %s", path);
-  while ($fgets(line, file) > 0) begin
-    if (line.len() < 2 || line.getc(0) == "#") continue;
-    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
-    void'(split_word(line, key, value));
-    run_text[key] = value;
-  end
-  $fclose(file);
+  int override;
+
+  fork
+    begin
+      run_text.delete();
+      run_number.delete();
+      file = $fopen(path, "r");
+      if (file == 0) $fatal(1, "cannot open %s", path);
+      while ($fgets(line, file) > 0) begin
+        if (line.len() < 2 || line.getc(0) == "#") continue;
+        if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+        void'(split_word(line, key, value));
+        run_text[key] = value;
+      end
+      $fclose(file);
+
+      foreach (run_text[name]) begin
+        logic [63:0] number;
+        if (run_key_decimal(name)) begin
+          run_number[name] = longint'(run_text[name].atoi());
+        end else begin
+          void'($sscanf(run_text[name], "%h", number));
+          run_number[name] = longint'(number);
+        end
+      end
+      foreach (RUN_DECIMAL[index])
+        if ($value$plusargs({RUN_DECIMAL[index], "=%d"}, override))
+          run_number[RUN_DECIMAL[index]] = longint'(override);
+    end
+  join
 endtask
 
-// a plusarg of the same name overrides a decimal knob, for stress runs
 function automatic longint run_value(input string key, input longint fallback);
-  logic [63:0] number;
-  int override;
-  if (run_key_decimal(key) && $value$plusargs({key, "=%d"}, override)) return longint'(override);
-  if (!run_text.exists(key)) return fallback;
-  if (run_key_decimal(key)) return longint'(run_text[key].atoi());
-  void'($sscanf(run_text[key], "%h", number));
-  return longint'(number);
+  return run_number.exists(key) ? run_number[key] : fallback;
 endfunction
 
 task automatic read_ring(input string path, ref logic [127:0] entries[$]);
   int file;
   string line;
   logic [31:0] word[4];
-  entries.delete();
-  file = $fopen(path, "r");
-  if (file == 0) $fatal(1, "cannot open %s", path);
-  while ($fgets(line, file) > 0) begin
-    if (line.len() < 2 || line.getc(0) == "#") continue;
-    if ($sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]) != 4)
-      $fatal(1, "%s: bad line %s", path, line);
-    entries.push_back({word[3], word[2], word[1], word[0]});
-  end
-  $fclose(file);
+
+  fork
+    begin
+      entries.delete();
+      file = $fopen(path, "r");
+      if (file == 0) $fatal(1, "cannot open %s", path);
+      while ($fgets(line, file) > 0) begin
+        if (line.len() < 2 || line.getc(0) == "#") continue;
+        if ($sscanf(line, "%h %h %h %h", word[0], word[1], word[2], word[3]) != 4)
+          $fatal(1, "%s: bad line %s", path, line);
+        entries.push_back({word[3], word[2], word[1], word[0]});
+      end
+      $fclose(file);
+    end
+  join
 endtask
 
 task automatic load_expectations(input string dir);
@@ -91,59 +125,63 @@ task automatic load_expectations(input string dir);
   int row[6];
   logic [63:0] number;
 
-  read_ring({dir, "/expect_cpl.txt"}, expect_cpl);
-  read_ring({dir, "/expect_evt.txt"}, expect_evt);
+  fork
+    begin
+      read_ring({dir, "/expect_cpl.txt"}, expect_cpl);
+      read_ring({dir, "/expect_evt.txt"}, expect_evt);
 
-  // residual counter rows and global counters, decimal
-  expect_rows.delete();
-  expect_global.delete();
-  file = $fopen({dir, "/expect_cnt.txt"}, "r");
-  if (file == 0) $fatal(1, "cannot open %s/expect_cnt.txt", dir);
-  while ($fgets(line, file) > 0) begin
-    if (line.len() < 2 || line.getc(0) == "#") continue;
-    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
-    void'(split_word(line, kind, rest));
-    if (kind == "C") begin
-      if ($sscanf(rest, "%d %d %d %d %d %d %d", context_number, row[0], row[1], row[2], row[3],
-                  row[4], row[5]) != 7)
-        $fatal(1, "%s/expect_cnt.txt: bad line %s", dir, line);
-      foreach (row[field]) expect_rows[context_number][field] = row[field];
-    end else if (kind == "G") begin
-      void'(split_word(rest, name, value));
-      expect_global[name] = longint'(value.atoi());
-    end else begin
-      $fatal(1, "%s/expect_cnt.txt: bad line %s", dir, line);
-    end
-  end
-  $fclose(file);
+      // residual counter rows and global counters, decimal
+      expect_rows.delete();
+      expect_global.delete();
+      file = $fopen({dir, "/expect_cnt.txt"}, "r");
+      if (file == 0) $fatal(1, "cannot open %s/expect_cnt.txt", dir);
+      while ($fgets(line, file) > 0) begin
+        if (line.len() < 2 || line.getc(0) == "#") continue;
+        if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+        void'(split_word(line, kind, rest));
+        if (kind == "C") begin
+          if ($sscanf(rest, "%d %d %d %d %d %d %d", context_number, row[0], row[1], row[2], row[3],
+                      row[4], row[5]) != 7)
+            $fatal(1, "%s/expect_cnt.txt: bad line %s", dir, line);
+          foreach (row[field]) expect_rows[context_number][field] = row[field];
+        end else if (kind == "G") begin
+          void'(split_word(rest, name, value));
+          expect_global[name] = longint'(value.atoi());
+        end else begin
+          $fatal(1, "%s/expect_cnt.txt: bad line %s", dir, line);
+        end
+      end
+      $fclose(file);
 
-  // other predictions, hex
-  expect_misc.delete();
-  expect_errlog.delete();
-  expect_exempt.delete();
-  file = $fopen({dir, "/expect_misc.txt"}, "r");
-  if (file == 0) $fatal(1, "cannot open %s/expect_misc.txt", dir);
-  while ($fgets(line, file) > 0) begin
-    if (line.len() < 2 || line.getc(0) == "#") continue;
-    if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
-    void'(split_word(line, name, value));
-    if (name == "open") continue;
-    if (name == "exempt") begin
-      void'($sscanf(value, "%h", number));
-      expect_exempt.push_back(48'(number));
-      continue;
+      // other predictions, hex
+      expect_misc.delete();
+      expect_errlog.delete();
+      expect_exempt.delete();
+      file = $fopen({dir, "/expect_misc.txt"}, "r");
+      if (file == 0) $fatal(1, "cannot open %s/expect_misc.txt", dir);
+      while ($fgets(line, file) > 0) begin
+        if (line.len() < 2 || line.getc(0) == "#") continue;
+        if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+        void'(split_word(line, name, value));
+        if (name == "open") continue;
+        if (name == "exempt") begin
+          void'($sscanf(value, "%h", number));
+          expect_exempt.push_back(48'(number));
+          continue;
+        end
+        if (name == "errlog") begin
+          logic [15:0] source;
+          logic [15:0] index;
+          logic [15:0] sequence_number;
+          if ($sscanf(value, "%h %h %h", source, index, sequence_number) != 3)
+            $fatal(1, "%s/expect_misc.txt: bad line %s", dir, line);
+          expect_errlog.push_back({source, index, sequence_number});
+          continue;
+        end
+        void'($sscanf(value, "%h", number));
+        expect_misc[name] = longint'(number);
+      end
+      $fclose(file);
     end
-    if (name == "errlog") begin
-      logic [15:0] source;
-      logic [15:0] index;
-      logic [15:0] sequence_number;
-      if ($sscanf(value, "%h %h %h", source, index, sequence_number) != 3)
-        $fatal(1, "%s/expect_misc.txt: bad line %s", dir, line);
-      expect_errlog.push_back({source, index, sequence_number});
-      continue;
-    end
-    void'($sscanf(value, "%h", number));
-    expect_misc[name] = longint'(number);
-  end
-  $fclose(file);
+  join
 endtask

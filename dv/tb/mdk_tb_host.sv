@@ -180,14 +180,19 @@ module mdk_tb_host (
     string line;
     logic [47:0] addr;
     logic [255:0] data;
-    file = $fopen(path, "r");
-    if (file == 0) $fatal(1, "cannot open %s", path);
-    while ($fgets(line, file) > 0) begin
-      if (line.len() < 2 || line.getc(0) == "#") continue;
-      if ($sscanf(line, "%h %h", addr, data) != 2) $fatal(1, "%s: bad line %s", path, line);
-      expected[addr] = data;
-    end
-    $fclose(file);
+
+    fork
+      begin
+        file = $fopen(path, "r");
+        if (file == 0) $fatal(1, "cannot open %s", path);
+        while ($fgets(line, file) > 0) begin
+          if (line.len() < 2 || line.getc(0) == "#") continue;
+          if ($sscanf(line, "%h %h", addr, data) != 2) $fatal(1, "%s: bad line %s", path, line);
+          expected[addr] = data;
+        end
+        $fclose(file);
+      end
+    join
   endtask
 
   task automatic load_free(input string path, input logic [47:0] base, input int log2_size,
@@ -195,20 +200,25 @@ module mdk_tb_host (
     int file;
     string line;
     logic [63:0] entry;
-    entries = 0;
-    free_base = base;
-    free_log2 = log2_size;
-    file = $fopen(path, "r");
-    if (file == 0) $fatal(1, "cannot open %s", path);
-    while ($fgets(line, file) > 0) begin
-      if (line.len() < 2 || line.getc(0) == "#") continue;
-      if ($sscanf(line, "%h", entry) != 1) $fatal(1, "%s: bad line %s", path, line);
-      if (entries >= (1 << log2_size))
-        $fatal(1, "%s holds more entries than the free ring has slots", path);
-      poke_bytes(base + 48'(8 * entries), entry, 8);
-      entries++;
-    end
-    $fclose(file);
+
+    fork
+      begin
+        entries = 0;
+        free_base = base;
+        free_log2 = log2_size;
+        file = $fopen(path, "r");
+        if (file == 0) $fatal(1, "cannot open %s", path);
+        while ($fgets(line, file) > 0) begin
+          if (line.len() < 2 || line.getc(0) == "#") continue;
+          if ($sscanf(line, "%h", entry) != 1) $fatal(1, "%s: bad line %s", path, line);
+          if (entries >= (1 << log2_size))
+            $fatal(1, "%s holds more entries than the free ring has slots", path);
+          poke_bytes(base + 48'(8 * entries), entry, 8);
+          entries++;
+        end
+        $fclose(file);
+      end
+    join
   endtask
 
   task automatic set_rings(input logic [47:0] cpl_base, input int cpl_log2,

@@ -102,62 +102,89 @@ module mdk_tb_regs (
   endtask
 
   // checked accesses
+  // Each body runs as a joined fork, so that every inlined copy compiles as a
+  // separate C++ function.
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
     logic [1:0] resp;
-    acquire();
-    write_raw(addr, data, resp);
-    release_bus();
-    if (resp == RESP_OKAY) written[addr] = data;
-    if (resp != RESP_OKAY) begin
-      errors++;
-      $display("ERROR: register write %03h = %08h got response %0d, expected OKAY", addr, data,
-               resp);
-    end
+
+    fork
+      begin
+        acquire();
+        write_raw(addr, data, resp);
+        release_bus();
+        if (resp == RESP_OKAY) written[addr] = data;
+        if (resp != RESP_OKAY) begin
+          errors++;
+          $display("ERROR: register write %03h = %08h got response %0d, expected OKAY", addr, data,
+                   resp);
+        end
+      end
+    join
   endtask
 
   task automatic write_refused(input logic [15:0] addr, input logic [31:0] data);
     logic [1:0] resp;
-    acquire();
-    write_raw(addr, data, resp);
-    release_bus();
-    if (resp != RESP_SLVERR) begin
-      errors++;
-      $display("ERROR: register write %03h = %08h got response %0d, expected SLVERR", addr, data,
-               resp);
-    end
+
+    fork
+      begin
+        acquire();
+        write_raw(addr, data, resp);
+        release_bus();
+        if (resp != RESP_SLVERR) begin
+          errors++;
+          $display("ERROR: register write %03h = %08h got response %0d, expected SLVERR", addr, data,
+                   resp);
+        end
+      end
+    join
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    acquire();
-    read_raw(addr, data, resp);
-    release_bus();
-    if (resp != RESP_OKAY) begin
-      errors++;
-      $display("ERROR: register read %03h got response %0d", addr, resp);
-    end
+
+    fork
+      begin
+        acquire();
+        read_raw(addr, data, resp);
+        release_bus();
+        if (resp != RESP_OKAY) begin
+          errors++;
+          $display("ERROR: register read %03h got response %0d", addr, resp);
+        end
+      end
+    join
   endtask
 
   task automatic read_check(input logic [15:0] addr, input logic [31:0] expected);
     logic [31:0] data;
-    read(addr, data);
-    if (data !== expected) begin
-      errors++;
-      $display("ERROR: register %03h reads %08h, expected %08h", addr, data, expected);
-    end
+
+    fork
+      begin
+        read(addr, data);
+        if (data !== expected) begin
+          errors++;
+          $display("ERROR: register %03h reads %08h, expected %08h", addr, data, expected);
+        end
+      end
+    join
   endtask
 
   task automatic read_refused(input logic [15:0] addr, input logic [31:0] expected);
     logic [31:0] data;
     logic [1:0] resp;
-    acquire();
-    read_raw(addr, data, resp);
-    release_bus();
-    if (resp != RESP_SLVERR || data !== expected) begin
-      errors++;
-      $display("ERROR: register read %03h gave %08h response %0d, expected %08h with SLVERR",
-               addr, data, resp, expected);
-    end
+
+    fork
+      begin
+        acquire();
+        read_raw(addr, data, resp);
+        release_bus();
+        if (resp != RESP_SLVERR || data !== expected) begin
+          errors++;
+          $display("ERROR: register read %03h gave %08h response %0d, expected %08h with SLVERR",
+                   addr, data, resp, expected);
+        end
+      end
+    join
   endtask
 
   // a limit of 0 polls until the watchdog ends the test
@@ -165,15 +192,20 @@ module mdk_tb_regs (
                       input logic [31:0] value, input int limit);
     logic [31:0] data;
     int count;
-    count = 0;
-    forever begin
-      read(addr, data);
-      if ((data & mask) == value) break;
-      count++;
-      if (limit != 0 && count >= limit)
-        $fatal(1, "register %03h still %08h after %0d reads, waiting for %08h under mask %08h",
-               addr, data, count, value, mask);
-    end
+
+    fork
+      begin
+        count = 0;
+        forever begin
+          read(addr, data);
+          if ((data & mask) == value) break;
+          count++;
+          if (limit != 0 && count >= limit)
+            $fatal(1, "register %03h still %08h after %0d reads, waiting for %08h under mask %08h",
+                   addr, data, count, value, mask);
+        end
+      end
+    join
   endtask
 
   // Called in the time step that releases reset, so the request is valid in
@@ -181,14 +213,19 @@ module mdk_tb_regs (
   task automatic read_at_release(input logic [15:0] addr, input logic [31:0] expected);
     logic [31:0] data;
     logic [1:0] resp;
-    acquire();
-    read_raw(addr, data, resp);
-    release_bus();
-    if (resp != RESP_OKAY || data !== expected) begin
-      errors++;
-      $display("ERROR: first read after reset of %03h gave %08h response %0d, expected %08h",
-               addr, data, resp, expected);
-    end
+
+    fork
+      begin
+        acquire();
+        read_raw(addr, data, resp);
+        release_bus();
+        if (resp != RESP_OKAY || data !== expected) begin
+          errors++;
+          $display("ERROR: first read after reset of %03h gave %08h response %0d, expected %08h",
+                   addr, data, resp, expected);
+        end
+      end
+    join
   endtask
 
   // register script
@@ -202,27 +239,31 @@ module mdk_tb_regs (
     logic [31:0] second;
     int fields;
 
-    file = $fopen(path, "r");
-    if (file == 0) $fatal(1, "cannot open %s", path);
-    line_number = 0;
-    while ($fgets(line, file) > 0) begin
-      line_number++;
-      if (line.len() < 2 || line.getc(0) == "#") continue;
-      kind = line.getc(0);
-      fields = $sscanf(line.substr(2, line.len() - 1), "%h %h %h", addr, first, second);
-      case (kind)
-        "W": write(addr[15:0], first);
-        "E": write_refused(addr[15:0], first);
-        "R": read_check(addr[15:0], first);
-        "X": read_refused(addr[15:0], first);
-        "P": begin
-          if (fields != 3) $fatal(1, "%s:%0d: poll needs a mask and a value", path, line_number);
-          poll(addr[15:0], first, second, POLL_LIMIT);
+    fork
+      begin
+        file = $fopen(path, "r");
+        if (file == 0) $fatal(1, "cannot open %s", path);
+        line_number = 0;
+        while ($fgets(line, file) > 0) begin
+          line_number++;
+          if (line.len() < 2 || line.getc(0) == "#") continue;
+          kind = line.getc(0);
+          fields = $sscanf(line.substr(2, line.len() - 1), "%h %h %h", addr, first, second);
+          case (kind)
+            "W": write(addr[15:0], first);
+            "E": write_refused(addr[15:0], first);
+            "R": read_check(addr[15:0], first);
+            "X": read_refused(addr[15:0], first);
+            "P": begin
+              if (fields != 3) $fatal(1, "%s:%0d: poll needs a mask and a value", path, line_number);
+              poll(addr[15:0], first, second, POLL_LIMIT);
+            end
+            default: $fatal(1, "%s:%0d: unknown command %s", path, line_number, line);
+          endcase
         end
-        default: $fatal(1, "%s:%0d: unknown command %s", path, line_number, line);
-      endcase
-    end
-    $fclose(file);
+        $fclose(file);
+      end
+    join
   endtask
 
 endmodule

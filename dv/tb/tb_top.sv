@@ -190,6 +190,9 @@ module tb_top;
       .s_axil_rresp  (s_axil_rresp)
   );
 
+  // The sequence and check tasks run their bodies as a forked process that the
+  // caller joins. Tasks are inlined at every call, and each fork compiles as a
+  // C++ function of its own, so the main process is no longer one huge function.
 `ifdef MDK_GLS
   `include "mdk_gls_backdoor.svh"
 `else
@@ -342,18 +345,22 @@ module tb_top;
   endtask
 
   task automatic restructure_pauses();
-    while (restructure_beats.size() != 0) begin
-      while (longint'(u_stream.beats_sent) < restructure_beats[0]) @(posedge clk);
-      if (first_accept >= 0)
-        $display("block before %0d beats: acceptance %0.2f%% (%0d beats in %0d clocks)",
-                 restructure_beats[0],
-                 100.0 * real'(accepted_beats) / real'(last_accept - first_accept + 1),
-                 accepted_beats, last_accept - first_accept + 1);
-      close_throughput();
-      u_regs.play(restructure_scripts.pop_front());
-      void'(restructure_beats.pop_front());
-      u_stream.stop_after = restructure_beats.size() != 0 ? int'(restructure_beats[0]) : -1;
-    end
+    fork
+      begin
+        while (restructure_beats.size() != 0) begin
+          while (longint'(u_stream.beats_sent) < restructure_beats[0]) @(posedge clk);
+          if (first_accept >= 0)
+            $display("block before %0d beats: acceptance %0.2f%% (%0d beats in %0d clocks)",
+                     restructure_beats[0],
+                     100.0 * real'(accepted_beats) / real'(last_accept - first_accept + 1),
+                     accepted_beats, last_accept - first_accept + 1);
+          close_throughput();
+          u_regs.play(restructure_scripts.pop_front());
+          void'(restructure_beats.pop_front());
+          u_stream.stop_after = restructure_beats.size() != 0 ? int'(restructure_beats[0]) : -1;
+        end
+      end
+    join
   endtask
 
   // consumer index writes from the host driver
@@ -416,31 +423,41 @@ module tb_top;
   task automatic settle(input int records);
     logic [31:0] count[5];
     longint fill;
-    fill = run_value("prefetch_fill", -1);
-    if (fill >= 0) u_regs.poll(REG_FREE_CONS, 32'hffff, 32'(fill), 0);
-    forever begin
-      u_regs.read(MDK_REG_RECORDS_IN, count[0]);
-      u_regs.read(MDK_REG_MALFORMED, count[1]);
-      u_regs.read(MDK_REG_DELIVERED, count[2]);
-      u_regs.read(MDK_REG_DROPPED, count[3]);
-      u_regs.read(MDK_REG_QUARANTINED, count[4]);
-      if (count[0] == 32'(records) && count[1] + count[2] + count[3] + count[4] == count[0]) break;
-    end
-    while (u_host.outstanding() != 0 || u_host.cycle - u_host.last_write_cycle < SETTLE_CYCLES)
-      @(posedge clk);
+
+    fork
+      begin
+        fill = run_value("prefetch_fill", -1);
+        if (fill >= 0) u_regs.poll(REG_FREE_CONS, 32'hffff, 32'(fill), 0);
+        forever begin
+          u_regs.read(MDK_REG_RECORDS_IN, count[0]);
+          u_regs.read(MDK_REG_MALFORMED, count[1]);
+          u_regs.read(MDK_REG_DELIVERED, count[2]);
+          u_regs.read(MDK_REG_DROPPED, count[3]);
+          u_regs.read(MDK_REG_QUARANTINED, count[4]);
+          if (count[0] == 32'(records) && count[1] + count[2] + count[3] + count[4] == count[0]) break;
+        end
+        while (u_host.outstanding() != 0 || u_host.cycle - u_host.last_write_cycle < SETTLE_CYCLES)
+          @(posedge clk);
+      end
+    join
   endtask
 
   // The window returns the bucket as stored and reports its parity error, also
   // after lookups have read it.
   task automatic check_upset_bucket();
     int slot;
-    slot = int'(run_value("upset_slot", 0));
-    u_regs.write(MDK_REG_TBL_SEL, 32'(run_value("upset_table", 0)));
-    u_regs.write(MDK_REG_TBL_INDEX, 32'(run_value("upset_index", 0)));
-    u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ));
-    u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
-    u_regs.read_check(MDK_REG_TBL_STATUS, 32'd2);
-    u_regs.read_check(MDK_REG_TBL_DATA0 + 16'(4 * slot), 32'(run_value("upset_word", 0)));
+
+    fork
+      begin
+        slot = int'(run_value("upset_slot", 0));
+        u_regs.write(MDK_REG_TBL_SEL, 32'(run_value("upset_table", 0)));
+        u_regs.write(MDK_REG_TBL_INDEX, 32'(run_value("upset_index", 0)));
+        u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ));
+        u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
+        u_regs.read_check(MDK_REG_TBL_STATUS, 32'd2);
+        u_regs.read_check(MDK_REG_TBL_DATA0 + 16'(4 * slot), 32'(run_value("upset_word", 0)));
+      end
+    join
   endtask
 
   task automatic apply_upset();
@@ -449,25 +466,30 @@ module tb_top;
     int bit_index;
     int slot;
     int table_sel;
-    kind = int'(run_value("upset_kind", 0));
-    index = int'(run_value("upset_index", 0));
-    bit_index = int'(run_value("upset_bit", 0));
-    slot = int'(run_value("upset_slot", 0));
-    table_sel = int'(run_value("upset_table", 0));
-    $display("upset %0d at index %0h bit %0d after %0d records", kind, index, bit_index,
-             u_stream.records_sent);
-    case (kind)
-      UPSET_CONTEXT: flip_context_bit(index, bit_index);
-      UPSET_COUNTER: flip_counter_bit(index, bit_index);
-      UPSET_PREFETCH: flip_prefetch_bit(index, longint'(u_host.free_base), bit_index);
-      UPSET_BUCKET: begin
-        flip_bucket_bit(table_sel, index,
-                        slot * (table_sel == 4 ? MDK_PS_W : MDK_BCS_W) + bit_index);
-        check_upset_bucket();
+
+    fork
+      begin
+        kind = int'(run_value("upset_kind", 0));
+        index = int'(run_value("upset_index", 0));
+        bit_index = int'(run_value("upset_bit", 0));
+        slot = int'(run_value("upset_slot", 0));
+        table_sel = int'(run_value("upset_table", 0));
+        $display("upset %0d at index %0h bit %0d after %0d records", kind, index, bit_index,
+                 u_stream.records_sent);
+        case (kind)
+          UPSET_CONTEXT: flip_context_bit(index, bit_index);
+          UPSET_COUNTER: flip_counter_bit(index, bit_index);
+          UPSET_PREFETCH: flip_prefetch_bit(index, longint'(u_host.free_base), bit_index);
+          UPSET_BUCKET: begin
+            flip_bucket_bit(table_sel, index,
+                            slot * (table_sel == 4 ? MDK_PS_W : MDK_BCS_W) + bit_index);
+            check_upset_bucket();
+          end
+          UPSET_SPACE: space_upset();
+          default: $fatal(1, "unknown upset kind %0d", kind);
+        endcase
       end
-      UPSET_SPACE: space_upset();
-      default: $fatal(1, "unknown upset kind %0d", kind);
-    endcase
+    join
   endtask
 
   // The prefetch is full once the consumer index reaches the model's count and
@@ -476,18 +498,23 @@ module tb_top;
     logic [31:0] value;
     logic [31:0] previous;
     int steady;
-    steady = 0;
-    previous = '1;
-    while (steady < 20) begin
-      u_regs.read(REG_FREE_CONS, value);
-      if (value[15:0] >= 16'(expected) && value == previous) steady++;
-      else steady = 0;
-      previous = value;
-      repeat (50) @(posedge clk);
-    end
-    if (value[15:0] != 16'(expected))
-      difference($sformatf("FREE_CONS with the prefetch full: expected %0d seen %0d", expected,
-                           value[15:0]));
+
+    fork
+      begin
+        steady = 0;
+        previous = '1;
+        while (steady < 20) begin
+          u_regs.read(REG_FREE_CONS, value);
+          if (value[15:0] >= 16'(expected) && value == previous) steady++;
+          else steady = 0;
+          previous = value;
+          repeat (50) @(posedge clk);
+        end
+        if (value[15:0] != 16'(expected))
+          difference($sformatf("FREE_CONS with the prefetch full: expected %0d seen %0d", expected,
+                               value[15:0]));
+      end
+    join
   endtask
 
   // Chunk size is refused while chunks are open. The flush returns every open
@@ -495,37 +522,47 @@ module tb_top;
   // new size. The prefetch is full first, with more entries left on the ring.
   task automatic flush_and_resize(input logic [31:0] chunk_size);
     logic [31:0] old_size;
-    wait_free_cons(int'(run_value("flush_free_cons", 0)));
-    u_regs.write(MDK_REG_CTRL, 32'd0);
-    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
-    u_regs.read(MDK_REG_CHUNK_SIZE, old_size);
-    u_regs.write_refused(MDK_REG_CHUNK_SIZE, chunk_size);
-    u_regs.read_check(MDK_REG_CHUNK_SIZE, old_size);
-    u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);
-    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_FLUSH_BUSY, 32'd0, 0);
-    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT, 0);
-    u_regs.write(MDK_REG_CHUNK_SIZE, chunk_size);
-    u_regs.read_check(MDK_REG_CHUNK_SIZE, chunk_size);
-    $display("flush done after %0d records, chunk size code %0d", u_stream.records_sent,
-             chunk_size);
-    u_regs.write(MDK_REG_CTRL, 32'd1);
+
+    fork
+      begin
+        wait_free_cons(int'(run_value("flush_free_cons", 0)));
+        u_regs.write(MDK_REG_CTRL, 32'd0);
+        u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+        u_regs.read(MDK_REG_CHUNK_SIZE, old_size);
+        u_regs.write_refused(MDK_REG_CHUNK_SIZE, chunk_size);
+        u_regs.read_check(MDK_REG_CHUNK_SIZE, old_size);
+        u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);
+        u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_FLUSH_BUSY, 32'd0, 0);
+        u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT, 0);
+        u_regs.write(MDK_REG_CHUNK_SIZE, chunk_size);
+        u_regs.read_check(MDK_REG_CHUNK_SIZE, chunk_size);
+        $display("flush done after %0d records, chunk size code %0d", u_stream.records_sent,
+                 chunk_size);
+        u_regs.write(MDK_REG_CTRL, 32'd1);
+      end
+    join
   endtask
 
   // A failed write burst stops delivery until the resume command.
   task automatic resume_after_write_error();
     logic [47:0] address;
-    address = 48'(run_value("write_error_addr", 0));
-    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_DELIVERY_STOPPED,
-                32'd1 << MDK_ST_DELIVERY_STOPPED, 0);
-    compare_register("IRQ_STATUS write error", MDK_REG_IRQ_STATUS,
-                     longint'(1) << MDK_IRQ_WRITE_ERROR, 32'd1 << MDK_IRQ_WRITE_ERROR);
-    compare_register("WRITE_ERROR_ADDR", MDK_REG_WRITE_ERROR_ADDR_LO, longint'(address[31:0]),
-                     '1);
-    $display("delivery stopped after a write error at %012h, %0d records sent", address,
-             u_stream.records_sent);
-    repeat (200) @(posedge clk);
-    u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_RESUME);
-    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_DELIVERY_STOPPED, 32'd0, 0);
+
+    fork
+      begin
+        address = 48'(run_value("write_error_addr", 0));
+        u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_DELIVERY_STOPPED,
+                    32'd1 << MDK_ST_DELIVERY_STOPPED, 0);
+        compare_register("IRQ_STATUS write error", MDK_REG_IRQ_STATUS,
+                         longint'(1) << MDK_IRQ_WRITE_ERROR, 32'd1 << MDK_IRQ_WRITE_ERROR);
+        compare_register("WRITE_ERROR_ADDR", MDK_REG_WRITE_ERROR_ADDR_LO, longint'(address[31:0]),
+                         '1);
+        $display("delivery stopped after a write error at %012h, %0d records sent", address,
+                 u_stream.records_sent);
+        repeat (200) @(posedge clk);
+        u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_RESUME);
+        u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_DELIVERY_STOPPED, 32'd0, 0);
+      end
+    join
   endtask
 
   // one traffic phase
@@ -536,170 +573,188 @@ module tb_top;
     int reset_after;
     int pause_beats;
 
-    phase_name = dir;
-    read_run({dir, "/run.txt"});
-    deadline = cycle + run_value("watchdog", 0);
-    u_host.wlat_min = int'(run_value("wlat_min", 1));
-    u_host.wlat_max = int'(run_value("wlat_max", 1));
-    u_host.rlat_min = int'(run_value("rlat_min", 1));
-    u_host.rlat_max = int'(run_value("rlat_max", 1));
-    u_host.ready_pct = int'(run_value("ready_pct", 100));
-    u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
-    u_host.rresp_err_at = int'(run_value("rresp_err_at", -1));
-    u_host.cons_delay = int'(run_value("cons_delay", 0));
-    u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
-    u_host.cpl_err_first = int'(run_value("cpl_err_first", -1));
-    u_host.cpl_err_count = int'(run_value("cpl_err_count", 0));
-    u_host.clear_memory();
-    u_host.load_expected({dir, "/expect_mem.txt"});
-    // either outcome of a context meet may write its words until one is chosen
-    if (run_text.exists("meet_context"))
-      u_host.load_expected({dir, "/", meet_variant, "/expect_mem.txt"});
-    u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
-                     48'(run_value("evt_base", 0)), int'(run_value("evt_log2", 1)));
-    u_host.load_free({dir, "/free.txt"}, 48'(run_value("free_base", 0)),
-                     int'(run_value("free_log2", 1)), free_entries);
-    u_stream.load({dir, "/stim.txt"});
-    u_stream.gap_pct = int'(run_value("gap_pct", 0));
-    load_expectations(dir);
-    load_space_states(dir);
-    restart_throughput();
-    u_host.watch_on = 1'b1;
-    cons_enable = 1'b1;
+    fork
+      begin
+        phase_name = dir;
+        read_run({dir, "/run.txt"});
+        deadline = cycle + run_value("watchdog", 0);
+        u_host.wlat_min = int'(run_value("wlat_min", 1));
+        u_host.wlat_max = int'(run_value("wlat_max", 1));
+        u_host.rlat_min = int'(run_value("rlat_min", 1));
+        u_host.rlat_max = int'(run_value("rlat_max", 1));
+        u_host.ready_pct = int'(run_value("ready_pct", 100));
+        u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
+        u_host.rresp_err_at = int'(run_value("rresp_err_at", -1));
+        u_host.cons_delay = int'(run_value("cons_delay", 0));
+        u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
+        u_host.cpl_err_first = int'(run_value("cpl_err_first", -1));
+        u_host.cpl_err_count = int'(run_value("cpl_err_count", 0));
+        u_host.clear_memory();
+        u_host.load_expected({dir, "/expect_mem.txt"});
+        // either outcome of a context meet may write its words until one is chosen
+        if (run_text.exists("meet_context"))
+          u_host.load_expected({dir, "/", meet_variant, "/expect_mem.txt"});
+        u_host.set_rings(48'(run_value("cpl_base", 0)), int'(run_value("cpl_log2", 1)),
+                         48'(run_value("evt_base", 0)), int'(run_value("evt_log2", 1)));
+        u_host.load_free({dir, "/free.txt"}, 48'(run_value("free_base", 0)),
+                         int'(run_value("free_log2", 1)), free_entries);
+        u_stream.load({dir, "/stim.txt"});
+        u_stream.gap_pct = int'(run_value("gap_pct", 0));
+        load_expectations(dir);
+        load_space_states(dir);
+        restart_throughput();
+        u_host.watch_on = 1'b1;
+        cons_enable = 1'b1;
 
-    // configuration, tables and run
-    u_regs.play({dir, "/csr.txt"});
-    refill_after = int'(run_value("refill_after_records", -1));
-    initial_prod = free_entries;
-    if (refill_after >= 0) initial_prod = free_entries - int'(run_value("refill_entries", 0));
-    if (run_text.exists("free_trickle")) initial_prod = 0;
-    u_regs.write(REG_FREE_PROD, 32'(initial_prod));
-    if (run_text.exists("free_trickle")) begin
-      fork
-        trickle_free(int'(run_value("free_trickle", 0)), int'(run_value("trickle_gap", 1)),
-                     free_entries);
-      join_none
-    end
+        // configuration, tables and run
+        u_regs.play({dir, "/csr.txt"});
+        refill_after = int'(run_value("refill_after_records", -1));
+        initial_prod = free_entries;
+        if (refill_after >= 0) initial_prod = free_entries - int'(run_value("refill_entries", 0));
+        if (run_text.exists("free_trickle")) initial_prod = 0;
+        u_regs.write(REG_FREE_PROD, 32'(initial_prod));
+        if (run_text.exists("free_trickle")) begin
+          fork
+            trickle_free(int'(run_value("free_trickle", 0)), int'(run_value("trickle_gap", 1)),
+                         free_entries);
+          join_none
+        end
 
-    // traffic
-    reset_after = stop_for_reset ? int'(run_value("reset_after_beats", -1)) : -1;
-    if (stop_for_reset && reset_after < 0) $fatal(1, "%s/run.txt has no reset_after_beats", dir);
-    u_stream.stop_after = reset_after;
-    pause_beats = int'(run_value("pause_beats", -1));
-    if (pause_beats >= 0) u_stream.stop_after = pause_beats;
-    load_restructure(dir);
-    if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
-    u_stream.playing = 1'b1;
-    space_watch = run_value("space_watch", 0) != 0;
-    if (run_text.exists("tracker_upsets")) begin
-      fork
-        tracker_scrub_upsets();
-      join_none
-    end
-    if (run_text.exists("beat_upsets")) begin
-      fork
-        beat_upsets();
-      join_none
-    end
-    restructure_pauses();
-    if (pause_beats >= 0) begin
-      while (u_stream.beats_sent < pause_beats) @(posedge clk);
-      settle(int'(run_value("pause_records", 0)));
-      if (run_text.exists("flush_chunk_size"))
-        flush_and_resize(32'(run_value("flush_chunk_size", 0)));
-      else if (run_text.exists("space_clear")) begin
-        stop_space_watch();
-        clear_space_table();
+        // traffic
+        reset_after = stop_for_reset ? int'(run_value("reset_after_beats", -1)) : -1;
+        if (stop_for_reset && reset_after < 0) $fatal(1, "%s/run.txt has no reset_after_beats", dir);
+        u_stream.stop_after = reset_after;
+        pause_beats = int'(run_value("pause_beats", -1));
+        if (pause_beats >= 0) u_stream.stop_after = pause_beats;
+        load_restructure(dir);
+        if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
+        u_stream.playing = 1'b1;
         space_watch = run_value("space_watch", 0) != 0;
-      end else if (run_text.exists("scrub_wait")) begin
-`ifdef MDK_GLS
-        $fatal(1, "the scrub upsets need the RTL hierarchy");
-`else
-        scrub_pause();
-`endif
-      end else if (run_text.exists("meet_context")) context_meet();
-      else apply_upset();
-      u_stream.stop_after = -1;
-    end
-    if (refill_after >= 0) begin
-      while (u_stream.records_sent < refill_after) @(posedge clk);
-      u_regs.write(REG_FREE_PROD, 32'(free_entries));
-    end
-    if (stop_for_reset) begin
-      while (u_stream.beats_sent < reset_after) @(posedge clk);
-      return;
-    end
-    if (run_text.exists("write_error_addr")) resume_after_write_error();
-    if (run_text.exists("read_error")) resume_after_read_error();
-    if (run_text.exists("drain_first")) drains_in_traffic();
-    if (u_host.cpl_err_count != 0) resume_ring_errors();
-    while (!u_stream.done()) @(posedge clk);
-    u_stream.playing = 1'b0;
-    stop_space_watch();
-    meet_select(dir);
+        if (run_text.exists("tracker_upsets")) begin
+          fork
+            tracker_scrub_upsets();
+          join_none
+        end
+        if (run_text.exists("beat_upsets")) begin
+          fork
+            beat_upsets();
+          join_none
+        end
+        restructure_pauses();
+        if (pause_beats >= 0) begin
+          while (u_stream.beats_sent < pause_beats) @(posedge clk);
+          settle(int'(run_value("pause_records", 0)));
+          if (run_text.exists("flush_chunk_size"))
+            flush_and_resize(32'(run_value("flush_chunk_size", 0)));
+          else if (run_text.exists("space_clear")) begin
+            stop_space_watch();
+            clear_space_table();
+            space_watch = run_value("space_watch", 0) != 0;
+          end else if (run_text.exists("scrub_wait")) begin
+    `ifdef MDK_GLS
+            $fatal(1, "the scrub upsets need the RTL hierarchy");
+    `else
+            scrub_pause();
+    `endif
+          end else if (run_text.exists("meet_context")) context_meet();
+          else apply_upset();
+          u_stream.stop_after = -1;
+        end
+        if (refill_after >= 0) begin
+          while (u_stream.records_sent < refill_after) @(posedge clk);
+          u_regs.write(REG_FREE_PROD, 32'(free_entries));
+        end
+        if (stop_for_reset) begin
+          while (u_stream.beats_sent < reset_after) @(posedge clk);
+        end else begin
+          finish_phase(dir);
+        end
+      end
+    join
+  endtask
 
-    // stop and wait for the last writes, completions and events
-    u_regs.write(MDK_REG_CTRL, 32'd0);
-    u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
-    while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES || u_host.outstanding() != 0 ||
-           u_host.seen_cpl.size() < expect_cpl.size() ||
-           u_host.seen_evt.size() < expect_evt.size())
-      @(posedge clk);
-    u_host.watch_on = 1'b0;
-    cons_enable = 1'b0;
-    while (cons_busy) @(posedge clk);
-    u_host.take_entries(0);
-    u_host.take_entries(1);
-    report_throughput();
+  // the rest of the traffic, then the comparison with the model
+  task automatic finish_phase(input string dir);
+    fork
+      begin
+        if (run_text.exists("write_error_addr")) resume_after_write_error();
+        if (run_text.exists("read_error")) resume_after_read_error();
+        if (run_text.exists("drain_first")) drains_in_traffic();
+        if (u_host.cpl_err_count != 0) resume_ring_errors();
+        while (!u_stream.done()) @(posedge clk);
+        u_stream.playing = 1'b0;
+        stop_space_watch();
+        meet_select(dir);
 
-    if (run_text.exists("drain_first")) check_drains();
-    if (run_text.exists("tracker_fill")) check_tracker_fill();
-    // words of a burst that got an error response hold no defined data
-    foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
-    compare_memory(1'b0);
-    compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b0);
-    compare_ring("event", u_host.seen_evt, expect_evt, 1'b0);
-    compare_registers();
-    compare_interrupts();
-    compare_counters();
-    compare_error_log();
-    if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
-    if (space_checked(dir)) begin
-      compare_space_table(space_epoch, "at the end");
-      $display("%s: compared the space-saving table, %0d reads under traffic", dir,
-               space_watch_reads);
-    end
-    $display("%s: compared %0d records, %0d memory words, %0d completions, %0d events",
-             dir, u_stream.records_sent, u_host.expected.size(), expect_cpl.size(),
-             expect_evt.size());
-    $display("%s: compared %0d counter rows, %0d of them not zero", dir, MDK_CTX_COUNT,
-             expect_rows.size());
+        // stop and wait for the last writes, completions and events
+        u_regs.write(MDK_REG_CTRL, 32'd0);
+        u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+        while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES || u_host.outstanding() != 0 ||
+               u_host.seen_cpl.size() < expect_cpl.size() ||
+               u_host.seen_evt.size() < expect_evt.size())
+          @(posedge clk);
+        u_host.watch_on = 1'b0;
+        cons_enable = 1'b0;
+        while (cons_busy) @(posedge clk);
+        u_host.take_entries(0);
+        u_host.take_entries(1);
+        report_throughput();
+
+        if (run_text.exists("drain_first")) check_drains();
+        if (run_text.exists("tracker_fill")) check_tracker_fill();
+        // words of a burst that got an error response hold no defined data
+        foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
+        compare_memory(1'b0);
+        compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b0);
+        compare_ring("event", u_host.seen_evt, expect_evt, 1'b0);
+        compare_registers();
+        compare_interrupts();
+        compare_counters();
+        compare_error_log();
+        if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
+        if (space_checked(dir)) begin
+          compare_space_table(space_epoch, "at the end");
+          $display("%s: compared the space-saving table, %0d reads under traffic", dir,
+                   space_watch_reads);
+        end
+        $display("%s: compared %0d records, %0d memory words, %0d completions, %0d events",
+                 dir, u_stream.records_sent, u_host.expected.size(), expect_cpl.size(),
+                 expect_evt.size());
+        $display("%s: compared %0d counter rows, %0d of them not zero", dir, MDK_CTX_COUNT,
+                 expect_rows.size());
+      end
+    join
   endtask
 
   // reset in mid-traffic, with bursts outstanding
   task automatic reset_in_traffic();
     int waited;
-    waited = 0;
-    while (u_host.outstanding() == 0 && waited < 10000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (u_host.outstanding() == 0) $fatal(1, "no write burst outstanding when reset was due");
-    u_host.watch_on = 1'b0;
-    cons_enable = 1'b0;
-    while (cons_busy) @(posedge clk);
-    $display("reset after %0d beats with %0d write bursts outstanding", u_stream.beats_sent,
-             u_host.outstanding());
-    apply_reset(1'b0);
 
-    // what landed before the reset must agree with the model
-    u_host.take_entries(0);
-    u_host.take_entries(1);
-    compare_memory(1'b1);
-    compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b1);
-    compare_ring("event", u_host.seen_evt, expect_evt, 1'b1);
+    fork
+      begin
+        waited = 0;
+        while (u_host.outstanding() == 0 && waited < 10000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (u_host.outstanding() == 0) $fatal(1, "no write burst outstanding when reset was due");
+        u_host.watch_on = 1'b0;
+        cons_enable = 1'b0;
+        while (cons_busy) @(posedge clk);
+        $display("reset after %0d beats with %0d write bursts outstanding", u_stream.beats_sent,
+                 u_host.outstanding());
+        apply_reset(1'b0);
 
-    release_reset();
+        // what landed before the reset must agree with the model
+        u_host.take_entries(0);
+        u_host.take_entries(1);
+        compare_memory(1'b1);
+        compare_ring("completion", u_host.seen_cpl, expect_cpl, 1'b1);
+        compare_ring("event", u_host.seen_evt, expect_evt, 1'b1);
+
+        release_reset();
+      end
+    join
   endtask
 
 `ifndef MDK_GLS
