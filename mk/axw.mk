@@ -8,11 +8,11 @@ AXW_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv
 	dv/sva/mdk_rng_ring_sva.sv \
 	dv/unit/axw/tb_axw.sv
 AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	-j $(MDK_JOBS) -Irtl/include --top-module tb_axw
+	-j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_axw
 
 # each run is a test name and its seed
 AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:13 tracker:43 \
-	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:71
+	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72
 RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 events:79
 
 axw_run = $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \

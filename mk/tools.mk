@@ -83,7 +83,7 @@ MDK_LIB_FIFO = rtl/lib/mdk_rst_sync.v rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v 
 	rtl/lib/mdk_fifo.v dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv \
 	dv/unit/lib/tb_fifo_harness.sv dv/unit/lib/tb_mdk_fifo.sv
 MDK_SIM_FLAGS = --binary --timing --assert -j $(MDK_JOBS) --timescale 1ns/1ps -Irtl/include \
-	--x-initial unique --x-assign unique
+	-Idv/tb --x-initial unique --x-assign unique
 MDK_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(MDK_SEED)
 
 test-lib: mdk-platform-check

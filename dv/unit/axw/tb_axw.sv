@@ -320,12 +320,24 @@ module tb_axw;
 
   // helpers
 
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random main_random = new("main");
+  mdk_tb_random responder_random = new("responder");
+  mdk_tb_random alloc_random = new("alloc");
+  mdk_tb_random consumer_random = new("consumer");
+  mdk_tb_random resume_random = new("resume");
+  mdk_tb_random csr_random = new("csr");
+  mdk_tb_random writer_random = new("writer");
+  mdk_tb_random sender_random = new("sender");
+  mdk_tb_random reader_random = new("reader");
+
+  function automatic bit chance(mdk_tb_random stream, int percent);
+    return (stream.next() % 100) < percent;
   endfunction
 
-  function automatic int range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
+  function automatic int range(mdk_tb_random stream, int low, int high);
+    return low + int'(stream.next() % (high - low + 1));
   endfunction
 
   function automatic bit odd_parity(logic [7:0] value);
@@ -795,7 +807,8 @@ module tb_axw;
     while (aw_q.size() > 0 && w_q.size() > aw_q[0].len) begin
       aw_t aw = aw_q.pop_front();
       b_t  b;
-      bit  error = aw.ring < 0 ? chance(cfg_p_berr) : chance(cfg_p_ring_berr);
+      bit  error = aw.ring < 0 ? chance(responder_random, cfg_p_berr) :
+                                 chance(responder_random, cfg_p_ring_berr);
       if (aw.ring == MDK_RING_CPL) begin
         if (cpl_ring_writes == cfg_cpl_err_first || (cpl_failures > 0
             && cpl_failures < cfg_cpl_err_count && aw.addr == cpl_err_addr)) begin
@@ -841,7 +854,7 @@ module tb_axw;
         w_busy = w_beats;
       end
       b.aw  = aw;
-      b.due = cycle + range(cfg_lat_min, cfg_lat_max);
+      b.due = cycle + range(responder_random, cfg_lat_min, cfg_lat_max);
       if (b.due <= last_b_due) b.due = last_b_due + 1;
       last_b_due = b.due;
       b_q.push_back(b);
@@ -1005,7 +1018,7 @@ module tb_axw;
         ar_t ar;
         ar.addr = m_axi_araddr;
         ar.len  = m_axi_arlen;
-        ar.due  = cycle + range(cfg_lat_min / 4, cfg_lat_max);
+        ar.due  = cycle + range(responder_random, cfg_lat_min / 4, cfg_lat_max);
         if (ar.due <= last_r_due) ar.due = last_r_due + 1;
         last_r_due = ar.due;
         if (m_axi_arsize != MDK_AXI_SIZE_32B || m_axi_arburst != MDK_AXI_BURST_INCR
@@ -1029,9 +1042,9 @@ module tb_axw;
       complete_bursts();
 
       // next cycle
-      m_axi_awready <= chance(cfg_p_aw);
-      m_axi_wready  <= chance(cfg_p_w);
-      m_axi_arready <= chance(cfg_p_ar);
+      m_axi_awready <= chance(responder_random, cfg_p_aw);
+      m_axi_wready  <= chance(responder_random, cfg_p_w);
+      m_axi_arready <= chance(responder_random, cfg_p_ar);
       if (!b_busy && !hold_b && b_q.size() > 0 && b_q[0].due <= cycle) begin
         b_cur  = b_q.pop_front();
         b_busy = 1;
@@ -1045,8 +1058,8 @@ module tb_axw;
       end
       if (m_axi_rvalid && !m_axi_rready) begin
         // hold
-      end else if (r_busy && chance(cfg_p_r)) begin
-        automatic bit error = chance(cfg_p_rerr);
+      end else if (r_busy && chance(responder_random, cfg_p_r)) begin
+        automatic bit error = chance(responder_random, cfg_p_rerr);
         automatic longint addr = r_cur.addr + r_beat * LINE_BYTES;
         m_axi_rvalid <= 1'b1;
         m_axi_rdata  <= read_pattern(addr);
@@ -1070,7 +1083,7 @@ module tb_axw;
     chunk_t chunk;
     int sizes[3] = '{4096, 16384, 65536};
     chunk.ctx  = ctx;
-    chunk.size = sizes[$urandom%3];
+    chunk.size = sizes[writer_random.next()%3];
     next_chunk_page += 16;
     chunk.base = CHUNK_REGION + longint'(next_chunk_page) * 65536 + (longint'(ctx & 3) << 40);
     chunk.base = chunk.base - (chunk.base % chunk.size);
@@ -1092,8 +1105,8 @@ module tb_axw;
     cpl.addr = chunks[id].base;
     cpl.records = chunks[id].records;
     cpl.bytes = chunks[id].fill;
-    cpl.flags = (chance(20) ? (1 << MDK_CPLF_CORRUPT) : 0) |
-        (chance(20) ? (1 << MDK_CPLF_RETURNED) : 0);
+    cpl.flags = (chance(writer_random, 20) ? (1 << MDK_CPLF_CORRUPT) : 0) |
+        (chance(writer_random, 20) ? (1 << MDK_CPLF_RETURNED) : 0);
     cpl.chunk = id;
     cpl.bursts_before = bursts.size();
     cpl.alloc_time = 0;
@@ -1116,7 +1129,7 @@ module tb_axw;
 
   task automatic queue_record(int ctx, int beats, bit release_only);
     int   row0 = wb_wptr & (MDK_WB_ROWS - 1);
-    int   outcome = $urandom & 8'hff;
+    int   outcome = writer_random.next() & 8'hff;
     cmd_t cmd;
     while (wb_used() > MDK_WB_ROWS - beats) begin
       act_wb_we <= 1'b0;
@@ -1127,11 +1140,11 @@ module tb_axw;
       int r = (row0 + b) & (MDK_WB_ROWS - 1);
       wb_flipped[r] = 0;
       for (int lane = 0; lane < MDK_LANES; lane++) begin
-        bit [7:0] value = $urandom;
+        bit [7:0] value = writer_random.next();
         row[lane*9+:9] = {odd_parity(value), value};
       end
-      if (chance(cfg_p_parity)) begin
-        int lane = $urandom % MDK_LANES;
+      if (chance(writer_random, cfg_p_parity)) begin
+        int lane = writer_random.next() % MDK_LANES;
         row[lane*9+8] = ~row[lane*9+8];
         wb_flipped[r][lane] = 1'b1;
       end
@@ -1226,19 +1239,20 @@ module tb_axw;
       cmd.addr = addr;
       cmd.seq  = records.size();
       cmd_q.push_back(cmd);
-      if (chunks[id].fill == chunks[id].size || chance(cfg_p_close)) close_chunk(ctx);
+      if (chunks[id].fill == chunks[id].size || chance(writer_random, cfg_p_close))
+        close_chunk(ctx);
     end
   endtask
 
   task automatic run_writer();
     records_queued = 0;
     for (int i = 0; i < cfg_records; i++) begin
-      int ctx = $urandom % cfg_contexts;
+      int ctx = writer_random.next() % cfg_contexts;
       int beats;
-      if (chance(15)) beats = cfg_max_beats;
-      else if (chance(15)) beats = cfg_min_beats;
-      else beats = range(cfg_min_beats, cfg_max_beats);
-      queue_record(ctx, beats, chance(cfg_p_release));
+      if (chance(writer_random, 15)) beats = cfg_max_beats;
+      else if (chance(writer_random, 15)) beats = cfg_min_beats;
+      else beats = range(writer_random, cfg_min_beats, cfg_max_beats);
+      queue_record(ctx, beats, chance(writer_random, cfg_p_release));
       records_queued++;
     end
     act_wb_we <= 1'b0;
@@ -1257,7 +1271,7 @@ module tb_axw;
       end
       if (cmd_q.size() == 0) break;
       cmd = cmd_q.pop_front();
-      gap = cfg_cmd_gap == 0 ? 0 : ($urandom % (cfg_cmd_gap + 1));
+      gap = cfg_cmd_gap == 0 ? 0 : (sender_random.next() % (cfg_cmd_gap + 1));
       if (gap != 0) begin
         ctx_cmd_valid <= 1'b0;
         repeat (gap) tick();
@@ -1299,7 +1313,8 @@ module tb_axw;
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
       cpls[cpl_allocs].alloc_time = cycle;
-      if (cfg_trk_flips > 0 && chance(30) && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+      if (cfg_trk_flips > 0 && chance(alloc_random, 30) &&
+          u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
         // flip a bit of the byte count once the entry is written
         automatic int which = cpl_allocs;
         automatic int entry = index;
@@ -1318,7 +1333,8 @@ module tb_axw;
     end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind != TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
-      if (rec_flips_left > 0 && chance(10) && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+      if (rec_flips_left > 0 && chance(alloc_random, 10) &&
+          u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
         // flip an address bit of a record burst, which comes back in its event
         automatic int which = rec_allocs;
         automatic int entry = index;
@@ -1393,15 +1409,16 @@ module tb_axw;
   // event sources
 
   task automatic send_events(int source);
+    mdk_tb_random events_random = new($sformatf("events %0d", source));
     for (int i = 0; i < cfg_events; i++) begin
       bit [127:0] entry;
       int         gap;
-      entry = {$urandom, $urandom, $urandom, 32'h0};
+      entry = {events_random.next(), events_random.next(), events_random.next(), 32'h0};
       entry[7:0] = source == 0 ? MDK_EVT_COUNTERS : MDK_EVT_FREE_BAD;
       entry[23:8] = 16'(i);
       entry[30:24] = 7'(source);
       entry[31] = 1'b0;
-      gap = i > 0 && cfg_event_gap > 0 ? $urandom % cfg_event_gap : 0;
+      gap = i > 0 && cfg_event_gap > 0 ? events_random.next() % cfg_event_gap : 0;
       if (gap != 0) begin
         if (source == 0) cnt_evt_valid <= 1'b0;
         else ctx_evt_valid <= 1'b0;
@@ -1432,10 +1449,10 @@ module tb_axw;
     for (int i = 0; i < cfg_reads; i++) begin
       ar_t ar;
       int  gap;
-      ar.addr = READ_REGION + longint'($urandom % 4096) * LINE_BYTES;
-      ar.len  = $urandom % 4;
+      ar.addr = READ_REGION + longint'(reader_random.next() % 4096) * LINE_BYTES;
+      ar.len  = reader_random.next() % 4;
       if ((ar.addr & 4095) + (ar.len + 1) * LINE_BYTES > 4096) ar.len = 0;
-      gap = $urandom % 80;
+      gap = reader_random.next() % 80;
       if (gap != 0) begin
         ctx_rd_valid <= 1'b0;
         repeat (gap) tick();
@@ -1564,7 +1581,7 @@ module tb_axw;
     end else begin
       longint addr;
       bit [127:0] entry;
-      if (!chance(cfg_cons_pause)) begin
+      if (!chance(consumer_random, cfg_cons_pause)) begin
         addr  = ring_slot_addr(csr_cpl_base, csr_cpl_log2, cpl_cons);
         entry = mem_entry(addr);
         if (entry[MDK_RING_PHASE] == expect_phase(cpl_cons, csr_cpl_log2)) begin
@@ -1574,7 +1591,7 @@ module tb_axw;
           last_progress = cycle;
         end
       end
-      if (!chance(cfg_cons_pause)) begin
+      if (!chance(consumer_random, cfg_cons_pause)) begin
         addr  = ring_slot_addr(csr_evt_base, csr_evt_log2, evt_cons);
         entry = mem_entry(addr);
         if (entry[MDK_RING_PHASE] == expect_phase(evt_cons, csr_evt_log2)) begin
@@ -1640,7 +1657,7 @@ module tb_axw;
     forever begin
       @(posedge clk);
       if (rst_n && axw_stopped) begin
-        repeat (range(20, 400)) @(posedge clk);
+        repeat (range(resume_random, 20, 400)) @(posedge clk);
         csr_cmd_resume <= 1'b1;
         @(posedge clk);
         csr_cmd_resume <= 1'b0;
@@ -1776,10 +1793,10 @@ module tb_axw;
       ing_rec_malformed <= 1'b0;
       csr_errlog_pending <= 1'b0;
     end else begin
-      csr_irq_clear <= chance(3) ? 6'($urandom) : '0;
-      ing_rec_malformed <= chance(1);
-      if (chance(2)) csr_errlog_pending <= ~csr_errlog_pending;
-      if (chance(1)) csr_irq_enable <= 6'($urandom);
+      csr_irq_clear <= chance(csr_random, 3) ? 6'(csr_random.next()) : '0;
+      ing_rec_malformed <= chance(csr_random, 1);
+      if (chance(csr_random, 2)) csr_errlog_pending <= ~csr_errlog_pending;
+      if (chance(csr_random, 1)) csr_irq_enable <= 6'(csr_random.next());
     end
   end
 
@@ -1793,13 +1810,15 @@ module tb_axw;
 
   task automatic configure();
     // bases just below a 1 MiB boundary, so that small rings cross it
-    csr_cpl_base <= 48'h0000_800F_FFC0 + 48'((($urandom % 8) * 16));
-    csr_evt_base <= 48'h0000_900F_FFC0 + 48'((($urandom % 8) * 16));
+    csr_cpl_base <= 48'h0000_800F_FFC0 + 48'(((main_random.next() % 8) * 16));
+    csr_evt_base <= 48'h0000_900F_FFC0 + 48'(((main_random.next() % 8) * 16));
     csr_cpl_log2 <= MDK_RING_LOG2_W'(cfg_cpl_log2);
     csr_evt_log2 <= MDK_RING_LOG2_W'(cfg_evt_log2);
-    csr_irq_count <= 16'(chance(50) ? $urandom % 5 : range(10, 100));
-    csr_irq_timeout <= 16'(chance(30) ? 0 : (chance(20) ? 1 : range(2, 300)));
-    csr_irq_enable <= 6'($urandom);
+    csr_irq_count <= 16'(chance(main_random, 50) ? main_random.next() % 5 :
+                                                   range(main_random, 10, 100));
+    csr_irq_timeout <= 16'(chance(main_random, 30) ? 0 :
+                           (chance(main_random, 20) ? 1 : range(main_random, 2, 300)));
+    csr_irq_enable <= 6'(main_random.next());
   endtask
 
   task automatic forget_traffic();
