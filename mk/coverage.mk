@@ -11,18 +11,15 @@ COV_TARGET := 90
 COV_REPORT := PYTHONDONTWRITEBYTECODE=1 python3 dv/cover/cov_report.py
 
 # The top-level bench is built once, with coverage, and every top-level run
-# of the test target writes its own data file beside its log. This file is
-# read before the top-level one, so the log folder is named here again.
+# of the test target writes its own data file beside its log. The run lists
+# are set in files read after this one, so the prerequisites are expanded a
+# second time.
 COV_TOP_LOGS := $(or $(TOP_DIR),$(BUILD)/top)/logs
-
-# A subset of the top-level runs. The throughput folders and all campaign
-# folders but one add no coverage.
-COV_TOP_RUNS := smoke:1 match:1 match:2 actions:1 actions:2 chunks:1 chunks:2 \
-	backpressure:1 malformed:1 malformed:2 freering:1 rings:1 reset:1 reset:2 \
-	prefetch_upset:1 context_upset:1 counter_upset:1 flush:1 bucket_upset:1 ring_full:1 \
-	write_error:1 space_saving:1 drain:1 ring_retry:1 ring_taken:1 ring_offset:1 \
-	scrub_bucket:1 scrub_pair:1 scrub_context:1 scrub_counter:1 scrub_prefetch:1 \
-	scrub_meet:1 scrub_rewrite:1 scrub_interval:1 scrub_prefetch_traffic:1 campaign:1
+cov_top_names = $(foreach run,$(1),$(subst :,-,$(run)))
+COV_TOP_NAMES = $(sort $(call cov_top_names,$(filter-out $(KNOWN_FAIL_RUNS),$(TOP_RUNS)) \
+	$(THROUGHPUT_RUNS) $(SCRUB_RUNS) $(CAMPAIGN_RUNS)) \
+	$(addprefix stress-,$(call cov_top_names,$(STRESS_RUNS))))
+COV_KNOWN_NAMES = $(call cov_top_names,$(KNOWN_FAIL_RUNS))
 
 .PHONY: coverage coverage-top coverage-units
 
@@ -30,18 +27,25 @@ coverage: coverage-top coverage-units
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
 	$(COV_REPORT) --data $(COV_DATA) --file-list $(FULL_F) --exclude $(COV_EXCLUDE) \
 		--target $(COV_TARGET) --known dv/cover/known_unhit.txt \
-		$(foreach run,$(COV_TOP_RUNS),top-$(subst :,-,$(run))) $(COV_UNIT_NAMES) \
+		$(addprefix top-,$(COV_TOP_NAMES)) $(COV_UNIT_NAMES) \
 		| tee $(COV_DIR)/report.txt
 	grep -q "^coverage: PASS" $(COV_DIR)/report.txt
 
 # top-level runs, one data file each
-COV_TOP_DATA := $(foreach run,$(COV_TOP_RUNS),$(COV_DATA)/top-$(subst :,-,$(run)).dat)
-
 $(COV_DATA)/top-%.dat: $(COV_TOP_LOGS)/%.log
 	mkdir -p $(COV_DATA)
 	cp $(COV_TOP_LOGS)/$*.dat $@
 
-coverage-top: $(COV_TOP_DATA)
+# A known failing run counts when it got as far as writing its data file.
+.SECONDEXPANSION:
+coverage-top: $$(foreach name,$$(COV_TOP_NAMES),$(COV_DATA)/top-$$(name).dat) test-known
+	@for name in $(COV_KNOWN_NAMES); do \
+		if [ -f $(COV_TOP_LOGS)/$$name.dat ]; then \
+			cp $(COV_TOP_LOGS)/$$name.dat $(COV_DATA)/top-$$name.dat; \
+		else \
+			echo "top-$$name: known failing run, no coverage data"; \
+		fi; \
+	done
 
 # unit benches, rebuilt with coverage, on the seeds of their own targets
 COV_UNIT_FLAGS = $(MDK_SIM_FLAGS) -Wno-fatal $(COV_FLAGS) $(MDK_WAIVERS)
@@ -83,7 +87,8 @@ COV_SRC_ram = $(MDK_LIB_RAM)
 COV_TOP_gate = tb_mdk_clk_gate
 COV_SRC_gate = $(MDK_LIB_GATE) dv/sva/mdk_greg_sva.sv
 
-$(COV_DIR)/unit/%/Vsim: $(wildcard rtl/*.v rtl/lib/*.v rtl/include/*.vh dv/sva/*.sv dv/unit/*/*)
+$(COV_DIR)/unit/%/Vsim: $(wildcard rtl/*.v rtl/lib/*.v rtl/include/*.vh dv/sva/*.sv dv/unit/*/*) \
+		dv/tb/mdk_tb_random.svh
 	mkdir -p $(COV_DIR)/unit/$*
 	$(VERILATOR) $(COV_UNIT_FLAGS) -Irtl/include -Mdir $(COV_DIR)/unit/$* -o Vsim \
 		--top-module $(COV_TOP_$*) $(COV_SRC_$*) > $(COV_DIR)/unit/$*/build.log 2>&1 || \
@@ -144,12 +149,7 @@ $(COV_DATA)/unit-cnt.done: $(call cov_bin,cnt)
 	$(foreach seed,$(CNT_SEEDS),$(call cov_run,cnt,+verilator+seed+$(seed) +seed=$(seed),$(seed),TEST PASSED))
 	touch $@
 
-# The storm run checks that its own stimulus made a report meet a waiting one.
-# Built with line coverage, the same seed loses no report and the run fails,
-# while the plain build passes with any reset values. The bench's processes
-# share one random generator, and a changed process order is the likely cause
-# (not confirmed). The run is left out here and still runs in test-axw.
-COV_AXW_RUNS = $(filter-out storm:%,$(AXW_RUNS)) $(RNG_RUNS)
+COV_AXW_RUNS = $(AXW_RUNS) $(RNG_RUNS)
 
 $(COV_DATA)/unit-axw.done: $(call cov_bin,axw)
 	mkdir -p $(COV_DATA)

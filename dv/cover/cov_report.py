@@ -102,6 +102,9 @@ def main():
     files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
     if not files:
         sys.exit(f"coverage: no data files in {args.data}")
+    print(f"runs merged: {len(files)}")
+    for path in files:
+        print(f"  {os.path.basename(path)[:-len('.dat')]}")
     exclusions = read_exclusions(args.exclude)
     if check_anchors(exclusions, args.exclude):
         failures.append("exclusions that no longer match the source")
