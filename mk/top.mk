@@ -9,8 +9,8 @@ TOP_MODEL_SRC := $(wildcard dv/model/*.py)
 TOP_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(FULL_F))
 TOP_DV := $(wildcard dv/sva/*.sv) $(wildcard dv/tb/*.sv) $(COV_DV)
 TOP_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	--timescale 1ns/1ps -j $(TOP_JOBS) --output-split-cfuncs 5000 -Irtl/include -Idv/tb \
-	--top-module tb_top $(COV_FLAGS)
+	--timescale 1ns/1ps -j $(TOP_JOBS) --output-groups 0 --output-split-cfuncs 5000 -Irtl/include \
+	-Idv/tb --top-module tb_top $(COV_FLAGS)
 
 # each run is a test kind and a seed, used for the generator and the simulator
 TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks:1 chunks:2 \
