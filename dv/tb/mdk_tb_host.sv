@@ -126,9 +126,13 @@ module mdk_tb_host (
     m_axi_rlast <= 1'b0;
   end
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random host_random = new("host");
+
   function automatic int draw(input int low, input int high);
     if (high <= low) return low;
-    return low + int'($urandom_range(high - low));
+    return low + int'(host_random.range(high - low));
   endfunction
 
   function automatic bit in_ring(input logic [47:0] addr);
@@ -402,8 +406,8 @@ module mdk_tb_host (
         last_write_cycle = cycle;
       end
       drain_writes();
-      m_axi_awready <= $urandom_range(99) < ready_pct;
-      m_axi_wready <= $urandom_range(99) < ready_pct;
+      m_axi_awready <= host_random.range(99) < ready_pct;
+      m_axi_wready <= host_random.range(99) < ready_pct;
 
       // responses in order
       if (m_axi_bvalid && m_axi_bready) begin
@@ -445,7 +449,7 @@ module mdk_tb_host (
           end
         end
       end
-      m_axi_arready <= $urandom_range(99) < ready_pct;
+      m_axi_arready <= host_random.range(99) < ready_pct;
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
         void'(r_queue.pop_front());
         r_beat = 0;
@@ -453,7 +457,7 @@ module mdk_tb_host (
         r_beat++;
       end
       if (!m_axi_rvalid || m_axi_rready) begin
-        if (r_queue.size() != 0 && r_queue[0].due <= cycle && $urandom_range(99) < ready_pct)
+        if (r_queue.size() != 0 && r_queue[0].due <= cycle && host_random.range(99) < ready_pct)
         begin
           logic [47:0] word;
           word = r_queue[0].addr + 48'(32 * r_beat);

@@ -92,6 +92,8 @@ endtask
 
 // A read under traffic must show a state that the entry passes through, and
 // never one older than the previous read of the same entry.
+mdk_tb_random space_random = new("space watch");
+
 task automatic watch_space_table();
   logic [95:0] words;
   int entry;
@@ -102,7 +104,7 @@ task automatic watch_space_table();
       forever begin
         while (!space_watch) @(posedge clk);
         space_watch_busy = 1'b1;
-        entry = $urandom_range(SPACE_ENTRIES - 1);
+        entry = space_random.range(SPACE_ENTRIES - 1);
         read_space_entry(entry, words);
         position = space_position.exists(entry) ? space_position[entry] : -1;
         if (position < 0 && space_matches(words, '0)) begin
@@ -121,7 +123,7 @@ task automatic watch_space_table();
           space_watch_reads++;
         end
         space_watch_busy = 1'b0;
-        repeat (20 + $urandom_range(100)) @(posedge clk);
+        repeat (20 + space_random.range(100)) @(posedge clk);
       end
     end
   join

@@ -20,6 +20,10 @@ module mdk_tb_stream (
   int beats_sent = 0;
   int records_sent = 0;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random gap_random = new("stream gaps");
+
   initial begin
     s_axis_tvalid <= 1'b0;
     s_axis_tdata <= '0;
@@ -76,7 +80,7 @@ module mdk_tb_stream (
       end
       if (!s_axis_tvalid || taken) begin
         if (playing && next_beat < beat_data.size() && beats_sent != stop_after &&
-            $urandom_range(99) >= gap_pct) begin
+            gap_random.range(99) >= gap_pct) begin
           s_axis_tvalid <= 1'b1;
           s_axis_tdata <= beat_data[next_beat];
           s_axis_tkeep <= beat_keep[next_beat];

@@ -190,6 +190,8 @@ module tb_top;
       .s_axil_rresp  (s_axil_rresp)
   );
 
+  `include "mdk_tb_random.svh"
+
   // The sequence and check tasks run their bodies as a forked process that the
   // caller joins. Tasks are inlined at every call, and each fork compiles as a
   // C++ function of its own, so the main process is no longer one huge function.
