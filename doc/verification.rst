@@ -81,6 +81,14 @@ part                 function
                      tracker reserve check
 ==================== ========================================================
 
+Every process that draws random stimulus (the stream's gaps, the host's ready
+and latency draws and the watch of the space-saving table) owns a stream of
+the class ``mdk_tb_random`` in ``mdk_tb_random.svh``. A stream is seeded from
+the run's ``+verilator+seed`` and its own name, so the stimulus of a run does
+not depend on the order in which the simulator runs its processes. That order
+can change with coverage instrumentation. The manager's unit bench draws from
+streams of the same class.
+
 The host model fails a test on a record write outside the expected words or
 the ring areas, on a word written twice, and on a completion written while a
 write of its chunk still waits for its response. It also fails a ring write
@@ -662,10 +670,13 @@ of the test plan's cover points. The unit testbenches are rebuilt with
 ``--coverage-line --coverage-user`` and run on the seeds of their own
 targets. The top-level testbench is built once, with the same options, for
 the test target itself, and every top-level run writes its own data file
-beside its log. The report merges the top-level runs listed in
-``COV_TOP_RUNS`` of ``mk/coverage.mk``, a subset of the top-level and scrub
-runs plus one campaign folder. ``verilator_coverage`` merges the data files,
-and ``dv/cover/cov_report.py`` counts the merged points.
+beside its log. The report merges the data of every top-level run of the test
+target (the lists ``TOP_RUNS``, ``THROUGHPUT_RUNS``, ``STRESS_RUNS``,
+``SCRUB_RUNS`` and ``CAMPAIGN_RUNS``), so a run added to a list is counted
+without further change. A run of ``KNOWN_FAIL_RUNS`` counts when it wrote its
+data file. ``verilator_coverage`` merges the data files,
+``dv/cover/cov_report.py`` counts the merged points, and the report lists the
+runs that it merged.
 
 A line point is a block of statements and a branch point is one arm of an
 ``if`` or ``case``, as Verilator emits them. A point is counted once per
@@ -808,11 +819,12 @@ c_fifo_full                         mdk_fifo    a FIFO full, one point per width
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages that the checks use and calls ``make -j8
-ci MDK_JOBS=1 TOP_JOBS=2 MUTANT_JOBS=3`` on an 8-core machine. Every
-Verilator build then compiles on one thread, except the top-level build,
-which leads the longest chain and takes two. The mutant run keeps three
-copies going inside its own make job.
+``.ci/run`` installs the packages that the checks use and calls ``make
+-j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2`` with up to three mutant copies
+(``MUTANT_JOBS``) and never more copies than cores. Every Verilator build then
+compiles on one thread, except the top-level build, which leads the longest
+chain and takes two. The mutant run keeps its copies going inside its own make
+job.
 
 =============== =============================================================
 chain           contents
@@ -826,13 +838,18 @@ formal          the nine SymbiYosys tasks, one job each
 lint, elab      Verilator, slang and Yosys on both builds
 =============== =============================================================
 
-The top-level build decides the run time. Its C++ compile is serial for most
-of its length, because the stimulus process of ``tb_top`` becomes one
-coroutine of about 104,000 lines once Verilator has inlined every task into
-it, and g++ takes about 12 minutes over that one file at ``-Os`` (about
-100 seconds at ``-O0``, which slows every run several times and is not
-used). The unit benches are compiled at ``-Os`` as well, since their runs
-take seconds and ``-O0`` does not shorten their builds.
+The top-level build leads the longest chain. Verilator inlines a task at
+every call, and with the whole bench inlined into it the stimulus process of
+``tb_top`` became one coroutine of about 143,000 lines, which g++ compiled
+alone for most of the build. The register driver's accesses and the
+sequence and check tasks of ``tb_top`` therefore run their bodies as a forked
+process that the caller joins. Each such process is a C++ function of its own,
+and the stimulus process shrinks to about 4,800 lines. Large generated
+functions are split (``--output-split-cfuncs 5000``), and the generated files
+are compiled one by one (``--output-groups 0``) instead of being concatenated
+into one file per job, so the jobs of the build share many short compiles.
+The unit benches are compiled at ``-Os`` as well, since their runs take
+seconds and ``-O0`` does not shorten their builds.
 
 Each mutant rebuilds its unit bench in a copy of the tree, and the bench
 differs from the unit test's build in one source line. When ``ccache`` is

@@ -49,7 +49,9 @@ a copy of the tree). The top-level testbench is built once with coverage
 instrumentation and serves both `test` and `coverage`, and the mutant builds
 share a compiler cache (`ccache`). `.ci/run` installs what the checks need and
 calls `make -j$(nproc) ci` with one Verilator job per build, two for the
-top-level build and three mutant copies at a time. Top-level runs that fail on the current RTL are listed in
+top-level build and up to three mutant copies at a time, never more than the
+machine has cores. Every top-level run of `make test` also serves coverage.
+Top-level runs that fail on the current RTL are listed in
 `KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in `CAMPAIGN_KNOWN_FAIL` of
 `mk/top_integrity.mk`), and cover points that no test reaches yet in
 `dv/cover/known_unhit.txt`. Both are reported without failing the run, and
@@ -170,7 +172,6 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 | unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154) and mdk_pair (+139) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
 | SRAM margin | the register files that now hold the ring unit's entries and the manager's queues and flag stores bring the full build to 1,593,344 bits, 6,656 bits under 1.6 Mbit (`make synth`). |
 | layout | `make pnr` has passed for mdk_ing, mdk_pair and mdk_adp. mdk_bcm misses hold by 10.8 ps at BC from a gated register (`u_copy_s5`) to the output `bcm_res_seq`, and mdk_rbuf by 9 ps at both corners; the flow's hold repair works on estimated wires and found nothing before the detailed route. A hold repair margin of 20 ps is now set for every unit but has not yet been through a layout; failing that, the output is driven from a flop on `clk`. mdk_rng and mdk_axw now have no input-to-output path (`make io-paths`), and their layouts were still running when these results were taken. mdk_prs, mdk_act, mdk_ctx, mdk_cnt and mdk_csr have not been laid out. Each layout took about three hours on this shared machine. |
-| manager bench under coverage | the `storm` run of the manager's unit bench fails when built with line coverage (no lost report, which the run requires of its own stimulus) and passes in the plain build with any reset values. The bench's processes share one random generator, and a changed process order is the likely cause, not confirmed. The coverage target leaves that run out, and `test-axw` keeps it. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | full tracker | `tracker_full` passes and writes a completion in the tracker's reserve (253 bursts outstanding at most). No run keeps 256 bursts outstanding, so that cover point stays unhit. |
