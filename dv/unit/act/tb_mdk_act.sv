@@ -264,8 +264,15 @@ module tb_mdk_act;
   longint         meas_beats = 0;
   int             meas_last_beats = 0;
 
-  function automatic bit coin(int pct);
-    return ($urandom_range(99) < pct);
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random feed_random = new("feed");
+  mdk_tb_random reset_random = new("reset");
+  mdk_tb_random parse_random = new("parse");
+  mdk_tb_random commit_random = new("commit");
+
+  function automatic bit coin(mdk_tb_random stream, int pct);
+    return (stream.range(99) < pct);
   endfunction
 
   task automatic fail(string msg);
@@ -307,9 +314,9 @@ module tb_mdk_act;
     bit store_go;
     bit pair_go;
     bit adp_go;
-    store_go = force_all || coin(int'(ph.store_pct));
-    pair_go  = force_all || coin(int'(ph.result_pct));
-    adp_go   = force_all || coin(int'(ph.result_pct));
+    store_go = force_all || coin(feed_random, int'(ph.store_pct));
+    pair_go  = force_all || coin(feed_random, int'(ph.result_pct));
+    adp_go   = force_all || coin(feed_random, int'(ph.result_pct));
     if (store_go && st_next < ph_end && (st_next - started) < MDK_INFLIGHT) begin
       hd_queue.push_back(st_next);
       st_next++;
@@ -390,7 +397,7 @@ module tb_mdk_act;
       rp_rec_queue.push_back(rec);
       if (ph.reset_at != 16'hffff && rec == int'(ph.reset_at)) begin
         reset_pending = 1'b1;
-        reset_delay   = $urandom_range(12);
+        reset_delay   = reset_random.range(12);
       end
     end
     rbuf_hd_valid <= rst_n && hd_queue.size() > 0;
@@ -440,12 +447,13 @@ module tb_mdk_act;
       // Random beats and statistics are offered while the block is in reset and
       // stop before it ends. None of them may be taken.
       prs_rp_valid  <= 1'b1;
-      for (int word = 0; word < 9; word++) prs_rp_data[32*word+:32] <= $urandom;
-      prs_rp_tag    <= {$urandom, $urandom, $urandom};
+      for (int word = 0; word < 9; word++) prs_rp_data[32*word+:32] <= parse_random.next();
+      prs_rp_tag    <= {parse_random.next(), parse_random.next(), parse_random.next()};
       prs_st_valid  <= 1'b1;
-      prs_st_qsum   <= 24'($urandom);
-      prs_st_nocall <= 14'($urandom);
-      prs_st_umi    <= 108'({$urandom, $urandom, $urandom, $urandom});
+      prs_st_qsum   <= 24'(parse_random.next());
+      prs_st_nocall <= 14'(parse_random.next());
+      prs_st_umi    <= 108'({parse_random.next(), parse_random.next(), parse_random.next(),
+                             parse_random.next()});
       prs_st_perr   <= 1'b0;
     end
   end
@@ -488,11 +496,12 @@ module tb_mdk_act;
         ctx_cmt_ready <= 1'b0;
         cmt_hold--;
       end else begin
-        ctx_cmt_ready <= coin(int'(ph.ready_pct));
+        ctx_cmt_ready <= coin(commit_random, int'(ph.ready_pct));
       end
 
       // rows leave one per cycle, each record some cycles after its commit
-      if (rel_queue.size() > 0 && rel_due_queue[0] <= cycle && coin(int'(ph.release_pct))) begin
+      if (rel_queue.size() > 0 && rel_due_queue[0] <= cycle &&
+          coin(commit_random, int'(ph.release_pct))) begin
         wb_busy[axw_wb_rptr[MDK_WB_ROW_W-1:0]] = 1'b0;
         axw_wb_rptr <= axw_wb_rptr + 1'b1;
         rel_queue[0]--;
@@ -594,8 +603,8 @@ module tb_mdk_act;
     end
 
     rel_queue.push_back(r.exp_beats);
-    rel_due_queue.push_back(cycle + ((ph.release_wait != 0) ? $urandom_range(int'(ph.release_wait)
-                            ) : 0));
+    rel_due_queue.push_back(cycle + ((ph.release_wait != 0) ?
+                                     commit_random.range(int'(ph.release_wait)) : 0));
     exp_first_row = (exp_first_row + r.exp_beats) % MDK_WB_ROWS;
     cmt_next++;
     committed_total++;
