@@ -239,17 +239,22 @@ module tb_prs;
     end
   endtask
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random main_random = new("main");
+  mdk_tb_random filler_random = new("filler");
+
   // Random read structure offset the rules that host software keeps.
   task automatic random_structure();
     int kinds[$];
-    int templates = $urandom_range(2, 0);
-    int indexes = $urandom_range(2, 0);
-    int umis = $urandom_range(2, 0);
+    int templates = main_random.range(2, 0);
+    int indexes = main_random.range(2, 0);
+    int umis = main_random.range(2, 0);
     int skips;
     int others = 0;
     int umi_left = 12;
     int target;
-    skips = $urandom_range((8 - templates - indexes - umis > 3) ? 3 :
+    skips = main_random.range((8 - templates - indexes - umis > 3) ? 3 :
                            8 - templates - indexes - umis, 0);
     if (templates == 0 && skips == 0) templates = 1;
     for (int n = 0; n < templates; n++) kinds.push_back(TYPE_TEMPLATE);
@@ -259,24 +264,24 @@ module tb_prs;
     kinds.shuffle();
     seg_count = kinds.size();
     for (int seg = 0; seg < SEGS; seg++) begin
-      seg_type[seg] = (seg < seg_count) ? kinds[seg] : $urandom_range(3, 0);
-      seg_len[seg]  = $urandom_range(1023, 0);
+      seg_type[seg] = (seg < seg_count) ? kinds[seg] : main_random.range(3, 0);
+      seg_len[seg]  = main_random.range(1023, 0);
     end
     for (int seg = 0; seg < seg_count; seg++) begin
       case (seg_type[seg])
-        TYPE_INDEX: seg_len[seg] = $urandom_range(12, 6);
+        TYPE_INDEX: seg_len[seg] = main_random.range(12, 6);
         TYPE_UMI: begin
-          seg_len[seg] = $urandom_range(umi_left - (umis - 1), 1);
+          seg_len[seg] = main_random.range(umi_left - (umis - 1), 1);
           umi_left -= seg_len[seg];
           umis--;
         end
-        TYPE_SKIP: seg_len[seg] = $urandom_range(40, 0);
+        TYPE_SKIP: seg_len[seg] = main_random.range(40, 0);
         default: seg_len[seg] = 0;
       endcase
       if (seg_type[seg] != TYPE_TEMPLATE) others += seg_len[seg];
     end
-    target = $urandom_range(992, (others + 8 > 65) ? others + 8 : 65);
-    if ($urandom_range(3, 0) == 0) target = 992;
+    target = main_random.range(992, (others + 8 > 65) ? others + 8 : 65);
+    if (main_random.range(3, 0) == 0) target = 992;
     others = 0;
     for (int seg = 0; seg < seg_count; seg++) begin
       if (seg_type[seg] == TYPE_TEMPLATE || (templates == 0 && seg_type[seg] == TYPE_SKIP)) begin
@@ -285,10 +290,10 @@ module tb_prs;
       others += seg_len[seg];
     end
     while (others < target) begin
-      int seg = $urandom_range(seg_count - 1, 0);
+      int seg = main_random.range(seg_count - 1, 0);
       int grow;
       if (seg_type[seg] == TYPE_TEMPLATE || (templates == 0 && seg_type[seg] == TYPE_SKIP)) begin
-        grow = $urandom_range(target - others, 1);
+        grow = main_random.range(target - others, 1);
         if (seg_len[seg] + grow > 1023) grow = 1023 - seg_len[seg];
         seg_len[seg] += grow;
         others += grow;
@@ -319,28 +324,28 @@ module tb_prs;
     int total = total_bases();
     int beats = 1 + (total + 31) / 32;
     rec = new[beats];
-    for (int lane = 0; lane < 32; lane++) rec[0][9*lane+:9] = lane_of(8'($urandom));
+    for (int lane = 0; lane < 32; lane++) rec[0][9*lane+:9] = lane_of(8'(main_random.next()));
     for (int base = 0; base < 32 * (beats - 1); base++) begin
       logic [7:0] value;
       if (base >= total) value = 8'h00;
-      else if ($urandom_range(6, 0) == 0) value = {6'd0, 2'($urandom)};
-      else value = {6'($urandom_range(63, 1)), 2'($urandom)};
+      else if (main_random.range(6, 0) == 0) value = {6'd0, 2'(main_random.next())};
+      else value = {6'(main_random.range(63, 1)), 2'(main_random.next())};
       rec[1+base/32][9*(base%32)+:9] = lane_of(value);
     end
     for (int flip = 0; flip < flips; flip++) begin
-      int beat = $urandom_range(beats - 1, 0);
-      int lane = $urandom_range(31, 0);
+      int beat = main_random.range(beats - 1, 0);
+      int lane = main_random.range(31, 0);
       rec[beat][9*lane+8] = ~rec[beat][9*lane+8];
     end
   endfunction
 
   // Flips the parity of one lane inside an index read, when there is one.
   function automatic void flip_index_lane(inout logic [287:0] rec[]);
-    int seg = nth_segment(TYPE_INDEX, $urandom_range(1, 0));
+    int seg = nth_segment(TYPE_INDEX, main_random.range(1, 0));
     int base;
     if (seg < 0) seg = nth_segment(TYPE_INDEX, 0);
     if (seg < 0) return;
-    base = seg_start(seg) + $urandom_range(seg_len[seg] - 1, 0);
+    base = seg_start(seg) + main_random.range(seg_len[seg] - 1, 0);
     rec[1+base/32][9*(base%32)+8] = ~rec[1+base/32][9*(base%32)+8];
   endfunction
 
@@ -455,7 +460,7 @@ module tb_prs;
         ing_perr_q.push_back(1'b0);
         return;
       end
-      while ($urandom_range(
+      while (main_random.range(
           99, 0
       ) < ing_gap_pct / 3) begin
         ing_q.push_back('0);
@@ -479,7 +484,7 @@ module tb_prs;
     st_exp_t         stats;
     make_record(rec, flips);
     stats = model_stats(rec, k);
-    while ($urandom_range(
+    while (main_random.range(
         99, 0
     ) < rp_gap_pct) begin
       rp_q.push_back('0);
@@ -510,13 +515,13 @@ module tb_prs;
   endtask
 
   function automatic int pick_k();
-    case ($urandom_range(
+    case (main_random.range(
         5, 0
     ))
       0: return 0;
       1: return 64;
-      2: return $urandom_range(3, 1);
-      default: return $urandom_range(64, 0);
+      2: return main_random.range(3, 1);
+      default: return main_random.range(64, 0);
     endcase
   endfunction
 
@@ -545,10 +550,10 @@ module tb_prs;
         end
       end
       ing_beat_valid <= entry.valid;
-      ing_beat_data  <= entry.valid ? entry.data : {9{$urandom}};
+      ing_beat_data  <= entry.valid ? entry.data : {9{filler_random.next()}};
       ing_beat_sop   <= entry.sop;
       ing_beat_eop   <= entry.eop;
-      ing_beat_num   <= entry.valid ? entry.num : 5'($urandom);
+      ing_beat_num   <= entry.valid ? entry.num : 5'(filler_random.next());
       ing_rec_abort  <= entry.aborted;
       ing_rec_seq    <= 16'(model_seq);
       if (entry.valid && entry.eop) model_seq = (model_seq + 1) % 65536;
@@ -571,11 +576,11 @@ module tb_prs;
         end
       end
       rbuf_rd_valid <= beat.valid;
-      rbuf_rd_data  <= beat.valid ? beat.data : {9{$urandom}};
+      rbuf_rd_data  <= beat.valid ? beat.data : {9{filler_random.next()}};
       rbuf_rd_sop   <= beat.sop;
       rbuf_rd_eop   <= beat.eop;
-      rbuf_rd_num   <= beat.valid ? beat.num : 5'($urandom);
-      act_prs_k     <= (beat.valid && beat.sop) ? beat.k : 7'($urandom);
+      rbuf_rd_num   <= beat.valid ? beat.num : 5'(filler_random.next());
+      act_prs_k     <= (beat.valid && beat.sop) ? beat.k : 7'(filler_random.next());
     end
   end
 
@@ -730,12 +735,12 @@ module tb_prs;
   // mixed traffic on both sides
   task automatic traffic(input int records);
     for (int rec = 0; rec < records; rec++) begin
-      int roll = $urandom_range(99, 0);
-      if (roll < 10) ing_record(0, 1'b0, $urandom_range(1 + total_bases() / 32, 1));
+      int roll = main_random.range(99, 0);
+      if (roll < 10) ing_record(0, 1'b0, main_random.range(1 + total_bases() / 32, 1));
       else if (roll < 20) ing_record(0, 1'b1, -1);
       else if (roll < 25) ing_record(1, 1'b0, -1);
       else ing_record(0, 1'b0, -1);
-      rp_record(($urandom_range(9, 0) == 0) ? $urandom_range(2, 1) : 0, pick_k());
+      rp_record((main_random.range(9, 0) == 0) ? main_random.range(2, 1) : 0, pick_k());
     end
   endtask
 
@@ -754,10 +759,6 @@ module tb_prs;
   endtask
 
   initial begin
-    int seed_value;
-    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
-    void'($urandom(seed_value));
-
     fixed_structure('{0, 1, 1, 0}, '{151, 10, 10, 151});
     apply_structure();
     wait_cycles(4);
@@ -798,15 +799,15 @@ module tb_prs;
 
     // random read structures, gaps on both sides
     for (int phase = 0; phase < 40; phase++) begin
-      ing_gap_pct = $urandom_range(60, 0);
-      rp_gap_pct  = $urandom_range(60, 0);
+      ing_gap_pct = main_random.range(60, 0);
+      rp_gap_pct  = main_random.range(60, 0);
       new_structure(1'b0, '{0}, '{0});
       traffic(25);
     end
 
     // reset in mid-traffic
     traffic(30);
-    wait_cycles($urandom_range(200, 20));
+    wait_cycles(main_random.range(200, 20));
     rst_n <= 1'b0;
     wait_cycles(2);
     flush();
