@@ -325,12 +325,27 @@ module tb_axw;
 
   // helpers
 
-  function automatic bit chance(int percent);
-    return ($urandom % 100) < percent;
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random main_random = new("main");
+  mdk_tb_random responder_random = new("responder");
+  mdk_tb_random alloc_random = new("alloc");
+  mdk_tb_random consumer_random = new("consumer");
+  mdk_tb_random resume_random = new("resume");
+  mdk_tb_random csr_random = new("csr");
+  mdk_tb_random writer_random = new("writer");
+  mdk_tb_random sender_random = new("sender");
+  mdk_tb_random reader_random = new("reader");
+  mdk_tb_random wq_random = new("write queue");
+  mdk_tb_random flag_random = new("flag store");
+  mdk_tb_random ring_q_random = new("ring queue");
+
+  function automatic bit chance(mdk_tb_random stream, int percent);
+    return (stream.next() % 100) < percent;
   endfunction
 
-  function automatic int range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
+  function automatic int range(mdk_tb_random stream, int low, int high);
+    return low + int'(stream.next() % (high - low + 1));
   endfunction
 
   function automatic bit odd_parity(logic [7:0] value);
@@ -852,7 +867,8 @@ module tb_axw;
     while (aw_q.size() > 0 && w_q.size() > aw_q[0].len) begin
       aw_t aw = aw_q.pop_front();
       b_t  b;
-      bit  error = aw.ring < 0 ? chance(cfg_p_berr) : chance(cfg_p_ring_berr);
+      bit  error = aw.ring < 0 ? chance(responder_random, cfg_p_berr) :
+                                 chance(responder_random, cfg_p_ring_berr);
       if (aw.ring == MDK_RING_CPL) begin
         if (cpl_ring_writes == cfg_cpl_err_first || (cpl_failures > 0
             && cpl_failures < cfg_cpl_err_count && aw.addr == cpl_err_addr)) begin
@@ -900,7 +916,7 @@ module tb_axw;
         w_busy = w_beats;
       end
       b.aw  = aw;
-      b.due = cycle + range(cfg_lat_min, cfg_lat_max);
+      b.due = cycle + range(responder_random, cfg_lat_min, cfg_lat_max);
       if (b.due <= last_b_due) b.due = last_b_due + 1;
       last_b_due = b.due;
       b_q.push_back(b);
@@ -1094,7 +1110,7 @@ module tb_axw;
         ar_t ar;
         ar.addr = m_axi_araddr;
         ar.len  = m_axi_arlen;
-        ar.due  = cycle + range(cfg_lat_min / 4, cfg_lat_max);
+        ar.due  = cycle + range(responder_random, cfg_lat_min / 4, cfg_lat_max);
         if (ar.due <= last_r_due) ar.due = last_r_due + 1;
         last_r_due = ar.due;
         if (m_axi_arsize != MDK_AXI_SIZE_32B || m_axi_arburst != MDK_AXI_BURST_INCR
@@ -1118,9 +1134,9 @@ module tb_axw;
       complete_bursts();
 
       // next cycle
-      m_axi_awready <= chance(cfg_p_aw);
-      m_axi_wready  <= chance(cfg_p_w);
-      m_axi_arready <= chance(cfg_p_ar);
+      m_axi_awready <= chance(responder_random, cfg_p_aw);
+      m_axi_wready  <= chance(responder_random, cfg_p_w);
+      m_axi_arready <= chance(responder_random, cfg_p_ar);
       if (!b_busy && !hold_b && b_q.size() > 0 && b_q[0].due <= cycle) begin
         b_cur  = b_q.pop_front();
         b_busy = 1;
@@ -1134,8 +1150,8 @@ module tb_axw;
       end
       if (m_axi_rvalid && !m_axi_rready) begin
         // hold
-      end else if (r_busy && chance(cfg_p_r)) begin
-        automatic bit error = chance(cfg_p_rerr);
+      end else if (r_busy && chance(responder_random, cfg_p_r)) begin
+        automatic bit error = chance(responder_random, cfg_p_rerr);
         automatic longint addr = r_cur.addr + r_beat * LINE_BYTES;
         m_axi_rvalid <= 1'b1;
         m_axi_rdata  <= read_pattern(addr);
@@ -1159,7 +1175,7 @@ module tb_axw;
     chunk_t chunk;
     int sizes[3] = '{4096, 16384, 65536};
     chunk.ctx  = ctx;
-    chunk.size = sizes[$urandom%3];
+    chunk.size = sizes[writer_random.next()%3];
     next_chunk_page += 16;
     chunk.base = CHUNK_REGION + longint'(next_chunk_page) * 65536 + (longint'(ctx & 3) << 40);
     chunk.base = chunk.base - (chunk.base % chunk.size);
@@ -1181,8 +1197,8 @@ module tb_axw;
     cpl.addr = chunks[id].base;
     cpl.records = chunks[id].records;
     cpl.bytes = chunks[id].fill;
-    cpl.flags = (chance(20) ? (1 << MDK_CPLF_CORRUPT) : 0) |
-        (chance(20) ? (1 << MDK_CPLF_RETURNED) : 0);
+    cpl.flags = (chance(writer_random, 20) ? (1 << MDK_CPLF_CORRUPT) : 0) |
+        (chance(writer_random, 20) ? (1 << MDK_CPLF_RETURNED) : 0);
     cpl.chunk = id;
     cpl.bursts_before = bursts.size();
     cpl.alloc_time = 0;
@@ -1205,7 +1221,7 @@ module tb_axw;
 
   task automatic queue_record(int ctx, int beats, bit release_only);
     int   row0 = wb_wptr & (MDK_WB_ROWS - 1);
-    int   outcome = $urandom & 8'hff;
+    int   outcome = writer_random.next() & 8'hff;
     cmd_t cmd;
     while (wb_used() > MDK_WB_ROWS - beats) begin
       act_wb_we <= 1'b0;
@@ -1216,11 +1232,11 @@ module tb_axw;
       int r = (row0 + b) & (MDK_WB_ROWS - 1);
       wb_flipped[r] = 0;
       for (int lane = 0; lane < MDK_LANES; lane++) begin
-        bit [7:0] value = $urandom;
+        bit [7:0] value = writer_random.next();
         row[lane*9+:9] = {odd_parity(value), value};
       end
-      if (chance(cfg_p_parity)) begin
-        int lane = $urandom % MDK_LANES;
+      if (chance(writer_random, cfg_p_parity)) begin
+        int lane = writer_random.next() % MDK_LANES;
         row[lane*9+8] = ~row[lane*9+8];
         wb_flipped[r][lane] = 1'b1;
       end
@@ -1317,19 +1333,20 @@ module tb_axw;
       cmd.addr = addr;
       cmd.seq  = records.size();
       cmd_q.push_back(cmd);
-      if (chunks[id].fill == chunks[id].size || chance(cfg_p_close)) close_chunk(ctx);
+      if (chunks[id].fill == chunks[id].size || chance(writer_random, cfg_p_close))
+        close_chunk(ctx);
     end
   endtask
 
   task automatic run_writer();
     records_queued = 0;
     for (int i = 0; i < cfg_records; i++) begin
-      int ctx = $urandom % cfg_contexts;
+      int ctx = writer_random.next() % cfg_contexts;
       int beats;
-      if (chance(15)) beats = cfg_max_beats;
-      else if (chance(15)) beats = cfg_min_beats;
-      else beats = range(cfg_min_beats, cfg_max_beats);
-      queue_record(ctx, beats, chance(cfg_p_release));
+      if (chance(writer_random, 15)) beats = cfg_max_beats;
+      else if (chance(writer_random, 15)) beats = cfg_min_beats;
+      else beats = range(writer_random, cfg_min_beats, cfg_max_beats);
+      queue_record(ctx, beats, chance(writer_random, cfg_p_release));
       records_queued++;
     end
     act_wb_we <= 1'b0;
@@ -1348,7 +1365,7 @@ module tb_axw;
       end
       if (cmd_q.size() == 0) break;
       cmd = cmd_q.pop_front();
-      gap = cfg_cmd_gap == 0 ? 0 : ($urandom % (cfg_cmd_gap + 1));
+      gap = cfg_cmd_gap == 0 ? 0 : (sender_random.next() % (cfg_cmd_gap + 1));
       if (gap != 0) begin
         ctx_cmd_valid <= 1'b0;
         repeat (gap) tick();
@@ -1390,7 +1407,8 @@ module tb_axw;
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
       cpls[cpl_allocs].alloc_time = cycle;
-      if (cfg_trk_flips > 0 && chance(30) && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+      if (cfg_trk_flips > 0 && chance(alloc_random, 30) &&
+          u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
         // flip a bit of the byte count once the entry is written
         automatic int which = cpl_allocs;
         automatic int entry = index;
@@ -1409,7 +1427,7 @@ module tb_axw;
     end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind != TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
-      if (rec_flips_left > 0 && chance(cfg_flip_parity_bursts ? 100 : 10)
+      if (rec_flips_left > 0 && chance(alloc_random, cfg_flip_parity_bursts ? 100 : 10)
           && (!cfg_flip_parity_bursts || bursts[rec_allocs].parity)
           && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
         // flip an address bit of a record burst, which its event must not show
@@ -1466,13 +1484,14 @@ module tb_axw;
         wq_owner[row] = wq_record_pushes;
         wq_record_pushes++;
       end
-      if (cfg_wq_flips > 0 && chance(15)) begin
+      if (cfg_wq_flips > 0 && chance(wq_random, 15)) begin
+        automatic int flip = int'(wq_random.next() % WQ_ROW_BITS);
         fork
           begin
             @(negedge clk);
             if (4'(u_axw.u_wr.wq_wr_ptr - u_axw.u_wr.wq_rd_ptr) >= 4'd2 && cfg_wq_flips > 0) begin
               automatic int id = wq_owner[row];
-              u_axw.u_wr.u_wq_ram.flip_bit(row, $urandom % WQ_ROW_BITS);
+              u_axw.u_wr.u_wq_ram.flip_bit(row, flip);
               expect_rf_report(MDK_ERR_WRITE_QUEUE, row);
               if (id >= 0) begin
                 bursts[id].wq_flip = 1;
@@ -1491,8 +1510,8 @@ module tb_axw;
   always @(negedge clk) begin
     if (!rst_n) begin
       flag_watch_end = -1;
-    end else if (cfg_flag_flips > 0 && flag_watch_end < 0 && chance(2)) begin
-      automatic bit parity_store = $urandom % 2;
+    end else if (cfg_flag_flips > 0 && flag_watch_end < 0 && chance(flag_random, 2)) begin
+      automatic bit parity_store = flag_random.next() % 2;
       automatic int writer = parity_store ? int'(u_axw.u_trk.rec_w_cnt)
           : int'(u_axw.u_trk.rec_resp_cnt);
       automatic int reader = int'(u_axw.u_trk.rec_ret_cnt);
@@ -1502,7 +1521,8 @@ module tb_axw;
       if ((row_end - reader) % FLAG_LAP <= (writer - reader + FLAG_LAP) % FLAG_LAP) begin
         automatic int byte_index = (first >> 3) & 1;
         automatic int row = (first >> 4) % (FLAG_LAP / FLAG_SLOTS / 2);
-        automatic int flip = chance(20) ? FLAG_SLOTS + byte_index : byte_index * 8 + $urandom % 8;
+        automatic int flip = chance(flag_random, 20) ? FLAG_SLOTS + byte_index
+            : byte_index * 8 + int'(flag_random.next() % 8);
         automatic int base = rec_b_ptr - ((rec_b_ptr - reader) % FLAG_LAP);
         automatic int start = base + (first - reader + FLAG_LAP) % FLAG_LAP;
         if (parity_store) u_axw.u_trk.u_parity_flags.u_flag_ram.flip_bit(row, flip);
@@ -1547,12 +1567,13 @@ module tb_axw;
 
   // ring write queue: any entry, since its response comes long after the push
   always @(posedge clk) begin
-    if (rst_n && u_axw.u_trk.trk_ring_issue && cfg_ring_q_flips > 0 && chance(10)) begin
+    if (rst_n && u_axw.u_trk.trk_ring_issue && cfg_ring_q_flips > 0 && chance(ring_q_random, 10)) begin
       automatic int row = int'(u_axw.u_trk.ring_q_wr);
+      automatic int flip = int'(ring_q_random.next() % RING_Q_ROW_BITS);
       fork
         begin
           @(negedge clk);
-          u_axw.u_trk.u_ring_ram.flip_bit(row, $urandom % RING_Q_ROW_BITS);
+          u_axw.u_trk.u_ring_ram.flip_bit(row, flip);
           expect_rf_report(MDK_ERR_RING_QUEUE, row);
         end
       join_none
@@ -1617,14 +1638,15 @@ module tb_axw;
   // event sources
 
   task automatic send_events(int source);
+    mdk_tb_random events_random = new($sformatf("events %0d", source));
     for (int i = 0; i < cfg_events; i++) begin
       bit [127:0] entry;
       int         gap;
       // word 0 bits 31:24 and word 3 bits 31:16 stay clear, as in every source
-      entry = {16'h0, 16'($urandom), $urandom, $urandom, 32'h0};
+      entry = {16'h0, 16'(events_random.next()), events_random.next(), events_random.next(), 32'h0};
       entry[7:0] = source == 0 ? MDK_EVT_COUNTERS : MDK_EVT_FREE_BAD;
       entry[23:8] = 16'(i);
-      gap = i > 0 && cfg_event_gap > 0 ? $urandom % cfg_event_gap : 0;
+      gap = i > 0 && cfg_event_gap > 0 ? events_random.next() % cfg_event_gap : 0;
       if (gap != 0) begin
         if (source == 0) cnt_evt_valid <= 1'b0;
         else ctx_evt_valid <= 1'b0;
@@ -1655,10 +1677,10 @@ module tb_axw;
     for (int i = 0; i < cfg_reads; i++) begin
       ar_t ar;
       int  gap;
-      ar.addr = READ_REGION + longint'($urandom % 4096) * LINE_BYTES;
-      ar.len  = $urandom % 4;
+      ar.addr = READ_REGION + longint'(reader_random.next() % 4096) * LINE_BYTES;
+      ar.len  = reader_random.next() % 4;
       if ((ar.addr & 4095) + (ar.len + 1) * LINE_BYTES > 4096) ar.len = 0;
-      gap = $urandom % 80;
+      gap = reader_random.next() % 80;
       if (gap != 0) begin
         ctx_rd_valid <= 1'b0;
         repeat (gap) tick();
@@ -1787,7 +1809,7 @@ module tb_axw;
     end else begin
       longint addr;
       bit [127:0] entry;
-      if (!chance(cfg_cons_pause)) begin
+      if (!chance(consumer_random, cfg_cons_pause)) begin
         addr  = ring_slot_addr(csr_cpl_base, csr_cpl_log2, cpl_cons);
         entry = mem_entry(addr);
         if (entry[MDK_RING_PHASE] == expect_phase(cpl_cons, csr_cpl_log2)) begin
@@ -1797,7 +1819,7 @@ module tb_axw;
           last_progress = cycle;
         end
       end
-      if (!chance(cfg_cons_pause)) begin
+      if (!chance(consumer_random, cfg_cons_pause)) begin
         addr  = ring_slot_addr(csr_evt_base, csr_evt_log2, evt_cons);
         entry = mem_entry(addr);
         if (entry[MDK_RING_PHASE] == expect_phase(evt_cons, csr_evt_log2)) begin
@@ -1863,7 +1885,7 @@ module tb_axw;
     forever begin
       @(posedge clk);
       if (rst_n && axw_stopped) begin
-        repeat (range(20, 400)) @(posedge clk);
+        repeat (range(resume_random, 20, 400)) @(posedge clk);
         csr_cmd_resume <= 1'b1;
         @(posedge clk);
         csr_cmd_resume <= 1'b0;
@@ -2007,10 +2029,10 @@ module tb_axw;
       ing_rec_malformed <= 1'b0;
       csr_errlog_pending <= 1'b0;
     end else begin
-      csr_irq_clear <= chance(3) ? 6'($urandom) : '0;
-      ing_rec_malformed <= chance(1);
-      if (chance(2)) csr_errlog_pending <= ~csr_errlog_pending;
-      if (chance(1)) csr_irq_enable <= 6'($urandom);
+      csr_irq_clear <= chance(csr_random, 3) ? 6'(csr_random.next()) : '0;
+      ing_rec_malformed <= chance(csr_random, 1);
+      if (chance(csr_random, 2)) csr_errlog_pending <= ~csr_errlog_pending;
+      if (chance(csr_random, 1)) csr_irq_enable <= 6'(csr_random.next());
     end
   end
 
@@ -2024,13 +2046,15 @@ module tb_axw;
 
   task automatic configure();
     // bases just below a 1 MiB boundary, so that small rings cross it
-    csr_cpl_base <= 48'h0000_800F_FFC0 + 48'((($urandom % 8) * 16));
-    csr_evt_base <= 48'h0000_900F_FFC0 + 48'((($urandom % 8) * 16));
+    csr_cpl_base <= 48'h0000_800F_FFC0 + 48'(((main_random.next() % 8) * 16));
+    csr_evt_base <= 48'h0000_900F_FFC0 + 48'(((main_random.next() % 8) * 16));
     csr_cpl_log2 <= MDK_RING_LOG2_W'(cfg_cpl_log2);
     csr_evt_log2 <= MDK_RING_LOG2_W'(cfg_evt_log2);
-    csr_irq_count <= 16'(chance(50) ? $urandom % 5 : range(10, 100));
-    csr_irq_timeout <= 16'(chance(30) ? 0 : (chance(20) ? 1 : range(2, 300)));
-    csr_irq_enable <= 6'($urandom);
+    csr_irq_count <= 16'(chance(main_random, 50) ? main_random.next() % 5 :
+                                                   range(main_random, 10, 100));
+    csr_irq_timeout <= 16'(chance(main_random, 30) ? 0 :
+                           (chance(main_random, 20) ? 1 : range(main_random, 2, 300)));
+    csr_irq_enable <= 6'(main_random.next());
   endtask
 
   task automatic forget_traffic();
