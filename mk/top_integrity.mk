@@ -19,10 +19,11 @@ test-scrub: test-scrub-model $(foreach run,$(SCRUB_RUNS),$(TOP_LOGS)/$(call top_
 	@echo "test-scrub: PASS"
 
 # An upset in a write buffer row reaches W with its stored parity, which the
-# manager checker's a_w_parity rejects. Campaign runs go on past failed
-# assertions and fail on any other one.
+# manager checker's a_w_parity rejects, and an upset ring store entry differs
+# from the entry that the ring checker's a_cpl_order or a_evt_order expects.
+# Campaign runs go on past failed assertions and fail on any other one.
 CAMPAIGN_LOGS := $(foreach run,$(CAMPAIGN_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
-CAMPAIGN_ALLOWED := a_w_parity
+CAMPAIGN_ALLOWED := a_w_parity a_cpl_order a_evt_order
 
 # Campaign runs that fail on the current RTL, each a listed known issue of the
 # README. They run and print their state, and their upsets still count.
@@ -33,7 +34,7 @@ $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
 		+verilator+coverage+file+$(TOP_LOGS)/campaign-$*.dat +testdir=$(TOP_CASES)/campaign-$* \
 		> $@.run 2>&1 && grep -q "TEST PASSED" $@.run \
-		&& ! grep "%Error" $@.run | grep -v "$(CAMPAIGN_ALLOWED)" || { \
+		&& ! grep "%Error" $@.run | grep -v $(addprefix -e ,$(CAMPAIGN_ALLOWED)) || { \
 		tail -n 30 $@.run; \
 		echo " $(CAMPAIGN_KNOWN_FAIL) " | grep -q " $* " || exit 1; \
 		echo "campaign-$*: known failing run"; }
@@ -43,11 +44,11 @@ $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 # difference. The flagged share is counted over all runs.
 
 test-campaign: $(CAMPAIGN_LOGS)
-	@grep -h "^campaign miss" $(CAMPAIGN_LOGS) || true
+	@grep -h -e "^campaign miss" -e "^campaign lost" $(CAMPAIGN_LOGS) || true
 	@cat $(CAMPAIGN_LOGS) | awk -v target=$(CAMPAIGN_TARGET) -v least=$(CAMPAIGN_MIN_UPSETS) \
 		'/^campaign: / { flagged += $$2; injected += $$4 } \
 		/^campaign [a-z]+ +[0-9]+ of/ { ram[$$2] += $$3; of[$$2] += $$5 } \
-		END { for (name in ram) printf "%-8s %5d of %5d flagged\n", name, ram[name], of[name]; \
+		END { for (name in ram) printf "%-12s %5d of %5d flagged\n", name, ram[name], of[name]; \
 			share = injected ? 100 * flagged / injected : 0; \
 			printf "test-campaign: %d of %d upsets flagged (%.2f%%)\n", flagged, injected, share; \
 			exit !(injected >= least && share >= target) }' || \

@@ -24,9 +24,30 @@ TRACKER_PASS = 1024
 
 # campaign
 CAMPAIGN_RECORDS = 3000
-CAMPAIGN_UPSETS = 252
-CAMPAIGN_RAMS = ("barcode", "pair", "context", "counter", "store", "wbuf", "prefetch", "tracker")
-CAMPAIGN_WEIGHTS = (22, 10, 16, 16, 14, 10, 6, 6)
+CAMPAIGN_UPSETS = 280
+
+# Each target has its stored bits and the error log sources that report it.
+# Every target gets CAMPAIGN_FLOOR of the upsets and the rest is shared by
+# stored bits, so the small register files still see a few dozen upsets.
+CAMPAIGN_TARGETS = (
+    ("barcode", 4 * 1024 * 124, (4,)),
+    ("pair", 1024 * 238, (5,)),
+    ("context", 4096 * 68, (7,)),
+    ("counter", 4096 * 77, (8,)),
+    ("store", 256 * 288, (1,)),
+    ("wbuf", 128 * 288, (9, 6)),
+    ("prefetch", 256 * 64, (11,)),
+    ("tracker", 256 * 117, (10,)),
+    ("ringstore", 16 * 127, (16,)),
+    ("keyqueue", 64 * 48, (17,)),
+    ("writequeue", 8 * 40, (18,)),
+    ("respflags", 16 * 16, (19,)),
+    ("parityflags", 16 * 16, (19,)),
+    ("ringqueue", 16 * 25, (20,)),
+    ("spacesaving", 64 * 90, (15,)),
+)
+CAMPAIGN_FLOOR = 0.03
+CAMPAIGN_RAMS = tuple(name for name, _, _ in CAMPAIGN_TARGETS)
 CAMPAIGN_SHAPES = (
     [(TEMPLATE, 151), (INDEX, 10), (INDEX, 10), (TEMPLATE, 151)],
     [(UMI, 8), (TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (SKIP, 3), (TEMPLATE, 97)],
@@ -388,8 +409,7 @@ def kind_campaign(scenario):
     if block.totals.dropped or block.totals.malformed:
         raise ValueError("the campaign must write every record")
     beats = len(scenario.beats)
-    weights = [weight / sum(CAMPAIGN_WEIGHTS) for weight in CAMPAIGN_WEIGHTS]
-    rams = rng.choice(len(CAMPAIGN_RAMS), CAMPAIGN_UPSETS, p=weights)
+    rams = rng.choice(len(CAMPAIGN_RAMS), CAMPAIGN_UPSETS, p=campaign_shares())
     at = sorted(int(value) for value in rng.integers(beats // 20, beats * 49 // 50,
                                                      CAMPAIGN_UPSETS))
     picks = rng.integers(0, 1 << 31, (CAMPAIGN_UPSETS, 2))
@@ -397,6 +417,12 @@ def kind_campaign(scenario):
                          for beat, ram, (pick, bit) in zip(at, rams, picks)]
     scenario.extra_run.update(campaign=1, campaign_tail=2 * ENTRY_PASS + 4000,
                               chunk_bytes=config.chunk_bytes)
+
+
+def campaign_shares():
+    bits = [stored for _, stored, _ in CAMPAIGN_TARGETS]
+    rest = 1 - CAMPAIGN_FLOOR * len(bits)
+    return [CAMPAIGN_FLOOR + rest * stored / sum(bits) for stored in bits]
 
 
 def kind_mixed_setup(scenario, config):
@@ -419,7 +445,10 @@ def scenario_barcodes(rng, length):
 
 def write_campaign(scenario, out):
     block = scenario.block
-    lines = ["# upsets: beat ram pick bit; rams %s" % " ".join(CAMPAIGN_RAMS)]
+    lines = ["# targets: number name sources"]
+    lines += ["target %d %s %s" % (number, name, " ".join(str(source) for source in sources))
+              for number, (name, _, sources) in enumerate(CAMPAIGN_TARGETS)]
+    lines += ["# upsets: beat ram pick bit"]
     lines += ["upset %d %d %d %d" % upset for upset in scenario.campaign]
     write_lines(os.path.join(out, "campaign.txt"), lines)
 

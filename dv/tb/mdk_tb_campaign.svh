@@ -110,7 +110,6 @@ task automatic window_reads();
 endtask
 
 // upset campaign
-localparam int CAMPAIGN_RAMS = 8;
 localparam int RAM_BARCODE = 0;
 localparam int RAM_PAIR = 1;
 localparam int RAM_CONTEXT = 2;
@@ -119,6 +118,18 @@ localparam int RAM_STORE = 4;
 localparam int RAM_WBUF = 5;
 localparam int RAM_PREFETCH = 6;
 localparam int RAM_TRACKER = 7;
+localparam int RAM_RING_STORE = 8;
+localparam int RAM_KEY_QUEUE = 9;
+localparam int RAM_WRITE_QUEUE = 10;
+localparam int RAM_RESP_FLAGS = 11;
+localparam int RAM_PARITY_FLAGS = 12;
+localparam int RAM_RING_QUEUE = 13;
+localparam int RAM_SPACE = 14;
+localparam int CAMPAIGN_RAMS = 15;
+localparam int FIRST_PORT_RAM = RAM_RING_STORE;
+localparam int PORT_ROWS = 64;
+localparam int RING_CPL_ROWS = 8;
+localparam int SOURCE_KEY_QUEUE = 17;
 localparam int PREFETCH_ROWS = 256;
 localparam int PREFETCH_HEAD_MARGIN = 2;
 localparam int PREFETCH_LOW_BIT = 7;
@@ -136,6 +147,8 @@ typedef struct {
   int     bit_index;
   longint cycle;
   int     owner;
+  int     index_code;
+  longint lost_cycle;
 } upset_t;
 
 typedef struct {
@@ -146,7 +159,9 @@ typedef struct {
 } report_t;
 
 string ram_names[CAMPAIGN_RAMS] = '{"barcode", "pair", "context", "counter", "store", "wbuf",
-                                     "prefetch", "tracker"};
+                                     "prefetch", "tracker", "ringstore", "keyqueue", "writequeue",
+                                     "respflags", "parityflags", "ringqueue", "spacesaving"};
+int target_sources[CAMPAIGN_RAMS][$];
 
 bit campaign_on = 1'b0;
 bit popper_stop = 1'b0;
@@ -166,6 +181,7 @@ logic [63:0] record_read_id[$];
 logic [47:0] record_address[$];
 int record_beats[$];
 int record_context[$];
+int record_of_sequence[int];
 int record_of_id[logic [63:0]];
 int bucket_records[int][$];
 logic [255:0] campaign_expected[logic [47:0]];
@@ -176,6 +192,8 @@ bit context_hit[MDK_SAMPLES];
 bit counter_hit[MDK_SAMPLES];
 bit store_hit[MDK_RBUF_ROWS];
 bit wbuf_hit[MDK_WB_ROWS];
+int store_upset[MDK_RBUF_ROWS];
+int wbuf_upset[MDK_WB_ROWS];
 bit prefetch_hit[PREFETCH_ROWS];
 bit tracker_hit[MDK_TRK_ENTRIES];
 
@@ -191,6 +209,57 @@ logic [47:0] prefetch_chunk[PREFETCH_ROWS];
 int prefetch_next = 0;
 int tracker_queue[$];
 bit tracker_queued[MDK_TRK_ENTRIES];
+
+// Register files added later are followed by their ports alone. A row lives
+// from a write to the next read of it. A row written and read on one edge is
+// taken from the writer's bypass copy, so it does not live at all.
+logic port_wen[CAMPAIGN_RAMS];
+int port_waddr[CAMPAIGN_RAMS];
+logic port_ren[CAMPAIGN_RAMS];
+int port_raddr[CAMPAIGN_RAMS];
+bit port_live[CAMPAIGN_RAMS][PORT_ROWS];
+int port_upset[CAMPAIGN_RAMS][PORT_ROWS];
+
+assign port_wen[RAM_RING_STORE] = u_dut.u_rng.u_store.ram_wen;
+assign port_waddr[RAM_RING_STORE] = int'(u_dut.u_rng.u_store.ram_waddr);
+assign port_ren[RAM_RING_STORE] = u_dut.u_rng.u_store.ram_ren;
+assign port_raddr[RAM_RING_STORE] = int'(u_dut.u_rng.u_store.ram_raddr);
+assign port_wen[RAM_KEY_QUEUE] = u_dut.u_act.u_queue.u_key_ram.ram_wen;
+assign port_waddr[RAM_KEY_QUEUE] = int'(u_dut.u_act.u_queue.u_key_ram.ram_waddr);
+assign port_ren[RAM_KEY_QUEUE] = u_dut.u_act.u_queue.u_key_ram.ram_ren;
+assign port_raddr[RAM_KEY_QUEUE] = int'(u_dut.u_act.u_queue.u_key_ram.ram_raddr);
+assign port_wen[RAM_WRITE_QUEUE] = u_dut.u_axw.u_wr.u_wq_ram.ram_wen;
+assign port_waddr[RAM_WRITE_QUEUE] = int'(u_dut.u_axw.u_wr.u_wq_ram.ram_waddr);
+assign port_ren[RAM_WRITE_QUEUE] = u_dut.u_axw.u_wr.u_wq_ram.ram_ren;
+assign port_raddr[RAM_WRITE_QUEUE] = int'(u_dut.u_axw.u_wr.u_wq_ram.ram_raddr);
+assign port_wen[RAM_RESP_FLAGS] = u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.ram_wen;
+assign port_waddr[RAM_RESP_FLAGS] = int'(u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.ram_waddr);
+assign port_ren[RAM_RESP_FLAGS] = u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.ram_ren;
+assign port_raddr[RAM_RESP_FLAGS] = int'(u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.ram_raddr);
+assign port_wen[RAM_PARITY_FLAGS] = u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.ram_wen;
+assign port_waddr[RAM_PARITY_FLAGS] = int'(u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.ram_waddr);
+assign port_ren[RAM_PARITY_FLAGS] = u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.ram_ren;
+assign port_raddr[RAM_PARITY_FLAGS] = int'(u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.ram_raddr);
+assign port_wen[RAM_RING_QUEUE] = u_dut.u_axw.u_trk.u_ring_ram.ram_wen;
+assign port_waddr[RAM_RING_QUEUE] = int'(u_dut.u_axw.u_trk.u_ring_ram.ram_waddr);
+assign port_ren[RAM_RING_QUEUE] = u_dut.u_axw.u_trk.u_ring_ram.ram_ren;
+assign port_raddr[RAM_RING_QUEUE] = int'(u_dut.u_axw.u_trk.u_ring_ram.ram_raddr);
+assign port_wen[RAM_SPACE] = u_dut.u_cnt.u_ss.u_copy.ram_wen;
+assign port_waddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_waddr);
+assign port_ren[RAM_SPACE] = u_dut.u_cnt.u_ss.u_copy.ram_ren;
+assign port_raddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_raddr);
+
+function automatic int port_width(input int ram);
+  case (ram)
+    RAM_RING_STORE: return u_dut.u_rng.u_store.WIDTH;
+    RAM_KEY_QUEUE: return u_dut.u_act.u_queue.u_key_ram.WIDTH;
+    RAM_WRITE_QUEUE: return u_dut.u_axw.u_wr.u_wq_ram.WIDTH;
+    RAM_RESP_FLAGS: return u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.WIDTH;
+    RAM_PARITY_FLAGS: return u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.WIDTH;
+    RAM_RING_QUEUE: return u_dut.u_axw.u_trk.u_ring_ram.WIDTH;
+    default: return u_dut.u_cnt.u_ss.u_copy.WIDTH;
+  endcase
+endfunction
 
 // prefetch bank ports
 logic prefetch_wen[4];
@@ -228,6 +297,18 @@ task automatic flip_tracker_bit(input int entry, input int bit_index);
   u_dut.u_axw.u_trk.u_trk_ram.flip_bit(entry, bit_index);
 endtask
 
+task automatic flip_port_bit(input int ram, input int row, input int bit_index);
+  case (ram)
+    RAM_RING_STORE: u_dut.u_rng.u_store.flip_bit(row, bit_index);
+    RAM_KEY_QUEUE: u_dut.u_act.u_queue.u_key_ram.flip_bit(row, bit_index);
+    RAM_WRITE_QUEUE: u_dut.u_axw.u_wr.u_wq_ram.flip_bit(row, bit_index);
+    RAM_RESP_FLAGS: u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.flip_bit(row, bit_index);
+    RAM_PARITY_FLAGS: u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.flip_bit(row, bit_index);
+    RAM_RING_QUEUE: u_dut.u_axw.u_trk.u_ring_ram.flip_bit(row, bit_index);
+    default: u_dut.u_cnt.u_ss.u_copy.flip_bit(row, bit_index);
+  endcase
+endtask
+
 // Position p of the prefetch sits in bank (p + free base bits 4:3) mod 4,
 // row p / 4, so a bank and row give back p.
 function automatic int prefetch_position(input int bank, input int row);
@@ -244,7 +325,9 @@ endfunction
 // Liveness follows the RAM ports. A read ends the life of a record store or
 // write buffer row. The prefetch FIFO and the tracker are also read by the
 // scrub, so only a read of the oldest entry ends a life there, and a chunk
-// that shows up on AW ends the life of its row and every older one.
+// that shows up on AW ends the life of its row and every older one. An upset
+// whose row is written again while it still lives was never read, so it is
+// marked lost and left out of the count.
 always @(posedge clk) begin
   if (campaign_on) begin
     if (s_axis_tvalid && s_axis_tready && s_axis_tlast) record_in_cycle.push_back(cycle);
@@ -253,6 +336,7 @@ always @(posedge clk) begin
     if (u_dut.u_rbuf.u_store.ram_wen) begin
       int row;
       row = int'(u_dut.u_rbuf.u_store.ram_waddr);
+      if (store_hit[row] && store_live[row]) upsets[store_upset[row]].lost_cycle = cycle;
       store_live[row] = 1'b1;
       store_hit[row] = 1'b0;
       store_owner[row] = store_writes < record_of_beat.size() ? record_of_beat[store_writes] : -1;
@@ -262,8 +346,23 @@ always @(posedge clk) begin
     if (u_dut.u_axw.u_wr.u_wb_ram.ram_ren)
       wbuf_live[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_raddr)] = 1'b0;
     if (u_dut.u_axw.u_wr.u_wb_ram.ram_wen) begin
-      wbuf_live[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_waddr)] = 1'b1;
-      wbuf_hit[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_waddr)] = 1'b0;
+      int row;
+      row = int'(u_dut.u_axw.u_wr.u_wb_ram.ram_waddr);
+      if (wbuf_hit[row] && wbuf_live[row]) upsets[wbuf_upset[row]].lost_cycle = cycle;
+      wbuf_live[row] = 1'b1;
+      wbuf_hit[row] = 1'b0;
+    end
+
+    for (int ram = FIRST_PORT_RAM; ram < CAMPAIGN_RAMS; ram++) begin
+      if (port_ren[ram]) port_live[ram][port_raddr[ram]%PORT_ROWS] = 1'b0;
+      if (port_wen[ram]) begin
+        int row;
+        row = port_waddr[ram] % PORT_ROWS;
+        if (port_upset[ram][row] >= 0 && port_live[ram][row])
+          upsets[port_upset[ram][row]].lost_cycle = cycle;
+        port_upset[ram][row] = -1;
+        port_live[ram][row] = !(port_ren[ram] && port_raddr[ram] == port_waddr[ram]);
+      end
     end
 
     for (int bank = 0; bank < 4; bank++) begin
@@ -338,10 +437,31 @@ task automatic read_campaign(input string dir);
   planned_bit.delete();
   file = $fopen({dir, "/campaign.txt"}, "r");
   if (file == 0) $fatal(1, "cannot open %s/campaign.txt", dir);
+  for (int target = 0; target < CAMPAIGN_RAMS; target++) target_sources[target].delete();
   while ($fgets(line, file) > 0) begin
     if (line.len() < 2 || line.getc(0) == "#") continue;
+    if (line.substr(0, 5) == "target") begin
+      if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
+      for (int field = 0; field < 3; field++) begin
+        void'(split_word(line, word, rest));
+        line = rest;
+        if (field == 1) void'($sscanf(word, "%d", number));
+        if (field == 2 && (number >= CAMPAIGN_RAMS || word != ram_names[number]))
+          $fatal(1, "%s/campaign.txt: target %0d is %s, the bench knows no such target", dir,
+                 number, word);
+      end
+      while (split_word(line, word, rest) != 0) begin
+        int source;
+        line = rest;
+        void'($sscanf(word, "%d", source));
+        target_sources[number].push_back(source);
+      end
+      continue;
+    end
     if ($sscanf(line, "upset %d %d %d %d", beat, ram, pick, bit_pick) != 4)
       $fatal(1, "%s/campaign.txt: bad line %s", dir, line);
+    if (ram >= CAMPAIGN_RAMS || target_sources[ram].size() == 0)
+      $fatal(1, "%s/campaign.txt: upset in target %0d without sources", dir, ram);
     planned_beat.push_back(beat);
     planned_ram.push_back(ram);
     planned_pick.push_back(pick);
@@ -367,6 +487,7 @@ task automatic read_campaign(input string dir);
     record_address.push_back(address);
     record_beats.push_back(beats);
     record_context.push_back(context_number);
+    record_of_sequence[sequence_number] = records;
     record_of_id[read_id] = records;
     for (int field = 0; field < 6; field++) begin
       void'(split_word(line, word, rest));
@@ -476,6 +597,7 @@ task automatic inject(input int number, output bit done);
   upset.entry = -1;
   upset.owner = -1;
   upset.cycle = cycle;
+  upset.lost_cycle = 0;
   done = 1'b0;
   case (upset.ram)
     RAM_BARCODE: begin
@@ -524,14 +646,21 @@ task automatic inject(input int number, output bit done);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
       upset.bit_index = PREFETCH_LOW_BIT + bit_pick % (PREFETCH_HIGH_BIT - PREFETCH_LOW_BIT + 1);
     end
-    default: begin
+    RAM_TRACKER: begin
       for (int index = TRACKER_HEAD_MARGIN; index < tracker_queue.size(); index++)
         if (!tracker_hit[tracker_queue[index]]) candidates.push_back(tracker_queue[index]);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
       upset.bit_index = bit_pick % tracker_width;
     end
+    default: begin
+      for (int row = 0; row < PORT_ROWS; row++)
+        if (port_live[upset.ram][row] && port_upset[upset.ram][row] < 0) candidates.push_back(row);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = bit_pick % port_width(upset.ram);
+    end
   endcase
   if (upset.entry < 0) return;
+  upset.index_code = upset.ram == RAM_BARCODE ? (upset.table_sel << 10) | upset.entry : upset.entry;
 
   case (upset.ram)
     RAM_BARCODE, RAM_PAIR: begin
@@ -549,19 +678,25 @@ task automatic inject(input int number, output bit done);
     RAM_STORE: begin
       flip_store_bit(upset.entry, upset.bit_index);
       store_hit[upset.entry] = 1'b1;
+      store_upset[upset.entry] = upsets.size();
       upset.owner = store_owner[upset.entry];
     end
     RAM_WBUF: begin
       flip_wbuf_bit(upset.entry, upset.bit_index);
       wbuf_hit[upset.entry] = 1'b1;
+      wbuf_upset[upset.entry] = upsets.size();
     end
     RAM_PREFETCH: begin
       flip_prefetch_bit(upset.entry, longint'(u_host.free_base), upset.bit_index);
       prefetch_hit[upset.entry] = 1'b1;
     end
-    default: begin
+    RAM_TRACKER: begin
       flip_tracker_bit(upset.entry, upset.bit_index);
       tracker_hit[upset.entry] = 1'b1;
+    end
+    default: begin
+      flip_port_bit(upset.ram, upset.entry, upset.bit_index);
+      port_upset[upset.ram][upset.entry] = upsets.size();
     end
   endcase
   upsets.push_back(upset);
@@ -590,17 +725,10 @@ endtask
 // before it count, and the scrub has to find what no record met.
 function automatic bit report_matches(input upset_t upset, input report_t report);
   if (report.cycle < upset.cycle || report.cycle >= flush_cycle) return 1'b0;
-  case (upset.ram)
-    RAM_BARCODE:
-    return report.source == 4 && report.index == ((upset.table_sel << 10) | upset.entry);
-    RAM_PAIR: return report.source == 5 && report.index == upset.entry;
-    RAM_CONTEXT: return report.source == 7 && report.index == upset.entry;
-    RAM_COUNTER: return report.source == 8 && report.index == upset.entry;
-    RAM_STORE: return report.source == 1 && report.index == upset.entry;
-    RAM_WBUF: return (report.source == 9 || report.source == 6) && report.index == upset.entry;
-    RAM_PREFETCH: return report.source == 11 && report.index == upset.entry;
-    default: return report.source == 10 && report.index == upset.entry;
-  endcase
+  if (report.index != upset.index_code) return 1'b0;
+  foreach (target_sources[upset.ram][index])
+    if (target_sources[upset.ram][index] == report.source) return 1'b1;
+  return 1'b0;
 endfunction
 
 // a record that met the upset after it went in and was quarantined
@@ -640,7 +768,8 @@ endfunction
 // Each record either lands as the model wrote it or carries a flag: the
 // quarantine outcome on its header, or the corrupt or data parity flag on
 // the completion of its chunk (or of its context, when the corrupt entry
-// named another address).
+// named another address). A ring entry with its entry parity flag set cannot
+// be trusted, so it excuses no record.
 task automatic campaign_results(input int overflow);
   logic [47:0] address;
   logic [47:0] found[$];
@@ -659,8 +788,16 @@ task automatic campaign_results(input int overflow);
   int after_flush;
   int strays;
   bit garbage_flagged;
+  int lost;
+  bit upset_hit[$];
+  int ring_flagged[2];
+  int ring_logged[2];
+  int ring_placed[2];
 
   strays = 0;
+  ring_flagged = '{default: 0};
+  ring_logged = '{default: 0};
+  ring_placed = '{default: 0};
   foreach (record_read_id[record]) begin
     found.push_back('1);
     quarantined.push_back(1'b0);
@@ -672,6 +809,10 @@ task automatic campaign_results(input int overflow);
     logic [47:0] chunk;
     entry = u_host.seen_cpl[index];
     chunk = {entry[79:64], entry[63:32]};
+    if (entry[16+MDK_CPLF_ENTRY_PARITY]) begin
+      ring_flagged[0]++;
+      continue;
+    end
     if (chunk_flags.exists(chunk)) chunk_flags[chunk] |= int'(entry[23:16]);
     else chunk_flags[chunk] = int'(entry[23:16]);
     if (entry[16+MDK_CPLF_CORRUPT]) corrupt_context[int'(entry[15:0])] = 1'b1;
@@ -679,6 +820,10 @@ task automatic campaign_results(input int overflow);
   foreach (u_host.seen_evt[index]) begin
     logic [127:0] entry;
     entry = u_host.seen_evt[index];
+    if (entry[MDK_EVT_ENTRY_PARITY]) begin
+      ring_flagged[1]++;
+      continue;
+    end
     if (entry[7:0] == MDK_EVT_WRITE_ERROR && entry[80])
       parity_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
   end
@@ -801,11 +946,20 @@ task automatic campaign_results(input int overflow);
 
   // upsets found
   flagged = 0;
+  lost = 0;
   per_ram_injected = '{default: 0};
   per_ram_flagged = '{default: 0};
   foreach (upsets[number]) begin
     bit hit;
     hit = 1'b0;
+    upset_hit.push_back(1'b0);
+    if (upsets[number].lost_cycle != 0) begin
+      lost++;
+      $display("campaign lost: %s table %0d row %0d bit %0d injected at cycle %0d, written at %0d",
+               ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
+               upsets[number].bit_index, upsets[number].cycle, upsets[number].lost_cycle);
+      continue;
+    end
     foreach (reports[index]) begin
       if (report_matches(upsets[number], reports[index])) begin
         hit = 1'b1;
@@ -814,6 +968,7 @@ task automatic campaign_results(input int overflow);
     end
     if (!hit) hit = quarantine_matches(upsets[number], quarantined);
     per_ram_injected[upsets[number].ram]++;
+    upset_hit[number] = hit;
     if (hit) begin
       flagged++;
       per_ram_flagged[upsets[number].ram]++;
@@ -822,6 +977,44 @@ task automatic campaign_results(input int overflow);
                ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
                upsets[number].bit_index, upsets[number].cycle);
     end
+  end
+
+  // Every logged ring store upset leaves as an entry with its entry parity
+  // flag, and no entry carries the flag without an upset.
+  foreach (upsets[number]) begin
+    if (upsets[number].ram == RAM_RING_STORE && upsets[number].lost_cycle == 0) begin
+      int ring;
+      ring = upsets[number].entry < RING_CPL_ROWS ? 0 : 1;
+      ring_placed[ring]++;
+      if (upset_hit[number]) ring_logged[ring]++;
+    end
+  end
+  for (int ring = 0; ring < 2; ring++) begin
+    $display("campaign ring %s: %0d entries with the entry parity flag, %0d upsets logged of %0d",
+             ring == 0 ? "completions" : "events", ring_flagged[ring], ring_logged[ring],
+             ring_placed[ring]);
+    if (ring_flagged[ring] < ring_logged[ring] || ring_flagged[ring] > ring_placed[ring])
+      difference($sformatf("%0d ring %s with the entry parity flag for %0d logged of %0d upsets",
+                           ring_flagged[ring], ring == 0 ? "completions" : "events",
+                           ring_logged[ring], ring_placed[ring]));
+  end
+
+  // A key queue report quarantines its record. Sequence 0 also stands for no
+  // record, so such a report names none.
+  foreach (reports[index]) begin
+    int record;
+    if (reports[index].source != SOURCE_KEY_QUEUE || reports[index].cycle >= flush_cycle ||
+        reports[index].sequence_number == 0)
+      continue;
+    if (!record_of_sequence.exists(reports[index].sequence_number)) begin
+      difference($sformatf("key queue report with sequence %0d, which no record has",
+                           reports[index].sequence_number));
+      continue;
+    end
+    record = record_of_sequence[reports[index].sequence_number];
+    if (found[record] !== '1 && !quarantined[record])
+      difference($sformatf("key queue report for record %0d, which landed without quarantine",
+                           record));
   end
 
   if (store_writes != u_stream.beat_count())
@@ -838,15 +1031,33 @@ task automatic campaign_results(input int overflow);
            reports.size(), overflow, not_injected);
   foreach (reports[index]) if (reports[index].cycle >= flush_cycle) after_flush++;
   $display("campaign log: %0d reports read after the flush began, not counted", after_flush);
-  for (int source = 1; source < 16; source++) begin
+  for (int source = 1; source < 32; source++) begin
     int count;
     count = 0;
     foreach (reports[index]) if (reports[index].source == source) count++;
     if (count != 0) $display("campaign log: source %0d reported %0d times", source, count);
   end
-  $display("campaign: %0d of %0d upsets flagged (%0.2f%%)", flagged, upsets.size(),
-           upsets.size() == 0 ? 0.0 : 100.0 * real'(flagged) / real'(upsets.size()));
-  if (upsets.size() == 0) difference("no upset was injected");
+  $display("campaign log: %0d upsets lost to a rewrite before any read, not counted", lost);
+  $display("campaign: %0d of %0d upsets flagged (%0.2f%%)", flagged, upsets.size() - lost,
+           upsets.size() == lost ? 0.0 : 100.0 * real'(flagged) / real'(upsets.size() - lost));
+  if (upsets.size() == lost) difference("no upset was injected");
+endtask
+
+// The space-saving table has no scrub, so every entry is read once through
+// the window, which logs a parity error like an update does.
+task automatic space_sweep();
+  logic [31:0] status;
+  int bad;
+  bad = 0;
+  u_regs.write(MDK_REG_TBL_SEL, 32'(MDK_TBL_SPACE_SAVING));
+  for (int entry = 0; entry < SPACE_ENTRIES; entry++) begin
+    u_regs.write(MDK_REG_TBL_INDEX, 32'(entry));
+    u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ));
+    u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
+    u_regs.read(MDK_REG_TBL_STATUS, status);
+    if (status[1]) bad++;
+  end
+  $display("campaign log: %0d space-saving entries read bad through the window", bad);
 endtask
 
 task automatic campaign_counters();
@@ -893,6 +1104,10 @@ task automatic run_campaign(input string dir);
   u_regs.play({dir, "/csr.txt"});
   u_regs.write(REG_FREE_PROD, 32'(free_entries));
   prefetch_next = 0;
+  foreach (port_upset[ram, row]) begin
+    port_upset[ram][row] = -1;
+    port_live[ram][row] = 1'b0;
+  end
   campaign_on = 1'b1;
   fork
     pop_reports();
@@ -907,6 +1122,7 @@ task automatic run_campaign(input string dir);
   slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
   show_overflow("after the stream");
   repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
+  space_sweep();
   show_overflow("before the flush");
 
   // A flush is refused unless the block is idle, and a context scrub finding in
