@@ -318,57 +318,128 @@ did meet.
 Upset campaign
 --------------
 
-The campaign counts how many single-bit upsets in RAM contents the block
-flags under traffic. Each campaign folder holds 3,000 records in one of four
-read structures, with profiles that flag or send to undetermined but never
-drop, no malformed record, write responses after 50 to 768 cycles and
-random ready. Dropped and malformed records are left out because their
-record store and write buffer rows are never read out. The folder lists 252
-upsets drawn from its seed, each a stream beat between 5 and 98 percent of
-the stream, a RAM and two random numbers. When the stream reaches the beat,
-the bench picks the RAM's entry and bit with those numbers among the targets
-of that cycle and flips the bit through the RAM model's ``flip_bit`` hook at
-a falling clock edge.
+The campaign counts how many single-bit upsets in RAM and register file
+contents the block flags under traffic. Each campaign folder holds 3,000
+records in one of four read structures, with profiles that flag or send to
+undetermined but never drop, no malformed record, write responses after 50
+to 768 cycles and random ready. Dropped and malformed records are left out
+because their record store and write buffer rows are never read out. The
+folder lists 280 upsets drawn from its seed, each a stream beat between 5 and
+98 percent of the stream, a target and two random numbers. When the stream
+reaches the beat, the bench picks the target's entry and bit with those
+numbers among the live rows of that cycle and flips the bit through the RAM
+model's ``flip_bit`` hook at a falling clock edge.
 
-============== ============================================ ====== =========
-RAM            targets                                      bits   share
-============== ============================================ ====== =========
-barcode tables every bucket of the four tables              124    22 %
-pair table     every bucket                                 238    10 %
-contexts       entries 0 to 4,095                           67     16 %
-counters       rows 0 to 4,095                              77     16 %
-record store   rows written and not read since              288    14 %
-write buffer   rows written and not read since              288    10 %
-prefetch FIFO  rows that hold a chunk, except the 2 oldest  41     6 %
-burst tracker  entries that hold an outstanding burst or a  117    6 %
-               completion, except the oldest
-============== ============================================ ====== =========
+Every RAM and register file instance of the design is a target. The
+instances are under ``tb_top.u_dut``.
 
-The bits are every data and parity bit of an entry. Prefetch rows use bits 7
-to 47, which hold the chunk address and its parity. The bench follows the
-RAM ports to know which rows are targets. A read ends the life of a record
-store or write buffer row. The prefetch FIFO and the tracker are also read by
-the scrub, so there only a read of the oldest entry ends its life, and a
-prefetch row also ends when its chunk, or a younger one, appears on AW. The
-list of live tracker entries is cut to the host's unanswered bursts plus 4,
-so that an entry that retires without a read drops out. An entry that holds an upset that has not
-been logged or rewritten is not chosen again, because a second upset in the
-same byte would cancel the first. A bucket is never rewritten under traffic,
-so it takes at most one upset per run.
+=============== =================================== ============ ===== ========= ======= ========
+target          instance                            live rows    bits  stored    share   sources
+                                                                       bits
+=============== =================================== ============ ===== ========= ======= ========
+barcode         ``u_bcm.gen_table[0..3].u_table``   every bucket 124   507,904   21.4 %  4
+                ``.u_ram``
+pair            ``u_pair.u_ram``                    every bucket 238   243,712   11.9 %  5
+context         ``u_ctx.u_entries``                 0 to 4,095   68    278,528   13.1 %  7
+counter         ``u_cnt.u_rows``                    0 to 4,095   77    315,392   14.5 %  8
+store           ``u_rbuf.u_store``                  (a)          288   73,728    5.7 %   1
+wbuf            ``u_axw.u_wr.u_wb_ram``             (a)          288   36,864    4.3 %   9, 6
+prefetch        ``u_ctx.u_prefetch.gen_bank[0..3]`` (b)          41    16,384    3.6 %   11
+                ``.u_bank``
+tracker         ``u_axw.u_trk.u_trk_ram``           (c)          117   29,952    4.1 %   10
+ringstore       ``u_rng.u_store``                   (d)          127   2,032     3.1 %   16
+keyqueue        ``u_act.u_queue.u_key_ram``         (d)          48    3,072     3.1 %   17
+writequeue      ``u_axw.u_wr.u_wq_ram``             (d)          40    320       3.0 %   18
+respflags       ``u_axw.u_trk.u_resp_flags``        (d)          16    256       3.0 %   19
+                ``.u_flag_ram``
+parityflags     ``u_axw.u_trk.u_parity_flags``      (d)          16    256       3.0 %   19
+                ``.u_flag_ram``
+ringqueue       ``u_axw.u_trk.u_ring_ram``          (d)          25    400       3.0 %   20
+spacesaving     ``u_cnt.u_ss.u_copy``               (d)          90    5,760     3.2 %   15
+=============== =================================== ============ ===== ========= ======= ========
 
-An upset counts as flagged when the error log holds an entry with its source
-and index, read after the injection and before the chunk flush at the end
-(source 4 with the table and bucket, 5, 7, 8, 1 for the record store, 6 or 9
-for the write buffer, 11 with the prefetch position, 10 with the tracker
-entry), or when a record that met the upset after it went in was
-quarantined: the record whose beat the record store row holds, a record
-whose lookup reads the bucket, or a record of the context. Reports read
-after the flush began do not count, because the flush reads every context
-entry and prefetch row, and the scrub has to find every upset that no record
-meets. The register driver pops the log throughout the run and reads the
-status register only every 64 cycles while it waits, so that the log does
-not overflow behind a tight poll. Every upset that is not flagged is printed
-with its RAM, table, row, bit and injection cycle.
+Every target takes 3 percent of the upsets, and the remaining 55 percent are
+divided in proportion to stored bits (rows times width of this revision). A
+share in proportion to bits alone would leave the seven small register files
+with about one upset in a hundred between them. The bits are every data and
+parity bit of an entry, taken from the instance's ``WIDTH`` at run time, so
+parity columns added to a register file become targets without a change to
+the bench. Prefetch rows use bits 7 to 47, which hold the chunk address and
+its parity. The barcode and prefetch targets pick one of their four
+instances with the entry.
+
+The bench follows the RAM ports to know which rows are live.
+
+a. A record store or write buffer row lives from a write until the next read
+   of it.
+b. A prefetch row lives while it holds a chunk, except the 2 oldest. The FIFO
+   is also read by the scrub, so only a read of the oldest entry ends a life,
+   and a row also ends when its chunk, or a younger one, appears on AW.
+c. A tracker entry lives while it holds an outstanding burst or a completion,
+   except the oldest. Only a read of the oldest entry ends a life, and the
+   list is cut to the host's unanswered bursts plus 4, so that an entry that
+   retires without a read drops out.
+d. A register file row lives from a write until the next read of it. A row
+   that is written and read on the same edge does not live, because the
+   writer takes that entry from its bypass copy and the register file does
+   not return it. Rows that are read in every cycle (the head of the write
+   queue, the ring write queue and the flag stores) therefore live only until
+   they reach the head.
+
+An entry that holds an upset that has not been logged or rewritten is not
+chosen again, because a second upset in the same byte would cancel the first.
+A bucket is never rewritten under traffic, so it takes at most one upset per
+run. An upset whose row is written again while the row still lives was never
+read, so no check could see it and no byte of it left the block. Such an
+upset is printed as lost, with its location and the cycle of the write, and
+is left out of both the flagged and the placed count.
+
+An upset counts as flagged when the error log holds an entry with one of its
+target's sources and its index, read after the injection and before the
+chunk flush at the end, or when a record that met the upset after it went in
+was quarantined (the record whose beat the record store row holds, a record
+whose lookup reads the bucket, or a record of the context). The index is the
+table in bits 11:10 and the bucket for the barcode tables, the prefetch
+position for the prefetch FIFO and the row or entry for every other target.
+The model writes each target's sources into the folder's ``campaign.txt``,
+and the bench stops on a folder whose target names differ from its own.
+Reports read after the flush began do not count, because the flush reads
+every context entry and prefetch row, and the scrub has to find every upset
+that no record meets. The register driver pops the log throughout the run
+and reads the status register only every 64 cycles while it waits, so that
+the log does not overflow behind a tight poll. Every upset that is not
+flagged is printed with its target, table, row, bit and injection cycle.
+
+The specification gives each new target an outcome beyond its log entry, and
+the bench checks them as follows.
+
+=============== ================================== ===================================
+target          outcome                            check
+=============== ================================== ===================================
+ringstore       the entry is written to its ring   completions with flag 4 must number
+                with completion flag 4 or event    at least the logged upsets of rows
+                word 0 bit 24 set                  0 to 7 and at most the upsets
+                                                   placed there, and likewise events
+                                                   with bit 24 for rows 8 to 11
+keyqueue        the record is quarantined and      a source 17 report with a nonzero
+                takes no space-saving update       sequence must name a record that
+                                                   landed quarantined
+writequeue      the burst writes no changed byte   every record must land as the
+                and its chunk's completion         model wrote it or in a flagged
+                carries the data parity flag       chunk (below)
+respflags,      the chunk's completion carries     as for the write queue
+parityflags     error flags conservatively
+ringqueue       logged only                        none beyond the log
+spacesaving     logged with the entry              none beyond the log
+=============== ================================== ===================================
+
+The space-saving update that a quarantined record must not make is not
+checked, because quarantine depends on timing and the model's table assumes
+none. The exact AW and W traffic of a burst whose write queue entry failed is
+left to the design. A ring entry with flag 4 or bit 24 set cannot be
+trusted, so it excuses no record. The space-saving table has no scrub, so
+the bench reads all 64 entries through the table window before the flush,
+and a window read logs a parity error (source 15) like an update does.
 
 ``SCRUB_CTRL`` is written with ``INTERVAL`` 0. After the last beat the run
 bit is cleared, and the bench waits 36,768 cycles, two context passes and
@@ -383,21 +454,78 @@ another address. A quarantined header whose read identifier took an upset
 can carry the identifier of another record, so it is set aside as a flagged
 copy when that record is found elsewhere. A header found with one read
 identifier bit changed stands for the missing record and must carry a flag as
-above. A record that is not found passes only when there are at least as many such copies as missing records, or some
-flagged chunk holds words that no found record covers. A run fails on any other
-record, and on ``RECORDS_IN`` not matching the model or not equal to the sum
-of the outcome counters.
+above. A record that is not found passes only when there are at least as many
+such copies as missing records, or some flagged chunk holds words that no
+found record covers. A run fails on any other record, and on ``RECORDS_IN``
+not matching the model or not equal to the sum of the outcome counters.
 
-The W parity assertion of the manager checker fails whenever a write buffer
-row carries an upset, because the block sends the stored parity on. Campaign
-runs therefore continue past failed assertions, and the make target fails a
-run on any failed assertion other than that one.
+Some checkers fail by design when an upset leaves the block. The W parity
+assertion of the manager checker (``a_w_parity``) fails whenever a write
+buffer row carries an upset, because the block sends the stored parity on,
+and the ring checker's ``a_cpl_order`` and ``a_evt_order`` fail when a ring
+store entry is written changed or with its entry parity flag. Campaign runs
+therefore continue past failed assertions, and the make target fails a run on
+any failed assertion other than these three.
 
-``make test-campaign`` runs 8 folders (seeds 1 to 8), prints every miss,
-the flagged count per RAM and the total, and fails when fewer than 2,000
-upsets were injected or fewer than 99.5 percent of them were flagged. An
-upset whose RAM has no target for 5,000 cycles is not placed and is left out
-of the count, so the folders plan 2,016 upsets.
+``make test-campaign`` runs 8 folders (seeds 1 to 8), prints every miss and
+every lost upset, the flagged count per target and the total, and fails when
+fewer than 2,000 upsets were placed or fewer than 99.5 percent of them were
+flagged. An upset whose target has no live row for 5,000 cycles is not placed
+and is left out of the count, so the folders plan 2,240 upsets.
+
+Campaign results
+~~~~~~~~~~~~~~~~
+
+=============================== ================ ==============================
+tree                            runs             result
+=============================== ================ ==============================
+before the new targets          campaign-1 to -8 2,012 of 2,016 flagged
+(eight targets, 252 upsets a                     (99.80 %), every run passes
+folder)
+this tree (15 targets), RTL     campaign-1 and   both stopped by hand at cycle
+without parity in the new       campaign-2       296,765 and 312,517, before
+register files                                   the block went idle
+=============================== ================ ==============================
+
+On the RTL without parity in the new register files, an upset in the write
+path derails the W channel early in each run (``a_w_data`` of the manager's
+order checker fails in every cycle from cycle 20,864 of campaign-1 and 12,440
+of campaign-2), and neither run reaches its results. This is the expected
+outcome for register files that carry no parity, and it gives no flagged
+share.
+
+The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
+to ``9k`` with the data byte in the low 8 bits and its odd parity in the top
+bit. The four misses of the eight-target campaign come back unchanged when
+seeds 1, 5 and 6 of that tree are run again.
+
+========== ========= ====================================================
+run        row, bit  diagnosis
+========== ========= ====================================================
+campaign-1 110, 279  Bit 0 of lane 31 (data bit 0 of byte 31) of a record
+                     data beat. The row was read 74 cycles after the
+                     upset, and the beat left on W one cycle later with
+                     the stored parity, which ``a_w_parity`` rejected.
+                     Ten write buffer rows with upsets were read within
+                     110 cycles around it, and the run lost 8 reports to
+                     log overflow, so the missing source 9 report may be
+                     one of them. The ports do not show whether the read
+                     stage found the lane. The record comparison found no
+                     changed record outside a flagged chunk, so the
+                     changed byte did not leave the block unflagged in
+                     this run.
+campaign-5 126, 111  Bit 3 of lane 12 (context bits 7:0) of a header row.
+campaign-6 124, 119  Bit 2 of lane 13 (context bits 15:8) of a header row.
+campaign-6 108, 115  Bit 7 of lane 12 of a header row.
+========== ========= ====================================================
+
+In a record's first beat the read stage replaces lanes 12 to 14 with the
+final context and outcome and fresh parity, and it does not check the stored
+lanes, because they are never sent. The three header misses are therefore
+upsets of bits that no check reads and that never leave the block. No W
+parity failure followed their reads, and no byte of them reached host
+memory. They stay in the count as misses, because the bench draws bits from
+the whole row.
 
 Unit testbenches
 ----------------
