@@ -25,12 +25,36 @@ TRACKER_PASS = 1024
 
 # campaign
 CAMPAIGN_RECORDS = 3000
-CAMPAIGN_UPSETS = 252
-CAMPAIGN_RAMS = ("barcode", "pair", "context", "counter", "store", "wbuf", "prefetch", "tracker")
-CAMPAIGN_WEIGHTS = (22, 10, 16, 16, 14, 10, 6, 6)
-# In the campaign of seed 3, upset 23 (write buffer, stream beat 4428) changes
-# a data byte of record 385, and upset 27 (tracker, beat 4916) flips bit 36 of
-# the address in the entry of that record's burst. The replay stops after it.
+CAMPAIGN_UPSETS = 280
+
+# Each target has its stored bits and the error log sources that report it.
+# Every target gets CAMPAIGN_FLOOR of the upsets and the rest is shared by
+# stored bits, so the small register files still see a few dozen upsets.
+CAMPAIGN_TARGETS = (
+    ("barcode", 4 * 1024 * 124, (4,)),
+    ("pair", 1024 * 238, (5,)),
+    ("context", 4096 * 68, (7,)),
+    ("counter", 4096 * 77, (8,)),
+    ("store", 256 * 288, (1,)),
+    ("wbuf", 128 * 288, (9, 6)),
+    ("prefetch", 256 * 64, (11,)),
+    ("tracker", 256 * 117, (10,)),
+    ("ringstore", 16 * 127, (16,)),
+    ("keyqueue", 64 * 48, (17,)),
+    ("writequeue", 8 * 40, (18,)),
+    ("respflags", 16 * 16, (19,)),
+    ("parityflags", 16 * 16, (19,)),
+    ("ringqueue", 16 * 25, (20,)),
+    ("spacesaving", 64 * 90, (15,)),
+)
+CAMPAIGN_FLOOR = 0.03
+CAMPAIGN_RAMS = tuple(name for name, _, _ in CAMPAIGN_TARGETS)
+# The replay keeps the plan of the first campaign, eight targets with fixed
+# weights: in its folder of seed 3, upset 23 (write buffer, stream beat 4428)
+# changes a data byte of record 385, and upset 27 (tracker, beat 4916) flips
+# bit 36 of the address in the entry of that record's burst. The replay stops
+# after it.
+REPLAY_PLAN = (252, (22, 10, 16, 16, 14, 10, 6, 6))
 REPLAY_UPSETS = 27
 CAMPAIGN_SHAPES = (
     [(TEMPLATE, 151), (INDEX, 10), (INDEX, 10), (TEMPLATE, 151)],
@@ -379,7 +403,7 @@ def campaign_profiles(rng, lengths):
     return profiles
 
 
-def kind_campaign(scenario):
+def kind_campaign(scenario, upsets=CAMPAIGN_UPSETS, shares=None):
     rng = scenario.rng
     shape = CAMPAIGN_SHAPES[scenario.seed % len(CAMPAIGN_SHAPES)]
     config = scenario.configure(shape, cpl_log2=12, evt_log2=10)
@@ -393,11 +417,9 @@ def kind_campaign(scenario):
     if block.totals.dropped or block.totals.malformed:
         raise ValueError("the campaign must write every record")
     beats = len(scenario.beats)
-    weights = [weight / sum(CAMPAIGN_WEIGHTS) for weight in CAMPAIGN_WEIGHTS]
-    rams = rng.choice(len(CAMPAIGN_RAMS), CAMPAIGN_UPSETS, p=weights)
-    at = sorted(int(value) for value in rng.integers(beats // 20, beats * 49 // 50,
-                                                     CAMPAIGN_UPSETS))
-    picks = rng.integers(0, 1 << 31, (CAMPAIGN_UPSETS, 2))
+    rams = rng.choice(len(CAMPAIGN_RAMS), upsets, p=shares or campaign_shares())
+    at = sorted(int(value) for value in rng.integers(beats // 20, beats * 49 // 50, upsets))
+    picks = rng.integers(0, 1 << 31, (upsets, 2))
     scenario.campaign = [(beat, int(ram), int(pick), int(bit))
                          for beat, ram, (pick, bit) in zip(at, rams, picks)]
     scenario.extra_run.update(campaign=1, campaign_tail=2 * ENTRY_PASS + 4000,
@@ -405,8 +427,17 @@ def kind_campaign(scenario):
 
 
 def kind_campaign_replay(scenario):
-    kind_campaign(scenario)
+    upsets, weights = REPLAY_PLAN
+    shares = [weight / sum(weights) for weight in weights]
+    shares += [0.0] * (len(CAMPAIGN_TARGETS) - len(weights))
+    kind_campaign(scenario, upsets, shares)
     scenario.campaign = scenario.campaign[:REPLAY_UPSETS]
+
+
+def campaign_shares():
+    bits = [stored for _, stored, _ in CAMPAIGN_TARGETS]
+    rest = 1 - CAMPAIGN_FLOOR * len(bits)
+    return [CAMPAIGN_FLOOR + rest * stored / sum(bits) for stored in bits]
 
 
 def kind_mixed_setup(scenario, config):
@@ -429,7 +460,10 @@ def scenario_barcodes(rng, length):
 
 def write_campaign(scenario, out):
     block = scenario.block
-    lines = ["# upsets: beat ram pick bit; rams %s" % " ".join(CAMPAIGN_RAMS)]
+    lines = ["# targets: number name sources"]
+    lines += ["target %d %s %s" % (number, name, " ".join(str(source) for source in sources))
+              for number, (name, _, sources) in enumerate(CAMPAIGN_TARGETS)]
+    lines += ["# upsets: beat ram pick bit"]
     lines += ["upset %d %d %d %d" % upset for upset in scenario.campaign]
     write_lines(os.path.join(out, "campaign.txt"), lines)
 
