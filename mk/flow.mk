@@ -29,6 +29,7 @@ synth-units: $(addprefix synth-unit-,$(MDK_UNITS))
 
 $(addprefix synth-unit-,$(MDK_UNITS)): synth-unit-%: mdk-platform-check
 	rm -rf $(MDK_UNITS_DIR)/$*
+	mkdir -p $(MDK_UNITS_DIR)
 	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* synth \
 		> $(MDK_UNITS_DIR)-$*.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*.log; exit 1; }
 	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* run \
