@@ -14,6 +14,9 @@ AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign 
 AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:13 tracker:43 \
 	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72 wq_upset:83 flag_upset:89 ring_q_upset:97 \
 	tracker_parity:101
+# runs that fail on the current RTL, each a listed known issue of the README
+AXW_KNOWN_RUNS := wq_double:83
+
 RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 events:79
 
 # the ring unit alone, with entries upset in its store
@@ -45,6 +48,13 @@ $(AXW_BIN): $(AXW_RTL) $(AXW_DV) $(wildcard rtl/include/*.vh)
 
 test-axw: $(AXW_BIN)
 	$(foreach run,$(AXW_RUNS),$(call axw_run,$(run),$(AXW_DIR)))
+	@for run in $(AXW_KNOWN_RUNS); do \
+		name=$${run%%:*}; seed=$${run##*:}; \
+		if $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$name \
+			> $(AXW_DIR)/$$name-$$seed.log 2>&1 && grep -q "TEST PASSED" $(AXW_DIR)/$$name-$$seed.log; \
+		then echo "$$name-$$seed: known issue, now passes"; \
+		else echo "$$name-$$seed: known issue, still fails"; fi; \
+	done
 	@echo "test-axw: PASS"
 
 $(RNG_BIN): $(RNG_RTL) $(RNG_DV) $(wildcard rtl/include/*.vh)

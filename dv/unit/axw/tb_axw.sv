@@ -55,6 +55,7 @@ module tb_axw;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
   int                           cfg_wq_flips;
+  bit                           cfg_wq_double;
   int                           cfg_trk_addr_bit;
   bit                           cfg_flip_parity_bursts;
   int                           cfg_flag_flips;
@@ -585,6 +586,7 @@ module tb_axw;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
     cfg_wq_flips = 0;
+    cfg_wq_double = 0;
     cfg_trk_addr_bit = TRK_ADDR_BIT;
     cfg_flip_parity_bursts = 0;
     cfg_flag_flips = 0;
@@ -727,6 +729,14 @@ module tb_axw;
         cfg_p_w = 30;
         cfg_p_berr = 2;
         cfg_wq_flips = 12;
+      end
+      // Both copies of the beat count of one record entry take an upset in
+      // the same bit, and W must still carry the length that AW announced.
+      "wq_double": begin
+        cfg_records = 200;
+        cfg_p_w = 30;
+        cfg_wq_flips = 1;
+        cfg_wq_double = 1;
       end
       // The host leaves a small completion ring full for long stretches, so
       // retirement lags the responses by more than a flag row.
@@ -1484,13 +1494,17 @@ module tb_axw;
         wq_owner[row] = wq_record_pushes;
         wq_record_pushes++;
       end
-      if (cfg_wq_flips > 0 && chance(wq_random, 15)) begin
-        automatic int flip = int'(wq_random.next() % WQ_ROW_BITS);
+      if (cfg_wq_flips > 0 && chance(wq_random, 15) &&
+          (!cfg_wq_double || u_axw.u_wr.wq_kind == 2'd0)) begin
+        // beat count bit 0 of the first copy (row bit 0), and with
+        // cfg_wq_double of the second as well (row bit 9)
+        automatic int flip = cfg_wq_double ? 0 : int'(wq_random.next() % WQ_ROW_BITS);
         fork
           begin
             @(negedge clk);
             if (4'(u_axw.u_wr.wq_wr_ptr - u_axw.u_wr.wq_rd_ptr) >= 4'd2 && cfg_wq_flips > 0) begin
               automatic int id = wq_owner[row];
+              if (cfg_wq_double) u_axw.u_wr.u_wq_ram.flip_bit(row, 9);
               u_axw.u_wr.u_wq_ram.flip_bit(row, flip);
               expect_rf_report(MDK_ERR_WRITE_QUEUE, row);
               if (id >= 0) begin
