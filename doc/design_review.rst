@@ -368,7 +368,8 @@ with a test that fails on the current RTL.
        full rate that match no barcode) while the host reads the space-saving
        table. The write, key load, search, check and decision of consecutive
        updates take every cycle in which a window read may start, so
-       ``TBL_STATUS.BUSY`` stays set until the records stop.
+       ``TBL_STATUS.BUSY`` stays set for as long as every slot carries an
+       update.
      - low
      - Open. The window read needs a start cycle within a bounded wait, for
        example with a check of the one entry read that does not use the
