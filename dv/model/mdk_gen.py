@@ -6,19 +6,20 @@ import sys
 
 import numpy as np
 
-from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, TEMPLATE, UMI,
-                       UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile, RunConfig,
-                       SpaceSaving, with_phase)
+from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, SPACE_ENTRIES,
+                       TEMPLATE, UMI, UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile,
+                       RunConfig, SpaceSaving, pair_key, with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
-from mdk_tables import BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, pack_bases
+from mdk_tables import (BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, half_lengths,
+                        pack_bases)
 
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
-         "space_upset", "parity_malformed", "ring_load", "tracker_limit")
+         "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -432,7 +433,8 @@ def write_test(scenario, out):
         pauses.append("%x %s" % (beats, name))
     if pauses:
         write_lines(os.path.join(out, "restructure.txt"), pauses)
-    if any(scenario.extra_run.get(name) for name in ("space_watch", "space_clear")):
+    if any(scenario.extra_run.get(name) for name in ("space_watch", "space_clear",
+                                                     "space_compare")):
         states = ["# epoch entry window words 0 to 2, every state in order"]
         for epoch, entries in enumerate(block.space.history):
             for entry, history in enumerate(entries):
@@ -1237,6 +1239,101 @@ def kind_space_saving(scenario):
         raise ValueError("the table must be full and past its first minimum")
 
 
+# space-saving keys that share one search signature
+# The table used to find a key by a 12-bit fold of its four half keys (half 1A
+# as it is, 1B, 2A and 2B rotated left by 3, 5 and 9 bits) and spent a cycle on
+# each extra entry with the same fold. Index read 1 is held constant, and each
+# change of a base in half 2A is matched by the same change of the base of half
+# 2B that lands on the same folded bits, so every key folds to one value.
+
+SIGNATURE_TURNS = (0, 3, 5, 9)
+HALF_MASK = 0xFFF
+COLLIDE_KEYS = 256
+COLLIDE_RECORDS = 6000
+COLLIDE_FLOOR = 95
+
+
+def old_signature(key):
+    folded = 0
+    for number, turn in enumerate(SIGNATURE_TURNS):
+        half = (key >> (12 * number)) & HALF_MASK
+        folded ^= ((half << turn) | (half >> (12 - turn))) & HALF_MASK
+    return folded
+
+
+def partner_bases(length):
+    # base j of half A moves bits 2j+5 of the fold, and base k of half B bits 2k+9
+    length_a, length_b = half_lengths(length)
+    pairs = []
+    for base_a in range(length_a):
+        base_b = (base_a + 4) % 6
+        if base_b < length_b:
+            pairs.append((base_a, length_a + base_b))
+    return pairs
+
+
+def colliding_reads(root, count):
+    pairs = partner_bases(len(root))
+    if 4 ** len(pairs) < count:
+        raise ValueError("%d bases of index read 2 give fewer than %d keys" % (len(root), count))
+    reads = []
+    for number in range(count):
+        read = list(root)
+        for place, (base_a, base_b) in enumerate(pairs):
+            change = (number >> (2 * place)) & 3
+            read[base_a] ^= change
+            read[base_b] ^= change
+        reads.append(tuple(read))
+    return reads
+
+
+class CollideBlock(Block):
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.space = TracedSpace()
+
+
+def kind_space_collide(scenario):
+    rng = scenario.rng
+    scenario.block_class = CollideBlock
+    config = scenario.configure(SPACE_SHAPE, cpl_log2=13, evt_log2=10)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 12))
+    samples = rng.choice(scenario.build.samples, 8, replace=False)
+    scenario.assign_pairs(0.5, samples, [0])
+    scenario.free_spare = 16
+
+    # index read 1 at distance 3 or more from its barcodes, so every record misses
+    barcodes_1 = [bases for _, bases in scenario.barcode_sets[0]]
+    first = random_barcodes(rng, 10, 1, avoid=barcodes_1)[0]
+    root = tuple(int(base) for base in rng.integers(0, 4, 10))
+    seconds = colliding_reads(root, COLLIDE_KEYS)
+    keys = {pair_key([first, second]) for second in seconds}
+    if len(keys) != COLLIDE_KEYS or len({old_signature(key) for key in keys}) != 1:
+        raise ValueError("the keys do not share one signature")
+
+    # 64 distinct keys fill the table, then a skewed draw gives hits and misses
+    order = [int(number) for number in rng.permutation(COLLIDE_KEYS)]
+    weights = 1.0 / np.arange(1, COLLIDE_KEYS + 1)
+    weights /= weights.sum()
+    picks = order[:SPACE_ENTRIES]
+    picks += [order[int(rank)] for rank in
+              rng.choice(COLLIDE_KEYS, COLLIDE_RECORDS - SPACE_ENTRIES, p=weights)]
+    for pick in picks:
+        reads = [index_calls(rng, first, "exact"), index_calls(rng, seconds[pick], "exact")]
+        scenario.add_record(reads, [ReadPlan(), ReadPlan()])
+
+    scenario.run.update(wlat_min=200, wlat_max=768, rlat_min=200, rlat_max=768)
+    scenario.extra_run.update(space_compare=1, acceptance_floor=COLLIDE_FLOOR)
+    block = scenario.simulate()
+    if any(record.context != scenario.build.undetermined for record in block.records):
+        raise ValueError("a record left the undetermined context")
+    hits = sum(1 for _, _, hit in block.space.trace if hit)
+    misses = len(block.space.trace) - hits
+    if len(block.space.trace) != COLLIDE_RECORDS or min(hits, misses) < COLLIDE_RECORDS // 10:
+        raise ValueError("%d hits and %d misses" % (hits, misses))
+
+
 # space-saving entry upset
 
 class TracedSpace(SpaceSaving):
@@ -1425,6 +1522,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_read_error(scenario)
     elif kind == "space_upset":
         kind_space_upset(scenario)
+    elif kind == "space_collide":
+        kind_space_collide(scenario)
     elif kind == "parity_malformed":
         kind_parity_malformed(scenario)
     elif kind == "ring_load":

@@ -291,6 +291,34 @@ always @(negedge u_host.watch_on) begin
                          u_host.most_outstanding, run_value("tracker_limit", 0)));
 end
 
+// ingress acceptance floor, checked when the phase has settled
+always @(negedge u_host.watch_on) begin
+  if (run_text.exists("acceptance_floor")) check_acceptance_floor();
+end
+
+function automatic void check_acceptance_floor();
+  longint clocks;
+  longint beats;
+  real percent;
+  clocks = closed_clocks;
+  beats = closed_beats;
+  if (first_accept >= 0) begin
+    clocks += last_accept - first_accept + 1;
+    beats += accepted_beats;
+  end
+  if (clocks <= 0) begin
+    difference("acceptance floor: no beat was accepted");
+    return;
+  end
+  percent = 100.0 * real'(beats) / real'(clocks);
+  if (percent < real'(run_value("acceptance_floor", 0)))
+    difference($sformatf("ingress acceptance %0.2f%% is below %0d%%", percent,
+                         run_value("acceptance_floor", 0)));
+  else
+    $display("acceptance floor of %0d%% held at %0.2f%%", run_value("acceptance_floor", 0),
+             percent);
+endfunction
+
 // completion-ring writes against the bursts outstanding
 // Responses come in order, so a queue of the bursts' kinds follows the port.
 bit burst_to_cpl_ring[$];
