@@ -130,6 +130,11 @@ module tb_bcm;
   int           match_counts   [4];
   int           resets;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random script_random = new("script");
+  mdk_tb_random window_random = new("window");
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -177,7 +182,7 @@ module tb_bcm;
   task automatic issue_lookup(input expect_t item, input logic [HALVES_NC_W-1:0] nc,
                               input bit idx_perr);
     longint gap;
-    gap = ($urandom_range(99) < 60 || next_close) ? 0 : longint'($urandom_range(12, 1));
+    gap = (script_random.range(99) < 60 || next_close) ? 0 : longint'(script_random.range(12, 1));
     next_close = 1'b0;
     while (cycle - last_issue < 4 + gap) @(negedge clk);
     prs_idx_valid   <= 1'b1;
@@ -208,7 +213,7 @@ module tb_bcm;
       csr_tbl_req    <= 1'b0;
       csr_scrub_tick <= 1'b0;
       frame_pending = 1'b0;
-      wait_window_ack(frame_read.table_sel, frame_read.bucket, rdata, perr);
+      wait_window_ack(script_random, frame_read.table_sel, frame_read.bucket, rdata, perr);
       check_window_read(frame_read, rdata, perr);
       frames++;
     end
@@ -289,7 +294,7 @@ module tb_bcm;
 
   // Select, index and data stay put until the ack, as the register block
   // holds them, and change afterwards.
-  task automatic wait_window_ack(input int table_sel, input int bucket,
+  task automatic wait_window_ack(input mdk_tb_random stream, input int table_sel, input int bucket,
                                  output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     int waited;
     waited = 0;
@@ -302,13 +307,14 @@ module tb_bcm;
     perr  = bcm_tbl_perr;
     @(negedge clk);
     if (bcm_tbl_ack) $fatal(1, "tb_bcm: window ack longer than one cycle");
-    csr_tbl_sel   <= MDK_TBL_SEL_W'($urandom);
-    csr_tbl_index <= MDK_BC_BKT_W'($urandom);
+    csr_tbl_sel   <= MDK_TBL_SEL_W'(stream.next());
+    csr_tbl_index <= MDK_BC_BKT_W'(stream.next());
     csr_tbl_wdata <= {TBL_DATA_W{1'bx}};
   endtask
 
   // one window command, as the register block issues it
-  task automatic window_access(input bit write, input int table_sel, input int bucket,
+  task automatic window_access(input mdk_tb_random stream, input bit write, input int table_sel,
+                               input int bucket,
                                input logic [TBL_DATA_W-1:0] data,
                                output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     csr_tbl_req   <= 1'b1;
@@ -318,7 +324,7 @@ module tb_bcm;
     csr_tbl_wdata <= data;
     @(negedge clk);
     csr_tbl_req <= 1'b0;
-    wait_window_ack(table_sel, bucket, rdata, perr);
+    wait_window_ack(stream, table_sel, bucket, rdata, perr);
   endtask
 
   task automatic check_window_read(input window_read_t item, input logic [TBL_DATA_W-1:0] rdata,
@@ -342,8 +348,8 @@ module tb_bcm;
       if (window_reads.size() != 0 && !in_reset) begin
         window_busy = 1'b1;
         item = window_reads.pop_front();
-        repeat ($urandom_range(3)) @(negedge clk);
-        window_access(1'b0, item.table_sel, item.bucket, '0, rdata, perr);
+        repeat (window_random.range(3)) @(negedge clk);
+        window_access(window_random, 1'b0, item.table_sel, item.bucket, '0, rdata, perr);
         check_window_read(item, rdata, perr);
         window_busy = 1'b0;
       end
@@ -390,7 +396,7 @@ module tb_bcm;
   task automatic reset_in_traffic();
     logic [TBL_DATA_W-1:0] rdata;
     bit                    perr;
-    repeat ($urandom_range(4, 1)) @(negedge clk);
+    repeat (script_random.range(4, 1)) @(negedge clk);
     #2;
     if (expected.size() == 0) $fatal(1, "tb_bcm: reset test has no record in flight");
     rst_n <= 1'b0;
@@ -408,7 +414,8 @@ module tb_bcm;
     rst_n <= 1'b1;
     in_reset = 1'b0;
     resets++;
-    window_access(1'b0, $urandom_range(3), $urandom_range(MDK_BC_BUCKETS - 1), '0, rdata, perr);
+    window_access(script_random, 1'b0, script_random.range(3),
+                  script_random.range(MDK_BC_BUCKETS - 1), '0, rdata, perr);
     wait_sweep();
     last_issue = cycle;
   endtask
@@ -479,7 +486,7 @@ module tb_bcm;
                            words[2], words[3]);
           data = '0;
           for (int slot = 0; slot < 4; slot++) data[32*slot+:32] = words[slot];
-          window_access(1'b1, table_sel, bucket, data, rdata, perr);
+          window_access(script_random, 1'b1, table_sel, bucket, data, rdata, perr);
         end
         "R": begin
           fields = $fscanf(
