@@ -133,6 +133,11 @@ module tb_pair;
   int           quarantined;
   int           resets;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random script_random = new("script");
+  mdk_tb_random window_random = new("window");
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -183,7 +188,7 @@ module tb_pair;
                               input logic [2*MDK_BC_ID_W-1:0] id, input logic [1:0] one_mm,
                               input bit perr);
     longint gap;
-    gap = ($urandom_range(99) < 60) ? 0 : longint'($urandom_range(12, 1));
+    gap = (script_random.range(99) < 60) ? 0 : longint'(script_random.range(12, 1));
     while (cycle - last_issue < 4 + gap) @(negedge clk);
     bcm_res_valid  <= 1'b1;
     bcm_res_match  <= match;
@@ -217,7 +222,7 @@ module tb_pair;
       csr_tbl_req    <= 1'b0;
       csr_scrub_tick <= 1'b0;
       frame_pending = 1'b0;
-      wait_window_ack(frame_read.bucket, rdata, perr);
+      wait_window_ack(script_random, frame_read.bucket, rdata, perr);
       check_window_read(frame_read, rdata, perr);
       frames++;
     end
@@ -282,8 +287,8 @@ module tb_pair;
 
   // Select, index and data stay put until the ack, as the register block
   // holds them, and change afterwards.
-  task automatic wait_window_ack(input int bucket, output logic [TBL_DATA_W-1:0] rdata,
-                                 output bit perr);
+  task automatic wait_window_ack(input mdk_tb_random stream, input int bucket,
+                                 output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     int waited;
     waited = 0;
     while (!pair_tbl_ack) begin
@@ -294,13 +299,14 @@ module tb_pair;
     perr  = pair_tbl_perr;
     @(negedge clk);
     if (pair_tbl_ack) $fatal(1, "tb_pair: window ack longer than one cycle");
-    csr_tbl_sel   <= MDK_TBL_SEL_W'($urandom);
-    csr_tbl_index <= MDK_BC_BKT_W'($urandom);
+    csr_tbl_sel   <= MDK_TBL_SEL_W'(stream.next());
+    csr_tbl_index <= MDK_BC_BKT_W'(stream.next());
     csr_tbl_wdata <= {TBL_DATA_W{1'bx}};
   endtask
 
   // one window command, as the register block issues it
-  task automatic window_access(input bit write, input int bucket, input logic [TBL_DATA_W-1:0] data,
+  task automatic window_access(input mdk_tb_random stream, input bit write, input int bucket,
+                               input logic [TBL_DATA_W-1:0] data,
                                output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     csr_tbl_req   <= 1'b1;
     csr_tbl_we    <= write;
@@ -309,7 +315,7 @@ module tb_pair;
     csr_tbl_wdata <= data;
     @(negedge clk);
     csr_tbl_req <= 1'b0;
-    wait_window_ack(bucket, rdata, perr);
+    wait_window_ack(stream, bucket, rdata, perr);
   endtask
 
   task automatic check_window_read(input window_read_t item, input logic [TBL_DATA_W-1:0] rdata,
@@ -327,8 +333,8 @@ module tb_pair;
   task automatic foreign_request();
     csr_tbl_req   <= 1'b1;
     csr_tbl_we    <= 1'b0;
-    csr_tbl_sel   <= ($urandom_range(1) != 0) ? MDK_TBL_SPACE_SAVING : MDK_TBL_BC2B;
-    csr_tbl_index <= MDK_BC_BKT_W'($urandom);
+    csr_tbl_sel   <= (window_random.range(1) != 0) ? MDK_TBL_SPACE_SAVING : MDK_TBL_BC2B;
+    csr_tbl_index <= MDK_BC_BKT_W'(window_random.next());
     @(negedge clk);
     csr_tbl_req <= 1'b0;
     repeat (6) begin
@@ -348,9 +354,9 @@ module tb_pair;
       if (window_reads.size() != 0 && !in_reset) begin
         window_busy = 1'b1;
         item = window_reads.pop_front();
-        repeat ($urandom_range(3)) @(negedge clk);
-        if ($urandom_range(7) == 0) foreign_request();
-        window_access(1'b0, item.bucket, '0, rdata, perr);
+        repeat (window_random.range(3)) @(negedge clk);
+        if (window_random.range(7) == 0) foreign_request();
+        window_access(window_random, 1'b0, item.bucket, '0, rdata, perr);
         check_window_read(item, rdata, perr);
         window_busy = 1'b0;
       end
@@ -388,7 +394,7 @@ module tb_pair;
   task automatic reset_in_traffic();
     logic [TBL_DATA_W-1:0] rdata;
     bit                    perr;
-    repeat ($urandom_range(5, 1)) @(negedge clk);
+    repeat (script_random.range(5, 1)) @(negedge clk);
     #2;
     if (expected.size() == 0) $fatal(1, "tb_pair: reset test has no record in flight");
     rst_n <= 1'b0;
@@ -406,7 +412,8 @@ module tb_pair;
     rst_n <= 1'b1;
     in_reset = 1'b0;
     resets++;
-    window_access(1'b0, $urandom_range(MDK_PAIR_BUCKETS - 1), '0, rdata, perr);
+    window_access(script_random, 1'b0, script_random.range(MDK_PAIR_BUCKETS - 1), '0, rdata,
+                  perr);
     wait_sweep();
     last_issue = cycle;
   endtask
@@ -480,7 +487,7 @@ module tb_pair;
             fields = $fscanf(file, "%h", value[slot]);
             data[32*slot+:32] = value[slot];
           end
-          window_access(1'b1, bucket, data, rdata, perr);
+          window_access(script_random, 1'b1, bucket, data, rdata, perr);
         end
         "R": begin
           fields = $fscanf(file, "%h", bucket);
