@@ -177,15 +177,21 @@ module tb_rng;
     return entry;
   endfunction
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random source_random = new("source");
+  mdk_tb_random upset_random = new("upset");
+  mdk_tb_random manager_random = new("manager");
+
   // completion source
   int cpl_sent = 0;
 
   task automatic next_completion();
-    axw_cpl_ctx     <= 16'($urandom_range(MDK_CTX_COUNT - 1));
-    axw_cpl_addr    <= {$urandom, $urandom} & 48'hffff_ffff_f000;
-    axw_cpl_records <= MDK_RECS_W'($urandom);
-    axw_cpl_bytes   <= MDK_CPL_BYTES_W'($urandom);
-    axw_cpl_flags   <= 8'($urandom_range(15));
+    axw_cpl_ctx     <= 16'(source_random.range(MDK_CTX_COUNT - 1));
+    axw_cpl_addr    <= {source_random.next(), source_random.next()} & 48'hffff_ffff_f000;
+    axw_cpl_records <= MDK_RECS_W'(source_random.next());
+    axw_cpl_bytes   <= MDK_CPL_BYTES_W'(source_random.next());
+    axw_cpl_flags   <= 8'(source_random.range(15));
   endtask
 
   // event source
@@ -193,7 +199,8 @@ module tb_rng;
 
   task automatic next_event();
     logic [127:0] entry;
-    entry = {16'd0, 16'($urandom), $urandom, $urandom, 8'd0, 24'($urandom)};
+    entry = {16'd0, 16'(source_random.next()), source_random.next(), source_random.next(), 8'd0,
+             24'(source_random.next())};
     cnt_evt_entry <= entry;
   endtask
 
@@ -218,17 +225,15 @@ module tb_rng;
         evt_sent++;
         cnt_evt_valid <= 1'b0;
       end
-      if ((!axw_cpl_valid || rng_cpl_ready) && cpl_sent + 32'(axw_cpl_valid && rng_cpl_ready)
-          < cfg_completions && $urandom_range(
-              99
-          ) < cfg_p_offer) begin
+      if ((!axw_cpl_valid || rng_cpl_ready) &&
+          cpl_sent + 32'(axw_cpl_valid && rng_cpl_ready) < cfg_completions &&
+          source_random.range(99) < cfg_p_offer) begin
         axw_cpl_valid <= 1'b1;
         next_completion();
       end
-      if ((!cnt_evt_valid || rng_cnt_evt_ready) && evt_sent + 32'(cnt_evt_valid && rng_cnt_evt_ready)
-          < cfg_events && $urandom_range(
-              99
-          ) < cfg_p_offer) begin
+      if ((!cnt_evt_valid || rng_cnt_evt_ready) &&
+          evt_sent + 32'(cnt_evt_valid && rng_cnt_evt_ready) < cfg_events &&
+          source_random.range(99) < cfg_p_offer) begin
         cnt_evt_valid <= 1'b1;
         next_event();
       end
@@ -248,8 +253,8 @@ module tb_rng;
     if (written_row >= 0) begin
       int bit_index;
       bit upset;
-      upset = $urandom_range(99) < cfg_p_upset;
-      bit_index = upset ? $urandom_range(STORE_W - 1) : -1;
+      upset = upset_random.range(99) < cfg_p_upset;
+      bit_index = upset ? upset_random.range(STORE_W - 1) : -1;
       if (written_row < 8) begin
         if (cpl_stored - cpl_done >= cpl_owed.size())
           fail("completion row written with none taken");
@@ -307,8 +312,9 @@ module tb_rng;
             ring_mem[rng_wr_ring][place] = rng_wr_data[128*half+:128];
           end
         end
-        busy_left = 1 + $urandom_range(2);
-        responses.push_back('{cycle + busy_left + 1 + $urandom_range(cfg_lat_max), rng_wr_ring});
+        busy_left = 1 + manager_random.range(2);
+        responses.push_back('{cycle + busy_left + 1 + manager_random.range(cfg_lat_max),
+                              rng_wr_ring});
         axw_rwr_ready <= 1'b0;
         axw_ring_busy <= 1'b1;
       end else if (busy_left > 0) begin
