@@ -143,6 +143,12 @@ module tb_ing;
   int             err_due_row;
   int             err_due_seq;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random main_random = new("main");
+  mdk_tb_random source_random = new("source");
+  mdk_tb_random reader_random = new("reader");
+
   task automatic fail(input string what);
     $fatal(1, "tb_ing: FAIL at cycle %0d: %s", cycle, what);
   endtask
@@ -214,26 +220,26 @@ module tb_ing;
     int           hole;
     bases = int'(csr_rs_bases);
     count = beats_for(bases);
-    if (kind == 5) count = (count > 1) ? $urandom_range(count - 1, 1) : 1;
-    if (kind == 6 || kind == 7) count = count + $urandom_range(5, 1);
-    hole = $urandom_range(count - 1, 0);
+    if (kind == 5) count = (count > 1) ? main_random.range(count - 1, 1) : 1;
+    if (kind == 6 || kind == 7) count = count + main_random.range(5, 1);
+    hole = main_random.range(count - 1, 0);
     for (int beat = 0; beat < count; beat++) begin
       logic [255:0] word;
-      for (int part = 0; part < 8; part++) word[32*part+:32] = $urandom;
+      for (int part = 0; part < 8; part++) word[32*part+:32] = main_random.next();
       if (beat == 0) begin
-        word[7:0]   = (kind == 1) ? MAGIC ^ 8'(1 << $urandom_range(7, 0)) : MAGIC;
-        word[15:8]  = (kind == 2) ? VERSION + 8'($urandom_range(255, 1)) : VERSION;
-        word[31:16] = (kind == 3) ? 16'(bases + $urandom_range(40, 1)) : 16'(bases);
+        word[7:0]   = (kind == 1) ? MAGIC ^ 8'(1 << main_random.range(7, 0)) : MAGIC;
+        word[15:8]  = (kind == 2) ? VERSION + 8'(main_random.range(255, 1)) : VERSION;
+        word[31:16] = (kind == 3) ? 16'(bases + main_random.range(40, 1)) : 16'(bases);
       end else begin
         for (int lane = 0; lane < 32; lane++) begin
           int base = 32 * (beat - 1) + lane;
           if (base >= bases) word[8*lane+:8] = 8'h00;
-          else if ($urandom_range(9, 0) == 0) word[8*lane+:8] = {6'd0, word[8*lane+:2]};
+          else if (main_random.range(9, 0) == 0) word[8*lane+:8] = {6'd0, word[8*lane+:2]};
         end
       end
       data.push_back(word);
-      keep.push_back((kind == 4 || kind == 7) && beat == hole ? ~(32'h1 << $urandom_range(31, 0
-                     )) : '1);
+      keep.push_back((kind == 4 || kind == 7) && beat == hole ?
+                     ~(32'h1 << main_random.range(31, 0)) : '1);
     end
     for (int beat = 0; beat < count; beat++) begin
       src_data.push_back(data[beat]);
@@ -245,7 +251,7 @@ module tb_ing;
 
   task automatic send_mix(input int records, input int bad_pct);
     for (int rec = 0; rec < records; rec++) begin
-      send_record(($urandom_range(99, 0) < bad_pct) ? $urandom_range(7, 1) : 0);
+      send_record((main_random.range(99, 0) < bad_pct) ? main_random.range(7, 1) : 0);
     end
   endtask
 
@@ -256,14 +262,14 @@ module tb_ing;
     end else begin
       if (s_axis_tvalid && s_axis_tready) beats_accepted++;
       if (!s_axis_tvalid || s_axis_tready) begin
-        if (src_data.size() > 0 && $urandom_range(99, 0) < src_valid_pct) begin
+        if (src_data.size() > 0 && source_random.range(99, 0) < src_valid_pct) begin
           s_axis_tvalid <= 1'b1;
           s_axis_tdata  <= src_data.pop_front();
           s_axis_tkeep  <= src_keep.pop_front();
           s_axis_tlast  <= src_last.pop_front();
         end else begin
           s_axis_tvalid <= 1'b0;
-          s_axis_tdata  <= {8{$urandom}};
+          s_axis_tdata  <= {8{source_random.next()}};
         end
       end
     end
@@ -320,9 +326,7 @@ module tb_ing;
         act_started++;
       end
       act_rd_start <= !act_hold && rbuf_hd_valid && !act_rd_start &&
-          (cycle + 1 >= act_busy_until) && ($urandom_range(
-          99, 0
-      ) < act_start_pct);
+          (cycle + 1 >= act_busy_until) && (reader_random.range(99, 0) < act_start_pct);
     end
   end
 
@@ -481,10 +485,6 @@ module tb_ing;
   end
 
   initial begin
-    int seed_value;
-    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
-    void'($urandom(seed_value));
-
     // reset with a beat offered in the first cycle
     reset_units(20);
     drain(2000);
@@ -493,9 +493,9 @@ module tb_ing;
     // random traffic with malformed records and backpressure on both sides
     for (int phase = 0; phase < 10; phase++) begin
       automatic int bases_list[6] = '{322, 65, 992, 96, 97, 161};
-      set_bases(phase < 6 ? bases_list[phase] : $urandom_range(992, 65));
-      src_valid_pct = $urandom_range(100, 40);
-      act_start_pct = $urandom_range(100, 10);
+      set_bases(phase < 6 ? bases_list[phase] : main_random.range(992, 65));
+      src_valid_pct = main_random.range(100, 40);
+      act_start_pct = main_random.range(100, 10);
       send_mix(60, 25);
       drain(60000);
     end
@@ -513,7 +513,10 @@ module tb_ing;
     end
 
     // the record queue fills while the read side holds off
+    // The source offers a beat every cycle here, because the wait below is
+    // only long enough for a full-rate source.
     set_bases(65);
+    src_valid_pct = 100;
     act_hold = 1'b1;
     send_mix(40, 0);
     wait_cycles(400);
@@ -525,6 +528,7 @@ module tb_ing;
 
     // the ring fills with long records while the read side holds off
     set_bases(992);
+    src_valid_pct = 100;
     act_hold = 1'b1;
     send_mix(ROWS / 32 + 3, 10);
     wait_cycles(600);
@@ -541,12 +545,12 @@ module tb_ing;
     wait_cycles(100);
     check(exp_rec_len.size() == 3, "three records stored");
     begin
-      automatic int beat = $urandom_range(exp_rec_len[1] - 1, 0);
+      automatic int beat = main_random.range(exp_rec_len[1] - 1, 0);
       automatic int index = exp_rec_len[0] + beat;
       automatic int row = (exp_rec_row[1] + beat) % ROWS;
-      automatic int lane = $urandom_range(30, 0);
-      automatic int bit_a = 9 * lane + $urandom_range(8, 0);
-      automatic int bit_b = 9 * (lane + 1) + $urandom_range(8, 0);
+      automatic int lane = main_random.range(30, 0);
+      automatic int bit_a = 9 * lane + main_random.range(8, 0);
+      automatic int bit_b = 9 * (lane + 1) + main_random.range(8, 0);
       u_rbuf.u_store.flip_bit(row, bit_a);
       u_rbuf.u_store.flip_bit(row, bit_b);
       exp_beat[index][bit_a] = ~exp_beat[index][bit_a];
@@ -562,7 +566,7 @@ module tb_ing;
     src_valid_pct = 100;
     send_mix(3, 0);
     wait (u_ing.ing_open);
-    wait_cycles($urandom_range(10, 1));
+    wait_cycles(main_random.range(10, 1));
     csr_run <= 1'b0;
     wait (!u_ing.ing_open && !u_ing.ing_discard);
     wait_cycles(2);
@@ -584,7 +588,7 @@ module tb_ing;
     src_valid_pct = 80;
     act_start_pct = 60;
     send_mix(40, 20);
-    wait_cycles($urandom_range(300, 60));
+    wait_cycles(main_random.range(300, 60));
     reset_units(10);
     src_valid_pct = 90;
     act_start_pct = 70;
