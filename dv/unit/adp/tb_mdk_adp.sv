@@ -120,6 +120,10 @@ module tb_mdk_adp;
 
   always @(negedge clk) cycle <= cycle + 1;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random main_random = new("main");
+
   // reference model: the earliest start whose overlap passes the rule
   function automatic int model_trim(int read, int adapter);
     int n;
@@ -196,7 +200,7 @@ module tb_mdk_adp;
     int templates;
     int budget;
     do begin
-      seg_count = $urandom_range(1, MDK_SEGS);
+      seg_count = main_random.range(1, MDK_SEGS);
       total = 0;
       templates = 0;
       for (int s = 0; s < MDK_SEGS; s++) begin
@@ -204,19 +208,19 @@ module tb_mdk_adp;
         seg_len[s]  = 0;
       end
       for (int s = 0; s < seg_count; s++) begin
-        seg_type[s] = $urandom_range(0, 3);
+        seg_type[s] = main_random.range(0, 3);
         if (seg_type[s] == MDK_SEG_TEMPLATE) begin
           if (templates == READS) seg_type[s] = MDK_SEG_SKIP;
           else templates++;
         end
         case (seg_type[s])
           MDK_SEG_TEMPLATE: begin
-            budget = $urandom_range(0, 3);
-            seg_len[s] = (budget == 0) ? $urandom_range(1, 40) : $urandom_range(20, 480);
+            budget = main_random.range(0, 3);
+            seg_len[s] = (budget == 0) ? main_random.range(1, 40) : main_random.range(20, 480);
           end
-          MDK_SEG_INDEX: seg_len[s] = $urandom_range(MDK_INDEX_MIN, MDK_INDEX_MAX);
-          MDK_SEG_UMI: seg_len[s] = $urandom_range(1, 6);
-          default: seg_len[s] = $urandom_range(1, 40);
+          MDK_SEG_INDEX: seg_len[s] = main_random.range(MDK_INDEX_MIN, MDK_INDEX_MAX);
+          MDK_SEG_UMI: seg_len[s] = main_random.range(1, 6);
+          default: seg_len[s] = main_random.range(1, 40);
         endcase
         total += seg_len[s];
       end
@@ -225,26 +229,23 @@ module tb_mdk_adp;
 
   task automatic random_adapters();
     for (int a = 0; a < MDK_ADAPTERS; a++) begin
-      case ($urandom_range(
-          0, 5
-      ))
+      case (main_random.range(0, 5))
         0: adp_len[a] = 0;
-        1: adp_len[a] = $urandom_range(1, 4);
+        1: adp_len[a] = main_random.range(1, 4);
         2: adp_len[a] = MDK_ADP_MAX;
-        default: adp_len[a] = $urandom_range(1, MDK_ADP_MAX);
+        default: adp_len[a] = main_random.range(1, MDK_ADP_MAX);
       endcase
-      adp_minov[a] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : $urandom_range(0, 8);
-      case ($urandom_range(
-          0, 3
-      ))
+      adp_minov[a] = (main_random.range(0, 3) == 0) ? main_random.range(0, 31) :
+                                                      main_random.range(0, 8);
+      case (main_random.range(0, 3))
         0: adp_rate[a] = 0;
         1: adp_rate[a] = 255;
-        default: adp_rate[a] = $urandom_range(0, 80);
+        default: adp_rate[a] = main_random.range(0, 80);
       endcase
-      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = main_random.range(0, 3);
     end
-    adp_sel[0] = $urandom_range(0, 1);
-    adp_sel[1] = $urandom_range(0, 1);
+    adp_sel[0] = main_random.range(0, 1);
+    adp_sel[1] = main_random.range(0, 1);
   endtask
 
   // Places a copy of the adapter, cut at the read's end, with a few errors.
@@ -254,15 +255,15 @@ module tb_mdk_adp;
     a = adp_sel[read];
     for (int i = 0; i < adp_len[a] && start + i < tmpl_len[read]; i++) begin
       at = MDK_HDR_BYTES + tmpl_off[read] + start + i;
-      rec_byte[at] = {6'($urandom_range(1, 63)), 2'(adp_base[a][i])};
+      rec_byte[at] = {6'(main_random.range(1, 63)), 2'(adp_base[a][i])};
     end
     for (int e = 0; e < errors; e++) begin
       if (adp_len[a] == 0) break;
-      at = $urandom_range(0, adp_len[a] - 1);
+      at = main_random.range(0, adp_len[a] - 1);
       if (start + at >= tmpl_len[read]) continue;
       at = MDK_HDR_BYTES + tmpl_off[read] + start + at;
-      if ($urandom_range(0, 3) == 0) rec_byte[at] = {6'd0, 2'($urandom_range(0, 3))};
-      else rec_byte[at] = {6'($urandom_range(1, 63)), 2'($urandom_range(0, 3))};
+      if (main_random.range(0, 3) == 0) rec_byte[at] = {6'd0, 2'(main_random.range(0, 3))};
+      else rec_byte[at] = {6'(main_random.range(1, 63)), 2'(main_random.range(0, 3))};
     end
   endtask
 
@@ -274,17 +275,18 @@ module tb_mdk_adp;
     int start;
     n = tmpl_len[read];
     case (mode)
-      0: return $urandom_range(0, n - 1);
+      0: return main_random.range(0, n - 1);
       1: begin
         for (int tries = 0; tries < 64; tries++) begin
-          start = $urandom_range(0, n - 1);
+          start = main_random.range(0, n - 1);
           lane  = (MDK_HDR_BYTES + tmpl_off[read] + start) % MDK_LANES;
           if (lane >= MDK_LANES - 4) return start;
         end
-        return $urandom_range(0, n - 1);
+        return main_random.range(0, n - 1);
       end
       default:
-      return (n > MDK_ADP_MAX) ? $urandom_range(n - MDK_ADP_MAX, n - 1) : $urandom_range(0, n - 1);
+      return (n > MDK_ADP_MAX) ? main_random.range(n - MDK_ADP_MAX, n - 1) :
+                                 main_random.range(0, n - 1);
     endcase
   endfunction
 
@@ -296,20 +298,22 @@ module tb_mdk_adp;
     rec_beats = (bytes + MDK_LANES - 1) / MDK_LANES;
     for (int b = 0; b < REC_BYTES; b++) begin
       rec_flip[b] = 1'b0;
-      if (b < MDK_HDR_BYTES) rec_byte[b] = 8'($urandom);
+      if (b < MDK_HDR_BYTES) rec_byte[b] = 8'(main_random.next());
       else if (b < bytes) begin
-        if ($urandom_range(0, 99) < nocall_pct) rec_byte[b] = {6'd0, 2'($urandom_range(0, 3))};
-        else rec_byte[b] = {6'($urandom_range(1, 63)), 2'($urandom_range(0, 3))};
+        if (main_random.range(0, 99) < nocall_pct)
+          rec_byte[b] = {6'd0, 2'(main_random.range(0, 3))};
+        else rec_byte[b] = {6'(main_random.range(1, 63)), 2'(main_random.range(0, 3))};
       end else rec_byte[b] = 8'h00;
     end
     for (int r = 0; r < READS; r++) begin
       if (tmpl_len[r] == 0 || plant_mode == 0) continue;
-      for (int copies = $urandom_range(0, 2); copies > 0; copies--) begin
-        start = pick_start(r, $urandom_range(0, 2));
-        plant(r, start, $urandom_range(0, 3));
+      for (int copies = main_random.range(0, 2); copies > 0; copies--) begin
+        start = pick_start(r, main_random.range(0, 2));
+        plant(r, start, main_random.range(0, 3));
       end
     end
-    for (int f = 0; f < flip_count; f++) rec_flip[$urandom_range(0, rec_beats*MDK_LANES-1)] = 1'b1;
+    for (int f = 0; f < flip_count; f++)
+      rec_flip[main_random.range(0, rec_beats*MDK_LANES-1)] = 1'b1;
   endtask
 
   function automatic bit is_template_byte(int b);
@@ -380,7 +384,7 @@ module tb_mdk_adp;
     end
     for (int r = 0; r < READS; r++) begin
       pos0 = beat * MDK_LANES - MDK_HDR_BYTES - tmpl_off[r];
-      if (tmpl_len[r] == 0) starts[POS0_W*r+:POS0_W] = POS0_W'($urandom);
+      if (tmpl_len[r] == 0) starts[POS0_W*r+:POS0_W] = POS0_W'(main_random.next());
       else starts[POS0_W*r+:POS0_W] = POS0_W'(pos0);
     end
     prs_adp_valid <= 1'b1;
@@ -414,9 +418,7 @@ module tb_mdk_adp;
         return;
       end
       if (!start_now) begin
-        while ($urandom_range(
-            0, 99
-        ) < gap_pct) begin
+        while (main_random.range(0, 99) < gap_pct) begin
           @(negedge clk);
           idle_inputs();
         end
@@ -444,7 +446,7 @@ module tb_mdk_adp;
     exp_reports.delete();
     good_seq = 0;
     resets_done++;
-    repeat ($urandom_range(1, 4)) @(negedge clk);
+    repeat (main_random.range(1, 4)) @(negedge clk);
     #0.2;
     rst_n <= 1'b1;
     start_now = 1'b1;
@@ -549,7 +551,7 @@ module tb_mdk_adp;
     adp_rate  = '{26, 0};
     adp_sel   = '{0, 1};
     for (int a = 0; a < MDK_ADAPTERS; a++)
-      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = main_random.range(0, 3);
     apply_config();
     gap_cycles(3);
     for (int rec = 0; rec < 200; rec++) begin
@@ -572,13 +574,13 @@ module tb_mdk_adp;
     adp_rate  = '{0, 0};
     adp_sel   = '{0, 1};
     for (int a = 0; a < MDK_ADAPTERS; a++)
-      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = main_random.range(0, 3);
     apply_config();
     gap_cycles(3);
     for (int held = 1; held < 4; held++) begin
       // one bad template lane in the held beat
       build_record(0, 0, 0);
-      lane = $urandom_range(0, MDK_LANES - 1);
+      lane = main_random.range(0, MDK_LANES - 1);
       rec_flip[held*MDK_LANES+lane] = 1'b1;
       if (!is_template_byte(held * MDK_LANES + lane)) $fatal(1, "abort case: lane is not template");
       reports_before = reports_checked;
@@ -626,7 +628,7 @@ module tb_mdk_adp;
       adp_rate  = '{(variant % 2) ? 40 : 0, 30};
       adp_sel   = '{variant % 2, 1 - variant % 2};
       for (int a = 0; a < MDK_ADAPTERS; a++)
-      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = main_random.range(0, 3);
       apply_config();
       if ((MDK_HDR_BYTES + tmpl_off[0] + tmpl_len[0] - 1) / MDK_LANES ==
           (MDK_HDR_BYTES + tmpl_off[1]) / MDK_LANES)
@@ -637,13 +639,13 @@ module tb_mdk_adp;
         case (rec)
           // read 0 trimmed in its last bases, read 1 at its first start
           0: begin
-            plant(0, tmpl_len[0] - 1 - $urandom_range(0, 4), 0);
+            plant(0, tmpl_len[0] - 1 - main_random.range(0, 4), 0);
             plant(1, 0, 0);
           end
           // both near the boundary lanes
           1: begin
             plant(0, tmpl_len[0] - adp_len[adp_sel[0]] + 1, 0);
-            plant(1, $urandom_range(0, 3), 1);
+            plant(1, main_random.range(0, 3), 1);
           end
           // an adapter starting in the last lanes of a beat
           2: begin
@@ -651,7 +653,7 @@ module tb_mdk_adp;
             plant(1, pick_start(1, 1), 0);
           end
           // only read 1 trimmed
-          3: plant(1, $urandom_range(0, 8), 0);
+          3: plant(1, main_random.range(0, 8), 0);
           // only read 0 trimmed
           4: plant(0, tmpl_len[0] - 2, 0);
           default: begin
@@ -695,7 +697,7 @@ module tb_mdk_adp;
       adp_rate = '{(variant % 3 == 0) ? 0 : 32, (variant % 4 == 1) ? 0 : 48};
       adp_sel = (variant % 4 == 3) ? '{1, 1} : '{variant % 2, 1 - variant % 2};
       for (int a = 0; a < MDK_ADAPTERS; a++)
-      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = $urandom_range(0, 3);
+      for (int i = 0; i < MDK_ADP_MAX; i++) adp_base[a][i] = main_random.range(0, 3);
       apply_config();
       boundary_beat = (MDK_HDR_BYTES + tmpl_off[0] + tmpl_len[0] - 1) / MDK_LANES;
       gap_cycles(3);
@@ -703,21 +705,21 @@ module tb_mdk_adp;
         build_record(0, (rec == 3) ? 5 : 0, 0);
         case (rec)
           0: begin
-            plant(0, tmpl_len[0] - 1 - $urandom_range(0, 3), 0);
+            plant(0, tmpl_len[0] - 1 - main_random.range(0, 3), 0);
             plant(1, 0, 0);
           end
           1: begin
             plant(0, (tmpl_len[0] > adp_len[adp_sel[0]]) ? tmpl_len[0] - adp_len[adp_sel[0]] : 0,
                   1);
-            plant(1, $urandom_range(0, (tmpl_len[1] > 4) ? 3 : tmpl_len[1] - 1), 1);
+            plant(1, main_random.range(0, (tmpl_len[1] > 4) ? 3 : tmpl_len[1] - 1), 1);
           end
           2: begin
             plant(0, tmpl_len[0] - 2, 0);
-            plant(1, tmpl_len[1] - 1 - $urandom_range(0, (tmpl_len[1] > 3) ? 2 : 0), 0);
+            plant(1, tmpl_len[1] - 1 - main_random.range(0, (tmpl_len[1] > 3) ? 2 : 0), 0);
           end
           default: begin
-            plant(0, tmpl_len[0] - 1 - $urandom_range(0, 6), 1);
-            plant(1, $urandom_range(0, tmpl_len[1] - 1), 1);
+            plant(0, tmpl_len[0] - 1 - main_random.range(0, 6), 1);
+            plant(1, main_random.range(0, tmpl_len[1] - 1), 1);
           end
         endcase
         for (int r = 0; r < READS; r++) trim[r] = model_trim(r, adp_sel[r]);
@@ -744,16 +746,17 @@ module tb_mdk_adp;
       apply_config();
       gap_cycles(3);
       for (int rec = 0; rec < records; rec++) begin
-        build_record($urandom_range(0, 4) != 0, $urandom_range(0, 1) * $urandom_range(0, 15),
-                     ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : 0);
+        build_record(main_random.range(0, 4) != 0,
+                     main_random.range(0, 1) * main_random.range(0, 15),
+                     (main_random.range(0, 9) == 0) ? main_random.range(1, 3) : 0);
         abort_after = -1;
         reset_after = -1;
-        if ($urandom_range(0, 19) == 0) begin
-          abort_after = $urandom_range(0, rec_beats - 1);
-        end else if ($urandom_range(0, 149) == 0) begin
-          reset_after = $urandom_range(1, rec_beats - 1);
+        if (main_random.range(0, 19) == 0) begin
+          abort_after = main_random.range(0, rec_beats - 1);
+        end else if (main_random.range(0, 149) == 0) begin
+          reset_after = main_random.range(1, rec_beats - 1);
         end
-        send_record((run % 3 == 0) ? 0 : $urandom_range(0, 40), abort_after, reset_after);
+        send_record((run % 3 == 0) ? 0 : main_random.range(0, 40), abort_after, reset_after);
       end
       drain();
     end
