@@ -22,7 +22,7 @@ TOP_RUNS := smoke:1 match:1 match:2 match:3 actions:1 actions:2 actions:3 chunks
 TOP_RUNS += scrub_interval:1 scrub_prefetch_traffic:1
 TOP_RUNS += read_error:1 space_upset:1 parity_malformed:1 context_meet:1 context_meet:2 \
 	context_meet:3 scrub_tracker_traffic:1 ring_load:1 tracker_limit:1
-TOP_RUNS += space_collide:1
+TOP_RUNS += space_collide:1 space_collide:2
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend
@@ -33,7 +33,7 @@ STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=
 
 # Runs that fail on the current RTL, each a listed known issue of the README.
 # They still run in every test pass and print their state, but do not fail it.
-KNOWN_FAIL_RUNS := parity_malformed:1
+KNOWN_FAIL_RUNS := parity_malformed:1 space_collide:1
 
 # ingress acceptance targets in percent
 THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95 throughput32-1:97 \

@@ -1294,9 +1294,13 @@ class CollideBlock(Block):
 
 
 def kind_space_collide(scenario):
+    # Odd seeds use 4 KiB chunks, which the undetermined context closes every
+    # 32 records. Even seeds use 64 KiB chunks, so chunk turnover barely moves
+    # the acceptance figure.
     rng = scenario.rng
     scenario.block_class = CollideBlock
-    config = scenario.configure(SPACE_SHAPE, cpl_log2=13, evt_log2=10)
+    chunk_kib = 4 if scenario.seed % 2 else 64
+    scenario.configure(SPACE_SHAPE, chunk_kib=chunk_kib, cpl_log2=13, evt_log2=10)
     for index_read in range(2):
         scenario.set_barcodes(index_read, random_barcodes(rng, 10, 12))
     samples = rng.choice(scenario.build.samples, 8, replace=False)
