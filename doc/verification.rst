@@ -86,8 +86,9 @@ and latency draws and the watch of the space-saving table) owns a stream of
 the class ``mdk_tb_random`` in ``mdk_tb_random.svh``. A stream is seeded from
 the run's ``+verilator+seed`` and its own name, so the stimulus of a run does
 not depend on the order in which the simulator runs its processes. That order
-can change with coverage instrumentation. The manager's unit bench draws from
-streams of the same class.
+can change with coverage instrumentation. The unit benches draw from streams
+of the same class. A harness that is instantiated more than once names its
+stream after its instance path, so each instance has a stream of its own.
 
 The host model fails a test on a record write outside the expected words or
 the ring areas, on a word written twice, and on a completion written while a
@@ -212,6 +213,19 @@ space_upset      a parity bit of one space-saving entry is flipped at a
                  source 15 with sequence 0) and returns the entry's data, and
                  the first record that hits the entry logs it again with its
                  own sequence number
+space_collide    6,000 back-to-back 128-byte undetermined records whose keys
+                 all fold to one value of the 12-bit signature that the
+                 table used to search by. Index read 1 is constant and at
+                 distance three or more from its barcodes. Index read 2
+                 changes a base of half A together with the base of half B
+                 that moves the same folded bits, which gives 256 keys. The
+                 first 64 fill the table, and a skewed draw over all 256
+                 then gives both hits and replacements. Write responses
+                 come after 200 to 768 cycles. Odd seeds use 4 KiB chunks,
+                 which the undetermined context closes every 32 records,
+                 and even seeds 64 KiB chunks. The run fails when ingress
+                 acceptance falls below 95 percent, and the whole table is
+                 compared with the model at the end
 parity_malformed one bit of an index byte of one malformed record and of a
                  template byte of another is inverted on the beat bus behind
                  ingress. Each is logged once (source 2 or 3, the beat) with
