@@ -557,6 +557,14 @@ module tb_mdk_csr;
   int resp_delay_max = 12;
   int tbl_requests = 0;
   bit tbl_expect = 1'b0;
+
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random main_random = new("main");
+  mdk_tb_random responder_random = new("responder");
+  mdk_tb_random address_random = new("write address");
+  mdk_tb_random data_random = new("write data");
+
   bit tbl_hold = 1'b0;
 
   // The request is sampled at the clock edge, the acknowledge is driven for
@@ -589,7 +597,7 @@ module tb_mdk_csr;
       aborted = 1'b0;
       @(negedge clk);
       if (csr_tbl_req) $fatal(1, "table request longer than one cycle");
-      for (int d = $urandom_range(0, resp_delay_max); d > 0 || tbl_hold; d--) begin
+      for (int d = responder_random.range(0, resp_delay_max); d > 0 || tbl_hold; d--) begin
         @(negedge clk);
         if (!rst_n) begin
           aborted = 1'b1;
@@ -600,7 +608,7 @@ module tb_mdk_csr;
           $fatal(1, "table request changed before its acknowledge");
       end
       if (aborted) continue;
-      perr = ($urandom_range(0, 3) == 0);
+      perr = (responder_random.range(0, 3) == 0);
       if (we) tbl_mem[sel][index] = wdata;
       if (sel == 5) begin
         cnt_tbl_ack   <= 1'b1;
@@ -646,7 +654,7 @@ module tb_mdk_csr;
                             output bit [1:0] resp);
     fork
       begin
-        repeat ($urandom_range(0, 2)) @(negedge clk);
+        repeat (address_random.range(0, 2)) @(negedge clk);
         s_axil_awvalid <= 1'b1;
         s_axil_awaddr  <= addr;
         do @(negedge clk); while (!aw_fire);
@@ -654,7 +662,7 @@ module tb_mdk_csr;
         s_axil_awaddr  <= 16'hxxxx;
       end
       begin
-        repeat ($urandom_range(0, 2)) @(negedge clk);
+        repeat (data_random.range(0, 2)) @(negedge clk);
         s_axil_wvalid <= 1'b1;
         s_axil_wdata  <= data;
         s_axil_wstrb  <= strb;
@@ -664,7 +672,7 @@ module tb_mdk_csr;
       end
     join
     do begin
-      s_axil_bready <= ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+      s_axil_bready <= ready_random ? (main_random.range(0, 2) != 0) : 1'b1;
       @(negedge clk);
     end while (!b_fire);
     s_axil_bready <= 1'b0;
@@ -673,14 +681,14 @@ module tb_mdk_csr;
   endtask
 
   task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    repeat ($urandom_range(0, 1)) @(negedge clk);
+    repeat (main_random.range(0, 1)) @(negedge clk);
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
     do @(negedge clk); while (!ar_fire);
     s_axil_arvalid <= 1'b0;
     s_axil_araddr  <= 16'hxxxx;
     do begin
-      s_axil_rready <= ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+      s_axil_rready <= ready_random ? (main_random.range(0, 2) != 0) : 1'b1;
       @(negedge clk);
     end while (!r_fire);
     s_axil_rready <= 1'b0;
@@ -738,10 +746,10 @@ module tb_mdk_csr;
   // unit status changes settle for two clocks before the next access
   task automatic set_status(bit sweeps, bit units_idle, bit quiet_units);
     @(negedge clk);
-    sweep_done <= sweeps ? 4'hf : 4'($urandom_range(0, 14));
-    unit_idle  <= units_idle ? 9'h1ff : 9'($urandom_range(0, 510));
-    ctx_quiet  <= quiet_units || $urandom_range(0, 1);
-    axw_idle   <= quiet_units || $urandom_range(0, 1);
+    sweep_done <= sweeps ? 4'hf : 4'(main_random.range(0, 14));
+    unit_idle  <= units_idle ? 9'h1ff : 9'(main_random.range(0, 510));
+    ctx_quiet  <= quiet_units || main_random.range(0, 1);
+    axw_idle   <= quiet_units || main_random.range(0, 1);
     rng_idle   <= quiet_units;
     m_sweeps = sweeps;
     m_units_idle = units_idle;
@@ -768,10 +776,8 @@ module tb_mdk_csr;
 
   function automatic bit [31:0] random_value(bit [15:0] addr);
     bit [31:0] v;
-    v = $urandom;
-    case ($urandom_range(
-        0, 3
-    ))
+    v = main_random.next();
+    case (main_random.range(0, 3))
       0: v = v & 32'h0000_007f;
       1: v = v & 32'h03ff_3fff;
       default: ;
@@ -845,10 +851,12 @@ module tb_mdk_csr;
   task automatic random_accesses(int count);
     bit [15:0] addr;
     for (int n = 0; n < count; n++) begin
-      addr = addrs[$urandom_range(0, addrs.size()-1)];
+      addr = addrs[main_random.range(0, addrs.size()-1)];
       if (addr == 16'h208) continue;
-      if ($urandom_range(0, 2) == 0) rd(addr);
-      else wr(addr, random_value(addr), ($urandom_range(0, 9) == 0) ? 4'h0 : 4'($urandom));
+      if (main_random.range(0, 2) == 0) rd(addr);
+      else
+        wr(addr, random_value(addr),
+           (main_random.range(0, 9) == 0) ? 4'h0 : 4'(main_random.next()));
     end
     check_outputs();
   endtask
@@ -979,10 +987,10 @@ module tb_mdk_csr;
         2: set_status(1'b1, 1'b0, 1'b1);
         3: set_status(1'b0, 1'b1, 1'b1);
         4: set_status(1'b1, 1'b1, 1'b1);
-        default: set_status(1'b1, $urandom_range(0, 1), $urandom_range(0, 1));
+        default: set_status(1'b1, main_random.range(0, 1), main_random.range(0, 1));
       endcase
       if (phase % 6 == 4) wr(16'h008, 32'h1);
-      else if (m_sweeps && $urandom_range(0, 1)) wr(16'h008, 32'h0);
+      else if (m_sweeps && main_random.range(0, 1)) wr(16'h008, 32'h0);
       random_accesses(150);
       read_all();
     end
@@ -1021,17 +1029,15 @@ module tb_mdk_csr;
   task automatic test_inputs();
     for (int n = 0; n < 20; n++) begin
       @(negedge clk);
-      axw_werr_addr <= {$urandom, $urandom};
-      ctx_free_cons <= $urandom;
-      rng_cpl_prod <= $urandom;
-      rng_evt_prod <= $urandom;
-      rng_irq_status <= $urandom;
-      {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} <= 4'($urandom);
-      repeat ($urandom_range(
-          5, 60
-      )) begin
+      axw_werr_addr <= {main_random.next(), main_random.next()};
+      ctx_free_cons <= main_random.next();
+      rng_cpl_prod <= main_random.next();
+      rng_evt_prod <= main_random.next();
+      rng_irq_status <= main_random.next();
+      {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} <= 4'(main_random.next());
+      repeat (main_random.range(5, 60)) begin
         @(negedge clk);
-        rec_pulse <= 5'($urandom);
+        rec_pulse <= 5'(main_random.next());
       end
       @(negedge clk);
       rec_pulse <= 5'h0;
@@ -1058,13 +1064,13 @@ module tb_mdk_csr;
     wr(16'h008, 32'h0);
     for (int n = 0; n < 120; n++) begin
       int sel;
-      sel = ($urandom_range(0, 9) == 0) ? $urandom_range(5, 7) : $urandom_range(0, 4);
+      sel = (main_random.range(0, 9) == 0) ? main_random.range(5, 7) : main_random.range(0, 4);
       wr(16'h200, 32'(sel));
-      wr(16'h204, ($urandom_range(0, 9) == 0) ? 32'($urandom_range(0, 1023)) : 32'($urandom_range(
-         0, MDK_BC_BUCKETS - 1)));
+      wr(16'h204, (main_random.range(0, 9) == 0) ? 32'(main_random.range(0, 1023)) :
+                  32'(main_random.range(0, MDK_BC_BUCKETS - 1)));
       tbl_hold = 1'b1;
-      if ($urandom_range(0, 1)) begin
-        for (int w = 0; w < MDK_TBL_WORDS; w++) wr(16'(16'h220 + 4 * w), $urandom);
+      if (main_random.range(0, 1)) begin
+        for (int w = 0; w < MDK_TBL_WORDS; w++) wr(16'(16'h220 + 4 * w), main_random.next());
         wr(16'h208, 32'h2);
       end else begin
         wr(16'h208, 32'h1);
@@ -1097,17 +1103,28 @@ module tb_mdk_csr;
   endtask
 
   // error log with simultaneous reports, overflow and saturation
+  // Reports are built in locals and assigned whole. Verilator keeps only the
+  // last of several part-select nonblocking assignments in a loop once the
+  // loop calls a class method.
   task automatic inject_reports(int cycles, int density);
     for (int c = 0; c < cycles; c++) begin
+      reg [SOURCES-1:0] valid;
+      reg [SOURCES*MDK_ERR_SRC_W-1:0] source;
+      reg [SOURCES*16-1:0] index;
+      reg [SOURCES*16-1:0] sequence_number;
       @(negedge clk);
       for (int u = 0; u < SOURCES; u++) begin
-        err_valid[u] <= ($urandom_range(0, 99) < density);
-        err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] <= MDK_ERR_SRC_W'($urandom_range(1, 20));
-        err_index[16*u+:16] <= 16'($urandom);
-        err_seq[16*u+:16] <= 16'($urandom);
+        valid[u] = main_random.range(0, 99) < density;
+        source[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] = MDK_ERR_SRC_W'(main_random.range(1, 20));
+        index[16*u+:16] = 16'(main_random.next());
+        sequence_number[16*u+:16] = 16'(main_random.next());
       end
-      err_dropped <= ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
-      err_axw_lost <= ($urandom_range(0, 99) < density / 4) ? 3'($urandom_range(1, 7)) : 3'd0;
+      err_valid <= valid;
+      err_src   <= source;
+      err_index <= index;
+      err_seq   <= sequence_number;
+      err_dropped <= (main_random.range(0, 99) < density / 4) ? 3'(main_random.range(1, 7)) : 3'd0;
+      err_axw_lost <= (main_random.range(0, 99) < density / 4) ? 3'(main_random.range(1, 7)) : 3'd0;
     end
     @(negedge clk);
     err_valid   <= '0;
@@ -1121,7 +1138,7 @@ module tb_mdk_csr;
       rd(16'h1c0);
       rd(16'h1c4);
       rd(16'h1c8);
-      wr(16'h1cc, $urandom);
+      wr(16'h1cc, main_random.next());
     end
     rd(16'h1c0);
     rd(16'h1c4);
@@ -1166,13 +1183,19 @@ module tb_mdk_csr;
     // new report and the room left decides how many of those enter
     for (int rounds = 2; rounds <= 4; rounds++) begin
       for (int c = 0; c < rounds; c++) begin
+        reg [SOURCES*MDK_ERR_SRC_W-1:0] source;
+        reg [SOURCES*16-1:0] index;
+        reg [SOURCES*16-1:0] sequence_number;
         @(negedge clk);
-        err_valid <= '1;
         for (int u = 0; u < SOURCES; u++) begin
-          err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] <= MDK_ERR_SRC_W'(u + 1);
-          err_index[16*u+:16] <= 16'(16 * c + u);
-          err_seq[16*u+:16] <= 16'($urandom);
+          source[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] = MDK_ERR_SRC_W'(u + 1);
+          index[16*u+:16] = 16'(16 * c + u);
+          sequence_number[16*u+:16] = 16'(main_random.next());
         end
+        err_valid <= '1;
+        err_src   <= source;
+        err_index <= index;
+        err_seq   <= sequence_number;
       end
       @(negedge clk);
       err_valid <= '0;
@@ -1186,7 +1209,7 @@ module tb_mdk_csr;
     rd(16'h1c0);
     drain_log();
     for (int round = 0; round < 6; round++) begin
-      inject_reports($urandom_range(1, 20), $urandom_range(5, 100));
+      inject_reports(main_random.range(1, 20), main_random.range(5, 100));
       check_outputs();
       drain_log();
       check_outputs();
@@ -1194,7 +1217,7 @@ module tb_mdk_csr;
     // a slow trickle with pops in between
     for (int n = 0; n < 40; n++) begin
       inject_reports(1, 20);
-      if ($urandom_range(0, 1)) begin
+      if (main_random.range(0, 1)) begin
         rd(16'h1c4);
         wr(16'h1cc, 32'h0);
       end
@@ -1347,7 +1370,7 @@ module tb_mdk_csr;
     err_seq <= '0;
     for (int t = 0; t < 5; t++)
     for (int i = 0; i < 1024; i++)
-    for (int w = 0; w < MDK_TBL_WORDS; w++) tbl_mem[t][i][32*w+:32] = $urandom;
+    for (int w = 0; w < MDK_TBL_WORDS; w++) tbl_mem[t][i][32*w+:32] = main_random.next();
     build_addrs();
     reset_model();
     fork
