@@ -97,14 +97,14 @@ test-lib: mdk-platform-check
 		--top-module tb_mdk_ram $(MDK_LIB_RAM) $(wildcard dv/macros/*.v)
 	$(MDK_LIB_DIR)/ram_macros/Vtb_mdk_ram $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/ram_macros.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_macros.log
-	$(IVERILOG) -g2012 -I rtl/include -o $(MDK_LIB_DIR)/ram.vvp -s tb_mdk_ram $(MDK_LIB_RAM)
+	$(IVERILOG) -g2012 -I rtl/include -I dv/tb -o $(MDK_LIB_DIR)/ram.vvp -s tb_mdk_ram $(MDK_LIB_RAM)
 	$(VVP) -n $(MDK_LIB_DIR)/ram.vvp > $(MDK_LIB_DIR)/ram_icarus.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_icarus.log
 	$(VERILATOR) $(MDK_SIM_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/gate \
 		--top-module tb_mdk_clk_gate $(MDK_LIB_GATE) dv/sva/mdk_greg_sva.sv
 	$(MDK_LIB_DIR)/gate/Vtb_mdk_clk_gate $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/gate.log
 	grep -q "tb_mdk_clk_gate: PASS" $(MDK_LIB_DIR)/gate.log
-	$(IVERILOG) -g2012 -o $(MDK_LIB_DIR)/gate.vvp -s tb_mdk_clk_gate $(MDK_LIB_GATE)
+	$(IVERILOG) -g2012 -I dv/tb -o $(MDK_LIB_DIR)/gate.vvp -s tb_mdk_clk_gate $(MDK_LIB_GATE)
 	$(VVP) -n $(MDK_LIB_DIR)/gate.vvp > $(MDK_LIB_DIR)/gate_icarus.log
 	grep -q "tb_mdk_clk_gate: PASS" $(MDK_LIB_DIR)/gate_icarus.log
 	$(VERILATOR) $(MDK_SIM_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/fifo --top-module tb_mdk_fifo \

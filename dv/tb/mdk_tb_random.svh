@@ -9,7 +9,7 @@ class mdk_tb_random;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
     state = 64'hcbf29ce484222325 ^ longint'(unsigned'(seed));
     for (int index = 0; index < name.len(); index++)
-      state = (state ^ longint'(name.getc(index))) * 64'h00000100000001b3;
+      state = (state ^ longint'(name[index])) * 64'h00000100000001b3;
   endfunction
 
   // splitmix64
