@@ -43,6 +43,10 @@ module tb_fifo_harness #(
   bit                 inject_overflow;
   bit                 inject_underflow;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random traffic_random = new($sformatf("%m"));
+
   task automatic check(input bit condition, input string what);
     checks++;
     if (!condition) begin
@@ -75,7 +79,7 @@ module tb_fifo_harness #(
 
       // traffic mix changes every 100 cycles: filling, draining or balanced
       if (c % 100 == 0) begin
-        push_percent = 20 + 30 * $urandom_range(2);
+        push_percent = 20 + 30 * traffic_random.range(2);
         pop_percent  = 100 - push_percent;
       end
 
@@ -99,9 +103,9 @@ module tb_fifo_harness #(
       end
 
       // next request, legal unless a fault is being injected
-      pop  = model.size() != 0 && $urandom_range(99) < pop_percent;
-      push = (model.size() < DEPTH || pop) && $urandom_range(99) < push_percent;
-      if (model.size() == DEPTH && $urandom_range(3) == 0) begin
+      pop  = model.size() != 0 && traffic_random.range(99) < pop_percent;
+      push = (model.size() < DEPTH || pop) && traffic_random.range(99) < push_percent;
+      if (model.size() == DEPTH && traffic_random.range(3) == 0) begin
         push = 1'b1;
         pop  = 1'b1;
       end
@@ -119,7 +123,7 @@ module tb_fifo_harness #(
       if (push && pop && model.size() == DEPTH) full_push_pops++;
       fifo_push  = push;
       fifo_pop   = pop;
-      fifo_wdata = WIDTH'($urandom);
+      fifo_wdata = WIDTH'(traffic_random.next());
       if (pop && model.size() != 0) void'(model.pop_front());
       if (push && model.size() < DEPTH) model.push_back(fifo_wdata);
     end

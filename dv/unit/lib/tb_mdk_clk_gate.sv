@@ -53,6 +53,10 @@ module tb_mdk_clk_gate;
   initial gated_edges = 0;
   always @(posedge gate_clk) gated_edges = gated_edges + 1;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random load_random = new("load");
+
   task automatic check(input ok, input [8*48-1:0] what);
     if (!ok) begin
       errors = errors + 1;
@@ -101,8 +105,8 @@ module tb_mdk_clk_gate;
       #2;
       check(reg_q == model_q, "gated register differs from its model");
       check(plain_q == plain_model_q, "plain gated register differs");
-      reg_en = ($random & 3) == 0;
-      reg_d  = WIDTH'($random);
+      reg_en = (load_random.next() & 3) == 0;
+      reg_d  = WIDTH'(load_random.next());
       if (reg_en) begin
         model_q = reg_d;
         plain_model_q = reg_d;

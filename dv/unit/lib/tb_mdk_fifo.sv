@@ -68,6 +68,10 @@ module tb_mdk_fifo;
       .errors(errors[4])
   );
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random reset_random = new("reset");
+
   // Reset is asserted between clock edges, several times under traffic. The
   // synchronized reset must fall at once and rise on the second rising edge.
   task automatic pulse_reset(input int low_cycles);
@@ -103,8 +107,8 @@ module tb_mdk_fifo;
     #2;
     pulse_reset(3);
     repeat (4) begin
-      repeat ($urandom_range(300, 700)) @(posedge clk);
-      pulse_reset($urandom_range(1, 4));
+      repeat (reset_random.range(300, 700)) @(posedge clk);
+      pulse_reset(reset_random.range(1, 4));
     end
     wait (&done);
     total = sync_errors;

@@ -45,17 +45,21 @@ module tb_ram_1r1w_harness #(
   integer             checks;
   integer             collisions;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random access_random = new($sformatf("%m"));
+
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     word = '0;
-    repeat ((WIDTH + 31) / 32) word = (word << 32) | WIDTH'($urandom);
+    repeat ((WIDTH + 31) / 32) word = (word << 32) | WIDTH'(access_random.next());
     return word;
   endfunction
 
   function automatic logic [ADDR_W-1:0] random_addr();
     // half of the accesses go to a few hot rows so that reads meet writes
-    if ($urandom_range(1) != 0) return ADDR_W'($urandom_range(DEPTH - 1));
-    return ADDR_W'((DEPTH - 1) - $urandom_range(3) * (DEPTH / 4));
+    if (access_random.range(1) != 0) return ADDR_W'(access_random.range(DEPTH - 1));
+    return ADDR_W'((DEPTH - 1) - access_random.range(3) * (DEPTH / 4));
   endfunction
 
   // Inputs change on the falling edge, where the read of the previous cycle
@@ -109,8 +113,8 @@ module tb_ram_1r1w_harness #(
 
     // random traffic with idle read cycles, where read data must hold
     for (int c = 0; c < CYCLES; c++) begin
-      access (1'($urandom_range(1)), random_addr(), random_word(), $urandom_range(2) == 0,
-              random_addr());
+      access (1'(access_random.range(1)), random_addr(), random_word(),
+              access_random.range(2) == 0, random_addr());
     end
 
 `ifndef MDK_SYNTH_MACROS
@@ -119,8 +123,8 @@ module tb_ram_1r1w_harness #(
       int unsigned addr;
       int unsigned bit_index;
       logic [WIDTH-1:0] word;
-      addr      = $urandom_range(DEPTH - 1);
-      bit_index = $urandom_range(WIDTH - 1);
+      addr      = access_random.range(DEPTH - 1);
+      bit_index = access_random.range(WIDTH - 1);
       word      = random_word();
       access (1'b0, '0, '0, 1'b0, '0);
       case (n % 3)

@@ -48,17 +48,21 @@ module tb_ram_sp_harness #(
   bit                 expect_valid;
   integer             checks;
 
+  `include "mdk_tb_random.svh"
+
+  mdk_tb_random access_random = new($sformatf("%m"));
+
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     word = '0;
-    repeat ((WIDTH + 31) / 32) word = (word << 32) | WIDTH'($urandom);
+    repeat ((WIDTH + 31) / 32) word = (word << 32) | WIDTH'(access_random.next());
     return word;
   endfunction
 
   function automatic logic [ADDR_W-1:0] random_addr();
     // half of the accesses go to a few hot words so that reads hit writes
-    if ($urandom_range(1) != 0) return ADDR_W'($urandom_range(DEPTH - 1));
-    return ADDR_W'((DEPTH - 1) - $urandom_range(7) * (DEPTH / 8));
+    if (access_random.range(1) != 0) return ADDR_W'(access_random.range(DEPTH - 1));
+    return ADDR_W'((DEPTH - 1) - access_random.range(7) * (DEPTH / 8));
   endfunction
 
   // One access per cycle. Inputs change on the falling edge, and the result
@@ -108,9 +112,7 @@ module tb_ram_sp_harness #(
 
     // random traffic with idle cycles, where read data must hold
     for (int c = 0; c < CYCLES; c++) begin
-      case ($urandom_range(
-          3
-      ))
+      case (access_random.range(3))
         0: idle();
         1: access (1'b1, 1'b1, random_addr(), random_word());
         default: access (1'b1, 1'b0, random_addr(), random_word());
@@ -123,8 +125,8 @@ module tb_ram_sp_harness #(
       int unsigned addr;
       int unsigned bit_index;
       logic [WIDTH-1:0] word;
-      addr      = $urandom_range(DEPTH - 1);
-      bit_index = $urandom_range(WIDTH - 1);
+      addr      = access_random.range(DEPTH - 1);
+      bit_index = access_random.range(WIDTH - 1);
       word      = random_word();
       idle();
       case (n % 3)
