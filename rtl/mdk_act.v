@@ -271,7 +271,6 @@ module mdk_act (
   localparam integer SLOT_CTX = SLOT_PROFILE + MDK_PROFILE_W;
   localparam integer SLOT_WORD_W = SLOT_CTX + MDK_CTX_W;
 
-  wire [SLOT_WORD_W-1:0] hdr_word;
   wire [SLOT_WORD_W-1:0] cmt_word;
   wire [SLOT_WORD_W-1:0] rp_word;
   wire [SLOT_WORD_W-1:0] st_word;
@@ -279,9 +278,11 @@ module mdk_act (
   wire [      SLOTS-1:0] slot_hdr_done;
   wire [      SLOTS-1:0] slot_out_perr;
 
-  // Only the beat count of the closing slot is read.
+  // Only the beat count of the closing slot is read, and the header reads
+  // only the lengths, the byte count and the first row of its slot.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_WORD_W-1:0] close_word;
+  wire [SLOT_WORD_W-1:0] hdr_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [     SLOT_W-1:0] start_slot;
@@ -487,11 +488,7 @@ module mdk_act (
   // statistics of the next header
   // A header is written within three cycles of its statistics, and
   // statistics come at least four cycles apart, so one set is held.
-  reg              st_held;
-  wire             st_qual_fail_held;
-  wire             st_nocall_fail_held;
-  wire             st_perr_held;
-  wire [UMI_W-1:0] st_umi_held;
+  reg st_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,17 +499,6 @@ module mdk_act (
       st_held <= 1'b0;
     end
   end
-
-  mdk_greg #(
-      .WIDTH(UMI_W + 3),
-      .RESET(0)
-  ) u_st_held (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(prs_st_valid),
-      .reg_d ({st_qual_fail, st_nocall_fail, prs_st_perr, prs_st_umi}),
-      .reg_q ({st_qual_fail_held, st_nocall_fail_held, st_perr_held, st_umi_held})
-  );
 
   // slot pointers and read pass start
   always @(posedge clk or negedge rst_n) begin
@@ -611,24 +597,27 @@ module mdk_act (
   mdk_act_hdr #(
       .SLOT_W(SLOT_W)
   ) u_hdr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .act_dec_valid      (prs_st_valid),
+      .act_dec_quar       (st_word[SLOT_QUAR]),
+      .act_dec_st_perr    (prs_st_perr),
+      .act_dec_trimmed    (st_word[SLOT_TRIMMED]),
+      .act_dec_one_mm     (st_word[SLOT_ONE_MM]),
+      .act_dec_route      (st_word[SLOT_ROUTE+:MDK_ROUTE_W]),
+      .act_dec_ctx        (st_word[SLOT_CTX+:MDK_CTX_W]),
+      .act_dec_profile    (st_word[SLOT_PROFILE+:MDK_PROFILE_W]),
+      .act_dec_action     (st_word[SLOT_ACTION+:MDK_ACTION_W]),
+      .act_dec_qual_fail  (st_qual_fail),
+      .act_dec_nocall_fail(st_nocall_fail),
+      .act_dec_len_fail   (st_word[SLOT_LEN_FAIL]),
+      .act_dec_umi        (prs_st_umi),
       .act_hdr_ready      (hdr_ready),
       .act_hdr_slot       (hdr_slot),
-      .act_hdr_quar       (hdr_word[SLOT_QUAR]),
-      .act_hdr_st_perr    (st_perr_held),
-      .act_hdr_trimmed    (hdr_word[SLOT_TRIMMED]),
-      .act_hdr_one_mm     (hdr_word[SLOT_ONE_MM]),
-      .act_hdr_route      (hdr_word[SLOT_ROUTE+:MDK_ROUTE_W]),
-      .act_hdr_ctx        (hdr_word[SLOT_CTX+:MDK_CTX_W]),
-      .act_hdr_profile    (hdr_word[SLOT_PROFILE+:MDK_PROFILE_W]),
-      .act_hdr_action     (hdr_word[SLOT_ACTION+:MDK_ACTION_W]),
-      .act_hdr_qual_fail  (st_qual_fail_held),
-      .act_hdr_nocall_fail(st_nocall_fail_held),
-      .act_hdr_len_fail   (hdr_word[SLOT_LEN_FAIL]),
       .act_hdr_trim       ({hdr_word[SLOT_TRIM1+:MDK_POS_W], hdr_word[SLOT_TRIM0+:MDK_POS_W]}),
       .act_hdr_bytes      (hdr_word[SLOT_BYTES+:MDK_POS_W]),
       .act_hdr_row        (hdr_word[SLOT_ROW+:MDK_WB_ROW_W]),
       .act_hdr_lanes      (copy_head),
-      .act_hdr_umi        (st_umi_held),
       .act_hdr_load       (hdr_load),
       .act_hdr_wr_valid   (hdr_wr_valid),
       .act_hdr_wr_addr    (hdr_wr_addr),
