@@ -223,7 +223,6 @@ module mdk_rng (
   reg                            wr_pair;
   reg                            wr_fetch;
   wire                           wr_load;
-  wire    [           IDX_W-1:0] wr_index;
   wire    [      MDK_ADDR_W-1:0] wr_entry_addr;
   wire    [          SLOT_W-1:0] pick_slot;
   wire    [      MDK_ADDR_W-1:0] pick_addr;
@@ -232,11 +231,11 @@ module mdk_rng (
   wire                           pick_evt;
   wire                           pick_pair;
   wire                           wr_fire;
-  wire    [ MDK_RING_LOG2_W-1:0] wr_log2;
   wire                           wr_phase;
   wire    [      MDK_ADDR_W-1:0] pick_base;
   wire    [ MDK_RING_LOG2_W-1:0] pick_log2;
   wire    [           IDX_W-1:0] pick_index;
+  wire                           pick_phase;
   wire    [MDK_RING_ENTRY_W-1:0] entry_first;
   wire    [MDK_RING_ENTRY_W-1:0] entry_last;
 
@@ -245,7 +244,8 @@ module mdk_rng (
   reg     [         TIMER_W-1:0] coal_timer      [0:RINGS-1];
   reg     [           RINGS-1:0] coal_fire;
   reg     [          COAL_W-1:0] coal_sum        [0:RINGS-1];
-  wire    [          COAL_W-1:0] coal_threshold;
+  reg     [         TIMER_W-1:0] timer_plus      [0:RINGS-1];
+  reg     [           RINGS-1:0] timer_carry;
   wire    [                 1:0] ring_written    [0:RINGS-1];
   reg     [       MDK_IRQ_W-1:0] status_set;
   integer                        sum_ring;
@@ -464,7 +464,7 @@ module mdk_rng (
   end
 
   always @(posedge clk) begin
-    if (store_ren) check_row <= store_raddr;
+    check_row <= store_raddr;
   end
 
   // A failed row is reported once per read. A retried write reads its row
@@ -524,7 +524,7 @@ module mdk_rng (
     end
   end
 
-  // The write's slot and address load only with a new pick, because the
+  // The write's slot, phase and address load only with a new pick, because the
   // manager reads the granted beat's data from here until that beat reaches W.
   assign pick_slot = pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
   assign pick_addr = pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}},
@@ -532,15 +532,17 @@ module mdk_rng (
       pick_log2
   ), {ENTRY_SHIFT{1'b0}}};
 
+  assign pick_phase = ~pick_index[pick_log2];
+
   mdk_greg #(
-      .WIDTH(SLOT_W + IDX_W + MDK_ADDR_W),
+      .WIDTH(SLOT_W + 1 + MDK_ADDR_W),
       .RESET(0)
   ) u_wr_fields (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(wr_load && (pick_cpl || pick_evt)),
-      .reg_d ({pick_slot, pick_index, pick_addr}),
-      .reg_q ({wr_slot, wr_index, wr_entry_addr})
+      .reg_d ({pick_slot, pick_phase, pick_addr}),
+      .reg_q ({wr_slot, wr_phase, wr_entry_addr})
   );
 
   function [IDX_W-1:0] ring_mask(input [MDK_RING_LOG2_W-1:0] log2);
@@ -550,11 +552,8 @@ module mdk_rng (
   endfunction
 
   // entry formatting
-  assign wr_log2 = (rng_wr_ring == MDK_RING_CPL[0]) ? csr_cpl_log2 : csr_evt_log2;
-  assign wr_phase = ~wr_index[wr_log2];
-
   assign entry_first = ring_entry(rng_wr_ring, first_data, wr_phase, first_perr);
-  assign entry_last = ring_entry(rng_wr_ring, row_data, wr_phase, row_perr);
+  assign entry_last  = ring_entry(rng_wr_ring, row_data, wr_phase, row_perr);
 
   function [MDK_RING_ENTRY_W-1:0] ring_entry(input ring, input [ROW_DATA_W-1:0] data, input phase,
                                              input perr);
@@ -622,17 +621,20 @@ module mdk_rng (
                                      : {{HALF_KEEP_W{1'b0}}, {HALF_KEEP_W{1'b1}}});
 
   // coalescing by count and timeout
-  assign coal_threshold = (csr_irq_count == 16'd0) ? {{(COAL_W - 1) {1'b0}}, 1'b1}
-      : {1'b0, csr_irq_count};
+  // A count of 0 acts as 1 without a special case, because a cycle that writes
+  // an entry always reaches a sum of 1 or more. The timer's increment serves
+  // the timeout test, and its carry marks a saturated timer.
   assign ring_written[MDK_RING_CPL] = cpl_written;
   assign ring_written[MDK_RING_EVT] = evt_written;
 
   always @(*) begin
     for (sum_ring = 0; sum_ring < RINGS; sum_ring = sum_ring + 1) begin
       coal_sum[sum_ring] = coal_count[sum_ring] + {{(COAL_W - 2) {1'b0}}, ring_written[sum_ring]};
-      coal_fire[sum_ring] = (ring_written[sum_ring] != 2'd0 && coal_sum[sum_ring] >= coal_threshold)
+      {timer_carry[sum_ring], timer_plus[sum_ring]} = {1'b0, coal_timer[sum_ring]} + 1'b1;
+      coal_fire[sum_ring] = (ring_written[sum_ring] != 2'd0 &&
+          coal_sum[sum_ring] >= {1'b0, csr_irq_count})
           || (coal_count[sum_ring] != {COAL_W{1'b0}} && csr_irq_timeout != {TIMER_W{1'b0}}
-              && coal_timer[sum_ring] + 1'b1 >= csr_irq_timeout);
+              && timer_plus[sum_ring] >= csr_irq_timeout);
     end
   end
 
@@ -649,8 +651,9 @@ module mdk_rng (
           coal_timer[count_ring] <= {TIMER_W{1'b0}};
         end else begin
           coal_count[count_ring] <= coal_sum[count_ring];
-          coal_timer[count_ring] <= coal_timer[count_ring] + {{(TIMER_W - 1) {1'b0}},
-              coal_count[count_ring] != {COAL_W{1'b0}} && coal_timer[count_ring] != {TIMER_W{1'b1}}};
+          if (coal_count[count_ring] != {COAL_W{1'b0}} && !timer_carry[count_ring]) begin
+            coal_timer[count_ring] <= timer_plus[count_ring];
+          end
         end
       end
     end
