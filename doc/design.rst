@@ -722,12 +722,15 @@ Statistics
 ~~~~~~~~~~
 
 ``prs_st_*`` is tested as it arrives, with the thresholds of the profile in
-the record's slot (``Qm * min(K, N)`` and the no-call limit). One set of
-statistics is held in a gated register: the UMI lanes, the two test results
-and the parity error. A header is written at most three cycles after its
-statistics, and statistics come at least four cycles apart, which the bound
-checker asserts. With statistics later than the parser's two cycles the unit
-stays correct, but starts wait for free slots and the read pass has gaps.
+the record's slot (``Qm * min(K, N)`` and the no-call limit). The record's
+outcome is decided in the same cycle, from the two test results, the
+statistics parity error and the start fields of that slot. One set is held in
+a gated register of ``mdk_act_hdr``: the UMI lanes, the context, outcome and
+profile lanes of the header with their parity, and the undetermined bit. A
+header is written at most three cycles after its statistics, and statistics
+come at least four cycles apart, which the bound checker asserts. With
+statistics later than the parser's two cycles the unit stays correct, but
+starts wait for free slots and the read pass has gaps.
 
 The two quality thresholds come from one multiplier, which computes the first
 template read's threshold in even cycles and the second's in odd cycles, each
@@ -783,9 +786,11 @@ Header and commit
 ~~~~~~~~~~~~~~~~~
 
 The header row is built once the record's body is closed and its statistics
-are held, from the slot, the held statistics and the header lanes copied from
-the first read-pass beat. It carries the outcome, context and profile bytes
-computed from the tests and is always written after the body. The commit
+are held. The outcome, context and profile lanes and the UMI lanes come from
+the held decision, the lengths, byte count and first row from the slot, and
+the other lanes from the copy of the first read-pass beat. The row is always
+written after the body. Because the decision is held, no decision logic lies
+between the slot select of the header pointer and the write port. The commit
 request is loaded in the cycle after the header row is written and holds its
 fields until ``ctx_cmt_ready``. Its fields are one gated register that loads
 with the request, and ``act_cmt_valid`` alone is reset. A parity error found
@@ -804,6 +809,30 @@ commit request valid         two cycles after the header row, one more
                              cycle of the load, and later while a key
                              report waits
 ============================ ===========================================
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+The figures below come from ``make synth-unit-mdk_act`` (the unit alone,
+2.60 ns clock, slow corner, no wires, port budget included), before and after
+the outcome lanes moved into the held decision.
+
+========================================= ============ ============
+figure                                    before       after
+========================================= ============ ============
+standard cells outside macros             15,555       15,630
+flops                                     2,763        2,793
+clock gates                               60           60
+worst setup slack, port budget included   -5.0 ps      +48.6 ps
+========================================= ============ ============
+
+Before the change the worst path ran from ``hdr_ptr`` through the slot
+select, the quarantine and fail decision and the parity of the context byte
+to lane 12 of ``act_wb_data``. After it, the worst path runs from ``hdr_ptr``
+through ``hdr_ready`` and the buffered select of the write port to
+``act_wb_data``, with an arrival of 731 ps against the 780 ps of the port
+budget. The select fans out to every bit of the row, and in the synthesized
+netlist it passes a chain of six buffers.
 
 Counters
 --------
@@ -1082,8 +1111,8 @@ row bits  contents
 No chunk sets context bits 15:13, address bits 11:0 or flag bits 7:4, and no
 event source sets bits 31:24 of word 0 or bits 31:16 of word 3, which the
 bound checker asserts at the ports. These bits are written as zero. The phase
-bit comes from the ring index and the entry parity flag (completion flag 4,
-event bit 24) from the row check, both on the way out. The row with its
+bit and the entry parity flag (completion flag 4, event bit 24) are added on
+the way out, the flag from the row check. The row with its
 parity fits the two macros, so the parity adds no SRAM. The queues in
 ``mdk_rng_queue`` keep only the state of each slot and the order of the
 writes in flight.
@@ -1128,27 +1157,37 @@ is offered and while ``axw_ring_busy`` is set, because the store is read only
 with a new pick or the second row of a pair. A row is written only while its slot is free and
 read only while its entry waits, so no read meets a write of its own row.
 
+The phase bit of an entry is taken from its ring index when the entry is
+picked and is kept with the write's slot and address, so the ring index is
+not held while the write is offered. The ring size registers are quiescent
+and cannot change while a write is under way. Each coalescing timer has one
+increment, which serves both the timeout test and the timer itself, and its
+carry marks a saturated timer. Because a cycle that writes an entry always
+reaches a count of 1 or more, an ``IRQ_COUNT`` of 0 needs no special case in
+the count test.
+
 The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
-2.60 ns clock, slow corner, no wires), with the entries in flops, in the
-register file, and in the register file with row parity and the error report.
-The store adds 8,192 bits of macros to the block in both register-file
-versions.
+2.60 ns clock, slow corner, no wires). The first three versions keep the
+entries in flops, in the register file, and in the register file with row
+parity and the error report. The current version adds the held phase bit and
+the shared timer increment to the third. The store adds 8,192 bits of macros
+to the block in every register-file version.
 
-========================================= ============ ============= ============
-figure                                    flops        register file with parity
-========================================= ============ ============= ============
-standard cells outside macros             7,234        4,417         4,523
-flops                                     1,426        488           476
-clock gates                               13           3             3
-worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured
-worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps
-========================================= ============ ============= ============
+========================================= ============ ============= ============ ============
+figure                                    flops        register file with parity  current
+========================================= ============ ============= ============ ============
+standard cells outside macros             7,234        4,417         4,523        4,447
+flops                                     1,426        488           476          461
+clock gates                               13           3             3            3
+worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured not measured
+worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps    +199.6 ps
+========================================= ============ ============= ============ ============
 
-The parity version is 23 cells above the unit's budget of 4,500. Three
-versions of it with the same logic but different source text gave 4,512 to
-4,533 cells. Of its cells, 42 are buffers that drive the bits of ``rng_wr_data`` that are always
-zero (word 0 bits 30:25 and word 3 bits 31:17 of both halves) from a tie
-cell.
+The current version is 53 cells under the unit's budget of 4,500. Its worst
+path runs from the store output through the row check to ``rng_wr_data``.
+Versions of the parity design with the same logic but different source text
+gave 4,512 to 4,533 cells, so a change of source text alone can move the
+count by about 20 cells.
 
 Write data path
 ~~~~~~~~~~~~~~~
@@ -1599,18 +1638,22 @@ mdk_prs   ``-``          ``-``          671            340
 mdk_adp   ``-``          ``-``          1,295          165
 mdk_bcm   ``-``          212            446            586
 mdk_pair  ``-``          ``-``          238            592
-mdk_act   ``-``          ``-``          1,495          729
+mdk_act   ``-``          ``-``          1,366          683
 mdk_ctx   ``-``          ``-``          877            548
 mdk_cnt   ``-``          ``-``          857            382
 mdk_axw   ``-``          ``-``          625            578
-mdk_rng   ``-``          353            1,399          455
+mdk_rng   ``-``          ``-``          1,402          588
 mdk_csr   ``-``          ``-``          1,735          550
 ========= ============== ============== ============== ==============
 
-Every unit now meets the budget. The rows of ``mdk_rng``, ``mdk_axw``,
-``mdk_ctx`` and ``mdk_cnt`` were measured after their ready outputs, the
-counter port and the space-saving window check moved onto flops (for
-``mdk_ctx`` see "Commit schedule"). Before that change ``mdk_rng`` granted an
+Every unit now meets the budget. The rows of ``mdk_act`` and ``mdk_rng`` are
+the latest. They were measured after the header decision of ``mdk_act`` moved
+to the arrival of the statistics and ``mdk_rng`` began to hold the phase bit
+of the entry it writes, which removed the ring unit's path from
+``csr_cpl_log2`` and ``csr_evt_log2`` to ``rng_wr_data``. The rows of
+``mdk_axw``, ``mdk_ctx`` and ``mdk_cnt`` were measured after their ready
+outputs, the counter port and the space-saving window check moved onto flops
+(for ``mdk_ctx`` see "Commit schedule"). Before that change ``mdk_rng`` granted an
 event source from the valid of another (``cnt_evt_valid`` to
 ``rng_axw_evt_ready``, 252 ps), ``mdk_axw`` drove ``axw_rwr_ready`` from
 ``m_axi_awready`` (392 ps) and from the tracker count (826 ps), ``mdk_ctx``
