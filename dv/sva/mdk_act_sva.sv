@@ -196,6 +196,11 @@ module mdk_act_sva #(
   assert property (prs_st_valid |-> !st_held || hdr_load)
   else $error("%m: statistics arrived before the previous header was written");
 
+  // the held decision belongs to the next header's record
+  a_decision_for_next_header :
+  assert property (PTR_W'(st_ptr - hdr_ptr) == PTR_W'(st_held))
+  else $error("%m: held decision of slot %0d, next header in slot %0d", st_ptr - st_held, hdr_ptr);
+
   // quality thresholds against a direct product of the profile settings
   function automatic logic [12:0] threshold(input logic [3:0] profile, input logic [9:0] len);
     logic [6:0] k;
