@@ -1060,7 +1060,7 @@ a completion on ``axw_cpl_*`` when every entry before it has its response.
 ``mdk_rng`` formats ring entries, writes them through ``rng_wr_*`` (two
 entries may share one beat when the ring base is 32-byte aligned, with
 ``rng_wr_strb`` marking the written halves) and advances a producer index when
-``axw_rwr_done`` reports that entry's response. It keeps up to 8 completions
+``axw_rwr_done`` reports that entry's response. It keeps up to 16 completions
 and 4 events until their writes have their responses, because a write that
 gets SLVERR is written again. A completion is kept without the bits that no
 chunk can set (context bits 15:13, address bits 11:0 and flag bits 7:4), and
@@ -1083,16 +1083,16 @@ bursts before it. Of the 256 outstanding-burst slots, 4 are reserved for
 completion-ring writes: record bursts and event-ring writes are issued only
 while fewer than 252 bursts are outstanding. A full completion ring therefore
 cannot block event writes, and event writes cannot take the slots that an
-acknowledged completion needs. At most 12 ring writes can be outstanding (one
-per queue entry of ``mdk_rng``), and the queue that matches them to their
-responses has 12 entries.
+acknowledged completion needs. The queue that matches ring writes to their
+responses has 12 entries, and a taken ring write is not issued while it is
+full, so at most 12 ring writes are outstanding.
 
 Ring unit
 ~~~~~~~~~
 
-The entries that wait for a write or its response are kept in a 16 by 117
+The entries that wait for a write or its response are kept in a 32 by 117
 register file (``u_store``, two ``fakeregfile_64x64`` side by side).
-Completions take rows 0 to 7 and events rows 8 to 11, each in the row given
+Completions take rows 0 to 15 and events rows 16 to 19, each in the row given
 by the low bits of its ring index. A row holds the formatted entry without
 the bits that no entry sets, and the odd parity of each of its 13 data bytes.
 Both kinds use one layout, so the entry is taken from the row without a
@@ -1116,6 +1116,17 @@ the way out, the flag from the row check. The row with its
 parity fits the two macros, so the parity adds no SRAM. The queues in
 ``mdk_rng_queue`` keep only the state of each slot and the order of the
 writes in flight.
+
+The completion queue is sized for one context that closes a 4 KiB chunk
+every 32 records of 128 bytes, which is one close every 128 clocks. A
+completion keeps its entry until its own write has its response. A
+completion in the upper half of a beat is also written only after the lower
+half has its response, and with responses after up to 768 cycles it can
+therefore hold its entry for about 1,540 cycles. That is 12 closes, and the
+queue has 16 entries because an entry's slot is given by its ring index.
+With 8 entries the queue filled, the completion at the tracker head waited
+for it, the tracker filled to its 256 entries behind that completion and
+commit stalled.
 
 Every row read from the store is checked in the following cycle, in which it
 is either offered as a single entry, moved to ``u_first`` with its check

@@ -64,8 +64,8 @@ module mdk_rng (
   localparam integer CHUNK_W = MDK_ADDR_W - CHUNK_SHIFT;
   localparam integer FLAGS_USED_W = 4;
   localparam integer CPL_W = MDK_CTX_W + CHUNK_W + MDK_RECS_W + MDK_CPL_BYTES_W + FLAGS_USED_W;
-  localparam integer CPL_DEPTH = 8;
-  localparam integer SLOT_W = 3;
+  localparam integer CPL_DEPTH = 16;
+  localparam integer SLOT_W = 4;
   localparam integer EVT_DEPTH = 4;
   localparam integer EVT_SLOT_W = 2;
   localparam integer ENTRY_SHIFT = 4;
@@ -74,8 +74,8 @@ module mdk_rng (
   localparam [TURN_W-1:0] TURN_CNT = 2'd0;
   localparam [TURN_W-1:0] TURN_CTX = 2'd1;
   localparam [TURN_W-1:0] TURN_AXW = 2'd2;
-  localparam integer STORE_DEPTH = 16;
-  localparam integer STORE_ADDR_W = 4;
+  localparam integer STORE_DEPTH = 32;
+  localparam integer STORE_ADDR_W = 5;
   localparam integer EVT_LOW_W = MDK_EVT_ENTRY_PARITY;
   localparam integer EVT_TOP_W = 16;
   localparam integer EVT_KEPT_W = EVT_LOW_W + 2 * WORD_W + EVT_TOP_W;
@@ -396,12 +396,12 @@ module mdk_rng (
   );
 
   // entry store
-  // Completions take rows 0 to 7 and events rows 8 to 11, as formatted entries
+  // Completions take rows 0 to 15 and events rows 16 to 19, as formatted entries
   // without the bits that no entry can set, and with the odd parity of every
   // byte. A row is written only while its slot is free and read only while it
   // waits, so no read meets a write of its row.
   assign store_wen   = stage_full || evt_push;
-  assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {2'b10, evt_push_slot};
+  assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {3'b100, evt_push_slot};
   assign store_wrow  = stage_full ? cpl_kept(stage_fields) : event_kept(evt_push_entry);
   assign store_wdata = {row_parity(store_wrow), store_wrow};
 
@@ -435,7 +435,7 @@ module mdk_rng (
     end
   endfunction
 
-  assign pick_row = pick_cpl ? {1'b0, cpl_cand_slot} : {2'b10, evt_cand_slot};
+  assign pick_row = pick_cpl ? {1'b0, cpl_cand_slot} : {3'b100, evt_cand_slot};
   assign store_ren = wr_fetch || (wr_load && (pick_cpl || pick_evt));
   assign store_raddr = wr_fetch ? {rng_wr_ring, wr_slot[SLOT_W-1:1], 1'b1} : pick_row;
 

@@ -72,7 +72,7 @@ module mdk_top (
   localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
   localparam integer RS_LEN_W = MDK_SEGS * MDK_SEG_LEN_W;
   localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
-  localparam integer RNG_ROW_W = 4;
+  localparam integer RNG_ROW_W = 5;
   localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
   localparam integer POS0_W = MDK_POS_W + 1;
   localparam integer TAGS_W = MDK_LANES * MDK_TAG_W;

@@ -41,14 +41,14 @@ module mdk_rng_sva (
     input wire [  7:0] axw_cpl_flags,
     input wire [127:0] evt_push_entry,
     input wire         store_wen,
-    input wire [  3:0] store_waddr,
+    input wire [  4:0] store_waddr,
     input wire [116:0] store_wdata,
     input wire [116:0] store_rdata,
     input wire         check_valid,
-    input wire [  3:0] check_row,
+    input wire [  4:0] check_row,
     input wire         row_perr,
     input wire         rng_err_valid,
-    input wire [  3:0] rng_err_row
+    input wire [  4:0] rng_err_row
 );
 
   `include "mdk_build.vh"
@@ -131,7 +131,7 @@ module mdk_rng_sva (
 
   // queues
   a_cpl_queue_bounded :
-  assert property (int'(u_cpl_queue.q_count) <= 8);
+  assert property (int'(u_cpl_queue.q_count) <= 16);
   a_evt_queue_bounded :
   assert property (int'(u_evt_queue.q_count) <= 4);
   a_idle_empty :
@@ -150,8 +150,8 @@ module mdk_rng_sva (
 
   // Against a copy of every row as written, a row read back unchanged passes
   // its check and a row with one bit changed fails it.
-  logic [116:0] row_written[16];
-  logic [ 15:0] row_known;
+  logic [116:0] row_written[32];
+  logic [ 31:0] row_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

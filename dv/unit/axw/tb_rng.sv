@@ -62,7 +62,7 @@ module tb_rng;
   wire                         rng_idle;
   wire                         irq;
   wire                         rng_err_valid;
-  wire  [                 3:0] rng_err_row;
+  wire  [                 4:0] rng_err_row;
 
   mdk_rng u_rng (
       .clk               (clk),
@@ -135,7 +135,7 @@ module tb_rng;
   int upsets = 0;
   int flagged = 0;
   int reports = 0;
-  int report_owed[16];
+  int report_owed[32];
 
   function automatic logic [ROW_DATA_W-1:0] row_of(input logic ring, input logic [127:0] entry);
     logic [ROW_DATA_W-1:0] row;
@@ -241,7 +241,7 @@ module tb_rng;
   end
 
   // Upsets are made at the falling edge after the store write, before the
-  // row can be read. Rows 0 to 7 take completions and 8 to 11 events, each in
+  // row can be read. Rows 0 to 15 take completions and 16 to 19 events, each in
   // the order the unit took them.
   int written_row = -1;
 
@@ -255,7 +255,7 @@ module tb_rng;
       bit upset;
       upset = upset_random.range(99) < cfg_p_upset;
       bit_index = upset ? upset_random.range(STORE_W - 1) : -1;
-      if (written_row < 8) begin
+      if (written_row < 16) begin
         if (cpl_stored - cpl_done >= cpl_owed.size())
           fail("completion row written with none taken");
         cpl_owed[cpl_stored-cpl_done].upset_bit = bit_index;
@@ -406,7 +406,7 @@ module tb_rng;
       "clean":  cfg_p_upset = 0;
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
-    for (int row = 0; row < 16; row++) report_owed[row] = 0;
+    for (int row = 0; row < 32; row++) report_owed[row] = 0;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -420,7 +420,7 @@ module tb_rng;
     repeat (20) @(posedge clk);
 
     if (!rng_idle) fail("unit not idle at the end");
-    for (int row = 0; row < 16; row++) begin
+    for (int row = 0; row < 32; row++) begin
       if (report_owed[row] != 0)
         fail($sformatf("row %0d: %0d reports missing", row, report_owed[row]));
     end
