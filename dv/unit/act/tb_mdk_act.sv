@@ -480,8 +480,10 @@ module tb_mdk_act;
     end else if (reset_count > 1) begin
       // Random beats and statistics are offered while the block is in reset and
       // stop before it ends. None of them may be taken.
+      bit [287:0] noise;
+      for (int word = 0; word < 9; word++) noise[32*word+:32] = parse_random.next();
       prs_rp_valid  <= 1'b1;
-      for (int word = 0; word < 9; word++) prs_rp_data[32*word+:32] <= parse_random.next();
+      prs_rp_data   <= noise;
       prs_rp_tag    <= {parse_random.next(), parse_random.next(), parse_random.next()};
       prs_st_valid  <= 1'b1;
       prs_st_qsum   <= 24'(parse_random.next());
