@@ -7,6 +7,9 @@ CNT_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \
 	-j $(MDK_JOBS) -Irtl/include --top-module tb_cnt
 
+# runs that fail on the current RTL, each a listed known issue of the README
+CNT_KNOWN_RUNS := window_busy:5
+
 UNIT_TESTS += test-cnt
 
 .PHONY: test-cnt
@@ -23,5 +26,15 @@ test-cnt:
 			grep -q "TEST PASSED" $(CNT_BUILD)/$$size-$$seed.log || exit 1; \
 			grep "^tb_cnt" $(CNT_BUILD)/$$size-$$seed.log; \
 		done; \
+	done
+	@for run in $(CNT_KNOWN_RUNS); do \
+		name=$${run%%:*}; seed=$${run##*:}; \
+		if $(CNT_BUILD)/full/Vtb_cnt +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+			+test=$$name > $(CNT_BUILD)/full-$$name-$$seed.log 2>&1 && \
+			grep -q "TEST PASSED" $(CNT_BUILD)/full-$$name-$$seed.log; then \
+			echo "$$name-$$seed: known issue, now passes"; \
+		else \
+			echo "$$name-$$seed: known issue, still fails"; \
+		fi; \
 	done
 	@echo "test-cnt: PASS"

@@ -1378,8 +1378,30 @@ module tb_cnt;
       fail("scrub did not resume after the drain");
   endtask
 
+  // A window read issued while undetermined records commit in every slot
+  // must be answered between two updates, not only once the records stop.
+  task automatic phase_window_busy();
+    int start;
+    int waited;
+    hold_rate  = 0;
+    ready_rate = 100;
+    refill(ENTRIES);
+    for (int n = 0; n < 200; n++) push_record(UNDET, 1'b1, draw_key(), 1'b0);
+    repeat (40) @(negedge clk);
+    start = cycle;
+    window_read(below(ENTRIES));
+    waited = cycle - start;
+    $display("tb_cnt: window read under back-to-back updates answered after %0d cycles", waited);
+    if (waited > 16)
+      fail($sformatf("window read waited %0d cycles with %0d records still queued", waited,
+                     rec_q.size()));
+    wait_records();
+    compare_table("after the window under traffic");
+  endtask
+
   initial begin
     int seed;
+    string test_name;
     if ($value$plusargs("seed=%d", seed)) rng_state ^= 64'(seed) * 64'h9e37_79b9_7f4a_7c15;
     for (int n = 0; n < 8; n++) frequent[n] = {rnd(), rnd()};
     for (int n = 0; n < 200; n++) rare[n] = {rnd(), rnd()};
@@ -1398,6 +1420,14 @@ module tb_cnt;
     while (!cnt_sweep_done) @(negedge clk);
     repeat (4) @(negedge clk);
     compare_table("after reset");
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (test_name == "window_busy") begin
+      phase_window_busy();
+      if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     phase_fill();
     phase_collide();
