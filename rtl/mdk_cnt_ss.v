@@ -163,7 +163,6 @@ module mdk_cnt_ss (
 
   // search
   reg                  ss_loaded;
-  reg                  ss_near;
   wire                 ss_search;
   wire [  ENTRIES-1:0] ss_hits;
   wire                 ss_hit_now;
@@ -213,6 +212,8 @@ module mdk_cnt_ss (
   wire [ FIELDS_W-1:0] ss_fields_d;
   wire [ FIELDS_W-1:0] ss_fields;
   wire [  COUNT_W-1:0] ss_fields_count;
+  wire [  COUNT_W-1:0] ss_row_count_s2;
+  wire [  COUNT_W-1:0] ss_row_error_s2;
 
   // window
   reg                  ss_win_pend;
@@ -224,6 +225,9 @@ module mdk_cnt_ss (
   reg                  ss_win_valid_s2;
   reg                  ss_win_empty_s2;
   reg                  ss_win_bad_s2;
+  wire                 ss_win_found;
+  wire                 ss_win_post;
+  reg                  ss_win_owed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,14 +323,8 @@ module mdk_cnt_ss (
 
   // search, in the cycle after the key load
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_loaded <= 1'b0;
-      ss_near   <= 1'b0;
-    end else begin
-      ss_loaded <= ss_key_load;
-      if (ss_loaded) ss_near <= 1'b1;
-      else if (ss_due) ss_near <= 1'b0;
-    end
+    if (!rst_n) ss_loaded <= 1'b0;
+    else ss_loaded <= ss_key_load;
   end
 
   assign ss_search = ss_loaded && !ss_clear_now;
@@ -390,14 +388,27 @@ module mdk_cnt_ss (
   assign ss_reload_bad = ss_write && ss_mask_empty && (|ss_reload_check);
   assign ss_reload_index = entry_number(first_one(ss_reload_check));
 
+  // The row's count and error are held from the check to the decision, so
+  // a window read can take the register file port in between.
+  mdk_greg #(
+      .WIDTH(2 * COUNT_W),
+      .RESET(0)
+  ) u_row_s2 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ss_read_s1),
+      .reg_d ({ss_row_error, ss_row_count}),
+      .reg_q ({ss_row_error_s2, ss_row_count_s2})
+  );
+
   // A hit keeps its error and takes count + 1. A miss takes M as error and
   // M + 1 as count. Both write the record's key, which also rewrites an
   // upset row key on a hit.
-  assign ss_inc_in = ss_min_step ? ss_next_min : ss_row_count;
+  assign ss_inc_in = ss_min_step ? ss_next_min : ss_row_count_s2;
   assign ss_inc_out = (&ss_inc_in) ? ss_inc_in : ss_inc_in + COUNT_ONE;
 
   assign ss_new_count = ss_hit ? ss_inc_out : ss_next_min;
-  assign ss_new_error = ss_hit ? ss_row_error : ss_min;
+  assign ss_new_error = ss_hit ? ss_row_error_s2 : ss_min;
   assign ss_fields_d = {
     count_parity(ss_new_error), ss_new_error, count_parity(ss_new_count), ss_new_count
   };
@@ -450,13 +461,15 @@ module mdk_cnt_ss (
   end
 
   // The clear waits for a cycle in which no record waits to decide. The
-  // window read also stays off the register file from the key load until
-  // the decision, which still needs the row read by the search. Except for
-  // the key load, both are known from registers alone.
+  // window reads the register file at its start, compares both banks with
+  // the row in the next cycle and answers from the row in the one after, so
+  // it starts neither in a key load or search cycle nor while a decision or
+  // its write is due. With a record in every slot that leaves the record's
+  // check cycle. Except for the key load, both are known from registers.
   assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due && !ss_win_s1;
   assign ss_clear_now = ss_sweep || ss_clear_apply;
-  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_near && !ss_loaded &&
-      !ss_key_load && !ss_clear_now && !ss_err_pend;
+  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_loaded && !ss_key_load &&
+      !ss_clear_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,6 +518,16 @@ module mdk_cnt_ss (
     ss_copy[E_KEY+:WORD_W] & {WORD_W{!ss_win_empty_s2}}
   };
 
+  // A window finding can meet the reload finding of the write that follows
+  // its check, so it waits a cycle behind any update finding.
+  assign ss_win_found = (ss_win_s2 && ss_win_bad_s2) || ss_win_owed;
+  assign ss_win_post = ss_win_found && !ss_found_bad && !ss_reload_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ss_win_owed <= 1'b0;
+    else ss_win_owed <= ss_win_found && !ss_win_post;
+  end
+
   // parity reports, an update with its record's sequence and a window read
   // with 0
   always @(posedge clk or negedge rst_n) begin
@@ -512,7 +535,7 @@ module mdk_cnt_ss (
       ss_err_pend  <= 1'b0;
       ss_err_index <= {ENTRY_W{1'b0}};
       ss_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else if (ss_found_bad || ss_reload_bad || (ss_win_s2 && ss_win_bad_s2)) begin
+    end else if (ss_found_bad || ss_reload_bad || ss_win_post) begin
       ss_err_pend <= 1'b1;
       ss_err_index <= ss_found_bad ? ss_found_index : ss_reload_bad ? ss_reload_index : ss_win_index;
       ss_err_seq <= (ss_found_bad || ss_reload_bad) ? ss_key_seq : {MDK_SEQ_W{1'b0}};

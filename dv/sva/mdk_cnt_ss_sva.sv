@@ -14,12 +14,14 @@ module mdk_cnt_ss_sva (
     ss_next_min,
     ss_min_step,
     ss_entry_en,
+    ss_win_pend,
     ss_win_start,
     ss_win_s1,
     ss_win_s2,
     ss_win_bad_s2,
+    ss_win_owed,
+    ss_win_post,
     ss_copy_ren,
-    ss_near,
     ss_loaded,
     ss_clear_apply,
     ss_clear_now,
@@ -52,12 +54,14 @@ module mdk_cnt_ss_sva (
   input wire [COUNT_W-1:0] ss_next_min;
   input wire ss_min_step;
   input wire [ENTRIES-1:0] ss_entry_en;
+  input wire ss_win_pend;
   input wire ss_win_start;
   input wire ss_win_s1;
   input wire ss_win_s2;
   input wire ss_win_bad_s2;
+  input wire ss_win_owed;
+  input wire ss_win_post;
   input wire ss_copy_ren;
-  input wire ss_near;
   input wire ss_loaded;
   input wire ss_clear_apply;
   input wire ss_clear_now;
@@ -80,10 +84,19 @@ module mdk_cnt_ss_sva (
   // its search
   logic searched;
 
+  // set from the search until the decision
+  logic near;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) searched <= 1'b0;
     else if (ss_key_load) searched <= 1'b0;
     else if (ss_loaded || ss_clear_now) searched <= 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) near <= 1'b0;
+    else if (ss_loaded) near <= 1'b1;
+    else if (ss_due) near <= 1'b0;
   end
 
   // one update at a time, at most one every 4 cycles
@@ -98,7 +111,7 @@ module mdk_cnt_ss_sva (
   a_key_held :
   assert property (ss_update |-> !ss_key_load);
   a_key_after_decision :
-  assert property (ss_key_load |-> !ss_loaded && !ss_near && !ss_due);
+  assert property (ss_key_load |-> !ss_loaded && !near && !ss_due);
   a_pick_held :
   assert property (ss_update |=> $stable(ss_pick));
 
@@ -119,18 +132,23 @@ module mdk_cnt_ss_sva (
   assert property (ss_read_s1 |-> $past(ss_search));
   a_search_reads_alone :
   assert property (ss_search |-> !ss_win_start && !ss_write);
-  a_row_held :
-  assert property (searched && (ss_near || ss_due) && !ss_loaded |-> !ss_copy_ren);
 
   // the read port and the table belong to one operation per cycle
   a_window_alone :
-  assert property (ss_win_start |-> !ss_s1 && !ss_update && !ss_clear_apply);
+  assert property (ss_win_start |-> !ss_s1 && !ss_update && !ss_clear_apply && !ss_search);
   a_window_quiet :
   assert property (ss_win_start |-> ss_entry_en == '0);
   a_window_row_held :
   assert property (ss_win_s1 |-> !ss_copy_ren && !ss_clear_apply && !ss_write && !ss_loaded);
   a_clear_alone :
   assert property (ss_clear_apply |-> !ss_s1 && !ss_update);
+
+  // A waiting window read starts within four cycles unless a record waits
+  // in its decision stage or a clear takes the cycle, whatever the record
+  // rate. The fourth cycle is needed only when the write is held.
+  a_window_progress :
+  assert property (ss_win_pend && !ss_win_start |->
+      ##[1:4] (ss_win_start || ss_due || ss_clear_now));
 
   // minimum and mask
   a_mask_set :
@@ -139,12 +157,14 @@ module mdk_cnt_ss_sva (
   assert property (!ss_sweep && !ss_min_step |->
       ss_min < ss_next_min || ss_next_min == {COUNT_W{1'b1}});
 
-  // a parity report is never overwritten
+  // a parity report is never overwritten, and a window finding waits at
+  // most one cycle
   a_report_room :
-  assert property (ss_found_bad || ss_reload_bad || (ss_win_s2 && ss_win_bad_s2) |->
-      !ss_err_pend || ss_err_take);
+  assert property (ss_found_bad || ss_reload_bad || ss_win_post |-> !ss_err_pend || ss_err_take);
   a_report_one :
-  assert property ($onehot0({ss_found_bad, ss_reload_bad, ss_win_s2 && ss_win_bad_s2}));
+  assert property ($onehot0({ss_found_bad, ss_reload_bad, ss_win_post}));
+  a_window_owed_once :
+  assert property (ss_win_owed |-> ss_win_post);
 
   c_hit :
   cover property (ss_update && ss_hit);
@@ -164,6 +184,10 @@ module mdk_cnt_ss_sva (
   cover property (ss_clear_apply && (ss_loaded || ss_read_s1));
   c_window_between :
   cover property (ss_win_start && $past(ss_s1, 2));
+  c_window_in_check :
+  cover property (ss_win_start && ss_read_s1);
+  c_window_owed :
+  cover property (ss_win_owed);
 
 endmodule
 
