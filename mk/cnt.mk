@@ -7,8 +7,8 @@ CNT_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \
 	-j $(MDK_JOBS) -Irtl/include --top-module tb_cnt
 
-# runs that fail on the current RTL, each a listed known issue of the README
-CNT_KNOWN_RUNS := window_busy:5
+# directed runs of the full build, each a test name and a seed
+CNT_RUNS := window_busy:5
 
 UNIT_TESTS += test-cnt
 
@@ -27,14 +27,12 @@ test-cnt:
 			grep "^tb_cnt" $(CNT_BUILD)/$$size-$$seed.log; \
 		done; \
 	done
-	@for run in $(CNT_KNOWN_RUNS); do \
+	for run in $(CNT_RUNS); do \
 		name=$${run%%:*}; seed=$${run##*:}; \
-		if $(CNT_BUILD)/full/Vtb_cnt +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-			+test=$$name > $(CNT_BUILD)/full-$$name-$$seed.log 2>&1 && \
-			grep -q "TEST PASSED" $(CNT_BUILD)/full-$$name-$$seed.log; then \
-			echo "$$name-$$seed: known issue, now passes"; \
-		else \
-			echo "$$name-$$seed: known issue, still fails"; \
-		fi; \
+		$(CNT_BUILD)/full/Vtb_cnt +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+			+test=$$name > $(CNT_BUILD)/full-$$name-$$seed.log 2>&1 || \
+			{ tail -20 $(CNT_BUILD)/full-$$name-$$seed.log; exit 1; }; \
+		grep -q "TEST PASSED" $(CNT_BUILD)/full-$$name-$$seed.log || exit 1; \
+		grep "^tb_cnt" $(CNT_BUILD)/full-$$name-$$seed.log; \
 	done
 	@echo "test-cnt: PASS"

@@ -209,10 +209,6 @@ module tb_cnt;
     return !m_table[e].valid && m_table[e].valid_par;
   endfunction
 
-  function automatic bit row_bad(int e);
-    return m_table[e].parity != fresh_parity(m_table[e]);
-  endfunction
-
   function automatic bit pair_bad(int e);
     return m_table[e].valid == m_table[e].valid_par;
   endfunction
@@ -226,9 +222,15 @@ module tb_cnt;
   endfunction
 
   // an entry that is read fails in either copy or where the copies differ
+  function automatic bit entry_bad(ss_entry_t entry);
+    return entry.parity != fresh_parity(entry) || entry.valid == entry.valid_par ||
+        entry.flop_key_par != key_parity(entry.flop_key) ||
+        entry.flop_count_par != count_parity(entry.flop_count) || entry.flop_key != entry.key ||
+        entry.flop_count != entry.count;
+  endfunction
+
   function automatic bit read_bad(int e);
-    return row_bad(e) || pair_bad(e) || flop_key_bad(e) || flop_count_bad(e) ||
-        m_table[e].flop_key != m_table[e].key || m_table[e].flop_count != m_table[e].count;
+    return entry_bad(m_table[e]);
   endfunction
 
   function automatic bit [15:0] saturate_inc(bit [15:0] value);
@@ -606,6 +608,21 @@ module tb_cnt;
   bit win_busy = 1'b0;
   int win_index;
   int n_win = 0;
+
+  // The answer leaves out an update decided in the cycle before it, so the
+  // window entry is kept as it was before each decision.
+  ss_entry_t win_before;
+  int win_before_cycle = -1;
+
+  // Clock edges from the request to the answer, less held cycles and a
+  // clear, exceed the idle figure by at most three.
+  localparam int WIN_IDLE_EDGES = 2;
+  localparam int WIN_SLOT_EDGES = 3;
+  localparam int WIN_CLEAR_EDGES = 4;
+  int win_edges = 0;
+  int win_held = 0;
+  bit win_clear = 1'b0;
+  int win_edges_max = 0;
   int n_clear_applied = 0;
   bit clear_wait = 1'b0;
   bit clear_last = 1'b0;
@@ -629,17 +646,25 @@ module tb_cnt;
         bit [TBL_DATA_W-1:0] want;
         bit bad;
         if (!win_busy) fail("window acknowledge without a request");
-        expected = m_table[win_index];
+        expected = (win_before_cycle == cycle - 1) ? win_before : m_table[win_index];
         want = '0;
         bad = 1'b0;
-        if (!entry_empty_model(win_index)) begin
+        if (expected.valid || !expected.valid_par) begin
           want[31:0] = expected.key[31:0];
           want[47:32] = expected.key[47:32];
           want[63] = expected.valid;
           want[79:64] = expected.count;
           want[95:80] = expected.error;
-          bad = read_bad(win_index);
+          bad = entry_bad(expected);
         end
+        if (win_edges - win_held > WIN_IDLE_EDGES + WIN_SLOT_EDGES + (win_clear ? WIN_CLEAR_EDGES : 0))
+          fail($sformatf(
+               "window read of entry %0d answered after %0d edges, %0d of them held",
+               win_index,
+               win_edges,
+               win_held
+               ));
+        if (win_edges - win_held > win_edges_max) win_edges_max = win_edges - win_held;
         if (cnt_tbl_rdata != want || cnt_tbl_perr != bad)
           fail($sformatf(
                "window read of entry %0d gave %h perr %0d, model %h perr %0d",
@@ -666,6 +691,7 @@ module tb_cnt;
 
       // the clear lands between two updates
       if (u_dut.u_ss.ss_clear_apply) begin
+        if (win_busy) win_clear = 1'b1;
         if (!clear_wait) fail("clear applied without a command");
         clear_wait = 1'b0;
         clear_last = 1'b1;
@@ -730,6 +756,10 @@ module tb_cnt;
             n_quar_skips++;
           end else begin
             int victim;
+            if (win_busy) begin
+              win_before = m_table[win_index];
+              win_before_cycle = cycle;
+            end
             if (m_search(stage[3].key, stage[3].seq, 1'b0, victim) >= 0) n_hits++;
             else n_misses++;
             m_update(stage[3].key, stage[3].seq);
@@ -778,6 +808,18 @@ module tb_cnt;
       stage[3] <= stage[2];
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // window wait, counted on the edges that see the bench's own drives
+  always @(posedge clk) begin
+    if (csr_tbl_req) begin
+      win_edges = 0;
+      win_held  = 0;
+      win_clear = 1'b0;
+    end else if (win_busy) begin
+      win_edges++;
+      if (ctx_cnt_hold) win_held++;
+    end
   end
 
   // drivers
@@ -1399,6 +1441,53 @@ module tb_cnt;
     compare_table("after the window under traffic");
   endtask
 
+  // An entry with a bad flop count parity is read through the window while
+  // new keys commit in every slot. Its own findings then meet the reload
+  // findings of the same entry, which the design posts first.
+  int n_win_owed = 0;
+
+  always @(negedge clk) if (u_dut.u_ss.ss_win_owed) n_win_owed++;
+
+  task automatic phase_window_stream();
+    int e;
+    int reads;
+    bit stream_done;
+    hold_rate  = 0;
+    ready_rate = 100;
+    refill(ENTRIES);
+
+    // one entry far above M, never hit again and never replaced
+    e = 20;
+    for (int n = 0; n < 120; n++) push_record(UNDET, 1'b1, m_table[e].key, 1'b0);
+    wait_records();
+    flip_entry_bit(e, P_FLOP_COUNT_PAR);
+
+    stream_done = 1'b0;
+    reads = 0;
+    fork
+      begin
+        for (int n = 0; n < 2500; n++) begin
+          push_record(UNDET, 1'b1, lone_key(), 1'b0);
+          while (rec_q.size() > 4) @(negedge clk);
+        end
+        stream_done = 1'b1;
+      end
+      begin
+        while (!stream_done) begin
+          window_read((below(4) == 0) ? below(ENTRIES) : e);
+          reads++;
+        end
+      end
+    join
+    wait_records();
+    compare_table("after windows in an unbroken stream");
+    $display("tb_cnt: %0d window reads in an unbroken stream, %0d findings posted late", reads,
+             n_win_owed);
+    if (n_win_owed == 0) fail("no window finding met a reload finding");
+    clear_table();
+    wait_records();
+  endtask
+
   initial begin
     int seed;
     string test_name;
@@ -1433,6 +1522,7 @@ module tb_cnt;
     phase_collide();
     phase_random(3000);
     phase_parity();
+    phase_window_stream();
     phase_scrub_quiet();
     phase_scrub_busy();
     phase_scrub_drain();
@@ -1449,7 +1539,8 @@ module tb_cnt;
     end
     $display("tb_cnt: %0d updates (%0d hits, %0d misses), %0d skipped as quarantined, %0d compares",
              n_updates, n_hits, n_misses, n_quar_skips, n_compares);
-    $display("tb_cnt: %0d window reads, %0d clears", n_win, n_clear_applied);
+    $display("tb_cnt: %0d window reads, longest wait %0d edges less held cycles, %0d clears",
+             n_win, win_edges_max, n_clear_applied);
     $display("tb_cnt: %0d replaced entries checked, %0d decision pairs 4 cycles apart",
              n_victim_checks, n_spacing_checked);
     $display("tb_cnt: findings at the compare %0d, at the read %0d, at the reload %0d",
