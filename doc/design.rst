@@ -883,10 +883,11 @@ loaded at commit, three stages before its decision. In the next cycle the
 key bank compares every flop key with the record's key. The hit is the
 lowest valid entry whose key matches, and without a hit the lowest masked
 entry is chosen, because that is the entry a miss replaces. The chosen
-entry's row is read in the same cycle and checked in the next. The register
-file is not read again until the decision, so the row of a hit is still on
-its output when the decision uses it. The previous update writes in the key
-load cycle, so the search always sees the table that the decision updates.
+entry's row is read in the same cycle and checked in the next, when its
+count and error are also loaded into ``u_row_s2``. The decision takes them
+from there, which leaves the read port free from the check to the next
+search. The previous update writes in the key load cycle, so the search
+always sees the table that the decision updates.
 
 The search takes one cycle for any set of keys, and the decision comes two
 cycles after it at the earliest, so the table never holds a decision and
@@ -900,7 +901,8 @@ cycle               step
 key load            key and sequence number loaded, previous update written
 key load + 1        compares, flop checks of every entry, hit or replaced
                     entry chosen and its row read
-key load + 2        both copies of the chosen entry checked, finding reported
+key load + 2        both copies of the chosen entry checked, finding reported,
+                    row count and error held in ``u_row_s2``
 decision            new count and error held in ``u_fields``
 decision + 1        both copies written, mask and ``M`` updated, flop counts
                     checked if the mask reloads
@@ -910,7 +912,7 @@ decision + 2        ``M + 1`` steps on the shared incrementer
 Update
 ^^^^^^
 
-A hit takes its count and error from the row. The count goes through the
+A hit takes its count and error from ``u_row_s2``. The count goes through the
 incrementer that ``M + 1`` shares, and the new count and error with fresh
 parity are held in ``u_fields``. A miss takes ``M + 1`` and ``M`` instead.
 In the next cycle one entry is written in both copies with the held fields,
@@ -968,49 +970,90 @@ a hit rewrites it.
 Window and clear
 ^^^^^^^^^^^^^^^^
 
-A window read of select 5 and the clear command start only in a cycle in
-which no record waits in the decision stage (``ss_due``) and no write is
-made. The window also waits from the key load until the decision, because
-the search reads the register file and the decision still needs the row.
-With a record in every 4-cycle slot the window therefore starts in the cycle
-after the previous update's write, and it waits at most one record slot
-longer than it would for the flops alone. Apart from the key load, those
-conditions come from registers, so the answer does not depend on the hold
-of the same cycle.
-
 The window reads the row in its start cycle and checks it in the next, in
-both copies as the table above gives. The check result, the valid bit and
-the empty flag are registered there, and the answer leaves on
-``cnt_tbl_ack`` one cycle later, two cycles after the start. Its data are
-the register file output, forced to the empty entry when the flops showed
-one. Nothing reads the register file in the check cycle and the clear waits
-for it, so the answer shows the table as of the start cycle. Every window
-output then comes from a register or the register file output through one
-gate, which keeps the parity trees off the port paths.
+both copies as the table above gives, with both compare banks taking the
+row. The check result, the valid bit and the empty flag are registered
+there, and the answer leaves on ``cnt_tbl_ack`` one cycle later, two cycles
+after the start. Its data are the register file output, forced to the empty
+entry when the flops showed one. Every window output therefore comes from a
+register or the register file output through one gate, which keeps the
+parity trees off the port paths.
 
-A window read reports a failed check in the cycle of its answer, with
-sequence 0. A report waits in ``ss_err_pend`` and enters the counter unit's
-report ahead of the quarantine and drain reports. At most one report arises
-in a cycle, and each finds ``ss_err_pend`` free or taken in the same cycle.
+A window read starts only in a cycle that meets all of the following:
+
+* no key load and no search, because a search would take the read port in
+  the start cycle, or the key bank and the register file output after it
+* no record in the decision stage (``ss_due``) and no write, because the
+  write after a decision takes the count bank for the mask reload
+* no clear taking effect
+
+Apart from the key load, these conditions come from registers, so the start
+does not depend on the hold of the same cycle. With a record in every
+4-cycle slot, the key load and write share phase 0, the search takes phase
+1 and the decision phase 3. The window then starts in phase 2, the check
+cycle of the record, and its own check falls in the decision cycle, which
+takes the row from ``u_row_s2`` and leaves both banks and the read port
+free. No record waits for a window read.
+
+The clear command takes effect in a cycle without a write, without a record
+in the decision stage and without a window check. A clear during a search
+ends it as described under Search.
+
+The answer shows the table as it stood in the start cycle, because no entry
+is written between the start and the check and nothing reads the register
+file in the check cycle. It contains every update decided before the start
+and no later one. With a record in every slot, the update decided in the
+cycle before ``cnt_tbl_ack`` is not in the answer.
+
+The wait from ``csr_tbl_req`` to ``cnt_tbl_ack`` is bounded as follows,
+whatever the record rate.
+
+=================================================== =======================
+case                                                cycles from the request
+                                                    to the answer
+=================================================== =======================
+no record in the unit                               3
+records in every slot                               at most 6
+every cycle with ``ctx_cnt_hold`` during the wait   1 more
+a clear taking effect during the wait               4 more
+=================================================== =======================
+
+The held cycles count because a record held in its decision stage keeps
+``ss_due`` set, and a write or search held for one cycle moves the next free
+cycle by one.
+
+A window read reports a failed check with sequence 0. A report waits in
+``ss_err_pend`` and enters the counter unit's report ahead of the quarantine
+and drain reports. An update reports at most one finding per cycle, and the
+window's finding goes in the cycle of its answer unless an update reports in
+that cycle. That happens when the write after the window's check empties the
+mask and finds a bad flop count. The window's finding then waits one cycle
+in ``ss_win_owed``, and no update reports in that next cycle. Each report
+finds ``ss_err_pend`` free or taken in the same cycle.
 
 Area and timing
 ~~~~~~~~~~~~~~~
 
 The figures below come from ``make synth-unit-mdk_cnt`` (the unit alone,
-2.60 ns clock, slow corner, no wires), with the table searched by a 12-bit
-signature in flops (before) and by the full flop keys (after). In both the
-worst path is a port path of the event slot multiplexer to
-``cnt_evt_entry``, so no register-to-register path, the search cycle
-included, has less slack.
+2.60 ns clock, slow corner, no wires). The first column has the table
+searched by a 12-bit signature in flops, the second by the full flop keys,
+and the third adds ``u_row_s2``, which lets window reads start in the check
+cycle. In all three the worst path is a port path of the event slot
+multiplexer to ``cnt_evt_entry``, so no register-to-register path, the
+search cycle included, has less slack.
 
-========================================= ============ ===========
-figure                                    before       after
-========================================= ============ ===========
-standard cells                            14,613       27,765
-flops                                     3,192        5,963
-clock gates                               74           74
-worst setup slack, port budget included   +395.7 ps    +397.2 ps
-========================================= ============ ===========
+========================================= ========== ========== ==========
+figure                                    signature  full keys  row held
+========================================= ========== ========== ==========
+standard cells                            14,613     27,765     26,509
+flops                                     3,192      5,963      5,995
+clock gates                               74         74         75
+worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps
+========================================= ========== ========== ==========
+
+``u_row_s2`` adds 32 flops and a clock gate, yet the unit maps to 1,256
+fewer cells, nearly all of them two-input and AOI gates. Where the mapper
+saves them has not been traced.
 
 The unit is above its budget of 18,000 cells. The flop copy grows from 30 to
 74 bits per entry, and the 64 key compares and the parity trees of the flop

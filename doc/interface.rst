@@ -414,6 +414,11 @@ The following cases complete the rules above.
   carries sequence 0.
 * A window read or a clear that arrives while an update is in progress waits
   for the update to finish and never delays a record.
+* A window read of table 5 keeps ``TBL_STATUS.BUSY`` set at most three
+  cycles longer than on a table without updates, whatever the record rate.
+  Every cycle in which commit stalls during the read adds at most one
+  cycle, and a clear command that takes effect during the read adds at most
+  four.
 
 The global counters obey ``RECORDS_IN = MALFORMED + DELIVERED + DROPPED +
 QUARANTINED`` once the block is idle, where ``DELIVERED`` counts delivered and
