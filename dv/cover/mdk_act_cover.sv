@@ -12,7 +12,10 @@ module mdk_act_cover (
     act_cmt_ctx,
     act_cmt_outcome,
     act_cmt_inc_trim,
-    act_cmt_seq
+    act_cmt_seq,
+    decision_queue_full,
+    adapter_queue_full,
+    key_queue_full
 );
   `include "mdk_build.vh"
   `include "mdk_record.vh"
@@ -37,6 +40,9 @@ module mdk_act_cover (
   input wire [OUTCOME_BYTE_W-1:0] act_cmt_outcome;
   input wire act_cmt_inc_trim;
   input wire [MDK_SEQ_W-1:0] act_cmt_seq;
+  input wire decision_queue_full;
+  input wire adapter_queue_full;
+  input wire key_queue_full;
 
   // Records in flight stay far below 64, so the low sequence bits name a record.
   reg [MDK_PROFILE_W-1:0] profile_of[2**SLOTS_W];
@@ -77,4 +83,9 @@ module mdk_act_cover (
       commit && act_cmt_inc_trim && outcome != MDK_OUT_DROPPED && !commit_masks);
   c_trim_mask : cover property (@(posedge clk) disable iff (!rst_n)
       commit && act_cmt_inc_trim && outcome != MDK_OUT_DROPPED && commit_masks);
+
+  // result queues
+  c_decision_queue_full : cover property (@(posedge clk) disable iff (!rst_n) decision_queue_full);
+  c_adapter_queue_full : cover property (@(posedge clk) disable iff (!rst_n) adapter_queue_full);
+  c_key_queue_full : cover property (@(posedge clk) disable iff (!rst_n) key_queue_full);
 endmodule

@@ -8,7 +8,8 @@ module mdk_axw_cover (
     ctx_cmd_valid,
     axw_cmd_ready,
     ctx_cmd_kind,
-    ctx_cmd_ctx
+    ctx_cmd_ctx,
+    write_queue_full
 );
   `include "mdk_build.vh"
   `include "mdk_record.vh"
@@ -30,6 +31,7 @@ module mdk_axw_cover (
   input wire axw_cmd_ready;
   input wire [MDK_CMD_KIND_W-1:0] ctx_cmd_kind;
   input wire [CTX16_W-1:0] ctx_cmd_ctx;
+  input wire write_queue_full;
 
   reg [OUTSTANDING_W-1:0] outstanding;
   reg [CTX16_W-1:0] closed_ctx;
@@ -57,4 +59,6 @@ module mdk_axw_cover (
   c_close_with_writes_outstanding : cover property (@(posedge clk) disable iff (!rst_n)
       command && ctx_cmd_kind == MDK_CMD_WRITE && since_close != 4'(WINDOW) &&
       ctx_cmd_ctx == closed_ctx);
+
+  c_write_queue_full : cover property (@(posedge clk) disable iff (!rst_n) write_queue_full);
 endmodule

@@ -68,7 +68,10 @@ bind mdk_act mdk_act_cover u_mdk_act_cover (
     .act_cmt_ctx(act_cmt_ctx),
     .act_cmt_outcome(act_cmt_outcome),
     .act_cmt_inc_trim(act_cmt_inc_trim),
-    .act_cmt_seq(act_cmt_seq)
+    .act_cmt_seq(act_cmt_seq),
+    .decision_queue_full(u_queue.pair_full),
+    .adapter_queue_full(u_queue.adp_full),
+    .key_queue_full(u_queue.key_full)
 );
 
 bind mdk_bcm mdk_bcm_cover u_mdk_bcm_cover (
@@ -91,7 +94,8 @@ bind mdk_ctx mdk_ctx_cover u_mdk_ctx_cover (
     .act_cmt_valid(act_cmt_valid),
     .ctx_cmt_ready(ctx_cmt_ready),
     .act_cmt_ctx(act_cmt_ctx),
-    .act_cmt_outcome(act_cmt_outcome)
+    .act_cmt_outcome(act_cmt_outcome),
+    .pf_ram_count(u_prefetch.pf_ram_count)
 );
 
 bind mdk_axw mdk_axw_cover u_mdk_axw_cover (
@@ -104,7 +108,8 @@ bind mdk_axw mdk_axw_cover u_mdk_axw_cover (
     .ctx_cmd_valid(ctx_cmd_valid),
     .axw_cmd_ready(axw_cmd_ready),
     .ctx_cmd_kind(ctx_cmd_kind),
-    .ctx_cmd_ctx(ctx_cmd_ctx)
+    .ctx_cmd_ctx(ctx_cmd_ctx),
+    .write_queue_full(u_wr.wq_full)
 );
 
 bind mdk_axw_trk mdk_axw_trk_cover u_mdk_axw_trk_cover (

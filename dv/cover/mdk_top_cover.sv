@@ -89,7 +89,7 @@ module mdk_top_cover (
   c_reset_mid_traffic : cover property (@(posedge clk) !rst_n && traffic_before_reset);
   c_access_after_reset :
   cover property (@(posedge clk) disable iff (!rst_n)
-      traffic_reset_seen && since_reset <= 3'd3 && (s_axil_awvalid || s_axil_arvalid));
+      traffic_reset_seen && since_reset == 3'd0 && (s_axil_awvalid || s_axil_arvalid));
 
   c_interrupt : cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 endmodule
