@@ -238,8 +238,6 @@ logic [MDK_BEAT_W-1:0] beat_forced;
 function automatic int stream_beat_of(input int record, input int beat);
   int found;
   found = 0;
-  for (int index = 0; index < u_stream.beat_last.size() && found < record; index++)
-    if (u_stream.beat_last[index]) found++;
   for (int index = 0; index < u_stream.beat_last.size(); index++) begin
     if (found == record) return index + beat;
     if (u_stream.beat_last[index]) found++;
