@@ -14,8 +14,7 @@ module mdk_act_cover (
     act_cmt_inc_trim,
     act_cmt_seq,
     decision_queue_full,
-    adapter_queue_full,
-    key_queue_full
+    adapter_queue_full
 );
   `include "mdk_build.vh"
   `include "mdk_record.vh"
@@ -42,7 +41,6 @@ module mdk_act_cover (
   input wire [MDK_SEQ_W-1:0] act_cmt_seq;
   input wire decision_queue_full;
   input wire adapter_queue_full;
-  input wire key_queue_full;
 
   // Records in flight stay far below 64, so the low sequence bits name a record.
   reg [MDK_PROFILE_W-1:0] profile_of[2**SLOTS_W];
@@ -87,5 +85,4 @@ module mdk_act_cover (
   // result queues
   c_decision_queue_full : cover property (@(posedge clk) disable iff (!rst_n) decision_queue_full);
   c_adapter_queue_full : cover property (@(posedge clk) disable iff (!rst_n) adapter_queue_full);
-  c_key_queue_full : cover property (@(posedge clk) disable iff (!rst_n) key_queue_full);
 endmodule

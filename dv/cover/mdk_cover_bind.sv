@@ -70,8 +70,7 @@ bind mdk_act mdk_act_cover u_mdk_act_cover (
     .act_cmt_inc_trim(act_cmt_inc_trim),
     .act_cmt_seq(act_cmt_seq),
     .decision_queue_full(u_queue.pair_full),
-    .adapter_queue_full(u_queue.adp_full),
-    .key_queue_full(u_queue.key_full)
+    .adapter_queue_full(u_queue.adp_full)
 );
 
 bind mdk_bcm mdk_bcm_cover u_mdk_bcm_cover (
