@@ -51,7 +51,9 @@ bind mdk_csr mdk_csr_cover u_mdk_csr_cover (
     .cnt_err_valid(cnt_err_valid),
     .cnt_err_src(cnt_err_src),
     .axw_err_valid(axw_err_valid),
-    .axw_err_src(axw_err_src)
+    .axw_err_src(axw_err_src),
+    .rng_err_valid(rng_err_valid),
+    .rng_err_src(rng_err_src)
 );
 
 bind mdk_act mdk_act_cover u_mdk_act_cover (

@@ -21,7 +21,9 @@ module mdk_csr_cover (
     cnt_err_valid,
     cnt_err_src,
     axw_err_valid,
-    axw_err_src
+    axw_err_src,
+    rng_err_valid,
+    rng_err_src
 );
   `include "mdk_build.vh"
   `include "mdk_record.vh"
@@ -52,6 +54,8 @@ module mdk_csr_cover (
   input wire [MDK_ERR_SRC_W-1:0] cnt_err_src;
   input wire axw_err_valid;
   input wire [MDK_ERR_SRC_W-1:0] axw_err_src;
+  input wire rng_err_valid;
+  input wire [MDK_ERR_SRC_W-1:0] rng_err_src;
 
   function automatic logic reported(input logic [MDK_ERR_SRC_W-1:0] source);
     reported = (rbuf_err_valid && rbuf_err_src == source) ||
@@ -62,7 +66,8 @@ module mdk_csr_cover (
         (act_err_valid && act_err_src == source) ||
         (ctx_err_valid && ctx_err_src == source) ||
         (cnt_err_valid && cnt_err_src == source) ||
-        (axw_err_valid && axw_err_src == source);
+        (axw_err_valid && axw_err_src == source) ||
+        (rng_err_valid && rng_err_src == source);
   endfunction
 
   // error log sources
