@@ -530,7 +530,20 @@ folder)
 this tree (15 targets), RTL     campaign-1 and   both stopped by hand at cycle
 without parity in the new       campaign-2       296,765 and 312,517, before
 register files                                   the block went idle
+this tree (15 targets), RTL     campaign-1 to -8 2,092 of 2,230 flagged
+with parity in the new                           (93.81 %), every run fails
+register files
 =============================== ================ ==============================
+
+On the RTL with parity in the new register files, every campaign run fails.
+Each one fires the manager order checker's ``a_w_data`` (48 to 160 times a
+run), which is not in ``CAMPAIGN_ALLOWED``, and ``campaign-1`` and
+``campaign-4`` also end on one difference from the model. None of the 123
+upsets of the two burst error flag stores is counted as flagged, although
+the runs read source 19 from the error log, and 11 of 75 space-saving upsets
+and 4 of 100 write buffer upsets are missed. Every run also reports records
+that it did not find in host memory (4 to 18 a run). These failures have not
+been diagnosed.
 
 On the RTL without parity in the new register files, an upset in the write
 path derails the W channel early in each run (``a_w_data`` of the manager's
@@ -849,24 +862,34 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of the RTL and the hits
 of the test plan's cover points. The unit testbenches are rebuilt with
-``--coverage-line --coverage-user`` and run on the seeds of their own
-targets. The top-level testbench is built once, with the same options, for
-the test target itself, and every top-level run writes its own data file
-beside its log. The report merges the data of every top-level run of the test
-target (the lists ``TOP_RUNS``, ``THROUGHPUT_RUNS``, ``STRESS_RUNS``,
-``SCRUB_RUNS`` and ``CAMPAIGN_RUNS``), so a run added to a list is counted
-without further change. A run of ``KNOWN_FAIL_RUNS`` counts when it wrote its
-data file. ``verilator_coverage`` merges the data files,
-``dv/cover/cov_report.py`` counts the merged points, and the report lists the
-runs that it merged.
+``--coverage-line --coverage-user`` and run as their own test targets run
+them, in every build that the target builds and on the same seeds and runs.
+The reduced builds of ``mdk_ing``, ``mdk_csr``, ``mdk_bcm``, ``mdk_pair``,
+``mdk_ctx`` and ``mdk_cnt`` are therefore counted, as are the ring unit's own
+bench and the RAM wrapper bench with the macro tiling (``MDK_SYNTH_MACROS``).
+The Icarus runs of ``test-lib`` write no data, and neither do its two FIFO
+runs that must stop on an assertion.
+
+The top-level testbench is built once, with the same options, for the test
+target itself, and every top-level run writes its own data file beside its
+log. The report merges the data of every top-level run of the test target
+(the lists ``TOP_RUNS``, ``THROUGHPUT_RUNS``, ``STRESS_RUNS``, ``SCRUB_RUNS``
+and ``CAMPAIGN_RUNS``), so a run added to a list is counted without further
+change. The campaign runs are prerequisites like the others, so ``make
+coverage`` runs every campaign folder whose log is missing or older than the
+testbench, and only their upsets reach the log sources of the register files.
+A run of ``KNOWN_FAIL_RUNS`` counts when it wrote its data file.
+``verilator_coverage`` merges the data files, ``dv/cover/cov_report.py``
+counts the merged points, and the report lists the runs that it merged.
 
 A line point is a block of statements and a branch point is one arm of an
 ``if`` or ``case``, as Verilator emits them. A point is counted once per
 source location and is hit when any instance in any run reached it. Every
 ``.v`` file in ``rtl`` and ``rtl/lib`` is counted, together with the code that
 ``rtl/include/mdk_ram_model.vh`` brings into the RAM wrappers. Code under
-``MDK_SYNTH_MACROS`` or ``MDK_ENABLE_VIEW`` is not elaborated in simulation
-and has no points.
+``MDK_SYNTH_MACROS`` is elaborated only in the RAM wrapper bench, and code
+under ``MDK_ENABLE_VIEW`` is never elaborated in simulation and has no
+points.
 
 The target fails when line or branch coverage is below 90 percent, when a
 cover point was never hit and is not listed with its reason in
@@ -876,44 +899,66 @@ line. It prints the counted and excluded points per file and in total, every
 exclusion with its reason and the count of every cover point, and lists the
 points that no run reached.
 
-=================== ======== ============================
-figure              target   measured
-=================== ======== ============================
-line coverage       90 %     709 of 709 points (100.0 %)
-branch coverage     90 %     1,009 of 1,014 (99.5 %)
-cover points hit    all      60 of 71
-=================== ======== ============================
+Results
+~~~~~~~
 
-The five branch points that no run reaches are in ``mdk_adp_cfg.v``,
-``mdk_axw_trk.v``, ``mdk_cnt_ss.v``, ``mdk_ctx.v`` and ``mdk_ctx_flush.v``. The cover points that no run hits
-are gaps of the top-level tests. They are listed in
-``dv/cover/known_unhit.txt``, which the report prints beside the counts, and
-a listed point that a run starts to hit is reported as such.
+The figures were taken on this tree from the data of every unit run and every
+top-level run of the test target. ``make coverage`` itself fails, because
+``campaign-1`` and ``campaign-4`` stop on a difference from the model before
+they write their data, and the other six campaign runs fail their own check
+on a manager checker failure that is not in ``CAMPAIGN_ALLOWED``, so the
+target does not keep their logs (see the upset campaign). The report was
+therefore also run by hand, with the arguments that the target gives it,
+over the target's data and the data files of the six campaign runs that
+wrote one.
+Every unit run and every other top-level run passes with coverage
+instrumentation, the manager bench's ``storm`` run included.
 
-Each aiming run was also run alone and its data file read. ``read_error``
-hits ``c_read_error_response`` and ``c_source_read_response``,
-``space_upset`` hits ``c_source_space_saving``, ``tracker_full`` hits
-``c_shared_tracker_full`` and ``ring_load`` fills the ring unit's event
-queue, so these points are no longer listed. ``tracker_limit`` was added for
-``c_bursts_at_limit`` and keeps 256 bursts outstanding for 235 cycles.
+=================== ======== ================================== =================
+figure              target   measured                           make target
+=================== ======== ================================== =================
+line coverage       90 %     737 of 737 points (100.0 %)        ``make coverage``
+branch coverage     90 %     1,049 of 1,053 points (99.6 %)     ``make coverage``
+cover points hit    all      77 of 80, the rest listed below    ``make coverage``
+runs merged         all      133 of 135 (no data from           ``make coverage``
+                             ``campaign-1`` and ``campaign-4``)
+=================== ======== ================================== =================
+
+The four branch points that no run reaches are one each in
+``mdk_ram_1r1w_mask.v``, ``mdk_act_queue.v``, ``mdk_ctx_flush.v`` and
+``mdk_ctx_status.v``. The files that the context unit was split into have
+every line point hit, and their branch points are hit as follows.
+
+=========================== ==============
+file                        branch points
+=========================== ==============
+``mdk_ctx_sched.v``         14 of 14
+``mdk_ctx_read.v``          9 of 9
+``mdk_ctx_status.v``        11 of 12
+``mdk_ctx_pf_issue.v``      16 of 16
+``mdk_ctx_pf_marks.v``      6 of 6
+``lib/mdk_ram_1r1w_mask.v`` 5 of 6
+=========================== ==============
+
+The cover points that no run hits are gaps of the top-level tests. They are
+listed in ``dv/cover/known_unhit.txt``, which the report prints beside the
+counts, and a listed point that a run starts to hit is reported as such. The
+log sources of the register files (16 to 20) are hit only by campaign runs.
 
 =============================== ===============================================
 cover point                     reason
 =============================== ===============================================
-c_source_index_bytes,           PARITY_REASON_1
-c_source_template_bytes         PARITY_REASON_2
-c_ring_queue_full of the        ``ring_load`` leaves 8 completions and 4 events
-tracker                         waiting for ring write responses, and the
-                                count stays 0
+c_ring_queue_full of the        the queue fills only with 12 ring writes
+tracker                         waiting for their responses, and ``ring_load``,
+                                which aims at it, never fills the ring unit's
+                                completion queue
 c_fifo_full of the completion   ``ring_load`` fills the event queue of the ring
-queue of the ring unit          unit but not its completion queue
+queue of the ring unit          unit, but its completions never fill the
+                                completion queue while they wait for ring
+                                write responses
 c_fifo_full of the prefetch     ``read_error`` keeps many one-entry free-ring
-descriptor FIFO                 reads in flight, and the count stays 0
-c_source_ring_entry_store,      these RAMs and queues get their parity checks
-c_source_rewrite_key_queue,     from their designers, and the upset campaign
-c_source_manager_write_queue,   reaches them once the checks are in
-c_source_burst_error_flags,
-c_source_ring_write_queue
+descriptor FIFO                 reads in flight, but never as many as the FIFO
+                                holds
 =============================== ===============================================
 
 Exclusions
@@ -963,8 +1008,8 @@ c_write_error_response              mdk_top     a write response with SLVERR
 c_read_error_response               mdk_top     a free-ring read response with SLVERR
 c_reset_mid_traffic                 mdk_top     reset while bursts are outstanding and a beat
                                                 is offered
-c_access_after_reset                mdk_top     a register access within three cycles after
-                                                ``rst_n`` rises
+c_access_after_reset                mdk_top     a register request in the first cycle after
+                                                ``rst_n`` rises from a reset under traffic
 c_interrupt                         mdk_top     ``irq`` rises
 c_bad_magic, c_bad_version,         mdk_ing     a record as sent with a bad magic, version or
 c_bad_base_count                                base count (below 96 or above 992)
@@ -988,6 +1033,8 @@ c_failed_to_undetermined            mdk_act     a record that failed its profile
                                                 the undetermined context with route 4
 c_trim_cut, c_trim_mask             mdk_act     a trimmed record commits under a profile that
                                                 cuts or masks
+c_decision_queue_full,              mdk_act     the decision or the adapter queue holds 16
+c_adapter_queue_full                            results
 c_source_record_store to            mdk_csr     an error report of each of the 20 log
 c_source_space_saving,                          sources, at the reporting unit's port
 c_source_ring_entry_store,
@@ -999,14 +1046,20 @@ c_read_bc1a to c_read_space_saving, mdk_csr     a table window read of each tabl
 c_write_bc1a to c_write_pair                    write of each writable table
 c_free_ring_empty_burst             mdk_ctx     a commit of the same context as the last one
                                                 waits while the free ring is empty
+c_prefetch_full                     mdk_ctx     the prefetch FIFO holds 256 entries
 c_close_with_writes_outstanding     mdk_axw     a completion command with writes outstanding,
                                                 and within 8 cycles a write command of the
                                                 same context
+c_write_queue_full                  mdk_axw     the write queue holds 8 entries
+c_ring_queue_full                   mdk_axw_trk the queue of ring writes in flight holds 12
 c_event_ring_full_at_drain          mdk_cnt     a drain post waits on the event ring
 c_completion_ring_full              mdk_rng     a completion waits while its ring is full
 c_event_ring_full                   mdk_rng     the event ring is full
 c_fifo_full                         mdk_fifo    a FIFO full, one point per width and depth
 =================================== =========== ==============================================
+
+The rewrite key queue has no full point. At most 20 keys wait in its 64 rows
+(16 records before their start and four in slots), so it cannot fill.
 
 Continuous integration
 ----------------------
