@@ -27,28 +27,31 @@ TRACKER_PASS = 1024
 CAMPAIGN_RECORDS = 3000
 CAMPAIGN_UPSETS = 280
 
-# Each target has its stored bits and the error log sources that report it.
-# Every target gets CAMPAIGN_FLOOR of the upsets and the rest is shared by
-# stored bits, so the small register files still see a few dozen upsets.
+# Each target has its instances, rows and row width as the RTL stores them,
+# and the error log sources that report it. Every target gets CAMPAIGN_FLOOR
+# of the upsets and the rest is shared by stored bits, so the small register
+# files still see a few dozen upsets. The bench stops on a folder whose
+# geometry differs from its instances.
 CAMPAIGN_TARGETS = (
-    ("barcode", 4 * 1024 * 124, (4,)),
-    ("pair", 1024 * 238, (5,)),
-    ("context", 4096 * 68, (7,)),
-    ("counter", 4096 * 77, (8,)),
-    ("store", 256 * 288, (1,)),
-    ("wbuf", 128 * 288, (9, 6)),
-    ("prefetch", 256 * 64, (11,)),
-    ("tracker", 256 * 117, (10,)),
-    ("ringstore", 16 * 127, (16,)),
-    ("keyqueue", 64 * 48, (17,)),
-    ("writequeue", 8 * 40, (18,)),
-    ("respflags", 16 * 16, (19,)),
-    ("parityflags", 16 * 16, (19,)),
-    ("ringqueue", 16 * 25, (20,)),
-    ("spacesaving", 64 * 90, (15,)),
+    ("barcode", 4, 1024, 124, (4,)),
+    ("pair", 1, 1024, 238, (5,)),
+    ("context", 1, 4096, 68, (7,)),
+    ("counter", 1, 4096, 77, (8,)),
+    ("store", 1, 256, 288, (1,)),
+    ("wbuf", 1, 128, 288, (9, 6)),
+    ("prefetch", 4, 64, 64, (11,)),
+    ("tracker", 1, 256, 126, (10,)),
+    ("ringstore", 1, 16, 117, (16,)),
+    ("keyqueue", 1, 64, 54, (17,)),
+    ("writequeue", 1, 8, 54, (18,)),
+    ("respflags", 1, 16, 18, (19,)),
+    ("parityflags", 1, 16, 18, (19,)),
+    ("ringqueue", 1, 16, 54, (20,)),
+    ("spacesaving", 1, 64, 90, (15,)),
+    ("prefetchmarks", 1, 32, 16, (11,)),
 )
 CAMPAIGN_FLOOR = 0.03
-CAMPAIGN_RAMS = tuple(name for name, _, _ in CAMPAIGN_TARGETS)
+CAMPAIGN_RAMS = tuple(target[0] for target in CAMPAIGN_TARGETS)
 # The replay keeps the plan of the first campaign, eight targets with fixed
 # weights: in its folder of seed 3, upset 23 (write buffer, stream beat 4428)
 # changes a data byte of record 385, and upset 27 (tracker, beat 4916) flips
@@ -435,7 +438,7 @@ def kind_campaign_replay(scenario):
 
 
 def campaign_shares():
-    bits = [stored for _, stored, _ in CAMPAIGN_TARGETS]
+    bits = [instances * rows * width for _, instances, rows, width, _ in CAMPAIGN_TARGETS]
     rest = 1 - CAMPAIGN_FLOOR * len(bits)
     return [CAMPAIGN_FLOOR + rest * stored / sum(bits) for stored in bits]
 
@@ -460,9 +463,10 @@ def scenario_barcodes(rng, length):
 
 def write_campaign(scenario, out):
     block = scenario.block
-    lines = ["# targets: number name sources"]
-    lines += ["target %d %s %s" % (number, name, " ".join(str(source) for source in sources))
-              for number, (name, _, sources) in enumerate(CAMPAIGN_TARGETS)]
+    lines = ["# targets: number name instances rows width sources"]
+    lines += ["target %d %s %d %d %d %s" % (number, name, instances, rows, width,
+                                          " ".join(str(source) for source in sources))
+              for number, (name, instances, rows, width, sources) in enumerate(CAMPAIGN_TARGETS)]
     lines += ["# upsets: beat ram pick bit"]
     lines += ["upset %d %d %d %d" % upset for upset in scenario.campaign]
     write_lines(os.path.join(out, "campaign.txt"), lines)
