@@ -125,8 +125,10 @@ localparam int RAM_RESP_FLAGS = 11;
 localparam int RAM_PARITY_FLAGS = 12;
 localparam int RAM_RING_QUEUE = 13;
 localparam int RAM_SPACE = 14;
-localparam int CAMPAIGN_RAMS = 15;
+localparam int RAM_PF_MARKS = 15;
+localparam int CAMPAIGN_RAMS = 16;
 localparam int FIRST_PORT_RAM = RAM_RING_STORE;
+localparam int LAST_PORT_RAM = RAM_SPACE;
 localparam int PORT_ROWS = 64;
 localparam int RING_CPL_ROWS = 8;
 localparam int SOURCE_KEY_QUEUE = 17;
@@ -134,6 +136,7 @@ localparam int PREFETCH_ROWS = 256;
 localparam int PREFETCH_HEAD_MARGIN = 2;
 localparam int PREFETCH_LOW_BIT = 7;
 localparam int PREFETCH_HIGH_BIT = 47;
+localparam int MARK_COLUMNS = 8;
 localparam int TRACKER_HEAD_MARGIN = 1;
 localparam int TRACKER_SLACK = 4;
 localparam int INJECT_RETRY = 5000;
@@ -144,6 +147,7 @@ typedef struct {
   int     ram;
   int     table_sel;
   int     entry;
+  int     ram_row;
   int     bit_index;
   longint cycle;
   int     owner;
@@ -160,8 +164,10 @@ typedef struct {
 
 string ram_names[CAMPAIGN_RAMS] = '{"barcode", "pair", "context", "counter", "store", "wbuf",
                                      "prefetch", "tracker", "ringstore", "keyqueue", "writequeue",
-                                     "respflags", "parityflags", "ringqueue", "spacesaving"};
+                                     "respflags", "parityflags", "ringqueue", "spacesaving",
+                                     "prefetchmarks"};
 int target_sources[CAMPAIGN_RAMS][$];
+int target_width[CAMPAIGN_RAMS];
 
 bit campaign_on = 1'b0;
 bit popper_stop = 1'b0;
@@ -173,7 +179,6 @@ int planned_pick[$];
 int planned_bit[$];
 int not_injected = 0;
 longint chunk_bytes = 4096;
-int tracker_width = 1;
 longint flush_cycle = 0;
 
 // model records
@@ -212,13 +217,19 @@ bit tracker_queued[MDK_TRK_ENTRIES];
 
 // Register files added later are followed by their ports alone. A row lives
 // from a write to the next read of it. A row written and read on one edge is
-// taken from the writer's bypass copy, so it does not live at all.
+// taken from the writer's bypass copy, so it does not live at all. A
+// space-saving row lives while its flops hold a valid entry instead, because
+// every later update of that entry and every window read checks the row.
 logic port_wen[CAMPAIGN_RAMS];
 int port_waddr[CAMPAIGN_RAMS];
 logic port_ren[CAMPAIGN_RAMS];
 int port_raddr[CAMPAIGN_RAMS];
 bit port_live[CAMPAIGN_RAMS][PORT_ROWS];
+bit port_read[CAMPAIGN_RAMS][PORT_ROWS];
 int port_upset[CAMPAIGN_RAMS][PORT_ROWS];
+logic [63:0] space_valid;
+
+assign space_valid = u_dut.u_cnt.u_ss.ss_valid;
 
 assign port_wen[RAM_RING_STORE] = u_dut.u_rng.u_store.ram_wen;
 assign port_waddr[RAM_RING_STORE] = int'(u_dut.u_rng.u_store.ram_waddr);
@@ -249,17 +260,79 @@ assign port_waddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_waddr);
 assign port_ren[RAM_SPACE] = u_dut.u_cnt.u_ss.u_copy.ram_ren;
 assign port_raddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_raddr);
 
-function automatic int port_width(input int ram);
+// instances, rows and row width of each target as built
+task automatic target_geometry(input int ram, output int instances, output int rows,
+                               output int width);
+  instances = 1;
   case (ram)
-    RAM_RING_STORE: return u_dut.u_rng.u_store.WIDTH;
-    RAM_KEY_QUEUE: return u_dut.u_act.u_queue.u_key_ram.WIDTH;
-    RAM_WRITE_QUEUE: return u_dut.u_axw.u_wr.u_wq_ram.WIDTH;
-    RAM_RESP_FLAGS: return u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.WIDTH;
-    RAM_PARITY_FLAGS: return u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.WIDTH;
-    RAM_RING_QUEUE: return u_dut.u_axw.u_trk.u_ring_ram.WIDTH;
-    default: return u_dut.u_cnt.u_ss.u_copy.WIDTH;
+    RAM_BARCODE: begin
+      instances = 4;
+      rows = u_dut.u_bcm.gen_table[0].u_table.u_ram.DEPTH;
+      width = u_dut.u_bcm.gen_table[0].u_table.u_ram.WIDTH;
+    end
+    RAM_PAIR: begin
+      rows = u_dut.u_pair.u_ram.DEPTH;
+      width = u_dut.u_pair.u_ram.WIDTH;
+    end
+    RAM_CONTEXT: begin
+      rows = u_dut.u_ctx.u_entries.DEPTH;
+      width = u_dut.u_ctx.u_entries.WIDTH;
+    end
+    RAM_COUNTER: begin
+      rows = u_dut.u_cnt.u_rows.DEPTH;
+      width = u_dut.u_cnt.u_rows.WIDTH;
+    end
+    RAM_STORE: begin
+      rows = u_dut.u_rbuf.u_store.DEPTH;
+      width = u_dut.u_rbuf.u_store.WIDTH;
+    end
+    RAM_WBUF: begin
+      rows = u_dut.u_axw.u_wr.u_wb_ram.DEPTH;
+      width = u_dut.u_axw.u_wr.u_wb_ram.WIDTH;
+    end
+    RAM_PREFETCH: begin
+      instances = 4;
+      rows = u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.DEPTH;
+      width = u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.WIDTH;
+    end
+    RAM_TRACKER: begin
+      rows = u_dut.u_axw.u_trk.u_trk_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_trk_ram.WIDTH;
+    end
+    RAM_RING_STORE: begin
+      rows = u_dut.u_rng.u_store.DEPTH;
+      width = u_dut.u_rng.u_store.WIDTH;
+    end
+    RAM_KEY_QUEUE: begin
+      rows = u_dut.u_act.u_queue.u_key_ram.DEPTH;
+      width = u_dut.u_act.u_queue.u_key_ram.WIDTH;
+    end
+    RAM_WRITE_QUEUE: begin
+      rows = u_dut.u_axw.u_wr.u_wq_ram.DEPTH;
+      width = u_dut.u_axw.u_wr.u_wq_ram.WIDTH;
+    end
+    RAM_RESP_FLAGS: begin
+      rows = u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.WIDTH;
+    end
+    RAM_PARITY_FLAGS: begin
+      rows = u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.WIDTH;
+    end
+    RAM_RING_QUEUE: begin
+      rows = u_dut.u_axw.u_trk.u_ring_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_ring_ram.WIDTH;
+    end
+    RAM_SPACE: begin
+      rows = u_dut.u_cnt.u_ss.u_copy.DEPTH;
+      width = u_dut.u_cnt.u_ss.u_copy.WIDTH;
+    end
+    default: begin
+      rows = u_dut.u_ctx.u_prefetch.u_marks.u_marks.DEPTH;
+      width = u_dut.u_ctx.u_prefetch.u_marks.u_marks.WIDTH;
+    end
   endcase
-endfunction
+endtask
 
 // prefetch bank ports
 logic prefetch_wen[4];
@@ -309,6 +382,12 @@ task automatic flip_port_bit(input int ram, input int row, input int bit_index);
   endcase
 endtask
 
+// The mark of position p is column (p + free base bits 4:3) mod 8 of row
+// (p + free base bits 4:3) / 8, with its odd parity bit 8 columns higher.
+function automatic int mark_place(input int position);
+  return (position + int'((u_host.free_base >> 3) & 3)) % PREFETCH_ROWS;
+endfunction
+
 // Position p of the prefetch sits in bank (p + free base bits 4:3) mod 4,
 // row p / 4, so a bank and row give back p.
 function automatic int prefetch_position(input int bank, input int row);
@@ -353,15 +432,26 @@ always @(posedge clk) begin
       wbuf_hit[row] = 1'b0;
     end
 
-    for (int ram = FIRST_PORT_RAM; ram < CAMPAIGN_RAMS; ram++) begin
-      if (port_ren[ram]) port_live[ram][port_raddr[ram]%PORT_ROWS] = 1'b0;
+    for (int ram = FIRST_PORT_RAM; ram <= LAST_PORT_RAM; ram++) begin
+      if (port_ren[ram]) begin
+        port_read[ram][port_raddr[ram]%PORT_ROWS] = 1'b1;
+        if (ram != RAM_SPACE) port_live[ram][port_raddr[ram]%PORT_ROWS] = 1'b0;
+      end
       if (port_wen[ram]) begin
         int row;
         row = port_waddr[ram] % PORT_ROWS;
-        if (port_upset[ram][row] >= 0 && port_live[ram][row])
+        if (port_upset[ram][row] >= 0 && !port_read[ram][row])
           upsets[port_upset[ram][row]].lost_cycle = cycle;
         port_upset[ram][row] = -1;
         port_live[ram][row] = !(port_ren[ram] && port_raddr[ram] == port_waddr[ram]);
+      end
+    end
+
+    // a clear empties the space-saving flops and leaves the rows unread
+    for (int row = 0; row < 64; row++) begin
+      if (!space_valid[row] && port_upset[RAM_SPACE][row] >= 0 && !port_read[RAM_SPACE][row]) begin
+        upsets[port_upset[RAM_SPACE][row]].lost_cycle = cycle;
+        port_upset[RAM_SPACE][row] = -1;
       end
     end
 
@@ -441,15 +531,24 @@ task automatic read_campaign(input string dir);
   while ($fgets(line, file) > 0) begin
     if (line.len() < 2 || line.getc(0) == "#") continue;
     if (line.substr(0, 5) == "target") begin
+      int planned[3];
+      int built[3];
       if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
-      for (int field = 0; field < 3; field++) begin
+      for (int field = 0; field < 6; field++) begin
         void'(split_word(line, word, rest));
         line = rest;
         if (field == 1) void'($sscanf(word, "%d", number));
         if (field == 2 && (number >= CAMPAIGN_RAMS || word != ram_names[number]))
           $fatal(1, "%s/campaign.txt: target %0d is %s, the bench knows no such target", dir,
                  number, word);
+        if (field >= 3) void'($sscanf(word, "%d", planned[field-3]));
       end
+      target_geometry(number, built[0], built[1], built[2]);
+      if (planned != built)
+        $fatal(1, "%s/campaign.txt: target %s planned as %0d x %0d x %0d bits, built as %0d x %0d x %0d",
+               dir, ram_names[number], planned[0], planned[1], planned[2], built[0], built[1],
+               built[2]);
+      target_width[number] = built[2];
       while (split_word(line, word, rest) != 0) begin
         int source;
         line = rest;
@@ -548,10 +647,22 @@ task automatic pop_report();
   if (report.source == 8 && report.index < MDK_SAMPLES) counter_hit[report.index] = 1'b0;
 endtask
 
+// The error log interrupt cause stays set while the log holds an entry, and
+// every cause is enabled, so irq must be high whenever the reader finds one.
+int irq_checks = 0;
+
 task automatic pop_reports();
   logic [31:0] status;
+  logic [31:0] causes;
   while (!popper_stop) begin
     u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+    if (status[4:0] != 0) begin
+      u_regs.read(MDK_REG_IRQ_STATUS, causes);
+      if (!causes[MDK_IRQ_ERRLOG] || !irq)
+        difference($sformatf("error log holds %0d entries, IRQ_STATUS %02h, irq %b", status[4:0],
+                             causes, irq));
+      irq_checks++;
+    end
     repeat (int'(status[4:0])) pop_report();
     if (status[4:0] == 0) repeat (POP_IDLE) @(posedge clk);
   end
@@ -595,6 +706,7 @@ task automatic inject(input int number, output bit done);
   upset.ram = planned_ram[number];
   upset.table_sel = 0;
   upset.entry = -1;
+  upset.ram_row = -1;
   upset.owner = -1;
   upset.cycle = cycle;
   upset.lost_cycle = 0;
@@ -609,58 +721,76 @@ task automatic inject(input int number, output bit done);
           upset.entry = flat % MDK_BC_BUCKETS;
         end
       end
-      upset.bit_index = bit_pick % MDK_BC_ROW_W;
+      upset.bit_index = bit_pick % target_width[RAM_BARCODE];
     end
     RAM_PAIR: begin
       upset.table_sel = 4;
       for (int step = 0; step < MDK_PAIR_BUCKETS && upset.entry < 0; step++)
         if (!bucket_hit[4][(pick+step)%MDK_PAIR_BUCKETS])
           upset.entry = (pick + step) % MDK_PAIR_BUCKETS;
-      upset.bit_index = bit_pick % MDK_PAIR_ROW_W;
+      upset.bit_index = bit_pick % target_width[RAM_PAIR];
     end
     RAM_CONTEXT: begin
       for (int step = 0; step < MDK_SAMPLES && upset.entry < 0; step++)
         if (!context_hit[(pick+step)%MDK_SAMPLES]) upset.entry = (pick + step) % MDK_SAMPLES;
-      upset.bit_index = bit_pick % MDK_CE_W;
+      upset.bit_index = bit_pick % target_width[RAM_CONTEXT];
     end
     RAM_COUNTER: begin
       for (int step = 0; step < MDK_SAMPLES && upset.entry < 0; step++)
         if (!counter_hit[(pick+step)%MDK_SAMPLES]) upset.entry = (pick + step) % MDK_SAMPLES;
-      upset.bit_index = bit_pick % MDK_CR_W;
+      upset.bit_index = bit_pick % target_width[RAM_COUNTER];
     end
     RAM_STORE: begin
       for (int row = 0; row < MDK_RBUF_ROWS; row++)
         if (store_live[row] && !store_hit[row]) candidates.push_back(row);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % MDK_BEAT_W;
+      upset.bit_index = bit_pick % target_width[upset.ram];
     end
     RAM_WBUF: begin
       for (int row = 0; row < MDK_WB_ROWS; row++)
         if (wbuf_live[row] && !wbuf_hit[row]) candidates.push_back(row);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % MDK_BEAT_W;
+      upset.bit_index = bit_pick % target_width[upset.ram];
     end
     RAM_PREFETCH: begin
       for (int index = PREFETCH_HEAD_MARGIN; index < prefetch_queue.size(); index++)
         if (!prefetch_hit[prefetch_queue[index]]) candidates.push_back(prefetch_queue[index]);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.table_sel = (upset.entry + int'((u_host.free_base >> 3) & 3)) & 3;
       upset.bit_index = PREFETCH_LOW_BIT + bit_pick % (PREFETCH_HIGH_BIT - PREFETCH_LOW_BIT + 1);
     end
     RAM_TRACKER: begin
       for (int index = TRACKER_HEAD_MARGIN; index < tracker_queue.size(); index++)
         if (!tracker_hit[tracker_queue[index]]) candidates.push_back(tracker_queue[index]);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % tracker_width;
+      upset.bit_index = bit_pick % target_width[RAM_TRACKER];
+    end
+    RAM_PF_MARKS: begin
+      for (int index = PREFETCH_HEAD_MARGIN; index < prefetch_queue.size(); index++)
+        if (!prefetch_hit[prefetch_queue[index]]) candidates.push_back(prefetch_queue[index]);
+      if (candidates.size() != 0) begin
+        upset.entry = candidates[pick%candidates.size()];
+        upset.ram_row = mark_place(upset.entry) / MARK_COLUMNS;
+        upset.bit_index = mark_place(upset.entry) % MARK_COLUMNS + MARK_COLUMNS * (bit_pick % 2);
+      end
+    end
+    RAM_SPACE: begin
+      for (int row = 0; row < PORT_ROWS; row++)
+        if (space_valid[row] && port_upset[RAM_SPACE][row] < 0) candidates.push_back(row);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = bit_pick % target_width[RAM_SPACE];
     end
     default: begin
       for (int row = 0; row < PORT_ROWS; row++)
         if (port_live[upset.ram][row] && port_upset[upset.ram][row] < 0) candidates.push_back(row);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % port_width(upset.ram);
+      upset.bit_index = bit_pick % target_width[upset.ram];
     end
   endcase
   if (upset.entry < 0) return;
   upset.index_code = upset.ram == RAM_BARCODE ? (upset.table_sel << 10) | upset.entry : upset.entry;
+  if (upset.ram_row < 0)
+    upset.ram_row = upset.ram == RAM_PREFETCH ? (upset.entry >> 2) & 63 : upset.entry;
 
   case (upset.ram)
     RAM_BARCODE, RAM_PAIR: begin
@@ -694,9 +824,14 @@ task automatic inject(input int number, output bit done);
       flip_tracker_bit(upset.entry, upset.bit_index);
       tracker_hit[upset.entry] = 1'b1;
     end
+    RAM_PF_MARKS: begin
+      u_dut.u_ctx.u_prefetch.u_marks.u_marks.flip_bit(upset.ram_row, upset.bit_index);
+      prefetch_hit[upset.entry] = 1'b1;
+    end
     default: begin
       flip_port_bit(upset.ram, upset.entry, upset.bit_index);
       port_upset[upset.ram][upset.entry] = upsets.size();
+      port_read[upset.ram][upset.entry] = 1'b0;
     end
   endcase
   upsets.push_back(upset);
@@ -719,6 +854,20 @@ task automatic inject_all();
     if (!done) not_injected++;
   end
 endtask
+
+function automatic string upset_location(input upset_t upset);
+  case (upset.ram)
+    RAM_BARCODE, RAM_PAIR:
+    return $sformatf("table %0d row %0d bit %0d", upset.table_sel, upset.ram_row, upset.bit_index);
+    RAM_PREFETCH:
+    return $sformatf("bank %0d row %0d bit %0d (position %0d)", upset.table_sel, upset.ram_row,
+                     upset.bit_index, upset.entry);
+    RAM_PF_MARKS:
+    return $sformatf("row %0d bit %0d (position %0d)", upset.ram_row, upset.bit_index,
+                     upset.entry);
+    default: return $sformatf("row %0d bit %0d", upset.ram_row, upset.bit_index);
+  endcase
+endfunction
 
 // findings
 // The chunk flush reads every context and prefetch row, so only reports read
@@ -955,9 +1104,9 @@ task automatic campaign_results(input int overflow);
     upset_hit.push_back(1'b0);
     if (upsets[number].lost_cycle != 0) begin
       lost++;
-      $display("campaign lost: %s table %0d row %0d bit %0d injected at cycle %0d, written at %0d",
-               ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
-               upsets[number].bit_index, upsets[number].cycle, upsets[number].lost_cycle);
+      $display("campaign lost: %s %s injected at cycle %0d, written at %0d",
+               ram_names[upsets[number].ram], upset_location(upsets[number]),
+               upsets[number].cycle, upsets[number].lost_cycle);
       continue;
     end
     foreach (reports[index]) begin
@@ -973,9 +1122,8 @@ task automatic campaign_results(input int overflow);
       flagged++;
       per_ram_flagged[upsets[number].ram]++;
     end else begin
-      $display("campaign miss: %s table %0d row %0d bit %0d injected at cycle %0d",
-               ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
-               upsets[number].bit_index, upsets[number].cycle);
+      $display("campaign miss: %s %s injected at cycle %0d", ram_names[upsets[number].ram],
+               upset_location(upsets[number]), upsets[number].cycle);
     end
   end
 
@@ -997,6 +1145,27 @@ task automatic campaign_results(input int overflow);
       difference($sformatf("%0d ring %s with the entry parity flag for %0d logged of %0d upsets",
                            ring_flagged[ring], ring == 0 ? "completions" : "events",
                            ring_logged[ring], ring_placed[ring]));
+  end
+
+  // A prefetch row or mark upset that reaches the head is posted as a corrupt
+  // free chunk, so there can be no more such events than those upsets.
+  begin
+    int corrupt_events;
+    int prefetch_placed;
+    corrupt_events = 0;
+    prefetch_placed = 0;
+    foreach (u_host.seen_evt[index])
+      if (u_host.seen_evt[index][7:0] == MDK_EVT_FREE_CORRUPT &&
+          !u_host.seen_evt[index][MDK_EVT_ENTRY_PARITY])
+        corrupt_events++;
+    foreach (upsets[number])
+      if (upsets[number].ram == RAM_PREFETCH || upsets[number].ram == RAM_PF_MARKS)
+        prefetch_placed++;
+    $display("campaign prefetch: %0d free chunk corrupt events for %0d upsets placed",
+             corrupt_events, prefetch_placed);
+    if (corrupt_events > prefetch_placed)
+      difference($sformatf("%0d free chunk corrupt events for %0d prefetch upsets",
+                           corrupt_events, prefetch_placed));
   end
 
   // A key queue report quarantines its record. Sequence 0 also stands for no
@@ -1038,6 +1207,7 @@ task automatic campaign_results(input int overflow);
     if (count != 0) $display("campaign log: source %0d reported %0d times", source, count);
   end
   $display("campaign log: %0d upsets lost to a rewrite before any read, not counted", lost);
+  $display("campaign log: irq checked high at %0d nonempty log polls", irq_checks);
   $display("campaign: %0d of %0d upsets flagged (%0.2f%%)", flagged, upsets.size() - lost,
            upsets.size() == lost ? 0.0 : 100.0 * real'(flagged) / real'(upsets.size() - lost));
   if (upsets.size() == lost) difference("no upset was injected");
@@ -1082,7 +1252,6 @@ task automatic run_campaign(input string dir);
   read_run({dir, "/run.txt"});
   deadline = cycle + run_value("watchdog", 0);
   chunk_bytes = run_value("chunk_bytes", 4096);
-  tracker_width = u_dut.u_axw.u_trk.u_trk_ram.WIDTH;
   u_host.wlat_min = int'(run_value("wlat_min", 1));
   u_host.wlat_max = int'(run_value("wlat_max", 1));
   u_host.rlat_min = int'(run_value("rlat_min", 1));
@@ -1107,6 +1276,7 @@ task automatic run_campaign(input string dir);
   foreach (port_upset[ram, row]) begin
     port_upset[ram][row] = -1;
     port_live[ram][row] = 1'b0;
+    port_read[ram][row] = 1'b0;
   end
   campaign_on = 1'b1;
   fork
