@@ -21,9 +21,16 @@ test-scrub: test-scrub-model $(foreach run,$(SCRUB_RUNS),$(TOP_LOGS)/$(call top_
 # An upset in a write buffer row reaches W with its stored parity, which the
 # manager checker's a_w_parity rejects, and an upset ring store entry differs
 # from the entry that the ring checker's a_cpl_order or a_evt_order expects.
-# Campaign runs go on past failed assertions and fail on any other one.
+# A burst whose write queue entry failed leaves with every strobe low, which
+# the order checker's a_w_data rejects, so a run must fail a_w_data exactly as
+# often as the bench saw such beats. Campaign runs go on past failed
+# assertions and fail on any other one.
 CAMPAIGN_LOGS := $(foreach run,$(CAMPAIGN_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
-CAMPAIGN_ALLOWED := a_w_parity a_cpl_order a_evt_order
+CAMPAIGN_ALLOWED := a_w_parity a_cpl_order a_evt_order a_w_data
+campaign_passed = grep -q "TEST PASSED" $(1) \
+	&& ! grep "%Error" $(1) | grep -v $(addprefix -e ,$(CAMPAIGN_ALLOWED)) \
+	&& test "$$(grep -c "%Error.*a_w_data" $(1))" = \
+		"$$(sed -n "s/^campaign W: \([0-9]*\) beats.*/\1/p" $(1))"
 
 # Campaign runs that fail on the current RTL, each a listed known issue of the
 # README. They run and print their state, and their upsets still count.
@@ -33,8 +40,7 @@ $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	mkdir -p $(TOP_LOGS)
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
 		+verilator+coverage+file+$(TOP_LOGS)/campaign-$*.dat +testdir=$(TOP_CASES)/campaign-$* \
-		> $@.run 2>&1 && grep -q "TEST PASSED" $@.run \
-		&& ! grep "%Error" $@.run | grep -v $(addprefix -e ,$(CAMPAIGN_ALLOWED)) || { \
+		> $@.run 2>&1; $(call campaign_passed,$@.run) || { \
 		tail -n 30 $@.run; \
 		echo " $(CAMPAIGN_KNOWN_FAIL) " | grep -q " $* " || exit 1; \
 		echo "campaign-$*: known failing run"; }
@@ -46,8 +52,8 @@ $(TOP_LOGS)/campaign_replay-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign_replay-%
 	mkdir -p $(TOP_LOGS)
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
 		+verilator+coverage+file+$(TOP_LOGS)/campaign_replay-$*.dat \
-		+testdir=$(TOP_CASES)/campaign_replay-$* > $@.run 2>&1 && grep -q "TEST PASSED" $@.run \
-		&& ! grep "%Error" $@.run | grep -v $(addprefix -e ,$(CAMPAIGN_ALLOWED)) || { tail -n 30 $@.run; exit 1; }
+		+testdir=$(TOP_CASES)/campaign_replay-$* > $@.run 2>&1; \
+		$(call campaign_passed,$@.run) || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 
 # A run fails by itself on a changed record without a flag or a bench

@@ -132,11 +132,14 @@ localparam int LAST_PORT_RAM = RAM_SPACE;
 localparam int PORT_ROWS = 64;
 localparam int RING_CPL_ROWS = 8;
 localparam int SOURCE_KEY_QUEUE = 17;
+localparam int SOURCE_RING_STORE = 16;
 localparam int PREFETCH_ROWS = 256;
 localparam int PREFETCH_HEAD_MARGIN = 2;
 localparam int PREFETCH_LOW_BIT = 7;
 localparam int PREFETCH_HIGH_BIT = 47;
 localparam int MARK_COLUMNS = 8;
+localparam int FLAG_INDEX_RESPONSE = 16;
+localparam int FLAG_INDEX_PARITY = 32;
 localparam int TRACKER_HEAD_MARGIN = 1;
 localparam int TRACKER_SLACK = 4;
 localparam int INJECT_RETRY = 5000;
@@ -153,6 +156,7 @@ typedef struct {
   int     owner;
   int     index_code;
   longint lost_cycle;
+  longint masked_cycle;
 } upset_t;
 
 typedef struct {
@@ -407,9 +411,15 @@ endfunction
 // that shows up on AW ends the life of its row and every older one. An upset
 // whose row is written again while it still lives was never read, so it is
 // marked lost and left out of the count.
+// A burst whose write queue entry failed goes out with every strobe low, and
+// the manager order checker fails each such beat, so the count is printed for
+// the make target to compare.
+int empty_strobe_beats = 0;
+
 always @(posedge clk) begin
   if (campaign_on) begin
     if (s_axis_tvalid && s_axis_tready && s_axis_tlast) record_in_cycle.push_back(cycle);
+    if (m_axi_wvalid && m_axi_wready && m_axi_wstrb == '0) empty_strobe_beats++;
 
     if (u_dut.u_rbuf.u_store.ram_ren) store_live[int'(u_dut.u_rbuf.u_store.ram_raddr)] = 1'b0;
     if (u_dut.u_rbuf.u_store.ram_wen) begin
@@ -422,6 +432,9 @@ always @(posedge clk) begin
       store_writes++;
     end
 
+    if (u_dut.u_axw.u_wr.s2_move && u_dut.u_axw.u_wr.s2_bad &&
+        wbuf_hit[int'(u_dut.u_axw.u_wr.s2_row)])
+      upsets[wbuf_upset[int'(u_dut.u_axw.u_wr.s2_row)]].masked_cycle = cycle;
     if (u_dut.u_axw.u_wr.u_wb_ram.ram_ren)
       wbuf_live[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_raddr)] = 1'b0;
     if (u_dut.u_axw.u_wr.u_wb_ram.ram_wen) begin
@@ -502,6 +515,35 @@ always @(posedge clk) begin
       tracker_queued[tracker_queue[0]] = 1'b0;
       void'(tracker_queue.pop_front());
     end
+  end
+end
+
+// Reports are also taken where the units hand them to the error log, so that
+// a miss shows whether its unit raised it and the log lost it to overflow.
+report_t raised[$];
+
+task automatic note_raised(input logic valid, input int source, input int index);
+  report_t report;
+  if (!valid) return;
+  report.cycle = cycle;
+  report.source = source;
+  report.index = index;
+  report.sequence_number = 0;
+  raised.push_back(report);
+endtask
+
+always @(posedge clk) begin
+  if (campaign_on) begin
+    note_raised(u_dut.rbuf_err_valid, int'(u_dut.rbuf_err_src), int'(u_dut.rbuf_err_index));
+    note_raised(u_dut.prs_err_valid, int'(u_dut.prs_err_src), int'(u_dut.prs_err_index));
+    note_raised(u_dut.adp_err_valid, int'(u_dut.adp_err_src), int'(u_dut.adp_err_index));
+    note_raised(u_dut.bcm_err_valid, int'(u_dut.bcm_err_src), int'(u_dut.bcm_err_index));
+    note_raised(u_dut.pair_err_valid, int'(u_dut.pair_err_src), int'(u_dut.pair_err_index));
+    note_raised(u_dut.act_err_valid, int'(u_dut.act_err_src), int'(u_dut.act_err_index));
+    note_raised(u_dut.ctx_err_valid, int'(u_dut.ctx_err_src), int'(u_dut.ctx_err_index));
+    note_raised(u_dut.cnt_err_valid, int'(u_dut.cnt_err_src), int'(u_dut.cnt_err_index));
+    note_raised(u_dut.axw_err_valid, int'(u_dut.axw_err_src), int'(u_dut.axw_err_index));
+    note_raised(u_dut.rng_err_valid, SOURCE_RING_STORE, int'(u_dut.rng_err_row));
   end
 end
 
@@ -679,6 +721,15 @@ task automatic slow_poll(input logic [31:0] mask, input logic [31:0] value);
   end
 endtask
 
+task automatic log_empty_poll();
+  logic [31:0] status;
+  forever begin
+    u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+    if (status[4:0] == 0) break;
+    repeat (POLL_GAP) @(posedge clk);
+  end
+endtask
+
 task automatic show_overflow(input string when);
   logic [31:0] status;
   u_regs.read(MDK_REG_ERRLOG_STATUS, status);
@@ -710,6 +761,7 @@ task automatic inject(input int number, output bit done);
   upset.owner = -1;
   upset.cycle = cycle;
   upset.lost_cycle = 0;
+  upset.masked_cycle = 0;
   done = 1'b0;
   case (upset.ram)
     RAM_BARCODE: begin
@@ -788,7 +840,12 @@ task automatic inject(input int number, output bit done);
     end
   endcase
   if (upset.entry < 0) return;
-  upset.index_code = upset.ram == RAM_BARCODE ? (upset.table_sel << 10) | upset.entry : upset.entry;
+  case (upset.ram)
+    RAM_BARCODE: upset.index_code = (upset.table_sel << 10) | upset.entry;
+    RAM_RESP_FLAGS: upset.index_code = FLAG_INDEX_RESPONSE | upset.entry;
+    RAM_PARITY_FLAGS: upset.index_code = FLAG_INDEX_PARITY | upset.entry;
+    default: upset.index_code = upset.entry;
+  endcase
   if (upset.ram_row < 0)
     upset.ram_row = upset.ram == RAM_PREFETCH ? (upset.entry >> 2) & 63 : upset.entry;
 
@@ -834,6 +891,8 @@ task automatic inject(input int number, output bit done);
       port_read[upset.ram][upset.entry] = 1'b0;
     end
   endcase
+  $display("campaign upset %0d: %s %s at cycle %0d", upsets.size(), ram_names[upset.ram],
+           upset_location(upset), cycle);
   upsets.push_back(upset);
   done = 1'b1;
 endtask
@@ -872,9 +931,16 @@ endfunction
 // findings
 // The chunk flush reads every context and prefetch row, so only reports read
 // before it count, and the scrub has to find what no record met.
+// A flag store report sets bit 4, bit 5 or both for the stores that failed.
 function automatic bit report_matches(input upset_t upset, input report_t report);
   if (report.cycle < upset.cycle || report.cycle >= flush_cycle) return 1'b0;
-  if (report.index != upset.index_code) return 1'b0;
+  if (upset.ram == RAM_RESP_FLAGS || upset.ram == RAM_PARITY_FLAGS) begin
+    if ((report.index & (FLAG_INDEX_RESPONSE - 1)) != upset.entry ||
+        (report.index & upset.index_code & ~(FLAG_INDEX_RESPONSE - 1)) == 0)
+      return 1'b0;
+  end else if (report.index != upset.index_code) begin
+    return 1'b0;
+  end
   foreach (target_sources[upset.ram][index])
     if (target_sources[upset.ram][index] == report.source) return 1'b1;
   return 1'b0;
@@ -1122,8 +1188,21 @@ task automatic campaign_results(input int overflow);
       flagged++;
       per_ram_flagged[upsets[number].ram]++;
     end else begin
-      $display("campaign miss: %s %s injected at cycle %0d", ram_names[upsets[number].ram],
-               upset_location(upsets[number]), upsets[number].cycle);
+      longint raised_at;
+      raised_at = -1;
+      foreach (raised[index]) begin
+        if (report_matches(upsets[number], raised[index])) begin
+          raised_at = raised[index].cycle;
+          break;
+        end
+      end
+      $display("campaign miss: %s %s injected at cycle %0d, %s%s", ram_names[upsets[number].ram],
+               upset_location(upsets[number]), upsets[number].cycle,
+               raised_at < 0 ? "raised by no unit" :
+               $sformatf("raised at cycle %0d and lost in the log", raised_at),
+               upsets[number].masked_cycle == 0 ? "" :
+               $sformatf(", read at cycle %0d by a burst whose write queue entry failed",
+                         upsets[number].masked_cycle));
     end
   end
 
@@ -1208,6 +1287,7 @@ task automatic campaign_results(input int overflow);
   end
   $display("campaign log: %0d upsets lost to a rewrite before any read, not counted", lost);
   $display("campaign log: irq checked high at %0d nonempty log polls", irq_checks);
+  $display("campaign W: %0d beats with every strobe low", empty_strobe_beats);
   $display("campaign: %0d of %0d upsets flagged (%0.2f%%)", flagged, upsets.size() - lost,
            upsets.size() == lost ? 0.0 : 100.0 * real'(flagged) / real'(upsets.size() - lost));
   if (upsets.size() == lost) difference("no upset was injected");
@@ -1292,14 +1372,19 @@ task automatic run_campaign(input string dir);
   slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
   show_overflow("after the stream");
   repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
-  space_sweep();
-  show_overflow("before the flush");
+  show_overflow("after the scrub passes");
 
   // A flush is refused unless the block is idle, and a context scrub finding in
-  // commit makes it busy for a few cycles, so the scrub stops first.
+  // commit makes it busy for a few cycles, so the scrub stops first. It also
+  // stops before the window sweep, because its repeated bucket reports would
+  // fill the log while the sweep's reports come in.
   u_regs.write(MDK_REG_SCRUB_CTRL, 32'd0);
   repeat (64) @(posedge clk);
   slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
+  log_empty_poll();
+  space_sweep();
+  log_empty_poll();
+  show_overflow("before the flush");
 
   // every open chunk gets a completion
   flush_cycle = cycle;
