@@ -367,51 +367,74 @@ reaches the beat, the bench picks the target's entry and bit with those
 numbers among the live rows of that cycle and flips the bit through the RAM
 model's ``flip_bit`` hook at a falling clock edge.
 
-Every RAM and register file instance of the design is a target. The
-instances are under ``tb_top.u_dut``.
+Every instance of ``mdk_ram_sp``, ``mdk_ram_1r1w`` and ``mdk_ram_1r1w_mask``
+in the full build is a target, and no other storage is. The instances are
+under ``tb_top.u_dut``.
 
-=============== =================================== ============ ===== ========= ======= ========
-target          instance                            live rows    bits  stored    share   sources
-                                                                       bits
-=============== =================================== ============ ===== ========= ======= ========
-barcode         ``u_bcm.gen_table[0..3].u_table``   every bucket 124   507,904   21.4 %  4
-                ``.u_ram``
-pair            ``u_pair.u_ram``                    every bucket 238   243,712   11.9 %  5
-context         ``u_ctx.u_entries``                 0 to 4,095   68    278,528   13.1 %  7
-counter         ``u_cnt.u_rows``                    0 to 4,095   77    315,392   14.5 %  8
-store           ``u_rbuf.u_store``                  (a)          288   73,728    5.7 %   1
-wbuf            ``u_axw.u_wr.u_wb_ram``             (a)          288   36,864    4.3 %   9, 6
-prefetch        ``u_ctx.u_prefetch.gen_bank[0..3]`` (b)          41    16,384    3.6 %   11
+=============== ======================================= ========= ===== ========= ====== =======
+target          instance                                live rows bits  stored    share  sources
+                                                                        bits
+=============== ======================================= ========= ===== ========= ====== =======
+barcode         ``u_bcm.gen_table[0..3].u_table.u_ram`` every     124   507,904   20.4 % 4
+                                                        bucket
+pair            ``u_pair.u_ram``                        every     238   243,712   11.3 % 5
+                                                        bucket
+context         ``u_ctx.u_entries``                     0 to      68    278,528   12.5 % 7
+                                                        4,095
+counter         ``u_cnt.u_rows``                        0 to      77    315,392   13.8 % 8
+                                                        4,095
+store           ``u_rbuf.u_store``                      (a)       288   73,728    5.5 %  1
+wbuf            ``u_axw.u_wr.u_wb_ram``                 (a)       288   36,864    4.3 %  9, 6
+prefetch        ``u_ctx.u_prefetch.gen_bank[0..3]``     (b)       41    16,384    3.6 %  11
                 ``.u_bank``
-tracker         ``u_axw.u_trk.u_trk_ram``           (c)          117   29,952    4.1 %   10
-ringstore       ``u_rng.u_store``                   (d)          127   2,032     3.1 %   16
-keyqueue        ``u_act.u_queue.u_key_ram``         (d)          48    3,072     3.1 %   17
-writequeue      ``u_axw.u_wr.u_wq_ram``             (d)          40    320       3.0 %   18
-respflags       ``u_axw.u_trk.u_resp_flags``        (d)          16    256       3.0 %   19
+tracker         ``u_axw.u_trk.u_trk_ram``               (c)       126   32,256    4.1 %  10
+ringstore       ``u_rng.u_store``                       (d)       117   1,872     3.1 %  16
+keyqueue        ``u_act.u_queue.u_key_ram``             (d)       54    3,456     3.1 %  17
+writequeue      ``u_axw.u_wr.u_wq_ram``                 (d)       54    432       3.0 %  18
+respflags       ``u_axw.u_trk.u_resp_flags``            (d)       18    288       3.0 %  19
                 ``.u_flag_ram``
-parityflags     ``u_axw.u_trk.u_parity_flags``      (d)          16    256       3.0 %   19
+parityflags     ``u_axw.u_trk.u_parity_flags``          (d)       18    288       3.0 %  19
                 ``.u_flag_ram``
-ringqueue       ``u_axw.u_trk.u_ring_ram``          (d)          25    400       3.0 %   20
-spacesaving     ``u_cnt.u_ss.u_copy``               (d)          90    5,760     3.2 %   15
-=============== =================================== ============ ===== ========= ======= ========
+ringqueue       ``u_axw.u_trk.u_ring_ram``              (d)       54    864       3.0 %  20
+spacesaving     ``u_cnt.u_ss.u_copy``                   (e)       90    5,760     3.2 %  15
+prefetchmarks   ``u_ctx.u_prefetch.u_marks.u_marks``    (b)       2     512       3.0 %  11
+=============== ======================================= ========= ===== ========= ====== =======
 
-Every target takes 3 percent of the upsets, and the remaining 55 percent are
-divided in proportion to stored bits (rows times width of this revision). A
-share in proportion to bits alone would leave the seven small register files
-with about one upset in a hundred between them. The bits are every data and
-parity bit of an entry, taken from the instance's ``WIDTH`` at run time, so
-parity columns added to a register file become targets without a change to
-the bench. Prefetch rows use bits 7 to 47, which hold the chunk address and
-its parity. The barcode and prefetch targets pick one of their four
-instances with the entry.
+Every target takes 3 percent of the upsets, and the remaining 52 percent are
+divided in proportion to stored bits, which are instances times rows times
+row width as built. A share in proportion to bits alone would leave the eight
+small register files with about one upset in a hundred between them. The
+model writes each target's instances, rows and width into the folder's
+``campaign.txt``, and the bench stops on a folder whose target names or
+geometry differ from the ``DEPTH`` and ``WIDTH`` of the instances. A row
+width changed in the RTL must therefore be changed in ``CAMPAIGN_TARGETS``
+of ``dv/model/mdk_integrity.py`` as well.
+
+The bits column gives the bits that an upset can hit. Prefetch rows use bits
+7 to 47, which hold the chunk address and its parity, because a good entry
+leaves the other bits unread and the campaign's free ring holds no bad entry.
+A mark upset flips either the mark of a live FIFO position or its parity bit.
+The mark of position ``p`` is in row ``(p + b) / 8`` and column
+``(p + b) mod 8`` of the mark register file, and its parity bit 8 columns
+higher, where ``b`` is bits 4:3 of the free ring base. The mark model holds
+the 16 written columns only, so columns 45:16 of the macro are no target. The
+barcode and prefetch targets pick one of their four instances with the
+entry.
+
+The search copy of the space-saving table (key, count and valid pair of each
+entry) is held in flops, so it is no target. The unit bench of ``mdk_cnt``
+(``make test-cnt``) upsets those flops, and the campaign upsets only the
+stored copy in ``u_copy``.
 
 The bench follows the RAM ports to know which rows are live.
 
 a. A record store or write buffer row lives from a write until the next read
    of it.
-b. A prefetch row lives while it holds a chunk, except the 2 oldest. The FIFO
-   is also read by the scrub, so only a read of the oldest entry ends a life,
-   and a row also ends when its chunk, or a younger one, appears on AW.
+b. A prefetch position lives while it holds a chunk, except the 2 oldest. The
+   FIFO is also read by the scrub, so only a read of the oldest entry ends a
+   life, and a position also ends when its chunk, or a younger one, appears
+   on AW. The bank row and the mark of a position share its life, and a
+   position takes one upset in either.
 c. A tracker entry lives while it holds an outstanding burst or a completion,
    except the oldest. Only a read of the oldest entry ends a life, and the
    list is cut to the host's unanswered bursts plus 4, so that an entry that
@@ -422,37 +445,44 @@ d. A register file row lives from a write until the next read of it. A row
    not return it. Rows that are read in every cycle (the head of the write
    queue, the ring write queue and the flag stores) therefore live only until
    they reach the head.
+e. A space-saving row lives while the flops of its entry hold valid, because
+   every update of that entry and every window read checks the row.
 
 An entry that holds an upset that has not been logged or rewritten is not
 chosen again, because a second upset in the same byte would cancel the first.
 A bucket is never rewritten under traffic, so it takes at most one upset per
-run. An upset whose row is written again while the row still lives was never
-read, so no check could see it and no byte of it left the block. Such an
-upset is printed as lost, with its location and the cycle of the write, and
-is left out of both the flagged and the placed count.
+run. An upset whose row is written again before any read of it, or whose
+space-saving entry is cleared first, was never read, so no check could see
+it and no byte of it left the block. Such an upset is printed as lost, with
+its location and the cycle of the write, and is left out of both the flagged
+and the placed count.
 
 An upset counts as flagged when the error log holds an entry with one of its
 target's sources and its index, read after the injection and before the
 chunk flush at the end, or when a record that met the upset after it went in
 was quarantined (the record whose beat the record store row holds, a record
 whose lookup reads the bucket, or a record of the context). The index is the
-table in bits 11:10 and the bucket for the barcode tables, the prefetch
-position for the prefetch FIFO and the row or entry for every other target.
-The model writes each target's sources into the folder's ``campaign.txt``,
-and the bench stops on a folder whose target names differ from its own.
-Reports read after the flush began do not count, because the flush reads
-every context entry and prefetch row, and the scrub has to find every upset
-that no record meets. The register driver pops the log throughout the run
-and reads the status register only every 64 cycles while it waits, so that
-the log does not overflow behind a tight poll. Every upset that is not
-flagged is printed with its target, table, row, bit and injection cycle.
+table in bits 11:10 and the bucket for the barcode tables, the FIFO position
+for the prefetch banks and marks, and the row or entry for every other
+target. Reports read after the flush began do not count, because the flush
+reads every context entry and prefetch row, and the scrub has to find every
+upset that no record meets. The register driver pops the log throughout the
+run and reads the status register only every 64 cycles while it waits, so
+that the log does not overflow behind a tight poll. Every placed upset is
+printed with its target, instance or table, row, bit and cycle. A miss is
+printed again with whether its unit raised a matching report at the unit's
+error log port (so that the log lost it) and whether a burst whose write
+queue entry failed read its write buffer row.
 
-The specification gives each new target an outcome beyond its log entry, and
-the bench checks them as follows.
+Beyond the log entry, the bench checks these outcomes of the specification.
 
 =============== ================================== ===================================
 target          outcome                            check
 =============== ================================== ===================================
+every target    the error log interrupt cause is   whenever the log reader finds
+                set while the log holds an entry   entries, ``IRQ_STATUS`` bit 2 and
+                                                   ``irq`` must be set (every cause
+                                                   is enabled)
 ringstore       the entry is written to its ring   completions with flag 4 must number
                 with completion flag 4 or event    at least the logged upsets of rows
                 word 0 bit 24 set                  0 to 7 and at most the upsets
@@ -466,6 +496,9 @@ writequeue      the burst writes no changed byte   every record must land as the
                 carries the data parity flag       chunk (below)
 respflags,      the chunk's completion carries     as for the write queue
 parityflags     error flags conservatively
+prefetch,       the row is dropped at the head     free chunk corrupt events must not
+prefetchmarks   and posted as a corrupt free chunk outnumber the upsets placed in
+                                                   both targets
 ringqueue       logged only                        none beyond the log
 spacesaving     logged with the entry              none beyond the log
 =============== ================================== ===================================
@@ -474,16 +507,19 @@ The space-saving update that a quarantined record must not make is not
 checked, because quarantine depends on timing and the model's table assumes
 none. The exact AW and W traffic of a burst whose write queue entry failed is
 left to the design. A ring entry with flag 4 or bit 24 set cannot be
-trusted, so it excuses no record. The space-saving table has no scrub, so
-the bench reads all 64 entries through the table window before the flush,
-and a window read logs a parity error (source 15) like an update does.
+trusted, so it excuses no record.
 
 ``SCRUB_CTRL`` is written with ``INTERVAL`` 0. After the last beat the run
 bit is cleared, and the bench waits 36,768 cycles, two context passes and
-4,000 cycles more, so that the scrub reaches every upset. A chunk flush then
-gives every chunk a completion. Because quarantine depends on timing, host
-memory is compared per record. Each record is found by its read identifier
-and must hold the model's bytes, carry outcome bit 7, or lie in a chunk whose
+4,000 cycles more, so that the scrub reaches every upset. The scrub is then
+stopped and the log read empty. The space-saving table has no scrub, so the
+bench reads all 64 entries through the table window, and a window read logs
+a parity error (source 15) like an update does. The log is read empty again,
+and a chunk flush gives every chunk a completion.
+
+Because quarantine depends on timing, host memory is compared per record.
+Each record is found by its read identifier and must hold the model's
+bytes, carry outcome bit 7, or lie in a chunk whose
 completion carries the corrupt or data parity flag or that a write error
 event with bit 16 names. A record in a chunk without a completion also passes
 when its context has a corrupt completion, because the entry as read can name
@@ -500,9 +536,12 @@ Some checkers fail by design when an upset leaves the block. The W parity
 assertion of the manager checker (``a_w_parity``) fails whenever a write
 buffer row carries an upset, because the block sends the stored parity on,
 and the ring checker's ``a_cpl_order`` and ``a_evt_order`` fail when a ring
-store entry is written changed or with its entry parity flag. Campaign runs
-therefore continue past failed assertions, and the make target fails a run on
-any failed assertion other than these three.
+store entry is written changed or with its entry parity flag. The order
+checker's ``a_w_data`` fails on every beat of a burst whose write queue entry
+failed, because the beat leaves with every strobe low. The bench counts such
+beats, and a run must fail ``a_w_data`` exactly that many times. Campaign
+runs therefore continue past failed assertions, and the make target fails a
+run on any failed assertion other than these four.
 
 ``campaign_replay`` (seed 3, in ``make test-scrub``) is the folder of seed 3 of
 the first campaign plan (eight targets, 252 upsets) cut after its first 27
@@ -510,7 +549,9 @@ upsets, and runs like a campaign folder. Its
 23rd upset changes a data byte of record 385 in the write buffer, and its
 27th flips address bit 36 in the tracker entry of that record's burst. The
 run passes only if the burst's data parity event still names the record's
-chunk.
+chunk. Its upsets are drawn with the eight shares of that plan and zero for
+the later targets, which leaves the drawn beats, targets and numbers as the
+first plan wrote them.
 
 ``make test-campaign`` runs 8 folders (seeds 1 to 8), prints every miss and
 every lost upset, the flagged count per target and the total, and fails when
@@ -521,56 +562,91 @@ and is left out of the count, so the folders plan 2,240 upsets.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-=============================== ================ ==============================
-tree                            runs             result
-=============================== ================ ==============================
-before the new targets          campaign-1 to -8 2,012 of 2,016 flagged
-(eight targets, 252 upsets a                     (99.80 %), every run passes
-folder)
-this tree (15 targets), RTL     campaign-1 and   both stopped by hand at cycle
-without parity in the new       campaign-2       296,765 and 312,517, before
-register files                                   the block went idle
-=============================== ================ ==============================
+These runs were made on this tree with ``make test-campaign`` and
+``make build/top/logs/campaign_replay-3.log``, after one build of the
+top-level testbench.
 
-On the RTL without parity in the new register files, an upset in the write
-path derails the W channel early in each run (``a_w_data`` of the manager's
-order checker fails in every cycle from cycle 20,864 of campaign-1 and 12,440
-of campaign-2), and neither run reaches its results. This is the expected
-outcome for register files that carry no parity, and it gives no flagged
-share.
+=================== ========================================================
+run                 result
+=================== ========================================================
+campaign-1          276 of 276 flagged, 4 upsets not placed
+campaign-2          280 of 280 flagged
+campaign-3          280 of 280 flagged
+campaign-4          278 of 279 flagged, 1 not placed
+campaign-5          276 of 277 flagged, 3 not placed
+campaign-6          280 of 280 flagged
+campaign-7          277 of 278 flagged, 2 not placed
+campaign-8          279 of 279 flagged, 1 not placed
+all eight           2,226 of 2,229 flagged (99.87 %), every run passes
+campaign_replay-3   27 of 27 flagged, passes
+=================== ========================================================
+
+No upset was lost to a rewrite. Every run compared all 3,000 records, found
+no changed record outside a flagged chunk, and passed its ring, prefetch,
+key queue and interrupt checks. Between 0 and 5 reports per run were lost to
+log overflow.
+
+=============== ======= =========
+target          placed  flagged
+=============== ======= =========
+barcode         434     434
+pair            264     264
+context         271     271
+counter         314     314
+store           125     125
+wbuf            103     100
+prefetch        85      85
+tracker         95      95
+ringstore       59      59
+keyqueue        77      77
+writequeue      63      63
+respflags       76      76
+parityflags     66      66
+ringqueue       63      63
+spacesaving     63      63
+prefetchmarks   71      71
+=============== ======= =========
+
+A first run of the same folders flagged 2,211 of 2,229. Its 15 further
+misses came from the bench. A flag store report that names both stores
+(index bits 4 and 5 set) was not matched to either upset, and the
+space-saving reports of the window sweep were read from the log after the
+flush had begun, because the sweep held the register port. The bench now
+tests the store bits of the index and reads the log empty before the flush.
 
 The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
 to ``9k`` with the data byte in the low 8 bits and its odd parity in the top
-bit. The four misses of the eight-target campaign come back unchanged when
-seeds 1, 5 and 6 of that tree are run again.
+bit. No unit raised a report for any of the three misses.
 
 ========== ========= ====================================================
 run        row, bit  diagnosis
 ========== ========= ====================================================
-campaign-1 110, 279  Bit 0 of lane 31 (data bit 0 of byte 31) of a record
-                     data beat. The row was read 74 cycles after the
-                     upset, and the beat left on W one cycle later with
-                     the stored parity, which ``a_w_parity`` rejected.
-                     Ten write buffer rows with upsets were read within
-                     110 cycles around it, and the run lost 8 reports to
-                     log overflow, so the missing source 9 report may be
-                     one of them. The ports do not show whether the read
-                     stage found the lane. The record comparison found no
-                     changed record outside a flagged chunk, so the
-                     changed byte did not leave the block unflagged in
-                     this run.
-campaign-5 126, 111  Bit 3 of lane 12 (context bits 7:0) of a header row.
-campaign-6 124, 119  Bit 2 of lane 13 (context bits 15:8) of a header row.
-campaign-6 108, 115  Bit 7 of lane 12 of a header row.
+campaign-4 28, 66    Bit 3 of lane 7. The row was read 108 cycles after
+                     the upset by a burst whose write queue entry had
+                     failed (upset 57 of the run, 6 cycles later). Such a
+                     burst goes out with every strobe low and its lane
+                     checks are not reported, so the byte never reached
+                     host memory, and the burst's chunk carries the data
+                     parity flag through the write queue finding.
+campaign-5 22, 110   Bit 2 of lane 12, which holds context bits 7:0 in a
+                     header row. The read stage replaces lanes 12 to 14 of
+                     a header with the final context and outcome and fresh
+                     parity, so the stored lane is never checked and never
+                     sent. The row was not read by a failed burst, no W
+                     parity failure followed, and no unit reported it,
+                     which leaves the header row as the only reading.
+campaign-7 77, 79    Bit 7 of lane 8, read 65 cycles after the upset by a
+                     burst whose write queue entry had failed (upset 259,
+                     one cycle earlier), as for campaign-4.
 ========== ========= ====================================================
 
-In a record's first beat the read stage replaces lanes 12 to 14 with the
-final context and outcome and fresh parity, and it does not check the stored
-lanes, because they are never sent. The three header misses are therefore
-upsets of bits that no check reads and that never leave the block. No W
-parity failure followed their reads, and no byte of them reached host
-memory. They stay in the count as misses, because the bench draws bits from
-the whole row.
+None of the misses can leave a changed byte in host memory without a flag.
+Two of them come from a write queue upset in the same burst, which is more
+likely than the plan implies. Upsets are placed in plan order, so an upset
+that waits for a live row holds back the ones after it, and these are then
+placed in consecutive cycles (30 upsets in cycles 44,536 to 44,566 of
+campaign-5). The three misses stay in the count, because the bench draws
+bits from the whole row.
 
 Unit testbenches
 ----------------
