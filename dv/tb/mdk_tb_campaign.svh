@@ -140,6 +140,8 @@ localparam int PREFETCH_HIGH_BIT = 47;
 localparam int MARK_COLUMNS = 8;
 localparam int FLAG_INDEX_RESPONSE = 16;
 localparam int FLAG_INDEX_PARITY = 32;
+localparam int CHUNK_FLAGGED = (1 << MDK_CPLF_CORRUPT) | (1 << MDK_CPLF_WRITE_ERROR) |
+    (1 << MDK_CPLF_DATA_PARITY);
 localparam int TRACKER_HEAD_MARGIN = 1;
 localparam int TRACKER_SLACK = 4;
 localparam int INJECT_RETRY = 5000;
@@ -898,19 +900,31 @@ task automatic inject(input int number, output bit done);
 endtask
 
 // Upsets go in at a falling edge, so the next rising edge already reads them.
+// Each waits on its own for a live row, so that an upset whose target has
+// none does not hold back the upsets planned after it.
 task automatic inject_all();
-  for (int number = 0; number < planned_beat.size(); number++) begin
-    bit done;
-    int tries;
-    while (u_stream.beats_sent < planned_beat[number]) @(posedge clk);
-    tries = 0;
-    done = 1'b0;
-    while (!done && tries < INJECT_RETRY) begin
-      @(negedge clk);
-      inject(number, done);
-      tries++;
+  int next;
+  int waiting[$];
+  longint since[$];
+  next = 0;
+  while (next < planned_beat.size() || waiting.size() != 0) begin
+    @(negedge clk);
+    while (next < planned_beat.size() && u_stream.beats_sent >= planned_beat[next]) begin
+      waiting.push_back(next);
+      since.push_back(cycle);
+      next++;
     end
-    if (!done) not_injected++;
+    for (int index = 0; index < waiting.size();) begin
+      bit done;
+      inject(waiting[index], done);
+      if (done || cycle - since[index] >= INJECT_RETRY) begin
+        if (!done) not_injected++;
+        waiting.delete(index);
+        since.delete(index);
+      end else begin
+        index++;
+      end
+    end
   end
 endtask
 
@@ -981,17 +995,21 @@ function automatic bit in_free_ring(input logic [47:0] address);
 endfunction
 
 // Each record either lands as the model wrote it or carries a flag: the
-// quarantine outcome on its header, or the corrupt or data parity flag on
-// the completion of its chunk (or of its context, when the corrupt entry
-// named another address). A ring entry with its entry parity flag set cannot
-// be trusted, so it excuses no record.
+// quarantine outcome on its header, the corrupt, write error or data parity
+// flag on the completion of its chunk (or of its context, when the corrupt
+// entry named another address), or a write error event for its chunk. A
+// response flag upset makes a burst act as a write error, so a write error
+// flag or event excuses a record even without the data parity bit. A ring
+// entry with its entry parity flag set cannot be trusted, so it excuses no
+// record.
 task automatic campaign_results(input int overflow);
   logic [47:0] address;
   logic [47:0] found[$];
   bit quarantined[$];
   int chunk_flags[logic [47:0]];
   bit corrupt_context[int];
-  bit parity_chunk[logic [47:0]];
+  bit error_chunk[logic [47:0]];
+  bit untrusted_chunk[logic [47:0]];
   bit claimed[logic [47:0]];
   int flagged;
   int per_ram_injected[CAMPAIGN_RAMS];
@@ -1037,10 +1055,12 @@ task automatic campaign_results(input int overflow);
     entry = u_host.seen_evt[index];
     if (entry[MDK_EVT_ENTRY_PARITY]) begin
       ring_flagged[1]++;
+      if (entry[7:0] == MDK_EVT_WRITE_ERROR)
+        untrusted_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
       continue;
     end
-    if (entry[7:0] == MDK_EVT_WRITE_ERROR && entry[80])
-      parity_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
+    if (entry[7:0] == MDK_EVT_WRITE_ERROR)
+      error_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
   end
 
   // records by read identifier
@@ -1110,12 +1130,32 @@ task automatic campaign_results(input int overflow);
     end
     chunk = found[record] & ~48'(chunk_bytes - 1);
     flags = chunk_flags.exists(chunk) ? chunk_flags[chunk] : 0;
-    if (flags[MDK_CPLF_CORRUPT] || flags[MDK_CPLF_DATA_PARITY] || parity_chunk.exists(chunk) ||
+    if (flags[MDK_CPLF_CORRUPT] || flags[MDK_CPLF_WRITE_ERROR] || flags[MDK_CPLF_DATA_PARITY] ||
+        error_chunk.exists(chunk) ||
         (!chunk_flags.exists(chunk) && corrupt_context.exists(record_context[record])))
       excused++;
-    else
-      difference($sformatf("record %0d (read id %016h) at %012h changed without a flag",
-                           record, record_read_id[record], found[record]));
+    else begin
+      string lanes;
+      lanes = "";
+      for (int beat = 0; beat < record_beats[record]; beat++) begin
+        logic [47:0] seen_at;
+        logic [255:0] seen;
+        logic [255:0] expected;
+        seen_at = found[record] + 48'(32 * beat);
+        expected = campaign_expected[record_address[record]+48'(32*beat)];
+        seen = u_host.memory.exists(seen_at) ? u_host.memory[seen_at] : 'x;
+        for (int lane = 0; lane < 32; lane++)
+          if (seen[8*lane+:8] !== expected[8*lane+:8])
+            lanes = {lanes, $sformatf(" beat %0d lane %0d %02h for %02h", beat, lane,
+                                      seen[8*lane+:8], expected[8*lane+:8])};
+      end
+      difference($sformatf({"record %0d (read id %016h) at %012h changed without a flag,",
+                            " context %0d, chunk flags %02h%s, changed:%s"}, record,
+                           record_read_id[record], found[record], record_context[record], flags,
+                           untrusted_chunk.exists(chunk) ?
+                           ", named by a write error event with its entry parity flag" : "",
+                           lanes));
+    end
   end
 
   // A record whose header was hit after the check can only be missing inside
@@ -1126,8 +1166,8 @@ task automatic campaign_results(input int overflow);
       logic [47:0] chunk;
       chunk = address & ~48'(chunk_bytes - 1);
       if (!u_host.in_ring(address) && !in_free_ring(address) && !claimed.exists(address) &&
-          ((chunk_flags.exists(chunk) && (chunk_flags[chunk] & 32'h9) != 0) ||
-           parity_chunk.exists(chunk)))
+          ((chunk_flags.exists(chunk) && (chunk_flags[chunk] & CHUNK_FLAGGED) != 0) ||
+           error_chunk.exists(chunk)))
         garbage_flagged = 1'b1;
     end while (u_host.memory.next(address) != 0);
   end
@@ -1145,8 +1185,8 @@ task automatic campaign_results(input int overflow);
         if (!u_host.in_ring(address) && !in_free_ring(address) && word[7:0] == MDK_MAGIC &&
             word[15:8] == MDK_VERSION && !record_of_id.exists(word[95:32]) &&
             $countones(word[95:32] ^ record_read_id[record]) == 1) begin
-          if (word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY] || parity_chunk.exists(chunk) ||
-              (chunk_flags.exists(chunk) && (chunk_flags[chunk] & 32'h9) != 0))
+          if (word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY] || error_chunk.exists(chunk) ||
+              (chunk_flags.exists(chunk) && (chunk_flags[chunk] & CHUNK_FLAGGED) != 0))
             $display("campaign: record %0d landed at %012h with its read id changed, flagged",
                      record, address);
           else
