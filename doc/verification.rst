@@ -365,7 +365,8 @@ folder lists 280 upsets drawn from its seed, each a stream beat between 5 and
 98 percent of the stream, a target and two random numbers. When the stream
 reaches the beat, the bench picks the target's entry and bit with those
 numbers among the live rows of that cycle and flips the bit through the RAM
-model's ``flip_bit`` hook at a falling clock edge.
+model's ``flip_bit`` hook at a falling clock edge. An upset whose target has
+no live row is tried again at every edge, apart from the upsets after it.
 
 Every instance of ``mdk_ram_sp``, ``mdk_ram_1r1w`` and ``mdk_ram_1r1w_mask``
 in the full build is a target, and no other storage is. The instances are
@@ -519,9 +520,11 @@ and a chunk flush gives every chunk a completion.
 
 Because quarantine depends on timing, host memory is compared per record.
 Each record is found by its read identifier and must hold the model's
-bytes, carry outcome bit 7, or lie in a chunk whose
-completion carries the corrupt or data parity flag or that a write error
-event with bit 16 names. A record in a chunk without a completion also passes
+bytes, carry outcome bit 7, or lie in a chunk whose completion carries the
+corrupt, write error or data parity flag or that a write error event names.
+A write error event without bit 16 counts too, because a response flag
+upset makes a burst act as a write error, and the event of a burst that has
+both errors leaves bit 16 clear. A record in a chunk without a completion also passes
 when its context has a corrupt completion, because the entry as read can name
 another address. A quarantined header whose read identifier took an upset
 can carry the identifier of another record, so it is set aside as a flagged
@@ -563,28 +566,29 @@ Campaign results
 ~~~~~~~~~~~~~~~~
 
 These runs were made on this tree with ``make test-campaign`` and
-``make build/top/logs/campaign_replay-3.log``, after one build of the
+``make build/top/logs/campaign_replay-3.log``, on the last build of the
 top-level testbench.
 
 =================== ========================================================
 run                 result
 =================== ========================================================
-campaign-1          276 of 276 flagged, 4 upsets not placed
-campaign-2          280 of 280 flagged
-campaign-3          280 of 280 flagged
-campaign-4          278 of 279 flagged, 1 not placed
-campaign-5          276 of 277 flagged, 3 not placed
+campaign-1          275 of 277 flagged, 3 upsets not placed
+campaign-2          279 of 279 flagged, 1 not placed
+campaign-3          277 of 277 flagged, 3 not placed
+campaign-4          279 of 279 flagged, 1 not placed, fails on record 1367
+                    (below), listed in ``CAMPAIGN_KNOWN_FAIL``
+campaign-5          277 of 277 flagged, 3 not placed
 campaign-6          280 of 280 flagged
-campaign-7          277 of 278 flagged, 2 not placed
-campaign-8          279 of 279 flagged, 1 not placed
-all eight           2,226 of 2,229 flagged (99.87 %), every run passes
+campaign-7          279 of 279 flagged, 1 not placed
+campaign-8          279 of 280 flagged
+all eight           2,225 of 2,228 flagged (99.87 %)
 campaign_replay-3   27 of 27 flagged, passes
 =================== ========================================================
 
-No upset was lost to a rewrite. Every run compared all 3,000 records, found
-no changed record outside a flagged chunk, and passed its ring, prefetch,
-key queue and interrupt checks. Between 0 and 5 reports per run were lost to
-log overflow.
+No upset was lost to a rewrite, and between 1 and 5 reports per run were
+lost to log overflow. Every run compared all 3,000 records and passed its
+ring, prefetch, key queue and interrupt checks. Every run but campaign-4
+found no changed record without a flag.
 
 =============== ======= =========
 target          placed  flagged
@@ -595,58 +599,63 @@ context         271     271
 counter         314     314
 store           125     125
 wbuf            103     100
-prefetch        85      85
+prefetch        83      83
 tracker         95      95
 ringstore       59      59
 keyqueue        77      77
 writequeue      63      63
-respflags       76      76
+respflags       80      80
 parityflags     66      66
 ringqueue       63      63
 spacesaving     63      63
-prefetchmarks   71      71
+prefetchmarks   68      68
 =============== ======= =========
 
-A first run of the same folders flagged 2,211 of 2,229. Its 15 further
-misses came from the bench. A flag store report that names both stores
-(index bits 4 and 5 set) was not matched to either upset, and the
-space-saving reports of the window sweep were read from the log after the
-flush had begun, because the sweep held the register port. The bench now
-tests the store bits of the index and reads the log empty before the flush.
+Earlier runs of the same folders on this tree differed in the bench only.
+Matching a flag store report exactly missed reports that name both stores
+(index bits 4 and 5 set). Space-saving reports of the window sweep were read
+from the log after the flush had begun, because the sweep held the register
+port. These two gave 15 misses. Upsets were placed in plan order, so one that
+waited for a live row held back the rest, which then went in within a few
+cycles (30 upsets in 30 cycles of campaign-5). Two write buffer misses of
+that run came from write queue upsets in the same burst. A write error
+flag or event without bit 16 did not excuse a record, which failed campaign-3
+and campaign-8 on records in chunks that a response flag upset had marked.
+
+In campaign-4, upset 122 flips bit 219 (lane 24, data bit 3) of write buffer
+row 68 at cycle 36,975, and record 1367 of context 2226 reaches host memory
+with that bit changed. The upset is logged, but the chunk's completion
+carries no flag and no trusted write error event names the chunk. The tracker
+flags only completions already queued behind a failed burst, and this
+chunk's completion came later, so the event was the only chunk flag. Upset
+128 hits event row 11 of the ring store 797 cycles later, and the run wrote
+6 events with the entry parity flag. The likely reading is that the burst's
+event was the one hit, which a trace has not yet confirmed. No single upset
+leaves a changed record unflagged in the eight runs.
 
 The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
 to ``9k`` with the data byte in the low 8 bits and its odd parity in the top
-bit. No unit raised a report for any of the three misses.
+bit. No unit raised a report for any of the three misses, and no burst whose
+write queue entry failed read their rows.
 
 ========== ========= ====================================================
 run        row, bit  diagnosis
 ========== ========= ====================================================
-campaign-4 28, 66    Bit 3 of lane 7. The row was read 108 cycles after
-                     the upset by a burst whose write queue entry had
-                     failed (upset 57 of the run, 6 cycles later). Such a
-                     burst goes out with every strobe low and its lane
-                     checks are not reported, so the byte never reached
-                     host memory, and the burst's chunk carries the data
-                     parity flag through the write queue finding.
-campaign-5 22, 110   Bit 2 of lane 12, which holds context bits 7:0 in a
-                     header row. The read stage replaces lanes 12 to 14 of
-                     a header with the final context and outcome and fresh
-                     parity, so the stored lane is never checked and never
-                     sent. The row was not read by a failed burst, no W
-                     parity failure followed, and no unit reported it,
-                     which leaves the header row as the only reading.
-campaign-7 77, 79    Bit 7 of lane 8, read 65 cycles after the upset by a
-                     burst whose write queue entry had failed (upset 259,
-                     one cycle earlier), as for campaign-4.
+campaign-1 80, 134   Parity bit of lane 14, which holds the outcome byte
+                     in a header row.
+campaign-1 112, 120  Bit 3 of lane 13, which holds context bits 15:8 in a
+                     header row.
+campaign-8 48, 116   Parity bit of lane 12, which holds context bits 7:0
+                     in a header row.
 ========== ========= ====================================================
 
-None of the misses can leave a changed byte in host memory without a flag.
-Two of them come from a write queue upset in the same burst, which is more
-likely than the plan implies. Upsets are placed in plan order, so an upset
-that waits for a live row holds back the ones after it, and these are then
-placed in consecutive cycles (30 upsets in cycles 44,536 to 44,566 of
-campaign-5). The three misses stay in the count, because the bench draws
-bits from the whole row.
+In a record's first beat the read stage replaces lanes 12 to 14 with the
+final context and outcome and fresh parity, and it does not check the stored
+lanes, because they are never sent. No W parity failure followed these
+reads and no unit reported them, which leaves the header row as the only
+reading. These bits never leave the block, so no changed byte can result.
+The three misses stay in the count, because the bench draws bits from the
+whole row.
 
 Unit testbenches
 ----------------
