@@ -628,10 +628,10 @@ with that bit changed. The upset is logged, but the chunk's completion
 carries no flag and no trusted write error event names the chunk. The tracker
 flags only completions already queued behind a failed burst, and this
 chunk's completion came later, so the event was the only chunk flag. Upset
-128 hits event row 11 of the ring store 797 cycles later, and the run wrote
-6 events with the entry parity flag. The likely reading is that the burst's
-event was the one hit, which a trace has not yet confirmed. No single upset
-leaves a changed record unflagged in the eight runs.
+128 hits that event in row 11 of the ring store 797 cycles later, so it
+leaves with its entry parity flag and address bit 44 changed (event 55 of
+the run, context 2226). No single upset leaves a changed record unflagged in
+the eight runs.
 
 The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
 to ``9k`` with the data byte in the low 8 bits and its odd parity in the top

@@ -1149,6 +1149,16 @@ task automatic campaign_results(input int overflow);
             lanes = {lanes, $sformatf(" beat %0d lane %0d %02h for %02h", beat, lane,
                                       seen[8*lane+:8], expected[8*lane+:8])};
       end
+      foreach (u_host.seen_evt[index]) begin
+        logic [127:0] entry;
+        logic [47:0] named;
+        entry = u_host.seen_evt[index];
+        named = {entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1);
+        if (entry[MDK_EVT_ENTRY_PARITY] && entry[7:0] == MDK_EVT_WRITE_ERROR &&
+            (int'(entry[23:8]) == record_context[record] || $countones(named ^ chunk) <= 1))
+          lanes = {lanes, $sformatf(", write error event %0d with its entry parity flag names %012h context %0d",
+                                    index, named, entry[23:8])};
+      end
       difference($sformatf({"record %0d (read id %016h) at %012h changed without a flag,",
                             " context %0d, chunk flags %02h%s, changed:%s"}, record,
                            record_read_id[record], found[record], record_context[record], flags,
