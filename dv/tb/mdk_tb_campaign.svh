@@ -125,15 +125,23 @@ localparam int RAM_RESP_FLAGS = 11;
 localparam int RAM_PARITY_FLAGS = 12;
 localparam int RAM_RING_QUEUE = 13;
 localparam int RAM_SPACE = 14;
-localparam int CAMPAIGN_RAMS = 15;
+localparam int RAM_PF_MARKS = 15;
+localparam int CAMPAIGN_RAMS = 16;
 localparam int FIRST_PORT_RAM = RAM_RING_STORE;
+localparam int LAST_PORT_RAM = RAM_SPACE;
 localparam int PORT_ROWS = 64;
 localparam int RING_CPL_ROWS = 8;
 localparam int SOURCE_KEY_QUEUE = 17;
+localparam int SOURCE_RING_STORE = 16;
 localparam int PREFETCH_ROWS = 256;
 localparam int PREFETCH_HEAD_MARGIN = 2;
 localparam int PREFETCH_LOW_BIT = 7;
 localparam int PREFETCH_HIGH_BIT = 47;
+localparam int MARK_COLUMNS = 8;
+localparam int FLAG_INDEX_RESPONSE = 16;
+localparam int FLAG_INDEX_PARITY = 32;
+localparam int CHUNK_FLAGGED = (1 << MDK_CPLF_CORRUPT) | (1 << MDK_CPLF_WRITE_ERROR) |
+    (1 << MDK_CPLF_DATA_PARITY);
 localparam int TRACKER_HEAD_MARGIN = 1;
 localparam int TRACKER_SLACK = 4;
 localparam int INJECT_RETRY = 5000;
@@ -144,11 +152,13 @@ typedef struct {
   int     ram;
   int     table_sel;
   int     entry;
+  int     ram_row;
   int     bit_index;
   longint cycle;
   int     owner;
   int     index_code;
   longint lost_cycle;
+  longint masked_cycle;
 } upset_t;
 
 typedef struct {
@@ -160,8 +170,10 @@ typedef struct {
 
 string ram_names[CAMPAIGN_RAMS] = '{"barcode", "pair", "context", "counter", "store", "wbuf",
                                      "prefetch", "tracker", "ringstore", "keyqueue", "writequeue",
-                                     "respflags", "parityflags", "ringqueue", "spacesaving"};
+                                     "respflags", "parityflags", "ringqueue", "spacesaving",
+                                     "prefetchmarks"};
 int target_sources[CAMPAIGN_RAMS][$];
+int target_width[CAMPAIGN_RAMS];
 
 bit campaign_on = 1'b0;
 bit popper_stop = 1'b0;
@@ -173,7 +185,6 @@ int planned_pick[$];
 int planned_bit[$];
 int not_injected = 0;
 longint chunk_bytes = 4096;
-int tracker_width = 1;
 longint flush_cycle = 0;
 
 // model records
@@ -212,13 +223,19 @@ bit tracker_queued[MDK_TRK_ENTRIES];
 
 // Register files added later are followed by their ports alone. A row lives
 // from a write to the next read of it. A row written and read on one edge is
-// taken from the writer's bypass copy, so it does not live at all.
+// taken from the writer's bypass copy, so it does not live at all. A
+// space-saving row lives while its flops hold a valid entry instead, because
+// every later update of that entry and every window read checks the row.
 logic port_wen[CAMPAIGN_RAMS];
 int port_waddr[CAMPAIGN_RAMS];
 logic port_ren[CAMPAIGN_RAMS];
 int port_raddr[CAMPAIGN_RAMS];
 bit port_live[CAMPAIGN_RAMS][PORT_ROWS];
+bit port_read[CAMPAIGN_RAMS][PORT_ROWS];
 int port_upset[CAMPAIGN_RAMS][PORT_ROWS];
+logic [63:0] space_valid;
+
+assign space_valid = u_dut.u_cnt.u_ss.ss_valid;
 
 assign port_wen[RAM_RING_STORE] = u_dut.u_rng.u_store.ram_wen;
 assign port_waddr[RAM_RING_STORE] = int'(u_dut.u_rng.u_store.ram_waddr);
@@ -249,17 +266,79 @@ assign port_waddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_waddr);
 assign port_ren[RAM_SPACE] = u_dut.u_cnt.u_ss.u_copy.ram_ren;
 assign port_raddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_raddr);
 
-function automatic int port_width(input int ram);
+// instances, rows and row width of each target as built
+task automatic target_geometry(input int ram, output int instances, output int rows,
+                               output int width);
+  instances = 1;
   case (ram)
-    RAM_RING_STORE: return u_dut.u_rng.u_store.WIDTH;
-    RAM_KEY_QUEUE: return u_dut.u_act.u_queue.u_key_ram.WIDTH;
-    RAM_WRITE_QUEUE: return u_dut.u_axw.u_wr.u_wq_ram.WIDTH;
-    RAM_RESP_FLAGS: return u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.WIDTH;
-    RAM_PARITY_FLAGS: return u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.WIDTH;
-    RAM_RING_QUEUE: return u_dut.u_axw.u_trk.u_ring_ram.WIDTH;
-    default: return u_dut.u_cnt.u_ss.u_copy.WIDTH;
+    RAM_BARCODE: begin
+      instances = 4;
+      rows = u_dut.u_bcm.gen_table[0].u_table.u_ram.DEPTH;
+      width = u_dut.u_bcm.gen_table[0].u_table.u_ram.WIDTH;
+    end
+    RAM_PAIR: begin
+      rows = u_dut.u_pair.u_ram.DEPTH;
+      width = u_dut.u_pair.u_ram.WIDTH;
+    end
+    RAM_CONTEXT: begin
+      rows = u_dut.u_ctx.u_entries.DEPTH;
+      width = u_dut.u_ctx.u_entries.WIDTH;
+    end
+    RAM_COUNTER: begin
+      rows = u_dut.u_cnt.u_rows.DEPTH;
+      width = u_dut.u_cnt.u_rows.WIDTH;
+    end
+    RAM_STORE: begin
+      rows = u_dut.u_rbuf.u_store.DEPTH;
+      width = u_dut.u_rbuf.u_store.WIDTH;
+    end
+    RAM_WBUF: begin
+      rows = u_dut.u_axw.u_wr.u_wb_ram.DEPTH;
+      width = u_dut.u_axw.u_wr.u_wb_ram.WIDTH;
+    end
+    RAM_PREFETCH: begin
+      instances = 4;
+      rows = u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.DEPTH;
+      width = u_dut.u_ctx.u_prefetch.gen_bank[0].u_bank.WIDTH;
+    end
+    RAM_TRACKER: begin
+      rows = u_dut.u_axw.u_trk.u_trk_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_trk_ram.WIDTH;
+    end
+    RAM_RING_STORE: begin
+      rows = u_dut.u_rng.u_store.DEPTH;
+      width = u_dut.u_rng.u_store.WIDTH;
+    end
+    RAM_KEY_QUEUE: begin
+      rows = u_dut.u_act.u_queue.u_key_ram.DEPTH;
+      width = u_dut.u_act.u_queue.u_key_ram.WIDTH;
+    end
+    RAM_WRITE_QUEUE: begin
+      rows = u_dut.u_axw.u_wr.u_wq_ram.DEPTH;
+      width = u_dut.u_axw.u_wr.u_wq_ram.WIDTH;
+    end
+    RAM_RESP_FLAGS: begin
+      rows = u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_resp_flags.u_flag_ram.WIDTH;
+    end
+    RAM_PARITY_FLAGS: begin
+      rows = u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_parity_flags.u_flag_ram.WIDTH;
+    end
+    RAM_RING_QUEUE: begin
+      rows = u_dut.u_axw.u_trk.u_ring_ram.DEPTH;
+      width = u_dut.u_axw.u_trk.u_ring_ram.WIDTH;
+    end
+    RAM_SPACE: begin
+      rows = u_dut.u_cnt.u_ss.u_copy.DEPTH;
+      width = u_dut.u_cnt.u_ss.u_copy.WIDTH;
+    end
+    default: begin
+      rows = u_dut.u_ctx.u_prefetch.u_marks.u_marks.DEPTH;
+      width = u_dut.u_ctx.u_prefetch.u_marks.u_marks.WIDTH;
+    end
   endcase
-endfunction
+endtask
 
 // prefetch bank ports
 logic prefetch_wen[4];
@@ -309,6 +388,12 @@ task automatic flip_port_bit(input int ram, input int row, input int bit_index);
   endcase
 endtask
 
+// The mark of position p is column (p + free base bits 4:3) mod 8 of row
+// (p + free base bits 4:3) / 8, with its odd parity bit 8 columns higher.
+function automatic int mark_place(input int position);
+  return (position + int'((u_host.free_base >> 3) & 3)) % PREFETCH_ROWS;
+endfunction
+
 // Position p of the prefetch sits in bank (p + free base bits 4:3) mod 4,
 // row p / 4, so a bank and row give back p.
 function automatic int prefetch_position(input int bank, input int row);
@@ -328,9 +413,15 @@ endfunction
 // that shows up on AW ends the life of its row and every older one. An upset
 // whose row is written again while it still lives was never read, so it is
 // marked lost and left out of the count.
+// A burst whose write queue entry failed goes out with every strobe low, and
+// the manager order checker fails each such beat, so the count is printed for
+// the make target to compare.
+int empty_strobe_beats = 0;
+
 always @(posedge clk) begin
   if (campaign_on) begin
     if (s_axis_tvalid && s_axis_tready && s_axis_tlast) record_in_cycle.push_back(cycle);
+    if (m_axi_wvalid && m_axi_wready && m_axi_wstrb == '0) empty_strobe_beats++;
 
     if (u_dut.u_rbuf.u_store.ram_ren) store_live[int'(u_dut.u_rbuf.u_store.ram_raddr)] = 1'b0;
     if (u_dut.u_rbuf.u_store.ram_wen) begin
@@ -343,6 +434,9 @@ always @(posedge clk) begin
       store_writes++;
     end
 
+    if (u_dut.u_axw.u_wr.s2_move && u_dut.u_axw.u_wr.s2_bad &&
+        wbuf_hit[int'(u_dut.u_axw.u_wr.s2_row)])
+      upsets[wbuf_upset[int'(u_dut.u_axw.u_wr.s2_row)]].masked_cycle = cycle;
     if (u_dut.u_axw.u_wr.u_wb_ram.ram_ren)
       wbuf_live[int'(u_dut.u_axw.u_wr.u_wb_ram.ram_raddr)] = 1'b0;
     if (u_dut.u_axw.u_wr.u_wb_ram.ram_wen) begin
@@ -353,15 +447,26 @@ always @(posedge clk) begin
       wbuf_hit[row] = 1'b0;
     end
 
-    for (int ram = FIRST_PORT_RAM; ram < CAMPAIGN_RAMS; ram++) begin
-      if (port_ren[ram]) port_live[ram][port_raddr[ram]%PORT_ROWS] = 1'b0;
+    for (int ram = FIRST_PORT_RAM; ram <= LAST_PORT_RAM; ram++) begin
+      if (port_ren[ram]) begin
+        port_read[ram][port_raddr[ram]%PORT_ROWS] = 1'b1;
+        if (ram != RAM_SPACE) port_live[ram][port_raddr[ram]%PORT_ROWS] = 1'b0;
+      end
       if (port_wen[ram]) begin
         int row;
         row = port_waddr[ram] % PORT_ROWS;
-        if (port_upset[ram][row] >= 0 && port_live[ram][row])
+        if (port_upset[ram][row] >= 0 && !port_read[ram][row])
           upsets[port_upset[ram][row]].lost_cycle = cycle;
         port_upset[ram][row] = -1;
         port_live[ram][row] = !(port_ren[ram] && port_raddr[ram] == port_waddr[ram]);
+      end
+    end
+
+    // a clear empties the space-saving flops and leaves the rows unread
+    for (int row = 0; row < 64; row++) begin
+      if (!space_valid[row] && port_upset[RAM_SPACE][row] >= 0 && !port_read[RAM_SPACE][row]) begin
+        upsets[port_upset[RAM_SPACE][row]].lost_cycle = cycle;
+        port_upset[RAM_SPACE][row] = -1;
       end
     end
 
@@ -415,6 +520,35 @@ always @(posedge clk) begin
   end
 end
 
+// Reports are also taken where the units hand them to the error log, so that
+// a miss shows whether its unit raised it and the log lost it to overflow.
+report_t raised[$];
+
+task automatic note_raised(input logic valid, input int source, input int index);
+  report_t report;
+  if (!valid) return;
+  report.cycle = cycle;
+  report.source = source;
+  report.index = index;
+  report.sequence_number = 0;
+  raised.push_back(report);
+endtask
+
+always @(posedge clk) begin
+  if (campaign_on) begin
+    note_raised(u_dut.rbuf_err_valid, int'(u_dut.rbuf_err_src), int'(u_dut.rbuf_err_index));
+    note_raised(u_dut.prs_err_valid, int'(u_dut.prs_err_src), int'(u_dut.prs_err_index));
+    note_raised(u_dut.adp_err_valid, int'(u_dut.adp_err_src), int'(u_dut.adp_err_index));
+    note_raised(u_dut.bcm_err_valid, int'(u_dut.bcm_err_src), int'(u_dut.bcm_err_index));
+    note_raised(u_dut.pair_err_valid, int'(u_dut.pair_err_src), int'(u_dut.pair_err_index));
+    note_raised(u_dut.act_err_valid, int'(u_dut.act_err_src), int'(u_dut.act_err_index));
+    note_raised(u_dut.ctx_err_valid, int'(u_dut.ctx_err_src), int'(u_dut.ctx_err_index));
+    note_raised(u_dut.cnt_err_valid, int'(u_dut.cnt_err_src), int'(u_dut.cnt_err_index));
+    note_raised(u_dut.axw_err_valid, int'(u_dut.axw_err_src), int'(u_dut.axw_err_index));
+    note_raised(u_dut.rng_err_valid, SOURCE_RING_STORE, int'(u_dut.rng_err_row));
+  end
+end
+
 // campaign files
 task automatic read_campaign(input string dir);
   int file;
@@ -441,15 +575,24 @@ task automatic read_campaign(input string dir);
   while ($fgets(line, file) > 0) begin
     if (line.len() < 2 || line.getc(0) == "#") continue;
     if (line.substr(0, 5) == "target") begin
+      int planned[3];
+      int built[3];
       if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
-      for (int field = 0; field < 3; field++) begin
+      for (int field = 0; field < 6; field++) begin
         void'(split_word(line, word, rest));
         line = rest;
         if (field == 1) void'($sscanf(word, "%d", number));
         if (field == 2 && (number >= CAMPAIGN_RAMS || word != ram_names[number]))
           $fatal(1, "%s/campaign.txt: target %0d is %s, the bench knows no such target", dir,
                  number, word);
+        if (field >= 3) void'($sscanf(word, "%d", planned[field-3]));
       end
+      target_geometry(number, built[0], built[1], built[2]);
+      if (planned != built)
+        $fatal(1, "%s/campaign.txt: target %s planned as %0d x %0d x %0d bits, built as %0d x %0d x %0d",
+               dir, ram_names[number], planned[0], planned[1], planned[2], built[0], built[1],
+               built[2]);
+      target_width[number] = built[2];
       while (split_word(line, word, rest) != 0) begin
         int source;
         line = rest;
@@ -548,10 +691,22 @@ task automatic pop_report();
   if (report.source == 8 && report.index < MDK_SAMPLES) counter_hit[report.index] = 1'b0;
 endtask
 
+// The error log interrupt cause stays set while the log holds an entry, and
+// every cause is enabled, so irq must be high whenever the reader finds one.
+int irq_checks = 0;
+
 task automatic pop_reports();
   logic [31:0] status;
+  logic [31:0] causes;
   while (!popper_stop) begin
     u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+    if (status[4:0] != 0) begin
+      u_regs.read(MDK_REG_IRQ_STATUS, causes);
+      if (!causes[MDK_IRQ_ERRLOG] || !irq)
+        difference($sformatf("error log holds %0d entries, IRQ_STATUS %02h, irq %b", status[4:0],
+                             causes, irq));
+      irq_checks++;
+    end
     repeat (int'(status[4:0])) pop_report();
     if (status[4:0] == 0) repeat (POP_IDLE) @(posedge clk);
   end
@@ -564,6 +719,15 @@ task automatic slow_poll(input logic [31:0] mask, input logic [31:0] value);
   forever begin
     u_regs.read(MDK_REG_STATUS, status);
     if ((status & mask) == value) break;
+    repeat (POLL_GAP) @(posedge clk);
+  end
+endtask
+
+task automatic log_empty_poll();
+  logic [31:0] status;
+  forever begin
+    u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+    if (status[4:0] == 0) break;
     repeat (POLL_GAP) @(posedge clk);
   end
 endtask
@@ -595,9 +759,11 @@ task automatic inject(input int number, output bit done);
   upset.ram = planned_ram[number];
   upset.table_sel = 0;
   upset.entry = -1;
+  upset.ram_row = -1;
   upset.owner = -1;
   upset.cycle = cycle;
   upset.lost_cycle = 0;
+  upset.masked_cycle = 0;
   done = 1'b0;
   case (upset.ram)
     RAM_BARCODE: begin
@@ -609,58 +775,81 @@ task automatic inject(input int number, output bit done);
           upset.entry = flat % MDK_BC_BUCKETS;
         end
       end
-      upset.bit_index = bit_pick % MDK_BC_ROW_W;
+      upset.bit_index = bit_pick % target_width[RAM_BARCODE];
     end
     RAM_PAIR: begin
       upset.table_sel = 4;
       for (int step = 0; step < MDK_PAIR_BUCKETS && upset.entry < 0; step++)
         if (!bucket_hit[4][(pick+step)%MDK_PAIR_BUCKETS])
           upset.entry = (pick + step) % MDK_PAIR_BUCKETS;
-      upset.bit_index = bit_pick % MDK_PAIR_ROW_W;
+      upset.bit_index = bit_pick % target_width[RAM_PAIR];
     end
     RAM_CONTEXT: begin
       for (int step = 0; step < MDK_SAMPLES && upset.entry < 0; step++)
         if (!context_hit[(pick+step)%MDK_SAMPLES]) upset.entry = (pick + step) % MDK_SAMPLES;
-      upset.bit_index = bit_pick % MDK_CE_W;
+      upset.bit_index = bit_pick % target_width[RAM_CONTEXT];
     end
     RAM_COUNTER: begin
       for (int step = 0; step < MDK_SAMPLES && upset.entry < 0; step++)
         if (!counter_hit[(pick+step)%MDK_SAMPLES]) upset.entry = (pick + step) % MDK_SAMPLES;
-      upset.bit_index = bit_pick % MDK_CR_W;
+      upset.bit_index = bit_pick % target_width[RAM_COUNTER];
     end
     RAM_STORE: begin
       for (int row = 0; row < MDK_RBUF_ROWS; row++)
         if (store_live[row] && !store_hit[row]) candidates.push_back(row);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % MDK_BEAT_W;
+      upset.bit_index = bit_pick % target_width[upset.ram];
     end
     RAM_WBUF: begin
       for (int row = 0; row < MDK_WB_ROWS; row++)
         if (wbuf_live[row] && !wbuf_hit[row]) candidates.push_back(row);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % MDK_BEAT_W;
+      upset.bit_index = bit_pick % target_width[upset.ram];
     end
     RAM_PREFETCH: begin
       for (int index = PREFETCH_HEAD_MARGIN; index < prefetch_queue.size(); index++)
         if (!prefetch_hit[prefetch_queue[index]]) candidates.push_back(prefetch_queue[index]);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.table_sel = (upset.entry + int'((u_host.free_base >> 3) & 3)) & 3;
       upset.bit_index = PREFETCH_LOW_BIT + bit_pick % (PREFETCH_HIGH_BIT - PREFETCH_LOW_BIT + 1);
     end
     RAM_TRACKER: begin
       for (int index = TRACKER_HEAD_MARGIN; index < tracker_queue.size(); index++)
         if (!tracker_hit[tracker_queue[index]]) candidates.push_back(tracker_queue[index]);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % tracker_width;
+      upset.bit_index = bit_pick % target_width[RAM_TRACKER];
+    end
+    RAM_PF_MARKS: begin
+      for (int index = PREFETCH_HEAD_MARGIN; index < prefetch_queue.size(); index++)
+        if (!prefetch_hit[prefetch_queue[index]]) candidates.push_back(prefetch_queue[index]);
+      if (candidates.size() != 0) begin
+        upset.entry = candidates[pick%candidates.size()];
+        upset.ram_row = mark_place(upset.entry) / MARK_COLUMNS;
+        upset.bit_index = mark_place(upset.entry) % MARK_COLUMNS + MARK_COLUMNS * (bit_pick % 2);
+      end
+    end
+    RAM_SPACE: begin
+      for (int row = 0; row < PORT_ROWS; row++)
+        if (space_valid[row] && port_upset[RAM_SPACE][row] < 0) candidates.push_back(row);
+      if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
+      upset.bit_index = bit_pick % target_width[RAM_SPACE];
     end
     default: begin
       for (int row = 0; row < PORT_ROWS; row++)
         if (port_live[upset.ram][row] && port_upset[upset.ram][row] < 0) candidates.push_back(row);
       if (candidates.size() != 0) upset.entry = candidates[pick%candidates.size()];
-      upset.bit_index = bit_pick % port_width(upset.ram);
+      upset.bit_index = bit_pick % target_width[upset.ram];
     end
   endcase
   if (upset.entry < 0) return;
-  upset.index_code = upset.ram == RAM_BARCODE ? (upset.table_sel << 10) | upset.entry : upset.entry;
+  case (upset.ram)
+    RAM_BARCODE: upset.index_code = (upset.table_sel << 10) | upset.entry;
+    RAM_RESP_FLAGS: upset.index_code = FLAG_INDEX_RESPONSE | upset.entry;
+    RAM_PARITY_FLAGS: upset.index_code = FLAG_INDEX_PARITY | upset.entry;
+    default: upset.index_code = upset.entry;
+  endcase
+  if (upset.ram_row < 0)
+    upset.ram_row = upset.ram == RAM_PREFETCH ? (upset.entry >> 2) & 63 : upset.entry;
 
   case (upset.ram)
     RAM_BARCODE, RAM_PAIR: begin
@@ -694,38 +883,78 @@ task automatic inject(input int number, output bit done);
       flip_tracker_bit(upset.entry, upset.bit_index);
       tracker_hit[upset.entry] = 1'b1;
     end
+    RAM_PF_MARKS: begin
+      u_dut.u_ctx.u_prefetch.u_marks.u_marks.flip_bit(upset.ram_row, upset.bit_index);
+      prefetch_hit[upset.entry] = 1'b1;
+    end
     default: begin
       flip_port_bit(upset.ram, upset.entry, upset.bit_index);
       port_upset[upset.ram][upset.entry] = upsets.size();
+      port_read[upset.ram][upset.entry] = 1'b0;
     end
   endcase
+  $display("campaign upset %0d: %s %s at cycle %0d", upsets.size(), ram_names[upset.ram],
+           upset_location(upset), cycle);
   upsets.push_back(upset);
   done = 1'b1;
 endtask
 
 // Upsets go in at a falling edge, so the next rising edge already reads them.
+// Each waits on its own for a live row, so that an upset whose target has
+// none does not hold back the upsets planned after it.
 task automatic inject_all();
-  for (int number = 0; number < planned_beat.size(); number++) begin
-    bit done;
-    int tries;
-    while (u_stream.beats_sent < planned_beat[number]) @(posedge clk);
-    tries = 0;
-    done = 1'b0;
-    while (!done && tries < INJECT_RETRY) begin
-      @(negedge clk);
-      inject(number, done);
-      tries++;
+  int next;
+  int waiting[$];
+  longint since[$];
+  next = 0;
+  while (next < planned_beat.size() || waiting.size() != 0) begin
+    @(negedge clk);
+    while (next < planned_beat.size() && u_stream.beats_sent >= planned_beat[next]) begin
+      waiting.push_back(next);
+      since.push_back(cycle);
+      next++;
     end
-    if (!done) not_injected++;
+    for (int index = 0; index < waiting.size();) begin
+      bit done;
+      inject(waiting[index], done);
+      if (done || cycle - since[index] >= INJECT_RETRY) begin
+        if (!done) not_injected++;
+        waiting.delete(index);
+        since.delete(index);
+      end else begin
+        index++;
+      end
+    end
   end
 endtask
+
+function automatic string upset_location(input upset_t upset);
+  case (upset.ram)
+    RAM_BARCODE, RAM_PAIR:
+    return $sformatf("table %0d row %0d bit %0d", upset.table_sel, upset.ram_row, upset.bit_index);
+    RAM_PREFETCH:
+    return $sformatf("bank %0d row %0d bit %0d (position %0d)", upset.table_sel, upset.ram_row,
+                     upset.bit_index, upset.entry);
+    RAM_PF_MARKS:
+    return $sformatf("row %0d bit %0d (position %0d)", upset.ram_row, upset.bit_index,
+                     upset.entry);
+    default: return $sformatf("row %0d bit %0d", upset.ram_row, upset.bit_index);
+  endcase
+endfunction
 
 // findings
 // The chunk flush reads every context and prefetch row, so only reports read
 // before it count, and the scrub has to find what no record met.
+// A flag store report sets bit 4, bit 5 or both for the stores that failed.
 function automatic bit report_matches(input upset_t upset, input report_t report);
   if (report.cycle < upset.cycle || report.cycle >= flush_cycle) return 1'b0;
-  if (report.index != upset.index_code) return 1'b0;
+  if (upset.ram == RAM_RESP_FLAGS || upset.ram == RAM_PARITY_FLAGS) begin
+    if ((report.index & (FLAG_INDEX_RESPONSE - 1)) != upset.entry ||
+        (report.index & upset.index_code & ~(FLAG_INDEX_RESPONSE - 1)) == 0)
+      return 1'b0;
+  end else if (report.index != upset.index_code) begin
+    return 1'b0;
+  end
   foreach (target_sources[upset.ram][index])
     if (target_sources[upset.ram][index] == report.source) return 1'b1;
   return 1'b0;
@@ -766,17 +995,21 @@ function automatic bit in_free_ring(input logic [47:0] address);
 endfunction
 
 // Each record either lands as the model wrote it or carries a flag: the
-// quarantine outcome on its header, or the corrupt or data parity flag on
-// the completion of its chunk (or of its context, when the corrupt entry
-// named another address). A ring entry with its entry parity flag set cannot
-// be trusted, so it excuses no record.
+// quarantine outcome on its header, the corrupt, write error or data parity
+// flag on the completion of its chunk (or of its context, when the corrupt
+// entry named another address), or a write error event for its chunk. A
+// response flag upset makes a burst act as a write error, so a write error
+// flag or event excuses a record even without the data parity bit. A ring
+// entry with its entry parity flag set cannot be trusted, so it excuses no
+// record.
 task automatic campaign_results(input int overflow);
   logic [47:0] address;
   logic [47:0] found[$];
   bit quarantined[$];
   int chunk_flags[logic [47:0]];
   bit corrupt_context[int];
-  bit parity_chunk[logic [47:0]];
+  bit error_chunk[logic [47:0]];
+  bit untrusted_chunk[logic [47:0]];
   bit claimed[logic [47:0]];
   int flagged;
   int per_ram_injected[CAMPAIGN_RAMS];
@@ -822,10 +1055,12 @@ task automatic campaign_results(input int overflow);
     entry = u_host.seen_evt[index];
     if (entry[MDK_EVT_ENTRY_PARITY]) begin
       ring_flagged[1]++;
+      if (entry[7:0] == MDK_EVT_WRITE_ERROR)
+        untrusted_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
       continue;
     end
-    if (entry[7:0] == MDK_EVT_WRITE_ERROR && entry[80])
-      parity_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
+    if (entry[7:0] == MDK_EVT_WRITE_ERROR)
+      error_chunk[{entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1)] = 1'b1;
   end
 
   // records by read identifier
@@ -895,12 +1130,42 @@ task automatic campaign_results(input int overflow);
     end
     chunk = found[record] & ~48'(chunk_bytes - 1);
     flags = chunk_flags.exists(chunk) ? chunk_flags[chunk] : 0;
-    if (flags[MDK_CPLF_CORRUPT] || flags[MDK_CPLF_DATA_PARITY] || parity_chunk.exists(chunk) ||
+    if (flags[MDK_CPLF_CORRUPT] || flags[MDK_CPLF_WRITE_ERROR] || flags[MDK_CPLF_DATA_PARITY] ||
+        error_chunk.exists(chunk) ||
         (!chunk_flags.exists(chunk) && corrupt_context.exists(record_context[record])))
       excused++;
-    else
-      difference($sformatf("record %0d (read id %016h) at %012h changed without a flag",
-                           record, record_read_id[record], found[record]));
+    else begin
+      string lanes;
+      lanes = "";
+      for (int beat = 0; beat < record_beats[record]; beat++) begin
+        logic [47:0] seen_at;
+        logic [255:0] seen;
+        logic [255:0] expected;
+        seen_at = found[record] + 48'(32 * beat);
+        expected = campaign_expected[record_address[record]+48'(32*beat)];
+        seen = u_host.memory.exists(seen_at) ? u_host.memory[seen_at] : 'x;
+        for (int lane = 0; lane < 32; lane++)
+          if (seen[8*lane+:8] !== expected[8*lane+:8])
+            lanes = {lanes, $sformatf(" beat %0d lane %0d %02h for %02h", beat, lane,
+                                      seen[8*lane+:8], expected[8*lane+:8])};
+      end
+      foreach (u_host.seen_evt[index]) begin
+        logic [127:0] entry;
+        logic [47:0] named;
+        entry = u_host.seen_evt[index];
+        named = {entry[79:64], entry[63:32]} & ~48'(chunk_bytes - 1);
+        if (entry[MDK_EVT_ENTRY_PARITY] && entry[7:0] == MDK_EVT_WRITE_ERROR &&
+            (int'(entry[23:8]) == record_context[record] || $countones(named ^ chunk) <= 1))
+          lanes = {lanes, $sformatf(", write error event %0d with its entry parity flag names %012h context %0d",
+                                    index, named, entry[23:8])};
+      end
+      difference($sformatf({"record %0d (read id %016h) at %012h changed without a flag,",
+                            " context %0d, chunk flags %02h%s, changed:%s"}, record,
+                           record_read_id[record], found[record], record_context[record], flags,
+                           untrusted_chunk.exists(chunk) ?
+                           ", named by a write error event with its entry parity flag" : "",
+                           lanes));
+    end
   end
 
   // A record whose header was hit after the check can only be missing inside
@@ -911,8 +1176,8 @@ task automatic campaign_results(input int overflow);
       logic [47:0] chunk;
       chunk = address & ~48'(chunk_bytes - 1);
       if (!u_host.in_ring(address) && !in_free_ring(address) && !claimed.exists(address) &&
-          ((chunk_flags.exists(chunk) && (chunk_flags[chunk] & 32'h9) != 0) ||
-           parity_chunk.exists(chunk)))
+          ((chunk_flags.exists(chunk) && (chunk_flags[chunk] & CHUNK_FLAGGED) != 0) ||
+           error_chunk.exists(chunk)))
         garbage_flagged = 1'b1;
     end while (u_host.memory.next(address) != 0);
   end
@@ -930,8 +1195,8 @@ task automatic campaign_results(input int overflow);
         if (!u_host.in_ring(address) && !in_free_ring(address) && word[7:0] == MDK_MAGIC &&
             word[15:8] == MDK_VERSION && !record_of_id.exists(word[95:32]) &&
             $countones(word[95:32] ^ record_read_id[record]) == 1) begin
-          if (word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY] || parity_chunk.exists(chunk) ||
-              (chunk_flags.exists(chunk) && (chunk_flags[chunk] & 32'h9) != 0))
+          if (word[8*MDK_HDR_OUTCOME+MDK_OUTB_PARITY] || error_chunk.exists(chunk) ||
+              (chunk_flags.exists(chunk) && (chunk_flags[chunk] & CHUNK_FLAGGED) != 0))
             $display("campaign: record %0d landed at %012h with its read id changed, flagged",
                      record, address);
           else
@@ -955,9 +1220,9 @@ task automatic campaign_results(input int overflow);
     upset_hit.push_back(1'b0);
     if (upsets[number].lost_cycle != 0) begin
       lost++;
-      $display("campaign lost: %s table %0d row %0d bit %0d injected at cycle %0d, written at %0d",
-               ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
-               upsets[number].bit_index, upsets[number].cycle, upsets[number].lost_cycle);
+      $display("campaign lost: %s %s injected at cycle %0d, written at %0d",
+               ram_names[upsets[number].ram], upset_location(upsets[number]),
+               upsets[number].cycle, upsets[number].lost_cycle);
       continue;
     end
     foreach (reports[index]) begin
@@ -973,9 +1238,21 @@ task automatic campaign_results(input int overflow);
       flagged++;
       per_ram_flagged[upsets[number].ram]++;
     end else begin
-      $display("campaign miss: %s table %0d row %0d bit %0d injected at cycle %0d",
-               ram_names[upsets[number].ram], upsets[number].table_sel, upsets[number].entry,
-               upsets[number].bit_index, upsets[number].cycle);
+      longint raised_at;
+      raised_at = -1;
+      foreach (raised[index]) begin
+        if (report_matches(upsets[number], raised[index])) begin
+          raised_at = raised[index].cycle;
+          break;
+        end
+      end
+      $display("campaign miss: %s %s injected at cycle %0d, %s%s", ram_names[upsets[number].ram],
+               upset_location(upsets[number]), upsets[number].cycle,
+               raised_at < 0 ? "raised by no unit" :
+               $sformatf("raised at cycle %0d and lost in the log", raised_at),
+               upsets[number].masked_cycle == 0 ? "" :
+               $sformatf(", read at cycle %0d by a burst whose write queue entry failed",
+                         upsets[number].masked_cycle));
     end
   end
 
@@ -997,6 +1274,27 @@ task automatic campaign_results(input int overflow);
       difference($sformatf("%0d ring %s with the entry parity flag for %0d logged of %0d upsets",
                            ring_flagged[ring], ring == 0 ? "completions" : "events",
                            ring_logged[ring], ring_placed[ring]));
+  end
+
+  // A prefetch row or mark upset that reaches the head is posted as a corrupt
+  // free chunk, so there can be no more such events than those upsets.
+  begin
+    int corrupt_events;
+    int prefetch_placed;
+    corrupt_events = 0;
+    prefetch_placed = 0;
+    foreach (u_host.seen_evt[index])
+      if (u_host.seen_evt[index][7:0] == MDK_EVT_FREE_CORRUPT &&
+          !u_host.seen_evt[index][MDK_EVT_ENTRY_PARITY])
+        corrupt_events++;
+    foreach (upsets[number])
+      if (upsets[number].ram == RAM_PREFETCH || upsets[number].ram == RAM_PF_MARKS)
+        prefetch_placed++;
+    $display("campaign prefetch: %0d free chunk corrupt events for %0d upsets placed",
+             corrupt_events, prefetch_placed);
+    if (corrupt_events > prefetch_placed)
+      difference($sformatf("%0d free chunk corrupt events for %0d prefetch upsets",
+                           corrupt_events, prefetch_placed));
   end
 
   // A key queue report quarantines its record. Sequence 0 also stands for no
@@ -1038,6 +1336,8 @@ task automatic campaign_results(input int overflow);
     if (count != 0) $display("campaign log: source %0d reported %0d times", source, count);
   end
   $display("campaign log: %0d upsets lost to a rewrite before any read, not counted", lost);
+  $display("campaign log: irq checked high at %0d nonempty log polls", irq_checks);
+  $display("campaign W: %0d beats with every strobe low", empty_strobe_beats);
   $display("campaign: %0d of %0d upsets flagged (%0.2f%%)", flagged, upsets.size() - lost,
            upsets.size() == lost ? 0.0 : 100.0 * real'(flagged) / real'(upsets.size() - lost));
   if (upsets.size() == lost) difference("no upset was injected");
@@ -1082,7 +1382,6 @@ task automatic run_campaign(input string dir);
   read_run({dir, "/run.txt"});
   deadline = cycle + run_value("watchdog", 0);
   chunk_bytes = run_value("chunk_bytes", 4096);
-  tracker_width = u_dut.u_axw.u_trk.u_trk_ram.WIDTH;
   u_host.wlat_min = int'(run_value("wlat_min", 1));
   u_host.wlat_max = int'(run_value("wlat_max", 1));
   u_host.rlat_min = int'(run_value("rlat_min", 1));
@@ -1107,6 +1406,7 @@ task automatic run_campaign(input string dir);
   foreach (port_upset[ram, row]) begin
     port_upset[ram][row] = -1;
     port_live[ram][row] = 1'b0;
+    port_read[ram][row] = 1'b0;
   end
   campaign_on = 1'b1;
   fork
@@ -1122,14 +1422,19 @@ task automatic run_campaign(input string dir);
   slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
   show_overflow("after the stream");
   repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
-  space_sweep();
-  show_overflow("before the flush");
+  show_overflow("after the scrub passes");
 
   // A flush is refused unless the block is idle, and a context scrub finding in
-  // commit makes it busy for a few cycles, so the scrub stops first.
+  // commit makes it busy for a few cycles, so the scrub stops first. It also
+  // stops before the window sweep, because its repeated bucket reports would
+  // fill the log while the sweep's reports come in.
   u_regs.write(MDK_REG_SCRUB_CTRL, 32'd0);
   repeat (64) @(posedge clk);
   slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);
+  log_empty_poll();
+  space_sweep();
+  log_empty_poll();
+  show_overflow("before the flush");
 
   // every open chunk gets a completion
   flush_cycle = cycle;
