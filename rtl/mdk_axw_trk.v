@@ -75,15 +75,24 @@ module mdk_axw_trk (
   localparam integer BEAT_SHIFT = 5;
   localparam integer RING_SPAN_W = 20;
   localparam integer RING_LOW_W = RING_SPAN_W - BEAT_SHIFT;
-  localparam integer RING_COPY_W = 1 + CNT_W;
-  localparam integer RING_COPY_BYTES = (RING_COPY_W + BYTE_W - 1) / BYTE_W;
-  localparam integer RING_ADDR_BYTES = (RING_LOW_W + BYTE_W - 1) / BYTE_W;
-  localparam integer RING_Q_BYTES = 2 * RING_COPY_BYTES + RING_ADDR_BYTES;
-  localparam integer RING_Q_DATA_W = RING_Q_BYTES * BYTE_W;
-  localparam integer RING_Q_W = RING_Q_BYTES * (BYTE_W + 1);
-  localparam integer F_RING_COPY_A = 0;
-  localparam integer F_RING_COPY_B = RING_COPY_BYTES * BYTE_W;
-  localparam integer F_RING_ADDR = 2 * RING_COPY_BYTES * BYTE_W;
+  localparam integer RING_ADDR_HIGH_W = RING_LOW_W - BYTE_W;
+
+  // Ring write queue row, low bit first. Each group carries its odd parity
+  // bit on top. The ring select and the burst number are kept three times,
+  // with copy A next to the address so that both are held as one slice for
+  // the bypass.
+  localparam integer RING_SEQ_W = MDK_TRK_W;
+  localparam integer F_RING_SEQ_B = 0;
+  localparam integer F_RING_SEQ_C = F_RING_SEQ_B + RING_SEQ_W + 1;
+  localparam integer F_RING_SEQ_A = F_RING_SEQ_C + RING_SEQ_W + 1;
+  localparam integer F_RING_ADDR_LOW = F_RING_SEQ_A + RING_SEQ_W + 1;
+  localparam integer F_RING_ADDR_HIGH = F_RING_ADDR_LOW + BYTE_W + 1;
+  localparam integer F_RING_SEL_A = F_RING_ADDR_HIGH + RING_ADDR_HIGH_W + 1;
+  localparam integer F_RING_SEL_B = F_RING_SEL_A + 2;
+  localparam integer F_RING_SEL_C = F_RING_SEL_B + 2;
+  localparam integer RING_Q_W = F_RING_SEL_C + 2;
+  localparam integer RING_Q_GROUPS = 8;
+  localparam integer RING_LAST_W = RING_SEQ_W + 1 + RING_LOW_W + 2 + 2;
   localparam integer FLAG_SLOT_W = (MDK_TRK_W > 4) ? 4 : MDK_TRK_W - 1;
   localparam integer FLAG_ROW_W = MDK_TRK_W - FLAG_SLOT_W;
   localparam integer FLAG_STORE_BIT = 4;
@@ -200,17 +209,17 @@ module mdk_axw_trk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ring writes on the bus
-  reg     [       RING_Q_DATA_W-1:0] ring_q_wbytes;
-  reg     [            RING_Q_W-1:0] ring_q_wdata;
+  wire    [            RING_SEQ_W:0] ring_seq_group;
+  wire    [                     1:0] ring_sel_group;
+  wire    [            RING_Q_W-1:0] ring_q_wdata;
   wire    [            RING_Q_W-1:0] ring_q_rdata;
-  // the padding bits of each field's last byte are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [       RING_Q_DATA_W-1:0] ring_q_rbytes;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg     [        RING_Q_BYTES-1:0] ring_q_rperr;
-  wire                               ring_q_copy_a_bad;
-  integer                            ring_write_byte;
-  integer                            ring_read_byte;
+  wire    [       RING_Q_GROUPS-1:0] ring_q_rperr;
+  wire    [                     2:0] ring_q_copy_ok;
+  wire    [            RING_SEQ_W:0] ring_q_copy_a;
+  wire    [            RING_SEQ_W:0] ring_q_copy_b;
+  wire    [            RING_SEQ_W:0] ring_q_copy_c;
+  wire    [            RING_SEQ_W:0] ring_q_copy_vote;
+  reg     [            RING_SEQ_W:0] ring_q_head_copy;
   wire                               ring_q_full;
   wire                               ring_q_empty;
   wire                               ring_q_match;
@@ -218,7 +227,7 @@ module mdk_axw_trk (
   wire    [          RING_LOW_W-1:0] ring_q_addr;
   wire    [ MDK_ADDR_W-1:BEAT_SHIFT] ring_base;
   wire    [MDK_ADDR_W-1:RING_SPAN_W] ring_high;
-  wire    [               CNT_W-1:0] ring_q_seq;
+  wire    [          RING_SEQ_W-1:0] ring_q_seq;
   wire    [        RING_Q_PTR_W-1:0] ring_q_count;
   reg     [        RING_Q_PTR_W-1:0] ring_q_wr;
   reg     [        RING_Q_PTR_W-1:0] ring_q_rd;
@@ -226,6 +235,7 @@ module mdk_axw_trk (
   wire                               ring_q_pop;
   reg                                ring_q_fresh;
   wire    [            RING_Q_W-1:0] ring_q_ram_rdata;
+  wire    [         RING_LAST_W-1:0] ring_q_last_groups;
   wire    [            RING_Q_W-1:0] ring_q_last;
   wire                               b_fire;
   wire                               b_error;
@@ -285,9 +295,9 @@ module mdk_axw_trk (
 
   // contexts with a failed burst, kept until the head passes their limit
   reg     [           CAM_DEPTH-1:0] cam_valid;
-  wire    [             CTX16_W-1:0] cam_ctx           [0:CAM_DEPTH-1];
-  wire    [                     1:0] cam_flags         [0:CAM_DEPTH-1];
-  wire    [               CNT_W-1:0] cam_limit         [0:CAM_DEPTH-1];
+  wire    [             CTX16_W-1:0] cam_ctx            [0:CAM_DEPTH-1];
+  wire    [                     1:0] cam_flags          [0:CAM_DEPTH-1];
+  wire    [               CNT_W-1:0] cam_limit          [0:CAM_DEPTH-1];
   reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
@@ -416,8 +426,9 @@ module mdk_axw_trk (
     end
   end
 
-  // A parity error in the kind byte falls back on the second copy, so a
-  // single upset never confuses bursts with completions.
+  // A failed kind byte falls back on the second copy, and with both failed on
+  // the first copy as the check byte restored it, so no two upsets confuse
+  // bursts with completions.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
@@ -425,8 +436,8 @@ module mdk_axw_trk (
       head_perr  <= 1'b0;
     end else if (s2_move) begin
       head_valid <= 1'b1;
-      head_cpl   <= read_perr[F_KIND_A/BYTE_W] ? read_data[F_KIND_B+:2] == TRK_CPL
-          : read_data[F_KIND_A+:2] == TRK_CPL;
+      head_cpl   <= (read_perr[F_KIND_A/BYTE_W] && !read_perr[F_KIND_B/BYTE_W])
+          ? read_data[F_KIND_B+:2] == TRK_CPL : read_data[F_KIND_A+:2] == TRK_CPL;
       head_perr <= |read_perr;
     end else if (head_retire) begin
       head_valid <= 1'b0;
@@ -526,41 +537,65 @@ module mdk_axw_trk (
     end
   end
 
-  // Ring writes are answered at their response. Ring select and burst number
-  // are kept twice in separate bytes, so that a single upset can only change
-  // the address, which is used for nothing but the error address.
-  always @(*) begin
-    ring_q_wbytes = {RING_Q_DATA_W{1'b0}};
-    ring_q_wbytes[F_RING_COPY_A+:RING_COPY_W] = {trk_ring_sel, burst_cnt};
-    ring_q_wbytes[F_RING_COPY_B+:RING_COPY_W] = {trk_ring_sel, burst_cnt};
-    ring_q_wbytes[F_RING_ADDR+:RING_LOW_W] = trk_ring_addr;
-    for (
-        ring_write_byte = 0; ring_write_byte < RING_Q_BYTES; ring_write_byte = ring_write_byte + 1
-    ) begin
-      ring_q_wdata[ring_write_byte*(BYTE_W+1)+:BYTE_W+1] = {
-        ~^ring_q_wbytes[ring_write_byte*BYTE_W+:BYTE_W],
-        ring_q_wbytes[ring_write_byte*BYTE_W+:BYTE_W]
-      };
-    end
-  end
+  // Ring writes are answered at their response. A failed address group can
+  // only change axw_werr_addr. The burst number is kept modulo the tracker
+  // size, which is enough because a ring write is issued only while fewer
+  // bursts than that are outstanding.
+  assign ring_seq_group = {~^burst_cnt[RING_SEQ_W-1:0], burst_cnt[RING_SEQ_W-1:0]};
+  assign ring_sel_group = {~trk_ring_sel, trk_ring_sel};
+  assign ring_q_wdata = {
+    ring_sel_group,
+    ring_sel_group,
+    ring_sel_group,
+    ~^trk_ring_addr[RING_SPAN_W-1:BEAT_SHIFT+BYTE_W],
+    trk_ring_addr[RING_SPAN_W-1:BEAT_SHIFT+BYTE_W],
+    ~^trk_ring_addr[BEAT_SHIFT+BYTE_W-1:BEAT_SHIFT],
+    trk_ring_addr[BEAT_SHIFT+BYTE_W-1:BEAT_SHIFT],
+    ring_seq_group,
+    ring_seq_group,
+    ring_seq_group
+  };
+
+  assign ring_q_rperr = {
+    ~^ring_q_rdata[F_RING_SEL_C+:2],
+    ~^ring_q_rdata[F_RING_SEL_B+:2],
+    ~^ring_q_rdata[F_RING_SEL_A+:2],
+    ~^ring_q_rdata[F_RING_ADDR_HIGH+:RING_ADDR_HIGH_W+1],
+    ~^ring_q_rdata[F_RING_ADDR_LOW+:BYTE_W+1],
+    ~^ring_q_rdata[F_RING_SEQ_C+:RING_SEQ_W+1],
+    ~^ring_q_rdata[F_RING_SEQ_B+:RING_SEQ_W+1],
+    ~^ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W+1]
+  };
+
+  // first copy that passes, else the majority of each bit
+  assign ring_q_copy_ok = {
+    !ring_q_rperr[7] && !ring_q_rperr[2],
+    !ring_q_rperr[6] && !ring_q_rperr[1],
+    !ring_q_rperr[5] && !ring_q_rperr[0]
+  };
+  assign ring_q_copy_a = {ring_q_rdata[F_RING_SEL_A], ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W]};
+  assign ring_q_copy_b = {ring_q_rdata[F_RING_SEL_B], ring_q_rdata[F_RING_SEQ_B+:RING_SEQ_W]};
+  assign ring_q_copy_c = {ring_q_rdata[F_RING_SEL_C], ring_q_rdata[F_RING_SEQ_C+:RING_SEQ_W]};
+  assign ring_q_copy_vote = (ring_q_copy_a & ring_q_copy_b) | (ring_q_copy_a & ring_q_copy_c)
+      | (ring_q_copy_b & ring_q_copy_c);
 
   always @(*) begin
-    for (
-        ring_read_byte = 0; ring_read_byte < RING_Q_BYTES; ring_read_byte = ring_read_byte + 1
-    ) begin
-      ring_q_rbytes[ring_read_byte*BYTE_W+:BYTE_W] = ring_q_rdata[ring_read_byte*(BYTE_W+1)+:BYTE_W];
-      ring_q_rperr[ring_read_byte] = ~^ring_q_rdata[ring_read_byte*(BYTE_W+1)+:BYTE_W+1];
-    end
+    if (ring_q_copy_ok[0]) ring_q_head_copy = ring_q_copy_a;
+    else if (ring_q_copy_ok[1]) ring_q_head_copy = ring_q_copy_b;
+    else if (ring_q_copy_ok[2]) ring_q_head_copy = ring_q_copy_c;
+    else ring_q_head_copy = ring_q_copy_vote;
   end
 
-  assign ring_q_copy_a_bad = |ring_q_rperr[RING_COPY_BYTES-1:0];
-  assign {ring_q_ring, ring_q_seq} = ring_q_copy_a_bad ? ring_q_rbytes[F_RING_COPY_B+:RING_COPY_W]
-      : ring_q_rbytes[F_RING_COPY_A+:RING_COPY_W];
-  assign ring_q_addr = ring_q_rbytes[F_RING_ADDR+:RING_LOW_W];
-  assign trk_ring_q_err = ring_q_pop && |ring_q_rperr;
+  assign {ring_q_ring, ring_q_seq} = ring_q_head_copy;
+  assign ring_q_addr = {
+    ring_q_rdata[F_RING_ADDR_HIGH+:RING_ADDR_HIGH_W], ring_q_rdata[F_RING_ADDR_LOW+:BYTE_W]
+  };
+  // copy A and the address, and copies B and C unless bypassed
+  assign trk_ring_q_err = ring_q_pop && (|ring_q_rperr[5:3] || ring_q_rperr[0]
+      || (!ring_q_fresh && !(&ring_q_copy_ok[2:1])));
   assign trk_ring_q_index = ring_q_rd;
 
-  assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt;
+  assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt[RING_SEQ_W-1:0];
   assign trk_ring_room = !ring_q_full;
 
   // The queue sits in a register file of 16 rows, with the same read-ahead
@@ -598,17 +633,23 @@ module mdk_axw_trk (
       .ram_rdata(ring_q_ram_rdata)
   );
 
+  // The last push is held with copy A only, as in the write queue.
   mdk_greg #(
-      .WIDTH(RING_Q_W),
+      .WIDTH(RING_LAST_W),
       .RESET(0)
   ) u_ring_last (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .reg_en(trk_ring_issue),
-      .reg_d (ring_q_wdata),
-      .reg_q (ring_q_last)
+      .reg_d(ring_q_wdata[F_RING_SEQ_A+:RING_LAST_W]),
+      .reg_q(ring_q_last_groups)
   );
 
+  assign ring_q_last = {
+    ring_q_ram_rdata[F_RING_SEL_B+:4],
+    ring_q_last_groups,
+    ring_q_ram_rdata[F_RING_SEQ_B+:2*(RING_SEQ_W+1)]
+  };
   assign ring_q_rdata = ring_q_fresh ? ring_q_last : ring_q_ram_rdata;
 
   always @(posedge clk or negedge rst_n) begin

@@ -15,6 +15,8 @@ module tb_axw;
   localparam int TRK_BYTES_BIT = 88;
   localparam int TRK_ADDR_BIT = 31;
   localparam int TRK_CHUNK_BIT = 60;
+  localparam int TRK_KIND_A_BIT = 0;
+  localparam int TRK_KIND_B_BIT = 113;
 
   // clock, reset and test knobs
 
@@ -55,10 +57,13 @@ module tb_axw;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
   int                           cfg_wq_flips;
+  int                           cfg_wq_copies_hit;
   int                           cfg_trk_addr_bit;
+  bit                           cfg_trk_kind_double;
   bit                           cfg_flip_parity_bursts;
   int                           cfg_flag_flips;
   int                           cfg_ring_q_flips;
+  int                           cfg_ring_q_copies_hit;
   int                           cfg_p_close;
   int                           cfg_cpl_err_first;
   int                           cfg_cpl_err_count;
@@ -585,10 +590,13 @@ module tb_axw;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
     cfg_wq_flips = 0;
+    cfg_wq_copies_hit = 0;
     cfg_trk_addr_bit = TRK_ADDR_BIT;
+    cfg_trk_kind_double = 0;
     cfg_flip_parity_bursts = 0;
     cfg_flag_flips = 0;
     cfg_ring_q_flips = 0;
+    cfg_ring_q_copies_hit = 0;
     cfg_p_close = 5;
     cfg_cpl_err_first = -1;
     cfg_cpl_err_count = 0;
@@ -721,12 +729,36 @@ module tb_axw;
         cfg_trk_addr_bit = TRK_CHUNK_BIT;
         cfg_flip_parity_bursts = 1;
       end
+      // both kind copies of a record burst's entry fail, so the kind comes
+      // from the first copy as the check byte restores it
+      "tracker_kind": begin
+        cfg_records = 400;
+        cfg_lat_min = 500;
+        rec_flips_left = 6;
+        cfg_trk_kind_double = 1;
+      end
       // W runs slowly, so that the write queue holds entries behind its head
       "wq_upset": begin
         cfg_records = 600;
         cfg_p_w = 30;
         cfg_p_berr = 2;
         cfg_wq_flips = 12;
+      end
+      // Both copies of the beat count of one record entry take an upset in
+      // the same bit, and W must still carry the length that AW announced.
+      "wq_double": begin
+        cfg_records = 200;
+        cfg_p_w = 30;
+        cfg_wq_flips = 1;
+        cfg_wq_copies_hit = 2;
+      end
+      // Every copy of kind and beats fails, each in another bit, so only the
+      // majority of the three gives the entry.
+      "wq_triple": begin
+        cfg_records = 300;
+        cfg_p_w = 30;
+        cfg_wq_flips = 3;
+        cfg_wq_copies_hit = 3;
       end
       // The host leaves a small completion ring full for long stretches, so
       // retirement lags the responses by more than a flag row.
@@ -746,6 +778,26 @@ module tb_axw;
         cfg_lat_min = 200;
         cfg_p_close = 20;
         cfg_ring_q_flips = 10;
+      end
+      // ring select and burst number fail in two copies, or in all three in
+      // different bits
+      "ring_q_double": begin
+        cfg_records = 500;
+        cfg_events = 300;
+        cfg_event_gap = 4;
+        cfg_lat_min = 200;
+        cfg_p_close = 20;
+        cfg_ring_q_flips = 6;
+        cfg_ring_q_copies_hit = 2;
+      end
+      "ring_q_triple": begin
+        cfg_records = 500;
+        cfg_events = 300;
+        cfg_event_gap = 4;
+        cfg_lat_min = 200;
+        cfg_p_close = 20;
+        cfg_ring_q_flips = 6;
+        cfg_ring_q_copies_hit = 3;
       end
       "scrub": begin
         cfg_records = 40;
@@ -1436,7 +1488,12 @@ module tb_axw;
         fork
           begin
             @(negedge clk);
-            u_axw.u_trk.u_trk_ram.flip_bit(entry, cfg_trk_addr_bit);
+            if (cfg_trk_kind_double) begin
+              u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_KIND_A_BIT);
+              u_axw.u_trk.u_trk_ram.flip_bit(entry, TRK_KIND_B_BIT);
+            end else begin
+              u_axw.u_trk.u_trk_ram.flip_bit(entry, cfg_trk_addr_bit);
+            end
             bursts[which].trk_flip = 1;
             exp_tracker_reports++;
           end
@@ -1449,8 +1506,12 @@ module tb_axw;
 
   // Register file upsets. Each is placed at a falling edge in a row that will
   // be read from the register file, never from a bypass copy.
-  localparam int WQ_ROW_BITS = 54;
-  localparam int RING_Q_ROW_BITS = 54;
+  localparam int WQ_ROW_BITS = 63;
+  localparam int RING_Q_ROW_BITS = 50;
+  // row bits of the copies, the lowest bit of each copy first
+  localparam int WQ_COPY_BIT[3] = '{0, 9, 54};
+  localparam int RING_Q_SEQ_BIT[3] = '{18, 0, 9};
+  localparam int RING_Q_SEL_BIT[3] = '{44, 46, 48};
   localparam int FLAG_ROW_BITS = 18;
   localparam int FLAG_SLOTS = 16;
   localparam int FLAG_LAP = 512;
@@ -1484,14 +1545,28 @@ module tb_axw;
         wq_owner[row] = wq_record_pushes;
         wq_record_pushes++;
       end
-      if (cfg_wq_flips > 0 && chance(wq_random, 15)) begin
+      if (cfg_wq_flips > 0 && chance(wq_random, 15) &&
+          (cfg_wq_copies_hit == 0 || u_axw.u_wr.wq_kind == 2'd0)) begin
         automatic int flip = int'(wq_random.next() % WQ_ROW_BITS);
         fork
           begin
             @(negedge clk);
             if (4'(u_axw.u_wr.wq_wr_ptr - u_axw.u_wr.wq_rd_ptr) >= 4'd2 && cfg_wq_flips > 0) begin
               automatic int id = wq_owner[row];
-              u_axw.u_wr.u_wq_ram.flip_bit(row, flip);
+              // beat count bit 0 of copies A and B, or kind bit 0 of A, kind
+              // bit 1 of B and beat count bit 0 of C
+              case (cfg_wq_copies_hit)
+                2: begin
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[0]);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[1]);
+                end
+                3: begin
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[0] + 6);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[1] + 7);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[2]);
+                end
+                default: u_axw.u_wr.u_wq_ram.flip_bit(row, flip);
+              endcase
               expect_rf_report(MDK_ERR_WRITE_QUEUE, row);
               if (id >= 0) begin
                 bursts[id].wq_flip = 1;
@@ -1573,7 +1648,22 @@ module tb_axw;
       fork
         begin
           @(negedge clk);
-          u_axw.u_trk.u_ring_ram.flip_bit(row, flip);
+          // burst number bit 0 and the select of copies A and B, or burst
+          // number bit 0 of A, bit 1 of B and the select of C
+          case (cfg_ring_q_copies_hit)
+            2: begin
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[0]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[0]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[1]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[1]);
+            end
+            3: begin
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[0]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[1] + 1);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[2]);
+            end
+            default: u_axw.u_trk.u_ring_ram.flip_bit(row, flip);
+          endcase
           expect_rf_report(MDK_ERR_RING_QUEUE, row);
         end
       join_none
