@@ -1171,19 +1171,35 @@ fresh parity and are not checked, because the stored bytes are never sent. A
 failed lane is reported once per beat (source 9, the row), and the burst's
 data parity flag is the OR over its beats, taken when its last beat leaves W.
 
-A write queue row keeps the kind and the beat count twice, in two separate
-bytes, and the buffer row, header bit, context and outcome once. Each of its
-6 bytes carries an odd parity bit, generated as the entry is pushed because
-the command arrives without parity, so a row uses 54 of the 64 bits of its
-register file. The entry is checked as it is popped. A failed byte in the
-first copy of kind and beats selects the second copy, so the W beats of a
-burst always match the length that AW has already carried. A record burst
-whose entry fails in any byte is sent with every strobe low, with user bits
-computed from the data sent, and with its data parity flag set. Its lanes are
-not reported, because a failed row field can point at rows of another
-record. A ring write or a release uses only the kind and beat count, so it
-goes on unchanged. Every failed entry is reported once (source 18, the queue
-row 0 to 7).
+A write queue row keeps the kind and the beat count three times, each copy
+in a byte of its own, and the buffer row, header bit, context and outcome
+once. Each of its 7 bytes carries an odd parity bit, generated as the entry
+is pushed because the command arrives without parity, so a row uses 63 of
+the 64 bits of its register file.
+
+=========== ==========================================================
+row bits    contents
+=========== ==========================================================
+8:0         copy A of kind (7:6) and beat count (5:0), with parity
+17:9        copy B, with parity
+53:18       buffer row, header bit, context and outcome, 4 bytes with
+            parity
+62:54       copy C, with parity
+=========== ==========================================================
+
+The entry is checked as it is popped. The first copy that passes its check is
+used. When none passes, each bit of kind and beat count is taken from the
+majority of the three copies. The W beats of a burst therefore keep the length
+that AW has already carried whenever a copy passes, and when none passes
+unless two copies failed in the same bit. The copy of the last push that
+serves the bypass holds copy A and the other fields only. A bypassed entry
+uses copy A, and copies B and C, which the register file has not yet returned,
+are neither used nor reported. A record burst whose entry fails in any byte is
+sent with every strobe low, with user bits computed from the data sent, and
+with its data parity flag set. Its lanes are not reported, because a failed
+row field can point at rows of another record. A ring write or a release uses
+only the kind and beat count, so it goes on unchanged. Every failed entry is
+reported once (source 18, the queue row 0 to 7).
 
 A ring beat's ring select, address, data and strobes are not copied into the
 manager. ``axw_ring_busy`` rises in the cycle after the take and falls as the
@@ -1204,15 +1220,18 @@ response is an error.
 A tracker entry has 13 data bytes with odd parity and a check byte with its
 own parity (126 bits of the two ``fakeregfile_128x64`` columns). The check
 byte is the XOR of bytes 0 to 8, which hold the first kind copy, the context
-and the address. When exactly one of these bytes fails its parity check as
-the entry is read, the XOR of the check byte and the other eight restores it.
-The entry is still reported (source 10) and still raises its event, but the
-event and ``axw_werr_addr`` name the burst's own chunk. This matters when a
-burst's data has also failed, because an upset in a chunk bit of the address
-would otherwise send its data parity event to another chunk and leave the
-record's own chunk without any flag. The other bytes (counts, flags, the
-second kind copy) are not restored. A completion entry that fails is flagged
-as before.
+and the address. When exactly one of these bytes fails its parity check as the
+entry is read, the XOR of the check byte and the other eight restores it. The
+entry is still reported (source 10) and still raises its event, but the event
+and ``axw_werr_addr`` name the burst's own chunk. This matters when a burst's
+data has also failed, because an upset in a chunk bit of the address would
+otherwise send its data parity event to another chunk and leave the record's
+own chunk without any flag. The other bytes (counts, flags, the second kind
+copy) are not restored. The kind is taken from the first copy when its byte
+passes, from the second copy when only the first fails, and from the first
+copy as the check byte restores it when both fail. No two upsets in different
+bytes of an entry can therefore turn a burst into a completion or back. A
+completion entry that fails is flagged as before.
 
 The response error and the data parity error of each record burst are kept in
 two flag stores of 256 entries, indexed by record burst number. Responses and
@@ -1240,12 +1259,30 @@ together. Reads from the stage are not checked, because the stage is flops.
 
 The queue of ring writes in flight (12 entries) sits in a register file of 16
 rows, read ahead and bypassed in the same way as the write queue. A row keeps
-the ring select and the burst number twice, in separate bytes, and the low
-beat address once, each byte with odd parity (54 bits). Responses are matched
-with the copy that passes its check, so a single upset can change only the
-address, which is used for nothing but ``axw_werr_addr`` when that ring write
-fails. A failed row is reported (source 20, the row 0 to 15) when its
-response pops it.
+the ring select and the burst number three times and the low beat address
+once, in groups of at most 8 bits, each with an odd parity bit (50 bits). The
+burst number is kept modulo 256, which identifies the response because a ring
+write is issued only while fewer than 256 bursts are outstanding.
+
+=========== ==========================================================
+row bits    contents
+=========== ==========================================================
+8:0         burst number, copy B, with parity
+17:9        burst number, copy C, with parity
+26:18       burst number, copy A, with parity
+43:27       beat address bits 19:5, two groups with parity
+45:44       ring select, copy A, with parity
+47:46       ring select, copy B, with parity
+49:48       ring select, copy C, with parity
+=========== ==========================================================
+
+A copy passes when both its burst number group and its ring select group pass.
+Responses are matched with the first copy that passes, or with the majority of
+the three when none does, as in the write queue. Copy A lies next to the
+address, so the copy of the last push is one slice of the row. A failed
+address group changes nothing but ``axw_werr_addr`` when that ring write
+fails. A failed row is reported (source 20, the row 0 to 15) when its response
+pops it.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
@@ -1283,8 +1320,8 @@ free-ring read data                    256       no    ``axw_rdat_valid``
 second half of a split write           49        no    split pending
 read stage row, context and outcome    31        no    read stage valid
 header context and outcome             24        no    fetch valid
-last push of the write queue           54        no    copy selected
-last push of the ring write queue      54        no    copy selected
+last push of the write queue           45        no    copy selected
+last push of the ring write queue      28        no    copy selected
 tracker head fields                    99        no    head valid
 failed-context table entry (8)         27        no    entry live
 error flag stage (2)                   16        no    group collected
@@ -1336,6 +1373,21 @@ standard cells                            6,847        7,497
 flops                                     1,681        1,712
 clock gates                               28           31
 worst setup slack, ports included         +202.0 ps    +186.1 ps
+========================================= ============ ===========
+
+The third copies in the two queues were measured the same way. They take spare
+columns of the rows, so no SRAM is added. The logic that picks a copy is
+offset by the bypass copies, which no longer multiplex copies B and C, and by
+a burst number one bit narrower in the ring write queue. The worst path with
+ports is the same as before.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            7,497        7,467
+flops                                     1,712        1,711
+clock gates                               31           31
+worst setup slack, ports included         +186.1 ps    +175.2 ps
 ========================================= ============ ===========
 
 Patrol scrub

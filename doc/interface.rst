@@ -787,10 +787,17 @@ and reported.
 
 The manager's register files hold no record bytes. A write queue entry and a
 ring write queue entry keep the fields that decide the W beat count and the
-response matching (kind and beat count, ring select and burst number) twice
-in separate bytes, and the copy that passes its check is used. A failed
-manager row therefore never changes an address, a burst length or the number
-of W beats, and no burst crosses a 4 KiB boundary because of it. A burst
+response matching (kind and beat count, ring select and burst number) three
+times, each copy under its own parity bits. The first copy that passes its
+check is used, and when none passes, each bit is taken from the majority of
+the three copies. A failed manager row therefore never changes an address, a
+burst length, the number of W beats or the response that a ring write is
+matched with, and no burst crosses a 4 KiB boundary because of it. The
+exceptions are a row in which all three copies failed and two of them failed
+in the same bit, and two upsets in one byte, which pass its parity check as
+in every other store. A tracker entry keeps its kind twice, and the first
+copy can also be restored from the entry's check byte, so no two upsets in
+different bytes of an entry turn a burst into a completion or back. A burst
 error flag row holds one parity bit per 8 flags. The error log index of
 source 19 names the row, which is shared by both flag stores, and whether the
 response flags (bit 4) or the data parity flags (bit 5) failed. A row is
