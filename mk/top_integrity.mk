@@ -47,7 +47,7 @@ $(TOP_LOGS)/campaign_replay-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign_replay-%
 	$(TOP_SIM) +verilator+rand+reset+2 +verilator+seed+$* +verilator+error+limit+1000000 \
 		+verilator+coverage+file+$(TOP_LOGS)/campaign_replay-$*.dat \
 		+testdir=$(TOP_CASES)/campaign_replay-$* > $@.run 2>&1 && grep -q "TEST PASSED" $@.run \
-		&& ! grep "%Error" $@.run | grep -v "$(CAMPAIGN_ALLOWED)" || { tail -n 30 $@.run; exit 1; }
+		&& ! grep "%Error" $@.run | grep -v $(addprefix -e ,$(CAMPAIGN_ALLOWED)) || { tail -n 30 $@.run; exit 1; }
 	mv $@.run $@
 
 # A run fails by itself on a changed record without a flag or a bench
