@@ -143,8 +143,11 @@ module mdk_axw_order_sva #(
   assign aw_new = m_axi_awvalid && !aw_waiting;
 
   // A byte whose stored parity disagrees with it was upset in the buffer and
-  // is flagged by the unit, so it is left out of the data compare.
+  // is flagged by the unit, so it is left out of the data compare. A burst
+  // from a failed write queue entry goes out with every strobe low, writes
+  // nothing and may carry rows of another record.
   function automatic bit record_beat_ok(input beat_t expected);
+    if (m_axi_wstrb == '0) return 1'b1;
     for (int lane = 0; lane < 32; lane++) begin
       if (expected.header && lane >= 12 && lane <= 14) continue;
       if (m_axi_wuser[lane] != ~^m_axi_wdata[8*lane+:8]) continue;

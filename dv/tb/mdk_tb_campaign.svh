@@ -725,7 +725,13 @@ endtask
 // before it count, and the scrub has to find what no record met.
 function automatic bit report_matches(input upset_t upset, input report_t report);
   if (report.cycle < upset.cycle || report.cycle >= flush_cycle) return 1'b0;
-  if (report.index != upset.index_code) return 1'b0;
+  // a flag store row is logged with bit 4 or 5 naming the store
+  if (upset.ram == RAM_RESP_FLAGS || upset.ram == RAM_PARITY_FLAGS) begin
+    if ((report.index & 15) != upset.entry) return 1'b0;
+    if ((report.index & (upset.ram == RAM_RESP_FLAGS ? 16 : 32)) == 0) return 1'b0;
+  end else if (report.index != upset.index_code) begin
+    return 1'b0;
+  end
   foreach (target_sources[upset.ram][index])
     if (target_sources[upset.ram][index] == report.source) return 1'b1;
   return 1'b0;
