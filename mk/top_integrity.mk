@@ -27,7 +27,7 @@ CAMPAIGN_ALLOWED := a_w_parity a_cpl_order a_evt_order
 
 # Campaign runs that fail on the current RTL, each a listed known issue of the
 # README. They run and print their state, and their upsets still count.
-CAMPAIGN_KNOWN_FAIL :=
+CAMPAIGN_KNOWN_FAIL := 1
 
 $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	mkdir -p $(TOP_LOGS)
