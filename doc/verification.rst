@@ -579,36 +579,6 @@ and is left out of the count, so the folders plan 2,240 upsets.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-tree                            runs             result
-=============================== ================ ==============================
-before the new targets          campaign-1 to -8 2,012 of 2,016 flagged
-(eight targets, 252 upsets a                     (99.80 %), every run passes
-folder)
-this tree (15 targets), RTL     campaign-1 and   both stopped by hand at cycle
-without parity in the new       campaign-2       296,765 and 312,517, before
-register files                                   the block went idle
-this tree (15 targets), RTL     campaign-1 to -8 2,092 of 2,230 flagged
-with parity in the new                           (93.81 %), every run fails
-register files
-=============================== ================ ==============================
-
-On the RTL with parity in the new register files, every campaign run fails.
-Each one fires the manager order checker's ``a_w_data`` (48 to 160 times a
-run), which is not in ``CAMPAIGN_ALLOWED``, and ``campaign-1`` and
-``campaign-4`` also end on one difference from the model. None of the 123
-upsets of the two burst error flag stores is counted as flagged, although
-the runs read source 19 from the error log, and 11 of 75 space-saving upsets
-and 4 of 100 write buffer upsets are missed. Every run also reports records
-that it did not find in host memory (4 to 18 a run). These failures have not
-been diagnosed.
-
-On the RTL without parity in the new register files, an upset in the write
-path derails the W channel early in each run (``a_w_data`` of the manager's
-order checker fails in every cycle from cycle 20,864 of campaign-1 and 12,440
-of campaign-2), and neither run reaches its results. This is the expected
-outcome for register files that carry no parity, and it gives no flagged
-share.
-=======
 These runs were made on this tree with ``make test-campaign`` and
 ``make build/top/logs/campaign_replay-3.log``, on the last build of the
 top-level testbench.
