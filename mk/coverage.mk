@@ -16,10 +16,12 @@ COV_REPORT := PYTHONDONTWRITEBYTECODE=1 python3 dv/cover/cov_report.py
 # second time.
 COV_TOP_LOGS := $(or $(TOP_DIR),$(BUILD)/top)/logs
 cov_top_names = $(foreach run,$(1),$(subst :,-,$(run)))
-COV_TOP_NAMES = $(sort $(call cov_top_names,$(filter-out $(KNOWN_FAIL_RUNS),$(TOP_RUNS)) \
-	$(THROUGHPUT_RUNS) $(SCRUB_RUNS) $(CAMPAIGN_RUNS)) \
+COV_CAMPAIGN_KNOWN = $(foreach seed,$(CAMPAIGN_KNOWN_FAIL),campaign-$(seed))
+COV_TOP_NAMES = $(sort $(filter-out $(COV_CAMPAIGN_KNOWN), \
+	$(call cov_top_names,$(filter-out $(KNOWN_FAIL_RUNS),$(TOP_RUNS)) \
+	$(THROUGHPUT_RUNS) $(SCRUB_RUNS) $(CAMPAIGN_RUNS))) \
 	$(addprefix stress-,$(call cov_top_names,$(STRESS_RUNS))))
-COV_KNOWN_NAMES = $(call cov_top_names,$(KNOWN_FAIL_RUNS))
+COV_KNOWN_NAMES = $(call cov_top_names,$(KNOWN_FAIL_RUNS)) $(COV_CAMPAIGN_KNOWN)
 
 .PHONY: coverage coverage-top coverage-units
 
@@ -38,7 +40,8 @@ $(COV_DATA)/top-%.dat: $(COV_TOP_LOGS)/%.log
 
 # A known failing run counts when it got as far as writing its data file.
 .SECONDEXPANSION:
-coverage-top: $$(foreach name,$$(COV_TOP_NAMES),$(COV_DATA)/top-$$(name).dat) test-known
+coverage-top: $$(foreach name,$$(COV_TOP_NAMES),$(COV_DATA)/top-$$(name).dat) test-known \
+		$$(foreach name,$$(COV_CAMPAIGN_KNOWN),$(COV_TOP_LOGS)/$$(name).log)
 	@for name in $(COV_KNOWN_NAMES); do \
 		if [ -f $(COV_TOP_LOGS)/$$name.dat ]; then \
 			cp $(COV_TOP_LOGS)/$$name.dat $(COV_DATA)/top-$$name.dat; \
