@@ -1223,25 +1223,27 @@ the count test.
 The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
 2.60 ns clock, slow corner, no wires). The first three versions keep the
 entries in flops, in the register file, and in the register file with row
-parity and the error report. The current version adds the held phase bit and
-the shared timer increment to the third. The store adds 8,192 bits of macros
-to the block in every register-file version.
+parity and the error report. The fourth adds the held phase bit and the
+shared timer increment to the third, and the current version doubles the
+completion queue to 16 entries. The store adds 8,192 bits of macros to the
+block in every register-file version.
 
-========================================= ============ ============= ============ ============
-figure                                    flops        register file with parity  current
-========================================= ============ ============= ============ ============
-standard cells outside macros             7,234        4,417         4,523        4,447
-flops                                     1,426        488           476          461
-clock gates                               13           3             3            3
-worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured not measured
-worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps    +199.6 ps
-========================================= ============ ============= ============ ============
+========================================= ============ ============= ============ ============ ============
+figure                                    flops        register file with parity  phase bit    current
+========================================= ============ ============= ============ ============ ============
+standard cells outside macros             7,234        4,417         4,523        4,447        5,170
+flops                                     1,426        488           476          461          533
+clock gates                               13           3             3            3            3
+worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured not measured not measured
+worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps    +199.6 ps    +130.3 ps
+========================================= ============ ============= ============ ============ ============
 
-The current version is 53 cells under the unit's budget of 4,500. Its worst
-path runs from the store output through the row check to ``rng_wr_data``.
-Versions of the parity design with the same logic but different source text
-gave 4,512 to 4,533 cells, so a change of source text alone can move the
-count by about 20 cells.
+The current version is 670 cells over the unit's budget of 4,500, and most
+of the growth is the completion queue's slot state and the write order of 16
+entries. Its worst path runs from the store output through the row check to
+``rng_wr_data``. Versions of the parity design with the same logic but
+different source text gave 4,512 to 4,533 cells, so a change of source text
+alone can move the count by about 20 cells.
 
 Write data path
 ~~~~~~~~~~~~~~~
