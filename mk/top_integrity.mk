@@ -34,7 +34,7 @@ campaign_passed = grep -q "TEST PASSED" $(1) \
 
 # Campaign runs that fail on the current RTL, each a listed known issue of the
 # README. They run and print their state, and their upsets still count.
-CAMPAIGN_KNOWN_FAIL := 4
+CAMPAIGN_KNOWN_FAIL :=
 
 $(TOP_LOGS)/campaign-%.log: $(TOP_SIM) $(TOP_DIR)/cases/campaign-%.done
 	mkdir -p $(TOP_LOGS)

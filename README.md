@@ -63,15 +63,7 @@ reduced build's synthesized netlist), `make gls-reset` (the netlist leaves
 reset from unknown state with known control outputs, in Icarus) and
 `make model` (the Murphi protocol models, Debian package `rumur`).
 
-A `.ci/run` on a clean clone of this tree, with an empty HOME, on this 8-core
-machine while two layouts and other builds ran, stopped after 1,811 seconds
-(30 minutes) at the campaign run that is now listed as known failing. Every
-part that had finished by then passed: lint, elab, the unit tests, formal and
-the mutants. Resumed in the same clone with its finished targets kept, the
-rest (the remaining top-level runs, the campaign, the scrub tests, the known
-runs and coverage) passed in 578 seconds, so a complete run takes about 40
-minutes here. The top-level build is the longest chain, because the bench's
-stimulus process is compiled as one C++ file for about 18 minutes.
+CI_PARAGRAPH_PENDING
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, ccache, Python 3 with NumPy, and the OpenROAD flow with
@@ -99,8 +91,10 @@ the ASAP7 platform (`FLOW_HOME`).
 - A 64-entry space-saving table of the most frequent undetermined index
   pairs, read through the table window.
 - Completion and event rings with phase bits and coalesced interrupts.
-- Parity on every table, context, counter, tracker and prefetch entry, with
-  quarantine before commit and logging after it, and a patrol scrub that
+- Parity on every RAM and register file, with quarantine before commit and
+  logging after it, restoring check bytes in the tracker entries, three
+  copies of the fields that set W lengths in the manager's queues, and a
+  patrol scrub that
   checks every barcode, pair, context, counter, prefetch and tracker entry in
   spare RAM cycles; a write error response stops delivery until the resume
   command.
@@ -111,14 +105,15 @@ the ASAP7 platform (`FLOW_HOME`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| ingress acceptance, 2x151+2x10 records, 4,096 samples, responses after 200 to 768 cycles | 97% | 99.83% (W busy 97.31%) | `make test-throughput` |
-| ingress acceptance, 128-byte records | 95% | 99.28% (W busy 98.66%) | `make test-throughput` |
-| ingress acceptance, 1,024-byte records | 97% | 99.83% (W busy 97.49%) | `make test-throughput` |
-| ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.67% (W busy 96.94%) | `make test-throughput` |
-| single-bit upsets flagged under traffic over 8 runs | 99.5% | 2,012 of 2,016 (99.80%) | `make test-campaign` |
-| SRAM, full build | 1.6 Mbit | 1,593,344 bits in 88 macros | `make synth` |
-| standard cells outside macros, full build | 120,000 | 90,601 | `make synth` |
-| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +385.2 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
+| ingress acceptance, 2x151+2x10 records, 4,096 samples, responses after 200 to 768 cycles | 97% | 100.00% (W busy 97.47%) | `make test-throughput` |
+| ingress acceptance, 128-byte records | 95% | 99.77% (W busy 99.15%) | `make test-throughput` |
+| ingress acceptance, 1,024-byte records | 97% | 100.00% (W busy 97.69%) | `make test-throughput` |
+| ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.72% (W busy 96.99%) | `make test-throughput` |
+| ingress acceptance, 128-byte records all to the undetermined context, 4 KiB chunks | 95% | 97.94% (W busy 98.11%) | `space_collide-1` in `make test-top` |
+| single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,225 of 2,228 (99.87%) | `make test-campaign` |
+| SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros | `make synth` |
+| standard cells outside macros, full build | 120,000 | 101,464 | `make synth` |
+| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +334.7 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
 | line coverage of `rtl/`, unit and top-level tests | 90% | 709 of 709 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,009 of 1,014 points (99.5%) | `make coverage` |
 | test plan cover points hit | all | 60 of 71, the rest listed below | `make coverage` |
@@ -127,7 +122,8 @@ the ASAP7 platform (`FLOW_HOME`).
 Cells per unit, each unit synthesized on its own (`make synth-unit-<unit>`,
 the rows of `make synth-units`), against the budgets of the design chapter.
 The rows of mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng were measured after
-their last change, the others before it and unchanged since. A unit alone
+their last change. mdk_csr gained one bit of the error-log source field after
+its row was measured, and the other rows are of unchanged RTL. A unit alone
 keeps logic that constants at its ports remove in the flat run, so the sum is
 above the flat count.
 
@@ -139,26 +135,25 @@ above the flat count.
 | mdk_adp | 9,783 | 619 | 10,000 |
 | mdk_bcm | 7,654 | 641 | 7,500 |
 | mdk_pair | 4,639 | 397 | 4,500 |
-| mdk_act | 15,555 | 2,763 | 16,000 |
-| mdk_ctx | 11,036 | 1,763 | 5,000 |
-| mdk_cnt | 14,172 | 3,192 | 18,000 |
-| mdk_axw | 7,497 | 1,712 | 7,500 |
-| mdk_rng | 4,523 | 476 | 4,500 |
+| mdk_act | 15,630 | 2,793 | 16,000 |
+| mdk_ctx | 8,847 | 1,441 | 5,000 |
+| mdk_cnt | 26,509 | 5,995 | 18,000 |
+| mdk_axw | 7,467 | 1,711 | 7,500 |
+| mdk_rng | 5,170 | 533 | 4,500 |
 | mdk_csr | 10,708 | 2,594 | 12,000 |
-| sum | TBD |
+| sum | 111,847 | 19,296 | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
-2.60 ns). Only these units have been through the flow so far. mdk_adp and
-mdk_bcm ran on their current RTL, and the rows of mdk_ing, mdk_pair and
-mdk_rbuf come from earlier runs.
+2.60 ns). Only these units have been through the flow so far, each on its
+current RTL. mdk_rbuf and mdk_bcm ran with the hold repair margin of 20 ps.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
 | mdk_ing | 1,488 | 1,838 of 1,838 | 0 | +486.4 ps | +38.8 ps | +644.9 ps | +5.5 ps | pass |
 | mdk_pair | 2,879 | 3,543 of 3,543 | 0 | +181.7 ps | +64.1 ps | +383.9 ps | +4.4 ps | pass |
 | mdk_adp | 9,935 | 11,105 of 11,105 | 0 | +291.9 ps | +25.1 ps | +672.7 ps | +9.5 ps | pass |
-| mdk_bcm | 5,717 | 6,642 of 6,642 | 0 | +79.7 ps | +9.9 ps | +294.9 ps | -10.8 ps | fails hold |
-| mdk_rbuf | 2,796 | 3,805 of 3,805 | 0 | +674.8 ps | -8.0 ps | +979.1 ps | -9.0 ps | fails hold |
+| mdk_bcm | 5,852 | 6,777 of 6,777 | 0 | +94.8 ps | +37.8 ps | +300.2 ps | +3.4 ps | pass |
+| mdk_rbuf | 2,768 | 3,779 of 3,779 | 0 | +259.1 ps | +26.3 ps | +447.1 ps | +14.4 ps | pass |
 
 The netlist tests pass. `make gls` runs the `match` test (seed 1) on the
 reduced build's synthesized netlist in Verilator against the model's expected
@@ -169,24 +164,21 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 
 | item | status |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_ctx (+6,036), mdk_bcm (+154), mdk_pair (+139) and mdk_rng (+23, after its entry parity) are over their own budgets. In mdk_ctx about 1,300 cells select among the 32 context macros, about 5,000 are the free-chunk prefetch (1,200 of them the 256 bad-entry marks in flops, which the 64-bit prefetch row has no room for), and about 1,300 the command queue with its six-way input select. |
-| SRAM margin | the register files that now hold the ring unit's entries and the manager's queues and flag stores bring the full build to 1,593,344 bits, 6,656 bits under 1.6 Mbit (`make synth`). |
-| layout | `make pnr` has passed for mdk_ing, mdk_pair and mdk_adp. mdk_bcm misses hold by 10.8 ps at BC from a gated register (`u_copy_s5`) to the output `bcm_res_seq`, and mdk_rbuf by 9 ps at both corners; the flow's hold repair works on estimated wires and found nothing before the detailed route. A hold repair margin of 20 ps is now set for every unit but has not yet been through a layout; failing that, the output is driven from a flop on `clk`. mdk_rng and mdk_axw now have no input-to-output path (`make io-paths`), and their layouts were still running when these results were taken. mdk_prs, mdk_act, mdk_ctx, mdk_cnt and mdk_csr have not been laid out. Each layout took about three hours on this shared machine. |
-| rewrite unit output timing | `make synth-unit-mdk_act` reports -5.0 ps of setup slack, port budget included, from `hdr_ptr` to the lane 12 parity bit of `act_wb_data`. The path is unchanged by the key queue parity, and the same target gave +5.4 ps on the same start point before it, so the change of the mapped netlist is the likely cause. The unit's worst register-to-output arrival in the design chapter's port table is 729 ps against a budget of 780 ps, so the path needs a register or a shorter select. |
+| unit budgets | the flat count meets its limit, but mdk_cnt (+8,509), mdk_ctx (+3,847), mdk_rng (+670), mdk_bcm (+154) and mdk_pair (+139) are over their own budgets. mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked; a variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
+| SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
+| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp and mdk_bcm. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_prs, mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. Each layout took about two hours on this shared machine, two at a time. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
-| full tracker | `tracker_full` passes and writes a completion in the tracker's reserve (253 bursts outstanding at most). No run keeps 256 bursts outstanding, so that cover point stays unhit. |
 | unhit cover points | 11 of 71 (`dv/cover/known_unhit.txt`): free-ring read error responses and their error-log source, upsets of index bytes, template bytes and space-saving entries at the top level, a full tracker (252 and 256 bursts), and full queues for the tracker's ring writes, the prefetch descriptors and both ring response queues. The new directed runs aimed at most of them (`read_error`, `space_upset`, `tracker_full`, `ring_load`) pass but are not yet in the coverage run list of `mk/coverage.mk`, so their hits are not counted. |
-| ingress upset run | `parity_malformed:1` (upsets of index and template bytes between ingress and the record store, then a malformed record) is a listed known failing run. It stops on the ingress checker's `a_beat_parity`, which sees the bit that the bench forces on the ingress output. The bench turns assertions off for that clock edge with `$assertoff`, which does not stop this bound checker in Verilator, so the run still fails there and its expected log entries are not reached. |
-| unflagged record in the campaign | In `campaign-3`, upset 23 changes a data byte of record 385 in the write buffer, and upset 27 flips address bit 36 in the tracker entry of that record's burst. The burst's data parity event then named another chunk, so the record's own chunk carried no flag. Tracker entries now carry a check byte that restores a single failed kind, context or address byte, and `campaign-3` is no longer listed as failing. With the RTL before the check byte, `campaign_replay-3` (its first 27 upsets) fails as `campaign-3` did. The manager bench run `tracker_parity` fails without the check byte and passes with it. `campaign-3` and `campaign_replay-3` have not yet been run on the RTL with the check byte. |
-| campaign misses | 4 of 2,016 upsets went unflagged: write-buffer row 110 bit 279 (a parity bit), row 126 bit 111, row 124 bit 119 and row 108 bit 115. Each is printed by its run, and none was diagnosed one by one. Apart from `campaign-3`, no run found a corrupted byte in host memory without a flag. |
-| ring entries | the ring unit keeps its 12 waiting entries in a register file without parity, as it kept them in flops before. An upset there reaches the ring unflagged. |
-| space-saving signature stalls | the space-saving table finds a key by a 12-bit signature held in flops and reads the matching entries from its register file one per cycle. With three or more entries sharing one signature, the decision waits one cycle per extra entry (`cnt_ctx_stall`); random keys meet this in fewer than 1 of 8,000 updates. |
+| campaign misses | 3 of 2,228 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
+| two upsets on one record's flag | a data byte changed by a write buffer upset is flagged only by the burst's data parity event when the chunk's completion comes after the failed burst. A second upset in that event's row of the ring entry store sends the event with its entry parity flag and changed fields, so no trusted flag names the chunk. An earlier draw of the campaign met this once; the folders of this tree do not. A check byte in the ring entry store rows, as the tracker entries have, would restore the event. |
+| rewrite unit port margin | `make synth-unit-mdk_act` gives +48.6 ps, the worst path running from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), with the select passing a chain of six buffers in the synthesized netlist. |
+| write error event bit 16 | a burst with both a write error response and a data parity error posts its write error event with bit 16 clear, while the specification sets bit 16 for a data parity error. The response error alone already flags the chunk. |
+| manager queue copies | a write queue or ring write queue row in which all three copies of the kind and beat count fail, two of them in the same bit, still gives a wrong W length or response match, and a wrong kind can hang the host port. No run places such a row, and it takes three upsets in one row within its few cycles of life. |
 | scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
 | counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
 | mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
 | reset sweep | the context sweep takes 4,096 cycles, one row per cycle. |
 | small free ring | a free ring of 2 entries gives the prefetch 130 places (128 in the FIFO and 2 staged), because each entry keeps to the FIFO bank of its 8-byte lane. |
 | ring pairing | two ring entries share a beat only when the ring base is 32-byte aligned. A base 16 bytes past a 32-byte boundary is written one entry per beat. |
-| key queue parity | the rewrite unit's key queue (64 x 64 register file) stores the undetermined index keys without parity, and no error-log source code is free for a finding there. |
 | surviving mutants | M44 (the write-buffer room figure made 64 rows pessimistic) survives `test-act` but is killed by `make test-throughput` (1,024-byte records fall to 77.11% acceptance, run by hand on a copy); the mutant run does not use that target because it needs the top-level build, so M44 is waived with that reason. M35 is waived with a reason (`dv/mutants/known_survivors.tsv`). M17 and M32 apply the same fault to the same line, so the 31 rows hold 30 distinct faults. |
