@@ -992,43 +992,21 @@ points that no run reached.
 Results
 ~~~~~~~
 
-The figures were taken on this tree from the data of every unit run and every
-top-level run of the test target. ``make coverage`` itself fails, because
-``campaign-1`` and ``campaign-4`` stop on a difference from the model before
-they write their data, and the other six campaign runs fail their own check
-on a manager checker failure that is not in ``CAMPAIGN_ALLOWED``, so the
-target does not keep their logs (see the upset campaign). The report was
-therefore also run by hand, with the arguments that the target gives it,
-over the target's data and the data files of the six campaign runs that
-wrote one.
-Every unit run and every other top-level run passes with coverage
-instrumentation, the manager bench's ``storm`` run included.
+The figures were taken by ``make coverage`` within ``.ci/run`` on this tree,
+from the data of every unit run and every top-level run of the test target
+(142 runs, the eight campaign runs and the manager bench's ``storm`` run
+included).
 
 =================== ======== ================================== =================
 figure              target   measured                           make target
 =================== ======== ================================== =================
-line coverage       90 %     737 of 737 points (100.0 %)        ``make coverage``
-branch coverage     90 %     1,049 of 1,053 points (99.6 %)     ``make coverage``
+line coverage       90 %     743 of 743 points (100.0 %)        ``make coverage``
+branch coverage     90 %     1,041 of 1,045 points (99.6 %)     ``make coverage``
 cover points hit    all      77 of 80, the rest listed below    ``make coverage``
-runs merged         all      133 of 135 (no data from           ``make coverage``
-                             ``campaign-1`` and ``campaign-4``)
+runs merged         all      142                                ``make coverage``
 =================== ======== ================================== =================
 
-The four branch points that no run reaches are one each in
-``mdk_ram_1r1w_mask.v``, ``mdk_act_queue.v``, ``mdk_ctx_flush.v`` and
-``mdk_ctx_status.v``. The files that the context unit was split into have
-every line point hit, and their branch points are hit as follows.
-
-=========================== ==============
-file                        branch points
-=========================== ==============
-``mdk_ctx_sched.v``         14 of 14
-``mdk_ctx_read.v``          9 of 9
-``mdk_ctx_status.v``        11 of 12
-``mdk_ctx_pf_issue.v``      16 of 16
-``mdk_ctx_pf_marks.v``      6 of 6
-``lib/mdk_ram_1r1w_mask.v`` 5 of 6
-=========================== ==============
+The report prints the branch points that no run reaches, file by file.
 
 The cover points that no run hits are gaps of the top-level tests. They are
 listed in ``dv/cover/known_unhit.txt``, which the report prints beside the
@@ -1038,10 +1016,10 @@ log sources of the register files (16 to 20) are hit only by campaign runs.
 =============================== ===============================================
 cover point                     reason
 =============================== ===============================================
-c_ring_queue_full of the        the queue fills only with 12 ring writes
-tracker                         waiting for their responses, and ``ring_load``,
-                                which aims at it, never fills the ring unit's
-                                completion queue
+c_fifo_full of the error log    no run fills the 16-entry log, because the
+                                reports that the campaign runs lose are
+                                refused at the log's depth limit, which counts
+                                the reports still staged
 c_fifo_full of the completion   ``ring_load`` fills the event queue of the ring
 queue of the ring unit          unit, but its completions never fill the
                                 completion queue while they wait for ring

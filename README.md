@@ -63,7 +63,13 @@ reduced build's synthesized netlist), `make gls-reset` (the netlist leaves
 reset from unknown state with known control outputs, in Icarus) and
 `make model` (the Murphi protocol models, Debian package `rumur`).
 
-CI_PARAGRAPH_PENDING
+A `.ci/run` on a clean clone of this tree, with an empty HOME, on this 8-core
+machine (`make -j8`) passed in 54 minutes (3,237 seconds), while two unit
+layouts ran beside it on two cores each. The top-level bench was built after
+7.5 minutes, the tests and coverage had passed after 27 minutes and formal
+after about 48, and the mutants, which wait for the unit tests and run three
+copies at a time, ended the run. The aim of half an hour was missed on this
+shared machine, and a run limited to 2 cores has not been timed.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, ccache, Python 3 with NumPy, and the OpenROAD flow with
@@ -114,9 +120,9 @@ the ASAP7 platform (`FLOW_HOME`).
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros | `make synth` |
 | standard cells outside macros, full build | 120,000 | 101,464 | `make synth` |
 | worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +334.7 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
-| line coverage of `rtl/`, unit and top-level tests | 90% | 709 of 709 points (100.0%) | `make coverage` |
-| branch coverage of `rtl/` | 90% | 1,009 of 1,014 points (99.5%) | `make coverage` |
-| test plan cover points hit | all | 60 of 71, the rest listed below | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests | 90% | 743 of 743 points (100.0%) | `make coverage` |
+| branch coverage of `rtl/` | 90% | 1,041 of 1,045 points (99.6%) | `make coverage` |
+| test plan cover points hit | all | 77 of 80, the rest listed below | `make coverage` |
 | formal proofs of the manager and ring unit | pass | pass: the ring unit's write-shape properties unbounded (k-induction), the rest bounded at depths 12 to 20 | `make formal` |
 
 Cells per unit, each unit synthesized on its own (`make synth-unit-<unit>`,
@@ -169,7 +175,7 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp and mdk_bcm. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_prs, mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. Each layout took about two hours on this shared machine, two at a time. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
-| unhit cover points | 11 of 71 (`dv/cover/known_unhit.txt`): free-ring read error responses and their error-log source, upsets of index bytes, template bytes and space-saving entries at the top level, a full tracker (252 and 256 bursts), and full queues for the tracker's ring writes, the prefetch descriptors and both ring response queues. The new directed runs aimed at most of them (`read_error`, `space_upset`, `tracker_full`, `ring_load`) pass but are not yet in the coverage run list of `mk/coverage.mk`, so their hits are not counted. |
+| unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
 | campaign misses | 3 of 2,228 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
 | two upsets on one record's flag | a data byte changed by a write buffer upset is flagged only by the burst's data parity event when the chunk's completion comes after the failed burst. A second upset in that event's row of the ring entry store sends the event with its entry parity flag and changed fields, so no trusted flag names the chunk. An earlier draw of the campaign met this once; the folders of this tree do not. A check byte in the ring entry store rows, as the tracker entries have, would restore the event. |
 | rewrite unit port margin | `make synth-unit-mdk_act` gives +48.6 ps, the worst path running from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), with the select passing a chain of six buffers in the synthesized netlist. |
