@@ -371,10 +371,12 @@ with a test that fails on the current RTL.
        ``TBL_STATUS.BUSY`` stays set for as long as every slot carries an
        update.
      - low
-     - Open. The window read needs a start cycle within a bounded wait, for
-       example with a check of the one entry read that does not use the
-       compare banks, so that it can read in the decision cycle.
-     - ``test-cnt`` (``window_busy``, a listed known failing run)
+     - Fixed. The update holds the row's count and error for its decision,
+       which frees the register-file port and the compare banks for one cycle
+       of every slot. A window read starts in that cycle and answers within 6
+       cycles with a record in every slot.
+     - ``test-cnt`` (``window_busy`` and ``phase_window_stream``, with the
+       bound checked on every window read)
    * - 36
      - Bit 0 of the beat count takes an upset in both copies of a write queue
        entry. The second copy is used although it fails its check, and W
@@ -382,6 +384,8 @@ with a test that fails on the current RTL.
        step with its address. The ring write queue takes its second copy in
        the same way.
      - low
-     - Open. A third copy in the spare columns of the row (54 of 64 bits are
-       used) and a two-of-three vote per field.
-     - ``test-axw`` (``wq_double``, a listed known failing run)
+     - Fixed. Both queues keep a third copy of these fields in spare
+       columns, the first copy that passes its check is used, and a bitwise
+       majority is taken when none passes.
+     - ``test-axw`` (``wq_double``, ``wq_triple``, ``ring_q_double``,
+       ``ring_q_triple``)
