@@ -1,14 +1,19 @@
 Design review
 =============
 
-The plan was reviewed before design by engineers who had no part in it. Each
-row is a failing case they showed, the fix now in the design, and the test or
-run that covers it. "Not yet covered" means that no test exercises the case
-yet. Rows 30 to 34 come from the same kind of review of the change to gated
-register groups and reset. Rows 35 and 36 come from a review of the integrity
-change (parity on every register file and the rebuilt space-saving table) by
-reviewers who had no part in that change. Where a row gives no fix, the
-failing test stays in the suite as a known issue.
+Before design work started, the plan was reviewed by reviewers who had no
+part in it and who were given only the requirements and the plan. Their task
+was to break it. They worked concrete cases through the plan step by step,
+among them operations that meet on the same state, full queues, and errors
+and resets in mid-operation, recomputed its budgets, and reported only faults
+that they could show with a failing case. The plan was fixed before design.
+Later changes to the architecture were reviewed by reviewers who had no part
+in the change, as the sections below state.
+
+Each row gives the failing case, its severity, the fix or the reason for
+none, and the test or run of this tree that covers it. Top-level runs are
+named by their kind in ``mk/top.mk`` and ``mk/top_integrity.mk``, and unit
+runs by their name in the unit test targets.
 
 Findings
 --------
@@ -36,7 +41,7 @@ Findings
      - high
      - A bucket that fails parity is never rewritten by hardware. Every record
        that reads it is quarantined until software rewrites it.
-     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are quarantined and the bucket is left as stored); top-level ``bucket_upset``, ``scrub_bucket``, ``scrub_pair``, ``scrub_meet`` and ``scrub_rewrite``, and the upset campaign (``make test-campaign``)
+     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are quarantined and the bucket is left as stored), top-level ``bucket_upset``, ``scrub_bucket``, ``scrub_pair``, ``scrub_meet`` and ``scrub_rewrite``, and the upset campaign (``make test-campaign``)
    * - 3
      - A context entry with 40 acknowledged records takes an upset. Clearing it
        would lose the chunk, and clearing a counter row would lose up to 511
@@ -45,7 +50,7 @@ Findings
      - The chunk is closed with a completion that carries the entry as read
        and the corrupt flag, and the counter row is posted as suspect, before
        either is reinitialized.
-     - ``test-ctx`` (upsets in context entries with open chunks and in counter rows); top-level ``context_upset``, ``counter_upset``, ``scrub_context`` and ``scrub_counter``, and the upset campaign
+     - ``test-ctx`` (upsets in context entries with open chunks and in counter rows), top-level ``context_upset``, ``counter_upset``, ``scrub_context`` and ``scrub_counter``, and the upset campaign
    * - 4
      - An adapter in the last lanes of the final record before a pause is
        never evaluated, so the record never commits and the block never goes
@@ -62,14 +67,14 @@ Findings
        so a miss replaces an entry in one clock.
      - ``test-cnt`` (two misses four clocks apart fill different entries, and
        the miss that empties the mask is followed 4 cycles later by a miss that
-       takes the reloaded entry); top-level ``space_saving`` runs
+       takes the reloaded entry), top-level ``space_saving`` runs
    * - 6
      - A chunk size change while chunks are open makes the next run write past
        the old chunks. A ring geometry change misplaces queued entries.
      - medium
      - Chunk size and ring geometry are accepted only while quiescent, and a
        chunk flush reaches that state.
-     - ``test-csr`` (quiescent interlock) and ``test-ctx`` (flush); top-level ``flush``
+     - ``test-csr`` (quiescent interlock) and ``test-ctx`` (flush), top-level ``flush``
    * - 7
      - A pair bucket written at once after reset is erased by the clearing
        sweep, and a command issued then reads entries not yet cleared.
@@ -91,7 +96,7 @@ Findings
      - medium
      - The quality statistics are accumulated on the read pass, when the
        profile is known, and the header is written after the body.
-     - top-level ``actions`` runs (profile tests on the read pass); the cell
+     - top-level ``actions`` runs (profile tests on the read pass). The cell
        count is measured by ``make synth``
    * - 10
      - A prefetch FIFO small enough for registers supplies one chunk per 7.8
@@ -128,6 +133,8 @@ Findings
 Second review
 -------------
 
+A second round of the plan review gave rows 15 to 19.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 28
@@ -143,7 +150,7 @@ Second review
      - high
      - A row that fails parity is discarded before it can open a chunk and is
        posted as a corrupt free chunk, and the next row is used.
-     - ``test-ctx`` (prefetch row upsets); top-level ``prefetch_upset`` and ``scrub_prefetch``, and the upset campaign
+     - ``test-ctx`` (prefetch row upsets), top-level ``prefetch_upset`` and ``scrub_prefetch``, and the upset campaign
    * - 16
      - With the completion ring full, event writes take the reserved tracker
        entries, and no completion can be written once the ring drains.
@@ -158,7 +165,7 @@ Second review
      - A write error is posted as an event naming the context and address
        ahead of the chunk's completion, and a completion queued behind the
        failed burst carries the write error flag.
-     - ``test-axw`` (errors runs: the write-error event and the flag on a queued completion); top-level ``write_error``, and the upset campaign for the data parity flag of write buffer upsets
+     - ``test-axw`` (``errors`` runs, which check the write-error event and the flag on a queued completion), top-level ``write_error``, and the upset campaign for the data parity flag of write buffer upsets
    * - 18
      - A record moved to quarantine at commit keeps a header naming its
        original sample and outcome.
@@ -173,13 +180,13 @@ Second review
      - With the run bit clear, a flush stops prefetch, waits for outstanding
        free-ring reads and returns their chunks too. Prefetch restarts with
        the run bit.
-     - ``test-ctx`` (flush with the run bit clear, prefetch stopped, outstanding reads returned); top-level ``flush``
+     - ``test-ctx`` (flush with the run bit clear, prefetch stopped, outstanding reads returned), top-level ``flush``
 
 Protocol models
 ---------------
 
-The Murphi models of ``protocol_models.rst`` found these cases in the plan's
-delivery protocol.
+The Murphi models of the protocol models chapter found these cases in the
+plan's delivery protocol.
 
 .. list-table::
    :header-rows: 1
@@ -199,16 +206,16 @@ delivery protocol.
        writes have outstanding-burst slots of their own, and event writes use
        the common pool.
      - ``make model`` (delivery_reserve fails as expected, the chosen rule
-       passes); top-level ``ring_full`` and ``tracker_full``, which writes a
+       passes), top-level ``ring_full`` and ``tracker_full``, which writes a
        completion in the tracker's reserve
    * - 21
      - A completion-ring write answered with SLVERR twice, with a resume after
        each, piles retries up behind the waiting completion until the tracker
        is full.
      - high
-     - Same as 20: retries of ring writes hold no tracker entry. A failed ring
+     - As for row 20, retries of ring writes hold no tracker entry. A failed ring
        write is rewritten to the same slot after resume.
-     - ``make model`` (delivery_retry); ``test-rng`` (ring_retry) and the
+     - ``make model`` (delivery_retry), ``test-rng`` (ring_retry) and the
        top-level ``ring_retry`` run
    * - 22
      - A ring entry lands and is consumed before its SLVERR response, so the
@@ -219,7 +226,7 @@ delivery protocol.
        consumer index that leads the producer index counts as an empty ring,
        a beat takes one write of its ring at a time, and no slot is written
        again before the previous entry's response.
-     - ``make model`` (delivery_refull); ``test-rng`` (ring_taken) and the
+     - ``make model`` (delivery_refull), ``test-rng`` (ring_taken) and the
        top-level ``ring_taken`` run
    * - 23
      - A drain that reads a counter row in the same frame as a record to that
@@ -228,7 +235,7 @@ delivery protocol.
      - medium
      - Drain reads and write-backs use their own slots of the frame and are
        forwarded with records from the youngest older write.
-     - ``make model`` (commit_drain_early, commit_records_only); ``test-ctx``
+     - ``make model`` (commit_drain_early, commit_records_only), ``test-ctx``
        drains racing records, checked by conservation
 
 Review of the scrub, the space-saving table and the smaller units
@@ -237,7 +244,9 @@ Review of the scrub, the space-saving table and the smaller units
 The patrol scrub, the space-saving table, the four-slot rewrite unit, the
 128-row write buffer, the adapter finder's per-read lane classes and the
 parser's per-beat segment tags were reviewed from the specification, the
-design chapter and the RTL by an engineer who had no part in them.
+design chapter and the RTL by a reviewer who had no part in them. Rows 30 to
+34 come from the same kind of review of the change to gated register groups
+and reset.
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +275,7 @@ design chapter and the RTL by an engineer who had no part in them.
        with an empty free ring they wait for a chunk forever.
      - medium
      - A flush is accepted only while the block is idle.
-     - ``test-csr`` (flush refused unless idle); top-level ``flush``
+     - ``test-csr`` (flush refused unless idle), top-level ``flush``
    * - 26
      - A record decided while a flush waits is logged with the flush's
        context index and sequence 0.
@@ -303,7 +312,7 @@ design chapter and the RTL by an engineer who had no part in them.
      - high
      - Those entries are gated registers that keep their reset on every bit,
        parity included.
-     - ``test-cnt`` and ``test-ctx`` from random initial state; top-level
+     - ``test-cnt`` and ``test-ctx`` from random initial state, top-level
        ``reset`` runs (reset in mid-traffic, then a second phase that sends
        undetermined records) and the upset runs (quarantined records after
        a start from random state)
@@ -331,7 +340,8 @@ design chapter and the RTL by an engineer who had no part in them.
        gate's latch does not.
      - medium
      - Every testbench drives block inputs with nonblocking assignments.
-     - every unit and top-level test
+     - no test of its own. Every unit and top-level bench follows the rule,
+       and no check enforces it.
    * - 34
      - A space-saving window read in several words could tear against an
        update.
