@@ -57,11 +57,20 @@ Top-level runs that fail on the current RTL are listed in
 `dv/cover/known_unhit.txt`. Both are reported without failing the run, and
 each is a known issue below.
 
-Outside CI: `make synth`, `make synth-units`, `make pnr`, `make io-paths`
-(port path depths of every unit), `make gls` (one top-level test on the
-reduced build's synthesized netlist), `make gls-reset` (the netlist leaves
-reset from unknown state with known control outputs, in Icarus) and
-`make model` (the Murphi protocol models, Debian package `rumur`).
+Synthesis, layout, the netlist tests and the protocol models are kept out of
+CI, because they take long or need tools that `.ci/run` does not check. Every
+flow target needs `FLOW_HOME` set to the OpenROAD flow scripts, with the ASAP7
+platform in `$FLOW_HOME/platforms/asap7`, and writes its runs under `build/`.
+
+| command | action | needs |
+|---|---|---|
+| `make synth` | the full build synthesized flat, its SRAM bits, cells outside macros and setup slack after synthesis | `FLOW_HOME` |
+| `make synth-units`, `make synth-unit-<unit>` | each unit synthesized alone, cells and flops against its budget | `FLOW_HOME` |
+| `make pnr`, `make pnr-<unit>` | layout of the reduced build, one unit at a time, at both corners | `FLOW_HOME` and 2 cores per unit (`MDK_PNR_CORES`). `make pnr-mdk_bcm` took 2 hours 20 minutes and 6.5 GB at its peak. |
+| `make io-paths` | port path depths of every unit after synthesis | `FLOW_HOME` |
+| `make gls` | the `match` test (seed 1) on the reduced build's synthesized netlist, in Verilator | `FLOW_HOME`, about 7 minutes |
+| `make gls-reset` | the reduced netlist leaves reset from unknown state with known control outputs, in Icarus | `FLOW_HOME` |
+| `make model` | the Murphi protocol models | Debian package `rumur` and a C compiler, about 8 minutes with 2 checker threads |
 
 A `.ci/run` on a clean clone of this tree, with an empty HOME, on this 8-core
 machine (`make -j8`) passed in 54 minutes (3,237 seconds), while two unit
@@ -72,8 +81,37 @@ copies at a time, ended the run. The aim of half an hour was missed on this
 shared machine, and a run limited to 2 cores has not been timed.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
-with Yices, Icarus Verilog 13, ccache, Python 3 with NumPy, and the OpenROAD flow with
-the ASAP7 platform (`FLOW_HOME`).
+with Yices, Icarus Verilog 13, GNU make, ccache, Python 3 with NumPy, and the
+OpenROAD flow with the ASAP7 platform (`FLOW_HOME`). `make elab` and
+`make test-lib` read the platform's macro views, so `make ci` needs
+`FLOW_HOME` as well. `.ci/run` installs the Debian packages `make`,
+`python3`, `python3-numpy` and `ccache` with `apt-get` when they are missing,
+which needs root, and stops when any other tool is not on the path.
+
+### Single tests
+
+Each unit testbench has a target of its own: `test-lib` (RAM wrappers, clock
+gate and FIFO), `test-model` (the reference model's self-tests), `test-ing`,
+`test-prs`, `test-adp`, `test-bcm`, `test-pair`, `test-act`, `test-ctx`,
+`test-cnt`, `test-axw`, `test-rng` and `test-csr`. `MDK_JOBS` sets the
+Verilator build jobs (2 by default).
+
+A top-level run is a test kind and a seed, named `<kind>-<seed>`, from
+`TOP_RUNS` and `THROUGHPUT_RUNS` in `mk/top.mk` or `SCRUB_RUNS` and
+`CAMPAIGN_RUNS` in `mk/top_integrity.mk`. The testbench is built once:
+
+```
+make top-build TOP_JOBS=2
+make build/top/logs/match-1.log
+```
+
+The second command has the reference model write the run's folder to
+`build/tests/match-1` and plays it through the testbench. A run that passes
+leaves its log, which ends in `TEST PASSED`. A run that fails prints the last
+30 lines and keeps its output in `build/top/logs/match-1.log.run`. The stress
+rerun of a folder is `build/top/logs/stress-<kind>-<seed>.log`. The whole
+lists are run by `make test-top`, `make test-throughput`, `make test-scrub` and
+`make test-campaign`.
 
 ## Features
 
@@ -81,7 +119,7 @@ the ASAP7 platform (`FLOW_HOME`).
   malformed records dropped and counted, and resynchronization at tlast.
 - Read structures of up to 8 template, index, UMI and skip segments.
 - Barcode matching at Hamming distance one on four half-key tables with two
-  mixes each, no-calls counted as mismatches, and ambiguity detection; the
+  mixes each, no-calls counted as mismatches, and ambiguity detection. The
   pair table resolves the barcode pair to a sample and profile.
 - Adapter trimming with 32 start positions per beat, and profile tests of
   mean quality and no-calls over the first K bases and of trimmed length, with
@@ -100,10 +138,10 @@ the ASAP7 platform (`FLOW_HOME`).
 - Parity on every RAM and register file, with quarantine before commit and
   logging after it, restoring check bytes in the tracker entries, three
   copies of the fields that set W lengths in the manager's queues, and a
-  patrol scrub that
-  checks every barcode, pair, context, counter, prefetch and tracker entry in
-  spare RAM cycles; a write error response stops delivery until the resume
-  command.
+  patrol scrub that checks every barcode, pair, context, counter, prefetch and
+  tracker entry in spare RAM cycles.
+- A write error response stops delivery at a record boundary until the
+  resume command.
 - Register groups that hold their value sit on integrated clock gates
   (`mdk_greg`), so held storage has no hold multiplexers and does not toggle.
 
@@ -187,4 +225,4 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 | reset sweep | the context sweep takes 4,096 cycles, one row per cycle. |
 | small free ring | a free ring of 2 entries gives the prefetch 130 places (128 in the FIFO and 2 staged), because each entry keeps to the FIFO bank of its 8-byte lane. |
 | ring pairing | two ring entries share a beat only when the ring base is 32-byte aligned. A base 16 bytes past a 32-byte boundary is written one entry per beat. |
-| surviving mutants | M44 (the write-buffer room figure made 64 rows pessimistic) survives `test-act` but is killed by `make test-throughput` (1,024-byte records fall to 77.11% acceptance, run by hand on a copy); the mutant run does not use that target because it needs the top-level build, so M44 is waived with that reason. M35 is waived with a reason (`dv/mutants/known_survivors.tsv`). M17 and M32 apply the same fault to the same line, so the 31 rows hold 30 distinct faults. |
+| surviving mutants | M44 (the write buffer's room figure made 64 rows pessimistic) survives `test-act`. On a copy, run by hand, `make test-throughput` catches it with 1,024-byte records at 77.11% acceptance, but the mutant run does not use that target, because it needs the top-level build, so M44 is waived with that reason. M35 is waived with its reason in `dv/mutants/known_survivors.tsv`. M17 and M32 apply the same fault to the same line, so the 31 rows hold 30 distinct faults. |
