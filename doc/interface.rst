@@ -282,7 +282,9 @@ fails for any template read.
 
 Each template read is tested against one of two adapters (``ADAPTER_SEL`` bit
 ``r`` selects the adapter of template read ``r``). An adapter has up to 24
-bases, a minimum overlap and a mismatch rate in mismatches per 256 bases. At
+bases, a minimum overlap and a mismatch rate in mismatches per 256 bases. Its
+bases are stored at 2 bits each, first base in the low bits, bases 0 to 15 in
+``ADAPTER_LO`` and bases 16 to 23 in ``ADAPTER_HI``. At
 start position ``p`` of a read of length ``N``, the overlap is
 ``L = min(A, N - p)`` for an adapter of ``A`` bases. Start ``p`` matches when
 ``L`` is at least the minimum overlap (and at least 1) and the number of
@@ -545,68 +547,85 @@ does not list read 0. A read of an unmapped offset returns 0 with SLVERR,
 and a write to one gets SLVERR. Reset values are 0 unless the table says
 otherwise.
 
-====== ================= ====== ===============================================
-offset name              access description
-====== ================= ====== ===============================================
-0x000  ID                RO     0x4D444B01
-0x004  BUILD             RO     15:0 samples/16, 23:16 log2 barcode buckets,
-                                31:24 log2 record-store rows
-0x008  CTRL              RW (S) bit 0 RUN
-0x00C  STATUS            RO     0 sweeps done, 1 idle, 2 quiescent, 3 delivery
-                                stopped, 4 prefetch stopped, 5 drain busy,
-                                6 flush busy, 7 table window busy
-0x010  CMD               WO (S) 0 drain, 1 chunk flush, 2 resume, 3 clear
-                                space-saving table
-0x014  CHUNK_SIZE        RW (Q) 1:0: 0 4 KiB, 1 16 KiB, 2 64 KiB
-0x018  UNDET_PROFILE     RW (I) 3:0 profile for undetermined records
-0x01C  ADAPTER_SEL       RW (I) bit r: adapter of template read r
-0x020  IRQ_STATUS        W1C    interrupt causes, see Interrupts
-0x024  IRQ_ENABLE        RW     5:0
-0x028  IRQ_COUNT         RW     15:0 entries per coalesced interrupt
-0x02C  IRQ_TIMEOUT       RW     15:0 cycles, 0 disables the timeout
-0x030  SCRUB_CTRL        RW     0 ENABLE (reset 1), 31:16 INTERVAL (reset 0)
-0x040  RS_COUNT          RW (I) 3:0 number of segments, 0 to 8
-0x044  RS_SEG0..7        RW (I) 9:0 length, 13:12 type; 4 bytes apart
-0x080  PROFILE0..15      RW (I) two words per profile, 8 bytes apart:
-                                w0 6:0 K, 13:8 Qm, 22:16 no-call limit;
-                                w1 9:0 minimum length, 16 mask, 25:24 action
-                                (0 drop, 1 flag, 2 undetermined)
-0x100  ADAPTER0..1       RW (I) three words per adapter, 16 bytes apart:
-                                w0 bases 0 to 15, w1 bases 16 to 23, w2 4:0
-                                length, 12:8 minimum overlap, 23:16 rate
-0x140  CPL_BASE_LO/HI    RW (Q) completion ring base, 16-byte aligned
-0x148  CPL_SIZE          RW (Q) 3:0 log2 entries
-0x14C  CPL_PROD          RO     producer index
-0x150  CPL_CONS          RW     consumer index
-0x160  EVT_BASE_LO/HI    RW (Q) event ring base, 16-byte aligned
-0x168  EVT_SIZE          RW (Q) 3:0 log2 entries
-0x16C  EVT_PROD          RO     producer index
-0x170  EVT_CONS          RW     consumer index
-0x180  FREE_BASE_LO/HI   RW (Q) free ring base, 8-byte aligned
-0x188  FREE_SIZE         RW (Q) 3:0 log2 entries
-0x18C  FREE_PROD         RW     producer index, written by the host
-0x190  FREE_CONS         RO     consumer index
-0x1A0  RECORDS_IN        RO     records ended at the stream port
-0x1A4  MALFORMED         RO     malformed records dropped at ingress
-0x1A8  DELIVERED         RO     records written, flagged ones included
-0x1AC  DROPPED           RO     records dropped by a profile
-0x1B0  QUARANTINED       RO     records written to quarantine
-0x1C0  ERRLOG_STATUS     RO     4:0 entries, 31:16 overflow count
-0x1C4  ERRLOG_ENTRY      RO     head entry: 4:0 source, 31:16 index
-0x1C8  ERRLOG_SEQ        RO     head entry: 15:0 record sequence
-0x1CC  ERRLOG_POP        WO     any write removes the head entry
-0x1D0  WRITE_ERROR_ADDR  RO     address of the last failed write burst or ring
-                                write, set when a ring write's error response
-                                arrives or a failed record burst retires; a
-                                ring write's address is that of its 32-byte
-                                beat
-0x200  TBL_SEL           RW     2:0 table: 0 to 3 barcode 1A, 1B, 2A, 2B,
-                                4 pair, 5 space-saving
-0x204  TBL_INDEX         RW     9:0 bucket
-0x208  TBL_CMD           WO (S) 1 read, 2 write
-0x20C  TBL_STATUS        RO     0 busy, 1 parity error on the last read
-0x220  TBL_DATA0..7      RW     one word per slot, data bits only
-====== ================= ====== ===============================================
+=========== =================== ====== ========================================
+offset      name                access description
+=========== =================== ====== ========================================
+0x000       ID                  RO     0x4D444B01
+0x004       BUILD               RO     15:0 samples/16, 23:16 log2 barcode
+                                       buckets, 31:24 log2 record-store rows
+0x008       CTRL                RW (S) 0 RUN
+0x00C       STATUS              RO     0 sweeps done, 1 idle, 2 quiescent, 3
+                                       delivery stopped, 4 prefetch stopped, 5
+                                       drain busy, 6 flush busy, 7 table window
+                                       busy
+0x010       CMD                 WO (S) 0 drain, 1 chunk flush, 2 resume, 3
+                                       clear space-saving table
+0x014       CHUNK_SIZE          RW (Q) 1:0 chunk size (0 4 KiB, 1 16 KiB, 2 64
+                                       KiB)
+0x018       UNDET_PROFILE       RW (I) 3:0 profile for undetermined records
+0x01C       ADAPTER_SEL         RW (I) bit r selects the adapter of template
+                                       read r
+0x020       IRQ_STATUS          W1C    5:0 interrupt causes (see Interrupts)
+0x024       IRQ_ENABLE          RW     5:0 cause enables
+0x028       IRQ_COUNT           RW     15:0 entries per coalesced interrupt
+0x02C       IRQ_TIMEOUT         RW     15:0 cycles, 0 disables the timeout
+0x030       SCRUB_CTRL          RW     0 ENABLE (reset 1), 31:16 INTERVAL
+                                       (reset 0)
+0x040       RS_COUNT            RW (I) 3:0 number of segments, 0 to 8
+0x044 + 4s  RS_SEG0..7          RW (I) 9:0 length in bases and 13:12 type of
+                                       segment s
+0x080 + 8p  PROFILE_W0          RW (I) 6:0 K, 13:8 Qm and 22:16 no-call limit
+                                       of profile p
+0x084 + 8p  PROFILE_W1          RW (I) 9:0 minimum length, 16 mask mode and
+                                       25:24 fail action (0 drop, 1 flag, 2
+                                       undetermined) of profile p
+0x100 + 16a ADAPTER_LO          RW (I) bases 0 to 15 of adapter a
+0x104 + 16a ADAPTER_HI          RW (I) 15:0 bases 16 to 23 of adapter a
+0x108 + 16a ADAPTER_CFG         RW (I) 4:0 length in bases, 12:8 minimum
+                                       overlap and 23:16 mismatch rate of
+                                       adapter a
+0x140       CPL_BASE_LO         RW (Q) completion ring base bits 31:0, 16-byte
+                                       aligned
+0x144       CPL_BASE_HI         RW (Q) 15:0 completion ring base bits 47:32
+0x148       CPL_SIZE            RW (Q) 3:0 log2 entries
+0x14C       CPL_PROD            RO     15:0 producer index
+0x150       CPL_CONS            RW     15:0 consumer index
+0x160       EVT_BASE_LO         RW (Q) event ring base bits 31:0, 16-byte
+                                       aligned
+0x164       EVT_BASE_HI         RW (Q) 15:0 event ring base bits 47:32
+0x168       EVT_SIZE            RW (Q) 3:0 log2 entries
+0x16C       EVT_PROD            RO     15:0 producer index
+0x170       EVT_CONS            RW     15:0 consumer index
+0x180       FREE_BASE_LO        RW (Q) free ring base bits 31:0, 8-byte aligned
+0x184       FREE_BASE_HI        RW (Q) 15:0 free ring base bits 47:32
+0x188       FREE_SIZE           RW (Q) 3:0 log2 entries
+0x18C       FREE_PROD           RW     15:0 producer index, written by the host
+0x190       FREE_CONS           RO     15:0 consumer index
+0x1A0       RECORDS_IN          RO     records ended at the stream port
+0x1A4       MALFORMED           RO     malformed records dropped at ingress
+0x1A8       DELIVERED           RO     records written, flagged ones included
+0x1AC       DROPPED             RO     records dropped by a profile
+0x1B0       QUARANTINED         RO     records written to quarantine
+0x1C0       ERRLOG_STATUS       RO     4:0 entries, 31:16 overflow count
+0x1C4       ERRLOG_ENTRY        RO     4:0 source and 31:16 index of the head
+                                       entry
+0x1C8       ERRLOG_SEQ          RO     15:0 record sequence of the head entry
+0x1CC       ERRLOG_POP          WO     any write removes the head entry
+0x1D0       WRITE_ERROR_ADDR_LO RO     bits 31:0 of the address of the last
+                                       failed write burst or ring write
+0x1D4       WRITE_ERROR_ADDR_HI RO     15:0 bits 47:32 of that address
+0x200       TBL_SEL             RW     2:0 table (0 to 3 barcode 1A, 1B, 2A,
+                                       2B, 4 pair, 5 space-saving)
+0x204       TBL_INDEX           RW     9:0 bucket
+0x208       TBL_CMD             WO (S) 1 read, 2 write
+0x20C       TBL_STATUS          RO     0 busy, 1 parity error on the last read
+0x220 + 4w  TBL_DATA0..7        RW     slot w, data bits only
+=========== =================== ====== ========================================
+
+The write error address is set when a ring write's error response arrives
+or when a failed record burst retires. A ring write's address is that of its
+32-byte beat. ``ERRLOG_ENTRY`` and ``ERRLOG_SEQ`` read 0 while the log is
+empty, and a write to ``ERRLOG_POP`` then changes nothing.
 
 Access classes: (S) is refused until the sweeps are done, (I) is accepted only
 while the block is idle, and (Q) only while it is quiescent. A refused write
@@ -878,6 +897,9 @@ Where the scrub meets other requests on one entry:
   it, so a bad bucket can be logged by both.
 * A window read and the scrub use different spare cycles and both see the
   bucket as stored.
+* A window write and the scrub also use different spare cycles. A step that
+  reads the bucket after the write checks the new contents, and a write to
+  the bucket of the last finding lets a later failure of it be logged again.
 * A context or counter row with a record or drain write pending is not
   checked by that step, because the pending write replaces it. The row is
   checked on the next pass.
@@ -904,35 +926,52 @@ meet on one resource, the outcome is as follows.
 ================================== ==========================================
 requests                           outcome
 ================================== ==========================================
-table window write and a lookup    cannot meet: window writes are accepted
-                                   only while idle
+table window write and a lookup    cannot meet, because window writes are
+                                   accepted only while idle
 table window read and a lookup     the read uses a spare RAM slot and returns
-                                   the bucket as stored; the lookup is not
-                                   delayed
+                                   the bucket as stored, and the lookup is
+                                   not delayed
 two records to one context         the second sees the first's update, also
                                    while its chunk closes with writes
                                    outstanding
 drain and a record update          the drain reads each row in a spare slot
-                                   after every earlier record update to it;
-                                   a record committed later is counted in the
-                                   next post or drain
-flush and a record                 cannot meet: flush is accepted only
-                                   while idle, so every record has
+                                   after every earlier record update to it,
+                                   and a record committed later is counted in
+                                   the next post or drain
+drain command while a drain runs   the command gets OKAY and is ignored, and
+                                   the running drain posts one drain-done
+                                   event
+flush and a record                 cannot meet, because a flush is accepted
+                                   only while idle, when every record has
                                    committed
-host window read and the sweep     the read is refused until the sweeps end
-full completion ring and event     independent: completion-ring writes have
-writes                             tracker entries reserved for them
-CHUNK_SIZE or ring geometry write  refused unless quiescent
-and open chunks
-``RUN`` cleared in mid-record      the record completes; the port stops after
-                                   its tlast
+flush command while a flush runs   no second flush starts. The write gets
+                                   OKAY, or SLVERR in a cycle in which the
+                                   flush's own completions leave the block
+                                   not idle, and either can occur.
+table window command and the       refused with SLVERR until the sweeps end
+sweeps
+full completion ring and event     independent, because completion-ring
+writes                             writes have outstanding-burst slots
+                                   reserved for them
+``CHUNK_SIZE`` or ring geometry    refused unless quiescent
+write and open chunks
+``RUN`` cleared in mid-record      the record completes, and the port stops
+                                   after its tlast
+resume and an error response       an error response that arrives in the
+                                   cycle in which the resume takes effect
+                                   leaves its port stopped, and a later one
+                                   stops it again
+``IRQ_STATUS`` write and a new     a cause set in the cycle in which the
+cause                              write clears it stays set, and the error
+                                   log cause stays set while the log holds an
+                                   entry
 ================================== ==========================================
 
 Protocol models
 ---------------
 
 The delivery protocol and the commit pipeline were model-checked in Murphi
-(``protocol_models.rst``, ``make model``). The block follows the models'
+(see the protocol models chapter and ``make model``). The block follows the models'
 decisions on the commit schedule, forwarding, chunk ownership, the free-ring
 consumer index and the resume command. It differs on the tracker: a ring
 write holds no tracker entry, only one of the 256 outstanding-burst slots, of
