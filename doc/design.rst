@@ -2,8 +2,8 @@ Microarchitecture
 =================
 
 This chapter describes the units inside ``mdk_top`` and the signals between
-them. What is visible at the ports and registers is specified in
-``interface.rst``. Widths, fields and encodings named here are the
+them. What is visible at the ports and registers is specified in the
+interface specification. Widths, fields and encodings named here are the
 localparams of ``rtl/include``.
 
 Every unit runs on ``clk`` with the synchronized active-low reset. A record

@@ -2,7 +2,7 @@ Verification
 ============
 
 The block is verified against one transaction-level reference model, which
-was written from ``interface.rst`` alone. The top-level testbench plays the
+was written from the interface specification alone. The top-level testbench plays the
 model's stimulus into ``mdk_top``, acts as host memory and host driver, and
 compares host memory, both rings and every counter with the model's
 expectations. The hardest units (``mdk_bcm``, ``mdk_adp``, ``mdk_act``,
@@ -1059,7 +1059,7 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are SystemVerilog cover properties in ``dv/cover``, bound to
-``mdk_top`` and to the ports of the units that ``design.rst`` describes. They
+``mdk_top`` and to the ports of the units that the microarchitecture chapter describes. They
 are compiled only into the coverage build. A point bound to a module that has
 several instances is one point for all instances of equal parameters, because
 Verilator merges their counts. The FIFO point is therefore kept per width and
