@@ -32,7 +32,7 @@
 #define MDK_SEG_UMI 2u
 #define MDK_SEG_SKIP 3u
 
-/* profiles */
+/* profile p, words 0 and 1 */
 #define MDK_REG_PROFILE0(p) (0x080u + 8u * (p))
 #define MDK_REG_PROFILE1(p) (0x084u + 8u * (p))
 #define MDK_PF0_K_SHIFT 0
@@ -45,7 +45,7 @@
 #define MDK_ACTION_FLAG 1u
 #define MDK_ACTION_UNDET 2u
 
-/* adapters */
+/* adapter a, three words */
 #define MDK_REG_ADAPTER_LO(a) (0x100u + 16u * (a))
 #define MDK_REG_ADAPTER_HI(a) (0x104u + 16u * (a))
 #define MDK_REG_ADAPTER_CFG(a) (0x108u + 16u * (a))
@@ -75,6 +75,8 @@
 #define MDK_REG_ERRLOG_ENTRY 0x1c4u
 #define MDK_REG_ERRLOG_SEQ 0x1c8u
 #define MDK_REG_ERRLOG_POP 0x1ccu
+#define MDK_ERRLOG_ENTRIES(status) ((status) & 0x1fu)
+#define MDK_ERRLOG_OVERFLOW(status) ((status) >> 16)
 #define MDK_ERRLOG_SOURCE(entry) ((entry) & 0x1fu)
 #define MDK_ERRLOG_INDEX(entry) ((entry) >> 16)
 #define MDK_ERR_RECORD_STORE 1u
@@ -114,6 +116,8 @@
 #define MDK_TBL_SPACE_SAVING 5u
 #define MDK_TBL_CMD_READ 1u
 #define MDK_TBL_CMD_WRITE 2u
+#define MDK_TBL_ST_BUSY (1u << 0)
+#define MDK_TBL_ST_PARITY (1u << 1)
 
 /* bits */
 #define MDK_CTRL_RUN (1u << 0)
