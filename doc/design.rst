@@ -1,16 +1,15 @@
 Microarchitecture
 =================
 
-This chapter describes the units inside ``mdk_top`` and the signals between
-them. What is visible at the ports and registers is specified in the
-interface specification. Widths, fields and encodings named here are the
-localparams of ``rtl/include``.
+``mdk_top`` is built from twelve units, and every unit runs on ``clk`` with
+the synchronized active-low reset. A record moves through the units in
+ingress order and is never reordered. What is visible at the ports and
+registers is specified in the interface specification, and the widths, fields
+and encodings named here are the localparams of ``rtl/include``.
 
-Every unit runs on ``clk`` with the synchronized active-low reset. A record
-moves through the units in ingress order and is never reordered. Beats travel
-as 32 lanes of 9 bits, lane ``i`` in bits ``9*i+8:9*i``, with the byte in the
-low 8 bits and its odd parity bit on top (the parity bit is the inverse of the
-XOR of the byte, so an all-zero byte has parity 1).
+Beats travel as 32 lanes of 9 bits, lane ``i`` in bits ``9*i+8:9*i``, with
+the byte in the low 8 bits and its odd parity bit on top (the parity bit is
+the inverse of the XOR of the byte, so an all-zero byte has parity 1).
 
 Units
 -----
