@@ -2,14 +2,13 @@ Protocol models
 ===============
 
 The delivery protocol of ``mdk_ctx``, ``mdk_axw`` and ``mdk_rng`` is checked
-with two Murphi models before their RTL is final. The message model
+with two Murphi models. The message model
 (``dv/murphi/delivery.m``) follows every chunk from the free ring through a
 context, the burst tracker and the completion ring back to the host. The
 pipeline model (``dv/murphi/commit.m``) runs the commit schedule clock by
 clock, with the context and counter read-modify-write, forwarding, chunk
 close and open, the drain and the scrub. ``make model`` runs both with Rumur
-outside CI. The rules that the RTL must follow are listed under Decisions,
-and every counterexample is also a directed top-level test.
+outside CI. Every counterexample has a directed test.
 
 Message model
 -------------
@@ -38,8 +37,9 @@ event ring                       1                  software's choice
 events per drain                 2                  one per counter, and done
 ================================ ================== =========================
 
-The runs that use the smaller sizes are listed under Results. A 2-unit record at offset 0 is split into two bursts and fills its chunk. A
-2-unit record at offset 1 does not fit and closes the chunk first. The
+The runs that use the smaller sizes are listed under Results. A 2-unit
+record at offset 0 is split into two bursts and fills its chunk. A 2-unit
+record at offset 1 does not fit and closes the chunk first. The
 tracker entries and the ring entries are checked by the host side as they
 arrive, so an entry that the receiving side does not expect fails an
 assertion.
@@ -127,8 +127,8 @@ and is posted and cleared when an update reaches 2. The tracker has room for
 6 entries, the prefetch FIFO holds 2 chunks and the event ring 2 entries. A
 record or drain operation starts only when it can finish without a stall
 (see Decisions). The environment supplies records, free chunks, tracker
-retirement, event writes and the drain command at any time. The model checks that forwarded values are
-valid when they are used, that every burst and completion is right for its
+retirement, event writes and the drain command at any time. The model checks
+that forwarded values are valid when they are used, that every burst and completion is right for its
 chunk (as in the message model), that the counter updates of a context are
 posted or held exactly once, that no RAM is accessed twice in one cycle and
 that a waiting record can always start.
@@ -136,8 +136,10 @@ that a waiting record can always start.
 Decisions
 ---------
 
-The following rules were decided while the models were written. The RTL must
-follow them.
+The following rules were decided while the models were written. The block
+follows them, except that rules 1 to 3 are replaced by the outstanding-burst
+slots and the ring writes in flight that the interface specification gives
+in its section on the protocol models.
 
 1. A chunk's completion is placed in the tracker only with a completion
    credit. The credits equal the depth of the completion queue in
@@ -200,7 +202,8 @@ Counterexamples and directed tests
 ----------------------------------
 
 Each run in the table below changes one rule and must fail. Its failing case
-is also a directed top-level test. That test must pass with the rules above.
+is also a directed test, named in parentheses, which must pass with the rules
+above.
 
 .. list-table::
    :header-rows: 1
@@ -216,41 +219,46 @@ is also a directed top-level test. That test must pass with the rules above.
        can never get an entry.
      - Hold the completion ring full, close a chunk so that its completion
        waits, start a counter drain, then let the host take entries. Every
-       completion and event arrives.
+       completion and event arrives (top-level ``ring_full`` and
+       ``tracker_full``).
    * - delivery_retry
      - The reserved entry without credits. A completion-ring write gets SLVERR
        twice, and each answered write stays behind the next completion at the
        tracker head until the tracker is full.
      - Answer the completion-ring writes of one chunk with SLVERR twice in a
        row while a second chunk closes, resume after each error, then answer
-       OKAY. Both completions arrive.
+       OKAY. Both completions arrive (``test-rng`` and top-level
+       ``ring_retry``).
    * - delivery_refull
      - The retry is tested for a full ring. The host takes an entry that
        landed before its response, the response is SLVERR, and the consumer
        index leads the producer index, so the ring looks full forever.
      - Land a completion entry, let the host take it, answer its write with
-       SLVERR and resume. The entry is written again and delivery goes on.
+       SLVERR and resume. The entry is written again and delivery goes on
+       (``test-rng`` and top-level ``ring_taken``).
    * - commit_drain_early
      - The drain forwards one cycle after its read, before the record in
        slot 0 of the same frame has a result.
      - Commit a record to context k and start a drain whose sweep reads row k
-       in the same frame. Posted and held counts equal the records counted.
+       in the same frame. Posted and held counts equal the records counted
+       (``test-ctx``, drains that meet records on the rows they read).
    * - commit_records_only
      - Counter rows are forwarded only from records. A record after a drain
        of the same row takes the value from before the drain and posts it a
        second time.
      - Drain row k, then commit a record to k in the next frame that passes
-       half range. The drained value is posted once.
+       half range. The drained value is posted once (``test-ctx``, as
+       above).
    * - commit_no_forward
      - Context entries are not forwarded. A record 4 clocks after a record to
        the same context reads a stale entry.
      - Records to one context 4 clocks apart while its chunk closes, with
-       writes outstanding.
+       writes outstanding (top-level ``chunks``).
    * - commit_write_early
      - Record write-back four cycles after the read meets the next record's
        read.
-     - No stimulus of its own. A checker assertion flags two accesses to one
-       RAM port in a cycle during every test.
+     - No stimulus of its own. The counter unit's checker flags a record
+       write-back in a record read cycle (``a_write_slot``) in every test.
 
 Results
 -------
@@ -344,9 +352,9 @@ What the models leave out
 The sizes above are the smallest at which the requests meet. With every
 fault kind, the drain and a completion ring of 2 in one run, the message model
 passed 17 million states without finishing in ten minutes, so each delivery
-run is cut down as its scope says. Write faults are checked once with ring writes that
-land early and once with error events, never both in one run, and only one
-drain is started per run. Events are tokens, so their contents are not
+run is cut down as its scope says. Write faults are checked once with ring
+writes that land early and once with error events, never both in one run,
+and only one drain is started per run. Events are tokens, so their contents are not
 checked.
 
 The message model does not contain the chunk flush or its zero-record
