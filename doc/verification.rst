@@ -2,15 +2,14 @@ Verification
 ============
 
 The block is verified against one transaction-level reference model, which
-was written from the interface specification alone. The top-level testbench plays the
-model's stimulus into ``mdk_top``, acts as host memory and host driver, and
-compares host memory, both rings and every counter with the model's
-expectations. The hardest units (``mdk_bcm``, ``mdk_adp``, ``mdk_act``,
-``mdk_ctx`` and ``mdk_axw``) also have testbenches of their own, with
-expected values from models written in Python or in the bench from the
-specification. Every test runs under Verilator with assertions on, from
-random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``)
-and on fixed seeds.
+was written from the interface specification alone. The top-level testbench
+plays the model's stimulus into ``mdk_top``, acts as host memory and host
+driver, and compares host memory, both rings and every counter with the
+model's expectations. Every unit also has a testbench of its own, some shared
+by two units, with expected values from models written in Python or in the
+bench from the specification. Every test runs under Verilator with assertions
+on, from random initial state (``--x-initial unique``,
+``+verilator+rand+reset+2``) and on fixed seeds.
 
 Reference model
 ---------------
@@ -73,13 +72,22 @@ part                 function
                      their phase bits
 ``mdk_tb_regs``      AXI4-Lite manager and the ``csr.txt`` player
 ``tb_top``           clock, reset, watchdog, throughput counters and the
-                     final comparison
+                     test sequence
+``mdk_tb_files``     readers of the test folder's files
+``mdk_tb_compare``   the final comparison of memory, rings, registers and
+                     counters with the model
+``mdk_tb_directed``  free-ring read errors, tracker scrub upsets and the
+                     meeting of a record with a context scrub finding
+``mdk_tb_campaign``  scrub pauses and the upset campaign
 ``mdk_tb_space``     table window reads of the space-saving table, under
                      traffic and in full, and the clear command
 ``mdk_tb_drain``     drain commands under traffic and their conservation check
 ``mdk_tb_protocol``  resumes after completion-ring write errors and the
                      tracker reserve check
 ==================== ========================================================
+
+``mdk_tb_stream``, ``mdk_tb_host`` and ``mdk_tb_regs`` are modules, and the
+other ``mdk_tb_*`` parts are task files included in ``tb_top``.
 
 Every process that draws random stimulus (the stream's gaps, the host's ready
 and latency draws and the watch of the space-saving table) owns a stream of
@@ -730,15 +738,15 @@ proved netlist.
 The harness ``dv/formal/mdk_axw_formal.sv`` drives every input from free
 choices, limited only by these rules:
 
-* a record's rows are written before its command, and a row is reused only
-  after ``axw_wb_rptr`` has passed it;
-* commands, ring writes and write responses hold until they are taken, and
+* A record's rows are written before its command, and a row is reused only
+  after ``axw_wb_rptr`` has passed it.
+* Commands, ring writes and write responses hold until they are taken, and
   a taken ring write keeps its fields and offers nothing new while
-  ``axw_ring_busy`` is set;
-* a ring write is one 32-byte beat inside its own ring, with either half or
-  both halves strobed;
-* a write response follows the last data beat of its burst and is OKAY;
-* free-ring reads and the resume command stay idle, and the scrub step is
+  ``axw_ring_busy`` is set.
+* A ring write is one 32-byte beat inside its own ring, with either half or
+  both halves strobed.
+* A write response follows the last data beat of its burst and is OKAY.
+* Free-ring reads and the resume command stay idle, and the scrub step is
   free.
 
 Records are 1 to 4 beats long at any beat offset in a 4 KiB page, so splits
@@ -917,8 +925,8 @@ A failing task of the abc engine prints no trace with this version of
 SymbiYosys, because its witness conversion stops. The same task run with
 ``smtbmc yices`` in its engine line gives the trace.
 
-Not proved: free-ring reads, interrupt coalescing and any size above the
-``MDK_FORMAL`` build. ``make formal`` fails on any failed, undecided or
+Free-ring reads, interrupt coalescing and any size above the ``MDK_FORMAL``
+build are not proved. ``make formal`` fails on any failed, undecided or
 timed-out task.
 
 The same ring properties are written as concurrent assertions in
