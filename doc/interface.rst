@@ -123,16 +123,26 @@ byte  size  field
 20    12    UMI bytes in segment order, zero when unused
 ===== ===== =================================================
 
-The outcome byte holds the outcome in bits 1:0 (0 delivered, 1 delivered
-flagged, 2 dropped, 3 quarantined), the route in bits 4:2 (0 assigned to a
-sample, 1 no barcode match, 2 ambiguous barcode, 3 unknown barcode pair,
-4 failed the profile and sent to undetermined), bit 5 set when the lookup
-assigned the record to a sample and a barcode of it matched at distance one,
-bit 6 set when a template read was trimmed, and bit 7
-set when a parity error quarantined the record.
+The outcome and profile bytes hold these fields.
 
-The profile byte holds the profile number in bits 3:0, and bits 4, 5 and 6
-are set when the mean quality, no-call or length test failed. Bit 7 is 0.
+====== ==== ============ ==================================================
+byte   bits field        value
+====== ==== ============ ==================================================
+14     1:0  outcome      0 delivered, 1 delivered flagged, 2 dropped,
+                         3 quarantined
+14     4:2  route        0 assigned to a sample, 1 no barcode match,
+                         2 ambiguous barcode, 3 unknown barcode pair,
+                         4 failed the profile and sent to undetermined
+14     5    one mismatch set when the lookup assigned the record to a sample
+                         and a barcode of it matched at distance one
+14     6    trimmed      set when a template read was trimmed
+14     7    parity       set when a parity error quarantined the record
+15     3:0  profile      profile number
+15     4    quality      set when the mean quality test failed
+15     5    no-calls     set when the no-call test failed
+15     6    length       set when the length test failed
+15     7                 0
+====== ==== ============ ==================================================
 
 The delivered length of a template read is its length after adapter trimming,
 which is the number of its bases that carry data in the output. In mask mode
@@ -164,10 +174,10 @@ sum of the segment lengths.
 Record output
 ~~~~~~~~~~~~~
 
-The output body holds the kept bases in input order: template bases and index
-bases. Trimmed template bases are removed in cut mode and replaced by
-no-calls (byte 0x00) in mask mode. The body is padded with zero bytes to 32
-bytes. A record never grows, and it occupies ``1 + ceil(body length / 32)``
+The output body holds the kept template and index bases in input order.
+Trimmed template bases are removed in cut mode and replaced by no-calls
+(byte 0x00) in mask mode. The body is padded with zero bytes to a multiple of
+32 bytes. A record never grows, and it occupies ``1 + ceil(body length / 32)``
 beats in host memory.
 
 Barcode matching
@@ -245,16 +255,16 @@ In the reduced build the constants are taken modulo ``2^14`` and the shift is
 first, 30 data bits (22 in the reduced build). A slot hits when valid, choice
 and quotient match.
 
-Routing is decided in this order:
+Routing is decided in this order.
 
-#. a parity error in the record's index bytes, in a barcode bucket read for
-   it, or in a pair bucket when both index reads matched, sends it to the
-   quarantine context;
-#. an ambiguous index read sends it to undetermined, route ambiguous;
-#. an index read with no match, or a run with no index read, sends it to
-   undetermined, route no match;
-#. exactly one pair hit assigns it to the slot's sample and profile;
-#. otherwise it goes to undetermined, route unknown pair.
+#. A parity error in the record's index bytes, in a barcode bucket read for
+   it, or in a pair bucket when both index reads matched, sends the record to
+   the quarantine context.
+#. An ambiguous index read sends it to undetermined with route ambiguous.
+#. An index read with no match, or a run with no index read, sends it to
+   undetermined with route no match.
+#. Exactly one pair hit assigns it to the slot's sample and profile.
+#. Otherwise it goes to undetermined with route unknown pair.
 
 Records sent to undetermined are tested with the profile in
 ``UNDET_PROFILE``. A record quarantined at lookup keeps the route that the
@@ -270,11 +280,11 @@ There are 16 profiles. Each has ``K`` (0 to 64), a mean quality threshold
 fail action (drop, flag, or send to undetermined). For each template read of
 length ``N`` with ``K' = min(K, N)``:
 
-* the quality test passes when the sum of the qualities of its first ``K'``
-  bases is at least ``Qm * K'``;
-* the no-call test passes when at most the no-call limit of its first ``K'``
-  bases are no-calls;
-* the length test passes when its delivered length is at least the minimum
+* The quality test passes when the sum of the qualities of its first ``K'``
+  bases is at least ``Qm * K'``.
+* The no-call test passes when at most the no-call limit of its first ``K'``
+  bases are no-calls.
+* The length test passes when its delivered length is at least the minimum
   length.
 
 ``K`` equal to 0 makes the first two tests pass. A record fails when any test
@@ -708,16 +718,16 @@ late
 parity error in index or template record quarantined, logged
 bytes, record store or rewrite
 parity error in a barcode or pair every record whose lookup reads the bucket
-bucket                            is quarantined and the error logged; the
-                                  bucket stays as stored until software
+bucket                            is quarantined and the error logged, and
+                                  the bucket stays as stored until software
                                   rewrites it
-parity error in a context entry   record quarantined; an open chunk is closed
-                                  with the entry as read and the corrupt flag;
-                                  entry reinitialized; logged
-parity error in a counter row     record quarantined; row posted as counters
-                                  suspect; row cleared; logged
-parity error in a prefetch row    row discarded, posted as free chunk corrupt,
-                                  logged; the next row is used
+parity error in a context entry   record quarantined, an open chunk closed
+                                  with the entry as read and the corrupt
+                                  flag, the entry reinitialized and logged
+parity error in a counter row     record quarantined, the row posted as
+                                  counters suspect, cleared and logged
+parity error in a prefetch row    row discarded, posted as free chunk corrupt
+                                  and logged, and the next row used
 free-ring entry misaligned or     entry skipped, logged, posted as free entry
 above 48 bits                     bad
 parity error in the rewrite key   record quarantined without a space-saving
@@ -851,24 +861,26 @@ up to three in the barcode and pair tables and one in the other RAMs.
 RAM            entries checked  full pass,   action on a parity error
                                 INTERVAL 0
 ============== ================ ============ ================================
-barcode tables every bucket of  4,096 cycles logged (source 4), left as
-               each of the four              stored; every record whose
+barcode tables every bucket of  4,096 cycles logged (source 4) and left as
+               each of the four              stored, and every record whose
                tables, in                    lookup reads the bucket is
                parallel                      quarantined
-pair table     every bucket     4,096 cycles logged (source 5), left as
+pair table     every bucket     4,096 cycles logged (source 5) and left as
                                              stored, as above
-contexts       0 to 4,095       16,384       as a record read: an open chunk
-                                cycles       is closed with the corrupt flag,
-                                             the entry reinitialized, logged
+contexts       0 to 4,095       16,384       as for a record read, an open
+                                cycles       chunk closed with the corrupt
+                                             flag and the entry
+                                             reinitialized and logged
                                              (source 7)
-counters       0 to 4,095       16,384       as a record read: the row is
-                                cycles       posted as counters suspect and
-                                             cleared, logged (source 8)
-prefetch FIFO  rows that hold a 1,024 cycles logged (source 11); the row is
-               chunk                         discarded when it reaches the
-                                             head
-burst tracker  entries          1,024 cycles logged (source 10); the entry
-               outstanding                   acts as before when it retires
+counters       0 to 4,095       16,384       as for a record read, the row
+                                cycles       posted as counters suspect,
+                                             cleared and logged (source 8)
+prefetch FIFO  rows that hold a 1,024 cycles logged (source 11), and the row
+               chunk                         is discarded when it reaches
+                                             the head
+burst tracker  entries          1,024 cycles logged (source 10), and the
+               outstanding                   entry acts as before when it
+                                             retires
 ============== ================ ============ ================================
 
 The pass times hold idle and with records at one per 4 cycles, because the
