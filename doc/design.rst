@@ -1089,7 +1089,7 @@ keys and counts add about 5,500 XOR gates. Taking each byte parity from the
 compare's XOR gates instead (the stored key XOR the reference, with the
 reference's parity folded back in) came to about 2,600 cells more, because
 the fold costs a gate per byte and entry, so the parity trees read the flops
-directly. With one register file read port and 6,656 bits of SRAM left in
+directly. With one register file read port and 5,184 bits of SRAM left in
 the block, no search over stored rows can be both exact and of fixed
 length, so the keys stay in flops.
 
