@@ -161,7 +161,7 @@ lists are run by `make test-top`, `make test-throughput`, `make test-scrub` and
 | line coverage of `rtl/`, unit and top-level tests | 90% | 743 of 743 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,041 of 1,045 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 77 of 80, the rest listed below | `make coverage` |
-| formal proofs of the manager and ring unit | pass | pass: the ring unit's write-shape properties unbounded (k-induction), the rest bounded at depths 12 to 20 | `make formal` |
+| formal proofs of the manager and ring unit | pass | pass, the ring unit's write-shape properties unbounded (k-induction) and the rest bounded at depths 12 to 18 | `make formal` |
 
 Cells per unit, each unit synthesized on its own (`make synth-unit-<unit>`,
 the rows of `make synth-units`), against the budgets of the design chapter.
@@ -212,7 +212,7 @@ the netlist known for 200 cycles after reset from unknown state, in Icarus.
 | SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp and mdk_bcm. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_prs, mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. Each layout took about two hours on this shared machine, two at a time. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
-| formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
+| formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
 | campaign misses | 3 of 2,228 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
 | two upsets on one record's flag | a data byte changed by a write buffer upset is flagged only by the burst's data parity event when the chunk's completion comes after the failed burst. A second upset in that event's row of the ring entry store sends the event with its entry parity flag and changed fields, so no trusted flag names the chunk. An earlier draw of the campaign met this once; the folders of this tree do not. A check byte in the ring entry store rows, as the tracker entries have, would restore the event. |
