@@ -694,6 +694,8 @@ test-act       mdk_act against a NumPy model of the rewrite, with key
                queue rows upset in the macro model
 test-ctx       mdk_ctx and mdk_cnt against a bench model of chunk packing
                and counters
+test-cnt       mdk_cnt's space-saving table and counter scrub against a
+               bench model of the table, with flop and register file upsets
 test-axw       mdk_axw and its bench's host memory model
 test-rng       mdk_rng with the manager, and alone (``tb_rng``) with
                stored entries upset in the macro model, each flag and
