@@ -33,7 +33,8 @@ Findings
      - high
      - A write that crosses a 4 KiB boundary is split into two bursts there,
        each with its own tracker entry.
-     - top-level ``chunks`` runs (16 and 64 KiB, records across 4 KiB) with the AXI4 checker's 4 KiB assertion, and ``test-axw``
+     - top-level ``chunks`` runs (16 and 64 KiB, records across 4 KiB) with the
+       AXI4 checker's 4 KiB assertion, and ``test-axw``
    * - 2
      - Barcodes at distance two from each other share a read at distance one.
        If an upset slot were cleared by hardware, the read would be assigned to
@@ -41,24 +42,30 @@ Findings
      - high
      - A bucket that fails parity is never rewritten by hardware. Every record
        that reads it is quarantined until software rewrites it.
-     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are quarantined and the bucket is left as stored), top-level ``bucket_upset``, ``scrub_bucket``, ``scrub_pair``, ``scrub_meet`` and ``scrub_rewrite``, and the upset campaign (``make test-campaign``)
+     - ``test-bcm`` and ``test-pair`` (records that read an upset bucket are
+       quarantined and the bucket is left as stored), top-level
+       ``bucket_upset``, ``scrub_bucket``, ``scrub_pair``, ``scrub_meet`` and
+       ``scrub_rewrite``, and the upset campaign (``make test-campaign``)
    * - 3
      - A context entry with 40 acknowledged records takes an upset. Clearing it
        would lose the chunk, and clearing a counter row would lose up to 511
        reads.
      - high
-     - The chunk is closed with a completion that carries the entry as read
-       and the corrupt flag, and the counter row is posted as suspect, before
+     - The chunk is closed with a completion that carries the entry as read and
+       the corrupt flag, and the counter row is posted as suspect, before
        either is reinitialized.
-     - ``test-ctx`` (upsets in context entries with open chunks and in counter rows), top-level ``context_upset``, ``counter_upset``, ``scrub_context`` and ``scrub_counter``, and the upset campaign
+     - ``test-ctx`` (upsets in context entries with open chunks and in counter
+       rows), top-level ``context_upset``, ``counter_upset``, ``scrub_context``
+       and ``scrub_counter``, and the upset campaign
    * - 4
-     - An adapter in the last lanes of the final record before a pause is
-       never evaluated, so the record never commits and the block never goes
-       idle.
+     - An adapter in the last lanes of the final record before a pause is never
+       evaluated, so the record never commits and the block never goes idle.
      - high
      - The beat holding a read's last base is evaluated at once, and every unit
        finishes a record without waiting for the next.
-     - ``test-adp`` (adapter in the last bases of the final beat with no following beat) and the top-level ``actions`` runs, which end with the run bit cleared, an idle wait and register checks
+     - ``test-adp`` (adapter in the last bases of the final beat with no
+       following beat) and the top-level ``actions`` runs, which end with the
+       run bit cleared, an idle wait and register checks
    * - 5
      - Two undetermined records 4 clocks apart both replace the same
        space-saving entry, because a 64-entry minimum search takes longer.
@@ -74,14 +81,17 @@ Findings
      - medium
      - Chunk size and ring geometry are accepted only while quiescent, and a
        chunk flush reaches that state.
-     - ``test-csr`` (quiescent interlock) and ``test-ctx`` (flush), top-level ``flush``
+     - ``test-csr`` (quiescent interlock) and ``test-ctx`` (flush), top-level
+       ``flush``
    * - 7
      - A pair bucket written at once after reset is erased by the clearing
        sweep, and a command issued then reads entries not yet cleared.
      - medium
      - Table writes and commands are refused with SLVERR until the sweeps are
        done, and the scrub starts after them.
-     - ``test-csr`` and every top-level run, which accesses the register port in the first cycle after reset and loads the tables after polling the sweep status
+     - ``test-csr`` and every top-level run, which accesses the register port
+       in the first cycle after reset and loads the tables after polling the
+       sweep status
    * - 8
      - One idle W cycle per burst limits ingress to about 92 percent for the
        acceptance record.
@@ -103,13 +113,15 @@ Findings
        clocks at 768 cycles of read latency, below the 128-byte record rate.
      - medium
      - The prefetch FIFO holds 256 chunks in a 1R1W RAM.
-     - ``make test-throughput``, 128-byte run, with free-ring reads after up to 768 cycles in the stress runs
+     - ``make test-throughput``, 128-byte run, with free-ring reads after up to
+       768 cycles in the stress runs
    * - 11
      - A closed chunk's completion rode on the next chunk's first burst and
        waited for the free ring.
      - low
      - A completion takes a tracker entry of its own and needs no response.
-     - ``test-ctx`` (empty free ring while a completion is due) and ``test-axw``
+     - ``test-ctx`` (empty free ring while a completion is due) and
+       ``test-axw``
    * - 12
      - Clearing the run bit in mid-record left a partial record that blocked
        idle.
@@ -117,17 +129,18 @@ Findings
      - The stream port stops after the current record's tlast.
      - ``test-ing`` (run bit cleared in mid-record)
    * - 13
-     - A reset with bursts outstanding puts W beats and B responses out of
-       step unless the host port is reset too.
+     - A reset with bursts outstanding puts W beats and B responses out of step
+       unless the host port is reset too.
      - low
      - The host port's interconnect is reset with the block.
-     - top-level ``reset`` runs, with 35 to 63 bursts outstanding at reset and the host model reset with the block
+     - top-level ``reset`` runs, with 35 to 63 bursts outstanding at reset and
+       the host model reset with the block
    * - 14
      - A half key reaches only two buckets, so at most 8 barcodes can share a
        half and some 2,048-barcode sets cannot be placed.
      - note
-     - The capacity rule is specified and host software rejects a set it
-       cannot place.
+     - The capacity rule is specified and host software rejects a set it cannot
+       place.
      - ``test-model`` (an over-capacity barcode set is rejected)
 
 Second review
@@ -150,37 +163,43 @@ A second round of the plan review gave rows 15 to 19.
      - high
      - A row that fails parity is discarded before it can open a chunk and is
        posted as a corrupt free chunk, and the next row is used.
-     - ``test-ctx`` (prefetch row upsets), top-level ``prefetch_upset`` and ``scrub_prefetch``, and the upset campaign
+     - ``test-ctx`` (prefetch row upsets), top-level ``prefetch_upset`` and
+       ``scrub_prefetch``, and the upset campaign
    * - 16
      - With the completion ring full, event writes take the reserved tracker
        entries, and no completion can be written once the ring drains.
      - high
-     - Tracker entries are reserved for completion-ring writes alone, and
-       event writes use the common pool.
-     - ``test-axw`` (tracker and error runs) and the top-level ``rings`` and ``ring_full`` runs
+     - Tracker entries are reserved for completion-ring writes alone, and event
+       writes use the common pool.
+     - ``test-axw`` (tracker and error runs) and the top-level ``rings`` and
+       ``ring_full`` runs
    * - 17
-     - A write error on a chunk that is still open is forgotten by the time
-       the chunk closes, so its completion looks good.
+     - A write error on a chunk that is still open is forgotten by the time the
+       chunk closes, so its completion looks good.
      - high
-     - A write error is posted as an event naming the context and address
-       ahead of the chunk's completion, and a completion queued behind the
-       failed burst carries the write error flag.
-     - ``test-axw`` (``errors`` runs, which check the write-error event and the flag on a queued completion), top-level ``write_error``, and the upset campaign for the data parity flag of write buffer upsets
+     - A write error is posted as an event naming the context and address ahead
+       of the chunk's completion, and a completion queued behind the failed
+       burst carries the write error flag.
+     - ``test-axw`` (``errors`` runs, which check the write-error event and the
+       flag on a queued completion), top-level ``write_error``, and the upset
+       campaign for the data parity flag of write buffer upsets
    * - 18
      - A record moved to quarantine at commit keeps a header naming its
        original sample and outcome.
      - medium
      - Commit supplies the final context and outcome with the write command,
        and they are merged into the header as it leaves the write buffer.
-     - ``test-axw`` (header bytes 12 to 14 replaced from the command) and the top-level ``context_upset`` run
+     - ``test-axw`` (header bytes 12 to 14 replaced from the command) and the
+       top-level ``context_upset`` run
    * - 19
      - A chunk flush with the free ring still full refills the prefetch FIFO
        and never reaches quiescence.
      - medium
      - With the run bit clear, a flush stops prefetch, waits for outstanding
-       free-ring reads and returns their chunks too. Prefetch restarts with
-       the run bit.
-     - ``test-ctx`` (flush with the run bit clear, prefetch stopped, outstanding reads returned), top-level ``flush``
+       free-ring reads and returns their chunks too. Prefetch restarts with the
+       run bit.
+     - ``test-ctx`` (flush with the run bit clear, prefetch stopped,
+       outstanding reads returned), top-level ``flush``
 
 Protocol models
 ---------------
@@ -202,9 +221,9 @@ plan's delivery protocol.
        at the head for a full completion ring, and a drain then hangs delivery
        for good.
      - high
-     - Ring writes take no tracker entry in ``mdk_axw``. Completion-ring
-       writes have outstanding-burst slots of their own, and event writes use
-       the common pool.
+     - Ring writes take no tracker entry in ``mdk_axw``. Completion-ring writes
+       have outstanding-burst slots of their own, and event writes use the
+       common pool.
      - ``make model`` (delivery_reserve fails as expected, the chosen rule
        passes), top-level ``ring_full`` and ``tracker_full``, which writes a
        completion in the tracker's reserve
@@ -213,8 +232,8 @@ plan's delivery protocol.
        each, piles retries up behind the waiting completion until the tracker
        is full.
      - high
-     - As for row 20, retries of ring writes hold no tracker entry. A failed ring
-       write is rewritten to the same slot after resume.
+     - As for row 20, retries of ring writes hold no tracker entry. A failed
+       ring write is rewritten to the same slot after resume.
      - ``make model`` (delivery_retry), ``test-rng`` (ring_retry) and the
        top-level ``ring_retry`` run
    * - 22
@@ -223,9 +242,9 @@ plan's delivery protocol.
        for a full ring never issues.
      - medium
      - The retry of a failed ring write is not tested for a full ring. A
-       consumer index that leads the producer index counts as an empty ring,
-       a beat takes one write of its ring at a time, and no slot is written
-       again before the previous entry's response.
+       consumer index that leads the producer index counts as an empty ring, a
+       beat takes one write of its ring at a time, and no slot is written again
+       before the previous entry's response.
      - ``make model`` (delivery_refull), ``test-rng`` (ring_taken) and the
        top-level ``ring_taken`` run
    * - 23
@@ -258,15 +277,14 @@ and reset.
      - fix
      - covered by
    * - 24
-     - An upset clears the open bit of context 12, whose chunk is open. The
-       bad entry is rewritten closed without a completion, and the open-chunk
-       count never returns to zero, so the block is never quiescent again. A
-       set open bit on a closed context lowers the count while another chunk
-       is open.
+     - An upset clears the open bit of context 12, whose chunk is open. The bad
+       entry is rewritten closed without a completion, and the open-chunk count
+       never returns to zero, so the block is never quiescent again. A set open
+       bit on a closed context lowers the count while another chunk is open.
      - high
-     - Every entry keeps a copy of its open bit outside the parity bytes. A
-       bad entry's open state comes from the copy when the open bit's own
-       byte fails, and from the open bit otherwise.
+     - Every entry keeps a copy of its open bit outside the parity bytes. A bad
+       entry's open state comes from the copy when the open bit's own byte
+       fails, and from the open bit otherwise.
      - ``test-ctx`` (open bit and copy upsets read by a record, the scrub and
        the flush)
    * - 25
@@ -277,8 +295,8 @@ and reset.
      - A flush is accepted only while the block is idle.
      - ``test-csr`` (flush refused unless idle), top-level ``flush``
    * - 26
-     - A record decided while a flush waits is logged with the flush's
-       context index and sequence 0.
+     - A record decided while a flush waits is logged with the flush's context
+       index and sequence 0.
      - low
      - Only the flush's own close takes the flush index and sequence 0.
      - ``test-ctx`` (a bad record entry decided during the flush wait)
@@ -314,15 +332,15 @@ and reset.
        parity included.
      - ``test-cnt`` and ``test-ctx`` from random initial state, top-level
        ``reset`` runs (reset in mid-traffic, then a second phase that sends
-       undetermined records) and the upset runs (quarantined records after
-       a start from random state)
+       undetermined records) and the upset runs (quarantined records after a
+       start from random state)
    * - 31
      - The reset synchronizer starts at 0 in a random-state simulation, so the
        internal reset never has a falling edge. A gated register whose enable
        is low sees no clock edge and keeps its random value.
      - high
-     - Every clock gate is open while the internal reset is asserted (its
-       test input is driven by the reset).
+     - Every clock gate is open while the internal reset is asserted (its test
+       input is driven by the reset).
      - ``test-lib`` (a gated register with its enable low is reset with the
        reset low from time 0), and every test from random initial state
    * - 32
@@ -340,8 +358,8 @@ and reset.
        gate's latch does not.
      - medium
      - Every testbench drives block inputs with nonblocking assignments.
-     - no test of its own. Every unit and top-level bench follows the rule,
-       and no check enforces it.
+     - no test of its own. Every unit and top-level bench follows the rule, and
+       no check enforces it.
    * - 34
      - A space-saving window read in several words could tear against an
        update.
@@ -391,11 +409,11 @@ with a test that fails on the current RTL.
      - Bit 0 of the beat count takes an upset in both copies of a write queue
        entry. The second copy is used although it fails its check, and W
        carries 7 beats for an AWLEN of 6 beats, so every later burst is out of
-       step with its address. The ring write queue takes its second copy in
-       the same way.
+       step with its address. The ring write queue takes its second copy in the
+       same way.
      - low
-     - Fixed. Both queues keep a third copy of these fields in spare
-       columns, the first copy that passes its check is used, and a bitwise
-       majority is taken when none passes.
+     - Fixed. Both queues keep a third copy of these fields in spare columns,
+       the first copy that passes its check is used, and a bitwise majority is
+       taken when none passes.
      - ``test-axw`` (``wq_double``, ``wq_triple``, ``ring_q_double``,
        ``ring_q_triple``)
