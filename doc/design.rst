@@ -44,15 +44,15 @@ asserted.
 A record is a run of beats from one with ``ing_beat_sop`` to one with
 ``ing_beat_eop``. Beat data and numbers are defined only in cycles with
 ``ing_beat_valid``, and the same holds for every data field in this chapter
-that has a valid signal, so consumers must not rely on a held value. ``ing_beat_num`` counts beats from 0. A beat with
-``ing_beat_eop`` ends a good record, and ``ing_rec_seq`` then holds the
-record's sequence number (good records counted from reset, wrapping).
-``ing_rec_abort`` is a single-cycle pulse with ``ing_beat_valid`` low. It
-discards every beat of the current record that was presented so far and may
-come after any beat of the record, or with no beat of it presented. No beat of
-an aborted record follows its abort. ``ing_rec_in`` pulses once per record
-that ends at ingress, good or malformed, and ``ing_rec_malformed`` pulses with
-it for a malformed one.
+that has a valid signal, so consumers must not rely on a held value.
+``ing_beat_num`` counts beats from 0. A beat with ``ing_beat_eop`` ends a good
+record, and ``ing_rec_seq`` then holds the record's sequence number (good
+records counted from reset, wrapping). ``ing_rec_abort`` is a single-cycle
+pulse with ``ing_beat_valid`` low. It discards every beat of the current record
+that was presented so far and may come after any beat of the record, or with no
+beat of it presented. No beat of an aborted record follows its abort.
+``ing_rec_in`` pulses once per record that ends at ingress, good or malformed,
+and ``ing_rec_malformed`` pulses with it for a malformed one.
 
 The good-record sequence counter of ``mdk_ing`` and the sequence number of
 the record being read in ``mdk_rbuf`` are clock-gated groups with reset.
@@ -209,11 +209,11 @@ read, or as outside the read, and a no-call in the read carries no mark.
 ``mdk_adp_cfg`` turns the adapter of the slot's read into a code per adapter
 position: the adapter base, a bit for positions past the adapter's length,
 which match every lane, and a bit for the positions where an outside lane
-matches. An outside lane counts as a mismatch exactly where the threshold
-steps (``floor(L * rate / 256)`` grows with ``L``), so a start whose overlap
-is cut by the read's end is compared with the full-length threshold. The threshold steps of the two reads
-are derived on alternate cycles by one circuit, settle within three cycles of
-a configuration write and are held in gated registers.
+matches. An outside lane counts as a mismatch exactly where the threshold steps
+(``floor(L * rate / 256)`` grows with ``L``), so a start whose overlap is cut
+by the read's end is compared with the full-length threshold. The threshold
+steps of the two reads are derived on alternate cycles by one circuit, settle
+within three cycles of a configuration write and are held in gated registers.
 
 Each start counts the mismatches of its 24 positions in a carry-save tree of
 full-adder cells (``mdk_adp_fa``, the library's ``FAx1`` under
@@ -574,10 +574,10 @@ check, as a bad entry carries none.
 A read of the row that is written in the same cycle is not defined for the
 macro, masked columns included, and the model returns noise. A head or scrub
 read whose mark row the arriving beat writes therefore waits a cycle. A burst
-writes each mark row in at most two consecutive beats, so a read waits at
-most two cycles for one burst. The wait occurs only when the position read
-lies in the mark row of the arriving entries, near the FIFO's write pointer. The checker of ``mdk_ctx_pf_marks`` asserts that no
-read meets a write of its row.
+writes each mark row in at most two consecutive beats, so a read waits at most
+two cycles for one burst. The wait occurs only when the position read lies in
+the mark row of the arriving entries, near the FIFO's write pointer. The
+checker of ``mdk_ctx_pf_marks`` asserts that no read meets a write of its row.
 
 Free-chunk prefetch registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1755,20 +1755,19 @@ mdk_csr   ``-``          ``-``          1,735          550
 
 Every unit now meets the budget. The rows of ``mdk_act`` and ``mdk_rng`` are
 the latest. They were measured after the header decision of ``mdk_act`` moved
-to the arrival of the statistics and ``mdk_rng`` began to hold the phase bit
-of the entry it writes, which removed the ring unit's path from
-``csr_cpl_log2`` and ``csr_evt_log2`` to ``rng_wr_data``. The rows of
-``mdk_axw``, ``mdk_ctx`` and ``mdk_cnt`` were measured after their ready
-outputs, the counter port and the space-saving window check moved onto flops
-(for ``mdk_ctx`` see "Commit schedule"). Before that change ``mdk_rng`` granted an
-event source from the valid of another (``cnt_evt_valid`` to
-``rng_axw_evt_ready``, 252 ps), ``mdk_axw`` drove ``axw_rwr_ready`` from
-``m_axi_awready`` (392 ps) and from the tracker count (826 ps), ``mdk_ctx``
-drove ``ctx_cnt_hold`` from ``cnt_ctx_perr`` (417 ps), and ``mdk_cnt``
-checked the parity of a window read between ``csr_tbl_index`` and
-``cnt_tbl_perr`` (835 ps, and 964 ps from a register). The other rows were
-measured before ``csr_errlog_pending`` (550 ps then) was given a flop of its
-own.
+to the arrival of the statistics and ``mdk_rng`` began to hold the phase bit of
+the entry it writes, which removed the ring unit's path from ``csr_cpl_log2``
+and ``csr_evt_log2`` to ``rng_wr_data``. The rows of ``mdk_axw``, ``mdk_ctx``
+and ``mdk_cnt`` were measured after their ready outputs, the counter port and
+the space-saving window check moved onto flops (for ``mdk_ctx`` see "Commit
+schedule"). Before that change ``mdk_rng`` granted an event source from the
+valid of another (``cnt_evt_valid`` to ``rng_axw_evt_ready``, 252 ps),
+``mdk_axw`` drove ``axw_rwr_ready`` from ``m_axi_awready`` (392 ps) and from
+the tracker count (826 ps), ``mdk_ctx`` drove ``ctx_cnt_hold`` from
+``cnt_ctx_perr`` (417 ps), and ``mdk_cnt`` checked the parity of a window read
+between ``csr_tbl_index`` and ``cnt_tbl_perr`` (835 ps, and 964 ps from a
+register). The other rows were measured before ``csr_errlog_pending`` (550 ps
+then) was given a flop of its own.
 
 Sign-off report
 ~~~~~~~~~~~~~~~
