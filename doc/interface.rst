@@ -538,16 +538,16 @@ bits ``8k + 19`` to ``8k + 12``, the last group shorter). Returned-chunk
 completions and free-ring events carry context 0, and errors that belong to
 no record are logged with sequence 0.
 
-Free-chunk ring entries are 8 bytes holding a chunk address. An entry with
-bits 63:48 set or not aligned to the chunk size is skipped, logged and posted
-as a free-entry-bad event. While ``RUN`` is set, or a record waits for a chunk, the block reads the
-free ring whenever the host's producer index is ahead and its prefetch has
-room, and it advances the free ring's consumer index as entries arrive. The
-prefetch holds up to 258 chunks: 256 in its FIFO and 2 staged for commit.
-The FIFO keeps each entry in the bank of its 8-byte lane in the read beat,
-and the entries of a free ring of 2 occupy only two of the four lanes. With
-a free ring of 2 entries the prefetch therefore holds up to 130 chunks: 128
-in its FIFO and 2 staged.
+Free-chunk ring entries are 8 bytes holding a chunk address. An entry with bits
+63:48 set or not aligned to the chunk size is skipped, logged and posted as a
+free-entry-bad event. While ``RUN`` is set, or a record waits for a chunk, the
+block reads the free ring whenever the host's producer index is ahead and its
+prefetch has room, and it advances the free ring's consumer index as entries
+arrive. The prefetch holds up to 258 chunks: 256 in its FIFO and 2 staged for
+commit. The FIFO keeps each entry in the bank of its 8-byte lane in the read
+beat, and the entries of a free ring of 2 occupy only two of the four lanes.
+With a free ring of 2 entries the prefetch therefore holds up to 130 chunks:
+128 in its FIFO and 2 staged.
 
 Registers
 ---------
@@ -762,12 +762,12 @@ read response error on the free   logged, read-error interrupt, prefetch stops
 ring                              until resume
 ================================= ============================================
 
-The error log holds 16 entries of source, index and record sequence, in
-arrival order. Reports in one cycle enter in the order of the sources' units
-(record store, parser, adapter finder, barcode match, pair table, rewrite,
-contexts, counters, manager, ring unit) within 10 cycles. A report that cannot enter,
-because the log is full or its unit still has a report waiting, increments
-the overflow count instead.
+The error log holds 16 entries of source, index and record sequence, in arrival
+order. Reports in one cycle enter in the order of the sources' units (record
+store, parser, adapter finder, barcode match, pair table, rewrite, contexts,
+counters, manager, ring unit) within 10 cycles. A report that cannot enter,
+because the log is full or its unit still has a report waiting, increments the
+overflow count instead.
 
 A record's lookup reports every barcode bucket and pair bucket that fails its
 parity check, barcode tables in the order 1A, 1B, 2A, 2B and choice 0 before
@@ -982,18 +982,18 @@ cause                              write clears it stays set, and the error
 Protocol models
 ---------------
 
-The delivery protocol and the commit pipeline were model-checked in Murphi
-(see the protocol models chapter and ``make model``). The block follows the models'
+The delivery protocol and the commit pipeline were model-checked in Murphi (see
+the protocol models chapter and ``make model``). The block follows the models'
 decisions on the commit schedule, forwarding, chunk ownership, the free-ring
-consumer index and the resume command. It differs on the tracker: a ring
-write holds no tracker entry, only one of the 256 outstanding-burst slots, of
-which 4 are kept for completion-ring writes, so completions wait only for
-record bursts and need no credit. A ring write that gets SLVERR is written
-again, to the same slot with the same contents, after the resume command.
-It also differs on ring writes in flight. The models allow one write per
-ring, and the block allows one per 32-byte beat of a ring. A slot is not
-written again before the response of the entry written there before it, and
-a consumer index that leads the producer index, which happens when the host
-takes an entry before its response, counts as an empty ring. The commit
-pipeline reads the scrub and the drain in other cycles of the frame than the
-pipeline model, with the same ordering through forwarding.
+consumer index and the resume command. It differs on the tracker. A ring write
+holds no tracker entry, only one of the 256 outstanding-burst slots, of which 4
+are kept for completion-ring writes, so completions wait only for record bursts
+and need no credit. A ring write that gets SLVERR is written again, to the same
+slot with the same contents, after the resume command. It also differs on ring
+writes in flight. The models allow one write per ring, and the block allows one
+per 32-byte beat of a ring. A slot is not written again before the response of
+the entry written there before it, and a consumer index that leads the producer
+index, which happens when the host takes an entry before its response, counts
+as an empty ring. The commit pipeline reads the scrub and the drain in other
+cycles of the frame than the pipeline model, with the same ordering through
+forwarding.
