@@ -909,9 +909,8 @@ Where the scrub meets other requests on one entry:
   it, so a bad bucket can be logged by both.
 * A window read and the scrub use different spare cycles and both see the
   bucket as stored.
-* A window write and the scrub also use different spare cycles. A step that
-  reads the bucket after the write checks the new contents, and a write to
-  the bucket of the last finding lets a later failure of it be logged again.
+* A window write and the scrub also use different spare cycles, and a step
+  that reads the bucket after the write checks the new contents.
 * A context or counter row with a record or drain write pending is not
   checked by that step, because the pending write replaces it. The row is
   checked on the next pass.
