@@ -133,7 +133,7 @@ Findings
        unless the host port is reset too.
      - low
      - The host port's interconnect is reset with the block.
-     - top-level ``reset`` runs, with 35 to 63 bursts outstanding at reset and
+     - top-level ``reset`` runs, with 47 to 64 bursts outstanding at reset and
        the host model reset with the block
    * - 14
      - A half key reaches only two buckets, so at most 8 barcodes can share a
