@@ -113,6 +113,10 @@ rerun of a folder is `build/top/logs/stress-<kind>-<seed>.log`. The whole
 lists are run by `make test-top`, `make test-throughput`, `make test-scrub` and
 `make test-campaign`.
 
+From a clean clone on this shared machine, `make test-ing` took 2.5 minutes,
+`make top-build TOP_JOBS=2` 12 minutes and the `match-1` run 23 seconds,
+folder generation included.
+
 ## Features
 
 - AXI4-Stream record port with header, keep, length and tlast checks,
