@@ -351,10 +351,10 @@ with route 1, 2 or 3 (no match, ambiguous, unknown pair), whatever its
 outcome. Records with route 4, and records quarantined at lookup or at commit,
 leave it unchanged. Updates are applied one at a time in commit order.
 
-The key is 48 bits: the four index half keys of the barcode section, index
-read 1 half A in bits 11:0, half B in 23:12, index read 2 half A in 35:24 and
-half B in 47:36. A no-call base keeps its base bits, and an absent index read
-gives zero. An entry holds valid, the key, a count and an error (16 bits each,
+The key is 48 bits, made of the four index half keys of the barcode section
+with index read 1 half A in bits 11:0, half B in 23:12, index read 2 half A in
+35:24 and half B in 47:36. A no-call base keeps its base bits, and an absent
+index read gives zero. An entry holds valid, the key, a count and an error (16 bits each,
 saturating at 65,535), with one parity bit per byte.
 
 The table keeps a minimum ``M`` and a 64-bit mask of the entries whose count
@@ -384,19 +384,27 @@ update's checks and the entries they cover are given below. A failing entry
 is logged (source 15) with the record's sequence number, and the update then
 goes ahead with fresh parity.
 
-* Every entry: its search key fails a byte parity, or its valid bit fails
-  its parity.
-* The entry read, unless empty (valid 0 with good parity): a parity bit of
-  the stored copy fails, the search count fails a byte parity, or the search
-  key or count differs from the stored one. The replaced entry also fails
-  when its stored count is not ``M``.
-* When the mask empties, every entry but the one updated: its search count
-  fails a byte parity.
+=========== ================================ ==================================
+check       entries                          an entry fails when
+=========== ================================ ==================================
+search      every entry                      its search key fails a byte
+                                             parity, or its valid bit fails
+                                             its parity
+read        the entry read, unless empty     a parity bit of its stored copy
+            (valid 0 with good parity)       fails, its search count fails a
+                                             byte parity, or its search key or
+                                             count differs from the stored
+                                             one, and a replaced entry also
+                                             when its stored count is not
+                                             ``M``
+mask reload every entry but the one updated, its search count fails a byte
+            when the mask empties            parity
+=========== ================================ ==================================
 
-From its search an update logs at most one entry, which is the
-lowest-numbered entry that fails the first check, or else the entry read if
-it fails. When the mask empties, it logs the lowest-numbered entry that
-fails the last check.
+From its search and read checks an update logs at most one entry, which is
+the lowest-numbered entry that fails the search check, or else the entry read
+if it fails. When the mask empties, it logs the lowest-numbered entry that
+fails the mask reload check.
 
 A window read checks the entry as an update checks the entry it reads,
 except for the comparison with ``M``. It reports a failure in
@@ -676,9 +684,9 @@ Commands
 bit  command          action
 ==== ================ ========================================================
 0    drain            posts every non-zero counter row, then a drain-done event
-1    chunk flush      only while idle: closes every open chunk and
-                      returns every prefetched chunk in a completion of zero
-                      records with the returned flag
+1    chunk flush      closes every open chunk and returns every prefetched
+                      chunk in a completion of zero records with the returned
+                      flag, accepted only while idle
 2    resume           restarts delivery after a write error and prefetch after
                       a read error
 3    clear            empties the space-saving table
