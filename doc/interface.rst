@@ -984,6 +984,11 @@ resume and an error response       an error response that arrives in the
 cause                              write clears it stays set, and the error
                                    log cause stays set while the log holds an
                                    entry
+register read and write at the     served independently, as AXI4-Lite
+same time                          allows, so the read can return the value
+                                   before or after the write. Software that
+                                   needs the new value waits for the write
+                                   response.
 ================================== ==========================================
 
 Protocol models
