@@ -93,15 +93,16 @@ which needs root, and stops when any other tool is not on the path.
 Each unit testbench has a target of its own: `test-lib` (RAM wrappers, clock
 gate and FIFO), `test-model` (the reference model's self-tests), `test-ing`,
 `test-prs`, `test-adp`, `test-bcm`, `test-pair`, `test-act`, `test-ctx`,
-`test-cnt`, `test-axw`, `test-rng` and `test-csr`. `MDK_JOBS` sets the
-Verilator build jobs (2 by default).
+`test-cnt`, `test-axw`, `test-rng` and `test-csr`. `MDK_JOBS` and
+`TOP_JOBS` set the Verilator build jobs of the unit benches and of the
+top-level bench (2 by default).
 
 A top-level run is a test kind and a seed, named `<kind>-<seed>`, from
 `TOP_RUNS` and `THROUGHPUT_RUNS` in `mk/top.mk` or `SCRUB_RUNS` and
 `CAMPAIGN_RUNS` in `mk/top_integrity.mk`. The testbench is built once:
 
 ```
-make top-build TOP_JOBS=2
+make top-build
 make build/top/logs/match-1.log
 ```
 
@@ -114,7 +115,7 @@ lists are run by `make test-top`, `make test-throughput`, `make test-scrub` and
 `make test-campaign`.
 
 From a clean clone on this shared machine, `make test-ing` took 2.5 minutes,
-`make top-build TOP_JOBS=2` 12 minutes and the `match-1` run 23 seconds,
+`make top-build` 12 minutes and the `match-1` run 23 seconds,
 folder generation included.
 
 ## Features
