@@ -123,31 +123,34 @@ the ASAP7 platform (`FLOW_HOME`).
 | line coverage of `rtl/`, unit and top-level tests | 90% | 743 of 743 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,041 of 1,045 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 77 of 80, the rest listed below | `make coverage` |
+| one top-level test (`match`, seed 1) on the reduced build's synthesized netlist | pass | pass: 500 records, 2,500 memory words, 12 completions, 3 events and 258 counter rows as the model expects | `make gls` |
+| control outputs of the synthesized netlist after reset from unknown state, in Icarus | known | 12 of 12 known in each of the 200 cycles after reset | `make gls-reset` |
 | formal proofs of the manager and ring unit | pass | pass: the ring unit's write-shape properties unbounded (k-induction), the rest bounded at depths 12 to 20 | `make formal` |
 
-Cells per unit, each unit synthesized on its own (`make synth-unit-<unit>`,
-the rows of `make synth-units`), against the budgets of the design chapter.
-The rows of mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng were measured after
-their last change. mdk_csr gained one bit of the error-log source field after
-its row was measured, and the other rows are of unchanged RTL. A unit alone
-keeps logic that constants at its ports remove in the flat run, so the sum is
-above the flat count.
+Cells per unit, each unit of the full build synthesized on its own as the
+top of its own run (`make synth-units`, one `make synth-unit-<unit>` per row),
+against the budgets of the design chapter. Cells are counted outside macros.
+The slack is the worst setup slack after synthesis at 2.60 ns in the slow
+corner, with an ideal clock and the port delays of the constraints, and it
+ends at a unit port in every unit but mdk_adp. A unit alone keeps logic that
+constants at its ports remove in the flat run, so the sum is above the flat
+count. `make synth-units` fails while a unit is over its budget.
 
-| unit | cells | flops | budget |
-|---|---|---|---|
-| mdk_ing | 820 | 345 | 2,000 |
-| mdk_rbuf | 2,783 | 486 | 4,000 |
-| mdk_prs | 11,837 | 1,741 | 12,000 |
-| mdk_adp | 9,783 | 619 | 10,000 |
-| mdk_bcm | 7,654 | 641 | 7,500 |
-| mdk_pair | 4,639 | 397 | 4,500 |
-| mdk_act | 15,630 | 2,793 | 16,000 |
-| mdk_ctx | 8,847 | 1,441 | 5,000 |
-| mdk_cnt | 26,509 | 5,995 | 18,000 |
-| mdk_axw | 7,467 | 1,711 | 7,500 |
-| mdk_rng | 5,170 | 533 | 4,500 |
-| mdk_csr | 10,708 | 2,594 | 12,000 |
-| sum | 111,847 | 19,296 | 103,000 |
+| unit | cells | flops | setup slack | budget |
+|---|---|---|---|---|
+| mdk_ing | 820 | 345 | +571.2 ps | 2,000 |
+| mdk_rbuf | 2,784 | 486 | +99.0 ps | 4,000 |
+| mdk_prs | 11,838 | 1,741 | +401.2 ps | 12,000 |
+| mdk_adp | 9,784 | 619 | +469.0 ps | 10,000 |
+| mdk_bcm | 7,655 | 641 | +146.7 ps | 7,500 |
+| mdk_pair | 4,640 | 397 | +83.8 ps | 4,500 |
+| mdk_act | 15,629 | 2,793 | +48.6 ps | 16,000 |
+| mdk_ctx | 8,810 | 1,441 | +281.8 ps | 5,000 |
+| mdk_cnt | 26,503 | 5,995 | +396.9 ps | 18,000 |
+| mdk_axw | 7,454 | 1,711 | +175.2 ps | 7,500 |
+| mdk_rng | 5,168 | 533 | +130.3 ps | 4,500 |
+| mdk_csr | 10,991 | 2,661 | +57.3 ps | 12,000 |
+| sum | 112,076 | 19,363 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far, each on its
@@ -161,19 +164,20 @@ current RTL. mdk_rbuf and mdk_bcm ran with the hold repair margin of 20 ps.
 | mdk_bcm | 5,852 | 6,777 of 6,777 | 0 | +94.8 ps | +37.8 ps | +300.2 ps | +3.4 ps | pass |
 | mdk_rbuf | 2,768 | 3,779 of 3,779 | 0 | +259.1 ps | +26.3 ps | +447.1 ps | +14.4 ps | pass |
 
-The netlist tests pass. `make gls` runs the `match` test (seed 1) on the
-reduced build's synthesized netlist in Verilator against the model's expected
-results (about 7 minutes), and `make gls-reset` shows every control output of
-the netlist known for 200 cycles after reset from unknown state, in Icarus.
+`make gls` runs the top-level bench in Verilator on the flat netlist that the
+flow synthesizes from the reduced build, and `make gls-reset` runs the same
+netlist in Icarus from unknown state. On this shared machine the synthesis
+took 20 minutes and the Verilator build of the netlist 11 minutes, and the
+test itself runs in seconds.
 
 ## Known issues
 
 | item | status |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_cnt (+8,509), mdk_ctx (+3,847), mdk_rng (+670), mdk_bcm (+154) and mdk_pair (+139) are over their own budgets. mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked; a variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
+| unit budgets | the flat count meets its limit, but mdk_cnt (+8,503), mdk_ctx (+3,810), mdk_rng (+668), mdk_bcm (+155) and mdk_pair (+140) are over their own budgets (`make synth-units`). mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked; a variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
 | SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp and mdk_bcm. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_prs, mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. Each layout took about two hours on this shared machine, two at a time. |
-| hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. The layouts check hold with the clock tree built. |
+| hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. Each unit of `make synth-units` shows the same at its own outputs, from -10.2 ps (mdk_cnt) to -16.1 ps (mdk_ctx). The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 20 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
 | campaign misses | 3 of 2,228 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
