@@ -131,8 +131,8 @@ Cells per unit, each unit of the full build synthesized on its own as the
 top of its own run (`make synth-units`, one `make synth-unit-<unit>` per row),
 against the budgets of the design chapter. Cells are counted outside macros.
 The slack is the worst setup slack after synthesis at 2.60 ns in the slow
-corner, with an ideal clock and the port delays of the constraints, and it
-ends at a unit port in every unit but mdk_adp. A unit alone keeps logic that
+corner, with an ideal clock and the port delays of the constraints. In
+every unit the worst path starts or ends at a unit port. A unit alone keeps logic that
 constants at its ports remove in the flat run, so the sum is above the flat
 count. `make synth-units` fails while a unit is over its budget.
 
