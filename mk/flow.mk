@@ -35,7 +35,11 @@ $(addprefix synth-unit-,$(MDK_UNITS)): synth-unit-%: mdk-platform-check
 	$(MDK_FLOW_FULL) WORK_HOME=$(MDK_UNITS_DIR)/$* DESIGN_NAME=$* run \
 		RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
 		> $(MDK_UNITS_DIR)-$*-timing.log 2>&1 || { tail -n 20 $(MDK_UNITS_DIR)-$*-timing.log; exit 1; }
-	@awk '/^=== $* ===$$/ { top = 1 } top && $$NF == "cells" { print "$*: " $$1 " cells"; exit }' \
+	@awk '/^=== $* ===$$/ { top = 1; next } top && /^=== / { exit } \
+		top && $$NF == "cells" { cells = $$1 } \
+		top && $$NF ~ /^fake(ram|regfile)[0-9]*_[0-9]+x[0-9]+$$/ { macros += $$1 } \
+		END { if (cells == "") { print "$*: no cell count"; exit 1 } \
+		print "$*: " cells - macros " cells outside macros" }' \
 		$(call MDK_UNIT_STAT,$*)
 	@awk '/slack \(/ { print "$*: worst setup slack " $$1 " ps"; found = 1; exit } \
 		END { exit !found }' $(MDK_UNITS_DIR)-$*-timing.log
