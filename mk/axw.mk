@@ -22,7 +22,8 @@ RNG_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/
 	rtl/mdk_rng_queue.v rtl/mdk_rng.v
 RNG_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_rng_sva.sv dv/sva/mdk_rng_ring_sva.sv \
 	dv/unit/axw/tb_rng.sv
-RNG_ALONE_RUNS := upsets:83 upsets:89 upsets_dense:97 clean:101
+RNG_ALONE_RUNS := upsets:83 upsets:89 upsets_dense:97 upsets_double:103 upsets_double:107 \
+	clean:101
 
 axw_run = $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
 	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \

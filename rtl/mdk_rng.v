@@ -82,8 +82,11 @@ module mdk_rng (
   localparam integer ROW_DATA_W = EVT_KEPT_W;
   localparam integer CPL_SPARE = EVT_LOW_W;
   localparam integer CPL_BYTES_TOP = 3 * WORD_W + EVT_TOP_W;
-  localparam integer ROW_PAR_W = ROW_DATA_W / 8;
-  localparam integer STORE_W = ROW_DATA_W + ROW_PAR_W;
+  localparam integer BYTE_W = 8;
+  localparam integer ROW_PAR_W = ROW_DATA_W / BYTE_W;
+  localparam integer F_CHECK = ROW_DATA_W + ROW_PAR_W;
+  localparam integer STORE_W = F_CHECK + BYTE_W + 1;
+  localparam integer FAIL_NODES = 16;
   localparam integer COAL_W = 17;
   localparam integer TIMER_W = 16;
   localparam integer RINGS = 2;
@@ -211,10 +214,18 @@ module mdk_rng (
   wire    [    STORE_ADDR_W-1:0] store_raddr;
   wire    [    STORE_ADDR_W-1:0] pick_row;
   wire    [         STORE_W-1:0] store_rdata;
-  wire    [      ROW_DATA_W-1:0] row_data;
+  wire    [          BYTE_W-1:0] store_wcheck;
+  wire    [      ROW_DATA_W-1:0] row_raw;
+  reg     [         ROW_PAR_W:0] row_byte_perr;
+  reg     [      FAIL_NODES-1:0] fail_any;
+  reg     [      FAIL_NODES-1:0] fail_two;
+  reg     [          BYTE_W-1:0] row_syndrome;
+  reg     [         ROW_PAR_W:0] syndrome_column;
+  reg     [      ROW_DATA_W-1:0] row_data;
   wire                           row_perr;
+  wire                           row_flag;
   wire    [      ROW_DATA_W-1:0] first_data;
-  wire                           first_perr;
+  wire                           first_flag;
   reg                            check_valid;
   reg     [    STORE_ADDR_W-1:0] check_row;
 
@@ -248,6 +259,10 @@ module mdk_rng (
   reg     [           RINGS-1:0] timer_carry;
   wire    [                 1:0] ring_written    [0:RINGS-1];
   reg     [       MDK_IRQ_W-1:0] status_set;
+  integer                        row_byte;
+  integer                        row_bit;
+  integer                        span;
+  integer                        node;
   integer                        sum_ring;
   integer                        count_ring;
 
@@ -397,13 +412,15 @@ module mdk_rng (
 
   // entry store
   // Completions take rows 0 to 15 and events rows 16 to 19, as formatted entries
-  // without the bits that no entry can set, and with the odd parity of every
-  // byte. A row is written only while its slot is free and read only while it
-  // waits, so no read meets a write of its row.
-  assign store_wen   = stage_full || evt_push;
-  assign store_waddr = stage_full ? {1'b0, cpl_push_slot} : {3'b100, evt_push_slot};
-  assign store_wrow  = stage_full ? cpl_kept(stage_fields) : event_kept(evt_push_entry);
-  assign store_wdata = {row_parity(store_wrow), store_wrow};
+  // without the bits that no entry can set. Every data byte has odd parity, and
+  // a check byte (the XOR of the data bytes, with its own parity) is placed
+  // above them. A row is written only while its slot is free and read only
+  // while it waits, so no read meets a write of its row.
+  assign store_wen    = stage_full || evt_push;
+  assign store_waddr  = stage_full ? {1'b0, cpl_push_slot} : {3'b100, evt_push_slot};
+  assign store_wrow   = stage_full ? cpl_kept(stage_fields) : event_kept(evt_push_entry);
+  assign store_wcheck = row_check(store_wrow);
+  assign store_wdata  = {~^store_wcheck, store_wcheck, row_parity(store_wrow), store_wrow};
 
   // Event sources leave bits 31:24 of word 0 and 31:16 of word 3 clear.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -430,7 +447,17 @@ module mdk_rng (
     begin
       row_parity = {ROW_PAR_W{1'b1}};
       for (byte_index = 0; byte_index < ROW_PAR_W; byte_index = byte_index + 1) begin
-        row_parity[byte_index] = ~^data[8*byte_index+:8];
+        row_parity[byte_index] = ~^data[BYTE_W*byte_index+:BYTE_W];
+      end
+    end
+  endfunction
+
+  function [BYTE_W-1:0] row_check(input [ROW_DATA_W-1:0] data);
+    integer byte_index;
+    begin
+      row_check = {BYTE_W{1'b0}};
+      for (byte_index = 0; byte_index < ROW_PAR_W; byte_index = byte_index + 1) begin
+        row_check = row_check ^ data[BYTE_W*byte_index+:BYTE_W];
       end
     end
   endfunction
@@ -455,8 +482,55 @@ module mdk_rng (
   );
 
   // row check
-  assign row_data = store_rdata[ROW_DATA_W-1:0];
-  assign row_perr = row_parity(row_data) != store_rdata[STORE_W-1:ROW_DATA_W];
+  // A failed data byte is restored as its XOR with the syndrome. With one
+  // failed byte, data or check, the entry leaves correct and without its flag.
+  // With two or more the entry carries its parity flag, and the restored bytes
+  // are as wrong as the read ones. Every failed row is reported.
+  assign row_raw = store_rdata[ROW_DATA_W-1:0];
+
+  always @(*) begin
+    for (row_byte = 0; row_byte < ROW_PAR_W; row_byte = row_byte + 1) begin
+      row_byte_perr[row_byte] = ~^{store_rdata[ROW_DATA_W+row_byte], row_raw[BYTE_W*row_byte+:BYTE_W]};
+    end
+    row_byte_perr[ROW_PAR_W] = ~^store_rdata[F_CHECK+:BYTE_W+1];
+  end
+
+  // The syndrome is reduced one bit column at a time, so each bit is a
+  // balanced tree over the 14 bytes rather than a chain.
+  always @(*) begin
+    for (row_bit = 0; row_bit < BYTE_W; row_bit = row_bit + 1) begin
+      for (row_byte = 0; row_byte < ROW_PAR_W; row_byte = row_byte + 1) begin
+        syndrome_column[row_byte] = row_raw[BYTE_W*row_byte+row_bit];
+      end
+      syndrome_column[ROW_PAR_W] = store_rdata[F_CHECK+row_bit];
+      row_syndrome[row_bit] = ^syndrome_column;
+    end
+  end
+
+  always @(*) begin
+    for (row_byte = 0; row_byte < ROW_PAR_W; row_byte = row_byte + 1) begin
+      row_data[BYTE_W*row_byte+:BYTE_W] = row_raw[BYTE_W*row_byte+:BYTE_W]
+          ^ (row_syndrome & {BYTE_W{row_byte_perr[row_byte]}});
+    end
+  end
+
+  // Two or more failures are found in a tree of four levels. The row data is
+  // not muxed on the result, because the path from the store to the write data
+  // port has no room for it.
+  always @(*) begin
+    fail_any = {FAIL_NODES{1'b0}};
+    fail_two = {FAIL_NODES{1'b0}};
+    fail_any[ROW_PAR_W:0] = row_byte_perr;
+    for (span = 1; span < FAIL_NODES; span = span * 2) begin
+      for (node = 0; node < FAIL_NODES; node = node + 2 * span) begin
+        fail_two[node] = fail_two[node] | fail_two[node+span] | (fail_any[node] & fail_any[node+span]);
+        fail_any[node] = fail_any[node] | fail_any[node+span];
+      end
+    end
+  end
+
+  assign row_perr = |row_byte_perr;
+  assign row_flag = fail_two[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) check_valid <= 1'b0;
@@ -486,8 +560,8 @@ module mdk_rng (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(wr_fetch),
-      .reg_d ({row_perr, row_data}),
-      .reg_q ({first_perr, first_data})
+      .reg_d ({row_flag, row_data}),
+      .reg_q ({first_flag, first_data})
   );
 
   // choose the next write
@@ -552,11 +626,11 @@ module mdk_rng (
   endfunction
 
   // entry formatting
-  assign entry_first = ring_entry(rng_wr_ring, first_data, wr_phase, first_perr);
-  assign entry_last  = ring_entry(rng_wr_ring, row_data, wr_phase, row_perr);
+  assign entry_first = ring_entry(rng_wr_ring, first_data, wr_phase, first_flag);
+  assign entry_last  = ring_entry(rng_wr_ring, row_data, wr_phase, row_flag);
 
   function [MDK_RING_ENTRY_W-1:0] ring_entry(input ring, input [ROW_DATA_W-1:0] data, input phase,
-                                             input perr);
+                                             input flag);
     reg [EVT_TOP_W-1:0] top;
     reg [ 2*WORD_W-1:0] middle;
     reg [EVT_LOW_W-1:0] low;
@@ -573,9 +647,9 @@ module mdk_rng (
       if (ring == MDK_RING_CPL[0]) begin
         ring_entry[WORD_W] = 1'b0;
         ring_entry[CPL_BYTES_TOP] = data[CPL_SPARE];
-        ring_entry[CTX16_W+MDK_CPLF_ENTRY_PARITY] = perr;
+        ring_entry[CTX16_W+MDK_CPLF_ENTRY_PARITY] = flag;
       end else begin
-        ring_entry[MDK_EVT_ENTRY_PARITY] = perr;
+        ring_entry[MDK_EVT_ENTRY_PARITY] = flag;
       end
     end
   endfunction

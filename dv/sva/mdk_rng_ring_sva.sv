@@ -110,9 +110,9 @@ module mdk_rng_ring_sva (
     return cleared;
   endfunction
 
-  // An entry that failed its check in the store is written with its flag set
-  // and its fields as read, which differ from those taken in at most one bit
-  // for a single upset.
+  // An entry is flagged only when two or more bytes of its row failed. Two
+  // bits of its fields are allowed to differ, which is the most that two
+  // single-bit upsets of one row leave after the failed bytes are restored.
   function automatic logic flagged(input logic ring, input logic [127:0] entry);
     return ring ? entry[EVT_FLAG] : entry[CPL_FLAG];
   endfunction
@@ -124,7 +124,7 @@ module mdk_rng_ring_sva (
     if (!flagged(ring, entry)) return cleared == owed;
     if (ring) cleared[EVT_FLAG] = 1'b0;
     else cleared[CPL_FLAG] = 1'b0;
-    return $countones(cleared ^ owed) <= 1;
+    return $countones(cleared ^ owed) <= 2;
   endfunction
 
   // the offered beat, one 16-byte half at a time

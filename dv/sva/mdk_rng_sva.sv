@@ -42,11 +42,13 @@ module mdk_rng_sva (
     input wire [127:0] evt_push_entry,
     input wire         store_wen,
     input wire [  4:0] store_waddr,
-    input wire [116:0] store_wdata,
-    input wire [116:0] store_rdata,
+    input wire [125:0] store_wdata,
+    input wire [125:0] store_rdata,
     input wire         check_valid,
     input wire [  4:0] check_row,
     input wire         row_perr,
+    input wire         row_flag,
+    input wire [103:0] row_data,
     input wire         rng_err_valid,
     input wire [  4:0] rng_err_row
 );
@@ -149,8 +151,10 @@ module mdk_rng_sva (
   assert property (evt_push |-> evt_push_entry[31:24] == '0 && evt_push_entry[127:112] == '0);
 
   // Against a copy of every row as written, a row read back unchanged passes
-  // its check and a row with one bit changed fails it.
-  logic [116:0] row_written[32];
+  // its check and a row with one bit changed fails it. A change that fails one
+  // byte group (data byte with its parity bit, or check byte with its own) is
+  // restored, and two or more failed groups flag the entry.
+  logic [125:0] row_written[32];
   logic [ 31:0] row_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,6 +175,35 @@ module mdk_rng_sva (
       store_rdata ^ row_written[check_row]
   ) == 1 |-> row_perr);
 
+  function automatic int failed_groups(input logic [125:0] change);
+    int failed;
+    failed = int'(^change[125:117]);
+    for (int group = 0; group < 13; group++) begin
+      failed += int'(^{change[104+group], change[8*group+:8]});
+    end
+    return failed;
+  endfunction
+
+  function automatic int touched_groups(input logic [125:0] change);
+    int touched;
+    touched = int'(|change[125:117]);
+    for (int group = 0; group < 13; group++) begin
+      touched += int'(|{change[104+group], change[8*group+:8]});
+    end
+    return touched;
+  endfunction
+
+  a_row_one_failure_restored :
+  assert property (check_valid && failed_groups(
+      store_rdata ^ row_written[check_row]
+  ) == 1 && touched_groups(
+      store_rdata ^ row_written[check_row]
+  ) == 1 |-> !row_flag && row_data == row_written[check_row][103:0]);
+  a_row_flag_on_two_failures :
+  assert property (check_valid |-> row_flag == (failed_groups(
+      store_rdata ^ row_written[check_row]
+  ) >= 2));
+
   // one report for every failed read, with its row
   a_report_failed_read :
   assert property (check_valid && row_perr |=> rng_err_valid && rng_err_row == $past(check_row));
@@ -189,6 +222,8 @@ module mdk_rng_sva (
   cover property (stage_full && $past(evt_push));
   c_row_failed :
   cover property (check_valid && row_perr);
+  c_row_flagged :
+  cover property (check_valid && row_flag);
 
 endmodule
 

@@ -8,8 +8,9 @@ module tb_rng;
 
   localparam int RING_LOG2 = 4;
   localparam int RING_SIZE = 1 << RING_LOG2;
-  localparam int STORE_W = 117;
+  localparam int STORE_W = 126;
   localparam int ROW_DATA_W = 104;
+  localparam int ROW_BYTES = 13;
   localparam int WATCHDOG = 5000;
   localparam longint CPL_BASE = 48'h0000_1234_5000;
   localparam longint EVT_BASE = 48'h0000_0abc_d000;
@@ -27,6 +28,7 @@ module tb_rng;
   int cfg_completions;
   int cfg_events;
   int cfg_p_upset;
+  int cfg_p_double;
   int cfg_p_offer;
   int cfg_lat_max;
 
@@ -118,12 +120,12 @@ module tb_rng;
 
   // expected entries
   // A row holds word 0 bits 23:0, words 1 and 2 and word 3 bits 15:0 of the
-  // entry from bit 0, with the parity of the 13 data bytes above bit 103. A
-  // completion keeps bit 16 of its byte count in row bit 24, the place of
-  // address bit 0.
+  // entry from bit 0, the parity of the 13 data bytes in bits 116:104, the
+  // check byte in bits 124:117 and its parity in bit 125. A completion keeps
+  // bit 16 of its byte count in row bit 24, the place of address bit 0.
   typedef struct {
     logic [ROW_DATA_W-1:0] row;
-    int                    upset_bit;
+    int                    upset_bit[2];
   } owed_t;
 
   owed_t cpl_owed[$];
@@ -133,7 +135,9 @@ module tb_rng;
   int cpl_done = 0;
   int evt_done = 0;
   int upsets = 0;
+  int doubles = 0;
   int flagged = 0;
+  int restored = 0;
   int reports = 0;
   int report_owed[32];
 
@@ -144,12 +148,39 @@ module tb_rng;
     return row;
   endfunction
 
+  // byte group of a row bit: data byte with its parity bit, or the check byte
+  function automatic int group_of(input int bit_index);
+    if (bit_index < ROW_DATA_W) return bit_index / 8;
+    if (bit_index < ROW_DATA_W + ROW_BYTES) return bit_index - ROW_DATA_W;
+    return ROW_BYTES;
+  endfunction
+
+  // One failed group is restored. With two failed groups the entry has its
+  // parity flag set, and each failed data byte leaves as read, XORed with the
+  // syndrome (the XOR of all data bytes and the check byte as read).
+  function automatic bit row_flagged(input owed_t owed);
+    return owed.upset_bit[0] >= 0 && owed.upset_bit[1] >= 0
+        && group_of(owed.upset_bit[0]) != group_of(owed.upset_bit[1]);
+  endfunction
+
   function automatic logic [127:0] entry_of(input logic ring, input owed_t owed, input logic phase);
     logic [ROW_DATA_W-1:0] row;
     logic [127:0] entry;
-    row = owed.row;
-    if (owed.upset_bit >= 0 && owed.upset_bit < ROW_DATA_W)
-      row[owed.upset_bit] = ~row[owed.upset_bit];
+    bit flag;
+    logic [STORE_W-1:0] change;
+    logic [7:0] syndrome;
+    row  = owed.row;
+    flag = row_flagged(owed);
+    if (flag) begin
+      change = '0;
+      foreach (owed.upset_bit[upset]) change[owed.upset_bit[upset]] = 1'b1;
+      syndrome = change[ROW_DATA_W+ROW_BYTES+:8];
+      for (int group = 0; group < ROW_BYTES; group++) syndrome ^= change[8*group+:8];
+      row ^= change[ROW_DATA_W-1:0];
+      for (int group = 0; group < ROW_BYTES; group++) begin
+        if (^{change[ROW_DATA_W+group], change[8*group+:8]}) row[8*group+:8] ^= syndrome;
+      end
+    end
     entry = '0;
     entry[23:0] = row[23:0];
     entry[95:32] = row[87:24];
@@ -157,9 +188,9 @@ module tb_rng;
     if (ring == MDK_RING_CPL[0]) begin
       entry[32] = 1'b0;
       entry[112] = row[24];
-      entry[16+MDK_CPLF_ENTRY_PARITY] = owed.upset_bit >= 0;
+      entry[16+MDK_CPLF_ENTRY_PARITY] = flag;
     end else begin
-      entry[MDK_EVT_ENTRY_PARITY] = owed.upset_bit >= 0;
+      entry[MDK_EVT_ENTRY_PARITY] = flag;
     end
     entry[MDK_RING_PHASE] = phase;
     return entry;
@@ -212,7 +243,7 @@ module tb_rng;
       if (axw_cpl_valid && rng_cpl_ready) begin
         owed_t owed;
         owed.row = row_of(MDK_RING_CPL[0], cpl_written());
-        owed.upset_bit = -1;
+        owed.upset_bit = '{-1, -1};
         cpl_owed.push_back(owed);
         cpl_sent++;
         axw_cpl_valid <= 1'b0;
@@ -220,7 +251,7 @@ module tb_rng;
       if (cnt_evt_valid && rng_cnt_evt_ready) begin
         owed_t owed;
         owed.row = row_of(MDK_RING_EVT[0], cnt_evt_entry);
-        owed.upset_bit = -1;
+        owed.upset_bit = '{-1, -1};
         evt_owed.push_back(owed);
         evt_sent++;
         cnt_evt_valid <= 1'b0;
@@ -242,7 +273,8 @@ module tb_rng;
 
   // Upsets are made at the falling edge after the store write, before the
   // row can be read. Rows 0 to 15 take completions and 16 to 19 events, each in
-  // the order the unit took them.
+  // the order the unit took them. A double upset changes one bit in each of two
+  // byte groups of the row.
   int written_row = -1;
 
   always @(posedge clk) begin
@@ -251,10 +283,18 @@ module tb_rng;
 
   always @(negedge clk) begin
     if (written_row >= 0) begin
-      int bit_index;
+      int bit_index[2];
       bit upset;
+      bit double;
       upset = upset_random.range(99) < cfg_p_upset;
-      bit_index = upset ? upset_random.range(STORE_W - 1) : -1;
+      double = upset && upset_random.range(99) < cfg_p_double;
+      bit_index[0] = upset ? upset_random.range(STORE_W - 1) : -1;
+      bit_index[1] = -1;
+      if (double) begin
+        do bit_index[1] = upset_random.range(STORE_W - 1);
+        while (group_of(bit_index[1]) == group_of(bit_index[0]));
+      end
+
       if (written_row < 16) begin
         if (cpl_stored - cpl_done >= cpl_owed.size())
           fail("completion row written with none taken");
@@ -265,10 +305,13 @@ module tb_rng;
         evt_owed[evt_stored-evt_done].upset_bit = bit_index;
         evt_stored++;
       end
+
       if (upset) begin
-        u_rng.u_store.flip_bit(written_row, bit_index);
+        u_rng.u_store.flip_bit(written_row, bit_index[0]);
+        if (double) u_rng.u_store.flip_bit(written_row, bit_index[1]);
         report_owed[written_row]++;
         upsets++;
+        if (double) doubles++;
       end
       written_row = -1;
     end
@@ -350,15 +393,17 @@ module tb_rng;
     seen = ring_mem[ring][index[RING_LOG2-1:0]];
     if (seen !== want) begin
       fail($sformatf(
-           "%s entry %0d (upset bit %0d): %h, expected %h",
+           "%s entry %0d (upset bits %0d %0d): %h, expected %h",
            ring ? "event" : "completion",
            index,
-           owed.upset_bit,
+           owed.upset_bit[0],
+           owed.upset_bit[1],
            seen,
            want
            ));
     end
-    if (owed.upset_bit >= 0) flagged++;
+    if (row_flagged(owed)) flagged++;
+    else if (owed.upset_bit[0] >= 0) restored++;
     last_progress = cycle;
   endtask
 
@@ -394,6 +439,7 @@ module tb_rng;
     cfg_completions = 400;
     cfg_events = 400;
     cfg_p_upset = 20;
+    cfg_p_double = 0;
     cfg_p_offer = 70;
     cfg_lat_max = 20;
     case (test_name)
@@ -403,7 +449,11 @@ module tb_rng;
         cfg_p_offer = 100;
         cfg_lat_max = 4;
       end
-      "clean":  cfg_p_upset = 0;
+      "upsets_double": begin
+        cfg_p_upset  = 40;
+        cfg_p_double = 50;
+      end
+      "clean": cfg_p_upset = 0;
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     for (int row = 0; row < 32; row++) report_owed[row] = 0;
@@ -424,12 +474,20 @@ module tb_rng;
       if (report_owed[row] != 0)
         fail($sformatf("row %0d: %0d reports missing", row, report_owed[row]));
     end
-    if (flagged != upsets || reports != upsets) begin
-      fail($sformatf("%0d upsets, %0d entries flagged, %0d reports", upsets, flagged, reports));
+    if (reports != upsets || flagged != doubles || restored != upsets - doubles) begin
+      fail($sformatf(
+           "%0d upset rows (%0d double), %0d restored, %0d flagged, %0d reports",
+           upsets,
+           doubles,
+           restored,
+           flagged,
+           reports
+           ));
     end
     if (cfg_p_upset != 0 && upsets == 0) fail("no upset was made");
-    $display("tb_rng: %0d completions, %0d events, %0d upsets flagged and reported", cpl_done,
-             evt_done, upsets);
+    if (cfg_p_double != 0 && doubles == 0) fail("no double upset was made");
+    $display("tb_rng: %0d completions, %0d events, %0d upset rows reported, %0d restored, %0d flagged",
+             cpl_done, evt_done, upsets, restored, flagged);
     $display("TEST PASSED");
     $finish;
   end
