@@ -1133,13 +1133,14 @@ full, so at most 12 ring writes are outstanding.
 Ring unit
 ~~~~~~~~~
 
-The entries that wait for a write or its response are kept in a 32 by 117
+The entries that wait for a write or its response are kept in a 32 by 126
 register file (``u_store``, two ``fakeregfile_64x64`` side by side).
 Completions take rows 0 to 15 and events rows 16 to 19, each in the row given
 by the low bits of its ring index. A row holds the formatted entry without
-the bits that no entry sets, and the odd parity of each of its 13 data bytes.
-Both kinds use one layout, so the entry is taken from the row without a
-multiplexer per bit.
+the bits that no entry sets, the odd parity of each of its 13 data bytes, and
+a check byte with its own odd parity. The check byte is the XOR of the 13 data
+bytes, as in the burst tracker. Both kinds use one layout, so the entry is
+taken from the row without a multiplexer per bit.
 
 ========= ==================================================================
 row bits  contents
@@ -1149,15 +1150,17 @@ row bits  contents
           count in the place of address bit 0)
 103:88    word 3 bits 15:0
 116:104   odd parity, bit 104 + k for row bits 8k + 7 to 8k
+124:117   check byte, the XOR of the 13 data bytes
+125       odd parity of the check byte
 ========= ==================================================================
 
 No chunk sets context bits 15:13, address bits 11:0 or flag bits 7:4, and no
 event source sets bits 31:24 of word 0 or bits 31:16 of word 3, which the
-bound checker asserts at the ports. These bits are written as zero. The phase
-bit and the entry parity flag (completion flag 4, event bit 24) are added on
-the way out, the flag from the row check. The row with its
-parity fits the two macros, so the parity adds no SRAM. The queues in
-``mdk_rng_queue`` keep only the state of each slot and the order of the
+bound checker asserts at the ports. These bits are written as zero. The
+phase bit and the entry parity flag (completion flag 4, event bit 24) are
+added on the way out, the flag from the row check. The row with its parity
+and check byte fits the two 64-bit macros, so neither adds SRAM. The queues
+in ``mdk_rng_queue`` keep only the state of each slot and the order of the
 writes in flight.
 
 The completion queue is sized for one context that closes a 4 KiB chunk
@@ -1174,13 +1177,22 @@ commit stalled.
 Every row read from the store is checked in the following cycle, in which it
 is either offered as a single entry, moved to ``u_first`` with its check
 result as the first entry of a pair, or offered as the second entry of a
-pair. A failed entry is still written, with its flag set and its other fields
-as read. The row is reported on ``rng_err_valid`` and ``rng_err_row`` one
-cycle after the check, and ``mdk_top`` adds source 16 and sequence 0 on the
-way to the error log. The store is read at most once per cycle, so the report
-needs no holding register. A report that finds the unit's error log slot
-still full is counted as overflow. A write retried after an error response
-reads its row again, so a bad row is reported at every write of its entry.
+pair. The check finds which of the 14 bytes (13 data bytes and the check
+byte) fail their parity, and XORs every failed data byte with the syndrome,
+the XOR of all 14 bytes as read. When exactly one byte fails, the syndrome
+is its error, so the entry leaves correct and without its flag. When two or
+more fail, a tree of four levels over the 14 failure bits sets the entry
+parity flag, and the restored bytes are no better than the read ones. The
+data is not selected on that result, because the row goes from the store to
+``rng_wr_data`` in the same cycle. With that multiplexer, ``make
+synth-unit-mdk_rng`` measured the path 225 ps over the register-to-output
+share of the port budget. Every failed row is reported on ``rng_err_valid``
+and ``rng_err_row`` one cycle after the check, and ``mdk_top`` adds source
+16 and sequence 0 on the way to the error log. The store is read at most
+once per cycle, so the report needs no holding register. A report that finds
+the unit's error log slot still full is counted as overflow. A write retried
+after an error response reads its row again, so a bad row is reported at
+every write of its entry.
 
 Every ready output of the unit comes from flops. The event sources take turns
 in the order counters, contexts, manager. The turn is a register that moves,

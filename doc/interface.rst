@@ -502,9 +502,12 @@ word bits   field
 Event entry: word 0 holds the type in bits 7:0, the context in bits 23:8,
 the entry parity error flag in bit 24 and the phase in bit 31.
 
-Flag 4 of a completion and bit 24 of an event are set when the entry failed
-its parity check while it waited in the ring unit. The entry's other fields
-are then written as read and cannot be trusted.
+While an entry waits in the ring unit, each of its stored bytes carries odd
+parity, and a check byte (the XOR of the data bytes) is stored with its own
+parity. When exactly one of these bytes fails its parity at a read, the entry
+is restored and written correct, with flag 4 of a completion or bit 24 of an
+event clear. When two or more bytes fail, that flag is set, and the entry's
+other fields cannot be trusted. In both cases the row is logged (source 16).
 
 ==== =================== ==============================================
 type name                words 1 to 3
@@ -720,8 +723,11 @@ flag row                          acts as a write response error (response
 parity error in a ring write      logged; the ring write goes on unchanged,
 queue entry                       but the failed address register may hold a
                                   wrong address if its response is an error
-parity error in a ring entry      entry written with its entry parity flag
-waiting in the ring unit          and its fields as read, logged at every
+parity error in one byte of a     entry restored and written correct,
+ring entry waiting in the ring    without its entry parity flag; logged at
+unit                              every write of the entry
+parity errors in two or more      entry written with its entry parity flag,
+bytes of a waiting ring entry     fields not to be trusted; logged at every
                                   write of the entry
 write response error              logged, write-error interrupt, delivery
                                   stops at a record boundary; a write error
