@@ -261,6 +261,8 @@ module mdk_rng (
   reg     [       MDK_IRQ_W-1:0] status_set;
   integer                        row_byte;
   integer                        row_bit;
+  integer                        column_byte;
+  integer                        data_byte;
   integer                        span;
   integer                        node;
   integer                        sum_ring;
@@ -499,8 +501,8 @@ module mdk_rng (
   // balanced tree over the 14 bytes rather than a chain.
   always @(*) begin
     for (row_bit = 0; row_bit < BYTE_W; row_bit = row_bit + 1) begin
-      for (row_byte = 0; row_byte < ROW_PAR_W; row_byte = row_byte + 1) begin
-        syndrome_column[row_byte] = row_raw[BYTE_W*row_byte+row_bit];
+      for (column_byte = 0; column_byte < ROW_PAR_W; column_byte = column_byte + 1) begin
+        syndrome_column[column_byte] = row_raw[BYTE_W*column_byte+row_bit];
       end
       syndrome_column[ROW_PAR_W] = store_rdata[F_CHECK+row_bit];
       row_syndrome[row_bit] = ^syndrome_column;
@@ -508,9 +510,9 @@ module mdk_rng (
   end
 
   always @(*) begin
-    for (row_byte = 0; row_byte < ROW_PAR_W; row_byte = row_byte + 1) begin
-      row_data[BYTE_W*row_byte+:BYTE_W] = row_raw[BYTE_W*row_byte+:BYTE_W]
-          ^ (row_syndrome & {BYTE_W{row_byte_perr[row_byte]}});
+    for (data_byte = 0; data_byte < ROW_PAR_W; data_byte = data_byte + 1) begin
+      row_data[BYTE_W*data_byte+:BYTE_W] = row_raw[BYTE_W*data_byte+:BYTE_W]
+          ^ (row_syndrome & {BYTE_W{row_byte_perr[data_byte]}});
     end
   end
 
