@@ -486,8 +486,8 @@ module mdk_rng (
   // row check
   // A failed data byte is restored as its XOR with the syndrome. With one
   // failed byte, data or check, the entry leaves correct and without its flag.
-  // With two or more the entry carries its parity flag, and the restored bytes
-  // are as wrong as the read ones. Every failed row is reported.
+  // With two or more the entry carries its parity flag, and its bytes cannot be
+  // trusted. Every failed row is reported.
   assign row_raw = store_rdata[ROW_DATA_W-1:0];
 
   always @(*) begin
