@@ -19,14 +19,14 @@ test-scrub: test-scrub-model $(foreach run,$(SCRUB_RUNS),$(TOP_LOGS)/$(call top_
 	@echo "test-scrub: PASS"
 
 # An upset in a write buffer row reaches W with its stored parity, which the
-# manager checker's a_w_parity rejects, and an upset ring store entry differs
-# from the entry that the ring checker's a_cpl_order or a_evt_order expects.
-# A burst whose write queue entry failed leaves with every strobe low, which
-# the order checker's a_w_data rejects, so a run must fail a_w_data exactly as
-# often as the bench saw such beats. Campaign runs go on past failed
-# assertions and fail on any other one.
+# manager checker's a_w_parity rejects. A burst whose write queue entry failed
+# leaves with every strobe low, which the order checker's a_w_data rejects, so
+# a run must fail a_w_data exactly as often as the bench saw such beats.
+# Campaign runs go on past failed assertions and fail on any other one. The
+# ring checker gets no exception, because a ring store upset leaves its entry
+# restored.
 CAMPAIGN_LOGS := $(foreach run,$(CAMPAIGN_RUNS),$(TOP_LOGS)/$(call top_names,$(run)).log)
-CAMPAIGN_ALLOWED := a_w_parity a_cpl_order a_evt_order a_w_data
+CAMPAIGN_ALLOWED := a_w_parity a_w_data
 campaign_passed = grep -q "TEST PASSED" $(1) \
 	&& ! grep "%Error" $(1) | grep -v $(addprefix -e ,$(CAMPAIGN_ALLOWED)) \
 	&& test "$$(grep -c "%Error.*a_w_data" $(1))" = \

@@ -41,7 +41,7 @@ CAMPAIGN_TARGETS = (
     ("wbuf", 1, 128, 288, (9, 6)),
     ("prefetch", 4, 64, 64, (11,)),
     ("tracker", 1, 256, 126, (10,)),
-    ("ringstore", 1, 32, 117, (16,)),
+    ("ringstore", 1, 32, 126, (16,)),
     ("keyqueue", 1, 64, 54, (17,)),
     ("writequeue", 1, 8, 63, (18,)),
     ("respflags", 1, 16, 18, (19,)),

@@ -1256,8 +1256,11 @@ task automatic campaign_results(input int overflow);
     end
   end
 
-  // Every logged ring store upset leaves as an entry with its entry parity
-  // flag, and no entry carries the flag without an upset.
+  // A ring store row takes at most one upset between its write and its read,
+  // so each read finds one failed byte, which the row check restores. Such an
+  // entry leaves without its entry parity flag and must match the accepted
+  // entry in the ring checker, and only the log names the upset. An entry with
+  // the flag needs two failed bytes in one row, which no campaign places.
   foreach (upsets[number]) begin
     if (upsets[number].ram == RAM_RING_STORE && upsets[number].lost_cycle == 0) begin
       int ring;
@@ -1270,10 +1273,10 @@ task automatic campaign_results(input int overflow);
     $display("campaign ring %s: %0d entries with the entry parity flag, %0d upsets logged of %0d",
              ring == 0 ? "completions" : "events", ring_flagged[ring], ring_logged[ring],
              ring_placed[ring]);
-    if (ring_flagged[ring] < ring_logged[ring] || ring_flagged[ring] > ring_placed[ring])
-      difference($sformatf("%0d ring %s with the entry parity flag for %0d logged of %0d upsets",
+    if (ring_flagged[ring] != 0)
+      difference($sformatf("%0d ring %s with the entry parity flag for %0d single-byte upsets",
                            ring_flagged[ring], ring == 0 ? "completions" : "events",
-                           ring_logged[ring], ring_placed[ring]));
+                           ring_placed[ring]));
   end
 
   // A prefetch row or mark upset that reaches the head is posted as a corrupt
