@@ -1236,26 +1236,33 @@ The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
 2.60 ns clock, slow corner, no wires). The first three versions keep the
 entries in flops, in the register file, and in the register file with row
 parity and the error report. The fourth adds the held phase bit and the
-shared timer increment to the third, and the current version doubles the
-completion queue to 16 entries. The store adds 8,192 bits of macros to the
-block in every register-file version.
+shared timer increment to the third, and the fifth doubles the completion
+queue to 16 entries. The current version adds the check byte to every store
+row. The store adds 8,192 bits of macros to the block in every register-file
+version.
 
-========================================= ============ ============= ============ ============ ============
-figure                                    flops        register file with parity  phase bit    current
-========================================= ============ ============= ============ ============ ============
-standard cells outside macros             7,234        4,417         4,523        4,447        5,170
-flops                                     1,426        488           476          461          533
-clock gates                               13           3             3            3            3
-worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured not measured not measured
-worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps    +199.6 ps    +130.3 ps
-========================================= ============ ============= ============ ============ ============
+========================================= ============ ============= ============ ============ ============ ============
+figure                                    flops        register file with parity  phase bit    16 entries   check byte
+========================================= ============ ============= ============ ============ ============ ============
+standard cells outside macros             7,234        4,417         4,523        4,447        5,170        5,726
+flops                                     1,426        488           476          461          533          533
+clock gates                               13           3             3            3            3            3
+worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measured not measured not measured not measured
+worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps    +199.6 ps    +130.3 ps    +87.2 ps
+========================================= ============ ============= ============ ============ ============ ============
 
-The current version is 670 cells over the unit's budget of 4,500, and most
-of the growth is the completion queue's slot state and the write order of 16
-entries. Its worst path runs from the store output through the row check to
+The current version is 1,226 cells over the unit's budget of 4,500. The 16-entry
+completion queue added 723 cells with its slot state and write order, and the
+check byte 556 with the syndrome, the restoring XOR of every data byte, the
+failure tree and the check byte on the write side. With the hierarchy kept
+(``SYNTH_HIERARCHICAL=1``), the completion queue takes 1,585 cells, 521 of them
+in the FIFO that holds the order of its writes in flight, and the event queue
+751. Its worst path runs from the store output through the row check to
 ``rng_wr_data``. Versions of the parity design with the same logic but
 different source text gave 4,512 to 4,533 cells, so a change of source text
-alone can move the count by about 20 cells.
+alone can move the count by about 20 cells. Rotating the waiting flags with
+one shifter gave 5,751 cells, and taking the masked ring index and phase from
+the queues gave 5,705, so neither was kept.
 
 Write data path
 ~~~~~~~~~~~~~~~
