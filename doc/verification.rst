@@ -403,7 +403,7 @@ wbuf            ``u_axw.u_wr.u_wb_ram``                 (a)       288   36,864  
 prefetch        ``u_ctx.u_prefetch.gen_bank[0..3]``     (b)       41    16,384    3.6 %  11
                 ``.u_bank``
 tracker         ``u_axw.u_trk.u_trk_ram``               (c)       126   32,256    4.1 %  10
-ringstore       ``u_rng.u_store``                       (d)       117   1,872     3.1 %  16
+ringstore       ``u_rng.u_store``                       (d)       126   4,032     3.1 %  16
 keyqueue        ``u_act.u_queue.u_key_ram``             (d)       54    3,456     3.1 %  17
 writequeue      ``u_axw.u_wr.u_wq_ram``                 (d)       54    432       3.0 %  18
 respflags       ``u_axw.u_trk.u_resp_flags``            (d)       18    288       3.0 %  19
@@ -498,11 +498,10 @@ every target    the error log interrupt cause is   whenever the log reader finds
                 set while the log holds an entry   entries, ``IRQ_STATUS`` bit 2 and
                                                    ``irq`` must be set (every cause
                                                    is enabled)
-ringstore       the entry is written to its ring   completions with flag 4 must number
-                with completion flag 4 or event    at least the logged upsets of rows
-                word 0 bit 24 set                  0 to 7 and at most the upsets
-                                                   placed there, and likewise events
-                                                   with bit 24 for rows 8 to 11
+ringstore       the failed byte is restored, and   no completion may carry flag 4 and
+                the entry is written correct with  no event bit 24, and every ring
+                completion flag 4 or event word 0  entry must match the accepted
+                bit 24 clear                       entry in the ring checker
 keyqueue        the record is quarantined and      a source 17 report with a nonzero
                 takes no space-saving update       sequence must name a record that
                                                    landed quarantined
@@ -551,14 +550,14 @@ not matching the model or not equal to the sum of the outcome counters.
 
 Some checkers fail by design when an upset leaves the block. The W parity
 assertion of the manager checker (``a_w_parity``) fails whenever a write
-buffer row carries an upset, because the block sends the stored parity on,
-and the ring checker's ``a_cpl_order`` and ``a_evt_order`` fail when a ring
-store entry is written changed or with its entry parity flag. The order
-checker's ``a_w_data`` fails on every beat of a burst whose write queue entry
-failed, because the beat leaves with every strobe low. The bench counts such
-beats, and a run must fail ``a_w_data`` exactly that many times. Campaign
-runs therefore continue past failed assertions, and the make target fails a
-run on any failed assertion other than these four.
+buffer row carries an upset, because the block sends the stored parity on.
+The order checker's ``a_w_data`` fails on every beat of a burst whose write
+queue entry failed, because the beat leaves with every strobe low. The bench
+counts such beats, and a run must fail ``a_w_data`` exactly that many times.
+Campaign runs therefore continue past failed assertions, and the make target
+fails a run on any failed assertion other than these two. The ring checker's
+``a_cpl_order`` and ``a_evt_order`` are not excepted, so every ring store
+upset must leave its entry restored.
 
 ``campaign_replay`` (seed 3, in ``make test-scrub``) is the folder of seed 3 of
 the first campaign plan (eight targets, 252 upsets) cut after its first 27
@@ -598,18 +597,20 @@ all eight           2,225 of 2,228 flagged (99.87 %), every run passes
 campaign_replay-3   27 of 27 flagged, passes
 =================== ========================================================
 
-No upset was lost to a rewrite, and between 1 and 4 reports per run were
+No upset was lost to a rewrite, and between 1 and 5 reports per run were
 lost to log overflow. Every run compared all 3,000 records, passed its ring,
 prefetch, key queue and interrupt checks, and found no changed record
-without a flag.
+without a flag. All 66 ring store upsets were logged and
+restored, so no ring entry carried the entry parity flag and the ring
+checker matched every entry.
 
 =============== ======= =========
 target          placed  flagged
 =============== ======= =========
 barcode         433     433
 pair            265     265
-context         270     270
-counter         314     314
+context         268     268
+counter         316     316
 store           122     122
 wbuf            106     103
 prefetch        80      80
@@ -636,13 +637,16 @@ flag or event without bit 16 did not excuse a record, which failed campaign-3
 and campaign-8 on records in chunks that a response flag upset had marked.
 
 An earlier draw of the same folders, made before the manager queue rows
-took their third copy, met one case that needs two upsets. A write buffer
-upset changed a data byte of a record, and the block logged it and posted
-the burst's data parity event, which was the only flag of the chunk because
-the chunk's completion came after the failed burst. A second upset hit that
-event's row in the ring entry store about 800 cycles later, so the event
-left with its entry parity flag and a changed address, and no trusted flag
-named the chunk. The folders of this tree do not meet that case.
+took their third copy and before the ring entry store rows took their check
+byte, met one case that needs two upsets. A write buffer upset changed a
+data byte of a record, and the block logged it and posted the burst's data
+parity event, which was the only flag of the chunk because the chunk's
+completion came after the failed burst. A second upset hit that event's row
+in the ring entry store about 800 cycles later, so the event left with its
+entry parity flag and a changed address, and no trusted flag named the
+chunk. The check byte now restores such a row, and the event leaves
+correct. Only a third upset, in another byte of the same row before it is
+read, would leave the chunk without a trusted flag.
 
 The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
 to ``9k`` with the data byte in the low 8 bits and its odd parity in the top
@@ -687,9 +691,9 @@ test-act       mdk_act against a NumPy model of the rewrite, with key
 test-ctx       mdk_ctx and mdk_cnt against a bench model of chunk packing
                and counters
 test-axw       mdk_axw and its bench's host memory model
-test-rng       mdk_rng with the manager, and alone (``tb_rng``) with
-               stored entries upset in the macro model, each flag and
-               error log report checked
+test-rng       mdk_rng with the manager, and alone (``tb_rng``) with one
+               or two bits of stored entries upset in the macro model,
+               each restored entry, flag and error log report checked
 test-csr       mdk_csr access rules and error log
 ============== ===============================================================
 
