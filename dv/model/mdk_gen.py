@@ -8,18 +8,20 @@ import numpy as np
 
 from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, SPACE_ENTRIES,
                        TEMPLATE, UMI, UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile,
-                       RunConfig, SpaceSaving, pair_key, with_phase)
+                       RunConfig, SpaceSaving, index_reads, pair_key, record_body,
+                       split_records, with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
-from mdk_tables import (BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, half_lengths,
-                        pack_bases)
+from mdk_tables import (BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, buckets_read,
+                        half_lengths, pack_bases)
 
 KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "freering",
          "rings", "reset", "throughput12", "throughput4", "throughput32", "throughput_mix",
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
-         "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide")
+         "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
+         "sweep_meet", "idle_meet", "run_stop", "window_meet")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -41,6 +43,7 @@ REG_ID = 0x000
 REG_BUILD = 0x004
 REG_CTRL = 0x008
 REG_STATUS = 0x00C
+REG_CMD = 0x010
 REG_CHUNK_SIZE = 0x014
 REG_UNDET_PROFILE = 0x018
 REG_ADAPTER_SEL = 0x01C
@@ -59,6 +62,7 @@ REG_TBL_INDEX = 0x204
 REG_TBL_CMD = 0x208
 REG_TBL_STATUS = 0x20C
 REG_TBL_DATA0 = 0x220
+REG_RING_SIZE = 0x008
 ID_VALUE = 0x4D444B01
 UNMAPPED = 0x034
 
@@ -225,6 +229,8 @@ class Scenario:
         self.pool_chunk_bytes = None
         self.restructures = []
         self.block_class = Block
+        self.csr_prefix = []
+        self.scripts = {}
 
     # configuration
 
@@ -384,7 +390,10 @@ def write_test(scenario, out):
     block = scenario.block
     config = scenario.config
     os.makedirs(out, exist_ok=True)
-    write_lines(os.path.join(out, "csr.txt"), csr_script(config, scenario.loads, scenario.checks))
+    write_lines(os.path.join(out, "csr.txt"),
+                scenario.csr_prefix + csr_script(config, scenario.loads, scenario.checks))
+    for name, lines in scenario.scripts.items():
+        write_lines(os.path.join(out, name), lines)
     write_lines(os.path.join(out, "free.txt"), ["%016x" % entry for entry in scenario.free_entries])
     write_lines(os.path.join(out, "stim.txt"),
                 ("%d %08x %s" % (beat.last, beat.keep, beat.data[::-1].hex())
@@ -626,6 +635,7 @@ def kind_chunks(scenario, chunk_kib):
             plans = [ReadPlan(adapter_start=int(rng.integers(0, 476)) if rng.random() < 0.4
                               else None) for _ in range(2)]
             scenario.mixed_record({"exact": 1.0}, plans, pair=pairs[int(rng.integers(len(pairs)))])
+    scenario.extra_run["close_meet"] = config.chunk_bytes
 
 
 def kind_mixed(scenario, records, structure=None):
@@ -949,6 +959,7 @@ def kind_ring_full(scenario):
         sample_record(scenario, by_sample, samples[number % 4])
     scenario.check_error_log = True
     scenario.run.update(cpl_cons_delay=20000, wlat_max=200)
+    scenario.extra_run["cpl_full_events"] = 1
 
 
 def kind_write_error(scenario):
@@ -1456,6 +1467,169 @@ def kind_drain(scenario):
         raise ValueError("a context reached half range")
 
 
+# requests that meet at the register port
+
+STATUS_SWEEP_DONE = 1
+STATUS_IDLE = 2
+CMD_DRAIN = 1
+CMD_FLUSH = 2
+TBL_READ = 1
+TBL_WRITE = 2
+PAIR_TABLE = 4
+
+
+def kind_sweep_meet(scenario):
+    # The smoke folder, with window, run and command writes and register reads
+    # placed before the sweeps end. STATUS reads 0 after them, so every one of
+    # them met the sweeps.
+    kind_smoke(scenario)
+    scenario.place_tables()
+    table, bucket, _ = table_loads(scenario.barcodes, scenario.pairs)[0]
+    config = scenario.config
+    scenario.csr_prefix = [
+        "# window, run and commands while the sweeps run",
+        "W %03x %08x" % (REG_TBL_SEL, table),
+        "W %03x %08x" % (REG_TBL_INDEX, bucket),
+        "E %03x %08x" % (REG_TBL_CMD, TBL_READ),
+        "E %03x %08x" % (REG_CTRL, 1),
+        "E %03x %08x" % (REG_CMD, CMD_DRAIN),
+        "E %03x %08x" % (REG_UNDET_PROFILE, (config.undet_profile + 5) & 15),
+        "E %03x %08x" % (REG_CHUNK_SIZE, 1),
+        "R %03x %08x" % (REG_CTRL, 0),
+        "R %03x %08x" % (REG_UNDET_PROFILE, 0),
+        "R %03x %08x" % (REG_CHUNK_SIZE, 0),
+        "R %03x %08x" % (REG_TBL_SEL, table),
+        "R %03x %08x" % (REG_TBL_INDEX, bucket),
+        "R %03x %08x" % (REG_TBL_STATUS, 0),
+        "R %03x %08x" % (REG_STATUS, 0)]
+
+
+def ring_registers(config):
+    return ((REG_CPL_RING, config.cpl_base, config.cpl_log2, 0x20),
+            (REG_EVT_RING, config.evt_base, config.evt_log2, 0x10),
+            (REG_FREE_RING, config.free_base, config.free_log2, 0x8))
+
+
+def refused_and_kept(offset, value, kept):
+    return ["E %03x %08x" % (offset, value), "R %03x %08x" % (offset, kept)]
+
+
+def kind_idle_meet(scenario):
+    # Record 12 is the first of a fifth sample, and the host holds back the free
+    # ring after the four chunks that the records before it open, so it waits
+    # for a chunk. RUN is cleared while it waits: the block is then not idle,
+    # and the window write, the flush and the idle and quiescent classes are
+    # refused. Once the chunk comes, the block is idle with chunks open and
+    # the quiescent class is still refused.
+    samples, by_sample = fault_samples(scenario, 6)
+    scenario.place_tables()
+    for number in range(12):
+        sample_record(scenario, by_sample, samples[number % 4])
+    waiting = scenario.record_count
+    before = len(scenario.beats)
+    sample_record(scenario, by_sample, samples[4])
+    for number in range(30):
+        sample_record(scenario, by_sample, samples[number % 6])
+    block = scenario.simulate()
+    earlier = Block(scenario.config, scenario.barcodes, scenario.pairs, scenario.free_entries)
+    earlier.run(scenario.beats[:before])
+    opened = earlier.delivery.next_free
+    chunk_mask = ~(scenario.config.chunk_bytes - 1)
+    earlier_chunks = {record.address & chunk_mask for record in earlier.records}
+    if block.records[waiting].address & chunk_mask in earlier_chunks:
+        raise ValueError("the waiting record must need a chunk of its own")
+
+    config = scenario.config
+    table, bucket, words = table_loads(scenario.barcodes, scenario.pairs)[0]
+    bucket_bits = (scenario.build.pair_bucket_bits if table == PAIR_TABLE
+                   else scenario.build.barcode_bucket_bits)
+    code = CHUNK_CODES[config.chunk_kib]
+    stalled = ["W %03x %08x" % (REG_CTRL, 0),
+               "# a record waits for a chunk with RUN clear, so the block is not idle",
+               "R %03x %08x" % (REG_STATUS, STATUS_SWEEP_DONE),
+               "W %03x %08x" % (REG_TBL_SEL, table),
+               "W %03x %08x" % (REG_TBL_INDEX, bucket),
+               "W %03x %08x" % (REG_TBL_DATA0, words[0] ^ 0x5A5A5A5),
+               "E %03x %08x" % (REG_TBL_CMD, TBL_WRITE),
+               "E %03x %08x" % (REG_CMD, CMD_FLUSH)]
+    stalled += refused_and_kept(REG_UNDET_PROFILE, (config.undet_profile + 1) & 15,
+                                config.undet_profile)
+    stalled += refused_and_kept(REG_CHUNK_SIZE, (code + 1) % 3, code)
+    for offset, base, log2_size, step in ring_registers(config):
+        stalled += refused_and_kept(offset, (base + step) & 0xFFFFFFFF, base & 0xFFFFFFFF)
+        stalled += refused_and_kept(offset + REG_RING_SIZE, log2_size % 15 + 1, log2_size)
+    stalled += ["R %03x %08x" % (REG_TBL_STATUS, 0),
+                "R %03x %08x" % (REG_STATUS, STATUS_SWEEP_DONE)]
+
+    idle = STATUS_SWEEP_DONE | STATUS_IDLE
+    opened_lines = ["# idle with chunks open, so not quiescent",
+                    "P %03x %x %x" % (REG_STATUS, STATUS_IDLE, STATUS_IDLE),
+                    "R %03x %08x" % (REG_STATUS, idle)]
+    opened_lines += refused_and_kept(REG_CHUNK_SIZE, (code + 2) % 3, code)
+    for offset, base, log2_size, step in ring_registers(config):
+        opened_lines += refused_and_kept(offset, (base + 2 * step) & 0xFFFFFFFF,
+                                         base & 0xFFFFFFFF)
+        opened_lines += refused_and_kept(offset + REG_RING_SIZE, (log2_size + 1) % 15 + 1,
+                                         log2_size)
+    opened_lines.append("R %03x %08x" % (REG_STATUS, idle))
+    opened_lines.append("# the refused window write left the bucket as stored")
+    opened_lines += window_read(table, bucket, words)
+    opened_lines.append("# a window write while idle, with the bucket's own words")
+    opened_lines += ["W %03x %08x" % (REG_TBL_DATA0 + 4 * slot, word)
+                     for slot, word in enumerate(words)]
+    opened_lines += ["W %03x %08x" % (REG_TBL_CMD, TBL_WRITE),
+                     "P %03x 1 0" % REG_TBL_STATUS]
+    opened_lines += window_read(table, bucket, words)
+
+    scenario.scripts = {"meet_stalled.txt": stalled, "meet_idle.txt": opened_lines}
+    scenario.extra_run.update(free_hold=opened, hold_records=waiting + 1, meet_table=table,
+                              meet_bucket=bucket,
+                              meet_other_bucket=(bucket + 1) % (1 << bucket_bits))
+    scenario.extra_run.update(("meet_word%d" % slot, word) for slot, word in enumerate(words))
+
+
+def kind_run_stop(scenario):
+    # RUN is cleared three times while a 32-beat record is part way through
+    # the stream port. Even seeds add stream gaps and host backpressure.
+    rng = scenario.rng
+    scenario.configure(full_beat_structure(32))
+    samples, by_sample = turn_samples(scenario, 4)
+    for number in range(48):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    stops = (5, 17, 30)
+    scenario.extra_run["run_stops"] = len(stops)
+    for number, record in enumerate(stops):
+        scenario.extra_run.update({"run_stop%d_record" % number: record,
+                                   "run_stop%d_beat" % number: int(rng.integers(1, 5))})
+    if scenario.seed % 2 == 0:
+        scenario.run.update(gap_pct=30, ready_pct=70, wlat_max=300)
+
+
+def kind_window_meet(scenario):
+    # Every record carries one barcode pair, so every lookup reads the same
+    # buckets, and the bench reads one of them through the window while
+    # 4-beat records stream back to back.
+    scenario.configure(SPACE_SHAPE, chunk_kib=64)
+    samples, by_sample = turn_samples(scenario, 1)
+    pair = by_sample[samples[0]][0]
+    for _ in range(800):
+        scenario.mixed_record({"exact": 1.0}, pair=pair)
+    scenario.place_tables()
+    body = record_body(scenario.config, next(split_records(scenario.beats[:4])))
+    touched = buckets_read(scenario.barcodes, index_reads(scenario.config, body))
+    words = scenario.barcodes.words()[0]
+    bucket = next(bucket for table, bucket in sorted(touched)
+                  if table == 0 and any(words[bucket]))
+    scenario.extra_run.update(window_meet=1, meet_table=0, meet_bucket=bucket,
+                              acceptance_floor=WINDOW_MEET_FLOOR)
+    scenario.extra_run.update(("meet_word%d" % slot, word)
+                              for slot, word in enumerate(words[bucket]))
+
+
+# the lookup is not delayed by window reads, so the port keeps its full rate
+WINDOW_MEET_FLOOR = 99
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -1540,6 +1714,14 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_throughput(scenario, full_beat_structure(32), 6000)
     elif kind == "throughput_mix":
         kind_throughput_mix(scenario, 16, 8000)
+    elif kind == "sweep_meet":
+        kind_sweep_meet(scenario)
+    elif kind == "idle_meet":
+        kind_idle_meet(scenario)
+    elif kind == "run_stop":
+        kind_run_stop(scenario)
+    elif kind == "window_meet":
+        kind_window_meet(scenario)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:

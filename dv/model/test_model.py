@@ -569,6 +569,30 @@ class GeneratorTest(unittest.TestCase):
             self.assertEqual(scrub_log[0][2], "0")
             self.assertEqual(record_log[-1], scrub_log[-1])
 
+    def test_sweep_meet_script_runs_before_the_sweeps(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("sweep_meet", 1, FULL, folder)
+            with open(os.path.join(folder, "csr.txt")) as handle:
+                lines = handle.read().splitlines()
+            poll = lines.index("P 00c 1 1")
+            early = lines[:poll]
+            self.assertIn("E 208 00000001", early)
+            self.assertIn("E 008 00000001", early)
+            self.assertEqual(early[-1], "R 00c 00000000")
+
+    def test_idle_meet_holds_the_waiting_record_chunk(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("idle_meet", 1, FULL, folder)
+            with open(os.path.join(folder, "run.txt")) as handle:
+                run = dict(line.split() for line in handle if not line.startswith("#"))
+            with open(os.path.join(folder, "free.txt")) as handle:
+                entries = len(handle.read().split())
+            self.assertLess(int(run["free_hold"], 16), entries)
+            for name in ("meet_stalled.txt", "meet_idle.txt"):
+                with open(os.path.join(folder, name)) as handle:
+                    lines = handle.read().splitlines()
+                self.assertTrue(any(line.startswith("E ") for line in lines), name)
+
     def test_space_upset_logs_window_then_hit(self):
         with tempfile.TemporaryDirectory() as folder:
             mdk_gen.generate_kind("space_upset", 1, FULL, folder)

@@ -21,6 +21,7 @@ end
 task automatic drain_in_traffic(input int after_records);
   int beats_before;
   longint started;
+  int commits_in_drain;
 
   fork
     begin
@@ -32,11 +33,13 @@ task automatic drain_in_traffic(input int after_records);
       stall_watch = 1'b1;
       u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_DRAIN);
       drains_issued++;
-      drain_wait();
+      drain_wait(commits_in_drain);
       stall_watch = 1'b0;
-      $display("drain %0d after %0d records: %0d cycles, %0d beats taken, longest stall %0d",
+      $display("drain %0d after %0d records: %0d cycles, %0d beats taken, longest stall %0d, %0d records committed while it ran",
                drains_issued, after_records, cycle - started, u_stream.beats_sent - beats_before,
-               stall_longest);
+               stall_longest, commits_in_drain);
+      if (commits_in_drain == 0)
+        difference($sformatf("drain %0d: no record committed while the drain ran", drains_issued));
       if (stall_longest >= longint'(u_host.cons_delay))
         difference($sformatf("drain %0d: the stream stalled %0d cycles while the drain ran",
                              drains_issued, stall_longest));
@@ -45,16 +48,40 @@ task automatic drain_in_traffic(input int after_records);
 endtask
 
 // Polls leave gaps, so that the host's consumer index writes get the bus.
-task automatic drain_wait();
+// The commit count is read before each STATUS read, so a count that has grown
+// since the command, followed by a busy drain, shows records committed while
+// the drain ran.
+task automatic drain_wait(output int commits);
   logic [31:0] status;
+  int first;
+  int count;
 
   fork
     begin
+      committed_records(first);
+      commits = 0;
       forever begin
+        committed_records(count);
         u_regs.read(MDK_REG_STATUS, status);
         if (!status[MDK_ST_DRAIN_BUSY]) break;
+        commits = count - first;
         repeat (20) @(posedge clk);
       end
+    end
+  join
+endtask
+
+task automatic committed_records(output int count);
+  logic [31:0] delivered;
+  logic [31:0] dropped;
+  logic [31:0] quarantined;
+
+  fork
+    begin
+      u_regs.read(MDK_REG_DELIVERED, delivered);
+      u_regs.read(MDK_REG_DROPPED, dropped);
+      u_regs.read(MDK_REG_QUARANTINED, quarantined);
+      count = int'(delivered + dropped + quarantined);
     end
   join
 endtask

@@ -6,6 +6,7 @@ logic [127:0] expect_evt[$];
 int expect_rows[int][6];
 longint expect_global[string];
 longint expect_misc[string];
+int expect_open[logic [47:0]];
 logic [47:0] expect_errlog[$];
 logic [47:0] expect_exempt[$];
 
@@ -157,13 +158,21 @@ task automatic load_expectations(input string dir);
       expect_misc.delete();
       expect_errlog.delete();
       expect_exempt.delete();
+      expect_open.delete();
       file = $fopen({dir, "/expect_misc.txt"}, "r");
       if (file == 0) $fatal(1, "cannot open %s/expect_misc.txt", dir);
       while ($fgets(line, file) > 0) begin
         if (line.len() < 2 || line.getc(0) == "#") continue;
         if (line.getc(line.len() - 1) == "\n") line = line.substr(0, line.len() - 2);
         void'(split_word(line, name, value));
-        if (name == "open") continue;
+        if (name == "open") begin
+          int context_number;
+          logic [47:0] chunk;
+          if ($sscanf(value, "%h %h", context_number, chunk) != 2)
+            $fatal(1, "%s/expect_misc.txt: bad line %s", dir, line);
+          expect_open[chunk] = context_number;
+          continue;
+        end
         if (name == "exempt") begin
           void'($sscanf(value, "%h", number));
           expect_exempt.push_back(48'(number));

@@ -492,6 +492,15 @@ module mdk_tb_host (
     return entry[31] == phase;
   endfunction
 
+  // entries written and not yet taken, up to the ring size
+  function automatic int new_entries(input int ring);
+    int count;
+    count = 0;
+    while (count < (1 << ring_log2[ring]) && entry_new(ring, ring_cons[ring] + 16'(count)))
+      count++;
+    return count;
+  endfunction
+
   task automatic take_entries(input int ring);
     while (entry_new(ring, ring_cons[ring])) begin
       logic [47:0] addr;

@@ -139,6 +139,19 @@ module mdk_tb_regs (
     join
   endtask
 
+  // the response is the caller's to check
+  task automatic write_response(input logic [15:0] addr, input logic [31:0] data,
+                                output logic [1:0] resp);
+    fork
+      begin
+        acquire();
+        write_raw(addr, data, resp);
+        release_bus();
+        if (resp == RESP_OKAY) written[addr] = data;
+      end
+    join
+  endtask
+
   task automatic read(input logic [15:0] addr, output logic [31:0] data);
     logic [1:0] resp;
 

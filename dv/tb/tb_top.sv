@@ -206,6 +206,7 @@ module tb_top;
   `include "mdk_tb_drain.svh"
   `include "mdk_tb_protocol.svh"
   `include "mdk_tb_directed.svh"
+  `include "mdk_tb_meet.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -603,6 +604,7 @@ module tb_top;
         u_stream.load({dir, "/stim.txt"});
         u_stream.gap_pct = int'(run_value("gap_pct", 0));
         load_expectations(dir);
+        load_chunk_owners();
         load_space_states(dir);
         restart_throughput();
         u_host.watch_on = 1'b1;
@@ -614,6 +616,8 @@ module tb_top;
         initial_prod = free_entries;
         if (refill_after >= 0) initial_prod = free_entries - int'(run_value("refill_entries", 0));
         if (run_text.exists("free_trickle")) initial_prod = 0;
+        if (run_text.exists("free_hold")) initial_prod = int'(run_value("free_hold", 0));
+        free_total = free_entries;
         u_regs.write(REG_FREE_PROD, 32'(initial_prod));
         if (run_text.exists("free_trickle")) begin
           fork
@@ -640,6 +644,16 @@ module tb_top;
         if (run_text.exists("beat_upsets")) begin
           fork
             beat_upsets();
+          join_none
+        end
+        if (run_text.exists("run_stops")) begin
+          fork
+            run_stops();
+          join_none
+        end
+        if (run_text.exists("window_meet")) begin
+          fork
+            window_meet();
           join_none
         end
         restructure_pauses();
@@ -683,7 +697,8 @@ module tb_top;
         if (run_text.exists("read_error")) resume_after_read_error();
         if (run_text.exists("drain_first")) drains_in_traffic();
         if (u_host.cpl_err_count != 0) resume_ring_errors();
-        while (!u_stream.done()) @(posedge clk);
+        if (run_text.exists("free_hold")) idle_meet(dir);
+        while (!u_stream.done() || window_meet_running || run_stopped) @(posedge clk);
         u_stream.playing = 1'b0;
         stop_space_watch();
         meet_select(dir);
@@ -714,6 +729,7 @@ module tb_top;
         compare_counters();
         compare_error_log();
         if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
+        check_meets();
         if (space_checked(dir)) begin
           compare_space_table(space_epoch, "at the end");
           $display("%s: compared the space-saving table, %0d reads under traffic", dir,
