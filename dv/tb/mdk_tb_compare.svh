@@ -1,5 +1,3 @@
-// end-of-test comparisons against the model, included in tb_top
-
 int errors = 0;
 
 function automatic void difference(input string text);
@@ -211,7 +209,7 @@ task automatic compare_error_log();
     end
     if (!found)
       difference($sformatf("error log entry %0d: source %0d index %03h sequence %0d not expected",
-                           number, entry[3:0], entry[31:16], sequence_number[15:0]));
+                           number, entry[4:0], entry[31:16], sequence_number[15:0]));
   end
   u_regs.read(MDK_REG_ERRLOG_STATUS, status);
   if (status[4:0] != 0)

@@ -1,6 +1,3 @@
-// directed cases on free-ring reads, the tracker scrub, a context scrub
-// finding that meets a record, and a space-saving entry upset, included in tb_top
-
 localparam int MEET_TOLERANCE = 16;
 localparam int CONTEXT_PASS = 16384;
 localparam int TRACKER_BIT = 5;

@@ -1,5 +1,3 @@
-// drains under traffic, included in tb_top
-
 localparam int EVT_TYPE_COUNTERS = 1;
 localparam int EVT_TYPE_DRAIN_DONE = 3;
 

@@ -1,5 +1,3 @@
-// test folder readers, included in tb_top
-
 string run_text[string];
 logic [127:0] expect_cpl[$];
 logic [127:0] expect_evt[$];

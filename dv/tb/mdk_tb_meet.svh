@@ -1,5 +1,3 @@
-// requests that meet on one resource, included in tb_top
-
 localparam int RECORD_END_LIMIT = 5000;
 localparam int STOPPED_CYCLES = 500;
 localparam int BUSY_ATTEMPTS = 16;

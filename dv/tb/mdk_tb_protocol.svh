@@ -1,5 +1,3 @@
-// completion-ring write errors and the burst tracker reserve, included in tb_top
-
 // A limit of 0 waits until the watchdog ends the test.
 task automatic wait_status(input int status_bit, input bit value, input longint limit,
                            output bit seen);

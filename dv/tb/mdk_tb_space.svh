@@ -1,5 +1,3 @@
-// space-saving table through the table window, included in tb_top
-
 localparam int SPACE_ENTRIES = 64;
 
 // states of each entry per clear epoch, window words 0 to 2
