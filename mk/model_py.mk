@@ -5,16 +5,16 @@ MODEL_SEED ?= 1
 MODEL_PY_BUILD ?= full
 MODEL_DIR := $(BUILD)/model-py
 MODEL_TESTS := $(BUILD)/tests
-MODEL_KINDS := smoke match actions chunks backpressure malformed freering rings reset \
-	throughput12 throughput4 throughput32 throughput_mix prefetch_upset context_upset \
-	counter_upset flush bucket_upset ring_full write_error space_saving \
-	drain ring_retry ring_taken tracker_full ring_offset
+# every kind of the top-level and scrub run lists, which later files set
+MODEL_KINDS = $(sort $(foreach run,$(TOP_RUNS) $(THROUGHPUT_RUNS) $(SCRUB_RUNS), \
+	$(firstword $(subst :, ,$(run)))))
 
 UNIT_TESTS += test-model
 
 .PHONY: test-model
 
-test-model: $(foreach kind,$(MODEL_KINDS),$(MODEL_TESTS)/$(kind)/run.txt)
+# second expansion, so that the run lists are read first
+test-model: $$(foreach kind,$$(MODEL_KINDS),$(MODEL_TESTS)/$$(kind)/run.txt)
 	mkdir -p $(MODEL_DIR)
 	$(MODEL_PY) -m unittest -v test_model > $(MODEL_DIR)/self_test.log 2>&1 || \
 		{ tail -n 40 $(MODEL_DIR)/self_test.log; exit 1; }
