@@ -45,7 +45,7 @@ task automatic run_stops();
   for (int number = 0; number < count; number++) begin
     int record;
     int beat;
-    longint waited;
+    int waited;
     record = int'(run_value($sformatf("run_stop%0d_record", number), 0));
     beat = int'(run_value($sformatf("run_stop%0d_beat", number), 0));
     do @(negedge clk);
@@ -87,7 +87,8 @@ task automatic run_stops();
 endtask
 
 // A record waits for a chunk while RUN is cleared, and the block is not idle.
-// The scripts check the refusals and bracket them with STATUS reads.
+// The scripts check the refusals and bracket them with STATUS reads. The
+// window busy attempts run idle and then with records streaming.
 task automatic idle_meet(input string dir);
   fork
     begin
@@ -96,32 +97,38 @@ task automatic idle_meet(input string dir);
       u_regs.play({dir, "/meet_stalled.txt"});
       u_regs.write(REG_FREE_PROD, 32'(free_total));
       u_regs.play({dir, "/meet_idle.txt"});
-      window_busy_meet();
+      window_busy_meet(BUSY_ATTEMPTS);
       u_regs.write(MDK_REG_CTRL, 32'd1);
+      window_busy_meet(BUSY_ATTEMPTS);
+      $display("window busy: %0d of %0d writes met a running read command", window_busy_met,
+               2 * BUSY_ATTEMPTS);
+      if (window_busy_met == 0) difference("window busy: no register write met a running read");
     end
   join
 endtask
 
 // window registers and commands while the window is busy
-// The TBL_STATUS read after the write shows whether the read command was still
-// running, and only then is the write known to have met it.
-task automatic window_busy_meet();
+// Each write follows a read command as closely as the port allows, and a
+// TBL_STATUS read is presented only once the write is taken. A busy status
+// then shows that the write met the running read.
+int window_busy_met = 0;
+
+task automatic window_busy_meet(input int attempts);
   logic [15:0] table_sel;
   logic [15:0] bucket;
   logic [15:0] addr;
   logic [31:0] data;
   logic [31:0] status;
+  logic [1:0] command_resp;
   logic [1:0] resp;
-  int met;
 
   fork
     begin
       table_sel = 16'(run_value("meet_table", 0));
       bucket = 16'(run_value("meet_bucket", 0));
-      met = 0;
       u_regs.write(MDK_REG_TBL_SEL, 32'(table_sel));
       u_regs.write(MDK_REG_TBL_INDEX, 32'(bucket));
-      for (int attempt = 0; attempt < BUSY_ATTEMPTS; attempt++) begin
+      for (int attempt = 0; attempt < attempts; attempt++) begin
         case (attempt % 4)
           0: begin
             addr = MDK_REG_TBL_INDEX;
@@ -140,12 +147,15 @@ task automatic window_busy_meet();
             data = ~32'(run_value("meet_word0", 0));
           end
         endcase
-        u_regs.write(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ));
-        u_regs.write_response(addr, data, resp);
-        u_regs.read(MDK_REG_TBL_STATUS, status);
+        u_regs.write_pair(MDK_REG_TBL_CMD, 32'(MDK_TBL_CMD_READ), addr, data, MDK_REG_TBL_STATUS,
+                          command_resp, resp, status);
+        if (command_resp != 2'b00)
+          difference($sformatf("window busy: read command got response %0d", command_resp));
         u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
-        if (status[0]) begin
-          met++;
+
+        // A second read command that was taken keeps the window busy itself.
+        if (status[0] && !(addr == MDK_REG_TBL_CMD && resp == 2'b00)) begin
+          window_busy_met++;
           if (resp != 2'b10)
             difference($sformatf("window busy: write %03h = %08h got response %0d, expected SLVERR",
                                  addr, data, resp));
@@ -159,8 +169,6 @@ task automatic window_busy_meet();
           u_regs.write(MDK_REG_TBL_INDEX, 32'(bucket));
         end
       end
-      $display("window busy: %0d of %0d writes met a running read command", met, BUSY_ATTEMPTS);
-      if (met == 0) difference("window busy: no register write met a running read command");
     end
   join
 endtask
@@ -244,7 +252,7 @@ always @(negedge clk) begin
     end
     if (m_axi_awvalid && m_axi_awready && u_host.in_ring(m_axi_awaddr) &&
         !u_host.in_cpl_ring(m_axi_awaddr) && cpl_full_since >= 0 &&
-        cycle - cpl_full_since > longint'(u_host.wlat_max + FULL_RING_MARGIN))
+        cycle - cpl_full_since > longint'(u_host.wlat_max) + longint'(FULL_RING_MARGIN))
       full_ring_events++;
   end
 end

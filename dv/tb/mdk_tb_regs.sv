@@ -139,15 +139,80 @@ module mdk_tb_regs (
     join
   endtask
 
-  // the response is the caller's to check
-  task automatic write_response(input logic [15:0] addr, input logic [31:0] data,
-                                output logic [1:0] resp);
+  // A write, a second write presented as soon as the first is taken, and a
+  // read presented once the second is taken. The read therefore samples the
+  // block after the second write took effect.
+  task automatic write_pair(input logic [15:0] first_addr, input logic [31:0] first_data,
+                            input logic [15:0] second_addr, input logic [31:0] second_data,
+                            input logic [15:0] read_addr, output logic [1:0] first_resp,
+                            output logic [1:0] second_resp, output logic [31:0] read_data);
+    int stage;
+    int responses;
+    bit address_done;
+    bit data_done;
+    bit read_done;
+
     fork
       begin
         acquire();
-        write_raw(addr, data, resp);
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr <= first_addr;
+        s_axil_wvalid <= 1'b1;
+        s_axil_wdata <= first_data;
+        s_axil_wstrb <= 4'hf;
+        s_axil_bready <= 1'b1;
+        stage = 0;
+        responses = 0;
+        address_done = 1'b0;
+        data_done = 1'b0;
+        read_done = 1'b0;
+        while (responses < 2 || !read_done) begin
+          @(posedge clk);
+
+          // handshakes
+          if (s_axil_awvalid && s_axil_awready) begin
+            address_done = 1'b1;
+            s_axil_awvalid <= 1'b0;
+          end
+          if (s_axil_wvalid && s_axil_wready) begin
+            data_done = 1'b1;
+            s_axil_wvalid <= 1'b0;
+          end
+          if (s_axil_bvalid && s_axil_bready) begin
+            if (responses == 0) first_resp = s_axil_bresp;
+            else second_resp = s_axil_bresp;
+            responses++;
+          end
+          if (s_axil_arvalid && s_axil_arready) begin
+            s_axil_arvalid <= 1'b0;
+            s_axil_rready <= 1'b1;
+          end
+          if (s_axil_rvalid && s_axil_rready) begin
+            read_data = s_axil_rdata;
+            read_done = 1'b1;
+            s_axil_rready <= 1'b0;
+          end
+
+          // next request
+          if (address_done && data_done && stage == 0) begin
+            s_axil_awvalid <= 1'b1;
+            s_axil_awaddr <= second_addr;
+            s_axil_wvalid <= 1'b1;
+            s_axil_wdata <= second_data;
+            address_done = 1'b0;
+            data_done = 1'b0;
+            stage = 1;
+          end else if (address_done && data_done && stage == 1) begin
+            s_axil_arvalid <= 1'b1;
+            s_axil_araddr <= read_addr;
+            stage = 2;
+          end
+        end
+        s_axil_bready <= 1'b0;
+        accesses += 3;
         release_bus();
-        if (resp == RESP_OKAY) written[addr] = data;
+        if (first_resp == RESP_OKAY) written[first_addr] = first_data;
+        if (second_resp == RESP_OKAY) written[second_addr] = second_data;
       end
     join
   endtask
