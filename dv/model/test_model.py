@@ -574,8 +574,7 @@ class GeneratorTest(unittest.TestCase):
             mdk_gen.generate_kind("sweep_meet", 1, FULL, folder)
             with open(os.path.join(folder, "csr.txt")) as handle:
                 lines = handle.read().splitlines()
-            poll = lines.index("P 00c 1 1")
-            early = lines[:poll]
+            early = lines[:lines.index("# reset sweeps and identification")]
             self.assertIn("E 208 00000001", early)
             self.assertIn("E 008 00000001", early)
             self.assertEqual(early[-1], "R 00c 00000000")
