@@ -133,7 +133,9 @@ actions          profiles and fail actions, cut and mask, adapters starting
                  in the last bases of a beat and of the final beat
 chunks           16 and 64 KiB chunks, records across 4 KiB, back-to-back
                  records to one sample while its chunk closes, exactly full
-                 chunks
+                 chunks. The run fails unless some burst goes into a
+                 context's next chunk while a burst into its closed chunk
+                 still waits for its response
 backpressure     random ready, latencies up to 768 cycles, stream gaps
 malformed        bad magic, base count and keep, early and late tlast, mixed
                  with good records
@@ -158,7 +160,10 @@ space_saving     a skewed stream of undetermined records over more than 64
 drain            two drain commands while records flow, with a 2-entry event
                  ring that the host empties only every 2,000 cycles, so the
                  drains wait on a full ring. No context reaches half range,
-                 so every event comes from a drain
+                 so every event comes from a drain. Each drain fails unless
+                 the commit count (``DELIVERED``, ``DROPPED`` and
+                 ``QUARANTINED``) has grown since the command at a read
+                 that a busy ``STATUS`` read follows
 flush            chunk size refused while chunks are open, a chunk flush with
                  the free ring still ahead, its completions compared in the
                  specified order, and a second phase at the new chunk size
@@ -173,7 +178,10 @@ bucket_upset     an upset in one of two close barcodes: every record that
                  reads the bucket is quarantined and the bucket stays as
                  stored
 ring_full        a 2-entry completion ring left full while counter posts
-                 keep the event ring busy
+                 keep the event ring busy. The run fails unless an event-ring
+                 write goes out after the host has seen every completion
+                 slot filled and not taken them for longer than the slowest
+                 write response plus 64 cycles
 tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
                  records in 16 KiB chunks, so record bursts hold all 252
                  shared slots. Eight samples in turn close their chunks
@@ -235,6 +243,38 @@ parity_malformed one bit of an index byte of one malformed record and of a
                  stream pauses for one cycle after that beat, because the
                  released beat bus holds the forced value until ingress
                  loads the next beat
+sweep_meet       the smoke folder, whose register script starts before the
+                 sweeps end. ``TBL_CMD``, ``CTRL``, ``CMD`` and writes of the
+                 idle and quiescent classes get SLVERR and change nothing,
+                 the window staging registers and all reads are accepted,
+                 and ``STATUS`` still reads 0 after them
+idle_meet        the host holds the free ring back, so the first record of
+                 a fifth sample waits for a chunk, and ``RUN`` is cleared.
+                 A window write, a flush and writes of ``UNDET_PROFILE``,
+                 ``CHUNK_SIZE`` and every ring's base and size are refused
+                 and change nothing, between two ``STATUS`` reads that show
+                 the block not idle. With the chunk given, the block is idle
+                 with chunks open, the quiescent class is still refused, the
+                 bucket reads as stored and a window write of its own words
+                 is accepted. Then 32 window register writes and commands,
+                 half of them idle and half with records streaming, each
+                 follow a read command as closely as the port allows, with
+                 a ``TBL_STATUS`` read presented once the write is taken.
+                 Every write that this read shows to have met the running
+                 read must get SLVERR and leave the read's result. The run
+                 fails unless one did
+run_stop         ``RUN`` is cleared three times while a 32-beat record is
+                 part way through the stream port, and the write's response
+                 must come before that record's tlast. The rest of the
+                 record must be taken, and then no beat while the stream
+                 offers one, until 500 cycles after the block is idle. Seed
+                 2 adds stream gaps and host backpressure
+window_meet      800 back-to-back 4-beat records of one barcode pair, so
+                 every lookup reads the same buckets, and a window read of
+                 one of them every few cycles. Each read must return the
+                 bucket as stored, at least half of the reads must span the
+                 tlast of a record, and ingress acceptance must stay at 99
+                 percent or more
 throughput12     20,000 records of 2x151 template and 2x10 index bases over
                  4,096 samples, write responses after 200 to 768 cycles
 throughput4      20,000 records of 128 bytes
@@ -275,6 +315,44 @@ record of this kind needs an event-ring entry.
 throughput kind and fails below its target: 97 percent for ``throughput12``
 and ``throughput32``, and 95 percent for ``throughput4`` and
 ``throughput_mix``, whose blocks include 128-byte records.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The runs below drive the cases in which the specification states the outcome
+of two requests on one resource. Where the last column says so, the run also
+fails when the two requests did not meet.
+
+===================================== ======================= ===============
+requests                              runs                    meeting checked
+===================================== ======================= ===============
+table window write and a lookup       ``idle_meet``, and      yes
+                                      ``smoke`` and
+                                      ``actions`` with
+                                      ``RUN`` set
+table window read and a lookup        ``window_meet``         yes
+                                      ``scrub_meet``          no
+two records to one context while its  ``chunks``              yes
+chunk closes
+drain and a record update             ``drain``               yes
+flush and a record                    ``idle_meet``           yes
+host window read and the sweep        ``sweep_meet``          yes
+full completion ring and event writes ``ring_full``           yes
+``CHUNK_SIZE`` or ring geometry write ``idle_meet``           yes
+and open chunks                       ``flush``               no
+``RUN`` cleared in mid-record         ``run_stop``            yes
+window register or command while the  ``idle_meet``           yes
+window is busy
+lookup or window read and the scrub   ``scrub_meet``          no
+on one bucket
+record and context scrub on one entry ``context_meet``        yes
+space-saving update and a window read ``space_saving``        no
+or clear
+===================================== ======================= ===============
+
+No run makes a scrub step meet a context or counter row with a record or
+drain write pending, a counter scrub finding meet a record of its context, a
+drain meet the counter scrub, or a chunk flush meet the context scrub.
 
 Patrol scrub
 ------------
