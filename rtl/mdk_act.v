@@ -81,16 +81,16 @@ module mdk_act (
   localparam integer COPY_W = COPY_LANES * MDK_LANE_W;
   localparam integer KEY_ADDR_W = 6;
 
-  // Four records may sit between start and commit, which covers the
-  // start-to-commit latency of back-to-back 4-beat records.
+  // four records may sit between start and commit, which covers the
+  // start-to-commit latency of back-to-back 4-beat records
   localparam integer SLOTS = 4;
   localparam integer SLOT_W = 2;
   localparam integer PTR_W = SLOT_W + 1;
   localparam integer OCC_W = 9;
   localparam [PTR_W-1:0] SLOTS_FULL = SLOTS[PTR_W-1:0];
 
-  // Three copied headers cover the records between start and header write
-  // at full rate, so a fourth record waits for its start.
+  // three copied headers cover the records between start and header write
+  // at full rate, so a fourth record waits for its start
   localparam integer COPIES = 3;
   localparam [PTR_W-1:0] COPIES_FULL = COPIES[PTR_W-1:0];
 
@@ -250,8 +250,7 @@ module mdk_act (
   wire                    wb_hdr;
   wire                    wb_bad;
 
-  // slot storage
-  // slot words
+  // slot word fields
   localparam integer SLOT_ROW = 0;
   localparam integer SLOT_TO_UNDET = SLOT_ROW + MDK_WB_ROW_W;
   localparam integer SLOT_OUTCOME = SLOT_TO_UNDET + 1;
@@ -278,8 +277,7 @@ module mdk_act (
   wire [      SLOTS-1:0] slot_hdr_done;
   wire [      SLOTS-1:0] slot_out_perr;
 
-  // Only the beat count of the closing slot is read, and the header reads
-  // only the lengths, the byte count and the first row of its slot.
+  // partly read slot words
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_WORD_W-1:0] close_word;
   wire [SLOT_WORD_W-1:0] hdr_word;
@@ -446,7 +444,7 @@ module mdk_act (
   reg     [COPY_W-1:0] copy_head;
   integer              copy;
 
-  // read identifier and the two leading bytes of the input header
+  // read identifier and header bytes
   assign copy_word = {
     prs_rp_data[MDK_HDR_READ_ID*MDK_LANE_W+:MDK_HDR_READ_ID_BYTES*MDK_LANE_W],
     prs_rp_data[0+:2*MDK_LANE_W]
@@ -486,8 +484,8 @@ module mdk_act (
   endgenerate
 
   // statistics of the next header
-  // A header is written within three cycles of its statistics, and
-  // statistics come at least four cycles apart, so one set is held.
+  // a header is written within three cycles of its statistics, and
+  // statistics come at least four cycles apart, so one set is held
   reg st_held;
 
   always @(posedge clk or negedge rst_n) begin
@@ -522,7 +520,7 @@ module mdk_act (
     end
   end
 
-  // sequence numbers of records in flight, counted back from the last start
+  // in-flight sequence numbers
   wire [MDK_SEQ_W-1:0] start_seq;
   wire [   SLOT_W-1:0] wb_back;
   wire [    PTR_W-1:0] cmt_back;
@@ -545,8 +543,7 @@ module mdk_act (
   assign wb_seq   = start_seq - {{(MDK_SEQ_W - SLOT_W) {1'b0}}, wb_back};
   assign cmt_seq  = start_seq - {{(MDK_SEQ_W - PTR_W) {1'b0}}, cmt_back};
 
-  // Every template base in front of the delivered length is written, so the
-  // yield is the sum of the delivered lengths.
+  // delivered yield
   wire [MDK_POS_W-1:0] cmt_yield;
 
   assign cmt_yield = cmt_word[SLOT_TRIM0+:MDK_POS_W] + cmt_word[SLOT_TRIM1+:MDK_POS_W];
@@ -667,8 +664,8 @@ module mdk_act (
   );
 
   // error reports
-  // A bad key is reported in the first cycle without a write buffer report,
-  // and no commit loads while it waits, so neither report is lost.
+  // a bad key is reported in the first cycle without a write buffer report,
+  // and no commit loads while it waits, so neither report is lost
   reg                   key_report;
   wire [KEY_ADDR_W-1:0] key_report_row;
   wire [ MDK_SEQ_W-1:0] key_report_seq;

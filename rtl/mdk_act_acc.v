@@ -105,14 +105,14 @@ module mdk_act_acc (
   assign flush_later = body && act_eop_s1 && full && !rest_zero;
   assign emit = (body && full) || flush_now || flush_due;
 
-  // The lane stage rotates the next beat by the fill it will meet here.
+  // fill for the lane stage
   assign act_fill_next = flush_due ? {FILL_W{1'b0}} :
       !body ? fill :
       (act_eop_s1 && !flush_later) ? {FILL_W{1'b0}} : sum[FILL_W-1:0];
 
   // merge below the fill count
-  // A flush row pads above the fill count, and the partial row keeps its lanes
-  // below it unless the beat filled a whole row.
+  // a flush row pads above the fill count, and the partial row keeps its lanes
+  // below it unless the beat filled a whole row
   wire [MDK_BEAT_W-1:0] emit_data;
   wire [MDK_BEAT_W-1:0] part_next;
 
@@ -181,8 +181,8 @@ module mdk_act_acc (
   end
 
   // partial row and record sums
-  // The partial row is loaded every cycle. It is read only in the cycle after
-  // a body beat, because a record's body beats come without a gap.
+  // the partial row is loaded every cycle. it is read only in the cycle after
+  // a body beat, because a record's body beats come without a gap
   always @(posedge clk) begin
     part <= part_next;
   end
@@ -199,11 +199,10 @@ module mdk_act_acc (
   );
 
   // write port
-  // A ready header takes the port at once and a body row emitted in the same
-  // cycle waits one cycle in the skid row. Without it a header could wait a
-  // whole record behind body rows, holding its record's rows longer. A
-  // record's last row can still be in the skid when it closes, but its header
-  // is built a cycle later and cannot pass it.
+  // a ready header takes the port at once, and a body row emitted in the same
+  // cycle waits one cycle in the skid row, so a header never waits a whole
+  // record behind body rows. a record's last row can still be in the skid when
+  // it closes, but its header is built a cycle later and cannot pass it
   reg                     skid_valid;
   reg  [MDK_WB_ROW_W-1:0] skid_addr;
   reg  [  MDK_BEAT_W-1:0] skid_data;
@@ -221,15 +220,14 @@ module mdk_act_acc (
     end
   end
 
-  // The skid row is read only in the cycle after it is loaded.
   always @(posedge clk) begin
     skid_addr <= act_wptr[MDK_WB_ROW_W-1:0];
     skid_data <= emit_data;
     skid_slot <= rec_slot;
   end
 
-  // The port is driven straight from the skid, the header builder or the
-  // merge, because the write buffer registers it.
+  // the port is driven straight from the skid, the header builder or the
+  // merge, because the write buffer registers it
   wire take_header;
   wire take_merge;
 

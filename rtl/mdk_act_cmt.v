@@ -42,7 +42,7 @@ module mdk_act_cmt (
   input wire clk;
   input wire rst_n;
 
-  // oldest record with its header written and checked
+  // oldest checked record
   input wire act_cmt_ready;
   input wire [OUTB_W-1:0] act_cmt_pre;
   input wire [MDK_CTX_W-1:0] act_cmt_ctx_in;
@@ -81,8 +81,8 @@ module mdk_act_cmt (
   wire                   dropped;
   wire [     ROWS_W-1:0] rows;
 
-  // A parity error at the rewrite output or in the key overrides the outcome
-  // in the header.
+  // a parity error at the rewrite output or in the key overrides the outcome
+  // in the header
   assign quar = (act_cmt_pre[MDK_OUTCOME_W-1:0] == MDK_OUT_QUARANTINED) || act_cmt_out_perr ||
       act_cmt_key_perr;
   assign delivered = act_cmt_pre[MDK_OUTCOME_W-1:0] == MDK_OUT_DELIVERED;

@@ -51,7 +51,7 @@ module mdk_act_hdr (
   input wire clk;
   input wire rst_n;
 
-  // statistics and the fields of their record's slot
+  // statistics and slot fields
   input wire act_dec_valid;
   input wire act_dec_quar;
   input wire act_dec_st_perr;
@@ -88,8 +88,8 @@ module mdk_act_hdr (
   output wire [OUTB_W-1:0] act_pre_outcome;
   output wire act_pre_to_undet;
 
-  // The row is built from the slot ring while it waits for the write port.
-  // Its fields stay fixed until the record commits, which needs the row written.
+  // the row is built from the slot ring while it waits for the write port.
+  // its fields stay fixed until the record commits, which needs the row written
   assign act_hdr_wr_valid = act_hdr_ready;
   assign act_hdr_wr_addr = act_hdr_row;
   assign act_hdr_wr_slot = act_hdr_slot;
@@ -122,9 +122,9 @@ module mdk_act_hdr (
   };
 
   // held decision
-  // The outcome is decided when the statistics arrive, from the slot they
-  // belong to. One set is held and serves the next header, which keeps the
-  // slot select off the path to the write port.
+  // the outcome is decided when the statistics arrive, from the slot they
+  // belong to. one set is held and serves the next header, which keeps the
+  // slot select off the path to the write port
   wire [MDK_LANE_W-1:0] ctx_low_lane;
   wire [MDK_LANE_W-1:0] ctx_high_lane;
   wire [MDK_LANE_W-1:0] outcome_lane;

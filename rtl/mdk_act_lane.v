@@ -48,16 +48,16 @@ module mdk_act_lane (
   input wire prs_rp_eop;
   input wire [TAGS_W-1:0] prs_rp_tag;
 
-  // trim settings of the record that starts on the read pass
+  // trim settings at start
   input wire [MDK_POS_W-1:0] act_rp_trim0;
   input wire [MDK_POS_W-1:0] act_rp_trim1;
   input wire act_rp_mask;
 
-  // body offsets of the two template reads
+  // template read offsets
   input wire [MDK_POS_W-1:0] act_start0;
   input wire [MDK_POS_W-1:0] act_start1;
 
-  // row fill that the incoming beat meets in the accumulator
+  // accumulator row fill
   input wire [FILL_W-1:0] act_fill;
 
   // compacted beats
@@ -70,10 +70,10 @@ module mdk_act_lane (
   output reg [COUNT_W-1:0] act_q30_s1;
 
   // trim limits of the record
-  // A template lane is inside the trimmed length when its lane number is
+  // a template lane is inside the trimmed length when its lane number is
   // below the read's limit, which is the trimmed length plus the segment
-  // start less the body offset of the beat. The limit steps down by a beat
-  // at every body beat and may go negative.
+  // start less the body offset of the beat. the limit steps down by a beat
+  // at every body beat and may go negative
   wire [  LIMIT_W-1:0] limit0;
   wire [  LIMIT_W-1:0] limit1;
   wire                 cur_mask;
@@ -150,7 +150,7 @@ module mdk_act_lane (
   assign delivered_in = class_delivered & {MDK_LANES{prs_rp_valid}};
   assign q30_in = class_q30 & delivered_in;
 
-  // kept lanes up to and including each lane, within its group of eight
+  // kept lanes per group of eight
   wire [2*MDK_LANES-1:0] prefix1;
   wire [3*MDK_LANES-1:0] prefix2;
   wire [  PREFIX3_W-1:0] prefix3;
@@ -178,7 +178,7 @@ module mdk_act_lane (
     end
   endgenerate
 
-  // Q30 counts per group of eight lanes
+  // Q30 counts per group
   wire [GROUPS_W-1:0] q30_group;
 
   genvar group;
@@ -202,7 +202,7 @@ module mdk_act_lane (
     end
   endfunction
 
-  // Each group starts at the fill plus the kept lanes of the groups below it.
+  // group base positions
   wire [      GROUPS_W-1:0] group_kept;
   wire [GROUPS*SHIFT_W-1:0] group_base;
   wire [       SHIFT_W-1:0] pair_kept;
@@ -226,8 +226,7 @@ module mdk_act_lane (
   assign kept_calc = sum4(group_kept);
   assign q30_calc = sum4(q30_group);
 
-  // Destination of every kept lane: its rank among the kept lanes, rotated
-  // up by the row fill.
+  // kept lane destinations
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_dest
       localparam integer GROUP = lane / GROUP_LANES;
@@ -249,10 +248,10 @@ module mdk_act_lane (
     end
   endfunction
 
-  // Compaction and rotation in one inverse butterfly. Level b sets bit b of a
-  // lane's position to bit b of its destination. A rotated compaction never
+  // compaction and rotation in one inverse butterfly. level b sets bit b of a
+  // lane's position to bit b of its destination. a rotated compaction never
   // puts two lanes on one position at any level when the levels go low bit
-  // first.
+  // first
   wire [ MDK_LANES-1:0] net_valid[0:SHIFT_W];
   wire [MDK_BEAT_W-1:0] net_data [0:SHIFT_W];
   wire [  SHIFTS_W-1:0] net_dest [0:SHIFT_W];

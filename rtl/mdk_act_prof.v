@@ -175,7 +175,7 @@ module mdk_act_prof (
 
   assign {head_k, head_minlen, head_mask, head_action} = head_settings;
 
-  // A record quarantined at start keeps every base.
+  // a record quarantined at start keeps every base
   assign head_quar = head_pair_perr || head_adp_perr;
   assign head_trim0 = !cfg_present[0] ? {MDK_POS_W{1'b0}} :
       head_quar ? cfg_len0 : head_len[0+:MDK_POS_W];
@@ -183,12 +183,12 @@ module mdk_act_prof (
       head_quar ? cfg_len1 : head_len[MDK_POS_W+:MDK_POS_W];
   assign head_trimmed_any = !head_quar && |(head_trimmed & cfg_present);
 
-  // The length test needs only the trimmed lengths, so it is done at start.
+  // length test at start
   assign head_len_fail = !head_quar &&
       ((cfg_present[0] && (head_trim0 < head_minlen)) ||
        (cfg_present[1] && (head_trim1 < head_minlen)));
 
-  // profile thresholds of the record whose statistics arrive
+  // thresholds for arriving statistics
   wire [     MDK_K_W-1:0] st_k;
   wire [  MDK_QUAL_W-1:0] st_qmean;
   wire [MDK_NOCALL_W-1:0] st_nocall_max;
@@ -196,10 +196,10 @@ module mdk_act_prof (
 
   assign {st_k, st_qmean, st_nocall_max} = st_settings;
 
-  // One multiplier makes both quality thresholds on alternate cycles, for the
-  // slot whose statistics come next. That slot's profile is written at its
+  // one multiplier makes both quality thresholds on alternate cycles, for the
+  // slot whose statistics come next. that slot's profile is written at its
   // start, well before its statistics, and the slot moves on only when
-  // statistics arrive, at least four cycles apart, so both are fresh when used.
+  // statistics arrive, at least four cycles apart, so both are fresh when used
   reg                  need_read;
   wire [MDK_POS_W-1:0] need_len;
   wire [   NEED_W-1:0] need_count;
@@ -240,8 +240,8 @@ module mdk_act_prof (
       .reg_q (st_need[NEED_W+:NEED_W])
   );
 
-  // quality and no-call tests as the statistics arrive
-  // K of 0 needs no special case: its threshold and counts are zero.
+  // quality and no-call tests
+  // a K of 0 needs no special case, because its threshold and counts are zero
   wire [READS-1:0] st_qual_low;
   wire [READS-1:0] st_nocall_high;
 

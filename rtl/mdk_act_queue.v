@@ -92,7 +92,7 @@ module mdk_act_queue (
   wire [     ADP_W-1:0] adp_head;
   wire [FIFO_CNT_W-1:0] pair_count;
 
-  // The other queue levels are read only by the bound checker.
+  // the other queue levels are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  pair_full;
   wire                  adp_full;
@@ -109,7 +109,7 @@ module mdk_act_queue (
   };
 
   // decision and adapter queues
-  // Both queues leave at start, so they share one read pointer.
+  // both queues leave at start, so they share one read pointer
   wire    [     PAIR_W-1:0] pair_mem   [0:MDK_INFLIGHT-1];
   wire    [      ADP_W-1:0] adp_mem    [0:MDK_INFLIGHT-1];
   reg     [QUEUE_PTR_W-1:0] pair_wptr;
@@ -193,11 +193,10 @@ module mdk_act_queue (
   assign adp_head  = adp_or;
 
   // key queue
-  // The head key is read ahead into the register-file output, so that its
-  // parity is known before the commit request loads. The output then holds
-  // the popped key for the request, and the next row is read only once the
-  // request is taken. A row is read only after the edge that writes it, so a
-  // read never meets the write of its own row.
+  // the head key is read ahead into the register file output, so its parity is
+  // known before the commit request loads, and the next row is read only once
+  // the request is taken. a row is read only after the edge that writes it, so
+  // a read never meets the write of its own row
   reg  [ KEY_ADDR_W:0] key_wptr;
   reg  [ KEY_ADDR_W:0] key_rptr;
   wire [KEY_CNT_W-1:0] key_level;
@@ -226,8 +225,8 @@ module mdk_act_queue (
     end
   end
 
-  // The keys come from the half-key registers without parity, so it is
-  // generated here.
+  // the keys come from the half-key registers without parity, so it is
+  // generated here
   assign key_wdata = {key_parity(pair_res_key), pair_res_key};
 
   mdk_ram_1r1w #(
@@ -268,8 +267,8 @@ module mdk_act_queue (
 
   assign {head_ctx, head_profile, head_route, head_one_mm, head_pair_perr} = pair_head;
 
-  // Sequence numbers of good records are consecutive, so only the newest one
-  // is kept and the head's number is counted back from it.
+  // sequence numbers of good records are consecutive, so only the newest one
+  // is kept and the head's number is counted back from it
   wire [MDK_SEQ_W-1:0] tail_seq;
 
   mdk_greg #(

@@ -44,7 +44,7 @@ module mdk_act_room #(
       reserved <= {OCC_W{1'b0}};
       occupied <= {OCC_W{1'b0}};
     end else begin
-      // The next record may start in the cycle its predecessor's last row is read.
+      // the next record may start in the cycle its predecessor's last row is read
       if (start) rd_left <= rbuf_hd_beats - 1'b1;
       else if (rd_left != {MDK_BEATS_W{1'b0}}) rd_left <= rd_left - 1'b1;
 
@@ -52,8 +52,8 @@ module mdk_act_room #(
           {OCC_W{1'b0}}) - (acc_close ? {{(OCC_W - MDK_BEATS_W) {1'b0}}, close_beats} :
           {OCC_W{1'b0}});
 
-      // The room figure lags by a cycle, which is safe because starts are at
-      // least four cycles apart and every other change only frees rows.
+      // the room figure lags by a cycle, which is safe because starts are at
+      // least four cycles apart and every other change only frees rows
       occupied <= {{(OCC_W - MDK_WB_ROW_W - 1) {1'b0}}, acc_wptr - axw_wb_rptr} + reserved -
           {{(OCC_W - COUNT_W) {1'b0}}, acc_open_rows};
     end

@@ -88,8 +88,7 @@ module mdk_act_slot #(
 
   wire [SLOT_WORD_W-1:0] slot_word[0:SLOTS-1];
 
-  // record fields
-  // one gated group per writing event
+  // record fields by writing event
   genvar slot_index;
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : gen_slot
