@@ -125,8 +125,8 @@ module mdk_cnt (
     end
   endfunction
 
-  // Carry into each bit of a 14-bit add, by parallel prefix. It is computed
-  // apart from the adders, so an adder fault disagrees with the parity.
+  // carry into each bit of a 14-bit add, by parallel prefix. it is computed
+  // apart from the adders, so an adder fault disagrees with the parity
   function [MDK_CNT_WIDE_W-1:0] prefix_carries(input [MDK_CNT_WIDE_W-1:0] augend,
                                                input [MDK_CNT_WIDE_W-1:0] addend);
     reg     [MDK_CNT_WIDE_W-1:0] generate_bits;
@@ -147,7 +147,7 @@ module mdk_cnt (
     end
   endfunction
 
-  // carry into each bit of the row, restarted at every field
+  // per-field row carries
   function [MDK_CR_DATA_W-1:0] row_carries(input [MDK_CR_DATA_W-1:0] row,
                                            input [MDK_CR_DATA_W-1:0] addend);
     reg [MDK_CNT_WIDE_W-1:0] carries;
@@ -341,14 +341,13 @@ module mdk_cnt (
   wire [     MDK_SEQ_W-1:0] cnt_ss_err_seq;
   wire                      cnt_ss_err_take;
 
-  // Decisions move with the context unit's schedule, one stage per cycle in
-  // which it does not hold.
+  // advance with the context schedule
   assign cnt_adv = !ctx_cnt_hold;
   assign cnt_decide = cnt_v3 && cnt_adv;
   assign cnt_ram_write = cnt_w6 && cnt_adv && cnt_ram_wr_s4;
 
-  // The phase follows the context unit's phase, since both start at reset and
-  // move on the same hold.
+  // the phase follows the context unit's phase, since both start at reset and
+  // move on the same hold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_ph <= 2'd0;
@@ -405,8 +404,7 @@ module mdk_cnt (
       .ram_rdata(cnt_ram_rdata)
   );
 
-  // Stage 1: read issued. The stage registers hold data used only under
-  // the stage valid bits, so they have no reset.
+  // stage 1: read issued
   mdk_greg #(
       .WIDTH(STAGE_W + 2),
       .RESET(0)
@@ -453,9 +451,9 @@ module mdk_cnt (
       })
   );
 
-  // The record's own row is checked as it enters stage 2, so the context unit
+  // the record's own row is checked as it enters stage 2, so the context unit
   // has the result a cycle before the decision and holds its port from
-  // registers only. It stays valid until the next record's row is read.
+  // registers only. it stays valid until the next record's row is read
   assign cnt_row_bad_s1 = cnt_row_c_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
       cnt_row_c_s1[MDK_CR_DATA_W-1:0]
   );
@@ -465,8 +463,8 @@ module mdk_cnt (
     else if (cnt_adv && cnt_v1) cnt_ctx_perr <= cnt_row_bad_s1;
   end
 
-  // Stage 3 keeps only the parity checks. The record and its row stay in the
-  // stage 2 registers until the next record replaces them.
+  // stage 3 keeps only the parity checks. the record and its row stay in the
+  // stage 2 registers until the next record replaces them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_bad_q_s3 <= 1'b0;
@@ -485,7 +483,7 @@ module mdk_cnt (
   assign cnt_quar_s3 = !cnt_sample_s3 && !cnt_undet_s3;
   assign cnt_use_q = ctx_cnt_quar && !cnt_quar_s3;
   assign cnt_final_q = ctx_cnt_quar || cnt_quar_s3;
-  // A quarantine row that the drain takes in this slot counts as cleared.
+  // a quarantine row that the drain takes in this slot counts as cleared
   assign cnt_bad_q_used = cnt_use_q && cnt_bad_q_s3 && !cnt_q_drained_s3;
   assign cnt_base_bad = cnt_use_q ? (cnt_bad_q_s3 || cnt_q_drained_s3) : cnt_ctx_perr;
   assign cnt_base = cnt_base_bad ? ROW_ZERO : cnt_use_q ? cnt_quar_row : cnt_row_c_s2;
@@ -524,8 +522,8 @@ module mdk_cnt (
   assign cnt_sum_data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] =
       cnt_base_data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] + cnt_addend[MDK_CR_YIELD+:MDK_CNT_WIDE_W];
 
-  // The new parity comes from the stored parity, the addend and the carries,
-  // so an adder fault shows at the next read of the row.
+  // the new parity comes from the stored parity, the addend and the carries,
+  // so an adder fault shows at the next read of the row
   assign cnt_sum_par = cnt_base[MDK_CR_DATA_W+:MDK_CR_PAR_W] ^ ~row_parity(
       cnt_addend ^ row_carries(cnt_base_data, cnt_addend)
   );
@@ -558,9 +556,9 @@ module mdk_cnt (
       .reg_q ({cnt_fwd_row, cnt_fwd_ctx})
   );
 
-  // The undetermined and quarantine rows keep a reset of every bit, parity
-  // included, because no sweep passes over them. A record decided in the
-  // same cycle as a drain of the row has already seen the clear.
+  // the undetermined and quarantine rows keep a reset of every bit, parity
+  // included, because no sweep passes over them. a record decided in the
+  // same cycle as a drain of the row has already seen the clear
   mdk_greg #(
       .WIDTH(MDK_CR_W),
       .RESET(1),
@@ -585,9 +583,9 @@ module mdk_cnt (
       .reg_q (cnt_quar_row)
   );
 
-  // Slot a holds the record's own row when it fails parity, slot b the final
-  // row when it fails parity or reaches half range. Decisions wait while
-  // either is full, so neither is ever overwritten.
+  // slot a holds the record's own row when it fails parity, slot b the final
+  // row when it fails parity or reaches half range. decisions wait while
+  // either is full, so neither is ever overwritten
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_evt_a_valid <= 1'b0;
@@ -601,7 +599,7 @@ module mdk_cnt (
     end
   end
 
-  // Slot a always posts as suspect, so only its context and row are held.
+  // slot a always posts as suspect, so only its context and row are held
   assign cnt_evt_a_type = MDK_EVT_COUNTERS_SUSPECT;
 
   mdk_greg #(
@@ -674,8 +672,8 @@ module mdk_cnt (
   ) : event_entry(
       cnt_evt_d_type, cnt_evt_d_ctx, cnt_evt_d_row
   );
-  // A scrub finding must be posted before the posts of any later record,
-  // which would leave by slot a or b ahead of it, so decisions wait for it.
+  // a scrub finding must be posted before the posts of any later record,
+  // which would leave by slot a or b ahead of it, so decisions wait for it
   assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid ||
       (cnt_evt_d_valid && cnt_evt_d_scrub);
 
@@ -695,8 +693,7 @@ module mdk_cnt (
         cnt_dr_err_ctx  <= cnt_dr_ctx_s2;
       end
 
-      // the table, the drain and the scrub report only in cycles that records
-      // leave free
+      // other reports in free cycles
       if (cnt_decide) begin
         cnt_err_valid <= cnt_ctx_perr || cnt_bad_q_used;
         cnt_err_src <= MDK_ERR_COUNTER;
@@ -729,10 +726,11 @@ module mdk_cnt (
 
   assign cnt_ss_err_take = !cnt_decide && cnt_ss_err_pend;
 
-  // Drain. One row per slot, read in phase 1 and cleared in phase 3, the two
-  // spare RAM slots. The read takes the write still owed by the record one
-  // slot ahead, and a record that reads the same row in this slot sees it
-  // cleared, so every update lands either in this post or in a later one.
+  // drain
+  // one row per slot is read in phase 1 and cleared in phase 3, the two spare
+  // RAM slots. the read takes the write still owed by the record one slot
+  // ahead, and a record that reads the same row in this slot sees it cleared,
+  // so every update lands either in this post or in a later one
   assign cnt_dr_issue = cnt_drain_busy && !cnt_dr_last && (cnt_ph == 2'd1) && cnt_adv &&
       !cnt_evt_d_valid && !cnt_dr_err_pend;
   assign cnt_dr_sample = !cnt_dr_idx[MDK_SAMPLE_W];
@@ -797,10 +795,11 @@ module mdk_cnt (
       .reg_q({cnt_dr_row_s2, cnt_dr_ctx_s2})
   );
 
-  // Counter scrub. A step reads one row in the drain's read slot and goes
-  // through the drain's stages. A row that a record read in this frame or in
-  // the last one still has a write pending, so it is skipped, and a finding is
-  // cleared before any later record reads the row.
+  // counter scrub
+  // a step reads one row in the drain's read slot and goes through the drain's
+  // stages. a row that a record read in this frame or in the last one still has
+  // a write pending, so it is skipped, and a finding is cleared before any
+  // later record reads the row
   assign cnt_sc_issue = cnt_sc_pend && cnt_sweep_done && !cnt_drain_busy && (cnt_ph == 2'd1) &&
       cnt_adv && !cnt_evt_d_valid && !cnt_dr_err_pend;
   assign cnt_sc_find = cnt_sc_s2 && !cnt_sc_skip_s2 && cnt_dr_bad;

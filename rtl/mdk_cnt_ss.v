@@ -45,10 +45,10 @@ module mdk_cnt_ss (
   localparam integer E_ERROR_PAR = E_ERROR + COUNT_W;
   localparam integer COPY_BITS = E_ERROR_PAR + COUNT_PAR_W;
 
-  // the fields that an update computes before it writes
+  // update fields
   localparam integer FIELDS_W = 2 * (COUNT_W + COUNT_PAR_W);
 
-  // The flop copy holds the row up to the error field, then the valid pair.
+  // the flop copy holds the row up to the error field, then the valid pair
   localparam integer F_VALID = E_ERROR;
   localparam integer F_VALID_PAR = F_VALID + 1;
   localparam integer FLOP_BITS = F_VALID_PAR + 1;
@@ -246,14 +246,14 @@ module mdk_cnt_ss (
   assign ss_new_entry = {ss_fields, ss_key_par, ss_key};
   assign ss_flop_d = ss_clear_now ? FLOP_ZERO : {1'b0, 1'b1, ss_new_entry[F_VALID-1:0]};
 
-  // The key bank compares with the record's key in the search cycle and with
-  // the row key when a row is checked. The count bank compares with M + 1 in
-  // a write cycle, for the mask reload, and with the row count otherwise.
+  // the key bank compares with the record's key in the search cycle and with
+  // the row key when a row is checked. the count bank compares with M + 1 in
+  // a write cycle, for the mask reload, and with the row count otherwise
   assign ss_key_ref = ss_loaded ? ss_key : ss_row_key;
   assign ss_count_ref = ss_write ? ss_next_min : ss_row_count;
 
-  // The flops have no reset of their own. The sweep that follows every reset
-  // empties them before any update or window read.
+  // the flops have no reset of their own. the sweep that follows every reset
+  // empties them before any update or window read
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
@@ -291,9 +291,9 @@ module mdk_cnt_ss (
     end
   endgenerate
 
-  // A clear or the sweep empties the flops in one cycle and leaves the
-  // register file as it was. A row is read from the register file only while
-  // its flops say that an update has written it since.
+  // a clear or the sweep empties the flops in one cycle and leaves the
+  // register file as it was. a row is read from the register file only while
+  // its flops say that an update has written it since
   mdk_ram_1r1w #(
       .WIDTH (COPY_BITS),
       .DEPTH (ENTRIES),
@@ -368,8 +368,8 @@ module mdk_cnt_ss (
   assign ss_copy_ren = ss_win_start || ss_search;
   assign ss_copy_raddr = ss_win_start ? csr_tbl_index[ENTRY_W-1:0] : entry_number(ss_pick_now);
 
-  // An entry that is read is checked in both copies in the next cycle. Both
-  // banks then compare with its row, so a differing key or count shows there.
+  // an entry that is read is checked in both copies in the next cycle. both
+  // banks then compare with its row, so a differing key or count shows there
   assign ss_check_sel = ss_win_s1 ? ss_win_sel : ss_pick;
   assign ss_sel_valid = |(ss_valid & ss_check_sel);
   assign ss_sel_empty = !ss_sel_valid && (|(ss_valid_par & ss_check_sel));
@@ -377,19 +377,19 @@ module mdk_cnt_ss (
       (|(ss_check_sel & (ss_key_bad | ss_count_bad | ss_pair_bad | ~ss_key_equal |
                          ~ss_count_equal)));
 
-  // A masked entry was written at M, so the replaced row must hold M.
+  // a masked entry was written at M, so the replaced row must hold M
   assign ss_read_bad = !ss_sel_empty && (ss_sel_bad || (!ss_hit && ss_row_count != ss_min));
   assign ss_found_bad = ss_read_s1 && !ss_clear_now && (ss_flop_bad_s1 || ss_read_bad);
   assign ss_found_index = ss_flop_bad_s1 ? ss_flop_bad_index : ss_pick_index;
 
-  // The flop counts decide the mask reload, so their parity is checked there.
-  // The written entry is left out, because its new count is used instead.
+  // the flop counts decide the mask reload, so their parity is checked there.
+  // the written entry is left out, because its new count is used instead
   assign ss_reload_check = ss_count_bad & ~ss_pick;
   assign ss_reload_bad = ss_write && ss_mask_empty && (|ss_reload_check);
   assign ss_reload_index = entry_number(first_one(ss_reload_check));
 
-  // The row's count and error are held from the check to the decision, so
-  // a window read can take the register file port in between.
+  // the row's count and error are held from the check to the decision, so
+  // a window read can take the register file port in between
   mdk_greg #(
       .WIDTH(2 * COUNT_W),
       .RESET(0)
@@ -401,9 +401,9 @@ module mdk_cnt_ss (
       .reg_q ({ss_row_error_s2, ss_row_count_s2})
   );
 
-  // A hit keeps its error and takes count + 1. A miss takes M as error and
-  // M + 1 as count. Both write the record's key, which also rewrites an
-  // upset row key on a hit.
+  // a hit keeps its error and takes count + 1. a miss takes M as error and
+  // M + 1 as count. both write the record's key, which also rewrites an
+  // upset row key on a hit
   assign ss_inc_in = ss_min_step ? ss_next_min : ss_row_count_s2;
   assign ss_inc_out = (&ss_inc_in) ? ss_inc_in : ss_inc_in + COUNT_ONE;
 
@@ -460,12 +460,12 @@ module mdk_cnt_ss (
     end
   end
 
-  // The clear waits for a cycle in which no record waits to decide. The
+  // the clear waits for a cycle in which no record waits to decide. the
   // window reads the register file at its start, compares both banks with
   // the row in the next cycle and answers from the row in the one after, so
   // it starts neither in a key load or search cycle nor while a decision or
-  // its write is due. With a record in every slot that leaves the record's
-  // check cycle. Except for the key load, both are known from registers.
+  // its write is due. with a record in every slot that leaves the record's
+  // check cycle. except for the key load, both are known from registers
   assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due && !ss_win_s1;
   assign ss_clear_now = ss_sweep || ss_clear_apply;
   assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_loaded && !ss_key_load &&
@@ -487,9 +487,9 @@ module mdk_cnt_ss (
     end
   end
 
-  // The answer leaves a cycle after the check, so the check stays off the
-  // port paths. The register file is not read in the check cycle, so its
-  // output still holds the row.
+  // the answer leaves a cycle after the check, so the check stays off the
+  // port paths. the register file is not read in the check cycle, so its
+  // output still holds the row
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_win_s2       <= 1'b0;
@@ -518,8 +518,8 @@ module mdk_cnt_ss (
     ss_copy[E_KEY+:WORD_W] & {WORD_W{!ss_win_empty_s2}}
   };
 
-  // A window finding can meet the reload finding of the write that follows
-  // its check, so it waits a cycle behind any update finding.
+  // a window finding can meet the reload finding of the write that follows
+  // its check, so it waits a cycle behind any update finding
   assign ss_win_found = (ss_win_s2 && ss_win_bad_s2) || ss_win_owed;
   assign ss_win_post = ss_win_found && !ss_found_bad && !ss_reload_bad;
 
@@ -528,8 +528,8 @@ module mdk_cnt_ss (
     else ss_win_owed <= ss_win_found && !ss_win_post;
   end
 
-  // parity reports, an update with its record's sequence and a window read
-  // with 0
+  // parity reports
+  // a window read reports sequence 0
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_err_pend  <= 1'b0;
