@@ -99,8 +99,8 @@ module mdk_ctx (
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
   localparam [ENTRY_W-1:0] ENTRY_CLOSED = {1'b0, {MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
 
-  // The 68-bit entry fills two 34-bit columns exactly, so the context RAM
-  // takes narrow macros in both builds at the cost of a wider row select.
+  // the 68-bit entry fills two 34-bit columns exactly, so the context RAM
+  // takes narrow macros in both builds at the cost of a wider row select
   localparam [8*24-1:0] CTX_MACRO = "fakeram7_256x34";
 
   input wire clk;
@@ -324,7 +324,7 @@ module mdk_ctx (
   assign ctx_units = (csr_chunk_size == MDK_CHUNK_4K) ? 12'd128 :
       (csr_chunk_size == MDK_CHUNK_16K) ? 12'd512 : 12'd2048;
 
-  // request register, schedule, reset sweep and patrol scrub
+  // schedule, sweep and scrub
   mdk_ctx_sched u_sched (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -395,11 +395,12 @@ module mdk_ctx (
 
   assign ctx_sample_s0 = !ctx_c_s0[MDK_SAMPLE_W];
 
-  // Context RAM. The address fans out to every macro of the tiling, so the
-  // hold is kept off it. The write-back does not wait for the hold, because
-  // phase 2 belongs to it alone and its entry stays put until the next
-  // decision, so a held slot writes the same entry again. The scrub address
-  // is driven through phase 1 and only its enable waits for the hold.
+  // context RAM
+  // the address fans out to every macro of the tiling, so the hold is kept off
+  // it. the write-back does not wait for the hold, because phase 2 belongs to
+  // it alone and its entry stays put until the next decision, so a held slot
+  // writes the same entry again. the scrub address is driven through phase 1
+  // and only its enable waits for the hold
   assign ctx_ram_write = ctx_v6 && ctx_ram_wr_s4;
 
   mdk_ram_sp #(
@@ -529,8 +530,8 @@ module mdk_ctx (
       .reg_q ({ctx_fwd_entry, ctx_fwd_ctx})
   );
 
-  // The undetermined and quarantine entries are reset whole, parity and open
-  // copy included, because no sweep passes over them.
+  // the undetermined and quarantine entries are reset whole, parity and open
+  // copy included, because no sweep passes over them
   mdk_greg #(
       .WIDTH(ENTRY_W),
       .RESET(1),
@@ -608,7 +609,7 @@ module mdk_ctx (
       .ctx_cmd_seq(ctx_cmd_seq)
   );
 
-  // open chunk count, record outcomes and errors
+  // open chunks, outcomes and errors
   mdk_ctx_status u_status (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -687,7 +688,7 @@ module mdk_ctx (
   assign ctx_cnt_ctx = ctx_c_s0;
   assign ctx_cnt_seq = ctx_seq_s0;
 
-  // chunk flush, its entry in stage 2
+  // chunk flush entry
   assign ctx_fl_bad = ctx_bad_c_s2;
   assign ctx_fl_open = ctx_open_c_s2;
 

@@ -25,9 +25,9 @@ module mdk_ctx_check (
   );
   assign check_bad = (|check_byte_bad) || (check_entry[ENTRY_COPY] != check_entry[MDK_CE_OPEN]);
 
-  // The copy of the open bit is used only when the byte that holds the open
+  // the copy of the open bit is used only when the byte that holds the open
   // bit fails its check, so no single upset can hide an open chunk or make up
-  // one.
+  // one
   assign check_open = check_byte_bad[OPEN_BYTE] ? check_entry[ENTRY_COPY] :
       check_entry[MDK_CE_OPEN];
 

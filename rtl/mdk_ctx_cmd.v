@@ -146,9 +146,9 @@ module mdk_ctx_cmd (
   wire [DETAIL_W-1:0] ctx_cmd_detail;
   wire ctx_cmd_is_cpl;
 
-  // Stages 3 to 6 each own one phase of the slot and the flush runs only on an
+  // stages 3 to 6 each own one phase of the slot and the flush runs only on an
   // empty schedule, so at most one source is selected in a cycle and the
-  // fields are merged without priority.
+  // fields are merged without priority
   assign ctx_sel_entry = (ctx_v3 && ctx_corrupt_s3) || ctx_fl_push_close;
   assign ctx_sel_close = ctx_v4 && ctx_close_s4;
   assign ctx_sel_write = ctx_v5 && !ctx_scrub_s4;
@@ -175,8 +175,7 @@ module mdk_ctx_cmd (
       (ctx_sel_close && ctx_close_bad_s4)}} & FLAG_CORRUPT) |
       ({MDK_CPL_FLAG_W{ctx_fl_return}} & FLAG_RETURNED);
 
-  // A command is a kind, a context, an address and either the write fields
-  // or the completion fields.
+  // command word
   assign ctx_cmd_wdata = {
     ctx_sel_write ? (ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE) : MDK_CMD_CPL,
     ({MDK_CTX_W{ctx_sel_entry}} & ctx_c_s2) |

@@ -68,7 +68,7 @@ module mdk_ctx_decide (
   input wire ctx_v2;
   input wire ctx_decide;
 
-  // record and its entry in stage 2
+  // stage 2 record and entry
   input wire ctx_scrub_s2;
   input wire [MDK_CTX_W-1:0] ctx_c_s2;
   input wire [ENTRY_W-1:0] ctx_entry_c_s2;
@@ -97,7 +97,7 @@ module mdk_ctx_decide (
   output wire [ENTRY_W-1:0] ctx_f_new;
   output wire [ENTRY_W-1:0] ctx_c_new;
 
-  // plan for stages 4 to 6
+  // actions for stages 4 to 6
   output reg ctx_close_s4;
   output reg ctx_q_err_s4;
   output reg ctx_write_s4;
@@ -145,18 +145,18 @@ module mdk_ctx_decide (
   wire [       MDK_CTX_W-1:0] ctx_final;
   wire [          OUTB_W-1:0] ctx_outcome_final;
 
-  // The chunk decision is made in stage 2, where the counter unit's check of
-  // the record's row is already registered, and stage 3 holds it. Stage 3
-  // then drives the hold and the counter port from registers alone.
+  // the chunk decision is made in stage 2, where the counter unit's check of
+  // the record's row is already registered, and stage 3 holds it. stage 3
+  // then drives the hold and the counter port from registers alone
   assign ctx_sample_s2 = !ctx_c_s2[MDK_SAMPLE_W];
   assign ctx_undet_s2 = ctx_c_s2 == CTX_UNDET;
   assign ctx_quar_s2 = !ctx_sample_s2 && !ctx_undet_s2;
   assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_bad_c_s2 || cnt_ctx_perr);
   assign ctx_use_q_s2 = ctx_quarantine_s2 && !ctx_quar_s2;
 
-  // The entry that takes the record is chosen before its fit. The choice
+  // the entry that takes the record is chosen before its fit. the choice
   // rests only on registers and on the counter unit's check, which holds
-  // through stage 3, so the same selection serves the new entries there.
+  // through stage 3, so the same selection serves the new entries there
   assign ctx_f_entry = ctx_use_q_s2 ? ctx_quar_entry : ctx_entry_c_s2;
 
   mdk_ctx_fit u_fit (
@@ -217,7 +217,7 @@ module mdk_ctx_decide (
       .reg_q({ctx_f_sum, ctx_f_par})
   );
 
-  // stage 3: final context and new entries
+  // stage 3 context and entries
   assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
   assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
   assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
@@ -226,8 +226,8 @@ module mdk_ctx_decide (
     1'b1, ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
   };
 
-  // The base sits in the low bytes of the entry, so its parity bits come
-  // straight from the prefetch row and only the other fields get new parity.
+  // the base sits in the low bytes of the entry, so its parity bits come
+  // straight from the prefetch row and only the other fields get new parity
   assign ctx_open_data = {
     1'b0,
     1'b1,
@@ -250,7 +250,7 @@ module mdk_ctx_decide (
   assign ctx_outcome_final = ctx_quarantine ?
       {1'b1, ctx_outcome_s2[OUTB_W-2:MDK_OUTCOME_W], MDK_OUT_QUARANTINED} : ctx_outcome_s2;
 
-  // plan for stages 4 to 6
+  // actions for stages 4 to 6
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_close_s4  <= 1'b0;

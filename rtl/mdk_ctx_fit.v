@@ -29,8 +29,7 @@ module mdk_ctx_fit (
 
   `include "mdk_ctx_parity.vh"
 
-  // Carry into each bit of fill plus beats, by parallel prefix and apart from
-  // the adder.
+  // prefix carries of fill plus beats
   function [MDK_FILL_W-1:0] fill_carries(input [MDK_FILL_W-1:0] fill, input [MDK_FILL_W-1:0] beats);
     reg     [MDK_FILL_W-1:0] generate_bits;
     reg     [MDK_FILL_W-1:0] propagate_bits;
@@ -50,7 +49,7 @@ module mdk_ctx_fit (
     end
   endfunction
 
-  // bits that change when one is added
+  // increment toggle bits
   function [MDK_RECS_W-1:0] recs_toggles(input [MDK_RECS_W-1:0] recs);
     integer bit_index;
     begin
@@ -88,9 +87,9 @@ module mdk_ctx_fit (
   assign fit_fits = fit_data[MDK_CE_OPEN] && !fit_bad && (fit_total <= fit_units);
   assign fit_full = fit_total == fit_units;
 
-  // The parity of the appended entry comes from the stored parity and the
+  // the parity of the appended entry comes from the stored parity and the
   // adder carries, never from the new fields, so an adder fault is caught at
-  // the next read.
+  // the next read
   assign fit_fill_toggles = fit_beats_ext ^ fill_carries(fit_fill, fit_beats_ext);
   assign fit_toggles = {
     {(MDK_CE_DATA_W - MDK_CE_RECS - MDK_RECS_W) {1'b0}},

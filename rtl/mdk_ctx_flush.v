@@ -58,8 +58,8 @@ module mdk_ctx_flush (
   reg  [2:0] ctx_fl_state;
   wire       ctx_fl_sample;
 
-  // Commit is closed while the flush runs. Records taken before it started
-  // are still admitted while it waits for the schedule to empty.
+  // commit is closed while the flush runs. records taken before it started
+  // are still admitted while it waits for the schedule to empty
   assign ctx_flush_busy = ctx_fl_state != FL_IDLE;
   assign ctx_fl_admit = (ctx_fl_state == FL_IDLE) || (ctx_fl_state == FL_WAIT);
   assign ctx_fl_sample = !ctx_fl_idx[MDK_SAMPLE_W];
@@ -71,10 +71,10 @@ module mdk_ctx_flush (
   assign ctx_fl_ram_write = ctx_fl_close && ctx_fl_sample;
   assign ctx_fl_return = (ctx_fl_state == FL_RETURN) && pf_head_valid && !ctx_cmd_full;
 
-  // Once the free-ring reads in flight have landed, every context is read and
+  // once the free-ring reads in flight have landed, every context is read and
   // its open chunk closed, and then every prefetched chunk goes back in a
-  // completion of zero records. The schedule is empty by then, so each entry
-  // is read into stage 1 and checked into stage 2 like a record's.
+  // completion of zero records. the schedule is empty by then, so each entry
+  // is read into stage 1 and checked into stage 2 like a record's
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_fl_state <= FL_IDLE;

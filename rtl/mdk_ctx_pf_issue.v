@@ -111,12 +111,12 @@ module mdk_ctx_pf_issue (
   assign pf_slot = pf_rd_idx & pf_mask;
   assign pf_to_end = pf_size - {1'b0, pf_slot};
 
-  // A two-entry ring leaves only two lanes in use, so it gets half the FIFO.
+  // a two-entry ring leaves only two lanes in use, so it gets half the FIFO
   assign pf_small = pf_mask[1:0] == 2'b01;
   assign pf_capacity = pf_small ? {1'b0, PF_CAPACITY[COUNT_W-1:1]} : PF_CAPACITY;
 
-  // After a read error no read starts until every burst of the failed batch
-  // has come back, so nothing arrives out of turn.
+  // after a read error no read starts until every burst of the failed batch
+  // has come back, so nothing arrives out of turn
   assign pf_issue_go = (pf_iss_state == ISS_IDLE) && (csr_run || pf_need) && !pf_stop &&
       !ctx_pf_stopped &&
       !pf_draining && !pf_desc_full && (pf_avail != {MDK_RING_IDX_W{1'b0}});

@@ -42,7 +42,7 @@ module mdk_ctx_pf_marks (
   input wire [BANKS-1:0] pf_bank_wen;
   input wire [BANKS-1:0] pf_lane_bad;
 
-  // reads by the head and the scrub
+  // head and scrub reads
   input wire pf_rd_issue;
   input wire pf_scrub_read;
   output wire pf_head_blocked;
@@ -50,8 +50,8 @@ module mdk_ctx_pf_marks (
   output wire pf_mark_bit;
   output wire pf_mark_perr;
 
-  // Place of a FIFO position among the bad-entry marks, as its group of four
-  // ring entries that arrive in one beat and its bank.
+  // place of a FIFO position among the bad-entry marks, as its group of four
+  // ring entries that arrive in one beat and its bank
   function [MDK_PF_W-1:0] mark_place(input [MDK_PF_W-1:0] position, input two_lanes,
                                      input [LANE_W-1:0] base_lane);
     begin
@@ -89,9 +89,9 @@ module mdk_ctx_pf_marks (
   wire [     MARK_W-1:0] pf_mark_rdata;
   wire [ MARK_COL_W-1:0] pf_mark_col;
 
-  // Bad entries are kept whole, so their marks sit in a RAM of their own. A
+  // bad entries are kept whole, so their marks sit in a RAM of their own. a
   // beat's entries share one group, and the marks of two groups share a row,
-  // each mark with an odd parity bit beside it.
+  // each mark with an odd parity bit beside it
   assign pf_mark_wplace = mark_place(pf_wp, pf_small, pf_base_lane);
   assign pf_mark_hplace = mark_place(pf_rp, pf_small, pf_base_lane);
   assign pf_mark_splace = mark_place(pf_scrub_pos, pf_small, pf_base_lane);
@@ -112,7 +112,7 @@ module mdk_ctx_pf_marks (
     end
   end
 
-  // A read of the row that a beat writes in the same cycle waits a cycle.
+  // a read of the row that a beat writes in the same cycle waits a cycle
   assign pf_head_blocked = pf_mark_wen && (pf_mark_waddr == pf_mark_head_addr);
   assign pf_scrub_blocked = pf_mark_wen && (pf_mark_waddr == pf_mark_scrub_addr);
   assign pf_mark_ren = pf_rd_issue || pf_scrub_read;

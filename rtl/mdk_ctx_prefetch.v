@@ -105,7 +105,7 @@ module mdk_ctx_prefetch (
   output wire pf_empty;
   output wire pf_reads_idle;
 
-  // odd parity of each byte of a chunk base
+  // chunk base byte parity
   function [BASE_PAR_W-1:0] base_parity(input [MDK_CHUNK_BASE_W-1:0] base);
     integer byte_index;
     integer bit_index;
@@ -226,8 +226,8 @@ module mdk_ctx_prefetch (
   // FIFO pointers
   assign pf_ram_count = pf_wp - pf_rp;
 
-  // Every entry taken gets the next FIFO position and every row read the next
-  // position out, so both pointers are the low bits of the ring indices.
+  // every entry taken gets the next FIFO position and every row read the next
+  // position out, so both pointers are the low bits of the ring indices
   assign pf_wp = ctx_free_cons[PTR_W-1:0];
   assign pf_rp = pf_out_idx[PTR_W-1:0];
 
@@ -262,7 +262,7 @@ module mdk_ctx_prefetch (
       .pf_reads_idle (pf_reads_idle)
   );
 
-  // outstanding requests, the lane of each one's last entry
+  // outstanding requests and last lanes
   assign pf_desc_push = pf_req_done;
   assign pf_desc_pop  = axw_rdat_valid && axw_rdat_last;
 
@@ -283,15 +283,15 @@ module mdk_ctx_prefetch (
   );
 
   // entries of each beat
-  // A request's entries are contiguous, so only its first beat starts after
-  // lane 0 and only its last beat ends before lane 3.
+  // a request's entries are contiguous, so only its first beat starts after
+  // lane 0 and only its last beat ends before lane 3
   assign pf_lane0 = csr_free_base[4:3] + (ctx_free_cons[1:0] & pf_mask[1:0]);
   assign pf_first_lane = pf_first ? pf_lane0 : 2'd0;
   assign pf_last_lane_now = axw_rdat_last ? pf_desc_last : 2'd3;
   assign pf_take = !pf_beat_use ? 3'd0 : {1'b0, pf_last_lane_now - pf_first_lane} + 3'd1;
   assign pf_beat_use = axw_rdat_valid && !axw_rdat_err && !pf_draining;
 
-  // low address bits that a chunk of the configured size must leave clear
+  // chunk alignment mask
   assign pf_align_mask = (csr_chunk_size == MDK_CHUNK_4K) ? 4'b0000 :
       (csr_chunk_size == MDK_CHUNK_16K) ? 4'b0011 : 4'b1111;
 
@@ -305,8 +305,8 @@ module mdk_ctx_prefetch (
       assign pf_lane_bad[lane] = (|entry[ROW_W-1:MDK_ADDR_W]) || (|entry[11:0]) ||
           (|(entry[15:12] & pf_align_mask));
 
-      // A good entry has its low bits clear, so the parity of its chunk base
-      // goes into bits 11:7. A bad entry is kept whole for its event.
+      // a good entry has its low bits clear, so the parity of its chunk base
+      // goes into bits 11:7. a bad entry is kept whole for its event
       assign pf_lane_row[ROW_W*lane+:ROW_W] = {
         entry[ROW_W-1:PAR_LSB+BASE_PAR_W],
         entry[PAR_LSB+:BASE_PAR_W] | ({BASE_PAR_W{!pf_lane_bad[lane]}} & base_parity(
@@ -317,8 +317,8 @@ module mdk_ctx_prefetch (
     end
   endgenerate
 
-  // Each entry is kept in the bank of its lane, which follows from its ring
-  // slot, so a beat needs no rotation and its entries land in one cycle.
+  // each entry is kept in the bank of its lane, which follows from its ring
+  // slot, so a beat needs no rotation and its entries land in one cycle
   genvar bank;
 
   generate
@@ -356,7 +356,7 @@ module mdk_ctx_prefetch (
     end
   endgenerate
 
-  // Bad entries are kept whole, so their marks sit beside the banks.
+  // bad-entry marks
   mdk_ctx_pf_marks u_marks (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -389,8 +389,8 @@ module mdk_ctx_prefetch (
       ctx_free_cons <= ctx_free_cons + {{(MDK_RING_IDX_W - TAKE_W) {1'b0}}, pf_take};
       if (axw_rdat_valid) pf_first <= axw_rdat_last;
 
-      // A failed beat and every later beat already requested are dropped, and
-      // the ring is read again from the first entry not taken.
+      // a failed beat and every later beat already requested are dropped, and
+      // the ring is read again from the first entry not taken
       if (pf_read_fail) begin
         ctx_pf_stopped <= 1'b1;
         pf_draining    <= 1'b1;
@@ -415,17 +415,18 @@ module mdk_ctx_prefetch (
       .reg_q (pf_rerr_slot)
   );
 
-  // Head stage. The row read ahead of the head is copied out of its bank in
-  // its first cycle, because its RAM slot is free from then on and the scrub
-  // may read the bank.
+  // head stage
+  // the row read ahead of the head is copied out of its bank in its first
+  // cycle, because its RAM slot is free from then on and the scrub may read the
+  // bank
   assign pf_rd_issue = !pf_rd_pend && (pf_ram_count != {PTR_W{1'b0}}) && !pf_head_blocked;
   assign pf_rd_bank_now = csr_free_base[4:3] + (pf_small ? {1'b0, pf_rp[0]} : pf_rp[LANE_W-1:0]);
   assign pf_head_row_addr = pf_small ? pf_rp[MDK_PF_W-2:1] : pf_rp[MDK_PF_W-1:LANE_W];
   assign pf_rd_row_addr = pf_scrub_read ? pf_scrub_row_addr : pf_head_row_addr;
 
-  // A row read by the head arrives in the cycle after its issue and a row
+  // a row read by the head arrives in the cycle after its issue and a row
   // read by the scrub in the cycle after the scrub read, and the two reads
-  // never share a cycle, so one bank select and one parity check serve both.
+  // never share a cycle, so one bank select and one parity check serve both
   assign pf_bank_sel = pf_rd_fresh ? pf_rd_bank : pf_scrub_chk_bank;
   assign pf_bank_row = pf_bank_rdata[ROW_W*pf_bank_sel+:ROW_W];
   assign pf_bank_perr = pf_bank_row[PAR_LSB+:BASE_PAR_W] != base_parity(
@@ -478,7 +479,7 @@ module mdk_ctx_prefetch (
       .reg_q (pf_out_idx)
   );
 
-  // row data, used only while its valid bit is set
+  // head row data
   mdk_greg #(
       .WIDTH(LANE_W + MDK_PF_W + MDK_RING_IDX_W),
       .RESET(0)
@@ -518,7 +519,7 @@ module mdk_ctx_prefetch (
     else if (pf_head_pop) pf_head_valid <= 1'b0;
   end
 
-  // bad entries and corrupt rows are posted as read
+  // bad entry and row events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_evt_valid <= 1'b0;
@@ -564,9 +565,10 @@ module mdk_ctx_prefetch (
     pf_evt_bad ? MDK_EVT_FREE_BAD : MDK_EVT_FREE_CORRUPT
   };
 
-  // Patrol scrub. A step checks the row at its position when that row holds a
-  // chunk, in a cycle in which the head does not read. A row found bad is
-  // logged once until another row is found or the head takes it.
+  // patrol scrub
+  // a step checks the row at its position when that row holds a chunk, in a
+  // cycle in which the head does not read. a row found bad is logged once until
+  // another row is found or the head takes it
   assign pf_scrub_offset = pf_scrub_pos - pf_rp[MDK_PF_W-1:0];
   assign pf_scrub_held = {1'b0, pf_scrub_offset} < pf_ram_count;
   assign pf_scrub_bank = csr_free_base[4:3] +

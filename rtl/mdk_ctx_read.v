@@ -102,15 +102,14 @@ module mdk_ctx_read (
   wire [     ENTRY_W-1:0] ctx_entry_c_s1;
   wire                    ctx_open_c_s1;
 
-  // Stage 1: read issued. The stage registers below hold data that is used
-  // only under the stage's valid bit, so they have no reset.
+  // stage 1: read issued
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctx_scrub_s1 <= 1'b0;
     else if (ctx_start) ctx_scrub_s1 <= ctx_scrub_go;
   end
 
-  // A scrub finding or a flush step takes the slot as a read of its context
-  // and leaves the record fields as they were.
+  // a scrub finding or a flush step takes the slot as a read of its context
+  // and leaves the record fields as they were
   mdk_greg #(
       .WIDTH(MDK_CTX_W + MDK_SEQ_W + 1),
       .RESET(0)
@@ -151,8 +150,8 @@ module mdk_ctx_read (
     else if (ctx_adv && ctx_v1) ctx_scrub_s2 <= ctx_scrub_s1;
   end
 
-  // A scrub step checks its entry a cycle after the read, when stage 1 never
-  // holds a record, so the scrub and the record's own entry share one check.
+  // a scrub step checks its entry a cycle after the read, when stage 1 never
+  // holds a record, so the scrub and the record's own entry share one check
   assign ctx_entry_c_s1 = (ctx_scrub_chk || (ctx_sample_s1 && !ctx_fwd_hit_s1)) ? ctx_ram_rdata :
       ctx_sample_s1 ? ctx_fwd_entry : ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry;
 

@@ -108,7 +108,7 @@ module mdk_ctx_sched (
   input wire cnt_ctx_stall;
   input wire cnt_sweep_done;
 
-  // state of the stages, the flush and the command queue
+  // stage, flush and queue state
   input wire ctx_flush_busy;
   input wire ctx_fl_admit;
   input wire ctx_cmd_full;
@@ -164,21 +164,21 @@ module mdk_ctx_sched (
   wire ctx_scrub_skip;
   wire ctx_scrub_bad;
 
-  // Records start only in phase 0 of a four-cycle slot. The context read takes
+  // records start only in phase 0 of a four-cycle slot. the context read takes
   // phase 0 and the write-back of the record decided just before takes phase
   // 2, so a stall anywhere freezes the whole schedule and keeps that order.
-  // Only the record one slot ahead can still owe its write-back when a read
-  // starts, and only its entry is forwarded. Older entries come from the RAM
-  // so that an upset there is always seen.
+  // only the record one slot ahead can still owe its write-back when a read
+  // starts, and only its entry is forwarded. older entries come from the RAM
+  // so that an upset there is always seen
   assign ctx_adv = !ctx_hold;
   assign ctx_slot_free = ctx_sweep_done && ctx_cnt_swept && (ctx_ph == 2'd0) &&
       !(ctx_v4 && ctx_close_s4 && ctx_cmd_full);
   assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found && ctx_fl_admit;
   assign ctx_start = ctx_accept || ctx_scrub_go;
 
-  // The request waits in its own register, so no port of the counter unit or
-  // of the commit handshake follows an input through logic. A request taken
-  // before a chunk flush starts is still committed ahead of it.
+  // the request waits in its own register, so no port of the counter unit or
+  // of the commit handshake follows an input through logic. a request taken
+  // before a chunk flush starts is still committed ahead of it
   assign ctx_cmt_ready = ctx_sweep_done && ctx_cnt_swept && !ctx_flush_busy &&
       (!ctx_v0 || ctx_accept);
   assign ctx_take = act_cmt_valid && ctx_cmt_ready;
@@ -269,11 +269,11 @@ module mdk_ctx_sched (
     end
   end
 
-  // Patrol scrub. The sweep index goes on as the scrub index. A step reads
-  // its entry in phase 1, when the RAM is free and no record waits for its
-  // read data. An entry that the record one slot ahead or the record in
-  // stage 1 is still to write back is skipped, because its stored copy is
-  // about to be replaced.
+  // patrol scrub
+  // the sweep index goes on as the scrub index. a step reads its entry in phase
+  // 1, when the RAM is free and no record waits for its read data. an entry
+  // that the record one slot ahead or the record in stage 1 is still to write
+  // back is skipped, because its stored copy is about to be replaced
   assign ctx_scrub_phase = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_chk &&
       !ctx_scrub_found && !ctx_flush_busy && (ctx_ph == 2'd1);
   assign ctx_scrub_slot = ctx_scrub_phase && (ctx_adv || !ctx_v1);
@@ -283,8 +283,8 @@ module mdk_ctx_sched (
   assign ctx_scrub_skip = ctx_scrub_slot && ctx_scrub_pending;
   assign ctx_scrub_bad = ctx_bad_c_s1;
 
-  // A bad entry takes the next commit slot as a read of that context, so it
-  // is closed and logged in order with the records around it.
+  // a bad entry takes the next commit slot as a read of that context, so it
+  // is closed and logged in order with the records around it
   assign ctx_scrub_go = ctx_scrub_found && ctx_slot_free && !ctx_flush_busy;
 
   always @(posedge clk or negedge rst_n) begin
@@ -301,8 +301,7 @@ module mdk_ctx_sched (
     end
   end
 
-  // The stage that owns the cycle stalls the whole schedule when it lacks a
-  // chunk, event room or command room.
+  // schedule hold
   assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || (ctx_cnt_stall_q && !ctx_scrub_s2) ||
       (ctx_corrupt_s3 && ctx_cmd_full))) || (ctx_v4 && ctx_close_s4 && ctx_cmd_full) ||
       (ctx_v5 && !ctx_scrub_s4 && ctx_cmd_full) || (ctx_v6 && ctx_full_s4 && ctx_cmd_full);

@@ -43,7 +43,7 @@ module mdk_ctx_status (
   input wire clk;
   input wire rst_n;
 
-  // decision of the record in stage 3
+  // stage 3 decision
   input wire ctx_adv;
   input wire ctx_v4;
   input wire ctx_decide;
@@ -96,8 +96,8 @@ module mdk_ctx_status (
     {(OPEN_CNT_W - 2) {1'b0}}, {1'b0, ctx_corrupt_s3} + {1'b0, ctx_close} + {1'b0, ctx_full}
   };
 
-  // An upset of two bits can still mislead the open bit and its copy, so the
-  // count stops at zero rather than wrap.
+  // an upset of two bits can still mislead the open bit and its copy, so the
+  // count stops at zero rather than wrap
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_open_count <= {OPEN_CNT_W{1'b0}};
@@ -122,8 +122,9 @@ module mdk_ctx_status (
     end
   end
 
-  // Errors, commit first. Records still in commit when a flush starts are
-  // decided while it waits, so only the flush's own close takes its index.
+  // errors, commit first
+  // records still in commit when a flush starts are decided while it waits, so
+  // only the flush's own close takes its index
   assign ctx_fl_err = ctx_fl_close && ctx_fl_bad;
   assign ctx_cm_err = (ctx_decide && ctx_bad_c_s3) || (ctx_v4 && ctx_adv && ctx_q_err_s4) ||
       ctx_fl_err;
