@@ -89,8 +89,8 @@ module mdk_ing (
   wire                         ing_discard_next;
   integer                      lane;
 
-  // The last beat number is ceil(bases / 32), because the header takes one
-  // beat. Geometry outside 4 to 32 beats makes every record malformed.
+  // the last beat number is ceil(bases / 32), because the header takes one
+  // beat. geometry outside 4 to 32 beats makes every record malformed
   assign ing_last_calc = {1'b0, csr_rs_bases[MDK_POS_W-1:LANE_SEL_W]} +
       {{(LAST_W - 1) {1'b0}}, |csr_rs_bases[LANE_SEL_W-1:0]};
 
@@ -107,9 +107,9 @@ module mdk_ing (
     end
   end
 
-  // The port opens only after the run bit has been high for 31 cycles, so
+  // the port opens only after the run bit has been high for 31 cycles, so
   // that configuration derived from the read structure in other units has
-  // settled before the first beat reaches them.
+  // settled before the first beat reaches them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_run_settle <= {SETTLE_W{1'b0}};
@@ -152,8 +152,8 @@ module mdk_ing (
     end
   end
 
-  // The record store sizes its ready for this extra cycle, so the registered
-  // ready may lag it by one clock.
+  // the record store sizes its ready for this extra cycle, so the registered
+  // ready may lag it by one clock
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_tready <= 1'b0;
@@ -187,7 +187,6 @@ module mdk_ing (
   end
 
   // lanes with odd parity
-  // Beat data is meaningful only with ing_beat_valid, so it is not held.
   always @(posedge clk) begin
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
       ing_beat_data[MDK_LANE_W*lane+:MDK_LANE_W] <= {

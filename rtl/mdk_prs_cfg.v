@@ -71,11 +71,11 @@ module mdk_prs_cfg (
   output reg [READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
   output reg [MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
 
-  // The walker visits one segment per clock and keeps its start, tag and
-  // read fields, so a new read structure settles within two walks. The
+  // the walker visits one segment per clock and keeps its start, tag and
+  // read fields, so a new read structure settles within two walks. the
   // structure only changes while the block is idle, and the stream port
-  // waits longer than that after the run bit is set. For the same reason
-  // only the walker itself is reset.
+  // waits longer than that after the run bit is set. for the same reason
+  // only the walker itself is reset
   reg  [ MDK_SEG_IDX_W-1:0] prs_walk_seg;
   reg  [       START_W-1:0] prs_walk_start;
   reg  [        RANK_W-1:0] prs_walk_tpl;
@@ -122,7 +122,7 @@ module mdk_prs_cfg (
   assign prs_walk_idx_next = prs_walk_idx + {{(RANK_W - 1) {1'b0}}, prs_walk_is_idx};
   assign prs_walk_umi_next = prs_walk_umi + {{(RANK_W - 1) {1'b0}}, prs_walk_is_umi};
 
-  // A third template segment is dropped like a skip segment.
+  // a third template segment is dropped like a skip segment
   always @(*) begin
     case (prs_walk_type)
       MDK_SEG_TEMPLATE: begin
@@ -194,8 +194,8 @@ module mdk_prs_cfg (
       .reg_q (prs_cfg_seg_start[START_W*MDK_SEGS+:START_W])
   );
 
-  // Each read takes the start and length of its segment. A read that the
-  // walk did not find is cleared when the walk ends.
+  // each read takes the start and length of its segment. a read that the
+  // walk did not find is cleared when the walk ends
   generate
     for (read_slot = 0; read_slot < READS; read_slot = read_slot + 1) begin : gen_read
       localparam [RANK_W-1:0] RANK = read_slot;
@@ -283,7 +283,7 @@ module mdk_prs_cfg (
     for (read = 0; read < READS; read = read + 1) begin
       prs_tpl_off_calc[OFF_W*read+:OFF_W] = prs_tpl_start_c2[START_W*read+:START_W] + BEAT_BASES;
 
-      // An index read longer than 12 bases keeps its first 12.
+      // an index read longer than 12 bases keeps its first 12
       prs_idx_len = prs_idx_len_c2[START_W*read+:START_W];
       if (prs_idx_len > INDEX_CLAMP) prs_idx_len = INDEX_CLAMP;
       prs_idx_rot_calc[LANE_SEL_W*read+:LANE_SEL_W] = prs_idx_start_c2[START_W*read+:LANE_SEL_W];
@@ -300,15 +300,15 @@ module mdk_prs_cfg (
       end
     end
 
-    // UMI bytes beyond 12 in all are dropped.
+    // UMI bytes beyond 12 in all are dropped
     prs_umi0_len_calc = (prs_umi_len_c2[0+:START_W] > UMI_CLAMP) ? UMI_CLAMP[UMI_LEN_W-1:0] :
         prs_umi_len_c2[0+:UMI_LEN_W];
     prs_umi1_room = UMI_CLAMP - {{(START_W - UMI_LEN_W) {1'b0}}, prs_umi0_len_calc};
     prs_umi1_len_calc = (prs_umi_len_c2[START_W+:START_W] > prs_umi1_room) ?
         prs_umi1_room[UMI_LEN_W-1:0] : prs_umi_len_c2[START_W+:UMI_LEN_W];
 
-    // Output byte b of UMI segment u comes from body base (base_u + b), where
-    // base_u is the segment start less the bytes packed ahead of it.
+    // output byte b of UMI segment u comes from body base (base_u + b), where
+    // base_u is the segment start less the bytes packed ahead of it
     prs_umi_base_calc[0+:START_W] = prs_umi_start_c2[0+:START_W];
     prs_umi_base_calc[START_W+:START_W] = prs_umi_start_c2[START_W+:START_W] -
         {{(START_W - UMI_LEN_W) {1'b0}}, prs_umi0_len_calc};

@@ -146,8 +146,8 @@ module mdk_prs_ing (
     end
   endgenerate
 
-  // A slot is taken from the first beat of the read, or from the next beat
-  // once the window has wrapped past lane 31.
+  // a slot is taken from the first beat of the read, or from the next beat
+  // once the window has wrapped past lane 31
   always @(*) begin : slot_take
     integer read;
     integer slot;
@@ -169,8 +169,8 @@ module mdk_prs_ing (
     end
   end
 
-  // One gate per slot, because the slots of a read load in two different
-  // beats.
+  // one gate per slot, because the slots of a read load in two different
+  // beats
   generate
     for (index_read = 0; index_read < READS; index_read = index_read + 1) begin : gen_read_slots
       for (slot_index = 0; slot_index < MDK_INDEX_MAX; slot_index = slot_index + 1) begin : gen_slot
@@ -207,9 +207,9 @@ module mdk_prs_ing (
     prs_err_seq   <= ing_rec_seq;
   end
 
-  // Half B starts at the slot after half A. Its offset is decoded once from
+  // half B starts at the slot after half A. its offset is decoded once from
   // the static half A length, so each base takes an AND-OR of its candidate
-  // slots rather than a multiplexer tree.
+  // slots rather than a multiplexer tree
   always @(posedge clk) begin : half_offset
     integer read;
     integer offset;
@@ -267,7 +267,7 @@ module mdk_prs_ing (
     prs_idx_perr    <= prs_perr_acc;
   end
 
-  // lane 0 position in each template read
+  // template positions of lane 0
   always @(*) begin : pos_calc
     integer read;
 

@@ -82,7 +82,7 @@ module mdk_prs_rp (
   output reg prs_st_perr;
   output wire prs_rp_busy;
 
-  // segments that start before or within the coming beat
+  // segments started by the next beat
   reg  [          MDK_SEGS:1] prs_before_r0;
   reg  [          MDK_SEGS:1] prs_within_r0;
   reg  [          MDK_SEGS:1] prs_before_calc;
@@ -147,9 +147,9 @@ module mdk_prs_rp (
   genvar parity_lane;
   genvar umi_slot;
 
-  // Segment starts are compared with the beat one cycle ahead, because a
-  // record's beats come without a gap. Body beat n holds body bases 32n to
-  // 32n+31 and is the beat after the one numbered n.
+  // segment starts are compared with the beat one cycle ahead, because a
+  // record's beats come without a gap. body beat n holds body bases 32n to
+  // 32n+31 and is the beat after the one numbered n
   always @(*) begin : beat_flags
     integer seg;
 
@@ -172,9 +172,9 @@ module mdk_prs_rp (
     end
   end
 
-  // Lane l is at or above start when bit l is set. The mask is built one
+  // lane l is at or above start when bit l is set. the mask is built one
   // start bit at a time, so each level costs one gate per lane instead of a
-  // comparator per lane.
+  // comparator per lane
   function automatic [MDK_LANES-1:0] lanes_from;
     input [LANE_SEL_W-1:0] start;
     integer level;
@@ -192,8 +192,8 @@ module mdk_prs_rp (
     end
   endfunction
 
-  // A lane is past segment s when s starts at or before it. Starts never
-  // decrease, so the lane is in the last segment that it is past.
+  // a lane is past segment s when s starts at or before it. starts never
+  // decrease, so the lane is in the last segment that it is past
   always @(*) begin : lane_segment
     integer seg;
     integer lane;
@@ -229,9 +229,9 @@ module mdk_prs_rp (
   end
 
   // K is taken with the header beat, because the next record's start can
-  // change act_prs_k while this record's last beats are still summed. It is
+  // change act_prs_k while this record's last beats are still summed. it is
   // kept as the body position, plus one beat, where each read's first K
-  // bases end.
+  // bases end
   always @(*) begin : stat_end
     integer read;
 
@@ -270,7 +270,7 @@ module mdk_prs_rp (
     prs_rp_tag  <= prs_tag_calc;
   end
 
-  // template lanes within the first K bases
+  // template lanes within K
   always @(*) begin : stat_terms
     integer lane;
     integer read;
@@ -300,9 +300,9 @@ module mdk_prs_rp (
       prs_nacc_next[read] = (prs_rp_sop ? {MDK_NOCALL_W{1'b0}} : prs_nacc[read]) +
           {{(MDK_NOCALL_W - BEAT_NC_W) {1'b0}}, prs_nc_beat[read]};
 
-      // The record sums are kept as a sum word and a carry word. Each beat's
+      // the record sums are kept as a sum word and a carry word. each beat's
       // lane terms and both words go through one carry-save tree, and a
-      // single adder resolves the words once the record has ended.
+      // single adder resolves the words once the record has ended
       if (!prs_rp_sop) begin
         prs_csa[0][MDK_LANES*TERM_W+:TERM_W] = prs_acc_sum[read];
         prs_csa[0][(MDK_LANES+1)*TERM_W+:TERM_W] = prs_acc_carry[read];
@@ -337,7 +337,7 @@ module mdk_prs_rp (
     end
   end
 
-  // no-calls among the counted lanes, in groups of four
+  // counted no-calls by fours
   function [BEAT_NC_W-1:0] count_lanes;
     input [MDK_LANES-1:0] lanes;
     integer group;
@@ -412,10 +412,10 @@ module mdk_prs_rp (
     prs_st_perr <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
   end
 
-  // One rotator serves both UMI segments. Bytes of the first segment are
+  // one rotator serves both UMI segments. bytes of the first segment are
   // taken from the beat as it arrives from the record store, and bytes of
-  // the second from the same beat one cycle later, on prs_rp_data. The first
-  // segment ends before the second starts, so the two never meet in one cycle.
+  // the second from the same beat one cycle later, on prs_rp_data. the first
+  // segment ends before the second starts, so the two never meet in one cycle
   assign prs_umi_source = ({MDK_BEAT_W{prs_umi_early}} & rbuf_rd_data) |
       ({MDK_BEAT_W{prs_umi_early_n}} & prs_rp_data);
 
@@ -429,8 +429,8 @@ module mdk_prs_rp (
       .prs_rot_out     (prs_umi_window)
   );
 
-  // Slots to load in the next cycle: those of the first segment when the
-  // next beat holds them, and those of the second when this beat does.
+  // slots of the first segment load in the next cycle when the next beat holds
+  // them, and slots of the second when this beat does
   always @(*) begin : umi_take
     integer read;
     integer umi;
@@ -461,8 +461,8 @@ module mdk_prs_rp (
     end
   end
 
-  // Source and amount are registered in both polarities for the same reason
-  // as in the rotator.
+  // source and amount are registered in both polarities for the same reason
+  // as in the rotator
   always @(posedge clk) begin
     prs_umi_early <= prs_umi_early_calc;
     prs_umi_early_n <= !prs_umi_early_calc;
@@ -488,8 +488,8 @@ module mdk_prs_rp (
     end
   endgenerate
 
-  // The next record's first segment can load its slots in the cycle before
-  // prs_st_valid, so the bytes are registered on their way out.
+  // the next record's first segment can load its slots in the cycle before
+  // prs_st_valid, so the bytes are registered on their way out
   always @(posedge clk) begin : umi_out
     integer umi;
 

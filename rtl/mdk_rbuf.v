@@ -32,8 +32,8 @@ module mdk_rbuf (
   localparam integer QUEUE_W = MDK_BEATS_W + MDK_SEQ_W;
   localparam integer QUEUE_CNT_W = MDK_INFLIGHT_W;
 
-  // Ready looks at registered state that can be up to four presented beats
-  // behind, and at most one record can open in that window.
+  // ready looks at registered state that can be up to four presented beats
+  // behind, and at most one record can open in that window
   localparam integer ROWS_READY = MDK_RBUF_ROWS - 4;
   localparam integer RECS_READY = MDK_INFLIGHT - 1;
 
@@ -87,8 +87,8 @@ module mdk_rbuf (
   wire                      rbuf_q_empty;
   wire [   QUEUE_CNT_W-1:0] rbuf_q_count;
 
-  // Ready holds back a record before the queue can overflow, and the bound
-  // checker reads the full flag.
+  // ready holds back a record before the queue can overflow, and the bound
+  // checker reads the full flag
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      rbuf_q_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -146,9 +146,9 @@ module mdk_rbuf (
       .ram_rdata(rbuf_rd_data)
   );
 
-  // Records are read in the order they were stored and an abort rewinds its
+  // records are read in the order they were stored and an abort rewinds its
   // rows, so a record's first row is always the read pointer and the queue
-  // does not hold it.
+  // does not hold it
   assign rbuf_q_push  = ing_beat_valid && ing_beat_eop;
   assign rbuf_q_wdata = {rbuf_wr_beats_next, ing_rec_seq};
 
@@ -217,7 +217,7 @@ module mdk_rbuf (
       .reg_q (rbuf_rd_seq)
   );
 
-  // read beats, aligned with the store output
+  // read beats at store output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rbuf_rd_valid <= 1'b0;
