@@ -253,8 +253,8 @@ module mdk_bcm (
     end
   end
 
-  // The s1 copy is held until the next record, at least four cycles, which
-  // covers both bucket checks in s3 and s4.
+  // the s1 copy is held until the next record, at least four cycles, which
+  // covers both bucket checks in s3 and s4
   mdk_greg #(
       .WIDTH(HALVES_W + HALVES_NC_W + MDK_BC_TABLES + INDEX_READS + MDK_SEQ_W + 1),
       .RESET(0)
@@ -316,8 +316,8 @@ module mdk_bcm (
     end
   endgenerate
 
-  // Select, index, write flag and data of the register block stay put from
-  // the request to the ack, so only the request is kept here.
+  // select, index, write flag and data of the register block stay put from
+  // the request to the ack, so only the request is kept here
   assign bcm_win_sel = (csr_tbl_sel == MDK_TBL_BC1A) || (csr_tbl_sel == MDK_TBL_BC1B) ||
       (csr_tbl_sel == MDK_TBL_BC2A) || (csr_tbl_sel == MDK_TBL_BC2B);
 
@@ -337,8 +337,8 @@ module mdk_bcm (
     end
   endgenerate
 
-  // Each record owns the RAM cycles of its s2 and s3 reads. Every other cycle
-  // is a spare slot, which goes to the window, then the sweep, then the scrub.
+  // each record owns the RAM cycles of its s2 and s3 reads. every other cycle
+  // is a spare slot, which goes to the window, then the sweep, then the scrub
   assign bcm_frame_busy = bcm_v_s2 || bcm_v_s3;
   assign bcm_win_go = bcm_win_pend && !bcm_frame_busy;
   assign bcm_sweep_go = !bcm_sweep_done && !bcm_frame_busy && !bcm_win_go;
@@ -355,7 +355,7 @@ module mdk_bcm (
   assign bcm_spare_addr = bcm_win_go ? csr_tbl_index : bcm_sweep_done ? bcm_scrub_row :
       bcm_sweep_row;
 
-  // The sweep writes data zero, whose parity bits are all ones.
+  // the sweep writes data zero, whose parity bits are all ones
   always @(*) begin
     for (wr_slot = 0; wr_slot < MDK_BC_SLOTS; wr_slot = wr_slot + 1) begin
       bcm_spare_wdata[wr_slot*MDK_BCS_W+:MDK_BCS_W] = bcm_win_go ?
@@ -384,8 +384,8 @@ module mdk_bcm (
     end
   end
 
-  // The window answers in the cycle after its access, while the RAM output
-  // still holds the bucket read.
+  // the window answers in the cycle after its access, while the RAM output
+  // still holds the bucket read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bcm_tbl_ack <= 1'b0;
     else bcm_tbl_ack <= bcm_win_go;
@@ -414,8 +414,8 @@ module mdk_bcm (
     end
   endgenerate
 
-  // Scrub steps are counted, so a step held back by waiting findings is made
-  // up later. Every table checks the same bucket in one spare slot.
+  // scrub steps are counted, so a step held back by waiting findings is made
+  // up later. every table checks the same bucket in one spare slot
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bcm_scrub_steps <= 2'd0;
@@ -440,9 +440,9 @@ module mdk_bcm (
       .reg_q (bcm_scrub_row)
   );
 
-  // A finding is logged unless it repeats the table's last one. A window
+  // a finding is logged unless it repeats the table's last one. a window
   // write to that bucket makes it new again, and wins over a finding in the
-  // same cycle because the write comes after the scrub read.
+  // same cycle because the write comes after the scrub read
   always @(*) begin
     for (scrub_check = 0; scrub_check < MDK_BC_TABLES; scrub_check = scrub_check + 1) begin
       bcm_scrub_new[scrub_check] = bcm_scrub_rd_s1 && bcm_row_perr[scrub_check] &&
@@ -484,9 +484,9 @@ module mdk_bcm (
     end
   endgenerate
 
-  // The candidates of an index read are the table A hits within distance one
-  // and the table B hits at distance one. A bucket row reports none, one or
-  // several of them.
+  // the candidates of an index read are the table A hits within distance one
+  // and the table B hits at distance one. a bucket row reports none, one or
+  // several of them
   always @(*) begin
     for (read = 0; read < INDEX_READS; read = read + 1) begin
       for (half = 0; half < 2; half = half + 1) begin
@@ -539,9 +539,9 @@ module mdk_bcm (
 
   always @(*) bcm_table_perr_s5 = |bcm_findings_s5;
 
-  // One report leaves per cycle: the record's findings in order, then the
-  // scrub's. A record whose findings arrive while more than four of the
-  // previous record's still wait replaces them.
+  // one report leaves per cycle: the record's findings in order, then the
+  // scrub's. a record whose findings arrive while more than four of the
+  // previous record's still wait replaces them
   always @(*) begin
     bcm_rep_pick   = {FINDINGS{1'b0}};
     bcm_scrub_pick = {MDK_BC_TABLES{1'b0}};
@@ -565,9 +565,9 @@ module mdk_bcm (
     end
   end
 
-  // Findings that a new record replaces are counted out on bcm_err_dropped
+  // findings that a new record replaces are counted out on bcm_err_dropped
   // in the cycle that the last one sent is reported, so the error log can add
-  // them to its overflow count.
+  // them to its overflow count
   always @(*) begin
     bcm_rep_left = {DROP_W{1'b0}};
     for (pending = 0; pending < FINDINGS; pending = pending + 1) begin
@@ -616,8 +616,7 @@ module mdk_bcm (
     bcm_err_seq   <= (bcm_rep_pend != {FINDINGS{1'b0}}) ? bcm_rep_seq : {MDK_SEQ_W{1'b0}};
   end
 
-  // mdk_pair takes the result only with bcm_res_valid, so these registers
-  // load every cycle.
+  // result registers
   always @(posedge clk) begin
     bcm_res_match  <= bcm_match_s5;
     bcm_res_id     <= bcm_id_s5;
@@ -626,7 +625,7 @@ module mdk_bcm (
   end
 
   assign bcm_err_src = MDK_ERR_BC_TABLE;
-  // The s5 copy holds until the next record reaches s4, past the result.
+  // the s5 copy holds until the next record reaches s4, past the result
   assign bcm_res_seq = bcm_seq_s5;
   assign bcm_res_key = bcm_half_s5;
   assign bcm_idle = !(bcm_v_s1 || bcm_v_s2 || bcm_v_s3 || bcm_v_s4 || bcm_v_s5 || bcm_res_valid ||

@@ -85,9 +85,9 @@ module mdk_bcm_table #(
   wire [       CLASS_W-1:0] bcm_class_rd;
   wire [       CLASS_W-1:0] bcm_class_hit;
 
-  // Each multiplier constant is split into signed digits with no two
+  // each multiplier constant is split into signed digits with no two
   // neighbours nonzero, {minus, plus}, which needs fewer partial products
-  // than its binary form. Digits above the key width drop out modulo 4096.
+  // than its binary form. digits above the key width drop out modulo 4096
   localparam integer SIGNED_DIGITS_W = MDK_HALF_KEY_W;
 
   `include "mdk_signed_digits.vh"
@@ -177,8 +177,8 @@ module mdk_bcm_table #(
   assign bcm_mix0_s1 = mix(bcm_key_s1, MULT0_DIGITS);
   assign bcm_mix1_s1 = mix(bcm_key_s1, MULT1_DIGITS);
 
-  // The key in s1 holds until the next record, so these registers need no
-  // enable and keep a record's buckets through its s5.
+  // the key in s1 holds until the next record, so these registers need no
+  // enable and keep a record's buckets through its s5
   always @(posedge clk) begin
     bcm_bucket0_s2 <= bcm_mix0_s1[MDK_BC_BKT_W-1:0];
     bcm_quot0_s2   <= bcm_mix0_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];

@@ -207,9 +207,9 @@ module mdk_pair (
   wire                          pair_rep_scrub;
   reg     [ MDK_PAIR_BKT_W-1:0] pair_rep_bucket;
 
-  // Each multiplier constant is split into signed digits with no two
+  // each multiplier constant is split into signed digits with no two
   // neighbours nonzero, {minus, plus}, which needs fewer partial products
-  // than its binary form.
+  // than its binary form
   localparam integer SIGNED_DIGITS_W = DIGITS_W;
 
   `include "mdk_signed_digits.vh"
@@ -230,7 +230,7 @@ module mdk_pair (
   localparam [MDK_PAIR_KEY_W-1:0] MULT1_LOW_MINUS = {
     {LOW_PAD_W{1'b0}}, MULT1_LOW_DIGITS[2*DIGITS_W-1:DIGITS_W]
   };
-  // Digits above the high product's width drop out modulo its width.
+  // digits above the high product's width drop out modulo its width
   localparam [HIGH_W-1:0] MULT0_HIGH_PLUS = MULT0_HIGH_DIGITS[HIGH_W-1:0];
   localparam [HIGH_W-1:0] MULT0_HIGH_MINUS = MULT0_HIGH_DIGITS[DIGITS_W+HIGH_W-1:DIGITS_W];
   localparam [HIGH_W-1:0] MULT1_HIGH_PLUS = MULT1_HIGH_DIGITS[HIGH_W-1:0];
@@ -337,8 +337,8 @@ module mdk_pair (
   assign pair_none_in = (pair_match1_in == MDK_MATCH_NONE) || (pair_match2_in == MDK_MATCH_NONE) ||
       ((pair_match1_in == MDK_MATCH_UNUSED) && (pair_match2_in == MDK_MATCH_UNUSED));
 
-  // The s1 copy is held until the next record, at least four cycles, and is
-  // moved to s4 before it can be overwritten.
+  // the s1 copy is held until the next record, at least four cycles, and is
+  // moved to s4 before it can be overwritten
   mdk_greg #(
       .WIDTH(MDK_PAIR_KEY_W + 4 + MDK_SEQ_W + HALVES_W),
       .RESET(0)
@@ -371,10 +371,10 @@ module mdk_pair (
       .reg_q ({pair_bperr_s4, pair_amb_s4, pair_none_s4, pair_mm_s4, pair_seq_s4, pair_half_s4})
   );
 
-  // Each mix is split at the shift point into two partial products, and
+  // each mix is split at the shift point into two partial products, and
   // their sum is formed in the next stage.
-  // The key in s1 holds until the next record, so the mix registers need no
-  // enable and keep a record's buckets through its s6.
+  // the key in s1 holds until the next record, so the mix registers need no
+  // enable and keep a record's buckets through its s6
   always @(posedge clk) begin
     pair_low0_s2 <= pair_key_s1 * MULT0_LOW_PLUS - pair_key_s1 * MULT0_LOW_MINUS;
     pair_low1_s2 <= pair_key_s1 * MULT1_LOW_PLUS - pair_key_s1 * MULT1_LOW_MINUS;
@@ -392,8 +392,8 @@ module mdk_pair (
     {pair_quot1_s3, pair_bucket1_s3} <= pair_mix1_s2 ^ (pair_mix1_s2 >> MDK_PAIR_SHIFT);
   end
 
-  // Select, index, write flag and data of the register block stay put from
-  // the request to the ack, so only the request is kept here.
+  // select, index, write flag and data of the register block stay put from
+  // the request to the ack, so only the request is kept here
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_win_pend <= 1'b0;
@@ -404,8 +404,8 @@ module mdk_pair (
     end
   end
 
-  // Each record owns the RAM cycles of its s3 and s4 reads. Every other cycle
-  // is a spare slot, which goes to the window, then the sweep, then the scrub.
+  // each record owns the RAM cycles of its s3 and s4 reads. every other cycle
+  // is a spare slot, which goes to the window, then the sweep, then the scrub
   assign pair_frame_busy = pair_v_s3 || pair_v_s4;
   assign pair_win_go = pair_win_pend && !pair_frame_busy;
   assign pair_sweep_go = !pair_sweep_done && !pair_frame_busy && !pair_win_go;
@@ -418,7 +418,7 @@ module mdk_pair (
       pair_win_go ? csr_tbl_index[MDK_PAIR_BKT_W-1:0] : pair_sweep_done ? pair_scrub_row :
       pair_sweep_row;
 
-  // The sweep writes data zero, whose parity bits are all ones.
+  // the sweep writes data zero, whose parity bits are all ones
   always @(*) begin
     for (wr_slot = 0; wr_slot < MDK_PAIR_SLOTS; wr_slot = wr_slot + 1) begin
       pair_ram_wdata[wr_slot*MDK_PS_W+:MDK_PS_W] = pair_win_go ?
@@ -503,8 +503,6 @@ module mdk_pair (
   end
 
   // result registers
-  // mdk_act takes the result only with pair_res_valid, so these registers
-  // load every cycle.
   always @(posedge clk) begin
     if (pair_perr_s6) begin
       pair_res_ctx     <= MDK_CTX_QUAR[MDK_CTX_W-1:0];
@@ -521,8 +519,8 @@ module mdk_pair (
     pair_res_perr   <= pair_perr_s6;
   end
 
-  // The window answers in the cycle after its access, while the RAM output
-  // still holds the bucket read.
+  // the window answers in the cycle after its access, while the RAM output
+  // still holds the bucket read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pair_tbl_ack <= 1'b0;
     else pair_tbl_ack <= pair_win_go;
@@ -551,8 +549,8 @@ module mdk_pair (
     end
   endgenerate
 
-  // Scrub steps are counted, so a step held back by a waiting finding is made
-  // up later.
+  // scrub steps are counted, so a step held back by a waiting finding is made
+  // up later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_scrub_steps <= 2'd0;
@@ -577,9 +575,9 @@ module mdk_pair (
       .reg_q (pair_scrub_row)
   );
 
-  // A finding is logged unless it repeats the last one. A window write to
+  // a finding is logged unless it repeats the last one. a window write to
   // that bucket makes it new again, and wins over a finding in the same
-  // cycle because the write comes after the scrub read.
+  // cycle because the write comes after the scrub read
   assign pair_scrub_new = pair_scrub_rd_s1 && pair_class_rd[CLASS_W-3] &&
       !(pair_scrub_seen && pair_scrub_last == pair_scrub_row);
 
@@ -610,8 +608,8 @@ module mdk_pair (
       .reg_q (pair_scrub_last)
   );
 
-  // Choice 0 is reported from s5 and choice 1 from s6, so a record's two
-  // reports never meet another record's. A scrub finding takes a free cycle.
+  // choice 0 is reported from s5 and choice 1 from s6, so a record's two
+  // reports never meet another record's. a scrub finding takes a free cycle
   assign pair_rep0_s5   = pair_v_s5 && !pair_amb_s4 && !pair_none_s4 && pair_perr0_s5;
   assign pair_rep1_s6   = pair_v_s6 && !pair_amb_s4 && !pair_none_s4 && pair_perr1_s6;
   assign pair_rep_scrub = pair_scrub_found && !pair_rep0_s5 && !pair_rep1_s6;
@@ -633,7 +631,7 @@ module mdk_pair (
   end
 
   assign pair_err_src = MDK_ERR_PAIR_TABLE;
-  // The s4 copy holds until the next record reaches s3, past the result.
+  // the s4 copy holds until the next record reaches s3, past the result
   assign pair_res_seq = pair_seq_s4;
   assign pair_res_key = pair_half_s4;
   assign pair_idle = !(pair_v_s1 || pair_v_s2 || pair_v_s3 || pair_v_s4 || pair_v_s5 || pair_v_s6 ||
