@@ -209,9 +209,9 @@ module mdk_adp (
       .adp_cfg_thr  (adp_cfg_thr)
   );
 
-  // Lane flags of an arriving beat count from its lane 0. Ingress has checked
+  // lane flags of an arriving beat count from its lane 0. ingress has checked
   // the base count, so every read ends inside its record and the last beat
-  // never needs carry lanes.
+  // never needs carry lanes
   always @* begin
     adp_read0_in = {MDK_LANES{1'b0}};
     adp_read1_in = {MDK_LANES{1'b0}};
@@ -261,8 +261,8 @@ module mdk_adp (
 
   assign adp_perr_in = |((adp_read0_in | adp_read1_in) & adp_bad_in);
 
-  // A beat of a record that is not open is ignored, so a stray beat after an
-  // abort cannot join the next record.
+  // a beat of a record that is not open is ignored, so a stray beat after an
+  // abort cannot join the next record
   assign adp_take = prs_adp_valid && (prs_adp_sop || adp_open);
   assign adp_beat_in = prs_adp_sop ? {MDK_BEAT_NUM_W{1'b0}} : adp_beat_next;
 
@@ -281,8 +281,8 @@ module mdk_adp (
     end
   end
 
-  // Every template lane is checked as its beat arrives, so the beat that an
-  // abort leaves behind is reported like any other.
+  // every template lane is checked as its beat arrives, so the beat that an
+  // abort leaves behind is reported like any other
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) adp_err_valid <= 1'b0;
     else adp_err_valid <= adp_take && adp_perr_in;
@@ -337,16 +337,16 @@ module mdk_adp (
       })
   );
 
-  // A held beat is scored when the next beat of its record arrives, with that
-  // beat's first lanes as carry. The last beat of a record is scored on the
-  // next clock, because every overlap in it ends inside it.
+  // a held beat is scored when the next beat of its record arrives, with that
+  // beat's first lanes as carry. the last beat of a record is scored on the
+  // next clock, because every overlap in it ends inside it
   assign adp_eval_carry_s0 = prs_adp_valid && !prs_adp_sop && adp_valid_s0 && !adp_eop_s0;
   assign adp_eval_last_s0 = adp_valid_s0 && adp_eop_s0;
   assign adp_eval_s0 = adp_eval_carry_s0 || adp_eval_last_s0;
 
-  // Read 1 of a scored beat is scored one cycle later from this copy. Its
+  // read 1 of a scored beat is scored one cycle later from this copy. its
   // carry lanes are then the first lanes of the held beat, which a carry
-  // evaluation has just replaced with the next beat.
+  // evaluation has just replaced with the next beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) adp_valid_s1 <= 1'b0;
     else adp_valid_s1 <= adp_eval_s0;
@@ -365,16 +365,16 @@ module mdk_adp (
     adp_pos1_s1   <= adp_pos0_s0[POS0_W+:MDK_POS_W];
   end
 
-  // Read 0 ends before read 1 starts, so a beat that follows one with read 1
-  // starts has no read 0 start and the slot is free for the copy. The header
-  // beat of the next record has no start either.
+  // read 0 ends before read 1 starts, so a beat that follows one with read 1
+  // starts has no read 0 start and the slot is free for the copy. the header
+  // beat of the next record has no start either
   assign adp_slot1 = adp_valid_s1 && adp_any1_s1;
   assign adp_slot1_next = adp_eval_s0 && |(adp_start_s0 & adp_read1_s0);
 
-  // Carry lanes of read 0 are derived from the held beat's position, one beat
+  // carry lanes of read 0 are derived from the held beat's position, one beat
   // on, to keep the arriving beat's position arithmetic off the scoring path.
-  // A held beat with a read 0 start has the read begun, so only the read's
-  // end limits them.
+  // a held beat with a read 0 start has the read begun, so only the read's
+  // end limits them
   always @* begin
     adp_carry_end = {{CALC_W - MDK_POS_W{1'b0}}, adp_cfg_len[0+:MDK_POS_W]} -
         {{CALC_W - POS0_W{adp_pos0_s0[POS0_W-1]}}, adp_pos0_s0[0+:POS0_W]} - LANES_CALC;
@@ -406,8 +406,8 @@ module mdk_adp (
     end
   end
 
-  // A no-call in the read gets no class bit, so it matches only past the
-  // adapter's length.
+  // a no-call in the read gets no class bit, so it matches only past the
+  // adapter's length
   always @* begin
     for (lane_class = 0; lane_class < WIN_LANES; lane_class = lane_class + 1) begin
       for (kind = 0; kind < CLASSES; kind = kind + 1) begin
@@ -481,9 +481,9 @@ module mdk_adp (
 
   assign adp_start_pos_s2 = adp_pos_s2 + {{MDK_POS_W - LANE_IDX_W{1'b0}}, adp_idx_s2};
 
-  // Beats are scored in order, so the first slot with a match holds the
-  // earliest start of its read. A record's first slot of each read clears
-  // the accumulator of that read.
+  // beats are scored in order, so the first slot with a match holds the
+  // earliest start of its read. a record's first slot of each read clears
+  // the accumulator of that read
   always @* begin
     for (read_acc = 0; read_acc < READS; read_acc = read_acc + 1) begin
       adp_acc_en[read_acc] = (read_acc == 0) ? adp_valid0_s2 : adp_valid1_s2;
@@ -513,9 +513,9 @@ module mdk_adp (
     end
   endgenerate
 
-  // Read 0 of a record is final one cycle before read 1 and is taken from its
+  // read 0 of a record is final one cycle before read 1 and is taken from its
   // accumulator then, because the next record can clear it in the cycle
-  // after.
+  // after
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adp_done_s3   <= 1'b0;

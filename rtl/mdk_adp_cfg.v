@@ -50,7 +50,7 @@ module mdk_adp_cfg (
   input wire [MDK_ADAPTERS*MDK_ADP_RATE_W-1:0] csr_adp_rate;
   input wire [READS-1:0] csr_adp_sel;
 
-  // read of the scoring slot, one cycle ahead and current
+  // scoring slot read, ahead and current
   input wire adp_slot_next;
   input wire adp_slot_read;
 
@@ -127,9 +127,9 @@ module mdk_adp_cfg (
     end
   end
 
-  // The steps of the two reads are derived on alternate cycles by one
-  // circuit. They settle within three cycles of a register write, far inside
-  // the delay from setting RUN to the first beat.
+  // the steps of the two reads are derived on alternate cycles by one
+  // circuit. they settle within three cycles of a register write, far inside
+  // the delay from setting RUN to the first beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) adp_step_read <= 1'b0;
     else adp_step_read <= !adp_step_read;
@@ -139,9 +139,9 @@ module mdk_adp_cfg (
   assign adp_step_rate = csr_adp_rate[MDK_ADP_RATE_W*adp_step_adapter+:MDK_ADP_RATE_W];
   assign adp_step_alen = adp_alen[MDK_ADP_LEN_W*adp_step_adapter+:MDK_ADP_LEN_W];
 
-  // Bit 8 of L * rate mod 512 is the parity of floor(L * rate / 256), and the
+  // bit 8 of L * rate mod 512 is the parity of floor(L * rate / 256), and the
   // threshold rises by at most one per base, so its steps are the changes of
-  // that bit. Odd multiples take one add each and even ones a shift.
+  // that bit. odd multiples take one add each and even ones a shift
   always @* begin
     adp_prod = {(MDK_ADP_MAX + 1) * PROD_W{1'b0}};
     for (pos = 1; pos <= MDK_ADP_MAX; pos = pos + 1) begin
@@ -179,8 +179,8 @@ module mdk_adp_cfg (
     end
   endgenerate
 
-  // A read whose adapter is shorter than its minimum overlap gets a start
-  // limit of zero, so it never matches.
+  // a read whose adapter is shorter than its minimum overlap gets a start
+  // limit of zero, so it never matches
   always @* begin
     for (read = 0; read < READS; read = read + 1) begin
       adp_alen_read = adp_alen[MDK_ADP_LEN_W*csr_adp_sel[read]+:MDK_ADP_LEN_W];
@@ -192,8 +192,8 @@ module mdk_adp_cfg (
     end
   end
 
-  // The slot's adapter is chosen a cycle ahead, which keeps the adapter
-  // select off the scoring path.
+  // the slot's adapter is chosen a cycle ahead, which keeps the adapter
+  // select off the scoring path
   always @(posedge clk) begin
     adp_slot_adapter <= csr_adp_sel[adp_slot_next];
   end
@@ -203,10 +203,10 @@ module mdk_adp_cfg (
   assign adp_slot_step = adp_step_q[STEP_W*adp_slot_read+:STEP_W];
   assign adp_cfg_thr = adp_slot_step[MDK_ADP_MAX+:MDK_ADP_LEN_W];
 
-  // Code of position i: the adapter base one-hot in bits 0 to 3, bit 4 past
+  // code of position i: the adapter base one-hot in bits 0 to 3, bit 4 past
   // the adapter's length, where every lane matches, no-calls included, and
   // bit 5 where a lane outside the start's read matches, which is wherever
-  // the threshold does not step.
+  // the threshold does not step
   always @* begin
     for (base = 0; base < MDK_ADP_MAX; base = base + 1) begin
       for (kind = 0; kind < BASES; kind = kind + 1) begin
@@ -218,8 +218,8 @@ module mdk_adp_cfg (
     end
   end
 
-  // The derived registers reload on every clock, also during reset, so they
-  // need no reset of their own.
+  // the derived registers reload on every clock, also during reset, so they
+  // need no reset of their own
   always @(posedge clk) begin
     adp_cfg_len  <= adp_tmpl_len;
     adp_cfg_stop <= adp_stop_next;

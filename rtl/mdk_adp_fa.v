@@ -8,8 +8,8 @@ module mdk_adp_fa (
 
 `ifdef MDK_SYNTH_MACROS
 
-  // The mapper does not use multi-output cells, so the full adder of the
-  // mismatch counts is placed by name. Both outputs are inverted.
+  // the mapper does not use multi-output cells, so the full adder of the
+  // mismatch counts is placed by name. both outputs are inverted
   FAx1_ASAP7_75t_R u_fa (
       .A  (fa_a),
       .B  (fa_b),

@@ -23,7 +23,7 @@ module mdk_adp_start (
   // window lanes from this start on, the start lane first
   input wire [MDK_ADP_MAX*CLASSES-1:0] adp_class_s0;
 
-  // adapter and threshold of the slot's read
+  // slot adapter and threshold
   input wire [CODE_W-1:0] adp_cfg_code;
   input wire [MDK_ADP_LEN_W-1:0] adp_cfg_thr;
 
@@ -56,8 +56,8 @@ module mdk_adp_start (
   wire adp_e16_carry_n;
   wire adp_e8_both;
 
-  // Sums left alone in the three lowest columns cannot carry, so only the
-  // carries out of them are used.
+  // sums left alone in the three lowest columns cannot carry, so only the
+  // carries out of them are used
   /* verilator lint_off UNUSEDSIGNAL */
   wire adp_c1_sum;
   wire adp_d2_sum_n;
@@ -72,11 +72,11 @@ module mdk_adp_start (
     end
   end
 
-  // The tree counts mismatches but takes match bits. Every adder inverts
+  // the tree counts mismatches but takes match bits. every adder inverts
   // both outputs, so the first level gives true mismatch sums and carries and
-  // the levels alternate in polarity from there. The threshold joins the
+  // the levels alternate in polarity from there. the threshold joins the
   // tree as 31 - thr, in the free inputs where it can, so a start passes when
-  // the sum stays below 32.
+  // the sum stays below 32
   assign adp_thr_n = ~adp_cfg_thr;
 
   genvar part;
@@ -176,8 +176,8 @@ module mdk_adp_start (
       .fa_carry_n(adp_e16_carry_n)
   );
 
-  // The lower columns sum to at most 15, so the total reaches 32 exactly
-  // when two of the three weight-16 terms are set.
+  // the lower columns sum to at most 15, so the total reaches 32 exactly
+  // when two of the three weight-16 terms are set
   assign adp_e8_both = !adp_e8_sum_n && !adp_d4_carry_n;
   assign adp_pass_s0 = !((!adp_e16_carry_n && adp_thr_n[4]) || (!adp_e16_carry_n && adp_e8_both) ||
                          (adp_thr_n[4] && adp_e8_both));
