@@ -480,8 +480,8 @@ module mdk_csr (
       .reg_q (s_axil_rdata)
   );
 
-  // Unit status is registered once. A configuration write reads RUN from its
-  // own register, so a write right after clearing RUN sees the new value.
+  // unit status is registered once. a configuration write reads RUN from its
+  // own register, so a write right after clearing RUN sees the new value
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_sweeps_done <= 1'b0;

@@ -148,8 +148,8 @@ module mdk_csr_ctrl (
     end
   end
 
-  // Global counters add their pulse every cycle. A gate would save nothing
-  // here because the adder is needed either way.
+  // global counters add their pulse every cycle. a gate would save nothing
+  // here because the adder is needed either way
   genvar count;
   generate
     for (count = 0; count < COUNTERS; count = count + 1) begin : g_count

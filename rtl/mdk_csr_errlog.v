@@ -36,7 +36,7 @@ module mdk_csr_errlog (
   input wire [SOURCES*MDK_ERR_INDEX_W-1:0] log_rep_index;
   input wire [SOURCES*MDK_SEQ_W-1:0] log_rep_seq;
 
-  // reports that a unit dropped before sending them
+  // reports dropped inside units
   input wire [LOST_W-1:0] log_lost;
 
   // register side
@@ -77,9 +77,9 @@ module mdk_csr_errlog (
   wire log_empty;
   wire log_push;
 
-  // Staged reports leave for the FIFO one per cycle, in arrival order. Each
+  // staged reports leave for the FIFO one per cycle, in arrival order. each
   // slot counts down the cycles until its turn, which is fixed when the
-  // report is staged, and the slot at zero drains.
+  // report is staged, and the slot at zero drains
   always @* begin
     log_push_entry = {ENTRY_W{1'b0}};
     log_found      = 1'b0;
@@ -93,11 +93,11 @@ module mdk_csr_errlog (
 
   assign log_push = log_found;
 
-  // A report may stage when its unit's slot is free or drains in this cycle.
-  // Those reports take the room left in source order, so a report is
+  // a report may stage when its unit's slot is free or drains in this cycle.
+  // those reports take the room left in source order, so a report is
   // accepted while fewer free-slot reports stand ahead of it than there is
-  // room. Staged reports count against the depth, so a staged report always
-  // fits once it reaches the FIFO.
+  // room. staged reports count against the depth, so a staged report always
+  // fits once it reaches the FIFO
   always @* begin
     log_free_count = {SLOT_CNT_W{1'b0}};
     log_taken    = {SLOT_CNT_W{1'b0}};
@@ -118,8 +118,8 @@ module mdk_csr_errlog (
 
   assign log_popped = log_pop && !log_empty;
 
-  // Refused and lost reports reach the overflow count one cycle later,
-  // which keeps the saturating add off the acceptance path.
+  // refused and lost reports reach the overflow count one cycle later,
+  // which keeps the saturating add off the acceptance path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_slot_valid <= {SOURCES{1'b0}};
@@ -140,7 +140,7 @@ module mdk_csr_errlog (
 
   assign log_overflow_sum = {1'b0, log_overflow} + {{OVF_W + 1 - MISSED_W{1'b0}}, log_missed};
 
-  // Reports of one cycle queue behind the staged ones in source order.
+  // reports of one cycle queue behind the staged ones in source order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (src_wait = 0; src_wait < SOURCES; src_wait = src_wait + 1)
@@ -191,8 +191,8 @@ module mdk_csr_errlog (
       .fifo_count(log_count)
   );
 
-  // The interrupt cause is registered because it leaves the unit on a csr_ port,
-  // whose budget assumes a register. It follows the log one cycle late.
+  // the interrupt cause is registered because it leaves the unit on a csr_ port,
+  // whose budget assumes a register. it follows the log one cycle late
   reg log_pending_q;
 
   always @(posedge clk or negedge rst_n) begin

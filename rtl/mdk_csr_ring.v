@@ -54,8 +54,8 @@ module mdk_csr_ring (
   genvar ring;
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
-      // The host writes the free ring's producer index and the consumer
-      // index of the other two.
+      // the host writes the free ring's producer index and the consumer
+      // index of the other two
       localparam integer ALIGN_W = (ring == MDK_RING_FREE) ? FREE_ALIGN_W : CPL_ALIGN_W;
       localparam [RING_REG_W-1:0] HOST_PTR = (ring == MDK_RING_FREE) ? RING_PROD : RING_CONS;
 

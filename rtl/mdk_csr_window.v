@@ -109,8 +109,8 @@ module mdk_csr_window (
     csr_tbl_target_ok = window_sel_ok && {1'b0, csr_tbl_index_q} < window_limit;
   end
 
-  // The request is one cycle long, and select, index and data stay put until
-  // the owning unit acknowledges.
+  // the request is one cycle long, and select, index and data stay put until
+  // the owning unit acknowledges
   assign window_done = csr_tbl_busy && !csr_tbl_req && window_ack_sel;
   assign window_capture = window_done && !csr_tbl_we;
 
