@@ -1,6 +1,6 @@
 // build sizes
-// Included once inside each module body; no include guard, because a guard
-// would hide the localparams from every module after the first one.
+// there is no include guard, because every module body includes the file once
+// and a guard would hide the localparams from every module after the first
 `ifdef MDK_REDUCED
 localparam integer MDK_SAMPLES = 256;
 localparam integer MDK_SAMPLE_W = 8;
@@ -50,7 +50,7 @@ localparam integer MDK_WB_ROWS = 128;
 localparam integer MDK_WB_ROW_W = 7;
 
 // burst tracker and prefetch
-// The proofs read the manager with a small tracker.
+// the proofs read the manager with a small tracker
 `ifdef MDK_FORMAL
 localparam integer MDK_TRK_ENTRIES = 4;
 localparam integer MDK_TRK_W = 2;

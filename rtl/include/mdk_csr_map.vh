@@ -1,4 +1,4 @@
-// register map shapes shared by the register block units, each of which uses part of them
+// register block map shapes
 /* verilator lint_off UNUSEDPARAM */
 localparam integer ADDR_W = MDK_CSR_ADDR_W;
 localparam integer DATA_W = MDK_CSR_DATA_W;

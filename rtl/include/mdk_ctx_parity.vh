@@ -1,4 +1,4 @@
-// odd parity of each byte of a context entry
+// context entry byte parity
 function [MDK_CE_PAR_W-1:0] entry_parity(input [MDK_CE_DATA_W-1:0] data);
   integer byte_index;
   integer bit_index;

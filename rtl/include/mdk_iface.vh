@@ -1,4 +1,4 @@
-// write command kinds from commit to the manager
+// write command kinds
 localparam integer MDK_CMD_KIND_W = 2;
 localparam [1:0] MDK_CMD_WRITE = 2'd0;
 localparam [1:0] MDK_CMD_RELEASE = 2'd1;

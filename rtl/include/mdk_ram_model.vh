@@ -1,8 +1,8 @@
 // behavioral contents and test hooks
   integer init_word;
 
-  // Every bit is flipped with probability one half, which gives random data
-  // whatever the input.
+  // every bit is flipped with probability one half, which gives random data
+  // whatever the input
   function [WIDTH-1:0] scramble(input [WIDTH-1:0] data);
     integer             draw_bit;
     reg     [     31:0] draw;

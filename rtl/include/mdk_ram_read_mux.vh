@@ -1,5 +1,5 @@
-// one-hot read row and and-or read mux of a macro tiling, on the read strobe
-// ram_read and the macro row ram_read_bank that the including wrapper defines
+// one-hot read mux of a macro tiling
+// the including wrapper defines ram_read and ram_read_bank
 generate
   if (ROWS > 1) begin : gen_read_mux
     reg     [ ROWS-1:0] ram_row_s1;

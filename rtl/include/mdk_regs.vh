@@ -1,4 +1,4 @@
-// register addresses, byte offsets on the AXI4-Lite port
+// register byte addresses
 localparam integer MDK_CSR_ADDR_W = 16;
 localparam integer MDK_CSR_DATA_W = 32;
 localparam [31:0] MDK_ID_VALUE = 32'h4d444b01;
@@ -104,7 +104,7 @@ localparam integer MDK_PF1_MINLEN = 0;
 localparam integer MDK_PF1_MASK = 16;
 localparam integer MDK_PF1_ACTION = 24;
 
-// adapter word 0: bases 0 to 15, word 1: bases 16 to 23, two bits each, first base low
+// adapter words 0 and 1: bases 0 to 15 and 16 to 23, two bits each, first base low
 // adapter word 2: [4:0] length, [12:8] minimum overlap, [23:16] mismatch rate per 256 bases
 localparam integer MDK_AD2_LEN = 0;
 localparam integer MDK_AD2_MINOV = 8;

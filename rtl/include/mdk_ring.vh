@@ -7,8 +7,10 @@ localparam integer MDK_RING_LOG2_MIN = 1;
 localparam integer MDK_RING_LOG2_MAX = 15;
 
 // completion entry
-// word 0: [15:0] context, [23:16] flags; word 1: chunk address [31:0];
-// word 2: [15:0] chunk address [47:32], [31:16] records; word 3: [16:0] bytes
+// word 0: [15:0] context, [23:16] flags
+// word 1: chunk address [31:0]
+// word 2: [15:0] chunk address [47:32], [31:16] records
+// word 3: [16:0] bytes
 localparam integer MDK_CPL_FLAG_W = 8;
 localparam integer MDK_CPLF_CORRUPT = 0;
 localparam integer MDK_CPLF_WRITE_ERROR = 1;
@@ -18,7 +20,8 @@ localparam integer MDK_CPLF_ENTRY_PARITY = 4;
 localparam integer MDK_CPL_BYTES_W = 17;
 
 // event entry
-// word 0: [7:0] type, [23:8] context, [24] entry parity; words 1 to 3: type-specific
+// word 0: [7:0] type, [23:8] context, [24] entry parity
+// words 1 to 3 depend on the type
 localparam integer MDK_EVT_TYPE_W = 8;
 localparam integer MDK_EVT_ENTRY_PARITY = 24;
 localparam [7:0] MDK_EVT_COUNTERS = 8'h01;

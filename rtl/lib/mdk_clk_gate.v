@@ -7,7 +7,7 @@ module mdk_clk_gate (
 
 `ifdef MDK_SYNTH_MACROS
 
-  // The platform's DONT_USE list only keeps the mapper from choosing this cell.
+  // the platform's DONT_USE list only keeps the mapper from choosing this cell
   ICGx1_ASAP7_75t_R u_icg (
       .CLK (clk),
       .ENA (gate_en),
@@ -19,7 +19,7 @@ module mdk_clk_gate (
 
   reg gate_open_l;
 
-  // enable latch, transparent while the clock is low
+  // low-transparent enable latch
   always @(clk or gate_en or gate_test) begin
     if (!clk) gate_open_l = gate_en | gate_test;
   end

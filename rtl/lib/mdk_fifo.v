@@ -24,7 +24,7 @@ module mdk_fifo #(
   wire             fifo_do_push;
   wire             fifo_do_pop;
 
-  // A push into a full FIFO is taken only when the same cycle pops.
+  // a push into a full FIFO is taken only when the same cycle pops
   assign fifo_do_pop  = fifo_pop && !fifo_empty;
   assign fifo_do_push = fifo_push && (!fifo_full || fifo_do_pop);
 

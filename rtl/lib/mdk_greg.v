@@ -14,8 +14,8 @@ module mdk_greg #(
   wire             reg_clk;
   wire             reg_load;
 
-  // The enable view is the same register as a load enable on clk, for proofs and
-  // equivalence runs, which put every flop on one global clock.
+  // the enable view is the same register as a load enable on clk, for proofs and
+  // equivalence runs, which put every flop on one global clock
 `ifdef MDK_ENABLE_VIEW
   assign reg_clk  = clk;
   assign reg_load = reg_en | ~rst_n;

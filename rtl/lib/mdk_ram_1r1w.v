@@ -31,8 +31,8 @@ module mdk_ram_1r1w #(
     if (ram_wen) mem[ram_waddr] <= ram_wdata;
   end
 
-  // Reading the row that is written on the same edge returns noise, so a
-  // caller that needs the new data must bypass around the RAM.
+  // reading the row that is written on the same edge returns noise, so a
+  // caller that needs the new data must bypass around the RAM
   always @(posedge clk) begin
     if (ram_ren) begin
       if (ram_wen && ram_raddr == ram_waddr) begin
@@ -138,8 +138,8 @@ module mdk_ram_1r1w #(
     end
   endgenerate
 
-  // The row of the last read is kept one-hot, so that the read mux is a
-  // plain and-or behind a register and not a decoder per data bit.
+  // the row of the last read is kept one-hot, so that the read mux is a
+  // plain and-or behind a register and not a decoder per data bit
   wire              ram_read;
   wire [BANK_W-1:0] ram_read_bank;
 

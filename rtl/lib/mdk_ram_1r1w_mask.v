@@ -23,13 +23,13 @@ module mdk_ram_1r1w_mask #(
   reg [WIDTH-1:0] mem          [0:DEPTH-1];
   reg [WIDTH-1:0] ram_rdata_s1;
 
-  // write port, bits outside the mask keep their value
+  // masked write port
   always @(posedge clk) begin
     if (ram_wen) mem[ram_waddr] <= (ram_wdata & ram_wmask) | (mem[ram_waddr] & ~ram_wmask);
   end
 
-  // A read of the row written on the same edge returns noise in every bit,
-  // masked or not, so a caller must keep the two apart.
+  // a read of the row written on the same edge returns noise in every bit,
+  // masked or not, so a caller must keep the two apart
   always @(posedge clk) begin
     if (ram_ren) begin
       if (ram_wen && ram_raddr == ram_waddr) begin
@@ -58,7 +58,7 @@ module mdk_ram_1r1w_mask #(
   wire [       PAD_W-1:0] ram_wmask_pad;
   wire [       PAD_W-1:0] ram_rdata_pad;
 
-  // One macro holds the whole array. Short addresses are padded with zeros.
+  // single macro, short addresses padded
   generate
     if (ADDR_W < MACRO_ADDR_W) begin : gen_short
       assign ram_row_waddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, ram_waddr};
@@ -69,7 +69,7 @@ module mdk_ram_1r1w_mask #(
     end
   endgenerate
 
-  // unused data columns are tied low and never written
+  // unused columns tied low
   assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
   assign ram_wmask_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wmask};
 

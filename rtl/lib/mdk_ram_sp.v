@@ -160,8 +160,8 @@ module mdk_ram_sp #(
     end
   endgenerate
 
-  // The row of the last read is kept one-hot, so that the read mux is a
-  // plain and-or behind a register and not a decoder per data bit.
+  // the row of the last read is kept one-hot, so that the read mux is a
+  // plain and-or behind a register and not a decoder per data bit
   wire              ram_read;
   wire [BANK_W-1:0] ram_read_bank;
 
