@@ -295,41 +295,41 @@ module mdk_cnt (
   wire                      cnt_pop_d;
 
   // drain
-  reg  [               1:0] cnt_ph;
-  reg                       cnt_dr_last;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_idx;
-  wire                      cnt_dr_issue;
-  wire                      cnt_dr_sample;
-  reg                       cnt_dr_v1;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_ctx_s1;
-  reg                       cnt_dr_hit_s1;
-  reg                       cnt_dr_v2;
-  wire [     MDK_CTX_W-1:0] cnt_dr_ctx_s2;
-  wire [      MDK_CR_W-1:0] cnt_dr_row_s2;
-  wire                      cnt_dr_decide;
-  wire                      cnt_dr_bad;
-  wire                      cnt_dr_nonzero;
-  wire                      cnt_dr_clear_ram;
-  wire                      cnt_dr_done;
+  reg  [               1:0] cnt_phase;
+  reg                       cnt_drain_last;
+  reg  [     MDK_CTX_W-1:0] cnt_drain_idx;
+  wire                      cnt_drain_issue;
+  wire                      cnt_drain_sample;
+  reg                       cnt_drain_v1;
+  reg  [     MDK_CTX_W-1:0] cnt_drain_ctx_s1;
+  reg                       cnt_drain_hit_s1;
+  reg                       cnt_drain_v2;
+  wire [     MDK_CTX_W-1:0] cnt_drain_ctx_s2;
+  wire [      MDK_CR_W-1:0] cnt_drain_row_s2;
+  wire                      cnt_drain_decide;
+  wire                      cnt_drain_bad;
+  wire                      cnt_drain_nonzero;
+  wire                      cnt_drain_clear_ram;
+  wire                      cnt_drain_done;
   reg                       cnt_q_drained_s3;
   wire                      cnt_bad_q_used;
   reg                       cnt_evt_d_valid;
   wire [MDK_EVT_TYPE_W-1:0] cnt_evt_d_type;
   wire [     MDK_CTX_W-1:0] cnt_evt_d_ctx;
   wire [      MDK_CR_W-1:0] cnt_evt_d_row;
-  reg                       cnt_dr_err_pend;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_err_ctx;
+  reg                       cnt_drain_err_pend;
+  reg  [     MDK_CTX_W-1:0] cnt_drain_err_ctx;
 
   // counter scrub
-  reg                       cnt_sc_pend;
-  reg  [  MDK_SAMPLE_W-1:0] cnt_sc_idx;
-  wire                      cnt_sc_issue;
-  reg                       cnt_sc_s1;
-  reg                       cnt_sc_skip_s1;
-  reg                       cnt_sc_s2;
-  reg                       cnt_sc_skip_s2;
-  wire                      cnt_sc_find;
-  wire                      cnt_dr_post;
+  reg                       cnt_scrub_pend;
+  reg  [  MDK_SAMPLE_W-1:0] cnt_scrub_idx;
+  wire                      cnt_scrub_issue;
+  reg                       cnt_scrub_s1;
+  reg                       cnt_scrub_skip_s1;
+  reg                       cnt_scrub_s2;
+  reg                       cnt_scrub_skip_s2;
+  wire                      cnt_scrub_find;
+  wire                      cnt_drain_post;
   reg                       cnt_evt_d_scrub;
 
   // space-saving table
@@ -350,9 +350,9 @@ module mdk_cnt (
   // move on the same hold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_ph <= 2'd0;
+      cnt_phase <= 2'd0;
     end else if (cnt_adv) begin
-      cnt_ph <= cnt_ph + 1'b1;
+      cnt_phase <= cnt_phase + 1'b1;
     end
   end
 
@@ -394,13 +394,13 @@ module mdk_cnt (
   ) u_rows (
       .clk(clk),
       .ram_ce(!cnt_sweep_done || (ctx_cnt_valid && !ctx_cnt_ctx[MDK_SAMPLE_W]) || cnt_ram_write ||
-              (cnt_dr_issue && cnt_dr_sample) || cnt_sc_issue || cnt_dr_clear_ram),
-      .ram_we(!cnt_sweep_done || cnt_ram_write || cnt_dr_clear_ram),
+              (cnt_drain_issue && cnt_drain_sample) || cnt_scrub_issue || cnt_drain_clear_ram),
+      .ram_we(!cnt_sweep_done || cnt_ram_write || cnt_drain_clear_ram),
       .ram_addr (!cnt_sweep_done ? cnt_sweep_idx : cnt_ram_write ? cnt_fwd_ctx :
-          cnt_dr_clear_ram ? cnt_dr_ctx_s2[MDK_SAMPLE_W-1:0] :
-          cnt_dr_issue ? cnt_dr_idx[MDK_SAMPLE_W-1:0] : cnt_sc_issue ? cnt_sc_idx :
+          cnt_drain_clear_ram ? cnt_drain_ctx_s2[MDK_SAMPLE_W-1:0] :
+          cnt_drain_issue ? cnt_drain_idx[MDK_SAMPLE_W-1:0] : cnt_scrub_issue ? cnt_scrub_idx :
           ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
-      .ram_wdata((!cnt_sweep_done || cnt_dr_clear_ram) ? ROW_ZERO : cnt_fwd_row),
+      .ram_wdata((!cnt_sweep_done || cnt_drain_clear_ram) ? ROW_ZERO : cnt_fwd_row),
       .ram_rdata(cnt_ram_rdata)
   );
 
@@ -432,7 +432,7 @@ module mdk_cnt (
   // stage 2: row as read, or as last written by the record ahead
   assign cnt_sample_s1 = !cnt_c_s1[MDK_SAMPLE_W];
 
-  assign cnt_row_c_s1 = (cnt_dr_issue && cnt_dr_idx == cnt_c_s1) ? ROW_ZERO :
+  assign cnt_row_c_s1 = (cnt_drain_issue && cnt_drain_idx == cnt_c_s1) ? ROW_ZERO :
       cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
       (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
 
@@ -470,7 +470,7 @@ module mdk_cnt (
       cnt_bad_q_s3 <= 1'b0;
       cnt_q_drained_s3 <= 1'b0;
     end else if (cnt_adv && cnt_v2) begin
-      cnt_q_drained_s3 <= cnt_dr_v1 && (cnt_dr_ctx_s1 == CTX_QUAR);
+      cnt_q_drained_s3 <= cnt_drain_v1 && (cnt_drain_ctx_s1 == CTX_QUAR);
       cnt_bad_q_s3 <= cnt_quar_row[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
           cnt_quar_row[MDK_CR_DATA_W-1:0]
       );
@@ -566,7 +566,7 @@ module mdk_cnt (
   ) u_undet_row (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en((cnt_decide && cnt_undet_s3) || (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_UNDET)),
+      .reg_en((cnt_decide && cnt_undet_s3) || (cnt_drain_decide && cnt_drain_ctx_s2 == CTX_UNDET)),
       .reg_d ((cnt_decide && cnt_undet_s3) ? cnt_c_new : ROW_ZERO),
       .reg_q (cnt_undet_row)
   );
@@ -578,7 +578,7 @@ module mdk_cnt (
   ) u_quar_row (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en((cnt_decide && cnt_final_q) || (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_QUAR)),
+      .reg_en((cnt_decide && cnt_final_q) || (cnt_drain_decide && cnt_drain_ctx_s2 == CTX_QUAR)),
       .reg_d ((cnt_decide && cnt_final_q) ? cnt_f_new : ROW_ZERO),
       .reg_q (cnt_quar_row)
   );
@@ -633,10 +633,10 @@ module mdk_cnt (
     if (!rst_n) begin
       cnt_evt_d_valid <= 1'b0;
       cnt_evt_d_scrub <= 1'b0;
-    end else if (cnt_dr_post) begin
+    end else if (cnt_drain_post) begin
       cnt_evt_d_valid <= 1'b1;
-      cnt_evt_d_scrub <= cnt_sc_s2;
-    end else if (cnt_dr_done) begin
+      cnt_evt_d_scrub <= cnt_scrub_s2;
+    end else if (cnt_drain_done) begin
       cnt_evt_d_valid <= 1'b1;
       cnt_evt_d_scrub <= 1'b0;
     end else if (cnt_pop_d) begin
@@ -650,12 +650,12 @@ module mdk_cnt (
   ) u_evt_d (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(cnt_dr_post || cnt_dr_done),
+      .reg_en(cnt_drain_post || cnt_drain_done),
       .reg_d({
-        cnt_dr_post ? (cnt_dr_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS) :
+        cnt_drain_post ? (cnt_drain_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS) :
             MDK_EVT_DRAIN_DONE,
-        cnt_dr_post ? cnt_dr_row_s2 : {MDK_CR_W{1'b0}},
-        cnt_dr_post ? cnt_dr_ctx_s2 : {MDK_CTX_W{1'b0}}
+        cnt_drain_post ? cnt_drain_row_s2 : {MDK_CR_W{1'b0}},
+        cnt_drain_post ? cnt_drain_ctx_s2 : {MDK_CTX_W{1'b0}}
       }),
       .reg_q({cnt_evt_d_type, cnt_evt_d_row, cnt_evt_d_ctx})
   );
@@ -685,12 +685,12 @@ module mdk_cnt (
       cnt_err_index  <= {MDK_ERR_INDEX_W{1'b0}};
       cnt_err_seq    <= {MDK_SEQ_W{1'b0}};
       cnt_err_q_pend <= 1'b0;
-      cnt_dr_err_pend <= 1'b0;
-      cnt_dr_err_ctx <= {MDK_CTX_W{1'b0}};
+      cnt_drain_err_pend <= 1'b0;
+      cnt_drain_err_ctx <= {MDK_CTX_W{1'b0}};
     end else begin
-      if (cnt_dr_decide && cnt_dr_bad && !cnt_sc_skip_s2) begin
-        cnt_dr_err_pend <= 1'b1;
-        cnt_dr_err_ctx  <= cnt_dr_ctx_s2;
+      if (cnt_drain_decide && cnt_drain_bad && !cnt_scrub_skip_s2) begin
+        cnt_drain_err_pend <= 1'b1;
+        cnt_drain_err_ctx  <= cnt_drain_ctx_s2;
       end
 
       // other reports in free cycles
@@ -712,12 +712,12 @@ module mdk_cnt (
         cnt_err_src    <= MDK_ERR_COUNTER;
         cnt_err_index  <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, CTX_QUAR};
         cnt_err_q_pend <= 1'b0;
-      end else if (cnt_dr_err_pend) begin
-        cnt_err_valid   <= 1'b1;
-        cnt_err_src     <= MDK_ERR_COUNTER;
-        cnt_err_index   <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_dr_err_ctx};
-        cnt_err_seq     <= {MDK_SEQ_W{1'b0}};
-        cnt_dr_err_pend <= 1'b0;
+      end else if (cnt_drain_err_pend) begin
+        cnt_err_valid      <= 1'b1;
+        cnt_err_src        <= MDK_ERR_COUNTER;
+        cnt_err_index      <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_drain_err_ctx};
+        cnt_err_seq        <= {MDK_SEQ_W{1'b0}};
+        cnt_drain_err_pend <= 1'b0;
       end else begin
         cnt_err_valid <= 1'b0;
       end
@@ -731,51 +731,51 @@ module mdk_cnt (
   // RAM slots. the read takes the write still owed by the record one slot
   // ahead, and a record that reads the same row in this slot sees it cleared,
   // so every update lands either in this post or in a later one
-  assign cnt_dr_issue = cnt_drain_busy && !cnt_dr_last && (cnt_ph == 2'd1) && cnt_adv &&
-      !cnt_evt_d_valid && !cnt_dr_err_pend;
-  assign cnt_dr_sample = !cnt_dr_idx[MDK_SAMPLE_W];
-  assign cnt_dr_decide = cnt_dr_v2 && cnt_adv;
-  assign cnt_dr_bad = cnt_dr_row_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
-      cnt_dr_row_s2[MDK_CR_DATA_W-1:0]
+  assign cnt_drain_issue = cnt_drain_busy && !cnt_drain_last && (cnt_phase == 2'd1) && cnt_adv &&
+      !cnt_evt_d_valid && !cnt_drain_err_pend;
+  assign cnt_drain_sample = !cnt_drain_idx[MDK_SAMPLE_W];
+  assign cnt_drain_decide = cnt_drain_v2 && cnt_adv;
+  assign cnt_drain_bad = cnt_drain_row_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+      cnt_drain_row_s2[MDK_CR_DATA_W-1:0]
   );
-  assign cnt_dr_nonzero = |cnt_dr_row_s2[MDK_CR_DATA_W-1:0];
-  assign cnt_dr_post = cnt_dr_decide && (cnt_sc_s2 ? cnt_sc_find : (cnt_dr_bad || cnt_dr_nonzero));
-  assign cnt_dr_clear_ram = cnt_dr_decide && !cnt_dr_ctx_s2[MDK_SAMPLE_W] &&
-      (!cnt_sc_s2 || cnt_sc_find);
-  assign cnt_dr_done = cnt_drain_busy && cnt_dr_last && !cnt_dr_v1 && !cnt_dr_v2 &&
-      !cnt_evt_d_valid && !cnt_dr_err_pend;
+  assign cnt_drain_nonzero = |cnt_drain_row_s2[MDK_CR_DATA_W-1:0];
+  assign cnt_drain_post = cnt_drain_decide && (cnt_scrub_s2 ? cnt_scrub_find : (cnt_drain_bad || cnt_drain_nonzero));
+  assign cnt_drain_clear_ram = cnt_drain_decide && !cnt_drain_ctx_s2[MDK_SAMPLE_W] &&
+      (!cnt_scrub_s2 || cnt_scrub_find);
+  assign cnt_drain_done = cnt_drain_busy && cnt_drain_last && !cnt_drain_v1 && !cnt_drain_v2 &&
+      !cnt_evt_d_valid && !cnt_drain_err_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_drain_busy <= 1'b0;
-      cnt_dr_last    <= 1'b0;
-      cnt_dr_idx     <= {MDK_CTX_W{1'b0}};
-      cnt_dr_v1      <= 1'b0;
-      cnt_dr_ctx_s1  <= {MDK_CTX_W{1'b0}};
-      cnt_dr_hit_s1  <= 1'b0;
-      cnt_dr_v2      <= 1'b0;
+      cnt_drain_busy   <= 1'b0;
+      cnt_drain_last   <= 1'b0;
+      cnt_drain_idx    <= {MDK_CTX_W{1'b0}};
+      cnt_drain_v1     <= 1'b0;
+      cnt_drain_ctx_s1 <= {MDK_CTX_W{1'b0}};
+      cnt_drain_hit_s1 <= 1'b0;
+      cnt_drain_v2     <= 1'b0;
     end else begin
       if (!cnt_drain_busy && csr_cmd_drain && cnt_sweep_done) begin
         cnt_drain_busy <= 1'b1;
-        cnt_dr_last    <= 1'b0;
-        cnt_dr_idx     <= {MDK_CTX_W{1'b0}};
-      end else if (cnt_dr_done) begin
+        cnt_drain_last <= 1'b0;
+        cnt_drain_idx  <= {MDK_CTX_W{1'b0}};
+      end else if (cnt_drain_done) begin
         cnt_drain_busy <= 1'b0;
       end
-      if (cnt_dr_issue) begin
-        cnt_dr_idx <= cnt_dr_idx + 1'b1;
-        cnt_dr_last <= cnt_dr_idx == CTX_QUAR;
-        cnt_dr_ctx_s1 <= cnt_dr_idx;
-        cnt_dr_hit_s1 <= cnt_dr_sample && cnt_w5 && cnt_ram_wr_s4 &&
-            (cnt_fwd_ctx == cnt_dr_idx[MDK_SAMPLE_W-1:0]);
+      if (cnt_drain_issue) begin
+        cnt_drain_idx <= cnt_drain_idx + 1'b1;
+        cnt_drain_last <= cnt_drain_idx == CTX_QUAR;
+        cnt_drain_ctx_s1 <= cnt_drain_idx;
+        cnt_drain_hit_s1 <= cnt_drain_sample && cnt_w5 && cnt_ram_wr_s4 &&
+            (cnt_fwd_ctx == cnt_drain_idx[MDK_SAMPLE_W-1:0]);
       end
-      if (cnt_sc_issue) begin
-        cnt_dr_ctx_s1 <= {1'b0, cnt_sc_idx};
-        cnt_dr_hit_s1 <= 1'b0;
+      if (cnt_scrub_issue) begin
+        cnt_drain_ctx_s1 <= {1'b0, cnt_scrub_idx};
+        cnt_drain_hit_s1 <= 1'b0;
       end
       if (cnt_adv) begin
-        cnt_dr_v1 <= cnt_dr_issue || cnt_sc_issue;
-        cnt_dr_v2 <= cnt_dr_v1;
+        cnt_drain_v1 <= cnt_drain_issue || cnt_scrub_issue;
+        cnt_drain_v2 <= cnt_drain_v1;
       end
     end
   end
@@ -786,13 +786,13 @@ module mdk_cnt (
   ) u_drain_s2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(cnt_adv && cnt_dr_v1),
+      .reg_en(cnt_adv && cnt_drain_v1),
       .reg_d({
-        !cnt_dr_ctx_s1[MDK_SAMPLE_W] ? (cnt_dr_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
-            (cnt_dr_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row,
-        cnt_dr_ctx_s1
+        !cnt_drain_ctx_s1[MDK_SAMPLE_W] ? (cnt_drain_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
+            (cnt_drain_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row,
+        cnt_drain_ctx_s1
       }),
-      .reg_q({cnt_dr_row_s2, cnt_dr_ctx_s2})
+      .reg_q({cnt_drain_row_s2, cnt_drain_ctx_s2})
   );
 
   // counter scrub
@@ -800,31 +800,31 @@ module mdk_cnt (
   // stages. a row that a record read in this frame or in the last one still has
   // a write pending, so it is skipped, and a finding is cleared before any
   // later record reads the row
-  assign cnt_sc_issue = cnt_sc_pend && cnt_sweep_done && !cnt_drain_busy && (cnt_ph == 2'd1) &&
-      cnt_adv && !cnt_evt_d_valid && !cnt_dr_err_pend;
-  assign cnt_sc_find = cnt_sc_s2 && !cnt_sc_skip_s2 && cnt_dr_bad;
+  assign cnt_scrub_issue = cnt_scrub_pend && cnt_sweep_done && !cnt_drain_busy && (cnt_phase == 2'd1) &&
+      cnt_adv && !cnt_evt_d_valid && !cnt_drain_err_pend;
+  assign cnt_scrub_find = cnt_scrub_s2 && !cnt_scrub_skip_s2 && cnt_drain_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_sc_pend    <= 1'b0;
-      cnt_sc_idx     <= {MDK_SAMPLE_W{1'b0}};
-      cnt_sc_s1      <= 1'b0;
-      cnt_sc_skip_s1 <= 1'b0;
-      cnt_sc_s2      <= 1'b0;
-      cnt_sc_skip_s2 <= 1'b0;
+      cnt_scrub_pend    <= 1'b0;
+      cnt_scrub_idx     <= {MDK_SAMPLE_W{1'b0}};
+      cnt_scrub_s1      <= 1'b0;
+      cnt_scrub_skip_s1 <= 1'b0;
+      cnt_scrub_s2      <= 1'b0;
+      cnt_scrub_skip_s2 <= 1'b0;
     end else begin
-      if (csr_scrub_tick) cnt_sc_pend <= 1'b1;
-      else if (cnt_sc_issue) cnt_sc_pend <= 1'b0;
-      if (cnt_sc_issue) cnt_sc_idx <= cnt_sc_idx + 1'b1;
-      if (cnt_dr_issue || cnt_sc_issue) begin
-        cnt_sc_s1 <= cnt_sc_issue;
-        cnt_sc_skip_s1 <= cnt_sc_issue &&
-            ((cnt_w5 && cnt_ram_wr_s4 && cnt_fwd_ctx == cnt_sc_idx) ||
-             (cnt_v1 && cnt_c_s1 == {1'b0, cnt_sc_idx}));
+      if (csr_scrub_tick) cnt_scrub_pend <= 1'b1;
+      else if (cnt_scrub_issue) cnt_scrub_pend <= 1'b0;
+      if (cnt_scrub_issue) cnt_scrub_idx <= cnt_scrub_idx + 1'b1;
+      if (cnt_drain_issue || cnt_scrub_issue) begin
+        cnt_scrub_s1 <= cnt_scrub_issue;
+        cnt_scrub_skip_s1 <= cnt_scrub_issue &&
+            ((cnt_w5 && cnt_ram_wr_s4 && cnt_fwd_ctx == cnt_scrub_idx) ||
+             (cnt_v1 && cnt_c_s1 == {1'b0, cnt_scrub_idx}));
       end
-      if (cnt_adv && cnt_dr_v1) begin
-        cnt_sc_s2      <= cnt_sc_s1;
-        cnt_sc_skip_s2 <= cnt_sc_skip_s1;
+      if (cnt_adv && cnt_drain_v1) begin
+        cnt_scrub_s2      <= cnt_scrub_s1;
+        cnt_scrub_skip_s2 <= cnt_scrub_skip_s1;
       end
     end
   end

@@ -211,7 +211,7 @@ module mdk_ctx (
   wire                        ctx_v6;
   // the phase is read only by the bound checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 1:0] ctx_ph;
+  wire [                 1:0] ctx_phase;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                        ctx_hold;
   wire                        ctx_adv;
@@ -296,17 +296,17 @@ module mdk_ctx (
   wire [      OPEN_CNT_W-1:0] ctx_open_count;
 
   // chunk flush
-  wire                        ctx_fl_admit;
-  wire [       MDK_CTX_W-1:0] ctx_fl_idx;
-  wire                        ctx_fl_read;
-  wire                        ctx_fl_hold;
-  wire                        ctx_fl_bad;
-  wire                        ctx_fl_open;
-  wire                        ctx_fl_ram_read;
-  wire                        ctx_fl_ram_write;
-  wire                        ctx_fl_close;
-  wire                        ctx_fl_push_close;
-  wire                        ctx_fl_return;
+  wire                        ctx_flush_admit;
+  wire [       MDK_CTX_W-1:0] ctx_flush_idx;
+  wire                        ctx_flush_read;
+  wire                        ctx_flush_hold;
+  wire                        ctx_flush_bad;
+  wire                        ctx_flush_open;
+  wire                        ctx_flush_ram_read;
+  wire                        ctx_flush_ram_write;
+  wire                        ctx_flush_close;
+  wire                        ctx_flush_push_close;
+  wire                        ctx_flush_return;
 
   // prefetch
   wire                        ctx_pf_need;
@@ -355,7 +355,7 @@ module mdk_ctx (
       .cnt_ctx_stall     (cnt_ctx_stall),
       .cnt_sweep_done    (cnt_sweep_done),
       .ctx_flush_busy    (ctx_flush_busy),
-      .ctx_fl_admit      (ctx_fl_admit),
+      .ctx_flush_admit   (ctx_flush_admit),
       .ctx_cmd_full      (ctx_cmd_full),
       .ctx_open          (ctx_open),
       .ctx_head_valid    (ctx_head_valid),
@@ -380,7 +380,7 @@ module mdk_ctx (
       .ctx_v4            (ctx_v4),
       .ctx_v5            (ctx_v5),
       .ctx_v6            (ctx_v6),
-      .ctx_ph            (ctx_ph),
+      .ctx_phase         (ctx_phase),
       .ctx_hold          (ctx_hold),
       .ctx_adv           (ctx_adv),
       .ctx_accept        (ctx_accept),
@@ -411,12 +411,12 @@ module mdk_ctx (
   ) u_entries (
       .clk(clk),
       .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_sample_s0) || ctx_scrub_go ||
-              ctx_scrub_read || ctx_ram_write || ctx_fl_ram_read || ctx_fl_ram_write),
-      .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_fl_ram_write),
+              ctx_scrub_read || ctx_ram_write || ctx_flush_ram_read || ctx_flush_ram_write),
+      .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_flush_ram_write),
       .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
-          (ctx_fl_ram_read || ctx_fl_ram_write) ? ctx_fl_idx[MDK_SAMPLE_W-1:0] :
+          (ctx_flush_ram_read || ctx_flush_ram_write) ? ctx_flush_idx[MDK_SAMPLE_W-1:0] :
           (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : ctx_c_s0[MDK_SAMPLE_W-1:0]),
-      .ram_wdata((!ctx_sweep_done || ctx_fl_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
+      .ram_wdata((!ctx_sweep_done || ctx_flush_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
       .ram_rdata(ctx_ram_rdata)
   );
 
@@ -432,9 +432,9 @@ module mdk_ctx (
       .ctx_scrub_go   (ctx_scrub_go),
       .ctx_scrub_chk  (ctx_scrub_chk),
       .ctx_sweep_idx  (ctx_sweep_idx),
-      .ctx_fl_read    (ctx_fl_read),
-      .ctx_fl_hold    (ctx_fl_hold),
-      .ctx_fl_idx     (ctx_fl_idx),
+      .ctx_flush_read (ctx_flush_read),
+      .ctx_flush_hold (ctx_flush_hold),
+      .ctx_flush_idx  (ctx_flush_idx),
       .ctx_c_s0       (ctx_c_s0),
       .ctx_outcome_s0 (ctx_outcome_s0),
       .ctx_beats_s0   (ctx_beats_s0),
@@ -512,7 +512,7 @@ module mdk_ctx (
   );
 
   assign ctx_decide   = ctx_v3 && ctx_adv;
-  assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_fl_return;
+  assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_flush_return;
   assign ctx_pf_need  = ctx_v3 && ctx_open;
 
   assign ctx_cnt_hold = ctx_hold;
@@ -539,7 +539,7 @@ module mdk_ctx (
   ) u_undet_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_undet_s2) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_UNDET)),
+      .reg_en((ctx_decide && ctx_undet_s2) || (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_UNDET)),
       .reg_d(ctx_decide ? ctx_c_new : ENTRY_CLOSED),
       .reg_q(ctx_undet_entry)
   );
@@ -551,7 +551,7 @@ module mdk_ctx (
   ) u_quar_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_final_q) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_QUAR)),
+      .reg_en((ctx_decide && ctx_final_q) || (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_QUAR)),
       .reg_d(ctx_decide ? ctx_f_new : ENTRY_CLOSED),
       .reg_q(ctx_quar_entry)
   );
@@ -588,8 +588,8 @@ module mdk_ctx (
       .ctx_recs_s4(ctx_recs_s4),
       .ctx_wr_addr_s5(ctx_wr_addr_s5),
       .ctx_units(ctx_units),
-      .ctx_fl_push_close(ctx_fl_push_close),
-      .ctx_fl_return(ctx_fl_return),
+      .ctx_flush_push_close(ctx_flush_push_close),
+      .ctx_flush_return(ctx_flush_return),
       .ctx_bad_c_s2(ctx_bad_c_s2),
       .ctx_head_base(ctx_head_base),
       .ctx_cmd_push(ctx_cmd_push),
@@ -627,10 +627,10 @@ module mdk_ctx (
       .ctx_open           (ctx_open),
       .ctx_full           (ctx_full),
       .ctx_q_err_s4       (ctx_q_err_s4),
-      .ctx_fl_idx         (ctx_fl_idx),
-      .ctx_fl_close       (ctx_fl_close),
-      .ctx_fl_bad         (ctx_fl_bad),
-      .ctx_fl_open        (ctx_fl_open),
+      .ctx_flush_idx      (ctx_flush_idx),
+      .ctx_flush_close    (ctx_flush_close),
+      .ctx_flush_bad      (ctx_flush_bad),
+      .ctx_flush_open     (ctx_flush_open),
       .ctx_pf_err_valid   (ctx_pf_err_valid),
       .ctx_pf_err_taken   (ctx_pf_err_taken),
       .ctx_pf_err_src     (ctx_pf_err_src),
@@ -689,30 +689,30 @@ module mdk_ctx (
   assign ctx_cnt_seq = ctx_seq_s0;
 
   // chunk flush entry
-  assign ctx_fl_bad = ctx_bad_c_s2;
-  assign ctx_fl_open = ctx_open_c_s2;
+  assign ctx_flush_bad = ctx_bad_c_s2;
+  assign ctx_flush_open = ctx_open_c_s2;
 
   mdk_ctx_flush u_flush (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .csr_cmd_flush    (csr_cmd_flush),
-      .ctx_sweep_done   (ctx_sweep_done),
-      .ctx_busy         (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
-      .ctx_cmd_full     (ctx_cmd_full),
-      .ctx_fl_open      (ctx_fl_open),
-      .pf_head_valid    (ctx_head_valid),
-      .pf_empty         (ctx_pf_empty),
-      .pf_reads_idle    (ctx_pf_reads_idle),
-      .ctx_flush_busy   (ctx_flush_busy),
-      .ctx_fl_admit     (ctx_fl_admit),
-      .ctx_fl_idx       (ctx_fl_idx),
-      .ctx_fl_read      (ctx_fl_read),
-      .ctx_fl_hold      (ctx_fl_hold),
-      .ctx_fl_ram_read  (ctx_fl_ram_read),
-      .ctx_fl_ram_write (ctx_fl_ram_write),
-      .ctx_fl_close     (ctx_fl_close),
-      .ctx_fl_push_close(ctx_fl_push_close),
-      .ctx_fl_return    (ctx_fl_return)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_cmd_flush       (csr_cmd_flush),
+      .ctx_sweep_done      (ctx_sweep_done),
+      .ctx_busy            (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
+      .ctx_cmd_full        (ctx_cmd_full),
+      .ctx_flush_open      (ctx_flush_open),
+      .pf_head_valid       (ctx_head_valid),
+      .pf_empty            (ctx_pf_empty),
+      .pf_reads_idle       (ctx_pf_reads_idle),
+      .ctx_flush_busy      (ctx_flush_busy),
+      .ctx_flush_admit     (ctx_flush_admit),
+      .ctx_flush_idx       (ctx_flush_idx),
+      .ctx_flush_read      (ctx_flush_read),
+      .ctx_flush_hold      (ctx_flush_hold),
+      .ctx_flush_ram_read  (ctx_flush_ram_read),
+      .ctx_flush_ram_write (ctx_flush_ram_write),
+      .ctx_flush_close     (ctx_flush_close),
+      .ctx_flush_push_close(ctx_flush_push_close),
+      .ctx_flush_return    (ctx_flush_return)
   );
 
   // status

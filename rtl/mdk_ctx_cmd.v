@@ -26,8 +26,8 @@ module mdk_ctx_cmd (
     ctx_recs_s4,
     ctx_wr_addr_s5,
     ctx_units,
-    ctx_fl_push_close,
-    ctx_fl_return,
+    ctx_flush_push_close,
+    ctx_flush_return,
     ctx_bad_c_s2,
     ctx_head_base,
     ctx_cmd_push,
@@ -102,8 +102,8 @@ module mdk_ctx_cmd (
   input wire [UNITS_W-1:0] ctx_units;
 
   // chunk flush
-  input wire ctx_fl_push_close;
-  input wire ctx_fl_return;
+  input wire ctx_flush_push_close;
+  input wire ctx_flush_return;
   input wire ctx_bad_c_s2;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
 
@@ -149,21 +149,21 @@ module mdk_ctx_cmd (
   // stages 3 to 6 each own one phase of the slot and the flush runs only on an
   // empty schedule, so at most one source is selected in a cycle and the
   // fields are merged without priority
-  assign ctx_sel_entry = (ctx_v3 && ctx_corrupt_s3) || ctx_fl_push_close;
+  assign ctx_sel_entry = (ctx_v3 && ctx_corrupt_s3) || ctx_flush_push_close;
   assign ctx_sel_close = ctx_v4 && ctx_close_s4;
   assign ctx_sel_write = ctx_v5 && !ctx_scrub_s4;
   assign ctx_sel_full = ctx_v6 && ctx_full_s4;
   assign ctx_sel_addr = ctx_sel_write && ctx_write_s4;
 
   assign ctx_cmd_push = ((ctx_v3 && ctx_corrupt_s3) || ctx_sel_close || ctx_sel_write ||
-      ctx_sel_full) ? ctx_adv : ctx_fl_push_close || ctx_fl_return;
+      ctx_sel_full) ? ctx_adv : ctx_flush_push_close || ctx_flush_return;
 
   // chunk of a completion
   assign ctx_cpl_base =
       ({MDK_CHUNK_BASE_W{ctx_sel_entry}} & ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W]) |
       ({MDK_CHUNK_BASE_W{ctx_sel_close}} & ctx_close_base_s4) |
       ({MDK_CHUNK_BASE_W{ctx_sel_full}} & ctx_base_s4) |
-      ({MDK_CHUNK_BASE_W{ctx_fl_return}} & ctx_head_base);
+      ({MDK_CHUNK_BASE_W{ctx_flush_return}} & ctx_head_base);
   assign ctx_cpl_recs = ({MDK_RECS_W{ctx_sel_entry}} & ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W]) |
       ({MDK_RECS_W{ctx_sel_close}} & ctx_close_recs_s4) |
       ({MDK_RECS_W{ctx_sel_full}} & ctx_recs_s4);
@@ -173,7 +173,7 @@ module mdk_ctx_cmd (
       ({UNITS_W{ctx_sel_full}} & ctx_units);
   assign ctx_cpl_flags = ({MDK_CPL_FLAG_W{(ctx_sel_entry && ctx_bad_c_s2) ||
       (ctx_sel_close && ctx_close_bad_s4)}} & FLAG_CORRUPT) |
-      ({MDK_CPL_FLAG_W{ctx_fl_return}} & FLAG_RETURNED);
+      ({MDK_CPL_FLAG_W{ctx_flush_return}} & FLAG_RETURNED);
 
   // command word
   assign ctx_cmd_wdata = {

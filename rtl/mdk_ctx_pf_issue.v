@@ -23,7 +23,7 @@ module mdk_ctx_pf_issue (
     pf_small,
     pf_capacity,
     pf_inflight,
-    pf_iss_state,
+    pf_issue_state,
     pf_drain_end,
     pf_reads_idle
 );
@@ -41,9 +41,9 @@ module mdk_ctx_pf_issue (
   localparam integer PAGE_SLOTS_INT = MDK_AXI_4K / 8;
   localparam [COUNT_W-1:0] PAGE_SLOTS = PAGE_SLOTS_INT[COUNT_W-1:0];
 
-  localparam [1:0] ISS_IDLE = 2'd0;
-  localparam [1:0] ISS_SIZE = 2'd1;
-  localparam [1:0] ISS_REQ = 2'd2;
+  localparam [1:0] ISSUE_IDLE = 2'd0;
+  localparam [1:0] ISSUE_SIZE = 2'd1;
+  localparam [1:0] ISSUE_REQ = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -78,7 +78,7 @@ module mdk_ctx_pf_issue (
   output wire pf_small;
   output wire [COUNT_W-1:0] pf_capacity;
   output wire [COUNT_W-1:0] pf_inflight;
-  output reg [1:0] pf_iss_state;
+  output reg [1:0] pf_issue_state;
   output wire pf_drain_end;
   output wire pf_reads_idle;
 
@@ -117,7 +117,7 @@ module mdk_ctx_pf_issue (
 
   // after a read error no read starts until every burst of the failed batch
   // has come back, so nothing arrives out of turn
-  assign pf_issue_go = (pf_iss_state == ISS_IDLE) && (csr_run || pf_need) && !pf_stop &&
+  assign pf_issue_go = (pf_issue_state == ISSUE_IDLE) && (csr_run || pf_need) && !pf_stop &&
       !ctx_pf_stopped &&
       !pf_draining && !pf_desc_full && (pf_avail != {MDK_RING_IDX_W{1'b0}});
 
@@ -149,7 +149,7 @@ module mdk_ctx_pf_issue (
   assign ctx_rd_addr = {pf_addr_s1[MDK_ADDR_W-1:5], 5'b00000};
   assign pf_req_done = ctx_rd_valid && axw_rd_ready;
 
-  assign pf_req_load = pf_iss_state == ISS_SIZE && pf_count != {COUNT_W{1'b0}} &&
+  assign pf_req_load = pf_issue_state == ISSUE_SIZE && pf_count != {COUNT_W{1'b0}} &&
       !ctx_pf_stopped && !pf_draining;
 
   mdk_greg #(
@@ -165,32 +165,32 @@ module mdk_ctx_pf_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_iss_state <= ISS_IDLE;
-      ctx_rd_valid <= 1'b0;
+      pf_issue_state <= ISSUE_IDLE;
+      ctx_rd_valid   <= 1'b0;
     end else begin
-      case (pf_iss_state)
-        ISS_IDLE: begin
-          if (pf_issue_go) pf_iss_state <= ISS_SIZE;
+      case (pf_issue_state)
+        ISSUE_IDLE: begin
+          if (pf_issue_go) pf_issue_state <= ISSUE_SIZE;
         end
-        ISS_SIZE: begin
+        ISSUE_SIZE: begin
           if (pf_req_load) begin
-            pf_iss_state <= ISS_REQ;
-            ctx_rd_valid <= 1'b1;
+            pf_issue_state <= ISSUE_REQ;
+            ctx_rd_valid   <= 1'b1;
           end else begin
-            pf_iss_state <= ISS_IDLE;
+            pf_issue_state <= ISSUE_IDLE;
           end
         end
         default: begin
           if (axw_rd_ready) begin
-            pf_iss_state <= ISS_IDLE;
-            ctx_rd_valid <= 1'b0;
+            pf_issue_state <= ISSUE_IDLE;
+            ctx_rd_valid   <= 1'b0;
           end
         end
       endcase
     end
   end
 
-  assign pf_drain_end = pf_draining && pf_desc_empty && pf_iss_state != ISS_REQ;
+  assign pf_drain_end = pf_draining && pf_desc_empty && pf_issue_state != ISSUE_REQ;
 
   mdk_greg #(
       .WIDTH(MDK_RING_IDX_W),
@@ -204,6 +204,6 @@ module mdk_ctx_pf_issue (
       .reg_q(pf_rd_idx)
   );
 
-  assign pf_reads_idle = pf_desc_empty && (pf_iss_state == ISS_IDLE);
+  assign pf_reads_idle = pf_desc_empty && (pf_issue_state == ISSUE_IDLE);
 
 endmodule

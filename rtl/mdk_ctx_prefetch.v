@@ -128,7 +128,7 @@ module mdk_ctx_prefetch (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        COUNT_W-1:0] pf_capacity;
   wire [        COUNT_W-1:0] pf_inflight;
-  wire [                1:0] pf_iss_state;
+  wire [                1:0] pf_issue_state;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                       pf_drain_end;
   reg                        pf_draining;
@@ -257,7 +257,7 @@ module mdk_ctx_prefetch (
       .pf_small      (pf_small),
       .pf_capacity   (pf_capacity),
       .pf_inflight   (pf_inflight),
-      .pf_iss_state  (pf_iss_state),
+      .pf_issue_state(pf_issue_state),
       .pf_drain_end  (pf_drain_end),
       .pf_reads_idle (pf_reads_idle)
   );

@@ -9,9 +9,9 @@ module mdk_ctx_read (
     ctx_scrub_go,
     ctx_scrub_chk,
     ctx_sweep_idx,
-    ctx_fl_read,
-    ctx_fl_hold,
-    ctx_fl_idx,
+    ctx_flush_read,
+    ctx_flush_hold,
+    ctx_flush_idx,
     ctx_c_s0,
     ctx_outcome_s0,
     ctx_beats_s0,
@@ -57,9 +57,9 @@ module mdk_ctx_read (
   input wire ctx_scrub_go;
   input wire ctx_scrub_chk;
   input wire [MDK_SAMPLE_W-1:0] ctx_sweep_idx;
-  input wire ctx_fl_read;
-  input wire ctx_fl_hold;
-  input wire [MDK_CTX_W-1:0] ctx_fl_idx;
+  input wire ctx_flush_read;
+  input wire ctx_flush_hold;
+  input wire [MDK_CTX_W-1:0] ctx_flush_idx;
 
   // request register
   input wire [MDK_CTX_W-1:0] ctx_c_s0;
@@ -116,8 +116,8 @@ module mdk_ctx_read (
   ) u_stage1_ctx (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(ctx_start || ctx_fl_read),
-      .reg_d (ctx_fl_read ? {1'b0, {MDK_SEQ_W{1'b0}}, ctx_fl_idx} : ctx_scrub_go ? {
+      .reg_en(ctx_start || ctx_flush_read),
+      .reg_d (ctx_flush_read ? {1'b0, {MDK_SEQ_W{1'b0}}, ctx_flush_idx} : ctx_scrub_go ? {
         ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx),
         {MDK_SEQ_W{1'b0}},
         1'b0,
@@ -167,7 +167,7 @@ module mdk_ctx_read (
   ) u_stage2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_adv && ctx_v1) || ctx_fl_hold),
+      .reg_en((ctx_adv && ctx_v1) || ctx_flush_hold),
       .reg_d({
         ctx_bad_c_s1,
         ctx_open_c_s1,

@@ -28,7 +28,7 @@ module mdk_ctx_sched (
     cnt_ctx_stall,
     cnt_sweep_done,
     ctx_flush_busy,
-    ctx_fl_admit,
+    ctx_flush_admit,
     ctx_cmd_full,
     ctx_open,
     ctx_head_valid,
@@ -53,7 +53,7 @@ module mdk_ctx_sched (
     ctx_v4,
     ctx_v5,
     ctx_v6,
-    ctx_ph,
+    ctx_phase,
     ctx_hold,
     ctx_adv,
     ctx_accept,
@@ -110,7 +110,7 @@ module mdk_ctx_sched (
 
   // stage, flush and queue state
   input wire ctx_flush_busy;
-  input wire ctx_fl_admit;
+  input wire ctx_flush_admit;
   input wire ctx_cmd_full;
   input wire ctx_open;
   input wire ctx_head_valid;
@@ -139,7 +139,7 @@ module mdk_ctx_sched (
   output reg ctx_v4;
   output reg ctx_v5;
   output reg ctx_v6;
-  output reg [1:0] ctx_ph;
+  output reg [1:0] ctx_phase;
   output wire ctx_hold;
   output wire ctx_adv;
   output wire ctx_accept;
@@ -171,9 +171,9 @@ module mdk_ctx_sched (
   // starts, and only its entry is forwarded. older entries come from the RAM
   // so that an upset there is always seen
   assign ctx_adv = !ctx_hold;
-  assign ctx_slot_free = ctx_sweep_done && ctx_cnt_swept && (ctx_ph == 2'd0) &&
+  assign ctx_slot_free = ctx_sweep_done && ctx_cnt_swept && (ctx_phase == 2'd0) &&
       !(ctx_v4 && ctx_close_s4 && ctx_cmd_full);
-  assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found && ctx_fl_admit;
+  assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found && ctx_flush_admit;
   assign ctx_start = ctx_accept || ctx_scrub_go;
 
   // the request waits in its own register, so no port of the counter unit or
@@ -238,7 +238,7 @@ module mdk_ctx_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_ph <= 2'd0;
+      ctx_phase <= 2'd0;
       ctx_v1 <= 1'b0;
       ctx_v2 <= 1'b0;
       ctx_v3 <= 1'b0;
@@ -246,7 +246,7 @@ module mdk_ctx_sched (
       ctx_v5 <= 1'b0;
       ctx_v6 <= 1'b0;
     end else if (ctx_adv) begin
-      ctx_ph <= ctx_ph + 1'b1;
+      ctx_phase <= ctx_phase + 1'b1;
       ctx_v1 <= ctx_start;
       ctx_v2 <= ctx_v1;
       ctx_v3 <= ctx_v2;
@@ -275,7 +275,7 @@ module mdk_ctx_sched (
   // that the record one slot ahead or the record in stage 1 is still to write
   // back is skipped, because its stored copy is about to be replaced
   assign ctx_scrub_phase = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_chk &&
-      !ctx_scrub_found && !ctx_flush_busy && (ctx_ph == 2'd1);
+      !ctx_scrub_found && !ctx_flush_busy && (ctx_phase == 2'd1);
   assign ctx_scrub_slot = ctx_scrub_phase && (ctx_adv || !ctx_v1);
   assign ctx_scrub_pending = (ctx_v5 && ctx_ram_wr_s4 && ctx_fwd_ctx == ctx_sweep_idx) ||
       (ctx_v1 && !ctx_c_s1[MDK_SAMPLE_W] && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);

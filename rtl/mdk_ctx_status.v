@@ -15,10 +15,10 @@ module mdk_ctx_status (
     ctx_open,
     ctx_full,
     ctx_q_err_s4,
-    ctx_fl_idx,
-    ctx_fl_close,
-    ctx_fl_bad,
-    ctx_fl_open,
+    ctx_flush_idx,
+    ctx_flush_close,
+    ctx_flush_bad,
+    ctx_flush_open,
     ctx_pf_err_valid,
     ctx_pf_err_taken,
     ctx_pf_err_src,
@@ -60,10 +60,10 @@ module mdk_ctx_status (
   input wire ctx_q_err_s4;
 
   // chunk flush
-  input wire [MDK_CTX_W-1:0] ctx_fl_idx;
-  input wire ctx_fl_close;
-  input wire ctx_fl_bad;
-  input wire ctx_fl_open;
+  input wire [MDK_CTX_W-1:0] ctx_flush_idx;
+  input wire ctx_flush_close;
+  input wire ctx_flush_bad;
+  input wire ctx_flush_open;
 
   // prefetch errors
   input wire ctx_pf_err_valid;
@@ -86,9 +86,9 @@ module mdk_ctx_status (
   wire [     OPEN_CNT_W-1:0] ctx_open_down;
 
   // errors
-  wire                       ctx_cm_err;
-  wire                       ctx_fl_err;
-  wire [MDK_ERR_INDEX_W-1:0] ctx_cm_err_index;
+  wire                       ctx_commit_err;
+  wire                       ctx_flush_err;
+  wire [MDK_ERR_INDEX_W-1:0] ctx_commit_err_index;
 
   // open chunk count
   assign ctx_open_up = {{(OPEN_CNT_W - 1) {1'b0}}, ctx_open};
@@ -104,7 +104,7 @@ module mdk_ctx_status (
     end else if (ctx_decide) begin
       ctx_open_count <= (ctx_open_count + ctx_open_up < ctx_open_down) ? {OPEN_CNT_W{1'b0}} :
           ctx_open_count + ctx_open_up - ctx_open_down;
-    end else if (ctx_fl_close && ctx_fl_open && ctx_open_count != {OPEN_CNT_W{1'b0}}) begin
+    end else if (ctx_flush_close && ctx_flush_open && ctx_open_count != {OPEN_CNT_W{1'b0}}) begin
       ctx_open_count <= ctx_open_count - 1'b1;
     end
   end
@@ -125,13 +125,14 @@ module mdk_ctx_status (
   // errors, commit first
   // records still in commit when a flush starts are decided while it waits, so
   // only the flush's own close takes its index
-  assign ctx_fl_err = ctx_fl_close && ctx_fl_bad;
-  assign ctx_cm_err = (ctx_decide && ctx_bad_c_s3) || (ctx_v4 && ctx_adv && ctx_q_err_s4) ||
-      ctx_fl_err;
-  assign ctx_cm_err_index = {
-    {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, ctx_fl_err ? ctx_fl_idx : ctx_v4 ? CTX_QUAR : ctx_c_s2
+  assign ctx_flush_err = ctx_flush_close && ctx_flush_bad;
+  assign ctx_commit_err = (ctx_decide && ctx_bad_c_s3) || (ctx_v4 && ctx_adv && ctx_q_err_s4) ||
+      ctx_flush_err;
+  assign ctx_commit_err_index = {
+    {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}},
+    ctx_flush_err ? ctx_flush_idx : ctx_v4 ? CTX_QUAR : ctx_c_s2
   };
-  assign ctx_pf_err_taken = ctx_pf_err_valid && !ctx_cm_err;
+  assign ctx_pf_err_taken = ctx_pf_err_valid && !ctx_commit_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,11 +141,11 @@ module mdk_ctx_status (
       ctx_err_index <= {MDK_ERR_INDEX_W{1'b0}};
       ctx_err_seq   <= {MDK_SEQ_W{1'b0}};
     end else begin
-      ctx_err_valid <= ctx_cm_err || ctx_pf_err_valid;
-      if (ctx_cm_err) begin
+      ctx_err_valid <= ctx_commit_err || ctx_pf_err_valid;
+      if (ctx_commit_err) begin
         ctx_err_src   <= MDK_ERR_CONTEXT;
-        ctx_err_index <= ctx_cm_err_index;
-        ctx_err_seq   <= ctx_fl_err ? {MDK_SEQ_W{1'b0}} : ctx_seq_s2;
+        ctx_err_index <= ctx_commit_err_index;
+        ctx_err_seq   <= ctx_flush_err ? {MDK_SEQ_W{1'b0}} : ctx_seq_s2;
       end else if (ctx_pf_err_valid) begin
         ctx_err_src   <= ctx_pf_err_src;
         ctx_err_index <= ctx_pf_err_index;

@@ -24,16 +24,16 @@ module mdk_cnt_sva (
     cnt_f_new,
     cnt_c_new,
     cnt_ram_write,
-    cnt_ph,
-    cnt_dr_issue,
-    cnt_dr_clear_ram,
-    cnt_dr_decide,
+    cnt_phase,
+    cnt_drain_issue,
+    cnt_drain_clear_ram,
+    cnt_drain_decide,
     cnt_evt_d_valid,
     cnt_drain_busy,
-    cnt_sc_issue,
-    cnt_sc_s2,
-    cnt_sc_skip_s2,
-    cnt_sc_find,
+    cnt_scrub_issue,
+    cnt_scrub_s2,
+    cnt_scrub_skip_s2,
+    cnt_scrub_find,
     cnt_evt_d_scrub
 );
 
@@ -67,16 +67,16 @@ module mdk_cnt_sva (
   input wire [MDK_CR_W-1:0] cnt_f_new;
   input wire [MDK_CR_W-1:0] cnt_c_new;
   input wire cnt_ram_write;
-  input wire [1:0] cnt_ph;
-  input wire cnt_dr_issue;
-  input wire cnt_dr_clear_ram;
-  input wire cnt_dr_decide;
+  input wire [1:0] cnt_phase;
+  input wire cnt_drain_issue;
+  input wire cnt_drain_clear_ram;
+  input wire cnt_drain_decide;
   input wire cnt_evt_d_valid;
   input wire cnt_drain_busy;
-  input wire cnt_sc_issue;
-  input wire cnt_sc_s2;
-  input wire cnt_sc_skip_s2;
-  input wire cnt_sc_find;
+  input wire cnt_scrub_issue;
+  input wire cnt_scrub_s2;
+  input wire cnt_scrub_skip_s2;
+  input wire cnt_scrub_find;
   input wire cnt_evt_d_scrub;
 
   function automatic logic [MDK_CR_PAR_W-1:0] row_parity(input logic [MDK_CR_DATA_W-1:0] data);
@@ -118,17 +118,17 @@ module mdk_cnt_sva (
   a_stall_pending :
   assert property (cnt_evt_a_valid || cnt_evt_b_valid |-> cnt_ctx_stall);
   a_drain_read_slot :
-  assert property (!cnt_dr_issue || cnt_ph == 2'd1);
+  assert property (!cnt_drain_issue || cnt_phase == 2'd1);
   a_drain_clear_slot :
-  assert property (!cnt_dr_clear_ram || cnt_ph == 2'd3);
+  assert property (!cnt_drain_clear_ram || cnt_phase == 2'd3);
   a_drain_room :
-  assert property (cnt_dr_decide |-> !cnt_evt_d_valid);
+  assert property (cnt_drain_decide |-> !cnt_evt_d_valid);
   // the scrub reads in the drain's slot only while no drain runs, and its
   // finding holds later decisions until it is posted
   a_scrub_slot :
-  assert property (cnt_sc_issue |-> cnt_ph == 2'd1 && !cnt_drain_busy && !cnt_dr_issue);
+  assert property (cnt_scrub_issue |-> cnt_phase == 2'd1 && !cnt_drain_busy && !cnt_drain_issue);
   a_scrub_room :
-  assert property (cnt_sc_issue |-> !cnt_evt_d_valid);
+  assert property (cnt_scrub_issue |-> !cnt_evt_d_valid);
   a_scrub_post_first :
   assert property (cnt_evt_d_valid && cnt_evt_d_scrub |-> cnt_ctx_stall);
   a_evt_stable :
@@ -147,7 +147,7 @@ module mdk_cnt_sva (
   assert property (cnt_idle |-> !cnt_evt_valid && !cnt_v3);
 
   c_drain_meets_record :
-  cover property (cnt_dr_issue && cnt_v1);
+  cover property (cnt_drain_issue && cnt_v1);
 
   c_event_stall :
   cover property (cnt_evt_valid && !rng_cnt_evt_ready);
@@ -156,9 +156,9 @@ module mdk_cnt_sva (
   c_err :
   cover property (cnt_err_valid);
   c_scrub_find :
-  cover property (cnt_dr_decide && cnt_sc_find);
+  cover property (cnt_drain_decide && cnt_scrub_find);
   c_scrub_skip :
-  cover property (cnt_dr_decide && cnt_sc_s2 && cnt_sc_skip_s2);
+  cover property (cnt_drain_decide && cnt_scrub_s2 && cnt_scrub_skip_s2);
 
 endmodule
 

@@ -30,7 +30,7 @@ module mdk_ctx_sva (
     ctx_sweep_done,
     ctx_flush_busy,
     ctx_idle,
-    ctx_ph,
+    ctx_phase,
     ctx_hold,
     ctx_v1,
     ctx_v2,
@@ -57,8 +57,8 @@ module mdk_ctx_sva (
     ctx_scrub_chk,
     cnt_ctx_perr,
     cnt_ctx_stall,
-    ctx_fl_push_close,
-    ctx_fl_return
+    ctx_flush_push_close,
+    ctx_flush_return
 );
 
   `include "mdk_build.vh"
@@ -102,7 +102,7 @@ module mdk_ctx_sva (
   input wire ctx_sweep_done;
   input wire ctx_flush_busy;
   input wire ctx_idle;
-  input wire [1:0] ctx_ph;
+  input wire [1:0] ctx_phase;
   input wire ctx_hold;
   input wire ctx_v1;
   input wire ctx_v2;
@@ -129,8 +129,8 @@ module mdk_ctx_sva (
   input wire ctx_scrub_chk;
   input wire cnt_ctx_perr;
   input wire cnt_ctx_stall;
-  input wire ctx_fl_push_close;
-  input wire ctx_fl_return;
+  input wire ctx_flush_push_close;
+  input wire ctx_flush_return;
 
   function automatic logic [MDK_CE_PAR_W-1:0] entry_parity(input logic [MDK_CE_DATA_W-1:0] data);
     logic [MDK_CE_PAR_W-1:0] parity;
@@ -168,11 +168,11 @@ module mdk_ctx_sva (
   a_flush_closed :
   assert property (ctx_flush_busy |-> !ctx_cmt_ready);
   a_accept_phase :
-  assert property (ctx_accept |-> ctx_ph == 2'd0);
+  assert property (ctx_accept |-> ctx_phase == 2'd0);
 
   // the command select merges its sources without priority
   a_cmd_sources_exclusive :
-  assert property ($onehot0({ctx_v3, ctx_v4, ctx_v5, ctx_v6, ctx_fl_push_close || ctx_fl_return}));
+  assert property ($onehot0({ctx_v3, ctx_v4, ctx_v5, ctx_v6, ctx_flush_push_close || ctx_flush_return}));
 
   // command handshake
   a_cmd_stable :
@@ -213,13 +213,13 @@ module mdk_ctx_sva (
   a_stage_spacing_b :
   assert property ($onehot0({ctx_v3, ctx_v4, ctx_v5, ctx_v6}));
   a_stage_phase :
-  assert property (!(ctx_v1 || ctx_v5) || ctx_ph == 2'd1);
+  assert property (!(ctx_v1 || ctx_v5) || ctx_phase == 2'd1);
   a_stage_phase_2 :
-  assert property (!(ctx_v2 || ctx_v6) || ctx_ph == 2'd2);
+  assert property (!(ctx_v2 || ctx_v6) || ctx_phase == 2'd2);
   a_stage_phase_3 :
-  assert property (!ctx_v3 || ctx_ph == 2'd3);
+  assert property (!ctx_v3 || ctx_phase == 2'd3);
   a_stage_phase_0 :
-  assert property (!ctx_v4 || ctx_ph == 2'd0);
+  assert property (!ctx_v4 || ctx_phase == 2'd0);
   a_hold_busy :
   assert property (ctx_hold |-> ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6);
   a_cmd_push_room :
@@ -247,10 +247,10 @@ module mdk_ctx_sva (
 
   // the scrub takes only spare RAM cycles and commit slots without a record
   a_scrub_read_spare :
-  assert property (ctx_scrub_read |-> ctx_ph == 2'd1 && !ctx_ram_write && !ctx_flush_busy &&
+  assert property (ctx_scrub_read |-> ctx_phase == 2'd1 && !ctx_ram_write && !ctx_flush_busy &&
       !ctx_accept);
   a_scrub_slot :
-  assert property (ctx_scrub_go |-> !ctx_accept && ctx_ph == 2'd0);
+  assert property (ctx_scrub_go |-> !ctx_accept && ctx_phase == 2'd0);
 
   // The counter port is sampled a cycle early: the row check must hold from
   // stage 2 into stage 3, and a stall must never be raised under a decision.

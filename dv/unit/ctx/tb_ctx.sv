@@ -895,10 +895,10 @@ module tb_ctx;
       if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
       if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
       if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
-      if (u_cnt.cnt_dr_issue && u_cnt.cnt_v1 && u_cnt.cnt_dr_idx == u_cnt.cnt_c_s1) n_drain_meet++;
+      if (u_cnt.cnt_drain_issue && u_cnt.cnt_v1 && u_cnt.cnt_drain_idx == u_cnt.cnt_c_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
-      if (u_cnt.cnt_dr_issue && u_cnt.cnt_dr_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
-          u_cnt.cnt_fwd_ctx == u_cnt.cnt_dr_idx[MDK_SAMPLE_W-1:0]) begin
+      if (u_cnt.cnt_drain_issue && u_cnt.cnt_drain_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
+          u_cnt.cnt_fwd_ctx == u_cnt.cnt_drain_idx[MDK_SAMPLE_W-1:0]) begin
         n_drain_fwd++;
       end
       if (u_ctx.ctx_accept && u_ctx.ctx_v4 && u_ctx.ctx_ram_wr_s4 &&
@@ -1075,14 +1075,14 @@ module tb_ctx;
         $display(
             "  ready %0b valid %0b v3 %0b open %0b head %0b cnt_stall %0b hold %0b ph %0d cons %0d prod %0d stopped %0b draining %0b iss %0d ram %0d",
             ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_v3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
-            cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_ph, ctx_free_cons, csr_free_prod,
-            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_iss_state,
+            cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_phase, ctx_free_cons, csr_free_prod,
+            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_issue_state,
             u_ctx.u_prefetch.pf_ram_count);
         $fatal(1, "no progress for %0d cycles, %0d commands and %0d records waiting", STALL_LIMIT,
                exp_cmd.size(), act_q.size());
       end
-      if (u_ctx.ctx_ph != u_cnt.cnt_ph)
-        $fatal(1, "counter phase %0d, context phase %0d", u_cnt.cnt_ph, u_ctx.ctx_ph);
+      if (u_ctx.ctx_phase != u_cnt.cnt_phase)
+        $fatal(1, "counter phase %0d, context phase %0d", u_cnt.cnt_phase, u_ctx.ctx_phase);
       if (cycle > MAX_CYCLES) $fatal(1, "watchdog: test ran past %0d cycles", MAX_CYCLES);
     end
   end
@@ -1857,7 +1857,7 @@ module tb_ctx;
         victims_sent = 1'b0;
         while (cnt_drain_busy) begin
           @(posedge clk);
-          if (int'(u_cnt.cnt_dr_idx) == QUAR - 3 && !victims_sent) begin
+          if (int'(u_cnt.cnt_drain_idx) == QUAR - 3 && !victims_sent) begin
             victims_sent = 1'b1;
             act_gap_max  = 0;
             for (int victim = 40 + 8 * round; victim < 48 + 8 * round; victim++) begin
@@ -1868,7 +1868,7 @@ module tb_ctx;
             end
           end else if (act_q.size() < 3) begin
             int target;
-            target = int'(u_cnt.cnt_dr_idx) + int'(urange(0, 3));
+            target = int'(u_cnt.cnt_drain_idx) + int'(urange(0, 3));
             if (target >= CTXS) target = CTXS - 1 - int'(urange(0, 1));
             act_q.push_back(make_record(target, pick_beats()));
           end
