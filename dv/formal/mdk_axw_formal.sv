@@ -51,13 +51,13 @@ module mdk_axw_formal (
   localparam logic [7:0] RING_MARK = 8'ha5;
   localparam logic [7:0] RELEASE_MARK = 8'h5a;
 
-  // Cycles from the last response a completion needs to its offer on the
+  // cycles from the last response a completion needs to its offer on the
   // completion port, with the port ready: one retirement per entry ahead of it
-  // and the read-ahead of the tracker RAM.
+  // and the read-ahead of the tracker RAM
   localparam int CPL_BOUND = ENTRIES + 4;
-  // Cycles that a completion-ring write waits with both host channels ready and
+  // cycles that a completion-ring write waits with both host channels ready and
   // fewer than RESERVE completion-ring writes outstanding: the data beats of
-  // the record bursts already issued, and the issue pipeline.
+  // the record bursts already issued, and the issue pipeline
   localparam int RING_BOUND = (ENTRIES - RESERVE) * MAX_BEATS + 4;
 
   localparam logic [1:0] KIND_RECORD = 2'd0;
@@ -154,8 +154,8 @@ module mdk_axw_formal (
   logic [MDK_SEQ_W-1:0] axw_err_seq;
   logic axw_idle;
 
-  // Ring bases sit above bit 46 and record chunks below it, so every write
-  // address tells its kind.
+  // ring bases sit above bit 46 and record chunks below it, so every write
+  // address tells its kind
   assign csr_cpl_base = {2'b10, 34'd0, cpl_base_pick[11:4], 4'd0};
   assign csr_evt_base = {2'b11, 34'd0, evt_base_pick[11:4], 4'd0};
 
@@ -260,9 +260,9 @@ module mdk_axw_formal (
   endfunction
 
   // record writer
-  // A record's rows are written one per chosen cycle, then its command is
-  // queued. Each row carries the record's tag, its beat number and a last
-  // flag, and a released record carries a mark that no write may show.
+  // a record's rows are written one per chosen cycle, then its command is
+  // queued. each row carries the record's tag, its beat number and a last
+  // flag, and a released record carries a mark that no write may show
   logic [ROW_W:0] row_pointer = '0;
   logic [ROW_W:0] commit_pointer = '0;
   logic writing = 1'b0;
@@ -355,8 +355,8 @@ module mdk_axw_formal (
     end
   end
 
-  // A completion carries its number in every field, so the output shows which
-  // one leaves and whether its fields came through whole.
+  // a completion carries its number in every field, so the output shows which
+  // one leaves and whether its fields came through whole
   assign ctx_cmd_valid = command_valid;
   assign ctx_cmd_kind = command_kind;
   assign ctx_cmd_addr = command_kind == MDK_CMD_CPL ? {20'd0, command_tag, 20'd0} : command_addr;
@@ -370,10 +370,10 @@ module mdk_axw_formal (
   assign ctx_cmd_seq = command_kind == MDK_CMD_CPL ? '0 : MDK_SEQ_W'(command_tag);
 
   // ring writer
-  // A ring write holds its fields until it is taken, and its data carries a
-  // mark and the write's number in both halves. After the take the writer
+  // a ring write holds its fields until it is taken, and its data carries a
+  // mark and the write's number in both halves. after the take the writer
   // keeps the taken write's fields and offers nothing while the manager
-  // reports the beat busy.
+  // reports the beat busy
   logic [COUNT_W-1:0] ring_accepted = '0;
   logic [COUNT_W-1:0] ring_number;
   logic ring_waiting = 1'b0;
@@ -423,9 +423,9 @@ module mdk_axw_formal (
   end
 
   // write addresses
-  // Bursts are numbered as their address is first offered, which is their
-  // order on W and B. The kind of every outstanding burst is kept in a short
-  // queue so that each response is counted against its kind.
+  // bursts are numbered as their address is first offered, which is their
+  // order on W and B. the kind of every outstanding burst is kept in a short
+  // queue so that each response is counted against its kind
   logic aw_waiting = 1'b0;
   logic aw_new;
   logic [1:0] aw_kind;
@@ -472,7 +472,7 @@ module mdk_axw_formal (
   end
 
   // host memory
-  // A response follows the last data beat of its burst and holds until taken.
+  // a response follows the last data beat of its burst and holds until taken
   logic [COUNT_W-1:0] w_bursts = '0;
   logic b_waiting = 1'b0;
 
@@ -511,8 +511,8 @@ module mdk_axw_formal (
       if (command_kind == MDK_CMD_CPL) cpl_taken <= cpl_taken + 1'b1;
     end
 
-    // The watched completion counts down the record responses that it still
-    // waits for, which keeps the proof free of counter wrap.
+    // the watched completion counts down the record responses that it still
+    // waits for, which keeps the proof free of counter wrap
     if (command_take && command_kind == MDK_CMD_CPL && !cpl_watched && cpl_taken == watch_cpl) begin
       cpl_watched <= 1'b1;
       watch_owed  <= bursts_committed - record_responses - 8'(record_response);
@@ -592,8 +592,8 @@ module mdk_axw_formal (
   end
 
   // properties
-  // The data checks and the flow checks are proved in separate runs, so that
-  // each run drops the logic that its checks do not see.
+  // the data checks and the flow checks are proved in separate runs, so that
+  // each run drops the logic that its checks do not see
 `ifdef MDK_CHECK_DATA
   always_comb begin
     if (started) begin

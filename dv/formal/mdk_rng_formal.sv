@@ -64,7 +64,7 @@ module mdk_rng_formal (
   assign rst_n = started && !reset_request;
 
   // task choices
-  // Each proof task leaves out what it does not check, to keep its depth.
+  // each proof task leaves out what it does not check, to keep its depth
 `ifdef RNG_NO_EVENTS
   always_comb assume (event_offer == '0);
 `endif
@@ -76,8 +76,8 @@ module mdk_rng_formal (
 `endif
 
   // ring geometry
-  // Each ring has 2 or 4 entries, and its base sits on a 32-byte boundary or
-  // 16 bytes past one.
+  // each ring has 2 or 4 entries, and its base sits on a 32-byte boundary or
+  // 16 bytes past one
   logic [MDK_RING_LOG2_W-1:0] log2_size[RINGS];
   logic [IDX_W-1:0] size[RINGS];
   logic [IDX_W-1:0] mask[RINGS];
@@ -177,12 +177,12 @@ module mdk_rng_formal (
   );
 
   // entry contents
-  // Each completion carries its number in every field that the ring keeps,
+  // each completion carries its number in every field that the ring keeps,
   // and each event carries its source and its number at that source in every
-  // byte that an event can set. Bits 31:24 of word 0 and 31:16 of word 3 are
+  // byte that an event can set. bits 31:24 of word 0 and 31:16 of word 3 are
   // left clear, as by every event source, and the flag bits of a completion
   // (bit 20) and an event (bit 24) must come out clear, because no row is
-  // upset here.
+  // upset here
   function automatic logic [MDK_RING_ENTRY_W-1:0] cpl_entry(input logic [7:0] number,
                                                             input logic phase);
     logic [MDK_RING_ENTRY_W-1:0] entry;
@@ -230,7 +230,7 @@ module mdk_rng_formal (
   end
 
   // events
-  // A source holds its valid and entry until the unit takes it.
+  // a source holds its valid and entry until the unit takes it
   logic [5:0] evt_taken[SOURCES];
   logic [SOURCES-1:0] evt_waiting;
 
@@ -280,8 +280,8 @@ module mdk_rng_formal (
   assign half_data[0] = rng_wr_data[127:0];
   assign half_data[1] = rng_wr_data[255:128];
 
-  // Places count 16-byte entries from the ring base, so with a base 16 bytes
-  // past a boundary the low half of the first beat is place -1.
+  // places count 16-byte entries from the ring base, so with a base 16 bytes
+  // past a boundary the low half of the first beat is place -1
   assign beat_base = {base[rng_wr_ring][MDK_ADDR_W-1:5], 5'd0};
   assign low_place = IDX_W'((rng_wr_addr - beat_base) >> 4) - IDX_W'(offset[rng_wr_ring]);
 
@@ -312,9 +312,9 @@ module mdk_rng_formal (
   endfunction
 
   // manager
-  // Accepted writes wait in a queue for their responses, which come in order
-  // at free times. A beat that the manager still holds (busy) is not answered,
-  // and after an error response no write is taken until the resume command.
+  // accepted writes wait in a queue for their responses, which come in order
+  // at free times. a beat that the manager still holds (busy) is not answered,
+  // and after an error response no write is taken until the resume command
   localparam int FLIGHT_W = 7;
 
   logic [FLIGHT_W-1:0] flight[IN_FLIGHT];
@@ -359,7 +359,7 @@ module mdk_rng_formal (
   end
 
   // host
-  // The host takes an entry only once the producer index has passed it.
+  // the host takes an entry only once the producer index has passed it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cons[CPL] <= '0;

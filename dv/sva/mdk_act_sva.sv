@@ -111,7 +111,7 @@ module mdk_act_sva #(
   a_start_has_results :
   assert property (start |-> !pair_empty && !adp_empty && rbuf_hd_valid);
 
-  // The head's sequence number is counted back from the newest one.
+  // the head's sequence number is counted back from the newest one
   logic        seq_seen;
   logic [15:0] seq_last;
 
@@ -135,7 +135,7 @@ module mdk_act_sva #(
   assert property (!(pair_res_valid && key_full && !key_pop))
   else $error("%m: key queue overflow");
 
-  // The head key is read ahead, and a request loads only with it in hand.
+  // the head key is read ahead, and a request loads only with it in hand
   a_key_for_commit :
   assert property (key_pop |-> !key_empty && cmt_load && key_ready);
 
@@ -201,7 +201,7 @@ module mdk_act_sva #(
   assert property (PTR_W'(st_ptr - hdr_ptr) == PTR_W'(st_held))
   else $error("%m: held decision of slot %0d, next header in slot %0d", st_ptr - st_held, hdr_ptr);
 
-  // quality thresholds against a direct product of the profile settings
+  // quality thresholds by direct product
   function automatic logic [12:0] threshold(input logic [3:0] profile, input logic [9:0] len);
     logic [6:0] k;
     logic [5:0] qmean;
@@ -248,8 +248,8 @@ module mdk_act_sva #(
   else $error("%m: skid row not written in an idle cycle");
 
   // accumulator
-  // The partial row is loaded every cycle, which needs a record's beats
-  // back to back.
+  // the partial row is loaded every cycle, which needs a record's beats
+  // back to back
   a_record_without_gap :
   assert property (lane_valid_s1 && !lane_eop_s1 |=> lane_valid_s1 && !lane_sop_s1)
   else $error("%m: gap inside a record on the read pass");
@@ -269,7 +269,7 @@ module mdk_act_sva #(
   assert property (int'((WB_ROW_W + 1)'(acc_wptr - axw_wb_rptr)) <= WB_ROWS)
   else $error("%m: write pointer ran past the released rows");
 
-  // A body row that goes straight to the port is written as it is allocated.
+  // a body row that goes straight to the port is written as it is allocated
   logic direct_row;
 
   assign direct_row = emit && !skid_valid && !hdr_wr_valid;
@@ -504,7 +504,7 @@ module mdk_act_lane_sva #(
 
   default disable iff (!rst_n);
 
-  // trim test against base positions counted from the body beats
+  // trim test by base position
   logic        seen_sop;
   logic [ 9:0] trim0;
   logic [ 9:0] trim1;

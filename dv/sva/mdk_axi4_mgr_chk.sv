@@ -47,9 +47,9 @@ module mdk_axi4_mgr_chk (
   wire r_fire = m_axi_rvalid && m_axi_rready;
 
   // burst bookkeeping
-  // Data may run ahead of its address, so the beat count of every finished
+  // data may run ahead of its address, so the beat count of every finished
   // data burst and the length of every address wait in their own queues and
-  // are compared when both are present.
+  // are compared when both are present
   reg [7:0] aw_len_queue[0:QUEUE_DEPTH-1];
   reg [QUEUE_W:0] aw_len_head;
   reg [QUEUE_W:0] aw_len_tail;

@@ -121,9 +121,9 @@ module mdk_cnt_ss_sva (
   a_entry_one :
   assert property (ss_write |-> $onehot(ss_entry_en));
 
-  // The search takes the cycle after the key load whatever the keys, and
+  // the search takes the cycle after the key load whatever the keys, and
   // its row is checked in the next, so a record in the decision stage never
-  // waits for the table.
+  // waits for the table
   a_search_one_cycle :
   assert property (ss_loaded |=> searched);
   a_decision_ready :
@@ -143,9 +143,9 @@ module mdk_cnt_ss_sva (
   a_clear_alone :
   assert property (ss_clear_apply |-> !ss_s1 && !ss_update);
 
-  // A waiting window read starts within four cycles unless a record waits
+  // a waiting window read starts within four cycles unless a record waits
   // in its decision stage or a clear takes the cycle, whatever the record
-  // rate. The fourth cycle is needed only when the write is held.
+  // rate. the fourth cycle is needed only when the write is held
   a_window_progress :
   assert property (ss_win_pend && !ss_win_start |->
       ##[1:4] (ss_win_start || ss_due || ss_clear_now));

@@ -252,8 +252,8 @@ module mdk_ctx_sva (
   a_scrub_slot :
   assert property (ctx_scrub_go |-> !ctx_accept && ctx_phase == 2'd0);
 
-  // The counter port is sampled a cycle early: the row check must hold from
-  // stage 2 into stage 3, and a stall must never be raised under a decision.
+  // the counter port is sampled a cycle early, because the row check must hold
+  // from stage 2 into stage 3 and a stall must never be raised under a decision
   a_perr_stable :
   assert property (ctx_v2 && !ctx_hold |=> $stable(cnt_ctx_perr));
   a_stall_seen :

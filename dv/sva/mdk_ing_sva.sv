@@ -79,9 +79,9 @@ module mdk_ing_sva (
   a_beat_needs_ready :
   assert property (ing_beat_valid |-> $past(rbuf_in_ready, 2));
 
-  // The top-level bench inverts one bit of a beat here to reach the parity
+  // the top-level bench inverts one bit of a beat here to reach the parity
   // checks of the parser and the adapter finder, and sets this flag for that
-  // beat alone, because $assertoff does not reach a bound checker in Verilator.
+  // beat alone, because $assertoff does not reach a bound checker in Verilator
   bit beat_upset = 1'b0;
 
   a_beat_parity :
