@@ -1,16 +1,12 @@
 #!/usr/bin/env python3
-"""Stimulus and expected results for the mdk_act unit test.
-
-Expected rows and commit requests follow the record output, profile and
-outcome rules of the interface specification.
-"""
+"""Stimulus and expected results for the mdk_act unit test."""
 
 import argparse
 import os
 
 import numpy as np
 
-# encodings of the specification
+# tag and segment encodings
 TAG_T0, TAG_T1, TAG_INDEX, TAG_UMI, TAG_SKIP, TAG_HEADER, TAG_PAD = range(7)
 SEG_TEMPLATE, SEG_INDEX, SEG_UMI, SEG_SKIP = range(4)
 OUT_DELIVERED, OUT_FLAGGED, OUT_DROPPED, OUT_QUARANTINED = range(4)

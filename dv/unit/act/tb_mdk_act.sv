@@ -366,8 +366,8 @@ module tb_mdk_act;
     end
   endtask
 
-  // The bench side is cleared one cycle into reset, after the last outputs
-  // of the block were taken, and the first cycle after reset carries a push.
+  // the bench side is cleared one cycle into reset, after the last outputs
+  // of the block were taken, and the first cycle after reset carries a push
   always @(posedge clk) begin
     pair_res_valid <= 1'b0;
     adp_res_valid  <= 1'b0;
@@ -394,8 +394,8 @@ module tb_mdk_act;
     end
   end
 
-  // The row is written on the edge after the push and read ahead at the
-  // earliest on the edge after that, so the upset goes in between.
+  // the row is written on the edge after the push and read ahead at the
+  // earliest on the edge after that, so the upset goes in between
   always @(negedge clk) begin
     while (key_flip_queue.size() > 0 && key_flip_queue[0].due <= cycle) begin
       dut.u_queue.u_key_ram.flip_bit(key_flip_queue[0].row, key_flip_queue[0].bit_index);
@@ -478,8 +478,8 @@ module tb_mdk_act;
         prs_st_perr   <= recs[rec].st_perr;
       end
     end else if (reset_count > 1) begin
-      // Random beats and statistics are offered while the block is in reset and
-      // stop before it ends. None of them may be taken.
+      // random beats and statistics are offered while the block is in reset and
+      // stop before it ends. none of them may be taken
       bit [287:0] noise;
       for (int word = 0; word < 9; word++) noise[32*word+:32] = parse_random.next();
       prs_rp_valid  <= 1'b1;
@@ -499,13 +499,13 @@ module tb_mdk_act;
     if (!rst_n) begin
       ctx_cmt_ready <= 1'b0;
       axw_wb_rptr   <= '0;
-      // The first edge applies the power-on reset, which has no falling edge.
+      // the first edge applies the power-on reset, which has no falling edge
       if (cycle > 0 && (act_cmt_valid || act_wb_we || act_rd_start || act_err_valid)) begin
         fail("valid output during reset");
       end
       rp_seen = 1'b0;
     end else begin
-      // Until a read-pass beat has been presented there is nothing to write or commit.
+      // until a read-pass beat has been presented there is nothing to write or commit
       if (!rp_seen && (act_wb_we || act_cmt_valid || act_err_valid)) begin
         fail("write, commit or error report after reset before any read-pass beat");
       end
@@ -629,8 +629,8 @@ module tb_mdk_act;
       end
     end
 
-    // Parity reports name exactly the bad rows of this record. They come in
-    // write order, so the header row's report may follow later records' rows.
+    // parity reports name exactly the bad rows of this record. they come in
+    // write order, so the header row's report may follow later records' rows
     for (int i = 0; i < r.exp_beats; i++) begin
       int found;
       found = 0;
@@ -713,9 +713,9 @@ module tb_mdk_act;
     prs_st_valid   <= 1'b0;
     ctx_cmt_ready  <= 1'b0;
     axw_wb_rptr    <= '0;
-    // Power-on reset lasts two clock edges, the least that the block's reset
+    // power-on reset lasts two clock edges, the least that the block's reset
     // synchronizer gives, so stale pipeline contents from the random initial
-    // state are still in place when it ends.
+    // state are still in place when it ends
     ph = phases[0];
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
@@ -746,8 +746,8 @@ module tb_mdk_act;
         permille = int'((meas_beats * 1000) / (meas_last - meas_first));
         $display("tb_mdk_act: phase %0d read pass busy %0d.%0d%% over %0d cycles", index,
                  permille / 10, permille % 10, meas_last - meas_first);
-        // The block keeps the read pass full only with statistics at the
-        // parser's own latency. Later statistics are checked for results only.
+        // the block keeps the read pass full only with statistics at the
+        // parser's own latency. later statistics are checked for results only
         if (ph.measure == 2 && st_lat <= SPEC_ST_LAT && permille < MIN_UTIL_PERMILLE) begin
           fail("read pass left gaps between records");
         end

@@ -194,7 +194,7 @@ module tb_mdk_adp;
     end
   endtask
 
-  // A random read structure of 65 to 992 bases with up to two templates.
+  // random read structure, 65 to 992 bases, up to two templates
   task automatic random_structure();
     int total;
     int templates;
@@ -248,7 +248,7 @@ module tb_mdk_adp;
     adp_sel[1] = main_random.range(0, 1);
   endtask
 
-  // Places a copy of the adapter, cut at the read's end, with a few errors.
+  // adapter copy with a few errors, cut at the read end
   task automatic plant(int read, int start, int errors);
     int a;
     int at;
@@ -267,8 +267,8 @@ module tb_mdk_adp;
     end
   endtask
 
-  // A start whose byte sits in the last lanes of a beat, or the last bases of
-  // the read, is chosen often.
+  // a start whose byte sits in the last lanes of a beat, or the last bases of
+  // the read, is chosen often
   function automatic int pick_start(int read, int mode);
     int n;
     int lane;
@@ -402,8 +402,7 @@ module tb_mdk_adp;
     end
   endtask
 
-  // Sends one record with random gaps. An abort after some beats discards
-  // it. A reset after some beats starts the block afresh.
+  // one record with random gaps, aborts and resets
   task automatic send_record(int gap_pct, int abort_after, int reset_after);
     for (int beat = 0; beat < rec_beats; beat++) begin
       if (beat == abort_after) begin
@@ -435,8 +434,8 @@ module tb_mdk_adp;
     records_sent++;
   endtask
 
-  // Reset in mid-traffic drops every record in flight, and a new record
-  // starts in the first cycle after reset.
+  // reset in mid-traffic drops every record in flight, and a new record
+  // starts in the first cycle after reset
   task automatic do_reset();
     @(negedge clk);
     #0.2;

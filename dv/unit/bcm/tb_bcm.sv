@@ -158,7 +158,7 @@ module tb_bcm;
     csr_scrub_tick  <= 1'b0;
   endtask
 
-  // Scrub steps come as single-cycle ticks at the register block's spacing.
+  // scrub steps come as single-cycle ticks at the register block's spacing
   initial begin
     scrub_ticks = 0;
     scrub_busy  = 1'b0;
@@ -178,7 +178,7 @@ module tb_bcm;
     end
   end
 
-  // Records go out at least 4 cycles apart, most of them exactly 4.
+  // records go out at least 4 cycles apart, most of them exactly 4
   task automatic issue_lookup(input expect_t item, input logic [HALVES_NC_W-1:0] nc,
                               input bit idx_perr);
     longint gap;
@@ -249,9 +249,9 @@ module tb_bcm;
     end
   end
 
-  // Reports of records come in record order, each record's in table order,
-  // and scrub reports (sequence 0) in scrub order. The two streams may
-  // interleave.
+  // reports of records come in record order, each record's in table order,
+  // and scrub reports (sequence 0) in scrub order. the two streams may
+  // interleave
   always @(negedge clk) begin
     if (!in_reset && bcm_err_valid) begin
       report_t want;
@@ -273,8 +273,8 @@ module tb_bcm;
       end
     end
 
-    // Dropped reports are the unsent rest of the record just reported, so
-    // every failing read is either reported or counted.
+    // dropped reports are the unsent rest of the record just reported, so
+    // every failing read is either reported or counted
     if (!in_reset && bcm_err_dropped != 0) begin
       if (!bcm_err_valid || bcm_err_seq == '0)
         $fatal(1, "tb_bcm: %0d reports dropped without a record report", bcm_err_dropped);
@@ -292,8 +292,8 @@ module tb_bcm;
     end
   end
 
-  // Select, index and data stay put until the ack, as the register block
-  // holds them, and change afterwards.
+  // select, index and data stay put until the ack, as the register block
+  // holds them, and change afterwards
   task automatic wait_window_ack(input mdk_tb_random stream, input int table_sel, input int bucket,
                                  output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     int waited;
@@ -337,7 +337,7 @@ module tb_bcm;
     window_checks++;
   endtask
 
-  // Window reads run beside the record stream.
+  // window reads run beside the record stream
   initial begin
     window_read_t                  item;
     logic         [TBL_DATA_W-1:0] rdata;
@@ -391,8 +391,8 @@ module tb_bcm;
     endcase
   endtask
 
-  // Reset lands while records are in flight. The first window request goes
-  // out in the first cycle after reset and must still be answered.
+  // reset lands while records are in flight. the first window request goes
+  // out in the first cycle after reset and must still be answered
   task automatic reset_in_traffic();
     logic [TBL_DATA_W-1:0] rdata;
     bit                    perr;

@@ -160,9 +160,9 @@ module tb_cnt;
     return 12'((value << amount) | (value >> (12 - amount)));
   endfunction
 
-  // A linear fold of the four half keys (1A, 1B, 2A and 2B rotated left by
-  // 0, 3, 5 and 9 bits). Keys that share it are the worst case for any
-  // table that narrows its search by a signature like this one.
+  // a linear fold of the four half keys (1A, 1B, 2A and 2B rotated left by
+  // 0, 3, 5 and 9 bits). keys that share it are the worst case for any
+  // table that narrows its search by a signature like this one
   function automatic bit [11:0] fold_signature(bit [47:0] key);
     return key[11:0] ^ rotate_left(key[23:12], 3) ^ rotate_left(key[35:24], 5) ^
         rotate_left(key[47:36], 9);
@@ -178,9 +178,9 @@ module tb_cnt;
     return key;
   endfunction
 
-  // Index read 1 stays as in base. In index read 2, base b of half A and
+  // index read 1 stays as in base. in index read 2, base b of half A and
   // base b + 4 (mod 6) of half B change by the same two bits, which leaves
-  // the fold unchanged. Two such pairs give 16 keys with one signature.
+  // the fold unchanged. two such pairs give 16 keys with one signature
   function automatic bit [47:0] structured_key(bit [47:0] base, int first, int second, int value);
     bit [47:0] key;
     key = base;
@@ -265,10 +265,10 @@ module tb_cnt;
     return -1;
   endfunction
 
-  // Every entry's flop key parity and valid pair are checked at the compare.
-  // The hit (the lowest valid entry whose flop key is the record's) or else
-  // the lowest masked entry is read and checked in both copies. One finding
-  // per search is reported, a flop finding first.
+  // every entry's flop key parity and valid pair are checked at the compare.
+  // the hit (the lowest valid entry whose flop key is the record's) or else
+  // the lowest masked entry is read and checked in both copies. one finding
+  // per search is reported, a flop finding first
   function automatic int m_search(bit [47:0] key, int seq, bit report, output int victim);
     int hit;
     int read;
@@ -434,9 +434,9 @@ module tb_cnt;
     flip_pending = 1'b1;
     m_upset[e] = 1'b1;
 
-    // An upset changes a gated register with its enable low, which the
+    // an upset changes a gated register with its enable low, which the
     // register checker would report, so checks are off until the next edge
-    // has passed.
+    // has passed
     $assertoff;
     ->flip_now;
     wait (!flip_pending);
@@ -562,7 +562,7 @@ module tb_cnt;
     return words;
   endfunction
 
-  // A record counts in its own row unless it is quarantined at commit.
+  // a record counts in its own row unless it is quarantined at commit
   function automatic void m_count(rec_t rec, bit quarantined);
     int row  [FIELDS];
     bit post;
@@ -609,13 +609,13 @@ module tb_cnt;
   int win_index;
   int n_win = 0;
 
-  // The answer leaves out an update decided in the cycle before it, so the
-  // window entry is kept as it was before each decision.
+  // the answer leaves out an update decided in the cycle before it, so the
+  // window entry is kept as it was before each decision
   ss_entry_t win_before;
   int win_before_cycle = -1;
 
-  // Clock edges from the request to the answer, less held cycles and a
-  // clear, exceed the idle figure by at most three.
+  // clock edges from the request to the answer, less held cycles and a
+  // clear, exceed the idle figure by at most three
   localparam int WIN_IDLE_EDGES = 2;
   localparam int WIN_SLOT_EDGES = 3;
   localparam int WIN_CLEAR_EDGES = 4;
@@ -784,8 +784,8 @@ module tb_cnt;
         ctx_cnt_ss_key <= rec.key;
         ctx_cnt_seq <= MDK_SEQ_W'(rec.seq);
 
-        // The search runs on the table as it stands at the key load, and its
-        // reports can come before the decision.
+        // the search runs on the table as it stands at the key load, and its
+        // reports can come before the decision
         if (rec.ss_valid) begin
           int victim;
           void'(m_search(rec.key, rec.seq, 1'b1, victim));
@@ -978,7 +978,7 @@ module tb_cnt;
     return key;
   endfunction
 
-  // Decisions of records queued back to back come exactly 4 cycles apart
+  // decisions of records queued back to back come exactly 4 cycles apart
   // unless an event post held one
   task automatic check_spacing(int first, string what, inout int checked);
     for (int n = first + 1; n < update_cycles.size(); n++) begin
@@ -1034,8 +1034,8 @@ module tb_cnt;
     expect_report(e, "key parity and error bits");
     compare_table("after a parity upset and a hit");
 
-    // A register file key bit. The record hits by the flop key, finds the
-    // row key different and writes the row again with its own key.
+    // a register file key bit. the record hits by the flop key, finds the
+    // row key different and writes the row again with its own key
     e   = 33;
     key = m_table[e].key;
     @(negedge clk);
@@ -1107,8 +1107,8 @@ module tb_cnt;
       compare_table("after a flop count upset and a reload");
     end
 
-    // Upsets that only a clear or a replacement removes. Each is found by
-    // the next compare, whatever the record's key.
+    // upsets that only a clear or a replacement removes. each is found by
+    // the next compare, whatever the record's key
     for (int variant = 0; variant < 4; variant++) begin
       refill(30);
       e   = 3 + 7 * variant;
@@ -1136,8 +1136,8 @@ module tb_cnt;
     ss_reports.delete();
   endtask
 
-  // Keys that a 12-bit fold cannot tell apart are stored, hit and replaced
-  // with every decision 4 cycles after the one before.
+  // keys that a 12-bit fold cannot tell apart are stored, hit and replaced
+  // with every decision 4 cycles after the one before
   task automatic phase_collide();
     bit [47:0] base;
     bit [47:0] family[16];
@@ -1235,8 +1235,8 @@ module tb_cnt;
     return '0;
   endfunction
 
-  // A quarantined record adds its bases to the quarantine row, which posts at
-  // half range whenever the earlier phases have brought it there.
+  // a quarantined record adds its bases to the quarantine row, which posts at
+  // half range whenever the earlier phases have brought it there
   function automatic void drop_quarantine_posts();
     for (int i = got_evt.size() - 1; i >= 0; i--)
     if (got_evt[i].kind == MDK_EVT_COUNTERS && got_evt[i].ctx == QUAR) got_evt.delete(i);
@@ -1420,8 +1420,8 @@ module tb_cnt;
       fail("scrub did not resume after the drain");
   endtask
 
-  // A window read issued while undetermined records commit in every slot
-  // must be answered between two updates, not only once the records stop.
+  // a window read issued while undetermined records commit in every slot
+  // must be answered between two updates, not only once the records stop
   task automatic phase_window_busy();
     int start;
     int waited;
@@ -1441,9 +1441,9 @@ module tb_cnt;
     compare_table("after the window under traffic");
   endtask
 
-  // An entry with a bad flop count parity is read through the window while
-  // new keys commit in every slot. Its own findings then meet the reload
-  // findings of the same entry, which the design posts first.
+  // an entry with a bad flop count parity is read through the window while
+  // new keys commit in every slot. its own findings then meet the reload
+  // findings of the same entry, which the design posts first
   int n_win_owed = 0;
 
   always @(negedge clk) if (u_dut.u_ss.ss_win_owed) n_win_owed++;

@@ -567,8 +567,8 @@ module tb_mdk_csr;
 
   bit tbl_hold = 1'b0;
 
-  // The request is sampled at the clock edge, the acknowledge is driven for
-  // one cycle after a random delay.
+  // the request is sampled at the clock edge, the acknowledge is driven for
+  // one cycle after a random delay
   task automatic table_responder();
     int sel;
     int index;
@@ -1103,9 +1103,9 @@ module tb_mdk_csr;
   endtask
 
   // error log with simultaneous reports, overflow and saturation
-  // Reports are built in locals and assigned whole. Verilator keeps only the
+  // reports are built in locals and assigned whole. Verilator keeps only the
   // last of several part-select nonblocking assignments in a loop once the
-  // loop calls a class method.
+  // loop calls a class method
   task automatic inject_reports(int cycles, int density);
     for (int c = 0; c < cycles; c++) begin
       reg [SOURCES-1:0] valid;

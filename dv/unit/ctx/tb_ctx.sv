@@ -277,9 +277,7 @@ module tb_ctx;
     return (rnd() % 100) < percent;
   endfunction
 
-  // ------------------------------------------------------------------
-  // reference model of commit, written from the specification
-  // ------------------------------------------------------------------
+  // commit reference model
 
   typedef struct {
     int ctx;
@@ -725,9 +723,7 @@ module tb_ctx;
     seen_cons = 0;
   endfunction
 
-  // ------------------------------------------------------------------
   // drivers
-  // ------------------------------------------------------------------
 
   rec_t act_q[$];
   rec_t act_cur;
@@ -859,9 +855,7 @@ module tb_ctx;
     end
   end
 
-  // ------------------------------------------------------------------
   // monitors, sampled on the rising edge
-  // ------------------------------------------------------------------
 
   function automatic string cmd_text(cmd_t cmd);
     return $sformatf(
@@ -950,8 +944,8 @@ module tb_ctx;
         last_progress = cycle;
       end
 
-      // counter events in commit order; while drains run under traffic only
-      // their sums are checked
+      // counter events in commit order, checked only by their sums while drains
+      // run under traffic
       if (cnt_evt_valid && rng_cnt_evt_ready) begin
         if (cnt_evt_entry[7:0] == MDK_EVT_COUNTERS) begin
           int owner;
@@ -1087,9 +1081,7 @@ module tb_ctx;
     end
   end
 
-  // ------------------------------------------------------------------
   // test steps
-  // ------------------------------------------------------------------
 
   function automatic rec_t make_record(int ctx, int beats);
     rec_t r;
@@ -1196,8 +1188,8 @@ module tb_ctx;
     act_cmt_ss_valid <= 1'b0;
   endtask
 
-  // An access arrives in the first cycle after reset, and the port must stay
-  // closed until both sweeps end.
+  // an access arrives in the first cycle after reset, and the port must stay
+  // closed until both sweeps end
   task automatic check_first_cycle();
     @(posedge clk);
     if (ctx_cmt_ready) $fatal(1, "commit ready in the first cycle after reset");
@@ -1219,8 +1211,8 @@ module tb_ctx;
          int'(u_ctx.ctx_fwd_ctx) == ctx);
   endfunction
 
-  // An upset changes a gated register with its enable low, which the
-  // register checker would report, so checks are off across the next edge.
+  // an upset changes a gated register with its enable low, which the
+  // register checker would report, so checks are off across the next edge
   task automatic register_upset_begin();
     $assertoff;
   endtask
@@ -1531,8 +1523,8 @@ module tb_ctx;
   endtask
 
   // chunk flush with the run bit clear: every open chunk closes in context
-  // order, then every prefetched chunk comes back. With records in flight the
-  // command goes in while they are still in commit.
+  // order, then every prefetched chunk comes back. with records in flight the
+  // command goes in while they are still in commit
   task automatic flush_chunks(bit in_flight = 1'b0);
     logic [ENTRY_W-1:0] raw;
     int waited;
@@ -1583,9 +1575,7 @@ module tb_ctx;
     host_starve = 1'b0;
   endtask
 
-  // ------------------------------------------------------------------
   // test sequence
-  // ------------------------------------------------------------------
 
   initial begin
     int seed;
@@ -1636,9 +1626,9 @@ module tb_ctx;
     apply_reset(MDK_CHUNK_4K, 6, 48'h0012_3456_7e08, 1'b1);
     check_first_cycle();
 
-    // Upsets of the stored open bit, set and cleared, read by a record, the
-    // scrub and the flush. Only chunks that are really open are closed, with
-    // the corrupt flag, and the open chunk count follows them.
+    // upsets of the stored open bit, set and cleared, read by a record, the
+    // scrub and the flush. only chunks that are really open are closed, with
+    // the corrupt flag, and the open chunk count follows them
     foreach (OPEN_BIT_TARGETS[index]) begin
       rec_t r;
       r = make_record(OPEN_BIT_TARGETS[index], 12);

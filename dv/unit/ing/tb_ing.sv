@@ -171,8 +171,7 @@ module tb_ing;
     return 1 + (bases + 31) / 32;
   endfunction
 
-  // Classifies one tlast-delimited group against the record rules and
-  // queues what the units must produce for it.
+  // expected results of one tlast group
   task automatic model_group(input logic [255:0] data[$], input logic [31:0] keep[$]);
     int count;
     int expect_beats;
@@ -210,8 +209,8 @@ module tb_ing;
     end
   endtask
 
-  // Record kinds: 0 good, 1 bad magic, 2 bad version, 3 bad base count,
-  // 4 keep hole, 5 early tlast, 6 late tlast, 7 keep hole and late tlast.
+  // record kinds: 0 good, 1 bad magic, 2 bad version, 3 bad base count,
+  // 4 keep hole, 5 early tlast, 6 late tlast, 7 keep hole and late tlast
   task automatic send_record(input int kind);
     logic [255:0] data  [$];
     logic [ 31:0] keep  [$];
@@ -391,8 +390,7 @@ module tb_ing;
     repeat (count) @(posedge clk);
   endtask
 
-  // Waits until every queued beat has been accepted and every stored
-  // record has been read out.
+  // wait for the queues to empty
   task automatic drain(input int limit);
     int waited = 0;
     while (src_data.size() > 0 || s_axis_tvalid || exp_group_bad.size() > 0 ||
@@ -421,8 +419,8 @@ module tb_ing;
     act_started    = 0;
   endtask
 
-  // Resets both units, then holds the sweeps off with a beat already
-  // offered, which must not be taken until the sweeps and run bit allow it.
+  // resets both units, then holds the sweeps off with a beat already
+  // offered, which must not be taken until the sweeps and run bit allow it
   task automatic reset_units(input int hold);
     int accepted_before;
     rst_n <= 1'b0;
@@ -513,8 +511,8 @@ module tb_ing;
     end
 
     // the record queue fills while the read side holds off
-    // The source offers a beat every cycle here, because the wait below is
-    // only long enough for a full-rate source.
+    // the source offers a beat every cycle here, because the wait below is
+    // only long enough for a full-rate source
     set_bases(65);
     src_valid_pct = 100;
     act_hold = 1'b1;

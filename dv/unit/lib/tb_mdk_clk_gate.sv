@@ -4,7 +4,7 @@ module tb_mdk_clk_gate;
   localparam [WIDTH-1:0] RESET_VALUE = 12'ha5c;
 
   reg              clk = 1'b0;
-  // Starts low with no falling edge, as a reset synchronizer that powers up at 0.
+  // starts low with no falling edge, as a reset synchronizer that powers up at 0
   reg              rst_n = 1'b0;
   reg              gate_en;
   reg              reg_en;
@@ -96,8 +96,8 @@ module tb_mdk_clk_gate;
     repeat (2) @(posedge clk);
     check(gated_edges == 1, "gated clock edge count");
 
-    // random loads and holds against model registers; the plain register
-    // loaded zeros while the reset held its gate open
+    // random loads and holds against model registers
+    // the plain register loaded zeros while the reset held its gate open
     model_q = RESET_VALUE;
     plain_model_q = {WIDTH{1'b0}};
     for (cycle = 0; cycle < 400; cycle = cycle + 1) begin

@@ -72,8 +72,8 @@ module tb_mdk_fifo;
 
   mdk_tb_random reset_random = new("reset");
 
-  // Reset is asserted between clock edges, several times under traffic. The
-  // synchronized reset must fall at once and rise on the second rising edge.
+  // reset is asserted between clock edges, several times under traffic. the
+  // synchronized reset must fall at once and rise on the second rising edge
   task automatic pulse_reset(input int low_cycles);
     @(posedge clk);
     #3;

@@ -62,9 +62,9 @@ module tb_ram_1r1w_harness #(
     return ADDR_W'((DEPTH - 1) - access_random.range(3) * (DEPTH / 4));
   endfunction
 
-  // Inputs change on the falling edge, where the read of the previous cycle
-  // is checked. The read sees the contents from before the write of its own
-  // cycle, and a read of the row being written is undefined.
+  // inputs change on the falling edge, where the read of the previous cycle
+  // is checked. the read sees the contents from before the write of its own
+  // cycle, and a read of the row being written is undefined
   task automatic access (input bit wen, input logic [ADDR_W-1:0] waddr,
                          input logic [WIDTH-1:0] wdata, input bit ren,
                          input logic [ADDR_W-1:0] raddr);

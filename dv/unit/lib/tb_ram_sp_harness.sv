@@ -65,8 +65,8 @@ module tb_ram_sp_harness #(
     return ADDR_W'((DEPTH - 1) - access_random.range(7) * (DEPTH / 8));
   endfunction
 
-  // One access per cycle. Inputs change on the falling edge, and the result
-  // of the previous access is checked there too.
+  // one access per cycle. inputs change on the falling edge, and the result
+  // of the previous access is checked there too
   task automatic access (input bit ce, input bit we, input logic [ADDR_W-1:0] addr,
                          input logic [WIDTH-1:0] data);
     @(negedge clk);

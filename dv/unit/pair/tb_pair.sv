@@ -163,7 +163,7 @@ module tb_pair;
     csr_scrub_tick <= 1'b0;
   endtask
 
-  // Scrub steps come as single-cycle ticks at the register block's spacing.
+  // scrub steps come as single-cycle ticks at the register block's spacing
   initial begin
     scrub_ticks = 0;
     scrub_busy  = 1'b0;
@@ -183,7 +183,7 @@ module tb_pair;
     end
   end
 
-  // Records go out at least 4 cycles apart, most of them exactly 4.
+  // records go out at least 4 cycles apart, most of them exactly 4
   task automatic issue_record(input expect_t item, input logic [2*MDK_MATCH_W-1:0] match,
                               input logic [2*MDK_BC_ID_W-1:0] id, input logic [1:0] one_mm,
                               input bit perr);
@@ -260,8 +260,8 @@ module tb_pair;
     end
   end
 
-  // Reports of records come in record order, choice 0 first, and scrub
-  // reports (sequence 0) in scrub order. The two streams may interleave.
+  // reports of records come in record order, choice 0 first, and scrub
+  // reports (sequence 0) in scrub order. the two streams may interleave
   always @(negedge clk) begin
     if (!in_reset && pair_err_valid) begin
       report_t want;
@@ -285,8 +285,8 @@ module tb_pair;
     end
   end
 
-  // Select, index and data stay put until the ack, as the register block
-  // holds them, and change afterwards.
+  // select, index and data stay put until the ack, as the register block
+  // holds them, and change afterwards
   task automatic wait_window_ack(input mdk_tb_random stream, input int bucket,
                                  output logic [TBL_DATA_W-1:0] rdata, output bit perr);
     int waited;
@@ -328,8 +328,8 @@ module tb_pair;
     window_checks++;
   endtask
 
-  // Requests for the barcode tables and the space-saving table must be
-  // ignored, so a few are sent between the pair commands.
+  // requests for the barcode tables and the space-saving table must be
+  // ignored, so a few are sent between the pair commands
   task automatic foreign_request();
     csr_tbl_req   <= 1'b1;
     csr_tbl_we    <= 1'b0;
@@ -343,7 +343,7 @@ module tb_pair;
     end
   endtask
 
-  // Window reads run beside the record stream.
+  // window reads run beside the record stream
   initial begin
     window_read_t                  item;
     logic         [TBL_DATA_W-1:0] rdata;
@@ -389,8 +389,8 @@ module tb_pair;
     end
   endtask
 
-  // Reset lands while records are in flight. The first window request goes
-  // out in the first cycle after reset and must still be answered.
+  // reset lands while records are in flight. the first window request goes
+  // out in the first cycle after reset and must still be answered
   task automatic reset_in_traffic();
     logic [TBL_DATA_W-1:0] rdata;
     bit                    perr;

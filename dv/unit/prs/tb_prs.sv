@@ -4,8 +4,8 @@ module tb_prs;
 
   localparam int WATCHDOG = 300000;
 
-  // The stream port opens 31 cycles after the run bit, so the read structure
-  // has had at least that long to settle when the first beat arrives.
+  // the stream port opens 31 cycles after the run bit, so the read structure
+  // has had at least that long to settle when the first beat arrives
   localparam int SETTLE = 31;
   localparam int SEGS = 8;
   localparam logic [2:0] TAG_T0 = 3'd0;
@@ -219,7 +219,7 @@ module tb_prs;
     return start;
   endfunction
 
-  // The n-th segment of a type in body order, or -1.
+  // n-th segment of a type, or -1
   function automatic int nth_segment(input int kind, input int rank);
     int seen = 0;
     for (int seg = 0; seg < seg_count; seg++) begin
@@ -244,7 +244,7 @@ module tb_prs;
   mdk_tb_random main_random = new("main");
   mdk_tb_random filler_random = new("filler");
 
-  // Random read structure offset the rules that host software keeps.
+  // random read structure within the host software rules
   task automatic random_structure();
     int kinds[$];
     int templates = main_random.range(2, 0);
@@ -318,8 +318,7 @@ module tb_prs;
     return rec[1+base/32][9*(base%32)+:9];
   endfunction
 
-  // Builds a record of random base calls. Each lane listed in flips gets
-  // its parity bit inverted.
+  // random record, parity inverted on the lanes in flips
   function automatic void make_record(output logic [287:0] rec[], input int flips);
     int total = total_bases();
     int beats = 1 + (total + 31) / 32;
@@ -339,7 +338,7 @@ module tb_prs;
     end
   endfunction
 
-  // Flips the parity of one lane inside an index read, when there is one.
+  // parity flip in an index lane
   function automatic void flip_index_lane(inout logic [287:0] rec[]);
     int seg = nth_segment(TYPE_INDEX, main_random.range(1, 0));
     int base;
@@ -444,7 +443,7 @@ module tb_prs;
     return result;
   endfunction
 
-  // queues one record on the ingress side, optionally cut short by an aborted
+  // ingress record, optionally aborted
   task automatic ing_record(input int flips, input bit index_flip, input int abort_after);
     logic     [287:0] rec    [];
     idx_exp_t         wanted;
@@ -559,7 +558,7 @@ module tb_prs;
       if (entry.valid && entry.eop) model_seq = (model_seq + 1) % 65536;
 
       // K is driven for the record only with its first beat, like a start
-      // that follows at once, and is noise otherwise.
+      // that follows at once, and is noise otherwise
       if (rp_q.size() > 0) begin
         rp_exp_t wanted;
         st_exp_t stats;
@@ -723,7 +722,7 @@ module tb_prs;
     check(prs_idle, "parser not idle after drain");
   endtask
 
-  // Changes the read structure while both sides are idle.
+  // read structure change while idle
   task automatic new_structure(input bit directed, input int kinds[], input int lens[]);
     drain();
     if (directed) fixed_structure(kinds, lens);
