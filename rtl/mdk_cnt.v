@@ -125,8 +125,8 @@ module mdk_cnt (
     end
   endfunction
 
-  // Carry into each bit of a 14-bit add, by parallel prefix. It is computed
-  // apart from the adders, so an adder fault disagrees with the parity.
+  // carry into each bit of a 14-bit add, by parallel prefix. it is computed
+  // apart from the adders, so an adder fault disagrees with the parity
   function [MDK_CNT_WIDE_W-1:0] prefix_carries(input [MDK_CNT_WIDE_W-1:0] augend,
                                                input [MDK_CNT_WIDE_W-1:0] addend);
     reg     [MDK_CNT_WIDE_W-1:0] generate_bits;
@@ -147,7 +147,7 @@ module mdk_cnt (
     end
   endfunction
 
-  // carry into each bit of the row, restarted at every field
+  // per-field row carries
   function [MDK_CR_DATA_W-1:0] row_carries(input [MDK_CR_DATA_W-1:0] row,
                                            input [MDK_CR_DATA_W-1:0] addend);
     reg [MDK_CNT_WIDE_W-1:0] carries;
@@ -295,41 +295,41 @@ module mdk_cnt (
   wire                      cnt_pop_d;
 
   // drain
-  reg  [               1:0] cnt_ph;
-  reg                       cnt_dr_last;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_idx;
-  wire                      cnt_dr_issue;
-  wire                      cnt_dr_sample;
-  reg                       cnt_dr_v1;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_ctx_s1;
-  reg                       cnt_dr_hit_s1;
-  reg                       cnt_dr_v2;
-  wire [     MDK_CTX_W-1:0] cnt_dr_ctx_s2;
-  wire [      MDK_CR_W-1:0] cnt_dr_row_s2;
-  wire                      cnt_dr_decide;
-  wire                      cnt_dr_bad;
-  wire                      cnt_dr_nonzero;
-  wire                      cnt_dr_clear_ram;
-  wire                      cnt_dr_done;
+  reg  [               1:0] cnt_phase;
+  reg                       cnt_drain_last;
+  reg  [     MDK_CTX_W-1:0] cnt_drain_idx;
+  wire                      cnt_drain_issue;
+  wire                      cnt_drain_sample;
+  reg                       cnt_drain_v1;
+  reg  [     MDK_CTX_W-1:0] cnt_drain_ctx_s1;
+  reg                       cnt_drain_hit_s1;
+  reg                       cnt_drain_v2;
+  wire [     MDK_CTX_W-1:0] cnt_drain_ctx_s2;
+  wire [      MDK_CR_W-1:0] cnt_drain_row_s2;
+  wire                      cnt_drain_decide;
+  wire                      cnt_drain_bad;
+  wire                      cnt_drain_nonzero;
+  wire                      cnt_drain_clear_ram;
+  wire                      cnt_drain_done;
   reg                       cnt_q_drained_s3;
   wire                      cnt_bad_q_used;
   reg                       cnt_evt_d_valid;
   wire [MDK_EVT_TYPE_W-1:0] cnt_evt_d_type;
   wire [     MDK_CTX_W-1:0] cnt_evt_d_ctx;
   wire [      MDK_CR_W-1:0] cnt_evt_d_row;
-  reg                       cnt_dr_err_pend;
-  reg  [     MDK_CTX_W-1:0] cnt_dr_err_ctx;
+  reg                       cnt_drain_err_pend;
+  reg  [     MDK_CTX_W-1:0] cnt_drain_err_ctx;
 
   // counter scrub
-  reg                       cnt_sc_pend;
-  reg  [  MDK_SAMPLE_W-1:0] cnt_sc_idx;
-  wire                      cnt_sc_issue;
-  reg                       cnt_sc_s1;
-  reg                       cnt_sc_skip_s1;
-  reg                       cnt_sc_s2;
-  reg                       cnt_sc_skip_s2;
-  wire                      cnt_sc_find;
-  wire                      cnt_dr_post;
+  reg                       cnt_scrub_pend;
+  reg  [  MDK_SAMPLE_W-1:0] cnt_scrub_idx;
+  wire                      cnt_scrub_issue;
+  reg                       cnt_scrub_s1;
+  reg                       cnt_scrub_skip_s1;
+  reg                       cnt_scrub_s2;
+  reg                       cnt_scrub_skip_s2;
+  wire                      cnt_scrub_find;
+  wire                      cnt_drain_post;
   reg                       cnt_evt_d_scrub;
 
   // space-saving table
@@ -341,19 +341,18 @@ module mdk_cnt (
   wire [     MDK_SEQ_W-1:0] cnt_ss_err_seq;
   wire                      cnt_ss_err_take;
 
-  // Decisions move with the context unit's schedule, one stage per cycle in
-  // which it does not hold.
+  // advance with the context schedule
   assign cnt_adv = !ctx_cnt_hold;
   assign cnt_decide = cnt_v3 && cnt_adv;
   assign cnt_ram_write = cnt_w6 && cnt_adv && cnt_ram_wr_s4;
 
-  // The phase follows the context unit's phase, since both start at reset and
-  // move on the same hold.
+  // the phase follows the context unit's phase, since both start at reset and
+  // move on the same hold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_ph <= 2'd0;
+      cnt_phase <= 2'd0;
     end else if (cnt_adv) begin
-      cnt_ph <= cnt_ph + 1'b1;
+      cnt_phase <= cnt_phase + 1'b1;
     end
   end
 
@@ -395,18 +394,17 @@ module mdk_cnt (
   ) u_rows (
       .clk(clk),
       .ram_ce(!cnt_sweep_done || (ctx_cnt_valid && !ctx_cnt_ctx[MDK_SAMPLE_W]) || cnt_ram_write ||
-              (cnt_dr_issue && cnt_dr_sample) || cnt_sc_issue || cnt_dr_clear_ram),
-      .ram_we(!cnt_sweep_done || cnt_ram_write || cnt_dr_clear_ram),
+              (cnt_drain_issue && cnt_drain_sample) || cnt_scrub_issue || cnt_drain_clear_ram),
+      .ram_we(!cnt_sweep_done || cnt_ram_write || cnt_drain_clear_ram),
       .ram_addr (!cnt_sweep_done ? cnt_sweep_idx : cnt_ram_write ? cnt_fwd_ctx :
-          cnt_dr_clear_ram ? cnt_dr_ctx_s2[MDK_SAMPLE_W-1:0] :
-          cnt_dr_issue ? cnt_dr_idx[MDK_SAMPLE_W-1:0] : cnt_sc_issue ? cnt_sc_idx :
+          cnt_drain_clear_ram ? cnt_drain_ctx_s2[MDK_SAMPLE_W-1:0] :
+          cnt_drain_issue ? cnt_drain_idx[MDK_SAMPLE_W-1:0] : cnt_scrub_issue ? cnt_scrub_idx :
           ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
-      .ram_wdata((!cnt_sweep_done || cnt_dr_clear_ram) ? ROW_ZERO : cnt_fwd_row),
+      .ram_wdata((!cnt_sweep_done || cnt_drain_clear_ram) ? ROW_ZERO : cnt_fwd_row),
       .ram_rdata(cnt_ram_rdata)
   );
 
-  // Stage 1: read issued. The stage registers hold data used only under
-  // the stage valid bits, so they have no reset.
+  // stage 1: read issued
   mdk_greg #(
       .WIDTH(STAGE_W + 2),
       .RESET(0)
@@ -434,7 +432,7 @@ module mdk_cnt (
   // stage 2: row as read, or as last written by the record ahead
   assign cnt_sample_s1 = !cnt_c_s1[MDK_SAMPLE_W];
 
-  assign cnt_row_c_s1 = (cnt_dr_issue && cnt_dr_idx == cnt_c_s1) ? ROW_ZERO :
+  assign cnt_row_c_s1 = (cnt_drain_issue && cnt_drain_idx == cnt_c_s1) ? ROW_ZERO :
       cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
       (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
 
@@ -453,9 +451,9 @@ module mdk_cnt (
       })
   );
 
-  // The record's own row is checked as it enters stage 2, so the context unit
+  // the record's own row is checked as it enters stage 2, so the context unit
   // has the result a cycle before the decision and holds its port from
-  // registers only. It stays valid until the next record's row is read.
+  // registers only. it stays valid until the next record's row is read
   assign cnt_row_bad_s1 = cnt_row_c_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
       cnt_row_c_s1[MDK_CR_DATA_W-1:0]
   );
@@ -465,14 +463,14 @@ module mdk_cnt (
     else if (cnt_adv && cnt_v1) cnt_ctx_perr <= cnt_row_bad_s1;
   end
 
-  // Stage 3 keeps only the parity checks. The record and its row stay in the
-  // stage 2 registers until the next record replaces them.
+  // stage 3 keeps only the parity checks. the record and its row stay in the
+  // stage 2 registers until the next record replaces them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_bad_q_s3 <= 1'b0;
       cnt_q_drained_s3 <= 1'b0;
     end else if (cnt_adv && cnt_v2) begin
-      cnt_q_drained_s3 <= cnt_dr_v1 && (cnt_dr_ctx_s1 == CTX_QUAR);
+      cnt_q_drained_s3 <= cnt_drain_v1 && (cnt_drain_ctx_s1 == CTX_QUAR);
       cnt_bad_q_s3 <= cnt_quar_row[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
           cnt_quar_row[MDK_CR_DATA_W-1:0]
       );
@@ -485,7 +483,7 @@ module mdk_cnt (
   assign cnt_quar_s3 = !cnt_sample_s3 && !cnt_undet_s3;
   assign cnt_use_q = ctx_cnt_quar && !cnt_quar_s3;
   assign cnt_final_q = ctx_cnt_quar || cnt_quar_s3;
-  // A quarantine row that the drain takes in this slot counts as cleared.
+  // a quarantine row that the drain takes in this slot counts as cleared
   assign cnt_bad_q_used = cnt_use_q && cnt_bad_q_s3 && !cnt_q_drained_s3;
   assign cnt_base_bad = cnt_use_q ? (cnt_bad_q_s3 || cnt_q_drained_s3) : cnt_ctx_perr;
   assign cnt_base = cnt_base_bad ? ROW_ZERO : cnt_use_q ? cnt_quar_row : cnt_row_c_s2;
@@ -524,8 +522,8 @@ module mdk_cnt (
   assign cnt_sum_data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] =
       cnt_base_data[MDK_CR_YIELD+:MDK_CNT_WIDE_W] + cnt_addend[MDK_CR_YIELD+:MDK_CNT_WIDE_W];
 
-  // The new parity comes from the stored parity, the addend and the carries,
-  // so an adder fault shows at the next read of the row.
+  // the new parity comes from the stored parity, the addend and the carries,
+  // so an adder fault shows at the next read of the row
   assign cnt_sum_par = cnt_base[MDK_CR_DATA_W+:MDK_CR_PAR_W] ^ ~row_parity(
       cnt_addend ^ row_carries(cnt_base_data, cnt_addend)
   );
@@ -558,9 +556,9 @@ module mdk_cnt (
       .reg_q ({cnt_fwd_row, cnt_fwd_ctx})
   );
 
-  // The undetermined and quarantine rows keep a reset of every bit, parity
-  // included, because no sweep passes over them. A record decided in the
-  // same cycle as a drain of the row has already seen the clear.
+  // the undetermined and quarantine rows keep a reset of every bit, parity
+  // included, because no sweep passes over them. a record decided in the
+  // same cycle as a drain of the row has already seen the clear
   mdk_greg #(
       .WIDTH(MDK_CR_W),
       .RESET(1),
@@ -568,7 +566,7 @@ module mdk_cnt (
   ) u_undet_row (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en((cnt_decide && cnt_undet_s3) || (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_UNDET)),
+      .reg_en((cnt_decide && cnt_undet_s3) || (cnt_drain_decide && cnt_drain_ctx_s2 == CTX_UNDET)),
       .reg_d ((cnt_decide && cnt_undet_s3) ? cnt_c_new : ROW_ZERO),
       .reg_q (cnt_undet_row)
   );
@@ -580,14 +578,14 @@ module mdk_cnt (
   ) u_quar_row (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en((cnt_decide && cnt_final_q) || (cnt_dr_decide && cnt_dr_ctx_s2 == CTX_QUAR)),
+      .reg_en((cnt_decide && cnt_final_q) || (cnt_drain_decide && cnt_drain_ctx_s2 == CTX_QUAR)),
       .reg_d ((cnt_decide && cnt_final_q) ? cnt_f_new : ROW_ZERO),
       .reg_q (cnt_quar_row)
   );
 
-  // Slot a holds the record's own row when it fails parity, slot b the final
-  // row when it fails parity or reaches half range. Decisions wait while
-  // either is full, so neither is ever overwritten.
+  // slot a holds the record's own row when it fails parity, slot b the final
+  // row when it fails parity or reaches half range. decisions wait while
+  // either is full, so neither is ever overwritten
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_evt_a_valid <= 1'b0;
@@ -601,7 +599,7 @@ module mdk_cnt (
     end
   end
 
-  // Slot a always posts as suspect, so only its context and row are held.
+  // slot a always posts as suspect, so only its context and row are held
   assign cnt_evt_a_type = MDK_EVT_COUNTERS_SUSPECT;
 
   mdk_greg #(
@@ -635,10 +633,10 @@ module mdk_cnt (
     if (!rst_n) begin
       cnt_evt_d_valid <= 1'b0;
       cnt_evt_d_scrub <= 1'b0;
-    end else if (cnt_dr_post) begin
+    end else if (cnt_drain_post) begin
       cnt_evt_d_valid <= 1'b1;
-      cnt_evt_d_scrub <= cnt_sc_s2;
-    end else if (cnt_dr_done) begin
+      cnt_evt_d_scrub <= cnt_scrub_s2;
+    end else if (cnt_drain_done) begin
       cnt_evt_d_valid <= 1'b1;
       cnt_evt_d_scrub <= 1'b0;
     end else if (cnt_pop_d) begin
@@ -652,12 +650,12 @@ module mdk_cnt (
   ) u_evt_d (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(cnt_dr_post || cnt_dr_done),
+      .reg_en(cnt_drain_post || cnt_drain_done),
       .reg_d({
-        cnt_dr_post ? (cnt_dr_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS) :
+        cnt_drain_post ? (cnt_drain_bad ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS) :
             MDK_EVT_DRAIN_DONE,
-        cnt_dr_post ? cnt_dr_row_s2 : {MDK_CR_W{1'b0}},
-        cnt_dr_post ? cnt_dr_ctx_s2 : {MDK_CTX_W{1'b0}}
+        cnt_drain_post ? cnt_drain_row_s2 : {MDK_CR_W{1'b0}},
+        cnt_drain_post ? cnt_drain_ctx_s2 : {MDK_CTX_W{1'b0}}
       }),
       .reg_q({cnt_evt_d_type, cnt_evt_d_row, cnt_evt_d_ctx})
   );
@@ -674,8 +672,8 @@ module mdk_cnt (
   ) : event_entry(
       cnt_evt_d_type, cnt_evt_d_ctx, cnt_evt_d_row
   );
-  // A scrub finding must be posted before the posts of any later record,
-  // which would leave by slot a or b ahead of it, so decisions wait for it.
+  // a scrub finding must be posted before the posts of any later record,
+  // which would leave by slot a or b ahead of it, so decisions wait for it
   assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid ||
       (cnt_evt_d_valid && cnt_evt_d_scrub);
 
@@ -687,16 +685,15 @@ module mdk_cnt (
       cnt_err_index  <= {MDK_ERR_INDEX_W{1'b0}};
       cnt_err_seq    <= {MDK_SEQ_W{1'b0}};
       cnt_err_q_pend <= 1'b0;
-      cnt_dr_err_pend <= 1'b0;
-      cnt_dr_err_ctx <= {MDK_CTX_W{1'b0}};
+      cnt_drain_err_pend <= 1'b0;
+      cnt_drain_err_ctx <= {MDK_CTX_W{1'b0}};
     end else begin
-      if (cnt_dr_decide && cnt_dr_bad && !cnt_sc_skip_s2) begin
-        cnt_dr_err_pend <= 1'b1;
-        cnt_dr_err_ctx  <= cnt_dr_ctx_s2;
+      if (cnt_drain_decide && cnt_drain_bad && !cnt_scrub_skip_s2) begin
+        cnt_drain_err_pend <= 1'b1;
+        cnt_drain_err_ctx  <= cnt_drain_ctx_s2;
       end
 
-      // the table, the drain and the scrub report only in cycles that records
-      // leave free
+      // other reports in free cycles
       if (cnt_decide) begin
         cnt_err_valid <= cnt_ctx_perr || cnt_bad_q_used;
         cnt_err_src <= MDK_ERR_COUNTER;
@@ -715,12 +712,12 @@ module mdk_cnt (
         cnt_err_src    <= MDK_ERR_COUNTER;
         cnt_err_index  <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, CTX_QUAR};
         cnt_err_q_pend <= 1'b0;
-      end else if (cnt_dr_err_pend) begin
-        cnt_err_valid   <= 1'b1;
-        cnt_err_src     <= MDK_ERR_COUNTER;
-        cnt_err_index   <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_dr_err_ctx};
-        cnt_err_seq     <= {MDK_SEQ_W{1'b0}};
-        cnt_dr_err_pend <= 1'b0;
+      end else if (cnt_drain_err_pend) begin
+        cnt_err_valid      <= 1'b1;
+        cnt_err_src        <= MDK_ERR_COUNTER;
+        cnt_err_index      <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_drain_err_ctx};
+        cnt_err_seq        <= {MDK_SEQ_W{1'b0}};
+        cnt_drain_err_pend <= 1'b0;
       end else begin
         cnt_err_valid <= 1'b0;
       end
@@ -729,55 +726,56 @@ module mdk_cnt (
 
   assign cnt_ss_err_take = !cnt_decide && cnt_ss_err_pend;
 
-  // Drain. One row per slot, read in phase 1 and cleared in phase 3, the two
-  // spare RAM slots. The read takes the write still owed by the record one
-  // slot ahead, and a record that reads the same row in this slot sees it
-  // cleared, so every update lands either in this post or in a later one.
-  assign cnt_dr_issue = cnt_drain_busy && !cnt_dr_last && (cnt_ph == 2'd1) && cnt_adv &&
-      !cnt_evt_d_valid && !cnt_dr_err_pend;
-  assign cnt_dr_sample = !cnt_dr_idx[MDK_SAMPLE_W];
-  assign cnt_dr_decide = cnt_dr_v2 && cnt_adv;
-  assign cnt_dr_bad = cnt_dr_row_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
-      cnt_dr_row_s2[MDK_CR_DATA_W-1:0]
+  // drain
+  // one row per slot is read in phase 1 and cleared in phase 3, the two spare
+  // RAM slots. the read takes the write still owed by the record one slot
+  // ahead, and a record that reads the same row in this slot sees it cleared,
+  // so every update lands either in this post or in a later one
+  assign cnt_drain_issue = cnt_drain_busy && !cnt_drain_last && (cnt_phase == 2'd1) && cnt_adv &&
+      !cnt_evt_d_valid && !cnt_drain_err_pend;
+  assign cnt_drain_sample = !cnt_drain_idx[MDK_SAMPLE_W];
+  assign cnt_drain_decide = cnt_drain_v2 && cnt_adv;
+  assign cnt_drain_bad = cnt_drain_row_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+      cnt_drain_row_s2[MDK_CR_DATA_W-1:0]
   );
-  assign cnt_dr_nonzero = |cnt_dr_row_s2[MDK_CR_DATA_W-1:0];
-  assign cnt_dr_post = cnt_dr_decide && (cnt_sc_s2 ? cnt_sc_find : (cnt_dr_bad || cnt_dr_nonzero));
-  assign cnt_dr_clear_ram = cnt_dr_decide && !cnt_dr_ctx_s2[MDK_SAMPLE_W] &&
-      (!cnt_sc_s2 || cnt_sc_find);
-  assign cnt_dr_done = cnt_drain_busy && cnt_dr_last && !cnt_dr_v1 && !cnt_dr_v2 &&
-      !cnt_evt_d_valid && !cnt_dr_err_pend;
+  assign cnt_drain_nonzero = |cnt_drain_row_s2[MDK_CR_DATA_W-1:0];
+  assign cnt_drain_post = cnt_drain_decide && (cnt_scrub_s2 ? cnt_scrub_find : (cnt_drain_bad || cnt_drain_nonzero));
+  assign cnt_drain_clear_ram = cnt_drain_decide && !cnt_drain_ctx_s2[MDK_SAMPLE_W] &&
+      (!cnt_scrub_s2 || cnt_scrub_find);
+  assign cnt_drain_done = cnt_drain_busy && cnt_drain_last && !cnt_drain_v1 && !cnt_drain_v2 &&
+      !cnt_evt_d_valid && !cnt_drain_err_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_drain_busy <= 1'b0;
-      cnt_dr_last    <= 1'b0;
-      cnt_dr_idx     <= {MDK_CTX_W{1'b0}};
-      cnt_dr_v1      <= 1'b0;
-      cnt_dr_ctx_s1  <= {MDK_CTX_W{1'b0}};
-      cnt_dr_hit_s1  <= 1'b0;
-      cnt_dr_v2      <= 1'b0;
+      cnt_drain_busy   <= 1'b0;
+      cnt_drain_last   <= 1'b0;
+      cnt_drain_idx    <= {MDK_CTX_W{1'b0}};
+      cnt_drain_v1     <= 1'b0;
+      cnt_drain_ctx_s1 <= {MDK_CTX_W{1'b0}};
+      cnt_drain_hit_s1 <= 1'b0;
+      cnt_drain_v2     <= 1'b0;
     end else begin
       if (!cnt_drain_busy && csr_cmd_drain && cnt_sweep_done) begin
         cnt_drain_busy <= 1'b1;
-        cnt_dr_last    <= 1'b0;
-        cnt_dr_idx     <= {MDK_CTX_W{1'b0}};
-      end else if (cnt_dr_done) begin
+        cnt_drain_last <= 1'b0;
+        cnt_drain_idx  <= {MDK_CTX_W{1'b0}};
+      end else if (cnt_drain_done) begin
         cnt_drain_busy <= 1'b0;
       end
-      if (cnt_dr_issue) begin
-        cnt_dr_idx <= cnt_dr_idx + 1'b1;
-        cnt_dr_last <= cnt_dr_idx == CTX_QUAR;
-        cnt_dr_ctx_s1 <= cnt_dr_idx;
-        cnt_dr_hit_s1 <= cnt_dr_sample && cnt_w5 && cnt_ram_wr_s4 &&
-            (cnt_fwd_ctx == cnt_dr_idx[MDK_SAMPLE_W-1:0]);
+      if (cnt_drain_issue) begin
+        cnt_drain_idx <= cnt_drain_idx + 1'b1;
+        cnt_drain_last <= cnt_drain_idx == CTX_QUAR;
+        cnt_drain_ctx_s1 <= cnt_drain_idx;
+        cnt_drain_hit_s1 <= cnt_drain_sample && cnt_w5 && cnt_ram_wr_s4 &&
+            (cnt_fwd_ctx == cnt_drain_idx[MDK_SAMPLE_W-1:0]);
       end
-      if (cnt_sc_issue) begin
-        cnt_dr_ctx_s1 <= {1'b0, cnt_sc_idx};
-        cnt_dr_hit_s1 <= 1'b0;
+      if (cnt_scrub_issue) begin
+        cnt_drain_ctx_s1 <= {1'b0, cnt_scrub_idx};
+        cnt_drain_hit_s1 <= 1'b0;
       end
       if (cnt_adv) begin
-        cnt_dr_v1 <= cnt_dr_issue || cnt_sc_issue;
-        cnt_dr_v2 <= cnt_dr_v1;
+        cnt_drain_v1 <= cnt_drain_issue || cnt_scrub_issue;
+        cnt_drain_v2 <= cnt_drain_v1;
       end
     end
   end
@@ -788,44 +786,45 @@ module mdk_cnt (
   ) u_drain_s2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(cnt_adv && cnt_dr_v1),
+      .reg_en(cnt_adv && cnt_drain_v1),
       .reg_d({
-        !cnt_dr_ctx_s1[MDK_SAMPLE_W] ? (cnt_dr_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
-            (cnt_dr_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row,
-        cnt_dr_ctx_s1
+        !cnt_drain_ctx_s1[MDK_SAMPLE_W] ? (cnt_drain_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
+            (cnt_drain_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row,
+        cnt_drain_ctx_s1
       }),
-      .reg_q({cnt_dr_row_s2, cnt_dr_ctx_s2})
+      .reg_q({cnt_drain_row_s2, cnt_drain_ctx_s2})
   );
 
-  // Counter scrub. A step reads one row in the drain's read slot and goes
-  // through the drain's stages. A row that a record read in this frame or in
-  // the last one still has a write pending, so it is skipped, and a finding is
-  // cleared before any later record reads the row.
-  assign cnt_sc_issue = cnt_sc_pend && cnt_sweep_done && !cnt_drain_busy && (cnt_ph == 2'd1) &&
-      cnt_adv && !cnt_evt_d_valid && !cnt_dr_err_pend;
-  assign cnt_sc_find = cnt_sc_s2 && !cnt_sc_skip_s2 && cnt_dr_bad;
+  // counter scrub
+  // a step reads one row in the drain's read slot and goes through the drain's
+  // stages. a row that a record read in this frame or in the last one still has
+  // a write pending, so it is skipped, and a finding is cleared before any
+  // later record reads the row
+  assign cnt_scrub_issue = cnt_scrub_pend && cnt_sweep_done && !cnt_drain_busy && (cnt_phase == 2'd1) &&
+      cnt_adv && !cnt_evt_d_valid && !cnt_drain_err_pend;
+  assign cnt_scrub_find = cnt_scrub_s2 && !cnt_scrub_skip_s2 && cnt_drain_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_sc_pend    <= 1'b0;
-      cnt_sc_idx     <= {MDK_SAMPLE_W{1'b0}};
-      cnt_sc_s1      <= 1'b0;
-      cnt_sc_skip_s1 <= 1'b0;
-      cnt_sc_s2      <= 1'b0;
-      cnt_sc_skip_s2 <= 1'b0;
+      cnt_scrub_pend    <= 1'b0;
+      cnt_scrub_idx     <= {MDK_SAMPLE_W{1'b0}};
+      cnt_scrub_s1      <= 1'b0;
+      cnt_scrub_skip_s1 <= 1'b0;
+      cnt_scrub_s2      <= 1'b0;
+      cnt_scrub_skip_s2 <= 1'b0;
     end else begin
-      if (csr_scrub_tick) cnt_sc_pend <= 1'b1;
-      else if (cnt_sc_issue) cnt_sc_pend <= 1'b0;
-      if (cnt_sc_issue) cnt_sc_idx <= cnt_sc_idx + 1'b1;
-      if (cnt_dr_issue || cnt_sc_issue) begin
-        cnt_sc_s1 <= cnt_sc_issue;
-        cnt_sc_skip_s1 <= cnt_sc_issue &&
-            ((cnt_w5 && cnt_ram_wr_s4 && cnt_fwd_ctx == cnt_sc_idx) ||
-             (cnt_v1 && cnt_c_s1 == {1'b0, cnt_sc_idx}));
+      if (csr_scrub_tick) cnt_scrub_pend <= 1'b1;
+      else if (cnt_scrub_issue) cnt_scrub_pend <= 1'b0;
+      if (cnt_scrub_issue) cnt_scrub_idx <= cnt_scrub_idx + 1'b1;
+      if (cnt_drain_issue || cnt_scrub_issue) begin
+        cnt_scrub_s1 <= cnt_scrub_issue;
+        cnt_scrub_skip_s1 <= cnt_scrub_issue &&
+            ((cnt_w5 && cnt_ram_wr_s4 && cnt_fwd_ctx == cnt_scrub_idx) ||
+             (cnt_v1 && cnt_c_s1 == {1'b0, cnt_scrub_idx}));
       end
-      if (cnt_adv && cnt_dr_v1) begin
-        cnt_sc_s2      <= cnt_sc_s1;
-        cnt_sc_skip_s2 <= cnt_sc_skip_s1;
+      if (cnt_adv && cnt_drain_v1) begin
+        cnt_scrub_s2      <= cnt_scrub_s1;
+        cnt_scrub_skip_s2 <= cnt_scrub_skip_s1;
       end
     end
   end

@@ -99,8 +99,8 @@ module mdk_ctx (
   localparam [MDK_CTX_W-1:0] CTX_QUAR = MDK_CTX_QUAR[MDK_CTX_W-1:0];
   localparam [ENTRY_W-1:0] ENTRY_CLOSED = {1'b0, {MDK_CE_PAR_W{1'b1}}, {MDK_CE_DATA_W{1'b0}}};
 
-  // The 68-bit entry fills two 34-bit columns exactly, so the context RAM
-  // takes narrow macros in both builds at the cost of a wider row select.
+  // the 68-bit entry fills two 34-bit columns exactly, so the context RAM
+  // takes narrow macros in both builds at the cost of a wider row select
   localparam [8*24-1:0] CTX_MACRO = "fakeram7_256x34";
 
   input wire clk;
@@ -211,7 +211,7 @@ module mdk_ctx (
   wire                        ctx_v6;
   // the phase is read only by the bound checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 1:0] ctx_ph;
+  wire [                 1:0] ctx_phase;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                        ctx_hold;
   wire                        ctx_adv;
@@ -296,17 +296,17 @@ module mdk_ctx (
   wire [      OPEN_CNT_W-1:0] ctx_open_count;
 
   // chunk flush
-  wire                        ctx_fl_admit;
-  wire [       MDK_CTX_W-1:0] ctx_fl_idx;
-  wire                        ctx_fl_read;
-  wire                        ctx_fl_hold;
-  wire                        ctx_fl_bad;
-  wire                        ctx_fl_open;
-  wire                        ctx_fl_ram_read;
-  wire                        ctx_fl_ram_write;
-  wire                        ctx_fl_close;
-  wire                        ctx_fl_push_close;
-  wire                        ctx_fl_return;
+  wire                        ctx_flush_admit;
+  wire [       MDK_CTX_W-1:0] ctx_flush_idx;
+  wire                        ctx_flush_read;
+  wire                        ctx_flush_hold;
+  wire                        ctx_flush_bad;
+  wire                        ctx_flush_open;
+  wire                        ctx_flush_ram_read;
+  wire                        ctx_flush_ram_write;
+  wire                        ctx_flush_close;
+  wire                        ctx_flush_push_close;
+  wire                        ctx_flush_return;
 
   // prefetch
   wire                        ctx_pf_need;
@@ -324,7 +324,7 @@ module mdk_ctx (
   assign ctx_units = (csr_chunk_size == MDK_CHUNK_4K) ? 12'd128 :
       (csr_chunk_size == MDK_CHUNK_16K) ? 12'd512 : 12'd2048;
 
-  // request register, schedule, reset sweep and patrol scrub
+  // schedule, sweep and scrub
   mdk_ctx_sched u_sched (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -355,7 +355,7 @@ module mdk_ctx (
       .cnt_ctx_stall     (cnt_ctx_stall),
       .cnt_sweep_done    (cnt_sweep_done),
       .ctx_flush_busy    (ctx_flush_busy),
-      .ctx_fl_admit      (ctx_fl_admit),
+      .ctx_flush_admit   (ctx_flush_admit),
       .ctx_cmd_full      (ctx_cmd_full),
       .ctx_open          (ctx_open),
       .ctx_head_valid    (ctx_head_valid),
@@ -380,7 +380,7 @@ module mdk_ctx (
       .ctx_v4            (ctx_v4),
       .ctx_v5            (ctx_v5),
       .ctx_v6            (ctx_v6),
-      .ctx_ph            (ctx_ph),
+      .ctx_phase         (ctx_phase),
       .ctx_hold          (ctx_hold),
       .ctx_adv           (ctx_adv),
       .ctx_accept        (ctx_accept),
@@ -395,11 +395,12 @@ module mdk_ctx (
 
   assign ctx_sample_s0 = !ctx_c_s0[MDK_SAMPLE_W];
 
-  // Context RAM. The address fans out to every macro of the tiling, so the
-  // hold is kept off it. The write-back does not wait for the hold, because
-  // phase 2 belongs to it alone and its entry stays put until the next
-  // decision, so a held slot writes the same entry again. The scrub address
-  // is driven through phase 1 and only its enable waits for the hold.
+  // context RAM
+  // the address fans out to every macro of the tiling, so the hold is kept off
+  // it. the write-back does not wait for the hold, because phase 2 belongs to
+  // it alone and its entry stays put until the next decision, so a held slot
+  // writes the same entry again. the scrub address is driven through phase 1
+  // and only its enable waits for the hold
   assign ctx_ram_write = ctx_v6 && ctx_ram_wr_s4;
 
   mdk_ram_sp #(
@@ -410,12 +411,12 @@ module mdk_ctx (
   ) u_entries (
       .clk(clk),
       .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_sample_s0) || ctx_scrub_go ||
-              ctx_scrub_read || ctx_ram_write || ctx_fl_ram_read || ctx_fl_ram_write),
-      .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_fl_ram_write),
+              ctx_scrub_read || ctx_ram_write || ctx_flush_ram_read || ctx_flush_ram_write),
+      .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_flush_ram_write),
       .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
-          (ctx_fl_ram_read || ctx_fl_ram_write) ? ctx_fl_idx[MDK_SAMPLE_W-1:0] :
+          (ctx_flush_ram_read || ctx_flush_ram_write) ? ctx_flush_idx[MDK_SAMPLE_W-1:0] :
           (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : ctx_c_s0[MDK_SAMPLE_W-1:0]),
-      .ram_wdata((!ctx_sweep_done || ctx_fl_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
+      .ram_wdata((!ctx_sweep_done || ctx_flush_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
       .ram_rdata(ctx_ram_rdata)
   );
 
@@ -431,9 +432,9 @@ module mdk_ctx (
       .ctx_scrub_go   (ctx_scrub_go),
       .ctx_scrub_chk  (ctx_scrub_chk),
       .ctx_sweep_idx  (ctx_sweep_idx),
-      .ctx_fl_read    (ctx_fl_read),
-      .ctx_fl_hold    (ctx_fl_hold),
-      .ctx_fl_idx     (ctx_fl_idx),
+      .ctx_flush_read (ctx_flush_read),
+      .ctx_flush_hold (ctx_flush_hold),
+      .ctx_flush_idx  (ctx_flush_idx),
       .ctx_c_s0       (ctx_c_s0),
       .ctx_outcome_s0 (ctx_outcome_s0),
       .ctx_beats_s0   (ctx_beats_s0),
@@ -511,7 +512,7 @@ module mdk_ctx (
   );
 
   assign ctx_decide   = ctx_v3 && ctx_adv;
-  assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_fl_return;
+  assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_flush_return;
   assign ctx_pf_need  = ctx_v3 && ctx_open;
 
   assign ctx_cnt_hold = ctx_hold;
@@ -529,8 +530,8 @@ module mdk_ctx (
       .reg_q ({ctx_fwd_entry, ctx_fwd_ctx})
   );
 
-  // The undetermined and quarantine entries are reset whole, parity and open
-  // copy included, because no sweep passes over them.
+  // the undetermined and quarantine entries are reset whole, parity and open
+  // copy included, because no sweep passes over them
   mdk_greg #(
       .WIDTH(ENTRY_W),
       .RESET(1),
@@ -538,7 +539,7 @@ module mdk_ctx (
   ) u_undet_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_undet_s2) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_UNDET)),
+      .reg_en((ctx_decide && ctx_undet_s2) || (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_UNDET)),
       .reg_d(ctx_decide ? ctx_c_new : ENTRY_CLOSED),
       .reg_q(ctx_undet_entry)
   );
@@ -550,7 +551,7 @@ module mdk_ctx (
   ) u_quar_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_final_q) || (!ctx_decide && ctx_fl_close && ctx_fl_idx == CTX_QUAR)),
+      .reg_en((ctx_decide && ctx_final_q) || (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_QUAR)),
       .reg_d(ctx_decide ? ctx_f_new : ENTRY_CLOSED),
       .reg_q(ctx_quar_entry)
   );
@@ -587,8 +588,8 @@ module mdk_ctx (
       .ctx_recs_s4(ctx_recs_s4),
       .ctx_wr_addr_s5(ctx_wr_addr_s5),
       .ctx_units(ctx_units),
-      .ctx_fl_push_close(ctx_fl_push_close),
-      .ctx_fl_return(ctx_fl_return),
+      .ctx_flush_push_close(ctx_flush_push_close),
+      .ctx_flush_return(ctx_flush_return),
       .ctx_bad_c_s2(ctx_bad_c_s2),
       .ctx_head_base(ctx_head_base),
       .ctx_cmd_push(ctx_cmd_push),
@@ -608,7 +609,7 @@ module mdk_ctx (
       .ctx_cmd_seq(ctx_cmd_seq)
   );
 
-  // open chunk count, record outcomes and errors
+  // open chunks, outcomes and errors
   mdk_ctx_status u_status (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -626,10 +627,10 @@ module mdk_ctx (
       .ctx_open           (ctx_open),
       .ctx_full           (ctx_full),
       .ctx_q_err_s4       (ctx_q_err_s4),
-      .ctx_fl_idx         (ctx_fl_idx),
-      .ctx_fl_close       (ctx_fl_close),
-      .ctx_fl_bad         (ctx_fl_bad),
-      .ctx_fl_open        (ctx_fl_open),
+      .ctx_flush_idx      (ctx_flush_idx),
+      .ctx_flush_close    (ctx_flush_close),
+      .ctx_flush_bad      (ctx_flush_bad),
+      .ctx_flush_open     (ctx_flush_open),
       .ctx_pf_err_valid   (ctx_pf_err_valid),
       .ctx_pf_err_taken   (ctx_pf_err_taken),
       .ctx_pf_err_src     (ctx_pf_err_src),
@@ -687,31 +688,31 @@ module mdk_ctx (
   assign ctx_cnt_ctx = ctx_c_s0;
   assign ctx_cnt_seq = ctx_seq_s0;
 
-  // chunk flush, its entry in stage 2
-  assign ctx_fl_bad = ctx_bad_c_s2;
-  assign ctx_fl_open = ctx_open_c_s2;
+  // chunk flush entry
+  assign ctx_flush_bad = ctx_bad_c_s2;
+  assign ctx_flush_open = ctx_open_c_s2;
 
   mdk_ctx_flush u_flush (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .csr_cmd_flush    (csr_cmd_flush),
-      .ctx_sweep_done   (ctx_sweep_done),
-      .ctx_busy         (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
-      .ctx_cmd_full     (ctx_cmd_full),
-      .ctx_fl_open      (ctx_fl_open),
-      .pf_head_valid    (ctx_head_valid),
-      .pf_empty         (ctx_pf_empty),
-      .pf_reads_idle    (ctx_pf_reads_idle),
-      .ctx_flush_busy   (ctx_flush_busy),
-      .ctx_fl_admit     (ctx_fl_admit),
-      .ctx_fl_idx       (ctx_fl_idx),
-      .ctx_fl_read      (ctx_fl_read),
-      .ctx_fl_hold      (ctx_fl_hold),
-      .ctx_fl_ram_read  (ctx_fl_ram_read),
-      .ctx_fl_ram_write (ctx_fl_ram_write),
-      .ctx_fl_close     (ctx_fl_close),
-      .ctx_fl_push_close(ctx_fl_push_close),
-      .ctx_fl_return    (ctx_fl_return)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_cmd_flush       (csr_cmd_flush),
+      .ctx_sweep_done      (ctx_sweep_done),
+      .ctx_busy            (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
+      .ctx_cmd_full        (ctx_cmd_full),
+      .ctx_flush_open      (ctx_flush_open),
+      .pf_head_valid       (ctx_head_valid),
+      .pf_empty            (ctx_pf_empty),
+      .pf_reads_idle       (ctx_pf_reads_idle),
+      .ctx_flush_busy      (ctx_flush_busy),
+      .ctx_flush_admit     (ctx_flush_admit),
+      .ctx_flush_idx       (ctx_flush_idx),
+      .ctx_flush_read      (ctx_flush_read),
+      .ctx_flush_hold      (ctx_flush_hold),
+      .ctx_flush_ram_read  (ctx_flush_ram_read),
+      .ctx_flush_ram_write (ctx_flush_ram_write),
+      .ctx_flush_close     (ctx_flush_close),
+      .ctx_flush_push_close(ctx_flush_push_close),
+      .ctx_flush_return    (ctx_flush_return)
   );
 
   // status

@@ -277,9 +277,7 @@ module tb_ctx;
     return (rnd() % 100) < percent;
   endfunction
 
-  // ------------------------------------------------------------------
-  // reference model of commit, written from the specification
-  // ------------------------------------------------------------------
+  // commit reference model
 
   typedef struct {
     int ctx;
@@ -725,9 +723,7 @@ module tb_ctx;
     seen_cons = 0;
   endfunction
 
-  // ------------------------------------------------------------------
   // drivers
-  // ------------------------------------------------------------------
 
   rec_t act_q[$];
   rec_t act_cur;
@@ -859,9 +855,7 @@ module tb_ctx;
     end
   end
 
-  // ------------------------------------------------------------------
   // monitors, sampled on the rising edge
-  // ------------------------------------------------------------------
 
   function automatic string cmd_text(cmd_t cmd);
     return $sformatf(
@@ -895,10 +889,10 @@ module tb_ctx;
       if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
       if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
       if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
-      if (u_cnt.cnt_dr_issue && u_cnt.cnt_v1 && u_cnt.cnt_dr_idx == u_cnt.cnt_c_s1) n_drain_meet++;
+      if (u_cnt.cnt_drain_issue && u_cnt.cnt_v1 && u_cnt.cnt_drain_idx == u_cnt.cnt_c_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
-      if (u_cnt.cnt_dr_issue && u_cnt.cnt_dr_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
-          u_cnt.cnt_fwd_ctx == u_cnt.cnt_dr_idx[MDK_SAMPLE_W-1:0]) begin
+      if (u_cnt.cnt_drain_issue && u_cnt.cnt_drain_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
+          u_cnt.cnt_fwd_ctx == u_cnt.cnt_drain_idx[MDK_SAMPLE_W-1:0]) begin
         n_drain_fwd++;
       end
       if (u_ctx.ctx_accept && u_ctx.ctx_v4 && u_ctx.ctx_ram_wr_s4 &&
@@ -950,8 +944,8 @@ module tb_ctx;
         last_progress = cycle;
       end
 
-      // counter events in commit order; while drains run under traffic only
-      // their sums are checked
+      // counter events in commit order, checked only by their sums while drains
+      // run under traffic
       if (cnt_evt_valid && rng_cnt_evt_ready) begin
         if (cnt_evt_entry[7:0] == MDK_EVT_COUNTERS) begin
           int owner;
@@ -1075,21 +1069,19 @@ module tb_ctx;
         $display(
             "  ready %0b valid %0b v3 %0b open %0b head %0b cnt_stall %0b hold %0b ph %0d cons %0d prod %0d stopped %0b draining %0b iss %0d ram %0d",
             ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_v3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
-            cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_ph, ctx_free_cons, csr_free_prod,
-            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_iss_state,
+            cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_phase, ctx_free_cons, csr_free_prod,
+            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_issue_state,
             u_ctx.u_prefetch.pf_ram_count);
         $fatal(1, "no progress for %0d cycles, %0d commands and %0d records waiting", STALL_LIMIT,
                exp_cmd.size(), act_q.size());
       end
-      if (u_ctx.ctx_ph != u_cnt.cnt_ph)
-        $fatal(1, "counter phase %0d, context phase %0d", u_cnt.cnt_ph, u_ctx.ctx_ph);
+      if (u_ctx.ctx_phase != u_cnt.cnt_phase)
+        $fatal(1, "counter phase %0d, context phase %0d", u_cnt.cnt_phase, u_ctx.ctx_phase);
       if (cycle > MAX_CYCLES) $fatal(1, "watchdog: test ran past %0d cycles", MAX_CYCLES);
     end
   end
 
-  // ------------------------------------------------------------------
   // test steps
-  // ------------------------------------------------------------------
 
   function automatic rec_t make_record(int ctx, int beats);
     rec_t r;
@@ -1196,8 +1188,8 @@ module tb_ctx;
     act_cmt_ss_valid <= 1'b0;
   endtask
 
-  // An access arrives in the first cycle after reset, and the port must stay
-  // closed until both sweeps end.
+  // an access arrives in the first cycle after reset, and the port must stay
+  // closed until both sweeps end
   task automatic check_first_cycle();
     @(posedge clk);
     if (ctx_cmt_ready) $fatal(1, "commit ready in the first cycle after reset");
@@ -1219,8 +1211,8 @@ module tb_ctx;
          int'(u_ctx.ctx_fwd_ctx) == ctx);
   endfunction
 
-  // An upset changes a gated register with its enable low, which the
-  // register checker would report, so checks are off across the next edge.
+  // an upset changes a gated register with its enable low, which the
+  // register checker would report, so checks are off across the next edge
   task automatic register_upset_begin();
     $assertoff;
   endtask
@@ -1531,8 +1523,8 @@ module tb_ctx;
   endtask
 
   // chunk flush with the run bit clear: every open chunk closes in context
-  // order, then every prefetched chunk comes back. With records in flight the
-  // command goes in while they are still in commit.
+  // order, then every prefetched chunk comes back. with records in flight the
+  // command goes in while they are still in commit
   task automatic flush_chunks(bit in_flight = 1'b0);
     logic [ENTRY_W-1:0] raw;
     int waited;
@@ -1583,9 +1575,7 @@ module tb_ctx;
     host_starve = 1'b0;
   endtask
 
-  // ------------------------------------------------------------------
   // test sequence
-  // ------------------------------------------------------------------
 
   initial begin
     int seed;
@@ -1636,9 +1626,9 @@ module tb_ctx;
     apply_reset(MDK_CHUNK_4K, 6, 48'h0012_3456_7e08, 1'b1);
     check_first_cycle();
 
-    // Upsets of the stored open bit, set and cleared, read by a record, the
-    // scrub and the flush. Only chunks that are really open are closed, with
-    // the corrupt flag, and the open chunk count follows them.
+    // upsets of the stored open bit, set and cleared, read by a record, the
+    // scrub and the flush. only chunks that are really open are closed, with
+    // the corrupt flag, and the open chunk count follows them
     foreach (OPEN_BIT_TARGETS[index]) begin
       rec_t r;
       r = make_record(OPEN_BIT_TARGETS[index], 12);
@@ -1857,7 +1847,7 @@ module tb_ctx;
         victims_sent = 1'b0;
         while (cnt_drain_busy) begin
           @(posedge clk);
-          if (int'(u_cnt.cnt_dr_idx) == QUAR - 3 && !victims_sent) begin
+          if (int'(u_cnt.cnt_drain_idx) == QUAR - 3 && !victims_sent) begin
             victims_sent = 1'b1;
             act_gap_max  = 0;
             for (int victim = 40 + 8 * round; victim < 48 + 8 * round; victim++) begin
@@ -1868,7 +1858,7 @@ module tb_ctx;
             end
           end else if (act_q.size() < 3) begin
             int target;
-            target = int'(u_cnt.cnt_dr_idx) + int'(urange(0, 3));
+            target = int'(u_cnt.cnt_drain_idx) + int'(urange(0, 3));
             if (target >= CTXS) target = CTXS - 1 - int'(urange(0, 1));
             act_q.push_back(make_record(target, pick_beats()));
           end
