@@ -84,10 +84,10 @@ module mdk_rng (
   localparam integer CPL_BYTES_TOP = 3 * WORD_W + EVT_TOP_W;
   localparam integer BYTE_W = 8;
   localparam integer ROW_PAR_W = ROW_DATA_W / BYTE_W;
-  localparam integer F_CHECK = ROW_DATA_W + ROW_PAR_W;
-  localparam integer STORE_W = F_CHECK + BYTE_W + 1;
+  localparam integer CHECK_LSB = ROW_DATA_W + ROW_PAR_W;
+  localparam integer STORE_W = CHECK_LSB + BYTE_W + 1;
   localparam integer FAIL_NODES = 16;
-  localparam integer COAL_W = 17;
+  localparam integer COALESCE_W = 17;
   localparam integer TIMER_W = 16;
   localparam integer RINGS = 2;
 
@@ -171,10 +171,10 @@ module mdk_rng (
   wire                           cpl_full;
   wire    [           CPL_W-1:0] cpl_push_data;
   wire    [          SLOT_W-1:0] cpl_push_slot;
-  wire                           cpl_cand;
-  wire    [          SLOT_W-1:0] cpl_cand_slot;
-  wire    [           IDX_W-1:0] cpl_cand_index;
-  wire                           cpl_cand_pair;
+  wire                           cpl_candidate;
+  wire    [          SLOT_W-1:0] cpl_candidate_slot;
+  wire    [           IDX_W-1:0] cpl_candidate_index;
+  wire                           cpl_candidate_pair;
   wire    [                 1:0] cpl_written;
   // completions are never tagged
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,10 +188,10 @@ module mdk_rng (
   wire                           evt_push;
   reg     [MDK_RING_ENTRY_W-1:0] evt_push_entry;
   wire    [      EVT_SLOT_W-1:0] evt_push_slot;
-  wire                           evt_cand;
-  wire    [      EVT_SLOT_W-1:0] evt_cand_slot;
-  wire    [           IDX_W-1:0] evt_cand_index;
-  wire                           evt_cand_pair;
+  wire                           evt_candidate;
+  wire    [      EVT_SLOT_W-1:0] evt_candidate_slot;
+  wire    [           IDX_W-1:0] evt_candidate_index;
+  wire                           evt_candidate_pair;
   wire    [                 1:0] evt_written;
   wire                           evt_tag_waiting;
   wire                           evt_idle;
@@ -251,13 +251,13 @@ module mdk_rng (
   wire    [MDK_RING_ENTRY_W-1:0] entry_last;
 
   // interrupt
-  reg     [          COAL_W-1:0] coal_count      [0:RINGS-1];
-  reg     [         TIMER_W-1:0] coal_timer      [0:RINGS-1];
-  reg     [           RINGS-1:0] coal_fire;
-  reg     [          COAL_W-1:0] coal_sum        [0:RINGS-1];
-  reg     [         TIMER_W-1:0] timer_plus      [0:RINGS-1];
+  reg     [      COALESCE_W-1:0] coalesce_count      [0:RINGS-1];
+  reg     [         TIMER_W-1:0] coalesce_timer      [0:RINGS-1];
+  reg     [           RINGS-1:0] coalesce_fire;
+  reg     [      COALESCE_W-1:0] coalesce_sum        [0:RINGS-1];
+  reg     [         TIMER_W-1:0] timer_plus          [0:RINGS-1];
   reg     [           RINGS-1:0] timer_carry;
-  wire    [                 1:0] ring_written    [0:RINGS-1];
+  wire    [                 1:0] ring_written        [0:RINGS-1];
   reg     [       MDK_IRQ_W-1:0] status_set;
   integer                        row_byte;
   integer                        row_bit;
@@ -273,10 +273,10 @@ module mdk_rng (
     else rng_up <= 1'b1;
   end
 
-  // completions
-  // An accepted completion waits one cycle in the stage and enters the store
-  // in the next, when no event is taken. Every ready output then comes from
-  // flops, and the store needs one write port.
+  // completion stage
+  // an accepted completion waits one cycle in the stage and enters the store
+  // in the next, when no event is taken. every ready output then comes from
+  // flops, and the store needs one write port
   assign rng_cpl_ready = rng_up && !stage_full && !cpl_full;
   assign stage_load = axw_cpl_valid && rng_cpl_ready;
   assign cpl_push_data = {
@@ -316,10 +316,10 @@ module mdk_rng (
       .csr_log2     (csr_cpl_log2),
       .csr_cons     (csr_cpl_cons),
       .base_aligned (!csr_cpl_base[ENTRY_SHIFT]),
-      .q_cand       (cpl_cand),
-      .q_cand_slot  (cpl_cand_slot),
-      .q_cand_index (cpl_cand_index),
-      .q_cand_pair  (cpl_cand_pair),
+      .q_cand       (cpl_candidate),
+      .q_cand_slot  (cpl_candidate_slot),
+      .q_cand_index (cpl_candidate_index),
+      .q_cand_pair  (cpl_candidate_pair),
       .q_take       (wr_fire && rng_wr_ring == MDK_RING_CPL[0]),
       .q_take_slot  (wr_slot),
       .q_take_pair  (wr_pair),
@@ -342,9 +342,9 @@ module mdk_rng (
   assign rng_axw_evt_ready = src_ready[2];
   assign evt_push = |(src_valid & src_ready);
 
-  // The turn for the next cycle goes to the next source in order that is
-  // valid and not taken now. A source that waits for room keeps it, so the
-  // first free cycle is not lost.
+  // round robin turn
+  // a source that waits for room keeps the turn, so the first free cycle is
+  // not lost
   assign src_want = src_valid & ~src_ready;
   assign turn_hold = !evt_room && |(src_valid & src_at_turn);
 
@@ -382,8 +382,9 @@ module mdk_rng (
     endcase
   end
 
-  // Write-error events from the manager are tagged, because they must reach
-  // the ring ahead of any completion that the manager releases after them.
+  // event queue
+  // write-error events from the manager are tagged, because they must reach
+  // the ring ahead of any completion that the manager releases after them
   mdk_rng_queue #(
       .DEPTH (EVT_DEPTH),
       .SLOT_W(EVT_SLOT_W)
@@ -397,10 +398,10 @@ module mdk_rng (
       .csr_log2     (csr_evt_log2),
       .csr_cons     (csr_evt_cons),
       .base_aligned (!csr_evt_base[ENTRY_SHIFT]),
-      .q_cand       (evt_cand),
-      .q_cand_slot  (evt_cand_slot),
-      .q_cand_index (evt_cand_index),
-      .q_cand_pair  (evt_cand_pair),
+      .q_cand       (evt_candidate),
+      .q_cand_slot  (evt_candidate_slot),
+      .q_cand_index (evt_candidate_index),
+      .q_cand_pair  (evt_candidate_pair),
       .q_take       (wr_fire && rng_wr_ring == MDK_RING_EVT[0]),
       .q_take_slot  (wr_slot[EVT_SLOT_W-1:0]),
       .q_take_pair  (wr_pair),
@@ -413,18 +414,18 @@ module mdk_rng (
   );
 
   // entry store
-  // Completions take rows 0 to 15 and events rows 16 to 19, as formatted entries
-  // without the bits that no entry can set. Every data byte has odd parity, and
-  // a check byte (the XOR of the data bytes, with its own parity) is placed
-  // above them. A row is written only while its slot is free and read only
-  // while it waits, so no read meets a write of its row.
+  // completions take rows 0 to 15 and events rows 16 to 19, without the bits
+  // that no entry can set. above the data byte parity is a check byte, the XOR
+  // of the data bytes, with its own parity. a row is written only while its
+  // slot is free and read only while it waits, so no read meets a write of its
+  // row
   assign store_wen    = stage_full || evt_push;
   assign store_waddr  = stage_full ? {1'b0, cpl_push_slot} : {3'b100, evt_push_slot};
   assign store_wrow   = stage_full ? cpl_kept(stage_fields) : event_kept(evt_push_entry);
   assign store_wcheck = row_check(store_wrow);
   assign store_wdata  = {~^store_wcheck, store_wcheck, row_parity(store_wrow), store_wrow};
 
-  // Event sources leave bits 31:24 of word 0 and 31:16 of word 3 clear.
+  // event sources leave bits 31:24 of word 0 and 31:16 of word 3 clear
   /* verilator lint_off UNUSEDSIGNAL */
   function [ROW_DATA_W-1:0] event_kept(input [MDK_RING_ENTRY_W-1:0] entry);
     begin
@@ -433,8 +434,8 @@ module mdk_rng (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A completion uses the event layout. The top bit of its byte count does not
-  // fit and takes the place of address bit 0, which no chunk sets.
+  // a completion uses the event layout. the top bit of its byte count does not
+  // fit and takes the place of address bit 0, which no chunk sets
   function [ROW_DATA_W-1:0] cpl_kept(input [CPL_W-1:0] fields);
     reg [MDK_RING_ENTRY_W-1:0] entry;
     begin
@@ -464,7 +465,8 @@ module mdk_rng (
     end
   endfunction
 
-  assign pick_row = pick_cpl ? {1'b0, cpl_cand_slot} : {3'b100, evt_cand_slot};
+  // store read
+  assign pick_row = pick_cpl ? {1'b0, cpl_candidate_slot} : {3'b100, evt_candidate_slot};
   assign store_ren = wr_fetch || (wr_load && (pick_cpl || pick_evt));
   assign store_raddr = wr_fetch ? {rng_wr_ring, wr_slot[SLOT_W-1:1], 1'b1} : pick_row;
 
@@ -484,31 +486,32 @@ module mdk_rng (
   );
 
   // row check
-  // A failed data byte is restored as its XOR with the syndrome. With one
-  // failed byte, data or check, the entry leaves correct and without its flag.
-  // With two or more the entry carries its parity flag, and its bytes cannot be
-  // trusted. Every failed row is reported.
+  // a failed data byte is restored as its XOR with the syndrome. one failed
+  // byte, data or check, leaves the entry correct and unflagged, and two or
+  // more set its parity flag
   assign row_raw = store_rdata[ROW_DATA_W-1:0];
 
   always @(*) begin
     for (row_byte = 0; row_byte < ROW_PAR_W; row_byte = row_byte + 1) begin
       row_byte_perr[row_byte] = ~^{store_rdata[ROW_DATA_W+row_byte], row_raw[BYTE_W*row_byte+:BYTE_W]};
     end
-    row_byte_perr[ROW_PAR_W] = ~^store_rdata[F_CHECK+:BYTE_W+1];
+    row_byte_perr[ROW_PAR_W] = ~^store_rdata[CHECK_LSB+:BYTE_W+1];
   end
 
-  // The syndrome is reduced one bit column at a time, so each bit is a
-  // balanced tree over the 14 bytes rather than a chain.
+  // syndrome
+  // each bit is reduced over its own column, so it is a balanced tree over the
+  // 14 bytes rather than a chain
   always @(*) begin
     for (row_bit = 0; row_bit < BYTE_W; row_bit = row_bit + 1) begin
       for (column_byte = 0; column_byte < ROW_PAR_W; column_byte = column_byte + 1) begin
         syndrome_column[column_byte] = row_raw[BYTE_W*column_byte+row_bit];
       end
-      syndrome_column[ROW_PAR_W] = store_rdata[F_CHECK+row_bit];
+      syndrome_column[ROW_PAR_W] = store_rdata[CHECK_LSB+row_bit];
       row_syndrome[row_bit] = ^syndrome_column;
     end
   end
 
+  // restored data
   always @(*) begin
     for (data_byte = 0; data_byte < ROW_PAR_W; data_byte = data_byte + 1) begin
       row_data[BYTE_W*data_byte+:BYTE_W] = row_raw[BYTE_W*data_byte+:BYTE_W]
@@ -516,9 +519,9 @@ module mdk_rng (
     end
   end
 
-  // Two or more failures are found in a tree of four levels. The row data is
-  // not muxed on the result, because the path from the store to the write data
-  // port has no room for it.
+  // two or more failures
+  // the row data is not muxed on the result, because the path from the store
+  // to the write data port has no room for it
   always @(*) begin
     fail_any = {FAIL_NODES{1'b0}};
     fail_two = {FAIL_NODES{1'b0}};
@@ -543,8 +546,8 @@ module mdk_rng (
     check_row <= store_raddr;
   end
 
-  // A failed row is reported once per read. A retried write reads its row
-  // again and reports it again.
+  // error report
+  // a retried write reads its row again, so a failed row is reported again
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rng_err_valid <= 1'b0;
     else rng_err_valid <= check_valid && row_perr;
@@ -554,7 +557,7 @@ module mdk_rng (
     rng_err_row <= check_row;
   end
 
-  // A pair is read in two cycles, and its first entry waits here.
+  // first entry of a pair
   mdk_greg #(
       .WIDTH(ROW_DATA_W + 1),
       .RESET(0)
@@ -566,16 +569,16 @@ module mdk_rng (
       .reg_q ({first_flag, first_data})
   );
 
-  // choose the next write
-  assign pick_cpl = cpl_cand && !evt_tag_waiting && (!prefer_evt || !evt_cand);
-  assign pick_evt = evt_cand && !pick_cpl;
-  assign pick_pair = pick_cpl ? cpl_cand_pair : evt_cand_pair;
+  // next write
+  assign pick_cpl = cpl_candidate && !evt_tag_waiting && (!prefer_evt || !evt_candidate);
+  assign pick_evt = evt_candidate && !pick_cpl;
+  assign pick_pair = pick_cpl ? cpl_candidate_pair : evt_candidate_pair;
   assign wr_load = !rng_wr_valid && !axw_ring_busy && !wr_fetch;
   assign wr_fire = rng_wr_valid && axw_rwr_ready;
 
   assign pick_base = pick_cpl ? csr_cpl_base : csr_evt_base;
   assign pick_log2 = pick_cpl ? csr_cpl_log2 : csr_evt_log2;
-  assign pick_index = pick_cpl ? cpl_cand_index : evt_cand_index;
+  assign pick_index = pick_cpl ? cpl_candidate_index : evt_candidate_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,9 +603,11 @@ module mdk_rng (
     end
   end
 
-  // The write's slot, phase and address load only with a new pick, because the
-  // manager reads the granted beat's data from here until that beat reaches W.
-  assign pick_slot = pick_cpl ? cpl_cand_slot : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_cand_slot};
+  // write slot, phase and address
+  // these load only with a new pick, because the manager reads the data of a
+  // granted beat from here until that beat reaches W
+  assign pick_slot = pick_cpl ? cpl_candidate_slot
+      : {{(SLOT_W - EVT_SLOT_W) {1'b0}}, evt_candidate_slot};
   assign pick_addr = pick_base + {{(MDK_ADDR_W - IDX_W - ENTRY_SHIFT) {1'b0}},
       pick_index & ring_mask(
       pick_log2
@@ -656,8 +661,9 @@ module mdk_rng (
     end
   endfunction
 
-  // A single entry is placed in both halves and the strobes select one. The
-  // other half is never written, and no gating is needed on 128 data bits.
+  // write data
+  // a single entry is placed in both halves and the strobes select one, so no
+  // gating is needed on 128 data bits
   always @(*) begin
     rng_wr_data = {entry_last, wr_pair ? entry_first : entry_last};
   end
@@ -691,25 +697,27 @@ module mdk_rng (
     end
   endfunction
 
+  // address and strobes
   assign rng_wr_addr = {wr_entry_addr[MDK_ADDR_W-1:ENTRY_SHIFT+1], {(ENTRY_SHIFT + 1) {1'b0}}};
   assign rng_wr_strb = wr_pair ? {MDK_KEEP_W{1'b1}}
       : (wr_entry_addr[ENTRY_SHIFT] ? {{HALF_KEEP_W{1'b1}}, {HALF_KEEP_W{1'b0}}}
                                      : {{HALF_KEEP_W{1'b0}}, {HALF_KEEP_W{1'b1}}});
 
   // coalescing by count and timeout
-  // A count of 0 acts as 1 without a special case, because a cycle that writes
-  // an entry always reaches a sum of 1 or more. The timer's increment serves
-  // the timeout test, and its carry marks a saturated timer.
+  // a count of 0 acts as 1 without a special case, because a cycle that writes
+  // an entry always reaches a sum of 1 or more. the timer carry marks a
+  // saturated timer
   assign ring_written[MDK_RING_CPL] = cpl_written;
   assign ring_written[MDK_RING_EVT] = evt_written;
 
   always @(*) begin
     for (sum_ring = 0; sum_ring < RINGS; sum_ring = sum_ring + 1) begin
-      coal_sum[sum_ring] = coal_count[sum_ring] + {{(COAL_W - 2) {1'b0}}, ring_written[sum_ring]};
-      {timer_carry[sum_ring], timer_plus[sum_ring]} = {1'b0, coal_timer[sum_ring]} + 1'b1;
-      coal_fire[sum_ring] = (ring_written[sum_ring] != 2'd0 &&
-          coal_sum[sum_ring] >= {1'b0, csr_irq_count})
-          || (coal_count[sum_ring] != {COAL_W{1'b0}} && csr_irq_timeout != {TIMER_W{1'b0}}
+      coalesce_sum[sum_ring] = coalesce_count[sum_ring]
+          + {{(COALESCE_W - 2) {1'b0}}, ring_written[sum_ring]};
+      {timer_carry[sum_ring], timer_plus[sum_ring]} = {1'b0, coalesce_timer[sum_ring]} + 1'b1;
+      coalesce_fire[sum_ring] = (ring_written[sum_ring] != 2'd0 &&
+          coalesce_sum[sum_ring] >= {1'b0, csr_irq_count})
+          || (coalesce_count[sum_ring] != {COALESCE_W{1'b0}} && csr_irq_timeout != {TIMER_W{1'b0}}
               && timer_plus[sum_ring] >= csr_irq_timeout);
     end
   end
@@ -717,18 +725,18 @@ module mdk_rng (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (count_ring = 0; count_ring < RINGS; count_ring = count_ring + 1) begin
-        coal_count[count_ring] <= {COAL_W{1'b0}};
-        coal_timer[count_ring] <= {TIMER_W{1'b0}};
+        coalesce_count[count_ring] <= {COALESCE_W{1'b0}};
+        coalesce_timer[count_ring] <= {TIMER_W{1'b0}};
       end
     end else begin
       for (count_ring = 0; count_ring < RINGS; count_ring = count_ring + 1) begin
-        if (coal_fire[count_ring]) begin
-          coal_count[count_ring] <= {COAL_W{1'b0}};
-          coal_timer[count_ring] <= {TIMER_W{1'b0}};
+        if (coalesce_fire[count_ring]) begin
+          coalesce_count[count_ring] <= {COALESCE_W{1'b0}};
+          coalesce_timer[count_ring] <= {TIMER_W{1'b0}};
         end else begin
-          coal_count[count_ring] <= coal_sum[count_ring];
-          if (coal_count[count_ring] != {COAL_W{1'b0}} && !timer_carry[count_ring]) begin
-            coal_timer[count_ring] <= timer_plus[count_ring];
+          coalesce_count[count_ring] <= coalesce_sum[count_ring];
+          if (coalesce_count[count_ring] != {COALESCE_W{1'b0}} && !timer_carry[count_ring]) begin
+            coalesce_timer[count_ring] <= timer_plus[count_ring];
           end
         end
       end
@@ -738,8 +746,8 @@ module mdk_rng (
   // status and interrupt
   always @(*) begin
     status_set                      = {MDK_IRQ_W{1'b0}};
-    status_set[MDK_IRQ_CPL]         = coal_fire[MDK_RING_CPL];
-    status_set[MDK_IRQ_EVT]         = coal_fire[MDK_RING_EVT];
+    status_set[MDK_IRQ_CPL]         = coalesce_fire[MDK_RING_CPL];
+    status_set[MDK_IRQ_EVT]         = coalesce_fire[MDK_RING_EVT];
     status_set[MDK_IRQ_ERRLOG]      = csr_errlog_pending;
     status_set[MDK_IRQ_WRITE_ERROR] = axw_write_error;
     status_set[MDK_IRQ_READ_ERROR]  = axw_read_error;

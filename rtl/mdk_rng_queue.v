@@ -132,21 +132,20 @@ module mdk_rng_queue #(
     if (q_push) q_tag[tail_slot] <= q_push_tag;
   end
 
-  // Entry data lives outside in the slot given by the low bits of its ring
-  // index, so a pair always starts in an even slot.
+  // entry data is kept outside, in the slot given by the low bits of its ring
+  // index, so a pair always starts in an even slot
   assign q_push_slot = tail_slot;
 
-  // The oldest waiting entry goes next. Two entries share a beat when the
-  // first has an even index in a ring based on a 32-byte boundary, and
-  // neither passes the host's consumer index.
-  // The host may take an entry that has landed before its response, so its
-  // consumer index can lead the producer index. The ring then counts as empty,
-  // and a failed entry can always be written again.
+  // ring fill
+  // the host may take an entry that has landed before its response, so its
+  // consumer index can lead the producer index. the ring then counts as empty,
+  // and a failed entry can always be written again
   assign ring_mask   = ~({IDX_W{1'b1}} << csr_log2);
   assign ring_used   = q_prod - csr_cons;
   assign host_ahead  = ring_used[IDX_W-1] && ring_used[IDX_W-2:0] != {(IDX_W - 1) {1'b0}};
   assign ring_held   = host_ahead ? {IDX_W{1'b0}} : ring_used;
 
+  // oldest waiting entry
   always @(*) begin
     for (step = 0; step < DEPTH; step = step + 1) begin
       scan_slot = head_slot + step[SLOT_W-1:0];
@@ -171,10 +170,10 @@ module mdk_rng_queue #(
   assign first_used0 = ring_held + {{(IDX_W - SLOT_W) {1'b0}}, first_step};
   assign first_used1 = first_used0 + 1'b1;
 
-  // A beat takes one write of its ring at a time. An entry waits until the
-  // previous pass of its beat is acknowledged and, in the upper half, until
-  // the lower half is answered, so a failed write is never overtaken on its
-  // beat and its rewrite cannot overwrite a newer entry.
+  // one write per beat
+  // an entry waits until the previous pass of its beat is acknowledged and, in
+  // the upper half, until the lower half is answered, so a failed write is
+  // never overtaken on its beat and its rewrite cannot overwrite a newer entry
   assign first_ring_slot = first_index & ring_mask;
   assign first_upper = first_index[0] == base_aligned;
   assign first_below = first_upper && first_ring_slot != {IDX_W{1'b0}};
@@ -183,6 +182,7 @@ module mdk_rng_queue #(
       {{(IDX_W - 1) {1'b0}}, first_above};
   assign first_prev = head_slot + first_step - 1'b1;
 
+  // candidate and pair
   always @(*) begin
     q_cand_slot = head_slot + first_step;
     q_cand_index = first_index;
@@ -193,6 +193,7 @@ module mdk_rng_queue #(
         && (first_index & ring_mask) != ring_mask && (first_used1 & ~ring_mask) == {IDX_W{1'b0}};
   end
 
+  // tagged entry waiting
   always @(*) begin
     q_tag_waiting = 1'b0;
     for (tag_entry = 0; tag_entry < DEPTH; tag_entry = tag_entry + 1) begin
@@ -219,7 +220,7 @@ module mdk_rng_queue #(
 
   assign {done_pair, done_slot} = done_rdata;
 
-  // in-order retirement advances the producer index
+  // in-order retirement
   assign retire_one = q_count != {PTR_W{1'b0}} && q_state[head_slot] == ST_DONE;
   assign retire_two = retire_one && q_count > 1 && q_state[head_next] == ST_DONE;
   assign q_written = retire_two ? 2'd2 : (retire_one ? 2'd1 : 2'd0);
