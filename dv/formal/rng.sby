@@ -38,9 +38,9 @@ ring_cover: read_slang -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . --top 
 ring_cover:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
 prep -top mdk_rng_formal
 select -assert-none t:mdk_clk_gate t:$dlatch t:$adlatch t:$dlatchsr
-# Only the properties that k-induction proves stay in the shape task. The
-# others compare the unit with the harness's counters and host memory, and
-# induction starts from states in which the two disagree.
+# only the properties that k-induction proves stay in the shape task. the
+# others compare the unit with the counters and host memory of the harness,
+# and induction starts from states in which the two disagree
 shape: chformal -assert -remove t:$check t:$assert %u n:a_write_* n:*.a_write_in_ring %u n:a_reset_* %u n:*.a_producer_step %u %d
 
 [files]

@@ -91,8 +91,8 @@ module mdk_rng_ring_sva (
 
   function automatic logic [127:0] cpl_format();
     logic [127:0] entry;
-    // The ring unit keeps only the bits that a chunk can set and writes the
-    // others as zero, which matters when an upset entry reaches the port.
+    // the ring unit keeps only the bits that a chunk can set and writes the
+    // others as zero, which matters when an upset entry reaches the port
     entry = '0;
     entry[15:0] = 16'(axw_cpl_ctx[MDK_CTX_W-1:0]);
     entry[19:16] = axw_cpl_flags[3:0];
@@ -110,13 +110,13 @@ module mdk_rng_ring_sva (
     return cleared;
   endfunction
 
-  // An entry is flagged only when two or more bytes of its row failed. Two
-  // bits of its fields are allowed to differ, which is the most that two
-  // single-bit upsets of one row leave after the failed bytes are restored.
+  // parity flag of an entry
   function automatic logic flagged(input logic ring, input logic [127:0] entry);
     return ring ? entry[EVT_FLAG] : entry[CPL_FLAG];
   endfunction
 
+  // a flagged entry may differ from its owed entry in two bits, the most that
+  // two single-bit upsets of one row leave after the failed bytes are restored
   function automatic logic owed_match(input logic ring, input logic [127:0] entry,
                                       input logic [127:0] owed);
     logic [127:0] cleared;
@@ -160,8 +160,8 @@ module mdk_rng_ring_sva (
   assign half[0] = rng_wr_data[127:0];
   assign half[1] = rng_wr_data[255:128];
 
-  // With a base 16 bytes past a 32-byte boundary the low half of the first
-  // beat is place -1, which is outside the ring.
+  // with a base 16 bytes past a 32-byte boundary the low half of the first
+  // beat is place -1, which is outside the ring
   assign low_place = 16'((rng_wr_addr - {ring_base[47:5], 5'd0}) >> 4) - 16'(ring_base[4]);
 
   always_comb begin
@@ -187,8 +187,7 @@ module mdk_rng_ring_sva (
       fresh_phase[h] = half[h][PHASE] == !number[h][ring_log2];
       room[h] = $signed(16'(number[h] - ring_cons)) < $signed(17'(ring_mask) + 17'sd1);
 
-      // A new completion is the oldest one owed, and a new event is the
-      // oldest one owed by one of the sources.
+      // oldest owed entry
       in_order[h] = 1'b0;
       if (is_fresh[h] && !rng_wr_ring) begin
         in_order[h] = cpl_next < cpl_owed.size() && owed_match(1'b0, half[h], cpl_owed[cpl_next]);

@@ -55,14 +55,16 @@ module mdk_rng_sva (
 
   `include "mdk_build.vh"
 
-
   localparam logic [31:0] STRB_LOW = 32'h0000_ffff;
   localparam logic [31:0] STRB_HIGH = 32'hffff_0000;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_quiet_in_reset :
+  default disable iff (!rst_n);
+
+  // quiet in reset
+  a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rng_wr_valid && !rng_cpl_ready
       && !rng_cnt_evt_ready && !rng_ctx_evt_ready && !rng_axw_evt_ready && !irq);
 
@@ -93,12 +95,11 @@ module mdk_rng_sva (
   a_one_store_write :
   assert property (!(stage_full && evt_push));
 
-  // A source that was already valid is taken in any cycle with room, so
-  // events arrive at one per clock while the queue has room.
+  // a source valid since the last cycle is taken in any cycle with room
   a_no_dead_cycle :
   assert property (evt_room && |(src_valid & $past(src_valid)) |-> evt_push);
 
-  // Round robin takes a waiting source within three cycles with room.
+  // waiting source served within three cycles with room
   logic [2:0] src_wait[3];
   always_ff @(posedge clk or negedge rst_n) begin
     for (int source = 0; source < 3; source++) begin
@@ -109,7 +110,7 @@ module mdk_rng_sva (
   a_source_served :
   assert property (src_wait[0] <= 3'd2 && src_wait[1] <= 3'd2 && src_wait[2] <= 3'd2);
 
-  // A completion is never chosen while a write-error event waits.
+  // write-error events ahead of completions
   a_event_before_completion :
   assert property (!(pick_cpl && evt_tag_waiting));
 
@@ -143,17 +144,17 @@ module mdk_rng_sva (
   a_irq_registered :
   assert property (irq == $past(|(rng_irq_status & csr_irq_enable)));
 
-  // The store keeps only the bits that a completion or event can set.
+  // bits left out of the store are clear
   a_cpl_unkept_clear :
   assert property (axw_cpl_valid && rng_cpl_ready |-> axw_cpl_ctx[15:MDK_CTX_W] == '0
       && axw_cpl_addr[11:0] == '0 && axw_cpl_flags[7:4] == '0);
   a_evt_unkept_clear :
   assert property (evt_push |-> evt_push_entry[31:24] == '0 && evt_push_entry[127:112] == '0);
 
-  // Against a copy of every row as written, a row read back unchanged passes
-  // its check and a row with one bit changed fails it. A change that fails one
-  // byte group (data byte with its parity bit, or check byte with its own) is
-  // restored, and two or more failed groups flag the entry.
+  // row check against a written copy
+  // a change that fails one byte group (data byte with its parity bit, or
+  // check byte with its own) is restored, and two or more failed groups flag
+  // the entry
   logic [125:0] row_written[32];
   logic [ 31:0] row_known;
 
