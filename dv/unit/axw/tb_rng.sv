@@ -119,10 +119,10 @@ module tb_rng;
   );
 
   // expected entries
-  // A row holds word 0 bits 23:0, words 1 and 2 and word 3 bits 15:0 of the
+  // a row holds word 0 bits 23:0, words 1 and 2 and word 3 bits 15:0 of the
   // entry from bit 0, the parity of the 13 data bytes in bits 116:104, the
-  // check byte in bits 124:117 and its parity in bit 125. A completion keeps
-  // bit 16 of its byte count in row bit 24, the place of address bit 0.
+  // check byte in bits 124:117 and its parity in bit 125. a completion keeps
+  // bit 16 of its byte count in row bit 24, the place of address bit 0
   typedef struct {
     logic [ROW_DATA_W-1:0] row;
     int                    upset_bit[2];
@@ -155,9 +155,9 @@ module tb_rng;
     return ROW_BYTES;
   endfunction
 
-  // One failed group is restored. With two failed groups the entry has its
+  // one failed group is restored. with two failed groups the entry has its
   // parity flag set, and each failed data byte leaves as read, XORed with the
-  // syndrome (the XOR of all data bytes and the check byte as read).
+  // syndrome (the XOR of all data bytes and the check byte as read)
   function automatic bit row_flagged(input owed_t owed);
     return owed.upset_bit[0] >= 0 && owed.upset_bit[1] >= 0
         && group_of(owed.upset_bit[0]) != group_of(owed.upset_bit[1]);
@@ -271,10 +271,11 @@ module tb_rng;
     end
   end
 
-  // Upsets are made at the falling edge after the store write, before the
-  // row can be read. Rows 0 to 15 take completions and 16 to 19 events, each in
-  // the order the unit took them. A double upset changes one bit in each of two
-  // byte groups of the row.
+  // store upsets
+  // an upset is made at the falling edge after the store write, before the row
+  // can be read. rows 0 to 15 take completions and 16 to 19 events, each in the
+  // order the unit took them, and a double upset changes one bit in each of two
+  // byte groups of the row
   int written_row = -1;
 
   always @(posedge clk) begin
@@ -318,8 +319,8 @@ module tb_rng;
   end
 
   // manager
-  // A taken beat is held for one to three cycles with busy set, and its
-  // response comes, in order, some cycles after that.
+  // a taken beat is held for one to three cycles with busy set, and its
+  // response comes, in order, some cycles after that
   typedef struct {
     longint due;
     logic   ring;
@@ -373,9 +374,8 @@ module tb_rng;
   end
 
   // host
-  // Every entry that a producer index passes is compared at once, and the
-  // host frees it in the same cycle.
-
+  // every entry that a producer index passes is compared at once, and the
+  // host frees it in the same cycle
   task automatic consume(input logic ring, input logic [MDK_RING_IDX_W-1:0] index);
     owed_t owed;
     logic [127:0] want;
