@@ -215,11 +215,7 @@ module mdk_axw_trk (
   wire    [            RING_Q_W-1:0] ring_q_rdata;
   wire    [       RING_Q_GROUPS-1:0] ring_q_rperr;
   wire    [                     2:0] ring_q_copy_ok;
-  wire    [            RING_SEQ_W:0] ring_q_copy_a;
-  wire    [            RING_SEQ_W:0] ring_q_copy_b;
-  wire    [            RING_SEQ_W:0] ring_q_copy_c;
-  wire    [            RING_SEQ_W:0] ring_q_copy_vote;
-  reg     [            RING_SEQ_W:0] ring_q_head_copy;
+  wire    [            RING_SEQ_W:0] ring_q_head_copy;
   wire                               ring_q_full;
   wire                               ring_q_empty;
   wire                               ring_q_match;
@@ -567,24 +563,22 @@ module mdk_axw_trk (
     ~^ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W+1]
   };
 
-  // first copy that passes, else the majority of each bit
+  // a copy passes when its burst number and ring select groups pass
   assign ring_q_copy_ok = {
     !ring_q_rperr[7] && !ring_q_rperr[2],
     !ring_q_rperr[6] && !ring_q_rperr[1],
     !ring_q_rperr[5] && !ring_q_rperr[0]
   };
-  assign ring_q_copy_a = {ring_q_rdata[F_RING_SEL_A], ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W]};
-  assign ring_q_copy_b = {ring_q_rdata[F_RING_SEL_B], ring_q_rdata[F_RING_SEQ_B+:RING_SEQ_W]};
-  assign ring_q_copy_c = {ring_q_rdata[F_RING_SEL_C], ring_q_rdata[F_RING_SEQ_C+:RING_SEQ_W]};
-  assign ring_q_copy_vote = (ring_q_copy_a & ring_q_copy_b) | (ring_q_copy_a & ring_q_copy_c)
-      | (ring_q_copy_b & ring_q_copy_c);
 
-  always @(*) begin
-    if (ring_q_copy_ok[0]) ring_q_head_copy = ring_q_copy_a;
-    else if (ring_q_copy_ok[1]) ring_q_head_copy = ring_q_copy_b;
-    else if (ring_q_copy_ok[2]) ring_q_head_copy = ring_q_copy_c;
-    else ring_q_head_copy = ring_q_copy_vote;
-  end
+  mdk_copy_select #(
+      .WIDTH(RING_SEQ_W + 1)
+  ) u_ring_q_copy (
+      .copy_ok   (ring_q_copy_ok),
+      .copy_a    ({ring_q_rdata[F_RING_SEL_A], ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W]}),
+      .copy_b    ({ring_q_rdata[F_RING_SEL_B], ring_q_rdata[F_RING_SEQ_B+:RING_SEQ_W]}),
+      .copy_c    ({ring_q_rdata[F_RING_SEL_C], ring_q_rdata[F_RING_SEQ_C+:RING_SEQ_W]}),
+      .copy_value(ring_q_head_copy)
+  );
 
   assign {ring_q_ring, ring_q_seq} = ring_q_head_copy;
   assign ring_q_addr = {

@@ -118,11 +118,7 @@ module mdk_axw_wr (
   reg     [   WQ_DATA_W-1:0] wq_rbytes;
   reg     [    WQ_BYTES-1:0] wq_rperr;
   wire    [             2:0] wq_copy_ok;
-  wire    [      COPY_W-1:0] wq_copy_a;
-  wire    [      COPY_W-1:0] wq_copy_b;
-  wire    [      COPY_W-1:0] wq_copy_c;
-  wire    [      COPY_W-1:0] wq_copy_vote;
-  reg     [      COPY_W-1:0] wq_head_copy;
+  wire    [      COPY_W-1:0] wq_head_copy;
   wire                       wq_head_bad;
   wire                       wq_empty;
   wire                       wq_pop;
@@ -262,25 +258,22 @@ module mdk_axw_wr (
     end
   end
 
-  // The first copy that passes its check is used. With none passing, each
-  // bit is taken by majority, which is still right unless two copies took an
-  // upset in the same bit.
+  // copy checks
   assign wq_copy_ok = {
     ~|wq_rperr[COPY_C_BYTE+:COPY_BYTES],
     ~|wq_rperr[COPY_BYTES+:COPY_BYTES],
     ~|wq_rperr[0+:COPY_BYTES]
   };
-  assign wq_copy_a = wq_rbytes[F_COPY_A+:COPY_W];
-  assign wq_copy_b = wq_rbytes[F_COPY_B+:COPY_W];
-  assign wq_copy_c = wq_rbytes[F_COPY_C+:COPY_W];
-  assign wq_copy_vote = (wq_copy_a & wq_copy_b) | (wq_copy_a & wq_copy_c) | (wq_copy_b & wq_copy_c);
 
-  always @(*) begin
-    if (wq_copy_ok[0]) wq_head_copy = wq_copy_a;
-    else if (wq_copy_ok[1]) wq_head_copy = wq_copy_b;
-    else if (wq_copy_ok[2]) wq_head_copy = wq_copy_c;
-    else wq_head_copy = wq_copy_vote;
-  end
+  mdk_copy_select #(
+      .WIDTH(COPY_W)
+  ) u_wq_copy (
+      .copy_ok   (wq_copy_ok),
+      .copy_a    (wq_rbytes[F_COPY_A+:COPY_W]),
+      .copy_b    (wq_rbytes[F_COPY_B+:COPY_W]),
+      .copy_c    (wq_rbytes[F_COPY_C+:COPY_W]),
+      .copy_value(wq_head_copy)
+  );
 
   assign {wq_head_kind, wq_head_beats} = wq_head_copy;
   assign {wq_head_row, wq_head_header, wq_head_ctx, wq_head_outcome} = wq_rbytes[F_REST+:REST_W];
