@@ -515,7 +515,8 @@ type name                words 1 to 3
 2    counters suspect    the counter row as read, low bits first
 3    drain done          none
 4    write error         w1: address 31:0; w2: address 47:32 in 15:0,
-                         bit 16 set for a data parity error
+                         bit 16 set for a data parity error, whether or
+                         not the write response also failed
 5    free chunk corrupt  w1, w2: prefetch row as read
 6    free entry bad      w1, w2: the free-ring entry
 ==== =================== ==============================================

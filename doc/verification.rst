@@ -537,8 +537,7 @@ Each record is found by its read identifier and must hold the model's
 bytes, carry outcome bit 7, or lie in a chunk whose completion carries the
 corrupt, write error or data parity flag or that a write error event names.
 A write error event without bit 16 counts too, because a response flag
-upset makes a burst act as a write error, and the event of a burst that has
-both errors leaves bit 16 clear. A record in a chunk without a completion also passes
+upset makes a burst act as a write error. A record in a chunk without a completion also passes
 when its context has a corrupt completion, because the entry as read can name
 another address. A quarantined header whose read identifier took an upset
 can carry the identifier of another record, so it is set aside as a flagged

@@ -12,8 +12,8 @@ AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign 
 	-j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_axw
 
 # each run is a test name and its seed
-AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:13 tracker:43 \
-	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72 wq_upset:83 flag_upset:89 ring_q_upset:97 \
+AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 error_parity:109 \
+	tracker:13 tracker:43 	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72 wq_upset:83 flag_upset:89 ring_q_upset:97 \
 	tracker_parity:101 tracker_kind:101 wq_double:83 wq_triple:83 ring_q_double:97 ring_q_triple:97
 RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 events:79
 

@@ -771,7 +771,7 @@ module mdk_axw_trk (
   // A failed burst stays at the head until its event is taken, so the event
   // is read from the head fields and precedes every later completion.
   assign axw_evt_valid = head_valid && !head_cpl && head_answered && head_needs_event;
-  assign evt_parity = !head_resp_err;
+  assign evt_parity = head_data_err || head_perr;
   assign evt_addr = head_addr;
   assign evt_ctx = head_ctx;
 

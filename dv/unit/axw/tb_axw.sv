@@ -473,11 +473,9 @@ module tb_axw;
   // expected events per source, and write-error events from the manager
   bit [127:0] exp_cnt_evt[$];
   bit [127:0] exp_ctx_evt[$];
-  typedef struct {
-    int id;
-    bit [127:0] entry;
-  } burst_evt_t;
-  burst_evt_t exp_axw_evt[$];
+  // write error events by burst, whose fields are read as the event is checked
+  int exp_axw_evt[$];
+  int both_errors_seen;
   axw_evt_t axw_evt_seen[$];
 
   // expected error reports
@@ -736,6 +734,14 @@ module tb_axw;
         cfg_lat_min = 500;
         rec_flips_left = 6;
         cfg_trk_kind_double = 1;
+      end
+      // Many bursts get both an error response and a bad write buffer lane.
+      "error_parity": begin
+        cfg_records = 400;
+        cfg_contexts = 4;
+        cfg_p_berr = 12;
+        cfg_p_parity = 30;
+        cfg_max_beats = 8;
       end
       // W runs slowly, so that the write queue holds entries behind its head
       "wq_upset": begin
@@ -1007,10 +1013,10 @@ module tb_axw;
 
   // Events and logged failures are kept in burst order, because a flag store
   // upset can add one for a burst that has already been answered.
-  task automatic push_axw_event(int id, bit [127:0] entry);
+  task automatic push_axw_event(int id);
     int at = exp_axw_evt.size();
-    while (at > 0 && exp_axw_evt[at-1].id > id) at--;
-    exp_axw_evt.insert(at, '{id, entry});
+    while (at > 0 && exp_axw_evt[at-1] > id) at--;
+    exp_axw_evt.insert(at, id);
   endtask
 
   task automatic expect_burst_failure(int id);
@@ -1022,12 +1028,12 @@ module tb_axw;
     exp_resp_reports++;
     while (at > 0 && exp_rec_fail[at-1].seq > rec + 1) at--;
     exp_rec_fail.insert(at, '{rec + 1, event_addr(id)});
-    push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b0));
+    push_axw_event(id);
   endtask
 
   task automatic expect_parity_event(int id);
     if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = bursts[id].b_time;
-    push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b1));
+    push_axw_event(id);
   endtask
 
   // A single upset in the address bytes of a tracker entry is restored, so an
@@ -1036,13 +1042,16 @@ module tb_axw;
     return bursts[id].addr;
   endfunction
 
-  function automatic bit [127:0] write_error_event(int ctx, longint addr, bit parity);
+  // Bit 16 of word 2 marks a data parity error, with or without a failed
+  // response. A failed tracker entry counts as one.
+  function automatic bit [127:0] write_error_event(int id);
     bit [127:0] entry = '0;
+    longint addr = event_addr(id);
     entry[7:0] = MDK_EVT_WRITE_ERROR;
-    entry[23:8] = 16'(ctx);
+    entry[23:8] = 16'(bursts[id].ctx);
     entry[63:32] = addr[31:0];
     entry[79:64] = addr[47:32];
-    entry[80] = parity;
+    entry[80] = bursts[id].parity || bursts[id].trk_flip;
     return entry;
   endfunction
 
@@ -1633,7 +1642,7 @@ module tb_axw;
   // A write error replaces the parity event of the same burst.
   task automatic drop_parity_event(int id);
     foreach (exp_axw_evt[i]) begin
-      if (exp_axw_evt[i].id == id) begin
+      if (exp_axw_evt[i] == id) begin
         exp_axw_evt.delete(i);
         break;
       end
@@ -1875,9 +1884,12 @@ module tb_axw;
         want = exp_ctx_evt.pop_front();
       end
       MDK_EVT_WRITE_ERROR: begin
+        int id;
         if (exp_axw_evt.size() == 0)
           fail($sformatf("write error event %h with none expected", entry));
-        want = exp_axw_evt.pop_front().entry;
+        id   = exp_axw_evt.pop_front();
+        want = write_error_event(id);
+        if (want[80] && (bursts[id].failed || bursts[id].resp_flag_flip)) both_errors_seen++;
       end
       default: fail($sformatf("event of unknown type %h", entry));
     endcase
@@ -2387,6 +2399,9 @@ module tb_axw;
       fail($sformatf("%0d, %0d and %0d register file upsets never placed", cfg_wq_flips,
                      cfg_flag_flips, cfg_ring_q_flips));
     end
+    if (test_name == "error_parity" && both_errors_seen == 0) begin
+      fail("no event for a burst with both a failed response and a data parity error");
+    end
     if (test_name == "storm" && lost_reports == 0) begin
       fail("no report met a waiting one");
     end
@@ -2420,6 +2435,10 @@ module tb_axw;
         "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged, %0d reports lost",
         test_name, exp_resp_reports - ring_fail_count, exp_wbuf_total, exp_tracker_reports,
         read_errors_sent, flagged_write, flagged_parity, lost_reports);
+    if (both_errors_seen != 0) begin
+      $display("%s: %0d events with a failed response and a data parity error", test_name,
+               both_errors_seen);
+    end
     if (exp_rf_total != 0) begin
       $display("%s: %0d register file upsets, %0d reports", test_name, rf_upsets, got_rf_total);
     end
