@@ -1266,35 +1266,38 @@ fresh parity and are not checked, because the stored bytes are never sent. A
 failed lane is reported once per beat (source 9, the row), and the burst's
 data parity flag is the OR over its beats, taken when its last beat leaves W.
 
-A write queue row keeps the kind and the beat count three times, each copy
-in a byte of its own, and the buffer row, header bit, context and outcome
-once. Each of its 7 bytes carries an odd parity bit, generated as the entry
-is pushed because the command arrives without parity, so a row uses 63 of
-the 64 bits of its register file.
+The kind and beat count of a write queue entry are held in flops, one
+8-bit register per row, and are loaded in the cycle that the address is
+issued from the same value that sets AWLEN. The buffer row, header bit,
+context and outcome sit in the register file. Each of its 4 bytes carries an
+odd parity bit, generated as the entry is pushed because the command arrives
+without parity, so a row uses 36 of the 64 bits of its register file.
 
 =========== ==========================================================
 row bits    contents
 =========== ==========================================================
-8:0         copy A of kind (7:6) and beat count (5:0), with parity
-17:9        copy B, with parity
-53:18       buffer row, header bit, context and outcome, 4 bytes with
-            parity
-62:54       copy C, with parity
+8:0         outcome, with parity
+26:9        context, two bytes with parity
+35:27       header bit (27) and buffer row (34:28), with parity
 =========== ==========================================================
 
-The entry is checked as it is popped. The first copy that passes its check is
-used. When none passes, each bit of kind and beat count is taken from the
-majority of the three copies. The W beats of a burst therefore keep the length
-that AW has already carried whenever a copy passes, and when none passes
-unless two copies failed in the same bit. The copy of the last push that
-serves the bypass holds copy A and the other fields only. A bypassed entry
-uses copy A, and copies B and C, which the register file has not yet returned,
-are neither used nor reported. A record burst whose entry fails in any byte is
-sent with every strobe low, with user bits computed from the data sent, and
-with its data parity flag set. Its lanes are not reported, because a failed
-row field can point at rows of another record. A ring write or a release uses
-only the kind and beat count, so it goes on unchanged. Every failed entry is
-reported once (source 18, the queue row 0 to 7).
+No register file upset reaches the fields that set the number of W beats, so
+W always carries exactly the length of its address, and a failed row can
+change only which buffer rows are read and what the header bytes hold. An
+earlier version kept kind and beat count three times in the row and took a
+bitwise majority when no copy passed its check. Three upsets, two of them in
+the same bit, then gave a W beat count that disagreed with AWLEN, or a
+release in place of a burst, which left the host port waiting for W beats
+that never came.
+
+The entry is checked as it is popped. A record burst whose entry fails in any
+byte is sent with its length and every strobe low, with user bits computed
+from the data sent, and with its data parity flag set. Its lanes are not
+reported, because a failed row field can point at rows of another record. A
+ring write or a release uses only the kind and beat count, so it goes on
+unchanged. Every failed entry is reported once (source 18, the queue row 0 to
+7). The copy of the last push that serves the bypass holds the whole register
+file row.
 
 A ring beat's ring select, address, data and strobes are not copied into the
 manager. ``axw_ring_busy`` rises in the cycle after the take and falls as the
@@ -1372,9 +1375,11 @@ row bits    contents
 =========== ==========================================================
 
 A copy passes when both its burst number group and its ring select group pass.
-Responses are matched with the first copy that passes, or with the majority of
-the three when none does, as in the write queue. Copy A lies next to the
-address, so the copy of the last push is one slice of the row. A failed
+Responses are matched with the first copy that passes, or with the bitwise
+majority of the three when none does (``mdk_copy_select``). A row in which all
+three copies failed, two of them in the same bit, is matched with a wrong
+burst or ring. Copy A lies next to the address, so the copy of the last push
+is one slice of the row. A failed
 address group changes nothing but ``axw_werr_addr`` when that ring write
 fails. A failed row is reported (source 20, the row 0 to 15) when its response
 pops it.
@@ -1415,7 +1420,8 @@ free-ring read data                    256       no    ``axw_rdat_valid``
 second half of a split write           49        no    split pending
 read stage row, context and outcome    31        no    read stage valid
 header context and outcome             24        no    fetch valid
-last push of the write queue           45        no    copy selected
+last push of the write queue           36        no    bypass selected
+write queue kind and beat count (8)    8         no    row queued
 last push of the ring write queue      28        no    copy selected
 tracker head fields                    99        no    head valid
 failed-context table entry (8)         27        no    entry live

@@ -791,17 +791,19 @@ write queue is stored with one parity bit per byte of data. An error found
 before commit quarantines the record. An error found after commit is logged
 and reported.
 
-The manager's register files hold no record bytes. A write queue entry and a
-ring write queue entry keep the fields that decide the W beat count and the
-response matching (kind and beat count, ring select and burst number) three
-times, each copy under its own parity bits. The first copy that passes its
-check is used, and when none passes, each bit is taken from the majority of
-the three copies. A failed manager row therefore never changes an address, a
-burst length, the number of W beats or the response that a ring write is
-matched with, and no burst crosses a 4 KiB boundary because of it. The
-exceptions are a row in which all three copies failed and two of them failed
-in the same bit, and two upsets in one byte, which pass its parity check as
-in every other store. A tracker entry keeps its kind twice, and the first
+The manager's register files hold no record bytes. The kind and beat count
+of a write queue entry, which decide the number of W beats, are kept in flops
+outside the register file, so the W beats of every burst match its address
+whatever upsets its row takes. A ring write queue entry keeps the fields that
+decide the response matching (ring select and burst number) three times, each
+copy under its own parity bits. The first copy that passes its check is used,
+and when none passes, each bit is taken from the majority of the three
+copies. A failed manager row therefore never changes an address, a burst
+length, the number of W beats or the response that a ring write is matched
+with, and no burst crosses a 4 KiB boundary because of it. The exceptions are
+a ring write queue row in which all three copies failed and two of them
+failed in the same bit, and two upsets in one byte, which pass its parity
+check as in every other store. A tracker entry keeps its kind twice, and the first
 copy can also be restored from the entry's check byte, so no two upsets in
 different bytes of an entry turn a burst into a completion or back. A burst
 error flag row holds one parity bit per 8 flags. The error log index of

@@ -704,10 +704,11 @@ reaches its byte, and every burst of that byte must retire as a write error
 outstanding. Each upset must appear once in the error log with its source
 and row. ``tracker_parity`` flips address bit 36 of the tracker entry of
 bursts that carry a bad lane, and their events must still name their own
-address. ``wq_double`` flips the same beat count bit in copies A and B of a
-record entry, and ``wq_triple`` flips a different kind or beat count bit in
-each of the three copies. In both, the burst must keep the length of its
-address. ``ring_q_double`` and ``ring_q_triple`` do the same to the ring
+address. ``wq_double`` flips bit 0 of the outcome and of the first context
+byte of a record entry, and ``wq_triple`` also flips bit 0 of its buffer row.
+In both, the burst must keep the length of its address and go out with every
+strobe low. ``error_parity`` gives many bursts both an error response and a
+bad write buffer lane, and their events must carry bit 16. ``ring_q_double`` and ``ring_q_triple`` do the same to the ring
 select and burst number of ring write queue rows, and every ring write must
 still be matched with its own response. ``tracker_kind`` flips the kind bit
 in both kind copies of record burst entries, which must still retire as

@@ -45,23 +45,13 @@ module mdk_axw_wr (
   localparam integer WQ_PTR_W = 3;
   localparam integer PTR_W = MDK_WB_ROW_W + 1;
 
-  // Kind and beats are kept three times, each copy in its own bytes, because
-  // they set the number of W beats for an address that has already gone out.
-  localparam integer COPY_W = 2 + MDK_BEATS_W;
-  localparam integer COPY_BYTES = (COPY_W + BYTE_W - 1) / BYTE_W;
-  localparam integer REST_W = MDK_WB_ROW_W + 1 + CTX16_W + OUTB_W;
-  localparam integer REST_BYTES = (REST_W + BYTE_W - 1) / BYTE_W;
-  localparam integer WQ_BYTES = 3 * COPY_BYTES + REST_BYTES;
+  // Kind and beat count stay in flops beside the register file, because they
+  // set the number of W beats for an address that has already gone out.
+  localparam integer SHAPE_W = 2 + MDK_BEATS_W;
+  localparam integer FIELDS_W = MDK_WB_ROW_W + 1 + CTX16_W + OUTB_W;
+  localparam integer WQ_BYTES = (FIELDS_W + BYTE_W - 1) / BYTE_W;
   localparam integer WQ_DATA_W = WQ_BYTES * BYTE_W;
   localparam integer WQ_W = WQ_BYTES * (BYTE_W + 1);
-  localparam integer F_COPY_A = 0;
-  localparam integer F_COPY_B = COPY_BYTES * BYTE_W;
-  localparam integer F_REST = 2 * COPY_BYTES * BYTE_W;
-  localparam integer F_COPY_C = F_REST + REST_BYTES * BYTE_W;
-  localparam integer COPY_C_BYTE = 2 * COPY_BYTES + REST_BYTES;
-  localparam integer COPY_LANES_W = COPY_BYTES * (BYTE_W + 1);
-  localparam integer REST_LANES_W = REST_BYTES * (BYTE_W + 1);
-  localparam integer LAST_W = COPY_LANES_W + REST_LANES_W;
 
   // write queue kinds
   localparam [1:0] WQ_RECORD = 2'd0;
@@ -117,8 +107,7 @@ module mdk_axw_wr (
   wire    [        WQ_W-1:0] wq_rdata;
   reg     [   WQ_DATA_W-1:0] wq_rbytes;
   reg     [    WQ_BYTES-1:0] wq_rperr;
-  wire    [             2:0] wq_copy_ok;
-  wire    [      COPY_W-1:0] wq_head_copy;
+  wire    [     SHAPE_W-1:0] wq_shape        [0:WQ_DEPTH-1];
   wire                       wq_head_bad;
   wire                       wq_empty;
   wire                       wq_pop;
@@ -127,7 +116,6 @@ module mdk_axw_wr (
   wire    [      WQ_PTR_W:0] wq_rd_next;
   reg                        wq_fresh;
   wire    [        WQ_W-1:0] wq_ram_rdata;
-  wire    [      LAST_W-1:0] wq_last_lanes;
   wire    [        WQ_W-1:0] wq_last;
   wire    [             1:0] wq_head_kind;
   wire    [MDK_WB_ROW_W-1:0] wq_head_row;
@@ -184,10 +172,7 @@ module mdk_axw_wr (
   // queue entry with a parity bit per byte
   always @(*) begin
     wq_wbytes = {WQ_DATA_W{1'b0}};
-    wq_wbytes[F_COPY_A+:COPY_W] = {wq_kind, wq_beats};
-    wq_wbytes[F_COPY_B+:COPY_W] = {wq_kind, wq_beats};
-    wq_wbytes[F_COPY_C+:COPY_W] = {wq_kind, wq_beats};
-    wq_wbytes[F_REST+:REST_W] = {wq_row, wq_header, wq_ctx, wq_outcome};
+    wq_wbytes[0+:FIELDS_W] = {wq_row, wq_header, wq_ctx, wq_outcome};
     for (wq_write_byte = 0; wq_write_byte < WQ_BYTES; wq_write_byte = wq_write_byte + 1) begin
       wq_wdata[wq_write_byte*(BYTE_W+1)+:BYTE_W+1] = {
         ~^wq_wbytes[wq_write_byte*BYTE_W+:BYTE_W], wq_wbytes[wq_write_byte*BYTE_W+:BYTE_W]
@@ -229,27 +214,37 @@ module mdk_axw_wr (
       .ram_rdata(wq_ram_rdata)
   );
 
-  // The last push is held without copies B and C. A bypassed entry takes
-  // copy A, which cannot fail in flops, so the stale copies from the register
-  // file are neither used nor reported.
   mdk_greg #(
-      .WIDTH(LAST_W),
+      .WIDTH(WQ_W),
       .RESET(0)
   ) u_wq_last (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(wq_push),
-      .reg_d ({wq_wdata[2*COPY_LANES_W+:REST_LANES_W], wq_wdata[0+:COPY_LANES_W]}),
-      .reg_q (wq_last_lanes)
+      .reg_d (wq_wdata),
+      .reg_q (wq_last)
   );
 
-  assign wq_last = {
-    wq_ram_rdata[WQ_W-COPY_LANES_W+:COPY_LANES_W],
-    wq_last_lanes[COPY_LANES_W+:REST_LANES_W],
-    wq_ram_rdata[COPY_LANES_W+:COPY_LANES_W],
-    wq_last_lanes[0+:COPY_LANES_W]
-  };
   assign wq_rdata = wq_fresh ? wq_last : wq_ram_rdata;
+
+  // kind and beat count of every row
+  genvar shape_row;
+  generate
+    for (shape_row = 0; shape_row < WQ_DEPTH; shape_row = shape_row + 1) begin : gen_shape
+      localparam [WQ_PTR_W-1:0] ROW = shape_row;
+
+      mdk_greg #(
+          .WIDTH(SHAPE_W),
+          .RESET(0)
+      ) u_shape (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(wq_push && wq_wr_ptr[WQ_PTR_W-1:0] == ROW),
+          .reg_d ({wq_kind, wq_beats}),
+          .reg_q (wq_shape[shape_row])
+      );
+    end
+  endgenerate
 
   always @(*) begin
     for (wq_read_byte = 0; wq_read_byte < WQ_BYTES; wq_read_byte = wq_read_byte + 1) begin
@@ -258,27 +253,9 @@ module mdk_axw_wr (
     end
   end
 
-  // copy checks
-  assign wq_copy_ok = {
-    ~|wq_rperr[COPY_C_BYTE+:COPY_BYTES],
-    ~|wq_rperr[COPY_BYTES+:COPY_BYTES],
-    ~|wq_rperr[0+:COPY_BYTES]
-  };
-
-  mdk_copy_select #(
-      .WIDTH(COPY_W)
-  ) u_wq_copy (
-      .copy_ok   (wq_copy_ok),
-      .copy_a    (wq_rbytes[F_COPY_A+:COPY_W]),
-      .copy_b    (wq_rbytes[F_COPY_B+:COPY_W]),
-      .copy_c    (wq_rbytes[F_COPY_C+:COPY_W]),
-      .copy_value(wq_head_copy)
-  );
-
-  assign {wq_head_kind, wq_head_beats} = wq_head_copy;
-  assign {wq_head_row, wq_head_header, wq_head_ctx, wq_head_outcome} = wq_rbytes[F_REST+:REST_W];
-  assign wq_head_bad = |wq_rperr[0+:COPY_BYTES] || |wq_rperr[2*COPY_BYTES+:REST_BYTES]
-      || (!wq_fresh && !(&wq_copy_ok[2:1]));
+  assign {wq_head_kind, wq_head_beats} = wq_shape[wq_rd_ptr[WQ_PTR_W-1:0]];
+  assign {wq_head_row, wq_head_header, wq_head_ctx, wq_head_outcome} = wq_rbytes[0+:FIELDS_W];
+  assign wq_head_bad = |wq_rperr;
 
   // one report per failed entry, at its pop
   assign wr_wq_err = wq_pop && wq_head_bad;

@@ -291,7 +291,7 @@ module mdk_axw_sva (
   cover property (u_wr.wq_full);
 
   // register file parity
-  localparam int WQ_BYTES = 7;
+  localparam int WQ_BYTES = 4;
   localparam int RING_Q_GROUPS = 8;
   localparam int RING_Q_GROUP_LSB[RING_Q_GROUPS] = '{0, 9, 18, 27, 36, 44, 46, 48};
   localparam int RING_Q_GROUP_W[RING_Q_GROUPS] = '{9, 9, 9, 9, 8, 2, 2, 2};

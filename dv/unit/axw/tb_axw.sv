@@ -57,7 +57,7 @@ module tb_axw;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
   int                           cfg_wq_flips;
-  int                           cfg_wq_copies_hit;
+  int                           cfg_wq_row_hits;
   int                           cfg_trk_addr_bit;
   bit                           cfg_trk_kind_double;
   bit                           cfg_flip_parity_bursts;
@@ -588,7 +588,7 @@ module tb_axw;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
     cfg_wq_flips = 0;
-    cfg_wq_copies_hit = 0;
+    cfg_wq_row_hits = 0;
     cfg_trk_addr_bit = TRK_ADDR_BIT;
     cfg_trk_kind_double = 0;
     cfg_flip_parity_bursts = 0;
@@ -750,21 +750,20 @@ module tb_axw;
         cfg_p_berr = 2;
         cfg_wq_flips = 12;
       end
-      // Both copies of the beat count of one record entry take an upset in
-      // the same bit, and W must still carry the length that AW announced.
+      // Record entries take two or three upsets, two of them in the same bit
+      // of different bytes, and W must still carry the length that AW
+      // announced.
       "wq_double": begin
         cfg_records = 200;
         cfg_p_w = 30;
         cfg_wq_flips = 1;
-        cfg_wq_copies_hit = 2;
+        cfg_wq_row_hits = 2;
       end
-      // Every copy of kind and beats fails, each in another bit, so only the
-      // majority of the three gives the entry.
       "wq_triple": begin
         cfg_records = 300;
         cfg_p_w = 30;
         cfg_wq_flips = 3;
-        cfg_wq_copies_hit = 3;
+        cfg_wq_row_hits = 3;
       end
       // The host leaves a small completion ring full for long stretches, so
       // retirement lags the responses by more than a flag row.
@@ -1515,10 +1514,9 @@ module tb_axw;
 
   // Register file upsets. Each is placed at a falling edge in a row that will
   // be read from the register file, never from a bypass copy.
-  localparam int WQ_ROW_BITS = 63;
+  localparam int WQ_ROW_BITS = 36;
   localparam int RING_Q_ROW_BITS = 50;
   // row bits of the copies, the lowest bit of each copy first
-  localparam int WQ_COPY_BIT[3] = '{0, 9, 54};
   localparam int RING_Q_SEQ_BIT[3] = '{18, 0, 9};
   localparam int RING_Q_SEL_BIT[3] = '{44, 46, 48};
   localparam int FLAG_ROW_BITS = 18;
@@ -1555,24 +1553,25 @@ module tb_axw;
         wq_record_pushes++;
       end
       if (cfg_wq_flips > 0 && chance(wq_random, 15) &&
-          (cfg_wq_copies_hit == 0 || u_axw.u_wr.wq_kind == 2'd0)) begin
+          (cfg_wq_row_hits == 0 || u_axw.u_wr.wq_kind == 2'd0)) begin
         automatic int flip = int'(wq_random.next() % WQ_ROW_BITS);
         fork
           begin
             @(negedge clk);
             if (4'(u_axw.u_wr.wq_wr_ptr - u_axw.u_wr.wq_rd_ptr) >= 4'd2 && cfg_wq_flips > 0) begin
               automatic int id = wq_owner[row];
-              // beat count bit 0 of copies A and B, or kind bit 0 of A, kind
-              // bit 1 of B and beat count bit 0 of C
-              case (cfg_wq_copies_hit)
+              // bit 0 of the outcome and context bytes, and with three also
+              // the lowest bit of the buffer row, so that the row points at
+              // another record
+              case (cfg_wq_row_hits)
                 2: begin
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[0]);
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[1]);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 0);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 9);
                 end
                 3: begin
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[0] + 6);
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[1] + 7);
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[2]);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 0);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 9);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 28);
                 end
                 default: u_axw.u_wr.u_wq_ram.flip_bit(row, flip);
               endcase
