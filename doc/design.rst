@@ -1491,6 +1491,22 @@ clock gates                               31           31
 worst setup slack, ports included         +186.1 ps    +175.2 ps
 ========================================= ============ ===========
 
+Moving the write queue's kind and beat count from the register file into
+flops was measured the same way. The row keeps its 64-bit macro, so the SRAM
+is unchanged. The 8 row registers and their read multiplexer cost more than
+the copy checks and the narrower bypass save. The worst path with ports
+moves to ``axw_cpl_flags``, from the retirement count through the
+failed-context compare, with logic that the change did not touch.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            7,467        7,625
+flops                                     1,711        1,766
+clock gates                               31           39
+worst setup slack, ports included         +175.2 ps    +98.6 ps
+========================================= ============ ===========
+
 Patrol scrub
 ------------
 
