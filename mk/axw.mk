@@ -2,8 +2,7 @@
 AXW_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/axw
 RNG_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/rng
 AXW_BIN := $(AXW_DIR)/obj/Vtb_axw
-AXW_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v \
-	rtl/lib/mdk_copy_select.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v rtl/mdk_axw_flags.v \
+AXW_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v rtl/mdk_axw_flags.v \
 	rtl/mdk_axw_trk.v rtl/mdk_axw_rd.v rtl/mdk_axw.v rtl/mdk_rng_queue.v rtl/mdk_rng.v
 AXW_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv/sva/mdk_rng_sva.sv \
 	dv/sva/mdk_rng_ring_sva.sv \
@@ -13,7 +12,7 @@ AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign 
 
 # each run is a test name and its seed
 AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 error_parity:109 \
-	tracker:13 tracker:43 	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72 wq_upset:83 flag_upset:89 ring_q_upset:97 \
+	tracker:13 tracker:43 reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72 wq_upset:83 flag_upset:89 ring_q_upset:97 \
 	tracker_parity:101 tracker_kind:101 wq_double:83 wq_triple:83 ring_q_double:97 ring_q_triple:97
 RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 events:79
 

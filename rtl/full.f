@@ -2,7 +2,6 @@
 rtl/lib/mdk_rst_sync.v
 rtl/lib/mdk_clk_gate.v
 rtl/lib/mdk_greg.v
-rtl/lib/mdk_copy_select.v
 rtl/lib/mdk_fifo.v
 rtl/lib/mdk_ram_sp.v
 rtl/lib/mdk_ram_1r1w.v

@@ -77,22 +77,13 @@ module mdk_axw_trk (
   localparam integer RING_LOW_W = RING_SPAN_W - BEAT_SHIFT;
   localparam integer RING_ADDR_HIGH_W = RING_LOW_W - BYTE_W;
 
-  // Ring write queue row, low bit first. Each group carries its odd parity
-  // bit on top. The ring select and the burst number are kept three times,
-  // with copy A next to the address so that both are held as one slice for
-  // the bypass.
+  // ring write queue row, low bit first, each group with odd parity on top
   localparam integer RING_SEQ_W = MDK_TRK_W;
-  localparam integer F_RING_SEQ_B = 0;
-  localparam integer F_RING_SEQ_C = F_RING_SEQ_B + RING_SEQ_W + 1;
-  localparam integer F_RING_SEQ_A = F_RING_SEQ_C + RING_SEQ_W + 1;
-  localparam integer F_RING_ADDR_LOW = F_RING_SEQ_A + RING_SEQ_W + 1;
+  localparam integer RING_Q_ROWS = 1 << RING_Q_PTR_W;
+  localparam integer F_RING_ADDR_LOW = 0;
   localparam integer F_RING_ADDR_HIGH = F_RING_ADDR_LOW + BYTE_W + 1;
-  localparam integer F_RING_SEL_A = F_RING_ADDR_HIGH + RING_ADDR_HIGH_W + 1;
-  localparam integer F_RING_SEL_B = F_RING_SEL_A + 2;
-  localparam integer F_RING_SEL_C = F_RING_SEL_B + 2;
-  localparam integer RING_Q_W = F_RING_SEL_C + 2;
-  localparam integer RING_Q_GROUPS = 8;
-  localparam integer RING_LAST_W = RING_SEQ_W + 1 + RING_LOW_W + 2 + 2;
+  localparam integer RING_Q_W = F_RING_ADDR_HIGH + RING_ADDR_HIGH_W + 1;
+  localparam integer RING_Q_GROUPS = 2;
   localparam integer FLAG_SLOT_W = (MDK_TRK_W > 4) ? 4 : MDK_TRK_W - 1;
   localparam integer FLAG_ROW_W = MDK_TRK_W - FLAG_SLOT_W;
   localparam integer FLAG_STORE_BIT = 4;
@@ -209,13 +200,10 @@ module mdk_axw_trk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ring writes on the bus
-  wire    [            RING_SEQ_W:0] ring_seq_group;
-  wire    [                     1:0] ring_sel_group;
   wire    [            RING_Q_W-1:0] ring_q_wdata;
   wire    [            RING_Q_W-1:0] ring_q_rdata;
   wire    [       RING_Q_GROUPS-1:0] ring_q_rperr;
-  wire    [                     2:0] ring_q_copy_ok;
-  wire    [            RING_SEQ_W:0] ring_q_head_copy;
+  wire    [            RING_SEQ_W:0] ring_q_tag       [0:RING_Q_ROWS-1];
   wire                               ring_q_full;
   wire                               ring_q_empty;
   wire                               ring_q_match;
@@ -231,7 +219,6 @@ module mdk_axw_trk (
   wire                               ring_q_pop;
   reg                                ring_q_fresh;
   wire    [            RING_Q_W-1:0] ring_q_ram_rdata;
-  wire    [         RING_LAST_W-1:0] ring_q_last_groups;
   wire    [            RING_Q_W-1:0] ring_q_last;
   wire                               b_fire;
   wire                               b_error;
@@ -291,9 +278,9 @@ module mdk_axw_trk (
 
   // contexts with a failed burst, kept until the head passes their limit
   reg     [           CAM_DEPTH-1:0] cam_valid;
-  wire    [             CTX16_W-1:0] cam_ctx            [0:CAM_DEPTH-1];
-  wire    [                     1:0] cam_flags          [0:CAM_DEPTH-1];
-  wire    [               CNT_W-1:0] cam_limit          [0:CAM_DEPTH-1];
+  wire    [             CTX16_W-1:0] cam_ctx          [  0:CAM_DEPTH-1];
+  wire    [                     1:0] cam_flags        [  0:CAM_DEPTH-1];
+  wire    [               CNT_W-1:0] cam_limit        [  0:CAM_DEPTH-1];
   reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
@@ -533,61 +520,49 @@ module mdk_axw_trk (
     end
   end
 
-  // Ring writes are answered at their response. A failed address group can
-  // only change axw_werr_addr. The burst number is kept modulo the tracker
-  // size, which is enough because a ring write is issued only while fewer
-  // bursts than that are outstanding.
-  assign ring_seq_group = {~^burst_cnt[RING_SEQ_W-1:0], burst_cnt[RING_SEQ_W-1:0]};
-  assign ring_sel_group = {~trk_ring_sel, trk_ring_sel};
+  // Ring writes are answered at their response. Only the beat address sits
+  // in the register file, so a failed row can change nothing but
+  // axw_werr_addr. The burst number is kept modulo the tracker size, which is
+  // enough because a ring write is issued only while fewer bursts than that
+  // are outstanding.
   assign ring_q_wdata = {
-    ring_sel_group,
-    ring_sel_group,
-    ring_sel_group,
     ~^trk_ring_addr[RING_SPAN_W-1:BEAT_SHIFT+BYTE_W],
     trk_ring_addr[RING_SPAN_W-1:BEAT_SHIFT+BYTE_W],
     ~^trk_ring_addr[BEAT_SHIFT+BYTE_W-1:BEAT_SHIFT],
-    trk_ring_addr[BEAT_SHIFT+BYTE_W-1:BEAT_SHIFT],
-    ring_seq_group,
-    ring_seq_group,
-    ring_seq_group
+    trk_ring_addr[BEAT_SHIFT+BYTE_W-1:BEAT_SHIFT]
   };
 
   assign ring_q_rperr = {
-    ~^ring_q_rdata[F_RING_SEL_C+:2],
-    ~^ring_q_rdata[F_RING_SEL_B+:2],
-    ~^ring_q_rdata[F_RING_SEL_A+:2],
-    ~^ring_q_rdata[F_RING_ADDR_HIGH+:RING_ADDR_HIGH_W+1],
-    ~^ring_q_rdata[F_RING_ADDR_LOW+:BYTE_W+1],
-    ~^ring_q_rdata[F_RING_SEQ_C+:RING_SEQ_W+1],
-    ~^ring_q_rdata[F_RING_SEQ_B+:RING_SEQ_W+1],
-    ~^ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W+1]
+    ~^ring_q_rdata[F_RING_ADDR_HIGH+:RING_ADDR_HIGH_W+1], ~^ring_q_rdata[F_RING_ADDR_LOW+:BYTE_W+1]
   };
 
-  // a copy passes when its burst number and ring select groups pass
-  assign ring_q_copy_ok = {
-    !ring_q_rperr[7] && !ring_q_rperr[2],
-    !ring_q_rperr[6] && !ring_q_rperr[1],
-    !ring_q_rperr[5] && !ring_q_rperr[0]
-  };
-
-  mdk_copy_select #(
-      .WIDTH(RING_SEQ_W + 1)
-  ) u_ring_q_copy (
-      .copy_ok   (ring_q_copy_ok),
-      .copy_a    ({ring_q_rdata[F_RING_SEL_A], ring_q_rdata[F_RING_SEQ_A+:RING_SEQ_W]}),
-      .copy_b    ({ring_q_rdata[F_RING_SEL_B], ring_q_rdata[F_RING_SEQ_B+:RING_SEQ_W]}),
-      .copy_c    ({ring_q_rdata[F_RING_SEL_C], ring_q_rdata[F_RING_SEQ_C+:RING_SEQ_W]}),
-      .copy_value(ring_q_head_copy)
-  );
-
-  assign {ring_q_ring, ring_q_seq} = ring_q_head_copy;
   assign ring_q_addr = {
     ring_q_rdata[F_RING_ADDR_HIGH+:RING_ADDR_HIGH_W], ring_q_rdata[F_RING_ADDR_LOW+:BYTE_W]
   };
-  // copy A and the address, and copies B and C unless bypassed
-  assign trk_ring_q_err = ring_q_pop && (|ring_q_rperr[5:3] || ring_q_rperr[0]
-      || (!ring_q_fresh && !(&ring_q_copy_ok[2:1])));
+  assign trk_ring_q_err = ring_q_pop && |ring_q_rperr;
   assign trk_ring_q_index = ring_q_rd;
+
+  // Ring select and burst number stay in flops beside the register file,
+  // because they decide which response answers the ring write.
+  genvar tag_row;
+  generate
+    for (tag_row = 0; tag_row < RING_Q_ROWS; tag_row = tag_row + 1) begin : gen_ring_tag
+      localparam [RING_Q_PTR_W-1:0] ROW = tag_row;
+
+      mdk_greg #(
+          .WIDTH(RING_SEQ_W + 1),
+          .RESET(0)
+      ) u_tag (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .reg_en(trk_ring_issue && ring_q_wr == ROW),
+          .reg_d ({trk_ring_sel, burst_cnt[RING_SEQ_W-1:0]}),
+          .reg_q (ring_q_tag[tag_row])
+      );
+    end
+  endgenerate
+
+  assign {ring_q_ring, ring_q_seq} = ring_q_tag[ring_q_rd];
 
   assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt[RING_SEQ_W-1:0];
   assign trk_ring_room = !ring_q_full;
@@ -614,7 +589,7 @@ module mdk_axw_trk (
 
   mdk_ram_1r1w #(
       .WIDTH (RING_Q_W),
-      .DEPTH (1 << RING_Q_PTR_W),
+      .DEPTH (RING_Q_ROWS),
       .ADDR_W(RING_Q_PTR_W),
       .MACRO ("fakeregfile_64x64")
   ) u_ring_ram (
@@ -627,23 +602,17 @@ module mdk_axw_trk (
       .ram_rdata(ring_q_ram_rdata)
   );
 
-  // The last push is held with copy A only, as in the write queue.
   mdk_greg #(
-      .WIDTH(RING_LAST_W),
+      .WIDTH(RING_Q_W),
       .RESET(0)
   ) u_ring_last (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk   (clk),
+      .rst_n (rst_n),
       .reg_en(trk_ring_issue),
-      .reg_d(ring_q_wdata[F_RING_SEQ_A+:RING_LAST_W]),
-      .reg_q(ring_q_last_groups)
+      .reg_d (ring_q_wdata),
+      .reg_q (ring_q_last)
   );
 
-  assign ring_q_last = {
-    ring_q_ram_rdata[F_RING_SEL_B+:4],
-    ring_q_last_groups,
-    ring_q_ram_rdata[F_RING_SEQ_B+:2*(RING_SEQ_W+1)]
-  };
   assign ring_q_rdata = ring_q_fresh ? ring_q_last : ring_q_ram_rdata;
 
   always @(posedge clk or negedge rst_n) begin

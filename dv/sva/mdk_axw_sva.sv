@@ -292,9 +292,9 @@ module mdk_axw_sva (
 
   // register file parity
   localparam int WQ_BYTES = 4;
-  localparam int RING_Q_GROUPS = 8;
-  localparam int RING_Q_GROUP_LSB[RING_Q_GROUPS] = '{0, 9, 18, 27, 36, 44, 46, 48};
-  localparam int RING_Q_GROUP_W[RING_Q_GROUPS] = '{9, 9, 9, 9, 8, 2, 2, 2};
+  localparam int RING_Q_GROUPS = 2;
+  localparam int RING_Q_GROUP_LSB[RING_Q_GROUPS] = '{0, 9};
+  localparam int RING_Q_GROUP_W[RING_Q_GROUPS] = '{9, 8};
   logic [WQ_BYTES-1:0] wq_push_ok;
   logic [RING_Q_GROUPS-1:0] ring_q_push_ok;
   logic [31:0] w_lane_ok;
@@ -303,7 +303,7 @@ module mdk_axw_sva (
     for (int i = 0; i < WQ_BYTES; i++) wq_push_ok[i] = ^u_wr.wq_wdata[i*9+:9];
     for (int i = 0; i < RING_Q_GROUPS; i++) begin
       ring_q_push_ok[i] = ^(u_trk.ring_q_wdata >> RING_Q_GROUP_LSB[i]
-          & ((50'd1 << RING_Q_GROUP_W[i]) - 1));
+          & ((17'd1 << RING_Q_GROUP_W[i]) - 1));
     end
     for (int i = 0; i < 32; i++) w_lane_ok[i] = ^{m_axi_wuser[i], m_axi_wdata[i*8+:8]};
   end
@@ -343,8 +343,7 @@ module mdk_axw_sva (
 
   // failed ring write queue rows
   a_ring_q_reported :
-  assert property (u_trk.ring_q_pop && !u_trk.ring_q_fresh && |u_trk.ring_q_rperr
-      |-> u_trk.trk_ring_q_err);
+  assert property (u_trk.ring_q_pop && |u_trk.ring_q_rperr |-> u_trk.trk_ring_q_err);
 
   c_wq_bad :
   cover property (u_wr.wr_wq_err);

@@ -63,7 +63,7 @@ module tb_axw;
   bit                           cfg_flip_parity_bursts;
   int                           cfg_flag_flips;
   int                           cfg_ring_q_flips;
-  int                           cfg_ring_q_copies_hit;
+  int                           cfg_ring_q_row_hits;
   int                           cfg_p_close;
   int                           cfg_cpl_err_first;
   int                           cfg_cpl_err_count;
@@ -594,7 +594,7 @@ module tb_axw;
     cfg_flip_parity_bursts = 0;
     cfg_flag_flips = 0;
     cfg_ring_q_flips = 0;
-    cfg_ring_q_copies_hit = 0;
+    cfg_ring_q_row_hits = 0;
     cfg_p_close = 5;
     cfg_cpl_err_first = -1;
     cfg_cpl_err_count = 0;
@@ -784,8 +784,9 @@ module tb_axw;
         cfg_p_close = 20;
         cfg_ring_q_flips = 10;
       end
-      // ring select and burst number fail in two copies, or in all three in
-      // different bits
+      // Rows take two or three upsets, two of them in the same bit of
+      // different groups, and every ring write must still be answered by its
+      // own response.
       "ring_q_double": begin
         cfg_records = 500;
         cfg_events = 300;
@@ -793,7 +794,7 @@ module tb_axw;
         cfg_lat_min = 200;
         cfg_p_close = 20;
         cfg_ring_q_flips = 6;
-        cfg_ring_q_copies_hit = 2;
+        cfg_ring_q_row_hits = 2;
       end
       "ring_q_triple": begin
         cfg_records = 500;
@@ -802,7 +803,7 @@ module tb_axw;
         cfg_lat_min = 200;
         cfg_p_close = 20;
         cfg_ring_q_flips = 6;
-        cfg_ring_q_copies_hit = 3;
+        cfg_ring_q_row_hits = 3;
       end
       "scrub": begin
         cfg_records = 40;
@@ -1515,10 +1516,7 @@ module tb_axw;
   // Register file upsets. Each is placed at a falling edge in a row that will
   // be read from the register file, never from a bypass copy.
   localparam int WQ_ROW_BITS = 36;
-  localparam int RING_Q_ROW_BITS = 50;
-  // row bits of the copies, the lowest bit of each copy first
-  localparam int RING_Q_SEQ_BIT[3] = '{18, 0, 9};
-  localparam int RING_Q_SEL_BIT[3] = '{44, 46, 48};
+  localparam int RING_Q_ROW_BITS = 17;
   localparam int FLAG_ROW_BITS = 18;
   localparam int FLAG_SLOTS = 16;
   localparam int FLAG_LAP = 512;
@@ -1656,19 +1654,17 @@ module tb_axw;
       fork
         begin
           @(negedge clk);
-          // burst number bit 0 and the select of copies A and B, or burst
-          // number bit 0 of A, bit 1 of B and the select of C
-          case (cfg_ring_q_copies_hit)
+          // bit 0 of both address groups, and with three also bit 1 of the
+          // low group, whose parity then passes
+          case (cfg_ring_q_row_hits)
             2: begin
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[0]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[0]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[1]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[1]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 0);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 9);
             end
             3: begin
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[0]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[1] + 1);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[2]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 0);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 1);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 9);
             end
             default: u_axw.u_trk.u_ring_ram.flip_bit(row, flip);
           endcase
