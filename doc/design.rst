@@ -1355,34 +1355,36 @@ bit 4 set for the response store and bit 5 for the data parity store. Both
 stores are read at the same pointer, so one report covers both when they fail
 together. Reads from the stage are not checked, because the stage is flops.
 
-The queue of ring writes in flight (12 entries) sits in a register file of 16
-rows, read ahead and bypassed in the same way as the write queue. A row keeps
-the ring select and the burst number three times and the low beat address
-once, in groups of at most 8 bits, each with an odd parity bit (50 bits). The
-burst number is kept modulo 256, which identifies the response because a ring
-write is issued only while fewer than 256 bursts are outstanding.
+The queue of ring writes in flight holds 12 entries over 16 row positions.
+The ring select and burst number of each position are held in flops, one
+9-bit register per position, loaded in the cycle that the address is issued
+with that write's ring select and burst count. The head's burst number is compared
+with the response count, and a match pops the entry and sends
+``axw_rwr_done`` with the head's ring select. The burst number is kept modulo
+256, which identifies the response because a ring write is issued only while
+fewer than 256 bursts are outstanding.
+
+The beat address sits in a register file of 16 rows, read ahead and bypassed
+in the same way as the write queue, in two groups with an odd parity bit each
+(17 bits). The copy of the last push that serves the bypass holds the whole
+row.
 
 =========== ==========================================================
 row bits    contents
 =========== ==========================================================
-8:0         burst number, copy B, with parity
-17:9        burst number, copy C, with parity
-26:18       burst number, copy A, with parity
-43:27       beat address bits 19:5, two groups with parity
-45:44       ring select, copy A, with parity
-47:46       ring select, copy B, with parity
-49:48       ring select, copy C, with parity
+8:0         beat address bits 12:5, with parity
+16:9        beat address bits 19:13, with parity
 =========== ==========================================================
 
-A copy passes when both its burst number group and its ring select group pass.
-Responses are matched with the first copy that passes, or with the bitwise
-majority of the three when none does (``mdk_copy_select``). A row in which all
-three copies failed, two of them in the same bit, is matched with a wrong
-burst or ring. Copy A lies next to the address, so the copy of the last push
-is one slice of the row. A failed
-address group changes nothing but ``axw_werr_addr`` when that ring write
-fails. A failed row is reported (source 20, the row 0 to 15) when its response
-pops it.
+No register file upset reaches the fields that match responses, so every
+ring write is answered by its own response and its own ring is told. A
+failed address group changes nothing but ``axw_werr_addr`` when that ring
+write fails. A failed row is reported (source 20, the row 0 to 15) when its
+response pops it. An earlier version kept ring select and burst number three
+times in the row and took a bitwise majority when no copy passed its check.
+Three upsets, two of them in the same bit, then matched the entry with
+another response, so a record burst could retire before its own response and
+the ring unit could wait for a done that never came.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
@@ -1422,7 +1424,8 @@ read stage row, context and outcome    31        no    read stage valid
 header context and outcome             24        no    fetch valid
 last push of the write queue           36        no    bypass selected
 write queue kind and beat count (8)    8         no    row queued
-last push of the ring write queue      28        no    copy selected
+last push of the ring write queue      17        no    bypass selected
+ring write queue select and burst (16) 9         no    row queued
 tracker head fields                    99        no    head valid
 failed-context table entry (8)         27        no    entry live
 error flag stage (2)                   16        no    group collected

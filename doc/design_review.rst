@@ -384,8 +384,10 @@ with a test that fails on the current RTL.
        step with its address. The ring write queue takes its second copy in
        the same way.
      - low
-     - Fixed. Both queues keep a third copy of these fields in spare
-       columns, the first copy that passes its check is used, and a bitwise
-       majority is taken when none passes.
+     - Fixed. The write queue keeps kind and beat count, and the ring write
+       queue keeps ring select and burst number, in flops loaded as the
+       address is issued. The register files hold only fields whose upset
+       gives flagged data or a flagged error address, so no upset changes the
+       number of W beats or the response that answers a ring write.
      - ``test-axw`` (``wq_double``, ``wq_triple``, ``ring_q_double``,
        ``ring_q_triple``)

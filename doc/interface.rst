@@ -794,17 +794,16 @@ and reported.
 The manager's register files hold no record bytes. The kind and beat count
 of a write queue entry, which decide the number of W beats, are kept in flops
 outside the register file, so the W beats of every burst match its address
-whatever upsets its row takes. A ring write queue entry keeps the fields that
-decide the response matching (ring select and burst number) three times, each
-copy under its own parity bits. The first copy that passes its check is used,
-and when none passes, each bit is taken from the majority of the three
-copies. A failed manager row therefore never changes an address, a burst
-length, the number of W beats or the response that a ring write is matched
-with, and no burst crosses a 4 KiB boundary because of it. The exceptions are
-a ring write queue row in which all three copies failed and two of them
-failed in the same bit, and two upsets in one byte, which pass its parity
-check as in every other store. A tracker entry keeps its kind twice, and the first
-copy can also be restored from the entry's check byte, so no two upsets in
+whatever upsets its row takes. The ring select and burst number of a ring
+write queue entry, which decide the response that answers the ring write,
+are kept in flops in the same way, and its row holds only the beat address.
+A failed manager row therefore never changes a bus address, a burst length,
+the number of W beats, the response that a ring write is matched with or the
+ring that is told of its completion, and no burst crosses a 4 KiB boundary
+because of it. A failed ring write queue row can change only the address that
+``WRITE_ERROR_ADDR`` gives for a failed ring write. Two upsets in one byte
+pass its parity check, as in every other store. A tracker entry keeps its
+kind twice, and the first copy can also be restored from the entry's check byte, so no two upsets in
 different bytes of an entry turn a burst into a completion or back. A burst
 error flag row holds one parity bit per 8 flags. The error log index of
 source 19 names the row, which is shared by both flag stores, and whether the

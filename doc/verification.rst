@@ -708,9 +708,11 @@ address. ``wq_double`` flips bit 0 of the outcome and of the first context
 byte of a record entry, and ``wq_triple`` also flips bit 0 of its buffer row.
 In both, the burst must keep the length of its address and go out with every
 strobe low. ``error_parity`` gives many bursts both an error response and a
-bad write buffer lane, and their events must carry bit 16. ``ring_q_double`` and ``ring_q_triple`` do the same to the ring
-select and burst number of ring write queue rows, and every ring write must
-still be matched with its own response. ``tracker_kind`` flips the kind bit
+bad write buffer lane, and their events must carry bit 16.
+``ring_q_double`` flips bit 0 of both address groups of a ring write queue
+row, and ``ring_q_triple`` also flips bit 1 of the low group, whose parity
+then passes. In both, the row must be reported once and every ring write
+must still be answered by its own response, with its ring told of it. ``tracker_kind`` flips the kind bit
 in both kind copies of record burst entries, which must still retire as
 bursts.
 
