@@ -1510,6 +1510,22 @@ clock gates                               31           39
 worst setup slack, ports included         +175.2 ps    +98.6 ps
 ========================================= ============ ===========
 
+Moving the ring write queue's ring select and burst number into flops was
+measured the same way. The row keeps its 64-bit macro. The 16 row registers
+and their read multiplexer cost more than the copy checks, the copy select
+and the narrower bypass save, and the unit is 353 cells over its budget of
+7,500. The worst path with ports runs from the retirement count through the
+failed-context compare to ``axw_cpl_flags``.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            7,625        7,853
+flops                                     1,766        1,899
+clock gates                               39           55
+worst setup slack, ports included         +98.6 ps     +211.8 ps
+========================================= ============ ===========
+
 Patrol scrub
 ------------
 
