@@ -803,7 +803,10 @@ flow_cover   smtbmc yices 14    the flow covers are reached
 
 The flow tasks cut the write buffer's contents free, because none of their
 checks reads write data. Any W beat can then carry a parity error, so the
-flow properties hold with parity errors after commit as well. The cover tasks
+flow properties hold with parity errors after commit as well. They also cut
+the ring write queue's register file free, so ``a_ring_done_*`` hold whatever
+its rows hold. The version that kept ring select and burst number three times
+in the row fails ``a_ring_done_ring`` at step 8 under this cut. The cover tasks
 show what the depths reach: a split record at step 5, a ring write on W
 after a record at step 10, a second record's last beat and a record written
 after a released one at step 11, a completion waiting for two responses at

@@ -32,6 +32,9 @@ select -assert-none t:mdk_clk_gate t:$dlatch t:$adlatch t:$dlatchsr
 # The flow checks read no write data, so the write buffer contents are cut
 # free. That also lets every W beat carry a parity error.
 cut: cutpoint mdk_axw_formal/u_dut.u_wr.u_wb_ram.mem
+# Any ring write queue row, failed or not, must leave every ring write
+# answered by its own response.
+cut: cutpoint mdk_axw_formal/u_dut.u_trk.u_ring_ram.mem
 
 [files]
 rtl/lib/mdk_clk_gate.v
