@@ -1358,8 +1358,8 @@ together. Reads from the stage are not checked, because the stage is flops.
 The queue of ring writes in flight holds 12 entries over 16 row positions.
 The ring select and burst number of each position are held in flops, one
 9-bit register per position, loaded in the cycle that the address is issued
-with that write's ring select and burst count. The head's burst number is compared
-with the response count, and a match pops the entry and sends
+with that write's ring select and burst count. The head's burst number is
+compared with the response count, and a match pops the entry and sends
 ``axw_rwr_done`` with the head's ring select. The burst number is kept modulo
 256, which identifies the response because a ring write is issued only while
 fewer than 256 bursts are outstanding.
@@ -1377,7 +1377,7 @@ row bits    contents
 =========== ==========================================================
 
 No register file upset reaches the fields that match responses, so every
-ring write is answered by its own response and its own ring is told. A
+ring write is answered by its own response, with its own ring select. A
 failed address group changes nothing but ``axw_werr_addr`` when that ring
 write fails. A failed row is reported (source 20, the row 0 to 15) when its
 response pops it. An earlier version kept ring select and burst number three
