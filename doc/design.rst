@@ -1284,35 +1284,38 @@ fresh parity and are not checked, because the stored bytes are never sent. A
 failed lane is reported once per beat (source 9, the row), and the burst's
 data parity flag is the OR over its beats, taken when its last beat leaves W.
 
-A write queue row keeps the kind and the beat count three times, each copy
-in a byte of its own, and the buffer row, header bit, context and outcome
-once. Each of its 7 bytes carries an odd parity bit, generated as the entry
-is pushed because the command arrives without parity, so a row uses 63 of
-the 64 bits of its register file.
+The kind and beat count of a write queue entry are held in flops, one
+8-bit register per row, and are loaded in the cycle that the address is
+issued from the same value that sets AWLEN. The buffer row, header bit,
+context and outcome sit in the register file. Each of its 4 bytes carries an
+odd parity bit, generated as the entry is pushed because the command arrives
+without parity, so a row uses 36 of the 64 bits of its register file.
 
 =========== ==========================================================
 row bits    contents
 =========== ==========================================================
-8:0         copy A of kind (7:6) and beat count (5:0), with parity
-17:9        copy B, with parity
-53:18       buffer row, header bit, context and outcome, 4 bytes with
-            parity
-62:54       copy C, with parity
+8:0         outcome, with parity
+26:9        context, two bytes with parity
+35:27       header bit (27) and buffer row (34:28), with parity
 =========== ==========================================================
 
-The entry is checked as it is popped. The first copy that passes its check is
-used. When none passes, each bit of kind and beat count is taken from the
-majority of the three copies. The W beats of a burst therefore keep the length
-that AW has already carried whenever a copy passes, and when none passes
-unless two copies failed in the same bit. The copy of the last push that
-serves the bypass holds copy A and the other fields only. A bypassed entry
-uses copy A, and copies B and C, which the register file has not yet returned,
-are neither used nor reported. A record burst whose entry fails in any byte is
-sent with every strobe low, with user bits computed from the data sent, and
-with its data parity flag set. Its lanes are not reported, because a failed
-row field can point at rows of another record. A ring write or a release uses
-only the kind and beat count, so it goes on unchanged. Every failed entry is
-reported once (source 18, the queue row 0 to 7).
+No register file upset reaches the fields that set the number of W beats, so
+W always carries exactly the length of its address, and a failed row can
+change only which buffer rows are read and what the header bytes hold. An
+earlier version kept kind and beat count three times in the row and took a
+bitwise majority when no copy passed its check. Three upsets, two of them in
+the same bit, then gave a W beat count that disagreed with AWLEN, or a
+release in place of a burst, which left the host port waiting for W beats
+that never came.
+
+The entry is checked as it is popped. A record burst whose entry fails in any
+byte is sent with its length and every strobe low, with user bits computed
+from the data sent, and with its data parity flag set. Its lanes are not
+reported, because a failed row field can point at rows of another record. A
+ring write or a release uses only the kind and beat count, so it goes on
+unchanged. Every failed entry is reported once (source 18, the queue row 0 to
+7). The copy of the last push that serves the bypass holds the whole register
+file row.
 
 A ring beat's ring select, address, data and strobes are not copied into the
 manager. ``axw_ring_busy`` rises in the cycle after the take and falls as the
@@ -1370,32 +1373,36 @@ bit 4 set for the response store and bit 5 for the data parity store. Both
 stores are read at the same pointer, so one report covers both when they fail
 together. Reads from the stage are not checked, because the stage is flops.
 
-The queue of ring writes in flight (12 entries) sits in a register file of 16
-rows, read ahead and bypassed in the same way as the write queue. A row keeps
-the ring select and the burst number three times and the low beat address
-once, in groups of at most 8 bits, each with an odd parity bit (50 bits). The
-burst number is kept modulo 256, which identifies the response because a ring
-write is issued only while fewer than 256 bursts are outstanding.
+The queue of ring writes in flight holds 12 entries over 16 row positions.
+The ring select and burst number of each position are held in flops, one
+9-bit register per position, loaded in the cycle that the address is issued
+with that write's ring select and burst count. The head's burst number is
+compared with the response count, and a match pops the entry and sends
+``axw_rwr_done`` with the head's ring select. The burst number is kept modulo
+256, which identifies the response because a ring write is issued only while
+fewer than 256 bursts are outstanding.
+
+The beat address sits in a register file of 16 rows, read ahead and bypassed
+in the same way as the write queue, in two groups with an odd parity bit each
+(17 bits). The copy of the last push that serves the bypass holds the whole
+row.
 
 =========== ==========================================================
 row bits    contents
 =========== ==========================================================
-8:0         burst number, copy B, with parity
-17:9        burst number, copy C, with parity
-26:18       burst number, copy A, with parity
-43:27       beat address bits 19:5, two groups with parity
-45:44       ring select, copy A, with parity
-47:46       ring select, copy B, with parity
-49:48       ring select, copy C, with parity
+8:0         beat address bits 12:5, with parity
+16:9        beat address bits 19:13, with parity
 =========== ==========================================================
 
-A copy passes when both its burst number group and its ring select group pass.
-Responses are matched with the first copy that passes, or with the majority of
-the three when none does, as in the write queue. Copy A lies next to the
-address, so the copy of the last push is one slice of the row. A failed
-address group changes nothing but ``axw_werr_addr`` when that ring write
-fails. A failed row is reported (source 20, the row 0 to 15) when its response
-pops it.
+No register file upset reaches the fields that match responses, so every
+ring write is answered by its own response, with its own ring select. A
+failed address group changes nothing but ``axw_werr_addr`` when that ring
+write fails. A failed row is reported (source 20, the row 0 to 15) when its
+response pops it. An earlier version kept ring select and burst number three
+times in the row and took a bitwise majority when no copy passed its check.
+Three upsets, two of them in the same bit, then matched the entry with
+another response, so a record burst could retire before its own response and
+the ring unit could wait for a done that never came.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
@@ -1433,8 +1440,10 @@ free-ring read data                    256       no    ``axw_rdat_valid``
 second half of a split write           49        no    split pending
 read stage row, context and outcome    31        no    read stage valid
 header context and outcome             24        no    fetch valid
-last push of the write queue           45        no    copy selected
-last push of the ring write queue      28        no    copy selected
+last push of the write queue           36        no    bypass selected
+write queue kind and beat count (8)    8         no    row queued
+last push of the ring write queue      17        no    bypass selected
+ring write queue select and burst (16) 9         no    row queued
 tracker head fields                    99        no    head valid
 failed-context table entry (8)         27        no    entry live
 error flag stage (2)                   16        no    group collected
@@ -1501,6 +1510,38 @@ standard cells                            7,497        7,467
 flops                                     1,712        1,711
 clock gates                               31           31
 worst setup slack, ports included         +186.1 ps    +175.2 ps
+========================================= ============ ===========
+
+Moving the write queue's kind and beat count from the register file into
+flops was measured the same way. The row keeps its 64-bit macro, so the SRAM
+is unchanged. The 8 row registers and their read multiplexer cost more than
+the copy checks and the narrower bypass save. The worst path with ports
+moves to ``axw_cpl_flags``, from the retirement count through the
+failed-context compare, with logic that the change did not touch.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            7,467        7,625
+flops                                     1,711        1,766
+clock gates                               31           39
+worst setup slack, ports included         +175.2 ps    +98.6 ps
+========================================= ============ ===========
+
+Moving the ring write queue's ring select and burst number into flops was
+measured the same way. The row keeps its 64-bit macro. The 16 row registers
+and their read multiplexer cost more than the copy checks, the copy select
+and the narrower bypass save, and the unit is 353 cells over its budget of
+7,500. The worst path with ports runs from the retirement count through the
+failed-context compare to ``axw_cpl_flags``.
+
+========================================= ============ ===========
+figure                                    before       after
+========================================= ============ ===========
+standard cells                            7,625        7,853
+flops                                     1,766        1,899
+clock gates                               39           55
+worst setup slack, ports included         +98.6 ps     +211.8 ps
 ========================================= ============ ===========
 
 Patrol scrub

@@ -622,8 +622,7 @@ Each record is found by its read identifier and must hold the model's
 bytes, carry outcome bit 7, or lie in a chunk whose completion carries the
 corrupt, write error or data parity flag or that a write error event names.
 A write error event without bit 16 counts too, because a response flag
-upset makes a burst act as a write error, and the event of a burst that has
-both errors leaves bit 16 clear. A record in a chunk without a completion also passes
+upset makes a burst act as a write error. A record in a chunk without a completion also passes
 when its context has a corrupt completion, because the entry as read can name
 another address. A quarantined header whose read identifier took an upset
 can carry the identifier of another record, so it is set aside as a flagged
@@ -797,12 +796,15 @@ reaches its byte, and every burst of that byte must retire as a write error
 outstanding. Each upset must appear once in the error log with its source
 and row. ``tracker_parity`` flips address bit 36 of the tracker entry of
 bursts that carry a bad lane, and their events must still name their own
-address. ``wq_double`` flips the same beat count bit in copies A and B of a
-record entry, and ``wq_triple`` flips a different kind or beat count bit in
-each of the three copies. In both, the burst must keep the length of its
-address. ``ring_q_double`` and ``ring_q_triple`` do the same to the ring
-select and burst number of ring write queue rows, and every ring write must
-still be matched with its own response. ``tracker_kind`` flips the kind bit
+address. ``wq_double`` flips bit 0 of the outcome and of the first context
+byte of a record entry, and ``wq_triple`` also flips bit 0 of its buffer row.
+In both, the burst must keep the length of its address and go out with every
+strobe low. ``error_parity`` gives many bursts both an error response and a
+bad write buffer lane, and their events must carry bit 16.
+``ring_q_double`` flips bit 0 of both address groups of a ring write queue
+row, and ``ring_q_triple`` also flips bit 1 of the low group, whose parity
+then passes. In both, the row must be reported once and every ring write
+must still be answered by its own response, with its ring told of it. ``tracker_kind`` flips the kind bit
 in both kind copies of record burst entries, which must still retire as
 bursts.
 
@@ -893,7 +895,10 @@ flow_cover   smtbmc yices 14    the flow covers are reached
 
 The flow tasks cut the write buffer's contents free, because none of their
 checks reads write data. Any W beat can then carry a parity error, so the
-flow properties hold with parity errors after commit as well. The cover tasks
+flow properties hold with parity errors after commit as well. They also cut
+the ring write queue's register file free, so ``a_ring_done_*`` hold whatever
+its rows hold. The version that kept ring select and burst number three times
+in the row fails ``a_ring_done_ring`` at step 8 under this cut. The cover tasks
 show what the depths reach: a split record at step 5, a ring write on W
 after a record at step 10, a second record's last beat and a record written
 after a released one at step 11, a completion waiting for two responses at

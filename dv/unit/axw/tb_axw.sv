@@ -57,13 +57,13 @@ module tb_axw;
   int                           cfg_evt_log2;
   int                           cfg_trk_flips;
   int                           cfg_wq_flips;
-  int                           cfg_wq_copies_hit;
+  int                           cfg_wq_row_hits;
   int                           cfg_trk_addr_bit;
   bit                           cfg_trk_kind_double;
   bit                           cfg_flip_parity_bursts;
   int                           cfg_flag_flips;
   int                           cfg_ring_q_flips;
-  int                           cfg_ring_q_copies_hit;
+  int                           cfg_ring_q_row_hits;
   int                           cfg_p_close;
   int                           cfg_cpl_err_first;
   int                           cfg_cpl_err_count;
@@ -473,11 +473,9 @@ module tb_axw;
   // expected events per source, and write-error events from the manager
   bit [127:0] exp_cnt_evt[$];
   bit [127:0] exp_ctx_evt[$];
-  typedef struct {
-    int id;
-    bit [127:0] entry;
-  } burst_evt_t;
-  burst_evt_t exp_axw_evt[$];
+  // write error events by burst, whose fields are read as the event is checked
+  int exp_axw_evt[$];
+  int both_errors_seen;
   axw_evt_t axw_evt_seen[$];
 
   // expected error reports
@@ -590,13 +588,13 @@ module tb_axw;
     cfg_evt_log2 = 2;
     cfg_trk_flips = 0;
     cfg_wq_flips = 0;
-    cfg_wq_copies_hit = 0;
+    cfg_wq_row_hits = 0;
     cfg_trk_addr_bit = TRK_ADDR_BIT;
     cfg_trk_kind_double = 0;
     cfg_flip_parity_bursts = 0;
     cfg_flag_flips = 0;
     cfg_ring_q_flips = 0;
-    cfg_ring_q_copies_hit = 0;
+    cfg_ring_q_row_hits = 0;
     cfg_p_close = 5;
     cfg_cpl_err_first = -1;
     cfg_cpl_err_count = 0;
@@ -737,6 +735,14 @@ module tb_axw;
         rec_flips_left = 6;
         cfg_trk_kind_double = 1;
       end
+      // Many bursts get both an error response and a bad write buffer lane.
+      "error_parity": begin
+        cfg_records = 400;
+        cfg_contexts = 4;
+        cfg_p_berr = 12;
+        cfg_p_parity = 30;
+        cfg_max_beats = 8;
+      end
       // W runs slowly, so that the write queue holds entries behind its head
       "wq_upset": begin
         cfg_records = 600;
@@ -744,21 +750,20 @@ module tb_axw;
         cfg_p_berr = 2;
         cfg_wq_flips = 12;
       end
-      // Both copies of the beat count of one record entry take an upset in
-      // the same bit, and W must still carry the length that AW announced.
+      // Record entries take two or three upsets, two of them in the same bit
+      // of different bytes, and W must still carry the length that AW
+      // announced.
       "wq_double": begin
         cfg_records = 200;
         cfg_p_w = 30;
         cfg_wq_flips = 1;
-        cfg_wq_copies_hit = 2;
+        cfg_wq_row_hits = 2;
       end
-      // Every copy of kind and beats fails, each in another bit, so only the
-      // majority of the three gives the entry.
       "wq_triple": begin
         cfg_records = 300;
         cfg_p_w = 30;
         cfg_wq_flips = 3;
-        cfg_wq_copies_hit = 3;
+        cfg_wq_row_hits = 3;
       end
       // The host leaves a small completion ring full for long stretches, so
       // retirement lags the responses by more than a flag row.
@@ -779,8 +784,9 @@ module tb_axw;
         cfg_p_close = 20;
         cfg_ring_q_flips = 10;
       end
-      // ring select and burst number fail in two copies, or in all three in
-      // different bits
+      // Rows take two or three upsets, two of them in the same bit of
+      // different groups, and every ring write must still be answered by its
+      // own response.
       "ring_q_double": begin
         cfg_records = 500;
         cfg_events = 300;
@@ -788,7 +794,7 @@ module tb_axw;
         cfg_lat_min = 200;
         cfg_p_close = 20;
         cfg_ring_q_flips = 6;
-        cfg_ring_q_copies_hit = 2;
+        cfg_ring_q_row_hits = 2;
       end
       "ring_q_triple": begin
         cfg_records = 500;
@@ -797,7 +803,7 @@ module tb_axw;
         cfg_lat_min = 200;
         cfg_p_close = 20;
         cfg_ring_q_flips = 6;
-        cfg_ring_q_copies_hit = 3;
+        cfg_ring_q_row_hits = 3;
       end
       "scrub": begin
         cfg_records = 40;
@@ -1007,10 +1013,10 @@ module tb_axw;
 
   // Events and logged failures are kept in burst order, because a flag store
   // upset can add one for a burst that has already been answered.
-  task automatic push_axw_event(int id, bit [127:0] entry);
+  task automatic push_axw_event(int id);
     int at = exp_axw_evt.size();
-    while (at > 0 && exp_axw_evt[at-1].id > id) at--;
-    exp_axw_evt.insert(at, '{id, entry});
+    while (at > 0 && exp_axw_evt[at-1] > id) at--;
+    exp_axw_evt.insert(at, id);
   endtask
 
   task automatic expect_burst_failure(int id);
@@ -1022,12 +1028,12 @@ module tb_axw;
     exp_resp_reports++;
     while (at > 0 && exp_rec_fail[at-1].seq > rec + 1) at--;
     exp_rec_fail.insert(at, '{rec + 1, event_addr(id)});
-    push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b0));
+    push_axw_event(id);
   endtask
 
   task automatic expect_parity_event(int id);
     if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = bursts[id].b_time;
-    push_axw_event(id, write_error_event(bursts[id].ctx, event_addr(id), 1'b1));
+    push_axw_event(id);
   endtask
 
   // A single upset in the address bytes of a tracker entry is restored, so an
@@ -1036,13 +1042,16 @@ module tb_axw;
     return bursts[id].addr;
   endfunction
 
-  function automatic bit [127:0] write_error_event(int ctx, longint addr, bit parity);
+  // Bit 16 of word 2 marks a data parity error, with or without a failed
+  // response. A failed tracker entry counts as one.
+  function automatic bit [127:0] write_error_event(int id);
     bit [127:0] entry = '0;
+    longint addr = event_addr(id);
     entry[7:0] = MDK_EVT_WRITE_ERROR;
-    entry[23:8] = 16'(ctx);
+    entry[23:8] = 16'(bursts[id].ctx);
     entry[63:32] = addr[31:0];
     entry[79:64] = addr[47:32];
-    entry[80] = parity;
+    entry[80] = bursts[id].parity || bursts[id].trk_flip;
     return entry;
   endfunction
 
@@ -1506,12 +1515,8 @@ module tb_axw;
 
   // Register file upsets. Each is placed at a falling edge in a row that will
   // be read from the register file, never from a bypass copy.
-  localparam int WQ_ROW_BITS = 63;
-  localparam int RING_Q_ROW_BITS = 50;
-  // row bits of the copies, the lowest bit of each copy first
-  localparam int WQ_COPY_BIT[3] = '{0, 9, 54};
-  localparam int RING_Q_SEQ_BIT[3] = '{18, 0, 9};
-  localparam int RING_Q_SEL_BIT[3] = '{44, 46, 48};
+  localparam int WQ_ROW_BITS = 36;
+  localparam int RING_Q_ROW_BITS = 17;
   localparam int FLAG_ROW_BITS = 18;
   localparam int FLAG_SLOTS = 16;
   localparam int FLAG_LAP = 512;
@@ -1546,24 +1551,25 @@ module tb_axw;
         wq_record_pushes++;
       end
       if (cfg_wq_flips > 0 && chance(wq_random, 15) &&
-          (cfg_wq_copies_hit == 0 || u_axw.u_wr.wq_kind == 2'd0)) begin
+          (cfg_wq_row_hits == 0 || u_axw.u_wr.wq_kind == 2'd0)) begin
         automatic int flip = int'(wq_random.next() % WQ_ROW_BITS);
         fork
           begin
             @(negedge clk);
             if (4'(u_axw.u_wr.wq_wr_ptr - u_axw.u_wr.wq_rd_ptr) >= 4'd2 && cfg_wq_flips > 0) begin
               automatic int id = wq_owner[row];
-              // beat count bit 0 of copies A and B, or kind bit 0 of A, kind
-              // bit 1 of B and beat count bit 0 of C
-              case (cfg_wq_copies_hit)
+              // bit 0 of the outcome and context bytes, and with three also
+              // the lowest bit of the buffer row, so that the row points at
+              // another record
+              case (cfg_wq_row_hits)
                 2: begin
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[0]);
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[1]);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 0);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 9);
                 end
                 3: begin
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[0] + 6);
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[1] + 7);
-                  u_axw.u_wr.u_wq_ram.flip_bit(row, WQ_COPY_BIT[2]);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 0);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 9);
+                  u_axw.u_wr.u_wq_ram.flip_bit(row, 28);
                 end
                 default: u_axw.u_wr.u_wq_ram.flip_bit(row, flip);
               endcase
@@ -1633,7 +1639,7 @@ module tb_axw;
   // A write error replaces the parity event of the same burst.
   task automatic drop_parity_event(int id);
     foreach (exp_axw_evt[i]) begin
-      if (exp_axw_evt[i].id == id) begin
+      if (exp_axw_evt[i] == id) begin
         exp_axw_evt.delete(i);
         break;
       end
@@ -1648,19 +1654,17 @@ module tb_axw;
       fork
         begin
           @(negedge clk);
-          // burst number bit 0 and the select of copies A and B, or burst
-          // number bit 0 of A, bit 1 of B and the select of C
-          case (cfg_ring_q_copies_hit)
+          // bit 0 of both address groups, and with three also bit 1 of the
+          // low group, whose parity then passes
+          case (cfg_ring_q_row_hits)
             2: begin
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[0]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[0]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[1]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[1]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 0);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 9);
             end
             3: begin
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[0]);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEQ_BIT[1] + 1);
-              u_axw.u_trk.u_ring_ram.flip_bit(row, RING_Q_SEL_BIT[2]);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 0);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 1);
+              u_axw.u_trk.u_ring_ram.flip_bit(row, 9);
             end
             default: u_axw.u_trk.u_ring_ram.flip_bit(row, flip);
           endcase
@@ -1875,9 +1879,12 @@ module tb_axw;
         want = exp_ctx_evt.pop_front();
       end
       MDK_EVT_WRITE_ERROR: begin
+        int id;
         if (exp_axw_evt.size() == 0)
           fail($sformatf("write error event %h with none expected", entry));
-        want = exp_axw_evt.pop_front().entry;
+        id   = exp_axw_evt.pop_front();
+        want = write_error_event(id);
+        if (want[80] && (bursts[id].failed || bursts[id].resp_flag_flip)) both_errors_seen++;
       end
       default: fail($sformatf("event of unknown type %h", entry));
     endcase
@@ -2387,6 +2394,9 @@ module tb_axw;
       fail($sformatf("%0d, %0d and %0d register file upsets never placed", cfg_wq_flips,
                      cfg_flag_flips, cfg_ring_q_flips));
     end
+    if (test_name == "error_parity" && both_errors_seen == 0) begin
+      fail("no event for a burst with both a failed response and a data parity error");
+    end
     if (test_name == "storm" && lost_reports == 0) begin
       fail("no report met a waiting one");
     end
@@ -2420,6 +2430,10 @@ module tb_axw;
         "%s: %0d burst errors, %0d parity beats, %0d tracker upsets, %0d read errors, %0d and %0d completions flagged, %0d reports lost",
         test_name, exp_resp_reports - ring_fail_count, exp_wbuf_total, exp_tracker_reports,
         read_errors_sent, flagged_write, flagged_parity, lost_reports);
+    if (both_errors_seen != 0) begin
+      $display("%s: %0d events with a failed response and a data parity error", test_name,
+               both_errors_seen);
+    end
     if (exp_rf_total != 0) begin
       $display("%s: %0d register file upsets, %0d reports", test_name, rf_upsets, got_rf_total);
     end
