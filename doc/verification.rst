@@ -491,12 +491,12 @@ prefetch        ``u_ctx.u_prefetch.gen_bank[0..3]``     (b)       41    16,384  
 tracker         ``u_axw.u_trk.u_trk_ram``               (c)       126   32,256    4.1 %  10
 ringstore       ``u_rng.u_store``                       (d)       126   4,032     3.1 %  16
 keyqueue        ``u_act.u_queue.u_key_ram``             (d)       54    3,456     3.1 %  17
-writequeue      ``u_axw.u_wr.u_wq_ram``                 (d)       54    432       3.0 %  18
+writequeue      ``u_axw.u_wr.u_wq_ram``                 (d)       36    288       3.0 %  18
 respflags       ``u_axw.u_trk.u_resp_flags``            (d)       18    288       3.0 %  19
                 ``.u_flag_ram``
 parityflags     ``u_axw.u_trk.u_parity_flags``          (d)       18    288       3.0 %  19
                 ``.u_flag_ram``
-ringqueue       ``u_axw.u_trk.u_ring_ram``              (d)       54    864       3.0 %  20
+ringqueue       ``u_axw.u_trk.u_ring_ram``              (d)       17    272       3.0 %  20
 spacesaving     ``u_cnt.u_ss.u_copy``                   (e)       90    5,760     3.2 %  15
 prefetchmarks   ``u_ctx.u_prefetch.u_marks.u_marks``    (b)       2     512       3.0 %  11
 =============== ======================================= ========= ===== ========= ====== =======

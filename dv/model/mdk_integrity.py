@@ -43,10 +43,10 @@ CAMPAIGN_TARGETS = (
     ("tracker", 1, 256, 126, (10,)),
     ("ringstore", 1, 32, 126, (16,)),
     ("keyqueue", 1, 64, 54, (17,)),
-    ("writequeue", 1, 8, 63, (18,)),
+    ("writequeue", 1, 8, 36, (18,)),
     ("respflags", 1, 16, 18, (19,)),
     ("parityflags", 1, 16, 18, (19,)),
-    ("ringqueue", 1, 16, 50, (20,)),
+    ("ringqueue", 1, 16, 17, (20,)),
     ("spacesaving", 1, 64, 90, (15,)),
     ("prefetchmarks", 1, 32, 16, (11,)),
 )
