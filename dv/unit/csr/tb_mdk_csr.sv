@@ -1342,6 +1342,184 @@ module tb_mdk_csr;
     checks += 2;
   endtask
 
+
+  // a read and a write presented with a chosen offset, every handshake edge
+  // recorded
+  int meet_edge = 0;
+  int meet_ar_edge;
+  int meet_aw_edge;
+  int meet_w_edge;
+  int meet_b_edge;
+  int meet_r_edge;
+  int meet_same_edge = 0;
+  int meet_trials = 0;
+  int meet_old_seen = 0;
+  int meet_new_seen = 0;
+
+  always @(posedge clk) begin
+    meet_edge <= meet_edge + 1;
+    if (s_axil_arvalid && s_axil_arready) meet_ar_edge <= meet_edge;
+    if (s_axil_awvalid && s_axil_awready) meet_aw_edge <= meet_edge;
+    if (s_axil_wvalid && s_axil_wready) meet_w_edge <= meet_edge;
+    if (s_axil_bvalid && s_axil_bready) meet_b_edge <= meet_edge;
+    if (s_axil_rvalid && s_axil_rready) meet_r_edge <= meet_edge;
+  end
+
+  // The read starts offset cycles after the write (before it when negative).
+  // Its data must be the value before or after the write, and it must be the
+  // old one if it was returned before the write was taken, and the new one if
+  // the read was taken after the write response.
+  task automatic meet_access(bit [15:0] read_addr, bit [15:0] write_addr, bit [31:0] write_data,
+                             int offset);
+    bit [31:0] old_value;
+    bit [31:0] new_value;
+    bit [1:0] read_resp;
+    bit [1:0] write_resp;
+    bit [1:0] exp_resp;
+    bit tbl_start;
+    int write_taken;
+    old_value = model_read(read_addr, read_resp);
+    exp_resp  = model_write(write_addr, write_data, 4'hf, tbl_start);
+    new_value = model_read(read_addr, read_resp);
+    if (tbl_start) $fatal(1, "meeting test started a table command");
+    @(negedge clk);
+    s_axil_bready <= 1'b1;
+    s_axil_rready <= 1'b1;
+    fork
+      begin
+        repeat ((offset > 0) ? offset : 0) @(negedge clk);
+        s_axil_arvalid <= 1'b1;
+        s_axil_araddr  <= read_addr;
+        do @(negedge clk); while (!ar_fire);
+        s_axil_arvalid <= 1'b0;
+        s_axil_araddr  <= 16'hxxxx;
+        while (!r_fire) @(negedge clk);
+      end
+      begin
+        repeat ((offset < 0) ? -offset : 0) @(negedge clk);
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr  <= write_addr;
+        s_axil_wvalid  <= 1'b1;
+        s_axil_wdata   <= write_data;
+        s_axil_wstrb   <= 4'hf;
+        fork
+          begin
+            do @(negedge clk); while (!aw_fire);
+            s_axil_awvalid <= 1'b0;
+            s_axil_awaddr  <= 16'hxxxx;
+          end
+          begin
+            do @(negedge clk); while (!w_fire);
+            s_axil_wvalid <= 1'b0;
+            s_axil_wdata  <= 32'hxxxx_xxxx;
+          end
+        join
+        while (!b_fire) @(negedge clk);
+      end
+    join
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    write_resp = b_resp_q;
+    writes_done++;
+    reads_done++;
+    meet_trials++;
+
+    write_taken = (meet_aw_edge > meet_w_edge) ? meet_aw_edge : meet_w_edge;
+    if (write_resp != exp_resp)
+      $fatal(
+          1,
+          "write %h beside a read of %h: resp %0d, expected %0d",
+          write_addr,
+          read_addr,
+          write_resp,
+          exp_resp
+      );
+    if (r_resp_q != read_resp)
+      $fatal(1, "read %h beside a write of %h: resp %0d", read_addr, write_addr, r_resp_q);
+    if (r_data_q != old_value && r_data_q != new_value)
+      $fatal(
+          1,
+          "read %h beside a write of %h at offset %0d: %h, neither %h nor %h",
+          read_addr,
+          write_addr,
+          offset,
+          r_data_q,
+          old_value,
+          new_value
+      );
+    if (meet_r_edge < write_taken && r_data_q != old_value)
+      $fatal(
+          1, "read %h returned %h before the write of %h was taken", read_addr, r_data_q, write_addr
+      );
+    if (meet_ar_edge > meet_b_edge && r_data_q != new_value)
+      $fatal(
+          1,
+          "read %h taken after the write response returned %h, not %h",
+          read_addr,
+          r_data_q,
+          new_value
+      );
+    if (meet_ar_edge == write_taken) meet_same_edge++;
+    if (old_value != new_value) begin
+      if (r_data_q == old_value) meet_old_seen++;
+      else meet_new_seen++;
+    end
+    checks++;
+  endtask
+
+  task automatic meet_sweep(bit [15:0] read_addr, bit [15:0] write_addr, bit [31:0] mask);
+    for (int offset = -4; offset <= 4; offset++) begin
+      bit [31:0] value;
+      bit [ 1:0] resp;
+      value = model_read(write_addr, resp);
+      meet_access(read_addr, write_addr, (value ^ (main_random.next() | 32'h1)) & mask, offset);
+    end
+  endtask
+
+  task automatic test_read_write_meet();
+    int same_before;
+    set_status(1'b1, 1'b1, 1'b1);
+    ready_random = 1'b0;
+    wr(16'h008, 32'h0);
+
+    // one register read and written
+    meet_sweep(16'h028, 16'h028, 32'h0000_ffff);
+    meet_sweep(16'h220, 16'h220, 32'hffff_ffff);
+    meet_sweep(16'h150, 16'h150, 32'h0000_ffff);
+    meet_sweep(16'h030, 16'h030, 32'hffff_0001);
+
+    // STATUS.IDLE and QUIESCENT follow a CTRL write of the run bit
+    for (int offset = -4; offset <= 4; offset++)
+      meet_access(16'h00c, 16'h008, {31'b0, !m_run}, offset);
+    wr(16'h008, 32'h0);
+
+    // the error log head read while a pop removes it
+    @(negedge clk);
+    err_valid <= '1;
+    for (int u = 0; u < SOURCES; u++) begin
+      err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] <= MDK_ERR_SRC_W'(u + 1);
+      err_index[16*u+:16] <= 16'(16'h0300 + u);
+      err_seq[16*u+:16] <= 16'(16'h0500 + u);
+    end
+    @(negedge clk);
+    err_valid <= '0;
+    repeat (12) @(negedge clk);
+    if (log_q.size() != SOURCES) $fatal(1, "model log holds %0d entries", log_q.size());
+    same_before = meet_same_edge;
+    for (int offset = -4; offset <= 4; offset++) meet_access(16'h1c4, 16'h1cc, 32'h0, offset);
+    drain_log();
+    ready_random = 1'b1;
+    check_outputs();
+
+    $display(
+        "tb_mdk_csr: %0d read and write meetings, %0d taken at one edge, %0d old and %0d new values",
+        meet_trials, meet_same_edge, meet_old_seen, meet_new_seen);
+    if (meet_same_edge == 0) $fatal(1, "no read and write were taken at the same edge");
+    if (meet_same_edge == same_before) $fatal(1, "no error log pop met a head read");
+    if (meet_old_seen == 0 || meet_new_seen == 0)
+      $fatal(1, "meetings never returned both the old and the new value");
+  endtask
+
   initial begin
     #0.5 rst_n <= 1'b0;
     idle_port();
@@ -1386,6 +1564,7 @@ module tb_mdk_csr;
     test_error_log();
     test_reset_midtraffic();
     test_scrub_tick();
+    test_read_write_meet();
 
     $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
              checks, writes_done, refusals, reads_done, tbl_requests);
