@@ -64,6 +64,11 @@ module tb_rng;
   wire                         rng_err_valid;
   wire  [                 4:0] rng_err_row;
 
+  // interrupt causes and clears, driven by the interrupt tests only
+  logic [       MDK_IRQ_W-1:0] irq_clear = '0;
+  logic [       MDK_IRQ_W-1:0] cause_pulse = '0;
+  logic                        errlog_pending = 1'b0;
+
   mdk_rng u_rng (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -74,13 +79,13 @@ module tb_rng;
       .csr_evt_log2      (MDK_RING_LOG2_W'(RING_LOG2)),
       .csr_evt_cons      (csr_evt_cons),
       .csr_irq_enable    ({MDK_IRQ_W{1'b0}}),
-      .csr_irq_clear     ({MDK_IRQ_W{1'b0}}),
+      .csr_irq_clear     (irq_clear),
       .csr_irq_count     (16'd1),
       .csr_irq_timeout   (16'd0),
-      .csr_errlog_pending(1'b0),
-      .ing_rec_malformed (1'b0),
-      .axw_write_error   (1'b0),
-      .axw_read_error    (1'b0),
+      .csr_errlog_pending(errlog_pending),
+      .ing_rec_malformed (cause_pulse[MDK_IRQ_MALFORMED]),
+      .axw_write_error   (cause_pulse[MDK_IRQ_WRITE_ERROR]),
+      .axw_read_error    (cause_pulse[MDK_IRQ_READ_ERROR]),
       .axw_cpl_valid     (axw_cpl_valid),
       .rng_cpl_ready     (rng_cpl_ready),
       .axw_cpl_ctx       (axw_cpl_ctx),
@@ -389,6 +394,144 @@ module tb_rng;
     end
   end
 
+
+  // status seen between edges, one sample per cycle from the window start
+  localparam int IRQ_WINDOW = 16;
+  localparam int IRQ_CLEAR_AT = 6;
+  logic [MDK_IRQ_W-1:0] irq_trace[IRQ_WINDOW];
+  int irq_meetings = 0;
+  int irq_checks = 0;
+
+  function automatic int first_at(int bit_index, logic value, int from);
+    for (int t = from; t < IRQ_WINDOW; t++) if (irq_trace[t][bit_index] == value) return t;
+    return -1;
+  endfunction
+
+  // Clears and cause pulses are driven for one cycle at chosen samples of the
+  // window, and the status is sampled in every cycle.
+  task automatic irq_window(logic [MDK_IRQ_W-1:0] clear, int clear_at, logic [MDK_IRQ_W-1:0] cause,
+                            int cause_at);
+    for (int t = 0; t < IRQ_WINDOW; t++) begin
+      @(negedge clk);
+      irq_trace[t] = rng_irq_status;
+      irq_clear   <= (t == clear_at) ? clear : '0;
+      cause_pulse <= (t == cause_at) ? cause : '0;
+    end
+    @(negedge clk);
+    irq_clear   <= '0;
+    cause_pulse <= '0;
+  endtask
+
+  task automatic irq_settle();
+    irq_window('1, 4, '0, -1);
+    if (rng_irq_status != '0 && !errlog_pending)
+      fail($sformatf("interrupt status %b after a clear of every cause", rng_irq_status));
+  endtask
+
+  // A cause pulse and a clear of it at offsets around their meeting. A second
+  // cause, set beforehand and cleared by the same write, shows the edge at
+  // which the clear takes effect. A cause set before that edge is cleared, one
+  // set at it or later stays set, and no cause is lost.
+  task automatic irq_pulse_meet(int cause, int marker);
+    int met;
+    met = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      int cleared;
+      int set;
+      irq_settle();
+      irq_window('0, -1, MDK_IRQ_W'(1) << marker, 1);
+      if (!rng_irq_status[marker]) fail($sformatf("cause %0d not set", marker));
+      irq_window((MDK_IRQ_W'(1) << marker) | (MDK_IRQ_W'(1) << cause), IRQ_CLEAR_AT,
+                 MDK_IRQ_W'(1) << cause, IRQ_CLEAR_AT + offset);
+      cleared = first_at(marker, 1'b0, 0);
+      set = first_at(cause, 1'b1, 0);
+      if (cleared < 0) fail($sformatf("clear of cause %0d never took effect", marker));
+      if (set < 0)
+        fail($sformatf("cause %0d at offset %0d never set: lost to the clear", cause, offset));
+      for (int t = set; t < IRQ_WINDOW; t++) begin
+        if (irq_trace[t][cause] != (set >= cleared || t < cleared))
+          fail($sformatf(
+               "cause %0d at offset %0d: set at %0d, clear at %0d, sample %0d reads %0d",
+               cause,
+               offset,
+               set,
+               cleared,
+               t,
+               irq_trace[t][cause]
+               ));
+      end
+      if (set == cleared) met++;
+      irq_checks++;
+    end
+    if (met == 0) fail($sformatf("cause %0d was never set at the edge of its clear", cause));
+    irq_meetings += met;
+  endtask
+
+  // The error log cause follows the log's pending level. A clear while the
+  // log holds an entry, at any offset from the level's rise, leaves it set.
+  task automatic irq_errlog_meet();
+    int met;
+    met = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      int cleared;
+      int set;
+      errlog_pending <= 1'b0;
+      irq_settle();
+      irq_window('0, -1, MDK_IRQ_W'(1) << MDK_IRQ_MALFORMED, 1);
+      @(negedge clk);
+      fork
+        irq_window((MDK_IRQ_W'(1) << MDK_IRQ_MALFORMED) | (MDK_IRQ_W'(1) << MDK_IRQ_ERRLOG),
+                   IRQ_CLEAR_AT + offset, '0, -1);
+        begin
+          repeat (IRQ_CLEAR_AT) @(negedge clk);
+          errlog_pending <= 1'b1;
+        end
+      join
+      cleared = first_at(MDK_IRQ_MALFORMED, 1'b0, 0);
+      set = first_at(MDK_IRQ_ERRLOG, 1'b1, 0);
+      if (cleared < 0 || set < 0)
+        fail($sformatf("error log offset %0d: clear at %0d, set at %0d", offset, cleared, set));
+      for (int t = set; t < IRQ_WINDOW; t++) begin
+        if (!irq_trace[t][MDK_IRQ_ERRLOG])
+          fail($sformatf(
+               "error log cause dropped at sample %0d with the log not empty, offset %0d", t, offset
+               ));
+      end
+      if (!rng_irq_status[MDK_IRQ_ERRLOG]) fail("error log cause clear with the log not empty");
+      if (set == cleared) met++;
+
+      // a clear in every cycle while the log holds an entry
+      for (int t = 0; t < 8; t++) begin
+        @(negedge clk);
+        irq_clear <= '1;
+        if (t > 0 && !rng_irq_status[MDK_IRQ_ERRLOG])
+          fail("error log cause cleared while the log holds an entry");
+      end
+      @(negedge clk);
+      irq_clear <= '0;
+      irq_checks += 2;
+    end
+    if (met == 0) fail("the error log cause was never set at the edge of its clear");
+    irq_meetings += met;
+
+    // once the log is empty, a later clear takes the cause away
+    errlog_pending <= 1'b0;
+    repeat (4) @(negedge clk);
+    irq_settle();
+    if (rng_irq_status[MDK_IRQ_ERRLOG]) fail("error log cause set after the log emptied");
+    irq_checks++;
+  endtask
+
+  task automatic irq_meet();
+    repeat (10) @(negedge clk);
+    irq_pulse_meet(MDK_IRQ_WRITE_ERROR, MDK_IRQ_MALFORMED);
+    irq_pulse_meet(MDK_IRQ_READ_ERROR, MDK_IRQ_WRITE_ERROR);
+    irq_pulse_meet(MDK_IRQ_MALFORMED, MDK_IRQ_READ_ERROR);
+    irq_errlog_meet();
+    $display("tb_rng: %0d interrupt clear windows, %0d clears met a new cause", irq_checks,
+             irq_meetings);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "upsets";
     cfg_completions = 400;
@@ -404,12 +547,18 @@ module tb_rng;
         cfg_lat_max = 4;
       end
       "clean":  cfg_p_upset = 0;
+      "irq_meet": begin
+        cfg_completions = 0;
+        cfg_events = 0;
+        cfg_p_upset = 0;
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     for (int row = 0; row < 32; row++) report_owed[row] = 0;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    if (test_name == "irq_meet") irq_meet();
 
     while (cpl_done < cfg_completions || evt_done < cfg_events) begin
       @(posedge clk);
