@@ -14,6 +14,7 @@ AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign 
 AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:13 tracker:43 \
 	reset:19 overflow:29 overflow:53 scrub:47 scrub:59 storm:72 wq_upset:83 flag_upset:89 ring_q_upset:97 \
 	tracker_parity:101 tracker_kind:101 wq_double:83 wq_triple:83 ring_q_double:97 ring_q_triple:97
+AXW_RUNS += resume_meet:5
 RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 events:79
 
 # the ring unit alone, with entries upset in its store
@@ -23,6 +24,7 @@ RNG_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/
 RNG_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_rng_sva.sv dv/sva/mdk_rng_ring_sva.sv \
 	dv/unit/axw/tb_rng.sv
 RNG_ALONE_RUNS := upsets:83 upsets:89 upsets_dense:97 clean:101
+RNG_ALONE_RUNS += irq_meet:1
 
 axw_run = $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
 	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \

@@ -805,6 +805,12 @@ module tb_axw;
         cfg_scrub   = 1;
         cfg_p_close = 20;
       end
+      "resume_meet": begin
+        cfg_records = 300;
+        cfg_lat_min = 20;
+        cfg_lat_max = 60;
+        cfg_events = 0;
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
   end
@@ -1970,11 +1976,13 @@ module tb_axw;
   end
 
   // resume some time after delivery stops
+  bit resume_directed = 1'b0;
+
   initial begin
     csr_cmd_resume <= 1'b0;
     forever begin
       @(posedge clk);
-      if (rst_n && axw_stopped) begin
+      if (rst_n && axw_stopped && !resume_directed) begin
         repeat (range(resume_random, 20, 400)) @(posedge clk);
         csr_cmd_resume <= 1'b1;
         @(posedge clk);
@@ -2269,6 +2277,120 @@ module tb_axw;
     hold_b = 0;
   endtask
 
+  // Resume and a write error response at offsets around their meeting, with
+  // the responses held so that each one is released at a chosen edge. Every
+  // trial starts with delivery stopped. An error taken before the resume
+  // takes effect is covered by it, one taken in the same cycle leaves the
+  // port stopped, and a later one stops it again.
+  localparam int RESUME_WINDOW = 64;
+  localparam int RESUME_AT = 8;
+  logic resume_trace[RESUME_WINDOW];
+  int resume_meetings = 0;
+
+  task automatic release_error_at(int window_index, int at);
+    if (window_index == at - 1) begin
+      if (b_q.size() == 0 || b_q[0].due > cycle) fail("no held write response to release");
+      if (b_q[0].aw.ring >= 0) fail("held write response is a ring write");
+      b_q[0].resp = MDK_AXI_RESP_SLVERR;
+      hold_b = 0;
+    end else begin
+      hold_b = 1;
+    end
+  endtask
+
+  // ring writes at the head are answered first, so that every error of the
+  // test falls on a record burst
+  task automatic answer_ring_writes();
+    while (b_q.size() > 0 && b_q[0].aw.ring >= 0) begin
+      @(negedge clk);
+      hold_b = 0;
+      @(negedge clk);
+      hold_b = 1;
+      repeat (2) @(negedge clk);
+    end
+  endtask
+
+  task automatic stop_delivery();
+    int waited;
+    answer_ring_writes();
+    @(negedge clk);
+    release_error_at(0, 1);
+    @(negedge clk);
+    hold_b = 1;
+    for (waited = 0; !axw_stopped; waited++) begin
+      if (waited > 200) fail("write error response did not stop delivery");
+      @(negedge clk);
+    end
+  endtask
+
+  // outcomes in the order that later errors give them
+  function automatic int outcome_rank(int kind);
+    return (kind == 1) ? 0 : ((kind == 0) ? 1 : 2);
+  endfunction
+
+  task automatic resume_meet();
+    int kind[$];
+    int meetings;
+    hold_b = 1;
+    resume_directed = 1;
+    wait (b_q.size() >= 24);
+    repeat (20) @(negedge clk);
+    for (int offset = -4; offset <= 8; offset++) begin
+      int fell;
+      int rose;
+      if (!axw_stopped) stop_delivery();
+      answer_ring_writes();
+      repeat (4) @(negedge clk);
+      for (int t = 0; t < RESUME_WINDOW; t++) begin
+        @(negedge clk);
+        resume_trace[t] = axw_stopped;
+        csr_cmd_resume <= (t == RESUME_AT);
+        release_error_at(t, RESUME_AT + offset);
+      end
+      @(negedge clk);
+      csr_cmd_resume <= 1'b0;
+      hold_b = 1;
+      fell   = -1;
+      rose   = -1;
+      for (int t = 0; t < RESUME_WINDOW; t++) begin
+        if (fell < 0 && !resume_trace[t]) fell = t;
+        if (fell >= 0 && rose < 0 && resume_trace[t]) rose = t;
+      end
+      if (!resume_trace[0]) fail("trial did not start with delivery stopped");
+      // 0 stayed stopped, 1 resumed, 2 resumed and stopped again
+      kind.push_back(fell < 0 ? 0 : (rose < 0 ? 1 : 2));
+      $display("resume at %0d, error response at %0d: %s", RESUME_AT, RESUME_AT + offset,
+               fell < 0 ? "stayed stopped" : (rose < 0 ? $sformatf("resumed at %0d", fell)
+               : $sformatf("resumed at %0d, stopped at %0d", fell, rose)));
+      if (axw_stopped != (kind[kind.size()-1] != 1))
+        fail("stopped output changed after the window");
+    end
+
+    // resumed for the early errors, exactly one meeting, stopped again after
+    meetings = 0;
+    foreach (kind[index]) begin
+      if (kind[index] == 0) meetings++;
+      if (index > 0 && outcome_rank(kind[index]) < outcome_rank(kind[index-1]))
+        fail($sformatf("outcome at offset %0d out of order: %p", index - 4, kind));
+    end
+    if (kind[0] != 1) fail("an error taken well before the resume was not covered by it");
+    if (kind[kind.size()-1] != 2)
+      fail("an error taken well after the resume did not stop the port");
+    if (meetings != 1)
+      fail($sformatf(
+           "%0d error responses left the port stopped at the resume, expected 1: %p", meetings, kind
+           ));
+    resume_meetings = meetings;
+    if (axw_stopped) begin
+      @(negedge clk);
+      csr_cmd_resume <= 1'b1;
+      @(negedge clk);
+      csr_cmd_resume <= 1'b0;
+    end
+    resume_directed = 0;
+    hold_b = 0;
+  endtask
+
   task automatic run_traffic();
     writer_done = 0;
     fork
@@ -2334,6 +2456,11 @@ module tb_axw;
     if (cfg_scrub) begin
       fork
         scrub_directed();
+      join_none
+    end
+    if (test_name == "resume_meet") begin
+      fork
+        resume_meet();
       join_none
     end
     run_traffic();
