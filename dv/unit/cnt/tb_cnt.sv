@@ -1488,6 +1488,106 @@ module tb_cnt;
     wait_records();
   endtask
 
+
+  // drain commands sampled while the drain busy output is high, and the edge
+  // at which it falls
+  int drain_rises = 0;
+  int drain_cmd_busy = 0;
+  int drain_cmd_last = 0;
+  bit drain_cmd_edge = 1'b0;
+  bit drain_busy_edge = 1'b0;
+
+  always @(posedge clk) begin
+    drain_cmd_edge  <= csr_cmd_drain && cnt_drain_busy;
+    drain_busy_edge <= cnt_drain_busy;
+    if (csr_cmd_drain && cnt_drain_busy) drain_cmd_busy++;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cnt_drain_busy && !drain_busy_edge) drain_rises++;
+    if (rst_n && drain_busy_edge && !cnt_drain_busy && drain_cmd_edge) drain_cmd_last++;
+  end
+
+  // one drain with a further drain command in each of its cycles, the last
+  // one included
+  task automatic drain_with_commands();
+    @(negedge clk);
+    csr_cmd_drain <= 1'b1;
+    @(negedge clk);
+    csr_cmd_drain <= 1'b0;
+    while (!cnt_drain_busy) @(negedge clk);
+    while (cnt_drain_busy) begin
+      csr_cmd_drain <= 1'b1;
+      @(negedge clk);
+    end
+    csr_cmd_drain <= 1'b0;
+  endtask
+
+  task automatic check_drain_posts(string when);
+    for (int c = 0; c < MDK_SAMPLES; c++) begin
+      int n;
+      n = count_events(MDK_EVT_COUNTERS, c);
+      if (m_rows[c][F_PASS] + m_rows[c][F_FAIL] != 0) begin
+        if (n != 1 || find_words(MDK_EVT_COUNTERS, c) != counter_words(m_rows[c]))
+          fail($sformatf("%s: row %0d posted %0d times", when, c, n));
+        m_rows[c] = '{0, 0, 0, 0, 0, 0};
+      end else if (n != 0) begin
+        fail($sformatf("%s: row %0d posted with the model at zero", when, c));
+      end
+    end
+    if (count_events(MDK_EVT_DRAIN_DONE, 0) != 1)
+      fail($sformatf("%s: %0d drain-done events", when, count_events(MDK_EVT_DRAIN_DONE, 0)));
+    else if (got_evt[got_evt.size()-1].kind != MDK_EVT_DRAIN_DONE)
+      fail($sformatf("%s: drain-done is not the last event", when));
+  endtask
+
+  // A drain command while a drain runs is ignored, and the running drain
+  // posts each row once and one drain-done. A command in the first cycle
+  // after the busy output falls starts a new drain.
+  task automatic phase_drain_meet();
+    int rises_before;
+    int last_before;
+    hold_rate  = 0;
+    ready_rate = 60;
+    track_rows = 1'b1;
+    for (int c = 0; c < 24; c++) for (int n = 0; n < 2; n++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    repeat (20) @(negedge clk);
+    got_evt.delete();
+
+    rises_before = drain_rises;
+    last_before  = drain_cmd_last;
+    drain_with_commands();
+    repeat (4 * MDK_SAMPLES + 400) @(negedge clk);
+    if (drain_cmd_last != last_before + 1) fail("no drain command met the last busy cycle");
+    if (drain_rises != rises_before + 1)
+      fail($sformatf("%0d drains ran for commands while a drain ran", drain_rises - rises_before));
+    check_drain_posts("drain with commands while it runs");
+    for (int c = 0; c < 24; c++) check_row(c, "after the drain");
+
+    // the command right after the busy output falls is a new drain
+    for (int c = 0; c < 8; c++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    repeat (20) @(negedge clk);
+    got_evt.delete();
+    rises_before = drain_rises;
+    drain_with_commands();
+    csr_cmd_drain <= 1'b1;
+    @(negedge clk);
+    csr_cmd_drain <= 1'b0;
+    repeat (4 * MDK_SAMPLES + 400) @(negedge clk);
+    if (drain_rises != rises_before + 2)
+      fail($sformatf("%0d drains for a command after the drain ended", drain_rises - rises_before));
+    if (count_events(MDK_EVT_DRAIN_DONE, 0) != 2)
+      fail($sformatf("%0d drain-done events for two drains", count_events(MDK_EVT_DRAIN_DONE, 0)));
+    else begin
+      got_evt.delete(got_evt.size() - 1);
+      check_drain_posts("drain before a command in the next cycle");
+    end
+    $display("tb_cnt: %0d drain commands while a drain ran, %0d in its last busy cycle",
+             drain_cmd_busy, drain_cmd_last);
+  endtask
+
   initial begin
     int seed;
     string test_name;
@@ -1513,6 +1613,12 @@ module tb_cnt;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (test_name == "window_busy") begin
       phase_window_busy();
+      if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (test_name == "drain_meet") begin
+      phase_drain_meet();
       if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
       $display("TEST PASSED");
       $finish;
