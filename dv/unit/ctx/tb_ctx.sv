@@ -1571,6 +1571,61 @@ module tb_ctx;
     if (!ctx_quiet) $fatal(1, "not quiet after a flush");
   endtask
 
+  // flush commands sampled while the flush busy output is high, and the edge
+  // at which it falls
+  int flush_rises = 0;
+  int flush_cmd_busy = 0;
+  int flush_cmd_last = 0;
+  bit flush_cmd_edge = 1'b0;
+  bit flush_busy_edge = 1'b0;
+
+  always @(posedge clk) begin
+    flush_cmd_edge  <= csr_cmd_flush && ctx_flush_busy;
+    flush_busy_edge <= ctx_flush_busy;
+    if (rst_n && csr_cmd_flush && ctx_flush_busy) flush_cmd_busy++;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && ctx_flush_busy && !flush_busy_edge) flush_rises++;
+    if (rst_n && flush_busy_edge && !ctx_flush_busy && flush_cmd_edge) flush_cmd_last++;
+  end
+
+  // a further flush command in every cycle of a running flush, its last one
+  // included, once the first command has been dropped
+  task automatic flush_commands_while_busy();
+    while (!ctx_flush_busy) @(negedge clk);
+    @(negedge clk);
+    while (ctx_flush_busy) begin
+      csr_cmd_flush <= 1'b1;
+      @(negedge clk);
+    end
+    csr_cmd_flush <= 1'b0;
+  endtask
+
+  // No second flush starts, so the completions are those of one flush and
+  // the busy output rises once.
+  task automatic flush_meet();
+    int rises_before;
+    int last_before;
+    int busy_before;
+    rises_before = flush_rises;
+    last_before  = flush_cmd_last;
+    busy_before  = flush_cmd_busy;
+    fork
+      flush_chunks();
+      flush_commands_while_busy();
+    join
+    wait_cycles(4 * CTXS);
+    if (flush_cmd_busy - busy_before < 2) $fatal(1, "no flush command met a running flush");
+    if (flush_cmd_last != last_before + 1)
+      $fatal(1, "no flush command met the last busy cycle of a flush");
+    if (flush_rises != rises_before + 1)
+      $fatal(1, "%0d flushes ran for commands while a flush ran", flush_rises - rises_before);
+    if (!ctx_quiet) $fatal(1, "not quiet after a flush with commands while it ran");
+    $display("tb_ctx: %0d flush commands while a flush ran, one flush",
+             flush_cmd_busy - busy_before);
+  endtask
+
   task automatic knobs_default();
     cmd_ready_pct = 85;
     rd_ready_pct = 70;
@@ -2006,6 +2061,12 @@ module tb_ctx;
       $display("tb_ctx: scrub under traffic done, %0d upsets found in %0d steps", upset.size(),
                waited);
     end
+
+    // flush commands while a flush runs
+    csr_run <= 1'b0;
+    flush_meet();
+    check_state();
+    csr_run <= 1'b1;
 
     $display(
         "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
