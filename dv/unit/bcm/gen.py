@@ -628,6 +628,52 @@ def dropped_reports(rng, writer, run):
     return 1
 
 
+def write_meets_scrub(rng, writer, build):
+    """A window write of a bad bucket in the cycle of the scrub step that
+    checks it. The step can read the bucket before or after the write, so its
+    report of that bucket is optional. A bad bucket of table 0 at the same
+    index is reported by that step in either case, which shows that the step
+    checked the index."""
+    run = Run(build, rng, [10, 8], [min(build.max_barcodes, 64)] * 2, 0.0)
+    writer.config(2)
+    writer.write_rows(run, only_used=False)
+    writer.line("S")
+    cases = 0
+    for _ in range(4):
+        bucket = rng.randrange(build.buckets)
+        writer.scrub(run, (bucket - writer.scrub_pos) % build.buckets)
+        writer.line("S")
+        writer.flip(run, 0, bucket, rng.randrange(SLOTS * SLOT_W))
+        writer.flip(run, 1, bucket, rng.randrange(SLOTS * SLOT_W))
+        writer.line("S")
+        found = writer.scrub_steps(run, 1)
+        optional = (1 << 10) | bucket
+        if found != [bucket, optional]:
+            raise RuntimeError("scrub step at %d found %s" % (bucket, found))
+        found.remove(optional)
+        run.tables[1].freeze()
+        if writer.scrub_last[1] == bucket:
+            writer.scrub_last[1] = None
+        writer.line("X", "1", "%x" % bucket, *("%x" % d for d in run.tables[1].row_data(bucket)),
+                    "%x" % len(found), *("%x" % f for f in found), "%x" % optional)
+        writer.read_row(run, 1, bucket)
+        writer.line("S")
+
+        # the rewritten bucket is clean on the next pass, and an upset after
+        # the write is logged again
+        writer.scrub(run, build.buckets)
+        writer.line("S")
+        writer.flip(run, 1, bucket, rng.randrange(SLOTS * SLOT_W))
+        writer.scrub(run, build.buckets)
+        writer.line("S")
+        for tbl in (0, 1):
+            run.tables[tbl].freeze()
+            writer.write_row(run, tbl, bucket)
+        writer.line("S")
+        cases += 1
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -733,6 +779,7 @@ def main():
     cases, stats = one_sided(rng, writer, build, min(full, 96))
     totals += stats
     print("gen: %d one-sided records" % cases)
+    print("gen: %d window writes in a scrub step's cycle" % write_meets_scrub(rng, writer, build))
     writer.line("E")
     writer.out.close()
 

@@ -595,6 +595,57 @@ module tb_bcm;
           $display("TEST PASSED");
           $finish;
         end
+        // A window write and a scrub step of its bucket in one cycle. The
+        // step reports the bucket only if it read it before the write.
+        "X": begin
+          int reports_before;
+          fields = $fscanf(
+              file,
+              "%h %h %h %h %h %h %h",
+              table_sel,
+              bucket,
+              words[0],
+              words[1],
+              words[2],
+              words[3],
+              count
+          );
+          wait_drained();
+          for (int number = 0; number < count; number++) begin
+            fields = $fscanf(file, "%h", value[2]);
+            report.index = value[2][MDK_ERR_INDEX_W-1:0];
+            report.seq = '0;
+            scrub_reports.push_back(report);
+          end
+          fields = $fscanf(file, "%h", value[2]);
+          report.index = value[2][MDK_ERR_INDEX_W-1:0];
+          scrub_reports.push_back(report);
+          reports_before = scrub_seen;
+          data = '0;
+          for (int slot = 0; slot < 4; slot++) data[32*slot+:32] = words[slot];
+          csr_tbl_req    <= 1'b1;
+          csr_tbl_we     <= 1'b1;
+          csr_tbl_sel    <= MDK_TBL_SEL_W'(table_sel);
+          csr_tbl_index  <= MDK_BC_BKT_W'(bucket);
+          csr_tbl_wdata  <= data;
+          csr_scrub_tick <= 1'b1;
+          @(negedge clk);
+          csr_tbl_req    <= 1'b0;
+          csr_scrub_tick <= 1'b0;
+          wait_window_ack(script_random, table_sel, bucket, rdata, perr);
+          repeat (40) @(negedge clk);
+          if (scrub_seen - reports_before == count + 1) begin
+            $display("tb_bcm: table %0d bucket %0d written in its scrub step's cycle, old checked",
+                     table_sel, bucket);
+          end else if (scrub_seen - reports_before == count && scrub_reports.size() == 1) begin
+            scrub_reports.delete();
+            $display("tb_bcm: table %0d bucket %0d written in its scrub step's cycle, new checked",
+                     table_sel, bucket);
+          end else begin
+            $fatal(1, "tb_bcm: %0d scrub reports for a window write in the step's cycle, %0d due",
+                   scrub_seen - reports_before, count);
+          end
+        end
         default: $fatal(1, "tb_bcm: unknown script command %s", command);
       endcase
     end
