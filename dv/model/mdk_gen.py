@@ -19,7 +19,8 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "prefetch_upset", "context_upset",
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
-         "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide")
+         "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
+         "flush_meet")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -939,6 +940,12 @@ def kind_flush(scenario):
         raise ValueError("the free ring must hold more than the prefetch at the flush")
 
 
+def kind_flush_meet(scenario):
+    """The flush kind, with further flush commands while the flush runs."""
+    kind_flush(scenario)
+    scenario.extra_run["flush_meet"] = scenario.extra_run.pop("flush_chunk_size")
+
+
 def kind_ring_full(scenario):
     # A completion ring of two entries waits on a slow host while more record
     # bursts follow than the tracker holds, and yield posts keep the event ring
@@ -1506,6 +1513,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_bucket_upset(scenario)
     elif kind == "flush":
         kind_flush(scenario)
+    elif kind == "flush_meet":
+        kind_flush_meet(scenario)
     elif kind == "ring_full":
         kind_ring_full(scenario)
     elif kind == "write_error":

@@ -204,6 +204,7 @@ module tb_top;
   `include "mdk_tb_compare.svh"
   `include "mdk_tb_space.svh"
   `include "mdk_tb_drain.svh"
+  `include "mdk_tb_command_meet.svh"
   `include "mdk_tb_protocol.svh"
   `include "mdk_tb_directed.svh"
 
@@ -648,6 +649,7 @@ module tb_top;
           settle(int'(run_value("pause_records", 0)));
           if (run_text.exists("flush_chunk_size"))
             flush_and_resize(32'(run_value("flush_chunk_size", 0)));
+          else if (run_text.exists("flush_meet")) flush_meet(32'(run_value("flush_meet", 0)));
           else if (run_text.exists("space_clear")) begin
             stop_space_watch();
             clear_space_table();

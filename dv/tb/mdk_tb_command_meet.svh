@@ -1,0 +1,58 @@
+// commands that meet a running command, included in tb_top
+
+// The first flush is taken while the block is idle. Further flush commands
+// go in while STATUS shows the flush busy, and each gets OKAY, or SLVERR in a
+// cycle in which the flush's own completions leave the block not idle. No
+// second flush starts, so the rings hold the completions of one flush, as the
+// comparison with the model at the end of the run checks.
+task automatic flush_meet(input logic [31:0] chunk_size);
+  logic   [31:0] status;
+  logic   [ 1:0] resp;
+  int            during;
+  int            okay;
+  int            refused;
+  longint        ended;
+
+  fork
+    begin
+      wait_free_cons(int'(run_value("flush_free_cons", 0)));
+      u_regs.write(MDK_REG_CTRL, 32'd0);
+      u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+      u_regs.write(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH);
+      during  = 0;
+      okay    = 0;
+      refused = 0;
+      forever begin
+        u_regs.read(MDK_REG_STATUS, status);
+        if (!status[MDK_ST_FLUSH_BUSY]) break;
+        u_regs.acquire();
+        u_regs.write_raw(MDK_REG_CMD, 32'd1 << MDK_CMD_FLUSH, resp);
+        u_regs.release_bus();
+        if (resp == u_regs.RESP_OKAY) okay++;
+        else if (resp == u_regs.RESP_SLVERR) refused++;
+        else difference($sformatf("flush command during a flush got response %0d", resp));
+        u_regs.read(MDK_REG_STATUS, status);
+        if (status[MDK_ST_FLUSH_BUSY]) during++;
+      end
+      if (during == 0) difference("no flush command went in while a flush ran");
+
+      // a second flush would keep the busy bit set for a whole context pass
+      ended = cycle;
+      while (cycle - ended < 2 * MDK_CTX_COUNT) begin
+        u_regs.read(MDK_REG_STATUS, status);
+        if (status[MDK_ST_FLUSH_BUSY]) begin
+          difference("a second flush started after flush commands during a flush");
+          break;
+        end
+        repeat (20) @(posedge clk);
+      end
+
+      u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_QUIESCENT, 32'd1 << MDK_ST_QUIESCENT, 0);
+      u_regs.write(MDK_REG_CHUNK_SIZE, chunk_size);
+      u_regs.read_check(MDK_REG_CHUNK_SIZE, chunk_size);
+      $display("flush with %0d flush commands while it ran (%0d OKAY, %0d SLVERR), %0d records",
+               during, okay, refused, u_stream.records_sent);
+      u_regs.write(MDK_REG_CTRL, 32'd1);
+    end
+  join
+endtask
