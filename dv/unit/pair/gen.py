@@ -344,6 +344,47 @@ def scrub_cases(rng, writer, table, keys):
     return cases
 
 
+def write_meets_scrub(rng, writer, table):
+    """A window write of a bad bucket in the cycle of the scrub step that
+    checks it. The step can read the bucket before or after the write, so its
+    report of that bucket is optional. The bad bucket in front of it is
+    reported by the step before, which shows where the steps are."""
+    buckets = writer.build.buckets
+    cases = 0
+    for _ in range(4):
+        bucket = 1 + rng.randrange(buckets - 1)
+        writer.scrub(table, (bucket - 1 - writer.scrub_pos) % buckets)
+        writer.line("S")
+        writer.flip(table, bucket - 1, rng.randrange(SLOTS * writer.build.slot_w))
+        writer.flip(table, bucket, rng.randrange(SLOTS * writer.build.slot_w))
+        writer.line("S")
+        writer.scrub(table, 1)
+        writer.line("S")
+        found = writer.scrub_steps(table, 1)
+        if found != [bucket]:
+            raise RuntimeError("scrub step at %d found %s" % (bucket, found))
+        table.freeze()
+        if writer.scrub_last == bucket:
+            writer.scrub_last = None
+        writer.line("X", "%x" % bucket, *("%x" % d for d in table.row_data(bucket)), "%x" % bucket)
+        writer.write_row(table, bucket - 1)
+        writer.read_row(table, bucket)
+        writer.line("S")
+
+        # the rewritten bucket is clean on the next pass, and an upset after
+        # the write is logged again
+        writer.scrub(table, buckets)
+        writer.line("S")
+        writer.flip(table, bucket, rng.randrange(SLOTS * writer.build.slot_w))
+        writer.scrub(table, buckets)
+        writer.line("S")
+        table.freeze()
+        writer.write_row(table, bucket)
+        writer.line("S")
+        cases += 1
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -427,6 +468,7 @@ def main():
     writer.config(0, 12)
     add(traffic(rng, writer, table, keys, 100))
     writer.line("S")
+    print("gen: %d window writes in a scrub step's cycle" % write_meets_scrub(rng, writer, table))
     writer.line("E")
     writer.out.close()
     print("gen: %d records, %d lookup reports, %d scrub reports"

@@ -582,6 +582,43 @@ module tb_pair;
           $display("TEST PASSED");
           $finish;
         end
+        // A window write and a scrub step of its bucket in one cycle. The
+        // step reports the bucket only if it read it before the write.
+        "X": begin
+          int reports_before;
+          wait_drained();
+          fields = $fscanf(file, "%h", bucket);
+          data   = '0;
+          for (int slot = 0; slot < MDK_PAIR_SLOTS; slot++) begin
+            fields = $fscanf(file, "%h", value[slot]);
+            data[32*slot+:32] = value[slot];
+          end
+          fields = $fscanf(file, "%h", value[0]);
+          report.index = value[0][MDK_ERR_INDEX_W-1:0];
+          report.seq = '0;
+          scrub_reports.push_back(report);
+          reports_before = scrub_seen;
+          csr_tbl_req    <= 1'b1;
+          csr_tbl_we     <= 1'b1;
+          csr_tbl_sel    <= MDK_TBL_PAIR;
+          csr_tbl_index  <= MDK_BC_BKT_W'(bucket);
+          csr_tbl_wdata  <= data;
+          csr_scrub_tick <= 1'b1;
+          @(negedge clk);
+          csr_tbl_req    <= 1'b0;
+          csr_scrub_tick <= 1'b0;
+          wait_window_ack(script_random, bucket, rdata, perr);
+          repeat (40) @(negedge clk);
+          if (scrub_seen - reports_before == 1) begin
+            $display("tb_pair: bucket %0d written in its scrub step's cycle, old checked", bucket);
+          end else if (scrub_seen == reports_before && scrub_reports.size() == 1) begin
+            scrub_reports.delete();
+            $display("tb_pair: bucket %0d written in its scrub step's cycle, new checked", bucket);
+          end else begin
+            $fatal(1, "tb_pair: %0d scrub reports for a window write in the step's cycle",
+                   scrub_seen - reports_before);
+          end
+        end
         default: $fatal(1, "tb_pair: unknown script command %s", command);
       endcase
     end
