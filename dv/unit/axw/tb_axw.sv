@@ -809,7 +809,7 @@ module tb_axw;
         cfg_records = 300;
         cfg_lat_min = 20;
         cfg_lat_max = 60;
-        cfg_events = 0;
+        cfg_events  = 0;
       end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
