@@ -23,7 +23,7 @@ TOP_RUNS += scrub_interval:1 scrub_prefetch_traffic:1
 TOP_RUNS += read_error:1 space_upset:1 parity_malformed:1 context_meet:1 context_meet:2 \
 	context_meet:3 scrub_tracker_traffic:1 ring_load:1 tracker_limit:1
 TOP_RUNS += space_collide:1 space_collide:2
-TOP_RUNS += flush_meet:1
+TOP_RUNS += flush_meet:1 drain_meet:1
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend

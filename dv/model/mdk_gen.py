@@ -20,7 +20,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
          "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
-         "flush_meet")
+         "flush_meet", "drain_meet")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -1463,6 +1463,12 @@ def kind_drain(scenario):
         raise ValueError("a context reached half range")
 
 
+def kind_drain_meet(scenario):
+    """The drain kind, with further drain commands while each drain runs."""
+    kind_drain(scenario)
+    scenario.extra_run["drain_meet"] = 1
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -1523,6 +1529,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_space_saving(scenario)
     elif kind == "drain":
         kind_drain(scenario)
+    elif kind == "drain_meet":
+        kind_drain_meet(scenario)
     elif kind == "ring_retry":
         kind_ring_retry(scenario)
     elif kind == "ring_taken":

@@ -56,3 +56,44 @@ task automatic flush_meet(input logic [31:0] chunk_size);
     end
   join
 endtask
+
+// Further drain commands go in early in each drain of the drain test, well
+// before a pass over every counter row can end, with STATUS showing the drain
+// busy before and after each. They get OKAY and are ignored, so the drain
+// check still finds one drain-done event per drain issued.
+int drain_meetings = 0;
+
+task automatic drain_meet_watch();
+  logic   [31:0] status;
+  logic   [ 1:0] resp;
+  longint        started;
+
+  fork
+    begin
+      for (int drain = 0; drain < 2; drain++) begin
+        while (drains_issued <= drain) @(posedge clk);
+        started = cycle;
+        for (int command = 0; command < 4; command++) begin
+          u_regs.read(MDK_REG_STATUS, status);
+          if (!status[MDK_ST_DRAIN_BUSY] || cycle - started > MDK_CTX_COUNT / 4) break;
+          u_regs.acquire();
+          u_regs.write_raw(MDK_REG_CMD, 32'd1 << MDK_CMD_DRAIN, resp);
+          u_regs.release_bus();
+          if (resp != u_regs.RESP_OKAY)
+            difference($sformatf("drain command during a drain got response %0d", resp));
+          u_regs.read(MDK_REG_STATUS, status);
+          if (status[MDK_ST_DRAIN_BUSY]) drain_meetings++;
+          repeat (40) @(posedge clk);
+        end
+      end
+      if (drain_meetings == 0) difference("no drain command went in while a drain ran");
+      $display("%0d drain commands while a drain ran", drain_meetings);
+    end
+  join
+endtask
+
+task automatic drain_meet_start();
+  fork
+    drain_meet_watch();
+  join_none
+endtask

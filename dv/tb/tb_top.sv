@@ -683,6 +683,7 @@ module tb_top;
       begin
         if (run_text.exists("write_error_addr")) resume_after_write_error();
         if (run_text.exists("read_error")) resume_after_read_error();
+        if (run_text.exists("drain_meet")) drain_meet_start();
         if (run_text.exists("drain_first")) drains_in_traffic();
         if (u_host.cpl_err_count != 0) resume_ring_errors();
         while (!u_stream.done()) @(posedge clk);
