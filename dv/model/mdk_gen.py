@@ -21,7 +21,8 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
          "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
-         "sweep_meet", "idle_meet", "run_stop", "window_meet")
+         "sweep_meet", "idle_meet", "run_stop", "window_meet",
+         "flush_meet", "drain_meet")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -949,6 +950,12 @@ def kind_flush(scenario):
         raise ValueError("the free ring must hold more than the prefetch at the flush")
 
 
+def kind_flush_meet(scenario):
+    """The flush kind, with further flush commands while the flush runs."""
+    kind_flush(scenario)
+    scenario.extra_run["flush_meet"] = scenario.extra_run.pop("flush_chunk_size")
+
+
 def kind_ring_full(scenario):
     # A completion ring of two entries waits on a slow host while more record
     # bursts follow than the tracker holds, and yield posts keep the event ring
@@ -1628,6 +1635,10 @@ def kind_window_meet(scenario):
 
 # the lookup is not delayed by window reads, so the port keeps its full rate
 WINDOW_MEET_FLOOR = 99
+def kind_drain_meet(scenario):
+    """The drain kind, with further drain commands while each drain runs."""
+    kind_drain(scenario)
+    scenario.extra_run["drain_meet"] = 1
 
 
 # driver
@@ -1680,6 +1691,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_bucket_upset(scenario)
     elif kind == "flush":
         kind_flush(scenario)
+    elif kind == "flush_meet":
+        kind_flush_meet(scenario)
     elif kind == "ring_full":
         kind_ring_full(scenario)
     elif kind == "write_error":
@@ -1688,6 +1701,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_space_saving(scenario)
     elif kind == "drain":
         kind_drain(scenario)
+    elif kind == "drain_meet":
+        kind_drain_meet(scenario)
     elif kind == "ring_retry":
         kind_ring_retry(scenario)
     elif kind == "ring_taken":

@@ -204,6 +204,7 @@ module tb_top;
   `include "mdk_tb_compare.svh"
   `include "mdk_tb_space.svh"
   `include "mdk_tb_drain.svh"
+  `include "mdk_tb_command_meet.svh"
   `include "mdk_tb_protocol.svh"
   `include "mdk_tb_directed.svh"
   `include "mdk_tb_meet.svh"
@@ -662,6 +663,7 @@ module tb_top;
           settle(int'(run_value("pause_records", 0)));
           if (run_text.exists("flush_chunk_size"))
             flush_and_resize(32'(run_value("flush_chunk_size", 0)));
+          else if (run_text.exists("flush_meet")) flush_meet(32'(run_value("flush_meet", 0)));
           else if (run_text.exists("space_clear")) begin
             stop_space_watch();
             clear_space_table();
@@ -695,6 +697,7 @@ module tb_top;
       begin
         if (run_text.exists("write_error_addr")) resume_after_write_error();
         if (run_text.exists("read_error")) resume_after_read_error();
+        if (run_text.exists("drain_meet")) drain_meet_start();
         if (run_text.exists("drain_first")) drains_in_traffic();
         if (u_host.cpl_err_count != 0) resume_ring_errors();
         if (run_text.exists("free_hold")) idle_meet(dir);
