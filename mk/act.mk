@@ -15,11 +15,11 @@ MDK_ACT_SIM = $(MDK_ACT_DIR)/Vtb_mdk_act +verilator+rand+reset+2 \
 .PHONY: test-act
 
 test-act:
-	mkdir -p $(MDK_ACT_DIR)
+	mkdir -p $(MDK_ACT_DIR) $(COV_DATA)
 	python3 dv/unit/act/act_model.py --seed $(MDK_ACT_SEED) --out $(MDK_ACT_DIR)/data
-	$(VERILATOR) $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include -Mdir $(MDK_ACT_DIR) \
+	$(VERILATOR) $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS) -Mdir $(MDK_ACT_DIR) \
 		--top-module tb_mdk_act $(MDK_ACT_RTL) $(MDK_ACT_DV) > $(MDK_ACT_DIR)/build.log 2>&1
-	$(MDK_ACT_SIM) +rp_lat=3 +st_lat=2 | tee $(MDK_ACT_DIR)/fast.log
+	$(MDK_ACT_SIM) +rp_lat=3 +st_lat=2 $(call unit_cov,act-fast) | tee $(MDK_ACT_DIR)/fast.log
 	grep -q "TEST PASSED" $(MDK_ACT_DIR)/fast.log
-	$(MDK_ACT_SIM) +rp_lat=2 +st_lat=14 | tee $(MDK_ACT_DIR)/slow.log
+	$(MDK_ACT_SIM) +rp_lat=2 +st_lat=14 $(call unit_cov,act-slow) | tee $(MDK_ACT_DIR)/slow.log
 	grep -q "TEST PASSED" $(MDK_ACT_DIR)/slow.log

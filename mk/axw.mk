@@ -8,7 +8,7 @@ AXW_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv
 	dv/sva/mdk_rng_ring_sva.sv \
 	dv/unit/axw/tb_axw.sv
 AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	-j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_axw
+	-j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_axw $(UNIT_COV_FLAGS)
 
 # each run is a test name and its seed
 AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 tracker:13 tracker:43 \
@@ -25,12 +25,14 @@ RNG_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_rng_sva.sv dv/sva/mdk_rng_ring_sva.s
 RNG_ALONE_RUNS := upsets:83 upsets:89 upsets_dense:97 clean:101
 
 axw_run = $(AXW_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
-	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \
+	+test=$(word 1,$(subst :, ,$(1))) $(call unit_cov,$(3)-$(subst :,-,$(1))) \
+	> $(2)/$(subst :,-,$(1)).log 2>&1 || \
 	{ tail -n 20 $(2)/$(subst :,-,$(1)).log; exit 1; }; \
 	grep -q "TEST PASSED" $(2)/$(subst :,-,$(1)).log || exit 1;
 
 rng_run = $(RNG_BIN) +verilator+rand+reset+2 +verilator+seed+$(word 2,$(subst :, ,$(1))) \
-	+test=$(word 1,$(subst :, ,$(1))) > $(2)/$(subst :,-,$(1)).log 2>&1 || \
+	+test=$(word 1,$(subst :, ,$(1))) $(call unit_cov,$(3)-$(subst :,-,$(1))) \
+	> $(2)/$(subst :,-,$(1)).log 2>&1 || \
 	{ tail -n 20 $(2)/$(subst :,-,$(1)).log; exit 1; }; \
 	grep -q "TEST PASSED" $(2)/$(subst :,-,$(1)).log || exit 1;
 
@@ -44,7 +46,8 @@ $(AXW_BIN): $(AXW_RTL) $(AXW_DV) $(wildcard rtl/include/*.vh)
 		> $(AXW_DIR)/build.log 2>&1 || { tail -n 40 $(AXW_DIR)/build.log; exit 1; }
 
 test-axw: $(AXW_BIN)
-	$(foreach run,$(AXW_RUNS),$(call axw_run,$(run),$(AXW_DIR)))
+	mkdir -p $(COV_DATA)
+	$(foreach run,$(AXW_RUNS),$(call axw_run,$(run),$(AXW_DIR),axw))
 	@echo "test-axw: PASS"
 
 $(RNG_BIN): $(RNG_RTL) $(RNG_DV) $(wildcard rtl/include/*.vh)
@@ -53,7 +56,7 @@ $(RNG_BIN): $(RNG_RTL) $(RNG_DV) $(wildcard rtl/include/*.vh)
 		> $(RNG_DIR)/build.log 2>&1 || { tail -n 40 $(RNG_DIR)/build.log; exit 1; }
 
 test-rng: $(AXW_BIN) $(RNG_BIN)
-	mkdir -p $(RNG_DIR)
-	$(foreach run,$(RNG_RUNS),$(call axw_run,$(run),$(RNG_DIR)))
-	$(foreach run,$(RNG_ALONE_RUNS),$(call rng_run,$(run),$(RNG_DIR)))
+	mkdir -p $(RNG_DIR) $(COV_DATA)
+	$(foreach run,$(RNG_RUNS),$(call axw_run,$(run),$(RNG_DIR),axw))
+	$(foreach run,$(RNG_ALONE_RUNS),$(call rng_run,$(run),$(RNG_DIR),rng))
 	@echo "test-rng: PASS"

@@ -88,33 +88,35 @@ MDK_SIM_FLAGS = --binary --timing --assert -j $(MDK_JOBS) --timescale 1ns/1ps -I
 MDK_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(MDK_SEED)
 
 test-lib: mdk-platform-check
-	mkdir -p $(MDK_LIB_DIR)
-	$(VERILATOR) $(MDK_SIM_FLAGS) -Mdir $(MDK_LIB_DIR)/ram --top-module tb_mdk_ram \
+	mkdir -p $(MDK_LIB_DIR) $(COV_DATA)
+	$(VERILATOR) $(MDK_SIM_FLAGS) $(UNIT_COV_FLAGS) -Mdir $(MDK_LIB_DIR)/ram --top-module tb_mdk_ram \
 		$(MDK_LIB_RAM)
-	$(MDK_LIB_DIR)/ram/Vtb_mdk_ram $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/ram.log
+	$(MDK_LIB_DIR)/ram/Vtb_mdk_ram $(MDK_RUN_FLAGS) $(call unit_cov,ram) > $(MDK_LIB_DIR)/ram.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram.log
-	$(VERILATOR) $(MDK_SIM_FLAGS) +define+MDK_SYNTH_MACROS -Mdir $(MDK_LIB_DIR)/ram_macros \
+	$(VERILATOR) $(MDK_SIM_FLAGS) $(UNIT_COV_FLAGS) +define+MDK_SYNTH_MACROS -Mdir $(MDK_LIB_DIR)/ram_macros \
 		--top-module tb_mdk_ram $(MDK_LIB_RAM) $(wildcard dv/macros/*.v)
-	$(MDK_LIB_DIR)/ram_macros/Vtb_mdk_ram $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/ram_macros.log
+	$(MDK_LIB_DIR)/ram_macros/Vtb_mdk_ram $(MDK_RUN_FLAGS) $(call unit_cov,ram_macros) > $(MDK_LIB_DIR)/ram_macros.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_macros.log
 	$(IVERILOG) -g2012 -I rtl/include -I dv/tb -o $(MDK_LIB_DIR)/ram.vvp -s tb_mdk_ram $(MDK_LIB_RAM)
 	$(VVP) -n $(MDK_LIB_DIR)/ram.vvp > $(MDK_LIB_DIR)/ram_icarus.log
 	grep -q "tb_mdk_ram: PASS" $(MDK_LIB_DIR)/ram_icarus.log
-	$(VERILATOR) $(MDK_SIM_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/gate \
+	$(VERILATOR) $(MDK_SIM_FLAGS) $(UNIT_COV_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/gate \
 		--top-module tb_mdk_clk_gate $(MDK_LIB_GATE) dv/sva/mdk_greg_sva.sv
-	$(MDK_LIB_DIR)/gate/Vtb_mdk_clk_gate $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/gate.log
+	$(MDK_LIB_DIR)/gate/Vtb_mdk_clk_gate $(MDK_RUN_FLAGS) $(call unit_cov,gate) > $(MDK_LIB_DIR)/gate.log
 	grep -q "tb_mdk_clk_gate: PASS" $(MDK_LIB_DIR)/gate.log
 	$(IVERILOG) -g2012 -I dv/tb -o $(MDK_LIB_DIR)/gate.vvp -s tb_mdk_clk_gate $(MDK_LIB_GATE)
 	$(VVP) -n $(MDK_LIB_DIR)/gate.vvp > $(MDK_LIB_DIR)/gate_icarus.log
 	grep -q "tb_mdk_clk_gate: PASS" $(MDK_LIB_DIR)/gate_icarus.log
-	$(VERILATOR) $(MDK_SIM_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/fifo --top-module tb_mdk_fifo \
+	$(VERILATOR) $(MDK_SIM_FLAGS) $(UNIT_COV_FLAGS) $(MDK_WAIVERS) -Mdir $(MDK_LIB_DIR)/fifo --top-module tb_mdk_fifo \
 		$(MDK_LIB_FIFO)
-	$(MDK_LIB_DIR)/fifo/Vtb_mdk_fifo $(MDK_RUN_FLAGS) > $(MDK_LIB_DIR)/fifo.log
+	$(MDK_LIB_DIR)/fifo/Vtb_mdk_fifo $(MDK_RUN_FLAGS) $(call unit_cov,fifo) > $(MDK_LIB_DIR)/fifo.log
 	grep -q "tb_mdk_fifo: PASS" $(MDK_LIB_DIR)/fifo.log
 	! $(MDK_LIB_DIR)/fifo/Vtb_mdk_fifo $(MDK_RUN_FLAGS) +inject_overflow \
+		+verilator+coverage+file+$(MDK_LIB_DIR)/fifo_overflow.dat \
 		> $(MDK_LIB_DIR)/fifo_overflow.log 2>&1
 	grep -q "a_no_overflow" $(MDK_LIB_DIR)/fifo_overflow.log
 	! $(MDK_LIB_DIR)/fifo/Vtb_mdk_fifo $(MDK_RUN_FLAGS) +inject_underflow \
+		+verilator+coverage+file+$(MDK_LIB_DIR)/fifo_underflow.dat \
 		> $(MDK_LIB_DIR)/fifo_underflow.log 2>&1
 	grep -q "a_no_underflow" $(MDK_LIB_DIR)/fifo_underflow.log
 	MDK_PLATFORM_DIR=$(MDK_PLATFORM_DIR) $(MDK_YOSYS) -q -l $(MDK_LIB_DIR)/tiling.log \
