@@ -1,6 +1,20 @@
 # deliberate one-line faults, each run against its unit's test on a copy of the tree
-MUTANT_JOBS ?= 4
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^M/ { print $$1 ":" $$5 }' dv/mutants/mutants.tsv)
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
+MUTANT_SRC := Makefile $(wildcard mk/*.mk rtl/*.v rtl/lib/*.v rtl/include/*.vh dv/sva/*.sv \
+	dv/tb/*.svh dv/unit/*/* dv/macros/*.v dv/mutants/*)
 
 .PHONY: mutants
-mutants:
-	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
+
+mutants: $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id).tsv)
+	dv/mutants/run.sh --check
+
+# Every mutant is one make job, started once its unit's own test has passed.
+$(foreach row,$(MUTANT_ROWS),$(eval \
+	$(MUTANT_DIR)/$(word 1,$(subst :, ,$(row))).tsv: | $(word 2,$(subst :, ,$(row)))))
+
+$(MUTANT_DIR)/%.tsv: $(MUTANT_SRC)
+	mkdir -p $(MUTANT_DIR)
+	dv/mutants/run.sh --one $* > $@.run
+	mv $@.run $@

@@ -8,7 +8,6 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 out=build/mutants
 limit=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-4}
 
 # every copy shares this tree's compiler cache
 if command -v ccache >/dev/null; then
@@ -51,7 +50,7 @@ run_one() {
   cp -r Makefile rtl dv mk sw "$copy"/
   NEW="$new" awk -v n="$at" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$file" >"$copy/$file"
-  timeout "$limit" make -C "$copy" "$test" MDK_BUILD_DIR=build >"$copy.log" 2>&1
+  timeout "$limit" make -C "$copy" "$test" MDK_BUILD_DIR=build UNIT_COV_FLAGS= >"$copy.log" 2>&1
   rc=$?
   if grep -q 'TEST PASSED' "$copy.log" && [ $rc -eq 0 ]; then
     verdict=survived
@@ -66,16 +65,23 @@ run_one() {
   rm -rf "$copy"
 }
 
-if [ "${1:-}" = --one ]; then
-  run_one "$2"
-  exit 0
-fi
-
-mkdir -p "$out"
-awk -F'\t' '$1 ~ /^M/ { print $1 }' "$table" |
-  xargs -P "$jobs" -I{} "$0" --one {} | sort | tee "$out/results.tsv"
+case "${1:-}" in
+  --one)
+    run_one "$2"
+    exit 0
+    ;;
+  --check) ;;
+  *)
+    echo "usage: $0 --one ID | --check" >&2
+    exit 2
+    ;;
+esac
 
 # every enabled mutant must be killed, unless it is listed as a known survivor
+awk -F'\t' '$1 ~ /^M/ { print $1 }' "$table" | while read -r id; do
+  cat "$out/$id.tsv" 2>/dev/null || printf '%s\t-\tno result\n' "$id"
+done | sort >"$out/results.tsv"
+cat "$out/results.tsv"
 fail=0
 while IFS=$'\t' read -r id test verdict; do
   case "$verdict" in
