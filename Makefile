@@ -14,9 +14,11 @@ include $(wildcard mk/*.mk)
 
 all: ci
 
-# The longest chains start first: the mutants, then the top-level build and
-# its slowest runs.
-ci: mutants test coverage formal lint elab
+# The longest chains start first: the top-level build, the two longest proofs
+# and the unit benches, whose mutants follow each unit's own test.
+FORMAL_SLOWEST := $(addprefix formal-,$(filter rng-evt rng-ring_cover,$(FORMAL_RUNS)))
+
+ci: top-build $(FORMAL_SLOWEST) test-units test mutants coverage formal lint elab
 
 test: test-top-all test-units
 
@@ -26,9 +28,6 @@ TOP_SLOWEST := throughput12-1 throughput32-1 ring_full-1 throughput_mix-1 campai
 	campaign-7 campaign-6 campaign-5 throughput4-1 campaign-2 campaign-3 campaign-1
 
 test-top-all: $(foreach run,$(TOP_SLOWEST),$(TOP_LOGS)/$(run).log) $(TOP_TESTS)
-
-# Mutant builds find the unit builds in the compiler cache.
-mutants: test-units
 
 clean:
 	rm -rf $(BUILD)
