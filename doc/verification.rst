@@ -951,14 +951,15 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL and the hits
-of the test plan's cover points. The unit testbenches are rebuilt with
-``--coverage-line --coverage-user`` and run as their own test targets run
-them, in every build that the target builds and on the same seeds and runs.
-The reduced builds of ``mdk_ing``, ``mdk_csr``, ``mdk_bcm``, ``mdk_pair``,
-``mdk_ctx`` and ``mdk_cnt`` are therefore counted, as are the ring unit's own
-bench and the RAM wrapper bench with the macro tiling (``MDK_SYNTH_MACROS``).
-The Icarus runs of ``test-lib`` write no data, and neither do its two FIFO
-runs that must stop on an assertion.
+of the test plan's cover points. The unit test targets build their
+testbenches with ``--coverage-line --coverage-user`` (``UNIT_COV_FLAGS`` of
+``mk/coverage.mk``), and every unit run writes its own data file, so the data
+comes from the same runs that pass or fail the tests. The reduced builds of
+``mdk_ing``, ``mdk_csr``, ``mdk_bcm``, ``mdk_pair``, ``mdk_ctx`` and
+``mdk_cnt`` are therefore counted, as are the ring unit's own bench and the
+RAM wrapper bench with the macro tiling (``MDK_SYNTH_MACROS``). The Icarus runs
+of ``test-lib`` write no data, and the two FIFO runs that must stop on an
+assertion are not merged.
 
 The top-level testbench is built once, with the same options, for the test
 target itself, and every top-level run writes its own data file beside its
@@ -1133,21 +1134,21 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages that the checks use and calls ``make
--j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2`` with up to three mutant copies
-(``MUTANT_JOBS``) and never more copies than cores. Every Verilator build then
-compiles on one thread, except the top-level build, which leads the longest
-chain and takes two. The mutant run keeps its copies going inside its own make
-job.
+-j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2``. Every Verilator build then compiles on
+one thread, except the top-level build, which leads the longest chain and
+takes two. Every mutant is a make job of its own, so make alone decides how
+many jobs run at once.
 
 =============== =============================================================
 chain           contents
 =============== =============================================================
 top level       one build of ``tb_top`` with coverage, then every top-level,
                 stress, throughput, scrub and campaign run, slowest first
-units           the unit benches and their runs, then the mutants
-coverage        the unit benches rebuilt with coverage and their runs, then
-                the merge of their data and the top-level runs' data
-formal          the nine SymbiYosys tasks, one job each
+units           the unit benches, built with coverage, and their runs, then
+                the mutants of each unit once its own test has passed
+coverage        the merge of the unit runs' and the top-level runs' data
+formal          the nine SymbiYosys tasks, one job each, ``rng-evt`` and
+                ``rng-ring_cover`` first
 lint, elab      Verilator, slang and Yosys on both builds
 =============== =============================================================
 
@@ -1164,10 +1165,13 @@ into one file per job, so the jobs of the build share many short compiles.
 The unit benches are compiled at ``-Os`` as well, since their runs take
 seconds and ``-O0`` does not shorten their builds.
 
-Each mutant rebuilds its unit bench in a copy of the tree, and the bench
-differs from the unit test's build in one source line. When ``ccache`` is
-installed, ``mk/tools.mk`` sets ``OBJCACHE`` so that Verilator's makefiles
-compile through it, and ``dv/mutants/run.sh`` gives every copy the cache of
-the tree that runs it. The mutants wait for the unit tests, so the cache
-holds every unchanged file and a mutant recompiles only the generated files
-that contain its line.
+Each mutant rebuilds its unit bench without coverage in a copy of the tree.
+Verilator writes a unit bench's generated classes into one file per build
+job, and the mutant's line changes that file, so it is compiled again. When
+``ccache`` is installed, ``mk/tools.mk`` sets ``OBJCACHE`` so that Verilator's
+makefiles compile through it, and ``dv/mutants/run.sh`` gives every copy the
+cache of the tree that runs it. The cache then serves the Verilator runtime
+files, which are the same in every build with the same options. A test target
+with a full and a reduced build compiles the reduced build only after the
+full build's runs have passed, so a mutant that a full build run catches ends
+after one compile.

@@ -45,12 +45,13 @@ model's, no combinational loop, undriven or multiply driven net), `coverage`
 (line and branch coverage of `rtl/` and the test plan's cover points),
 `formal` (SymbiYosys proofs of the manager and the ring unit at small sizes)
 and `mutants` (deliberate one-line faults, each run against its unit's test on
-a copy of the tree). The top-level testbench is built once with coverage
-instrumentation and serves both `test` and `coverage`, and the mutant builds
-share a compiler cache (`ccache`). `.ci/run` installs what the checks need and
-calls `make -j$(nproc) ci` with one Verilator job per build, two for the
-top-level build and up to three mutant copies at a time, never more than the
-machine has cores. Every top-level run of `make test` also serves coverage.
+a copy of the tree). Every testbench, unit and top level, is built once with
+coverage instrumentation, and each run of `make test` also writes the data
+that `coverage` merges. `.ci/run` installs what the checks need and calls
+`make -j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2`, so every Verilator build takes one
+thread except the top-level build, which takes two. Each mutant is a make job
+of its own, built without coverage, and starts once its unit's test has
+passed.
 Top-level runs that fail on the current RTL are listed in
 `KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in `CAMPAIGN_KNOWN_FAIL` of
 `mk/top_integrity.mk`), and cover points that no test reaches yet in
