@@ -937,7 +937,8 @@ Mutants
 of control logic and 16 on datapath lines, drawn with ``shuf`` by
 ``dv/mutants/draw.sh``, each with the test that must catch it. M17 and M32
 were drawn on two lines that later became one, so they apply the same fault
-and the table holds 30 distinct faults. ``make mutants`` applies each fault
+and the table holds 30 distinct faults. A row that repeats an earlier row's
+fault is not built again and takes that row's verdict. ``make mutants`` applies each fault
 to a copy of the tree and runs that test. A fault counts as caught when the
 test fails by an assertion, a mismatch or its cycle watchdog. A fault that
 does not build, or that runs out of wall-clock time, is not caught. Faults of

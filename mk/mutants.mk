@@ -14,6 +14,12 @@ mutants: $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id).tsv)
 $(foreach row,$(MUTANT_ROWS),$(eval \
 	$(MUTANT_DIR)/$(word 1,$(subst :, ,$(row))).tsv: | $(word 2,$(subst :, ,$(row)))))
 
+# A row that repeats an earlier row's fault takes that row's verdict.
+MUTANT_TWINS := $(shell awk -F'\t' '$$1 ~ /^M/ { key = $$3 FS $$6 FS $$7; \
+	if (key in first) print $$1 ":" first[key]; else first[key] = $$1 }' dv/mutants/mutants.tsv)
+$(foreach pair,$(MUTANT_TWINS),$(eval \
+	$(MUTANT_DIR)/$(word 1,$(subst :, ,$(pair))).tsv: $(MUTANT_DIR)/$(word 2,$(subst :, ,$(pair))).tsv))
+
 $(MUTANT_DIR)/%.tsv: $(MUTANT_SRC)
 	mkdir -p $(MUTANT_DIR)
 	dv/mutants/run.sh --one $* > $@.run

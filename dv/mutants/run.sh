@@ -32,6 +32,12 @@ locate() {
   }
 }
 
+# an earlier row with the same fault on the same file
+twin_of() {
+  ID="$1" FILE="$2" OLD="$3" NEW="$4" awk -F'\t' '$1 ~ /^M/ && $1 < ENVIRON["ID"] &&
+    $3 == ENVIRON["FILE"] && $6 == ENVIRON["OLD"] && $7 == ENVIRON["NEW"] { print $1; exit }' "$table"
+}
+
 run_one() {
   local id=$1 class file line test old new copy at rc verdict
   IFS=$'\t' read -r id class file line test old new < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
@@ -42,6 +48,12 @@ run_one() {
   at=$(locate "$file" "$line" "$old")
   if [ -z "$at" ]; then
     printf '%s\t%s\tline gone\n' "$id" "$test"
+    return
+  fi
+  twin=$(twin_of "$id" "$file" "$old" "$new")
+  if [ -n "$twin" ] && [ -f "$out/$twin.tsv" ]; then
+    printf '%s\t%s\t%s\n' "$id" "$test" "$(cut -f 3 "$out/$twin.tsv")"
+    echo "$id: the same fault as $twin, whose verdict it takes" >"$out/$id.log"
     return
   fi
   copy="$out/$id"
