@@ -64,13 +64,17 @@ reduced build's synthesized netlist), `make gls-reset` (the netlist leaves
 reset from unknown state with known control outputs, in Icarus) and
 `make model` (the Murphi protocol models, Debian package `rumur`).
 
-A `.ci/run` on a clean clone of this tree, with an empty HOME, on this 8-core
-machine (`make -j8`) passed in 54 minutes (3,237 seconds), while two unit
-layouts ran beside it on two cores each. The top-level bench was built after
-7.5 minutes, the tests and coverage had passed after 27 minutes and formal
-after about 48, and the mutants, which wait for the unit tests and run three
-copies at a time, ended the run. The aim of half an hour was missed on this
-shared machine, and a run limited to 2 cores has not been timed.
+A `.ci/run` on a clean clone of this tree (21 December 2026), with an empty
+HOME and limited to two cores (`taskset -c 0,1 bash .ci/run`, so `make -j2`),
+passed in 78 minutes (4,666 seconds) and used 9,068 CPU seconds. Every make
+recipe was timed through a wrapper shell for the figures per phase. The
+top-level bench was built after 10 minutes, formal had passed after 62, and
+the mutants and top-level runs ended the run. The mutants took 3,178 CPU
+seconds, the unit bench builds 2,126, formal 1,404, the top-level runs 1,227
+and the top-level build 591. An 8-core run of this tree has not been timed.
+The previous tree, which built every unit bench twice and ran three mutant
+copies inside one make job, passed on 8 cores in 54 minutes with 13,945 CPU
+seconds while two layouts ran beside it.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, ccache, Python 3 with NumPy, and the OpenROAD flow with
