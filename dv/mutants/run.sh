@@ -8,7 +8,6 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 out=build/mutants
 limit=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-4}
 
 # every copy shares this tree's compiler cache
 if command -v ccache >/dev/null; then
@@ -33,6 +32,12 @@ locate() {
   }
 }
 
+# an earlier row with the same fault on the same file
+twin_of() {
+  ID="$1" FILE="$2" OLD="$3" NEW="$4" awk -F'\t' '$1 ~ /^M/ && $1 < ENVIRON["ID"] &&
+    $3 == ENVIRON["FILE"] && $6 == ENVIRON["OLD"] && $7 == ENVIRON["NEW"] { print $1; exit }' "$table"
+}
+
 run_one() {
   local id=$1 class file line test old new copy at rc verdict
   IFS=$'\t' read -r id class file line test old new < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
@@ -45,13 +50,19 @@ run_one() {
     printf '%s\t%s\tline gone\n' "$id" "$test"
     return
   fi
+  twin=$(twin_of "$id" "$file" "$old" "$new")
+  if [ -n "$twin" ] && [ -f "$out/$twin.tsv" ]; then
+    printf '%s\t%s\t%s\n' "$id" "$test" "$(cut -f 3 "$out/$twin.tsv")"
+    echo "$id: the same fault as $twin, whose verdict it takes" >"$out/$id.log"
+    return
+  fi
   copy="$out/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv mk sw "$copy"/
   NEW="$new" awk -v n="$at" 'FNR == n { print ENVIRON["NEW"]; next } { print }' \
     "$file" >"$copy/$file"
-  timeout "$limit" make -C "$copy" "$test" MDK_BUILD_DIR=build >"$copy.log" 2>&1
+  timeout "$limit" make -C "$copy" "$test" MDK_BUILD_DIR=build UNIT_COV_FLAGS= >"$copy.log" 2>&1
   rc=$?
   if grep -q 'TEST PASSED' "$copy.log" && [ $rc -eq 0 ]; then
     verdict=survived
@@ -66,16 +77,23 @@ run_one() {
   rm -rf "$copy"
 }
 
-if [ "${1:-}" = --one ]; then
-  run_one "$2"
-  exit 0
-fi
-
-mkdir -p "$out"
-awk -F'\t' '$1 ~ /^M/ { print $1 }' "$table" |
-  xargs -P "$jobs" -I{} "$0" --one {} | sort | tee "$out/results.tsv"
+case "${1:-}" in
+  --one)
+    run_one "$2"
+    exit 0
+    ;;
+  --check) ;;
+  *)
+    echo "usage: $0 --one ID | --check" >&2
+    exit 2
+    ;;
+esac
 
 # every enabled mutant must be killed, unless it is listed as a known survivor
+awk -F'\t' '$1 ~ /^M/ { print $1 }' "$table" | while read -r id; do
+  cat "$out/$id.tsv" 2>/dev/null || printf '%s\t-\tno result\n' "$id"
+done | sort >"$out/results.tsv"
+cat "$out/results.tsv"
 fail=0
 while IFS=$'\t' read -r id test verdict; do
   case "$verdict" in

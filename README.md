@@ -45,12 +45,13 @@ model's, no combinational loop, undriven or multiply driven net), `coverage`
 (line and branch coverage of `rtl/` and the test plan's cover points),
 `formal` (SymbiYosys proofs of the manager and the ring unit at small sizes)
 and `mutants` (deliberate one-line faults, each run against its unit's test on
-a copy of the tree). The top-level testbench is built once with coverage
-instrumentation and serves both `test` and `coverage`, and the mutant builds
-share a compiler cache (`ccache`). `.ci/run` installs what the checks need and
-calls `make -j$(nproc) ci` with one Verilator job per build, two for the
-top-level build and up to three mutant copies at a time, never more than the
-machine has cores. Every top-level run of `make test` also serves coverage.
+a copy of the tree). Every testbench, unit and top level, is built once with
+coverage instrumentation, and each run of `make test` also writes the data
+that `coverage` merges. `.ci/run` installs what the checks need and calls
+`make -j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2`, so every Verilator build takes one
+thread except the top-level build, which takes two. Each mutant is a make job
+of its own, built without coverage, and starts once its unit's test has
+passed.
 Top-level runs that fail on the current RTL are listed in
 `KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in `CAMPAIGN_KNOWN_FAIL` of
 `mk/top_integrity.mk`), and cover points that no test reaches yet in
@@ -72,13 +73,17 @@ platform in `$FLOW_HOME/platforms/asap7`, and writes its runs under `build/`.
 | `make gls-reset` | the reduced netlist leaves reset from unknown state with known control outputs, in Icarus | `FLOW_HOME` |
 | `make model` | the Murphi protocol models | Debian package `rumur` and a C compiler, about 8 minutes with 2 checker threads |
 
-A `.ci/run` on a clean clone of this tree, with an empty HOME, on this 8-core
-machine (`make -j8`) passed in 54 minutes (3,237 seconds), while two unit
-layouts ran beside it on two cores each. The top-level bench was built after
-7.5 minutes, the tests and coverage had passed after 27 minutes and formal
-after about 48, and the mutants, which wait for the unit tests and run three
-copies at a time, ended the run. The aim of half an hour was missed on this
-shared machine, and a run limited to 2 cores has not been timed.
+A `.ci/run` on a clean clone of this tree (21 December 2026), with an empty
+HOME and limited to two cores (`taskset -c 0,1 bash .ci/run`, so `make -j2`),
+passed in 78 minutes (4,666 seconds) and used 9,068 CPU seconds. Every make
+recipe was timed through a wrapper shell for the figures per phase. The
+top-level bench was built after 10 minutes, formal had passed after 62, and
+the mutants and top-level runs ended the run. The mutants took 3,178 CPU
+seconds, the unit bench builds 2,126, formal 1,404, the top-level runs 1,227
+and the top-level build 591. An 8-core run of this tree has not been timed.
+The previous tree, which built every unit bench twice and ran three mutant
+copies inside one make job, passed on 8 cores in 54 minutes with 13,945 CPU
+seconds while two layouts ran beside it.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, GNU make, ccache, Python 3 with NumPy, and the
