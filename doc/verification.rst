@@ -670,19 +670,19 @@ top-level testbench.
 =================== ========================================================
 run                 result
 =================== ========================================================
-campaign-1          272 of 274 flagged, 6 upsets not placed
+campaign-1          275 of 277 flagged, 3 upsets not placed
 campaign-2          280 of 280 flagged
-campaign-3          279 of 279 flagged, 1 not placed
-campaign-4          279 of 279 flagged, 1 not placed
-campaign-5          276 of 277 flagged, 3 not placed
-campaign-6          279 of 279 flagged, 1 not placed
+campaign-3          277 of 277 flagged, 3 upsets not placed
+campaign-4          279 of 279 flagged, 1 upset not placed
+campaign-5          276 of 277 flagged, 3 upsets not placed
+campaign-6          279 of 279 flagged, 1 upset not placed
 campaign-7          280 of 280 flagged
 campaign-8          280 of 280 flagged
-all eight           2,225 of 2,228 flagged (99.87 %), every run passes
+all eight           2,226 of 2,229 flagged (99.87 %), every run passes
 campaign_replay-3   27 of 27 flagged, passes
 =================== ========================================================
 
-No upset was lost to a rewrite, and between 1 and 5 reports per run were
+No upset was lost to a rewrite, and between 0 and 3 reports per run were
 lost to log overflow. Every run compared all 3,000 records, passed its ring,
 prefetch, key queue and interrupt checks, and found no changed record
 without a flag. All 66 ring store upsets were logged and
@@ -694,20 +694,20 @@ target          placed  flagged
 =============== ======= =========
 barcode         433     433
 pair            265     265
-context         268     268
-counter         316     316
-store           122     122
+context         270     270
+counter         314     314
+store           123     123
 wbuf            106     103
-prefetch        80      80
-tracker         91      91
+prefetch        79      79
+tracker         93      93
 ringstore       66      66
-keyqueue        77      77
-writequeue      63      63
+keyqueue        76      76
+writequeue      62      62
 respflags       80      80
 parityflags     66      66
 ringqueue       63      63
 spacesaving     63      63
-prefetchmarks   69      69
+prefetchmarks   70      70
 =============== ======= =========
 
 Earlier runs of the same folders on this tree differed in the bench only.

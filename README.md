@@ -146,8 +146,9 @@ folder generation included.
   pairs, read through the table window.
 - Completion and event rings with phase bits and coalesced interrupts.
 - Parity on every RAM and register file, with quarantine before commit and
-  logging after it, restoring check bytes in the tracker entries, three
-  copies of the fields that set W lengths in the manager's queues, and a
+  logging after it, restoring check bytes in the tracker entries and the ring
+  entry store rows, the fields that set W lengths and match ring write
+  responses held in flops beside the manager's queues, and a
   patrol scrub that checks every barcode, pair, context, counter, prefetch and
   tracker entry in spare RAM cycles.
 - A write error response stops delivery at a record boundary until the
@@ -164,10 +165,10 @@ folder generation included.
 | ingress acceptance, 1,024-byte records | 97% | 100.00% (W busy 97.69%) | `make test-throughput` |
 | ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.72% (W busy 96.99%) | `make test-throughput` |
 | ingress acceptance, 128-byte records all to the undetermined context, 4 KiB chunks | 95% | 97.94% (W busy 98.11%) | `space_collide-1` in `make test-top` |
-| single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,225 of 2,228 (99.87%) | `make test-campaign` |
+| single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,226 of 2,229 (99.87%) | `make test-campaign` |
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros | `make synth` |
-| standard cells outside macros, full build | 120,000 | 101,464 | `make synth` |
-| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +334.7 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
+| standard cells outside macros, full build | 120,000 | 102,642 | `make synth` |
+| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +406.1 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
 | line coverage of `rtl/`, unit and top-level tests | 90% | 743 of 743 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,041 of 1,045 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 77 of 80, the rest listed below | `make coverage` |
@@ -195,10 +196,10 @@ count. `make synth-units` fails while a unit is over its budget.
 | mdk_act | 15,629 | 2,793 | +48.6 ps | 16,000 |
 | mdk_ctx | 8,810 | 1,441 | +281.8 ps | 5,000 |
 | mdk_cnt | 26,503 | 5,995 | +396.9 ps | 18,000 |
-| mdk_axw | 7,454 | 1,711 | +175.2 ps | 7,500 |
-| mdk_rng | 5,168 | 533 | +130.3 ps | 4,500 |
+| mdk_axw | 7,853 | 1,899 | +211.8 ps | 7,500 |
+| mdk_rng | 5,726 | 533 | +87.2 ps | 4,500 |
 | mdk_csr | 10,991 | 2,661 | +57.3 ps | 12,000 |
-| sum | 112,076 | 19,363 | | 103,000 |
+| sum | 113,033 | 19,551 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far, each on its
@@ -222,17 +223,17 @@ test itself runs in seconds.
 
 | item | status |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_cnt (+8,503), mdk_ctx (+3,810), mdk_rng (+668), mdk_bcm (+155) and mdk_pair (+140) are over their own budgets (`make synth-units`). mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked; a variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
+| unit budgets | the flat count meets its limit, but mdk_cnt (+8,503), mdk_ctx (+3,810), mdk_rng (+1,226), mdk_axw (+353), mdk_bcm (+155) and mdk_pair (+140) are over their own budgets (`make synth-units`). mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked. A variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks, and to 5,726 when its entry store rows took a check byte. mdk_axw grew from 7,467 to 7,853 cells when the fields that set W lengths and match ring write responses moved from three register-file copies into flops, so no upset can change a W length or the response that answers a ring write. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
 | SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp and mdk_bcm. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_prs, mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. Each layout took about two hours on this shared machine, two at a time. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. Each unit of `make synth-units` shows the same at its own outputs, from -10.2 ps (mdk_cnt) to -16.1 ps (mdk_ctx). The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
-| campaign misses | 3 of 2,228 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
-| two upsets on one record's flag | a data byte changed by a write buffer upset is flagged only by the burst's data parity event when the chunk's completion comes after the failed burst. A second upset in that event's row of the ring entry store sends the event with its entry parity flag and changed fields, so no trusted flag names the chunk. An earlier draw of the campaign met this once; the folders of this tree do not. A check byte in the ring entry store rows, as the tracker entries have, would restore the event. |
+| campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
+| three upsets on one record's flag | a data byte changed by a write buffer upset is flagged only by the burst's data parity event when the chunk's completion comes after the failed burst. Two more upsets in different bytes of that event's row of the ring entry store, before the row is read, send the event with its entry parity flag and untrusted fields, so no trusted flag names the chunk. One failed byte is restored by the row's check byte. No run places two upsets in one ring store row. |
 | rewrite unit port margin | `make synth-unit-mdk_act` gives +48.6 ps, the worst path running from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), with the select passing a chain of six buffers in the synthesized netlist. |
-| write error event bit 16 | a burst with both a write error response and a data parity error posts its write error event with bit 16 clear, while the specification sets bit 16 for a data parity error. The response error alone already flags the chunk. |
-| manager queue copies | a write queue or ring write queue row in which all three copies of the kind and beat count fail, two of them in the same bit, still gives a wrong W length or response match, and a wrong kind can hang the host port. No run places such a row, and it takes three upsets in one row within its few cycles of life. |
+| meeting runs | no run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise their meetings without asserting that they happened. |
+| testbench drive rule | every bench drives block inputs with nonblocking assignments, because gated registers miss a blocking write at the clock edge, but no check enforces the rule (review row 33). |
 | scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
 | counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
 | mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
