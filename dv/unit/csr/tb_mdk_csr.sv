@@ -1342,6 +1342,129 @@ module tb_mdk_csr;
     checks += 2;
   endtask
 
+  // command word rules
+  int cmd_cycle[4];
+  always @(posedge clk) begin
+    if (csr_cmd_drain) cmd_cycle[0] <= cycle;
+    if (csr_cmd_flush) cmd_cycle[1] <= cycle;
+    if (csr_cmd_resume) cmd_cycle[2] <= cycle;
+    if (csr_cmd_ss_clear) cmd_cycle[3] <= cycle;
+  end
+
+  task automatic expect_idle_bit(bit idle);
+    bit [31:0] status;
+    bit [ 1:0] resp;
+    axil_read(16'h00c, status, resp);
+    if (status[1] != idle) $fatal(1, "STATUS %h, expected IDLE %0d", status, idle);
+    checks++;
+  endtask
+
+  // one write with flush and other command bits is refused whole while the
+  // block is not idle, and every bit of an accepted word pulses in one cycle
+  task automatic command_word(bit [3:0] word, bit [1:0] expected);
+    bit [1:0] resp;
+    int pulses_before[4];
+    int first;
+    for (int b = 0; b < 4; b++) pulses_before[b] = seen_cmd[b];
+    axil_write(16'h010, 32'(word), 4'hf, resp);
+    if (resp != expected)
+      $fatal(1, "CMD %h: resp %0d, expected %0d", word, resp, expected);
+    if (resp == OKAY) for (int b = 0; b < 4; b++) if (word[b]) m_cmd_pulses[b]++;
+    repeat (6) @(negedge clk);
+    first = -1;
+    for (int b = 0; b < 4; b++) begin
+      if (seen_cmd[b] - pulses_before[b] != ((resp == OKAY && word[b]) ? 1 : 0))
+        $fatal(1, "CMD %h: command %0d pulsed %0d times", word, b, seen_cmd[b] - pulses_before[b]);
+      if (resp == OKAY && word[b]) begin
+        if (first < 0) first = cmd_cycle[b];
+        else if (cmd_cycle[b] != first) $fatal(1, "CMD %h: command %0d in another cycle", word, b);
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic test_command_word();
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h008, 32'h1);
+    expect_idle_bit(1'b0);
+    for (int word = 2; word < 16; word += 1) if (word[1]) command_word(4'(word), SLVERR);
+    expect_idle_bit(1'b0);
+    command_word(4'hd, OKAY);
+    wr(16'h008, 32'h0);
+    set_status(1'b1, 1'b0, 1'b1);
+    expect_idle_bit(1'b0);
+    command_word(4'hf, SLVERR);
+    command_word(4'h3, SLVERR);
+    expect_idle_bit(1'b0);
+    command_word(4'h5, OKAY);
+    set_status(1'b1, 1'b1, 1'b1);
+    expect_idle_bit(1'b1);
+    command_word(4'h3, OKAY);
+    command_word(4'hf, OKAY);
+    check_outputs();
+  endtask
+
+  // TBL_STATUS.BUSY is set when the write response is given. The read below
+  // is presented in the cycle of that response and must see it.
+  task automatic busy_at_response(bit hold);
+    bit tbl_start;
+    bit [1:0] resp;
+    int acks_before;
+    @(negedge clk);
+    if (model_write(16'h208, 32'h1, 4'hf, tbl_start) != OKAY || !tbl_start)
+      $fatal(1, "table read refused by the model");
+    m_tbl_busy = 1'b1;
+    tbl_expect = 1'b1;
+    tbl_hold = hold;
+    acks_before = tbl_requests;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= 16'h208;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= 32'h1;
+    s_axil_wstrb   <= 4'hf;
+    fork
+      begin
+        do @(negedge clk); while (!aw_fire);
+        s_axil_awvalid <= 1'b0;
+      end
+      begin
+        do @(negedge clk); while (!w_fire);
+        s_axil_wvalid <= 1'b0;
+      end
+    join
+    while (!s_axil_bvalid) @(negedge clk);
+    s_axil_bready  <= 1'b1;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= 16'h20c;
+    @(negedge clk);
+    if (!b_fire || !ar_fire) $fatal(1, "response and read address not taken in one cycle");
+    if (b_resp_q != OKAY) $fatal(1, "TBL_CMD read refused");
+    s_axil_bready  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= 1'b1;
+    do @(negedge clk); while (!r_fire);
+    s_axil_rready <= 1'b0;
+    writes_done++;
+    reads_done++;
+    if (!r_data_q[0] && (hold || tbl_requests == acks_before))
+      $fatal(1, "TBL_STATUS %h at the write response, before the command was done", r_data_q);
+    checks++;
+    tbl_hold = 1'b0;
+    tbl_cmd_wait();
+    rd(16'h20c);
+    for (int w = 0; w < MDK_TBL_WORDS; w++) rd(16'(16'h220 + 4 * w));
+  endtask
+
+  task automatic test_busy_at_response();
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h200, 32'h4);
+    wr(16'h204, 32'h5);
+    busy_at_response(1'b1);
+    resp_delay_max = 0;
+    for (int n = 0; n < 4; n++) busy_at_response(1'b0);
+    resp_delay_max = 12;
+  endtask
+
   initial begin
     #0.5 rst_n <= 1'b0;
     idle_port();
@@ -1386,6 +1509,8 @@ module tb_mdk_csr;
     test_error_log();
     test_reset_midtraffic();
     test_scrub_tick();
+    test_command_word();
+    test_busy_at_response();
 
     $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
              checks, writes_done, refusals, reads_done, tbl_requests);
