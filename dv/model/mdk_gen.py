@@ -21,7 +21,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "counter_upset", "bucket_upset", "flush", "ring_full", "write_error", "space_saving",
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
          "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
-         "sweep_meet", "idle_meet", "run_stop", "window_meet")
+         "sweep_meet", "idle_meet", "run_stop", "window_meet", "command_rules")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -928,17 +928,19 @@ def kind_bucket_upset(scenario):
 PREFETCH_ENTRIES = 258
 
 
-def kind_flush(scenario):
+def kind_flush(scenario, new_kib=64):
     rng = scenario.rng
     samples, by_sample = fault_samples(scenario, 6, cpl_log2=9)
+    new_kib = new_kib or scenario.config.chunk_kib
     for number in range(70):
         sample_record(scenario, by_sample, samples[int(rng.integers(len(samples)))])
     # every free entry is aligned for both chunk sizes
     scenario.pool_chunk_bytes = 64 * 1024
     scenario.pool_extra = PREFETCH_ENTRIES + 40
-    scenario.upsets.setdefault(scenario.record_count, []).append(("flush", PREFETCH_ENTRIES, 64))
+    scenario.upsets.setdefault(scenario.record_count, []).append(("flush", PREFETCH_ENTRIES,
+                                                                  new_kib))
     scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=scenario.record_count,
-                              flush_chunk_size=CHUNK_CODES[64])
+                              flush_chunk_size=CHUNK_CODES[new_kib])
     # two samples pass 4 KiB in their new chunks
     for number in range(70):
         sample_record(scenario, by_sample, samples[number % 2])
@@ -947,6 +949,13 @@ def kind_flush(scenario):
     scenario.extra_run["flush_free_cons"] = block.flush_free_cons
     if len(scenario.free_entries) <= block.flush_free_cons:
         raise ValueError("the free ring must hold more than the prefetch at the flush")
+
+
+def kind_command_rules(scenario):
+    # The flush keeps the chunk size, because RUN is set again while it runs
+    # and the block is then never quiescent for a new size.
+    kind_flush(scenario, new_kib=None)
+    scenario.extra_run["command_rules"] = 1
 
 
 def kind_ring_full(scenario):
@@ -1722,6 +1731,8 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_run_stop(scenario)
     elif kind == "window_meet":
         kind_window_meet(scenario)
+    elif kind == "command_rules":
+        kind_command_rules(scenario)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:
