@@ -25,6 +25,7 @@ TOP_RUNS += read_error:1 space_upset:1 parity_malformed:1 context_meet:1 context
 TOP_RUNS += space_collide:1 space_collide:2
 TOP_RUNS += sweep_meet:1 idle_meet:1 idle_meet:2 run_stop:1 run_stop:2 window_meet:1 \
 	window_meet:2
+TOP_RUNS += command_rules:1
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend

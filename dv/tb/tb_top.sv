@@ -207,6 +207,7 @@ module tb_top;
   `include "mdk_tb_protocol.svh"
   `include "mdk_tb_directed.svh"
   `include "mdk_tb_meet.svh"
+  `include "mdk_tb_command_rules.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -660,7 +661,8 @@ module tb_top;
         if (pause_beats >= 0) begin
           while (u_stream.beats_sent < pause_beats) @(posedge clk);
           settle(int'(run_value("pause_records", 0)));
-          if (run_text.exists("flush_chunk_size"))
+          if (run_text.exists("command_rules")) command_rules();
+          else if (run_text.exists("flush_chunk_size"))
             flush_and_resize(32'(run_value("flush_chunk_size", 0)));
           else if (run_text.exists("space_clear")) begin
             stop_space_watch();
@@ -718,6 +720,7 @@ module tb_top;
         report_throughput();
 
         if (run_text.exists("drain_first")) check_drains();
+        if (run_text.exists("command_rules")) check_command_rules();
         if (run_text.exists("tracker_fill")) check_tracker_fill();
         // words of a burst that got an error response hold no defined data
         foreach (expect_exempt[index]) u_host.expected.delete(expect_exempt[index]);
