@@ -356,6 +356,20 @@ on one bucket
 record and context scrub on one entry ``context_meet``        yes
 space-saving update and a window read ``space_saving``        no
 or clear
+drain command while a drain runs      ``drain_meet``,         yes
+                                      ``test-cnt``
+flush command while a flush runs      ``flush_meet``,         yes
+                                      ``test-ctx``
+command word with flush and other     ``command_rules``,      yes
+bits, drain and flush that meet,      ``test-csr``
+``RUN`` set in a flush
+table window busy at the write        ``test-csr``            yes
+response
+resume and a write error response     ``test-axw``            yes
+``IRQ_STATUS`` write and a new cause  ``test-rng``            yes
+register read and write at once       ``test-csr``            yes
+window write and the scrub on one     ``test-bcm``,           yes
+bucket                                ``test-pair``
 ===================================== ======================= ===============
 
 No run makes a scrub step meet a context or counter row with a record or
