@@ -1107,16 +1107,16 @@ Results
 
 The figures were taken by ``make coverage`` within ``.ci/run`` on this tree,
 from the data of every unit run and every top-level run of the test target
-(143 runs, the eight campaign runs and the manager bench's ``storm`` run
+(159 runs, the eight campaign runs and the manager bench's ``storm`` run
 included).
 
 =================== ======== ================================== =================
 figure              target   measured                           make target
 =================== ======== ================================== =================
-line coverage       90 %     743 of 743 points (100.0 %)        ``make coverage``
+line coverage       90 %     745 of 745 points (100.0 %)        ``make coverage``
 branch coverage     90 %     1,041 of 1,045 points (99.6 %)     ``make coverage``
 cover points hit    all      77 of 80, the rest listed below    ``make coverage``
-runs merged         all      143                                ``make coverage``
+runs merged         all      159                                ``make coverage``
 =================== ======== ================================== =================
 
 The report prints the branch points that no run reaches, file by file.

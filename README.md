@@ -74,16 +74,19 @@ platform in `$FLOW_HOME/platforms/asap7`, and writes its runs under `build/`.
 | `make model` | the Murphi protocol models | Debian package `rumur` and a C compiler, about 8 minutes with 2 checker threads |
 
 A `.ci/run` on a clean clone of this tree (21 December 2026), with an empty
-HOME and limited to two cores (`taskset -c 0,1 bash .ci/run`, so `make -j2`),
-passed in 78 minutes (4,666 seconds) and used 9,068 CPU seconds. Every make
-recipe was timed through a wrapper shell for the figures per phase. The
-top-level bench was built after 10 minutes, formal had passed after 62, and
-the mutants and top-level runs ended the run. The mutants took 3,178 CPU
-seconds, the unit bench builds 2,126, formal 1,404, the top-level runs 1,227
-and the top-level build 591. An 8-core run of this tree has not been timed.
-The previous tree, which built every unit bench twice and ran three mutant
-copies inside one make job, passed on 8 cores in 54 minutes with 13,945 CPU
-seconds while two layouts ran beside it.
+HOME, on this 8-core machine (`bash .ci/run`, so `make -j8`), passed in
+32 minutes (1,915 seconds) and used 9,124 CPU seconds, while two unit
+layouts ran beside it on four of the cores. It merged coverage from 159 runs.
+
+The same day's tree before the ring store check byte, the manager's match
+fields in flops and the newest meeting runs passed limited to two cores
+(`taskset -c 0,1 bash .ci/run`, so `make -j2`) in 78 minutes (4,666
+seconds), with 9,068 CPU seconds. Every make recipe of that run was timed
+through a wrapper shell. The top-level bench was built after 10 minutes,
+formal had passed after 62, and the mutants and top-level runs ended the
+run. The mutants took 3,178 CPU seconds, the unit bench builds 2,126, formal
+1,404, the top-level runs 1,227 and the top-level build 591. This tree has
+not been timed on two cores.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, GNU make, ccache, Python 3 with NumPy, and the
@@ -169,7 +172,7 @@ folder generation included.
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros | `make synth` |
 | standard cells outside macros, full build | 120,000 | 102,642 | `make synth` |
 | worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +406.1 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
-| line coverage of `rtl/`, unit and top-level tests | 90% | 743 of 743 points (100.0%) | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests | 90% | 745 of 745 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,041 of 1,045 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 77 of 80, the rest listed below | `make coverage` |
 | one top-level test (`match`, seed 1) on the reduced build's synthesized netlist | pass | pass: 500 records, 2,500 memory words, 12 completions, 3 events and 258 counter rows as the model expects | `make gls` |
