@@ -206,7 +206,9 @@ count. `make synth-units` fails while a unit is over its budget.
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far, each on its
-current RTL. mdk_rbuf and mdk_bcm ran with the hold repair margin of 20 ps.
+current RTL but for the comment and label pass of this tree, which left
+their logic unchanged. mdk_rbuf, mdk_bcm and mdk_prs ran with the hold repair
+margin of 20 ps.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
@@ -215,6 +217,7 @@ current RTL. mdk_rbuf and mdk_bcm ran with the hold repair margin of 20 ps.
 | mdk_adp | 9,935 | 11,105 of 11,105 | 0 | +291.9 ps | +25.1 ps | +672.7 ps | +9.5 ps | pass |
 | mdk_bcm | 5,852 | 6,777 of 6,777 | 0 | +94.8 ps | +37.8 ps | +300.2 ps | +3.4 ps | pass |
 | mdk_rbuf | 2,768 | 3,779 of 3,779 | 0 | +259.1 ps | +26.3 ps | +447.1 ps | +14.4 ps | pass |
+| mdk_prs | 14,252 | 14,920 of 14,920 | 0 | +506.4 ps | +24.4 ps | +655.4 ps | +16.8 ps | pass |
 
 `make gls` runs the top-level bench in Verilator on the flat netlist that the
 flow synthesizes from the reduced build, and `make gls-reset` runs the same
@@ -228,7 +231,7 @@ test itself runs in seconds.
 |---|---|
 | unit budgets | the flat count meets its limit, but mdk_cnt (+8,503), mdk_ctx (+3,810), mdk_rng (+1,226), mdk_axw (+353), mdk_bcm (+155) and mdk_pair (+140) are over their own budgets (`make synth-units`). mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked. A variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks, and to 5,726 when its entry store rows took a check byte. mdk_axw grew from 7,467 to 7,853 cells when the fields that set W lengths and match ring write responses moved from three register-file copies into flops, so no upset can change a W length or the response that answers a ring write. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
 | SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
-| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp and mdk_bcm. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_prs, mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. Each layout took about two hours on this shared machine, two at a time. |
+| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm and mdk_prs. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. The mdk_prs layout's detailed route took 2 hours 50 minutes and 6.1 GB on this shared machine, two layouts at a time beside the other builds. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. Each unit of `make synth-units` shows the same at its own outputs, from -10.2 ps (mdk_cnt) to -16.1 ps (mdk_ctx). The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
