@@ -78,15 +78,13 @@ HOME, on this 8-core machine (`bash .ci/run`, so `make -j8`), passed in
 32 minutes (1,915 seconds) and used 9,124 CPU seconds, while two unit
 layouts ran beside it on four of the cores. It merged coverage from 159 runs.
 
-The same day's tree before the ring store check byte, the manager's match
-fields in flops and the newest meeting runs passed limited to two cores
-(`taskset -c 0,1 bash .ci/run`, so `make -j2`) in 78 minutes (4,666
-seconds), with 9,068 CPU seconds. Every make recipe of that run was timed
-through a wrapper shell. The top-level bench was built after 10 minutes,
-formal had passed after 62, and the mutants and top-level runs ended the
-run. The mutants took 3,178 CPU seconds, the unit bench builds 2,126, formal
-1,404, the top-level runs 1,227 and the top-level build 591. This tree has
-not been timed on two cores.
+A second clean clone of this tree, limited to two cores
+(`taskset -c 0,1 bash .ci/run`, so `make -j2`), passed in 71 minutes
+(4,241 seconds) with 8,418 CPU seconds, while layouts ran on other cores. A run of the same day's earlier tree
+with every make recipe timed through a wrapper shell gave the split by phase
+(9,068 CPU seconds in all). The mutants took 3,178 CPU seconds, the unit
+bench builds 2,126, formal 1,404, the top-level runs 1,227 and the top-level
+build 591.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
 with Yices, Icarus Verilog 13, GNU make, ccache, Python 3 with NumPy, and the
@@ -208,7 +206,7 @@ Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far, each on its
 current RTL but for the comment and label pass of this tree, which left
 their logic unchanged. mdk_rbuf, mdk_bcm and mdk_prs ran with the hold repair
-margin of 20 ps.
+margin of 20 ps. mdk_rng ran on this tree's RTL as it stands.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
@@ -218,6 +216,7 @@ margin of 20 ps.
 | mdk_bcm | 5,852 | 6,777 of 6,777 | 0 | +94.8 ps | +37.8 ps | +300.2 ps | +3.4 ps | pass |
 | mdk_rbuf | 2,768 | 3,779 of 3,779 | 0 | +259.1 ps | +26.3 ps | +447.1 ps | +14.4 ps | pass |
 | mdk_prs | 14,252 | 14,920 of 14,920 | 0 | +506.4 ps | +24.4 ps | +655.4 ps | +16.8 ps | pass |
+| mdk_rng | 6,387 | 7,428 of 7,428 | 0 | +33.0 ps | +35.8 ps | +307.0 ps | +16.5 ps | pass |
 
 `make gls` runs the top-level bench in Verilator on the flat netlist that the
 flow synthesizes from the reduced build, and `make gls-reset` runs the same
@@ -231,7 +230,7 @@ test itself runs in seconds.
 |---|---|
 | unit budgets | the flat count meets its limit, but mdk_cnt (+8,503), mdk_ctx (+3,810), mdk_rng (+1,226), mdk_axw (+353), mdk_bcm (+155) and mdk_pair (+140) are over their own budgets (`make synth-units`). mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked. A variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks, and to 5,726 when its entry store rows took a check byte. mdk_axw grew from 7,467 to 7,853 cells when the fields that set W lengths and match ring write responses moved from three register-file copies into flops, so no upset can change a W length or the response that answers a ring write. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
 | SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
-| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm and mdk_prs. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_csr, mdk_act, mdk_ctx, mdk_cnt, mdk_axw and mdk_rng have not been through the flow on their current RTL. The mdk_prs layout's detailed route took 2 hours 50 minutes and 6.1 GB on this shared machine, two layouts at a time beside the other builds. |
+| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have not been through the flow on their current RTL. The mdk_prs layout's detailed route took 2 hours 50 minutes and 6.1 GB on this shared machine, and the whole mdk_rng layout 36 minutes and 3.0 GB, two layouts at a time beside the other builds. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. Each unit of `make synth-units` shows the same at its own outputs, from -10.2 ps (mdk_cnt) to -16.1 ps (mdk_ctx). The layouts check hold with the clock tree built. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
 | unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
@@ -240,6 +239,7 @@ test itself runs in seconds.
 | rewrite unit port margin | `make synth-unit-mdk_act` gives +48.6 ps, the worst path running from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), with the select passing a chain of six buffers in the synthesized netlist. |
 | meeting runs | no run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise their meetings without asserting that they happened. |
 | testbench drive rule | every bench drives block inputs with nonblocking assignments, because gated registers miss a blocking write at the clock edge, but no check enforces the rule (review row 33). |
+| CI time on 8 cores | `.ci/run` took 32 minutes on 8 cores with two layouts on four of them, over the half-hour aim. An 8-core run with nothing beside it has not been made on this tree. The longest chains are the mutants (3,178 CPU seconds) and the unit bench builds (2,126). |
 | scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
 | counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
 | mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
