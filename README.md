@@ -240,6 +240,7 @@ test itself runs in seconds.
 | meeting runs | no run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise their meetings without asserting that they happened. |
 | testbench drive rule | every bench drives block inputs with nonblocking assignments, because gated registers miss a blocking write at the clock edge, but no check enforces the rule (review row 33). |
 | CI time on 8 cores | `.ci/run` took 32 minutes on 8 cores with two layouts on four of them, over the half-hour aim. An 8-core run with nothing beside it has not been made on this tree. The longest chains are the mutants (3,178 CPU seconds) and the unit bench builds (2,126). |
+| counter quarantine report sequence | a record whose own counter row and the quarantine context's counter row both fail parity reports both rows, and if a space-saving report is logged between the two, the quarantine row's report carries that report's sequence number (0 after a window read) instead of the record's. Found by reading the counter unit, and no test places both upsets. A sequence register of its own for the quarantine report removes it. |
 | scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
 | counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
 | mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
