@@ -51,8 +51,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan
 # Utilization counts the macros, and a unit whose macros outweigh its logic
 # (mdk_rbuf, mdk_bcm) needs the room to set them in one row with their halos,
-# so every unit runs at 30 percent.
-export CORE_UTILIZATION = 30
+# so units run at 30 percent. The pins sit on the edge two tracks apart, and
+# mdk_csr's 2,704 pins would take 84 percent of the pin slots that 30 percent
+# gives its logic; that layout still had 424 routing violations after the third
+# iteration of its detailed route. At 10 percent the pins take about half.
+MDK_UTILIZATION_mdk_csr = 10
+export CORE_UTILIZATION = $(or $(MDK_UTILIZATION_$(DESIGN_NAME)),30)
 export PLACE_DENSITY = 0.60
 
 # hold repair margin, in ps
