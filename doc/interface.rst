@@ -572,7 +572,8 @@ otherwise.
 =========== =================== ====== ========================================
 offset      name                access description
 =========== =================== ====== ========================================
-0x000       ID                  RO     0x4D444B01
+0x000       ID                  RO     0x4D444B10, 31:8 ``MDK`` in ASCII, 7:4
+                                       major version 1, 3:0 minor version 0
 0x004       BUILD               RO     15:0 samples/16, 23:16 log2 barcode
                                        buckets, 31:24 log2 record-store rows
 0x008       CTRL                RW (S) 0 RUN

@@ -1,7 +1,10 @@
 // register byte addresses
 localparam integer MDK_CSR_ADDR_W = 16;
 localparam integer MDK_CSR_DATA_W = 32;
-localparam [31:0] MDK_ID_VALUE = 32'h4d444b01;
+localparam [23:0] MDK_ID_NAME = 24'h4d444b;
+localparam [3:0] MDK_ID_MAJOR = 4'd1;
+localparam [3:0] MDK_ID_MINOR = 4'd0;
+localparam [31:0] MDK_ID_VALUE = {MDK_ID_NAME, MDK_ID_MAJOR, MDK_ID_MINOR};
 
 // identification and control
 localparam [15:0] MDK_REG_ID = 16'h0000;

@@ -3,7 +3,10 @@
 
 #include <stdint.h>
 
-#define MDK_ID_VALUE 0x4d444b01u
+#define MDK_ID_VALUE 0x4d444b10u
+#define MDK_ID_NAME(id) (((id) >> 8) & 0xffffffu)
+#define MDK_ID_MAJOR(id) (((id) >> 4) & 0xfu)
+#define MDK_ID_MINOR(id) ((id) & 0xfu)
 
 /* identification and control */
 #define MDK_REG_ID 0x000u
