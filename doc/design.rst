@@ -156,7 +156,7 @@ Index halves and decisions
 At a fixed latency after each good eop, ``mdk_prs`` presents
 ``prs_idx_*`` once. ``prs_idx_half`` holds four 12-bit keys in the order of
 ``MDK_TBL_BC1A`` to ``MDK_TBL_BC2B``, each the half's bases at 2 bits,
-first base in the low bits, zero above the half's length. ``prs_idx_half_nc``
+first base in the low bits, zero above the half's length. ``prs_idx_no_call``
 marks no-call bases the same way (bit ``j`` of the half's 6-bit field is base
 ``j``). A half of an absent index read is zero. Index read ``r`` of length
 ``L`` has half A of ``ceil(L/2)`` bases and half B of the rest.

@@ -14,7 +14,7 @@ module mdk_bcm (
     bcm_tbl_perr,
     prs_idx_valid,
     prs_idx_half,
-    prs_idx_half_nc,
+    prs_idx_no_call,
     prs_idx_seq,
     prs_idx_perr,
     bcm_res_valid,
@@ -72,7 +72,7 @@ module mdk_bcm (
   // index halves
   input wire prs_idx_valid;
   input wire [HALVES_W-1:0] prs_idx_half;
-  input wire [HALVES_NC_W-1:0] prs_idx_half_nc;
+  input wire [HALVES_NC_W-1:0] prs_idx_no_call;
   input wire [MDK_SEQ_W-1:0] prs_idx_seq;
   input wire prs_idx_perr;
 
@@ -230,7 +230,7 @@ module mdk_bcm (
   generate
     for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_lookup
       assign bcm_lookup_in[tbl] = bcm_present[tbl/2] &&
-          (prs_idx_half_nc[tbl*MDK_HALF_MAX+:MDK_HALF_MAX] == {MDK_HALF_MAX{1'b0}});
+          (prs_idx_no_call[tbl*MDK_HALF_MAX+:MDK_HALF_MAX] == {MDK_HALF_MAX{1'b0}});
     end
   endgenerate
 
@@ -263,7 +263,7 @@ module mdk_bcm (
       .rst_n(rst_n),
       .reg_en(prs_idx_valid),
       .reg_d({
-        prs_idx_half, prs_idx_half_nc, bcm_lookup_in, bcm_present, prs_idx_seq, prs_idx_perr
+        prs_idx_half, prs_idx_no_call, bcm_lookup_in, bcm_present, prs_idx_seq, prs_idx_perr
       }),
       .reg_q({bcm_half_s1, bcm_nc_s1, bcm_lookup_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1})
   );

@@ -13,7 +13,7 @@ module mdk_prs (
     ing_rec_seq,
     prs_idx_valid,
     prs_idx_half,
-    prs_idx_half_nc,
+    prs_idx_no_call,
     prs_idx_seq,
     prs_idx_perr,
     prs_adp_valid,
@@ -85,7 +85,7 @@ module mdk_prs (
   // index halves
   output wire prs_idx_valid;
   output wire [HALVES_W-1:0] prs_idx_half;
-  output wire [HALVES_NC_W-1:0] prs_idx_half_nc;
+  output wire [HALVES_NC_W-1:0] prs_idx_no_call;
   output wire [MDK_SEQ_W-1:0] prs_idx_seq;
   output wire prs_idx_perr;
 
@@ -185,7 +185,7 @@ module mdk_prs (
       .ing_rec_seq       (ing_rec_seq),
       .prs_idx_valid     (prs_idx_valid),
       .prs_idx_half      (prs_idx_half),
-      .prs_idx_half_nc   (prs_idx_half_nc),
+      .prs_idx_no_call   (prs_idx_no_call),
       .prs_idx_seq       (prs_idx_seq),
       .prs_idx_perr      (prs_idx_perr),
       .prs_adp_valid     (prs_adp_valid),

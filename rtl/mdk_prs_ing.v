@@ -18,7 +18,7 @@ module mdk_prs_ing (
     ing_rec_seq,
     prs_idx_valid,
     prs_idx_half,
-    prs_idx_half_nc,
+    prs_idx_no_call,
     prs_idx_seq,
     prs_idx_perr,
     prs_adp_valid,
@@ -79,7 +79,7 @@ module mdk_prs_ing (
   // index halves
   output reg prs_idx_valid;
   output reg [HALVES_W-1:0] prs_idx_half;
-  output reg [HALVES_NC_W-1:0] prs_idx_half_nc;
+  output reg [HALVES_NC_W-1:0] prs_idx_no_call;
   output reg [MDK_SEQ_W-1:0] prs_idx_seq;
   output reg prs_idx_perr;
 
@@ -262,7 +262,7 @@ module mdk_prs_ing (
 
   always @(posedge clk) begin
     prs_idx_half    <= prs_half_calc;
-    prs_idx_half_nc <= prs_half_nc_calc;
+    prs_idx_no_call <= prs_half_nc_calc;
     prs_idx_seq     <= prs_seq_i1;
     prs_idx_perr    <= prs_perr_acc;
   end

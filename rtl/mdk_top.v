@@ -174,7 +174,7 @@ module mdk_top (
   // index halves
   wire                                   prs_idx_valid;
   wire [                   HALVES_W-1:0] prs_idx_half;
-  wire [                HALVES_NC_W-1:0] prs_idx_half_nc;
+  wire [                HALVES_NC_W-1:0] prs_idx_no_call;
   wire [                  MDK_SEQ_W-1:0] prs_idx_seq;
   wire                                   prs_idx_perr;
 
@@ -461,7 +461,7 @@ module mdk_top (
       .ing_rec_seq    (ing_rec_seq),
       .prs_idx_valid  (prs_idx_valid),
       .prs_idx_half   (prs_idx_half),
-      .prs_idx_half_nc(prs_idx_half_nc),
+      .prs_idx_no_call(prs_idx_no_call),
       .prs_idx_seq    (prs_idx_seq),
       .prs_idx_perr   (prs_idx_perr),
       .prs_adp_valid  (prs_adp_valid),
@@ -539,7 +539,7 @@ module mdk_top (
       .bcm_tbl_perr   (bcm_tbl_perr),
       .prs_idx_valid  (prs_idx_valid),
       .prs_idx_half   (prs_idx_half),
-      .prs_idx_half_nc(prs_idx_half_nc),
+      .prs_idx_no_call(prs_idx_no_call),
       .prs_idx_seq    (prs_idx_seq),
       .prs_idx_perr   (prs_idx_perr),
       .bcm_res_valid  (bcm_res_valid),

@@ -2,7 +2,7 @@ module mdk_bcm_cover (
     clk,
     rst_n,
     prs_idx_valid,
-    prs_idx_half_nc,
+    prs_idx_no_call,
     prs_idx_seq,
     bcm_res_valid,
     bcm_res_match,
@@ -23,7 +23,7 @@ module mdk_bcm_cover (
   input wire clk;
   input wire rst_n;
   input wire prs_idx_valid;
-  input wire [MDK_BC_TABLES*MDK_HALF_MAX-1:0] prs_idx_half_nc;
+  input wire [MDK_BC_TABLES*MDK_HALF_MAX-1:0] prs_idx_no_call;
   input wire [MDK_SEQ_W-1:0] prs_idx_seq;
   input wire bcm_res_valid;
   input wire [INDEX_READS*MDK_MATCH_W-1:0] bcm_res_match;
@@ -37,7 +37,7 @@ module mdk_bcm_cover (
     if (prs_idx_valid) begin
       for (int read = 0; read < INDEX_READS; read++)
         nocalls_of[prs_idx_seq[SLOTS_W-1:0]][read] <=
-            COUNT_W'($countones(prs_idx_half_nc[read*READ_NC_W+:READ_NC_W]));
+            COUNT_W'($countones(prs_idx_no_call[read*READ_NC_W+:READ_NC_W]));
     end
   end
 

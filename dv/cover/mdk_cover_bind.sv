@@ -79,7 +79,7 @@ bind mdk_bcm mdk_bcm_cover u_mdk_bcm_cover (
     .clk(clk),
     .rst_n(rst_n),
     .prs_idx_valid(prs_idx_valid),
-    .prs_idx_half_nc(prs_idx_half_nc),
+    .prs_idx_no_call(prs_idx_no_call),
     .prs_idx_seq(prs_idx_seq),
     .bcm_res_valid(bcm_res_valid),
     .bcm_res_match(bcm_res_match),

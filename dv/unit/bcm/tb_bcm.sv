@@ -51,7 +51,7 @@ module tb_bcm;
   wire                       bcm_tbl_perr;
   reg                        prs_idx_valid;
   reg  [       HALVES_W-1:0] prs_idx_half;
-  reg  [    HALVES_NC_W-1:0] prs_idx_half_nc;
+  reg  [    HALVES_NC_W-1:0] prs_idx_no_call;
   reg  [      MDK_SEQ_W-1:0] prs_idx_seq;
   reg                        prs_idx_perr;
   wire                       bcm_res_valid;
@@ -85,7 +85,7 @@ module tb_bcm;
       .bcm_tbl_perr   (bcm_tbl_perr),
       .prs_idx_valid  (prs_idx_valid),
       .prs_idx_half   (prs_idx_half),
-      .prs_idx_half_nc(prs_idx_half_nc),
+      .prs_idx_no_call(prs_idx_no_call),
       .prs_idx_seq    (prs_idx_seq),
       .prs_idx_perr   (prs_idx_perr),
       .bcm_res_valid  (bcm_res_valid),
@@ -147,7 +147,7 @@ module tb_bcm;
   task automatic idle_inputs();
     prs_idx_valid   <= 1'b0;
     prs_idx_half    <= '0;
-    prs_idx_half_nc <= '0;
+    prs_idx_no_call <= '0;
     prs_idx_seq     <= '0;
     prs_idx_perr    <= 1'b0;
     csr_tbl_req     <= 1'b0;
@@ -187,7 +187,7 @@ module tb_bcm;
     while (cycle - last_issue < 4 + gap) @(negedge clk);
     prs_idx_valid   <= 1'b1;
     prs_idx_half    <= item.half;
-    prs_idx_half_nc <= nc;
+    prs_idx_no_call <= nc;
     prs_idx_seq     <= item.seq;
     prs_idx_perr    <= idx_perr;
     item.issued = cycle;
@@ -205,7 +205,7 @@ module tb_bcm;
     @(negedge clk);
     prs_idx_valid   <= 1'b0;
     prs_idx_half    <= {HALVES_W{1'bx}};
-    prs_idx_half_nc <= {HALVES_NC_W{1'bx}};
+    prs_idx_no_call <= {HALVES_NC_W{1'bx}};
     prs_idx_perr    <= 1'bx;
     if (frame_pending) begin
       logic [TBL_DATA_W-1:0] rdata;

@@ -40,7 +40,7 @@ module tb_prs;
   logic [ 15:0] ing_rec_seq = '0;
   logic         prs_idx_valid;
   logic [ 47:0] prs_idx_half;
-  logic [ 23:0] prs_idx_half_nc;
+  logic [ 23:0] prs_idx_no_call;
   logic [ 15:0] prs_idx_seq;
   logic         prs_idx_perr;
   logic         prs_adp_valid;
@@ -88,7 +88,7 @@ module tb_prs;
       .ing_rec_seq    (ing_rec_seq),
       .prs_idx_valid  (prs_idx_valid),
       .prs_idx_half   (prs_idx_half),
-      .prs_idx_half_nc(prs_idx_half_nc),
+      .prs_idx_no_call(prs_idx_no_call),
       .prs_idx_seq    (prs_idx_seq),
       .prs_idx_perr   (prs_idx_perr),
       .prs_adp_valid  (prs_adp_valid),
@@ -641,8 +641,8 @@ module tb_prs;
         check(prs_idx_valid, "index halves missing");
         check(prs_idx_half == exp_idx[0].half, $sformatf(
               "halves %h, expected %h", prs_idx_half, exp_idx[0].half));
-        check(prs_idx_half_nc == exp_idx[0].nc, $sformatf(
-              "no-call mask %h, expected %h", prs_idx_half_nc, exp_idx[0].nc));
+        check(prs_idx_no_call == exp_idx[0].nc, $sformatf(
+              "no-call mask %h, expected %h", prs_idx_no_call, exp_idx[0].nc));
         check(prs_idx_seq == exp_idx[0].seq, "index sequence");
         check(prs_idx_perr == exp_idx[0].perr, "index parity flag");
         void'(exp_idx.pop_front());
