@@ -4,18 +4,18 @@ module mdk_prs_cfg (
     csr_rs_count,
     csr_rs_type,
     csr_rs_len,
-    prs_cfg_seg_start,
-    prs_cfg_seg_tag,
-    prs_cfg_tpl_off,
-    prs_cfg_idx_rot,
-    prs_cfg_idx_rot_n,
+    prs_cfg_segment_start,
+    prs_cfg_segment_tag,
+    prs_cfg_template_offset,
+    prs_cfg_idx_rotation,
+    prs_cfg_idx_rotation_n,
     prs_cfg_idx_beat,
     prs_cfg_idx_wrap,
     prs_cfg_idx_used,
     prs_cfg_idx_half_a,
     prs_cfg_idx_half_b,
-    prs_cfg_umi_rot,
-    prs_cfg_umi_rot_n,
+    prs_cfg_umi_rotation,
+    prs_cfg_umi_rotation_n,
     prs_cfg_umi_beat,
     prs_cfg_umi_src,
     prs_cfg_umi_wrap
@@ -31,7 +31,7 @@ module mdk_prs_cfg (
   localparam integer READS = 2;
   localparam integer LANE_SEL_W = 5;
   localparam integer BEAT_SEL_W = START_W - LANE_SEL_W + 1;
-  localparam integer OFF_W = START_W;
+  localparam integer OFFSET_W = START_W;
   localparam integer RANK_W = MDK_SEG_IDX_W + 1;
   localparam integer HALF_LEN_W = 3;
   localparam integer UMI_LEN_W = 4;
@@ -39,7 +39,7 @@ module mdk_prs_cfg (
   localparam [START_W-1:0] INDEX_CLAMP = MDK_INDEX_MAX[START_W-1:0];
   localparam [START_W-1:0] UMI_CLAMP = MDK_UMI_MAX[START_W-1:0];
   localparam [RANK_W-1:0] ONE_RANK = {{(RANK_W - 1) {1'b0}}, 1'b1};
-  localparam integer LAST_SEG = MDK_SEGS - 1;
+  localparam integer LAST_SEGMENT = MDK_SEGS - 1;
 
   input wire clk;
   input wire rst_n;
@@ -49,15 +49,15 @@ module mdk_prs_cfg (
   input wire [RS_LEN_W-1:0] csr_rs_len;
 
   // segment bounds and lane tags
-  output wire [BOUNDS*START_W-1:0] prs_cfg_seg_start;
-  output wire [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
+  output wire [BOUNDS*START_W-1:0] prs_cfg_segment_start;
+  output wire [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_segment_tag;
 
   // template reads: start in the body plus one beat
-  output reg [READS*OFF_W-1:0] prs_cfg_tpl_off;
+  output reg [READS*OFFSET_W-1:0] prs_cfg_template_offset;
 
   // index reads
-  output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
-  output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot_n;
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rotation;
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_idx_rotation_n;
   output reg [READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
   output reg [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
   output reg [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
@@ -65,20 +65,19 @@ module mdk_prs_cfg (
   output reg [READS*HALF_LEN_W-1:0] prs_cfg_idx_half_b;
 
   // UMI bytes
-  output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot;
-  output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot_n;
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rotation;
+  output reg [READS*LANE_SEL_W-1:0] prs_cfg_umi_rotation_n;
   output reg [READS*BEAT_SEL_W-1:0] prs_cfg_umi_beat;
   output reg [READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
   output reg [MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
 
-  // the walker visits one segment per clock and keeps its start, tag and
-  // read fields, so a new read structure settles within two walks. the
-  // structure only changes while the block is idle, and the stream port
-  // waits longer than that after the run bit is set. for the same reason
-  // only the walker itself is reset
-  reg  [ MDK_SEG_IDX_W-1:0] prs_walk_seg;
+  // the walker visits one segment per clock, so a new read structure settles
+  // within two walks. only the walker is reset, because the structure changes
+  // only while the block is idle and the stream port waits longer than two
+  // walks after the run bit is set
+  reg  [ MDK_SEG_IDX_W-1:0] prs_walk_segment;
   reg  [       START_W-1:0] prs_walk_start;
-  reg  [        RANK_W-1:0] prs_walk_tpl;
+  reg  [        RANK_W-1:0] prs_walk_template;
   reg  [        RANK_W-1:0] prs_walk_idx;
   reg  [        RANK_W-1:0] prs_walk_umi;
   wire                      prs_walk_used;
@@ -87,20 +86,20 @@ module mdk_prs_cfg (
   wire [       START_W-1:0] prs_walk_len;
   wire [       START_W-1:0] prs_walk_end;
   reg  [     MDK_TAG_W-1:0] prs_walk_tag;
-  wire                      prs_walk_is_tpl;
+  wire                      prs_walk_is_template;
   wire                      prs_walk_is_idx;
   wire                      prs_walk_is_umi;
-  wire [        RANK_W-1:0] prs_walk_tpl_next;
+  wire [        RANK_W-1:0] prs_walk_template_next;
   wire [        RANK_W-1:0] prs_walk_idx_next;
   wire [        RANK_W-1:0] prs_walk_umi_next;
   wire [      MDK_SEGS-1:0] prs_walk_at;
-  wire [         READS-1:0] prs_tpl_take;
-  wire [         READS-1:0] prs_tpl_load;
+  wire [         READS-1:0] prs_template_take;
+  wire [         READS-1:0] prs_template_load;
   wire [         READS-1:0] prs_idx_take;
   wire [         READS-1:0] prs_idx_load;
   wire [         READS-1:0] prs_umi_take;
   wire [         READS-1:0] prs_umi_load;
-  wire [ READS*START_W-1:0] prs_tpl_start_c2;
+  wire [ READS*START_W-1:0] prs_template_start_c2;
   wire [ READS*START_W-1:0] prs_idx_start_c2;
   wire [ READS*START_W-1:0] prs_idx_len_c2;
   wire [ READS*START_W-1:0] prs_umi_start_c2;
@@ -109,16 +108,16 @@ module mdk_prs_cfg (
   genvar read_slot;
 
   // segment in hand
-  assign prs_walk_used = {1'b0, prs_walk_seg} < csr_rs_count;
-  assign prs_walk_last = prs_walk_seg == LAST_SEG[MDK_SEG_IDX_W-1:0];
-  assign prs_walk_type = csr_rs_type[MDK_SEG_TYPE_W*prs_walk_seg+:MDK_SEG_TYPE_W];
+  assign prs_walk_used = {1'b0, prs_walk_segment} < csr_rs_count;
+  assign prs_walk_last = prs_walk_segment == LAST_SEGMENT[MDK_SEG_IDX_W-1:0];
+  assign prs_walk_type = csr_rs_type[MDK_SEG_TYPE_W*prs_walk_segment+:MDK_SEG_TYPE_W];
   assign prs_walk_len = prs_walk_used ?
-      {1'b0, csr_rs_len[MDK_SEG_LEN_W*prs_walk_seg+:MDK_SEG_LEN_W]} : {START_W{1'b0}};
+      {1'b0, csr_rs_len[MDK_SEG_LEN_W*prs_walk_segment+:MDK_SEG_LEN_W]} : {START_W{1'b0}};
   assign prs_walk_end = prs_walk_start + prs_walk_len;
-  assign prs_walk_is_tpl = prs_walk_used && (prs_walk_type == MDK_SEG_TEMPLATE);
+  assign prs_walk_is_template = prs_walk_used && (prs_walk_type == MDK_SEG_TEMPLATE);
   assign prs_walk_is_idx = prs_walk_used && (prs_walk_type == MDK_SEG_INDEX);
   assign prs_walk_is_umi = prs_walk_used && (prs_walk_type == MDK_SEG_UMI);
-  assign prs_walk_tpl_next = prs_walk_tpl + {{(RANK_W - 1) {1'b0}}, prs_walk_is_tpl};
+  assign prs_walk_template_next = prs_walk_template + {{(RANK_W - 1) {1'b0}}, prs_walk_is_template};
   assign prs_walk_idx_next = prs_walk_idx + {{(RANK_W - 1) {1'b0}}, prs_walk_is_idx};
   assign prs_walk_umi_next = prs_walk_umi + {{(RANK_W - 1) {1'b0}}, prs_walk_is_umi};
 
@@ -126,8 +125,8 @@ module mdk_prs_cfg (
   always @(*) begin
     case (prs_walk_type)
       MDK_SEG_TEMPLATE: begin
-        if (prs_walk_tpl == {RANK_W{1'b0}}) prs_walk_tag = MDK_TAG_TEMPLATE0;
-        else if (prs_walk_tpl == ONE_RANK) prs_walk_tag = MDK_TAG_TEMPLATE1;
+        if (prs_walk_template == {RANK_W{1'b0}}) prs_walk_tag = MDK_TAG_TEMPLATE0;
+        else if (prs_walk_template == ONE_RANK) prs_walk_tag = MDK_TAG_TEMPLATE1;
         else prs_walk_tag = MDK_TAG_SKIP;
       end
       MDK_SEG_INDEX: prs_walk_tag = MDK_TAG_INDEX;
@@ -139,45 +138,45 @@ module mdk_prs_cfg (
   // walk position and ranks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prs_walk_seg   <= {MDK_SEG_IDX_W{1'b0}};
+      prs_walk_segment <= {MDK_SEG_IDX_W{1'b0}};
       prs_walk_start <= {START_W{1'b0}};
-      prs_walk_tpl   <= {RANK_W{1'b0}};
-      prs_walk_idx   <= {RANK_W{1'b0}};
-      prs_walk_umi   <= {RANK_W{1'b0}};
+      prs_walk_template <= {RANK_W{1'b0}};
+      prs_walk_idx <= {RANK_W{1'b0}};
+      prs_walk_umi <= {RANK_W{1'b0}};
     end else begin
-      prs_walk_seg <= prs_walk_seg + 1'b1;
+      prs_walk_segment <= prs_walk_segment + 1'b1;
       if (prs_walk_last) begin
         prs_walk_start <= {START_W{1'b0}};
-        prs_walk_tpl   <= {RANK_W{1'b0}};
-        prs_walk_idx   <= {RANK_W{1'b0}};
-        prs_walk_umi   <= {RANK_W{1'b0}};
+        prs_walk_template <= {RANK_W{1'b0}};
+        prs_walk_idx <= {RANK_W{1'b0}};
+        prs_walk_umi <= {RANK_W{1'b0}};
       end else begin
         prs_walk_start <= prs_walk_end;
-        prs_walk_tpl   <= prs_walk_tpl_next;
-        prs_walk_idx   <= prs_walk_idx_next;
-        prs_walk_umi   <= prs_walk_umi_next;
+        prs_walk_template <= prs_walk_template_next;
+        prs_walk_idx <= prs_walk_idx_next;
+        prs_walk_umi <= prs_walk_umi_next;
       end
     end
   end
 
   // segment starts and tags
   generate
-    for (seg_slot = 0; seg_slot < MDK_SEGS; seg_slot = seg_slot + 1) begin : gen_seg
+    for (seg_slot = 0; seg_slot < MDK_SEGS; seg_slot = seg_slot + 1) begin : gen_segment
       localparam [MDK_SEG_IDX_W-1:0] SEG = seg_slot;
 
-      assign prs_walk_at[seg_slot] = prs_walk_seg == SEG;
+      assign prs_walk_at[seg_slot] = prs_walk_segment == SEG;
 
       mdk_greg #(
           .WIDTH(START_W + MDK_TAG_W),
           .RESET(0)
-      ) u_seg (
+      ) u_segment (
           .clk(clk),
           .rst_n(rst_n),
           .reg_en(prs_walk_at[seg_slot]),
           .reg_d({prs_walk_tag, prs_walk_start}),
           .reg_q({
-            prs_cfg_seg_tag[MDK_TAG_W*seg_slot+:MDK_TAG_W],
-            prs_cfg_seg_start[START_W*seg_slot+:START_W]
+            prs_cfg_segment_tag[MDK_TAG_W*seg_slot+:MDK_TAG_W],
+            prs_cfg_segment_start[START_W*seg_slot+:START_W]
           })
       );
     end
@@ -191,7 +190,7 @@ module mdk_prs_cfg (
       .rst_n (rst_n),
       .reg_en(prs_walk_last),
       .reg_d (prs_walk_end),
-      .reg_q (prs_cfg_seg_start[START_W*MDK_SEGS+:START_W])
+      .reg_q (prs_cfg_segment_start[START_W*MDK_SEGS+:START_W])
   );
 
   // each read takes the start and length of its segment. a read that the
@@ -200,9 +199,9 @@ module mdk_prs_cfg (
     for (read_slot = 0; read_slot < READS; read_slot = read_slot + 1) begin : gen_read
       localparam [RANK_W-1:0] RANK = read_slot;
 
-      assign prs_tpl_take[read_slot] = prs_walk_is_tpl && prs_walk_tpl == RANK;
-      assign prs_tpl_load[read_slot] = prs_tpl_take[read_slot] ||
-          (prs_walk_last && prs_walk_tpl_next <= RANK);
+      assign prs_template_take[read_slot] = prs_walk_is_template && prs_walk_template == RANK;
+      assign prs_template_load[read_slot] = prs_template_take[read_slot] ||
+          (prs_walk_last && prs_walk_template_next <= RANK);
       assign prs_idx_take[read_slot] = prs_walk_is_idx && prs_walk_idx == RANK;
       assign prs_idx_load[read_slot] = prs_idx_take[read_slot] ||
           (prs_walk_last && prs_walk_idx_next <= RANK);
@@ -213,12 +212,12 @@ module mdk_prs_cfg (
       mdk_greg #(
           .WIDTH(START_W),
           .RESET(0)
-      ) u_tpl (
+      ) u_template (
           .clk   (clk),
           .rst_n (rst_n),
-          .reg_en(prs_tpl_load[read_slot]),
-          .reg_d (prs_walk_start & {START_W{prs_tpl_take[read_slot]}}),
-          .reg_q (prs_tpl_start_c2[START_W*read_slot+:START_W])
+          .reg_en(prs_template_load[read_slot]),
+          .reg_d (prs_walk_start & {START_W{prs_template_take[read_slot]}}),
+          .reg_q (prs_template_start_c2[START_W*read_slot+:START_W])
       );
 
       mdk_greg #(
@@ -250,8 +249,8 @@ module mdk_prs_cfg (
   endgenerate
 
   // index slots, template offsets, UMI placement
-  reg [        READS*OFF_W-1:0] prs_tpl_off_calc;
-  reg [   READS*LANE_SEL_W-1:0] prs_idx_rot_calc;
+  reg [     READS*OFFSET_W-1:0] prs_template_offset_calc;
+  reg [   READS*LANE_SEL_W-1:0] prs_idx_rotation_calc;
   reg [   READS*BEAT_SEL_W-1:0] prs_idx_beat_calc;
   reg [READS*MDK_INDEX_MAX-1:0] prs_idx_wrap_calc;
   reg [READS*MDK_INDEX_MAX-1:0] prs_idx_used_calc;
@@ -271,22 +270,24 @@ module mdk_prs_cfg (
     integer read;
     integer slot;
 
-    prs_tpl_off_calc    = {READS * OFF_W{1'b0}};
-    prs_idx_rot_calc    = {READS * LANE_SEL_W{1'b0}};
-    prs_idx_beat_calc   = {READS * BEAT_SEL_W{1'b0}};
-    prs_idx_wrap_calc   = {READS * MDK_INDEX_MAX{1'b0}};
-    prs_idx_used_calc   = {READS * MDK_INDEX_MAX{1'b0}};
-    prs_idx_half_a_calc = {READS * HALF_LEN_W{1'b0}};
-    prs_idx_half_b_calc = {READS * HALF_LEN_W{1'b0}};
-    prs_idx_len         = {START_W{1'b0}};
-    prs_lane_sum        = {START_W{1'b0}};
+    prs_template_offset_calc = {READS * OFFSET_W{1'b0}};
+    prs_idx_rotation_calc    = {READS * LANE_SEL_W{1'b0}};
+    prs_idx_beat_calc        = {READS * BEAT_SEL_W{1'b0}};
+    prs_idx_wrap_calc        = {READS * MDK_INDEX_MAX{1'b0}};
+    prs_idx_used_calc        = {READS * MDK_INDEX_MAX{1'b0}};
+    prs_idx_half_a_calc      = {READS * HALF_LEN_W{1'b0}};
+    prs_idx_half_b_calc      = {READS * HALF_LEN_W{1'b0}};
+    prs_idx_len              = {START_W{1'b0}};
+    prs_lane_sum             = {START_W{1'b0}};
     for (read = 0; read < READS; read = read + 1) begin
-      prs_tpl_off_calc[OFF_W*read+:OFF_W] = prs_tpl_start_c2[START_W*read+:START_W] + BEAT_BASES;
+      prs_template_offset_calc[OFFSET_W*read+:OFFSET_W] =
+          prs_template_start_c2[START_W*read+:START_W] + BEAT_BASES;
 
       // an index read longer than 12 bases keeps its first 12
       prs_idx_len = prs_idx_len_c2[START_W*read+:START_W];
       if (prs_idx_len > INDEX_CLAMP) prs_idx_len = INDEX_CLAMP;
-      prs_idx_rot_calc[LANE_SEL_W*read+:LANE_SEL_W] = prs_idx_start_c2[START_W*read+:LANE_SEL_W];
+      prs_idx_rotation_calc[LANE_SEL_W*read+:LANE_SEL_W] =
+          prs_idx_start_c2[START_W*read+:LANE_SEL_W];
       prs_idx_beat_calc[BEAT_SEL_W*read+:BEAT_SEL_W] =
           {1'b0, prs_idx_start_c2[START_W*read+LANE_SEL_W+:START_W-LANE_SEL_W]} + 1'b1;
       prs_idx_half_a_calc[HALF_LEN_W*read+:HALF_LEN_W] = prs_idx_len[HALF_LEN_W:1] +
@@ -315,9 +316,9 @@ module mdk_prs_cfg (
   end
 
   always @(posedge clk) begin
-    prs_cfg_tpl_off    <= prs_tpl_off_calc;
-    prs_cfg_idx_rot    <= prs_idx_rot_calc;
-    prs_cfg_idx_rot_n  <= ~prs_idx_rot_calc;
+    prs_cfg_template_offset    <= prs_template_offset_calc;
+    prs_cfg_idx_rotation    <= prs_idx_rotation_calc;
+    prs_cfg_idx_rotation_n  <= ~prs_idx_rotation_calc;
     prs_cfg_idx_beat   <= prs_idx_beat_calc;
     prs_cfg_idx_wrap   <= prs_idx_wrap_calc;
     prs_cfg_idx_used   <= prs_idx_used_calc;
@@ -333,7 +334,7 @@ module mdk_prs_cfg (
   reg [     MDK_UMI_MAX-1:0] prs_umi_src0_calc;
   reg [     MDK_UMI_MAX-1:0] prs_umi_src1_calc;
   reg [     MDK_UMI_MAX-1:0] prs_umi_wrap_calc;
-  reg [READS*LANE_SEL_W-1:0] prs_umi_rot_calc;
+  reg [READS*LANE_SEL_W-1:0] prs_umi_rotation_calc;
   reg [READS*BEAT_SEL_W-1:0] prs_umi_beat_calc;
   reg [        LANE_SEL_W:0] prs_umi_lane_sum;
 
@@ -343,7 +344,8 @@ module mdk_prs_cfg (
 
     prs_umi_end = {1'b0, prs_umi0_len_c3} + {1'b0, prs_umi1_len_c3};
     for (read = 0; read < READS; read = read + 1) begin
-      prs_umi_rot_calc[LANE_SEL_W*read+:LANE_SEL_W] = prs_umi_base_c3[START_W*read+:LANE_SEL_W];
+      prs_umi_rotation_calc[LANE_SEL_W*read+:LANE_SEL_W] =
+          prs_umi_base_c3[START_W*read+:LANE_SEL_W];
       prs_umi_beat_calc[BEAT_SEL_W*read+:BEAT_SEL_W] =
           {1'b0, prs_umi_base_c3[START_W*read+LANE_SEL_W+:START_W-LANE_SEL_W]} + 1'b1;
     end
@@ -357,11 +359,11 @@ module mdk_prs_cfg (
   end
 
   always @(posedge clk) begin
-    prs_cfg_umi_rot   <= prs_umi_rot_calc;
-    prs_cfg_umi_rot_n <= ~prs_umi_rot_calc;
-    prs_cfg_umi_beat  <= prs_umi_beat_calc;
-    prs_cfg_umi_src   <= {prs_umi_src1_calc, prs_umi_src0_calc};
-    prs_cfg_umi_wrap  <= prs_umi_wrap_calc;
+    prs_cfg_umi_rotation <= prs_umi_rotation_calc;
+    prs_cfg_umi_rotation_n <= ~prs_umi_rotation_calc;
+    prs_cfg_umi_beat <= prs_umi_beat_calc;
+    prs_cfg_umi_src <= {prs_umi_src1_calc, prs_umi_src0_calc};
+    prs_cfg_umi_wrap <= prs_umi_wrap_calc;
   end
 
 endmodule

@@ -1,9 +1,9 @@
 module mdk_prs_ing (
     clk,
     rst_n,
-    prs_cfg_tpl_off,
-    prs_cfg_idx_rot,
-    prs_cfg_idx_rot_n,
+    prs_cfg_template_offset,
+    prs_cfg_idx_rotation,
+    prs_cfg_idx_rotation_n,
     prs_cfg_idx_beat,
     prs_cfg_idx_wrap,
     prs_cfg_idx_used,
@@ -42,15 +42,15 @@ module mdk_prs_ing (
   localparam integer READS = 2;
   localparam integer LANE_SEL_W = 5;
   localparam integer BEAT_SEL_W = START_W - LANE_SEL_W + 1;
-  localparam integer OFF_W = START_W;
+  localparam integer OFFSET_W = START_W;
   localparam integer POS0_W = MDK_POS_W + 1;
   localparam integer HALF_LEN_W = 3;
   localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
-  localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
+  localparam integer HALVES_NO_CALL_W = MDK_BC_TABLES * MDK_HALF_MAX;
 
   // per lane: base, no-call, parity error
   localparam integer INFO_W = MDK_BASE_W + 2;
-  localparam integer INFO_NC = MDK_BASE_W;
+  localparam integer INFO_NO_CALL = MDK_BASE_W;
   localparam integer INFO_PERR = MDK_BASE_W + 1;
   localparam integer SLOTS_W = MDK_INDEX_MAX * INFO_W;
 
@@ -58,9 +58,9 @@ module mdk_prs_ing (
   input wire rst_n;
 
   // configuration
-  input wire [READS*OFF_W-1:0] prs_cfg_tpl_off;
-  input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot;
-  input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rot_n;
+  input wire [READS*OFFSET_W-1:0] prs_cfg_template_offset;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rotation;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_idx_rotation_n;
   input wire [READS*BEAT_SEL_W-1:0] prs_cfg_idx_beat;
   input wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_wrap;
   input wire [READS*MDK_INDEX_MAX-1:0] prs_cfg_idx_used;
@@ -79,7 +79,7 @@ module mdk_prs_ing (
   // index halves
   output reg prs_idx_valid;
   output reg [HALVES_W-1:0] prs_idx_half;
-  output reg [HALVES_NC_W-1:0] prs_idx_no_call;
+  output reg [HALVES_NO_CALL_W-1:0] prs_idx_no_call;
   output reg [MDK_SEQ_W-1:0] prs_idx_seq;
   output reg prs_idx_perr;
 
@@ -98,21 +98,21 @@ module mdk_prs_ing (
   output wire prs_ing_busy;
 
   wire [      MDK_LANES*INFO_W-1:0] prs_info_i0;
-  wire [         READS*SLOTS_W-1:0] prs_rot_i0;
+  wire [         READS*SLOTS_W-1:0] prs_rotated_i0;
   wire [         READS*SLOTS_W-1:0] prs_slot_i1;
   reg  [   READS*MDK_INDEX_MAX-1:0] prs_take_i0;
   reg                               prs_perr_i0;
   reg  [            BEAT_SEL_W-1:0] prs_beat_first;
   reg  [                 READS-1:0] prs_in_first;
   reg  [                 READS-1:0] prs_in_next;
-  reg                               prs_perr_acc;
+  reg                               prs_record_perr;
   reg                               prs_eop_i1;
   reg  [             MDK_SEQ_W-1:0] prs_seq_i1;
   reg  [          READS*POS0_W-1:0] prs_pos0_i0;
-  reg  [                 OFF_W-1:0] prs_pos_lane0;
-  reg  [                 OFF_W-1:0] prs_pos_diff;
+  reg  [              OFFSET_W-1:0] prs_pos_lane0;
+  reg  [              OFFSET_W-1:0] prs_pos_difference;
   reg  [              HALVES_W-1:0] prs_half_calc;
-  reg  [           HALVES_NC_W-1:0] prs_half_nc_calc;
+  reg  [      HALVES_NO_CALL_W-1:0] prs_half_no_call_calc;
   reg  [            HALF_LEN_W-1:0] prs_half_a;
   reg  [READS*(MDK_HALF_MAX+1)-1:0] prs_half_pick;
   reg  [            HALF_LEN_W-1:0] prs_half_b;
@@ -125,7 +125,7 @@ module mdk_prs_ing (
   generate
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin : gen_info
       assign prs_info_i0[INFO_W*lane+:MDK_BASE_W] = ing_beat_data[MDK_LANE_W*lane+:MDK_BASE_W];
-      assign prs_info_i0[INFO_W*lane+INFO_NC] =
+      assign prs_info_i0[INFO_W*lane+INFO_NO_CALL] =
           ing_beat_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W] == {MDK_QUAL_W{1'b0}};
       assign prs_info_i0[INFO_W*lane+INFO_PERR] = ~^ing_beat_data[MDK_LANE_W*lane+:MDK_LANE_W];
     end
@@ -139,9 +139,9 @@ module mdk_prs_ing (
           .OUT_LANES(MDK_INDEX_MAX)
       ) u_rot (
           .prs_rot_in      (prs_info_i0),
-          .prs_rot_amount  (prs_cfg_idx_rot[LANE_SEL_W*index_read+:LANE_SEL_W]),
-          .prs_rot_amount_n(prs_cfg_idx_rot_n[LANE_SEL_W*index_read+:LANE_SEL_W]),
-          .prs_rot_out     (prs_rot_i0[SLOTS_W*index_read+:SLOTS_W])
+          .prs_rot_amount  (prs_cfg_idx_rotation[LANE_SEL_W*index_read+:LANE_SEL_W]),
+          .prs_rot_amount_n(prs_cfg_idx_rotation_n[LANE_SEL_W*index_read+:LANE_SEL_W]),
+          .prs_rot_out     (prs_rotated_i0[SLOTS_W*index_read+:SLOTS_W])
       );
     end
   endgenerate
@@ -164,7 +164,7 @@ module mdk_prs_ing (
             prs_in_next[read] : prs_in_first[read];
         prs_perr_i0 = prs_perr_i0 || (prs_take_i0[MDK_INDEX_MAX*read+slot] &&
             prs_cfg_idx_used[MDK_INDEX_MAX*read+slot] &&
-            prs_rot_i0[SLOTS_W*read+INFO_W*slot+INFO_PERR]);
+            prs_rotated_i0[SLOTS_W*read+INFO_W*slot+INFO_PERR]);
       end
     end
   end
@@ -181,7 +181,7 @@ module mdk_prs_ing (
             .clk   (clk),
             .rst_n (rst_n),
             .reg_en(prs_take_i0[MDK_INDEX_MAX*index_read+slot_index]),
-            .reg_d (prs_rot_i0[SLOTS_W*index_read+INFO_W*slot_index+:INFO_W]),
+            .reg_d (prs_rotated_i0[SLOTS_W*index_read+INFO_W*slot_index+:INFO_W]),
             .reg_q (prs_slot_i1[SLOTS_W*index_read+INFO_W*slot_index+:INFO_W])
         );
       end
@@ -191,11 +191,11 @@ module mdk_prs_ing (
   // record parity and end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prs_perr_acc  <= 1'b0;
+      prs_record_perr  <= 1'b0;
       prs_eop_i1    <= 1'b0;
       prs_err_valid <= 1'b0;
     end else begin
-      if (ing_beat_valid) prs_perr_acc <= (prs_perr_acc && !ing_beat_sop) || prs_perr_i0;
+      if (ing_beat_valid) prs_record_perr <= (prs_record_perr && !ing_beat_sop) || prs_perr_i0;
       prs_eop_i1    <= ing_beat_valid && ing_beat_eop;
       prs_err_valid <= prs_perr_i0;
     end
@@ -229,7 +229,7 @@ module mdk_prs_ing (
     integer offset;
 
     prs_half_calc    = {HALVES_W{1'b0}};
-    prs_half_nc_calc = {HALVES_NC_W{1'b0}};
+    prs_half_no_call_calc = {HALVES_NO_CALL_W{1'b0}};
     for (read = 0; read < READS; read = read + 1) begin
       prs_half_a = prs_cfg_idx_half_a[HALF_LEN_W*read+:HALF_LEN_W];
       prs_half_b = prs_cfg_idx_half_b[HALF_LEN_W*read+:HALF_LEN_W];
@@ -238,7 +238,7 @@ module mdk_prs_ing (
         if (base < prs_half_a) begin
           prs_half_calc[MDK_HALF_KEY_W*(2*read)+MDK_BASE_W*base+:MDK_BASE_W] =
               prs_slot_info[0+:MDK_BASE_W];
-          prs_half_nc_calc[MDK_HALF_MAX*(2*read)+base] = prs_slot_info[INFO_NC];
+          prs_half_no_call_calc[MDK_HALF_MAX*(2*read)+base] = prs_slot_info[INFO_NO_CALL];
         end
         prs_slot_info = {INFO_W{1'b0}};
         for (offset = 0; offset <= MDK_HALF_MAX; offset = offset + 1) begin
@@ -249,7 +249,7 @@ module mdk_prs_ing (
         if (base < prs_half_b) begin
           prs_half_calc[MDK_HALF_KEY_W*(2*read+1)+MDK_BASE_W*base+:MDK_BASE_W] =
               prs_slot_info[0+:MDK_BASE_W];
-          prs_half_nc_calc[MDK_HALF_MAX*(2*read+1)+base] = prs_slot_info[INFO_NC];
+          prs_half_no_call_calc[MDK_HALF_MAX*(2*read+1)+base] = prs_slot_info[INFO_NO_CALL];
         end
       end
     end
@@ -262,9 +262,9 @@ module mdk_prs_ing (
 
   always @(posedge clk) begin
     prs_idx_half    <= prs_half_calc;
-    prs_idx_no_call <= prs_half_nc_calc;
+    prs_idx_no_call <= prs_half_no_call_calc;
     prs_idx_seq     <= prs_seq_i1;
-    prs_idx_perr    <= prs_perr_acc;
+    prs_idx_perr    <= prs_record_perr;
   end
 
   // template positions of lane 0
@@ -272,11 +272,11 @@ module mdk_prs_ing (
     integer read;
 
     prs_pos_lane0 = {
-      {(OFF_W - MDK_BEAT_NUM_W - LANE_SEL_W) {1'b0}}, ing_beat_num, {LANE_SEL_W{1'b0}}
+      {(OFFSET_W - MDK_BEAT_NUM_W - LANE_SEL_W) {1'b0}}, ing_beat_num, {LANE_SEL_W{1'b0}}
     };
     for (read = 0; read < READS; read = read + 1) begin
-      prs_pos_diff = prs_pos_lane0 - prs_cfg_tpl_off[OFF_W*read+:OFF_W];
-      prs_pos0_i0[POS0_W*read+:POS0_W] = prs_pos_diff[POS0_W-1:0];
+      prs_pos_difference = prs_pos_lane0 - prs_cfg_template_offset[OFFSET_W*read+:OFFSET_W];
+      prs_pos0_i0[POS0_W*read+:POS0_W] = prs_pos_difference[POS0_W-1:0];
     end
   end
 

@@ -12,10 +12,10 @@ module mdk_prs_rot #(
 
   localparam integer AMOUNT_W = 5;
 
-  // output lane k is input lane (k + amount) mod 32. each stage keeps only the
-  // lanes that later stages can still reach, widest stage first. the amount
-  // comes in both polarities from separate registers, so that every stage
-  // maps to one AND-OR cell per bit instead of a multiplexer
+  // output lane k is input lane (k + amount) mod 32, and each stage keeps only
+  // the lanes that later stages can still reach. the amount comes in both
+  // polarities from separate registers, so every stage maps to one AND-OR
+  // cell per bit instead of a multiplexer
   localparam integer W4 = OUT_LANES + 1;
   localparam integer W3 = W4 + 2;
   localparam integer W2 = (W3 + 4 > MDK_LANES) ? MDK_LANES : W3 + 4;

@@ -1,11 +1,11 @@
 module mdk_prs_rp (
     clk,
     rst_n,
-    prs_cfg_seg_start,
-    prs_cfg_seg_tag,
-    prs_cfg_tpl_off,
-    prs_cfg_umi_rot,
-    prs_cfg_umi_rot_n,
+    prs_cfg_segment_start,
+    prs_cfg_segment_tag,
+    prs_cfg_template_offset,
+    prs_cfg_umi_rotation,
+    prs_cfg_umi_rotation_n,
     prs_cfg_umi_beat,
     prs_cfg_umi_src,
     prs_cfg_umi_wrap,
@@ -42,19 +42,19 @@ module mdk_prs_rp (
   localparam [MDK_LANE_W-1:0] UMI_UNUSED = {1'b1, MDK_NOCALL_BYTE};
 
   localparam integer TERM_W = MDK_QSUM_W;
-  localparam integer BEAT_NC_W = LANE_SEL_W + 1;
-  localparam integer ACC_TERMS = MDK_LANES + 2;
+  localparam integer BEAT_NO_CALL_W = LANE_SEL_W + 1;
+  localparam integer ACCUMULATOR_TERMS = MDK_LANES + 2;
   localparam integer CSA_LEVELS = 8;
 
   input wire clk;
   input wire rst_n;
 
   // configuration
-  input wire [BOUNDS*START_W-1:0] prs_cfg_seg_start;
-  input wire [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_seg_tag;
-  input wire [READS*START_W-1:0] prs_cfg_tpl_off;
-  input wire [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot;
-  input wire [READS*LANE_SEL_W-1:0] prs_cfg_umi_rot_n;
+  input wire [BOUNDS*START_W-1:0] prs_cfg_segment_start;
+  input wire [MDK_SEGS*MDK_TAG_W-1:0] prs_cfg_segment_tag;
+  input wire [READS*START_W-1:0] prs_cfg_template_offset;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_umi_rotation;
+  input wire [READS*LANE_SEL_W-1:0] prs_cfg_umi_rotation_n;
   input wire [READS*BEAT_SEL_W-1:0] prs_cfg_umi_beat;
   input wire [READS*MDK_UMI_MAX-1:0] prs_cfg_umi_src;
   input wire [MDK_UMI_MAX-1:0] prs_cfg_umi_wrap;
@@ -83,67 +83,67 @@ module mdk_prs_rp (
   output wire prs_rp_busy;
 
   // segments started by the next beat
-  reg  [          MDK_SEGS:1] prs_before_r0;
-  reg  [          MDK_SEGS:1] prs_within_r0;
-  reg  [          MDK_SEGS:1] prs_before_calc;
-  reg  [          MDK_SEGS:1] prs_within_calc;
-  reg  [    START_BEAT_W-1:0] prs_next_beat;
-  reg  [    START_BEAT_W-1:0] prs_start_beat;
+  reg  [                  MDK_SEGS:1] prs_before_r0;
+  reg  [                  MDK_SEGS:1] prs_within_r0;
+  reg  [                  MDK_SEGS:1] prs_before_calc;
+  reg  [                  MDK_SEGS:1] prs_within_calc;
+  reg  [            START_BEAT_W-1:0] prs_next_beat;
+  reg  [            START_BEAT_W-1:0] prs_start_beat;
 
   // lane decode
-  reg  [          MDK_SEGS:1] prs_past;
-  reg  [       MDK_LANES-1:0] prs_seg_lanes      [  1:MDK_SEGS];
-  reg  [       MDK_LANES-1:0] prs_end_lanes;
-  reg  [       MDK_TAG_W-1:0] prs_seg_tag;
-  reg  [       MDK_LANES-1:0] prs_pad;
-  reg  [          TAGS_W-1:0] prs_lane_tag;
-  reg  [          TAGS_W-1:0] prs_tag_calc;
-  reg                         prs_hdr_r0;
-  reg  [  MDK_BEAT_NUM_W-1:0] prs_num_r1;
-  reg  [   READS*START_W-1:0] prs_end_calc;
-  wire [   READS*START_W-1:0] prs_end_r1;
-  reg  [    START_BEAT_W-1:0] prs_end_beat;
-  reg                         prs_end_before;
-  reg                         prs_end_within;
+  reg  [                  MDK_SEGS:1] prs_past;
+  reg  [               MDK_LANES-1:0] prs_segment_lanes         [  1:MDK_SEGS];
+  reg  [               MDK_LANES-1:0] prs_end_lanes;
+  reg  [               MDK_TAG_W-1:0] prs_segment_tag;
+  reg  [               MDK_LANES-1:0] prs_pad;
+  reg  [                  TAGS_W-1:0] prs_lane_tag;
+  reg  [                  TAGS_W-1:0] prs_tag_calc;
+  reg                                 prs_header_r0;
+  reg  [          MDK_BEAT_NUM_W-1:0] prs_num_r1;
+  reg  [           READS*START_W-1:0] prs_end_calc;
+  wire [           READS*START_W-1:0] prs_end_r1;
+  reg  [            START_BEAT_W-1:0] prs_end_beat;
+  reg                                 prs_end_before;
+  reg                                 prs_end_within;
 
   // statistics
-  reg  [          TERM_W-1:0] prs_word_a;
-  reg  [          TERM_W-1:0] prs_word_b;
-  reg  [          TERM_W-1:0] prs_word_c;
-  reg  [ACC_TERMS*TERM_W-1:0] prs_csa            [0:CSA_LEVELS];
-  reg  [          TERM_W-1:0] prs_acc_sum        [   0:READS-1];
-  reg  [          TERM_W-1:0] prs_acc_carry      [   0:READS-1];
-  reg  [          TERM_W-1:0] prs_acc_sum_next   [   0:READS-1];
-  reg  [          TERM_W-1:0] prs_acc_carry_next [   0:READS-1];
-  reg  [          TERM_W-1:0] prs_total          [   0:READS-1];
-  reg  [       MDK_LANES-1:0] prs_nc_lanes;
-  reg  [       BEAT_NC_W-1:0] prs_nc_beat        [   0:READS-1];
-  reg  [    MDK_NOCALL_W-1:0] prs_nacc           [   0:READS-1];
-  reg  [    MDK_NOCALL_W-1:0] prs_nacc_next      [   0:READS-1];
-  reg  [       MDK_TAG_W-1:0] prs_want_tag;
-  reg  [      MDK_QUAL_W-1:0] prs_qual;
-  reg                         prs_count_lane;
-  reg                         prs_perr_r2;
-  reg                         prs_perr_acc;
-  reg                         prs_valid_r2;
-  reg                         prs_sop_r2;
-  reg                         prs_eop_r2;
-  wire [       MDK_LANES-1:0] prs_lane_perr_r1;
+  reg  [                  TERM_W-1:0] prs_word_a;
+  reg  [                  TERM_W-1:0] prs_word_b;
+  reg  [                  TERM_W-1:0] prs_word_c;
+  reg  [ACCUMULATOR_TERMS*TERM_W-1:0] prs_csa                   [0:CSA_LEVELS];
+  reg  [                  TERM_W-1:0] prs_accumulator_sum       [   0:READS-1];
+  reg  [                  TERM_W-1:0] prs_accumulator_carry     [   0:READS-1];
+  reg  [                  TERM_W-1:0] prs_accumulator_sum_next  [   0:READS-1];
+  reg  [                  TERM_W-1:0] prs_accumulator_carry_next[   0:READS-1];
+  reg  [                  TERM_W-1:0] prs_total                 [   0:READS-1];
+  reg  [               MDK_LANES-1:0] prs_no_call_lanes;
+  reg  [          BEAT_NO_CALL_W-1:0] prs_no_call_beat          [   0:READS-1];
+  reg  [            MDK_NOCALL_W-1:0] prs_no_call_count         [   0:READS-1];
+  reg  [            MDK_NOCALL_W-1:0] prs_no_call_count_next    [   0:READS-1];
+  reg  [               MDK_TAG_W-1:0] prs_want_tag;
+  reg  [              MDK_QUAL_W-1:0] prs_quality;
+  reg                                 prs_count_lane;
+  reg                                 prs_perr_r2;
+  reg                                 prs_record_perr;
+  reg                                 prs_valid_r2;
+  reg                                 prs_sop_r2;
+  reg                                 prs_eop_r2;
+  wire [               MDK_LANES-1:0] prs_lane_perr_r1;
 
   // UMI bytes
-  wire [           UMI_W-1:0] prs_umi_window;
-  wire [      MDK_BEAT_W-1:0] prs_umi_source;
-  reg                         prs_umi_early;
-  reg                         prs_umi_early_n;
-  reg  [      LANE_SEL_W-1:0] prs_umi_amount;
-  reg  [      LANE_SEL_W-1:0] prs_umi_amount_n;
-  wire [           UMI_W-1:0] prs_umi_hold;
-  reg  [     MDK_UMI_MAX-1:0] prs_umi_take_calc;
-  reg  [     MDK_UMI_MAX-1:0] prs_umi_take;
-  reg                         prs_umi_early_calc;
-  reg  [      BEAT_SEL_W-1:0] prs_umi_beat;
-  reg  [           READS-1:0] prs_umi_first;
-  reg  [           READS-1:0] prs_umi_next;
+  wire [                   UMI_W-1:0] prs_umi_window;
+  wire [              MDK_BEAT_W-1:0] prs_umi_source;
+  reg                                 prs_umi_early;
+  reg                                 prs_umi_early_n;
+  reg  [              LANE_SEL_W-1:0] prs_umi_amount;
+  reg  [              LANE_SEL_W-1:0] prs_umi_amount_n;
+  wire [                   UMI_W-1:0] prs_umi_hold;
+  reg  [             MDK_UMI_MAX-1:0] prs_umi_take_calc;
+  reg  [             MDK_UMI_MAX-1:0] prs_umi_take;
+  reg                                 prs_umi_early_calc;
+  reg  [              BEAT_SEL_W-1:0] prs_umi_beat;
+  reg  [                   READS-1:0] prs_umi_first;
+  reg  [                   READS-1:0] prs_umi_next;
   genvar parity_lane;
   genvar umi_slot;
 
@@ -156,7 +156,7 @@ module mdk_prs_rp (
     prs_next_beat = {START_BEAT_W{1'b0}};
     if (rbuf_rd_valid) prs_next_beat[MDK_BEAT_NUM_W-1:0] = rbuf_rd_num;
     for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
-      prs_start_beat = prs_cfg_seg_start[START_W*seg+LANE_SEL_W+:START_BEAT_W];
+      prs_start_beat = prs_cfg_segment_start[START_W*seg+LANE_SEL_W+:START_BEAT_W];
       prs_before_calc[seg] = prs_start_beat < prs_next_beat;
       prs_within_calc[seg] = prs_start_beat == prs_next_beat;
     end
@@ -199,19 +199,19 @@ module mdk_prs_rp (
     integer lane;
 
     for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
-      prs_seg_lanes[seg] = lanes_from(prs_cfg_seg_start[START_W*seg+:LANE_SEL_W]);
+      prs_segment_lanes[seg] = lanes_from(prs_cfg_segment_start[START_W*seg+:LANE_SEL_W]);
     end
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
       for (seg = 1; seg <= MDK_SEGS; seg = seg + 1) begin
-        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] && prs_seg_lanes[seg][lane]);
+        prs_past[seg] = prs_before_r0[seg] || (prs_within_r0[seg] && prs_segment_lanes[seg][lane]);
       end
-      prs_seg_tag = {MDK_TAG_W{1'b0}};
+      prs_segment_tag = {MDK_TAG_W{1'b0}};
       for (seg = 0; seg < MDK_SEGS; seg = seg + 1) begin
         if ((seg == 0 || prs_past[seg]) && !prs_past[seg+1]) begin
-          prs_seg_tag = prs_seg_tag | prs_cfg_seg_tag[MDK_TAG_W*seg+:MDK_TAG_W];
+          prs_segment_tag = prs_segment_tag | prs_cfg_segment_tag[MDK_TAG_W*seg+:MDK_TAG_W];
         end
       end
-      prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W] = prs_seg_tag;
+      prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W] = prs_segment_tag;
       prs_pad[lane] = prs_past[MDK_SEGS];
     end
   end
@@ -220,9 +220,9 @@ module mdk_prs_rp (
   always @(*) begin : lane_decode
     integer lane;
 
-    prs_hdr_r0 = rbuf_rd_num == {MDK_BEAT_NUM_W{1'b0}};
+    prs_header_r0 = rbuf_rd_num == {MDK_BEAT_NUM_W{1'b0}};
     for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-      if (prs_hdr_r0) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
+      if (prs_header_r0) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_HEADER;
       else if (prs_pad[lane]) prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = MDK_TAG_PAD;
       else prs_tag_calc[MDK_TAG_W*lane+:MDK_TAG_W] = prs_lane_tag[MDK_TAG_W*lane+:MDK_TAG_W];
     end
@@ -232,11 +232,11 @@ module mdk_prs_rp (
   // change act_prs_k while this record's last beats are still summed. it is
   // kept as the body position, plus one beat, where each read's first K
   // bases end
-  always @(*) begin : stat_end
+  always @(*) begin : statistics_end
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_end_calc[START_W*read+:START_W] = prs_cfg_tpl_off[START_W*read+:START_W] +
+      prs_end_calc[START_W*read+:START_W] = prs_cfg_template_offset[START_W*read+:START_W] +
           {{(START_W - MDK_K_W) {1'b0}}, act_prs_k};
     end
   end
@@ -271,7 +271,7 @@ module mdk_prs_rp (
   end
 
   // template lanes within K
-  always @(*) begin : stat_terms
+  always @(*) begin : statistics_terms
     integer lane;
     integer read;
     integer level;
@@ -285,32 +285,32 @@ module mdk_prs_rp (
       prs_end_before = prs_rp_valid && ({1'b0, prs_num_r1} < prs_end_beat);
       prs_end_within = prs_rp_valid && ({1'b0, prs_num_r1} == prs_end_beat);
       prs_end_lanes = lanes_from(prs_end_r1[START_W*read+:LANE_SEL_W]);
-      prs_csa[0] = {ACC_TERMS * TERM_W{1'b0}};
-      prs_nc_lanes = {MDK_LANES{1'b0}};
+      prs_csa[0] = {ACCUMULATOR_TERMS * TERM_W{1'b0}};
+      prs_no_call_lanes = {MDK_LANES{1'b0}};
       for (lane = 0; lane < MDK_LANES; lane = lane + 1) begin
-        prs_qual = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
+        prs_quality = prs_rp_data[MDK_LANE_W*lane+MDK_BASE_W+:MDK_QUAL_W];
         prs_count_lane = (prs_rp_tag[MDK_TAG_W*lane+:MDK_TAG_W] == prs_want_tag) &&
             (prs_end_before || (prs_end_within && !prs_end_lanes[lane]));
         if (prs_count_lane) begin
-          prs_csa[0][TERM_W*lane+:MDK_QUAL_W] = prs_qual;
-          prs_nc_lanes[lane] = prs_qual == {MDK_QUAL_W{1'b0}};
+          prs_csa[0][TERM_W*lane+:MDK_QUAL_W] = prs_quality;
+          prs_no_call_lanes[lane] = prs_quality == {MDK_QUAL_W{1'b0}};
         end
       end
-      prs_nc_beat[read] = count_lanes(prs_nc_lanes);
-      prs_nacc_next[read] = (prs_rp_sop ? {MDK_NOCALL_W{1'b0}} : prs_nacc[read]) +
-          {{(MDK_NOCALL_W - BEAT_NC_W) {1'b0}}, prs_nc_beat[read]};
+      prs_no_call_beat[read] = count_lanes(prs_no_call_lanes);
+      prs_no_call_count_next[read] = (prs_rp_sop ? {MDK_NOCALL_W{1'b0}} : prs_no_call_count[read]) +
+          {{(MDK_NOCALL_W - BEAT_NO_CALL_W) {1'b0}}, prs_no_call_beat[read]};
 
       // the record sums are kept as a sum word and a carry word. each beat's
       // lane terms and both words go through one carry-save tree, and a
       // single adder resolves the words once the record has ended
       if (!prs_rp_sop) begin
-        prs_csa[0][MDK_LANES*TERM_W+:TERM_W] = prs_acc_sum[read];
-        prs_csa[0][(MDK_LANES+1)*TERM_W+:TERM_W] = prs_acc_carry[read];
+        prs_csa[0][MDK_LANES*TERM_W+:TERM_W] = prs_accumulator_sum[read];
+        prs_csa[0][(MDK_LANES+1)*TERM_W+:TERM_W] = prs_accumulator_carry[read];
       end
-      count = ACC_TERMS;
+      count = ACCUMULATOR_TERMS;
       for (level = 0; level < CSA_LEVELS; level = level + 1) begin
-        prs_csa[level+1] = {ACC_TERMS * TERM_W{1'b0}};
-        for (group = 0; group < ACC_TERMS / 3; group = group + 1) begin
+        prs_csa[level+1] = {ACCUMULATOR_TERMS * TERM_W{1'b0}};
+        for (group = 0; group < ACCUMULATOR_TERMS / 3; group = group + 1) begin
           if (3 * group + 2 < count) begin
             prs_word_a = prs_csa[level][TERM_W*(3*group)+:TERM_W];
             prs_word_b = prs_csa[level][TERM_W*(3*group+1)+:TERM_W];
@@ -332,22 +332,22 @@ module mdk_prs_rp (
         end
         count = count - count / 3;
       end
-      prs_acc_sum_next[read]   = prs_csa[CSA_LEVELS][0+:TERM_W];
-      prs_acc_carry_next[read] = prs_csa[CSA_LEVELS][TERM_W+:TERM_W];
+      prs_accumulator_sum_next[read]   = prs_csa[CSA_LEVELS][0+:TERM_W];
+      prs_accumulator_carry_next[read] = prs_csa[CSA_LEVELS][TERM_W+:TERM_W];
     end
   end
 
   // counted no-calls by fours
-  function [BEAT_NC_W-1:0] count_lanes;
+  function [BEAT_NO_CALL_W-1:0] count_lanes;
     input [MDK_LANES-1:0] lanes;
     integer group;
     reg [2:0] quad;
     begin
-      count_lanes = {BEAT_NC_W{1'b0}};
+      count_lanes = {BEAT_NO_CALL_W{1'b0}};
       for (group = 0; group < MDK_LANES / 4; group = group + 1) begin
         quad = ({2'b0, lanes[4*group]} + {2'b0, lanes[4*group+1]}) +
             ({2'b0, lanes[4*group+2]} + {2'b0, lanes[4*group+3]});
-        count_lanes = count_lanes + {{(BEAT_NC_W - 3) {1'b0}}, quad};
+        count_lanes = count_lanes + {{(BEAT_NO_CALL_W - 3) {1'b0}}, quad};
       end
     end
   endfunction
@@ -373,49 +373,48 @@ module mdk_prs_rp (
     end
   end
 
-  always @(posedge clk) begin : stat_acc
+  always @(posedge clk) begin : statistics_accumulate
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_acc_sum[read]   <= prs_acc_sum_next[read];
-      prs_acc_carry[read] <= prs_acc_carry_next[read];
-      prs_nacc[read]      <= prs_nacc_next[read];
+      prs_accumulator_sum[read]   <= prs_accumulator_sum_next[read];
+      prs_accumulator_carry[read] <= prs_accumulator_carry_next[read];
+      prs_no_call_count[read]     <= prs_no_call_count_next[read];
     end
   end
 
   // record sums
-  always @(*) begin : stat_sum
+  always @(*) begin : statistics_sum
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
-      prs_total[read] = prs_acc_sum[read] + prs_acc_carry[read];
+      prs_total[read] = prs_accumulator_sum[read] + prs_accumulator_carry[read];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prs_perr_acc <= 1'b0;
+      prs_record_perr <= 1'b0;
       prs_st_valid <= 1'b0;
     end else begin
-      if (prs_valid_r2) prs_perr_acc <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
+      if (prs_valid_r2) prs_record_perr <= (prs_record_perr && !prs_sop_r2) || prs_perr_r2;
       prs_st_valid <= prs_eop_r2;
     end
   end
 
-  always @(posedge clk) begin : stat_out
+  always @(posedge clk) begin : statistics_out
     integer read;
 
     for (read = 0; read < READS; read = read + 1) begin
       prs_st_qsum[MDK_QSUM_W*read+:MDK_QSUM_W]       <= prs_total[read];
-      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_nacc[read];
+      prs_st_nocall[MDK_NOCALL_W*read+:MDK_NOCALL_W] <= prs_no_call_count[read];
     end
-    prs_st_perr <= (prs_perr_acc && !prs_sop_r2) || prs_perr_r2;
+    prs_st_perr <= (prs_record_perr && !prs_sop_r2) || prs_perr_r2;
   end
 
-  // one rotator serves both UMI segments. bytes of the first segment are
-  // taken from the beat as it arrives from the record store, and bytes of
-  // the second from the same beat one cycle later, on prs_rp_data. the first
-  // segment ends before the second starts, so the two never meet in one cycle
+  // one rotator takes the first UMI segment from the record store output and
+  // the second from prs_rp_data one cycle later. the first segment ends
+  // before the second starts, so the two never meet in one cycle
   assign prs_umi_source = ({MDK_BEAT_W{prs_umi_early}} & rbuf_rd_data) |
       ({MDK_BEAT_W{prs_umi_early_n}} & prs_rp_data);
 
@@ -466,10 +465,10 @@ module mdk_prs_rp (
   always @(posedge clk) begin
     prs_umi_early <= prs_umi_early_calc;
     prs_umi_early_n <= !prs_umi_early_calc;
-    prs_umi_amount   <= prs_umi_early_calc ? prs_cfg_umi_rot[0+:LANE_SEL_W] :
-        prs_cfg_umi_rot[LANE_SEL_W+:LANE_SEL_W];
-    prs_umi_amount_n <= prs_umi_early_calc ? prs_cfg_umi_rot_n[0+:LANE_SEL_W] :
-        prs_cfg_umi_rot_n[LANE_SEL_W+:LANE_SEL_W];
+    prs_umi_amount   <= prs_umi_early_calc ? prs_cfg_umi_rotation[0+:LANE_SEL_W] :
+        prs_cfg_umi_rotation[LANE_SEL_W+:LANE_SEL_W];
+    prs_umi_amount_n <= prs_umi_early_calc ? prs_cfg_umi_rotation_n[0+:LANE_SEL_W] :
+        prs_cfg_umi_rotation_n[LANE_SEL_W+:LANE_SEL_W];
     prs_umi_take <= prs_umi_take_calc;
   end
 
