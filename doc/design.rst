@@ -308,9 +308,9 @@ unit      group (full build)                                  bits  loaded with
 ========= =================================================== ===== ==================
 mdk_bcm   s1 copy: halves, no-call flags, lookup, present,    95    ``prs_idx_valid``
           sequence, index parity error
-mdk_bcm   s5 copy: halves, present, sequence, parity error    67    ``bcm_v_s4``
-mdk_bcm   choice 0 bucket result, per table                   15    ``bcm_v_s3``
-mdk_bcm   choice 1 bucket result, per table                   15    ``bcm_v_s4``
+mdk_bcm   s5 copy: halves, present, sequence, parity error    67    ``bcm_valid_s4``
+mdk_bcm   choice 0 bucket result, per table                   15    ``bcm_valid_s3``
+mdk_bcm   choice 1 bucket result, per table                   15    ``bcm_valid_s4``
 mdk_bcm   failing buckets and sequence of a record            96    s5 with a finding
 mdk_bcm   last scrub finding, per table                       10    a new finding
 mdk_pair  s1 copy: pair key, summary flags, sequence, halves  90    ``bcm_res_valid``

@@ -41,7 +41,7 @@ module mdk_bcm (
 
   localparam integer RS_TYPE_W = MDK_SEGS * MDK_SEG_TYPE_W;
   localparam integer HALVES_W = MDK_BC_TABLES * MDK_HALF_KEY_W;
-  localparam integer HALVES_NC_W = MDK_BC_TABLES * MDK_HALF_MAX;
+  localparam integer HALVES_NO_CALL_W = MDK_BC_TABLES * MDK_HALF_MAX;
   localparam integer TBL_DATA_W = MDK_TBL_WORDS * MDK_CSR_DATA_W;
   localparam integer ROW_DATA_W = MDK_BC_SLOTS * MDK_BCS_DATA_W;
   localparam integer INDEX_READS = 2;
@@ -72,7 +72,7 @@ module mdk_bcm (
   // index halves
   input wire prs_idx_valid;
   input wire [HALVES_W-1:0] prs_idx_half;
-  input wire [HALVES_NC_W-1:0] prs_idx_no_call;
+  input wire [HALVES_NO_CALL_W-1:0] prs_idx_no_call;
   input wire [MDK_SEQ_W-1:0] prs_idx_seq;
   input wire prs_idx_perr;
 
@@ -101,13 +101,13 @@ module mdk_bcm (
   integer                                  index_count;
 
   // record stages
-  reg                                      bcm_v_s1;
-  reg                                      bcm_v_s2;
-  reg                                      bcm_v_s3;
-  reg                                      bcm_v_s4;
-  reg                                      bcm_v_s5;
+  reg                                      bcm_valid_s1;
+  reg                                      bcm_valid_s2;
+  reg                                      bcm_valid_s3;
+  reg                                      bcm_valid_s4;
+  reg                                      bcm_valid_s5;
   wire    [                  HALVES_W-1:0] bcm_half_s1;
-  wire    [               HALVES_NC_W-1:0] bcm_nc_s1;
+  wire    [          HALVES_NO_CALL_W-1:0] bcm_no_call_s1;
   wire    [             MDK_BC_TABLES-1:0] bcm_lookup_s1;
   wire    [               INDEX_READS-1:0] bcm_present_s1;
   wire    [                 MDK_SEQ_W-1:0] bcm_seq_s1;
@@ -119,8 +119,8 @@ module mdk_bcm (
   wire    [             MDK_BC_TABLES-1:0] bcm_lookup_in;
 
   // window, sweep and scrub
-  reg                                      bcm_win_pend;
-  reg     [             MDK_BC_TABLES-1:0] bcm_win_table;
+  reg                                      bcm_window_pending;
+  reg     [             MDK_BC_TABLES-1:0] bcm_window_table;
   wire    [              MDK_BC_BKT_W-1:0] bcm_sweep_row;
   reg     [                           1:0] bcm_scrub_steps;
   reg                                      bcm_scrub_rd_s1;
@@ -129,16 +129,16 @@ module mdk_bcm (
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_seen;
   wire    [MDK_BC_TABLES*MDK_BC_BKT_W-1:0] bcm_scrub_last;
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_new;
-  wire                                     bcm_win_sel;
+  wire                                     bcm_window_select;
   wire                                     bcm_frame_busy;
-  wire                                     bcm_win_go;
+  wire                                     bcm_window_go;
   wire                                     bcm_sweep_go;
   wire                                     bcm_scrub_go;
   wire                                     bcm_spare_we;
   wire    [              MDK_BC_BKT_W-1:0] bcm_spare_addr;
   reg     [              MDK_BC_ROW_W-1:0] bcm_spare_wdata;
   wire    [             MDK_BC_TABLES-1:0] bcm_spare_ce;
-  reg     [                ROW_DATA_W-1:0] bcm_win_rdata;
+  reg     [                ROW_DATA_W-1:0] bcm_window_rdata;
 
   // per-table results
   wire    [  MDK_BC_TABLES*ROW_DATA_W-1:0] bcm_row_data;
@@ -147,19 +147,19 @@ module mdk_bcm (
   wire    [MDK_BC_TABLES*MDK_BC_BKT_W-1:0] bcm_bucket1_s2;
   wire    [             MDK_BC_TABLES-1:0] bcm_any0_s4;
   wire    [             MDK_BC_TABLES-1:0] bcm_many0_s4;
-  wire    [             MDK_BC_TABLES-1:0] bcm_mm0_s4;
+  wire    [             MDK_BC_TABLES-1:0] bcm_one_mismatch0_s4;
   wire    [             MDK_BC_TABLES-1:0] bcm_perr0_s4;
   wire    [ MDK_BC_TABLES*MDK_BC_ID_W-1:0] bcm_id0_s4;
   wire    [             MDK_BC_TABLES-1:0] bcm_any1_s5;
   wire    [             MDK_BC_TABLES-1:0] bcm_many1_s5;
-  wire    [             MDK_BC_TABLES-1:0] bcm_mm1_s5;
+  wire    [             MDK_BC_TABLES-1:0] bcm_one_mismatch1_s5;
   wire    [             MDK_BC_TABLES-1:0] bcm_perr1_s5;
   wire    [ MDK_BC_TABLES*MDK_BC_ID_W-1:0] bcm_id1_s5;
 
   // combine
   reg     [   INDEX_READS*MDK_MATCH_W-1:0] bcm_match_s5;
   reg     [   INDEX_READS*MDK_BC_ID_W-1:0] bcm_id_s5;
-  reg     [               INDEX_READS-1:0] bcm_one_mm_s5;
+  reg     [               INDEX_READS-1:0] bcm_one_mismatch_s5;
   reg                                      bcm_table_perr_s5;
   integer                                  read;
   integer                                  bucket_read;
@@ -169,25 +169,25 @@ module mdk_bcm (
   integer                                  wr_slot;
   reg     [                           3:0] hits;
   reg     [                           3:0] several;
-  reg     [                           3:0] mm;
-  reg     [               MDK_BC_ID_W-1:0] ids               [0:3];
+  reg     [                           3:0] mismatch;
+  reg     [               MDK_BC_ID_W-1:0] ids                  [0:3];
   reg                                      any_hit;
   reg                                      many_hits;
-  reg                                      one_mm;
+  reg                                      one_mismatch;
   reg     [               MDK_BC_ID_W-1:0] hit_id;
 
   // error reports
   wire    [                  FINDINGS-1:0] bcm_findings_s5;
-  reg     [                  FINDINGS-1:0] bcm_rep_pend;
-  reg     [     FINDINGS*MDK_BC_BKT_W-1:0] bcm_rep_bucket_in;
-  wire    [     FINDINGS*MDK_BC_BKT_W-1:0] bcm_rep_bucket;
-  wire    [                 MDK_SEQ_W-1:0] bcm_rep_seq;
-  wire                                     bcm_rep_load;
-  reg     [                  FINDINGS-1:0] bcm_rep_pick;
+  reg     [                  FINDINGS-1:0] bcm_report_pending;
+  reg     [     FINDINGS*MDK_BC_BKT_W-1:0] bcm_report_bucket_in;
+  wire    [     FINDINGS*MDK_BC_BKT_W-1:0] bcm_report_bucket;
+  wire    [                 MDK_SEQ_W-1:0] bcm_report_seq;
+  wire                                     bcm_report_load;
+  reg     [                  FINDINGS-1:0] bcm_report_pick;
   reg     [             MDK_BC_TABLES-1:0] bcm_scrub_pick;
-  reg     [           MDK_ERR_INDEX_W-1:0] bcm_rep_index;
-  reg                                      bcm_rep_taken;
-  reg     [                    DROP_W-1:0] bcm_rep_left;
+  reg     [           MDK_ERR_INDEX_W-1:0] bcm_report_index;
+  reg                                      bcm_report_taken;
+  reg     [                    DROP_W-1:0] bcm_report_left;
   integer                                  finding;
   integer                                  pending;
   integer                                  scrub_table;
@@ -237,26 +237,26 @@ module mdk_bcm (
   // stage valids
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bcm_v_s1      <= 1'b0;
-      bcm_v_s2      <= 1'b0;
-      bcm_v_s3      <= 1'b0;
-      bcm_v_s4      <= 1'b0;
-      bcm_v_s5      <= 1'b0;
+      bcm_valid_s1  <= 1'b0;
+      bcm_valid_s2  <= 1'b0;
+      bcm_valid_s3  <= 1'b0;
+      bcm_valid_s4  <= 1'b0;
+      bcm_valid_s5  <= 1'b0;
       bcm_res_valid <= 1'b0;
     end else begin
-      bcm_v_s1      <= prs_idx_valid;
-      bcm_v_s2      <= bcm_v_s1;
-      bcm_v_s3      <= bcm_v_s2;
-      bcm_v_s4      <= bcm_v_s3;
-      bcm_v_s5      <= bcm_v_s4;
-      bcm_res_valid <= bcm_v_s5;
+      bcm_valid_s1  <= prs_idx_valid;
+      bcm_valid_s2  <= bcm_valid_s1;
+      bcm_valid_s3  <= bcm_valid_s2;
+      bcm_valid_s4  <= bcm_valid_s3;
+      bcm_valid_s5  <= bcm_valid_s4;
+      bcm_res_valid <= bcm_valid_s5;
     end
   end
 
   // the s1 copy is held until the next record, at least four cycles, which
   // covers both bucket checks in s3 and s4
   mdk_greg #(
-      .WIDTH(HALVES_W + HALVES_NC_W + MDK_BC_TABLES + INDEX_READS + MDK_SEQ_W + 1),
+      .WIDTH(HALVES_W + HALVES_NO_CALL_W + MDK_BC_TABLES + INDEX_READS + MDK_SEQ_W + 1),
       .RESET(0)
   ) u_copy_s1 (
       .clk(clk),
@@ -265,7 +265,7 @@ module mdk_bcm (
       .reg_d({
         prs_idx_half, prs_idx_no_call, bcm_lookup_in, bcm_present, prs_idx_seq, prs_idx_perr
       }),
-      .reg_q({bcm_half_s1, bcm_nc_s1, bcm_lookup_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1})
+      .reg_q({bcm_half_s1, bcm_no_call_s1, bcm_lookup_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1})
   );
 
   mdk_greg #(
@@ -274,7 +274,7 @@ module mdk_bcm (
   ) u_copy_s5 (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(bcm_v_s4),
+      .reg_en(bcm_valid_s4),
       .reg_d ({bcm_half_s1, bcm_present_s1, bcm_seq_s1, bcm_perr_s1}),
       .reg_q ({bcm_half_s5, bcm_present_s5, bcm_seq_s5, bcm_perr_s5})
   );
@@ -285,80 +285,81 @@ module mdk_bcm (
       mdk_bcm_table #(
           .HALF_A(((tbl % 2) == 0) ? 1 : 0)
       ) u_table (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .bcm_v_s2       (bcm_v_s2),
-          .bcm_v_s3       (bcm_v_s3),
-          .bcm_v_s4       (bcm_v_s4),
-          .bcm_key_s1     (bcm_half_s1[tbl*MDK_HALF_KEY_W+:MDK_HALF_KEY_W]),
-          .bcm_other_s1   (bcm_half_s1[(tbl^1)*MDK_HALF_KEY_W+:MDK_HALF_KEY_W]),
-          .bcm_other_nc_s1(bcm_nc_s1[(tbl^1)*MDK_HALF_MAX+:MDK_HALF_MAX]),
-          .bcm_lookup_s1  (bcm_lookup_s1[tbl]),
-          .bcm_spare_ce   (bcm_spare_ce[tbl]),
-          .bcm_spare_we   (bcm_spare_we),
-          .bcm_spare_addr (bcm_spare_addr),
-          .bcm_spare_wdata(bcm_spare_wdata),
-          .bcm_row_data   (bcm_row_data[tbl*ROW_DATA_W+:ROW_DATA_W]),
-          .bcm_row_perr   (bcm_row_perr[tbl]),
-          .bcm_bucket0_s2 (bcm_bucket0_s2[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W]),
-          .bcm_bucket1_s2 (bcm_bucket1_s2[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W]),
-          .bcm_any0_s4    (bcm_any0_s4[tbl]),
-          .bcm_many0_s4   (bcm_many0_s4[tbl]),
-          .bcm_mm0_s4     (bcm_mm0_s4[tbl]),
-          .bcm_perr0_s4   (bcm_perr0_s4[tbl]),
-          .bcm_id0_s4     (bcm_id0_s4[tbl*MDK_BC_ID_W+:MDK_BC_ID_W]),
-          .bcm_any1_s5    (bcm_any1_s5[tbl]),
-          .bcm_many1_s5   (bcm_many1_s5[tbl]),
-          .bcm_mm1_s5     (bcm_mm1_s5[tbl]),
-          .bcm_perr1_s5   (bcm_perr1_s5[tbl]),
-          .bcm_id1_s5     (bcm_id1_s5[tbl*MDK_BC_ID_W+:MDK_BC_ID_W])
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .bcm_valid_s2        (bcm_valid_s2),
+          .bcm_valid_s3        (bcm_valid_s3),
+          .bcm_valid_s4        (bcm_valid_s4),
+          .bcm_key_s1          (bcm_half_s1[tbl*MDK_HALF_KEY_W+:MDK_HALF_KEY_W]),
+          .bcm_other_s1        (bcm_half_s1[(tbl^1)*MDK_HALF_KEY_W+:MDK_HALF_KEY_W]),
+          .bcm_other_no_call_s1(bcm_no_call_s1[(tbl^1)*MDK_HALF_MAX+:MDK_HALF_MAX]),
+          .bcm_lookup_s1       (bcm_lookup_s1[tbl]),
+          .bcm_spare_ce        (bcm_spare_ce[tbl]),
+          .bcm_spare_we        (bcm_spare_we),
+          .bcm_spare_addr      (bcm_spare_addr),
+          .bcm_spare_wdata     (bcm_spare_wdata),
+          .bcm_row_data        (bcm_row_data[tbl*ROW_DATA_W+:ROW_DATA_W]),
+          .bcm_row_perr        (bcm_row_perr[tbl]),
+          .bcm_bucket0_s2      (bcm_bucket0_s2[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W]),
+          .bcm_bucket1_s2      (bcm_bucket1_s2[tbl*MDK_BC_BKT_W+:MDK_BC_BKT_W]),
+          .bcm_any0_s4         (bcm_any0_s4[tbl]),
+          .bcm_many0_s4        (bcm_many0_s4[tbl]),
+          .bcm_one_mismatch0_s4(bcm_one_mismatch0_s4[tbl]),
+          .bcm_perr0_s4        (bcm_perr0_s4[tbl]),
+          .bcm_id0_s4          (bcm_id0_s4[tbl*MDK_BC_ID_W+:MDK_BC_ID_W]),
+          .bcm_any1_s5         (bcm_any1_s5[tbl]),
+          .bcm_many1_s5        (bcm_many1_s5[tbl]),
+          .bcm_one_mismatch1_s5(bcm_one_mismatch1_s5[tbl]),
+          .bcm_perr1_s5        (bcm_perr1_s5[tbl]),
+          .bcm_id1_s5          (bcm_id1_s5[tbl*MDK_BC_ID_W+:MDK_BC_ID_W])
       );
     end
   endgenerate
 
   // select, index, write flag and data of the register block stay put from
   // the request to the ack, so only the request is kept here
-  assign bcm_win_sel = (csr_tbl_sel == MDK_TBL_BC1A) || (csr_tbl_sel == MDK_TBL_BC1B) ||
+  assign bcm_window_select = (csr_tbl_sel == MDK_TBL_BC1A) || (csr_tbl_sel == MDK_TBL_BC1B) ||
       (csr_tbl_sel == MDK_TBL_BC2A) || (csr_tbl_sel == MDK_TBL_BC2B);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bcm_win_pend <= 1'b0;
-    end else if (csr_tbl_req && bcm_win_sel) begin
-      bcm_win_pend <= 1'b1;
-    end else if (bcm_win_go) begin
-      bcm_win_pend <= 1'b0;
+      bcm_window_pending <= 1'b0;
+    end else if (csr_tbl_req && bcm_window_select) begin
+      bcm_window_pending <= 1'b1;
+    end else if (bcm_window_go) begin
+      bcm_window_pending <= 1'b0;
     end
   end
 
   generate
-    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_win_table
-      always @(*) bcm_win_table[tbl] = (csr_tbl_sel[TABLE_W-1:0] == tbl);
+    for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_window_table
+      always @(*) bcm_window_table[tbl] = (csr_tbl_sel[TABLE_W-1:0] == tbl);
     end
   endgenerate
 
   // each record owns the RAM cycles of its s2 and s3 reads. every other cycle
   // is a spare slot, which goes to the window, then the sweep, then the scrub
-  assign bcm_frame_busy = bcm_v_s2 || bcm_v_s3;
-  assign bcm_win_go = bcm_win_pend && !bcm_frame_busy;
-  assign bcm_sweep_go = !bcm_sweep_done && !bcm_frame_busy && !bcm_win_go;
+  assign bcm_frame_busy = bcm_valid_s2 || bcm_valid_s3;
+  assign bcm_window_go = bcm_window_pending && !bcm_frame_busy;
+  assign bcm_sweep_go = !bcm_sweep_done && !bcm_frame_busy && !bcm_window_go;
   assign bcm_scrub_go = bcm_sweep_done && (bcm_scrub_steps != 2'd0) && !bcm_frame_busy &&
-      !bcm_win_go && !bcm_scrub_rd_s1 && (bcm_scrub_found == {MDK_BC_TABLES{1'b0}});
+      !bcm_window_go && !bcm_scrub_rd_s1 && (bcm_scrub_found == {MDK_BC_TABLES{1'b0}});
 
   generate
     for (tbl = 0; tbl < MDK_BC_TABLES; tbl = tbl + 1) begin : gen_spare
-      assign bcm_spare_ce[tbl] = bcm_sweep_go || bcm_scrub_go || (bcm_win_go && bcm_win_table[tbl]);
+      assign bcm_spare_ce[tbl] = bcm_sweep_go || bcm_scrub_go ||
+          (bcm_window_go && bcm_window_table[tbl]);
     end
   endgenerate
 
-  assign bcm_spare_we = bcm_win_go ? csr_tbl_we : !bcm_scrub_go;
-  assign bcm_spare_addr = bcm_win_go ? csr_tbl_index : bcm_sweep_done ? bcm_scrub_row :
+  assign bcm_spare_we = bcm_window_go ? csr_tbl_we : !bcm_scrub_go;
+  assign bcm_spare_addr = bcm_window_go ? csr_tbl_index : bcm_sweep_done ? bcm_scrub_row :
       bcm_sweep_row;
 
   // the sweep writes data zero, whose parity bits are all ones
   always @(*) begin
     for (wr_slot = 0; wr_slot < MDK_BC_SLOTS; wr_slot = wr_slot + 1) begin
-      bcm_spare_wdata[wr_slot*MDK_BCS_W+:MDK_BCS_W] = bcm_win_go ?
+      bcm_spare_wdata[wr_slot*MDK_BCS_W+:MDK_BCS_W] = bcm_window_go ?
           {slot_parity(csr_tbl_wdata[wr_slot*MDK_CSR_DATA_W+:MDK_BCS_DATA_W]),
            csr_tbl_wdata[wr_slot*MDK_CSR_DATA_W+:MDK_BCS_DATA_W]} : {{MDK_BCS_PAR_W{1'b1}},
                                                                      {MDK_BCS_DATA_W{1'b0}}};
@@ -388,25 +389,25 @@ module mdk_bcm (
   // still holds the bucket read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bcm_tbl_ack <= 1'b0;
-    else bcm_tbl_ack <= bcm_win_go;
+    else bcm_tbl_ack <= bcm_window_go;
   end
 
   always @(*) begin
-    bcm_win_rdata = {ROW_DATA_W{1'b0}};
+    bcm_window_rdata = {ROW_DATA_W{1'b0}};
     for (table_id = 0; table_id < MDK_BC_TABLES; table_id = table_id + 1) begin
-      bcm_win_rdata = bcm_win_rdata |
-          (bcm_row_data[table_id*ROW_DATA_W+:ROW_DATA_W] & {ROW_DATA_W{bcm_win_table[table_id]}});
+      bcm_window_rdata = bcm_window_rdata | (bcm_row_data[table_id*ROW_DATA_W+:ROW_DATA_W] &
+          {ROW_DATA_W{bcm_window_table[table_id]}});
     end
   end
 
-  assign bcm_tbl_perr = |(bcm_row_perr & bcm_win_table);
+  assign bcm_tbl_perr = |(bcm_row_perr & bcm_window_table);
 
   generate
     for (tbl = 0; tbl < MDK_TBL_WORDS; tbl = tbl + 1) begin : gen_rdata
       if (tbl < MDK_BC_SLOTS) begin : gen_slot
         assign bcm_tbl_rdata[tbl*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {
           {(MDK_CSR_DATA_W - MDK_BCS_DATA_W) {1'b0}},
-          bcm_win_rdata[tbl*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]
+          bcm_window_rdata[tbl*MDK_BCS_DATA_W+:MDK_BCS_DATA_W]
         };
       end else begin : gen_zero
         assign bcm_tbl_rdata[tbl*MDK_CSR_DATA_W+:MDK_CSR_DATA_W] = {MDK_CSR_DATA_W{1'b0}};
@@ -459,9 +460,9 @@ module mdk_bcm (
       bcm_scrub_found <= (bcm_scrub_found & ~bcm_scrub_pick) | bcm_scrub_new;
       for (scrub_clear = 0; scrub_clear < MDK_BC_TABLES; scrub_clear = scrub_clear + 1) begin
         if (bcm_scrub_new[scrub_clear]) begin
-          bcm_scrub_seen[scrub_clear] <= !(bcm_win_go && csr_tbl_we &&
-              bcm_win_table[scrub_clear] && csr_tbl_index == bcm_scrub_row);
-        end else if (bcm_win_go && csr_tbl_we && bcm_win_table[scrub_clear] &&
+          bcm_scrub_seen[scrub_clear] <= !(bcm_window_go && csr_tbl_we &&
+              bcm_window_table[scrub_clear] && csr_tbl_index == bcm_scrub_row);
+        end else if (bcm_window_go && csr_tbl_we && bcm_window_table[scrub_clear] &&
                      csr_tbl_index == bcm_scrub_last[scrub_clear*MDK_BC_BKT_W+:MDK_BC_BKT_W]) begin
           bcm_scrub_seen[scrub_clear] <= 1'b0;
         end
@@ -490,26 +491,26 @@ module mdk_bcm (
   always @(*) begin
     for (read = 0; read < INDEX_READS; read = read + 1) begin
       for (half = 0; half < 2; half = half + 1) begin
-        half_table        = 2 * read + half;
-        hits[2*half]      = bcm_any0_s4[half_table];
-        several[2*half]   = bcm_many0_s4[half_table];
-        mm[2*half]        = bcm_mm0_s4[half_table];
-        ids[2*half]       = bcm_id0_s4[half_table*MDK_BC_ID_W+:MDK_BC_ID_W];
-        hits[2*half+1]    = bcm_any1_s5[half_table];
-        several[2*half+1] = bcm_many1_s5[half_table];
-        mm[2*half+1]      = bcm_mm1_s5[half_table];
-        ids[2*half+1]     = bcm_id1_s5[half_table*MDK_BC_ID_W+:MDK_BC_ID_W];
+        half_table         = 2 * read + half;
+        hits[2*half]       = bcm_any0_s4[half_table];
+        several[2*half]    = bcm_many0_s4[half_table];
+        mismatch[2*half]   = bcm_one_mismatch0_s4[half_table];
+        ids[2*half]        = bcm_id0_s4[half_table*MDK_BC_ID_W+:MDK_BC_ID_W];
+        hits[2*half+1]     = bcm_any1_s5[half_table];
+        several[2*half+1]  = bcm_many1_s5[half_table];
+        mismatch[2*half+1] = bcm_one_mismatch1_s5[half_table];
+        ids[2*half+1]      = bcm_id1_s5[half_table*MDK_BC_ID_W+:MDK_BC_ID_W];
       end
 
       any_hit   = 1'b0;
       many_hits = 1'b0;
-      one_mm    = 1'b0;
+      one_mismatch    = 1'b0;
       hit_id    = {MDK_BC_ID_W{1'b0}};
       for (bucket_read = 0; bucket_read < 4; bucket_read = bucket_read + 1) begin
         many_hits = many_hits || several[bucket_read] || (any_hit && hits[bucket_read]);
         any_hit   = any_hit || hits[bucket_read];
         if (hits[bucket_read]) begin
-          one_mm = one_mm || mm[bucket_read];
+          one_mismatch = one_mismatch || mismatch[bucket_read];
           hit_id = hit_id | ids[bucket_read];
         end
       end
@@ -523,7 +524,7 @@ module mdk_bcm (
       end else begin
         bcm_match_s5[read*MDK_MATCH_W+:MDK_MATCH_W] = MDK_MATCH_NONE;
       end
-      bcm_one_mm_s5[read] = bcm_present_s5[read] && any_hit && !many_hits && one_mm;
+      bcm_one_mismatch_s5[read] = bcm_present_s5[read] && any_hit && !many_hits && one_mismatch;
       bcm_id_s5[read*MDK_BC_ID_W+:MDK_BC_ID_W] =
           (bcm_present_s5[read] && any_hit && !many_hits) ? hit_id : {MDK_BC_ID_W{1'b0}};
     end
@@ -543,24 +544,24 @@ module mdk_bcm (
   // scrub's. a record whose findings arrive while more than four of the
   // previous record's still wait replaces them
   always @(*) begin
-    bcm_rep_pick   = {FINDINGS{1'b0}};
-    bcm_scrub_pick = {MDK_BC_TABLES{1'b0}};
-    bcm_rep_index  = {MDK_ERR_INDEX_W{1'b0}};
-    bcm_rep_taken  = 1'b0;
+    bcm_report_pick  = {FINDINGS{1'b0}};
+    bcm_scrub_pick   = {MDK_BC_TABLES{1'b0}};
+    bcm_report_index = {MDK_ERR_INDEX_W{1'b0}};
+    bcm_report_taken = 1'b0;
     for (finding = 0; finding < FINDINGS; finding = finding + 1) begin
-      if (!bcm_rep_taken && bcm_rep_pend[finding]) begin
-        bcm_rep_taken = 1'b1;
-        bcm_rep_pick[finding] = 1'b1;
-        bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = finding[TABLE_W:1];
-        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_rep_bucket[finding*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+      if (!bcm_report_taken && bcm_report_pending[finding]) begin
+        bcm_report_taken = 1'b1;
+        bcm_report_pick[finding] = 1'b1;
+        bcm_report_index[ERR_TABLE_LSB+:TABLE_W] = finding[TABLE_W:1];
+        bcm_report_index[MDK_BC_BKT_W-1:0] = bcm_report_bucket[finding*MDK_BC_BKT_W+:MDK_BC_BKT_W];
       end
     end
     for (scrub_table = 0; scrub_table < MDK_BC_TABLES; scrub_table = scrub_table + 1) begin
-      if (!bcm_rep_taken && bcm_scrub_found[scrub_table]) begin
-        bcm_rep_taken = 1'b1;
+      if (!bcm_report_taken && bcm_scrub_found[scrub_table]) begin
+        bcm_report_taken = 1'b1;
         bcm_scrub_pick[scrub_table] = 1'b1;
-        bcm_rep_index[ERR_TABLE_LSB+:TABLE_W] = scrub_table[TABLE_W-1:0];
-        bcm_rep_index[MDK_BC_BKT_W-1:0] = bcm_scrub_last[scrub_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
+        bcm_report_index[ERR_TABLE_LSB+:TABLE_W] = scrub_table[TABLE_W-1:0];
+        bcm_report_index[MDK_BC_BKT_W-1:0] = bcm_scrub_last[scrub_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
       end
     end
   end
@@ -569,36 +570,37 @@ module mdk_bcm (
   // in the cycle that the last one sent is reported, so the error log can add
   // them to its overflow count
   always @(*) begin
-    bcm_rep_left = {DROP_W{1'b0}};
+    bcm_report_left = {DROP_W{1'b0}};
     for (pending = 0; pending < FINDINGS; pending = pending + 1) begin
-      if (bcm_rep_pend[pending] && !bcm_rep_pick[pending]) bcm_rep_left = bcm_rep_left + 1'b1;
+      if (bcm_report_pending[pending] && !bcm_report_pick[pending])
+        bcm_report_left = bcm_report_left + 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bcm_rep_pend    <= {FINDINGS{1'b0}};
+      bcm_report_pending    <= {FINDINGS{1'b0}};
       bcm_err_valid   <= 1'b0;
       bcm_err_dropped <= {DROP_W{1'b0}};
     end else begin
-      if (bcm_rep_load) bcm_rep_pend <= bcm_findings_s5;
-      else bcm_rep_pend <= bcm_rep_pend & ~bcm_rep_pick;
-      bcm_err_valid   <= bcm_rep_taken;
-      bcm_err_dropped <= bcm_rep_load ? bcm_rep_left : {DROP_W{1'b0}};
+      if (bcm_report_load) bcm_report_pending <= bcm_findings_s5;
+      else bcm_report_pending <= bcm_report_pending & ~bcm_report_pick;
+      bcm_err_valid   <= bcm_report_taken;
+      bcm_err_dropped <= bcm_report_load ? bcm_report_left : {DROP_W{1'b0}};
     end
   end
 
   // record buckets in finding order
   always @(*) begin
     for (frame_table = 0; frame_table < MDK_BC_TABLES; frame_table = frame_table + 1) begin
-      bcm_rep_bucket_in[2*frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W] =
+      bcm_report_bucket_in[2*frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W] =
           bcm_bucket0_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
-      bcm_rep_bucket_in[(2*frame_table+1)*MDK_BC_BKT_W+:MDK_BC_BKT_W] =
+      bcm_report_bucket_in[(2*frame_table+1)*MDK_BC_BKT_W+:MDK_BC_BKT_W] =
           bcm_bucket1_s2[frame_table*MDK_BC_BKT_W+:MDK_BC_BKT_W];
     end
   end
 
-  assign bcm_rep_load = bcm_v_s5 && bcm_table_perr_s5;
+  assign bcm_report_load = bcm_valid_s5 && bcm_table_perr_s5;
 
   mdk_greg #(
       .WIDTH(FINDINGS * MDK_BC_BKT_W + MDK_SEQ_W),
@@ -606,21 +608,21 @@ module mdk_bcm (
   ) u_report (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(bcm_rep_load),
-      .reg_d ({bcm_rep_bucket_in, bcm_seq_s5}),
-      .reg_q ({bcm_rep_bucket, bcm_rep_seq})
+      .reg_en(bcm_report_load),
+      .reg_d ({bcm_report_bucket_in, bcm_seq_s5}),
+      .reg_q ({bcm_report_bucket, bcm_report_seq})
   );
 
   always @(posedge clk) begin
-    bcm_err_index <= bcm_rep_index;
-    bcm_err_seq   <= (bcm_rep_pend != {FINDINGS{1'b0}}) ? bcm_rep_seq : {MDK_SEQ_W{1'b0}};
+    bcm_err_index <= bcm_report_index;
+    bcm_err_seq   <= (bcm_report_pending != {FINDINGS{1'b0}}) ? bcm_report_seq : {MDK_SEQ_W{1'b0}};
   end
 
   // result registers
   always @(posedge clk) begin
     bcm_res_match  <= bcm_match_s5;
     bcm_res_id     <= bcm_id_s5;
-    bcm_res_one_mm <= bcm_one_mm_s5;
+    bcm_res_one_mm <= bcm_one_mismatch_s5;
     bcm_res_perr   <= bcm_perr_s5 || bcm_table_perr_s5;
   end
 
@@ -628,7 +630,7 @@ module mdk_bcm (
   // the s5 copy holds until the next record reaches s4, past the result
   assign bcm_res_seq = bcm_seq_s5;
   assign bcm_res_key = bcm_half_s5;
-  assign bcm_idle = !(bcm_v_s1 || bcm_v_s2 || bcm_v_s3 || bcm_v_s4 || bcm_v_s5 || bcm_res_valid ||
-                      (bcm_rep_pend != {FINDINGS{1'b0}}));
+  assign bcm_idle = !(bcm_valid_s1 || bcm_valid_s2 || bcm_valid_s3 || bcm_valid_s4 ||
+                      bcm_valid_s5 || bcm_res_valid || (bcm_report_pending != {FINDINGS{1'b0}}));
 
 endmodule

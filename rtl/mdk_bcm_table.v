@@ -3,12 +3,12 @@ module mdk_bcm_table #(
 ) (
     clk,
     rst_n,
-    bcm_v_s2,
-    bcm_v_s3,
-    bcm_v_s4,
+    bcm_valid_s2,
+    bcm_valid_s3,
+    bcm_valid_s4,
     bcm_key_s1,
     bcm_other_s1,
-    bcm_other_nc_s1,
+    bcm_other_no_call_s1,
     bcm_lookup_s1,
     bcm_spare_ce,
     bcm_spare_we,
@@ -20,12 +20,12 @@ module mdk_bcm_table #(
     bcm_bucket1_s2,
     bcm_any0_s4,
     bcm_many0_s4,
-    bcm_mm0_s4,
+    bcm_one_mismatch0_s4,
     bcm_perr0_s4,
     bcm_id0_s4,
     bcm_any1_s5,
     bcm_many1_s5,
-    bcm_mm1_s5,
+    bcm_one_mismatch1_s5,
     bcm_perr1_s5,
     bcm_id1_s5
 );
@@ -42,12 +42,12 @@ module mdk_bcm_table #(
   input wire rst_n;
 
   // record stages
-  input wire bcm_v_s2;
-  input wire bcm_v_s3;
-  input wire bcm_v_s4;
+  input wire bcm_valid_s2;
+  input wire bcm_valid_s3;
+  input wire bcm_valid_s4;
   input wire [MDK_HALF_KEY_W-1:0] bcm_key_s1;
   input wire [MDK_HALF_KEY_W-1:0] bcm_other_s1;
-  input wire [MDK_HALF_MAX-1:0] bcm_other_nc_s1;
+  input wire [MDK_HALF_MAX-1:0] bcm_other_no_call_s1;
   input wire bcm_lookup_s1;
 
   // window, sweep and scrub access
@@ -63,26 +63,26 @@ module mdk_bcm_table #(
   output reg [MDK_BC_BKT_W-1:0] bcm_bucket1_s2;
   output wire bcm_any0_s4;
   output wire bcm_many0_s4;
-  output wire bcm_mm0_s4;
+  output wire bcm_one_mismatch0_s4;
   output wire bcm_perr0_s4;
   output wire [MDK_BC_ID_W-1:0] bcm_id0_s4;
   output wire bcm_any1_s5;
   output wire bcm_many1_s5;
-  output wire bcm_mm1_s5;
+  output wire bcm_one_mismatch1_s5;
   output wire bcm_perr1_s5;
   output wire [MDK_BC_ID_W-1:0] bcm_id1_s5;
 
-  reg  [ MDK_BC_QUOT_W-1:0] bcm_quot0_s2;
-  reg  [ MDK_BC_QUOT_W-1:0] bcm_quot1_s2;
+  reg  [ MDK_BC_QUOT_W-1:0] bcm_quotient0_s2;
+  reg  [ MDK_BC_QUOT_W-1:0] bcm_quotient1_s2;
   wire [MDK_HALF_KEY_W-1:0] bcm_mix0_s1;
   wire [MDK_HALF_KEY_W-1:0] bcm_mix1_s1;
   wire                      bcm_ram_ce;
   wire                      bcm_ram_we;
   wire [  MDK_BC_BKT_W-1:0] bcm_ram_addr;
   wire [  MDK_BC_ROW_W-1:0] bcm_ram_rdata;
-  wire                      bcm_choice_rd;
-  wire [ MDK_BC_QUOT_W-1:0] bcm_quot_rd;
-  wire [       CLASS_W-1:0] bcm_class_rd;
+  wire                      bcm_choice_read;
+  wire [ MDK_BC_QUOT_W-1:0] bcm_quotient_read;
+  wire [       CLASS_W-1:0] bcm_class_read;
   wire [       CLASS_W-1:0] bcm_class_hit;
 
   // each multiplier constant is split into signed digits with no two
@@ -126,9 +126,9 @@ module mdk_bcm_table #(
   function [CLASS_W-1:0] classify;
     input [MDK_BC_ROW_W-1:0] row;
     input choice;
-    input [MDK_BC_QUOT_W-1:0] quot;
+    input [MDK_BC_QUOT_W-1:0] quotient;
     input [MDK_HALF_KEY_W-1:0] other;
-    input [MDK_HALF_MAX-1:0] other_nc;
+    input [MDK_HALF_MAX-1:0] other_no_call;
     integer slot;
     integer base;
     reg [MDK_BCS_W-1:0] entry;
@@ -139,23 +139,24 @@ module mdk_bcm_table #(
     reg candidate;
     reg any;
     reg many;
-    reg one_mm;
+    reg one_mismatch;
     reg perr;
     reg [MDK_BC_ID_W-1:0] id;
     begin
       any = 1'b0;
       many = 1'b0;
-      one_mm = 1'b0;
+      one_mismatch = 1'b0;
       perr = 1'b0;
       id = {MDK_BC_ID_W{1'b0}};
       for (slot = 0; slot < MDK_BC_SLOTS; slot = slot + 1) begin
         entry = row[slot*MDK_BCS_W+:MDK_BCS_W];
         hit = entry[MDK_BCS_VALID] && (entry[MDK_BCS_CHOICE] == choice) &&
-            (entry[MDK_BCS_QUOT+:MDK_BC_QUOT_W] == quot);
+            (entry[MDK_BCS_QUOT+:MDK_BC_QUOT_W] == quotient);
 
         // distance over the other half, no-calls count as mismatches
         for (base = 0; base < MDK_HALF_MAX; base = base + 1) begin
-          mismatch[base] = other_nc[base] || (entry[MDK_BCS_OTHER+2*base+:2] != other[2*base+:2]);
+          mismatch[base] = other_no_call[base] ||
+              (entry[MDK_BCS_OTHER+2*base+:2] != other[2*base+:2]);
         end
         exact = (mismatch == {MDK_HALF_MAX{1'b0}});
         single = !exact && ((mismatch & (mismatch - 1'b1)) == {MDK_HALF_MAX{1'b0}});
@@ -164,12 +165,12 @@ module mdk_bcm_table #(
         many = many || (any && candidate);
         any = any || candidate;
         if (candidate) begin
-          one_mm = one_mm || single;
+          one_mismatch = one_mismatch || single;
           id = id | entry[MDK_BCS_ID+:MDK_BC_ID_W];
         end
         perr = perr || slot_perr(entry);
       end
-      classify = {any, many, one_mm, perr, id};
+      classify = {any, many, one_mismatch, perr, id};
     end
   endfunction
 
@@ -180,16 +181,17 @@ module mdk_bcm_table #(
   // the key in s1 holds until the next record, so these registers need no
   // enable and keep a record's buckets through its s5
   always @(posedge clk) begin
-    bcm_bucket0_s2 <= bcm_mix0_s1[MDK_BC_BKT_W-1:0];
-    bcm_quot0_s2   <= bcm_mix0_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
-    bcm_bucket1_s2 <= bcm_mix1_s1[MDK_BC_BKT_W-1:0];
-    bcm_quot1_s2   <= bcm_mix1_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
+    bcm_bucket0_s2   <= bcm_mix0_s1[MDK_BC_BKT_W-1:0];
+    bcm_quotient0_s2 <= bcm_mix0_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
+    bcm_bucket1_s2   <= bcm_mix1_s1[MDK_BC_BKT_W-1:0];
+    bcm_quotient1_s2 <= bcm_mix1_s1[MDK_HALF_KEY_W-1:MDK_BC_BKT_W];
   end
 
   // bucket reads in s2 and s3, spare slots otherwise
-  assign bcm_ram_ce   = ((bcm_v_s2 || bcm_v_s3) && bcm_lookup_s1) || bcm_spare_ce;
-  assign bcm_ram_we   = bcm_spare_ce && bcm_spare_we;
-  assign bcm_ram_addr = bcm_v_s2 ? bcm_bucket0_s2 : bcm_v_s3 ? bcm_bucket1_s2 : bcm_spare_addr;
+  assign bcm_ram_ce = ((bcm_valid_s2 || bcm_valid_s3) && bcm_lookup_s1) || bcm_spare_ce;
+  assign bcm_ram_we = bcm_spare_ce && bcm_spare_we;
+  assign bcm_ram_addr = bcm_valid_s2 ? bcm_bucket0_s2 :
+      bcm_valid_s3 ? bcm_bucket1_s2 : bcm_spare_addr;
 
   mdk_ram_sp #(
       .WIDTH (MDK_BC_ROW_W),
@@ -206,10 +208,10 @@ module mdk_bcm_table #(
   );
 
   // row check
-  assign bcm_choice_rd = bcm_v_s4;
-  assign bcm_quot_rd = bcm_v_s4 ? bcm_quot1_s2 : bcm_quot0_s2;
-  assign bcm_class_rd = classify(
-      bcm_ram_rdata, bcm_choice_rd, bcm_quot_rd, bcm_other_s1, bcm_other_nc_s1
+  assign bcm_choice_read = bcm_valid_s4;
+  assign bcm_quotient_read = bcm_valid_s4 ? bcm_quotient1_s2 : bcm_quotient0_s2;
+  assign bcm_class_read = classify(
+      bcm_ram_rdata, bcm_choice_read, bcm_quotient_read, bcm_other_s1, bcm_other_no_call_s1
   );
 
   genvar word;
@@ -220,11 +222,11 @@ module mdk_bcm_table #(
     end
   endgenerate
 
-  assign bcm_row_perr = bcm_class_rd[MDK_BC_ID_W];
+  assign bcm_row_perr = bcm_class_read[MDK_BC_ID_W];
 
   // bucket results
   assign bcm_class_hit = {
-    bcm_lookup_s1 ? bcm_class_rd[CLASS_W-1:MDK_BC_ID_W] : 4'b0000, bcm_class_rd[MDK_BC_ID_W-1:0]
+    bcm_lookup_s1 ? bcm_class_read[CLASS_W-1:MDK_BC_ID_W] : 4'b0000, bcm_class_read[MDK_BC_ID_W-1:0]
   };
 
   mdk_greg #(
@@ -233,9 +235,9 @@ module mdk_bcm_table #(
   ) u_choice0 (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(bcm_v_s3),
+      .reg_en(bcm_valid_s3),
       .reg_d (bcm_class_hit),
-      .reg_q ({bcm_any0_s4, bcm_many0_s4, bcm_mm0_s4, bcm_perr0_s4, bcm_id0_s4})
+      .reg_q ({bcm_any0_s4, bcm_many0_s4, bcm_one_mismatch0_s4, bcm_perr0_s4, bcm_id0_s4})
   );
 
   mdk_greg #(
@@ -244,9 +246,9 @@ module mdk_bcm_table #(
   ) u_choice1 (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(bcm_v_s4),
+      .reg_en(bcm_valid_s4),
       .reg_d (bcm_class_hit),
-      .reg_q ({bcm_any1_s5, bcm_many1_s5, bcm_mm1_s5, bcm_perr1_s5, bcm_id1_s5})
+      .reg_q ({bcm_any1_s5, bcm_many1_s5, bcm_one_mismatch1_s5, bcm_perr1_s5, bcm_id1_s5})
   );
 
 endmodule

@@ -27,13 +27,13 @@ module mdk_bcm_sva (
     bcm_err_seq,
     bcm_idle,
     bcm_sweep_done,
-    bcm_v_s2,
-    bcm_v_s3,
-    bcm_v_s5,
+    bcm_valid_s2,
+    bcm_valid_s3,
+    bcm_valid_s5,
     bcm_table_perr_s5,
-    bcm_rep_pend,
-    bcm_win_pend,
-    bcm_win_go,
+    bcm_report_pending,
+    bcm_window_pending,
+    bcm_window_go,
     bcm_sweep_go,
     bcm_scrub_go
 );
@@ -78,13 +78,13 @@ module mdk_bcm_sva (
   input wire [MDK_SEQ_W-1:0] bcm_err_seq;
   input wire bcm_idle;
   input wire bcm_sweep_done;
-  input wire bcm_v_s2;
-  input wire bcm_v_s3;
-  input wire bcm_v_s5;
+  input wire bcm_valid_s2;
+  input wire bcm_valid_s3;
+  input wire bcm_valid_s5;
   input wire bcm_table_perr_s5;
-  input wire [FINDINGS-1:0] bcm_rep_pend;
-  input wire bcm_win_pend;
-  input wire bcm_win_go;
+  input wire [FINDINGS-1:0] bcm_report_pending;
+  input wire bcm_window_pending;
+  input wire bcm_window_go;
   input wire bcm_sweep_go;
   input wire bcm_scrub_go;
 
@@ -168,11 +168,12 @@ module mdk_bcm_sva (
 
   // RAM frame: record reads own their cycles, spare slots take the rest
   a_frame_exclusive :
-  assert property ((bcm_v_s2 || bcm_v_s3) |-> !bcm_win_go && !bcm_sweep_go && !bcm_scrub_go);
+  assert property ((bcm_valid_s2 || bcm_valid_s3) |->
+      !bcm_window_go && !bcm_sweep_go && !bcm_scrub_go);
   a_window_before_sweep :
-  assert property (!(bcm_win_go && bcm_sweep_go));
+  assert property (!(bcm_window_go && bcm_sweep_go));
   a_scrub_last :
-  assert property (bcm_scrub_go |-> !bcm_win_go && !bcm_sweep_go && bcm_sweep_done);
+  assert property (bcm_scrub_go |-> !bcm_window_go && !bcm_sweep_go && bcm_sweep_done);
   a_scrub_after_sweep :
   assert property (csr_scrub_tick |-> bcm_sweep_done);
 
@@ -184,7 +185,7 @@ module mdk_bcm_sva (
 
   // table window
   a_window_single :
-  assert property (window_req |-> !window_open && !bcm_win_pend)
+  assert property (window_req |-> !window_open && !bcm_window_pending)
   else $error("%m: window request before the previous ack");
   a_window_write_idle :
   assert property (window_req && csr_tbl_we |-> bcm_idle && bcm_sweep_done);
@@ -204,12 +205,12 @@ module mdk_bcm_sva (
   a_busy_after_record :
   assert property (prs_idx_valid |=> !bcm_idle);
   a_idle_quiet :
-  assert property (bcm_idle |-> !bcm_res_valid && bcm_rep_pend == '0);
+  assert property (bcm_idle |-> !bcm_res_valid && bcm_report_pending == '0);
 
   c_back_to_back :
   cover property (prs_idx_valid ##4 prs_idx_valid);
   c_window_in_traffic :
-  cover property (bcm_win_pend && (bcm_v_s2 || bcm_v_s3));
+  cover property (bcm_window_pending && (bcm_valid_s2 || bcm_valid_s3));
   c_table_error :
   cover property (bcm_err_valid && bcm_err_seq != '0);
   c_scrub_error :
@@ -219,7 +220,7 @@ module mdk_bcm_sva (
   c_scrub_in_traffic :
   cover property (bcm_scrub_go && !bcm_idle);
   c_reports_replaced :
-  cover property (bcm_v_s5 && bcm_table_perr_s5 && $countones(bcm_rep_pend) > 1);
+  cover property (bcm_valid_s5 && bcm_table_perr_s5 && $countones(bcm_report_pending) > 1);
 
 endmodule
 
