@@ -314,9 +314,9 @@ mdk_bcm   choice 1 bucket result, per table                   15    ``bcm_valid_
 mdk_bcm   failing buckets and sequence of a record            96    s5 with a finding
 mdk_bcm   last scrub finding, per table                       10    a new finding
 mdk_pair  s1 copy: pair key, summary flags, sequence, halves  90    ``bcm_res_valid``
-mdk_pair  s4 copy: summary flags, sequence, halves            68    ``pair_v_s3``
-mdk_pair  choice 0 bucket result                              19    ``pair_v_s4``
-mdk_pair  choice 1 bucket result                              19    ``pair_v_s5``
+mdk_pair  s4 copy: summary flags, sequence, halves            68    ``pair_valid_s3``
+mdk_pair  choice 0 bucket result                              19    ``pair_valid_s4``
+mdk_pair  choice 1 bucket result                              19    ``pair_valid_s5``
 mdk_pair  last scrub finding                                  10    a new finding
 ========= =================================================== ===== ==================
 

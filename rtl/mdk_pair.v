@@ -117,28 +117,28 @@ module mdk_pair (
   integer                       index_count;
 
   // record stages
-  reg                           pair_v_s1;
-  reg                           pair_v_s2;
-  reg                           pair_v_s3;
-  reg                           pair_v_s4;
-  reg                           pair_v_s5;
-  reg                           pair_v_s6;
+  reg                           pair_valid_s1;
+  reg                           pair_valid_s2;
+  reg                           pair_valid_s3;
+  reg                           pair_valid_s4;
+  reg                           pair_valid_s5;
+  reg                           pair_valid_s6;
   wire    [    MDK_MATCH_W-1:0] pair_match1_in;
   wire    [    MDK_MATCH_W-1:0] pair_match2_in;
   wire    [ MDK_PAIR_KEY_W-1:0] pair_key_in;
-  wire                          pair_amb_in;
+  wire                          pair_ambiguous_in;
   wire                          pair_none_in;
   wire    [ MDK_PAIR_KEY_W-1:0] pair_key_s1;
-  wire                          pair_bperr_s1;
-  wire                          pair_amb_s1;
+  wire                          pair_barcode_perr_s1;
+  wire                          pair_ambiguous_s1;
   wire                          pair_none_s1;
-  wire                          pair_mm_s1;
+  wire                          pair_one_mismatch_s1;
   wire    [      MDK_SEQ_W-1:0] pair_seq_s1;
   wire    [       HALVES_W-1:0] pair_half_s1;
-  wire                          pair_bperr_s4;
-  wire                          pair_amb_s4;
+  wire                          pair_barcode_perr_s4;
+  wire                          pair_ambiguous_s4;
   wire                          pair_none_s4;
-  wire                          pair_mm_s4;
+  wire                          pair_one_mismatch_s4;
   wire    [      MDK_SEQ_W-1:0] pair_seq_s4;
   wire    [       HALVES_W-1:0] pair_half_s4;
 
@@ -151,8 +151,8 @@ module mdk_pair (
   wire    [ MDK_PAIR_KEY_W-1:0] pair_mix1_s2;
   reg     [ MDK_PAIR_BKT_W-1:0] pair_bucket0_s3;
   reg     [ MDK_PAIR_BKT_W-1:0] pair_bucket1_s3;
-  reg     [MDK_PAIR_QUOT_W-1:0] pair_quot0_s3;
-  reg     [MDK_PAIR_QUOT_W-1:0] pair_quot1_s3;
+  reg     [MDK_PAIR_QUOT_W-1:0] pair_quotient0_s3;
+  reg     [MDK_PAIR_QUOT_W-1:0] pair_quotient1_s3;
 
   // RAM
   wire                          pair_ram_ce;
@@ -160,8 +160,8 @@ module mdk_pair (
   wire    [ MDK_PAIR_BKT_W-1:0] pair_ram_addr;
   reg     [ MDK_PAIR_ROW_W-1:0] pair_ram_wdata;
   wire    [ MDK_PAIR_ROW_W-1:0] pair_ram_rdata;
-  wire    [MDK_PAIR_QUOT_W-1:0] pair_quot_rd;
-  wire    [        CLASS_W-1:0] pair_class_rd;
+  wire    [MDK_PAIR_QUOT_W-1:0] pair_quotient_read;
+  wire    [        CLASS_W-1:0] pair_class_read;
   reg     [     ROW_DATA_W-1:0] pair_row_data;
   integer                       rd_slot;
   integer                       wr_slot;
@@ -187,7 +187,7 @@ module mdk_pair (
   wire    [  MDK_PROFILE_W-1:0] pair_profile_s6;
 
   // window, sweep and scrub
-  reg                           pair_win_pend;
+  reg                           pair_window_pending;
   wire    [ MDK_PAIR_BKT_W-1:0] pair_sweep_row;
   reg     [                1:0] pair_scrub_steps;
   reg                           pair_scrub_rd_s1;
@@ -197,15 +197,15 @@ module mdk_pair (
   wire    [ MDK_PAIR_BKT_W-1:0] pair_scrub_last;
   wire                          pair_scrub_new;
   wire                          pair_frame_busy;
-  wire                          pair_win_go;
+  wire                          pair_window_go;
   wire                          pair_sweep_go;
   wire                          pair_scrub_go;
 
   // error reports
-  wire                          pair_rep0_s5;
-  wire                          pair_rep1_s6;
-  wire                          pair_rep_scrub;
-  reg     [ MDK_PAIR_BKT_W-1:0] pair_rep_bucket;
+  wire                          pair_report0_s5;
+  wire                          pair_report1_s6;
+  wire                          pair_report_scrub;
+  reg     [ MDK_PAIR_BKT_W-1:0] pair_report_bucket;
 
   // each multiplier constant is split into signed digits with no two
   // neighbours nonzero, {minus, plus}, which needs fewer partial products
@@ -254,7 +254,7 @@ module mdk_pair (
   function [CLASS_W-1:0] classify;
     input [MDK_PAIR_ROW_W-1:0] row;
     input choice;
-    input [MDK_PAIR_QUOT_W-1:0] quot;
+    input [MDK_PAIR_QUOT_W-1:0] quotient;
     integer slot;
     reg [MDK_PS_W-1:0] entry;
     reg hit;
@@ -272,7 +272,7 @@ module mdk_pair (
       for (slot = 0; slot < MDK_PAIR_SLOTS; slot = slot + 1) begin
         entry = row[slot*MDK_PS_W+:MDK_PS_W];
         hit = entry[MDK_PS_VALID] && (entry[MDK_PS_CHOICE] == choice) &&
-            (entry[MDK_PS_QUOT+:MDK_PAIR_QUOT_W] == quot);
+            (entry[MDK_PS_QUOT+:MDK_PAIR_QUOT_W] == quotient);
         many = many || (any && hit);
         any = any || hit;
         if (hit) begin
@@ -306,21 +306,21 @@ module mdk_pair (
   // stage valids
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_v_s1      <= 1'b0;
-      pair_v_s2      <= 1'b0;
-      pair_v_s3      <= 1'b0;
-      pair_v_s4      <= 1'b0;
-      pair_v_s5      <= 1'b0;
-      pair_v_s6      <= 1'b0;
+      pair_valid_s1  <= 1'b0;
+      pair_valid_s2  <= 1'b0;
+      pair_valid_s3  <= 1'b0;
+      pair_valid_s4  <= 1'b0;
+      pair_valid_s5  <= 1'b0;
+      pair_valid_s6  <= 1'b0;
       pair_res_valid <= 1'b0;
     end else begin
-      pair_v_s1      <= bcm_res_valid;
-      pair_v_s2      <= pair_v_s1;
-      pair_v_s3      <= pair_v_s2;
-      pair_v_s4      <= pair_v_s3;
-      pair_v_s5      <= pair_v_s4;
-      pair_v_s6      <= pair_v_s5;
-      pair_res_valid <= pair_v_s6;
+      pair_valid_s1  <= bcm_res_valid;
+      pair_valid_s2  <= pair_valid_s1;
+      pair_valid_s3  <= pair_valid_s2;
+      pair_valid_s4  <= pair_valid_s3;
+      pair_valid_s5  <= pair_valid_s4;
+      pair_valid_s6  <= pair_valid_s5;
+      pair_res_valid <= pair_valid_s6;
     end
   end
 
@@ -332,7 +332,7 @@ module mdk_pair (
     pair_two_reads ? bcm_res_id[MDK_BC_ID_W+:MDK_BC_ID_W] : {MDK_BC_ID_W{1'b0}}
   };
 
-  assign pair_amb_in = (pair_match1_in == MDK_MATCH_AMBIGUOUS) ||
+  assign pair_ambiguous_in = (pair_match1_in == MDK_MATCH_AMBIGUOUS) ||
       (pair_match2_in == MDK_MATCH_AMBIGUOUS);
   assign pair_none_in = (pair_match1_in == MDK_MATCH_NONE) || (pair_match2_in == MDK_MATCH_NONE) ||
       ((pair_match1_in == MDK_MATCH_UNUSED) && (pair_match2_in == MDK_MATCH_UNUSED));
@@ -349,14 +349,20 @@ module mdk_pair (
       .reg_d({
         pair_key_in,
         bcm_res_perr,
-        pair_amb_in,
+        pair_ambiguous_in,
         pair_none_in,
         |bcm_res_one_mm,
         bcm_res_seq,
         bcm_res_key
       }),
       .reg_q({
-        pair_key_s1, pair_bperr_s1, pair_amb_s1, pair_none_s1, pair_mm_s1, pair_seq_s1, pair_half_s1
+        pair_key_s1,
+        pair_barcode_perr_s1,
+        pair_ambiguous_s1,
+        pair_none_s1,
+        pair_one_mismatch_s1,
+        pair_seq_s1,
+        pair_half_s1
       })
   );
 
@@ -364,17 +370,30 @@ module mdk_pair (
       .WIDTH(4 + MDK_SEQ_W + HALVES_W),
       .RESET(0)
   ) u_copy_s4 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .reg_en(pair_v_s3),
-      .reg_d ({pair_bperr_s1, pair_amb_s1, pair_none_s1, pair_mm_s1, pair_seq_s1, pair_half_s1}),
-      .reg_q ({pair_bperr_s4, pair_amb_s4, pair_none_s4, pair_mm_s4, pair_seq_s4, pair_half_s4})
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(pair_valid_s3),
+      .reg_d({
+        pair_barcode_perr_s1,
+        pair_ambiguous_s1,
+        pair_none_s1,
+        pair_one_mismatch_s1,
+        pair_seq_s1,
+        pair_half_s1
+      }),
+      .reg_q({
+        pair_barcode_perr_s4,
+        pair_ambiguous_s4,
+        pair_none_s4,
+        pair_one_mismatch_s4,
+        pair_seq_s4,
+        pair_half_s4
+      })
   );
 
-  // each mix is split at the shift point into two partial products, and
-  // their sum is formed in the next stage.
-  // the key in s1 holds until the next record, so the mix registers need no
-  // enable and keep a record's buckets through its s6
+  // each mix is split at the shift point into two partial products, whose sum
+  // is formed in the next stage. the key in s1 holds until the next record, so
+  // the mix registers need no enable and keep a record's buckets through s6
   always @(posedge clk) begin
     pair_low0_s2 <= pair_key_s1 * MULT0_LOW_PLUS - pair_key_s1 * MULT0_LOW_MINUS;
     pair_low1_s2 <= pair_key_s1 * MULT1_LOW_PLUS - pair_key_s1 * MULT1_LOW_MINUS;
@@ -388,40 +407,40 @@ module mdk_pair (
   assign pair_mix1_s2 = pair_low1_s2 + {pair_high1_s2, {MDK_PAIR_SHIFT{1'b0}}};
 
   always @(posedge clk) begin
-    {pair_quot0_s3, pair_bucket0_s3} <= pair_mix0_s2 ^ (pair_mix0_s2 >> MDK_PAIR_SHIFT);
-    {pair_quot1_s3, pair_bucket1_s3} <= pair_mix1_s2 ^ (pair_mix1_s2 >> MDK_PAIR_SHIFT);
+    {pair_quotient0_s3, pair_bucket0_s3} <= pair_mix0_s2 ^ (pair_mix0_s2 >> MDK_PAIR_SHIFT);
+    {pair_quotient1_s3, pair_bucket1_s3} <= pair_mix1_s2 ^ (pair_mix1_s2 >> MDK_PAIR_SHIFT);
   end
 
   // select, index, write flag and data of the register block stay put from
   // the request to the ack, so only the request is kept here
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_win_pend <= 1'b0;
+      pair_window_pending <= 1'b0;
     end else if (csr_tbl_req && csr_tbl_sel == MDK_TBL_PAIR) begin
-      pair_win_pend <= 1'b1;
-    end else if (pair_win_go) begin
-      pair_win_pend <= 1'b0;
+      pair_window_pending <= 1'b1;
+    end else if (pair_window_go) begin
+      pair_window_pending <= 1'b0;
     end
   end
 
   // each record owns the RAM cycles of its s3 and s4 reads. every other cycle
   // is a spare slot, which goes to the window, then the sweep, then the scrub
-  assign pair_frame_busy = pair_v_s3 || pair_v_s4;
-  assign pair_win_go = pair_win_pend && !pair_frame_busy;
-  assign pair_sweep_go = !pair_sweep_done && !pair_frame_busy && !pair_win_go;
+  assign pair_frame_busy = pair_valid_s3 || pair_valid_s4;
+  assign pair_window_go = pair_window_pending && !pair_frame_busy;
+  assign pair_sweep_go = !pair_sweep_done && !pair_frame_busy && !pair_window_go;
   assign pair_scrub_go = pair_sweep_done && (pair_scrub_steps != 2'd0) && !pair_frame_busy &&
-      !pair_win_go && !pair_scrub_rd_s1 && !pair_scrub_found;
+      !pair_window_go && !pair_scrub_rd_s1 && !pair_scrub_found;
 
-  assign pair_ram_ce = pair_frame_busy || pair_win_go || pair_sweep_go || pair_scrub_go;
-  assign pair_ram_we = pair_win_go ? csr_tbl_we : pair_sweep_go;
-  assign pair_ram_addr = pair_v_s3 ? pair_bucket0_s3 : pair_v_s4 ? pair_bucket1_s3 :
-      pair_win_go ? csr_tbl_index[MDK_PAIR_BKT_W-1:0] : pair_sweep_done ? pair_scrub_row :
+  assign pair_ram_ce = pair_frame_busy || pair_window_go || pair_sweep_go || pair_scrub_go;
+  assign pair_ram_we = pair_window_go ? csr_tbl_we : pair_sweep_go;
+  assign pair_ram_addr = pair_valid_s3 ? pair_bucket0_s3 : pair_valid_s4 ? pair_bucket1_s3 :
+      pair_window_go ? csr_tbl_index[MDK_PAIR_BKT_W-1:0] : pair_sweep_done ? pair_scrub_row :
       pair_sweep_row;
 
   // the sweep writes data zero, whose parity bits are all ones
   always @(*) begin
     for (wr_slot = 0; wr_slot < MDK_PAIR_SLOTS; wr_slot = wr_slot + 1) begin
-      pair_ram_wdata[wr_slot*MDK_PS_W+:MDK_PS_W] = pair_win_go ?
+      pair_ram_wdata[wr_slot*MDK_PS_W+:MDK_PS_W] = pair_window_go ?
           {slot_parity(csr_tbl_wdata[wr_slot*MDK_CSR_DATA_W+:MDK_PS_DATA_W]), csr_tbl_wdata[
            wr_slot*MDK_CSR_DATA_W+:MDK_PS_DATA_W]} : {{MDK_PS_PAR_W{1'b1}}, {MDK_PS_DATA_W{1'b0}}};
     end
@@ -461,8 +480,8 @@ module mdk_pair (
   end
 
   // row check, choice 1 in s5
-  assign pair_quot_rd  = pair_v_s5 ? pair_quot1_s3 : pair_quot0_s3;
-  assign pair_class_rd = classify(pair_ram_rdata, pair_v_s5, pair_quot_rd);
+  assign pair_quotient_read = pair_valid_s5 ? pair_quotient1_s3 : pair_quotient0_s3;
+  assign pair_class_read = classify(pair_ram_rdata, pair_valid_s5, pair_quotient_read);
 
   mdk_greg #(
       .WIDTH(CLASS_W),
@@ -470,8 +489,8 @@ module mdk_pair (
   ) u_choice0 (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(pair_v_s4),
-      .reg_d (pair_class_rd),
+      .reg_en(pair_valid_s4),
+      .reg_d (pair_class_read),
       .reg_q ({pair_any0_s5, pair_many0_s5, pair_perr0_s5, pair_sample0_s5, pair_profile0_s5})
   );
 
@@ -481,8 +500,8 @@ module mdk_pair (
   ) u_choice1 (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(pair_v_s5),
-      .reg_d (pair_class_rd),
+      .reg_en(pair_valid_s5),
+      .reg_d (pair_class_read),
       .reg_q ({pair_any1_s6, pair_many1_s6, pair_perr1_s6, pair_sample1_s6, pair_profile1_s6})
   );
 
@@ -490,13 +509,14 @@ module mdk_pair (
   assign pair_one_s6 = (pair_any0_s5 ^ pair_any1_s6) && !pair_many0_s5 && !pair_many1_s6;
   // pair buckets matter only when both index reads matched, so the key-0 lookup
   // of an unmatched record can never quarantine it
-  assign pair_lookup_perr_s6 = !pair_amb_s4 && !pair_none_s4 && (pair_perr0_s5 || pair_perr1_s6);
-  assign pair_perr_s6 = pair_bperr_s4 || pair_lookup_perr_s6;
+  assign pair_lookup_perr_s6 = !pair_ambiguous_s4 && !pair_none_s4 &&
+      (pair_perr0_s5 || pair_perr1_s6);
+  assign pair_perr_s6 = pair_barcode_perr_s4 || pair_lookup_perr_s6;
   assign pair_sample_s6 = pair_any0_s5 ? pair_sample0_s5 : pair_sample1_s6;
   assign pair_profile_s6 = pair_any0_s5 ? pair_profile0_s5 : pair_profile1_s6;
 
   always @(*) begin
-    if (pair_amb_s4) pair_route_s6 = MDK_ROUTE_AMBIGUOUS;
+    if (pair_ambiguous_s4) pair_route_s6 = MDK_ROUTE_AMBIGUOUS;
     else if (pair_none_s4) pair_route_s6 = MDK_ROUTE_NO_MATCH;
     else if (pair_one_s6) pair_route_s6 = MDK_ROUTE_SAMPLE;
     else pair_route_s6 = MDK_ROUTE_UNKNOWN_PAIR;
@@ -514,16 +534,16 @@ module mdk_pair (
       pair_res_ctx     <= MDK_CTX_UNDET[MDK_CTX_W-1:0];
       pair_res_profile <= csr_undet_profile;
     end
-    pair_res_route  <= pair_route_s6;
-    pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_mm_s4 && !pair_perr_s6;
-    pair_res_perr   <= pair_perr_s6;
+    pair_res_route <= pair_route_s6;
+    pair_res_one_mm <= (pair_route_s6 == MDK_ROUTE_SAMPLE) && pair_one_mismatch_s4 && !pair_perr_s6;
+    pair_res_perr <= pair_perr_s6;
   end
 
   // the window answers in the cycle after its access, while the RAM output
   // still holds the bucket read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pair_tbl_ack <= 1'b0;
-    else pair_tbl_ack <= pair_win_go;
+    else pair_tbl_ack <= pair_window_go;
   end
 
   always @(*) begin
@@ -533,7 +553,7 @@ module mdk_pair (
     end
   end
 
-  assign pair_tbl_perr = pair_class_rd[CLASS_W-3];
+  assign pair_tbl_perr = pair_class_read[CLASS_W-3];
 
   genvar word;
   generate
@@ -578,7 +598,7 @@ module mdk_pair (
   // a finding is logged unless it repeats the last one. a window write to
   // that bucket makes it new again, and wins over a finding in the same
   // cycle because the write comes after the scrub read
-  assign pair_scrub_new = pair_scrub_rd_s1 && pair_class_rd[CLASS_W-3] &&
+  assign pair_scrub_new = pair_scrub_rd_s1 && pair_class_read[CLASS_W-3] &&
       !(pair_scrub_seen && pair_scrub_last == pair_scrub_row);
 
   always @(posedge clk or negedge rst_n) begin
@@ -586,11 +606,11 @@ module mdk_pair (
       pair_scrub_found <= 1'b0;
       pair_scrub_seen  <= 1'b0;
     end else begin
-      pair_scrub_found <= (pair_scrub_found && !pair_rep_scrub) || pair_scrub_new;
+      pair_scrub_found <= (pair_scrub_found && !pair_report_scrub) || pair_scrub_new;
       if (pair_scrub_new) begin
-        pair_scrub_seen <= !(pair_win_go && csr_tbl_we &&
+        pair_scrub_seen <= !(pair_window_go && csr_tbl_we &&
             csr_tbl_index[MDK_PAIR_BKT_W-1:0] == pair_scrub_row);
-      end else if (pair_win_go && csr_tbl_we &&
+      end else if (pair_window_go && csr_tbl_we &&
                    csr_tbl_index[MDK_PAIR_BKT_W-1:0] == pair_scrub_last) begin
         pair_scrub_seen <= 1'b0;
       end
@@ -610,31 +630,31 @@ module mdk_pair (
 
   // choice 0 is reported from s5 and choice 1 from s6, so a record's two
   // reports never meet another record's. a scrub finding takes a free cycle
-  assign pair_rep0_s5   = pair_v_s5 && !pair_amb_s4 && !pair_none_s4 && pair_perr0_s5;
-  assign pair_rep1_s6   = pair_v_s6 && !pair_amb_s4 && !pair_none_s4 && pair_perr1_s6;
-  assign pair_rep_scrub = pair_scrub_found && !pair_rep0_s5 && !pair_rep1_s6;
+  assign pair_report0_s5   = pair_valid_s5 && !pair_ambiguous_s4 && !pair_none_s4 && pair_perr0_s5;
+  assign pair_report1_s6   = pair_valid_s6 && !pair_ambiguous_s4 && !pair_none_s4 && pair_perr1_s6;
+  assign pair_report_scrub = pair_scrub_found && !pair_report0_s5 && !pair_report1_s6;
 
   always @(*) begin
-    if (pair_rep0_s5) pair_rep_bucket = pair_bucket0_s3;
-    else if (pair_rep1_s6) pair_rep_bucket = pair_bucket1_s3;
-    else pair_rep_bucket = pair_scrub_last;
+    if (pair_report0_s5) pair_report_bucket = pair_bucket0_s3;
+    else if (pair_report1_s6) pair_report_bucket = pair_bucket1_s3;
+    else pair_report_bucket = pair_scrub_last;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pair_err_valid <= 1'b0;
-    else pair_err_valid <= pair_rep0_s5 || pair_rep1_s6 || pair_rep_scrub;
+    else pair_err_valid <= pair_report0_s5 || pair_report1_s6 || pair_report_scrub;
   end
 
   always @(posedge clk) begin
-    pair_err_index <= {{(MDK_ERR_INDEX_W - MDK_PAIR_BKT_W) {1'b0}}, pair_rep_bucket};
-    pair_err_seq   <= (pair_rep0_s5 || pair_rep1_s6) ? pair_seq_s4 : {MDK_SEQ_W{1'b0}};
+    pair_err_index <= {{(MDK_ERR_INDEX_W - MDK_PAIR_BKT_W) {1'b0}}, pair_report_bucket};
+    pair_err_seq   <= (pair_report0_s5 || pair_report1_s6) ? pair_seq_s4 : {MDK_SEQ_W{1'b0}};
   end
 
   assign pair_err_src = MDK_ERR_PAIR_TABLE;
   // the s4 copy holds until the next record reaches s3, past the result
   assign pair_res_seq = pair_seq_s4;
   assign pair_res_key = pair_half_s4;
-  assign pair_idle = !(pair_v_s1 || pair_v_s2 || pair_v_s3 || pair_v_s4 || pair_v_s5 || pair_v_s6 ||
-      pair_res_valid);
+  assign pair_idle = !(pair_valid_s1 || pair_valid_s2 || pair_valid_s3 || pair_valid_s4 ||
+      pair_valid_s5 || pair_valid_s6 || pair_res_valid);
 
 endmodule

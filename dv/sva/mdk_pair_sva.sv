@@ -31,10 +31,10 @@ module mdk_pair_sva (
     pair_err_seq,
     pair_idle,
     pair_sweep_done,
-    pair_v_s3,
-    pair_v_s4,
-    pair_win_pend,
-    pair_win_go,
+    pair_valid_s3,
+    pair_valid_s4,
+    pair_window_pending,
+    pair_window_go,
     pair_sweep_go,
     pair_scrub_go
 );
@@ -82,10 +82,10 @@ module mdk_pair_sva (
   input wire [MDK_SEQ_W-1:0] pair_err_seq;
   input wire pair_idle;
   input wire pair_sweep_done;
-  input wire pair_v_s3;
-  input wire pair_v_s4;
-  input wire pair_win_pend;
-  input wire pair_win_go;
+  input wire pair_valid_s3;
+  input wire pair_valid_s4;
+  input wire pair_window_pending;
+  input wire pair_window_go;
   input wire pair_sweep_go;
   input wire pair_scrub_go;
 
@@ -185,11 +185,12 @@ module mdk_pair_sva (
 
   // RAM frame: record reads own their cycles, spare slots take the rest
   a_frame_exclusive :
-  assert property ((pair_v_s3 || pair_v_s4) |-> !pair_win_go && !pair_sweep_go && !pair_scrub_go);
+  assert property ((pair_valid_s3 || pair_valid_s4) |->
+      !pair_window_go && !pair_sweep_go && !pair_scrub_go);
   a_window_before_sweep :
-  assert property (!(pair_win_go && pair_sweep_go));
+  assert property (!(pair_window_go && pair_sweep_go));
   a_scrub_last :
-  assert property (pair_scrub_go |-> !pair_win_go && !pair_sweep_go && pair_sweep_done);
+  assert property (pair_scrub_go |-> !pair_window_go && !pair_sweep_go && pair_sweep_done);
   a_scrub_after_sweep :
   assert property (csr_scrub_tick |-> pair_sweep_done);
 
@@ -201,7 +202,7 @@ module mdk_pair_sva (
 
   // table window
   a_window_single :
-  assert property (window_req |-> !window_open && !pair_win_pend)
+  assert property (window_req |-> !window_open && !pair_window_pending)
   else $error("%m: window request before the previous ack");
   a_window_write_idle :
   assert property (window_req && csr_tbl_we |-> pair_idle && pair_sweep_done);
@@ -226,7 +227,7 @@ module mdk_pair_sva (
   c_back_to_back :
   cover property (bcm_res_valid ##4 bcm_res_valid);
   c_window_in_traffic :
-  cover property (pair_win_pend && (pair_v_s3 || pair_v_s4));
+  cover property (pair_window_pending && (pair_valid_s3 || pair_valid_s4));
   c_unknown_pair :
   cover property (pair_res_valid && pair_res_route == MDK_ROUTE_UNKNOWN_PAIR);
   c_table_error :
