@@ -37,7 +37,7 @@ module mdk_adp (
   localparam integer POS0_W = MDK_POS_W + 1;
   localparam integer STOP_W = MDK_POS_W + 2;
   localparam integer CALC_W = MDK_POS_W + 3;
-  localparam integer WIN_LANES = MDK_LANES + MDK_ADP_CARRY;
+  localparam integer WINDOW_LANES = MDK_LANES + MDK_ADP_CARRY;
   localparam integer LANE_IDX_W = $clog2(MDK_LANES);
   localparam integer EDGE_W = LANE_IDX_W + 1;
   localparam [CALC_W-1:0] LANES_CALC = MDK_LANES[CALC_W-1:0];
@@ -46,7 +46,7 @@ module mdk_adp (
   localparam integer CODE_BITS = 6;
   localparam integer CODE_W = MDK_ADP_MAX * CODE_BITS;
   localparam integer HELD_W = 1 + READS * POS0_W + MDK_LANES * (4 + MDK_BASE_W);
-  localparam integer ACC_W = MDK_POS_W + 1;
+  localparam integer EARLIEST_W = MDK_POS_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -86,7 +86,7 @@ module mdk_adp (
   wire [READS*MDK_POS_W-1:0] adp_cfg_len;
   wire [READS*STOP_W-1:0] adp_cfg_stop;
   wire [CODE_W-1:0] adp_cfg_code;
-  wire [MDK_ADP_LEN_W-1:0] adp_cfg_thr;
+  wire [MDK_ADP_LEN_W-1:0] adp_cfg_threshold;
 
   // record state
   reg adp_open;
@@ -98,7 +98,7 @@ module mdk_adp (
   // lanes of an arriving beat
   reg [CALC_W-1:0] adp_pos_in;
   reg [CALC_W-1:0] adp_calc_in;
-  reg [EDGE_W-1:0] adp_lo_in;
+  reg [EDGE_W-1:0] adp_low_in;
   reg [EDGE_W-1:0] adp_end_in;
   reg [EDGE_W-1:0] adp_stop_in;
   reg [MDK_LANES-1:0] adp_read0_in;
@@ -123,9 +123,9 @@ module mdk_adp (
   wire [MDK_LANES-1:0] adp_read1_s0;
   wire [MDK_LANES-1:0] adp_start_s0;
   wire [READS*POS0_W-1:0] adp_pos0_s0;
-  wire adp_eval_carry_s0;
-  wire adp_eval_last_s0;
-  wire adp_eval_s0;
+  wire adp_evaluate_carry_s0;
+  wire adp_evaluate_last_s0;
+  wire adp_evaluate_s0;
 
   // held beat copy for read 1
   reg adp_valid_s1;
@@ -146,15 +146,15 @@ module mdk_adp (
   integer lane_carry;
   wire adp_slot1;
   wire adp_slot1_next;
-  reg [WIN_LANES*MDK_BASE_W-1:0] adp_win_base;
-  reg [WIN_LANES-1:0] adp_win_nocall;
-  reg [WIN_LANES-1:0] adp_win_read;
-  reg [WIN_LANES*CLASSES-1:0] adp_win_class;
+  reg [WINDOW_LANES*MDK_BASE_W-1:0] adp_window_base;
+  reg [WINDOW_LANES-1:0] adp_window_nocall;
+  reg [WINDOW_LANES-1:0] adp_window_read;
+  reg [WINDOW_LANES*CLASSES-1:0] adp_window_class;
   wire [MDK_LANES-1:0] adp_slot_start;
   wire [MDK_POS_W-1:0] adp_slot_pos;
   wire [MDK_LANES-1:0] adp_pass;
-  reg [MDK_LANES-1:0] adp_enc_found;
-  reg [MDK_LANES*LANE_IDX_W-1:0] adp_enc_idx;
+  reg [MDK_LANES-1:0] adp_encoder_found;
+  reg [MDK_LANES*LANE_IDX_W-1:0] adp_encoder_idx;
   integer node;
   reg [LANE_IDX_W-1:0] adp_idx;
   reg adp_found;
@@ -176,10 +176,10 @@ module mdk_adp (
   wire [MDK_POS_W-1:0] adp_start_pos_s2;
   integer level;
 
-  // record accumulators
-  reg [READS-1:0] adp_acc_en;
-  reg [READS*ACC_W-1:0] adp_acc_d;
-  wire [READS*ACC_W-1:0] adp_acc_q;
+  // earliest start per read
+  reg [READS-1:0] adp_earliest_en;
+  reg [READS*EARLIEST_W-1:0] adp_earliest_d;
+  wire [READS*EARLIEST_W-1:0] adp_earliest_q;
   reg adp_hit;
   reg adp_first;
   integer read_acc;
@@ -191,22 +191,22 @@ module mdk_adp (
   reg adp_perr_s3;
 
   mdk_adp_cfg u_cfg (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .csr_rs_count (csr_rs_count),
-      .csr_rs_type  (csr_rs_type),
-      .csr_rs_len   (csr_rs_len),
-      .csr_adp_bases(csr_adp_bases),
-      .csr_adp_len  (csr_adp_len),
-      .csr_adp_minov(csr_adp_minov),
-      .csr_adp_rate (csr_adp_rate),
-      .csr_adp_sel  (csr_adp_sel),
-      .adp_slot_next(adp_slot1_next),
-      .adp_slot_read(adp_slot1),
-      .adp_cfg_len  (adp_cfg_len),
-      .adp_cfg_stop (adp_cfg_stop),
-      .adp_cfg_code (adp_cfg_code),
-      .adp_cfg_thr  (adp_cfg_thr)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_rs_count     (csr_rs_count),
+      .csr_rs_type      (csr_rs_type),
+      .csr_rs_len       (csr_rs_len),
+      .csr_adp_bases    (csr_adp_bases),
+      .csr_adp_len      (csr_adp_len),
+      .csr_adp_minov    (csr_adp_minov),
+      .csr_adp_rate     (csr_adp_rate),
+      .csr_adp_sel      (csr_adp_sel),
+      .adp_slot_next    (adp_slot1_next),
+      .adp_slot_read    (adp_slot1),
+      .adp_cfg_len      (adp_cfg_len),
+      .adp_cfg_stop     (adp_cfg_stop),
+      .adp_cfg_code     (adp_cfg_code),
+      .adp_cfg_threshold(adp_cfg_threshold)
   );
 
   // lane flags of an arriving beat count from its lane 0. ingress has checked
@@ -225,7 +225,7 @@ module mdk_adp (
       adp_calc_in = -adp_pos_in;
       if (!adp_pos_in[CALC_W-1]) adp_calc_in = {CALC_W{1'b0}};
       else if (adp_calc_in > LANES_CALC) adp_calc_in = LANES_CALC;
-      adp_lo_in = adp_calc_in[EDGE_W-1:0];
+      adp_low_in = adp_calc_in[EDGE_W-1:0];
 
       adp_calc_in = {{CALC_W - MDK_POS_W{1'b0}}, adp_cfg_len[MDK_POS_W*read_in+:MDK_POS_W]} -
           adp_pos_in;
@@ -240,11 +240,11 @@ module mdk_adp (
       adp_stop_in = adp_calc_in[EDGE_W-1:0];
 
       for (lane_in = 0; lane_in < MDK_LANES; lane_in = lane_in + 1) begin
-        if (lane_in >= adp_lo_in && lane_in < adp_end_in) begin
+        if (lane_in >= adp_low_in && lane_in < adp_end_in) begin
           if (read_in == 0) adp_read0_in[lane_in] = 1'b1;
           else adp_read1_in[lane_in] = 1'b1;
         end
-        if (lane_in >= adp_lo_in && lane_in < adp_stop_in) adp_start_in[lane_in] = 1'b1;
+        if (lane_in >= adp_low_in && lane_in < adp_stop_in) adp_start_in[lane_in] = 1'b1;
       end
     end
   end
@@ -305,7 +305,7 @@ module mdk_adp (
       adp_valid_s0 <= 1'b1;
       adp_sop_s0   <= prs_adp_sop;
       adp_eop_s0   <= prs_adp_eop;
-    end else if (adp_eval_last_s0 || prs_adp_abort) begin
+    end else if (adp_evaluate_last_s0 || prs_adp_abort) begin
       adp_valid_s0 <= 1'b0;
     end
   end
@@ -340,23 +340,23 @@ module mdk_adp (
   // a held beat is scored when the next beat of its record arrives, with that
   // beat's first lanes as carry. the last beat of a record is scored on the
   // next clock, because every overlap in it ends inside it
-  assign adp_eval_carry_s0 = prs_adp_valid && !prs_adp_sop && adp_valid_s0 && !adp_eop_s0;
-  assign adp_eval_last_s0 = adp_valid_s0 && adp_eop_s0;
-  assign adp_eval_s0 = adp_eval_carry_s0 || adp_eval_last_s0;
+  assign adp_evaluate_carry_s0 = prs_adp_valid && !prs_adp_sop && adp_valid_s0 && !adp_eop_s0;
+  assign adp_evaluate_last_s0 = adp_valid_s0 && adp_eop_s0;
+  assign adp_evaluate_s0 = adp_evaluate_carry_s0 || adp_evaluate_last_s0;
 
   // read 1 of a scored beat is scored one cycle later from this copy. its
   // carry lanes are then the first lanes of the held beat, which a carry
   // evaluation has just replaced with the next beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) adp_valid_s1 <= 1'b0;
-    else adp_valid_s1 <= adp_eval_s0;
+    else adp_valid_s1 <= adp_evaluate_s0;
   end
 
   always @(posedge clk) begin
     adp_sop_s1    <= adp_sop_s0;
     adp_eop_s1    <= adp_eop_s0;
     adp_perr_s1   <= adp_perr_s0;
-    adp_carry_s1  <= adp_eval_carry_s0;
+    adp_carry_s1  <= adp_evaluate_carry_s0;
     adp_any1_s1   <= |(adp_start_s0 & adp_read1_s0);
     adp_base_s1   <= adp_base_s0;
     adp_nocall_s1 <= adp_nocall_s0;
@@ -369,7 +369,7 @@ module mdk_adp (
   // starts has no read 0 start and the slot is free for the copy. the header
   // beat of the next record has no start either
   assign adp_slot1 = adp_valid_s1 && adp_any1_s1;
-  assign adp_slot1_next = adp_eval_s0 && |(adp_start_s0 & adp_read1_s0);
+  assign adp_slot1_next = adp_evaluate_s0 && |(adp_start_s0 & adp_read1_s0);
 
   // carry lanes of read 0 are derived from the held beat's position, one beat
   // on, to keep the arriving beat's position arithmetic off the scoring path.
@@ -387,20 +387,20 @@ module mdk_adp (
 
   // window lanes
   always @* begin
-    for (lane_win = 0; lane_win < WIN_LANES; lane_win = lane_win + 1) begin
+    for (lane_win = 0; lane_win < WINDOW_LANES; lane_win = lane_win + 1) begin
       if (lane_win < MDK_LANES) begin
-        adp_win_base[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_slot1 ?
+        adp_window_base[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_slot1 ?
             adp_base_s1[MDK_BASE_W*lane_win+:MDK_BASE_W] :
             adp_base_s0[MDK_BASE_W*lane_win+:MDK_BASE_W];
-        adp_win_nocall[lane_win] = adp_slot1 ? adp_nocall_s1[lane_win] : adp_nocall_s0[lane_win];
-        adp_win_read[lane_win] = adp_slot1 ? adp_read1_s1[lane_win] : adp_read0_s0[lane_win];
+        adp_window_nocall[lane_win] = adp_slot1 ? adp_nocall_s1[lane_win] : adp_nocall_s0[lane_win];
+        adp_window_read[lane_win] = adp_slot1 ? adp_read1_s1[lane_win] : adp_read0_s0[lane_win];
       end else begin
-        adp_win_base[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_slot1 ?
+        adp_window_base[MDK_BASE_W*lane_win+:MDK_BASE_W] = adp_slot1 ?
             adp_base_s0[MDK_BASE_W*(lane_win-MDK_LANES)+:MDK_BASE_W] :
             adp_base_in[MDK_BASE_W*(lane_win-MDK_LANES)+:MDK_BASE_W];
-        adp_win_nocall[lane_win] = adp_slot1 ? adp_nocall_s0[lane_win-MDK_LANES] :
+        adp_window_nocall[lane_win] = adp_slot1 ? adp_nocall_s0[lane_win-MDK_LANES] :
             adp_nocall_in[lane_win-MDK_LANES];
-        adp_win_read[lane_win] = adp_slot1 ?
+        adp_window_read[lane_win] = adp_slot1 ?
             adp_carry_s1 && adp_read1_s0[lane_win-MDK_LANES] : adp_carry_read0[lane_win-MDK_LANES];
       end
     end
@@ -409,14 +409,14 @@ module mdk_adp (
   // a no-call in the read gets no class bit, so it matches only past the
   // adapter's length
   always @* begin
-    for (lane_class = 0; lane_class < WIN_LANES; lane_class = lane_class + 1) begin
+    for (lane_class = 0; lane_class < WINDOW_LANES; lane_class = lane_class + 1) begin
       for (kind = 0; kind < CLASSES; kind = kind + 1) begin
         if (kind == CLASS_OUTSIDE) begin
-          adp_win_class[CLASSES*lane_class+kind] = !adp_win_read[lane_class];
+          adp_window_class[CLASSES*lane_class+kind] = !adp_window_read[lane_class];
         end else begin
-          adp_win_class[CLASSES*lane_class+kind] = adp_win_read[lane_class] &&
-              !adp_win_nocall[lane_class] &&
-              adp_win_base[MDK_BASE_W*lane_class+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
+          adp_window_class[CLASSES*lane_class+kind] = adp_window_read[lane_class] &&
+              !adp_window_nocall[lane_class] &&
+              adp_window_base[MDK_BASE_W*lane_class+:MDK_BASE_W] == kind[MDK_BASE_W-1:0];
         end
       end
     end
@@ -430,31 +430,32 @@ module mdk_adp (
   generate
     for (start = 0; start < MDK_LANES; start = start + 1) begin : g_start
       mdk_adp_start u_start (
-          .adp_class_s0(adp_win_class[CLASSES*start+:MDK_ADP_MAX*CLASSES]),
+          .adp_class_s0(adp_window_class[CLASSES*start+:MDK_ADP_MAX*CLASSES]),
           .adp_cfg_code(adp_cfg_code),
-          .adp_cfg_thr (adp_cfg_thr),
-          .adp_pass_s0 (adp_pass[start])
+          .adp_cfg_threshold(adp_cfg_threshold),
+          .adp_pass_s0(adp_pass[start])
       );
     end
   endgenerate
 
   // earliest passing start, by halves
   always @* begin
-    adp_enc_found = adp_slot_start & adp_pass;
-    adp_enc_idx   = {MDK_LANES * LANE_IDX_W{1'b0}};
+    adp_encoder_found = adp_slot_start & adp_pass;
+    adp_encoder_idx   = {MDK_LANES * LANE_IDX_W{1'b0}};
     for (level = 0; level < LANE_IDX_W; level = level + 1) begin
       for (node = 0; node < (MDK_LANES >> (level + 1)); node = node + 1) begin
-        if (adp_enc_found[2*node]) begin
-          adp_enc_idx[LANE_IDX_W*node+:LANE_IDX_W] = adp_enc_idx[LANE_IDX_W*2*node+:LANE_IDX_W];
+        if (adp_encoder_found[2*node]) begin
+          adp_encoder_idx[LANE_IDX_W*node+:LANE_IDX_W] =
+              adp_encoder_idx[LANE_IDX_W*2*node+:LANE_IDX_W];
         end else begin
-          adp_enc_idx[LANE_IDX_W*node+:LANE_IDX_W] =
-              adp_enc_idx[LANE_IDX_W*(2*node+1)+:LANE_IDX_W] | (1 << level);
+          adp_encoder_idx[LANE_IDX_W*node+:LANE_IDX_W] =
+              adp_encoder_idx[LANE_IDX_W*(2*node+1)+:LANE_IDX_W] | (1 << level);
         end
-        adp_enc_found[node] = adp_enc_found[2*node] || adp_enc_found[2*node+1];
+        adp_encoder_found[node] = adp_encoder_found[2*node] || adp_encoder_found[2*node+1];
       end
     end
-    adp_found = adp_enc_found[0];
-    adp_idx   = adp_enc_idx[0+:LANE_IDX_W];
+    adp_found = adp_encoder_found[0];
+    adp_idx   = adp_encoder_idx[0+:LANE_IDX_W];
   end
 
   // slot results
@@ -463,7 +464,7 @@ module mdk_adp (
       adp_valid0_s2 <= 1'b0;
       adp_valid1_s2 <= 1'b0;
     end else begin
-      adp_valid0_s2 <= adp_eval_s0;
+      adp_valid0_s2 <= adp_evaluate_s0;
       adp_valid1_s2 <= adp_valid_s1;
     end
   end
@@ -483,39 +484,40 @@ module mdk_adp (
 
   // beats are scored in order, so the first slot with a match holds the
   // earliest start of its read. a record's first slot of each read clears
-  // the accumulator of that read
+  // the earliest start of that read
   always @* begin
     for (read_acc = 0; read_acc < READS; read_acc = read_acc + 1) begin
-      adp_acc_en[read_acc] = (read_acc == 0) ? adp_valid0_s2 : adp_valid1_s2;
+      adp_earliest_en[read_acc] = (read_acc == 0) ? adp_valid0_s2 : adp_valid1_s2;
       adp_first = (read_acc == 0) ? adp_first0_s2 : adp_first1_s2;
       adp_hit = adp_found_s2 && (adp_slot1_s2 == (read_acc == 1));
-      adp_acc_d[ACC_W*read_acc+ACC_W-1] = adp_hit ||
-          (!adp_first && adp_acc_q[ACC_W*read_acc+ACC_W-1]);
-      if (adp_hit && (adp_first || !adp_acc_q[ACC_W*read_acc+ACC_W-1]))
-        adp_acc_d[ACC_W*read_acc+:MDK_POS_W] = adp_start_pos_s2;
-      else adp_acc_d[ACC_W*read_acc+:MDK_POS_W] = adp_acc_q[ACC_W*read_acc+:MDK_POS_W];
+      adp_earliest_d[EARLIEST_W*read_acc+EARLIEST_W-1] = adp_hit ||
+          (!adp_first && adp_earliest_q[EARLIEST_W*read_acc+EARLIEST_W-1]);
+      if (adp_hit && (adp_first || !adp_earliest_q[EARLIEST_W*read_acc+EARLIEST_W-1]))
+        adp_earliest_d[EARLIEST_W*read_acc+:MDK_POS_W] = adp_start_pos_s2;
+      else
+        adp_earliest_d[EARLIEST_W*read_acc+:MDK_POS_W] =
+            adp_earliest_q[EARLIEST_W*read_acc+:MDK_POS_W];
     end
   end
 
   genvar acc;
   generate
-    for (acc = 0; acc < READS; acc = acc + 1) begin : g_acc
+    for (acc = 0; acc < READS; acc = acc + 1) begin : g_earliest
       mdk_greg #(
-          .WIDTH(ACC_W),
+          .WIDTH(EARLIEST_W),
           .RESET(0)
-      ) u_acc (
+      ) u_earliest (
           .clk   (clk),
           .rst_n (rst_n),
-          .reg_en(adp_acc_en[acc]),
-          .reg_d (adp_acc_d[ACC_W*acc+:ACC_W]),
-          .reg_q (adp_acc_q[ACC_W*acc+:ACC_W])
+          .reg_en(adp_earliest_en[acc]),
+          .reg_d (adp_earliest_d[EARLIEST_W*acc+:EARLIEST_W]),
+          .reg_q (adp_earliest_q[EARLIEST_W*acc+:EARLIEST_W])
       );
     end
   endgenerate
 
   // read 0 of a record is final one cycle before read 1 and is taken from its
-  // accumulator then, because the next record can clear it in the cycle
-  // after
+  // register then, because the next record can clear it in the cycle after
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adp_done_s3   <= 1'b0;
@@ -527,14 +529,16 @@ module mdk_adp (
   end
 
   always @(posedge clk) begin
-    adp_len0_s3 <= adp_acc_q[ACC_W-1] ? adp_acc_q[0+:MDK_POS_W] : adp_cfg_len[0+:MDK_POS_W];
-    adp_trimmed0_s3 <= adp_acc_q[ACC_W-1];
+    adp_len0_s3 <= adp_earliest_q[EARLIEST_W-1] ? adp_earliest_q[0+:MDK_POS_W] :
+        adp_cfg_len[0+:MDK_POS_W];
+    adp_trimmed0_s3 <= adp_earliest_q[EARLIEST_W-1];
     adp_perr_s3 <= adp_perr_s2;
     adp_res_len <= {
-      adp_acc_q[2*ACC_W-1] ? adp_acc_q[ACC_W+:MDK_POS_W] : adp_cfg_len[MDK_POS_W+:MDK_POS_W],
+      adp_earliest_q[2*EARLIEST_W-1] ? adp_earliest_q[EARLIEST_W+:MDK_POS_W] :
+          adp_cfg_len[MDK_POS_W+:MDK_POS_W],
       adp_len0_s3
     };
-    adp_res_trimmed <= {adp_acc_q[2*ACC_W-1], adp_trimmed0_s3};
+    adp_res_trimmed <= {adp_earliest_q[2*EARLIEST_W-1], adp_trimmed0_s3};
     adp_res_perr <= adp_perr_s3;
   end
 

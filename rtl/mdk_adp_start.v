@@ -1,7 +1,7 @@
 module mdk_adp_start (
     adp_class_s0,
     adp_cfg_code,
-    adp_cfg_thr,
+    adp_cfg_threshold,
     adp_pass_s0
 );
 
@@ -18,14 +18,14 @@ module mdk_adp_start (
   localparam integer PART = 3;
   localparam integer PARTS = MDK_ADP_MAX / PART;
   localparam integer TRIPLES = (PARTS + 1) / PART;
-  localparam integer CNT_W = $clog2(MDK_ADP_MAX + 1);
+  localparam integer COUNT_W = $clog2(MDK_ADP_MAX + 1);
 
   // window lanes from this start on, the start lane first
   input wire [MDK_ADP_MAX*CLASSES-1:0] adp_class_s0;
 
   // slot adapter and threshold
   input wire [CODE_W-1:0] adp_cfg_code;
-  input wire [MDK_ADP_LEN_W-1:0] adp_cfg_thr;
+  input wire [MDK_ADP_LEN_W-1:0] adp_cfg_threshold;
 
   output wire adp_pass_s0;
 
@@ -50,7 +50,7 @@ module mdk_adp_start (
   wire adp_d4_carry_n;
   wire [PARTS:0] adp_a_sum_pad;
   wire [PARTS:0] adp_a_carry_pad;
-  wire [CNT_W-1:0] adp_thr_n;
+  wire [COUNT_W-1:0] adp_threshold_n;
   wire adp_e8_carry;
   wire adp_e8_sum_n;
   wire adp_e16_carry_n;
@@ -72,12 +72,12 @@ module mdk_adp_start (
     end
   end
 
-  // the tree counts mismatches but takes match bits. every adder inverts
-  // both outputs, so the first level gives true mismatch sums and carries and
-  // the levels alternate in polarity from there. the threshold joins the
-  // tree as 31 - thr, in the free inputs where it can, so a start passes when
+  // the tree counts mismatches from match bits, and every adder inverts both
+  // outputs, so the first level gives true mismatch sums and the levels
+  // alternate in polarity from there. the threshold joins the tree as
+  // 31 - threshold in the free inputs where it can, so a start passes when
   // the sum stays below 32
-  assign adp_thr_n = ~adp_cfg_thr;
+  assign adp_threshold_n = ~adp_cfg_threshold;
 
   genvar part;
   generate
@@ -91,8 +91,8 @@ module mdk_adp_start (
       );
     end
 
-    assign adp_a_sum_pad   = {adp_thr_n[0], adp_a_sum};
-    assign adp_a_carry_pad = {adp_thr_n[1], adp_a_carry};
+    assign adp_a_sum_pad   = {adp_threshold_n[0], adp_a_sum};
+    assign adp_a_carry_pad = {adp_threshold_n[1], adp_a_carry};
 
     for (part = 0; part < TRIPLES; part = part + 1) begin : g_b
       mdk_adp_fa u_fa1 (
@@ -163,7 +163,7 @@ module mdk_adp_start (
   mdk_adp_fa u_e4 (
       .fa_a      (adp_d2_carry_n),
       .fa_b      (adp_d4_sum_n),
-      .fa_c      (!adp_thr_n[2]),
+      .fa_c      (!adp_threshold_n[2]),
       .fa_sum_n  (adp_e4_sum),
       .fa_carry_n(adp_e8_carry)
   );
@@ -171,7 +171,7 @@ module mdk_adp_start (
   mdk_adp_fa u_e8 (
       .fa_a      (adp_c4_carry),
       .fa_b      (adp_e8_carry),
-      .fa_c      (adp_thr_n[3]),
+      .fa_c      (adp_threshold_n[3]),
       .fa_sum_n  (adp_e8_sum_n),
       .fa_carry_n(adp_e16_carry_n)
   );
@@ -179,7 +179,8 @@ module mdk_adp_start (
   // the lower columns sum to at most 15, so the total reaches 32 exactly
   // when two of the three weight-16 terms are set
   assign adp_e8_both = !adp_e8_sum_n && !adp_d4_carry_n;
-  assign adp_pass_s0 = !((!adp_e16_carry_n && adp_thr_n[4]) || (!adp_e16_carry_n && adp_e8_both) ||
-                         (adp_thr_n[4] && adp_e8_both));
+  assign adp_pass_s0 = !((!adp_e16_carry_n && adp_threshold_n[4]) ||
+                         (!adp_e16_carry_n && adp_e8_both) ||
+                         (adp_threshold_n[4] && adp_e8_both));
 
 endmodule

@@ -13,9 +13,9 @@ module mdk_adp_sva (
     adp_err_src,
     adp_idle,
     adp_open,
-    adp_eval_carry_s0,
-    adp_eval_last_s0,
-    adp_eval_s0,
+    adp_evaluate_carry_s0,
+    adp_evaluate_last_s0,
+    adp_evaluate_s0,
     adp_slot1,
     adp_start_s0,
     adp_read0_s0
@@ -41,9 +41,9 @@ module mdk_adp_sva (
   input wire [MDK_ERR_SRC_W-1:0] adp_err_src;
   input wire adp_idle;
   input wire adp_open;
-  input wire adp_eval_carry_s0;
-  input wire adp_eval_last_s0;
-  input wire adp_eval_s0;
+  input wire adp_evaluate_carry_s0;
+  input wire adp_evaluate_last_s0;
+  input wire adp_evaluate_s0;
   input wire adp_slot1;
   input wire [MDK_LANES-1:0] adp_start_s0;
   input wire [MDK_LANES-1:0] adp_read0_s0;
@@ -75,12 +75,13 @@ module mdk_adp_sva (
 
   // one beat scored per cycle
   a_one_eval :
-  assert property (@(posedge clk) disable iff (!rst_n) !(adp_eval_carry_s0 && adp_eval_last_s0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(adp_evaluate_carry_s0 && adp_evaluate_last_s0));
 
   // read 1 takes the scoring slot only when the held beat has no read 0 start
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adp_slot1 && adp_eval_s0 |-> (adp_start_s0 & adp_read0_s0) == {MDK_LANES{1'b0}});
+      adp_slot1 && adp_evaluate_s0 |-> (adp_start_s0 & adp_read0_s0) == {MDK_LANES{1'b0}});
 
   // one result per good record, at a fixed latency
   a_result_latency :
