@@ -30,12 +30,12 @@ module mdk_rbuf (
 
   localparam integer PTR_W = MDK_RBUF_ROW_W + 1;
   localparam integer QUEUE_W = MDK_BEATS_W + MDK_SEQ_W;
-  localparam integer QUEUE_CNT_W = MDK_INFLIGHT_W;
+  localparam integer QUEUE_COUNT_W = MDK_INFLIGHT_W;
 
   // ready looks at registered state that can be up to four presented beats
   // behind, and at most one record can open in that window
   localparam integer ROWS_READY = MDK_RBUF_ROWS - 4;
-  localparam integer RECS_READY = MDK_INFLIGHT - 1;
+  localparam integer RECORDS_READY = MDK_INFLIGHT - 1;
 
 `ifdef MDK_REDUCED
   localparam [8*24-1:0] RBUF_MACRO = "fakeregfile_64x64";
@@ -73,7 +73,7 @@ module mdk_rbuf (
   output wire rbuf_idle;
 
   // write side
-  reg  [         PTR_W-1:0] rbuf_wr_tent;
+  reg  [         PTR_W-1:0] rbuf_wr_tentative;
   reg  [         PTR_W-1:0] rbuf_wr_commit;
   reg  [   MDK_BEATS_W-1:0] rbuf_wr_beats;
   wire [   MDK_BEATS_W-1:0] rbuf_wr_beats_next;
@@ -81,19 +81,19 @@ module mdk_rbuf (
   wire [         PTR_W-1:0] rbuf_used;
 
   // record queue
-  wire                      rbuf_q_push;
-  wire [       QUEUE_W-1:0] rbuf_q_wdata;
-  wire [       QUEUE_W-1:0] rbuf_q_rdata;
-  wire                      rbuf_q_empty;
-  wire [   QUEUE_CNT_W-1:0] rbuf_q_count;
+  wire                      rbuf_queue_push;
+  wire [       QUEUE_W-1:0] rbuf_queue_wdata;
+  wire [       QUEUE_W-1:0] rbuf_queue_rdata;
+  wire                      rbuf_queue_empty;
+  wire [ QUEUE_COUNT_W-1:0] rbuf_queue_count;
 
   // ready holds back a record before the queue can overflow, and the bound
   // checker reads the full flag
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                      rbuf_q_full;
+  wire                      rbuf_queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [     MDK_SEQ_W-1:0] rbuf_hd_seq;
-  wire [     QUEUE_CNT_W:0] rbuf_recs_held;
+  wire [   QUEUE_COUNT_W:0] rbuf_records_held;
 
   // read side
   reg                       rbuf_rd_active;
@@ -107,22 +107,22 @@ module mdk_rbuf (
   wire [     MDK_LANES-1:0] rbuf_lane_perr_s1;
 
   // tentative and committed write pointers
-  assign rbuf_wr_open = rbuf_wr_tent != rbuf_wr_commit;
+  assign rbuf_wr_open = rbuf_wr_tentative != rbuf_wr_commit;
   assign rbuf_wr_beats_next = ing_beat_sop ? {{(MDK_BEATS_W - 1) {1'b0}}, 1'b1} :
       rbuf_wr_beats + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rbuf_wr_tent   <= {PTR_W{1'b0}};
+      rbuf_wr_tentative <= {PTR_W{1'b0}};
       rbuf_wr_commit <= {PTR_W{1'b0}};
-      rbuf_wr_beats  <= {MDK_BEATS_W{1'b0}};
+      rbuf_wr_beats <= {MDK_BEATS_W{1'b0}};
     end else if (ing_rec_abort) begin
-      rbuf_wr_tent  <= rbuf_wr_commit;
+      rbuf_wr_tentative <= rbuf_wr_commit;
       rbuf_wr_beats <= {MDK_BEATS_W{1'b0}};
     end else if (ing_beat_valid) begin
-      rbuf_wr_tent <= rbuf_wr_tent + 1'b1;
+      rbuf_wr_tentative <= rbuf_wr_tentative + 1'b1;
       if (ing_beat_eop) begin
-        rbuf_wr_commit <= rbuf_wr_tent + 1'b1;
+        rbuf_wr_commit <= rbuf_wr_tentative + 1'b1;
         rbuf_wr_beats  <= {MDK_BEATS_W{1'b0}};
       end else begin
         rbuf_wr_beats <= rbuf_wr_beats_next;
@@ -139,7 +139,7 @@ module mdk_rbuf (
   ) u_store (
       .clk      (clk),
       .ram_wen  (ing_beat_valid),
-      .ram_waddr(rbuf_wr_tent[MDK_RBUF_ROW_W-1:0]),
+      .ram_waddr(rbuf_wr_tentative[MDK_RBUF_ROW_W-1:0]),
       .ram_wdata(ing_beat_data),
       .ram_ren  (rbuf_rd_active),
       .ram_raddr(rbuf_rd_ptr[MDK_RBUF_ROW_W-1:0]),
@@ -149,38 +149,38 @@ module mdk_rbuf (
   // records are read in the order they were stored and an abort rewinds its
   // rows, so a record's first row is always the read pointer and the queue
   // does not hold it
-  assign rbuf_q_push  = ing_beat_valid && ing_beat_eop;
-  assign rbuf_q_wdata = {rbuf_wr_beats_next, ing_rec_seq};
+  assign rbuf_queue_push  = ing_beat_valid && ing_beat_eop;
+  assign rbuf_queue_wdata = {rbuf_wr_beats_next, ing_rec_seq};
 
   mdk_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(MDK_INFLIGHT),
-      .CNT_W(QUEUE_CNT_W)
+      .CNT_W(QUEUE_COUNT_W)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (rbuf_q_push),
-      .fifo_wdata(rbuf_q_wdata),
-      .fifo_full (rbuf_q_full),
+      .fifo_push (rbuf_queue_push),
+      .fifo_wdata(rbuf_queue_wdata),
+      .fifo_full (rbuf_queue_full),
       .fifo_pop  (act_rd_start),
-      .fifo_rdata(rbuf_q_rdata),
-      .fifo_empty(rbuf_q_empty),
-      .fifo_count(rbuf_q_count)
+      .fifo_rdata(rbuf_queue_rdata),
+      .fifo_empty(rbuf_queue_empty),
+      .fifo_count(rbuf_queue_count)
   );
 
-  assign {rbuf_hd_beats, rbuf_hd_seq} = rbuf_q_rdata;
-  assign rbuf_hd_valid = !rbuf_q_empty;
+  assign {rbuf_hd_beats, rbuf_hd_seq} = rbuf_queue_rdata;
+  assign rbuf_hd_valid = !rbuf_queue_empty;
 
   // ingress ready
-  assign rbuf_used = rbuf_wr_tent - rbuf_rd_ptr;
-  assign rbuf_recs_held = {1'b0, rbuf_q_count} + {{QUEUE_CNT_W{1'b0}}, rbuf_wr_open};
+  assign rbuf_used = rbuf_wr_tentative - rbuf_rd_ptr;
+  assign rbuf_records_held = {1'b0, rbuf_queue_count} + {{QUEUE_COUNT_W{1'b0}}, rbuf_wr_open};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rbuf_in_ready <= 1'b0;
     end else begin
       rbuf_in_ready <= (rbuf_used <= ROWS_READY[PTR_W-1:0]) &&
-          (rbuf_recs_held <= RECS_READY[QUEUE_CNT_W:0]);
+          (rbuf_records_held <= RECORDS_READY[QUEUE_COUNT_W:0]);
     end
   end
 
@@ -257,7 +257,7 @@ module mdk_rbuf (
 
   assign rbuf_err_src = MDK_ERR_RBUF;
 
-  assign rbuf_idle = rbuf_q_empty && !rbuf_wr_open && !rbuf_rd_active && !rbuf_rd_valid &&
+  assign rbuf_idle = rbuf_queue_empty && !rbuf_wr_open && !rbuf_rd_active && !rbuf_rd_valid &&
       !rbuf_err_valid;
 
 endmodule

@@ -2,31 +2,31 @@ module mdk_rbuf_sva #(
     parameter int ROWS = 256,
     parameter int PTR_W = 9,
     parameter int INFLIGHT = 16,
-    parameter int QUEUE_CNT_W = 5
+    parameter int QUEUE_COUNT_W = 5
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   ing_beat_valid,
-    input wire                   ing_beat_sop,
-    input wire                   ing_rec_abort,
-    input wire                   rbuf_in_ready,
-    input wire                   act_rd_start,
-    input wire                   rbuf_hd_valid,
-    input wire [            5:0] rbuf_hd_beats,
-    input wire                   rbuf_rd_valid,
-    input wire                   rbuf_rd_sop,
-    input wire                   rbuf_rd_eop,
-    input wire [            4:0] rbuf_rd_num,
-    input wire                   rbuf_err_valid,
-    input wire                   rbuf_idle,
-    input wire [      PTR_W-1:0] rbuf_wr_tent,
-    input wire [      PTR_W-1:0] rbuf_wr_commit,
-    input wire [      PTR_W-1:0] rbuf_rd_ptr,
-    input wire                   rbuf_rd_active,
-    input wire                   rbuf_rd_last,
-    input wire                   rbuf_q_push,
-    input wire                   rbuf_q_full,
-    input wire [QUEUE_CNT_W-1:0] rbuf_q_count
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     ing_beat_valid,
+    input wire                     ing_beat_sop,
+    input wire                     ing_rec_abort,
+    input wire                     rbuf_in_ready,
+    input wire                     act_rd_start,
+    input wire                     rbuf_hd_valid,
+    input wire [              5:0] rbuf_hd_beats,
+    input wire                     rbuf_rd_valid,
+    input wire                     rbuf_rd_sop,
+    input wire                     rbuf_rd_eop,
+    input wire [              4:0] rbuf_rd_num,
+    input wire                     rbuf_err_valid,
+    input wire                     rbuf_idle,
+    input wire [        PTR_W-1:0] rbuf_wr_tentative,
+    input wire [        PTR_W-1:0] rbuf_wr_commit,
+    input wire [        PTR_W-1:0] rbuf_rd_ptr,
+    input wire                     rbuf_rd_active,
+    input wire                     rbuf_rd_last,
+    input wire                     rbuf_queue_push,
+    input wire                     rbuf_queue_full,
+    input wire [QUEUE_COUNT_W-1:0] rbuf_queue_count
 );
 
   default clocking cb @(posedge clk);
@@ -38,8 +38,8 @@ module mdk_rbuf_sva #(
   logic [PTR_W-1:0] held;
   logic             rec_reading;
 
-  assign used = rbuf_wr_tent - rbuf_rd_ptr;
-  assign held = PTR_W'(rbuf_q_count) + PTR_W'(rbuf_wr_tent != rbuf_wr_commit);
+  assign used = rbuf_wr_tentative - rbuf_rd_ptr;
+  assign held = PTR_W'(rbuf_queue_count) + PTR_W'(rbuf_wr_tentative != rbuf_wr_commit);
 
   // read pass framing at the output
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,14 +61,14 @@ module mdk_rbuf_sva #(
   assert property (PTR_W'(rbuf_wr_commit - rbuf_rd_ptr) <= used);
 
   a_sop_at_commit :
-  assert property (ing_beat_valid && ing_beat_sop |-> rbuf_wr_tent == rbuf_wr_commit);
+  assert property (ing_beat_valid && ing_beat_sop |-> rbuf_wr_tentative == rbuf_wr_commit);
 
   a_no_beat_with_abort :
   assert property (ing_rec_abort |-> !ing_beat_valid);
 
   // record queue
   a_queue_no_overflow :
-  assert property (rbuf_q_push |-> !rbuf_q_full || act_rd_start);
+  assert property (rbuf_queue_push |-> !rbuf_queue_full || act_rd_start);
 
   a_inflight_limit :
   assert property (int'(held) <= INFLIGHT);
@@ -108,7 +108,7 @@ module mdk_rbuf_sva #(
   assert property (rbuf_idle |-> !rbuf_hd_valid && !rbuf_rd_valid && used == '0);
 
   c_queue_full :
-  cover property (rbuf_q_full);
+  cover property (rbuf_queue_full);
   c_seamless :
   cover property (rbuf_rd_valid && rbuf_rd_eop ##1 rbuf_rd_valid && rbuf_rd_sop);
   c_ring_nearly_full :
@@ -117,8 +117,8 @@ module mdk_rbuf_sva #(
 endmodule
 
 bind mdk_rbuf mdk_rbuf_sva #(
-    .ROWS       (MDK_RBUF_ROWS),
-    .PTR_W      (PTR_W),
-    .INFLIGHT   (MDK_INFLIGHT),
-    .QUEUE_CNT_W(QUEUE_CNT_W)
+    .ROWS         (MDK_RBUF_ROWS),
+    .PTR_W        (PTR_W),
+    .INFLIGHT     (MDK_INFLIGHT),
+    .QUEUE_COUNT_W(QUEUE_COUNT_W)
 ) u_sva (.*);

@@ -477,8 +477,8 @@ module tb_ing;
   int max_held;
 
   always @(posedge clk) begin
-    if (rst_n && int'(u_rbuf.rbuf_recs_held) > max_held) begin
-      max_held = int'(u_rbuf.rbuf_recs_held);
+    if (rst_n && int'(u_rbuf.rbuf_records_held) > max_held) begin
+      max_held = int'(u_rbuf.rbuf_records_held);
     end
   end
 
