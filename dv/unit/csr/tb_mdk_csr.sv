@@ -14,6 +14,22 @@ module tb_mdk_csr;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
+  // identification and build words
+  localparam logic [31:0] ID_WORD = {"MDK", 4'd1, 4'd0};
+`ifdef MDK_REDUCED
+  localparam integer BUILD_SAMPLES = 256;
+  localparam integer BUILD_BUCKETS = 64;
+  localparam integer BUILD_STORE_BYTES = 2048;
+`else
+  localparam integer BUILD_SAMPLES = 4096;
+  localparam integer BUILD_BUCKETS = 1024;
+  localparam integer BUILD_STORE_BYTES = 8192;
+`endif
+  localparam logic [31:0] BUILD_WORD = {
+    8'($clog2(BUILD_STORE_BYTES / 32)), 8'($clog2(BUILD_BUCKETS)), 16'(BUILD_SAMPLES / 16)
+  };
+  localparam integer ERRLOG_ENTRIES = 16;
+
   // clock and reset
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -407,7 +423,7 @@ module tb_mdk_csr;
   endfunction
 
   function automatic int tbl_limit(int sel);
-    if (sel <= 4) return (sel == 4) ? MDK_PAIR_BUCKETS : MDK_BC_BUCKETS;
+    if (sel <= 4) return BUILD_BUCKETS;
     if (sel == 5) return 64;
     return 0;
   endfunction
@@ -456,8 +472,8 @@ module tb_mdk_csr;
     resp = (info.kind == 0) ? SLVERR : OKAY;
     if (info.kind == 0 || info.kind == 3) return 32'h0;
     case (addr)
-      16'h000: return 32'h4d44_4b01;
-      16'h004: return {8'(MDK_RBUF_ROW_W), 8'(MDK_BC_BKT_W), 16'(MDK_SAMPLES / 16)};
+      16'h000: return ID_WORD;
+      16'h004: return BUILD_WORD;
       16'h008: return {31'b0, m_run};
       16'h00c:
       return {
@@ -513,7 +529,7 @@ module tb_mdk_csr;
       bit busy_unit;
       entry_t e;
       drained_unit = -1;
-      if (stage_q.size() != 0 && log_q.size() < MDK_ERRLOG_DEPTH) begin
+      if (stage_q.size() != 0 && log_q.size() < ERRLOG_ENTRIES) begin
         e = stage_q.pop_front();
         drained_unit = e.unit;
         log_q.push_back(e);
@@ -522,7 +538,7 @@ module tb_mdk_csr;
         if (!err_valid[u]) continue;
         busy_unit = 1'b0;
         foreach (stage_q[k]) if (stage_q[k].unit == u) busy_unit = 1'b1;
-        if (busy_unit || log_q.size() + stage_q.size() >= MDK_ERRLOG_DEPTH) begin
+        if (busy_unit || log_q.size() + stage_q.size() >= ERRLOG_ENTRIES) begin
           if (m_overflow != 16'hffff) m_overflow++;
         end else begin
           e.src   = err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W];
@@ -933,8 +949,8 @@ module tb_mdk_csr;
           s_axil_rready  <= 1'b1;
           do @(negedge clk); while (!r_fire);
           s_axil_rready <= 1'b0;
-          if (r_data_q != MDK_ID_VALUE || r_resp_q != OKAY)
-            $fatal(1, "first read after reset: %h %0d", r_data_q, r_resp_q);
+          if (r_data_q != ID_WORD || r_resp_q != OKAY)
+            $fatal(1, "first read after reset: %h %0d, expected %h", r_data_q, r_resp_q, ID_WORD);
         end
         begin
           fork
@@ -1067,7 +1083,7 @@ module tb_mdk_csr;
       sel = (main_random.range(0, 9) == 0) ? main_random.range(5, 7) : main_random.range(0, 4);
       wr(16'h200, 32'(sel));
       wr(16'h204, (main_random.range(0, 9) == 0) ? 32'(main_random.range(0, 1023)) :
-                  32'(main_random.range(0, MDK_BC_BUCKETS - 1)));
+                  32'(main_random.range(0, BUILD_BUCKETS - 1)));
       tbl_hold = 1'b1;
       if (main_random.range(0, 1)) begin
         for (int w = 0; w < MDK_TBL_WORDS; w++) wr(16'(16'h220 + 4 * w), main_random.next());
