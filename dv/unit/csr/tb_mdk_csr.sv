@@ -666,11 +666,13 @@ module tb_mdk_csr;
 
   bit ready_random = 1'b1;
 
-  task automatic axil_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
-                            output bit [1:0] resp);
+  // AW and W each presented after its own delay, and each valid dropped on
+  // its handshake. Returns once both are taken.
+  task automatic write_request(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                               int address_delay = 0, int data_delay = 0);
     fork
       begin
-        repeat (address_random.range(0, 2)) @(negedge clk);
+        repeat (address_delay) @(negedge clk);
         s_axil_awvalid <= 1'b1;
         s_axil_awaddr  <= addr;
         do @(negedge clk); while (!aw_fire);
@@ -678,7 +680,7 @@ module tb_mdk_csr;
         s_axil_awaddr  <= 16'hxxxx;
       end
       begin
-        repeat (data_random.range(0, 2)) @(negedge clk);
+        repeat (data_delay) @(negedge clk);
         s_axil_wvalid <= 1'b1;
         s_axil_wdata  <= data;
         s_axil_wstrb  <= strb;
@@ -687,29 +689,51 @@ module tb_mdk_csr;
         s_axil_wdata  <= 32'hxxxx_xxxx;
       end
     join
-    do begin
-      s_axil_bready <= ready_random ? (main_random.range(0, 2) != 0) : 1'b1;
-      @(negedge clk);
-    end while (!b_fire);
-    s_axil_bready <= 1'b0;
-    resp = b_resp_q;
-    writes_done++;
   endtask
 
-  task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    repeat (main_random.range(0, 1)) @(negedge clk);
+  task automatic read_request(bit [15:0] addr, int delay = 0);
+    repeat (delay) @(negedge clk);
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
     do @(negedge clk); while (!ar_fire);
     s_axil_arvalid <= 1'b0;
     s_axil_araddr  <= 16'hxxxx;
+  endtask
+
+  // BREADY and RREADY random per cycle or held high
+  task automatic write_response(bit random_ready, output bit [1:0] resp);
     do begin
-      s_axil_rready <= ready_random ? (main_random.range(0, 2) != 0) : 1'b1;
+      s_axil_bready <= random_ready ? (main_random.range(0, 2) != 0) : 1'b1;
+      @(negedge clk);
+    end while (!b_fire);
+    s_axil_bready <= 1'b0;
+    resp = b_resp_q;
+  endtask
+
+  task automatic read_response(bit random_ready, output bit [31:0] data, output bit [1:0] resp);
+    do begin
+      s_axil_rready <= random_ready ? (main_random.range(0, 2) != 0) : 1'b1;
       @(negedge clk);
     end while (!r_fire);
     s_axil_rready <= 1'b0;
     data = r_data_q;
     resp = r_resp_q;
+  endtask
+
+  task automatic axil_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                            output bit [1:0] resp);
+    int address_delay;
+    int data_delay;
+    address_delay = address_random.range(0, 2);
+    data_delay = data_random.range(0, 2);
+    write_request(addr, data, strb, address_delay, data_delay);
+    write_response(ready_random, resp);
+    writes_done++;
+  endtask
+
+  task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    read_request(addr, main_random.range(0, 1));
+    read_response(ready_random, data, resp);
     reads_done++;
   endtask
 
@@ -935,38 +959,18 @@ module tb_mdk_csr;
     rst_n <= 1'b1;
     if (first_access) begin
       // IRQ_COUNT is writable before the sweeps end
-      s_axil_arvalid <= 1'b1;
-      s_axil_araddr  <= 16'h000;
-      s_axil_awvalid <= 1'b1;
-      s_axil_awaddr  <= 16'h028;
-      s_axil_wvalid  <= 1'b1;
-      s_axil_wdata   <= 32'h1234_5678;
-      s_axil_wstrb   <= 4'hf;
       fork
         begin
-          do @(negedge clk); while (!ar_fire);
-          s_axil_arvalid <= 1'b0;
-          s_axil_rready  <= 1'b1;
-          do @(negedge clk); while (!r_fire);
-          s_axil_rready <= 1'b0;
-          if (r_data_q != ID_WORD || r_resp_q != OKAY)
-            $fatal(1, "first read after reset: %h %0d, expected %h", r_data_q, r_resp_q, ID_WORD);
+          read_request(16'h000);
+          read_response(1'b0, data, resp);
+          if (data != ID_WORD || resp != OKAY)
+            $fatal(1, "first read after reset: %h %0d, expected %h", data, resp, ID_WORD);
         end
         begin
-          fork
-            begin
-              do @(negedge clk); while (!aw_fire);
-              s_axil_awvalid <= 1'b0;
-            end
-            begin
-              do @(negedge clk); while (!w_fire);
-              s_axil_wvalid <= 1'b0;
-            end
-          join
-          s_axil_bready <= 1'b1;
-          do @(negedge clk); while (!b_fire);
-          s_axil_bready <= 1'b0;
-          if (b_resp_q != OKAY) $fatal(1, "first write after reset refused");
+          bit [1:0] write_resp;
+          write_request(16'h028, 32'h1234_5678, 4'hf);
+          write_response(1'b0, write_resp);
+          if (write_resp != OKAY) $fatal(1, "first write after reset refused");
           mreg[16'h028] = 32'h5678;
         end
       join
@@ -1403,33 +1407,12 @@ module tb_mdk_csr;
     s_axil_rready <= 1'b1;
     fork
       begin
-        repeat ((offset > 0) ? offset : 0) @(negedge clk);
-        s_axil_arvalid <= 1'b1;
-        s_axil_araddr  <= read_addr;
-        do @(negedge clk); while (!ar_fire);
-        s_axil_arvalid <= 1'b0;
-        s_axil_araddr  <= 16'hxxxx;
+        read_request(read_addr, (offset > 0) ? offset : 0);
         while (!r_fire) @(negedge clk);
       end
       begin
-        repeat ((offset < 0) ? -offset : 0) @(negedge clk);
-        s_axil_awvalid <= 1'b1;
-        s_axil_awaddr  <= write_addr;
-        s_axil_wvalid  <= 1'b1;
-        s_axil_wdata   <= write_data;
-        s_axil_wstrb   <= 4'hf;
-        fork
-          begin
-            do @(negedge clk); while (!aw_fire);
-            s_axil_awvalid <= 1'b0;
-            s_axil_awaddr  <= 16'hxxxx;
-          end
-          begin
-            do @(negedge clk); while (!w_fire);
-            s_axil_wvalid <= 1'b0;
-            s_axil_wdata  <= 32'hxxxx_xxxx;
-          end
-        join
+        write_request(write_addr, write_data, 4'hf, (offset < 0) ? -offset : 0,
+                      (offset < 0) ? -offset : 0);
         while (!b_fire) @(negedge clk);
       end
     join
@@ -1611,21 +1594,7 @@ module tb_mdk_csr;
     tbl_expect = 1'b1;
     tbl_hold = hold;
     acks_before = tbl_requests;
-    s_axil_awvalid <= 1'b1;
-    s_axil_awaddr  <= 16'h208;
-    s_axil_wvalid  <= 1'b1;
-    s_axil_wdata   <= 32'h1;
-    s_axil_wstrb   <= 4'hf;
-    fork
-      begin
-        do @(negedge clk); while (!aw_fire);
-        s_axil_awvalid <= 1'b0;
-      end
-      begin
-        do @(negedge clk); while (!w_fire);
-        s_axil_wvalid <= 1'b0;
-      end
-    join
+    write_request(16'h208, 32'h1, 4'hf);
     while (!s_axil_bvalid) @(negedge clk);
     s_axil_bready  <= 1'b1;
     s_axil_arvalid <= 1'b1;
