@@ -1628,6 +1628,121 @@ module tb_mdk_csr;
     resp_delay_max = 12;
   endtask
 
+  // error log filled without a pop: the log keeps its first 16 reports in
+  // arrival order, lower units first within a cycle, and counts every report
+  // that finds it full as overflow
+  localparam logic [SOURCES*MDK_ERR_SRC_W-1:0] UNIT_SOURCES = {
+    5'd16, 5'd9, 5'd8, 5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1
+  };
+
+  entry_t full_expected[$];
+  int full_overflow;
+
+  function automatic entry_t full_entry(int unit, int round);
+    entry_t e;
+    e.src   = UNIT_SOURCES[MDK_ERR_SRC_W*unit+:MDK_ERR_SRC_W];
+    e.index = 16'('h0c00 + 16 * round + unit);
+    e.seq   = 16'('h7000 + 16 * round + unit);
+    e.unit  = unit;
+    return e;
+  endfunction
+
+  // one cycle of reports from the units in the mask, then time to enter
+  task automatic full_reports(bit [SOURCES-1:0] units, int round, int room);
+    reg [SOURCES*MDK_ERR_SRC_W-1:0] source;
+    reg [SOURCES*16-1:0] index;
+    reg [SOURCES*16-1:0] sequence_number;
+    entry_t e;
+    for (int u = 0; u < SOURCES; u++) begin
+      e = full_entry(u, round);
+      source[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] = e.src;
+      index[16*u+:16] = e.index;
+      sequence_number[16*u+:16] = e.seq;
+      if (!units[u]) continue;
+      if (room > 0) begin
+        full_expected.push_back(e);
+        room--;
+      end else begin
+        full_overflow++;
+      end
+    end
+    @(negedge clk);
+    err_valid <= units;
+    err_src   <= source;
+    err_index <= index;
+    err_seq   <= sequence_number;
+    @(negedge clk);
+    err_valid <= '0;
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic expect_read(bit [15:0] addr, bit [31:0] expected, string what);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    axil_read(addr, data, resp);
+    if (data != expected || resp != OKAY)
+      $fatal(1, "%s: read %h gave %h resp %0d, expected %h", what, addr, data, resp, expected);
+    checks++;
+  endtask
+
+  task automatic expect_log_state(string what);
+    entry_t head;
+    expect_read(16'h1c0, {16'(full_overflow), 11'b0, 5'(full_expected.size())}, what);
+    if (full_expected.size() == 0) begin
+      expect_read(16'h1c4, 32'h0, what);
+      expect_read(16'h1c8, 32'h0, what);
+    end else begin
+      head = full_expected[0];
+      expect_read(16'h1c4, {head.index, 11'b0, head.src}, what);
+      expect_read(16'h1c8, {16'b0, head.seq}, what);
+    end
+  endtask
+
+  task automatic test_error_log_full();
+    int room;
+    reset_block(1'b0);
+    set_status(1'b1, 1'b1, 1'b1);
+    full_expected.delete();
+    full_overflow = 0;
+    expect_log_state("empty log after reset");
+
+    // ten at once enter in unit order, then ten more with room for six
+    full_reports('1, 0, ERRLOG_ENTRIES);
+    full_reports('1, 1, ERRLOG_ENTRIES - full_expected.size());
+    if (full_expected.size() != ERRLOG_ENTRIES || full_overflow != 4)
+      $fatal(1, "full log case: %0d kept and %0d lost", full_expected.size(), full_overflow);
+    if (!csr_errlog_pending) $fatal(1, "csr_errlog_pending low with the log full");
+
+    // every unit alone, then all ten in one cycle, on the full log
+    for (int u = 0; u < SOURCES; u++) full_reports(SOURCES'(1) << u, 2 + u, 0);
+    full_reports('1, 12, 0);
+    expect_log_state("full log after 24 lost reports");
+    expect_log_state("full log read twice");
+    check_outputs();
+
+    // a pop makes room for exactly one report, at the tail
+    wr(16'h1cc, 32'h0);
+    void'(full_expected.pop_front());
+    expect_log_state("full log after one pop");
+    room = ERRLOG_ENTRIES - full_expected.size();
+    full_reports(10'b00_0010_0001, 13, room);
+    expect_log_state("log refilled after one pop");
+
+    // every entry in arrival order
+    while (full_expected.size() != 0) begin
+      expect_log_state("full log read back");
+      wr(16'h1cc, 32'h5a5a_5a5a);
+      void'(full_expected.pop_front());
+    end
+    expect_log_state("log emptied by pops");
+    if (log_q.size() != 0 || m_overflow != 16'(full_overflow))
+      $fatal(1, "error log model: %0d entries and overflow %0d, expected none and %0d",
+             log_q.size(), m_overflow, full_overflow);
+    check_outputs();
+    $display("tb_mdk_csr: error log filled to %0d entries, %0d reports counted as overflow",
+             ERRLOG_ENTRIES, full_overflow);
+  endtask
+
   initial begin
     #0.5 rst_n <= 1'b0;
     idle_port();
@@ -1675,6 +1790,7 @@ module tb_mdk_csr;
     test_read_write_meet();
     test_command_word();
     test_busy_at_response();
+    test_error_log_full();
 
     $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
              checks, writes_done, refusals, reads_done, tbl_requests);
