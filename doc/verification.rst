@@ -795,7 +795,8 @@ test-axw       mdk_axw and its bench's host memory model
 test-rng       mdk_rng with the manager, and alone (``tb_rng``) with one
                or two bits of stored entries upset in the macro model,
                each restored entry, flag and error log report checked
-test-csr       mdk_csr access rules and error log
+test-csr       mdk_csr against a bench model of the register table, its
+               access rules and the error log
 ============== ===============================================================
 
 The manager bench places upsets through the RAM models' ``flip_bit`` hook
@@ -821,6 +822,17 @@ then passes. In both, the row must be reported once and every ring write
 must still be answered by its own response, with its ring told of it. ``tracker_kind`` flips the kind bit
 in both kind copies of record burst entries, which must still retire as
 bursts.
+
+The register unit bench expects the identification word 0x4D444B10 and a
+build word from the build's own sizes (4,096 or 256 samples, 1,024 or 64
+buckets, an 8 or 2 KiB record store in 32-byte rows), both written in the
+bench rather than taken from the RTL's include files. Its full log case fills
+the error log through the units' report inputs without a pop. Ten reports in
+one cycle are followed by ten more with room for six, then by a report of
+each unit alone and ten more in one cycle. The log must keep the first 16 in
+arrival order, lower units first within a cycle, and count the other 24 as
+overflow. After one pop, exactly one of two further reports enters, at the
+tail, and every entry is then read and popped in order.
 
 Formal proofs
 -------------
@@ -1129,7 +1141,9 @@ log sources of the register files (16 to 20) are hit only by campaign runs.
 =============================== ===============================================
 cover point                     reason
 =============================== ===============================================
-c_fifo_full of the error log    no run fills the 16-entry log, because the
+c_fifo_full of the error log    ``test-csr`` fills the 16-entry log, but the
+                                unit benches are built without cover points.
+                                No top-level run fills it, because the
                                 reports that the campaign runs lose are
                                 refused at the log's depth limit, which counts
                                 the reports still staged
