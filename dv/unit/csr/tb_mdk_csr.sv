@@ -14,6 +14,22 @@ module tb_mdk_csr;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
+  // identification and build words
+  localparam logic [31:0] ID_WORD = {"MDK", 4'd1, 4'd0};
+`ifdef MDK_REDUCED
+  localparam integer BUILD_SAMPLES = 256;
+  localparam integer BUILD_BUCKETS = 64;
+  localparam integer BUILD_STORE_BYTES = 2048;
+`else
+  localparam integer BUILD_SAMPLES = 4096;
+  localparam integer BUILD_BUCKETS = 1024;
+  localparam integer BUILD_STORE_BYTES = 8192;
+`endif
+  localparam logic [31:0] BUILD_WORD = {
+    8'($clog2(BUILD_STORE_BYTES / 32)), 8'($clog2(BUILD_BUCKETS)), 16'(BUILD_SAMPLES / 16)
+  };
+  localparam integer ERRLOG_ENTRIES = 16;
+
   // clock and reset
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -407,7 +423,7 @@ module tb_mdk_csr;
   endfunction
 
   function automatic int tbl_limit(int sel);
-    if (sel <= 4) return (sel == 4) ? MDK_PAIR_BUCKETS : MDK_BC_BUCKETS;
+    if (sel <= 4) return BUILD_BUCKETS;
     if (sel == 5) return 64;
     return 0;
   endfunction
@@ -456,8 +472,8 @@ module tb_mdk_csr;
     resp = (info.kind == 0) ? SLVERR : OKAY;
     if (info.kind == 0 || info.kind == 3) return 32'h0;
     case (addr)
-      16'h000: return 32'h4d44_4b01;
-      16'h004: return {8'(MDK_RBUF_ROW_W), 8'(MDK_BC_BKT_W), 16'(MDK_SAMPLES / 16)};
+      16'h000: return ID_WORD;
+      16'h004: return BUILD_WORD;
       16'h008: return {31'b0, m_run};
       16'h00c:
       return {
@@ -513,7 +529,7 @@ module tb_mdk_csr;
       bit busy_unit;
       entry_t e;
       drained_unit = -1;
-      if (stage_q.size() != 0 && log_q.size() < MDK_ERRLOG_DEPTH) begin
+      if (stage_q.size() != 0 && log_q.size() < ERRLOG_ENTRIES) begin
         e = stage_q.pop_front();
         drained_unit = e.unit;
         log_q.push_back(e);
@@ -522,7 +538,7 @@ module tb_mdk_csr;
         if (!err_valid[u]) continue;
         busy_unit = 1'b0;
         foreach (stage_q[k]) if (stage_q[k].unit == u) busy_unit = 1'b1;
-        if (busy_unit || log_q.size() + stage_q.size() >= MDK_ERRLOG_DEPTH) begin
+        if (busy_unit || log_q.size() + stage_q.size() >= ERRLOG_ENTRIES) begin
           if (m_overflow != 16'hffff) m_overflow++;
         end else begin
           e.src   = err_src[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W];
@@ -650,11 +666,13 @@ module tb_mdk_csr;
 
   bit ready_random = 1'b1;
 
-  task automatic axil_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
-                            output bit [1:0] resp);
+  // AW and W each presented after its own delay, and each valid dropped on
+  // its handshake. Returns once both are taken.
+  task automatic write_request(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                               int address_delay = 0, int data_delay = 0);
     fork
       begin
-        repeat (address_random.range(0, 2)) @(negedge clk);
+        repeat (address_delay) @(negedge clk);
         s_axil_awvalid <= 1'b1;
         s_axil_awaddr  <= addr;
         do @(negedge clk); while (!aw_fire);
@@ -662,7 +680,7 @@ module tb_mdk_csr;
         s_axil_awaddr  <= 16'hxxxx;
       end
       begin
-        repeat (data_random.range(0, 2)) @(negedge clk);
+        repeat (data_delay) @(negedge clk);
         s_axil_wvalid <= 1'b1;
         s_axil_wdata  <= data;
         s_axil_wstrb  <= strb;
@@ -671,29 +689,51 @@ module tb_mdk_csr;
         s_axil_wdata  <= 32'hxxxx_xxxx;
       end
     join
-    do begin
-      s_axil_bready <= ready_random ? (main_random.range(0, 2) != 0) : 1'b1;
-      @(negedge clk);
-    end while (!b_fire);
-    s_axil_bready <= 1'b0;
-    resp = b_resp_q;
-    writes_done++;
   endtask
 
-  task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    repeat (main_random.range(0, 1)) @(negedge clk);
+  task automatic read_request(bit [15:0] addr, int delay = 0);
+    repeat (delay) @(negedge clk);
     s_axil_arvalid <= 1'b1;
     s_axil_araddr  <= addr;
     do @(negedge clk); while (!ar_fire);
     s_axil_arvalid <= 1'b0;
     s_axil_araddr  <= 16'hxxxx;
+  endtask
+
+  // BREADY and RREADY random per cycle or held high
+  task automatic write_response(bit random_ready, output bit [1:0] resp);
     do begin
-      s_axil_rready <= ready_random ? (main_random.range(0, 2) != 0) : 1'b1;
+      s_axil_bready <= random_ready ? (main_random.range(0, 2) != 0) : 1'b1;
+      @(negedge clk);
+    end while (!b_fire);
+    s_axil_bready <= 1'b0;
+    resp = b_resp_q;
+  endtask
+
+  task automatic read_response(bit random_ready, output bit [31:0] data, output bit [1:0] resp);
+    do begin
+      s_axil_rready <= random_ready ? (main_random.range(0, 2) != 0) : 1'b1;
       @(negedge clk);
     end while (!r_fire);
     s_axil_rready <= 1'b0;
     data = r_data_q;
     resp = r_resp_q;
+  endtask
+
+  task automatic axil_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                            output bit [1:0] resp);
+    int address_delay;
+    int data_delay;
+    address_delay = address_random.range(0, 2);
+    data_delay = data_random.range(0, 2);
+    write_request(addr, data, strb, address_delay, data_delay);
+    write_response(ready_random, resp);
+    writes_done++;
+  endtask
+
+  task automatic axil_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    read_request(addr, main_random.range(0, 1));
+    read_response(ready_random, data, resp);
     reads_done++;
   endtask
 
@@ -919,38 +959,18 @@ module tb_mdk_csr;
     rst_n <= 1'b1;
     if (first_access) begin
       // IRQ_COUNT is writable before the sweeps end
-      s_axil_arvalid <= 1'b1;
-      s_axil_araddr  <= 16'h000;
-      s_axil_awvalid <= 1'b1;
-      s_axil_awaddr  <= 16'h028;
-      s_axil_wvalid  <= 1'b1;
-      s_axil_wdata   <= 32'h1234_5678;
-      s_axil_wstrb   <= 4'hf;
       fork
         begin
-          do @(negedge clk); while (!ar_fire);
-          s_axil_arvalid <= 1'b0;
-          s_axil_rready  <= 1'b1;
-          do @(negedge clk); while (!r_fire);
-          s_axil_rready <= 1'b0;
-          if (r_data_q != MDK_ID_VALUE || r_resp_q != OKAY)
-            $fatal(1, "first read after reset: %h %0d", r_data_q, r_resp_q);
+          read_request(16'h000);
+          read_response(1'b0, data, resp);
+          if (data != ID_WORD || resp != OKAY)
+            $fatal(1, "first read after reset: %h %0d, expected %h", data, resp, ID_WORD);
         end
         begin
-          fork
-            begin
-              do @(negedge clk); while (!aw_fire);
-              s_axil_awvalid <= 1'b0;
-            end
-            begin
-              do @(negedge clk); while (!w_fire);
-              s_axil_wvalid <= 1'b0;
-            end
-          join
-          s_axil_bready <= 1'b1;
-          do @(negedge clk); while (!b_fire);
-          s_axil_bready <= 1'b0;
-          if (b_resp_q != OKAY) $fatal(1, "first write after reset refused");
+          bit [1:0] write_resp;
+          write_request(16'h028, 32'h1234_5678, 4'hf);
+          write_response(1'b0, write_resp);
+          if (write_resp != OKAY) $fatal(1, "first write after reset refused");
           mreg[16'h028] = 32'h5678;
         end
       join
@@ -1067,7 +1087,7 @@ module tb_mdk_csr;
       sel = (main_random.range(0, 9) == 0) ? main_random.range(5, 7) : main_random.range(0, 4);
       wr(16'h200, 32'(sel));
       wr(16'h204, (main_random.range(0, 9) == 0) ? 32'(main_random.range(0, 1023)) :
-                  32'(main_random.range(0, MDK_BC_BUCKETS - 1)));
+                  32'(main_random.range(0, BUILD_BUCKETS - 1)));
       tbl_hold = 1'b1;
       if (main_random.range(0, 1)) begin
         for (int w = 0; w < MDK_TBL_WORDS; w++) wr(16'(16'h220 + 4 * w), main_random.next());
@@ -1387,33 +1407,12 @@ module tb_mdk_csr;
     s_axil_rready <= 1'b1;
     fork
       begin
-        repeat ((offset > 0) ? offset : 0) @(negedge clk);
-        s_axil_arvalid <= 1'b1;
-        s_axil_araddr  <= read_addr;
-        do @(negedge clk); while (!ar_fire);
-        s_axil_arvalid <= 1'b0;
-        s_axil_araddr  <= 16'hxxxx;
+        read_request(read_addr, (offset > 0) ? offset : 0);
         while (!r_fire) @(negedge clk);
       end
       begin
-        repeat ((offset < 0) ? -offset : 0) @(negedge clk);
-        s_axil_awvalid <= 1'b1;
-        s_axil_awaddr  <= write_addr;
-        s_axil_wvalid  <= 1'b1;
-        s_axil_wdata   <= write_data;
-        s_axil_wstrb   <= 4'hf;
-        fork
-          begin
-            do @(negedge clk); while (!aw_fire);
-            s_axil_awvalid <= 1'b0;
-            s_axil_awaddr  <= 16'hxxxx;
-          end
-          begin
-            do @(negedge clk); while (!w_fire);
-            s_axil_wvalid <= 1'b0;
-            s_axil_wdata  <= 32'hxxxx_xxxx;
-          end
-        join
+        write_request(write_addr, write_data, 4'hf, (offset < 0) ? -offset : 0,
+                      (offset < 0) ? -offset : 0);
         while (!b_fire) @(negedge clk);
       end
     join
@@ -1595,21 +1594,7 @@ module tb_mdk_csr;
     tbl_expect = 1'b1;
     tbl_hold = hold;
     acks_before = tbl_requests;
-    s_axil_awvalid <= 1'b1;
-    s_axil_awaddr  <= 16'h208;
-    s_axil_wvalid  <= 1'b1;
-    s_axil_wdata   <= 32'h1;
-    s_axil_wstrb   <= 4'hf;
-    fork
-      begin
-        do @(negedge clk); while (!aw_fire);
-        s_axil_awvalid <= 1'b0;
-      end
-      begin
-        do @(negedge clk); while (!w_fire);
-        s_axil_wvalid <= 1'b0;
-      end
-    join
+    write_request(16'h208, 32'h1, 4'hf);
     while (!s_axil_bvalid) @(negedge clk);
     s_axil_bready  <= 1'b1;
     s_axil_arvalid <= 1'b1;
@@ -1641,6 +1626,121 @@ module tb_mdk_csr;
     resp_delay_max = 0;
     for (int n = 0; n < 4; n++) busy_at_response(1'b0);
     resp_delay_max = 12;
+  endtask
+
+  // error log filled without a pop: the log keeps its first 16 reports in
+  // arrival order, lower units first within a cycle, and counts every report
+  // that finds it full as overflow
+  localparam logic [SOURCES*MDK_ERR_SRC_W-1:0] UNIT_SOURCES = {
+    5'd16, 5'd9, 5'd8, 5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1
+  };
+
+  entry_t full_expected[$];
+  int full_overflow;
+
+  function automatic entry_t full_entry(int unit, int round);
+    entry_t e;
+    e.src   = UNIT_SOURCES[MDK_ERR_SRC_W*unit+:MDK_ERR_SRC_W];
+    e.index = 16'('h0c00 + 16 * round + unit);
+    e.seq   = 16'('h7000 + 16 * round + unit);
+    e.unit  = unit;
+    return e;
+  endfunction
+
+  // one cycle of reports from the units in the mask, then time to enter
+  task automatic full_reports(bit [SOURCES-1:0] units, int round, int room);
+    reg [SOURCES*MDK_ERR_SRC_W-1:0] source;
+    reg [SOURCES*16-1:0] index;
+    reg [SOURCES*16-1:0] sequence_number;
+    entry_t e;
+    for (int u = 0; u < SOURCES; u++) begin
+      e = full_entry(u, round);
+      source[MDK_ERR_SRC_W*u+:MDK_ERR_SRC_W] = e.src;
+      index[16*u+:16] = e.index;
+      sequence_number[16*u+:16] = e.seq;
+      if (!units[u]) continue;
+      if (room > 0) begin
+        full_expected.push_back(e);
+        room--;
+      end else begin
+        full_overflow++;
+      end
+    end
+    @(negedge clk);
+    err_valid <= units;
+    err_src   <= source;
+    err_index <= index;
+    err_seq   <= sequence_number;
+    @(negedge clk);
+    err_valid <= '0;
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic expect_read(bit [15:0] addr, bit [31:0] expected, string what);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    axil_read(addr, data, resp);
+    if (data != expected || resp != OKAY)
+      $fatal(1, "%s: read %h gave %h resp %0d, expected %h", what, addr, data, resp, expected);
+    checks++;
+  endtask
+
+  task automatic expect_log_state(string what);
+    entry_t head;
+    expect_read(16'h1c0, {16'(full_overflow), 11'b0, 5'(full_expected.size())}, what);
+    if (full_expected.size() == 0) begin
+      expect_read(16'h1c4, 32'h0, what);
+      expect_read(16'h1c8, 32'h0, what);
+    end else begin
+      head = full_expected[0];
+      expect_read(16'h1c4, {head.index, 11'b0, head.src}, what);
+      expect_read(16'h1c8, {16'b0, head.seq}, what);
+    end
+  endtask
+
+  task automatic test_error_log_full();
+    int room;
+    reset_block(1'b0);
+    set_status(1'b1, 1'b1, 1'b1);
+    full_expected.delete();
+    full_overflow = 0;
+    expect_log_state("empty log after reset");
+
+    // ten at once enter in unit order, then ten more with room for six
+    full_reports('1, 0, ERRLOG_ENTRIES);
+    full_reports('1, 1, ERRLOG_ENTRIES - full_expected.size());
+    if (full_expected.size() != ERRLOG_ENTRIES || full_overflow != 4)
+      $fatal(1, "full log case: %0d kept and %0d lost", full_expected.size(), full_overflow);
+    if (!csr_errlog_pending) $fatal(1, "csr_errlog_pending low with the log full");
+
+    // every unit alone, then all ten in one cycle, on the full log
+    for (int u = 0; u < SOURCES; u++) full_reports(SOURCES'(1) << u, 2 + u, 0);
+    full_reports('1, 12, 0);
+    expect_log_state("full log after 24 lost reports");
+    expect_log_state("full log read twice");
+    check_outputs();
+
+    // a pop makes room for exactly one report, at the tail
+    wr(16'h1cc, 32'h0);
+    void'(full_expected.pop_front());
+    expect_log_state("full log after one pop");
+    room = ERRLOG_ENTRIES - full_expected.size();
+    full_reports(10'b00_0010_0001, 13, room);
+    expect_log_state("log refilled after one pop");
+
+    // every entry in arrival order
+    while (full_expected.size() != 0) begin
+      expect_log_state("full log read back");
+      wr(16'h1cc, 32'h5a5a_5a5a);
+      void'(full_expected.pop_front());
+    end
+    expect_log_state("log emptied by pops");
+    if (log_q.size() != 0 || m_overflow != 16'(full_overflow))
+      $fatal(1, "error log model: %0d entries and overflow %0d, expected none and %0d",
+             log_q.size(), m_overflow, full_overflow);
+    check_outputs();
+    $display("tb_mdk_csr: error log filled to %0d entries, %0d reports counted as overflow",
+             ERRLOG_ENTRIES, full_overflow);
   endtask
 
   initial begin
@@ -1690,6 +1790,7 @@ module tb_mdk_csr;
     test_read_write_meet();
     test_command_word();
     test_busy_at_response();
+    test_error_log_full();
 
     $display("tb_mdk_csr: %0d checks, %0d writes (%0d refused), %0d reads, %0d table commands",
              checks, writes_done, refusals, reads_done, tbl_requests);
