@@ -7,122 +7,18 @@ tests each read against its sample's filter profile and writes every record
 into per-sample chunks of host memory over AXI4. Per-byte parity runs from the
 stream port to the AXI4 write data.
 
+This is version 1.0 of the block. Its identification register reads
+0x4D444B10, which is `MDK` in ASCII followed by major version 1 and minor
+version 0.
+
 ```
- s_axis ──► mdk_ing ──► mdk_rbuf ───────────── read pass ──► mdk_act ──► mdk_axw ──► m_axi
-               │                                   ▲            │   ▲       │
-               ├──► mdk_prs ──► mdk_bcm ──► mdk_pair ┘            ▼   │       ▼
-               │        └────► mdk_adp ──────────────┘        mdk_ctx ─┘   mdk_rng ──► irq
-               │                                               mdk_cnt ──────┘
+ s_axis ──► mdk_ing ──► mdk_rbuf ───── read pass ─────► mdk_act ──► mdk_axw ──► m_axi
+               │                                          ▲   │        ▲   │
+               └──► mdk_prs ──► mdk_bcm ──► mdk_pair ─────┤   ▼        │   ▼
+                         └────► mdk_adp ──────────────────┘  mdk_ctx ──┘  mdk_rng ──► irq
+                                                             mdk_cnt ───────┘
  s_axil ──► mdk_csr (configuration, table windows, status, error log)
 ```
-
-The specification is `doc/interface.rst`, the unit structure `doc/design.rst`,
-the verification plan `doc/verification.rst`, the protocol models
-`doc/protocol_models.rst` and the design review `doc/design_review.rst`. The
-host register header is `sw/include/mdk_regs.h`.
-
-## Builds
-
-| build | samples | barcodes per index read | record store | file list |
-|---|---|---|---|---|
-| full | 4,096 | 2,048 | 8 KiB | `rtl/full.f` |
-| reduced | 256 | 128 | 2 KiB | `rtl/reduced.f` (`MDK_REDUCED`) |
-
-`make synth` synthesizes the full build flat with the ASAP7 macros. The
-reduced build shrinks only the RAMs, so its logic is still far past 40,000
-cells, and `make pnr` runs it through the OpenROAD flow unit by unit
-(`make pnr-<unit>` for one), from one `syn/config.mk` and one
-`syn/constraints.sdc`. The glue that `mdk_top` adds between units is checked
-by the flat synthesis only.
-
-## Running the checks
-
-The test command is `make ci`. It runs `lint` (Verilator `-Wall` and slang on
-both builds, waivers in `rtl/lint_waivers.vlt`), `test` (unit testbenches, the
-reference model's self-tests, the top-level tests, the patrol scrub tests and
-the upset campaign), `elab` (Yosys finds no latch other than the clock-gate
-model's, no combinational loop, undriven or multiply driven net), `coverage`
-(line and branch coverage of `rtl/` and the test plan's cover points),
-`formal` (SymbiYosys proofs of the manager and the ring unit at small sizes)
-and `mutants` (deliberate one-line faults, each run against its unit's test on
-a copy of the tree). Every testbench, unit and top level, is built once with
-coverage instrumentation, and each run of `make test` also writes the data
-that `coverage` merges. `.ci/run` installs what the checks need and calls
-`make -j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2`, so every Verilator build takes one
-thread except the top-level build, which takes two. Each mutant is a make job
-of its own, built without coverage, and starts once its unit's test has
-passed.
-Top-level runs that fail on the current RTL are listed in
-`KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in `CAMPAIGN_KNOWN_FAIL` of
-`mk/top_integrity.mk`), and cover points that no test reaches yet in
-`dv/cover/known_unhit.txt`. Both are reported without failing the run, and
-each is a known issue below.
-
-Synthesis, layout, the netlist tests and the protocol models are kept out of
-CI, because they take long or need tools that `.ci/run` does not check. Every
-flow target needs `FLOW_HOME` set to the OpenROAD flow scripts, with the ASAP7
-platform in `$FLOW_HOME/platforms/asap7`, and writes its runs under `build/`.
-
-| command | action | needs |
-|---|---|---|
-| `make synth` | the full build synthesized flat, its SRAM bits, cells outside macros and setup slack after synthesis | `FLOW_HOME` |
-| `make synth-units`, `make synth-unit-<unit>` | each unit synthesized alone, cells and flops against its budget | `FLOW_HOME` |
-| `make pnr`, `make pnr-<unit>` | layout of the reduced build, one unit at a time, at both corners | `FLOW_HOME` and 2 cores per unit (`MDK_PNR_CORES`). `make pnr-mdk_bcm` took 2 hours 20 minutes and 6.5 GB at its peak. |
-| `make io-paths` | port path depths of every unit after synthesis | `FLOW_HOME` |
-| `make gls` | the `match` test (seed 1) on the reduced build's synthesized netlist, in Verilator | `FLOW_HOME`, about 7 minutes |
-| `make gls-reset` | the reduced netlist leaves reset from unknown state with known control outputs, in Icarus | `FLOW_HOME` |
-| `make model` | the Murphi protocol models | Debian package `rumur` and a C compiler, about 8 minutes with 2 checker threads |
-
-A `.ci/run` on a clean clone of this tree (21 December 2026), with an empty
-HOME, on this 8-core machine (`bash .ci/run`, so `make -j8`), passed in
-32 minutes (1,915 seconds) and used 9,124 CPU seconds, while two unit
-layouts ran beside it on four of the cores. It merged coverage from 159 runs.
-
-A second clean clone of this tree, limited to two cores
-(`taskset -c 0,1 bash .ci/run`, so `make -j2`), passed in 71 minutes
-(4,241 seconds) with 8,418 CPU seconds, while layouts ran on other cores. A run of the same day's earlier tree
-with every make recipe timed through a wrapper shell gave the split by phase
-(9,068 CPU seconds in all). The mutants took 3,178 CPU seconds, the unit
-bench builds 2,126, formal 1,404, the top-level runs 1,227 and the top-level
-build 591.
-
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys
-with Yices, Icarus Verilog 13, GNU make, ccache, Python 3 with NumPy, and the
-OpenROAD flow with the ASAP7 platform (`FLOW_HOME`). `make elab` and
-`make test-lib` read the platform's macro views, so `make ci` needs
-`FLOW_HOME` as well. `.ci/run` installs the Debian packages `make`,
-`python3`, `python3-numpy` and `ccache` with `apt-get` when they are missing,
-which needs root, and stops when any other tool is not on the path.
-
-### Single tests
-
-Each unit testbench has a target of its own: `test-lib` (RAM wrappers, clock
-gate and FIFO), `test-model` (the reference model's self-tests), `test-ing`,
-`test-prs`, `test-adp`, `test-bcm`, `test-pair`, `test-act`, `test-ctx`,
-`test-cnt`, `test-axw`, `test-rng` and `test-csr`. `MDK_JOBS` and
-`TOP_JOBS` set the Verilator build jobs of the unit benches and of the
-top-level bench (2 by default).
-
-A top-level run is a test kind and a seed, named `<kind>-<seed>`, from
-`TOP_RUNS` and `THROUGHPUT_RUNS` in `mk/top.mk` or `SCRUB_RUNS` and
-`CAMPAIGN_RUNS` in `mk/top_integrity.mk`. The testbench is built once:
-
-```
-make top-build
-make build/top/logs/match-1.log
-```
-
-The second command has the reference model write the run's folder to
-`build/tests/match-1` and plays it through the testbench. A run that passes
-leaves its log, which ends in `TEST PASSED`. A run that fails prints the last
-30 lines and keeps its output in `build/top/logs/match-1.log.run`. The stress
-rerun of a folder is `build/top/logs/stress-<kind>-<seed>.log`. The whole
-lists are run by `make test-top`, `make test-throughput`, `make test-scrub` and
-`make test-campaign`.
-
-From a clean clone on this shared machine, `make test-ing` took 2.5 minutes,
-`make top-build` 12 minutes and the `match-1` run 23 seconds,
-folder generation included.
 
 ## Features
 
@@ -146,18 +42,151 @@ folder generation included.
 - A 64-entry space-saving table of the most frequent undetermined index
   pairs, read through the table window.
 - Completion and event rings with phase bits and coalesced interrupts.
-- Parity on every RAM and register file, with quarantine before commit and
-  logging after it, restoring check bytes in the tracker entries and the ring
-  entry store rows, the fields that set W lengths and match ring write
-  responses held in flops beside the manager's queues, and a
-  patrol scrub that checks every barcode, pair, context, counter, prefetch and
-  tracker entry in spare RAM cycles.
+- Odd parity on every byte from the stream port to the W channel and on
+  every RAM and register file, with quarantine of a record before its
+  commit and logging after it.
+- Check bytes that restore one failed byte in the burst tracker entries and
+  the ring entry store rows. The fields that set W lengths and match ring
+  write responses are held in flops beside the manager's queues.
+- A patrol scrub that checks every barcode, pair, context, counter, prefetch
+  and tracker entry in spare RAM cycles.
 - A write error response stops delivery at a record boundary until the
   resume command.
 - Register groups that hold their value sit on integrated clock gates
   (`mdk_greg`), so held storage has no hold multiplexers and does not toggle.
 
+## Documents
+
+The documents are in `doc/`: the interface specification (`interface.rst`),
+the microarchitecture (`design.rst`), the verification plan and its results
+(`verification.rst`), the protocol models (`protocol_models.rst`) and the
+design review (`design_review.rst`).
+
+Every register is listed with its offset, access class, reset value and
+fields in the Registers section of the interface specification, and the
+fields of the error log, ring and table entries are in the sections that
+name them. The host register header `sw/include/mdk_regs.h` gives software
+the register offsets, the main field positions and the error sources. Where
+two requests meet on one address or resource, the outcome is given in the
+table of the Ordering and conflicts section, and the cases of the patrol
+scrub and the space-saving table are also given in their own sections.
+
+## Builds
+
+| build | samples | barcodes per index read | record store | file list |
+|---|---|---|---|---|
+| full | 4,096 | 2,048 | 8 KiB | `rtl/full.f` |
+| reduced | 256 | 128 | 2 KiB | `rtl/reduced.f` (`MDK_REDUCED`) |
+
+`make synth` synthesizes the full build flat with the ASAP7 macros. The
+reduced build shrinks only the RAMs, so its logic is still far past 40,000
+cells, and `make pnr` runs it through the OpenROAD flow unit by unit
+(`make pnr-<unit>` for one), from one `syn/config.mk` and one
+`syn/constraints.sdc`. The glue that `mdk_top` adds between units is checked
+by the flat synthesis only.
+
+## Running the checks
+
+The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
+SymbiYosys with Yices, Icarus Verilog 13, GNU make, ccache, Python 3 with
+NumPy, and the OpenROAD flow scripts with the ASAP7 platform. `FLOW_HOME`
+must point to the flow scripts, with the platform in
+`$FLOW_HOME/platforms/asap7`. Every flow target needs it, and so do
+`make elab` and `make test-lib`, which read the platform's macro views.
+Everything is built under `build/`.
+
+The test command is `make ci`, or `bash .ci/run` on a fresh machine.
+`.ci/run` installs the Debian packages `make`, `python3`, `python3-numpy` and
+`ccache` with `apt-get` when they are missing, which needs root, stops when
+any other tool is not on the path, and then calls
+`make -j$(nproc) ci MDK_JOBS=1 TOP_JOBS=2`. `make ci` runs these targets:
+
+| command | checks |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, with the waivers in `rtl/lint_waivers.vlt` |
+| `make test` | unit testbenches, the reference model's self-tests, the top-level tests, the patrol scrub tests and the upset campaign |
+| `make elab` | Yosys finds no latch other than the clock-gate model's, and no combinational loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points |
+| `make formal` | SymbiYosys proofs of the manager and the ring unit at small sizes |
+| `make mutants` | one-line faults, each applied to a copy of the tree and run against its unit's test |
+
+Every testbench, unit and top level, is built once with coverage
+instrumentation, and each run of `make test` also writes the data that
+`make coverage` merges. `MDK_JOBS` and `TOP_JOBS` set the Verilator build
+jobs of the unit benches and of the top-level bench (2 by default). Each
+mutant is a make job of its own, built without coverage, and starts once its
+unit's test has passed. Top-level runs that fail on the current RTL are
+listed in `KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in
+`CAMPAIGN_KNOWN_FAIL` of `mk/top_integrity.mk`), and cover points that no
+test reaches yet in `dv/cover/known_unhit.txt`. Both are reported without
+failing the run, and each is a known issue below.
+
+A `.ci/run` on a clean clone of the tree before the version change
+(21 December 2026), with an empty HOME, on this 8-core machine
+(`bash .ci/run`, so `make -j8`), passed in 32 minutes (1,915 seconds) and
+used 9,124 CPU seconds, while two unit layouts ran beside it on four of the
+cores. It merged coverage from 159 runs. A second clean clone of the same
+tree, limited to two cores (`taskset -c 0,1 bash .ci/run`, so `make -j2`),
+passed in 71 minutes (4,241 seconds) with 8,418 CPU seconds, while layouts
+ran on other cores. Its RTL and flow settings differ from this tree's only in
+the identification register's value and the mdk_csr floorplan setting. A run of
+the same day's earlier tree with every make recipe timed through a wrapper
+shell gave the split by phase (9,068 CPU seconds in all). The mutants took
+3,178 CPU seconds, the unit bench builds 2,126, formal 1,404, the top-level
+runs 1,227 and the top-level build 591.
+
+### Single tests
+
+Each unit testbench has a target of its own: `test-lib` (RAM wrappers, clock
+gate and FIFO), `test-model` (the reference model's self-tests), `test-ing`
+(ingress and record store), `test-prs`, `test-adp`, `test-bcm`, `test-pair`,
+`test-act`, `test-ctx`, `test-cnt`, `test-axw`, `test-rng` and `test-csr`.
+
+A top-level run is a test kind and a seed, named `<kind>-<seed>`, from
+`TOP_RUNS` and `THROUGHPUT_RUNS` in `mk/top.mk` or `SCRUB_RUNS` and
+`CAMPAIGN_RUNS` in `mk/top_integrity.mk`. The testbench is built once, and
+then any run is made by its log file:
+
+```
+make top-build
+make build/top/logs/match-1.log
+```
+
+The second command has the reference model write the run's folder to
+`build/tests/match-1` and plays it through the testbench. A run that passes
+leaves its log, which ends in `TEST PASSED`. A run that fails prints the last
+30 lines and keeps its output in `build/top/logs/match-1.log.run`. The stress
+rerun of a folder, under heavy backpressure, is
+`build/top/logs/stress-<kind>-<seed>.log`. The whole lists are run by
+`make test-top`, `make test-throughput`, `make test-scrub` and
+`make test-campaign`, and `make test-known` reports whether each known
+failing run still fails.
+
+From a clean clone on this shared machine, `make test-ing` took 2.5 minutes,
+`make top-build` 12 minutes and the `match-1` run 23 seconds, folder
+generation included.
+
+### Synthesis, layout and models
+
+Synthesis, layout, the netlist tests and the protocol models are kept out of
+CI, because they take long or need tools that `.ci/run` does not check. Every
+flow target needs `FLOW_HOME` and writes its runs under `build/`.
+
+| command | action | needs |
+|---|---|---|
+| `make synth` | the full build synthesized flat, its SRAM bits, cells outside macros and setup slack after synthesis | `FLOW_HOME` |
+| `make synth-units`, `make synth-unit-<unit>` | each unit synthesized alone, cells and flops against its budget | `FLOW_HOME` |
+| `make pnr`, `make pnr-<unit>` | layout of the reduced build, one unit at a time, at both corners | `FLOW_HOME` and 2 cores per unit (`MDK_PNR_CORES`). `make pnr-mdk_bcm` took 2 hours 20 minutes and 6.5 GB at its peak. |
+| `make io-paths`, `make io-paths-<unit>` | port path depths of every unit after synthesis | `FLOW_HOME` |
+| `make gls` | the `match` test (seed 1) on the reduced build's synthesized netlist, in Verilator | `FLOW_HOME`, about 12 minutes with the synthesis |
+| `make gls-reset` | the reduced netlist leaves reset from unknown state with known control outputs, in Icarus | `FLOW_HOME` |
+| `make model` | the Murphi protocol models | Debian package `rumur` and a C compiler, about 8 minutes with 2 checker threads |
+
 ## Measured results
+
+The figures of the first table were measured on the tree before the version
+change, whose RTL differs from this one only in the identification
+register's value.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -203,10 +232,10 @@ count. `make synth-units` fails while a unit is over its budget.
 | sum | 113,033 | 19,551 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
-2.60 ns). Only these units have been through the flow so far, each on its
-current RTL but for the comment and label pass of this tree, which left
-their logic unchanged. mdk_rbuf, mdk_bcm and mdk_prs ran with the hold repair
-margin of 20 ps. mdk_rng ran on this tree's RTL as it stands.
+2.60 ns). Only these units have been through the flow so far. mdk_rng ran on
+its RTL as it stands in this tree, and the others on their RTL before a pass
+that changed only comments and labels and left their logic as it was.
+mdk_rbuf, mdk_bcm and mdk_prs ran with the hold repair margin of 20 ps.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
@@ -220,31 +249,31 @@ margin of 20 ps. mdk_rng ran on this tree's RTL as it stands.
 
 `make gls` runs the top-level bench in Verilator on the flat netlist that the
 flow synthesizes from the reduced build, and `make gls-reset` runs the same
-netlist in Icarus from unknown state. On this shared machine the synthesis
-took 20 minutes and the Verilator build of the netlist 11 minutes, and the
-test itself runs in seconds.
+netlist in Icarus from unknown state. On this shared machine the last
+`make gls` took 12 minutes in all. Nearly all of it went to the synthesis and
+the Verilator build of the netlist, and the test itself runs in seconds.
 
 ## Known issues
 
-| item | status |
+| issue | what it is, why it stays and what it costs |
 |---|---|
-| unit budgets | the flat count meets its limit, but mdk_cnt (+8,503), mdk_ctx (+3,810), mdk_rng (+1,226), mdk_axw (+353), mdk_bcm (+155) and mdk_pair (+140) are over their own budgets (`make synth-units`). mdk_cnt keeps the space-saving table's keys, counts and valid bits with byte parity in flops (about 5,000 of its 5,995 flops) with 64 full-key compares, so every update decides in one cycle and every field it uses is checked. A variant that checked only the entries a decision takes measured 20,774 cells and was not kept, because an upset key could then change a decision before any check saw it. mdk_rng grew from 4,447 to 5,170 cells when its completion queue went from 8 to 16 entries for one context closing a 4 KiB chunk every 128 clocks, and to 5,726 when its entry store rows took a check byte. mdk_axw grew from 7,467 to 7,853 cells when the fields that set W lengths and match ring write responses moved from three register-file copies into flops, so no upset can change a W length or the response that answers a ring write. In mdk_ctx about 1,300 cells select among the 32 context macros and the rest are the free-chunk prefetch and the command queue. |
-| SRAM margin | the register files of the ring unit, the manager's queues and flag stores and the prefetch marks bring the full build to 1,594,816 bits, 5,184 bits under 1.6 Mbit (`make synth`). |
-| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng. The hold misses of mdk_bcm and mdk_rbuf in their first layouts were cleared by the hold repair margin of 20 ps, without RTL change. mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have not been through the flow on their current RTL. The mdk_prs layout's detailed route took 2 hours 50 minutes and 6.1 GB on this shared machine, and the whole mdk_rng layout 36 minutes and 3.0 GB, two layouts at a time beside the other builds. |
-| hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output with an ideal clock, from the output's minimum delay of -50 ps. Each unit of `make synth-units` shows the same at its own outputs, from -10.2 ps (mdk_cnt) to -16.1 ps (mdk_ctx). The layouts check hold with the clock tree built. |
-| formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because k-induction starts from states where the unit and the harness's model disagree, and no invariants tie the queue entries to the model. |
-| unhit cover points | 3 of 80 (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log (the campaign runs lose reports at the log's depth limit, which counts the reports still staged), `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
-| campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values and never sends (verification chapter). No run found a changed record in host memory without a flag. |
-| three upsets on one record's flag | a data byte changed by a write buffer upset is flagged only by the burst's data parity event when the chunk's completion comes after the failed burst. Two more upsets in different bytes of that event's row of the ring entry store, before the row is read, send the event with its entry parity flag and untrusted fields, so no trusted flag names the chunk. One failed byte is restored by the row's check byte. No run places two upsets in one ring store row. |
-| rewrite unit port margin | `make synth-unit-mdk_act` gives +48.6 ps, the worst path running from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), with the select passing a chain of six buffers in the synthesized netlist. |
-| meeting runs | no run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise their meetings without asserting that they happened. |
-| testbench drive rule | every bench drives block inputs with nonblocking assignments, because gated registers miss a blocking write at the clock edge, but no check enforces the rule (review row 33). |
-| CI time on 8 cores | `.ci/run` took 32 minutes on 8 cores with two layouts on four of them, over the half-hour aim. An 8-core run with nothing beside it has not been made on this tree. The longest chains are the mutants (3,178 CPU seconds) and the unit bench builds (2,126). |
-| counter quarantine report sequence | a record whose own counter row and the quarantine context's counter row both fail parity reports both rows, and if a space-saving report is logged between the two, the quarantine row's report carries that report's sequence number (0 after a window read) instead of the record's. Found by reading the counter unit, and no test places both upsets. A sequence register of its own for the quarantine report removes it. |
-| scrub logging load | a bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, so under many upsets the scrub fills the 16-entry error log and later reports are counted as overflow. |
-| counter finding and a full event ring | a counter scrub finding holds later record decisions while the event ring is full, as the specification states. |
-| mixed-size throughput | the mixed run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of the figure. |
-| reset sweep | the context sweep takes 4,096 cycles, one row per cycle. |
-| small free ring | a free ring of 2 entries gives the prefetch 130 places (128 in the FIFO and 2 staged), because each entry keeps to the FIFO bank of its 8-byte lane. |
-| ring pairing | two ring entries share a beat only when the ring base is 32-byte aligned. A base 16 bytes past a 32-byte boundary is written one entry per beat. |
-| surviving mutants | M44 (the write buffer's room figure made 64 rows pessimistic) survives `test-act`. On a copy, run by hand, `make test-throughput` catches it with 1,024-byte records at 77.11% acceptance, but the mutant run does not use that target, because it needs the top-level build, so M44 is waived with that reason. M35 is waived with its reason in `dv/mutants/known_survivors.tsv`. M17 and M32 apply the same fault to the same line, so the 31 rows hold 30 distinct faults. |
+| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,503 cells, mdk_ctx by 3,810, mdk_rng by 1,226, mdk_axw by 353, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,642 of its 120,000 cells. The largest part is the space-saving table, which keeps its keys, counts and valid bits with parity in flops (about 5,000 of the counter unit's 5,995 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked only the entries a decision takes was about 5,700 cells smaller but let an upset key change a decision before any check saw it. The ring unit grew with its 16-entry completion queue and check bytes, the manager with its queue fields in flops, and about 1,300 of the context unit's cells select among its 32 macros (design chapter, area sections). The cost is area only. |
+| SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
+| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng. mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have not been through the flow on their current RTL, because each layout of that size takes two to three hours on this shared machine (the mdk_prs detailed route alone took 2 hours 50 minutes and 6.1 GB). Until they pass, routing, DRC and timing with wires and a clock tree are not shown for those five units. |
+| hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -10.2 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
+| formal depth | The ring unit's write-shape properties are proved unbounded by k-induction, but its data, order and progress properties and every manager property are proved only to depths 12 to 18 at 4 tracker entries. Induction fails from states in which the unit and the harness's model disagree, because no invariants tie the queue entries to the model. A fault that needs a longer trace at these sizes is left to simulation. |
+| unhit cover points | 3 of 80 cover points are not hit (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full. No run fills the 16-entry error log, because the campaign runs lose reports at the log's depth limit, which counts the reports still staged. `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. The behaviour of these three queues when full is therefore not shown by simulation. |
+| campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows. The read stage replaces those lanes with fresh values and never sends the stored ones, so no changed byte can reach host memory (verification chapter, Upset campaign). They stay in the count because the bench draws bits from the whole row, and they cost nothing. No run found a changed record in host memory without a flag. |
+| three upsets on one record's flag | Three upsets can leave a changed record in host memory with no trusted flag naming its chunk, which is silent data corruption. A write buffer upset changes a data byte, and when the chunk's completion comes after the failed burst, the burst's data parity event is the chunk's only flag. Two more upsets in different bytes of that event's ring entry store row, before the row is read, send the event with its entry parity flag set and its context and address untrusted, so the host learns that an event was damaged but not which chunk holds the changed record. It stays because the row's check byte restores one failed byte and not two. No run places two upsets in one ring store row. |
+| rewrite unit port margin | `make synth-unit-mdk_act` leaves +48.6 ps of setup slack after synthesis, on the path from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), where the select passes a chain of six buffers. mdk_act has no layout yet, so wires may still take this margin and need an RTL change on that path. |
+| meeting runs | No run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise these meetings without checking that they happened, so the outcomes that the specification gives for them are not shown by a test. |
+| testbench drive rule | Every bench drives block inputs with nonblocking assignments, because a gated register misses a blocking write at the clock edge, but no check enforces the rule (design review). A bench change that breaks it can make a gated register miss its stimulus, so that a test no longer drives what it claims to. |
+| CI time on 8 cores | `.ci/run` took 32 minutes on 8 cores while two layouts ran on four of them, which is over the half-hour aim, and no 8-core run without that load has been made. The longest chains are the mutants (3,178 CPU seconds) and the unit bench builds (2,126), and no test was taken out of the run to save time. |
+| counter quarantine report sequence | When a record's own counter row and the quarantine context's counter row both fail parity, both rows are reported. If a space-saving report is logged between the two, the quarantine row's report carries that report's sequence number (0 after a window read) instead of the record's. Only that error log entry is wrong, and no record or counter changes, but the host can tie the report to the wrong record. It was found by reading the counter unit, no test places both upsets, and a sequence register of its own for the quarantine report removes it. |
+| scrub logging load | A bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, because each scrub remembers only its last finding. Under many upsets the scrub then fills the 16-entry error log, and later reports are counted only as overflow, so the host loses their source and index. |
+| counter finding and a full event ring | A counter scrub finding holds the commit of later records while the event ring is full, as the specification states, because the suspect post must stay ahead of any later post. Records wait, and the stream port backs up, until the host frees an event entry. Nothing is lost, and the wait ends as soon as the host takes an event. |
+| mixed-size throughput | The mixed-size throughput run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of its 99.72% figure, so the figure shows the rate within each block. |
+| reset sweep | After reset the context sweep clears one row per cycle and takes 4,096 cycles, within the 4,200 that the specification gives for all sweeps. The stream port is not ready until the sweeps end, about 11 microseconds at 384 MHz after every reset. |
+| small free ring | A free ring of 2 entries gives the prefetch 130 places (128 in its FIFO and 2 staged) instead of 258, because each entry keeps to the FIFO bank of its 8-byte lane and such a ring uses only two of the four lanes. With such a ring the block holds at most 130 free chunks ahead of need. |
+| ring pairing | Two ring entries share a beat only when the ring base is 32-byte aligned. A completion or event ring whose base lies 16 bytes past a 32-byte boundary is written one entry per beat, which takes twice the ring writes. |
+| surviving mutants | Two of the 31 mutant rows survive their unit tests and are waived. M44 (the write buffer's room figure made 64 rows pessimistic) survives `test-act`, and `make test-throughput` catches it on a copy run by hand (1,024-byte records at 77.11% acceptance), but the mutant run does not use that target because it needs the top-level build. M35 (a commit stage that loads while held or empty) is waived because records and context scrub findings enter commit at least 4 cycles apart, with its reason in `dv/mutants/known_survivors.tsv` and no tool proof. M17 and M32 apply the same fault to the same line, so the 31 rows hold 30 distinct faults. |
