@@ -15,8 +15,8 @@ none, and the test or run of this tree that covers it. Top-level runs are
 named by their kind in ``mk/top.mk`` and ``mk/top_integrity.mk``, and unit
 runs by their name in the unit test targets.
 
-Findings
---------
+Review of the plan
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -82,16 +82,18 @@ Findings
      - Chunk size and ring geometry are accepted only while quiescent, and a
        chunk flush reaches that state.
      - ``test-csr`` (quiescent interlock) and ``test-ctx`` (flush), top-level
-       ``flush``
+       ``flush`` and ``idle_meet`` (chunk size and ring geometry writes
+       refused while chunks are open)
    * - 7
      - A pair bucket written at once after reset is erased by the clearing
        sweep, and a command issued then reads entries not yet cleared.
      - medium
      - Table writes and commands are refused with SLVERR until the sweeps are
        done, and the scrub starts after them.
-     - ``test-csr`` and every top-level run, which accesses the register port
-       in the first cycle after reset and loads the tables after polling the
-       sweep status
+     - ``test-csr``, top-level ``sweep_meet`` (window commands and commands
+       refused before the sweeps end) and every top-level run, which accesses the register
+       port in the first cycle after reset and loads the tables after polling
+       the sweep status
    * - 8
      - One idle W cycle per burst limits ingress to about 92 percent for the
        acceptance record.
@@ -127,7 +129,8 @@ Findings
        idle.
      - low
      - The stream port stops after the current record's tlast.
-     - ``test-ing`` (run bit cleared in mid-record)
+     - ``test-ing`` (run bit cleared in mid-record) and top-level
+       ``run_stop``
    * - 13
      - A reset with bursts outstanding puts W beats and B responses out of step
        unless the host port is reset too.
@@ -143,8 +146,8 @@ Findings
        place.
      - ``test-model`` (an over-capacity barcode set is rejected)
 
-Second review
--------------
+Second review of the plan
+-------------------------
 
 A second round of the plan review gave rows 15 to 19.
 
@@ -255,7 +258,8 @@ plan's delivery protocol.
      - Drain reads and write-backs use their own slots of the frame and are
        forwarded with records from the youngest older write.
      - ``make model`` (commit_drain_early, commit_records_only), ``test-ctx``
-       drains racing records, checked by conservation
+       (drains racing records, checked by conservation) and top-level
+       ``drain``
 
 Review of the scrub, the space-saving table and the smaller units
 ------------------------------------------------------------------
@@ -293,7 +297,9 @@ and reset.
        with an empty free ring they wait for a chunk forever.
      - medium
      - A flush is accepted only while the block is idle.
-     - ``test-csr`` (flush refused unless idle), top-level ``flush``
+     - ``test-csr`` (flush refused unless idle), top-level ``flush``,
+       ``idle_meet`` and ``command_rules`` (a flush refused while a drain
+       runs)
    * - 26
      - A record decided while a flush waits is logged with the flush's context
        index and sequence 0.
@@ -375,12 +381,14 @@ Review of the integrity change
 The change puts byte parity on the register files of the manager, the ring
 unit, the rewrite unit's key queue and the prefetch marks, adds the tracker's
 check byte and rebuilds the space-saving table in flops. It was reviewed from
-the specification, the design chapter and the RTL. Single upsets were worked
-through each new store while an entry is written, waiting, read, read again
-and read while another row is written, and together with write error
-responses, full queues, scrub steps and window reads. None of the cases worked
+the specification, the design chapter and the RTL by a reviewer who had no
+part in it. Single upsets were worked through each new store while an entry
+is written, waiting, read, read again and read while another row is written,
+and together with write error responses, full queues, scrub steps and window
+reads. None of the cases worked
 through left the block without a flag. The two faults below were shown, each
-with a test that fails on the current RTL.
+with a test that failed on the RTL of that time. Both are fixed, and the
+tests pass on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -403,8 +411,8 @@ with a test that fails on the current RTL.
        which frees the register-file port and the compare banks for one cycle
        of every slot. A window read starts in that cycle and answers within 6
        cycles with a record in every slot.
-     - ``test-cnt`` (``window_busy`` and ``phase_window_stream``, with the
-       bound checked on every window read)
+     - ``test-cnt`` (the ``window_busy`` run and the window stream phase of
+       every seed, with the bound checked on every window read)
    * - 36
      - Bit 0 of the beat count takes an upset in both copies of a write queue
        entry. The second copy is used although it fails its check, and W
