@@ -354,8 +354,8 @@ leave it unchanged. Updates are applied one at a time in commit order.
 The key is 48 bits, made of the four index half keys of the barcode section
 with index read 1 half A in bits 11:0, half B in 23:12, index read 2 half A in
 35:24 and half B in 47:36. A no-call base keeps its base bits, and an absent
-index read gives zero. An entry holds valid, the key, a count and an error (16 bits each,
-saturating at 65,535), with one parity bit per byte.
+index read gives zero. An entry holds valid, the key, a count and an error (16
+bits each, saturating at 65,535), with one parity bit per byte.
 
 The table keeps a minimum ``M`` and a 64-bit mask of the entries whose count
 is ``M``. After reset and after the clear command every entry is invalid with
@@ -522,26 +522,20 @@ word bits   field
 Event entry: word 0 holds the type in bits 7:0, the context in bits 23:8,
 the entry parity error flag in bit 24 and the phase in bit 31.
 
-While an entry waits in the ring unit, each of its stored bytes carries odd
-parity, and a check byte (the XOR of the data bytes) is stored with its own
-parity. When exactly one of these bytes fails its parity at a read, the entry
-is restored and written correct, with flag 4 of a completion or bit 24 of an
-event clear. When two or more bytes fail, that flag is set, and the entry's
-other fields cannot be trusted. In both cases the row is logged (source 16).
-
 ==== =================== ==============================================
 type name                words 1 to 3
 ==== =================== ==============================================
-1    counters            w1: passing 9:0, failing 19:10, one-mismatch
-                         29:20; w2: trimmed 9:0, Q30 23:10; w3: yield
-                         13:0
+1    counters            word 1 holds passing in 9:0, failing in 19:10
+                         and one-mismatch in 29:20, word 2 trimmed in
+                         9:0 and Q30 in 23:10, and word 3 yield in 13:0
 2    counters suspect    the counter row as read, low bits first
 3    drain done          none
-4    write error         w1: address 31:0; w2: address 47:32 in 15:0,
-                         bit 16 set for a data parity error, whether or
-                         not the write response also failed
-5    free chunk corrupt  w1, w2: prefetch row as read
-6    free entry bad      w1, w2: the free-ring entry
+4    write error         word 1 holds address bits 31:0 and word 2
+                         address bits 47:32 in 15:0, with bit 16 set for
+                         a data parity error, whether or not the write
+                         response also failed
+5    free chunk corrupt  words 1 and 2 hold the prefetch row as read
+6    free entry bad      words 1 and 2 hold the free-ring entry
 ==== =================== ==============================================
 
 A prefetch row holds the chunk address bits 47:12 in its bits 47:12 and the
@@ -550,16 +544,23 @@ bits ``8k + 19`` to ``8k + 12``, the last group shorter). Returned-chunk
 completions and free-ring events carry context 0, and errors that belong to
 no record are logged with sequence 0.
 
-Free-chunk ring entries are 8 bytes holding a chunk address. An entry with bits
+While an entry waits in the ring unit, each of its stored bytes carries odd
+parity, and a check byte (the XOR of the data bytes) is stored with its own
+parity. When exactly one of these bytes fails its parity at a read, the entry
+is restored and written correct, with flag 4 of a completion or bit 24 of an
+event clear. When two or more bytes fail, that flag is set, and the entry's
+other fields cannot be trusted. In both cases the row is logged (source 16).
+
+Free-chunk ring entries are 8 bytes holding a chunk address. While ``RUN`` is
+set, or a record waits for a chunk, the block reads the free ring whenever
+the host's producer index is ahead and its prefetch has room, and it advances
+the free ring's consumer index as entries arrive. The prefetch holds up to
+258 chunks (256 in its FIFO and 2 staged for commit). An entry with bits
 63:48 set or not aligned to the chunk size is skipped, logged and posted as a
-free-entry-bad event. While ``RUN`` is set, or a record waits for a chunk, the
-block reads the free ring whenever the host's producer index is ahead and its
-prefetch has room, and it advances the free ring's consumer index as entries
-arrive. The prefetch holds up to 258 chunks: 256 in its FIFO and 2 staged for
-commit. The FIFO keeps each entry in the bank of its 8-byte lane in the read
-beat, and the entries of a free ring of 2 occupy only two of the four lanes.
-With a free ring of 2 entries the prefetch therefore holds up to 130 chunks:
-128 in its FIFO and 2 staged.
+free-entry-bad event. The FIFO keeps each entry in the bank of its 8-byte
+lane in the read beat, and the entries of a free ring of 2 occupy only two of
+the four lanes. With a free ring of 2 entries the prefetch therefore holds up
+to 130 chunks (128 in its FIFO and 2 staged).
 
 Registers
 ---------
@@ -754,35 +755,36 @@ free-ring entry misaligned or     entry skipped, logged, posted as free entry
 above 48 bits                     bad
 parity error in the rewrite key   record quarantined without a space-saving
 queue                             update, logged
-parity error after commit (write  logged; write error event with bit 16 set
-buffer, tracker)                  for the chunk; a single failed byte of a
-                                  tracker entry's context or address is
-                                  restored, so the event names the burst's
-                                  own chunk
-parity error in a manager write   logged; a record burst is sent with its
+parity error after commit (write  logged, and a write error event with bit 16
+buffer, tracker)                  set is posted for the chunk. A single
+                                  failed byte of a tracker entry's context
+                                  or address is restored, so the event names
+                                  the burst's own chunk.
+parity error in a manager write   logged. A record burst is sent with its
 queue entry                       length and every strobe low, and acts as a
-                                  write buffer parity error; a ring write or
-                                  release goes on unchanged
-parity error in a burst error     logged; the flag reads as set, so the burst
-flag row                          acts as a write response error (response
-                                  flags, without the delivery stop) or as a
-                                  parity error after commit (data parity
-                                  flags)
-parity error in a ring write      logged; the ring write goes on unchanged,
-queue entry                       but the failed address register may hold a
-                                  wrong address if its response is an error
+                                  write buffer parity error. A ring write or
+                                  release goes on unchanged.
+parity error in a burst error     logged, and the flag reads as set, so the
+flag row                          burst acts as a write response error
+                                  (response flags, without the delivery
+                                  stop) or as a parity error after commit
+                                  (data parity flags)
+parity error in a ring write      logged, and the ring write goes on
+queue entry                       unchanged, but the failed address register
+                                  may hold a wrong address if its response
+                                  is an error
 parity error in one byte of a     entry restored and written correct,
-ring entry waiting in the ring    without its entry parity flag; logged at
-unit                              every write of the entry
+ring entry waiting in the ring    without its entry parity flag, and logged
+unit                              at every write of the entry
 parity errors in two or more      entry written with its entry parity flag,
-bytes of a waiting ring entry     fields not to be trusted; logged at every
-                                  write of the entry
-write response error              logged, write-error interrupt, delivery
-                                  stops at a record boundary; a write error
-                                  event names the context and address; the
-                                  chunk's completion carries the write error
-                                  flag if it is queued behind the burst;
-                                  resume restarts
+bytes of a waiting ring entry     its fields not to be trusted, and logged
+                                  at every write of the entry
+write response error              logged, with the write-error interrupt.
+                                  Delivery stops at a record boundary until
+                                  resume, and a write error event names the
+                                  context and address. The chunk's
+                                  completion carries the write error flag if
+                                  it is queued behind the burst.
 read response error on the free   logged, read-error interrupt, prefetch stops
 ring                              until resume
 ================================= ============================================
@@ -844,24 +846,24 @@ write queue is stored with one parity bit per byte of data. An error found
 before commit quarantines the record. An error found after commit is logged
 and reported.
 
-The manager's register files hold no record bytes. The kind and beat count
-of a write queue entry, which decide the number of W beats, are kept in flops
+The manager's register files hold no record bytes. The kind and beat count of
+a write queue entry, which decide the number of W beats, are kept in flops
 outside the register file, so the W beats of every burst match its address
 whatever upsets its row takes. The ring select and burst number of a ring
-write queue entry, which decide the response that answers the ring write,
-are kept in flops in the same way, and its row holds only the beat address.
-A failed manager row therefore never changes a bus address, a burst length,
-the number of W beats, the response that a ring write is matched with or the
-ring that is told of its completion, and no burst crosses a 4 KiB boundary
-because of it. A failed ring write queue row can change only the address that
+write queue entry, which decide the response that answers the ring write, are
+kept in flops in the same way, and its row holds only the beat address. A
+failed manager row therefore never changes a bus address, a burst length, the
+number of W beats, the response that a ring write is matched with or the ring
+that is told of its completion, and no burst crosses a 4 KiB boundary because
+of it. A failed ring write queue row can change only the address that
 ``WRITE_ERROR_ADDR`` gives for a failed ring write. Two upsets in one byte
-pass its parity check, as in every other store. A tracker entry keeps its
-kind twice, and the first copy can also be restored from the entry's check byte, so no two upsets in
-different bytes of an entry turn a burst into a completion or back. A burst
-error flag row holds one parity bit per 8 flags. The error log index of
-source 19 names the row, which is shared by both flag stores, and whether the
-response flags (bit 4) or the data parity flags (bit 5) failed. A row is
-logged once each time the tracker passes it.
+pass its parity check, as in every other store. A tracker entry keeps its kind
+twice, and the first copy can also be restored from the entry's check byte, so
+no two upsets in different bytes of an entry turn a burst into a completion or
+back. A burst error flag row holds one parity bit per 8 flags. The error log
+index of source 19 names the row, which is shared by both flag stores, and
+whether the response flags (bit 4) or the data parity flags (bit 5) failed. A
+row is logged once each time the tracker passes it.
 
 Patrol scrub
 ~~~~~~~~~~~~
@@ -869,19 +871,19 @@ Patrol scrub
 An upset in an entry that no record reads is found by the patrol scrub. It
 starts when the sweeps are done and runs while ``SCRUB_CTRL.ENABLE`` is set.
 Every ``4 * (INTERVAL + 1)`` cycles it takes a step, counted afresh from each
-``SCRUB_CTRL`` write, in which each scrubbed
-RAM checks the parity of one entry, in index order and wrapping. The scrub
-uses RAM cycles that records, drains, window accesses and the sweeps do not
-use, so it never delays them. The one exception is a context finding, which
-takes one commit slot as a record of that context would, so a record waiting
-for commit starts 4 cycles later. While the finding is in commit, which takes
-7 cycles or more, the block is not idle, and a write of the idle class in
-those cycles is refused. The context scrub pauses while a chunk flush runs,
-because the flush reads every context entry itself. A counter finding is
-posted through the event ring like any counter post, so while the event ring
-is full it holds the commit of later records until the host frees an entry.
-When ``ENABLE`` is cleared, steps that were already counted may still run,
-up to three in the barcode and pair tables and one in the other RAMs.
+``SCRUB_CTRL`` write, in which each scrubbed RAM checks the parity of one
+entry, in index order and wrapping. The scrub uses RAM cycles that records,
+drains, window accesses and the sweeps do not use, so it never delays them.
+The one exception is a context finding, which takes one commit slot as a
+record of that context would, so a record waiting for commit starts 4 cycles
+later. While the finding is in commit, which takes 7 cycles or more, the block
+is not idle, and a write of the idle class in those cycles is refused. The
+context scrub pauses while a chunk flush runs, because the flush reads every
+context entry itself. A counter finding is posted through the event ring like
+any counter post, so while the event ring is full it holds the commit of later
+records until the host frees an entry. When ``ENABLE`` is cleared, steps that
+were already counted may still run, up to three in the barcode and pair tables
+and one in the other RAMs.
 
 ============== ================ ============ ================================
 RAM            entries checked  full pass,   action on a parity error
@@ -1021,6 +1023,21 @@ same time                          allows, so the read can return the value
                                    before or after the write. Software that
                                    needs the new value waits for the write
                                    response.
+space-saving update and a window   the window read or the clear waits for
+read or a clear                    the update in progress and never delays
+                                   a record. A clear that takes effect
+                                   during an update's search ends the search
+                                   as a miss.
+space-saving window read and the   the read returns the entry as it stood
+clear command                      either before or after the clear, never
+                                   a part of each
+``ERRLOG_POP`` write and a report  a pop frees its place for reports from
+on a full error log                the next cycle on, so a report that
+                                   reaches a full log in the cycle of the
+                                   pop is counted as overflow
+patrol scrub step and a lookup,    as given under Patrol scrub
+window access, record, drain or
+flush on one entry
 ================================== ==========================================
 
 Protocol models
