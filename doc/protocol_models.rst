@@ -2,13 +2,13 @@ Protocol models
 ===============
 
 The delivery protocol of ``mdk_ctx``, ``mdk_axw`` and ``mdk_rng`` is checked
-with two Murphi models. The message model
-(``dv/murphi/delivery.m``) follows every chunk from the free ring through a
-context, the burst tracker and the completion ring back to the host. The
-pipeline model (``dv/murphi/commit.m``) runs the commit schedule clock by
-clock, with the context and counter read-modify-write, forwarding, chunk
-close and open, the drain and the scrub. ``make model`` runs both with Rumur
-outside CI. Every counterexample has a directed test.
+with two Murphi models. The message model (``dv/murphi/delivery.m``) follows
+every chunk from the free ring through a context, the burst tracker and the
+completion ring back to the host. The pipeline model (``dv/murphi/commit.m``)
+runs the commit schedule clock by clock, with the context and counter
+read-modify-write, forwarding, chunk close and open, the drain and the scrub.
+``make model`` runs both with Rumur outside CI. Every counterexample has a
+directed test.
 
 Message model
 -------------
@@ -37,12 +37,11 @@ event ring                       1                  software's choice
 events per drain                 2                  one per counter, and done
 ================================ ================== =========================
 
-The runs that use the smaller sizes are listed under Results. A 2-unit
-record at offset 0 is split into two bursts and fills its chunk. A 2-unit
-record at offset 1 does not fit and closes the chunk first. The
-tracker entries and the ring entries are checked by the host side as they
-arrive, so an entry that the receiving side does not expect fails an
-assertion.
+The runs that use the smaller sizes are listed under Results. A 2-unit record
+at offset 0 is split into two bursts and fills its chunk. A 2-unit record at
+offset 1 does not fit and closes the chunk first. The tracker entries and the
+ring entries are checked by the host side as they arrive, so an entry that the
+receiving side does not expect fails an assertion.
 
 Write errors are kept as one flag per chunk. The model checks the following
 properties:
@@ -121,25 +120,29 @@ in the cycle in which it becomes valid. A record started 4 clocks after a
 record to the same context therefore takes that record's entry, and a drain
 started 2 clocks after a record takes the record's counter row.
 
-The model has 2 contexts and 4 chunks of 3 units with a 4 KiB boundary every
-2 units. Records are 1 or 2 units long. One counter per context holds 0 to 3
-and is posted and cleared when an update reaches 2. The tracker has room for
-6 entries, the prefetch FIFO holds 2 chunks and the event ring 2 entries. A
-record or drain operation starts only when it can finish without a stall
-(see Decisions). The environment supplies records, free chunks, tracker
-retirement, event writes and the drain command at any time. The model checks
-that forwarded values are valid when they are used, that every burst and completion is right for its
-chunk (as in the message model), that the counter updates of a context are
-posted or held exactly once, that no RAM is accessed twice in one cycle and
-that a waiting record can always start.
+The model has 2 contexts and 4 chunks of 3 units with a 4 KiB boundary every 2
+units. Records are 1 or 2 units long. One counter per context holds 0 to 3 and
+is posted and cleared when an update reaches 2. The tracker has room for 6
+entries, the prefetch FIFO holds 2 chunks and the event ring 2 entries. A
+record or drain operation starts only when it can finish without a stall (see
+Decisions). The environment supplies records, free chunks, tracker retirement,
+event writes and the drain command at any time. The model checks that
+forwarded values are valid when they are used, that every burst and completion
+is right for its chunk (as in the message model), that the counter updates of
+a context are posted or held exactly once, that no RAM is accessed twice in
+one cycle and that a waiting record can always start.
 
 Decisions
 ---------
 
 The following rules were decided while the models were written. The block
-follows them, except that rules 1 to 3 are replaced by the outstanding-burst
-slots and the ring writes in flight that the interface specification gives
-in its section on the protocol models.
+follows them with two exceptions. Rules 1 to 3 are replaced by the
+outstanding-burst slots and the ring writes in flight that the interface
+specification gives in its section on the protocol models. The failed-chunk
+list of rules 7 and 9 is replaced by a table of 8 failed contexts in the
+burst tracker, which flags the first completion of the context queued behind
+the failed burst and posts the write-error event ahead of it, as the burst
+tracker section of the design chapter describes.
 
 1. A chunk's completion is placed in the tracker only with a completion
    credit. The credits equal the depth of the completion queue in
@@ -349,13 +352,13 @@ that is not found.
 What the models leave out
 -------------------------
 
-The sizes above are the smallest at which the requests meet. With every
-fault kind, the drain and a completion ring of 2 in one run, the message model
+The sizes above are the smallest at which the requests meet. With every fault
+kind, the drain and a completion ring of 2 in one run, the message model
 passed 17 million states without finishing in ten minutes, so each delivery
 run is cut down as its scope says. Write faults are checked once with ring
-writes that land early and once with error events, never both in one run,
-and only one drain is started per run. Events are tokens, so their contents are not
-checked.
+writes that land early and once with error events, never both in one run, and
+only one drain is started per run. Events are tokens, so their contents are
+not checked.
 
 The message model does not contain the chunk flush or its zero-record
 completions, counter posts from records, interrupts, parity errors and
