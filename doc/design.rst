@@ -1736,14 +1736,20 @@ kept out of CI.
 Flow settings
 ~~~~~~~~~~~~~
 
-Every run uses the same settings. Both corners are analyzed (``CORNERS = WC
-BC``), each with the platform's NLDM libraries and the Liberty views of the
-memory macros. The LEF and Liberty views of all nine macros are listed for
-every unit, and a unit places the ones it holds with a halo of 2 µm. The core
-utilization is 30 percent and the placement density 0.60 for every unit.
-Utilization counts the macro area, and at 40 percent the five record store
-macros of ``mdk_rbuf`` did not fit side by side in the core, so the lower
-figure is used throughout.
+Every run uses the same settings, except the core utilization of
+``mdk_csr``. Both corners are analyzed (``CORNERS = WC BC``), each with the
+platform's NLDM libraries and the Liberty views of the memory macros. The LEF
+and Liberty views of all nine macros are listed for every unit, and a unit
+places the ones it holds with a halo of 2 µm. The placement density is 0.60.
+The core utilization is 30 percent. Utilization counts the macro area, and at
+40 percent the five record store macros of ``mdk_rbuf`` did not fit side by
+side in the core.
+
+``mdk_csr`` runs at 10 percent, because its pins sit on the core edge two
+tracks apart. Its 2,704 pins would take 84 percent of the edge's pin slots at
+30 percent, and that layout still had 424 routing violations after the third
+iteration of its detailed route. At 10 percent the pins take about half of
+the slots.
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``). The repair
 after clock tree synthesis and global route works on estimated wires, and
