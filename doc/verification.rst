@@ -677,9 +677,10 @@ and is left out of the count, so the folders plan 2,240 upsets.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-These runs were made on this tree with ``make test-campaign`` and
-``make build/top/logs/campaign_replay-3.log``, on the last build of the
-top-level testbench.
+These runs were made with ``make test-campaign`` and
+``make build/top/logs/campaign_replay-3.log`` on the tree before the version
+change, whose RTL differs from this one only in the identification
+register's value.
 
 =================== ========================================================
 run                 result
@@ -1105,10 +1106,11 @@ points that no run reached.
 Results
 ~~~~~~~
 
-The figures were taken by ``make coverage`` within ``.ci/run`` on this tree,
-from the data of every unit run and every top-level run of the test target
-(159 runs, the eight campaign runs and the manager bench's ``storm`` run
-included).
+The figures were taken by ``make coverage`` within ``.ci/run`` on the tree
+before the version change, whose RTL differs from this one only in the
+identification register's value. They come from the data of every unit run
+and every top-level run of the test target (159 runs, the eight campaign runs
+and the manager bench's ``storm`` run included).
 
 =================== ======== ================================== =================
 figure              target   measured                           make target
