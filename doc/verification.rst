@@ -175,14 +175,14 @@ drain            two drain commands while records flow, with a 2-entry event
 flush            chunk size refused while chunks are open, a chunk flush with
                  the free ring still ahead, its completions compared in the
                  specified order, and a second phase at the new chunk size
-prefetch_upset   an upset in a prefetch row before a record needs it: the
-                 row is discarded and reported, the next chunk is used
+prefetch_upset   an upset in a prefetch row before a record needs it. The
+                 row is discarded and reported, and the next chunk is used
 context_upset    an upset in the context entry of a sample with an open
-                 chunk: the next record is quarantined and the chunk closed
+                 chunk. The next record is quarantined and the chunk closed
                  as corrupt
-counter_upset    an upset in a counter row: the record is quarantined and the
+counter_upset    an upset in a counter row. The record is quarantined and the
                  row posted as suspect
-bucket_upset     an upset in one of two close barcodes: every record that
+bucket_upset     an upset in one of two close barcodes. Every record that
                  reads the bucket is quarantined and the bucket stays as
                  stored
 ring_full        a 2-entry completion ring left full while counter posts
