@@ -434,6 +434,8 @@ The following cases complete the rules above.
   carries sequence 0.
 * A window read or a clear that arrives while an update is in progress waits
   for the update to finish and never delays a record.
+* A window read that meets a clear command returns the entry as it stood
+  either before or after the clear, never a part of each.
 * A window read of table 5 keeps ``TBL_STATUS.BUSY`` set at most three
   cycles longer than on a table without updates, whatever the record rate.
   Every cycle in which commit stalls during the read adds at most one
@@ -1023,14 +1025,8 @@ same time                          allows, so the read can return the value
                                    before or after the write. Software that
                                    needs the new value waits for the write
                                    response.
-space-saving update and a window   the window read or the clear waits for
-read or a clear                    the update in progress and never delays
-                                   a record. A clear that takes effect
-                                   during an update's search ends the search
-                                   as a miss.
-space-saving window read and the   the read returns the entry as it stood
-clear command                      either before or after the clear, never
-                                   a part of each
+space-saving update, window read   as given under Space-saving table
+and clear command
 ``ERRLOG_POP`` write and a report  a pop frees its place for reports from
 on a full error log                the next cycle on, so a report that
                                    reaches a full log in the cycle of the
