@@ -206,14 +206,14 @@ register's value.
 | control outputs of the synthesized netlist after reset from unknown state, in Icarus | known | 12 of 12 known in each of the 200 cycles after reset | `make gls-reset` |
 | formal proofs of the manager and ring unit | pass | pass, the ring unit's write-shape properties unbounded (k-induction) and the rest bounded at depths 12 to 18 | `make formal` |
 
-Cells per unit, each unit of the full build synthesized on its own as the
-top of its own run (`make synth-units`, one `make synth-unit-<unit>` per row),
+Cells per unit, each unit of the full build synthesized on its own as the top
+of its own run (`make synth-units`, one `make synth-unit-<unit>` per row),
 against the budgets of the design chapter. Cells are counted outside macros.
 The slack is the worst setup slack after synthesis at 2.60 ns in the slow
-corner, with an ideal clock and the port delays of the constraints. In
-every unit the worst path starts or ends at a unit port. A unit alone keeps logic that
-constants at its ports remove in the flat run, so the sum is above the flat
-count. `make synth-units` fails while a unit is over its budget.
+corner, with an ideal clock and the port delays of the constraints. In every
+unit the worst path starts or ends at a unit port. A unit alone keeps logic
+that constants at its ports remove in the flat run, so the sum is above the
+flat count. `make synth-units` fails while a unit is over its budget.
 
 | unit | cells | flops | setup slack | budget |
 |---|---|---|---|---|
