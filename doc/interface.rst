@@ -579,6 +579,8 @@ offset      name                access description
                                        major version 1, 3:0 minor version 0
 0x004       BUILD               RO     15:0 samples/16, 23:16 log2 barcode
                                        buckets, 31:24 log2 record-store rows
+                                       (32-byte rows, 256 or 64 in the reduced
+                                       build)
 0x008       CTRL                RW (S) 0 RUN
 0x00C       STATUS              RO     0 sweeps done, 1 idle, 2 quiescent, 3
                                        delivery stopped, 4 prefetch stopped, 5

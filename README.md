@@ -264,7 +264,7 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 | formal depth | The ring unit's write-shape properties are proved unbounded by k-induction, but its data, order and progress properties and every manager property are proved only to depths 12 to 18 at 4 tracker entries. Induction fails from states in which the unit and the harness's model disagree, because no invariants tie the queue entries to the model. A fault that needs a longer trace at these sizes is left to simulation. |
 | unhit cover points | 3 of 80 cover points are never hit (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full, so no test shows these queues working when full. The campaign runs lose reports at the error log's depth limit, which counts the reports still staged, before the FIFO itself fills, `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
 | campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows. The read stage replaces those lanes with fresh values and never sends the stored ones, so no changed byte can reach host memory (verification chapter, Upset campaign). They stay in the count because the bench draws bits from the whole row, and they cost nothing. No run found a changed record in host memory without a flag. |
-| three upsets on one record's flag | Three upsets can leave a changed record in host memory with no trusted flag naming its chunk, which is silent data corruption. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event leaves with its entry parity flag set and the host cannot tell which chunk holds the changed record. No run places two upsets in one ring store row. |
+| three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. No run places two upsets in one ring store row. |
 | rewrite unit port margin | `make synth-unit-mdk_act` leaves +48.6 ps of setup slack after synthesis, on the path from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), where the select passes a chain of six buffers. mdk_act has no layout yet, so wires may still take this margin and need an RTL change on that path. |
 | meeting runs | No run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise these meetings without checking that they happened, so the outcomes that the specification gives for them are not shown by a test. |
 | testbench drive rule | Every bench drives block inputs with nonblocking assignments, because a gated register misses a blocking write at the clock edge, but no check enforces the rule (design review). A bench change that breaks it can make a gated register miss its stimulus, so that a test no longer drives what it claims to. |
