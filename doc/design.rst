@@ -584,13 +584,14 @@ Free-chunk prefetch registers
 
 The registers of ``mdk_ctx_prefetch`` that hold a value across cycles are
 gated groups. The groups without reset are read only while the head stage's
-``pf_rd_pend``, ``pf_head_valid`` or ``pf_evt_valid`` is set. The issue state,
-the valid bits and the single-bit flags stay on ``clk``.
+``prefetch_read_pending``, ``prefetch_head_valid`` or ``prefetch_event_valid``
+is set. The issue state, the valid bits and the single-bit flags stay on
+``clk``.
 
 =========================== ===== ===== ==================================
 group (full build)          bits  reset loaded when
 =========================== ===== ===== ==================================
-request sizing              75    yes   a request is sized (``pf_issue_go``)
+request sizing              75    yes   a request is sized (``prefetch_issue_go``)
 request length and lanes    20    yes   the request is issued
 ring read index             16    yes   a request is accepted or a drain ends
 failed ring slot            16    yes   a read response has an error

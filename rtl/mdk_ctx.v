@@ -89,8 +89,8 @@ module mdk_ctx (
   localparam integer OUTB_W = 8;
   localparam integer CTX16_W = 16;
   localparam integer UNITS_W = MDK_FILL_W + 1;
-  localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
-  localparam integer OPEN_CNT_W = MDK_CTX_W + 1;
+  localparam integer BASE_PARITY_W = (MDK_CHUNK_BASE_W + 7) / 8;
+  localparam integer OPEN_COUNT_W = MDK_CTX_W + 1;
   localparam integer CHUNK_OFFSET_W = 12;
   localparam integer UNIT_SHIFT = 5;
   localparam integer ENTRY_W = MDK_CE_W + 1;
@@ -196,25 +196,25 @@ module mdk_ctx (
   output wire ctx_sweep_done;
 
   // request register and schedule
-  wire [       MDK_CTX_W-1:0] ctx_c_s0;
+  wire [       MDK_CTX_W-1:0] ctx_context_s0;
   wire [          OUTB_W-1:0] ctx_outcome_s0;
   wire [     MDK_BEATS_W-1:0] ctx_beats_s0;
   wire [    MDK_WB_ROW_W-1:0] ctx_row_s0;
   wire [       MDK_SEQ_W-1:0] ctx_seq_s0;
   wire                        ctx_sample_s0;
-  wire                        ctx_v0;
-  wire                        ctx_v1;
-  wire                        ctx_v2;
-  wire                        ctx_v3;
-  wire                        ctx_v4;
-  wire                        ctx_v5;
-  wire                        ctx_v6;
+  wire                        ctx_valid_s0;
+  wire                        ctx_valid_s1;
+  wire                        ctx_valid_s2;
+  wire                        ctx_valid_s3;
+  wire                        ctx_valid_s4;
+  wire                        ctx_valid_s5;
+  wire                        ctx_valid_s6;
   // the phase is read only by the bound checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                 1:0] ctx_phase;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                        ctx_hold;
-  wire                        ctx_adv;
+  wire                        ctx_advance;
   wire                        ctx_accept;
   wire                        ctx_start;
 
@@ -222,32 +222,32 @@ module mdk_ctx (
   wire [    MDK_SAMPLE_W-1:0] ctx_sweep_idx;
   wire                        ctx_scrub_phase;
   wire                        ctx_scrub_read;
-  wire                        ctx_scrub_chk;
+  wire                        ctx_scrub_check;
   wire                        ctx_scrub_go;
   wire                        ctx_scrub_s2;
   wire                        ctx_scrub_s4;
   wire [         UNITS_W-1:0] ctx_units;
 
   // stages 1 and 2
-  wire [       MDK_CTX_W-1:0] ctx_c_s1;
-  wire                        ctx_bad_c_s1;
-  wire [       MDK_CTX_W-1:0] ctx_c_s2;
+  wire [       MDK_CTX_W-1:0] ctx_context_s1;
+  wire                        ctx_entry_bad_s1;
+  wire [       MDK_CTX_W-1:0] ctx_context_s2;
   wire [          OUTB_W-1:0] ctx_outcome_s2;
   wire [     MDK_BEATS_W-1:0] ctx_beats_s2;
   wire [    MDK_WB_ROW_W-1:0] ctx_row_s2;
   wire [       MDK_SEQ_W-1:0] ctx_seq_s2;
-  wire [         ENTRY_W-1:0] ctx_entry_c_s2;
-  wire                        ctx_bad_c_s2;
-  wire                        ctx_open_c_s2;
-  wire [         ENTRY_W-1:0] ctx_ram_rdata;
+  wire [         ENTRY_W-1:0] ctx_entry_s2;
+  wire                        ctx_entry_bad_s2;
+  wire                        ctx_entry_open_s2;
+  wire [         ENTRY_W-1:0] ctx_ram_read_data;
 
   // chunk decision
   wire                        ctx_sample_s2;
-  wire                        ctx_undet_s2;
-  wire                        ctx_bad_c_s3;
+  wire                        ctx_undetermined_s2;
+  wire                        ctx_entry_bad_s3;
   wire                        ctx_corrupt_s3;
   wire                        ctx_quarantine;
-  wire                        ctx_final_q;
+  wire                        ctx_final_quarantine;
   wire                        ctx_release;
   wire                        ctx_write;
   wire                        ctx_close;
@@ -255,35 +255,35 @@ module mdk_ctx (
   wire                        ctx_full;
   // the fit is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                        ctx_f_fits;
+  wire                        ctx_final_fits;
   wire [         ENTRY_W-1:0] ctx_fit_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         ENTRY_W-1:0] ctx_f_new;
-  wire [         ENTRY_W-1:0] ctx_c_new;
-  wire [      MDK_ADDR_W-1:0] ctx_wr_addr_s5;
+  wire [         ENTRY_W-1:0] ctx_final_entry_new;
+  wire [         ENTRY_W-1:0] ctx_entry_new;
+  wire [      MDK_ADDR_W-1:0] ctx_write_addr_s5;
   wire                        ctx_decide;
 
   // pending write-back and forwarding
-  wire [    MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
-  wire [         ENTRY_W-1:0] ctx_fwd_entry;
-  wire [         ENTRY_W-1:0] ctx_undet_entry;
-  wire [         ENTRY_W-1:0] ctx_quar_entry;
+  wire [    MDK_SAMPLE_W-1:0] ctx_forward_context;
+  wire [         ENTRY_W-1:0] ctx_forward_entry;
+  wire [         ENTRY_W-1:0] ctx_undetermined_entry;
+  wire [         ENTRY_W-1:0] ctx_quarantine_entry;
 
   // commands after the decision
   wire                        ctx_close_s4;
   wire                        ctx_close_bad_s4;
-  wire                        ctx_q_err_s4;
+  wire                        ctx_quarantine_error_s4;
   wire                        ctx_write_s4;
   wire [      MDK_FILL_W-1:0] ctx_offset_s4;
-  wire [       MDK_CTX_W-1:0] ctx_final_s4;
+  wire [       MDK_CTX_W-1:0] ctx_final_context_s4;
   wire [          OUTB_W-1:0] ctx_outcome_s4;
   wire                        ctx_full_s4;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
-  wire [      MDK_RECS_W-1:0] ctx_recs_s4;
-  wire                        ctx_ram_wr_s4;
+  wire [      MDK_RECS_W-1:0] ctx_records_s4;
+  wire                        ctx_ram_write_s4;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   wire [      MDK_FILL_W-1:0] ctx_close_fill_s4;
-  wire [      MDK_RECS_W-1:0] ctx_close_recs_s4;
+  wire [      MDK_RECS_W-1:0] ctx_close_records_s4;
   // the push strobe is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        ctx_cmd_push;
@@ -293,7 +293,7 @@ module mdk_ctx (
   wire                        ctx_ram_write;
 
   // open chunks
-  wire [      OPEN_CNT_W-1:0] ctx_open_count;
+  wire [    OPEN_COUNT_W-1:0] ctx_open_count;
 
   // chunk flush
   wire                        ctx_flush_admit;
@@ -309,91 +309,91 @@ module mdk_ctx (
   wire                        ctx_flush_return;
 
   // prefetch
-  wire                        ctx_pf_need;
+  wire                        ctx_prefetch_need;
   wire                        ctx_head_valid;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
-  wire [      BASE_PAR_W-1:0] ctx_head_par;
+  wire [   BASE_PARITY_W-1:0] ctx_head_parity;
   wire                        ctx_head_pop;
-  wire                        ctx_pf_err_valid;
-  wire                        ctx_pf_err_taken;
-  wire [   MDK_ERR_SRC_W-1:0] ctx_pf_err_src;
-  wire [ MDK_ERR_INDEX_W-1:0] ctx_pf_err_index;
-  wire                        ctx_pf_empty;
-  wire                        ctx_pf_reads_idle;
+  wire                        ctx_prefetch_error_valid;
+  wire                        ctx_prefetch_error_taken;
+  wire [   MDK_ERR_SRC_W-1:0] ctx_prefetch_error_source;
+  wire [ MDK_ERR_INDEX_W-1:0] ctx_prefetch_error_index;
+  wire                        ctx_prefetch_empty;
+  wire                        ctx_prefetch_reads_idle;
 
   assign ctx_units = (csr_chunk_size == MDK_CHUNK_4K) ? 12'd128 :
       (csr_chunk_size == MDK_CHUNK_16K) ? 12'd512 : 12'd2048;
 
   // schedule, sweep and scrub
   mdk_ctx_sched u_sched (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_scrub_tick    (csr_scrub_tick),
-      .act_cmt_valid     (act_cmt_valid),
-      .ctx_cmt_ready     (ctx_cmt_ready),
-      .act_cmt_ctx       (act_cmt_ctx),
-      .act_cmt_outcome   (act_cmt_outcome),
-      .act_cmt_beats     (act_cmt_beats),
-      .act_cmt_row       (act_cmt_row),
-      .act_cmt_inc_pass  (act_cmt_inc_pass),
-      .act_cmt_inc_fail  (act_cmt_inc_fail),
-      .act_cmt_inc_one_mm(act_cmt_inc_one_mm),
-      .act_cmt_inc_trim  (act_cmt_inc_trim),
-      .act_cmt_q30       (act_cmt_q30),
-      .act_cmt_yield     (act_cmt_yield),
-      .act_cmt_ss_valid  (act_cmt_ss_valid),
-      .act_cmt_ss_key    (act_cmt_ss_key),
-      .act_cmt_seq       (act_cmt_seq),
-      .ctx_cnt_inc_pass  (ctx_cnt_inc_pass),
-      .ctx_cnt_inc_fail  (ctx_cnt_inc_fail),
-      .ctx_cnt_inc_one_mm(ctx_cnt_inc_one_mm),
-      .ctx_cnt_inc_trim  (ctx_cnt_inc_trim),
-      .ctx_cnt_q30       (ctx_cnt_q30),
-      .ctx_cnt_yield     (ctx_cnt_yield),
-      .ctx_cnt_ss_valid  (ctx_cnt_ss_valid),
-      .ctx_cnt_ss_key    (ctx_cnt_ss_key),
-      .cnt_ctx_stall     (cnt_ctx_stall),
-      .cnt_sweep_done    (cnt_sweep_done),
-      .ctx_flush_busy    (ctx_flush_busy),
-      .ctx_flush_admit   (ctx_flush_admit),
-      .ctx_cmd_full      (ctx_cmd_full),
-      .ctx_open          (ctx_open),
-      .ctx_head_valid    (ctx_head_valid),
-      .ctx_corrupt_s3    (ctx_corrupt_s3),
-      .ctx_close_s4      (ctx_close_s4),
-      .ctx_scrub_s4      (ctx_scrub_s4),
-      .ctx_full_s4       (ctx_full_s4),
-      .ctx_ram_wr_s4     (ctx_ram_wr_s4),
-      .ctx_fwd_ctx       (ctx_fwd_ctx),
-      .ctx_c_s1          (ctx_c_s1),
-      .ctx_bad_c_s1      (ctx_bad_c_s1),
-      .ctx_scrub_s2      (ctx_scrub_s2),
-      .ctx_c_s0          (ctx_c_s0),
-      .ctx_outcome_s0    (ctx_outcome_s0),
-      .ctx_beats_s0      (ctx_beats_s0),
-      .ctx_row_s0        (ctx_row_s0),
-      .ctx_seq_s0        (ctx_seq_s0),
-      .ctx_v0            (ctx_v0),
-      .ctx_v1            (ctx_v1),
-      .ctx_v2            (ctx_v2),
-      .ctx_v3            (ctx_v3),
-      .ctx_v4            (ctx_v4),
-      .ctx_v5            (ctx_v5),
-      .ctx_v6            (ctx_v6),
-      .ctx_phase         (ctx_phase),
-      .ctx_hold          (ctx_hold),
-      .ctx_adv           (ctx_adv),
-      .ctx_accept        (ctx_accept),
-      .ctx_start         (ctx_start),
-      .ctx_sweep_idx     (ctx_sweep_idx),
-      .ctx_sweep_done    (ctx_sweep_done),
-      .ctx_scrub_phase   (ctx_scrub_phase),
-      .ctx_scrub_read    (ctx_scrub_read),
-      .ctx_scrub_chk     (ctx_scrub_chk),
-      .ctx_scrub_go      (ctx_scrub_go)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .csr_scrub_tick     (csr_scrub_tick),
+      .act_cmt_valid      (act_cmt_valid),
+      .ctx_cmt_ready      (ctx_cmt_ready),
+      .act_cmt_ctx        (act_cmt_ctx),
+      .act_cmt_outcome    (act_cmt_outcome),
+      .act_cmt_beats      (act_cmt_beats),
+      .act_cmt_row        (act_cmt_row),
+      .act_cmt_inc_pass   (act_cmt_inc_pass),
+      .act_cmt_inc_fail   (act_cmt_inc_fail),
+      .act_cmt_inc_one_mm (act_cmt_inc_one_mm),
+      .act_cmt_inc_trim   (act_cmt_inc_trim),
+      .act_cmt_q30        (act_cmt_q30),
+      .act_cmt_yield      (act_cmt_yield),
+      .act_cmt_ss_valid   (act_cmt_ss_valid),
+      .act_cmt_ss_key     (act_cmt_ss_key),
+      .act_cmt_seq        (act_cmt_seq),
+      .ctx_cnt_inc_pass   (ctx_cnt_inc_pass),
+      .ctx_cnt_inc_fail   (ctx_cnt_inc_fail),
+      .ctx_cnt_inc_one_mm (ctx_cnt_inc_one_mm),
+      .ctx_cnt_inc_trim   (ctx_cnt_inc_trim),
+      .ctx_cnt_q30        (ctx_cnt_q30),
+      .ctx_cnt_yield      (ctx_cnt_yield),
+      .ctx_cnt_ss_valid   (ctx_cnt_ss_valid),
+      .ctx_cnt_ss_key     (ctx_cnt_ss_key),
+      .cnt_ctx_stall      (cnt_ctx_stall),
+      .cnt_sweep_done     (cnt_sweep_done),
+      .ctx_flush_busy     (ctx_flush_busy),
+      .ctx_flush_admit    (ctx_flush_admit),
+      .ctx_cmd_full       (ctx_cmd_full),
+      .ctx_open           (ctx_open),
+      .ctx_head_valid     (ctx_head_valid),
+      .ctx_corrupt_s3     (ctx_corrupt_s3),
+      .ctx_close_s4       (ctx_close_s4),
+      .ctx_scrub_s4       (ctx_scrub_s4),
+      .ctx_full_s4        (ctx_full_s4),
+      .ctx_ram_write_s4   (ctx_ram_write_s4),
+      .ctx_forward_context(ctx_forward_context),
+      .ctx_context_s1     (ctx_context_s1),
+      .ctx_entry_bad_s1   (ctx_entry_bad_s1),
+      .ctx_scrub_s2       (ctx_scrub_s2),
+      .ctx_context_s0     (ctx_context_s0),
+      .ctx_outcome_s0     (ctx_outcome_s0),
+      .ctx_beats_s0       (ctx_beats_s0),
+      .ctx_row_s0         (ctx_row_s0),
+      .ctx_seq_s0         (ctx_seq_s0),
+      .ctx_valid_s0       (ctx_valid_s0),
+      .ctx_valid_s1       (ctx_valid_s1),
+      .ctx_valid_s2       (ctx_valid_s2),
+      .ctx_valid_s3       (ctx_valid_s3),
+      .ctx_valid_s4       (ctx_valid_s4),
+      .ctx_valid_s5       (ctx_valid_s5),
+      .ctx_valid_s6       (ctx_valid_s6),
+      .ctx_phase          (ctx_phase),
+      .ctx_hold           (ctx_hold),
+      .ctx_advance        (ctx_advance),
+      .ctx_accept         (ctx_accept),
+      .ctx_start          (ctx_start),
+      .ctx_sweep_idx      (ctx_sweep_idx),
+      .ctx_sweep_done     (ctx_sweep_done),
+      .ctx_scrub_phase    (ctx_scrub_phase),
+      .ctx_scrub_read     (ctx_scrub_read),
+      .ctx_scrub_check    (ctx_scrub_check),
+      .ctx_scrub_go       (ctx_scrub_go)
   );
 
-  assign ctx_sample_s0 = !ctx_c_s0[MDK_SAMPLE_W];
+  assign ctx_sample_s0 = !ctx_context_s0[MDK_SAMPLE_W];
 
   // context RAM
   // the address fans out to every macro of the tiling, so the hold is kept off
@@ -401,7 +401,7 @@ module mdk_ctx (
   // it alone and its entry stays put until the next decision, so a held slot
   // writes the same entry again. the scrub address is driven through phase 1
   // and only its enable waits for the hold
-  assign ctx_ram_write = ctx_v6 && ctx_ram_wr_s4;
+  assign ctx_ram_write = ctx_valid_s6 && ctx_ram_write_s4;
 
   mdk_ram_sp #(
       .WIDTH (ENTRY_W),
@@ -413,107 +413,107 @@ module mdk_ctx (
       .ram_ce(!ctx_sweep_done || (ctx_accept && ctx_sample_s0) || ctx_scrub_go ||
               ctx_scrub_read || ctx_ram_write || ctx_flush_ram_read || ctx_flush_ram_write),
       .ram_we(!ctx_sweep_done || ctx_ram_write || ctx_flush_ram_write),
-      .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_fwd_ctx :
+      .ram_addr (!ctx_sweep_done ? ctx_sweep_idx : ctx_ram_write ? ctx_forward_context :
           (ctx_flush_ram_read || ctx_flush_ram_write) ? ctx_flush_idx[MDK_SAMPLE_W-1:0] :
-          (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : ctx_c_s0[MDK_SAMPLE_W-1:0]),
-      .ram_wdata((!ctx_sweep_done || ctx_flush_ram_write) ? ENTRY_CLOSED : ctx_fwd_entry),
-      .ram_rdata(ctx_ram_rdata)
+          (ctx_scrub_go || ctx_scrub_phase) ? ctx_sweep_idx : ctx_context_s0[MDK_SAMPLE_W-1:0]),
+      .ram_wdata((!ctx_sweep_done || ctx_flush_ram_write) ? ENTRY_CLOSED : ctx_forward_entry),
+      .ram_rdata(ctx_ram_read_data)
   );
 
   // stages 1 and 2
   mdk_ctx_read u_read (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx_adv        (ctx_adv),
-      .ctx_start      (ctx_start),
-      .ctx_accept     (ctx_accept),
-      .ctx_v1         (ctx_v1),
-      .ctx_v4         (ctx_v4),
-      .ctx_scrub_go   (ctx_scrub_go),
-      .ctx_scrub_chk  (ctx_scrub_chk),
-      .ctx_sweep_idx  (ctx_sweep_idx),
-      .ctx_flush_read (ctx_flush_read),
-      .ctx_flush_hold (ctx_flush_hold),
-      .ctx_flush_idx  (ctx_flush_idx),
-      .ctx_c_s0       (ctx_c_s0),
-      .ctx_outcome_s0 (ctx_outcome_s0),
-      .ctx_beats_s0   (ctx_beats_s0),
-      .ctx_row_s0     (ctx_row_s0),
-      .ctx_seq_s0     (ctx_seq_s0),
-      .ctx_ram_wr_s4  (ctx_ram_wr_s4),
-      .ctx_fwd_ctx    (ctx_fwd_ctx),
-      .ctx_ram_rdata  (ctx_ram_rdata),
-      .ctx_fwd_entry  (ctx_fwd_entry),
-      .ctx_undet_entry(ctx_undet_entry),
-      .ctx_quar_entry (ctx_quar_entry),
-      .ctx_c_s1       (ctx_c_s1),
-      .ctx_bad_c_s1   (ctx_bad_c_s1),
-      .ctx_scrub_s2   (ctx_scrub_s2),
-      .ctx_c_s2       (ctx_c_s2),
-      .ctx_outcome_s2 (ctx_outcome_s2),
-      .ctx_beats_s2   (ctx_beats_s2),
-      .ctx_row_s2     (ctx_row_s2),
-      .ctx_seq_s2     (ctx_seq_s2),
-      .ctx_entry_c_s2 (ctx_entry_c_s2),
-      .ctx_bad_c_s2   (ctx_bad_c_s2),
-      .ctx_open_c_s2  (ctx_open_c_s2)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctx_advance           (ctx_advance),
+      .ctx_start             (ctx_start),
+      .ctx_accept            (ctx_accept),
+      .ctx_valid_s1          (ctx_valid_s1),
+      .ctx_valid_s4          (ctx_valid_s4),
+      .ctx_scrub_go          (ctx_scrub_go),
+      .ctx_scrub_check       (ctx_scrub_check),
+      .ctx_sweep_idx         (ctx_sweep_idx),
+      .ctx_flush_read        (ctx_flush_read),
+      .ctx_flush_hold        (ctx_flush_hold),
+      .ctx_flush_idx         (ctx_flush_idx),
+      .ctx_context_s0        (ctx_context_s0),
+      .ctx_outcome_s0        (ctx_outcome_s0),
+      .ctx_beats_s0          (ctx_beats_s0),
+      .ctx_row_s0            (ctx_row_s0),
+      .ctx_seq_s0            (ctx_seq_s0),
+      .ctx_ram_write_s4      (ctx_ram_write_s4),
+      .ctx_forward_context   (ctx_forward_context),
+      .ctx_ram_read_data     (ctx_ram_read_data),
+      .ctx_forward_entry     (ctx_forward_entry),
+      .ctx_undetermined_entry(ctx_undetermined_entry),
+      .ctx_quarantine_entry  (ctx_quarantine_entry),
+      .ctx_context_s1        (ctx_context_s1),
+      .ctx_entry_bad_s1      (ctx_entry_bad_s1),
+      .ctx_scrub_s2          (ctx_scrub_s2),
+      .ctx_context_s2        (ctx_context_s2),
+      .ctx_outcome_s2        (ctx_outcome_s2),
+      .ctx_beats_s2          (ctx_beats_s2),
+      .ctx_row_s2            (ctx_row_s2),
+      .ctx_seq_s2            (ctx_seq_s2),
+      .ctx_entry_s2          (ctx_entry_s2),
+      .ctx_entry_bad_s2      (ctx_entry_bad_s2),
+      .ctx_entry_open_s2     (ctx_entry_open_s2)
   );
 
   // parity, room and the chunk decision
-  assign ctx_sample_s2 = !ctx_c_s2[MDK_SAMPLE_W];
-  assign ctx_undet_s2  = ctx_c_s2 == CTX_UNDET;
+  assign ctx_sample_s2 = !ctx_context_s2[MDK_SAMPLE_W];
+  assign ctx_undetermined_s2 = ctx_context_s2 == CTX_UNDET;
 
   mdk_ctx_decide u_decide (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctx_adv          (ctx_adv),
-      .ctx_v2           (ctx_v2),
-      .ctx_decide       (ctx_decide),
-      .ctx_scrub_s2     (ctx_scrub_s2),
-      .ctx_c_s2         (ctx_c_s2),
-      .ctx_entry_c_s2   (ctx_entry_c_s2),
-      .ctx_bad_c_s2     (ctx_bad_c_s2),
-      .ctx_open_c_s2    (ctx_open_c_s2),
-      .ctx_beats_s2     (ctx_beats_s2),
-      .ctx_outcome_s2   (ctx_outcome_s2),
-      .ctx_units        (ctx_units),
-      .cnt_ctx_perr     (cnt_ctx_perr),
-      .ctx_quar_entry   (ctx_quar_entry),
-      .ctx_head_base    (ctx_head_base),
-      .ctx_head_par     (ctx_head_par),
-      .ctx_bad_c_s3     (ctx_bad_c_s3),
-      .ctx_corrupt_s3   (ctx_corrupt_s3),
-      .ctx_quarantine   (ctx_quarantine),
-      .ctx_final_q      (ctx_final_q),
-      .ctx_release      (ctx_release),
-      .ctx_write        (ctx_write),
-      .ctx_close        (ctx_close),
-      .ctx_open         (ctx_open),
-      .ctx_full         (ctx_full),
-      .ctx_f_fits       (ctx_f_fits),
-      .ctx_fit_entry    (ctx_fit_entry),
-      .ctx_f_new        (ctx_f_new),
-      .ctx_c_new        (ctx_c_new),
-      .ctx_close_s4     (ctx_close_s4),
-      .ctx_q_err_s4     (ctx_q_err_s4),
-      .ctx_write_s4     (ctx_write_s4),
-      .ctx_full_s4      (ctx_full_s4),
-      .ctx_ram_wr_s4    (ctx_ram_wr_s4),
-      .ctx_scrub_s4     (ctx_scrub_s4),
-      .ctx_close_bad_s4 (ctx_close_bad_s4),
-      .ctx_close_base_s4(ctx_close_base_s4),
-      .ctx_close_fill_s4(ctx_close_fill_s4),
-      .ctx_close_recs_s4(ctx_close_recs_s4),
-      .ctx_offset_s4    (ctx_offset_s4),
-      .ctx_final_s4     (ctx_final_s4),
-      .ctx_outcome_s4   (ctx_outcome_s4),
-      .ctx_base_s4      (ctx_base_s4),
-      .ctx_recs_s4      (ctx_recs_s4)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctx_advance            (ctx_advance),
+      .ctx_valid_s2           (ctx_valid_s2),
+      .ctx_decide             (ctx_decide),
+      .ctx_scrub_s2           (ctx_scrub_s2),
+      .ctx_context_s2         (ctx_context_s2),
+      .ctx_entry_s2           (ctx_entry_s2),
+      .ctx_entry_bad_s2       (ctx_entry_bad_s2),
+      .ctx_entry_open_s2      (ctx_entry_open_s2),
+      .ctx_beats_s2           (ctx_beats_s2),
+      .ctx_outcome_s2         (ctx_outcome_s2),
+      .ctx_units              (ctx_units),
+      .cnt_ctx_perr           (cnt_ctx_perr),
+      .ctx_quarantine_entry   (ctx_quarantine_entry),
+      .ctx_head_base          (ctx_head_base),
+      .ctx_head_parity        (ctx_head_parity),
+      .ctx_entry_bad_s3       (ctx_entry_bad_s3),
+      .ctx_corrupt_s3         (ctx_corrupt_s3),
+      .ctx_quarantine         (ctx_quarantine),
+      .ctx_final_quarantine   (ctx_final_quarantine),
+      .ctx_release            (ctx_release),
+      .ctx_write              (ctx_write),
+      .ctx_close              (ctx_close),
+      .ctx_open               (ctx_open),
+      .ctx_full               (ctx_full),
+      .ctx_final_fits         (ctx_final_fits),
+      .ctx_fit_entry          (ctx_fit_entry),
+      .ctx_final_entry_new    (ctx_final_entry_new),
+      .ctx_entry_new          (ctx_entry_new),
+      .ctx_close_s4           (ctx_close_s4),
+      .ctx_quarantine_error_s4(ctx_quarantine_error_s4),
+      .ctx_write_s4           (ctx_write_s4),
+      .ctx_full_s4            (ctx_full_s4),
+      .ctx_ram_write_s4       (ctx_ram_write_s4),
+      .ctx_scrub_s4           (ctx_scrub_s4),
+      .ctx_close_bad_s4       (ctx_close_bad_s4),
+      .ctx_close_base_s4      (ctx_close_base_s4),
+      .ctx_close_fill_s4      (ctx_close_fill_s4),
+      .ctx_close_records_s4   (ctx_close_records_s4),
+      .ctx_offset_s4          (ctx_offset_s4),
+      .ctx_final_context_s4   (ctx_final_context_s4),
+      .ctx_outcome_s4         (ctx_outcome_s4),
+      .ctx_base_s4            (ctx_base_s4),
+      .ctx_records_s4         (ctx_records_s4)
   );
 
-  assign ctx_decide   = ctx_v3 && ctx_adv;
+  assign ctx_decide = ctx_valid_s3 && ctx_advance;
   assign ctx_head_pop = (ctx_decide && ctx_open) || ctx_flush_return;
-  assign ctx_pf_need  = ctx_v3 && ctx_open;
+  assign ctx_prefetch_need = ctx_valid_s3 && ctx_open;
 
   assign ctx_cnt_hold = ctx_hold;
   assign ctx_cnt_quar = ctx_quarantine;
@@ -522,12 +522,12 @@ module mdk_ctx (
   mdk_greg #(
       .WIDTH(MDK_SAMPLE_W + ENTRY_W),
       .RESET(0)
-  ) u_fwd (
+  ) u_forward (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(ctx_decide && ctx_sample_s2),
-      .reg_d ({ctx_c_new, ctx_c_s2[MDK_SAMPLE_W-1:0]}),
-      .reg_q ({ctx_fwd_entry, ctx_fwd_ctx})
+      .reg_d ({ctx_entry_new, ctx_context_s2[MDK_SAMPLE_W-1:0]}),
+      .reg_q ({ctx_forward_entry, ctx_forward_context})
   );
 
   // the undetermined and quarantine entries are reset whole, parity and open
@@ -536,42 +536,44 @@ module mdk_ctx (
       .WIDTH(ENTRY_W),
       .RESET(1),
       .RESET_VALUE(ENTRY_CLOSED)
-  ) u_undet_entry (
+  ) u_undetermined_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_undet_s2) || (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_UNDET)),
-      .reg_d(ctx_decide ? ctx_c_new : ENTRY_CLOSED),
-      .reg_q(ctx_undet_entry)
+      .reg_en((ctx_decide && ctx_undetermined_s2) ||
+          (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_UNDET)),
+      .reg_d(ctx_decide ? ctx_entry_new : ENTRY_CLOSED),
+      .reg_q(ctx_undetermined_entry)
   );
 
   mdk_greg #(
       .WIDTH(ENTRY_W),
       .RESET(1),
       .RESET_VALUE(ENTRY_CLOSED)
-  ) u_quar_entry (
+  ) u_quarantine_entry (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_decide && ctx_final_q) || (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_QUAR)),
-      .reg_d(ctx_decide ? ctx_f_new : ENTRY_CLOSED),
-      .reg_q(ctx_quar_entry)
+      .reg_en((ctx_decide && ctx_final_quarantine) ||
+          (!ctx_decide && ctx_flush_close && ctx_flush_idx == CTX_QUAR)),
+      .reg_d(ctx_decide ? ctx_final_entry_new : ENTRY_CLOSED),
+      .reg_q(ctx_quarantine_entry)
   );
 
   // commands, at most one per cycle
-  assign ctx_wr_addr_s5 = {ctx_base_s4, {CHUNK_OFFSET_W{1'b0}}} |
+  assign ctx_write_addr_s5 = {ctx_base_s4, {CHUNK_OFFSET_W{1'b0}}} |
       {{(MDK_ADDR_W - MDK_FILL_W - UNIT_SHIFT) {1'b0}}, ctx_offset_s4, {UNIT_SHIFT{1'b0}}};
 
   mdk_ctx_cmd u_cmd (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx_adv(ctx_adv),
-      .ctx_v3(ctx_v3),
-      .ctx_v4(ctx_v4),
-      .ctx_v5(ctx_v5),
-      .ctx_v6(ctx_v6),
+      .ctx_advance(ctx_advance),
+      .ctx_valid_s3(ctx_valid_s3),
+      .ctx_valid_s4(ctx_valid_s4),
+      .ctx_valid_s5(ctx_valid_s5),
+      .ctx_valid_s6(ctx_valid_s6),
       .ctx_scrub_s4(ctx_scrub_s4),
       .ctx_corrupt_s3(ctx_corrupt_s3),
-      .ctx_c_s2(ctx_c_s2),
-      .ctx_entry_c_s2(ctx_entry_c_s2[MDK_CE_OPEN-1:0]),
+      .ctx_context_s2(ctx_context_s2),
+      .ctx_entry_s2(ctx_entry_s2[MDK_CE_OPEN-1:0]),
       .ctx_beats_s2(ctx_beats_s2),
       .ctx_row_s2(ctx_row_s2),
       .ctx_seq_s2(ctx_seq_s2),
@@ -579,18 +581,18 @@ module mdk_ctx (
       .ctx_close_bad_s4(ctx_close_bad_s4),
       .ctx_close_base_s4(ctx_close_base_s4),
       .ctx_close_fill_s4(ctx_close_fill_s4),
-      .ctx_close_recs_s4(ctx_close_recs_s4),
+      .ctx_close_records_s4(ctx_close_records_s4),
       .ctx_write_s4(ctx_write_s4),
-      .ctx_final_s4(ctx_final_s4),
+      .ctx_final_context_s4(ctx_final_context_s4),
       .ctx_outcome_s4(ctx_outcome_s4),
       .ctx_full_s4(ctx_full_s4),
       .ctx_base_s4(ctx_base_s4),
-      .ctx_recs_s4(ctx_recs_s4),
-      .ctx_wr_addr_s5(ctx_wr_addr_s5),
+      .ctx_records_s4(ctx_records_s4),
+      .ctx_write_addr_s5(ctx_write_addr_s5),
       .ctx_units(ctx_units),
       .ctx_flush_push_close(ctx_flush_push_close),
       .ctx_flush_return(ctx_flush_return),
-      .ctx_bad_c_s2(ctx_bad_c_s2),
+      .ctx_entry_bad_s2(ctx_entry_bad_s2),
       .ctx_head_base(ctx_head_base),
       .ctx_cmd_push(ctx_cmd_push),
       .ctx_cmd_full(ctx_cmd_full),
@@ -611,113 +613,116 @@ module mdk_ctx (
 
   // open chunks, outcomes and errors
   mdk_ctx_status u_status (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ctx_adv            (ctx_adv),
-      .ctx_v4             (ctx_v4),
-      .ctx_decide         (ctx_decide),
-      .ctx_c_s2           (ctx_c_s2),
-      .ctx_seq_s2         (ctx_seq_s2),
-      .ctx_bad_c_s3       (ctx_bad_c_s3),
-      .ctx_corrupt_s3     (ctx_corrupt_s3),
-      .ctx_final_q        (ctx_final_q),
-      .ctx_release        (ctx_release),
-      .ctx_write          (ctx_write),
-      .ctx_close          (ctx_close),
-      .ctx_open           (ctx_open),
-      .ctx_full           (ctx_full),
-      .ctx_q_err_s4       (ctx_q_err_s4),
-      .ctx_flush_idx      (ctx_flush_idx),
-      .ctx_flush_close    (ctx_flush_close),
-      .ctx_flush_bad      (ctx_flush_bad),
-      .ctx_flush_open     (ctx_flush_open),
-      .ctx_pf_err_valid   (ctx_pf_err_valid),
-      .ctx_pf_err_taken   (ctx_pf_err_taken),
-      .ctx_pf_err_src     (ctx_pf_err_src),
-      .ctx_pf_err_index   (ctx_pf_err_index),
-      .ctx_open_count     (ctx_open_count),
-      .ctx_rec_delivered  (ctx_rec_delivered),
-      .ctx_rec_dropped    (ctx_rec_dropped),
-      .ctx_rec_quarantined(ctx_rec_quarantined),
-      .ctx_err_valid      (ctx_err_valid),
-      .ctx_err_src        (ctx_err_src),
-      .ctx_err_index      (ctx_err_index),
-      .ctx_err_seq        (ctx_err_seq)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctx_advance              (ctx_advance),
+      .ctx_valid_s4             (ctx_valid_s4),
+      .ctx_decide               (ctx_decide),
+      .ctx_context_s2           (ctx_context_s2),
+      .ctx_seq_s2               (ctx_seq_s2),
+      .ctx_entry_bad_s3         (ctx_entry_bad_s3),
+      .ctx_corrupt_s3           (ctx_corrupt_s3),
+      .ctx_final_quarantine     (ctx_final_quarantine),
+      .ctx_release              (ctx_release),
+      .ctx_write                (ctx_write),
+      .ctx_close                (ctx_close),
+      .ctx_open                 (ctx_open),
+      .ctx_full                 (ctx_full),
+      .ctx_quarantine_error_s4  (ctx_quarantine_error_s4),
+      .ctx_flush_idx            (ctx_flush_idx),
+      .ctx_flush_close          (ctx_flush_close),
+      .ctx_flush_bad            (ctx_flush_bad),
+      .ctx_flush_open           (ctx_flush_open),
+      .ctx_prefetch_error_valid (ctx_prefetch_error_valid),
+      .ctx_prefetch_error_taken (ctx_prefetch_error_taken),
+      .ctx_prefetch_error_source(ctx_prefetch_error_source),
+      .ctx_prefetch_error_index (ctx_prefetch_error_index),
+      .ctx_open_count           (ctx_open_count),
+      .ctx_rec_delivered        (ctx_rec_delivered),
+      .ctx_rec_dropped          (ctx_rec_dropped),
+      .ctx_rec_quarantined      (ctx_rec_quarantined),
+      .ctx_err_valid            (ctx_err_valid),
+      .ctx_err_src              (ctx_err_src),
+      .ctx_err_index            (ctx_err_index),
+      .ctx_err_seq              (ctx_err_seq)
   );
 
   // free-chunk prefetch
   mdk_ctx_prefetch u_prefetch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .csr_run       (csr_run),
-      .csr_chunk_size(csr_chunk_size),
-      .csr_free_base (csr_free_base),
-      .csr_free_log2 (csr_free_log2),
-      .csr_free_prod (csr_free_prod),
-      .csr_cmd_resume(csr_cmd_resume),
-      .pf_need       (ctx_pf_need),
-      .pf_stop       (ctx_flush_busy),
-      .pf_scrub_tick (csr_scrub_tick),
-      .ctx_rd_valid  (ctx_rd_valid),
-      .axw_rd_ready  (axw_rd_ready),
-      .ctx_rd_addr   (ctx_rd_addr),
-      .ctx_rd_len    (ctx_rd_len),
-      .axw_rdat_valid(axw_rdat_valid),
-      .axw_rdat_data (axw_rdat_data),
-      .axw_rdat_last (axw_rdat_last),
-      .axw_rdat_err  (axw_rdat_err),
-      .pf_head_valid (ctx_head_valid),
-      .pf_head_base  (ctx_head_base),
-      .pf_head_par   (ctx_head_par),
-      .pf_head_pop   (ctx_head_pop),
-      .pf_evt_valid  (ctx_evt_valid),
-      .pf_evt_ready  (rng_ctx_evt_ready),
-      .pf_evt_entry  (ctx_evt_entry),
-      .pf_err_valid  (ctx_pf_err_valid),
-      .pf_err_taken  (ctx_pf_err_taken),
-      .pf_err_src    (ctx_pf_err_src),
-      .pf_err_index  (ctx_pf_err_index),
-      .ctx_free_cons (ctx_free_cons),
-      .ctx_pf_stopped(ctx_pf_stopped),
-      .pf_empty      (ctx_pf_empty),
-      .pf_reads_idle (ctx_pf_reads_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .csr_run              (csr_run),
+      .csr_chunk_size       (csr_chunk_size),
+      .csr_free_base        (csr_free_base),
+      .csr_free_log2        (csr_free_log2),
+      .csr_free_prod        (csr_free_prod),
+      .csr_cmd_resume       (csr_cmd_resume),
+      .prefetch_need        (ctx_prefetch_need),
+      .prefetch_stop        (ctx_flush_busy),
+      .prefetch_scrub_tick  (csr_scrub_tick),
+      .ctx_rd_valid         (ctx_rd_valid),
+      .axw_rd_ready         (axw_rd_ready),
+      .ctx_rd_addr          (ctx_rd_addr),
+      .ctx_rd_len           (ctx_rd_len),
+      .axw_rdat_valid       (axw_rdat_valid),
+      .axw_rdat_data        (axw_rdat_data),
+      .axw_rdat_last        (axw_rdat_last),
+      .axw_rdat_err         (axw_rdat_err),
+      .prefetch_head_valid  (ctx_head_valid),
+      .prefetch_head_base   (ctx_head_base),
+      .prefetch_head_parity (ctx_head_parity),
+      .prefetch_head_pop    (ctx_head_pop),
+      .prefetch_event_valid (ctx_evt_valid),
+      .prefetch_event_ready (rng_ctx_evt_ready),
+      .prefetch_event_entry (ctx_evt_entry),
+      .prefetch_error_valid (ctx_prefetch_error_valid),
+      .prefetch_error_taken (ctx_prefetch_error_taken),
+      .prefetch_error_source(ctx_prefetch_error_source),
+      .prefetch_error_index (ctx_prefetch_error_index),
+      .ctx_free_cons        (ctx_free_cons),
+      .ctx_pf_stopped       (ctx_pf_stopped),
+      .prefetch_empty       (ctx_prefetch_empty),
+      .prefetch_reads_idle  (ctx_prefetch_reads_idle)
   );
 
   // counter side of the schedule
   assign ctx_cnt_valid = ctx_accept;
-  assign ctx_cnt_ctx = ctx_c_s0;
+  assign ctx_cnt_ctx = ctx_context_s0;
   assign ctx_cnt_seq = ctx_seq_s0;
 
   // chunk flush entry
-  assign ctx_flush_bad = ctx_bad_c_s2;
-  assign ctx_flush_open = ctx_open_c_s2;
+  assign ctx_flush_bad = ctx_entry_bad_s2;
+  assign ctx_flush_open = ctx_entry_open_s2;
 
   mdk_ctx_flush u_flush (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .csr_cmd_flush       (csr_cmd_flush),
-      .ctx_sweep_done      (ctx_sweep_done),
-      .ctx_busy            (ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6),
-      .ctx_cmd_full        (ctx_cmd_full),
-      .ctx_flush_open      (ctx_flush_open),
-      .pf_head_valid       (ctx_head_valid),
-      .pf_empty            (ctx_pf_empty),
-      .pf_reads_idle       (ctx_pf_reads_idle),
-      .ctx_flush_busy      (ctx_flush_busy),
-      .ctx_flush_admit     (ctx_flush_admit),
-      .ctx_flush_idx       (ctx_flush_idx),
-      .ctx_flush_read      (ctx_flush_read),
-      .ctx_flush_hold      (ctx_flush_hold),
-      .ctx_flush_ram_read  (ctx_flush_ram_read),
-      .ctx_flush_ram_write (ctx_flush_ram_write),
-      .ctx_flush_close     (ctx_flush_close),
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_cmd_flush(csr_cmd_flush),
+      .ctx_sweep_done(ctx_sweep_done),
+      .ctx_busy            (ctx_valid_s0 || ctx_valid_s1 || ctx_valid_s2 || ctx_valid_s3 ||
+          ctx_valid_s4 || ctx_valid_s5 || ctx_valid_s6),
+      .ctx_cmd_full(ctx_cmd_full),
+      .ctx_flush_open(ctx_flush_open),
+      .prefetch_head_valid(ctx_head_valid),
+      .prefetch_empty(ctx_prefetch_empty),
+      .prefetch_reads_idle(ctx_prefetch_reads_idle),
+      .ctx_flush_busy(ctx_flush_busy),
+      .ctx_flush_admit(ctx_flush_admit),
+      .ctx_flush_idx(ctx_flush_idx),
+      .ctx_flush_read(ctx_flush_read),
+      .ctx_flush_hold(ctx_flush_hold),
+      .ctx_flush_ram_read(ctx_flush_ram_read),
+      .ctx_flush_ram_write(ctx_flush_ram_write),
+      .ctx_flush_close(ctx_flush_close),
       .ctx_flush_push_close(ctx_flush_push_close),
-      .ctx_flush_return    (ctx_flush_return)
+      .ctx_flush_return(ctx_flush_return)
   );
 
   // status
-  assign ctx_idle = !(ctx_v0 || ctx_v1 || ctx_v2 || ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6) &&
+  assign ctx_idle = !(ctx_valid_s0 || ctx_valid_s1 || ctx_valid_s2 || ctx_valid_s3 ||
+      ctx_valid_s4 || ctx_valid_s5 || ctx_valid_s6) &&
       ctx_cmd_empty;
-  assign ctx_quiet = (ctx_open_count == {OPEN_CNT_W{1'b0}}) && ctx_pf_empty && ctx_pf_reads_idle;
+  assign ctx_quiet = (ctx_open_count == {OPEN_COUNT_W{1'b0}}) && ctx_prefetch_empty &&
+      ctx_prefetch_reads_idle;
 
 endmodule

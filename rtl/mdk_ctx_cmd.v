@@ -1,15 +1,15 @@
 module mdk_ctx_cmd (
     clk,
     rst_n,
-    ctx_adv,
-    ctx_v3,
-    ctx_v4,
-    ctx_v5,
-    ctx_v6,
+    ctx_advance,
+    ctx_valid_s3,
+    ctx_valid_s4,
+    ctx_valid_s5,
+    ctx_valid_s6,
     ctx_scrub_s4,
     ctx_corrupt_s3,
-    ctx_c_s2,
-    ctx_entry_c_s2,
+    ctx_context_s2,
+    ctx_entry_s2,
     ctx_beats_s2,
     ctx_row_s2,
     ctx_seq_s2,
@@ -17,18 +17,18 @@ module mdk_ctx_cmd (
     ctx_close_bad_s4,
     ctx_close_base_s4,
     ctx_close_fill_s4,
-    ctx_close_recs_s4,
+    ctx_close_records_s4,
     ctx_write_s4,
-    ctx_final_s4,
+    ctx_final_context_s4,
     ctx_outcome_s4,
     ctx_full_s4,
     ctx_base_s4,
-    ctx_recs_s4,
-    ctx_wr_addr_s5,
+    ctx_records_s4,
+    ctx_write_addr_s5,
     ctx_units,
     ctx_flush_push_close,
     ctx_flush_return,
-    ctx_bad_c_s2,
+    ctx_entry_bad_s2,
     ctx_head_base,
     ctx_cmd_push,
     ctx_cmd_full,
@@ -58,8 +58,9 @@ module mdk_ctx_cmd (
   localparam integer CTX16_W = 16;
   localparam integer UNITS_W = MDK_FILL_W + 1;
   localparam integer WRITE_DETAIL_W = MDK_SEQ_W + MDK_BEATS_W + MDK_WB_ROW_W + OUTB_W;
-  localparam integer CPL_DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
-  localparam integer DETAIL_W = (WRITE_DETAIL_W > CPL_DETAIL_W) ? WRITE_DETAIL_W : CPL_DETAIL_W;
+  localparam integer COMPLETION_DETAIL_W = MDK_RECS_W + UNITS_W + MDK_CPL_FLAG_W;
+  localparam integer DETAIL_W = (WRITE_DETAIL_W > COMPLETION_DETAIL_W) ? WRITE_DETAIL_W :
+      COMPLETION_DETAIL_W;
   localparam integer CMD_W = MDK_CMD_KIND_W + MDK_CTX_W + MDK_ADDR_W + DETAIL_W;
   localparam integer CMD_DEPTH = 2;
   localparam integer CMD_CNT_W = 2;
@@ -73,17 +74,17 @@ module mdk_ctx_cmd (
   input wire rst_n;
 
   // schedule
-  input wire ctx_adv;
-  input wire ctx_v3;
-  input wire ctx_v4;
-  input wire ctx_v5;
-  input wire ctx_v6;
+  input wire ctx_advance;
+  input wire ctx_valid_s3;
+  input wire ctx_valid_s4;
+  input wire ctx_valid_s5;
+  input wire ctx_valid_s6;
   input wire ctx_scrub_s4;
 
   // record and its chunk decision
   input wire ctx_corrupt_s3;
-  input wire [MDK_CTX_W-1:0] ctx_c_s2;
-  input wire [MDK_CE_OPEN-1:0] ctx_entry_c_s2;
+  input wire [MDK_CTX_W-1:0] ctx_context_s2;
+  input wire [MDK_CE_OPEN-1:0] ctx_entry_s2;
   input wire [MDK_BEATS_W-1:0] ctx_beats_s2;
   input wire [MDK_WB_ROW_W-1:0] ctx_row_s2;
   input wire [MDK_SEQ_W-1:0] ctx_seq_s2;
@@ -91,20 +92,20 @@ module mdk_ctx_cmd (
   input wire ctx_close_bad_s4;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   input wire [MDK_FILL_W-1:0] ctx_close_fill_s4;
-  input wire [MDK_RECS_W-1:0] ctx_close_recs_s4;
+  input wire [MDK_RECS_W-1:0] ctx_close_records_s4;
   input wire ctx_write_s4;
-  input wire [MDK_CTX_W-1:0] ctx_final_s4;
+  input wire [MDK_CTX_W-1:0] ctx_final_context_s4;
   input wire [OUTB_W-1:0] ctx_outcome_s4;
   input wire ctx_full_s4;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
-  input wire [MDK_RECS_W-1:0] ctx_recs_s4;
-  input wire [MDK_ADDR_W-1:0] ctx_wr_addr_s5;
+  input wire [MDK_RECS_W-1:0] ctx_records_s4;
+  input wire [MDK_ADDR_W-1:0] ctx_write_addr_s5;
   input wire [UNITS_W-1:0] ctx_units;
 
   // chunk flush
   input wire ctx_flush_push_close;
   input wire ctx_flush_return;
-  input wire ctx_bad_c_s2;
+  input wire ctx_entry_bad_s2;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
 
   // queue state
@@ -126,64 +127,69 @@ module mdk_ctx_cmd (
   output wire [MDK_CPL_FLAG_W-1:0] ctx_cmd_flags;
   output wire [MDK_SEQ_W-1:0] ctx_cmd_seq;
 
-  wire ctx_sel_entry;
-  wire ctx_sel_close;
-  wire ctx_sel_write;
-  wire ctx_sel_full;
-  wire ctx_sel_addr;
-  wire [MDK_CHUNK_BASE_W-1:0] ctx_cpl_base;
-  wire [MDK_RECS_W-1:0] ctx_cpl_recs;
-  wire [UNITS_W-1:0] ctx_cpl_units;
-  wire [MDK_CPL_FLAG_W-1:0] ctx_cpl_flags;
-  wire [CMD_W-1:0] ctx_cmd_wdata;
-  wire [CMD_W-1:0] ctx_cmd_rdata;
+  wire ctx_select_entry;
+  wire ctx_select_close;
+  wire ctx_select_write;
+  wire ctx_select_full;
+  wire ctx_select_addr;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_completion_base;
+  wire [MDK_RECS_W-1:0] ctx_completion_records;
+  wire [UNITS_W-1:0] ctx_completion_units;
+  wire [MDK_CPL_FLAG_W-1:0] ctx_completion_flags;
+  wire [CMD_W-1:0] ctx_cmd_write_data;
+  wire [CMD_W-1:0] ctx_cmd_read_data;
   // the command queue's fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CMD_CNT_W-1:0] ctx_cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MDK_CTX_W-1:0] ctx_cmd_ctx_short;
+  wire [MDK_CTX_W-1:0] ctx_cmd_context_short;
   wire [UNITS_W-1:0] ctx_cmd_units;
   wire [DETAIL_W-1:0] ctx_cmd_detail;
-  wire ctx_cmd_is_cpl;
+  wire ctx_cmd_is_completion;
 
   // stages 3 to 6 each own one phase of the slot and the flush runs only on an
   // empty schedule, so at most one source is selected in a cycle and the
   // fields are merged without priority
-  assign ctx_sel_entry = (ctx_v3 && ctx_corrupt_s3) || ctx_flush_push_close;
-  assign ctx_sel_close = ctx_v4 && ctx_close_s4;
-  assign ctx_sel_write = ctx_v5 && !ctx_scrub_s4;
-  assign ctx_sel_full = ctx_v6 && ctx_full_s4;
-  assign ctx_sel_addr = ctx_sel_write && ctx_write_s4;
+  assign ctx_select_entry = (ctx_valid_s3 && ctx_corrupt_s3) || ctx_flush_push_close;
+  assign ctx_select_close = ctx_valid_s4 && ctx_close_s4;
+  assign ctx_select_write = ctx_valid_s5 && !ctx_scrub_s4;
+  assign ctx_select_full = ctx_valid_s6 && ctx_full_s4;
+  assign ctx_select_addr = ctx_select_write && ctx_write_s4;
 
-  assign ctx_cmd_push = ((ctx_v3 && ctx_corrupt_s3) || ctx_sel_close || ctx_sel_write ||
-      ctx_sel_full) ? ctx_adv : ctx_flush_push_close || ctx_flush_return;
+  assign ctx_cmd_push = ((ctx_valid_s3 && ctx_corrupt_s3) || ctx_select_close || ctx_select_write ||
+      ctx_select_full) ? ctx_advance : ctx_flush_push_close || ctx_flush_return;
 
   // chunk of a completion
-  assign ctx_cpl_base =
-      ({MDK_CHUNK_BASE_W{ctx_sel_entry}} & ctx_entry_c_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W]) |
-      ({MDK_CHUNK_BASE_W{ctx_sel_close}} & ctx_close_base_s4) |
-      ({MDK_CHUNK_BASE_W{ctx_sel_full}} & ctx_base_s4) |
+  assign ctx_completion_base =
+      ({MDK_CHUNK_BASE_W{ctx_select_entry}} & ctx_entry_s2[MDK_CE_BASE+:MDK_CHUNK_BASE_W]) |
+      ({MDK_CHUNK_BASE_W{ctx_select_close}} & ctx_close_base_s4) |
+      ({MDK_CHUNK_BASE_W{ctx_select_full}} & ctx_base_s4) |
       ({MDK_CHUNK_BASE_W{ctx_flush_return}} & ctx_head_base);
-  assign ctx_cpl_recs = ({MDK_RECS_W{ctx_sel_entry}} & ctx_entry_c_s2[MDK_CE_RECS+:MDK_RECS_W]) |
-      ({MDK_RECS_W{ctx_sel_close}} & ctx_close_recs_s4) |
-      ({MDK_RECS_W{ctx_sel_full}} & ctx_recs_s4);
-  assign ctx_cpl_units = ({UNITS_W{ctx_sel_entry}} &
-      {1'b0, ctx_entry_c_s2[MDK_CE_FILL+:MDK_FILL_W]}) |
-      ({UNITS_W{ctx_sel_close}} & {1'b0, ctx_close_fill_s4}) |
-      ({UNITS_W{ctx_sel_full}} & ctx_units);
-  assign ctx_cpl_flags = ({MDK_CPL_FLAG_W{(ctx_sel_entry && ctx_bad_c_s2) ||
-      (ctx_sel_close && ctx_close_bad_s4)}} & FLAG_CORRUPT) |
+  assign ctx_completion_records = ({MDK_RECS_W{ctx_select_entry}} &
+      ctx_entry_s2[MDK_CE_RECS+:MDK_RECS_W]) |
+      ({MDK_RECS_W{ctx_select_close}} & ctx_close_records_s4) |
+      ({MDK_RECS_W{ctx_select_full}} & ctx_records_s4);
+  assign ctx_completion_units = ({UNITS_W{ctx_select_entry}} &
+      {1'b0, ctx_entry_s2[MDK_CE_FILL+:MDK_FILL_W]}) |
+      ({UNITS_W{ctx_select_close}} & {1'b0, ctx_close_fill_s4}) |
+      ({UNITS_W{ctx_select_full}} & ctx_units);
+  assign ctx_completion_flags = ({MDK_CPL_FLAG_W{(ctx_select_entry && ctx_entry_bad_s2) ||
+      (ctx_select_close && ctx_close_bad_s4)}} & FLAG_CORRUPT) |
       ({MDK_CPL_FLAG_W{ctx_flush_return}} & FLAG_RETURNED);
 
   // command word
-  assign ctx_cmd_wdata = {
-    ctx_sel_write ? (ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE) : MDK_CMD_CPL,
-    ({MDK_CTX_W{ctx_sel_entry}} & ctx_c_s2) |
-        ({MDK_CTX_W{ctx_sel_close || ctx_sel_write || ctx_sel_full}} & ctx_final_s4),
-    ({MDK_ADDR_W{ctx_sel_addr}} & ctx_wr_addr_s5) | {ctx_cpl_base, {CHUNK_OFFSET_W{1'b0}}},
-    ctx_sel_write ? {{(DETAIL_W - WRITE_DETAIL_W) {1'b0}}, ctx_seq_s2, ctx_beats_s2, ctx_row_s2,
-        ctx_outcome_s4} : {{(DETAIL_W - CPL_DETAIL_W) {1'b0}}, ctx_cpl_recs, ctx_cpl_units,
-        ctx_cpl_flags}
+  assign ctx_cmd_write_data = {
+    ctx_select_write ? (ctx_write_s4 ? MDK_CMD_WRITE : MDK_CMD_RELEASE) : MDK_CMD_CPL,
+    ({MDK_CTX_W{ctx_select_entry}} & ctx_context_s2) |
+        ({MDK_CTX_W{ctx_select_close || ctx_select_write || ctx_select_full}} &
+            ctx_final_context_s4),
+    ({MDK_ADDR_W{ctx_select_addr}} & ctx_write_addr_s5) |
+        {ctx_completion_base, {CHUNK_OFFSET_W{1'b0}}},
+    ctx_select_write ? {{(DETAIL_W - WRITE_DETAIL_W) {1'b0}}, ctx_seq_s2, ctx_beats_s2, ctx_row_s2,
+        ctx_outcome_s4} :
+            {{(DETAIL_W -
+            COMPLETION_DETAIL_W) {1'b0}}, ctx_completion_records, ctx_completion_units,
+        ctx_completion_flags}
   };
 
   mdk_fifo #(
@@ -194,22 +200,22 @@ module mdk_ctx_cmd (
       .clk       (clk),
       .rst_n     (rst_n),
       .fifo_push (ctx_cmd_push),
-      .fifo_wdata(ctx_cmd_wdata),
+      .fifo_wdata(ctx_cmd_write_data),
       .fifo_full (ctx_cmd_full),
       .fifo_pop  (axw_cmd_ready && !ctx_cmd_empty),
-      .fifo_rdata(ctx_cmd_rdata),
+      .fifo_rdata(ctx_cmd_read_data),
       .fifo_empty(ctx_cmd_empty),
       .fifo_count(ctx_cmd_count)
   );
 
   assign ctx_cmd_valid = !ctx_cmd_empty;
-  assign {ctx_cmd_kind, ctx_cmd_ctx_short, ctx_cmd_addr, ctx_cmd_detail} = ctx_cmd_rdata;
-  assign ctx_cmd_is_cpl = ctx_cmd_kind == MDK_CMD_CPL;
-  assign {ctx_cmd_seq, ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_cpl ?
+  assign {ctx_cmd_kind, ctx_cmd_context_short, ctx_cmd_addr, ctx_cmd_detail} = ctx_cmd_read_data;
+  assign ctx_cmd_is_completion = ctx_cmd_kind == MDK_CMD_CPL;
+  assign {ctx_cmd_seq, ctx_cmd_beats, ctx_cmd_row, ctx_cmd_outcome} = ctx_cmd_is_completion ?
       {WRITE_DETAIL_W{1'b0}} : ctx_cmd_detail[WRITE_DETAIL_W-1:0];
-  assign {ctx_cmd_records, ctx_cmd_units, ctx_cmd_flags} = ctx_cmd_is_cpl ?
-      ctx_cmd_detail[CPL_DETAIL_W-1:0] : {CPL_DETAIL_W{1'b0}};
-  assign ctx_cmd_ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_cmd_ctx_short};
+  assign {ctx_cmd_records, ctx_cmd_units, ctx_cmd_flags} = ctx_cmd_is_completion ?
+      ctx_cmd_detail[COMPLETION_DETAIL_W-1:0] : {COMPLETION_DETAIL_W{1'b0}};
+  assign ctx_cmd_ctx = {{(CTX16_W - MDK_CTX_W) {1'b0}}, ctx_cmd_context_short};
   assign ctx_cmd_bytes = {ctx_cmd_units, {UNIT_SHIFT{1'b0}}};
 
 endmodule

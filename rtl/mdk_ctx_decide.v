@@ -1,49 +1,49 @@
 module mdk_ctx_decide (
     clk,
     rst_n,
-    ctx_adv,
-    ctx_v2,
+    ctx_advance,
+    ctx_valid_s2,
     ctx_decide,
     ctx_scrub_s2,
-    ctx_c_s2,
-    ctx_entry_c_s2,
-    ctx_bad_c_s2,
-    ctx_open_c_s2,
+    ctx_context_s2,
+    ctx_entry_s2,
+    ctx_entry_bad_s2,
+    ctx_entry_open_s2,
     ctx_beats_s2,
     ctx_outcome_s2,
     ctx_units,
     cnt_ctx_perr,
-    ctx_quar_entry,
+    ctx_quarantine_entry,
     ctx_head_base,
-    ctx_head_par,
-    ctx_bad_c_s3,
+    ctx_head_parity,
+    ctx_entry_bad_s3,
     ctx_corrupt_s3,
     ctx_quarantine,
-    ctx_final_q,
+    ctx_final_quarantine,
     ctx_release,
     ctx_write,
     ctx_close,
     ctx_open,
     ctx_full,
-    ctx_f_fits,
+    ctx_final_fits,
     ctx_fit_entry,
-    ctx_f_new,
-    ctx_c_new,
+    ctx_final_entry_new,
+    ctx_entry_new,
     ctx_close_s4,
-    ctx_q_err_s4,
+    ctx_quarantine_error_s4,
     ctx_write_s4,
     ctx_full_s4,
-    ctx_ram_wr_s4,
+    ctx_ram_write_s4,
     ctx_scrub_s4,
     ctx_close_bad_s4,
     ctx_close_base_s4,
     ctx_close_fill_s4,
-    ctx_close_recs_s4,
+    ctx_close_records_s4,
     ctx_offset_s4,
-    ctx_final_s4,
+    ctx_final_context_s4,
     ctx_outcome_s4,
     ctx_base_s4,
-    ctx_recs_s4
+    ctx_records_s4
 );
 
   `include "mdk_build.vh"
@@ -53,7 +53,7 @@ module mdk_ctx_decide (
 
   localparam integer OUTB_W = 8;
   localparam integer UNITS_W = MDK_FILL_W + 1;
-  localparam integer BASE_PAR_W = (MDK_CHUNK_BASE_W + 7) / 8;
+  localparam integer BASE_PARITY_W = (MDK_CHUNK_BASE_W + 7) / 8;
   localparam integer ENTRY_W = MDK_CE_W + 1;
 
   localparam [MDK_CTX_W-1:0] CTX_UNDET = MDK_CTX_UNDET[MDK_CTX_W-1:0];
@@ -64,111 +64,111 @@ module mdk_ctx_decide (
   input wire rst_n;
 
   // schedule
-  input wire ctx_adv;
-  input wire ctx_v2;
+  input wire ctx_advance;
+  input wire ctx_valid_s2;
   input wire ctx_decide;
 
   // stage 2 record and entry
   input wire ctx_scrub_s2;
-  input wire [MDK_CTX_W-1:0] ctx_c_s2;
-  input wire [ENTRY_W-1:0] ctx_entry_c_s2;
-  input wire ctx_bad_c_s2;
-  input wire ctx_open_c_s2;
+  input wire [MDK_CTX_W-1:0] ctx_context_s2;
+  input wire [ENTRY_W-1:0] ctx_entry_s2;
+  input wire ctx_entry_bad_s2;
+  input wire ctx_entry_open_s2;
   input wire [MDK_BEATS_W-1:0] ctx_beats_s2;
   input wire [OUTB_W-1:0] ctx_outcome_s2;
   input wire [UNITS_W-1:0] ctx_units;
   input wire cnt_ctx_perr;
-  input wire [ENTRY_W-1:0] ctx_quar_entry;
+  input wire [ENTRY_W-1:0] ctx_quarantine_entry;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_head_base;
-  input wire [BASE_PAR_W-1:0] ctx_head_par;
+  input wire [BASE_PARITY_W-1:0] ctx_head_parity;
 
   // decision in stage 3
-  output reg ctx_bad_c_s3;
+  output reg ctx_entry_bad_s3;
   output reg ctx_corrupt_s3;
   output reg ctx_quarantine;
-  output reg ctx_final_q;
+  output reg ctx_final_quarantine;
   output reg ctx_release;
   output reg ctx_write;
   output reg ctx_close;
   output reg ctx_open;
   output reg ctx_full;
-  output reg ctx_f_fits;
+  output reg ctx_final_fits;
   output wire [ENTRY_W-1:0] ctx_fit_entry;
-  output wire [ENTRY_W-1:0] ctx_f_new;
-  output wire [ENTRY_W-1:0] ctx_c_new;
+  output wire [ENTRY_W-1:0] ctx_final_entry_new;
+  output wire [ENTRY_W-1:0] ctx_entry_new;
 
   // actions for stages 4 to 6
   output reg ctx_close_s4;
-  output reg ctx_q_err_s4;
+  output reg ctx_quarantine_error_s4;
   output reg ctx_write_s4;
   output reg ctx_full_s4;
-  output reg ctx_ram_wr_s4;
+  output reg ctx_ram_write_s4;
   output reg ctx_scrub_s4;
   output wire ctx_close_bad_s4;
   output wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   output wire [MDK_FILL_W-1:0] ctx_close_fill_s4;
-  output wire [MDK_RECS_W-1:0] ctx_close_recs_s4;
+  output wire [MDK_RECS_W-1:0] ctx_close_records_s4;
   output wire [MDK_FILL_W-1:0] ctx_offset_s4;
-  output wire [MDK_CTX_W-1:0] ctx_final_s4;
+  output wire [MDK_CTX_W-1:0] ctx_final_context_s4;
   output wire [OUTB_W-1:0] ctx_outcome_s4;
   output wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
-  output wire [MDK_RECS_W-1:0] ctx_recs_s4;
+  output wire [MDK_RECS_W-1:0] ctx_records_s4;
 
   `include "mdk_ctx_parity.vh"
 
   // decision in stage 2
   wire                        ctx_sample_s2;
-  wire                        ctx_undet_s2;
-  wire                        ctx_quar_s2;
+  wire                        ctx_undetermined_s2;
+  wire                        ctx_quarantine_context_s2;
   wire                        ctx_quarantine_s2;
-  wire                        ctx_use_q_s2;
-  wire                        ctx_f_bad_s2;
-  wire                        ctx_f_open_s2;
-  wire                        ctx_f_fits_s2;
-  wire                        ctx_f_full_s2;
-  wire [      MDK_FILL_W-1:0] ctx_f_sum_s2;
-  wire [    MDK_CE_PAR_W-1:0] ctx_f_par_s2;
+  wire                        ctx_use_quarantine_s2;
+  wire                        ctx_final_bad_s2;
+  wire                        ctx_final_open_s2;
+  wire                        ctx_final_fits_s2;
+  wire                        ctx_final_full_s2;
+  wire [      MDK_FILL_W-1:0] ctx_final_sum_s2;
+  wire [    MDK_CE_PAR_W-1:0] ctx_final_parity_s2;
   wire                        ctx_release_s2;
   wire                        ctx_write_s2;
 
   // stage 3
-  reg                         ctx_f_bad;
-  reg                         ctx_q_err_s3;
-  wire [      MDK_FILL_W-1:0] ctx_f_sum;
-  wire [    MDK_CE_PAR_W-1:0] ctx_f_par;
-  wire [         ENTRY_W-1:0] ctx_f_entry;
-  wire [MDK_CHUNK_BASE_W-1:0] ctx_f_base;
-  wire [      MDK_FILL_W-1:0] ctx_f_fill;
-  wire [      MDK_RECS_W-1:0] ctx_f_recs;
+  reg                         ctx_final_bad;
+  reg                         ctx_quarantine_error_s3;
+  wire [      MDK_FILL_W-1:0] ctx_final_sum;
+  wire [    MDK_CE_PAR_W-1:0] ctx_final_parity;
+  wire [         ENTRY_W-1:0] ctx_final_entry;
+  wire [MDK_CHUNK_BASE_W-1:0] ctx_final_base;
+  wire [      MDK_FILL_W-1:0] ctx_final_fill;
+  wire [      MDK_RECS_W-1:0] ctx_final_records;
   wire [   MDK_CE_DATA_W-1:0] ctx_open_data;
   wire [         ENTRY_W-1:0] ctx_open_entry;
-  wire [       MDK_CTX_W-1:0] ctx_final;
+  wire [       MDK_CTX_W-1:0] ctx_final_context;
   wire [          OUTB_W-1:0] ctx_outcome_final;
 
   // the chunk decision is made in stage 2, where the counter unit's check of
   // the record's row is already registered, and stage 3 holds it. stage 3
   // then drives the hold and the counter port from registers alone
-  assign ctx_sample_s2 = !ctx_c_s2[MDK_SAMPLE_W];
-  assign ctx_undet_s2 = ctx_c_s2 == CTX_UNDET;
-  assign ctx_quar_s2 = !ctx_sample_s2 && !ctx_undet_s2;
-  assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_bad_c_s2 || cnt_ctx_perr);
-  assign ctx_use_q_s2 = ctx_quarantine_s2 && !ctx_quar_s2;
+  assign ctx_sample_s2 = !ctx_context_s2[MDK_SAMPLE_W];
+  assign ctx_undetermined_s2 = ctx_context_s2 == CTX_UNDET;
+  assign ctx_quarantine_context_s2 = !ctx_sample_s2 && !ctx_undetermined_s2;
+  assign ctx_quarantine_s2 = !ctx_scrub_s2 && (ctx_entry_bad_s2 || cnt_ctx_perr);
+  assign ctx_use_quarantine_s2 = ctx_quarantine_s2 && !ctx_quarantine_context_s2;
 
   // the entry that takes the record is chosen before its fit. the choice
   // rests only on registers and on the counter unit's check, which holds
   // through stage 3, so the same selection serves the new entries there
-  assign ctx_f_entry = ctx_use_q_s2 ? ctx_quar_entry : ctx_entry_c_s2;
+  assign ctx_final_entry = ctx_use_quarantine_s2 ? ctx_quarantine_entry : ctx_entry_s2;
 
   mdk_ctx_fit u_fit (
-      .fit_entry(ctx_f_entry),
+      .fit_entry(ctx_final_entry),
       .fit_beats(ctx_beats_s2),
       .fit_units(ctx_units),
-      .fit_bad  (ctx_f_bad_s2),
-      .fit_sum  (ctx_f_sum_s2),
-      .fit_fits (ctx_f_fits_s2),
-      .fit_full (ctx_f_full_s2),
-      .fit_par  (ctx_f_par_s2),
-      .fit_open (ctx_f_open_s2)
+      .fit_bad(ctx_final_bad_s2),
+      .fit_sum(ctx_final_sum_s2),
+      .fit_fits(ctx_final_fits_s2),
+      .fit_full(ctx_final_full_s2),
+      .fit_parity(ctx_final_parity_s2),
+      .fit_open(ctx_final_open_s2)
   );
 
   assign ctx_release_s2 = !ctx_scrub_s2 && !ctx_quarantine_s2 &&
@@ -177,31 +177,32 @@ module mdk_ctx_decide (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_bad_c_s3   <= 1'b0;
-      ctx_corrupt_s3 <= 1'b0;
-      ctx_quarantine <= 1'b0;
-      ctx_final_q    <= 1'b0;
-      ctx_f_bad      <= 1'b0;
-      ctx_f_fits     <= 1'b0;
-      ctx_q_err_s3   <= 1'b0;
-      ctx_release    <= 1'b0;
-      ctx_write      <= 1'b0;
-      ctx_close      <= 1'b0;
-      ctx_open       <= 1'b0;
-      ctx_full       <= 1'b0;
-    end else if (ctx_adv && ctx_v2) begin
-      ctx_bad_c_s3 <= ctx_bad_c_s2;
-      ctx_corrupt_s3 <= ctx_bad_c_s2 && (ctx_sample_s2 || ctx_undet_s2) && ctx_open_c_s2;
+      ctx_entry_bad_s3        <= 1'b0;
+      ctx_corrupt_s3          <= 1'b0;
+      ctx_quarantine          <= 1'b0;
+      ctx_final_quarantine    <= 1'b0;
+      ctx_final_bad           <= 1'b0;
+      ctx_final_fits          <= 1'b0;
+      ctx_quarantine_error_s3 <= 1'b0;
+      ctx_release             <= 1'b0;
+      ctx_write               <= 1'b0;
+      ctx_close               <= 1'b0;
+      ctx_open                <= 1'b0;
+      ctx_full                <= 1'b0;
+    end else if (ctx_advance && ctx_valid_s2) begin
+      ctx_entry_bad_s3 <= ctx_entry_bad_s2;
+      ctx_corrupt_s3 <= ctx_entry_bad_s2 && (ctx_sample_s2 || ctx_undetermined_s2) &&
+          ctx_entry_open_s2;
       ctx_quarantine <= ctx_quarantine_s2;
-      ctx_final_q <= ctx_quarantine_s2 || ctx_quar_s2;
-      ctx_f_bad <= ctx_f_bad_s2;
-      ctx_f_fits <= ctx_f_fits_s2;
-      ctx_q_err_s3 <= ctx_use_q_s2 && ctx_f_bad_s2;
+      ctx_final_quarantine <= ctx_quarantine_s2 || ctx_quarantine_context_s2;
+      ctx_final_bad <= ctx_final_bad_s2;
+      ctx_final_fits <= ctx_final_fits_s2;
+      ctx_quarantine_error_s3 <= ctx_use_quarantine_s2 && ctx_final_bad_s2;
       ctx_release <= ctx_release_s2;
       ctx_write <= ctx_write_s2;
-      ctx_close <= ctx_write_s2 && ctx_f_open_s2 && (ctx_f_bad_s2 || !ctx_f_fits_s2);
-      ctx_open <= ctx_write_s2 && !ctx_f_fits_s2;
-      ctx_full <= ctx_write_s2 && (ctx_f_fits_s2 ? ctx_f_full_s2 :
+      ctx_close <= ctx_write_s2 && ctx_final_open_s2 && (ctx_final_bad_s2 || !ctx_final_fits_s2);
+      ctx_open <= ctx_write_s2 && !ctx_final_fits_s2;
+      ctx_full <= ctx_write_s2 && (ctx_final_fits_s2 ? ctx_final_full_s2 :
           ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
     end
   end
@@ -212,18 +213,24 @@ module mdk_ctx_decide (
   ) u_stage3 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(ctx_adv && ctx_v2),
-      .reg_d({ctx_f_sum_s2, ctx_f_par_s2}),
-      .reg_q({ctx_f_sum, ctx_f_par})
+      .reg_en(ctx_advance && ctx_valid_s2),
+      .reg_d({ctx_final_sum_s2, ctx_final_parity_s2}),
+      .reg_q({ctx_final_sum, ctx_final_parity})
   );
 
   // stage 3 context and entries
-  assign ctx_f_base = ctx_f_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
-  assign ctx_f_fill = ctx_f_entry[MDK_CE_FILL+:MDK_FILL_W];
-  assign ctx_f_recs = ctx_f_entry[MDK_CE_RECS+:MDK_RECS_W];
+  assign ctx_final_base = ctx_final_entry[MDK_CE_BASE+:MDK_CHUNK_BASE_W];
+  assign ctx_final_fill = ctx_final_entry[MDK_CE_FILL+:MDK_FILL_W];
+  assign ctx_final_records = ctx_final_entry[MDK_CE_RECS+:MDK_RECS_W];
 
   assign ctx_fit_entry = {
-    1'b1, ctx_f_par, ctx_f_entry[MDK_CE_ERROR], 1'b1, ctx_f_recs + 1'b1, ctx_f_sum, ctx_f_base
+    1'b1,
+    ctx_final_parity,
+    ctx_final_entry[MDK_CE_ERROR],
+    1'b1,
+    ctx_final_records + 1'b1,
+    ctx_final_sum,
+    ctx_final_base
   };
 
   // the base sits in the low bytes of the entry, so its parity bits come
@@ -237,35 +244,36 @@ module mdk_ctx_decide (
   };
   assign ctx_open_entry = {
     1'b1,
-    entry_parity(ctx_open_data) ^ {{(MDK_CE_PAR_W - BASE_PAR_W) {1'b0}}, ~ctx_head_par},
+    entry_parity(ctx_open_data) ^ {{(MDK_CE_PAR_W - BASE_PARITY_W) {1'b0}}, ~ctx_head_parity},
     ctx_open_data[MDK_CE_DATA_W-1:MDK_CHUNK_BASE_W],
     ctx_head_base
   };
 
-  assign ctx_f_new = !ctx_write ? ctx_f_entry : ctx_full ? ENTRY_CLOSED :
-      ctx_f_fits ? ctx_fit_entry : ctx_open_entry;
-  assign ctx_c_new = ctx_bad_c_s3 ? ENTRY_CLOSED : !ctx_final_q ? ctx_f_new : ctx_entry_c_s2;
+  assign ctx_final_entry_new = !ctx_write ? ctx_final_entry : ctx_full ? ENTRY_CLOSED :
+      ctx_final_fits ? ctx_fit_entry : ctx_open_entry;
+  assign ctx_entry_new = ctx_entry_bad_s3 ? ENTRY_CLOSED : !ctx_final_quarantine ?
+      ctx_final_entry_new : ctx_entry_s2;
 
-  assign ctx_final = ctx_final_q ? CTX_QUAR : ctx_c_s2;
+  assign ctx_final_context = ctx_final_quarantine ? CTX_QUAR : ctx_context_s2;
   assign ctx_outcome_final = ctx_quarantine ?
       {1'b1, ctx_outcome_s2[OUTB_W-2:MDK_OUTCOME_W], MDK_OUT_QUARANTINED} : ctx_outcome_s2;
 
   // actions for stages 4 to 6
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_close_s4  <= 1'b0;
-      ctx_q_err_s4  <= 1'b0;
-      ctx_write_s4  <= 1'b0;
-      ctx_full_s4   <= 1'b0;
-      ctx_ram_wr_s4 <= 1'b0;
-      ctx_scrub_s4  <= 1'b0;
+      ctx_close_s4 <= 1'b0;
+      ctx_quarantine_error_s4 <= 1'b0;
+      ctx_write_s4 <= 1'b0;
+      ctx_full_s4 <= 1'b0;
+      ctx_ram_write_s4 <= 1'b0;
+      ctx_scrub_s4 <= 1'b0;
     end else if (ctx_decide) begin
-      ctx_close_s4  <= ctx_close;
-      ctx_q_err_s4  <= ctx_q_err_s3;
-      ctx_write_s4  <= ctx_write;
-      ctx_full_s4   <= ctx_full;
-      ctx_ram_wr_s4 <= ctx_sample_s2;
-      ctx_scrub_s4  <= ctx_scrub_s2;
+      ctx_close_s4 <= ctx_close;
+      ctx_quarantine_error_s4 <= ctx_quarantine_error_s3;
+      ctx_write_s4 <= ctx_write;
+      ctx_full_s4 <= ctx_full;
+      ctx_ram_write_s4 <= ctx_sample_s2;
+      ctx_scrub_s4 <= ctx_scrub_s2;
     end
   end
 
@@ -277,26 +285,26 @@ module mdk_ctx_decide (
       .rst_n(rst_n),
       .reg_en(ctx_decide),
       .reg_d({
-        ctx_f_bad,
-        ctx_f_base,
-        ctx_f_fill,
-        ctx_f_recs,
-        ctx_f_fits ? ctx_f_fill : {MDK_FILL_W{1'b0}},
-        ctx_final,
+        ctx_final_bad,
+        ctx_final_base,
+        ctx_final_fill,
+        ctx_final_records,
+        ctx_final_fits ? ctx_final_fill : {MDK_FILL_W{1'b0}},
+        ctx_final_context,
         ctx_outcome_final,
-        ctx_f_fits ? ctx_f_base : ctx_head_base,
-        ctx_f_fits ? ctx_f_recs + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1}
+        ctx_final_fits ? ctx_final_base : ctx_head_base,
+        ctx_final_fits ? ctx_final_records + 1'b1 : {{(MDK_RECS_W - 1) {1'b0}}, 1'b1}
       }),
       .reg_q({
         ctx_close_bad_s4,
         ctx_close_base_s4,
         ctx_close_fill_s4,
-        ctx_close_recs_s4,
+        ctx_close_records_s4,
         ctx_offset_s4,
-        ctx_final_s4,
+        ctx_final_context_s4,
         ctx_outcome_s4,
         ctx_base_s4,
-        ctx_recs_s4
+        ctx_records_s4
       })
   );
 

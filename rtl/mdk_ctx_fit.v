@@ -6,7 +6,7 @@ module mdk_ctx_fit (
     fit_sum,
     fit_fits,
     fit_full,
-    fit_par,
+    fit_parity,
     fit_open
 );
 
@@ -24,7 +24,7 @@ module mdk_ctx_fit (
   output wire [MDK_FILL_W-1:0] fit_sum;
   output wire fit_fits;
   output wire fit_full;
-  output wire [MDK_CE_PAR_W-1:0] fit_par;
+  output wire [MDK_CE_PAR_W-1:0] fit_parity;
   output wire fit_open;
 
   `include "mdk_ctx_parity.vh"
@@ -50,30 +50,30 @@ module mdk_ctx_fit (
   endfunction
 
   // increment toggle bits
-  function [MDK_RECS_W-1:0] recs_toggles(input [MDK_RECS_W-1:0] recs);
+  function [MDK_RECS_W-1:0] records_toggles(input [MDK_RECS_W-1:0] records);
     integer bit_index;
     begin
-      recs_toggles = {MDK_RECS_W{1'b0}};
+      records_toggles = {MDK_RECS_W{1'b0}};
       for (bit_index = 0; bit_index < MDK_RECS_W; bit_index = bit_index + 1) begin
-        recs_toggles[bit_index] = &(recs | ~({MDK_RECS_W{1'b1}} >> (MDK_RECS_W - bit_index)));
+        records_toggles[bit_index] = &(records | ~({MDK_RECS_W{1'b1}} >> (MDK_RECS_W - bit_index)));
       end
     end
   endfunction
 
   wire [MDK_CE_DATA_W-1:0] fit_data;
-  wire [MDK_CE_PAR_W-1:0] fit_stored_par;
+  wire [MDK_CE_PAR_W-1:0] fit_stored_parity;
   wire [MDK_FILL_W-1:0] fit_fill;
-  wire [MDK_RECS_W-1:0] fit_recs;
-  wire [MDK_FILL_W-1:0] fit_beats_ext;
+  wire [MDK_RECS_W-1:0] fit_records;
+  wire [MDK_FILL_W-1:0] fit_beats_extended;
   wire [MDK_FILL_W-1:0] fit_fill_toggles;
   wire [MDK_CE_DATA_W-1:0] fit_toggles;
   wire [UNITS_W-1:0] fit_total;
 
   assign fit_data = fit_entry[MDK_CE_DATA_W-1:0];
-  assign fit_stored_par = fit_entry[MDK_CE_DATA_W+:MDK_CE_PAR_W];
+  assign fit_stored_parity = fit_entry[MDK_CE_DATA_W+:MDK_CE_PAR_W];
   assign fit_fill = fit_data[MDK_CE_FILL+:MDK_FILL_W];
-  assign fit_recs = fit_data[MDK_CE_RECS+:MDK_RECS_W];
-  assign fit_beats_ext = {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, fit_beats};
+  assign fit_records = fit_data[MDK_CE_RECS+:MDK_RECS_W];
+  assign fit_beats_extended = {{(MDK_FILL_W - MDK_BEATS_W) {1'b0}}, fit_beats};
 
   // check and room
   mdk_ctx_check u_check (
@@ -82,7 +82,7 @@ module mdk_ctx_fit (
       .check_open (fit_open)
   );
 
-  assign fit_total = {1'b0, fit_fill} + {1'b0, fit_beats_ext};
+  assign fit_total = {1'b0, fit_fill} + {1'b0, fit_beats_extended};
   assign fit_sum = fit_total[MDK_FILL_W-1:0];
   assign fit_fits = fit_data[MDK_CE_OPEN] && !fit_bad && (fit_total <= fit_units);
   assign fit_full = fit_total == fit_units;
@@ -90,13 +90,13 @@ module mdk_ctx_fit (
   // the parity of the appended entry comes from the stored parity and the
   // adder carries, never from the new fields, so an adder fault is caught at
   // the next read
-  assign fit_fill_toggles = fit_beats_ext ^ fill_carries(fit_fill, fit_beats_ext);
+  assign fit_fill_toggles = fit_beats_extended ^ fill_carries(fit_fill, fit_beats_extended);
   assign fit_toggles = {
     {(MDK_CE_DATA_W - MDK_CE_RECS - MDK_RECS_W) {1'b0}},
-    recs_toggles(fit_recs),
+    records_toggles(fit_records),
     fit_fill_toggles,
     {MDK_CE_FILL{1'b0}}
   };
-  assign fit_par = fit_stored_par ^ ~entry_parity(fit_toggles);
+  assign fit_parity = fit_stored_parity ^ ~entry_parity(fit_toggles);
 
 endmodule

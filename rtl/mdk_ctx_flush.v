@@ -6,9 +6,9 @@ module mdk_ctx_flush (
     ctx_busy,
     ctx_cmd_full,
     ctx_flush_open,
-    pf_head_valid,
-    pf_empty,
-    pf_reads_idle,
+    prefetch_head_valid,
+    prefetch_empty,
+    prefetch_reads_idle,
     ctx_flush_busy,
     ctx_flush_admit,
     ctx_flush_idx,
@@ -41,9 +41,9 @@ module mdk_ctx_flush (
   input wire ctx_busy;
   input wire ctx_cmd_full;
   input wire ctx_flush_open;
-  input wire pf_head_valid;
-  input wire pf_empty;
-  input wire pf_reads_idle;
+  input wire prefetch_head_valid;
+  input wire prefetch_empty;
+  input wire prefetch_reads_idle;
   output wire ctx_flush_busy;
   output wire ctx_flush_admit;
   output reg [MDK_CTX_W-1:0] ctx_flush_idx;
@@ -69,7 +69,8 @@ module mdk_ctx_flush (
   assign ctx_flush_close = (ctx_flush_state == FLUSH_CLOSE) && (!ctx_flush_open || !ctx_cmd_full);
   assign ctx_flush_push_close = ctx_flush_close && ctx_flush_open;
   assign ctx_flush_ram_write = ctx_flush_close && ctx_flush_sample;
-  assign ctx_flush_return = (ctx_flush_state == FLUSH_RETURN) && pf_head_valid && !ctx_cmd_full;
+  assign ctx_flush_return = (ctx_flush_state == FLUSH_RETURN) && prefetch_head_valid &&
+      !ctx_cmd_full;
 
   // once the free-ring reads in flight have landed, every context is read and
   // its open chunk closed, and then every prefetched chunk goes back in a
@@ -85,7 +86,7 @@ module mdk_ctx_flush (
           if (csr_cmd_flush && ctx_sweep_done) ctx_flush_state <= FLUSH_WAIT;
         end
         FLUSH_WAIT: begin
-          if (!ctx_busy && pf_reads_idle) begin
+          if (!ctx_busy && prefetch_reads_idle) begin
             ctx_flush_state <= FLUSH_READ;
             ctx_flush_idx   <= {MDK_CTX_W{1'b0}};
           end
@@ -101,7 +102,7 @@ module mdk_ctx_flush (
           end
         end
         default: begin
-          if (pf_empty) ctx_flush_state <= FLUSH_IDLE;
+          if (prefetch_empty) ctx_flush_state <= FLUSH_IDLE;
         end
       endcase
     end

@@ -1,39 +1,39 @@
 module mdk_ctx_read (
     clk,
     rst_n,
-    ctx_adv,
+    ctx_advance,
     ctx_start,
     ctx_accept,
-    ctx_v1,
-    ctx_v4,
+    ctx_valid_s1,
+    ctx_valid_s4,
     ctx_scrub_go,
-    ctx_scrub_chk,
+    ctx_scrub_check,
     ctx_sweep_idx,
     ctx_flush_read,
     ctx_flush_hold,
     ctx_flush_idx,
-    ctx_c_s0,
+    ctx_context_s0,
     ctx_outcome_s0,
     ctx_beats_s0,
     ctx_row_s0,
     ctx_seq_s0,
-    ctx_ram_wr_s4,
-    ctx_fwd_ctx,
-    ctx_ram_rdata,
-    ctx_fwd_entry,
-    ctx_undet_entry,
-    ctx_quar_entry,
-    ctx_c_s1,
-    ctx_bad_c_s1,
+    ctx_ram_write_s4,
+    ctx_forward_context,
+    ctx_ram_read_data,
+    ctx_forward_entry,
+    ctx_undetermined_entry,
+    ctx_quarantine_entry,
+    ctx_context_s1,
+    ctx_entry_bad_s1,
     ctx_scrub_s2,
-    ctx_c_s2,
+    ctx_context_s2,
     ctx_outcome_s2,
     ctx_beats_s2,
     ctx_row_s2,
     ctx_seq_s2,
-    ctx_entry_c_s2,
-    ctx_bad_c_s2,
-    ctx_open_c_s2
+    ctx_entry_s2,
+    ctx_entry_bad_s2,
+    ctx_entry_open_s2
 );
 
   `include "mdk_build.vh"
@@ -49,58 +49,58 @@ module mdk_ctx_read (
   input wire rst_n;
 
   // schedule, scrub and flush
-  input wire ctx_adv;
+  input wire ctx_advance;
   input wire ctx_start;
   input wire ctx_accept;
-  input wire ctx_v1;
-  input wire ctx_v4;
+  input wire ctx_valid_s1;
+  input wire ctx_valid_s4;
   input wire ctx_scrub_go;
-  input wire ctx_scrub_chk;
+  input wire ctx_scrub_check;
   input wire [MDK_SAMPLE_W-1:0] ctx_sweep_idx;
   input wire ctx_flush_read;
   input wire ctx_flush_hold;
   input wire [MDK_CTX_W-1:0] ctx_flush_idx;
 
   // request register
-  input wire [MDK_CTX_W-1:0] ctx_c_s0;
+  input wire [MDK_CTX_W-1:0] ctx_context_s0;
   input wire [OUTB_W-1:0] ctx_outcome_s0;
   input wire [MDK_BEATS_W-1:0] ctx_beats_s0;
   input wire [MDK_WB_ROW_W-1:0] ctx_row_s0;
   input wire [MDK_SEQ_W-1:0] ctx_seq_s0;
 
   // entry sources
-  input wire ctx_ram_wr_s4;
-  input wire [MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
-  input wire [ENTRY_W-1:0] ctx_ram_rdata;
-  input wire [ENTRY_W-1:0] ctx_fwd_entry;
-  input wire [ENTRY_W-1:0] ctx_undet_entry;
-  input wire [ENTRY_W-1:0] ctx_quar_entry;
+  input wire ctx_ram_write_s4;
+  input wire [MDK_SAMPLE_W-1:0] ctx_forward_context;
+  input wire [ENTRY_W-1:0] ctx_ram_read_data;
+  input wire [ENTRY_W-1:0] ctx_forward_entry;
+  input wire [ENTRY_W-1:0] ctx_undetermined_entry;
+  input wire [ENTRY_W-1:0] ctx_quarantine_entry;
 
   // stage 1
-  output wire [MDK_CTX_W-1:0] ctx_c_s1;
-  output wire ctx_bad_c_s1;
+  output wire [MDK_CTX_W-1:0] ctx_context_s1;
+  output wire ctx_entry_bad_s1;
 
   // stage 2
   output reg ctx_scrub_s2;
-  output wire [MDK_CTX_W-1:0] ctx_c_s2;
+  output wire [MDK_CTX_W-1:0] ctx_context_s2;
   output wire [OUTB_W-1:0] ctx_outcome_s2;
   output wire [MDK_BEATS_W-1:0] ctx_beats_s2;
   output wire [MDK_WB_ROW_W-1:0] ctx_row_s2;
   output wire [MDK_SEQ_W-1:0] ctx_seq_s2;
-  output wire [ENTRY_W-1:0] ctx_entry_c_s2;
-  output wire ctx_bad_c_s2;
-  output wire ctx_open_c_s2;
+  output wire [ENTRY_W-1:0] ctx_entry_s2;
+  output wire ctx_entry_bad_s2;
+  output wire ctx_entry_open_s2;
 
   reg                     ctx_scrub_s1;
-  wire                    ctx_fwd_hit_s1;
+  wire                    ctx_forward_hit_s1;
   wire [      OUTB_W-1:0] ctx_outcome_s1;
   wire [ MDK_BEATS_W-1:0] ctx_beats_s1;
   wire [MDK_WB_ROW_W-1:0] ctx_row_s1;
   wire [   MDK_SEQ_W-1:0] ctx_seq_s1;
   wire                    ctx_sample_s1;
-  wire                    ctx_undet_s1;
-  wire [     ENTRY_W-1:0] ctx_entry_c_s1;
-  wire                    ctx_open_c_s1;
+  wire                    ctx_undetermined_s1;
+  wire [     ENTRY_W-1:0] ctx_entry_s1;
+  wire                    ctx_entry_open_s1;
 
   // stage 1: read issued
   always @(posedge clk or negedge rst_n) begin
@@ -118,16 +118,17 @@ module mdk_ctx_read (
       .rst_n(rst_n),
       .reg_en(ctx_start || ctx_flush_read),
       .reg_d (ctx_flush_read ? {1'b0, {MDK_SEQ_W{1'b0}}, ctx_flush_idx} : ctx_scrub_go ? {
-        ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_sweep_idx),
+        ctx_valid_s4 && ctx_ram_write_s4 && (ctx_forward_context == ctx_sweep_idx),
         {MDK_SEQ_W{1'b0}},
         1'b0,
         ctx_sweep_idx
       } : {
-        ctx_v4 && ctx_ram_wr_s4 && (ctx_fwd_ctx == ctx_c_s0[MDK_SAMPLE_W-1:0]),
+        ctx_valid_s4 && ctx_ram_write_s4 &&
+            (ctx_forward_context == ctx_context_s0[MDK_SAMPLE_W-1:0]),
         ctx_seq_s0,
-        ctx_c_s0
+        ctx_context_s0
       }),
-      .reg_q({ctx_fwd_hit_s1, ctx_seq_s1, ctx_c_s1})
+      .reg_q({ctx_forward_hit_s1, ctx_seq_s1, ctx_context_s1})
   );
 
   mdk_greg #(
@@ -142,23 +143,25 @@ module mdk_ctx_read (
   );
 
   // stage 2: entry as read, or as last written by the record ahead
-  assign ctx_sample_s1 = !ctx_c_s1[MDK_SAMPLE_W];
-  assign ctx_undet_s1  = ctx_c_s1 == CTX_UNDET;
+  assign ctx_sample_s1 = !ctx_context_s1[MDK_SAMPLE_W];
+  assign ctx_undetermined_s1 = ctx_context_s1 == CTX_UNDET;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctx_scrub_s2 <= 1'b0;
-    else if (ctx_adv && ctx_v1) ctx_scrub_s2 <= ctx_scrub_s1;
+    else if (ctx_advance && ctx_valid_s1) ctx_scrub_s2 <= ctx_scrub_s1;
   end
 
   // a scrub step checks its entry a cycle after the read, when stage 1 never
   // holds a record, so the scrub and the record's own entry share one check
-  assign ctx_entry_c_s1 = (ctx_scrub_chk || (ctx_sample_s1 && !ctx_fwd_hit_s1)) ? ctx_ram_rdata :
-      ctx_sample_s1 ? ctx_fwd_entry : ctx_undet_s1 ? ctx_undet_entry : ctx_quar_entry;
+  assign ctx_entry_s1 = (ctx_scrub_check || (ctx_sample_s1 && !ctx_forward_hit_s1)) ?
+      ctx_ram_read_data :
+      ctx_sample_s1 ? ctx_forward_entry : ctx_undetermined_s1 ? ctx_undetermined_entry :
+          ctx_quarantine_entry;
 
   mdk_ctx_check u_check (
-      .check_entry(ctx_entry_c_s1),
-      .check_bad  (ctx_bad_c_s1),
-      .check_open (ctx_open_c_s1)
+      .check_entry(ctx_entry_s1),
+      .check_bad  (ctx_entry_bad_s1),
+      .check_open (ctx_entry_open_s1)
   );
 
   mdk_greg #(
@@ -167,26 +170,26 @@ module mdk_ctx_read (
   ) u_stage2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en((ctx_adv && ctx_v1) || ctx_flush_hold),
+      .reg_en((ctx_advance && ctx_valid_s1) || ctx_flush_hold),
       .reg_d({
-        ctx_bad_c_s1,
-        ctx_open_c_s1,
-        ctx_entry_c_s1,
+        ctx_entry_bad_s1,
+        ctx_entry_open_s1,
+        ctx_entry_s1,
         ctx_seq_s1,
         ctx_row_s1,
         ctx_beats_s1,
         ctx_outcome_s1,
-        ctx_c_s1
+        ctx_context_s1
       }),
       .reg_q({
-        ctx_bad_c_s2,
-        ctx_open_c_s2,
-        ctx_entry_c_s2,
+        ctx_entry_bad_s2,
+        ctx_entry_open_s2,
+        ctx_entry_s2,
         ctx_seq_s2,
         ctx_row_s2,
         ctx_beats_s2,
         ctx_outcome_s2,
-        ctx_c_s2
+        ctx_context_s2
       })
   );
 

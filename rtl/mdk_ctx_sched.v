@@ -36,33 +36,33 @@ module mdk_ctx_sched (
     ctx_close_s4,
     ctx_scrub_s4,
     ctx_full_s4,
-    ctx_ram_wr_s4,
-    ctx_fwd_ctx,
-    ctx_c_s1,
-    ctx_bad_c_s1,
+    ctx_ram_write_s4,
+    ctx_forward_context,
+    ctx_context_s1,
+    ctx_entry_bad_s1,
     ctx_scrub_s2,
-    ctx_c_s0,
+    ctx_context_s0,
     ctx_outcome_s0,
     ctx_beats_s0,
     ctx_row_s0,
     ctx_seq_s0,
-    ctx_v0,
-    ctx_v1,
-    ctx_v2,
-    ctx_v3,
-    ctx_v4,
-    ctx_v5,
-    ctx_v6,
+    ctx_valid_s0,
+    ctx_valid_s1,
+    ctx_valid_s2,
+    ctx_valid_s3,
+    ctx_valid_s4,
+    ctx_valid_s5,
+    ctx_valid_s6,
     ctx_phase,
     ctx_hold,
-    ctx_adv,
+    ctx_advance,
     ctx_accept,
     ctx_start,
     ctx_sweep_idx,
     ctx_sweep_done,
     ctx_scrub_phase,
     ctx_scrub_read,
-    ctx_scrub_chk,
+    ctx_scrub_check,
     ctx_scrub_go
 );
 
@@ -118,30 +118,30 @@ module mdk_ctx_sched (
   input wire ctx_close_s4;
   input wire ctx_scrub_s4;
   input wire ctx_full_s4;
-  input wire ctx_ram_wr_s4;
-  input wire [MDK_SAMPLE_W-1:0] ctx_fwd_ctx;
-  input wire [MDK_CTX_W-1:0] ctx_c_s1;
-  input wire ctx_bad_c_s1;
+  input wire ctx_ram_write_s4;
+  input wire [MDK_SAMPLE_W-1:0] ctx_forward_context;
+  input wire [MDK_CTX_W-1:0] ctx_context_s1;
+  input wire ctx_entry_bad_s1;
   input wire ctx_scrub_s2;
 
   // request register
-  output wire [MDK_CTX_W-1:0] ctx_c_s0;
+  output wire [MDK_CTX_W-1:0] ctx_context_s0;
   output wire [OUTB_W-1:0] ctx_outcome_s0;
   output wire [MDK_BEATS_W-1:0] ctx_beats_s0;
   output wire [MDK_WB_ROW_W-1:0] ctx_row_s0;
   output wire [MDK_SEQ_W-1:0] ctx_seq_s0;
 
   // schedule
-  output reg ctx_v0;
-  output reg ctx_v1;
-  output reg ctx_v2;
-  output reg ctx_v3;
-  output reg ctx_v4;
-  output reg ctx_v5;
-  output reg ctx_v6;
+  output reg ctx_valid_s0;
+  output reg ctx_valid_s1;
+  output reg ctx_valid_s2;
+  output reg ctx_valid_s3;
+  output reg ctx_valid_s4;
+  output reg ctx_valid_s5;
+  output reg ctx_valid_s6;
   output reg [1:0] ctx_phase;
   output wire ctx_hold;
-  output wire ctx_adv;
+  output wire ctx_advance;
   output wire ctx_accept;
   output wire ctx_start;
 
@@ -150,13 +150,13 @@ module mdk_ctx_sched (
   output reg ctx_sweep_done;
   output wire ctx_scrub_phase;
   output wire ctx_scrub_read;
-  output reg ctx_scrub_chk;
+  output reg ctx_scrub_check;
   output wire ctx_scrub_go;
 
   wire ctx_take;
   wire ctx_slot_free;
   reg  ctx_cnt_swept;
-  reg  ctx_cnt_stall_q;
+  reg  ctx_cnt_stall_registered;
   reg  ctx_scrub_step;
   reg  ctx_scrub_found;
   wire ctx_scrub_slot;
@@ -170,29 +170,29 @@ module mdk_ctx_sched (
   // only the record one slot ahead can still owe its write-back when a read
   // starts, and only its entry is forwarded. older entries come from the RAM
   // so that an upset there is always seen
-  assign ctx_adv = !ctx_hold;
+  assign ctx_advance = !ctx_hold;
   assign ctx_slot_free = ctx_sweep_done && ctx_cnt_swept && (ctx_phase == 2'd0) &&
-      !(ctx_v4 && ctx_close_s4 && ctx_cmd_full);
-  assign ctx_accept = ctx_v0 && ctx_slot_free && !ctx_scrub_found && ctx_flush_admit;
+      !(ctx_valid_s4 && ctx_close_s4 && ctx_cmd_full);
+  assign ctx_accept = ctx_valid_s0 && ctx_slot_free && !ctx_scrub_found && ctx_flush_admit;
   assign ctx_start = ctx_accept || ctx_scrub_go;
 
   // the request waits in its own register, so no port of the counter unit or
   // of the commit handshake follows an input through logic. a request taken
   // before a chunk flush starts is still committed ahead of it
   assign ctx_cmt_ready = ctx_sweep_done && ctx_cnt_swept && !ctx_flush_busy &&
-      (!ctx_v0 || ctx_accept);
+      (!ctx_valid_s0 || ctx_accept);
   assign ctx_take = act_cmt_valid && ctx_cmt_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_v0 <= 1'b0;
+      ctx_valid_s0 <= 1'b0;
       ctx_cnt_swept <= 1'b0;
-      ctx_cnt_stall_q <= 1'b1;
+      ctx_cnt_stall_registered <= 1'b1;
     end else begin
-      if (ctx_take) ctx_v0 <= 1'b1;
-      else if (ctx_accept) ctx_v0 <= 1'b0;
-      ctx_cnt_swept   <= cnt_sweep_done;
-      ctx_cnt_stall_q <= cnt_ctx_stall;
+      if (ctx_take) ctx_valid_s0 <= 1'b1;
+      else if (ctx_accept) ctx_valid_s0 <= 1'b0;
+      ctx_cnt_swept <= cnt_sweep_done;
+      ctx_cnt_stall_registered <= cnt_ctx_stall;
     end
   end
 
@@ -220,7 +220,7 @@ module mdk_ctx_sched (
         act_cmt_seq
       }),
       .reg_q({
-        ctx_c_s0,
+        ctx_context_s0,
         ctx_outcome_s0,
         ctx_beats_s0,
         ctx_row_s0,
@@ -239,20 +239,20 @@ module mdk_ctx_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_phase <= 2'd0;
-      ctx_v1 <= 1'b0;
-      ctx_v2 <= 1'b0;
-      ctx_v3 <= 1'b0;
-      ctx_v4 <= 1'b0;
-      ctx_v5 <= 1'b0;
-      ctx_v6 <= 1'b0;
-    end else if (ctx_adv) begin
+      ctx_valid_s1 <= 1'b0;
+      ctx_valid_s2 <= 1'b0;
+      ctx_valid_s3 <= 1'b0;
+      ctx_valid_s4 <= 1'b0;
+      ctx_valid_s5 <= 1'b0;
+      ctx_valid_s6 <= 1'b0;
+    end else if (ctx_advance) begin
       ctx_phase <= ctx_phase + 1'b1;
-      ctx_v1 <= ctx_start;
-      ctx_v2 <= ctx_v1;
-      ctx_v3 <= ctx_v2;
-      ctx_v4 <= ctx_v3;
-      ctx_v5 <= ctx_v4;
-      ctx_v6 <= ctx_v5;
+      ctx_valid_s1 <= ctx_start;
+      ctx_valid_s2 <= ctx_valid_s1;
+      ctx_valid_s3 <= ctx_valid_s2;
+      ctx_valid_s4 <= ctx_valid_s3;
+      ctx_valid_s5 <= ctx_valid_s4;
+      ctx_valid_s6 <= ctx_valid_s5;
     end
   end
 
@@ -264,7 +264,7 @@ module mdk_ctx_sched (
     end else if (!ctx_sweep_done) begin
       ctx_sweep_idx  <= ctx_sweep_idx + 1'b1;
       ctx_sweep_done <= ctx_sweep_idx == LAST_SAMPLE;
-    end else if (ctx_scrub_skip || (ctx_scrub_chk && !ctx_scrub_bad) || ctx_scrub_go) begin
+    end else if (ctx_scrub_skip || (ctx_scrub_check && !ctx_scrub_bad) || ctx_scrub_go) begin
       ctx_sweep_idx <= ctx_sweep_idx + 1'b1;
     end
   end
@@ -274,14 +274,16 @@ module mdk_ctx_sched (
   // 1, when the RAM is free and no record waits for its read data. an entry
   // that the record one slot ahead or the record in stage 1 is still to write
   // back is skipped, because its stored copy is about to be replaced
-  assign ctx_scrub_phase = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_chk &&
+  assign ctx_scrub_phase = ctx_sweep_done && ctx_scrub_step && !ctx_scrub_check &&
       !ctx_scrub_found && !ctx_flush_busy && (ctx_phase == 2'd1);
-  assign ctx_scrub_slot = ctx_scrub_phase && (ctx_adv || !ctx_v1);
-  assign ctx_scrub_pending = (ctx_v5 && ctx_ram_wr_s4 && ctx_fwd_ctx == ctx_sweep_idx) ||
-      (ctx_v1 && !ctx_c_s1[MDK_SAMPLE_W] && ctx_c_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
+  assign ctx_scrub_slot = ctx_scrub_phase && (ctx_advance || !ctx_valid_s1);
+  assign ctx_scrub_pending = (ctx_valid_s5 && ctx_ram_write_s4 &&
+      ctx_forward_context == ctx_sweep_idx) ||
+      (ctx_valid_s1 && !ctx_context_s1[MDK_SAMPLE_W] &&
+          ctx_context_s1[MDK_SAMPLE_W-1:0] == ctx_sweep_idx);
   assign ctx_scrub_read = ctx_scrub_slot && !ctx_scrub_pending;
   assign ctx_scrub_skip = ctx_scrub_slot && ctx_scrub_pending;
-  assign ctx_scrub_bad = ctx_bad_c_s1;
+  assign ctx_scrub_bad = ctx_entry_bad_s1;
 
   // a bad entry takes the next commit slot as a read of that context, so it
   // is closed and logged in order with the records around it
@@ -290,20 +292,23 @@ module mdk_ctx_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_scrub_step  <= 1'b0;
-      ctx_scrub_chk   <= 1'b0;
+      ctx_scrub_check <= 1'b0;
       ctx_scrub_found <= 1'b0;
     end else begin
       if (csr_scrub_tick) ctx_scrub_step <= 1'b1;
       else if (ctx_scrub_slot) ctx_scrub_step <= 1'b0;
-      ctx_scrub_chk <= ctx_scrub_read;
+      ctx_scrub_check <= ctx_scrub_read;
       if (ctx_flush_busy || ctx_scrub_go) ctx_scrub_found <= 1'b0;
-      else if (ctx_scrub_chk && ctx_scrub_bad) ctx_scrub_found <= 1'b1;
+      else if (ctx_scrub_check && ctx_scrub_bad) ctx_scrub_found <= 1'b1;
     end
   end
 
   // schedule hold
-  assign ctx_hold = (ctx_v3 && ((ctx_open && !ctx_head_valid) || (ctx_cnt_stall_q && !ctx_scrub_s2) ||
-      (ctx_corrupt_s3 && ctx_cmd_full))) || (ctx_v4 && ctx_close_s4 && ctx_cmd_full) ||
-      (ctx_v5 && !ctx_scrub_s4 && ctx_cmd_full) || (ctx_v6 && ctx_full_s4 && ctx_cmd_full);
+  assign ctx_hold = (ctx_valid_s3 &&
+      ((ctx_open && !ctx_head_valid) || (ctx_cnt_stall_registered && !ctx_scrub_s2) ||
+      (ctx_corrupt_s3 && ctx_cmd_full))) ||
+      (ctx_valid_s4 && ctx_close_s4 && ctx_cmd_full) ||
+      (ctx_valid_s5 && !ctx_scrub_s4 && ctx_cmd_full) ||
+      (ctx_valid_s6 && ctx_full_s4 && ctx_cmd_full);
 
 endmodule

@@ -96,7 +96,7 @@ bind mdk_ctx mdk_ctx_cover u_mdk_ctx_cover (
     .ctx_cmt_ready(ctx_cmt_ready),
     .act_cmt_ctx(act_cmt_ctx),
     .act_cmt_outcome(act_cmt_outcome),
-    .pf_ram_count(u_prefetch.pf_ram_count)
+    .prefetch_ram_count(u_prefetch.prefetch_ram_count)
 );
 
 bind mdk_axw mdk_axw_cover u_mdk_axw_cover (

@@ -7,7 +7,7 @@ module mdk_ctx_cover (
     ctx_cmt_ready,
     act_cmt_ctx,
     act_cmt_outcome,
-    pf_ram_count
+    prefetch_ram_count
 );
   `include "mdk_build.vh"
   `include "mdk_record.vh"
@@ -23,7 +23,7 @@ module mdk_ctx_cover (
   input wire ctx_cmt_ready;
   input wire [MDK_CTX_W-1:0] act_cmt_ctx;
   input wire [7:0] act_cmt_outcome;
-  input wire [MDK_PF_W:0] pf_ram_count;
+  input wire [MDK_PF_W:0] prefetch_ram_count;
 
   reg [MDK_CTX_W-1:0] last_ctx;
   reg last_valid;
@@ -43,5 +43,5 @@ module mdk_ctx_cover (
       last_valid && act_cmt_ctx == last_ctx);
 
   c_prefetch_full : cover property (@(posedge clk) disable iff (!rst_n)
-      pf_ram_count == (MDK_PF_W + 1)'(MDK_PF_ENTRIES));
+      prefetch_ram_count == (MDK_PF_W + 1)'(MDK_PF_ENTRIES));
 endmodule

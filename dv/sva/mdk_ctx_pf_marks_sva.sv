@@ -1,10 +1,10 @@
 module mdk_ctx_pf_marks_sva (
     clk,
     rst_n,
-    pf_mark_wen,
-    pf_mark_waddr,
-    pf_mark_ren,
-    pf_mark_raddr
+    prefetch_mark_write_enable,
+    prefetch_mark_write_addr,
+    prefetch_mark_read_enable,
+    prefetch_mark_read_addr
 );
 
   `include "mdk_build.vh"
@@ -13,10 +13,10 @@ module mdk_ctx_pf_marks_sva (
 
   input wire clk;
   input wire rst_n;
-  input wire pf_mark_wen;
-  input wire [MARK_ADDR_W-1:0] pf_mark_waddr;
-  input wire pf_mark_ren;
-  input wire [MARK_ADDR_W-1:0] pf_mark_raddr;
+  input wire prefetch_mark_write_enable;
+  input wire [MARK_ADDR_W-1:0] prefetch_mark_write_addr;
+  input wire prefetch_mark_read_enable;
+  input wire [MARK_ADDR_W-1:0] prefetch_mark_read_addr;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -25,7 +25,8 @@ module mdk_ctx_pf_marks_sva (
 
   // the mark RAM never reads the row written in the same cycle
   a_no_same_row :
-  assert property (!(pf_mark_wen && pf_mark_ren && pf_mark_waddr == pf_mark_raddr));
+  assert property (!(prefetch_mark_write_enable && prefetch_mark_read_enable &&
+      prefetch_mark_write_addr == prefetch_mark_read_addr));
 
 endmodule
 

@@ -32,12 +32,12 @@ module mdk_ctx_sva (
     ctx_idle,
     ctx_phase,
     ctx_hold,
-    ctx_v1,
-    ctx_v2,
-    ctx_v3,
-    ctx_v4,
-    ctx_v5,
-    ctx_v6,
+    ctx_valid_s1,
+    ctx_valid_s2,
+    ctx_valid_s3,
+    ctx_valid_s4,
+    ctx_valid_s5,
+    ctx_valid_s6,
     ctx_decide,
     ctx_write,
     ctx_open,
@@ -45,16 +45,16 @@ module mdk_ctx_sva (
     ctx_head_pop,
     ctx_cmd_push,
     ctx_cmd_full,
-    ctx_f_fits,
+    ctx_final_fits,
     ctx_fit_entry,
-    ctx_c_new,
+    ctx_entry_new,
     ctx_accept,
     ctx_ram_write,
     ctx_scrub_read,
     ctx_scrub_go,
     ctx_scrub_s2,
     ctx_scrub_s4,
-    ctx_scrub_chk,
+    ctx_scrub_check,
     cnt_ctx_perr,
     cnt_ctx_stall,
     ctx_flush_push_close,
@@ -104,12 +104,12 @@ module mdk_ctx_sva (
   input wire ctx_idle;
   input wire [1:0] ctx_phase;
   input wire ctx_hold;
-  input wire ctx_v1;
-  input wire ctx_v2;
-  input wire ctx_v3;
-  input wire ctx_v4;
-  input wire ctx_v5;
-  input wire ctx_v6;
+  input wire ctx_valid_s1;
+  input wire ctx_valid_s2;
+  input wire ctx_valid_s3;
+  input wire ctx_valid_s4;
+  input wire ctx_valid_s5;
+  input wire ctx_valid_s6;
   input wire ctx_decide;
   input wire ctx_write;
   input wire ctx_open;
@@ -117,16 +117,16 @@ module mdk_ctx_sva (
   input wire ctx_head_pop;
   input wire ctx_cmd_push;
   input wire ctx_cmd_full;
-  input wire ctx_f_fits;
+  input wire ctx_final_fits;
   input wire [ENTRY_W-1:0] ctx_fit_entry;
-  input wire [ENTRY_W-1:0] ctx_c_new;
+  input wire [ENTRY_W-1:0] ctx_entry_new;
   input wire ctx_accept;
   input wire ctx_ram_write;
   input wire ctx_scrub_read;
   input wire ctx_scrub_go;
   input wire ctx_scrub_s2;
   input wire ctx_scrub_s4;
-  input wire ctx_scrub_chk;
+  input wire ctx_scrub_check;
   input wire cnt_ctx_perr;
   input wire cnt_ctx_stall;
   input wire ctx_flush_push_close;
@@ -172,7 +172,8 @@ module mdk_ctx_sva (
 
   // the command select merges its sources without priority
   a_cmd_sources_exclusive :
-  assert property ($onehot0({ctx_v3, ctx_v4, ctx_v5, ctx_v6, ctx_flush_push_close || ctx_flush_return}));
+  assert property ($onehot0({ctx_valid_s3, ctx_valid_s4, ctx_valid_s5, ctx_valid_s6,
+                             ctx_flush_push_close || ctx_flush_return}));
 
   // command handshake
   a_cmd_stable :
@@ -209,19 +210,19 @@ module mdk_ctx_sva (
 
   // schedule
   a_stage_spacing_a :
-  assert property ($onehot0({ctx_v1, ctx_v2, ctx_v3, ctx_v4}));
+  assert property ($onehot0({ctx_valid_s1, ctx_valid_s2, ctx_valid_s3, ctx_valid_s4}));
   a_stage_spacing_b :
-  assert property ($onehot0({ctx_v3, ctx_v4, ctx_v5, ctx_v6}));
+  assert property ($onehot0({ctx_valid_s3, ctx_valid_s4, ctx_valid_s5, ctx_valid_s6}));
   a_stage_phase :
-  assert property (!(ctx_v1 || ctx_v5) || ctx_phase == 2'd1);
+  assert property (!(ctx_valid_s1 || ctx_valid_s5) || ctx_phase == 2'd1);
   a_stage_phase_2 :
-  assert property (!(ctx_v2 || ctx_v6) || ctx_phase == 2'd2);
+  assert property (!(ctx_valid_s2 || ctx_valid_s6) || ctx_phase == 2'd2);
   a_stage_phase_3 :
-  assert property (!ctx_v3 || ctx_phase == 2'd3);
+  assert property (!ctx_valid_s3 || ctx_phase == 2'd3);
   a_stage_phase_0 :
-  assert property (!ctx_v4 || ctx_phase == 2'd0);
+  assert property (!ctx_valid_s4 || ctx_phase == 2'd0);
   a_hold_busy :
-  assert property (ctx_hold |-> ctx_v3 || ctx_v4 || ctx_v5 || ctx_v6);
+  assert property (ctx_hold |-> ctx_valid_s3 || ctx_valid_s4 || ctx_valid_s5 || ctx_valid_s6);
   a_cmd_push_room :
   assert property (ctx_cmd_push |-> !ctx_cmd_full);
   a_head_pop :
@@ -229,7 +230,8 @@ module mdk_ctx_sva (
   a_open_has_chunk :
   assert property (ctx_decide && ctx_open |-> ctx_head_valid);
   a_idle :
-  assert property (ctx_idle |-> !ctx_v1 && !ctx_v2 && !ctx_v3 && !ctx_v6 && !ctx_cmd_valid);
+  assert property (ctx_idle |-> !ctx_valid_s1 && !ctx_valid_s2 && !ctx_valid_s3 && !ctx_valid_s6 &&
+                   !ctx_cmd_valid);
 
   // exactly one outcome per record, one cycle after its decision
   a_one_outcome :
@@ -241,9 +243,9 @@ module mdk_ctx_sva (
 
   // every record leaves exactly one write or release, and a scrub finding none
   a_one_command :
-  assert property (ctx_v5 && !ctx_scrub_s4 && !ctx_hold |-> ctx_cmd_push);
+  assert property (ctx_valid_s5 && !ctx_scrub_s4 && !ctx_hold |-> ctx_cmd_push);
   a_scrub_no_command :
-  assert property (ctx_v5 && ctx_scrub_s4 |-> !ctx_cmd_push && !ctx_hold);
+  assert property (ctx_valid_s5 && ctx_scrub_s4 |-> !ctx_cmd_push && !ctx_hold);
 
   // the scrub takes only spare RAM cycles and commit slots without a record
   a_scrub_read_spare :
@@ -255,29 +257,29 @@ module mdk_ctx_sva (
   // the counter port is sampled a cycle early, because the row check must hold
   // from stage 2 into stage 3 and a stall must never be raised under a decision
   a_perr_stable :
-  assert property (ctx_v2 && !ctx_hold |=> $stable(cnt_ctx_perr));
+  assert property (ctx_valid_s2 && !ctx_hold |=> $stable(cnt_ctx_perr));
   a_stall_seen :
   assert property (ctx_decide && !ctx_scrub_s2 |-> !cnt_ctx_stall);
 
   // the scrub's check and a record in stage 1 never share the entry check
   a_scrub_check_alone :
-  assert property (ctx_scrub_chk |-> !ctx_v1);
+  assert property (ctx_scrub_check |-> !ctx_valid_s1);
 
   // predicted parity equals generated parity when nothing is upset
   a_fit_parity :
-  assert property (ctx_decide && ctx_write && ctx_f_fits |->
+  assert property (ctx_decide && ctx_write && ctx_final_fits |->
       ctx_fit_entry[MDK_CE_W-1:MDK_CE_DATA_W] == entry_parity(
       ctx_fit_entry[MDK_CE_DATA_W-1:0]
   ));
   a_new_parity :
-  assert property (ctx_decide |-> ctx_c_new[MDK_CE_W-1:MDK_CE_DATA_W] == entry_parity(
-      ctx_c_new[MDK_CE_DATA_W-1:0]
+  assert property (ctx_decide |-> ctx_entry_new[MDK_CE_W-1:MDK_CE_DATA_W] == entry_parity(
+      ctx_entry_new[MDK_CE_DATA_W-1:0]
   ));
   a_new_open_copy :
-  assert property (ctx_decide |-> ctx_c_new[ENTRY_COPY] == ctx_c_new[MDK_CE_OPEN]);
+  assert property (ctx_decide |-> ctx_entry_new[ENTRY_COPY] == ctx_entry_new[MDK_CE_OPEN]);
 
   c_hold_for_chunk :
-  cover property (ctx_v3 && ctx_open && !ctx_head_valid);
+  cover property (ctx_valid_s3 && ctx_open && !ctx_head_valid);
   c_back_to_back :
   cover property (ctx_decide ##4 ctx_decide);
   c_err :

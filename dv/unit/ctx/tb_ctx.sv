@@ -886,8 +886,8 @@ module tb_ctx;
         act_taken = 1'b1;
         last_progress = cycle;
       end
-      if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
-      if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
+      if (u_ctx.ctx_valid_s3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
+      if (u_ctx.ctx_valid_s3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
       if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
       if (u_cnt.cnt_drain_issue && u_cnt.cnt_v1 && u_cnt.cnt_drain_idx == u_cnt.cnt_c_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
@@ -895,8 +895,9 @@ module tb_ctx;
           u_cnt.cnt_fwd_ctx == u_cnt.cnt_drain_idx[MDK_SAMPLE_W-1:0]) begin
         n_drain_fwd++;
       end
-      if (u_ctx.ctx_accept && u_ctx.ctx_v4 && u_ctx.ctx_ram_wr_s4 &&
-          u_ctx.ctx_fwd_ctx == u_ctx.ctx_c_s0[MDK_SAMPLE_W-1:0] && !u_ctx.ctx_c_s0[MDK_SAMPLE_W]) begin
+      if (u_ctx.ctx_accept && u_ctx.ctx_valid_s4 && u_ctx.ctx_ram_write_s4 &&
+          u_ctx.ctx_forward_context == u_ctx.ctx_context_s0[MDK_SAMPLE_W-1:0] &&
+          !u_ctx.ctx_context_s0[MDK_SAMPLE_W]) begin
         n_hazard++;
       end
 
@@ -1068,10 +1069,10 @@ module tb_ctx;
         $display("  gap %0d pause %0b taken %0b", act_gap, act_pause, act_taken);
         $display(
             "  ready %0b valid %0b v3 %0b open %0b head %0b cnt_stall %0b hold %0b ph %0d cons %0d prod %0d stopped %0b draining %0b iss %0d ram %0d",
-            ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_v3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
+            ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_valid_s3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
             cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_phase, ctx_free_cons, csr_free_prod,
-            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_issue_state,
-            u_ctx.u_prefetch.pf_ram_count);
+            ctx_pf_stopped, u_ctx.u_prefetch.prefetch_draining,
+            u_ctx.u_prefetch.prefetch_issue_state, u_ctx.u_prefetch.prefetch_ram_count);
         $fatal(1, "no progress for %0d cycles, %0d commands and %0d records waiting", STALL_LIMIT,
                exp_cmd.size(), act_q.size());
       end
@@ -1204,11 +1205,11 @@ module tb_ctx;
   // a record in commit that will still write the context's entry
   function automatic bit ctx_write_pending(int ctx);
     return (act_cmt_valid && ctx_cmt_ready && int'(act_cmt_ctx) == ctx) ||
-        (u_ctx.ctx_v0 && int'(u_ctx.ctx_c_s0) == ctx) ||
-        (u_ctx.ctx_v1 && int'(u_ctx.ctx_c_s1) == ctx) ||
-        ((u_ctx.ctx_v2 || u_ctx.ctx_v3) && int'(u_ctx.ctx_c_s2) == ctx) ||
-        ((u_ctx.ctx_v4 || u_ctx.ctx_v5 || u_ctx.ctx_v6) && u_ctx.ctx_ram_wr_s4 &&
-         int'(u_ctx.ctx_fwd_ctx) == ctx);
+        (u_ctx.ctx_valid_s0 && int'(u_ctx.ctx_context_s0) == ctx) ||
+        (u_ctx.ctx_valid_s1 && int'(u_ctx.ctx_context_s1) == ctx) ||
+        ((u_ctx.ctx_valid_s2 || u_ctx.ctx_valid_s3) && int'(u_ctx.ctx_context_s2) == ctx) ||
+        ((u_ctx.ctx_valid_s4 || u_ctx.ctx_valid_s5 || u_ctx.ctx_valid_s6) &&
+         u_ctx.ctx_ram_write_s4 && int'(u_ctx.ctx_forward_context) == ctx);
   endfunction
 
   // an upset changes a gated register with its enable low, which the
@@ -1233,8 +1234,11 @@ module tb_ctx;
     end else begin
       register_upset_begin();
       if (ctx == UNDET)
-        u_ctx.u_undet_entry.reg_value[bit_index] = ~u_ctx.u_undet_entry.reg_value[bit_index];
-      else u_ctx.u_quar_entry.reg_value[bit_index] = ~u_ctx.u_quar_entry.reg_value[bit_index];
+        u_ctx.u_undetermined_entry.reg_value[bit_index] =
+            ~u_ctx.u_undetermined_entry.reg_value[bit_index];
+      else
+        u_ctx.u_quarantine_entry.reg_value[bit_index] =
+            ~u_ctx.u_quarantine_entry.reg_value[bit_index];
       register_upset_end();
     end
     m_ctx_raw[ctx] = stored ^ (ENTRY_W'(1) << bit_index);
@@ -1271,11 +1275,12 @@ module tb_ctx;
     int mark_column;
     bit in_mark;
     logic [63:0] row;
-    rows = int'(9'(u_ctx.u_prefetch.pf_wp - u_ctx.u_prefetch.pf_rp));
+    rows = int'(9'(u_ctx.u_prefetch.prefetch_write_ptr - u_ctx.u_prefetch.prefetch_read_ptr));
     if (rows < 2) return;
     if (depth_max != 0 && rows > depth_max) rows = depth_max;
-    position = (int'(u_ctx.u_prefetch.pf_rp) + int'(urange(1, rows - 1))) & 32'h1ff;
-    ring = int'(u_ctx.u_prefetch.pf_out_idx) + ((position - int'(u_ctx.u_prefetch.pf_rp)) & 32'h1ff);
+    position = (int'(u_ctx.u_prefetch.prefetch_read_ptr) + int'(urange(1, rows - 1))) & 32'h1ff;
+    ring = int'(u_ctx.u_prefetch.prefetch_out_idx) +
+        ((position - int'(u_ctx.u_prefetch.prefetch_read_ptr)) & 32'h1ff);
     if (!produced.exists(ring)) $fatal(1, "prefetch row for ring %0d was never produced", ring);
     if (pf_flipped.exists(ring)) return;
     pf_flipped[ring] = 1'b1;
@@ -1307,8 +1312,8 @@ module tb_ctx;
     end
     $display(
         "tb_ctx: upset in prefetch row %0d, ring %0d, bit %0d, mark %0b, good %0b, rp %0d wp %0d out %0d",
-        position, ring, bit_index, in_mark, produced[ring].good, u_ctx.u_prefetch.pf_rp,
-        u_ctx.u_prefetch.pf_wp, u_ctx.u_prefetch.pf_out_idx);
+        position, ring, bit_index, in_mark, produced[ring].good, u_ctx.u_prefetch.prefetch_read_ptr,
+        u_ctx.u_prefetch.prefetch_write_ptr, u_ctx.u_prefetch.prefetch_out_idx);
     if (produced[ring].good) begin
       logic [35:0] base;
       logic [ 4:0] parity;
@@ -1421,8 +1426,8 @@ module tb_ctx;
       $fatal(1, "open chunk count %0d, want %0d", u_ctx.ctx_open_count, open_chunks);
     for (int c = 0; c < CTXS; c++) begin
       if (c < MDK_SAMPLES) entry = u_ctx.u_entries.peek(c);
-      else if (c == UNDET) entry = u_ctx.ctx_undet_entry;
-      else entry = u_ctx.ctx_quar_entry;
+      else if (c == UNDET) entry = u_ctx.ctx_undetermined_entry;
+      else entry = u_ctx.ctx_quarantine_entry;
       if (m_ctx_bad[c]) begin
         if (entry !== m_ctx_raw[c])
           $fatal(1, "context %0d holds %h, want upset %h", c, entry, m_ctx_raw[c]);
