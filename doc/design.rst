@@ -443,21 +443,21 @@ starts in the next phase 0 that is free, so ``ctx_cmt_ready`` and every
 or none before the start. The register counts as busy for ``ctx_idle``. A
 request taken before a chunk flush starts is committed ahead of the flush.
 
-====== ======= ================================================================
-phase  valid   work
-====== ======= ================================================================
-0      start   context and counter RAM reads, ``ctx_cnt_valid``
-1      ``v1``  entry from the RAM, the forwarded write-back or a register,
-               checked and held in the stage 2 registers
-2      ``v2``  the entry that takes the record (its own or quarantine) is
-               chosen with ``cnt_ctx_perr`` and fitted, and the decision is
-               held in the stage 3 registers
-3      ``v3``  new entries written, chunk taken from the prefetch, corrupt
-               completion
-0      ``v4``  completion of a closed chunk
-1      ``v5``  write or release
-2      ``v6``  completion of a full chunk, write-back to the context RAM
-====== ======= ================================================================
+====== ================ ========================================================
+phase  valid            work
+====== ================ ========================================================
+0      start            context and counter RAM reads, ``ctx_cnt_valid``
+1      ``ctx_valid_s1`` entry from the RAM, the forwarded write-back or a register,
+                        checked and held in the stage 2 registers
+2      ``ctx_valid_s2`` the entry that takes the record (its own or quarantine) is
+                        chosen with ``cnt_ctx_perr`` and fitted, and the decision is
+                        held in the stage 3 registers
+3      ``ctx_valid_s3`` new entries written, chunk taken from the prefetch, corrupt
+                        completion
+0      ``ctx_valid_s4`` completion of a closed chunk
+1      ``ctx_valid_s5`` write or release
+2      ``ctx_valid_s6`` completion of a full chunk, write-back to the context RAM
+====== ================ ========================================================
 
 The counter port is timed as follows, so no input of ``mdk_ctx`` reaches an
 output through logic.
