@@ -370,11 +370,40 @@ resume and a write error response     ``test-axw``            yes
 register read and write at once       ``test-csr``            yes
 window write and the scrub on one     ``test-bcm``,           yes
 bucket                                ``test-pair``
+context scrub step and a context row  ``test-ctx``            yes
+with a record write pending
+chunk flush and the context scrub     ``test-ctx``            yes
 ===================================== ======================= ===============
 
-No run makes a scrub step meet a context or counter row with a record or
-drain write pending, a counter scrub finding meet a record of its context, a
-drain meet the counter scrub, or a chunk flush meet the context scrub.
+No run makes a scrub step meet a counter row with a record or drain write
+pending, a counter scrub finding meet a record of its context, or a drain
+meet the counter scrub.
+
+The context bench times its meetings from the schedule's phase. A scrub step
+takes its slot in phase 1, when a record started in the same slot is in stage
+1 and a record started one slot earlier waits in stage 5 for its write-back.
+The bench starts a record to the context at the scrub index and raises the
+scrub tick so that the step comes in one of these two cycles, and it upsets
+the stored entry after the record's read. The case fails unless, in that
+cycle, the step is pending, the index names the record's context and the
+record has not written the entry back. The step must not read the RAM, the
+index must move on, and the write-back must replace the upset, so no finding
+is logged. The next full pass must then find an upset of each entry.
+
+Two cases make a chunk flush meet the context scrub. In the first, the flush
+command arrives in the cycle in which a step checks a bad entry, so the
+finding waits for its commit slot in the flush's first cycle, and the case
+fails otherwise. The flush reads the entry itself, and the bench expects one
+log entry (source 7, sequence 0) and the corrupt completion among the
+flush's closes in context order. The specification does not say which entry
+the scrub checks after such a flush. The scrub index is left at the bad
+entry, which the flush has reinitialized, and the bench accepts that entry or
+the next one. In the second case, scrub ticks arrive every 4 cycles
+throughout a flush. The scrub index must not move and the scrub must not read
+the RAM while the flush runs, and a step must be pending in its last cycle.
+The bench then upsets the entry at the paused index, and the step after the
+flush must find it. Only one step runs for all the ticks of the flush, which
+the specification does not state either.
 
 Patrol scrub
 ------------

@@ -1530,10 +1530,8 @@ module tb_ctx;
   // chunk flush with the run bit clear: every open chunk closes in context
   // order, then every prefetched chunk comes back. with records in flight the
   // command goes in while they are still in commit
-  task automatic flush_chunks(bit in_flight = 1'b0);
+  function automatic void model_flush();
     logic [ENTRY_W-1:0] raw;
-    int waited;
-    if (!in_flight) drain();
     for (int c = 0; c < CTXS; c++) begin
       if (m_ctx_bad[c]) begin
         raw = m_ctx_raw[c];
@@ -1549,11 +1547,10 @@ module tb_ctx;
       m_open[c] = 1'b0;
     end
     flush_mode = 1'b1;
-    @(negedge clk);
-    csr_cmd_flush <= 1'b1;
-    @(negedge clk);
-    csr_cmd_flush <= 1'b0;
-    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+  endfunction
+
+  task automatic flush_finish();
+    int waited;
     waited = 0;
     while (ctx_flush_busy || exp_cmd.size() != 0 || exp_ctx_err_cm.size() != 0) begin
       @(posedge clk);
@@ -1566,6 +1563,17 @@ module tb_ctx;
       $fatal(1, "prefetched chunk of ring %0d never returned", supply[0].ring);
     end
     if (!ctx_quiet) $fatal(1, "not quiet after a flush");
+  endtask
+
+  task automatic flush_chunks(bit in_flight = 1'b0);
+    if (!in_flight) drain();
+    model_flush();
+    @(negedge clk);
+    csr_cmd_flush <= 1'b1;
+    @(negedge clk);
+    csr_cmd_flush <= 1'b0;
+    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+    flush_finish();
   endtask
 
   // flush commands sampled while the flush busy output is high, and the edge
@@ -1621,6 +1629,223 @@ module tb_ctx;
     if (!ctx_quiet) $fatal(1, "not quiet after a flush with commands while it ran");
     $display("tb_ctx: %0d flush commands while a flush ran, one flush",
              flush_cmd_busy - busy_before);
+  endtask
+
+  // a context write-back seen at the RAM port in this cycle
+  function automatic bit ctx_ram_writes(int ctx);
+    return u_ctx.u_entries.ram_ce && u_ctx.u_entries.ram_we &&
+        int'(u_ctx.u_entries.ram_addr) == ctx;
+  endfunction
+
+  // scrub step at a context whose write-back is owed from stage 1 or stage 5.
+  // the stored copy is upset after the record's read, so a step that read it
+  // would log a finding
+  task automatic scrub_meets_pending_write(int stage);
+    int   target;
+    int   accept_cycle;
+    int   meet_cycle;
+    int   waited;
+    int   keep_cmd_ready;
+    int   keep_evt_ready;
+    int   keep_gap;
+    bit   owed;
+    rec_t r;
+    keep_cmd_ready = cmd_ready_pct;
+    keep_evt_ready = cnt_evt_ready_pct;
+    keep_gap = act_gap_max;
+    cmd_ready_pct = 100;
+    cnt_evt_ready_pct = 100;
+    act_gap_max = 0;
+    drain();
+    target = int'(u_ctx.ctx_sweep_idx);
+    m_scrub_idx = target;
+
+    // an open chunk with room, so the record only appends
+    r = make_record(target, 4);
+    r.outcome[1:0] = MDK_OUT_DELIVERED;
+    act_q.push_back(r);
+    drain();
+    r = make_record(target, 4);
+    r.outcome[1:0] = MDK_OUT_DELIVERED;
+    act_q.push_back(r);
+
+    // the record's read slot
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (ctx_ram_writes(target))
+        $fatal(1, "context %0d written before its record started", target);
+      if (++waited > 200) $fatal(1, "record to context %0d never started", target);
+    end while (!(u_ctx.ctx_accept && int'(u_ctx.ctx_context_s0) == target));
+    accept_cycle = cycle;
+    if (stage == 1) scrub_tick <= 1'b1;
+
+    // upset of the stored copy after the record's read, then the step
+    for (int offset = 1; offset < stage; offset++) begin
+      @(negedge clk);
+      scrub_tick <= 1'b0;
+      if (u_ctx.ctx_hold) $fatal(1, "schedule held while a scrub meeting was timed");
+      if (ctx_ram_writes(target)) $fatal(1, "context %0d written back before the step", target);
+      if (offset == 1) u_ctx.u_entries.flip_bit(target, int'(urange(0, ENTRY_W - 1)));
+      if (offset == stage - 2) scrub_tick <= 1'b1;
+    end
+    @(negedge clk);
+    scrub_tick <= 1'b0;
+    if (stage == 1) u_ctx.u_entries.flip_bit(target, int'(urange(0, ENTRY_W - 1)));
+    meet_cycle = cycle;
+
+    // the meeting: the step takes its slot at the record's context while the
+    // record, started in this slot or the one before, still owes its write-back
+    owed = (stage == 1) ? u_ctx.ctx_valid_s1 && int'(u_ctx.ctx_context_s1) == target :
+        u_ctx.ctx_valid_s5 && int'(u_ctx.ctx_forward_context) == target;
+    if (u_ctx.ctx_phase != 2'd1 || !u_ctx.u_sched.ctx_scrub_step || u_ctx.ctx_hold ||
+        int'(u_ctx.ctx_sweep_idx) != target || ctx_ram_writes(target) || !owed) begin
+      $fatal(1, "scrub step and stage %0d write-back of context %0d did not meet in cycle %0d",
+             stage, target, meet_cycle);
+    end
+    if (u_ctx.u_entries.ram_ce && !u_ctx.u_entries.ram_we &&
+        int'(u_ctx.u_entries.ram_addr) == target) begin
+      $fatal(1, "scrub step read context %0d with its write-back pending", target);
+    end
+    @(negedge clk);
+    if (int'(u_ctx.ctx_sweep_idx) != (target + 1) % MDK_SAMPLES) begin
+      $fatal(1, "scrub index %0d after the step that met context %0d", u_ctx.ctx_sweep_idx, target);
+    end
+    m_scrub_idx = (target + 1) % MDK_SAMPLES;
+
+    // the write-back follows the meeting and replaces the upset
+    waited = 0;
+    while (!ctx_ram_writes(target)) begin
+      @(negedge clk);
+      if (++waited > 8) $fatal(1, "context %0d never written back after the meeting", target);
+    end
+    drain();
+    cmd_ready_pct = keep_cmd_ready;
+    cnt_evt_ready_pct = keep_evt_ready;
+    act_gap_max = keep_gap;
+    check_state();
+    $display("tb_ctx: scrub step met the stage %0d write-back of context %0d, %0d cycles in",
+             stage, target, meet_cycle - accept_cycle);
+  endtask
+
+  // skipped entries checked on the next pass
+  task automatic scrub_next_pass(int first, int second);
+    int start;
+    drain();
+    flip_ctx(first, int'(urange(0, ENTRY_W - 1)));
+    flip_ctx(second, int'(urange(0, ENTRY_W - 1)));
+    start = m_scrub_idx;
+    for (int step = 0; step < MDK_SAMPLES; step++)
+      model_scrub_context((start + step) % MDK_SAMPLES);
+    scrub_ticks(MDK_SAMPLES, 1'b0);
+    scrub_settle();
+    drain();
+    check_state();
+    if (int'(u_ctx.ctx_sweep_idx) != start)
+      $fatal(1, "scrub index %0d after a full pass from %0d", u_ctx.ctx_sweep_idx, start);
+    $display("tb_ctx: next scrub pass found contexts %0d and %0d", first, second);
+  endtask
+
+  // chunk flush starting while a scrub finding waits for its commit slot
+  task automatic flush_meets_scrub_finding();
+    int   target;
+    int   waited;
+    int   after;
+    rec_t r;
+    drain();
+    target = int'(u_ctx.ctx_sweep_idx);
+    r = make_record(target, 12);
+    r.outcome[1:0] = MDK_OUT_DELIVERED;
+    act_q.push_back(r);
+    drain();
+    csr_run <= 1'b0;
+    wait_cycles(4);
+    flip_ctx(target, int'(urange(0, ENTRY_W - 1)));
+    model_flush();
+
+    // one step, and the flush command in the cycle in which it checks the entry
+    @(negedge clk);
+    scrub_tick <= 1'b1;
+    @(negedge clk);
+    scrub_tick <= 1'b0;
+    waited = 0;
+    while (!u_ctx.u_sched.ctx_scrub_check) begin
+      @(negedge clk);
+      if (++waited > 8) $fatal(1, "scrub step never checked context %0d", target);
+    end
+    if (int'(u_ctx.ctx_sweep_idx) != target)
+      $fatal(1, "scrub checked %0d, not %0d", u_ctx.ctx_sweep_idx, target);
+    csr_cmd_flush <= 1'b1;
+    @(negedge clk);
+    csr_cmd_flush <= 1'b0;
+
+    // the meeting: the finding waits for its slot in the flush's first cycle
+    if (!ctx_flush_busy || !u_ctx.u_sched.ctx_scrub_found || u_ctx.u_sched.ctx_scrub_go) begin
+      $fatal(1, "flush and scrub finding of context %0d did not meet: busy %0b found %0b go %0b",
+             target, ctx_flush_busy, u_ctx.u_sched.ctx_scrub_found, u_ctx.u_sched.ctx_scrub_go);
+    end
+    flush_finish();
+
+    // the specification leaves open whether the scrub checks the entry again
+    after = int'(u_ctx.ctx_sweep_idx);
+    if (after != target && after != (target + 1) % MDK_SAMPLES)
+      $fatal(1, "scrub index %0d after a flush took the finding of context %0d", after, target);
+    m_scrub_idx = after;
+    check_state();
+    csr_run <= 1'b1;
+    $display("tb_ctx: flush took the scrub finding of context %0d, scrub index %0d after it",
+             target, after);
+  endtask
+
+  // scrub ticks throughout a chunk flush
+  task automatic flush_meets_scrub_steps();
+    int paused;
+    int ticks_in_flush;
+    bit step_at_end;
+    drain();
+    csr_run <= 1'b0;
+    wait_cycles(4);
+    paused = int'(u_ctx.ctx_sweep_idx);
+    model_flush();
+    @(negedge clk);
+    csr_cmd_flush <= 1'b1;
+    @(negedge clk);
+    csr_cmd_flush <= 1'b0;
+    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+    ticks_in_flush = 0;
+    step_at_end = 1'b0;
+    fork
+      flush_finish();
+      begin
+        while (ctx_flush_busy) begin
+          if (int'(u_ctx.ctx_sweep_idx) != paused || u_ctx.u_sched.ctx_scrub_read) begin
+            $fatal(1, "context scrub moved during a flush: index %0d, paused at %0d",
+                   u_ctx.ctx_sweep_idx, paused);
+          end
+          step_at_end = u_ctx.u_sched.ctx_scrub_step;
+          scrub_tick <= (cycle % 4) == 0;
+          if ((cycle % 4) == 0) ticks_in_flush++;
+          @(negedge clk);
+        end
+        scrub_tick <= 1'b0;
+        // the first step after the flush finds this upset
+        flip_ctx(paused, int'(urange(0, ENTRY_W - 1)));
+        model_scrub_context(paused);
+      end
+    join
+    if (ticks_in_flush == 0 || !step_at_end)
+      $fatal(1, "no scrub step waited in the last cycle of the flush");
+    scrub_settle();
+    wait_cycles(50);
+    if (int'(u_ctx.ctx_sweep_idx) != (paused + 1) % MDK_SAMPLES) begin
+      $fatal(1, "scrub index %0d after %0d steps counted in a flush, paused at %0d",
+             u_ctx.ctx_sweep_idx, ticks_in_flush, paused);
+    end
+    m_scrub_idx = (paused + 1) % MDK_SAMPLES;
+    check_state();
+    csr_run <= 1'b1;
+    $display("tb_ctx: %0d scrub steps counted in a flush, one step after it at context %0d",
+             ticks_in_flush, paused);
   endtask
 
   task automatic knobs_default();
@@ -2062,6 +2287,21 @@ module tb_ctx;
     flush_meet();
     check_state();
     csr_run <= 1'b1;
+
+    // a scrub step meets a context write-back still owed, in each stage that
+    // can owe one in the scrub's phase, and the next pass checks both entries
+    wait_cycles(400);
+    begin
+      int first;
+      scrub_meets_pending_write(1);
+      first = (m_scrub_idx + MDK_SAMPLES - 1) % MDK_SAMPLES;
+      scrub_meets_pending_write(5);
+      scrub_next_pass(first, (m_scrub_idx + MDK_SAMPLES - 1) % MDK_SAMPLES);
+    end
+
+    // a chunk flush meets a scrub finding and scrub steps
+    flush_meets_scrub_finding();
+    flush_meets_scrub_steps();
 
     $display(
         "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
