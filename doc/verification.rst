@@ -827,6 +827,15 @@ test-rng       mdk_rng with the manager, and alone (``tb_rng``) with one
 test-csr       mdk_csr access rules and error log
 ============== ===============================================================
 
+The context bench fills the free-chunk prefetch's descriptor FIFO on
+purpose. It holds back the free-ring read responses while the host adds one
+ring entry every 8 cycles, so every read is for one entry. The case fails
+unless 16 reads wait when the FIFO turns full and no further read is issued
+in the next 200 cycles while entries wait in the ring. The responses are
+then released, records take chunks and a flush returns the rest. Every chunk
+must come out in ring order as the model expects, and the chunks taken and
+returned must add up to the ring entries read.
+
 The manager bench places upsets through the RAM models' ``flip_bit`` hook
 and keeps its own expectation of each outcome. ``wq_upset`` flips a bit of
 a write queue row that has another entry ahead of it. A record burst from
@@ -1168,7 +1177,9 @@ queue of the ring unit          unit, but its completions never fill the
                                 write responses
 c_fifo_full of the prefetch     ``read_error`` keeps many one-entry free-ring
 descriptor FIFO                 reads in flight, but never as many as the FIFO
-                                holds
+                                holds. ``test-ctx`` fills the FIFO (16 reads
+                                of one entry held back), but the point is
+                                bound only in the top-level build
 =============================== ===============================================
 
 Exclusions

@@ -14,6 +14,9 @@ module tb_ctx;
   localparam int MAX_CYCLES = 4_000_000;
   localparam int STALL_LIMIT = 30_000;
 
+  // free ring reads in flight, one descriptor each
+  localparam int PREFETCH_DESCRIPTORS = 16;
+
   // stored context entries keep a copy of the open bit above the parity bits
   localparam int ENTRY_W = MDK_CE_W + 1;
   localparam int ENTRY_COPY = MDK_CE_W;
@@ -378,6 +381,7 @@ module tb_ctx;
   logic [63:0] ring_mem[int];
   int seen_cons;
   bit host_starve;
+  int host_one_every;
   int bad_entry_pct;
 
   // stimulus knobs
@@ -387,6 +391,7 @@ module tb_ctx;
   int cnt_evt_ready_pct;
   int read_err_per_mille;
   int read_lat_max;
+  bit read_hold;
   int act_gap_max;
 
   // statistics
@@ -406,6 +411,8 @@ module tb_ctx;
   int n_drain_fwd;
   int n_drain_quar;
   int n_flush_wait_decide;
+  int n_chunks_taken;
+  int n_descriptor_full;
   int cycle;
   bit trace;
   int first_accept;
@@ -526,6 +533,7 @@ module tb_ctx;
     while (supply.size() == 0) gen_next();
     chunk = supply.pop_front();
     popped_ring = chunk.ring;
+    n_chunks_taken++;
     return chunk.base;
   endfunction
 
@@ -805,8 +813,17 @@ module tb_ctx;
         seen_cons = (seen_cons + 1) % 65536;
       end
 
-      // host fills the free ring
-      if (!host_starve && chance(40)) begin
+      // host fills the free ring, in bursts or one entry at a time
+      if (!host_starve && host_one_every != 0) begin
+        if (cycle % host_one_every == 0 &&
+            ((prod_ring - int'(ctx_free_cons)) & 32'hffff) < (1 << csr_free_log2)) begin
+          if (gen_list.size() == 0) gen_next();
+          produced[prod_ring] = gen_list[0];
+          ring_mem[(prod_ring&32'hffff)%(1<<csr_free_log2)] = gen_list.pop_front().value;
+          prod_ring++;
+          csr_free_prod <= 16'(prod_ring);
+        end
+      end else if (!host_starve && chance(40)) begin
         for (int burst = urange(1, 6); burst > 0; burst--) begin
           if (((prod_ring - int'(ctx_free_cons)) & 32'hffff) < (1 << csr_free_log2)) begin
             if (gen_list.size() == 0) gen_next();
@@ -823,7 +840,7 @@ module tb_ctx;
       axw_rdat_last  <= 1'b0;
       axw_rdat_err   <= 1'b0;
       axw_rdat_data  <= '0;
-      if (rd_q.size() != 0 && cycle >= rd_q[0].due && chance(80)) begin
+      if (!read_hold && rd_q.size() != 0 && cycle >= rd_q[0].due && chance(80)) begin
         for (int lane = 0; lane < 4; lane++) begin
           axw_rdat_data[64*lane+:64] <= ring_word(rd_q[0].addr + 48'(32 * rd_beat + 8 * lane));
         end
@@ -889,6 +906,7 @@ module tb_ctx;
       if (u_ctx.ctx_valid_s3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
       if (u_ctx.ctx_valid_s3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
       if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
+      if (u_ctx.u_prefetch.prefetch_descriptor_full) n_descriptor_full++;
       if (u_cnt.cnt_drain_issue && u_cnt.cnt_v1 && u_cnt.cnt_drain_idx == u_cnt.cnt_c_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
       if (u_cnt.cnt_drain_issue && u_cnt.cnt_drain_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
@@ -1848,6 +1866,76 @@ module tb_ctx;
              ticks_in_flush, paused);
   endtask
 
+  // free ring reads of one entry each, held back until the descriptor FIFO is full
+  task automatic prefetch_descriptors_full();
+    int waited;
+    int taken_before;
+    int returned_before;
+    int keep_bad_pct;
+    int keep_rd_ready;
+    act_q.delete();
+    keep_bad_pct  = bad_entry_pct;
+    keep_rd_ready = rd_ready_pct;
+    host_starve   = 1'b1;
+    bad_entry_pct = 0;
+    apply_reset(MDK_CHUNK_4K, 9, 48'h0000_0040_0000, 1'b0);
+    while (!(ctx_sweep_done && cnt_sweep_done)) @(posedge clk);
+    taken_before = n_chunks_taken;
+    returned_before = n_returned;
+    read_hold = 1'b1;
+    rd_ready_pct = 100;
+    host_one_every = 8;
+    host_starve = 1'b0;
+    waited = 0;
+    while (!u_ctx.u_prefetch.prefetch_descriptor_full) begin
+      @(negedge clk);
+      if (++waited > 4000)
+        $fatal(1, "descriptor FIFO never filled, %0d reads waiting", rd_q.size());
+    end
+    if (rd_q.size() != PREFETCH_DESCRIPTORS) begin
+      $fatal(1, "descriptor FIFO full with %0d reads waiting, want %0d", rd_q.size(),
+             PREFETCH_DESCRIPTORS);
+    end
+
+    // the full FIFO holds back further reads while the ring has entries
+    repeat (200) begin
+      @(negedge clk);
+      if (ctx_rd_valid && axw_rd_ready)
+        $fatal(1, "free ring read issued with the descriptor FIFO full");
+      if (!u_ctx.u_prefetch.prefetch_descriptor_full)
+        $fatal(1, "descriptor FIFO left full without a response");
+    end
+    if (((prod_ring - int'(ctx_free_cons)) & 32'hffff) <= PREFETCH_DESCRIPTORS)
+      $fatal(1, "no free ring entry waited behind the full descriptor FIFO");
+    $display("tb_ctx: descriptor FIFO full, %0d reads of one entry waiting, %0d ring entries",
+             rd_q.size(), (prod_ring - int'(ctx_free_cons)) & 32'hffff);
+
+    // release, take chunks with records and return the rest with a flush
+    read_hold = 1'b0;
+    wait_cycles(600);
+    host_one_every = 0;
+    for (int index = 0; index < 200; index++) begin
+      rec_t r;
+      r = make_record(int'(urange(0, 3)), 32);
+      r.outcome[1:0] = MDK_OUT_DELIVERED;
+      act_q.push_back(r);
+    end
+    drain();
+    csr_run <= 1'b0;
+    flush_chunks();
+    check_state();
+    if ((n_chunks_taken - taken_before) + (n_returned - returned_before) !=
+        int'(ctx_free_cons)) begin
+      $fatal(1, "%0d chunks taken and %0d returned, %0d read from the ring",
+             n_chunks_taken - taken_before, n_returned - returned_before, ctx_free_cons);
+    end
+    csr_run <= 1'b1;
+    bad_entry_pct = keep_bad_pct;
+    rd_ready_pct  = keep_rd_ready;
+    $display("tb_ctx: descriptor FIFO full done, %0d chunks taken and %0d returned in ring order",
+             n_chunks_taken - taken_before, n_returned - returned_before);
+  endtask
+
   task automatic knobs_default();
     cmd_ready_pct = 85;
     rd_ready_pct = 70;
@@ -1858,6 +1946,8 @@ module tb_ctx;
     act_gap_max = 3;
     bad_entry_pct = 3;
     host_starve = 1'b0;
+    host_one_every = 0;
+    read_hold = 1'b0;
   endtask
 
   // test sequence
@@ -2302,6 +2392,10 @@ module tb_ctx;
     // a chunk flush meets a scrub finding and scrub steps
     flush_meets_scrub_finding();
     flush_meets_scrub_steps();
+
+    // every free ring read that the descriptor FIFO holds in flight at once
+    $display("tb_ctx: descriptor FIFO full in %0d cycles before its own case", n_descriptor_full);
+    prefetch_descriptors_full();
 
     $display(
         "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
