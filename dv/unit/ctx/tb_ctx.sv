@@ -14,6 +14,9 @@ module tb_ctx;
   localparam int MAX_CYCLES = 4_000_000;
   localparam int STALL_LIMIT = 30_000;
 
+  // free ring reads in flight, one descriptor each
+  localparam int PREFETCH_DESCRIPTORS = 16;
+
   // stored context entries keep a copy of the open bit above the parity bits
   localparam int ENTRY_W = MDK_CE_W + 1;
   localparam int ENTRY_COPY = MDK_CE_W;
@@ -378,6 +381,7 @@ module tb_ctx;
   logic [63:0] ring_mem[int];
   int seen_cons;
   bit host_starve;
+  int host_one_every;
   int bad_entry_pct;
 
   // stimulus knobs
@@ -387,6 +391,7 @@ module tb_ctx;
   int cnt_evt_ready_pct;
   int read_err_per_mille;
   int read_lat_max;
+  bit read_hold;
   int act_gap_max;
 
   // statistics
@@ -406,6 +411,8 @@ module tb_ctx;
   int n_drain_fwd;
   int n_drain_quar;
   int n_flush_wait_decide;
+  int n_chunks_taken;
+  int n_descriptor_full;
   int cycle;
   bit trace;
   int first_accept;
@@ -526,6 +533,7 @@ module tb_ctx;
     while (supply.size() == 0) gen_next();
     chunk = supply.pop_front();
     popped_ring = chunk.ring;
+    n_chunks_taken++;
     return chunk.base;
   endfunction
 
@@ -805,8 +813,17 @@ module tb_ctx;
         seen_cons = (seen_cons + 1) % 65536;
       end
 
-      // host fills the free ring
-      if (!host_starve && chance(40)) begin
+      // host fills the free ring, in bursts or one entry at a time
+      if (!host_starve && host_one_every != 0) begin
+        if (cycle % host_one_every == 0 &&
+            ((prod_ring - int'(ctx_free_cons)) & 32'hffff) < (1 << csr_free_log2)) begin
+          if (gen_list.size() == 0) gen_next();
+          produced[prod_ring] = gen_list[0];
+          ring_mem[(prod_ring&32'hffff)%(1<<csr_free_log2)] = gen_list.pop_front().value;
+          prod_ring++;
+          csr_free_prod <= 16'(prod_ring);
+        end
+      end else if (!host_starve && chance(40)) begin
         for (int burst = urange(1, 6); burst > 0; burst--) begin
           if (((prod_ring - int'(ctx_free_cons)) & 32'hffff) < (1 << csr_free_log2)) begin
             if (gen_list.size() == 0) gen_next();
@@ -823,7 +840,7 @@ module tb_ctx;
       axw_rdat_last  <= 1'b0;
       axw_rdat_err   <= 1'b0;
       axw_rdat_data  <= '0;
-      if (rd_q.size() != 0 && cycle >= rd_q[0].due && chance(80)) begin
+      if (!read_hold && rd_q.size() != 0 && cycle >= rd_q[0].due && chance(80)) begin
         for (int lane = 0; lane < 4; lane++) begin
           axw_rdat_data[64*lane+:64] <= ring_word(rd_q[0].addr + 48'(32 * rd_beat + 8 * lane));
         end
@@ -886,17 +903,19 @@ module tb_ctx;
         act_taken = 1'b1;
         last_progress = cycle;
       end
-      if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
-      if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
+      if (u_ctx.ctx_valid_s3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
+      if (u_ctx.ctx_valid_s3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
       if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
+      if (u_ctx.u_prefetch.prefetch_descriptor_full) n_descriptor_full++;
       if (u_cnt.cnt_drain_issue && u_cnt.cnt_v1 && u_cnt.cnt_drain_idx == u_cnt.cnt_c_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
       if (u_cnt.cnt_drain_issue && u_cnt.cnt_drain_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
           u_cnt.cnt_fwd_ctx == u_cnt.cnt_drain_idx[MDK_SAMPLE_W-1:0]) begin
         n_drain_fwd++;
       end
-      if (u_ctx.ctx_accept && u_ctx.ctx_v4 && u_ctx.ctx_ram_wr_s4 &&
-          u_ctx.ctx_fwd_ctx == u_ctx.ctx_c_s0[MDK_SAMPLE_W-1:0] && !u_ctx.ctx_c_s0[MDK_SAMPLE_W]) begin
+      if (u_ctx.ctx_accept && u_ctx.ctx_valid_s4 && u_ctx.ctx_ram_write_s4 &&
+          u_ctx.ctx_forward_context == u_ctx.ctx_context_s0[MDK_SAMPLE_W-1:0] &&
+          !u_ctx.ctx_context_s0[MDK_SAMPLE_W]) begin
         n_hazard++;
       end
 
@@ -1068,10 +1087,10 @@ module tb_ctx;
         $display("  gap %0d pause %0b taken %0b", act_gap, act_pause, act_taken);
         $display(
             "  ready %0b valid %0b v3 %0b open %0b head %0b cnt_stall %0b hold %0b ph %0d cons %0d prod %0d stopped %0b draining %0b iss %0d ram %0d",
-            ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_v3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
+            ctx_cmt_ready, act_cmt_valid, u_ctx.ctx_valid_s3, u_ctx.ctx_open, u_ctx.ctx_head_valid,
             cnt_ctx_stall, u_ctx.ctx_hold, u_ctx.ctx_phase, ctx_free_cons, csr_free_prod,
-            ctx_pf_stopped, u_ctx.u_prefetch.pf_draining, u_ctx.u_prefetch.pf_issue_state,
-            u_ctx.u_prefetch.pf_ram_count);
+            ctx_pf_stopped, u_ctx.u_prefetch.prefetch_draining,
+            u_ctx.u_prefetch.prefetch_issue_state, u_ctx.u_prefetch.prefetch_ram_count);
         $fatal(1, "no progress for %0d cycles, %0d commands and %0d records waiting", STALL_LIMIT,
                exp_cmd.size(), act_q.size());
       end
@@ -1204,11 +1223,11 @@ module tb_ctx;
   // a record in commit that will still write the context's entry
   function automatic bit ctx_write_pending(int ctx);
     return (act_cmt_valid && ctx_cmt_ready && int'(act_cmt_ctx) == ctx) ||
-        (u_ctx.ctx_v0 && int'(u_ctx.ctx_c_s0) == ctx) ||
-        (u_ctx.ctx_v1 && int'(u_ctx.ctx_c_s1) == ctx) ||
-        ((u_ctx.ctx_v2 || u_ctx.ctx_v3) && int'(u_ctx.ctx_c_s2) == ctx) ||
-        ((u_ctx.ctx_v4 || u_ctx.ctx_v5 || u_ctx.ctx_v6) && u_ctx.ctx_ram_wr_s4 &&
-         int'(u_ctx.ctx_fwd_ctx) == ctx);
+        (u_ctx.ctx_valid_s0 && int'(u_ctx.ctx_context_s0) == ctx) ||
+        (u_ctx.ctx_valid_s1 && int'(u_ctx.ctx_context_s1) == ctx) ||
+        ((u_ctx.ctx_valid_s2 || u_ctx.ctx_valid_s3) && int'(u_ctx.ctx_context_s2) == ctx) ||
+        ((u_ctx.ctx_valid_s4 || u_ctx.ctx_valid_s5 || u_ctx.ctx_valid_s6) &&
+         u_ctx.ctx_ram_write_s4 && int'(u_ctx.ctx_forward_context) == ctx);
   endfunction
 
   // an upset changes a gated register with its enable low, which the
@@ -1233,8 +1252,11 @@ module tb_ctx;
     end else begin
       register_upset_begin();
       if (ctx == UNDET)
-        u_ctx.u_undet_entry.reg_value[bit_index] = ~u_ctx.u_undet_entry.reg_value[bit_index];
-      else u_ctx.u_quar_entry.reg_value[bit_index] = ~u_ctx.u_quar_entry.reg_value[bit_index];
+        u_ctx.u_undetermined_entry.reg_value[bit_index] =
+            ~u_ctx.u_undetermined_entry.reg_value[bit_index];
+      else
+        u_ctx.u_quarantine_entry.reg_value[bit_index] =
+            ~u_ctx.u_quarantine_entry.reg_value[bit_index];
       register_upset_end();
     end
     m_ctx_raw[ctx] = stored ^ (ENTRY_W'(1) << bit_index);
@@ -1271,11 +1293,12 @@ module tb_ctx;
     int mark_column;
     bit in_mark;
     logic [63:0] row;
-    rows = int'(9'(u_ctx.u_prefetch.pf_wp - u_ctx.u_prefetch.pf_rp));
+    rows = int'(9'(u_ctx.u_prefetch.prefetch_write_ptr - u_ctx.u_prefetch.prefetch_read_ptr));
     if (rows < 2) return;
     if (depth_max != 0 && rows > depth_max) rows = depth_max;
-    position = (int'(u_ctx.u_prefetch.pf_rp) + int'(urange(1, rows - 1))) & 32'h1ff;
-    ring = int'(u_ctx.u_prefetch.pf_out_idx) + ((position - int'(u_ctx.u_prefetch.pf_rp)) & 32'h1ff);
+    position = (int'(u_ctx.u_prefetch.prefetch_read_ptr) + int'(urange(1, rows - 1))) & 32'h1ff;
+    ring = int'(u_ctx.u_prefetch.prefetch_out_idx) +
+        ((position - int'(u_ctx.u_prefetch.prefetch_read_ptr)) & 32'h1ff);
     if (!produced.exists(ring)) $fatal(1, "prefetch row for ring %0d was never produced", ring);
     if (pf_flipped.exists(ring)) return;
     pf_flipped[ring] = 1'b1;
@@ -1307,8 +1330,8 @@ module tb_ctx;
     end
     $display(
         "tb_ctx: upset in prefetch row %0d, ring %0d, bit %0d, mark %0b, good %0b, rp %0d wp %0d out %0d",
-        position, ring, bit_index, in_mark, produced[ring].good, u_ctx.u_prefetch.pf_rp,
-        u_ctx.u_prefetch.pf_wp, u_ctx.u_prefetch.pf_out_idx);
+        position, ring, bit_index, in_mark, produced[ring].good, u_ctx.u_prefetch.prefetch_read_ptr,
+        u_ctx.u_prefetch.prefetch_write_ptr, u_ctx.u_prefetch.prefetch_out_idx);
     if (produced[ring].good) begin
       logic [35:0] base;
       logic [ 4:0] parity;
@@ -1421,8 +1444,8 @@ module tb_ctx;
       $fatal(1, "open chunk count %0d, want %0d", u_ctx.ctx_open_count, open_chunks);
     for (int c = 0; c < CTXS; c++) begin
       if (c < MDK_SAMPLES) entry = u_ctx.u_entries.peek(c);
-      else if (c == UNDET) entry = u_ctx.ctx_undet_entry;
-      else entry = u_ctx.ctx_quar_entry;
+      else if (c == UNDET) entry = u_ctx.ctx_undetermined_entry;
+      else entry = u_ctx.ctx_quarantine_entry;
       if (m_ctx_bad[c]) begin
         if (entry !== m_ctx_raw[c])
           $fatal(1, "context %0d holds %h, want upset %h", c, entry, m_ctx_raw[c]);
@@ -1525,10 +1548,8 @@ module tb_ctx;
   // chunk flush with the run bit clear: every open chunk closes in context
   // order, then every prefetched chunk comes back. with records in flight the
   // command goes in while they are still in commit
-  task automatic flush_chunks(bit in_flight = 1'b0);
+  function automatic void model_flush();
     logic [ENTRY_W-1:0] raw;
-    int waited;
-    if (!in_flight) drain();
     for (int c = 0; c < CTXS; c++) begin
       if (m_ctx_bad[c]) begin
         raw = m_ctx_raw[c];
@@ -1544,11 +1565,10 @@ module tb_ctx;
       m_open[c] = 1'b0;
     end
     flush_mode = 1'b1;
-    @(negedge clk);
-    csr_cmd_flush <= 1'b1;
-    @(negedge clk);
-    csr_cmd_flush <= 1'b0;
-    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+  endfunction
+
+  task automatic flush_finish();
+    int waited;
     waited = 0;
     while (ctx_flush_busy || exp_cmd.size() != 0 || exp_ctx_err_cm.size() != 0) begin
       @(posedge clk);
@@ -1561,6 +1581,17 @@ module tb_ctx;
       $fatal(1, "prefetched chunk of ring %0d never returned", supply[0].ring);
     end
     if (!ctx_quiet) $fatal(1, "not quiet after a flush");
+  endtask
+
+  task automatic flush_chunks(bit in_flight = 1'b0);
+    if (!in_flight) drain();
+    model_flush();
+    @(negedge clk);
+    csr_cmd_flush <= 1'b1;
+    @(negedge clk);
+    csr_cmd_flush <= 1'b0;
+    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+    flush_finish();
   endtask
 
   // flush commands sampled while the flush busy output is high, and the edge
@@ -1618,6 +1649,293 @@ module tb_ctx;
              flush_cmd_busy - busy_before);
   endtask
 
+  // a context write-back seen at the RAM port in this cycle
+  function automatic bit ctx_ram_writes(int ctx);
+    return u_ctx.u_entries.ram_ce && u_ctx.u_entries.ram_we &&
+        int'(u_ctx.u_entries.ram_addr) == ctx;
+  endfunction
+
+  // scrub step at a context whose write-back is owed from stage 1 or stage 5.
+  // the stored copy is upset after the record's read, so a step that read it
+  // would log a finding
+  task automatic scrub_meets_pending_write(int stage);
+    int   target;
+    int   accept_cycle;
+    int   meet_cycle;
+    int   waited;
+    int   keep_cmd_ready;
+    int   keep_evt_ready;
+    int   keep_gap;
+    bit   owed;
+    rec_t r;
+    keep_cmd_ready = cmd_ready_pct;
+    keep_evt_ready = cnt_evt_ready_pct;
+    keep_gap = act_gap_max;
+    cmd_ready_pct = 100;
+    cnt_evt_ready_pct = 100;
+    act_gap_max = 0;
+    drain();
+    target = int'(u_ctx.ctx_sweep_idx);
+    m_scrub_idx = target;
+
+    // an open chunk with room, so the record only appends
+    r = make_record(target, 4);
+    r.outcome[1:0] = MDK_OUT_DELIVERED;
+    act_q.push_back(r);
+    drain();
+    r = make_record(target, 4);
+    r.outcome[1:0] = MDK_OUT_DELIVERED;
+    act_q.push_back(r);
+
+    // the record's read slot
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (ctx_ram_writes(target))
+        $fatal(1, "context %0d written before its record started", target);
+      if (++waited > 200) $fatal(1, "record to context %0d never started", target);
+    end while (!(u_ctx.ctx_accept && int'(u_ctx.ctx_context_s0) == target));
+    accept_cycle = cycle;
+    if (stage == 1) scrub_tick <= 1'b1;
+
+    // upset of the stored copy after the record's read, then the step
+    for (int offset = 1; offset < stage; offset++) begin
+      @(negedge clk);
+      scrub_tick <= 1'b0;
+      if (u_ctx.ctx_hold) $fatal(1, "schedule held while a scrub meeting was timed");
+      if (ctx_ram_writes(target)) $fatal(1, "context %0d written back before the step", target);
+      if (offset == 1) u_ctx.u_entries.flip_bit(target, int'(urange(0, ENTRY_W - 1)));
+      if (offset == stage - 2) scrub_tick <= 1'b1;
+    end
+    @(negedge clk);
+    scrub_tick <= 1'b0;
+    if (stage == 1) u_ctx.u_entries.flip_bit(target, int'(urange(0, ENTRY_W - 1)));
+    meet_cycle = cycle;
+
+    // the meeting: the step takes its slot at the record's context while the
+    // record, started in this slot or the one before, still owes its write-back
+    owed = (stage == 1) ? u_ctx.ctx_valid_s1 && int'(u_ctx.ctx_context_s1) == target :
+        u_ctx.ctx_valid_s5 && int'(u_ctx.ctx_forward_context) == target;
+    if (u_ctx.ctx_phase != 2'd1 || !u_ctx.u_sched.ctx_scrub_step || u_ctx.ctx_hold ||
+        int'(u_ctx.ctx_sweep_idx) != target || ctx_ram_writes(target) || !owed) begin
+      $fatal(1, "scrub step and stage %0d write-back of context %0d did not meet in cycle %0d",
+             stage, target, meet_cycle);
+    end
+    if (u_ctx.u_entries.ram_ce && !u_ctx.u_entries.ram_we &&
+        int'(u_ctx.u_entries.ram_addr) == target) begin
+      $fatal(1, "scrub step read context %0d with its write-back pending", target);
+    end
+    @(negedge clk);
+    if (int'(u_ctx.ctx_sweep_idx) != (target + 1) % MDK_SAMPLES) begin
+      $fatal(1, "scrub index %0d after the step that met context %0d", u_ctx.ctx_sweep_idx, target);
+    end
+    m_scrub_idx = (target + 1) % MDK_SAMPLES;
+
+    // the write-back follows the meeting and replaces the upset
+    waited = 0;
+    while (!ctx_ram_writes(target)) begin
+      @(negedge clk);
+      if (++waited > 8) $fatal(1, "context %0d never written back after the meeting", target);
+    end
+    drain();
+    cmd_ready_pct = keep_cmd_ready;
+    cnt_evt_ready_pct = keep_evt_ready;
+    act_gap_max = keep_gap;
+    check_state();
+    $display("tb_ctx: scrub step met the stage %0d write-back of context %0d, %0d cycles in",
+             stage, target, meet_cycle - accept_cycle);
+  endtask
+
+  // skipped entries checked on the next pass
+  task automatic scrub_next_pass(int first, int second);
+    int start;
+    drain();
+    flip_ctx(first, int'(urange(0, ENTRY_W - 1)));
+    flip_ctx(second, int'(urange(0, ENTRY_W - 1)));
+    start = m_scrub_idx;
+    for (int step = 0; step < MDK_SAMPLES; step++)
+      model_scrub_context((start + step) % MDK_SAMPLES);
+    scrub_ticks(MDK_SAMPLES, 1'b0);
+    scrub_settle();
+    drain();
+    check_state();
+    if (int'(u_ctx.ctx_sweep_idx) != start)
+      $fatal(1, "scrub index %0d after a full pass from %0d", u_ctx.ctx_sweep_idx, start);
+    $display("tb_ctx: next scrub pass found contexts %0d and %0d", first, second);
+  endtask
+
+  // chunk flush starting while a scrub finding waits for its commit slot
+  task automatic flush_meets_scrub_finding();
+    int   target;
+    int   waited;
+    int   after;
+    rec_t r;
+    drain();
+    target = int'(u_ctx.ctx_sweep_idx);
+    r = make_record(target, 12);
+    r.outcome[1:0] = MDK_OUT_DELIVERED;
+    act_q.push_back(r);
+    drain();
+    csr_run <= 1'b0;
+    wait_cycles(4);
+    flip_ctx(target, int'(urange(0, ENTRY_W - 1)));
+    model_flush();
+
+    // one step, and the flush command in the cycle in which it checks the entry
+    @(negedge clk);
+    scrub_tick <= 1'b1;
+    @(negedge clk);
+    scrub_tick <= 1'b0;
+    waited = 0;
+    while (!u_ctx.u_sched.ctx_scrub_check) begin
+      @(negedge clk);
+      if (++waited > 8) $fatal(1, "scrub step never checked context %0d", target);
+    end
+    if (int'(u_ctx.ctx_sweep_idx) != target)
+      $fatal(1, "scrub checked %0d, not %0d", u_ctx.ctx_sweep_idx, target);
+    csr_cmd_flush <= 1'b1;
+    @(negedge clk);
+    csr_cmd_flush <= 1'b0;
+
+    // the meeting: the finding waits for its slot in the flush's first cycle
+    if (!ctx_flush_busy || !u_ctx.u_sched.ctx_scrub_found || u_ctx.u_sched.ctx_scrub_go) begin
+      $fatal(1, "flush and scrub finding of context %0d did not meet: busy %0b found %0b go %0b",
+             target, ctx_flush_busy, u_ctx.u_sched.ctx_scrub_found, u_ctx.u_sched.ctx_scrub_go);
+    end
+    flush_finish();
+
+    // the specification leaves open whether the scrub checks the entry again
+    after = int'(u_ctx.ctx_sweep_idx);
+    if (after != target && after != (target + 1) % MDK_SAMPLES)
+      $fatal(1, "scrub index %0d after a flush took the finding of context %0d", after, target);
+    m_scrub_idx = after;
+    check_state();
+    csr_run <= 1'b1;
+    $display("tb_ctx: flush took the scrub finding of context %0d, scrub index %0d after it",
+             target, after);
+  endtask
+
+  // scrub ticks throughout a chunk flush
+  task automatic flush_meets_scrub_steps();
+    int paused;
+    int ticks_in_flush;
+    bit step_at_end;
+    drain();
+    csr_run <= 1'b0;
+    wait_cycles(4);
+    paused = int'(u_ctx.ctx_sweep_idx);
+    model_flush();
+    @(negedge clk);
+    csr_cmd_flush <= 1'b1;
+    @(negedge clk);
+    csr_cmd_flush <= 1'b0;
+    if (!ctx_flush_busy) $fatal(1, "flush did not start");
+    ticks_in_flush = 0;
+    step_at_end = 1'b0;
+    fork
+      flush_finish();
+      begin
+        while (ctx_flush_busy) begin
+          if (int'(u_ctx.ctx_sweep_idx) != paused || u_ctx.u_sched.ctx_scrub_read) begin
+            $fatal(1, "context scrub moved during a flush: index %0d, paused at %0d",
+                   u_ctx.ctx_sweep_idx, paused);
+          end
+          step_at_end = u_ctx.u_sched.ctx_scrub_step;
+          scrub_tick <= (cycle % 4) == 0;
+          if ((cycle % 4) == 0) ticks_in_flush++;
+          @(negedge clk);
+        end
+        scrub_tick <= 1'b0;
+        // the first step after the flush finds this upset
+        flip_ctx(paused, int'(urange(0, ENTRY_W - 1)));
+        model_scrub_context(paused);
+      end
+    join
+    if (ticks_in_flush == 0 || !step_at_end)
+      $fatal(1, "no scrub step waited in the last cycle of the flush");
+    scrub_settle();
+    wait_cycles(50);
+    if (int'(u_ctx.ctx_sweep_idx) != (paused + 1) % MDK_SAMPLES) begin
+      $fatal(1, "scrub index %0d after %0d steps counted in a flush, paused at %0d",
+             u_ctx.ctx_sweep_idx, ticks_in_flush, paused);
+    end
+    m_scrub_idx = (paused + 1) % MDK_SAMPLES;
+    check_state();
+    csr_run <= 1'b1;
+    $display("tb_ctx: %0d scrub steps counted in a flush, one step after it at context %0d",
+             ticks_in_flush, paused);
+  endtask
+
+  // free ring reads of one entry each, held back until the descriptor FIFO is full
+  task automatic prefetch_descriptors_full();
+    int waited;
+    int taken_before;
+    int returned_before;
+    int keep_bad_pct;
+    int keep_rd_ready;
+    act_q.delete();
+    keep_bad_pct  = bad_entry_pct;
+    keep_rd_ready = rd_ready_pct;
+    host_starve   = 1'b1;
+    bad_entry_pct = 0;
+    apply_reset(MDK_CHUNK_4K, 9, 48'h0000_0040_0000, 1'b0);
+    while (!(ctx_sweep_done && cnt_sweep_done)) @(posedge clk);
+    taken_before = n_chunks_taken;
+    returned_before = n_returned;
+    read_hold = 1'b1;
+    rd_ready_pct = 100;
+    host_one_every = 8;
+    host_starve = 1'b0;
+    waited = 0;
+    while (!u_ctx.u_prefetch.prefetch_descriptor_full) begin
+      @(negedge clk);
+      if (++waited > 4000)
+        $fatal(1, "descriptor FIFO never filled, %0d reads waiting", rd_q.size());
+    end
+    if (rd_q.size() != PREFETCH_DESCRIPTORS) begin
+      $fatal(1, "descriptor FIFO full with %0d reads waiting, want %0d", rd_q.size(),
+             PREFETCH_DESCRIPTORS);
+    end
+
+    // the full FIFO holds back further reads while the ring has entries
+    repeat (200) begin
+      @(negedge clk);
+      if (ctx_rd_valid && axw_rd_ready)
+        $fatal(1, "free ring read issued with the descriptor FIFO full");
+      if (!u_ctx.u_prefetch.prefetch_descriptor_full)
+        $fatal(1, "descriptor FIFO left full without a response");
+    end
+    if (((prod_ring - int'(ctx_free_cons)) & 32'hffff) <= PREFETCH_DESCRIPTORS)
+      $fatal(1, "no free ring entry waited behind the full descriptor FIFO");
+    $display("tb_ctx: descriptor FIFO full, %0d reads of one entry waiting, %0d ring entries",
+             rd_q.size(), (prod_ring - int'(ctx_free_cons)) & 32'hffff);
+
+    // release, take chunks with records and return the rest with a flush
+    read_hold = 1'b0;
+    wait_cycles(600);
+    host_one_every = 0;
+    for (int index = 0; index < 200; index++) begin
+      rec_t r;
+      r = make_record(int'(urange(0, 3)), 32);
+      r.outcome[1:0] = MDK_OUT_DELIVERED;
+      act_q.push_back(r);
+    end
+    drain();
+    csr_run <= 1'b0;
+    flush_chunks();
+    check_state();
+    if ((n_chunks_taken - taken_before) + (n_returned - returned_before) !=
+        int'(ctx_free_cons)) begin
+      $fatal(1, "%0d chunks taken and %0d returned, %0d read from the ring",
+             n_chunks_taken - taken_before, n_returned - returned_before, ctx_free_cons);
+    end
+    csr_run <= 1'b1;
+    bad_entry_pct = keep_bad_pct;
+    rd_ready_pct  = keep_rd_ready;
+    $display("tb_ctx: descriptor FIFO full done, %0d chunks taken and %0d returned in ring order",
+             n_chunks_taken - taken_before, n_returned - returned_before);
+  endtask
+
   task automatic knobs_default();
     cmd_ready_pct = 85;
     rd_ready_pct = 70;
@@ -1628,6 +1946,8 @@ module tb_ctx;
     act_gap_max = 3;
     bad_entry_pct = 3;
     host_starve = 1'b0;
+    host_one_every = 0;
+    read_hold = 1'b0;
   endtask
 
   // test sequence
@@ -2057,6 +2377,25 @@ module tb_ctx;
     flush_meet();
     check_state();
     csr_run <= 1'b1;
+
+    // a scrub step meets a context write-back still owed, in each stage that
+    // can owe one in the scrub's phase, and the next pass checks both entries
+    wait_cycles(400);
+    begin
+      int first;
+      scrub_meets_pending_write(1);
+      first = (m_scrub_idx + MDK_SAMPLES - 1) % MDK_SAMPLES;
+      scrub_meets_pending_write(5);
+      scrub_next_pass(first, (m_scrub_idx + MDK_SAMPLES - 1) % MDK_SAMPLES);
+    end
+
+    // a chunk flush meets a scrub finding and scrub steps
+    flush_meets_scrub_finding();
+    flush_meets_scrub_steps();
+
+    // every free ring read that the descriptor FIFO holds in flight at once
+    $display("tb_ctx: descriptor FIFO full in %0d cycles before its own case", n_descriptor_full);
+    prefetch_descriptors_full();
 
     $display(
         "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
