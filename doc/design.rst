@@ -858,12 +858,17 @@ own bad row, slot b for its final row at half range or a bad quarantine row,
 and slot d for the drain and the scrub. Slots a and b leave first, and a
 record is not decided while either is full.
 
-Fields that are held across cycles sit in gated register groups: the two
-read stages, the pending write-back with its context, the three event slots
-and the drain's read stage. They have no reset, because their readers are
-qualified by the stage and slot valid bits. The undetermined and quarantine
-rows are gated registers that keep a reset of every bit, parity included,
-because no sweep passes over them.
+Fields that are held across cycles sit in gated register groups: the two read
+stages, the pending write-back with its context, the three event slots, the
+drain's read stage, the context of a waiting drain report and the source,
+index and sequence number of ``cnt_err_*``. In the space-saving table the
+search key with its sequence number, the index of the first flop entry that
+failed the search check, and the index and sequence number of a waiting
+report are gated groups too. They have no reset, because their readers are
+qualified by the stage, slot and report valid bits, and the search key is
+read only by the search and write that follow its load. The undetermined and
+quarantine rows are gated registers that keep a reset of every bit, parity
+included, because no sweep passes over them.
 
 A scrub step (``csr_scrub_tick``) reads the next row in phase 1 and passes the
 drain's stages. A row that the record in stage 1 read, or that the record one
@@ -906,16 +911,16 @@ The flop entry holds bits 71:0 of the row in the same places, valid in bit
 Search
 ^^^^^^
 
-The key and sequence number of a record with ``ctx_cnt_ss_valid`` are
-loaded at commit, three stages before its decision. In the next cycle the
-key bank compares every flop key with the record's key. The hit is the
-lowest valid entry whose key matches, and without a hit the lowest masked
-entry is chosen, because that is the entry a miss replaces. The chosen
-entry's row is read in the same cycle and checked in the next, when its
-count and error are also loaded into ``u_row_s2``. The decision takes them
-from there, which leaves the read port free from the check to the next
-search. The previous update writes in the key load cycle, so the search
-always sees the table that the decision updates.
+The key and sequence number of a record with ``ctx_cnt_ss_valid`` are loaded
+at commit, three stages before its decision, into a gated group without
+reset. In the next cycle the key bank compares every flop key with the
+record's key. The hit is the lowest valid entry whose key matches, and
+without a hit the lowest masked entry is chosen, because that is the entry a
+miss replaces. The chosen entry's row is read in the same cycle and checked
+in the next, when its count and error are also loaded into ``u_row_s2``. The
+decision takes them from there, which leaves the read port free from the
+check to the next search. The previous update writes in the key load cycle,
+so the search always sees the table that the decision updates.
 
 The search takes one cycle for any set of keys, and the decision comes two
 cycles after it at the earliest, so the table never holds a decision and

@@ -103,9 +103,9 @@ module mdk_cnt (
   // status and errors
   output reg cnt_drain_busy;
   output reg cnt_err_valid;
-  output reg [MDK_ERR_SRC_W-1:0] cnt_err_src;
-  output reg [MDK_ERR_INDEX_W-1:0] cnt_err_index;
-  output reg [MDK_SEQ_W-1:0] cnt_err_seq;
+  output wire [MDK_ERR_SRC_W-1:0] cnt_err_src;
+  output wire [MDK_ERR_INDEX_W-1:0] cnt_err_index;
+  output wire [MDK_SEQ_W-1:0] cnt_err_seq;
   output wire cnt_idle;
   output reg cnt_sweep_done;
 
@@ -318,7 +318,13 @@ module mdk_cnt (
   wire [     MDK_CTX_W-1:0] cnt_evt_d_ctx;
   wire [      MDK_CR_W-1:0] cnt_evt_d_row;
   reg                       cnt_drain_err_pend;
-  reg  [     MDK_CTX_W-1:0] cnt_drain_err_ctx;
+  wire [     MDK_CTX_W-1:0] cnt_drain_err_ctx;
+
+  // error reports
+  wire                      cnt_err_from_ss;
+  wire                      cnt_err_from_q;
+  wire                      cnt_err_from_drain;
+  wire [     MDK_CTX_W-1:0] cnt_err_next_ctx;
 
   // counter scrub
   reg                       cnt_scrub_pend;
@@ -678,51 +684,62 @@ module mdk_cnt (
       (cnt_evt_d_valid && cnt_evt_d_scrub);
 
   // errors, the record's own row first and the quarantine row next
+  assign cnt_err_from_ss = !cnt_decide && cnt_ss_err_pend;
+  assign cnt_err_from_q = !cnt_decide && !cnt_ss_err_pend && cnt_err_q_pend;
+  assign cnt_err_from_drain = !cnt_decide && !cnt_ss_err_pend && !cnt_err_q_pend &&
+      cnt_drain_err_pend;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_err_valid  <= 1'b0;
-      cnt_err_src    <= MDK_ERR_COUNTER;
-      cnt_err_index  <= {MDK_ERR_INDEX_W{1'b0}};
-      cnt_err_seq    <= {MDK_SEQ_W{1'b0}};
+      cnt_err_valid <= 1'b0;
       cnt_err_q_pend <= 1'b0;
       cnt_drain_err_pend <= 1'b0;
-      cnt_drain_err_ctx <= {MDK_CTX_W{1'b0}};
     end else begin
-      if (cnt_drain_decide && cnt_drain_bad && !cnt_scrub_skip_s2) begin
-        cnt_drain_err_pend <= 1'b1;
-        cnt_drain_err_ctx  <= cnt_drain_ctx_s2;
-      end
+      if (cnt_drain_decide && cnt_drain_bad && !cnt_scrub_skip_s2) cnt_drain_err_pend <= 1'b1;
+      else if (cnt_err_from_drain) cnt_drain_err_pend <= 1'b0;
 
       // other reports in free cycles
       if (cnt_decide) begin
-        cnt_err_valid <= cnt_ctx_perr || cnt_bad_q_used;
-        cnt_err_src <= MDK_ERR_COUNTER;
-        cnt_err_index <= {
-          {(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_ctx_perr ? cnt_c_s2 : CTX_QUAR
-        };
-        cnt_err_seq <= cnt_seq_s2;
+        cnt_err_valid  <= cnt_ctx_perr || cnt_bad_q_used;
         cnt_err_q_pend <= cnt_ctx_perr && cnt_bad_q_used;
-      end else if (cnt_ss_err_pend) begin
-        cnt_err_valid <= 1'b1;
-        cnt_err_src   <= MDK_ERR_SPACE_SAVING;
-        cnt_err_index <= {{(MDK_ERR_INDEX_W - SS_ENTRY_W) {1'b0}}, cnt_ss_err_index};
-        cnt_err_seq   <= cnt_ss_err_seq;
-      end else if (cnt_err_q_pend) begin
-        cnt_err_valid  <= 1'b1;
-        cnt_err_src    <= MDK_ERR_COUNTER;
-        cnt_err_index  <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, CTX_QUAR};
-        cnt_err_q_pend <= 1'b0;
-      end else if (cnt_drain_err_pend) begin
-        cnt_err_valid      <= 1'b1;
-        cnt_err_src        <= MDK_ERR_COUNTER;
-        cnt_err_index      <= {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_drain_err_ctx};
-        cnt_err_seq        <= {MDK_SEQ_W{1'b0}};
-        cnt_drain_err_pend <= 1'b0;
       end else begin
-        cnt_err_valid <= 1'b0;
+        cnt_err_valid <= cnt_ss_err_pend || cnt_err_q_pend || cnt_drain_err_pend;
+        if (cnt_err_from_q) cnt_err_q_pend <= 1'b0;
       end
     end
   end
+
+  mdk_greg #(
+      .WIDTH(MDK_CTX_W),
+      .RESET(0)
+  ) u_drain_err (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(cnt_drain_decide && cnt_drain_bad && !cnt_scrub_skip_s2),
+      .reg_d (cnt_drain_ctx_s2),
+      .reg_q (cnt_drain_err_ctx)
+  );
+
+  // the report fields are read only with cnt_err_valid
+  mdk_greg #(
+      .WIDTH(MDK_ERR_SRC_W + MDK_ERR_INDEX_W + MDK_SEQ_W),
+      .RESET(0)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(cnt_decide || cnt_ss_err_pend || cnt_err_q_pend || cnt_drain_err_pend),
+      .reg_d({
+        cnt_err_from_ss ? MDK_ERR_SPACE_SAVING : MDK_ERR_COUNTER,
+        cnt_err_from_ss ? {{(MDK_ERR_INDEX_W - SS_ENTRY_W) {1'b0}}, cnt_ss_err_index} :
+            {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_err_next_ctx},
+        cnt_decide ? cnt_seq_s2 : cnt_err_from_ss ? cnt_ss_err_seq :
+            cnt_err_from_q ? cnt_err_seq : {MDK_SEQ_W{1'b0}}
+      }),
+      .reg_q({cnt_err_src, cnt_err_index, cnt_err_seq})
+  );
+
+  assign cnt_err_next_ctx = cnt_decide ? (cnt_ctx_perr ? cnt_c_s2 : CTX_QUAR) :
+      cnt_err_from_q ? CTX_QUAR : cnt_drain_err_ctx;
 
   assign cnt_ss_err_take = !cnt_decide && cnt_ss_err_pend;
 

@@ -84,8 +84,8 @@ module mdk_cnt_ss (
 
   // parity reports
   output reg ss_err_pend;
-  output reg [ENTRY_W-1:0] ss_err_index;
-  output reg [MDK_SEQ_W-1:0] ss_err_seq;
+  output wire [ENTRY_W-1:0] ss_err_index;
+  output wire [MDK_SEQ_W-1:0] ss_err_seq;
   input wire ss_err_take;
 
   // odd parity of each byte
@@ -148,8 +148,8 @@ module mdk_cnt_ss (
   wire                 ss_row_bad;
 
   // parallel compares
-  reg  [    KEY_W-1:0] ss_key;
-  reg  [MDK_SEQ_W-1:0] ss_key_seq;
+  wire [    KEY_W-1:0] ss_key;
+  wire [MDK_SEQ_W-1:0] ss_key_seq;
   wire [KEY_PAR_W-1:0] ss_key_par;
   wire [    KEY_W-1:0] ss_key_ref;
   wire [  COUNT_W-1:0] ss_count_ref;
@@ -174,7 +174,7 @@ module mdk_cnt_ss (
   wire [  ENTRY_W-1:0] ss_pick_index;
   reg                  ss_read_s1;
   reg                  ss_flop_bad_s1;
-  reg  [  ENTRY_W-1:0] ss_flop_bad_index;
+  wire [  ENTRY_W-1:0] ss_flop_bad_index;
 
   // checks of the entry read
   wire [  ENTRIES-1:0] ss_check_sel;
@@ -229,15 +229,19 @@ module mdk_cnt_ss (
   wire                 ss_win_post;
   reg                  ss_win_owed;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_key     <= {KEY_W{1'b0}};
-      ss_key_seq <= {MDK_SEQ_W{1'b0}};
-    end else if (ss_key_load) begin
-      ss_key     <= ss_key_in;
-      ss_key_seq <= ss_seq_in;
-    end
-  end
+  // parity reports
+  wire                 ss_err_new;
+
+  mdk_greg #(
+      .WIDTH(KEY_W + MDK_SEQ_W),
+      .RESET(0)
+  ) u_key (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ss_key_load),
+      .reg_d ({ss_seq_in, ss_key_in}),
+      .reg_q ({ss_key_seq, ss_key})
+  );
 
   assign ss_key_par = key_parity(ss_key);
 
@@ -354,14 +358,20 @@ module mdk_cnt_ss (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_flop_bad_s1    <= 1'b0;
-      ss_flop_bad_index <= {ENTRY_W{1'b0}};
-    end else if (ss_search) begin
-      ss_flop_bad_s1    <= |ss_flop_bad;
-      ss_flop_bad_index <= ss_flop_bad_first;
-    end
+    if (!rst_n) ss_flop_bad_s1 <= 1'b0;
+    else if (ss_search) ss_flop_bad_s1 <= |ss_flop_bad;
   end
+
+  mdk_greg #(
+      .WIDTH(ENTRY_W),
+      .RESET(0)
+  ) u_flop_bad_index (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(ss_search),
+      .reg_d (ss_flop_bad_first),
+      .reg_q (ss_flop_bad_index)
+  );
 
   assign ss_pick_index = entry_number(ss_pick);
 
@@ -530,18 +540,26 @@ module mdk_cnt_ss (
 
   // parity reports
   // a window read reports sequence 0
+  assign ss_err_new = ss_found_bad || ss_reload_bad || ss_win_post;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_err_pend  <= 1'b0;
-      ss_err_index <= {ENTRY_W{1'b0}};
-      ss_err_seq   <= {MDK_SEQ_W{1'b0}};
-    end else if (ss_found_bad || ss_reload_bad || ss_win_post) begin
-      ss_err_pend <= 1'b1;
-      ss_err_index <= ss_found_bad ? ss_found_index : ss_reload_bad ? ss_reload_index : ss_win_index;
-      ss_err_seq <= (ss_found_bad || ss_reload_bad) ? ss_key_seq : {MDK_SEQ_W{1'b0}};
-    end else if (ss_err_take) begin
-      ss_err_pend <= 1'b0;
-    end
+    if (!rst_n) ss_err_pend <= 1'b0;
+    else if (ss_err_new) ss_err_pend <= 1'b1;
+    else if (ss_err_take) ss_err_pend <= 1'b0;
   end
+
+  mdk_greg #(
+      .WIDTH(ENTRY_W + MDK_SEQ_W),
+      .RESET(0)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_en(ss_err_new),
+      .reg_d({
+        (ss_found_bad || ss_reload_bad) ? ss_key_seq : {MDK_SEQ_W{1'b0}},
+        ss_found_bad ? ss_found_index : ss_reload_bad ? ss_reload_index : ss_win_index
+      }),
+      .reg_q({ss_err_seq, ss_err_index})
+  );
 
 endmodule
