@@ -1057,12 +1057,15 @@ cycle by one.
 
 A window read reports a failed check with sequence 0. A report waits in
 ``ss_err_pend`` and enters the counter unit's report ahead of the quarantine
-and drain reports. An update reports at most one finding per cycle, and the
+and drain reports. A record whose own row and the quarantine row both fail
+parity reports the quarantine row after its own, and keeps its sequence
+number for that report in ``u_err_q_seq``, because a space-saving report can
+go between the two. An update reports at most one finding per cycle, and the
 window's finding goes in the cycle of its answer unless an update reports in
 that cycle. That happens when the write after the window's check empties the
-mask and finds a bad flop count. The window's finding then waits one cycle
-in ``ss_win_owed``, and no update reports in that next cycle. Each report
-finds ``ss_err_pend`` free or taken in the same cycle.
+mask and finds a bad flop count. The window's finding then waits one cycle in
+``ss_win_owed``, and no update reports in that next cycle. Each report finds
+``ss_err_pend`` free or taken in the same cycle.
 
 Area and timing
 ~~~~~~~~~~~~~~~

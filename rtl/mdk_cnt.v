@@ -325,6 +325,7 @@ module mdk_cnt (
   wire                      cnt_err_from_q;
   wire                      cnt_err_from_drain;
   wire [     MDK_CTX_W-1:0] cnt_err_next_ctx;
+  wire [     MDK_SEQ_W-1:0] cnt_err_q_seq;
 
   // counter scrub
   reg                       cnt_scrub_pend;
@@ -733,9 +734,22 @@ module mdk_cnt (
         cnt_err_from_ss ? {{(MDK_ERR_INDEX_W - SS_ENTRY_W) {1'b0}}, cnt_ss_err_index} :
             {{(MDK_ERR_INDEX_W - MDK_CTX_W) {1'b0}}, cnt_err_next_ctx},
         cnt_decide ? cnt_seq_s2 : cnt_err_from_ss ? cnt_ss_err_seq :
-            cnt_err_from_q ? cnt_err_seq : {MDK_SEQ_W{1'b0}}
+            cnt_err_from_q ? cnt_err_q_seq : {MDK_SEQ_W{1'b0}}
       }),
       .reg_q({cnt_err_src, cnt_err_index, cnt_err_seq})
+  );
+
+  // a space-saving report can go between the record's two reports, so the
+  // quarantine row's report keeps the record's sequence number apart
+  mdk_greg #(
+      .WIDTH(MDK_SEQ_W),
+      .RESET(0)
+  ) u_err_q_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .reg_en(cnt_decide && cnt_ctx_perr && cnt_bad_q_used),
+      .reg_d (cnt_seq_s2),
+      .reg_q (cnt_err_q_seq)
   );
 
   assign cnt_err_next_ctx = cnt_decide ? (cnt_ctx_perr ? cnt_c_s2 : CTX_QUAR) :
