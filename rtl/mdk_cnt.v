@@ -224,32 +224,32 @@ module mdk_cnt (
   endfunction
 
   // schedule
-  reg                       cnt_v1;
-  reg                       cnt_v2;
-  reg                       cnt_v3;
-  reg                       cnt_w4;
-  reg                       cnt_w5;
-  reg                       cnt_w6;
+  reg                       cnt_valid_s1;
+  reg                       cnt_valid_s2;
+  reg                       cnt_valid_s3;
+  reg                       cnt_write_s4;
+  reg                       cnt_write_s5;
+  reg                       cnt_write_s6;
   wire                      cnt_adv;
   wire                      cnt_decide;
   wire                      cnt_ram_write;
   reg  [  MDK_SAMPLE_W-1:0] cnt_sweep_idx;
 
   // record through the read stages
-  wire [     MDK_CTX_W-1:0] cnt_c_s1;
+  wire [     MDK_CTX_W-1:0] cnt_ctx_s1;
   wire [       FLAGS_W-1:0] cnt_flags_s1;
   wire [     MDK_POS_W-1:0] cnt_q30_s1;
   wire [     MDK_POS_W-1:0] cnt_yield_s1;
   wire [     MDK_SEQ_W-1:0] cnt_seq_s1;
   wire                      cnt_fwd_hit_s1;
-  wire [     MDK_CTX_W-1:0] cnt_c_s2;
+  wire [     MDK_CTX_W-1:0] cnt_ctx_s2;
   wire [       FLAGS_W-1:0] cnt_flags_s2;
   wire [     MDK_POS_W-1:0] cnt_q30_s2;
   wire [     MDK_POS_W-1:0] cnt_yield_s2;
   wire [     MDK_SEQ_W-1:0] cnt_seq_s2;
-  wire [      MDK_CR_W-1:0] cnt_row_c_s2;
+  wire [      MDK_CR_W-1:0] cnt_row_ctx_s2;
   wire [      MDK_CR_W-1:0] cnt_ram_rdata;
-  wire [      MDK_CR_W-1:0] cnt_row_c_s1;
+  wire [      MDK_CR_W-1:0] cnt_row_ctx_s1;
   wire                      cnt_row_bad_s1;
   wire                      cnt_sample_s1;
 
@@ -278,7 +278,7 @@ module mdk_cnt (
   wire [      MDK_CR_W-1:0] cnt_fwd_row;
   wire [      MDK_CR_W-1:0] cnt_undet_row;
   wire [      MDK_CR_W-1:0] cnt_quar_row;
-  reg                       cnt_ram_wr_s4;
+  reg                       cnt_ram_write_s4;
 
   // events
   reg                       cnt_evt_a_valid;
@@ -300,10 +300,10 @@ module mdk_cnt (
   reg  [     MDK_CTX_W-1:0] cnt_drain_idx;
   wire                      cnt_drain_issue;
   wire                      cnt_drain_sample;
-  reg                       cnt_drain_v1;
+  reg                       cnt_drain_valid_s1;
   reg  [     MDK_CTX_W-1:0] cnt_drain_ctx_s1;
   reg                       cnt_drain_hit_s1;
-  reg                       cnt_drain_v2;
+  reg                       cnt_drain_valid_s2;
   wire [     MDK_CTX_W-1:0] cnt_drain_ctx_s2;
   wire [      MDK_CR_W-1:0] cnt_drain_row_s2;
   wire                      cnt_drain_decide;
@@ -340,8 +340,8 @@ module mdk_cnt (
   reg                       cnt_evt_d_scrub;
 
   // space-saving table
-  wire                      cnt_ss_v_s1;
-  wire                      cnt_ss_v_s2;
+  wire                      cnt_ss_valid_s1;
+  wire                      cnt_ss_valid_s2;
   wire                      cnt_ss_due;
   wire                      cnt_ss_err_pend;
   wire [    SS_ENTRY_W-1:0] cnt_ss_err_index;
@@ -350,8 +350,8 @@ module mdk_cnt (
 
   // advance with the context schedule
   assign cnt_adv = !ctx_cnt_hold;
-  assign cnt_decide = cnt_v3 && cnt_adv;
-  assign cnt_ram_write = cnt_w6 && cnt_adv && cnt_ram_wr_s4;
+  assign cnt_decide = cnt_valid_s3 && cnt_adv;
+  assign cnt_ram_write = cnt_write_s6 && cnt_adv && cnt_ram_write_s4;
 
   // the phase follows the context unit's phase, since both start at reset and
   // move on the same hold
@@ -365,19 +365,19 @@ module mdk_cnt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_v1 <= 1'b0;
-      cnt_v2 <= 1'b0;
-      cnt_v3 <= 1'b0;
-      cnt_w4 <= 1'b0;
-      cnt_w5 <= 1'b0;
-      cnt_w6 <= 1'b0;
+      cnt_valid_s1 <= 1'b0;
+      cnt_valid_s2 <= 1'b0;
+      cnt_valid_s3 <= 1'b0;
+      cnt_write_s4 <= 1'b0;
+      cnt_write_s5 <= 1'b0;
+      cnt_write_s6 <= 1'b0;
     end else if (cnt_adv) begin
-      cnt_v1 <= ctx_cnt_valid;
-      cnt_v2 <= cnt_v1;
-      cnt_v3 <= cnt_v2;
-      cnt_w4 <= cnt_v3;
-      cnt_w5 <= cnt_w4;
-      cnt_w6 <= cnt_w5;
+      cnt_valid_s1 <= ctx_cnt_valid;
+      cnt_valid_s2 <= cnt_valid_s1;
+      cnt_valid_s3 <= cnt_valid_s2;
+      cnt_write_s4 <= cnt_valid_s3;
+      cnt_write_s5 <= cnt_write_s4;
+      cnt_write_s6 <= cnt_write_s5;
     end
   end
 
@@ -421,7 +421,7 @@ module mdk_cnt (
       .reg_en(ctx_cnt_valid),
       .reg_d({
         ctx_cnt_ss_valid,
-        cnt_w4 && cnt_ram_wr_s4 && (cnt_fwd_ctx == ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
+        cnt_write_s4 && cnt_ram_write_s4 && (cnt_fwd_ctx == ctx_cnt_ctx[MDK_SAMPLE_W-1:0]),
         ctx_cnt_seq,
         ctx_cnt_yield,
         ctx_cnt_q30,
@@ -432,16 +432,22 @@ module mdk_cnt (
         ctx_cnt_ctx
       }),
       .reg_q({
-        cnt_ss_v_s1, cnt_fwd_hit_s1, cnt_seq_s1, cnt_yield_s1, cnt_q30_s1, cnt_flags_s1, cnt_c_s1
+        cnt_ss_valid_s1,
+        cnt_fwd_hit_s1,
+        cnt_seq_s1,
+        cnt_yield_s1,
+        cnt_q30_s1,
+        cnt_flags_s1,
+        cnt_ctx_s1
       })
   );
 
   // stage 2: row as read, or as last written by the record ahead
-  assign cnt_sample_s1 = !cnt_c_s1[MDK_SAMPLE_W];
+  assign cnt_sample_s1 = !cnt_ctx_s1[MDK_SAMPLE_W];
 
-  assign cnt_row_c_s1 = (cnt_drain_issue && cnt_drain_idx == cnt_c_s1) ? ROW_ZERO :
+  assign cnt_row_ctx_s1 = (cnt_drain_issue && cnt_drain_idx == cnt_ctx_s1) ? ROW_ZERO :
       cnt_sample_s1 ? (cnt_fwd_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
-      (cnt_c_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
+      (cnt_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row;
 
   mdk_greg #(
       .WIDTH(STAGE_W + 1 + MDK_CR_W),
@@ -449,25 +455,37 @@ module mdk_cnt (
   ) u_stage2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(cnt_adv && cnt_v1),
+      .reg_en(cnt_adv && cnt_valid_s1),
       .reg_d({
-        cnt_row_c_s1, cnt_ss_v_s1, cnt_seq_s1, cnt_yield_s1, cnt_q30_s1, cnt_flags_s1, cnt_c_s1
+        cnt_row_ctx_s1,
+        cnt_ss_valid_s1,
+        cnt_seq_s1,
+        cnt_yield_s1,
+        cnt_q30_s1,
+        cnt_flags_s1,
+        cnt_ctx_s1
       }),
       .reg_q({
-        cnt_row_c_s2, cnt_ss_v_s2, cnt_seq_s2, cnt_yield_s2, cnt_q30_s2, cnt_flags_s2, cnt_c_s2
+        cnt_row_ctx_s2,
+        cnt_ss_valid_s2,
+        cnt_seq_s2,
+        cnt_yield_s2,
+        cnt_q30_s2,
+        cnt_flags_s2,
+        cnt_ctx_s2
       })
   );
 
   // the record's own row is checked as it enters stage 2, so the context unit
   // has the result a cycle before the decision and holds its port from
   // registers only. it stays valid until the next record's row is read
-  assign cnt_row_bad_s1 = cnt_row_c_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
-      cnt_row_c_s1[MDK_CR_DATA_W-1:0]
+  assign cnt_row_bad_s1 = cnt_row_ctx_s1[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
+      cnt_row_ctx_s1[MDK_CR_DATA_W-1:0]
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cnt_ctx_perr <= 1'b0;
-    else if (cnt_adv && cnt_v1) cnt_ctx_perr <= cnt_row_bad_s1;
+    else if (cnt_adv && cnt_valid_s1) cnt_ctx_perr <= cnt_row_bad_s1;
   end
 
   // stage 3 keeps only the parity checks. the record and its row stay in the
@@ -476,8 +494,8 @@ module mdk_cnt (
     if (!rst_n) begin
       cnt_bad_q_s3 <= 1'b0;
       cnt_q_drained_s3 <= 1'b0;
-    end else if (cnt_adv && cnt_v2) begin
-      cnt_q_drained_s3 <= cnt_drain_v1 && (cnt_drain_ctx_s1 == CTX_QUAR);
+    end else if (cnt_adv && cnt_valid_s2) begin
+      cnt_q_drained_s3 <= cnt_drain_valid_s1 && (cnt_drain_ctx_s1 == CTX_QUAR);
       cnt_bad_q_s3 <= cnt_quar_row[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
           cnt_quar_row[MDK_CR_DATA_W-1:0]
       );
@@ -485,15 +503,15 @@ module mdk_cnt (
   end
 
   // stage 3: add to the final context's row
-  assign cnt_sample_s3 = !cnt_c_s2[MDK_SAMPLE_W];
-  assign cnt_undet_s3 = cnt_c_s2 == CTX_UNDET;
+  assign cnt_sample_s3 = !cnt_ctx_s2[MDK_SAMPLE_W];
+  assign cnt_undet_s3 = cnt_ctx_s2 == CTX_UNDET;
   assign cnt_quar_s3 = !cnt_sample_s3 && !cnt_undet_s3;
   assign cnt_use_q = ctx_cnt_quar && !cnt_quar_s3;
   assign cnt_final_q = ctx_cnt_quar || cnt_quar_s3;
   // a quarantine row that the drain takes in this slot counts as cleared
   assign cnt_bad_q_used = cnt_use_q && cnt_bad_q_s3 && !cnt_q_drained_s3;
   assign cnt_base_bad = cnt_use_q ? (cnt_bad_q_s3 || cnt_q_drained_s3) : cnt_ctx_perr;
-  assign cnt_base = cnt_base_bad ? ROW_ZERO : cnt_use_q ? cnt_quar_row : cnt_row_c_s2;
+  assign cnt_base = cnt_base_bad ? ROW_ZERO : cnt_use_q ? cnt_quar_row : cnt_row_ctx_s2;
   assign cnt_base_data = cnt_base[MDK_CR_DATA_W-1:0];
 
   // a record moved to quarantine at commit counts there as passing
@@ -544,12 +562,12 @@ module mdk_cnt (
       cnt_sum_data[MDK_CR_Q30+MDK_CNT_WIDE_W-1] || cnt_sum_data[MDK_CR_YIELD+MDK_CNT_WIDE_W-1];
 
   assign cnt_f_new = cnt_overflow ? ROW_ZERO : cnt_sum;
-  assign cnt_c_new = !cnt_final_q ? cnt_f_new : cnt_ctx_perr ? ROW_ZERO : cnt_row_c_s2;
+  assign cnt_c_new = !cnt_final_q ? cnt_f_new : cnt_ctx_perr ? ROW_ZERO : cnt_row_ctx_s2;
 
   // row updates and forwarding
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cnt_ram_wr_s4 <= 1'b0;
-    else if (cnt_decide) cnt_ram_wr_s4 <= cnt_sample_s3;
+    if (!rst_n) cnt_ram_write_s4 <= 1'b0;
+    else if (cnt_decide) cnt_ram_write_s4 <= cnt_sample_s3;
   end
 
   mdk_greg #(
@@ -559,7 +577,7 @@ module mdk_cnt (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(cnt_decide && cnt_sample_s3),
-      .reg_d ({cnt_c_new, cnt_c_s2[MDK_SAMPLE_W-1:0]}),
+      .reg_d ({cnt_c_new, cnt_ctx_s2[MDK_SAMPLE_W-1:0]}),
       .reg_q ({cnt_fwd_row, cnt_fwd_ctx})
   );
 
@@ -616,7 +634,7 @@ module mdk_cnt (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(cnt_decide && cnt_ctx_perr),
-      .reg_d ({cnt_row_c_s2, cnt_c_s2}),
+      .reg_d ({cnt_row_ctx_s2, cnt_ctx_s2}),
       .reg_q ({cnt_evt_a_row, cnt_evt_a_ctx})
   );
 
@@ -630,7 +648,7 @@ module mdk_cnt (
       .reg_d({
         cnt_bad_q_used ? MDK_EVT_COUNTERS_SUSPECT : MDK_EVT_COUNTERS,
         cnt_bad_q_used ? cnt_quar_row : cnt_sum,
-        cnt_final_q ? CTX_QUAR : cnt_c_s2
+        cnt_final_q ? CTX_QUAR : cnt_ctx_s2
       }),
       .reg_q({cnt_evt_b_type, cnt_evt_b_row, cnt_evt_b_ctx})
   );
@@ -752,7 +770,7 @@ module mdk_cnt (
       .reg_q (cnt_err_q_seq)
   );
 
-  assign cnt_err_next_ctx = cnt_decide ? (cnt_ctx_perr ? cnt_c_s2 : CTX_QUAR) :
+  assign cnt_err_next_ctx = cnt_decide ? (cnt_ctx_perr ? cnt_ctx_s2 : CTX_QUAR) :
       cnt_err_from_q ? CTX_QUAR : cnt_drain_err_ctx;
 
   assign cnt_ss_err_take = !cnt_decide && cnt_ss_err_pend;
@@ -765,7 +783,7 @@ module mdk_cnt (
   assign cnt_drain_issue = cnt_drain_busy && !cnt_drain_last && (cnt_phase == 2'd1) && cnt_adv &&
       !cnt_evt_d_valid && !cnt_drain_err_pend;
   assign cnt_drain_sample = !cnt_drain_idx[MDK_SAMPLE_W];
-  assign cnt_drain_decide = cnt_drain_v2 && cnt_adv;
+  assign cnt_drain_decide = cnt_drain_valid_s2 && cnt_adv;
   assign cnt_drain_bad = cnt_drain_row_s2[MDK_CR_DATA_W+:MDK_CR_PAR_W] != row_parity(
       cnt_drain_row_s2[MDK_CR_DATA_W-1:0]
   );
@@ -773,18 +791,18 @@ module mdk_cnt (
   assign cnt_drain_post = cnt_drain_decide && (cnt_scrub_s2 ? cnt_scrub_find : (cnt_drain_bad || cnt_drain_nonzero));
   assign cnt_drain_clear_ram = cnt_drain_decide && !cnt_drain_ctx_s2[MDK_SAMPLE_W] &&
       (!cnt_scrub_s2 || cnt_scrub_find);
-  assign cnt_drain_done = cnt_drain_busy && cnt_drain_last && !cnt_drain_v1 && !cnt_drain_v2 &&
-      !cnt_evt_d_valid && !cnt_drain_err_pend;
+  assign cnt_drain_done = cnt_drain_busy && cnt_drain_last && !cnt_drain_valid_s1 &&
+      !cnt_drain_valid_s2 && !cnt_evt_d_valid && !cnt_drain_err_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_drain_busy   <= 1'b0;
       cnt_drain_last   <= 1'b0;
       cnt_drain_idx    <= {MDK_CTX_W{1'b0}};
-      cnt_drain_v1     <= 1'b0;
+      cnt_drain_valid_s1     <= 1'b0;
       cnt_drain_ctx_s1 <= {MDK_CTX_W{1'b0}};
       cnt_drain_hit_s1 <= 1'b0;
-      cnt_drain_v2     <= 1'b0;
+      cnt_drain_valid_s2     <= 1'b0;
     end else begin
       if (!cnt_drain_busy && csr_cmd_drain && cnt_sweep_done) begin
         cnt_drain_busy <= 1'b1;
@@ -797,7 +815,7 @@ module mdk_cnt (
         cnt_drain_idx <= cnt_drain_idx + 1'b1;
         cnt_drain_last <= cnt_drain_idx == CTX_QUAR;
         cnt_drain_ctx_s1 <= cnt_drain_idx;
-        cnt_drain_hit_s1 <= cnt_drain_sample && cnt_w5 && cnt_ram_wr_s4 &&
+        cnt_drain_hit_s1 <= cnt_drain_sample && cnt_write_s5 && cnt_ram_write_s4 &&
             (cnt_fwd_ctx == cnt_drain_idx[MDK_SAMPLE_W-1:0]);
       end
       if (cnt_scrub_issue) begin
@@ -805,8 +823,8 @@ module mdk_cnt (
         cnt_drain_hit_s1 <= 1'b0;
       end
       if (cnt_adv) begin
-        cnt_drain_v1 <= cnt_drain_issue || cnt_scrub_issue;
-        cnt_drain_v2 <= cnt_drain_v1;
+        cnt_drain_valid_s1 <= cnt_drain_issue || cnt_scrub_issue;
+        cnt_drain_valid_s2 <= cnt_drain_valid_s1;
       end
     end
   end
@@ -817,7 +835,7 @@ module mdk_cnt (
   ) u_drain_s2 (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_en(cnt_adv && cnt_drain_v1),
+      .reg_en(cnt_adv && cnt_drain_valid_s1),
       .reg_d({
         !cnt_drain_ctx_s1[MDK_SAMPLE_W] ? (cnt_drain_hit_s1 ? cnt_fwd_row : cnt_ram_rdata) :
             (cnt_drain_ctx_s1 == CTX_UNDET) ? cnt_undet_row : cnt_quar_row,
@@ -850,10 +868,10 @@ module mdk_cnt (
       if (cnt_drain_issue || cnt_scrub_issue) begin
         cnt_scrub_s1 <= cnt_scrub_issue;
         cnt_scrub_skip_s1 <= cnt_scrub_issue &&
-            ((cnt_w5 && cnt_ram_wr_s4 && cnt_fwd_ctx == cnt_scrub_idx) ||
-             (cnt_v1 && cnt_c_s1 == {1'b0, cnt_scrub_idx}));
+            ((cnt_write_s5 && cnt_ram_write_s4 && cnt_fwd_ctx == cnt_scrub_idx) ||
+             (cnt_valid_s1 && cnt_ctx_s1 == {1'b0, cnt_scrub_idx}));
       end
-      if (cnt_adv && cnt_drain_v1) begin
+      if (cnt_adv && cnt_drain_valid_s1) begin
         cnt_scrub_s2      <= cnt_scrub_s1;
         cnt_scrub_skip_s2 <= cnt_scrub_skip_s1;
       end
@@ -861,7 +879,7 @@ module mdk_cnt (
   end
 
   // space-saving table
-  assign cnt_ss_due = cnt_v3 && cnt_ss_v_s2;
+  assign cnt_ss_due = cnt_valid_s3 && cnt_ss_valid_s2;
 
   mdk_cnt_ss u_ss (
       .clk          (clk),
@@ -872,7 +890,7 @@ module mdk_cnt (
       .ss_key_in    (ctx_cnt_ss_key),
       .ss_seq_in    (ctx_cnt_seq),
       .ss_due       (cnt_ss_due),
-      .ss_update    (cnt_decide && cnt_ss_v_s2 && !ctx_cnt_quar),
+      .ss_update    (cnt_decide && cnt_ss_valid_s2 && !ctx_cnt_quar),
       .csr_tbl_req  (csr_tbl_req),
       .csr_tbl_we   (csr_tbl_we),
       .csr_tbl_sel  (csr_tbl_sel),
@@ -886,7 +904,8 @@ module mdk_cnt (
       .ss_err_take  (cnt_ss_err_take)
   );
 
-  assign cnt_idle = !(cnt_v1 || cnt_v2 || cnt_v3 || cnt_w4 || cnt_w5 || cnt_w6) &&
+  assign cnt_idle = !(cnt_valid_s1 || cnt_valid_s2 || cnt_valid_s3 || cnt_write_s4 ||
+      cnt_write_s5 || cnt_write_s6) &&
       !cnt_evt_a_valid && !cnt_evt_b_valid && !cnt_evt_d_valid && !cnt_err_valid &&
       !cnt_err_q_pend && !cnt_drain_busy;
 

@@ -198,7 +198,7 @@ module mdk_cnt_ss (
   wire [  ENTRIES-1:0] ss_reload;
 
   // update stages
-  reg                  ss_s1;
+  reg                  ss_update_s1;
   wire                 ss_write;
   wire                 ss_clear_now;
   reg                  ss_clear_pend;
@@ -246,7 +246,7 @@ module mdk_cnt_ss (
   assign ss_key_par = key_parity(ss_key);
 
   // entry writes
-  assign ss_write = ss_s1;
+  assign ss_write = ss_update_s1;
   assign ss_new_entry = {ss_fields, ss_key_par, ss_key};
   assign ss_flop_d = ss_clear_now ? FLOP_ZERO : {1'b0, 1'b1, ss_new_entry[F_VALID-1:0]};
 
@@ -437,8 +437,8 @@ module mdk_cnt_ss (
   assign ss_fields_count = ss_fields[COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ss_s1 <= 1'b0;
-    else ss_s1 <= ss_update;
+    if (!rst_n) ss_update_s1 <= 1'b0;
+    else ss_update_s1 <= ss_update;
   end
 
   // minimum and mask
@@ -476,9 +476,9 @@ module mdk_cnt_ss (
   // it starts neither in a key load or search cycle nor while a decision or
   // its write is due. with a record in every slot that leaves the record's
   // check cycle. except for the key load, both are known from registers
-  assign ss_clear_apply = ss_clear_pend && !ss_s1 && !ss_due && !ss_win_s1;
+  assign ss_clear_apply = ss_clear_pend && !ss_update_s1 && !ss_due && !ss_win_s1;
   assign ss_clear_now = ss_sweep || ss_clear_apply;
-  assign ss_win_start = ss_win_pend && !ss_s1 && !ss_due && !ss_loaded && !ss_key_load &&
+  assign ss_win_start = ss_win_pend && !ss_update_s1 && !ss_due && !ss_loaded && !ss_key_load &&
       !ss_clear_now;
 
   always @(posedge clk or negedge rst_n) begin

@@ -5,7 +5,7 @@ module mdk_cnt_ss_sva (
     ss_update,
     ss_due,
     ss_key_load,
-    ss_s1,
+    ss_update_s1,
     ss_pick,
     ss_mask,
     ss_write,
@@ -45,7 +45,7 @@ module mdk_cnt_ss_sva (
   input wire ss_update;
   input wire ss_due;
   input wire ss_key_load;
-  input wire ss_s1;
+  input wire ss_update_s1;
   input wire [ENTRIES-1:0] ss_pick;
   input wire [ENTRIES-1:0] ss_mask;
   input wire ss_write;
@@ -101,7 +101,7 @@ module mdk_cnt_ss_sva (
 
   // one update at a time, at most one every 4 cycles
   a_update_alone :
-  assert property (ss_update |-> ss_due && !ss_s1 && !ss_sweep);
+  assert property (ss_update |-> ss_due && !ss_update_s1 && !ss_sweep);
   a_update_spacing :
   assert property (ss_update |=> !ss_update [* 3]);
   a_one_entry :
@@ -135,13 +135,13 @@ module mdk_cnt_ss_sva (
 
   // the read port and the table belong to one operation per cycle
   a_window_alone :
-  assert property (ss_win_start |-> !ss_s1 && !ss_update && !ss_clear_apply && !ss_search);
+  assert property (ss_win_start |-> !ss_update_s1 && !ss_update && !ss_clear_apply && !ss_search);
   a_window_quiet :
   assert property (ss_win_start |-> ss_entry_en == '0);
   a_window_row_held :
   assert property (ss_win_s1 |-> !ss_copy_ren && !ss_clear_apply && !ss_write && !ss_loaded);
   a_clear_alone :
-  assert property (ss_clear_apply |-> !ss_s1 && !ss_update);
+  assert property (ss_clear_apply |-> !ss_update_s1 && !ss_update);
 
   // a waiting window read starts within four cycles unless a record waits
   // in its decision stage or a clear takes the cycle, whatever the record
@@ -183,7 +183,7 @@ module mdk_cnt_ss_sva (
   c_clear_in_search :
   cover property (ss_clear_apply && (ss_loaded || ss_read_s1));
   c_window_between :
-  cover property (ss_win_start && $past(ss_s1, 2));
+  cover property (ss_win_start && $past(ss_update_s1, 2));
   c_window_in_check :
   cover property (ss_win_start && ss_read_s1);
   c_window_owed :

@@ -10,12 +10,12 @@ module mdk_cnt_sva (
     cnt_err_valid,
     cnt_sweep_done,
     cnt_idle,
-    cnt_v1,
-    cnt_v2,
-    cnt_v3,
-    cnt_w4,
-    cnt_w5,
-    cnt_w6,
+    cnt_valid_s1,
+    cnt_valid_s2,
+    cnt_valid_s3,
+    cnt_write_s4,
+    cnt_write_s5,
+    cnt_write_s6,
     cnt_decide,
     cnt_evt_a_valid,
     cnt_evt_b_valid,
@@ -53,12 +53,12 @@ module mdk_cnt_sva (
   input wire cnt_err_valid;
   input wire cnt_sweep_done;
   input wire cnt_idle;
-  input wire cnt_v1;
-  input wire cnt_v2;
-  input wire cnt_v3;
-  input wire cnt_w4;
-  input wire cnt_w5;
-  input wire cnt_w6;
+  input wire cnt_valid_s1;
+  input wire cnt_valid_s2;
+  input wire cnt_valid_s3;
+  input wire cnt_write_s4;
+  input wire cnt_write_s5;
+  input wire cnt_write_s6;
   input wire cnt_decide;
   input wire cnt_evt_a_valid;
   input wire cnt_evt_b_valid;
@@ -106,9 +106,9 @@ module mdk_cnt_sva (
   a_valid_moves :
   assert property (ctx_cnt_valid |-> !ctx_cnt_hold && cnt_sweep_done);
   a_stage_spacing_a :
-  assert property ($onehot0({cnt_v1, cnt_v2, cnt_v3, cnt_w4}));
+  assert property ($onehot0({cnt_valid_s1, cnt_valid_s2, cnt_valid_s3, cnt_write_s4}));
   a_stage_spacing_b :
-  assert property ($onehot0({cnt_v3, cnt_w4, cnt_w5, cnt_w6}));
+  assert property ($onehot0({cnt_valid_s3, cnt_write_s4, cnt_write_s5, cnt_write_s6}));
   a_write_slot :
   assert property (cnt_ram_write |-> !ctx_cnt_valid);
 
@@ -144,10 +144,10 @@ module mdk_cnt_sva (
       cnt_c_new[MDK_CR_DATA_W-1:0]
   ));
   a_idle :
-  assert property (cnt_idle |-> !cnt_evt_valid && !cnt_v3);
+  assert property (cnt_idle |-> !cnt_evt_valid && !cnt_valid_s3);
 
   c_drain_meets_record :
-  cover property (cnt_drain_issue && cnt_v1);
+  cover property (cnt_drain_issue && cnt_valid_s1);
 
   c_event_stall :
   cover property (cnt_evt_valid && !rng_cnt_evt_ready);

@@ -1329,7 +1329,8 @@ module tb_cnt;
           // only while no update of the row is on its way, so that the upset
           // is read before it is overwritten
           while (rec_q.size() != 0 || stage_v[1] || stage_v[2] || stage_v[3] ||
-                 u_dut.cnt_w4 || u_dut.cnt_w5 || u_dut.cnt_w6 || u_dut.cnt_drain_v1 || u_dut.cnt_drain_v2)
+                 u_dut.cnt_write_s4 || u_dut.cnt_write_s5 || u_dut.cnt_write_s6 ||
+                 u_dut.cnt_drain_valid_s1 || u_dut.cnt_drain_valid_s2)
           @(negedge clk);
           u_dut.u_rows.flip_bit(row, below(MDK_CR_W));
           flipped.push_back(u_dut.u_rows.peek(row));
