@@ -889,9 +889,9 @@ module tb_ctx;
       if (u_ctx.ctx_v3 && u_ctx.ctx_open && !u_ctx.ctx_head_valid) n_stall_chunk++;
       if (u_ctx.ctx_v3 && u_ctx.cnt_ctx_stall) n_evt_stall++;
       if (u_ctx.ctx_decide && u_ctx.ctx_flush_busy) n_flush_wait_decide++;
-      if (u_cnt.cnt_drain_issue && u_cnt.cnt_v1 && u_cnt.cnt_drain_idx == u_cnt.cnt_c_s1) n_drain_meet++;
+      if (u_cnt.cnt_drain_issue && u_cnt.cnt_valid_s1 && u_cnt.cnt_drain_idx == u_cnt.cnt_ctx_s1) n_drain_meet++;
       if (u_cnt.cnt_decide && u_cnt.cnt_use_q && u_cnt.cnt_q_drained_s3) n_drain_quar++;
-      if (u_cnt.cnt_drain_issue && u_cnt.cnt_drain_sample && u_cnt.cnt_w5 && u_cnt.cnt_ram_wr_s4 &&
+      if (u_cnt.cnt_drain_issue && u_cnt.cnt_drain_sample && u_cnt.cnt_write_s5 && u_cnt.cnt_ram_write_s4 &&
           u_cnt.cnt_fwd_ctx == u_cnt.cnt_drain_idx[MDK_SAMPLE_W-1:0]) begin
         n_drain_fwd++;
       end
