@@ -10,6 +10,7 @@ CNT_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 # directed runs of the full build, each a test name and a seed
 CNT_RUNS := window_busy:5
 CNT_RUNS += drain_meet:5
+CNT_RUNS += quar_seq:5
 
 UNIT_TESTS += test-cnt
 

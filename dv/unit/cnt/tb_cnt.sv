@@ -1589,6 +1589,102 @@ module tb_cnt;
              drain_cmd_busy, drain_cmd_last);
   endtask
 
+  // every report of the unit, in the order it leaves
+  typedef struct {
+    int cycle;
+    int src;
+    int index;
+    int seq;
+  } seen_t;
+
+  seen_t err_seen[$];
+
+  always @(negedge clk)
+    if (rst_n && cnt_err_valid)
+      err_seen.push_back('{cycle, int'(cnt_err_src), int'(cnt_err_index), int'(cnt_err_seq)});
+
+  function automatic int seen_at(int src, int index, int from);
+    for (int i = from; i < err_seen.size(); i++)
+    if (err_seen[i].src == src && err_seen[i].index == index) return i;
+    return -1;
+  endfunction
+
+  // an upset of the quarantine row, which a gated register holds
+  task automatic flip_quar_row(int position);
+    $assertoff;
+    u_dut.u_quar_row.reg_value[position] = ~u_dut.u_quar_row.reg_value[position];
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  endtask
+
+  // a record whose own row and the quarantine row both fail parity reports
+  // both with its sequence number, also when a window read's report (sequence
+  // 0) leaves between the two. the window request moves one cycle per try
+  task automatic phase_quar_seq();
+    int row;
+    int e;
+    int between;
+    hold_rate  = 0;
+    ready_rate = 100;
+    refill(8);
+    e = 3;
+    @(negedge clk);
+    flip_entry_bit(e, E_COUNT + 3);
+    between = 0;
+    for (int offset = 0; offset < 12; offset++) begin
+      int seq;
+      int first;
+      int own;
+      int quar;
+      int table_report;
+      row = 7 + offset;
+      seq = next_seq & 16'hffff;
+      first = err_seen.size();
+      u_dut.u_rows.flip_bit(row, 5);
+      flip_quar_row(offset % 8);
+      exp_err.push_back('{MDK_ERR_COUNTER, row, seq, -1});
+      exp_err.push_back('{MDK_ERR_COUNTER, QUAR, seq, -1});
+      fork
+        push_record(row, 1'b0, 48'd0, 1'b0);
+        begin
+          repeat (offset) @(negedge clk);
+          window_read(e);
+        end
+      join
+      wait_records();
+      repeat (20) @(negedge clk);
+      own = seen_at(MDK_ERR_COUNTER, row, first);
+      quar = seen_at(MDK_ERR_COUNTER, QUAR, first);
+      table_report = seen_at(MDK_ERR_SPACE_SAVING, e, first);
+      if (own < 0 || quar < 0 || table_report < 0) begin
+        fail($sformatf("try %0d: reports own %0d, quarantine %0d, table %0d", offset, own, quar,
+                       table_report));
+        continue;
+      end
+      if (err_seen[own].seq != seq)
+        fail($sformatf("try %0d: own row report of record %0d carries sequence %0d", offset, seq,
+                       err_seen[own].seq));
+      if (err_seen[quar].seq != seq)
+        fail($sformatf("try %0d: quarantine row report of record %0d carries sequence %0d%s",
+                       offset, seq, err_seen[quar].seq,
+                       (table_report > own && table_report < quar) ?
+                           ", after a table report between the two" : ""));
+      if (quar < own) fail($sformatf("try %0d: quarantine row reported before the own row", offset));
+      if (table_report > own && table_report < quar) between++;
+      // a report the design did not send stays expected, so it is dropped here
+      for (int i = exp_err.size() - 1; i >= 0; i--)
+      if (exp_err[i].src == MDK_ERR_COUNTER && exp_err[i].seq == seq) begin
+        fail($sformatf("try %0d: report of index %0d sequence %0d not seen", offset,
+                       exp_err[i].index, seq));
+        exp_err.delete(i);
+      end
+    end
+    $display("tb_cnt: quarantine sequence, %0d of 12 tries with a table report between the two",
+             between);
+    if (between == 0) fail("no table report went between a record's own and quarantine reports");
+  endtask
+
   initial begin
     int seed;
     string test_name;
@@ -1614,6 +1710,14 @@ module tb_cnt;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (test_name == "window_busy") begin
       phase_window_busy();
+      if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (test_name == "quar_seq") begin
+      phase_quar_seq();
+      repeat (50) @(negedge clk);
+      if (exp_err.size() != 0) fail($sformatf("%0d expected reports not seen", exp_err.size()));
       if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
       $display("TEST PASSED");
       $finish;
