@@ -358,6 +358,14 @@ space-saving update and a window read ``space_saving``        no
 or clear
 drain command while a drain runs      ``drain_meet``,         yes
                                       ``test-cnt``
+counter scrub step and a row with a   ``scrub_write_meet``,   yes
+record write pending                  ``test-cnt``
+counter scrub finding and a record of ``scrub_find_meet``,    yes
+its context                           ``test-cnt``
+drain and the counter scrub           ``drain_scrub_meet``,   yes
+                                      ``test-cnt``
+space-saving clear and an update's    ``clear_search_meet``,  yes
+search                                ``test-cnt``
 flush command while a flush runs      ``flush_meet``,         yes
                                       ``test-ctx``
 command word with flush and other     ``command_rules``,      yes
@@ -372,9 +380,27 @@ window write and the scrub on one     ``test-bcm``,           yes
 bucket                                ``test-pair``
 ===================================== ======================= ===============
 
-No run makes a scrub step meet a context or counter row with a record or
-drain write pending, a counter scrub finding meet a record of its context, a
-drain meet the counter scrub, or a chunk flush meet the context scrub.
+No run makes a scrub step meet a context row with a record or drain write
+pending, or a chunk flush meet the context scrub.
+
+The counter unit's runs place each meeting in the cycle it targets and fail
+when it does not happen there. In ``scrub_write_meet`` the step reaches a
+row that the record in stage 1 has read, and then a row whose write the
+record one slot ahead still owes, and the row is upset after the record's
+read. The step reads the upset row and skips it, the record's write replaces
+it, and neither that step nor the next pass reports it. In
+``scrub_find_meet`` a record of the found row commits in the cycle after the
+finding. It counts from the cleared row, is not quarantined, and its decision
+waits while the suspect post waits for the event ring. In
+``drain_scrub_meet`` the drain starts while a step that finds an upset is in
+its stages. The step's finding is logged and posted once, the drain does not
+post the cleared row, no step runs during the drain, and the scrub resumes
+at the next row. In ``clear_search_meet`` the clear takes effect in the
+update's search cycle and then in its check cycle, with a search key upset
+that every other search logs. Neither search logs it, and the update is a
+miss into entry 0 of the cleared table. ``quar_seq`` sends a window read's
+report between the two reports of a record whose own row and the quarantine
+row fail parity, and checks that both carry the record's sequence number.
 
 Patrol scrub
 ------------

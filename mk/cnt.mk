@@ -11,6 +11,10 @@ CNT_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 CNT_RUNS := window_busy:5
 CNT_RUNS += drain_meet:5
 CNT_RUNS += quar_seq:5
+CNT_RUNS += scrub_write_meet:5
+CNT_RUNS += scrub_find_meet:5
+CNT_RUNS += drain_scrub_meet:5
+CNT_RUNS += clear_search_meet:5
 
 UNIT_TESTS += test-cnt
 

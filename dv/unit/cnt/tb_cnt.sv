@@ -1670,7 +1670,8 @@ module tb_cnt;
                        offset, seq, err_seen[quar].seq,
                        (table_report > own && table_report < quar) ?
                            ", after a table report between the two" : ""));
-      if (quar < own) fail($sformatf("try %0d: quarantine row reported before the own row", offset));
+      if (quar < own)
+        fail($sformatf("try %0d: quarantine row reported before the own row", offset));
       if (table_report > own && table_report < quar) between++;
       // a report the design did not send stays expected, so it is dropped here
       for (int i = exp_err.size() - 1; i >= 0; i--)
@@ -1683,6 +1684,284 @@ module tb_cnt;
     $display("tb_cnt: quarantine sequence, %0d of 12 tries with a table report between the two",
              between);
     if (between == 0) fail("no table report went between a record's own and quarantine reports");
+  endtask
+
+  // lines up with the cycle whose negedge accepts the next queued record: the
+  // caller resumes after the posedge of a phase 0 cycle with the pipeline empty
+  task automatic align_phase0();
+    do begin
+      @(posedge clk);
+      #0.5;
+    end while (phase != 2'd0 || rec_q.size() != 0 || stage_v[1] || stage_v[2] || stage_v[3]);
+  endtask
+
+  // a scrub step that meets a row with a record write pending skips the row,
+  // the pending write replaces it and the next pass checks it. the upset is
+  // placed after the record's read, so only the skip keeps it unreported.
+  // variant 0 meets the record in stage 1, variant 1 the record one slot
+  // ahead with its write still owed
+  task automatic phase_scrub_write_meet();
+    hold_rate  = 0;
+    ready_rate = 100;
+    track_rows = 1'b1;
+    for (int c = 0; c < 32; c++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    scrub_period = 1;
+    got_evt.delete();
+    for (int variant = 0; variant < 2; variant++) begin
+      int row;
+      int seq;
+        int first;
+      bit met;
+      bit skipped_bad;
+      align_phase0();
+      // no scrub step issues in phase 0, so the index is the next step's row
+      row = int'(u_dut.cnt_scrub_idx) + variant;
+      if (row >= MDK_SAMPLES) row -= MDK_SAMPLES;
+      seq = next_seq & 16'hffff;
+      first = err_seen.size();
+      push_record(row, 1'b0, 48'd0, 1'b0);
+      // the negedge that commits the record
+      @(negedge clk);
+      #0.2;
+      if (!ctx_cnt_valid || ctx_cnt_ctx != row) fail("scrub write meeting: record not committed");
+      met = 1'b0;
+      skipped_bad = 1'b0;
+      for (int n = 1; n <= 8 && !met; n++) begin
+        @(negedge clk);
+        #0.2;
+        if (ctx_cnt_hold) fail("scrub write meeting: the schedule held");
+        if (u_dut.cnt_scrub_issue && u_dut.cnt_scrub_idx == row) begin
+          // the record reads at the end of its commit cycle, is in stage 1
+          // one cycle later and writes six cycles later
+          if (variant == 0 && n == 1 && stage_v[1] && stage[1].seq == seq) met = 1'b1;
+          if (variant == 1 && n == 5 && !stage_v[1] && !stage_v[2] && !stage_v[3]) met = 1'b1;
+          if (!met)
+            fail($sformatf("scrub write meeting %0d: step for row %0d %0d cycles after the commit",
+                           variant, row, n));
+          u_dut.u_rows.flip_bit(row, 9 + variant);
+        end
+      end
+      if (!met) fail($sformatf("scrub write meeting %0d: no step met row %0d", variant, row));
+      // the step reads the upset row and skips it
+      for (int n = 0; n < 4; n++) begin
+        @(negedge clk);
+        #0.2;
+        if (u_dut.cnt_drain_decide && u_dut.cnt_scrub_s2 && u_dut.cnt_drain_ctx_s2 == row &&
+            u_dut.cnt_scrub_skip_s2 && u_dut.cnt_drain_bad)
+          skipped_bad = 1'b1;
+      end
+      if (!skipped_bad) fail($sformatf("scrub write meeting %0d: step did not read the upset",
+                                       variant));
+      wait_records();
+      if (seen_at(MDK_ERR_COUNTER, row, first) >= 0)
+        fail($sformatf("scrub write meeting %0d: row %0d reported", variant, row));
+      if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 0)
+        fail($sformatf("scrub write meeting %0d: row %0d posted as suspect", variant, row));
+      check_row(row, $sformatf("scrub write meeting %0d", variant));
+      // the next pass checks the row written by the record
+      repeat (4 * MDK_SAMPLES + 40) @(negedge clk);
+      if (seen_at(MDK_ERR_COUNTER, row, first) >= 0)
+        fail($sformatf("scrub write meeting %0d: row %0d reported on the next pass", variant,
+                       row));
+      if (variant == 0)
+        $display("tb_cnt: scrub step met row %0d read by the record in stage 1", row);
+      else
+        $display("tb_cnt: scrub step met row %0d with the write of the record one slot ahead owed",
+                 row);
+    end
+    scrub_period = 0;
+  endtask
+
+  // a scrub finding clears its row in the cycle of its decision, and a record
+  // of that context committed in the next frame reads the cleared row. its
+  // decision waits while the suspect post waits, and it is not quarantined
+  task automatic phase_scrub_find_meet();
+    int row;
+    int seq;
+    bit found;
+    int first;
+    bit [MDK_CR_W-1:0] flipped;
+    hold_rate  = 0;
+    ready_rate = 100;
+    track_rows = 1'b1;
+    for (int n = 0; n < 3; n++) for (int c = 0; c < 32; c++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    got_evt.delete();
+    scrub_period = 1;
+    align_phase0();
+    row = int'(u_dut.cnt_scrub_idx);
+    if (m_rows[row][F_PASS] + m_rows[row][F_FAIL] == 0) begin
+      // the row must hold counts, so that the record's view of it shows
+      scrub_period = 0;
+      repeat (8) @(negedge clk);
+      for (int c = 0; c < MDK_SAMPLES; c++) push_record(c, 1'b0, 48'd0, 1'b0);
+      wait_records();
+      scrub_period = 1;
+      align_phase0();
+      row = int'(u_dut.cnt_scrub_idx);
+    end
+    u_dut.u_rows.flip_bit(row, 21);
+    flipped = u_dut.u_rows.peek(row);
+    exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -1});
+    first = err_seen.size();
+    ready_rate = 0;
+    found = 1'b0;
+    for (int n = 0; n < 8 && !found; n++) begin
+      @(negedge clk);
+      #0.2;
+      found = u_dut.cnt_scrub_find && u_dut.cnt_drain_ctx_s2 == row;
+    end
+    if (!found) fail("scrub finding meeting: the step did not find the upset");
+    // the finding clears the row at the end of phase 3, and the record
+    // commits in the next cycle, phase 0
+    m_rows[row] = '{0, 0, 0, 0, 0, 0};
+    seq = next_seq & 16'hffff;
+    push_record(row, 1'b0, 48'd0, 1'b0);
+    @(negedge clk);
+    #0.2;
+    if (!ctx_cnt_valid || ctx_cnt_ctx != row)
+      fail($sformatf("scrub finding meeting: record of row %0d not committed after the finding",
+                     row));
+    // the decision waits for the suspect post
+    repeat (40) @(negedge clk);
+    if (!(stage_v[3] && stage[3].seq == seq))
+      fail("scrub finding meeting: the record was decided before the suspect post left");
+    ready_rate = 100;
+    wait_records();
+    repeat (20) @(negedge clk);
+    if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
+      fail($sformatf("scrub finding meeting: %0d suspect posts",
+                     count_events(MDK_EVT_COUNTERS_SUSPECT, row)));
+    else if (find_event(MDK_EVT_COUNTERS_SUSPECT, row) != flipped)
+      fail("scrub finding meeting: the suspect post differs from the upset row");
+    foreach (err_seen[i])
+    if (i >= first && err_seen[i].seq == seq)
+      fail("scrub finding meeting: the record reported the row it found cleared");
+    check_row(row, "scrub finding meeting");
+    scrub_period = 0;
+    $display("tb_cnt: record of row %0d committed in the cycle after the scrub finding", row);
+  endtask
+
+  // a drain that starts while a scrub step is in its stages: the step ends
+  // with its finding, the scrub pauses for the drain and resumes after it
+  task automatic phase_drain_scrub_meet();
+    int row;
+    int first;
+    int resume_index;
+    int paused_steps;
+    bit met;
+    bit [MDK_CR_W-1:0] flipped;
+    hold_rate  = 0;
+    ready_rate = 100;
+    track_rows = 1'b1;
+    for (int c = 0; c < 16; c++) for (int n = 0; n < 2; n++) push_record(c, 1'b0, 48'd0, 1'b0);
+    wait_records();
+    repeat (20) @(negedge clk);
+    got_evt.delete();
+    row = 6;
+    u_dut.u_rows.flip_bit(row, 33);
+    flipped = u_dut.u_rows.peek(row);
+    exp_err.push_back('{MDK_ERR_COUNTER, row, 0, -1});
+    first = err_seen.size();
+    scrub_period = 1;
+    do begin
+      @(negedge clk);
+      #0.2;
+    end while (!(u_dut.cnt_scrub_issue && u_dut.cnt_scrub_idx == row));
+    csr_cmd_drain <= 1'b1;
+    @(negedge clk);
+    csr_cmd_drain <= 1'b0;
+    #0.2;
+    met = cnt_drain_busy && u_dut.cnt_drain_valid_s1 && u_dut.cnt_scrub_s1 &&
+        u_dut.cnt_drain_ctx_s1 == row;
+    if (!met) fail("drain scrub meeting: the drain did not start with the step in its stages");
+    m_rows[row] = '{0, 0, 0, 0, 0, 0};
+    paused_steps = 0;
+    while (cnt_drain_busy) begin
+      @(negedge clk);
+      #0.2;
+      if (u_dut.cnt_scrub_issue) paused_steps++;
+    end
+    if (paused_steps != 0) fail($sformatf("drain scrub meeting: %0d scrub steps during the drain",
+                                          paused_steps));
+    resume_index = -1;
+    for (int n = 0; n < 40 && resume_index < 0; n++) begin
+      @(negedge clk);
+      #0.2;
+      if (u_dut.cnt_scrub_issue) resume_index = int'(u_dut.cnt_scrub_idx);
+    end
+    if (resume_index != row + 1)
+      fail($sformatf("drain scrub meeting: scrub resumed at row %0d after the step of row %0d",
+                     resume_index, row));
+    scrub_period = 0;
+    repeat (100) @(negedge clk);
+    if (count_events(MDK_EVT_COUNTERS_SUSPECT, row) != 1)
+      fail($sformatf("drain scrub meeting: %0d suspect posts of row %0d",
+                     count_events(MDK_EVT_COUNTERS_SUSPECT, row), row));
+    else if (find_event(MDK_EVT_COUNTERS_SUSPECT, row) != flipped)
+      fail("drain scrub meeting: the suspect post differs from the upset row");
+    if (seen_at(MDK_ERR_COUNTER, row, first) < 0 ||
+        seen_at(MDK_ERR_COUNTER, row, seen_at(MDK_ERR_COUNTER, row, first) + 1) >= 0)
+      fail("drain scrub meeting: the row was not reported exactly once");
+    for (int i = got_evt.size() - 1; i >= 0; i--)
+    if (got_evt[i].kind == MDK_EVT_COUNTERS_SUSPECT) got_evt.delete(i);
+    check_drain_posts("drain scrub meeting");
+    for (int c = 0; c < 16; c++) check_row(c, "after the drain scrub meeting");
+    $display("tb_cnt: drain started with the scrub step of row %0d in its stages", row);
+  endtask
+
+  // a clear that takes effect in an update's search cycle (variant 0) or
+  // check cycle (variant 1) ends the search as a miss that logs nothing,
+  // although an upset search key would be logged by any other search
+  task automatic phase_clear_search_meet();
+    hold_rate  = 0;
+    ready_rate = 100;
+    for (int variant = 0; variant < 2; variant++) begin
+      int e;
+      int seq;
+      int first;
+      bit met;
+      refill(20);
+      e = 11 + variant;
+      @(negedge clk);
+      flip_entry_bit(e, P_FLOP_KEY_PAR + 2);
+      wait_records();
+      align_phase0();
+      seq = next_seq & 16'hffff;
+      first = err_seen.size();
+      push_record(UNDET, 1'b1, lone_key(), 1'b0);
+      // the accept cycle, then the search cycle, then the check cycle
+      @(negedge clk);
+      if (variant == 1) @(negedge clk);
+      csr_cmd_ss_clear <= 1'b1;
+      clear_wait = 1'b1;
+      clear_age  = 0;
+      @(negedge clk);
+      csr_cmd_ss_clear <= 1'b0;
+      #0.2;
+      met = u_dut.u_ss.ss_clear_apply && (variant == 0 ?
+          (u_dut.u_ss.ss_loaded && stage_v[1] && stage[1].seq == seq) :
+          (u_dut.u_ss.ss_read_s1 && stage_v[2] && stage[2].seq == seq));
+      if (!met) fail($sformatf("clear search meeting %0d: the clear did not meet the search",
+                               variant));
+      // the bench's search at the key load expected the upset's report
+      for (int i = exp_err.size() - 1; i >= 0; i--)
+      if (exp_err[i].src == MDK_ERR_SPACE_SAVING && exp_err[i].seq == seq) exp_err.delete(i);
+      wait_records();
+      repeat (20) @(negedge clk);
+      foreach (err_seen[i])
+      if (i >= first && err_seen[i].src == MDK_ERR_SPACE_SAVING)
+        fail($sformatf("clear search meeting %0d: entry %0d reported with sequence %0d", variant,
+                       err_seen[i].index, err_seen[i].seq));
+      // the record is a miss on the cleared table, in entry 0 with count 1
+      if (!m_table[0].valid || m_table[0].count != 16'd1 || m_table[1].valid)
+        fail($sformatf("clear search meeting %0d: model after the clear", variant));
+      compare_table($sformatf("clear search meeting %0d", variant));
+      if (variant == 0)
+        $display("tb_cnt: clear took effect in the search cycle of record %0d", seq);
+      else $display("tb_cnt: clear took effect in the check cycle of record %0d", seq);
+    end
   endtask
 
   initial begin
@@ -1716,6 +1995,20 @@ module tb_cnt;
     end
     if (test_name == "quar_seq") begin
       phase_quar_seq();
+      repeat (50) @(negedge clk);
+      if (exp_err.size() != 0) fail($sformatf("%0d expected reports not seen", exp_err.size()));
+      if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (test_name inside {"scrub_write_meet", "scrub_find_meet", "drain_scrub_meet",
+                          "clear_search_meet"}) begin
+      case (test_name)
+        "scrub_write_meet": phase_scrub_write_meet();
+        "scrub_find_meet": phase_scrub_find_meet();
+        "drain_scrub_meet": phase_drain_scrub_meet();
+        default: phase_clear_search_meet();
+      endcase
       repeat (50) @(negedge clk);
       if (exp_err.size() != 0) fail($sformatf("%0d expected reports not seen", exp_err.size()));
       if (errors != 0) $fatal(1, "tb_cnt: %0d mismatches", errors);
