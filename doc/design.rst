@@ -1074,22 +1074,33 @@ The figures below come from ``make synth-unit-mdk_cnt`` (the unit alone,
 2.60 ns clock, slow corner, no wires). The first column has the table
 searched by a 12-bit signature in flops, the second by the full flop keys,
 and the third adds ``u_row_s2``, which lets window reads start in the check
-cycle. In all three the worst path is a port path of the event slot
-multiplexer to ``cnt_evt_entry``, so no register-to-register path, the
-search cycle included, has less slack.
+cycle. The fourth, the current unit, holds the search key, the report
+fields and the drain report context in gated groups without reset instead
+of reset registers with a hold multiplexer, and adds ``u_err_q_seq``, the
+quarantine row report's sequence number (16 flops and a clock gate). In all
+four the worst path is a port path of the event slot multiplexer to
+``cnt_evt_entry``, so no register-to-register path, the search cycle
+included, has less slack.
 
-========================================= ========== ========== ==========
-figure                                    signature  full keys  row held
-========================================= ========== ========== ==========
-standard cells                            14,613     27,765     26,509
-flops                                     3,192      5,963      5,995
-clock gates                               74         74         75
-worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps
-========================================= ========== ========== ==========
+========================================= ========== ========== ========== ==========
+figure                                    signature  full keys  row held   gated
+========================================= ========== ========== ========== ==========
+standard cells                            14,613     27,765     26,509     26,566
+flops                                     3,192      5,963      5,995      6,011
+clock gates                               74         74         75         81
+worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps  +402.2 ps
+========================================= ========== ========== ========== ==========
 
 ``u_row_s2`` adds 32 flops and a clock gate, yet the unit maps to 1,256
 fewer cells, nearly all of them two-input and AOI gates. Where the mapper
-saves them has not been traced.
+saves them has not been traced. The gated groups without the sequence
+register came to 26,396 cells, 5,995 flops and +403.2 ps, so the register
+costs 170 cells and 16 flops. On that version, sharing one count compare and
+its parity tree between entries n and n + 32, with the mask reloaded over
+the write cycle and the next, came to 27,074 cells, so each entry keeps its
+own, and selecting the event slot before formatting its entry, which removes
+two of the three formats, came to 26,718 cells, so each slot keeps its
+format. Changes of a few hundred cells are within the mapper's spread.
 
 The unit is above its budget of 18,000 cells. The flop copy grows from 30 to
 74 bits per entry, and the 64 key compares and the parity trees of the flop
