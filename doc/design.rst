@@ -859,12 +859,17 @@ own bad row, slot b for its final row at half range or a bad quarantine row,
 and slot d for the drain and the scrub. Slots a and b leave first, and a
 record is not decided while either is full.
 
-Fields that are held across cycles sit in gated register groups: the two
-read stages, the pending write-back with its context, the three event slots
-and the drain's read stage. They have no reset, because their readers are
-qualified by the stage and slot valid bits. The undetermined and quarantine
-rows are gated registers that keep a reset of every bit, parity included,
-because no sweep passes over them.
+Fields that are held across cycles sit in gated register groups: the two read
+stages, the pending write-back with its context, the three event slots, the
+drain's read stage, the context of a waiting drain report and the source,
+index and sequence number of ``cnt_err_*``. In the space-saving table the
+search key with its sequence number, the index of the first flop entry that
+failed the search check, and the index and sequence number of a waiting
+report are gated groups too. They have no reset, because their readers are
+qualified by the stage, slot and report valid bits, and the search key is
+read only by the search and write that follow its load. The undetermined and
+quarantine rows are gated registers that keep a reset of every bit, parity
+included, because no sweep passes over them.
 
 A scrub step (``csr_scrub_tick``) reads the next row in phase 1 and passes the
 drain's stages. A row that the record in stage 1 read, or that the record one
@@ -907,16 +912,16 @@ The flop entry holds bits 71:0 of the row in the same places, valid in bit
 Search
 ^^^^^^
 
-The key and sequence number of a record with ``ctx_cnt_ss_valid`` are
-loaded at commit, three stages before its decision. In the next cycle the
-key bank compares every flop key with the record's key. The hit is the
-lowest valid entry whose key matches, and without a hit the lowest masked
-entry is chosen, because that is the entry a miss replaces. The chosen
-entry's row is read in the same cycle and checked in the next, when its
-count and error are also loaded into ``u_row_s2``. The decision takes them
-from there, which leaves the read port free from the check to the next
-search. The previous update writes in the key load cycle, so the search
-always sees the table that the decision updates.
+The key and sequence number of a record with ``ctx_cnt_ss_valid`` are loaded
+at commit, three stages before its decision, into a gated group without
+reset. In the next cycle the key bank compares every flop key with the
+record's key. The hit is the lowest valid entry whose key matches, and
+without a hit the lowest masked entry is chosen, because that is the entry a
+miss replaces. The chosen entry's row is read in the same cycle and checked
+in the next, when its count and error are also loaded into ``u_row_s2``. The
+decision takes them from there, which leaves the read port free from the
+check to the next search. The previous update writes in the key load cycle,
+so the search always sees the table that the decision updates.
 
 The search takes one cycle for any set of keys, and the decision comes two
 cycles after it at the earliest, so the table never holds a decision and
@@ -1053,12 +1058,15 @@ cycle by one.
 
 A window read reports a failed check with sequence 0. A report waits in
 ``ss_err_pend`` and enters the counter unit's report ahead of the quarantine
-and drain reports. An update reports at most one finding per cycle, and the
+and drain reports. A record whose own row and the quarantine row both fail
+parity reports the quarantine row after its own, and keeps its sequence
+number for that report in ``u_err_q_seq``, because a space-saving report can
+go between the two. An update reports at most one finding per cycle, and the
 window's finding goes in the cycle of its answer unless an update reports in
 that cycle. That happens when the write after the window's check empties the
-mask and finds a bad flop count. The window's finding then waits one cycle
-in ``ss_win_owed``, and no update reports in that next cycle. Each report
-finds ``ss_err_pend`` free or taken in the same cycle.
+mask and finds a bad flop count. The window's finding then waits one cycle in
+``ss_win_owed``, and no update reports in that next cycle. Each report finds
+``ss_err_pend`` free or taken in the same cycle.
 
 Area and timing
 ~~~~~~~~~~~~~~~
@@ -1067,22 +1075,33 @@ The figures below come from ``make synth-unit-mdk_cnt`` (the unit alone,
 2.60 ns clock, slow corner, no wires). The first column has the table
 searched by a 12-bit signature in flops, the second by the full flop keys,
 and the third adds ``u_row_s2``, which lets window reads start in the check
-cycle. In all three the worst path is a port path of the event slot
-multiplexer to ``cnt_evt_entry``, so no register-to-register path, the
-search cycle included, has less slack.
+cycle. The fourth, the current unit, holds the search key, the report
+fields and the drain report context in gated groups without reset instead
+of reset registers with a hold multiplexer, and adds ``u_err_q_seq``, the
+quarantine row report's sequence number (16 flops and a clock gate). In all
+four the worst path is a port path of the event slot multiplexer to
+``cnt_evt_entry``, so no register-to-register path, the search cycle
+included, has less slack.
 
-========================================= ========== ========== ==========
-figure                                    signature  full keys  row held
-========================================= ========== ========== ==========
-standard cells                            14,613     27,765     26,509
-flops                                     3,192      5,963      5,995
-clock gates                               74         74         75
-worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps
-========================================= ========== ========== ==========
+========================================= ========== ========== ========== ==========
+figure                                    signature  full keys  row held   gated
+========================================= ========== ========== ========== ==========
+standard cells                            14,613     27,765     26,509     26,566
+flops                                     3,192      5,963      5,995      6,011
+clock gates                               74         74         75         81
+worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps  +402.2 ps
+========================================= ========== ========== ========== ==========
 
 ``u_row_s2`` adds 32 flops and a clock gate, yet the unit maps to 1,256
 fewer cells, nearly all of them two-input and AOI gates. Where the mapper
-saves them has not been traced.
+saves them has not been traced. The gated groups without the sequence
+register came to 26,396 cells, 5,995 flops and +403.2 ps, so the register
+costs 170 cells and 16 flops. On that version, sharing one count compare and
+its parity tree between entries n and n + 32, with the mask reloaded over
+the write cycle and the next, came to 27,074 cells, so each entry keeps its
+own, and selecting the event slot before formatting its entry, which removes
+two of the three formats, came to 26,718 cells, so each slot keeps its
+format. Changes of a few hundred cells are within the mapper's spread.
 
 The unit is above its budget of 18,000 cells. The flop copy grows from 30 to
 74 bits per entry, and the 64 key compares and the parity trees of the flop
