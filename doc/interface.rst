@@ -428,8 +428,9 @@ The following cases complete the rules above.
   every update until the entry is replaced or the table is cleared.
 * A record quarantined at commit updates nothing, but its search checks and
   logs as above.
-* A clear that takes effect while an update's search runs ends the search
-  as a miss, and the search logs nothing.
+* A clear that takes effect in the cycle of an update's search or of its
+  check ends the search as a miss. The update then takes entry 0 of the
+  cleared table with count 1, and the search logs nothing.
 * An update's log entry carries the record's sequence number. A window read's
   carries sequence 0.
 * A window read or a clear that arrives while an update is in progress waits
@@ -883,7 +884,11 @@ record of that context would, so a record waiting for commit starts 4 cycles
 later. While the finding is in commit, which takes 7 cycles or more, the block
 is not idle, and a write of the idle class in those cycles is refused. The
 context scrub pauses while a chunk flush runs, because the flush reads every
-context entry itself. A counter finding is posted through the event ring like
+context entry itself. The steps counted during the flush collapse into one
+step after it, so a context pass takes longer than its stated time by the
+length of the flush. A context finding that has not taken its commit slot
+when a flush starts is dropped, the flush logs and reinitializes that entry
+itself, and the scrub checks the same index again. A counter finding is posted through the event ring like
 any counter post, so while the event ring is full it holds the commit of later
 records until the host frees an entry. When ``ENABLE`` is cleared, steps that
 were already counted may still run, up to three in the barcode and pair tables
@@ -921,7 +926,10 @@ in every 4-cycle frame, and the prefetch FIFO and tracker scrubs read in a
 cycle in which the RAM's read port is free, which comes at least once in
 every 4 cycles. The tracker scrub takes the read port in the fourth cycle of
 its step if the port has not been free before. A drain takes the counter RAM's
-scrub cycles, so the counter scrub pauses during a drain. Scrub findings are
+scrub cycles, so the counter scrub pauses during a drain. A step already
+under way when a drain starts completes first, so its finding is logged and
+posted once before the drain's first read and is not posted again by the
+drain. The scrub resumes at the next row after the drain. Scrub findings are
 logged with sequence 0, and their index is the context, the FIFO row (0 to
 255) or the tracker entry (0 to 255).
 
