@@ -453,7 +453,7 @@ def write_test(scenario, out):
     run = dict(scenario.run)
     run["watchdog"] = watchdog(scenario, block)
     lines = ["# decimal: %s; hex: the rest" % " ".join(RUN_DECIMAL),
-             "records %x" % scenario.record_count]
+             "records %x" % scenario.record_count, "id_value %08x" % ID_VALUE]
     lines += ["%s %d" % (key, run[key]) for key in RUN_DECIMAL]
     lines += ["free_base %012x" % config.free_base, "free_log2 %x" % config.free_log2,
               "cpl_base %012x" % config.cpl_base, "cpl_log2 %x" % config.cpl_log2,

@@ -410,9 +410,13 @@ module tb_top;
     repeat (RESET_CYCLES) @(posedge clk);
   endtask
 
+  // The identification value comes from the model, so a wrong constant in the
+  // register include cannot pass.
+  logic [31:0] id_expected = '0;
+
   task automatic release_reset();
     rst_n <= 1'b1;
-    u_regs.read_at_release(MDK_REG_ID, MDK_ID_VALUE);
+    u_regs.read_at_release(MDK_REG_ID, id_expected);
   endtask
 
   // fault injection at a pause in the stream
@@ -788,6 +792,9 @@ module tb_top;
   initial begin
     string dir;
     if (!$value$plusargs("testdir=%s", dir)) $fatal(1, "+testdir= is missing");
+    read_run({dir, "/run.txt"});
+    if (!run_text.exists("id_value")) $fatal(1, "%s/run.txt has no id_value", dir);
+    id_expected = 32'(run_value("id_value", 0));
     apply_reset(1'b1);
     release_reset();
     if (file_exists({dir, "/campaign.txt"})) begin
