@@ -27,6 +27,7 @@ ERR_CONTEXT = 7
 ERR_COUNTER = 8
 ERR_PREFETCH = 11
 ERR_WRITE_RESPONSE = 13
+ERR_SPACE_SAVING = 15
 UNKNOWN_FIELD = 0xFFFF
 
 # context entry and counter row fields, low bit first
@@ -570,6 +571,7 @@ class Block:
         self.failed_write = False
         self.failed_words = []
         self.space = SpaceSaving()
+        self.space_bad = set()
 
     def run(self, beats):
         for beats_of_record in split_records(beats):
@@ -611,6 +613,8 @@ class Block:
                 pass
             elif kind == "space_clear":
                 self.space.clear()
+            elif kind == "space_copy":
+                self.space_bad.add(upset[1])
             elif kind == "bucket":
                 _, table, bucket, slot, bit = upset
                 self.barcodes.flip_slot_bit(table, bucket, slot, bit)
@@ -643,6 +647,11 @@ class Block:
                                      profile)
         result.address = self.delivery.commit(context, result.data)
         self.totals.quarantined += 1
+        # the quarantine row itself may fail, and the record then counts in the cleared row
+        if context in self.corrupt_rows:
+            row = self.counters.post_suspect(context, self.corrupt_rows.pop(context))
+            self.suspect_counted += row[0] + row[1]
+            self.delivery.errors.append((ERR_COUNTER, context, result.sequence))
         self.counters.add(context, (1, 0, int(one_mismatch_read), int(trimmed), q30_bases,
                                     sum(lengths)))
         return result
@@ -674,7 +683,11 @@ class Block:
                                              profile_byte(profile_number, failures),
                                              one_mismatch_read)
         if context == config.build.undetermined and route in SPACE_ROUTES:
-            self.space.update(pair_key(reads))
+            entry = self.space.update(pair_key(reads))
+            # an upset stored copy fails the read check of the entry that the update reads
+            if entry in self.space_bad:
+                self.space_bad.discard(entry)
+                self.delivery.errors.append((ERR_SPACE_SAVING, entry, len(self.records)))
         result = RecordResult(len(self.records), read_id, False, context,
                               outcome_byte(outcome, route, one_mismatch_read, trimmed),
                               profile_byte(profile_number, failures), lengths)

@@ -389,6 +389,21 @@ class BlockTest(unittest.TestCase):
         self.assertNotIn(100, block.counters.rows)
         self.assertEqual(block.records[1].context, FULL.quarantine)
 
+    def test_counter_and_quarantine_rows_both_posted(self):
+        records = [self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
+                   for _ in range(2)]
+        block = Block(self.config, self.barcodes, self.pairs, (0x40000, 0x50000, 0x60000))
+        block.upsets = {1: [("counter", 100, 1), ("counter", FULL.quarantine, 0)]}
+        block.run([beat for record in records for beat in record])
+        # the empty quarantine row reads passing 1, with every parity bit set
+        raw = 1 | (0x1FF << 68)
+        self.assertEqual([event[0] for event in block.events()],
+                         [0x2 | (100 << 8), 0x2 | (FULL.quarantine << 8)])
+        self.assertEqual(block.events()[1][1:], (raw & 0xFFFFFFFF, (raw >> 32) & 0xFFFFFFFF,
+                                                 raw >> 64))
+        self.assertEqual(block.error_log(), [(8, 100, 1), (8, FULL.quarantine, 1)])
+        self.assertEqual(block.counters.rows[FULL.quarantine], [1, 0, 0, 0, 100, 100])
+
     def test_bucket_upset_quarantines_untested(self):
         exact = self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
         table = self.barcodes.tables[0]
