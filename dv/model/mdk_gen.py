@@ -424,7 +424,8 @@ def write_test(scenario, out):
     misc += ["exempt %012x" % address for address in block.failed_words]
     if scenario.upsets or scenario.check_error_log:
         misc += ["# error log in arrival order: source index sequence", "errlog_check 1"]
-        misc += ["errlog %x %x %x" % entry for entry in block.error_log()]
+        misc += ["errlog " + " ".join("%x" % value for value in entry)
+                 for entry in block.error_log()]
     write_lines(os.path.join(out, "expect_misc.txt"), misc)
     log = ["# record read_id context outcome profile lengths address"]
     for record in block.records:

@@ -178,7 +178,36 @@ endtask
 
 // The log keeps what it can hold and counts the rest as overflow, so the
 // entries seen must be the expected reports in order with some left out.
+// Consecutive reports of one group may arrive in any order among themselves.
 // An index or sequence of ffff stands for a value that the model cannot know.
+function automatic bit errlog_matches(input int expected, input logic [31:0] entry,
+                                      input logic [31:0] sequence_number);
+  return entry[4:0] == expect_errlog[expected][36:32] &&
+      (entry[31:16] == expect_errlog[expected][31:16] || expect_errlog[expected][31:16] == '1) &&
+      (sequence_number[15:0] == expect_errlog[expected][15:0] ||
+       expect_errlog[expected][15:0] == '1);
+endfunction
+
+// entries taken from the log under traffic join those left at the end
+task automatic pop_error_log();
+  logic [31:0] status;
+  logic [31:0] entry;
+  logic [31:0] sequence_number;
+
+  fork
+    begin
+      u_regs.read(MDK_REG_ERRLOG_STATUS, status);
+      repeat (int'(status[4:0])) begin
+        u_regs.read(MDK_REG_ERRLOG_ENTRY, entry);
+        u_regs.read(MDK_REG_ERRLOG_SEQ, sequence_number);
+        u_regs.write(MDK_REG_ERRLOG_POP, 32'd1);
+        popped_entry.push_back(entry);
+        popped_sequence.push_back(sequence_number);
+      end
+    end
+  join
+endtask
+
 task automatic compare_error_log();
   logic [31:0] status;
   logic [31:0] entry;
@@ -193,23 +222,36 @@ task automatic compare_error_log();
   if (entries + overflow != expect_errlog.size())
     difference($sformatf("error log: expected %0d reports, seen %0d entries and %0d overflow",
                          expect_errlog.size(), entries, overflow));
-  next = 0;
-  for (int number = 0; number < entries; number++) begin
+  pop_error_log();
+  used = new[expect_errlog.size()];
+  first = 0;
+  for (int number = 0; number < popped_entry.size(); number++) begin
     bit found;
-    u_regs.read(MDK_REG_ERRLOG_ENTRY, entry);
-    u_regs.read(MDK_REG_ERRLOG_SEQ, sequence_number);
-    u_regs.write(MDK_REG_ERRLOG_POP, 32'd1);
+    int resume;
+    entry = popped_entry[number];
+    sequence_number = popped_sequence[number];
     found = 1'b0;
-    while (next < expect_errlog.size() && !found) begin
-      if (entry[4:0] == expect_errlog[next][36:32] &&
-          (entry[31:16] == expect_errlog[next][31:16] || expect_errlog[next][31:16] == '1) &&
-          (sequence_number[15:0] == expect_errlog[next][15:0] || expect_errlog[next][15:0] == '1))
-        found = 1'b1;
-      next++;
+    resume = first;
+    while (first < expect_errlog.size() && !found) begin
+      int last;
+      last = first + 1;
+      if (expect_errgroup[first] != 0)
+        while (last < expect_errlog.size() && expect_errgroup[last] == expect_errgroup[first])
+          last++;
+      for (int index = first; index < last && !found; index++) begin
+        if (!used[index] && errlog_matches(index, entry, sequence_number)) begin
+          used[index] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if (!found || expect_errgroup[first] == 0) first = last;
     end
-    if (!found)
+    // an entry that matches nothing leaves the later ones to be matched as before
+    if (!found) begin
       difference($sformatf("error log entry %0d: source %0d index %03h sequence %0d not expected",
                            number, entry[4:0], entry[31:16], sequence_number[15:0]));
+      first = resume;
+    end
   end
   u_regs.read(MDK_REG_ERRLOG_STATUS, status);
   if (status[4:0] != 0)

@@ -6,6 +6,10 @@ longint expect_global[string];
 longint expect_misc[string];
 int expect_open[logic [47:0]];
 logic [47:0] expect_errlog[$];
+int expect_errgroup[$];
+logic [31:0] popped_entry[$];
+logic [31:0] popped_sequence[$];
+int untrusted_event = -1;
 logic [47:0] expect_exempt[$];
 
 function automatic bit file_exists(input string path);
@@ -155,6 +159,9 @@ task automatic load_expectations(input string dir);
       // other predictions, hex
       expect_misc.delete();
       expect_errlog.delete();
+      expect_errgroup.delete();
+      popped_entry.delete();
+      popped_sequence.delete();
       expect_exempt.delete();
       expect_open.delete();
       file = $fopen({dir, "/expect_misc.txt"}, "r");
@@ -176,13 +183,24 @@ task automatic load_expectations(input string dir);
           expect_exempt.push_back(48'(number));
           continue;
         end
+        // a fourth field puts the report in a group whose order is free
         if (name == "errlog") begin
           logic [15:0] source;
           logic [15:0] index;
           logic [15:0] sequence_number;
-          if ($sscanf(value, "%h %h %h", source, index, sequence_number) != 3)
+          int group;
+          int fields;
+          int words;
+          group = 0;
+          words = 1;
+          for (int place = 0; place < value.len(); place++) if (value.getc(place) == " ") words++;
+          if (words == 4)
+            fields = $sscanf(value, "%h %h %h %h", source, index, sequence_number, group);
+          else fields = $sscanf(value, "%h %h %h", source, index, sequence_number);
+          if (fields != words || words < 3)
             $fatal(1, "%s/expect_misc.txt: bad line %s", dir, line);
           expect_errlog.push_back({source, index, sequence_number});
+          expect_errgroup.push_back(group);
           continue;
         end
         void'($sscanf(value, "%h", number));
