@@ -27,6 +27,7 @@ TOP_RUNS += sweep_meet:1 idle_meet:1 idle_meet:2 run_stop:1 run_stop:2 window_me
 	window_meet:2
 TOP_RUNS += flush_meet:1 drain_meet:1
 TOP_RUNS += command_rules:1
+TOP_RUNS += counter_pair:1 cpl_queue_fill:1 ring_store_pair:1
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend
@@ -37,7 +38,7 @@ STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=
 
 # Runs that fail on the current RTL, each a listed known issue of the README.
 # They still run in every test pass and print their state, but do not fail it.
-KNOWN_FAIL_RUNS :=
+KNOWN_FAIL_RUNS := counter_pair:1
 
 # ingress acceptance targets in percent
 THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95 throughput32-1:97 \

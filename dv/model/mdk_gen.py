@@ -22,7 +22,8 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "drain", "ring_retry", "ring_taken", "tracker_full", "ring_offset", "read_error",
          "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
          "sweep_meet", "idle_meet", "run_stop", "window_meet",
-         "flush_meet", "drain_meet", "command_rules")
+         "flush_meet", "drain_meet", "command_rules", "counter_pair", "cpl_queue_fill",
+         "ring_store_pair")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -820,12 +821,14 @@ def kind_throughput_mix(scenario, blocks, beats_per_block):
 # has committed and the writes have settled, applies the upset through the
 # backdoor and streams the rest, so the model knows which record meets it.
 
-UPSET_CODES = {"context": 1, "counter": 2, "prefetch": 3, "bucket": 4, "space": 5}
+UPSET_CODES = {"context": 1, "counter": 2, "prefetch": 3, "bucket": 4, "space": 5,
+               "counter_pair": 6}
 FAULT_SHAPE = [(TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (TEMPLATE, 100)]
 ERR_INDEX_BYTES = 2
 ERR_TEMPLATE_BYTES = 3
 ERR_READ_RESPONSE = 14
 ERR_SPACE_SAVING = 15
+ERR_COUNTER = 8
 
 
 def fault_samples(scenario, sample_count, barcode_count=4, cpl_log2=6, shape=FAULT_SHAPE):
@@ -1651,6 +1654,176 @@ def kind_drain_meet(scenario):
     scenario.extra_run["drain_meet"] = 1
 
 
+# both counter rows of one record
+# Sample records meet an upset in their own counter row and in the quarantine
+# row, and each reports both rows with its own sequence number. The bench
+# reads a space-saving entry whose stored copy took an upset through the
+# window once per such record, so each read logs the entry with sequence 0.
+# The first read measures how far the window report trails the read and how
+# far the record's own row report trails its last beat, and each later read
+# is aimed, with a different offset, at the cycle between the record's two
+# counter reports. The bench inverts the quarantine row bit again after each
+# record has cleared the row. The order of a meeting's three reports depends
+# on timing, so they form a group whose order is free.
+
+SPACE_KEYS = 4
+PAIR_MEETINGS = 8
+PAIR_GAP = 32
+ROW_UPSET_BIT = 2
+
+
+def kind_counter_pair(scenario):
+    rng = scenario.rng
+    scenario.configure(SPACE_SHAPE, cpl_log2=8, evt_log2=6)
+    for index_read in range(2):
+        scenario.set_barcodes(index_read, random_barcodes(rng, 10, 6))
+    samples = [int(sample) for sample in rng.choice(scenario.build.samples, 12, replace=False)]
+    scenario.assign_pairs(0.5, samples, [0])
+    by_sample = {}
+    for id1, id2, sample, _ in scenario.pair_list:
+        by_sample.setdefault(sample, []).append((id1, id2))
+    samples = sorted(by_sample)
+    if len(samples) < PAIR_MEETINGS + 2:
+        raise ValueError("too few samples")
+    targets = samples[:PAIR_MEETINGS]
+    others = samples[PAIR_MEETINGS:]
+    unknown = list(scenario.unassigned)
+    keys = [unknown[int(number)] for number in rng.permutation(len(unknown))[:SPACE_KEYS]]
+    window_entry = SPACE_KEYS - 1
+
+    def undetermined(pair):
+        scenario.add_record(scenario.indexes_for(pair, ["exact", "exact"]),
+                            [ReadPlan(), ReadPlan()])
+
+    def filler(count):
+        # no target record and no hit on the window entry
+        for number in range(count):
+            if number % 4 == 0:
+                undetermined(keys[int(rng.integers(window_entry))])
+            else:
+                sample_record(scenario, by_sample, others[int(rng.integers(len(others)))])
+
+    # the keys fill entries 0 to 3 in order, and every sample counts some records
+    for pair in keys:
+        undetermined(pair)
+    for sample in samples:
+        for _ in range(3):
+            sample_record(scenario, by_sample, sample)
+    filler(12)
+
+    pause = scenario.record_count
+    pause_beats = len(scenario.beats)
+    quarantine = scenario.build.quarantine
+    meetings = []
+    for target in targets:
+        meetings.append(scenario.record_count)
+        sample_record(scenario, by_sample, target)
+        filler(PAIR_GAP)
+    filler(8)
+
+    scenario.upsets[pause] = [("counter", target, ROW_UPSET_BIT) for target in targets]
+    for sequence in meetings:
+        scenario.upsets.setdefault(sequence, []).append(
+            ("counter", quarantine, ROW_UPSET_BIT))
+    block = scenario.simulate()
+    before = Block(scenario.config, scenario.barcodes, scenario.pairs, scenario.free_entries)
+    before.run(scenario.beats[:pause_beats])
+    for entry, (id1, id2) in enumerate(keys):
+        key = pair_key([scenario.barcode(0, id1), scenario.barcode(1, id2)])
+        if before.space.where.get(key) != entry:
+            raise ValueError("key %d must sit in entry %d at the pause" % (entry, entry))
+    if block.space.table()[window_entry] != before.space.table()[window_entry]:
+        raise ValueError("no record may update the window entry after the pause")
+
+    # each meeting's two counter reports and its window read, one group each
+    expected = []
+    for target, sequence in zip(targets, meetings):
+        expected += [(ERR_COUNTER, target, sequence), (ERR_COUNTER, quarantine, sequence)]
+    if block.delivery.errors != expected:
+        raise ValueError("unexpected reports %s" % block.delivery.errors)
+    block.delivery.errors[:] = [
+        report for number, sequence in enumerate(meetings) for report in (
+            (ERR_COUNTER, targets[number], sequence, number + 1),
+            (ERR_COUNTER, quarantine, sequence, number + 1),
+            (ERR_SPACE_SAVING, window_entry, 0, number + 1))]
+    if [event[0] & 0xFF for event in block.events()] != [2] * (2 * PAIR_MEETINGS):
+        raise ValueError("the suspect posts must be the only events")
+
+    # the host takes ring entries only after the last meeting
+    scenario.run.update(cons_delay=20000, cpl_cons_delay=20000)
+    scenario.extra_run.update(pause_beats=pause_beats, pause_records=pause,
+                              upset_kind=UPSET_CODES["counter_pair"], upset_index=targets[0],
+                              upset_bit=ROW_UPSET_BIT,
+                              pair_quarantine=quarantine, pair_count=PAIR_MEETINGS,
+                              space_bit=SPACE_ERROR_PARITY_BIT, window_entry=window_entry)
+    for number, (target, sequence) in enumerate(zip(targets, meetings)):
+        scenario.extra_run.update({"pair_target%d" % number: target,
+                                   "pair_record%d" % number: sequence})
+    scenario.extra_run.update(("window_word%d" % number, word)
+                              for number, word in enumerate(before.space.table()[window_entry]))
+
+
+def record_beat_count(beats, records):
+    # beats of the first given number of records
+    count = 0
+    for number, beat in enumerate(beats):
+        if records == 0:
+            return number
+        if beat.last:
+            records -= 1
+    if records == 0:
+        return len(beats)
+    raise ValueError("fewer records than asked for")
+
+
+# the ring unit's completion queue full
+# Sixteen samples take 1,024-byte records in turn, so each closes a 4 KiB
+# chunk every 64 records and the sixteen close within 16 records of each
+# other. The host holds every write response for 20,000 cycles from the 200th
+# record on, so the closed chunks wait in the ring unit's completion queue
+# until it holds its 16 entries and commit stalls. When the responses flow
+# again, the completions become ready together and go out as pairs.
+
+CPL_QUEUE_ENTRIES = 16
+
+
+def kind_cpl_queue_fill(scenario):
+    scenario.configure(full_beat_structure(32), cpl_log2=10, evt_log2=8)
+    samples, by_sample = turn_samples(scenario, 16)
+    for number in range(640):
+        sample_record(scenario, by_sample, samples[number % len(samples)])
+    scenario.run.update(wlat_min=100, wlat_max=300, cons_delay=0, cpl_cons_delay=0)
+    scenario.extra_run.update(cpl_queue_fill=CPL_QUEUE_ENTRIES, bresp_hold_records=200,
+                              bresp_hold_cycles=20000)
+
+
+# two upsets in one ring entry store row
+# The event ring has two entries and the host takes events only 3,000 cycles
+# after they land, so later events wait in the ring unit. The bench inverts
+# two bits in different bytes of the row of the third event right after the
+# row is written. The event must go out with its entry parity flag, and the
+# row is logged once with sequence 0.
+
+ERR_RING_STORE = 16
+RING_PAIR_EVENT = 2
+RING_PAIR_BITS = (0, 63)
+
+
+def kind_ring_store_pair(scenario):
+    samples, by_sample = fault_samples(scenario, 4)
+    scenario.config.evt_log2 = 1
+    for number in range(400):
+        sample_record(scenario, by_sample, samples[number % 4])
+    block = scenario.simulate()
+    if len(block.events()) <= RING_PAIR_EVENT + 1:
+        raise ValueError("too few events")
+    block.delivery.errors.append((ERR_RING_STORE, UNKNOWN_FIELD, 0))
+    scenario.check_error_log = True
+    scenario.run.update(cons_delay=3000, cpl_cons_delay=0)
+    scenario.extra_run.update(ring_pair_event=RING_PAIR_EVENT, ring_pair_bit0=RING_PAIR_BITS[0],
+                              ring_pair_bit1=RING_PAIR_BITS[1])
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -1749,6 +1922,12 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_window_meet(scenario)
     elif kind == "command_rules":
         kind_command_rules(scenario)
+    elif kind == "counter_pair":
+        kind_counter_pair(scenario)
+    elif kind == "cpl_queue_fill":
+        kind_cpl_queue_fill(scenario)
+    elif kind == "ring_store_pair":
+        kind_ring_store_pair(scenario)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:

@@ -46,9 +46,15 @@ task automatic compare_ring(input string name, ref logic [127:0] seen[$],
     begin
       count = seen.size() < expected.size() ? seen.size() : expected.size();
       for (int index = 0; index < count; index++) begin
-        if (seen[index] !== expected[index])
+        // an event whose stored row failed in two bytes keeps only its flag and phase
+        if (name == "event" && index == untrusted_event) begin
+          if (seen[index][31] !== expected[index][31] || seen[index][24] !== 1'b1)
+            difference($sformatf("%s entry %0d: expected the entry parity flag, seen %s", name,
+                                 index, entry_text(seen[index])));
+        end else if (seen[index] !== expected[index]) begin
           difference($sformatf("%s entry %0d: expected %s seen %s", name, index,
                                entry_text(expected[index]), entry_text(seen[index])));
+        end
       end
       if (seen.size() > expected.size())
         for (int index = expected.size(); index < seen.size(); index++)
@@ -214,10 +220,11 @@ task automatic compare_error_log();
   logic [31:0] sequence_number;
   int entries;
   int overflow;
-  int next;
+  int first;
+  bit used[];
   if (!expect_misc.exists("errlog_check")) return;
   u_regs.read(MDK_REG_ERRLOG_STATUS, status);
-  entries = int'(status[4:0]);
+  entries = popped_entry.size() + int'(status[4:0]);
   overflow = int'(status[31:16]);
   if (entries + overflow != expect_errlog.size())
     difference($sformatf("error log: expected %0d reports, seen %0d entries and %0d overflow",

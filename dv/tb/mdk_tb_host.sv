@@ -71,6 +71,8 @@ module mdk_tb_host (
   logic [47:0] cpl_err_addr = '0;
   int cons_delay = 0;
   int cpl_cons_delay = -1;
+  // no write response leaves while set
+  bit bresp_hold = 1'b0;
 
   // memory, 32-byte words, byte 0 in bits 7:0
   logic [255:0] memory[logic [47:0]];
@@ -108,6 +110,8 @@ module mdk_tb_host (
   int bursts_answered = 0;
   int cpl_bursts = 0;
   int most_outstanding = 0;
+  int cpl_unanswered = 0;
+  int most_cpl_unanswered = 0;
   int reserve_writes = 0;
   logic [47:0] failed_addr = '0;
   int reads_accepted = 0;
@@ -241,6 +245,8 @@ module mdk_tb_host (
     cpl_bursts = 0;
     cpl_failures = 0;
     most_outstanding = 0;
+    cpl_unanswered = 0;
+    most_cpl_unanswered = 0;
     reserve_writes = 0;
     reads_accepted = 0;
   endtask
@@ -392,6 +398,8 @@ module mdk_tb_host (
             cpl_failures++;
           end
           cpl_bursts++;
+          cpl_unanswered++;
+          if (cpl_unanswered > most_cpl_unanswered) most_cpl_unanswered = cpl_unanswered;
         end
         aw_queue.push_back(burst);
         unanswered.push_back(burst);
@@ -412,10 +420,11 @@ module mdk_tb_host (
       // responses in order
       if (m_axi_bvalid && m_axi_bready) begin
         bursts_answered++;
+        if (in_cpl_ring(unanswered[0].addr)) cpl_unanswered--;
         void'(unanswered.pop_front());
       end
       if (!m_axi_bvalid || m_axi_bready) begin
-        if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+        if (b_queue.size() != 0 && b_queue[0].due <= cycle && !bresp_hold) begin
           response_t response;
           response = b_queue.pop_front();
           m_axi_bvalid <= 1'b1;

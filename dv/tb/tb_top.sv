@@ -209,6 +209,7 @@ module tb_top;
   `include "mdk_tb_directed.svh"
   `include "mdk_tb_meet.svh"
   `include "mdk_tb_command_rules.svh"
+  `include "mdk_tb_double_upset.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -425,6 +426,7 @@ module tb_top;
   localparam int UPSET_PREFETCH = 3;
   localparam int UPSET_BUCKET = 4;
   localparam int UPSET_SPACE = 5;
+  localparam int UPSET_COUNTER_PAIR = 6;
   localparam longint SETTLE_CYCLES = 500;
 
   // Every record sent so far has committed and its writes have their
@@ -495,6 +497,7 @@ module tb_top;
             check_upset_bucket();
           end
           UPSET_SPACE: space_upset();
+          UPSET_COUNTER_PAIR: counter_pair_upset();
           default: $fatal(1, "unknown upset kind %0d", kind);
         endcase
       end
@@ -640,6 +643,8 @@ module tb_top;
         if (pause_beats >= 0) u_stream.stop_after = pause_beats;
         load_restructure(dir);
         if (restructure_beats.size() != 0) u_stream.stop_after = int'(restructure_beats[0]);
+        ring_pair_target = run_text.exists("ring_pair_event") ?
+            int'(run_value("ring_pair_event", 0)) : -1;
         u_stream.playing = 1'b1;
         space_watch = run_value("space_watch", 0) != 0;
         if (run_text.exists("tracker_upsets")) begin
@@ -655,6 +660,11 @@ module tb_top;
         if (run_text.exists("run_stops")) begin
           fork
             run_stops();
+          join_none
+        end
+        if (run_text.exists("bresp_hold_records")) begin
+          fork
+            hold_responses();
           join_none
         end
         if (run_text.exists("window_meet")) begin
@@ -707,7 +717,8 @@ module tb_top;
         if (run_text.exists("drain_first")) drains_in_traffic();
         if (u_host.cpl_err_count != 0) resume_ring_errors();
         if (run_text.exists("free_hold")) idle_meet(dir);
-        while (!u_stream.done() || window_meet_running || run_stopped) @(posedge clk);
+        while (!u_stream.done() || window_meet_running || run_stopped || pair_window_busy)
+          @(posedge clk);
         u_stream.playing = 1'b0;
         stop_space_watch();
         meet_select(dir);
@@ -738,6 +749,8 @@ module tb_top;
         compare_interrupts();
         compare_counters();
         compare_error_log();
+        check_double_upsets();
+        check_cpl_queue_fill();
         if (run_value("upset_kind", 0) == UPSET_BUCKET) check_upset_bucket();
         check_meets();
         if (space_checked(dir)) begin
