@@ -40,7 +40,7 @@ expect_mem.txt   every 32-byte word that records write to host memory
 expect_cpl.txt   completion entries in ring order
 expect_evt.txt   event entries in ring order
 expect_cnt.txt   residual counter rows and the global counters
-expect_misc.txt  ring indices and the chunks left open
+expect_misc.txt  ring indices, the chunks left open and the error log
 expect_space.txt every state of every space-saving entry, in update order,
                  per clear
 restructure.txt  beat counts at which the read structure changes, each with
@@ -106,6 +106,19 @@ bytes outside the rings' slots, and a beat that writes two slots of a ring
 whose base is not 32-byte aligned. Counter rows have no register window, so
 the bench reads them through backdoor tasks in ``mdk_tb_backdoor.svh``, which
 also hold the fault-injection tasks.
+
+The identification register is read in the first cycle after every reset
+and compared with ``id_value`` of ``run.txt``, which the generator takes from
+the model's register map. A wrong constant in the register include therefore
+fails every run.
+
+Where a folder lists the error log, the entries read at the end must be the
+listed reports in order, with some of them possibly left out by the log's
+depth limit, and the entries plus the overflow count must equal the number
+of reports listed. Reports whose order depends on timing carry a group
+number in ``expect_misc.txt``, and the reports of one group may arrive in
+any order among themselves. Entries that a run takes from the log while it
+runs are compared together with those left at the end.
 
 Checkers
 --------
@@ -182,6 +195,19 @@ context_upset    an upset in the context entry of a sample with an open
                  as corrupt
 counter_upset    an upset in a counter row: the record is quarantined and the
                  row posted as suspect
+counter_pair     eight sample records each meet an upset in their own
+                 counter row and one in the quarantine row, which the bench
+                 inverts again after each record has cleared it. Both rows
+                 must be posted as suspect and logged with the record's
+                 sequence number, and the record counts in the cleared
+                 quarantine row. Once per record, a window read of a
+                 space-saving entry whose stored copy took an upset logs the
+                 entry with sequence 0. The first read measures how far its
+                 report trails the read and how far the record's own row
+                 report trails its last beat, and the later reads are aimed
+                 at the cycle after the own row report, moved by 0, -1, 1,
+                 -2 and so on. The run fails unless a window report came
+                 between the two counter reports of one record
 bucket_upset     an upset in one of two close barcodes: every record that
                  reads the bucket is quarantined and the bucket stays as
                  stored
@@ -218,6 +244,22 @@ ring_load        1,024-byte records close a 4 KiB chunk every 4 records and
                  post yield events often, with responses after 1,800 to
                  2,000 cycles, so more completions and events wait for ring
                  write responses than the ring unit keeps
+cpl_queue_fill   sixteen samples take 1,024-byte records in turn, so their
+                 4 KiB chunks close within 16 records of each other. The
+                 host holds every write response for 20,000 cycles from the
+                 200th record on, so closed chunks wait in the ring unit's
+                 completion queue. Every completion is compared in ring
+                 order, and the run fails unless the queue held its 16
+                 entries
+ring_store_pair  a 2-entry event ring that the host empties 3,000 cycles
+                 after an entry lands, so events wait in the ring unit. Bits
+                 0 and 63 of the third event's row of the ring entry store,
+                 which lie in different bytes, are inverted in the cycle
+                 after the row is written. The event must carry the entry
+                 parity flag and its phase, its other fields are not
+                 compared, and one log entry (source 16, sequence 0) is
+                 expected. The run fails unless the row was read after the
+                 upsets and not written before
 read_error       the host raises ``FREE_PROD`` one entry every 16 cycles
                  while reads take 1,000 to 1,400 cycles, and answers the
                  sixth read with SLVERR. The bench checks the stop, the
@@ -745,7 +787,9 @@ in the ring entry store about 800 cycles later, so the event left with its
 entry parity flag and a changed address, and no trusted flag named the
 chunk. The check byte now restores such a row, and the event leaves
 correct. Only a third upset, in another byte of the same row before it is
-read, would leave the chunk without a trusted flag.
+read, would leave the chunk without a trusted flag. The ``ring_store_pair``
+run checks that two failed bytes in one row send the entry with its entry
+parity flag.
 
 The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
 to ``9k`` with the data byte in the low 8 bits and its odd parity in the top
@@ -1133,10 +1177,14 @@ c_fifo_full of the error log    no run fills the 16-entry log, because the
                                 reports that the campaign runs lose are
                                 refused at the log's depth limit, which counts
                                 the reports still staged
-c_fifo_full of the completion   ``ring_load`` fills the event queue of the ring
-queue of the ring unit          unit, but its completions never fill the
-                                completion queue while they wait for ring
-                                write responses
+c_fifo_full of the completion   ``cpl_queue_fill`` fills the ring unit's
+queue of the ring unit          16-entry completion queue, but no more than 9
+                                completion-ring writes were ever in flight.
+                                Sixteen queued entries span at most 9 ring
+                                beats and a beat has one write in flight, so
+                                this FIFO of writes in flight appears unable
+                                to fill while the queue keeps each entry
+                                until its write response
 c_fifo_full of the prefetch     ``read_error`` keeps many one-entry free-ring
 descriptor FIFO                 reads in flight, but never as many as the FIFO
                                 holds
