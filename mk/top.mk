@@ -38,7 +38,7 @@ STRESS_KNOBS := +ready_pct=25 +gap_pct=30 +wlat_min=100 +wlat_max=768 +rlat_max=
 
 # Runs that fail on the current RTL, each a listed known issue of the README.
 # They still run in every test pass and print their state, but do not fail it.
-KNOWN_FAIL_RUNS := counter_pair:1
+KNOWN_FAIL_RUNS :=
 
 # ingress acceptance targets in percent
 THROUGHPUT_TARGETS := throughput12-1:97 throughput4-1:95 throughput32-1:97 \
