@@ -225,11 +225,11 @@ flat count. `make synth-units` fails while a unit is over its budget.
 | mdk_pair | 4,640 | 397 | +83.8 ps | 4,500 |
 | mdk_act | 15,629 | 2,793 | +48.6 ps | 16,000 |
 | mdk_ctx | 8,810 | 1,441 | +281.8 ps | 5,000 |
-| mdk_cnt | 26,503 | 5,995 | +396.9 ps | 18,000 |
+| mdk_cnt | 26,566 | 6,011 | +402.2 ps | 18,000 |
 | mdk_axw | 7,853 | 1,899 | +211.8 ps | 7,500 |
 | mdk_rng | 5,726 | 533 | +87.2 ps | 4,500 |
 | mdk_csr | 10,991 | 2,661 | +57.3 ps | 12,000 |
-| sum | 113,033 | 19,551 | | 103,000 |
+| sum | 113,096 | 19,567 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far. mdk_rng ran on
@@ -257,19 +257,17 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 
 | issue | what it is, why it stays and what it costs |
 |---|---|
-| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,503 cells, mdk_ctx by 3,810, mdk_rng by 1,226, mdk_axw by 353, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,642 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 5,995 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
+| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,226, mdk_axw by 353, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,642 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have no layout on their current RTL, so their routing, DRC and timing with wires and a clock tree are not shown. Each layout of that size takes two to three hours on this shared machine (the mdk_prs detailed route alone took 2 hours 50 minutes and 6.1 GB), and these five have not been run yet. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -10.2 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
 | formal depth | The ring unit's write-shape properties are proved unbounded by k-induction, but its data, order and progress properties and every manager property are proved only to depths 12 to 18 at 4 tracker entries. Induction fails from states in which the unit and the harness's model disagree, because no invariants tie the queue entries to the model. A fault that needs a longer trace at these sizes is left to simulation. |
-| unhit cover points | 3 of 80 cover points are never hit (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion queue full, so no test shows these queues working when full. The campaign runs lose reports at the error log's depth limit, which counts the reports still staged, before the FIFO itself fills, `read_error` never has as many free-ring reads in flight as the descriptor FIFO holds, and `ring_load` fills only the ring unit's event queue. |
+| unhit cover points | 3 of 80 cover points are never hit (`dv/cover/known_unhit.txt`): the error log FIFO full, the prefetch descriptor FIFO full and the ring unit's completion-ring write FIFO full. `test-csr` fills the error log and `test-ctx` the descriptor FIFO, and each checks what the full queue keeps, but the unit benches carry no cover points, and no top-level run fills either queue. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so that point appears unreachable. |
 | campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows. The read stage replaces those lanes with fresh values and never sends the stored ones, so no changed byte can reach host memory (verification chapter, Upset campaign). They stay in the count because the bench draws bits from the whole row, and they cost nothing. No run found a changed record in host memory without a flag. |
-| three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. No run places two upsets in one ring store row. |
+| three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. `ring_store_pair` places two upsets in different bytes of one event's ring store row and checks that the event leaves with its entry parity flag. |
 | rewrite unit port margin | `make synth-unit-mdk_act` leaves +48.6 ps of setup slack after synthesis, on the path from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), where the select passes a chain of six buffers. mdk_act has no layout yet, so wires may still take this margin and need an RTL change on that path. |
-| meeting runs | No run makes a scrub step meet a context or counter row with a pending write, a counter scrub finding meet a record of its context, a drain meet the counter scrub, a chunk flush meet the context scrub, or a space-saving clear end an update's search. `scrub_meet`, `flush` and `space_saving` exercise these meetings without checking that they happened, so the outcomes that the specification gives for them are not shown by a test. |
 | testbench drive rule | Every bench drives block inputs with nonblocking assignments, because a gated register misses a blocking write at the clock edge, but no check enforces the rule (design review). A bench change that breaks it can make a gated register miss its stimulus, so that a test no longer drives what it claims to. |
 | CI time on 8 cores | `.ci/run` took 32 minutes on 8 cores while two layouts ran on four of them, which is over the half-hour aim, and no 8-core run without that load has been made. The longest chains are the mutants (3,178 CPU seconds) and the unit bench builds (2,126), and no test was taken out of the run to save time. |
-| counter quarantine report sequence | When a record's own counter row and the quarantine context's counter row both fail parity and a space-saving report is logged between their two reports, the quarantine row's report carries that report's sequence number (0 after a window read) instead of the record's, so the host can tie it to the wrong record. Records and counters are not affected. It was found by reading the counter unit, no test places both upsets, and a sequence register of its own for the quarantine report removes it. |
 | scrub logging load | A bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, because each scrub remembers only its last finding. Under many upsets the scrub then fills the 16-entry error log, and later reports are counted only as overflow, so the host loses their source and index. |
 | counter finding and a full event ring | A counter scrub finding holds the commit of later records while the event ring is full, as the specification states, because the suspect post must stay ahead of any later post. Records wait, and the stream port backs up, until the host frees an event entry. Nothing is lost, and the wait ends as soon as the host takes an event. |
 | mixed-size throughput | The mixed-size throughput run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of its 99.72% figure, so the figure shows the rate within each block. |
