@@ -2,7 +2,8 @@
 AXW_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/axw
 RNG_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/rng
 AXW_BIN := $(AXW_DIR)/obj/Vtb_axw
-AXW_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v rtl/mdk_axw_flags.v \
+AXW_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v \
+	rtl/lib/mdk_byte_restore.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v rtl/mdk_axw_flags.v \
 	rtl/mdk_axw_trk.v rtl/mdk_axw_rd.v rtl/mdk_axw.v rtl/mdk_rng_queue.v rtl/mdk_rng.v
 AXW_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv/sva/mdk_rng_sva.sv \
 	dv/sva/mdk_rng_ring_sva.sv \
@@ -20,7 +21,7 @@ RNG_RUNS := rings:31 rings:37 errors:41 ring_taken:61 ring_retry:67 events:73 ev
 # the ring unit alone, with entries upset in its store
 RNG_BIN := $(RNG_DIR)/obj/Vtb_rng
 RNG_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v \
-	rtl/mdk_rng_queue.v rtl/mdk_rng.v
+	rtl/lib/mdk_byte_restore.v rtl/mdk_rng_queue.v rtl/mdk_rng.v
 RNG_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_rng_sva.sv dv/sva/mdk_rng_ring_sva.sv \
 	dv/unit/axw/tb_rng.sv
 RNG_ALONE_RUNS := upsets:83 upsets:89 upsets_dense:97 upsets_double:103 upsets_double:107 \

@@ -235,15 +235,16 @@ module mdk_axw_trk (
   wire                               s2_move;
   reg     [              BYTE_W-1:0] alloc_check;
   reg     [        ENTRY_DATA_W-1:0] read_raw;
+  wire    [  CHECK_BYTES*BYTE_W-1:0] read_restored;
   // the top bit of the last byte is spare
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [        ENTRY_DATA_W-1:0] read_data;
+  wire    [        ENTRY_DATA_W-1:0] read_data;
+  // a second failure is caught by the kind copy and the entry parity report
+  wire                               read_multiple;
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [           ENTRY_BYTES:0] read_perr;
-  reg     [              BYTE_W-1:0] read_syndrome;
   integer                            write_byte;
   integer                            read_byte;
-  integer                            check_byte;
 
   // patrol scrub
   reg                                scrub_step;
@@ -396,18 +397,17 @@ module mdk_axw_trk (
   // parity tells which of them failed, and the XOR of the others restores it,
   // so a write error event names the burst's own chunk even when one of these
   // bytes took an upset. The entry is still reported as failed.
-  always @(*) begin
-    read_syndrome = trk_rdata[F_CHECK+:BYTE_W];
-    for (check_byte = 0; check_byte < CHECK_BYTES; check_byte = check_byte + 1) begin
-      read_syndrome = read_syndrome ^ read_raw[check_byte*BYTE_W+:BYTE_W];
-    end
-    read_data = read_raw;
-    for (check_byte = 0; check_byte < CHECK_BYTES; check_byte = check_byte + 1) begin
-      if (read_perr[check_byte]) begin
-        read_data[check_byte*BYTE_W+:BYTE_W] = read_raw[check_byte*BYTE_W+:BYTE_W] ^ read_syndrome;
-      end
-    end
-  end
+  mdk_byte_restore #(
+      .BYTES(CHECK_BYTES)
+  ) u_restore (
+      .restore_raw     (read_raw[CHECK_BYTES*BYTE_W-1:0]),
+      .restore_fail    ({read_perr[ENTRY_BYTES], read_perr[CHECK_BYTES-1:0]}),
+      .restore_check   (trk_rdata[F_CHECK+:BYTE_W]),
+      .restore_data    (read_restored),
+      .restore_multiple(read_multiple)
+  );
+
+  assign read_data = {read_raw[ENTRY_DATA_W-1:CHECK_BYTES*BYTE_W], read_restored};
 
   // A failed kind byte falls back on the second copy, and with both failed on
   // the first copy as the check byte restored it, so no two upsets confuse

@@ -86,7 +86,6 @@ module mdk_rng (
   localparam integer ROW_PAR_W = ROW_DATA_W / BYTE_W;
   localparam integer CHECK_LSB = ROW_DATA_W + ROW_PAR_W;
   localparam integer STORE_W = CHECK_LSB + BYTE_W + 1;
-  localparam integer FAIL_NODES = 16;
   localparam integer COALESCE_W = 17;
   localparam integer TIMER_W = 16;
   localparam integer RINGS = 2;
@@ -217,11 +216,7 @@ module mdk_rng (
   wire    [          BYTE_W-1:0] store_wcheck;
   wire    [      ROW_DATA_W-1:0] row_raw;
   reg     [         ROW_PAR_W:0] row_byte_perr;
-  reg     [      FAIL_NODES-1:0] fail_any;
-  reg     [      FAIL_NODES-1:0] fail_two;
-  reg     [          BYTE_W-1:0] row_syndrome;
-  reg     [         ROW_PAR_W:0] syndrome_column;
-  reg     [      ROW_DATA_W-1:0] row_data;
+  wire    [      ROW_DATA_W-1:0] row_data;
   wire                           row_perr;
   wire                           row_flag;
   wire    [      ROW_DATA_W-1:0] first_data;
@@ -260,11 +255,6 @@ module mdk_rng (
   wire    [                 1:0] ring_written        [0:RINGS-1];
   reg     [       MDK_IRQ_W-1:0] status_set;
   integer                        row_byte;
-  integer                        row_bit;
-  integer                        column_byte;
-  integer                        data_byte;
-  integer                        span;
-  integer                        node;
   integer                        sum_ring;
   integer                        count_ring;
 
@@ -498,44 +488,20 @@ module mdk_rng (
     row_byte_perr[ROW_PAR_W] = ~^store_rdata[CHECK_LSB+:BYTE_W+1];
   end
 
-  // syndrome
-  // each bit is reduced over its own column, so it is a balanced tree over the
-  // 14 bytes rather than a chain
-  always @(*) begin
-    for (row_bit = 0; row_bit < BYTE_W; row_bit = row_bit + 1) begin
-      for (column_byte = 0; column_byte < ROW_PAR_W; column_byte = column_byte + 1) begin
-        syndrome_column[column_byte] = row_raw[BYTE_W*column_byte+row_bit];
-      end
-      syndrome_column[ROW_PAR_W] = store_rdata[CHECK_LSB+row_bit];
-      row_syndrome[row_bit] = ^syndrome_column;
-    end
-  end
-
-  // restored data
-  always @(*) begin
-    for (data_byte = 0; data_byte < ROW_PAR_W; data_byte = data_byte + 1) begin
-      row_data[BYTE_W*data_byte+:BYTE_W] = row_raw[BYTE_W*data_byte+:BYTE_W]
-          ^ (row_syndrome & {BYTE_W{row_byte_perr[data_byte]}});
-    end
-  end
-
-  // two or more failures
-  // the row data is not muxed on the result, because the path from the store
+  // restore and two or more failures
+  // the row data is not muxed on the flag, because the path from the store
   // to the write data port has no room for it
-  always @(*) begin
-    fail_any = {FAIL_NODES{1'b0}};
-    fail_two = {FAIL_NODES{1'b0}};
-    fail_any[ROW_PAR_W:0] = row_byte_perr;
-    for (span = 1; span < FAIL_NODES; span = span * 2) begin
-      for (node = 0; node < FAIL_NODES; node = node + 2 * span) begin
-        fail_two[node] = fail_two[node] | fail_two[node+span] | (fail_any[node] & fail_any[node+span]);
-        fail_any[node] = fail_any[node] | fail_any[node+span];
-      end
-    end
-  end
+  mdk_byte_restore #(
+      .BYTES(ROW_PAR_W)
+  ) u_restore (
+      .restore_raw     (row_raw),
+      .restore_fail    (row_byte_perr),
+      .restore_check   (store_rdata[CHECK_LSB+:BYTE_W]),
+      .restore_data    (row_data),
+      .restore_multiple(row_flag)
+  );
 
   assign row_perr = |row_byte_perr;
-  assign row_flag = fail_two[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) check_valid <= 1'b0;

@@ -27,15 +27,15 @@ shape: smtbmc yices
 
 [script]
 cpl: read_slang -D RNG_NO_EVENTS -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . --top mdk_rng_formal \
-cpl:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
+cpl:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
 evt: read_slang -D RNG_NO_COMPLETIONS -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . --top mdk_rng_formal \
-evt:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
+evt:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
 mix: read_slang -D RNG_NO_ERRORS -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . --top mdk_rng_formal \
-mix:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
+mix:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
 shape: read_slang -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . --top mdk_rng_formal \
-shape:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
+shape:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
 ring_cover: read_slang -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . --top mdk_rng_formal \
-ring_cover:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
+ring_cover:   mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v mdk_rng_queue.v mdk_rng.v mdk_rng_formal.sv
 prep -top mdk_rng_formal
 select -assert-none t:mdk_clk_gate t:$dlatch t:$adlatch t:$dlatchsr
 # only the properties that k-induction proves stay in the shape task. the
@@ -48,6 +48,7 @@ rtl/lib/mdk_clk_gate.v
 rtl/lib/mdk_greg.v
 rtl/lib/mdk_fifo.v
 rtl/lib/mdk_ram_1r1w.v
+rtl/lib/mdk_byte_restore.v
 rtl/mdk_rng_queue.v
 rtl/mdk_rng.v
 rtl/include/mdk_build.vh
