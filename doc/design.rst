@@ -1180,8 +1180,11 @@ pair. The check finds which of the 14 bytes (13 data bytes and the check
 byte) fail their parity, and XORs every failed data byte with the syndrome,
 the XOR of all 14 bytes as read. When exactly one byte fails, the syndrome
 is its error, so the entry leaves correct and without its flag. When two or
-more fail, a tree of four levels over the 14 failure bits sets the entry
-parity flag, and the restored bytes are no better than the read ones. The
+more fail, a tree over the 14 failure bits sets the entry parity flag, and
+the restored bytes are no better than the read ones. The syndrome, the
+restoring XOR and the tree sit in ``mdk_byte_restore``, which the burst
+tracker uses as well. The tree is as wide as the next power of two above the
+number of failure bits (16 here, four levels), so a wider row widens it. The
 data is not selected on that result, because the row goes from the store to
 ``rng_wr_data`` in the same cycle. With that multiplexer, ``make
 synth-unit-mdk_rng`` measured the path 225 ps over the register-to-output
@@ -1337,7 +1340,8 @@ A tracker entry has 13 data bytes with odd parity and a check byte with its
 own parity (126 bits of the two ``fakeregfile_128x64`` columns). The check
 byte is the XOR of bytes 0 to 8, which hold the first kind copy, the context
 and the address. When exactly one of these bytes fails its parity check as the
-entry is read, the XOR of the check byte and the other eight restores it. The
+entry is read, the XOR of the check byte and the other eight restores it, in
+the same ``mdk_byte_restore`` as the ring unit's row check. The
 entry is still reported (source 10) and still raises its event, but the event
 and ``axw_werr_addr`` name the burst's own chunk. This matters when a burst's
 data has also failed, because an upset in a chunk bit of the address would
