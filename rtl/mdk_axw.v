@@ -250,7 +250,7 @@ module mdk_axw (
   wire    [          MDK_DATA_W-1:0] ring_data;
   wire    [          MDK_KEEP_W-1:0] ring_strb;
   wire                               ring_busy;
-  wire                               iss_idle;
+  wire                               issue_idle;
 
   // write path and tracker status
   wire                               wr_perr;
@@ -354,7 +354,7 @@ module mdk_axw (
       .ring_data        (ring_data),
       .ring_strb        (ring_strb),
       .ring_busy        (ring_busy),
-      .iss_idle         (iss_idle)
+      .issue_idle       (issue_idle)
   );
 
   // write buffer and write data
@@ -589,6 +589,6 @@ module mdk_axw (
     else axw_err_lost <= err_lost_d;
   end
 
-  assign axw_idle = iss_idle && wr_idle && trk_idle && rd_idle && !(|err_pending);
+  assign axw_idle = issue_idle && wr_idle && trk_idle && rd_idle && !(|err_pending);
 
 endmodule

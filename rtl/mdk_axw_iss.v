@@ -51,7 +51,7 @@ module mdk_axw_iss (
     ring_data,
     ring_strb,
     ring_busy,
-    iss_idle
+    issue_idle
 );
 
   `include "mdk_build.vh"
@@ -67,7 +67,7 @@ module mdk_axw_iss (
   localparam integer CMD_W = MDK_CMD_KIND_W + MDK_ADDR_W + MDK_BEATS_W + MDK_WB_ROW_W + CTX16_W
       + OUTB_W + MDK_RECS_W + MDK_CPL_BYTES_W + MDK_CPL_FLAG_W + MDK_SEQ_W;
   localparam integer CMD_DEPTH = 1;
-  localparam integer CMD_CNT_W = 1;
+  localparam integer CMD_COUNT_W = 1;
   localparam integer PAGE_SHIFT = 12;
   localparam integer BEAT_SHIFT = 5;
   localparam integer RING_SPAN_W = 20;
@@ -144,9 +144,9 @@ module mdk_axw_iss (
   output wire [MDK_KEEP_W-1:0] ring_strb;
   input wire ring_busy;
 
-  output wire iss_idle;
+  output wire issue_idle;
 
-  reg                            iss_up;
+  reg                            issue_up;
 
   // command queue
   wire [              CMD_W-1:0] cmd_wdata;
@@ -156,7 +156,7 @@ module mdk_axw_iss (
   wire                           cmd_pop;
   // occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          CMD_CNT_W-1:0] cmd_count;
+  wire [        CMD_COUNT_W-1:0] cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [     MDK_CMD_KIND_W-1:0] cmd_kind;
   wire [         MDK_ADDR_W-1:0] cmd_addr;
@@ -199,12 +199,12 @@ module mdk_axw_iss (
   reg  [              LEN_W-1:0] aw_len_d;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) iss_up <= 1'b0;
-    else iss_up <= 1'b1;
+    if (!rst_n) issue_up <= 1'b0;
+    else issue_up <= 1'b1;
   end
 
   // command queue
-  assign axw_cmd_ready = iss_up && !cmd_full;
+  assign axw_cmd_ready = issue_up && !cmd_full;
 
   assign cmd_wdata = {
     ctx_cmd_kind,
@@ -222,7 +222,7 @@ module mdk_axw_iss (
   mdk_fifo #(
       .WIDTH(CMD_W),
       .DEPTH(CMD_DEPTH),
-      .CNT_W(CMD_CNT_W)
+      .CNT_W(CMD_COUNT_W)
   ) u_cmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -263,7 +263,7 @@ module mdk_axw_iss (
   // cycle or later. The ready then comes from flops only, because the port
   // has no time for a path from AW or the tracker counts. The ring unit keeps
   // the write's fields until ring_busy falls.
-  assign axw_rwr_ready = iss_up && !ring_busy;
+  assign axw_rwr_ready = issue_up && !ring_busy;
   assign ring_take = rng_wr_valid && axw_rwr_ready;
   assign ring_offer = ring_take || ring_held;
 
@@ -386,6 +386,6 @@ module mdk_axw_iss (
     end
   end
 
-  assign iss_idle = cmd_empty && !m_axi_awvalid && !split_pending;
+  assign issue_idle = cmd_empty && !m_axi_awvalid && !split_pending;
 
 endmodule

@@ -122,7 +122,7 @@ module mdk_axw_rd (
   mdk_greg #(
       .WIDTH(MDK_DATA_W),
       .RESET(0)
-  ) u_rdat (
+  ) u_read_data (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(r_fire),

@@ -64,7 +64,7 @@ module mdk_axw_trk (
 
   localparam integer CTX16_W = 16;
   localparam integer BYTE_W = 8;
-  localparam integer CNT_W = MDK_TRK_W + 1;
+  localparam integer COUNT_W = MDK_TRK_W + 1;
   localparam integer ENTRY_BYTES = 13;
   localparam integer ENTRY_DATA_W = ENTRY_BYTES * BYTE_W;
   localparam integer CHECK_BYTES = 9;
@@ -88,8 +88,8 @@ module mdk_axw_trk (
   localparam integer FLAG_ROW_W = MDK_TRK_W - FLAG_SLOT_W;
   localparam integer FLAG_STORE_BIT = 4;
   localparam integer CAM_DEPTH = 8;
-  localparam [CNT_W-1:0] COMMON_LIMIT = CNT_W'(MDK_TRK_ENTRIES - MDK_TRK_CPL_RESERVE);
-  localparam [CNT_W-1:0] ALL_LIMIT = CNT_W'(MDK_TRK_ENTRIES);
+  localparam [COUNT_W-1:0] COMMON_LIMIT = COUNT_W'(MDK_TRK_ENTRIES - MDK_TRK_CPL_RESERVE);
+  localparam [COUNT_W-1:0] ALL_LIMIT = COUNT_W'(MDK_TRK_ENTRIES);
 
   // entry fields, low bit first, with the kind kept twice in separate bytes
   localparam integer F_KIND_A = 0;
@@ -173,22 +173,22 @@ module mdk_axw_trk (
   output wire trk_idle;
 
   // tracker entries
-  reg     [               CNT_W-1:0] alloc_cnt;
-  reg     [               CNT_W-1:0] rd_cnt;
-  reg     [               CNT_W-1:0] ret_cnt;
-  wire    [               CNT_W-1:0] used;
+  reg     [             COUNT_W-1:0] alloc_count;
+  reg     [             COUNT_W-1:0] read_count;
+  reg     [             COUNT_W-1:0] retire_count;
+  wire    [             COUNT_W-1:0] used;
 
   // bursts on the bus, and record bursts among them
-  reg     [               CNT_W-1:0] burst_cnt;
-  reg     [               CNT_W-1:0] resp_cnt;
-  wire    [               CNT_W-1:0] in_flight;
-  reg     [               CNT_W-1:0] rec_alloc_cnt;
-  reg     [               CNT_W-1:0] rec_resp_cnt;
-  reg     [               CNT_W-1:0] rec_ret_cnt;
+  reg     [             COUNT_W-1:0] burst_count;
+  reg     [             COUNT_W-1:0] response_count;
+  wire    [             COUNT_W-1:0] in_flight;
+  reg     [             COUNT_W-1:0] record_alloc_count;
+  reg     [             COUNT_W-1:0] record_response_count;
+  reg     [             COUNT_W-1:0] record_retire_count;
   wire                               alloc_record;
 
   // error flags of record bursts, in record burst order
-  reg     [               CNT_W-1:0] rec_w_cnt;
+  reg     [             COUNT_W-1:0] record_w_count;
 
   // flag store reads from a failed row
   wire                               resp_flag_perr;
@@ -203,7 +203,7 @@ module mdk_axw_trk (
   wire    [            RING_Q_W-1:0] ring_q_wdata;
   wire    [            RING_Q_W-1:0] ring_q_rdata;
   wire    [       RING_Q_GROUPS-1:0] ring_q_rperr;
-  wire    [            RING_SEQ_W:0] ring_q_tag       [0:RING_Q_ROWS-1];
+  wire    [            RING_SEQ_W:0] ring_q_tag            [0:RING_Q_ROWS-1];
   wire                               ring_q_full;
   wire                               ring_q_empty;
   wire                               ring_q_match;
@@ -279,16 +279,16 @@ module mdk_axw_trk (
 
   // contexts with a failed burst, kept until the head passes their limit
   reg     [           CAM_DEPTH-1:0] cam_valid;
-  wire    [             CTX16_W-1:0] cam_ctx          [  0:CAM_DEPTH-1];
-  wire    [                     1:0] cam_flags        [  0:CAM_DEPTH-1];
-  wire    [               CNT_W-1:0] cam_limit        [  0:CAM_DEPTH-1];
+  wire    [             CTX16_W-1:0] cam_ctx               [  0:CAM_DEPTH-1];
+  wire    [                     1:0] cam_flags             [  0:CAM_DEPTH-1];
+  wire    [             COUNT_W-1:0] cam_limit             [  0:CAM_DEPTH-1];
   reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
   reg     [                     1:0] cam_hit_flags;
   reg                                overflow_valid;
   reg     [                     1:0] overflow_flags;
-  reg     [               CNT_W-1:0] overflow_limit;
+  reg     [             COUNT_W-1:0] overflow_limit;
   wire                               overflow_live;
   wire                               cam_insert;
   wire    [                     1:0] insert_flags;
@@ -300,14 +300,14 @@ module mdk_axw_trk (
   wire                               evt_parity;
   wire    [          MDK_ADDR_W-1:0] evt_addr;
   wire    [             CTX16_W-1:0] evt_ctx;
-  wire                               werr_load;
-  wire    [          MDK_ADDR_W-1:0] werr_addr_d;
+  wire                               write_error_load;
+  wire    [          MDK_ADDR_W-1:0] write_error_addr_d;
 
   // Ring writes take no entry, only a burst slot that their own response
   // frees. Retirement can then wait for the ring unit without holding back
   // the ring writes that free it.
-  assign used = alloc_cnt - ret_cnt;
-  assign in_flight = burst_cnt - resp_cnt;
+  assign used = alloc_count - retire_count;
+  assign in_flight = burst_count - response_count;
   assign trk_room_entry = used < ALL_LIMIT;
   assign trk_room_common = in_flight < COMMON_LIMIT;
   assign trk_room_any = in_flight < ALL_LIMIT;
@@ -315,13 +315,13 @@ module mdk_axw_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_cnt     <= {CNT_W{1'b0}};
-      burst_cnt     <= {CNT_W{1'b0}};
-      rec_alloc_cnt <= {CNT_W{1'b0}};
+      alloc_count        <= {COUNT_W{1'b0}};
+      burst_count        <= {COUNT_W{1'b0}};
+      record_alloc_count <= {COUNT_W{1'b0}};
     end else begin
-      if (trk_alloc) alloc_cnt <= alloc_cnt + 1'b1;
-      if (alloc_record || trk_ring_issue) burst_cnt <= burst_cnt + 1'b1;
-      if (alloc_record) rec_alloc_cnt <= rec_alloc_cnt + 1'b1;
+      if (trk_alloc) alloc_count <= alloc_count + 1'b1;
+      if (alloc_record || trk_ring_issue) burst_count <= burst_count + 1'b1;
+      if (alloc_record) record_alloc_count <= record_alloc_count + 1'b1;
     end
   end
 
@@ -358,7 +358,7 @@ module mdk_axw_trk (
   ) u_trk_ram (
       .clk      (clk),
       .ram_wen  (trk_alloc),
-      .ram_waddr(alloc_cnt[MDK_TRK_W-1:0]),
+      .ram_waddr(alloc_count[MDK_TRK_W-1:0]),
       .ram_wdata(alloc_word),
       .ram_ren  (trk_ram_ren),
       .ram_raddr(trk_raddr),
@@ -367,19 +367,19 @@ module mdk_axw_trk (
 
   // Read ahead of the head. The entry read ahead waits in the RAM output
   // register, so after a scrub read it is read again and held for a cycle.
-  assign read_ahead = rd_cnt != alloc_cnt && (!s2_valid || s2_move);
+  assign read_ahead = read_count != alloc_count && (!s2_valid || s2_move);
   assign trk_ren = read_ahead && !scrub_read;
   assign s2_move = s2_valid && !scrub_restore && (!head_valid || head_retire);
   assign trk_ram_ren = trk_ren || scrub_read || scrub_restore;
-  assign trk_raddr = scrub_read ? scrub_idx : scrub_restore ? rd_cnt[MDK_TRK_W-1:0] - 1'b1 :
-      rd_cnt[MDK_TRK_W-1:0];
+  assign trk_raddr = scrub_read ? scrub_idx : scrub_restore ? read_count[MDK_TRK_W-1:0] - 1'b1 :
+      read_count[MDK_TRK_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_cnt   <= {CNT_W{1'b0}};
-      s2_valid <= 1'b0;
+      read_count <= {COUNT_W{1'b0}};
+      s2_valid   <= 1'b0;
     end else begin
-      if (trk_ren) rd_cnt <= rd_cnt + 1'b1;
+      if (trk_ren) read_count <= read_count + 1'b1;
       if (trk_ren) s2_valid <= 1'b1;
       else if (s2_move) s2_valid <= 1'b0;
     end
@@ -457,11 +457,11 @@ module mdk_axw_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resp_cnt     <= {CNT_W{1'b0}};
-      rec_resp_cnt <= {CNT_W{1'b0}};
+      response_count        <= {COUNT_W{1'b0}};
+      record_response_count <= {COUNT_W{1'b0}};
     end else begin
-      if (b_fire) resp_cnt <= resp_cnt + 1'b1;
-      if (b_record) rec_resp_cnt <= rec_resp_cnt + 1'b1;
+      if (b_fire) response_count <= response_count + 1'b1;
+      if (b_record) record_response_count <= record_response_count + 1'b1;
     end
   end
 
@@ -469,8 +469,8 @@ module mdk_axw_trk (
   // order at retirement. A burst is answered only after its last W beat, so
   // its parity flag is always written before it is read.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rec_w_cnt <= {CNT_W{1'b0}};
-    else if (wr_burst_done) rec_w_cnt <= rec_w_cnt + 1'b1;
+    if (!rst_n) record_w_count <= {COUNT_W{1'b0}};
+    else if (wr_burst_done) record_w_count <= record_w_count + 1'b1;
   end
 
   mdk_axw_flags u_resp_flags (
@@ -478,8 +478,8 @@ module mdk_axw_trk (
       .rst_n        (rst_n),
       .flag_wr      (b_record),
       .flag_wr_value(b_error),
-      .flag_wr_ptr  (rec_resp_cnt),
-      .flag_rd_ptr  (rec_ret_cnt),
+      .flag_wr_ptr  (record_response_count),
+      .flag_rd_ptr  (record_retire_count),
       .flag_rd_step (retire_burst),
       .flag_rd_value(head_resp_err),
       .flag_rd_perr (resp_flag_perr),
@@ -491,8 +491,8 @@ module mdk_axw_trk (
       .rst_n        (rst_n),
       .flag_wr      (wr_burst_done),
       .flag_wr_value(wr_burst_perr),
-      .flag_wr_ptr  (rec_w_cnt),
-      .flag_rd_ptr  (rec_ret_cnt),
+      .flag_wr_ptr  (record_w_count),
+      .flag_rd_ptr  (record_retire_count),
       .flag_rd_step (retire_burst),
       .flag_rd_value(head_data_err),
       .flag_rd_perr (parity_flag_perr),
@@ -556,7 +556,7 @@ module mdk_axw_trk (
           .clk   (clk),
           .rst_n (rst_n),
           .reg_en(trk_ring_issue && ring_q_wr == ROW),
-          .reg_d ({trk_ring_sel, burst_cnt[RING_SEQ_W-1:0]}),
+          .reg_d ({trk_ring_sel, burst_count[RING_SEQ_W-1:0]}),
           .reg_q (ring_q_tag[tag_row])
       );
     end
@@ -564,7 +564,7 @@ module mdk_axw_trk (
 
   assign {ring_q_ring, ring_q_seq} = ring_q_tag[ring_q_rd];
 
-  assign ring_q_match = !ring_q_empty && ring_q_seq == resp_cnt[RING_SEQ_W-1:0];
+  assign ring_q_match = !ring_q_empty && ring_q_seq == response_count[RING_SEQ_W-1:0];
   assign trk_ring_room = !ring_q_full;
 
   // The queue sits in a register file of 16 rows, with the same read-ahead
@@ -628,10 +628,10 @@ module mdk_axw_trk (
   end
 
   assign trk_ring_err = b_error && ring_q_match;
-  assign trk_ring_index = resp_cnt[MDK_TRK_W-1:0];
+  assign trk_ring_index = response_count[MDK_TRK_W-1:0];
 
   // retirement
-  assign head_answered = rec_resp_cnt != rec_ret_cnt;
+  assign head_answered = record_response_count != record_retire_count;
   assign head_needs_event = head_resp_err || head_data_err || head_perr;
   assign retire_burst = head_valid && !head_cpl && head_answered
       && (!head_needs_event || rng_axw_evt_ready);
@@ -641,25 +641,25 @@ module mdk_axw_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_cnt     <= {CNT_W{1'b0}};
-      rec_ret_cnt <= {CNT_W{1'b0}};
+      retire_count        <= {COUNT_W{1'b0}};
+      record_retire_count <= {COUNT_W{1'b0}};
     end else begin
-      if (head_retire) ret_cnt <= ret_cnt + 1'b1;
-      if (retire_burst) rec_ret_cnt <= rec_ret_cnt + 1'b1;
+      if (head_retire) retire_count <= retire_count + 1'b1;
+      if (retire_burst) record_retire_count <= record_retire_count + 1'b1;
     end
   end
 
   // failed contexts
   assign cam_insert = retire_burst && (head_resp_err || head_data_err);
   assign insert_flags = {head_data_err, head_resp_err};
-  assign overflow_live = overflow_valid && overflow_limit != ret_cnt;
+  assign overflow_live = overflow_valid && overflow_limit != retire_count;
 
   always @(*) begin
     cam_hit_flags  = 2'b00;
     cam_first_free = {CAM_DEPTH{1'b0}};
     cam_found_free = 1'b0;
     for (scan_slot = 0; scan_slot < CAM_DEPTH; scan_slot = scan_slot + 1) begin
-      cam_live[scan_slot]  = cam_valid[scan_slot] && cam_limit[scan_slot] != ret_cnt;
+      cam_live[scan_slot]  = cam_valid[scan_slot] && cam_limit[scan_slot] != retire_count;
       cam_match[scan_slot] = cam_live[scan_slot] && cam_ctx[scan_slot] == head_ctx;
       if (cam_match[scan_slot]) cam_hit_flags = cam_hit_flags | cam_flags[scan_slot];
       if (!cam_live[scan_slot] && !cam_found_free) begin
@@ -691,14 +691,16 @@ module mdk_axw_trk (
       wire slot_hit = cam_insert && (|cam_match ? cam_match[cam_slot] : cam_first_free[cam_slot]);
 
       mdk_greg #(
-          .WIDTH(CTX16_W + 2 + CNT_W),
+          .WIDTH(CTX16_W + 2 + COUNT_W),
           .RESET(0)
       ) u_slot (
           .clk(clk),
           .rst_n(rst_n),
           .reg_en(slot_hit),
           .reg_d({
-            head_ctx, (cam_match[cam_slot] ? cam_flags[cam_slot] : 2'b00) | insert_flags, alloc_cnt
+            head_ctx,
+            (cam_match[cam_slot] ? cam_flags[cam_slot] : 2'b00) | insert_flags,
+            alloc_count
           }),
           .reg_q({cam_ctx[cam_slot], cam_flags[cam_slot], cam_limit[cam_slot]})
       );
@@ -711,11 +713,11 @@ module mdk_axw_trk (
     if (!rst_n) begin
       overflow_valid <= 1'b0;
       overflow_flags <= 2'b00;
-      overflow_limit <= {CNT_W{1'b0}};
+      overflow_limit <= {COUNT_W{1'b0}};
     end else if (cam_insert && !(|cam_match) && !cam_found_free) begin
       overflow_valid <= 1'b1;
       overflow_flags <= (overflow_live ? overflow_flags : 2'b00) | insert_flags;
-      overflow_limit <= alloc_cnt;
+      overflow_limit <= alloc_count;
     end else begin
       overflow_valid <= overflow_live;
     end
@@ -760,7 +762,7 @@ module mdk_axw_trk (
   // error reports
   assign trk_resp_err = retire_burst && head_resp_err;
   assign trk_parity_err = head_retire && head_perr;
-  assign trk_err_index = ret_cnt[MDK_TRK_W-1:0];
+  assign trk_err_index = retire_count[MDK_TRK_W-1:0];
   assign trk_err_seq = {head_bytes[MDK_SEQ_W-MDK_RECS_W-1:0], head_records};
 
   // A ring spans less than 2^19 bytes from its base, so a ring write keeps only
@@ -772,16 +774,16 @@ module mdk_axw_trk (
 
   // A record burst is known as failed when it retires, a ring write at its
   // response.
-  assign werr_load = trk_ring_err || trk_resp_err;
-  assign werr_addr_d = trk_ring_err ? {ring_high, ring_q_addr, {BEAT_SHIFT{1'b0}}} : head_addr;
+  assign write_error_load = trk_ring_err || trk_resp_err;
+  assign write_error_addr_d = trk_ring_err ? {ring_high, ring_q_addr, {BEAT_SHIFT{1'b0}}} : head_addr;
 
   mdk_greg #(
       .WIDTH(MDK_ADDR_W)
-  ) u_werr_addr (
+  ) u_write_error_addr (
       .clk   (clk),
       .rst_n (rst_n),
-      .reg_en(werr_load),
-      .reg_d (werr_addr_d),
+      .reg_en(write_error_load),
+      .reg_d (write_error_addr_d),
       .reg_q (axw_werr_addr)
   );
 
@@ -789,7 +791,7 @@ module mdk_axw_trk (
   // read ahead does not need the port, and takes the port from it once the
   // step has waited three cycles. An entry found bad is logged once until
   // another entry is found or the entry is written again.
-  assign scrub_offset = scrub_idx - ret_cnt[MDK_TRK_W-1:0];
+  assign scrub_offset = scrub_idx - retire_count[MDK_TRK_W-1:0];
   assign scrub_held = {1'b0, scrub_offset} < used;
   assign scrub_slot = scrub_step && !scrub_chk && !scrub_restore &&
       (!read_ahead || scrub_wait == 2'd3);
@@ -822,12 +824,12 @@ module mdk_axw_trk (
       if (trk_scrub_err) begin
         scrub_last_valid <= 1'b1;
         scrub_last_idx   <= scrub_idx;
-      end else if (trk_alloc && alloc_cnt[MDK_TRK_W-1:0] == scrub_last_idx) begin
+      end else if (trk_alloc && alloc_count[MDK_TRK_W-1:0] == scrub_last_idx) begin
         scrub_last_valid <= 1'b0;
       end
     end
   end
 
-  assign trk_idle = alloc_cnt == ret_cnt && in_flight == {CNT_W{1'b0}} && !axw_rwr_done;
+  assign trk_idle = alloc_count == retire_count && in_flight == {COUNT_W{1'b0}} && !axw_rwr_done;
 
 endmodule

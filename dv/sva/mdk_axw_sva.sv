@@ -246,8 +246,8 @@ module mdk_axw_sva (
   a_reserve_completions :
   assert property (trk_ring_issue && !trk_ring_sel |-> int'(u_trk.in_flight) < ENTRIES);
   a_record_order :
-  assert property (int'(9'(u_trk.rec_alloc_cnt - u_trk.rec_resp_cnt)) <= ENTRIES
-      && int'(9'(u_trk.rec_resp_cnt - u_trk.rec_ret_cnt)) <= ENTRIES);
+  assert property (int'(9'(u_trk.record_alloc_count - u_trk.record_response_count)) <= ENTRIES
+      && int'(9'(u_trk.record_response_count - u_trk.record_retire_count)) <= ENTRIES);
 
   // delivery stop
   a_stop_holds_bursts :

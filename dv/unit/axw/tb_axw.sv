@@ -1466,16 +1466,16 @@ module tb_axw;
   always @(posedge clk) begin
     if (rst_n && u_axw.u_trk.overflow_valid) overflow_seen = 1;
     if (rst_n && u_axw.u_trk.trk_alloc) begin
-      automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
+      automatic int index = int'(u_axw.u_trk.alloc_count[MDK_TRK_W-1:0]);
       trk_owner_kind[index] = int'(u_axw.u_trk.trk_alloc_kind);
       trk_owner_which[index] = (u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) ? cpl_allocs : rec_allocs;
       if (index == m_trk_last) m_trk_last = -1;
     end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) begin
-      automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
+      automatic int index = int'(u_axw.u_trk.alloc_count[MDK_TRK_W-1:0]);
       cpls[cpl_allocs].alloc_time = cycle;
       if (cfg_trk_flips > 0 && chance(alloc_random, 30) &&
-          u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+          u_axw.u_trk.alloc_count - u_axw.u_trk.retire_count > 3) begin
         // flip a bit of the byte count once the entry is written
         automatic int which = cpl_allocs;
         automatic int entry = index;
@@ -1493,10 +1493,10 @@ module tb_axw;
       cpl_allocs++;
     end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind != TRK_CPL_KIND) begin
-      automatic int index = int'(u_axw.u_trk.alloc_cnt[MDK_TRK_W-1:0]);
+      automatic int index = int'(u_axw.u_trk.alloc_count[MDK_TRK_W-1:0]);
       if (rec_flips_left > 0 && chance(alloc_random, cfg_flip_parity_bursts ? 100 : 10)
           && (!cfg_flip_parity_bursts || bursts[rec_allocs].parity)
-          && u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt > 3) begin
+          && u_axw.u_trk.alloc_count - u_axw.u_trk.retire_count > 3) begin
         // flip an address bit of a record burst, which its event must not show
         automatic int which = rec_allocs;
         automatic int entry = index;
@@ -1599,9 +1599,9 @@ module tb_axw;
       flag_watch_end = -1;
     end else if (cfg_flag_flips > 0 && flag_watch_end < 0 && chance(flag_random, 2)) begin
       automatic bit parity_store = flag_random.next() % 2;
-      automatic int writer = parity_store ? int'(u_axw.u_trk.rec_w_cnt)
-          : int'(u_axw.u_trk.rec_resp_cnt);
-      automatic int reader = int'(u_axw.u_trk.rec_ret_cnt);
+      automatic int writer = parity_store ? int'(u_axw.u_trk.record_w_count)
+          : int'(u_axw.u_trk.record_response_count);
+      automatic int reader = int'(u_axw.u_trk.record_retire_count);
       automatic int first = ((reader >> 3) + 1) << 3;
       automatic int row_end = ((first >> 4) + 1) * FLAG_SLOTS;
       // distances from the reader, one lap of the pointers
@@ -1637,7 +1637,7 @@ module tb_axw;
         cfg_flag_flips--;
       end
     end else if (flag_watch_end >= 0 && rec_b_ptr >= flag_watch_end
-        && int'(u_axw.u_trk.rec_ret_cnt) == flag_watch_end % FLAG_LAP) begin
+        && int'(u_axw.u_trk.record_retire_count) == flag_watch_end % FLAG_LAP) begin
       flag_watch_end = -1;
     end
   end
@@ -2268,8 +2268,8 @@ module tb_axw;
     hold_b = 1;
     wait (writer_done && cmd_q.size() == 0);
     repeat (600) tick();
-    used = int'(u_axw.u_trk.alloc_cnt - u_axw.u_trk.ret_cnt);
-    base = int'(u_axw.u_trk.ret_cnt);
+    used = int'(u_axw.u_trk.alloc_count - u_axw.u_trk.retire_count);
+    base = int'(u_axw.u_trk.retire_count);
     if (used < 8) fail($sformatf("only %0d tracker entries outstanding", used));
     scrub_pass(bad);
     bad.push_back((base + 2) % MDK_TRK_ENTRIES);
@@ -2478,7 +2478,7 @@ module tb_axw;
     if (!axw_idle || !rng_idle) begin
       fail($sformatf(
            "not idle at the end: iss %0d wr %0d trk %0d rd %0d rng %0d",
-           u_axw.iss_idle,
+           u_axw.issue_idle,
            u_axw.wr_idle,
            u_axw.trk_idle,
            u_axw.rd_idle,
