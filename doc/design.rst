@@ -1456,7 +1456,9 @@ error log sequence                     16        no    source pending
 ====================================== ========= ===== ==========================
 
 The report fields of ``axw_err_*`` load in every cycle without a reset and
-are read only with ``axw_err_valid``.
+are read only with ``axw_err_valid``. The per-row groups of the write queue
+and of the ring write queue are one ``mdk_reg_array`` each, which loads the
+row at the write pointer on a push and reads the row at the read pointer.
 
 Area
 ~~~~

@@ -3,7 +3,7 @@ AXW_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/axw
 RNG_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/rng
 AXW_BIN := $(AXW_DIR)/obj/Vtb_axw
 AXW_RTL := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v \
-	rtl/lib/mdk_byte_restore.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v rtl/mdk_axw_flags.v \
+	rtl/lib/mdk_byte_restore.v rtl/lib/mdk_reg_array.v rtl/mdk_axw_iss.v rtl/mdk_axw_wr.v rtl/mdk_axw_flags.v \
 	rtl/mdk_axw_trk.v rtl/mdk_axw_rd.v rtl/mdk_axw.v rtl/mdk_rng_queue.v rtl/mdk_rng.v
 AXW_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv/sva/mdk_rng_sva.sv \
 	dv/sva/mdk_rng_ring_sva.sv \

@@ -4,7 +4,8 @@ FORMAL_DIR ?= $(or $(MDK_BUILD_DIR),$(BUILD))/formal
 FORMAL_RUNS := axw-data axw-data_cover axw-flow axw-flow_cover rng-cpl rng-evt rng-mix rng-ring_cover \
 	rng-shape
 FORMAL_SRC := $(wildcard dv/formal/*) rtl/lib/mdk_greg.v rtl/lib/mdk_clk_gate.v rtl/lib/mdk_fifo.v \
-	rtl/lib/mdk_ram_1r1w.v rtl/lib/mdk_byte_restore.v $(wildcard rtl/mdk_axw*.v) $(wildcard rtl/mdk_rng*.v) \
+	rtl/lib/mdk_ram_1r1w.v rtl/lib/mdk_byte_restore.v \
+	rtl/lib/mdk_reg_array.v $(wildcard rtl/mdk_axw*.v) $(wildcard rtl/mdk_rng*.v) \
 	$(wildcard rtl/include/*.vh)
 
 formal_unit = $(word 1,$(subst -, ,$(1)))

@@ -7,6 +7,7 @@ rtl/lib/mdk_ram_sp.v
 rtl/lib/mdk_ram_1r1w.v
 rtl/lib/mdk_ram_1r1w_mask.v
 rtl/lib/mdk_byte_restore.v
+rtl/lib/mdk_reg_array.v
 rtl/mdk_ing.v
 rtl/mdk_rbuf.v
 rtl/mdk_prs.v

@@ -203,7 +203,6 @@ module mdk_axw_trk (
   wire    [            RING_Q_W-1:0] ring_q_wdata;
   wire    [            RING_Q_W-1:0] ring_q_rdata;
   wire    [       RING_Q_GROUPS-1:0] ring_q_rperr;
-  wire    [            RING_SEQ_W:0] ring_q_tag            [0:RING_Q_ROWS-1];
   wire                               ring_q_full;
   wire                               ring_q_empty;
   wire                               ring_q_match;
@@ -279,9 +278,9 @@ module mdk_axw_trk (
 
   // contexts with a failed burst, kept until the head passes their limit
   reg     [           CAM_DEPTH-1:0] cam_valid;
-  wire    [             CTX16_W-1:0] cam_ctx               [  0:CAM_DEPTH-1];
-  wire    [                     1:0] cam_flags             [  0:CAM_DEPTH-1];
-  wire    [             COUNT_W-1:0] cam_limit             [  0:CAM_DEPTH-1];
+  wire    [             CTX16_W-1:0] cam_ctx               [0:CAM_DEPTH-1];
+  wire    [                     1:0] cam_flags             [0:CAM_DEPTH-1];
+  wire    [             COUNT_W-1:0] cam_limit             [0:CAM_DEPTH-1];
   reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
@@ -544,25 +543,19 @@ module mdk_axw_trk (
 
   // Ring select and burst number stay in flops beside the register file,
   // because they decide which response answers the ring write.
-  genvar tag_row;
-  generate
-    for (tag_row = 0; tag_row < RING_Q_ROWS; tag_row = tag_row + 1) begin : gen_ring_tag
-      localparam [RING_Q_PTR_W-1:0] ROW = tag_row;
-
-      mdk_greg #(
-          .WIDTH(RING_SEQ_W + 1),
-          .RESET(0)
-      ) u_tag (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(trk_ring_issue && ring_q_wr == ROW),
-          .reg_d ({trk_ring_sel, burst_count[RING_SEQ_W-1:0]}),
-          .reg_q (ring_q_tag[tag_row])
-      );
-    end
-  endgenerate
-
-  assign {ring_q_ring, ring_q_seq} = ring_q_tag[ring_q_rd];
+  mdk_reg_array #(
+      .WIDTH(RING_SEQ_W + 1),
+      .ROWS (RING_Q_ROWS),
+      .PTR_W(RING_Q_PTR_W)
+  ) u_ring_tag (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .array_load   (trk_ring_issue),
+      .array_wr_ptr (ring_q_wr),
+      .array_wr_data({trk_ring_sel, burst_count[RING_SEQ_W-1:0]}),
+      .array_rd_ptr (ring_q_rd),
+      .array_rd_data({ring_q_ring, ring_q_seq})
+  );
 
   assign ring_q_match = !ring_q_empty && ring_q_seq == response_count[RING_SEQ_W-1:0];
   assign trk_ring_room = !ring_q_full;

@@ -107,7 +107,6 @@ module mdk_axw_wr (
   wire    [        WQ_W-1:0] wq_rdata;
   reg     [   WQ_DATA_W-1:0] wq_rbytes;
   reg     [    WQ_BYTES-1:0] wq_rperr;
-  wire    [     SHAPE_W-1:0] wq_shape        [0:WQ_DEPTH-1];
   wire                       wq_head_bad;
   wire                       wq_empty;
   wire                       wq_pop;
@@ -228,23 +227,19 @@ module mdk_axw_wr (
   assign wq_rdata = wq_fresh ? wq_last : wq_ram_rdata;
 
   // kind and beat count of every row
-  genvar shape_row;
-  generate
-    for (shape_row = 0; shape_row < WQ_DEPTH; shape_row = shape_row + 1) begin : gen_shape
-      localparam [WQ_PTR_W-1:0] ROW = shape_row;
-
-      mdk_greg #(
-          .WIDTH(SHAPE_W),
-          .RESET(0)
-      ) u_shape (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .reg_en(wq_push && wq_wr_ptr[WQ_PTR_W-1:0] == ROW),
-          .reg_d ({wq_kind, wq_beats}),
-          .reg_q (wq_shape[shape_row])
-      );
-    end
-  endgenerate
+  mdk_reg_array #(
+      .WIDTH(SHAPE_W),
+      .ROWS (WQ_DEPTH),
+      .PTR_W(WQ_PTR_W)
+  ) u_shape (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .array_load   (wq_push),
+      .array_wr_ptr (wq_wr_ptr[WQ_PTR_W-1:0]),
+      .array_wr_data({wq_kind, wq_beats}),
+      .array_rd_ptr (wq_rd_ptr[WQ_PTR_W-1:0]),
+      .array_rd_data({wq_head_kind, wq_head_beats})
+  );
 
   always @(*) begin
     for (wq_read_byte = 0; wq_read_byte < WQ_BYTES; wq_read_byte = wq_read_byte + 1) begin
@@ -253,7 +248,6 @@ module mdk_axw_wr (
     end
   end
 
-  assign {wq_head_kind, wq_head_beats} = wq_shape[wq_rd_ptr[WQ_PTR_W-1:0]];
   assign {wq_head_row, wq_head_header, wq_head_ctx, wq_head_outcome} = wq_rbytes[0+:FIELDS_W];
   assign wq_head_bad = |wq_rperr;
 

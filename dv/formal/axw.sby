@@ -23,10 +23,10 @@ flow_cover: smtbmc yices
 [script]
 wdata: read_slang -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -D MDK_CHECK_DATA -I . \
 wdata:   --top mdk_axw_formal mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v \
-wdata:   mdk_axw_flags.v mdk_axw_iss.v mdk_axw_wr.v mdk_axw_trk.v mdk_axw_rd.v mdk_axw.v mdk_axw_formal.sv
+wdata:   mdk_reg_array.v mdk_axw_flags.v mdk_axw_iss.v mdk_axw_wr.v mdk_axw_trk.v mdk_axw_rd.v mdk_axw.v mdk_axw_formal.sv
 cut: read_slang -D SYNTHESIS -D MDK_ENABLE_VIEW -D MDK_FORMAL -I . \
 cut:   --top mdk_axw_formal mdk_clk_gate.v mdk_greg.v mdk_fifo.v mdk_ram_1r1w.v mdk_byte_restore.v \
-cut:   mdk_axw_flags.v mdk_axw_iss.v mdk_axw_wr.v mdk_axw_trk.v mdk_axw_rd.v mdk_axw.v mdk_axw_formal.sv
+cut:   mdk_reg_array.v mdk_axw_flags.v mdk_axw_iss.v mdk_axw_wr.v mdk_axw_trk.v mdk_axw_rd.v mdk_axw.v mdk_axw_formal.sv
 prep -top mdk_axw_formal
 select -assert-none t:mdk_clk_gate t:$dlatch t:$adlatch t:$dlatchsr
 # The flow checks read no write data, so the write buffer contents are cut
@@ -42,6 +42,7 @@ rtl/lib/mdk_greg.v
 rtl/lib/mdk_fifo.v
 rtl/lib/mdk_ram_1r1w.v
 rtl/lib/mdk_byte_restore.v
+rtl/lib/mdk_reg_array.v
 rtl/mdk_axw_flags.v
 rtl/mdk_axw_iss.v
 rtl/mdk_axw_wr.v
