@@ -43,7 +43,7 @@ module mdk_byte_restore #(
   end
 
   // two or more failures
-  // the tree is as wide as the next power of two above the failure count, so
+  // the tree is as wide as the failure count rounded up to a power of two, so
   // every byte and the check byte reach its root
   always @(*) begin
     fail_any = {FAIL_NODES{1'b0}};
