@@ -2,12 +2,33 @@
 import argparse
 import glob
 import os
+import re
 import sys
 from collections import defaultdict
 
 FIELD = "\x01"
 VALUE = "\x02"
 KINDS = ("line", "branch")
+
+# design instances of the unit benches and their instances in mdk_top
+TOP_DUT = "tb_top.u_dut"
+TOP_RTL = "rtl/mdk_top.v"
+UNIT_INSTANCES = {
+    "tb_mdk_act.dut": "u_act",
+    "tb_mdk_adp.dut": "u_adp",
+    "tb_mdk_csr.dut": "u_csr",
+    "tb_bcm.u_dut": "u_bcm",
+    "tb_pair.u_dut": "u_pair",
+    "tb_ing.u_ing": "u_ing",
+    "tb_ing.u_rbuf": "u_rbuf",
+    "tb_prs.u_prs": "u_prs",
+    "tb_ctx.u_ctx": "u_ctx",
+    "tb_ctx.u_cnt": "u_cnt",
+    "tb_cnt.u_dut": "u_cnt",
+    "tb_axw.u_axw": "u_axw",
+    "tb_axw.u_rng": "u_rng",
+    "tb_rng.u_rng": "u_rng",
+}
 
 
 def read_points(path):
@@ -55,6 +76,22 @@ def read_known(path):
                 sys.exit(f"{path}:{number}: need a cover point and a reason, tab separated")
             known[name] = reason
     return known
+
+
+def check_instances(path):
+    with open(path, encoding="utf-8") as text:
+        names = set(re.findall(r"^\s*mdk_\w+\s+(u_\w+)\s*\(", text.read(), re.MULTILINE))
+    return [f"{bench} maps to {instance}, which {path} does not instantiate"
+            for bench, instance in sorted(UNIT_INSTANCES.items()) if instance not in names]
+
+
+def top_name(name):
+    if name.startswith(TOP_DUT + "."):
+        return name
+    for bench, instance in UNIT_INSTANCES.items():
+        if name.startswith(bench + "."):
+            return f"{TOP_DUT}.{instance}{name[len(bench):]}"
+    return None
 
 
 def check_anchors(exclusions, path):
@@ -111,8 +148,13 @@ def main():
 
     # Each run's file is read on its own, because verilator_coverage merges
     # points of different instances into one with a wildcard hierarchy.
+    # A unit run's cover point is renamed to its top-level instance, and one
+    # that the top-level bench lacks fails the report instead of adding a point.
     hits = defaultdict(int)
     covers = defaultdict(int)
+    unit_covers = defaultdict(int)
+    unit_sources = defaultdict(set)
+    failures += check_instances(TOP_RTL)
     for path in files:
         for point in read_points(path):
             source = point.get("f", "")
@@ -121,7 +163,20 @@ def main():
                 place = (source, int(point["l"]), kind, point.get("o", ""), point.get("S", ""))
                 hits[place] += point["count"]
             elif kind == "user" and source.startswith("dv/cover/"):
-                covers[point["h"]] += point["count"]
+                name = top_name(point["h"])
+                if name is None:
+                    failures.append(f"cover point {point['h']} of {os.path.basename(path)} "
+                                    "is in a unit bench instance without a top-level counterpart")
+                elif name == point["h"]:
+                    covers[name] += point["count"]
+                else:
+                    unit_covers[name] += point["count"]
+                    unit_sources[name].add(point["h"])
+    for name in sorted(set(unit_covers) - set(covers)):
+        for origin in sorted(unit_sources[name]):
+            failures.append(f"cover point {origin} of a unit run has no top-level counterpart {name}")
+    for name in set(unit_covers) & set(covers):
+        covers[name] += unit_covers[name]
 
     counted = defaultdict(lambda: defaultdict(lambda: [0, 0]))
     dropped = defaultdict(lambda: defaultdict(int))
@@ -179,9 +234,11 @@ def main():
 
     # cover points
     known = read_known(args.known) if args.known else {}
-    print(f"cover points: {sum(1 for count in covers.values() if count)} of {len(covers)} hit")
+    print(f"cover points: {sum(1 for count in covers.values() if count)} of {len(covers)} hit, "
+          f"{sum(1 for name in covers if unit_covers.get(name))} of them by unit runs")
+    print(f"  {'all runs':>9} {'units':>9} point")
     for name in sorted(covers):
-        print(f"  {covers[name]:8} {name}")
+        print(f"  {covers[name]:9} {unit_covers.get(name, 0):9} {name}")
         if covers[name] and name in known:
             print(f"  known issue, now hit: {name}")
         elif not covers[name] and name in known:
