@@ -17,7 +17,7 @@ MDK_ACT_SIM = $(MDK_ACT_DIR)/Vtb_mdk_act +verilator+rand+reset+2 \
 test-act:
 	mkdir -p $(MDK_ACT_DIR) $(COV_DATA)
 	python3 dv/unit/act/act_model.py --seed $(MDK_ACT_SEED) --out $(MDK_ACT_DIR)/data
-	$(VERILATOR) $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS) -Mdir $(MDK_ACT_DIR) \
+	$(VERILATOR) $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS) $(UNIT_COV_DV) -Mdir $(MDK_ACT_DIR) \
 		--top-module tb_mdk_act $(MDK_ACT_RTL) $(MDK_ACT_DV) > $(MDK_ACT_DIR)/build.log 2>&1
 	$(MDK_ACT_SIM) +rp_lat=3 +st_lat=2 $(call unit_cov,act-fast) | tee $(MDK_ACT_DIR)/fast.log
 	grep -q "TEST PASSED" $(MDK_ACT_DIR)/fast.log

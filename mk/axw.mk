@@ -8,7 +8,7 @@ AXW_DV := dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_axw_sva.sv dv
 	dv/sva/mdk_rng_ring_sva.sv \
 	dv/unit/axw/tb_axw.sv
 AXW_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	-j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_axw $(UNIT_COV_FLAGS)
+	-j $(MDK_JOBS) -Irtl/include -Idv/tb --top-module tb_axw $(UNIT_COV_FLAGS) $(UNIT_COV_DV)
 
 # each run is a test name and its seed
 AXW_RUNS := random:3 random:17 throughput:5 small:7 errors:11 errors:23 error_parity:109 \

@@ -2,7 +2,7 @@
 BCM_TEST_DIR = $(MDK_BUILD_DIR)/bcm
 PAIR_TEST_DIR = $(MDK_BUILD_DIR)/pair
 
-MATCH_UNIT_FLAGS = $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS)
+MATCH_UNIT_FLAGS = $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS) $(UNIT_COV_DV)
 BCM_SOURCES = rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_ram_sp.v rtl/mdk_bcm_table.v \
 	rtl/mdk_bcm.v dv/sva/mdk_greg_sva.sv dv/sva/mdk_bcm_sva.sv dv/unit/bcm/tb_bcm.sv
 PAIR_SOURCES = rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_ram_sp.v rtl/mdk_pair.v \

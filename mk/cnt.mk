@@ -5,7 +5,7 @@ CNT_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_ram_sp.v rtl/li
 	dv/sva/mdk_cnt_ss_sva.sv dv/sva/mdk_greg_sva.sv dv/unit/cnt/tb_cnt.sv
 CNT_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \
-	-j $(MDK_JOBS) -Irtl/include --top-module tb_cnt $(UNIT_COV_FLAGS)
+	-j $(MDK_JOBS) -Irtl/include --top-module tb_cnt $(UNIT_COV_FLAGS) $(UNIT_COV_DV)
 
 # directed runs of the full build, each a test name and a seed
 CNT_RUNS := window_busy:5

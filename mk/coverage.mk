@@ -53,6 +53,13 @@ coverage-top: $$(foreach name,$$(COV_TOP_NAMES),$(COV_DATA)/top-$$(name).dat) te
 # Unit benches are built with coverage by their own targets, and every run
 # leaves its data file here. Mutant copies build without it.
 UNIT_COV_FLAGS ?= $(COV_FLAGS)
+
+# Every unit bench is compiled with all cover modules, and the binds to units
+# that the bench does not hold bind nothing. The wrapper benches of test-lib
+# get none, because their FIFO instances have no top-level counterpart.
+UNIT_COV_DV = $(if $(UNIT_COV_FLAGS),$(COV_DV))
+$(AXW_BIN) $(RNG_BIN): $(COV_DV)
+
 unit_cov = $(if $(UNIT_COV_FLAGS),+verilator+coverage+file+$(COV_DATA)/unit-$(1).dat)
 COV_UNIT_NAMES := $(addprefix unit-,ing-full ing-reduced prs bcm-full bcm-reduced pair-full \
 	pair-reduced act adp csr csr_reduced ctx-full ctx-reduced cnt-full cnt-reduced axw rng \

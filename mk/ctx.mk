@@ -8,7 +8,7 @@ CTX_SRC := rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/
 	dv/sva/mdk_cnt_sva.sv dv/unit/ctx/tb_ctx.sv
 CTX_SIM_FLAGS = --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \
-	-j $(MDK_JOBS) -Irtl/include --top-module tb_ctx $(UNIT_COV_FLAGS)
+	-j $(MDK_JOBS) -Irtl/include --top-module tb_ctx $(UNIT_COV_FLAGS) $(UNIT_COV_DV)
 
 UNIT_TESTS += test-ctx
 

@@ -4,7 +4,7 @@ PRS_TEST_DIR = $(MDK_BUILD_DIR)/prs
 ING_SEEDS ?= 1 7
 PRS_SEEDS ?= 1 7
 
-ING_UNIT_FLAGS = $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS)
+ING_UNIT_FLAGS = $(MDK_SIM_FLAGS) -Wno-fatal -Irtl/include $(UNIT_COV_FLAGS) $(UNIT_COV_DV)
 ING_SOURCES = rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/lib/mdk_fifo.v rtl/lib/mdk_ram_1r1w.v rtl/mdk_ing.v rtl/mdk_rbuf.v \
 	dv/sva/mdk_greg_sva.sv dv/sva/mdk_fifo_sva.sv dv/sva/mdk_ing_sva.sv dv/sva/mdk_rbuf_sva.sv dv/unit/ing/tb_ing.sv
 PRS_SOURCES = rtl/lib/mdk_clk_gate.v rtl/lib/mdk_greg.v rtl/mdk_prs_rot.v rtl/mdk_prs_cfg.v rtl/mdk_prs_ing.v rtl/mdk_prs_rp.v \
