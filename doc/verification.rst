@@ -1065,13 +1065,15 @@ Coverage
 ``make coverage`` measures line and branch coverage of the RTL and the hits
 of the test plan's cover points. The unit test targets build their
 testbenches with ``--coverage-line --coverage-user`` (``UNIT_COV_FLAGS`` of
-``mk/coverage.mk``), and every unit run writes its own data file, so the data
+``mk/coverage.mk``) and with the cover modules of ``dv/cover``
+(``UNIT_COV_DV``), and every unit run writes its own data file, so the data
 comes from the same runs that pass or fail the tests. The reduced builds of
 ``mdk_ing``, ``mdk_csr``, ``mdk_bcm``, ``mdk_pair``, ``mdk_ctx`` and
 ``mdk_cnt`` are therefore counted, as are the ring unit's own bench and the
 RAM wrapper bench with the macro tiling (``MDK_SYNTH_MACROS``). The Icarus runs
 of ``test-lib`` write no data, and the two FIFO runs that must stop on an
-assertion are not merged.
+assertion are not merged. The wrapper benches of ``test-lib`` are built
+without cover modules, because their FIFOs have no counterpart in ``mdk_top``.
 
 The top-level testbench is built once, with the same options, for the test
 target itself, and every top-level run writes its own data file beside its
@@ -1084,6 +1086,35 @@ testbench, and only their upsets reach the log sources of the register files.
 A run of ``KNOWN_FAIL_RUNS`` counts when it wrote its data file.
 ``verilator_coverage`` merges the data files, ``dv/cover/cov_report.py``
 counts the merged points, and the report lists the runs that it merged.
+
+A cover point is named by its instance path in ``tb_top``. The report gives a
+point of a unit run the name of the same instance in the top-level bench,
+from a table in ``cov_report.py`` that pairs the design instances of the unit
+benches with their instance names in ``rtl/mdk_top.v``.
+
+==================================== ========================
+unit bench instance                  top-level instance
+==================================== ========================
+``tb_mdk_act.dut``                   ``tb_top.u_dut.u_act``
+``tb_mdk_adp.dut``                   ``tb_top.u_dut.u_adp``
+``tb_mdk_csr.dut``                   ``tb_top.u_dut.u_csr``
+``tb_bcm.u_dut``                     ``tb_top.u_dut.u_bcm``
+``tb_pair.u_dut``                    ``tb_top.u_dut.u_pair``
+``tb_ing.u_ing``                     ``tb_top.u_dut.u_ing``
+``tb_ing.u_rbuf``                    ``tb_top.u_dut.u_rbuf``
+``tb_prs.u_prs``                     ``tb_top.u_dut.u_prs``
+``tb_ctx.u_ctx``                     ``tb_top.u_dut.u_ctx``
+``tb_ctx.u_cnt``, ``tb_cnt.u_dut``   ``tb_top.u_dut.u_cnt``
+``tb_axw.u_axw``                     ``tb_top.u_dut.u_axw``
+``tb_axw.u_rng``, ``tb_rng.u_rng``   ``tb_top.u_dut.u_rng``
+==================================== ========================
+
+The report fails when a row names an instance that ``mdk_top`` does not have,
+and when a unit run holds a cover point that the top-level runs lack, so the
+set of points is always that of the top-level bench. The reduced unit builds
+count toward the same points. ``MDK_REDUCED`` changes no FIFO depth, and the
+other conditions name the same events at both sizes. The report prints each
+point's count over all runs and over the unit runs alone.
 
 A line point is a block of statements and a branch point is one arm of an
 ``if`` or ``case``, as Verilator emits them. A point is counted once per
@@ -1121,25 +1152,21 @@ runs merged         all      159                                ``make coverage`
 
 The report prints the branch points that no run reaches, file by file.
 
-The cover points that no run hits are gaps of the top-level tests. They are
+The cover points that no run hits are gaps of the tests. They are
 listed in ``dv/cover/known_unhit.txt``, which the report prints beside the
-counts, and a listed point that a run starts to hit is reported as such. The
-log sources of the register files (16 to 20) are hit only by campaign runs.
+counts, and a listed point that a run starts to hit is reported as such. Of
+the top-level runs, only the campaign runs hit the log sources of the register
+files (16 to 20). ``test-csr`` hits every log source and fills the error log,
+and ``test-ctx`` fills the prefetch descriptor FIFO, which no top-level run
+fills.
 
 =============================== ===============================================
 cover point                     reason
 =============================== ===============================================
-c_fifo_full of the error log    no run fills the 16-entry log, because the
-                                reports that the campaign runs lose are
-                                refused at the log's depth limit, which counts
-                                the reports still staged
 c_fifo_full of the completion   ``ring_load`` fills the event queue of the ring
 queue of the ring unit          unit, but its completions never fill the
                                 completion queue while they wait for ring
                                 write responses
-c_fifo_full of the prefetch     ``read_error`` keeps many one-entry free-ring
-descriptor FIFO                 reads in flight, but never as many as the FIFO
-                                holds
 =============================== ===============================================
 
 Exclusions
@@ -1173,9 +1200,10 @@ Cover points
 
 The cover points are SystemVerilog cover properties in ``dv/cover``, bound to
 ``mdk_top`` and to the ports of the units that the microarchitecture chapter describes. They
-are compiled only into the coverage build. A point bound to a module that has
-several instances is one point for all instances of equal parameters, because
-Verilator merges their counts. The FIFO point is therefore kept per width and
+are compiled into the top-level bench and into every unit bench except the
+wrapper benches, and never into a mutant's build. A point bound to a module
+that has several instances is one point for all instances of equal
+parameters, because Verilator merges their counts. The FIFO point is therefore kept per width and
 depth, and the other points are written out one by one instead of in
 generate loops.
 
