@@ -1273,7 +1273,12 @@ worst register-to-register setup slack    +1,038.5 ps  +1,067.6 ps   not measure
 worst setup slack, port budget included   not measured +165.4 ps     +154.9 ps    +199.6 ps    +130.3 ps    +87.2 ps
 ========================================= ============ ============= ============ ============ ============ ============
 
-The current version is 1,226 cells over the unit's budget of 4,500. The 16-entry
+The restore of a failed byte later moved into the shared module
+``mdk_byte_restore``, which a Yosys equivalence check of the unit showed to
+leave its logic as it was. The unit then measured 5,836 cells and +56.7 ps
+(``make synth-unit-mdk_rng``). A plain Yosys synthesis gives the same cell
+counts before and after the move, so the 110 cells are the mapper's spread.
+The current version is 1,336 cells over the unit's budget of 4,500. The 16-entry
 completion queue added 723 cells with its slot state and write order, and the
 check byte 556 with the syndrome, the restoring XOR of every data byte, the
 failure tree and the check byte on the write side. With the hierarchy kept
@@ -1557,7 +1562,10 @@ worst setup slack, ports included         +175.2 ps    +98.6 ps
 Moving the ring write queue's ring select and burst number into flops was
 measured the same way. The row keeps its 64-bit macro. The 16 row registers
 and their read multiplexer cost more than the copy checks, the copy select
-and the narrower bypass save, and the unit is 353 cells over its budget of
+and the narrower bypass save. With the failed-byte restore in
+``mdk_byte_restore`` and both per-row banks in ``mdk_reg_array`` (each change
+shown equivalent by a Yosys equivalence check), the unit measures 7,859 cells
+and +189.2 ps (``make synth-unit-mdk_axw``), 359 cells over its budget of
 7,500. The worst path with ports runs from the retirement count through the
 failed-context compare to ``axw_cpl_flags``.
 

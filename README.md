@@ -226,10 +226,10 @@ flat count. `make synth-units` fails while a unit is over its budget.
 | mdk_act | 15,629 | 2,793 | +48.6 ps | 16,000 |
 | mdk_ctx | 8,810 | 1,441 | +281.8 ps | 5,000 |
 | mdk_cnt | 26,566 | 6,011 | +402.2 ps | 18,000 |
-| mdk_axw | 7,853 | 1,899 | +211.8 ps | 7,500 |
-| mdk_rng | 5,726 | 533 | +87.2 ps | 4,500 |
+| mdk_axw | 7,859 | 1,899 | +189.2 ps | 7,500 |
+| mdk_rng | 5,836 | 533 | +56.7 ps | 4,500 |
 | mdk_csr | 10,991 | 2,661 | +57.3 ps | 12,000 |
-| sum | 113,096 | 19,567 | | 103,000 |
+| sum | 113,212 | 19,567 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far. mdk_rng ran on
@@ -257,7 +257,7 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 
 | issue | what it is, why it stays and what it costs |
 |---|---|
-| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,226, mdk_axw by 353, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,642 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
+| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,336, mdk_axw by 359, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,642 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have no layout on their current RTL, so their routing, DRC and timing with wires and a clock tree are not shown. Each layout of that size takes two to three hours on this shared machine (the mdk_prs detailed route alone took 2 hours 50 minutes and 6.1 GB), and these five have not been run yet. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -10.2 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
