@@ -40,6 +40,11 @@ module mdk_rng_formal (
   localparam int CPL = MDK_RING_CPL;
   localparam int EVT = MDK_RING_EVT;
 
+  // entries taken but not yet written, at most the completion stage and queue
+  // and the event queue
+  localparam int CPL_HELD = 17;
+  localparam int EVT_HELD = 4;
+
   localparam logic [1:0] SLOT_EMPTY = 2'd0;
   localparam logic [1:0] SLOT_SENT = 2'd1;
   localparam logic [1:0] SLOT_FAILED = 2'd2;
@@ -475,13 +480,15 @@ module mdk_rng_formal (
           a_fresh_slot : assert (half_slot[half] == (half_number[half] & mask[rng_wr_ring]));
           a_fresh_phase : assert (half_phase[half] == !half_number[half][log2_size[rng_wr_ring]]);
           a_ring_room : assert (IDX_W'(half_number[half] - cons[rng_wr_ring]) < size[rng_wr_ring]);
+          // numbers are compared modulo their width, so the checks hold past
+          // a wrap of the counters
           if (rng_wr_ring == 1'(CPL)) begin
-            a_cpl_order : assert (IDX_W'(half_tag[half]) == half_number[half]
-                && half_tag[half] < cpl_taken);
+            a_cpl_order : assert (half_tag[half] == half_number[half][7:0]
+                && 8'(cpl_taken - half_tag[half] - 1'b1) < 8'(CPL_HELD));
           end else begin
             a_evt_order : assert (half_source[half] != 2'd3
                 && half_sequence[half] == next_sequence(half)
-                && half_sequence[half] < evt_taken[half_source[half]]);
+                && 6'(evt_taken[half_source[half]] - half_sequence[half] - 1'b1) < 6'(EVT_HELD));
           end
         end
       end
@@ -534,7 +541,7 @@ module mdk_rng_formal (
   // idle means every accepted entry is in its ring with an OKAY response
   always_comb begin
     if (rst_n && rng_idle) begin
-      a_idle_cpl : assert (IDX_W'(cpl_taken) == fresh[CPL] && prod[CPL] == fresh[CPL]);
+      a_idle_cpl : assert (cpl_taken == fresh[CPL][7:0] && prod[CPL] == fresh[CPL]);
       a_idle_evt : assert (evt_written[0] == evt_taken[0] && evt_written[1] == evt_taken[1]
           && evt_written[2] == evt_taken[2] && prod[EVT] == fresh[EVT]);
       a_idle_flight : assert (flight_count == 4'd0);
@@ -553,6 +560,397 @@ module mdk_rng_formal (
   always_comb begin
     if (rst_n) a_no_entry_report : assert (!rng_err_valid);
   end
+
+  // invariants
+  // these tie the queues, the response order and the entry store of the unit
+  // to the harness model, so that k-induction starts only from states in
+  // which the two agree. each one is proved with the rest
+  localparam int DEPTH_MAX = 16;
+  localparam int ROW_DATA_W = 104;
+  localparam int ROW_PAR_W = ROW_DATA_W / 8;
+  localparam int STORE_W = ROW_DATA_W + ROW_PAR_W + 9;
+  localparam int EVT_ROW = 16;
+
+  localparam logic [1:0] QUEUE_FREE = 2'd0;
+  localparam logic [1:0] QUEUE_WAIT = 2'd1;
+  localparam logic [1:0] QUEUE_SENT = 2'd2;
+  localparam logic [1:0] QUEUE_DONE = 2'd3;
+
+  // a stored row is the kept part of an entry, a parity bit per byte and a
+  // check byte, the XOR of the data bytes, with its own parity bit
+  function automatic logic [ROW_DATA_W-1:0] kept_row(input logic [MDK_RING_ENTRY_W-1:0] entry);
+    return {entry[111:96], entry[95:32], entry[23:0]};
+  endfunction
+
+  function automatic logic [STORE_W-1:0] stored_row(input logic [ROW_DATA_W-1:0] row);
+    logic [7:0] check;
+    logic [ROW_PAR_W-1:0] parity;
+    check = '0;
+    for (int row_byte = 0; row_byte < ROW_PAR_W; row_byte++) begin
+      parity[row_byte] = ~^row[8*row_byte+:8];
+      check = check ^ row[8*row_byte+:8];
+    end
+    return {~^check, check, parity, row};
+  endfunction
+
+  function automatic logic [1:0] slot_seen(input logic [1:0] queue_state);
+    case (queue_state)
+      QUEUE_SENT: return SLOT_SENT;
+      QUEUE_DONE: return SLOT_ACKED;
+      default: return SLOT_FAILED;
+    endcase
+  endfunction
+
+  // unit state, one view for both queues
+  logic [4:0] depth[RINGS];
+  logic [3:0] depth_mask[RINGS];
+  logic [4:0] queue_head[RINGS];
+  logic [4:0] queue_count[RINGS];
+  logic [1:0] queue_state[RINGS][DEPTH_MAX];
+  logic queue_tag[RINGS][DEPTH_MAX];
+  logic [3:0] done_read[RINGS];
+  logic [3:0] done_write[RINGS];
+  logic [4:0] done_count[RINGS];
+  logic [4:0] done_entry[RINGS][DEPTH_MAX];
+  logic [STORE_W-1:0] row_now[RINGS][DEPTH_MAX];
+
+  assign depth[CPL] = 5'd16;
+  assign depth[EVT] = 5'd4;
+  assign depth_mask[CPL] = 4'd15;
+  assign depth_mask[EVT] = 4'd3;
+  assign queue_head[CPL] = u_dut.u_cpl_queue.q_head;
+  assign queue_head[EVT] = {2'd0, u_dut.u_evt_queue.q_head};
+  assign queue_count[CPL] = 5'(u_dut.u_cpl_queue.q_tail - u_dut.u_cpl_queue.q_head);
+  assign queue_count[EVT] = {2'd0, 3'(u_dut.u_evt_queue.q_tail - u_dut.u_evt_queue.q_head)};
+  assign done_read[CPL] = u_dut.u_cpl_queue.u_done_fifo.fifo_rd_ptr;
+  assign done_read[EVT] = {2'd0, u_dut.u_evt_queue.u_done_fifo.fifo_rd_ptr};
+  assign done_write[CPL] = u_dut.u_cpl_queue.u_done_fifo.fifo_wr_ptr;
+  assign done_write[EVT] = {2'd0, u_dut.u_evt_queue.u_done_fifo.fifo_wr_ptr};
+  assign done_count[CPL] = u_dut.u_cpl_queue.u_done_fifo.fifo_cnt;
+  assign done_count[EVT] = {2'd0, u_dut.u_evt_queue.u_done_fifo.fifo_cnt};
+
+  for (genvar slot = 0; slot < DEPTH_MAX; slot++) begin : gen_view
+    assign queue_state[CPL][slot] = u_dut.u_cpl_queue.q_state[slot];
+    assign queue_tag[CPL][slot] = u_dut.u_cpl_queue.q_tag[slot];
+    assign done_entry[CPL][slot] = u_dut.u_cpl_queue.u_done_fifo.fifo_mem[slot];
+    assign row_now[CPL][slot] = u_dut.u_store.mem[slot];
+    if (slot < 4) begin : gen_evt
+      assign queue_state[EVT][slot] = u_dut.u_evt_queue.q_state[slot];
+      assign queue_tag[EVT][slot] = u_dut.u_evt_queue.q_tag[slot];
+      assign done_entry[EVT][slot] = {
+        u_dut.u_evt_queue.u_done_fifo.fifo_mem[slot][2], 2'd0,
+        u_dut.u_evt_queue.u_done_fifo.fifo_mem[slot][1:0]
+      };
+      assign row_now[EVT][slot] = u_dut.u_store.mem[EVT_ROW+slot];
+    end else begin : gen_none
+      assign queue_state[EVT][slot] = QUEUE_FREE;
+      assign queue_tag[EVT][slot] = 1'b0;
+      assign done_entry[EVT][slot] = '0;
+      assign row_now[EVT][slot] = '0;
+    end
+  end
+
+  // queue positions and ring indices
+  // the entry at position p from the head has ring index prod + p, and the
+  // entries from fresh - prod on have never been written
+  logic [IDX_W-1:0] written[RINGS];
+  logic [IDX_W-1:0] host_held[RINGS];
+  logic [3:0] position[RINGS][DEPTH_MAX];
+  logic live[RINGS][DEPTH_MAX];
+  logic unwritten[RINGS][DEPTH_MAX];
+  logic [IDX_W-1:0] ring_index[RINGS][DEPTH_MAX];
+  logic [STORE_W-1:0] row_expected[RINGS][DEPTH_MAX];
+  logic [1:0] row_source[DEPTH_MAX];
+  logic [5:0] row_sequence[DEPTH_MAX];
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      written[ring] = fresh[ring] - prod[ring];
+      host_held[ring] = prod[ring] - cons[ring];
+      for (int slot = 0; slot < DEPTH_MAX; slot++) begin
+        position[ring][slot] = 4'(slot - queue_head[ring]) & depth_mask[ring];
+        live[ring][slot] = slot < depth[ring] && 5'(position[ring][slot]) < queue_count[ring];
+        unwritten[ring][slot] = live[ring][slot] && IDX_W'(position[ring][slot]) >= written[ring];
+        ring_index[ring][slot] = prod[ring] + IDX_W'(position[ring][slot]);
+      end
+    end
+
+    for (int slot = 0; slot < DEPTH_MAX; slot++) begin
+      row_expected[CPL][slot] = stored_row(kept_row(cpl_entry(ring_index[CPL][slot][7:0], 1'b0)));
+      row_expected[EVT][slot] = stored_row(kept_row(event_entry(row_now[EVT][slot][7:0])));
+      row_source[slot] = row_now[EVT][slot][7:6];
+      row_sequence[slot] = row_now[EVT][slot][5:0];
+    end
+  end
+
+  // queues
+  for (genvar ring = 0; ring < RINGS; ring++) begin : gen_queue_ring
+    always_comb begin
+      if (rst_n) begin
+        a_queue_count : assert (queue_count[ring] <= depth[ring]);
+        a_queue_prod : assert ((prod[ring][3:0] & depth_mask[ring])
+            == (queue_head[ring][3:0] & depth_mask[ring]));
+        a_queue_written : assert (written[ring] <= IDX_W'(queue_count[ring]));
+        a_host_room : assert (host_held[ring] <= size[ring]
+            && written[ring] + host_held[ring] <= size[ring]);
+        a_done_count : assert (done_count[ring] <= depth[ring]
+            && done_write[ring] == ((done_read[ring] + done_count[ring][3:0]) & depth_mask[ring])
+            && IDX_W'(done_count[ring]) <= written[ring]);
+      end
+    end
+
+    for (genvar slot = 0; slot < DEPTH_MAX; slot++) begin : gen_slot
+      logic [1:0] place;
+      logic [2:0] sent_by;
+
+      assign place = 2'(ring_index[ring][slot] & mask[ring]);
+
+      // responses owed to the slot
+      always_comb begin
+        sent_by = '0;
+        for (int entry = 0; entry < DEPTH_MAX; entry++) begin
+          logic [4:0] done;
+          done = done_entry[ring][4'(done_read[ring] + 4'(entry)) & depth_mask[ring]];
+          if (entry < done_count[ring] && (done[3:0] == 4'(slot)
+              || (done[4] && ((done[3:0] + 1'b1) & depth_mask[ring]) == 4'(slot)))) begin
+            sent_by = sent_by + 1'b1;
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && slot < depth[ring]) begin
+          a_queue_live : assert (live[ring][slot] == (queue_state[ring][slot] != QUEUE_FREE));
+          a_done_once : assert (sent_by == 3'(queue_state[ring][slot] == QUEUE_SENT));
+          if (unwritten[ring][slot]) begin
+            a_queue_unwritten : assert (queue_state[ring][slot] == QUEUE_WAIT);
+          end
+          if (live[ring][slot]) begin
+            a_store_row : assert (row_now[ring][slot] == row_expected[ring][slot]);
+            if (ring == EVT) begin
+              a_store_source : assert (row_source[slot] != 2'd3
+                  && queue_tag[ring][slot] == (row_source[slot] == 2'd2));
+            end
+          end
+          if (live[ring][slot] && !unwritten[ring][slot]) begin
+            a_host_record : assert (slot_index[ring][place] == ring_index[ring][slot]
+                && slot_state[ring][place] == slot_seen(queue_state[ring][slot])
+                && slot_phase[ring][place] == !ring_index[ring][slot][log2_size[ring]]
+                && slot_tag[ring][place] == row_now[ring][slot][7:0]);
+          end
+        end
+      end
+    end
+
+    // ring slots that hold no live written entry
+    for (genvar place = 0; place < SLOTS; place++) begin : gen_place
+      logic [IDX_W-1:0] ahead;
+
+      assign ahead = (IDX_W'(place) - prod[ring]) & mask[ring];
+
+      always_comb begin
+        if (rst_n && !(IDX_W'(place) < size[ring] && ahead < written[ring])) begin
+          a_host_settled : assert (slot_state[ring][place] != SLOT_SENT
+              && slot_state[ring][place] != SLOT_FAILED);
+        end
+      end
+    end
+  end
+
+  // completion numbers
+  // the stage holds the last completion taken, and the queue entries count
+  // up to it
+  logic [7:0] stage_number;
+
+  assign stage_number = cpl_taken - 1'b1;
+
+  always_comb begin
+    if (rst_n) begin
+      a_stage_count : assert (cpl_taken
+          == 8'(prod[CPL] + IDX_W'(queue_count[CPL]) + IDX_W'(u_dut.stage_full)));
+      if (u_dut.stage_full) begin
+        a_stage_room : assert (queue_count[CPL] < depth[CPL]);
+        a_stage_fields : assert (u_dut.stage_fields == {
+          5'd0, stage_number, 28'd0, stage_number, 2'd0, stage_number, 9'd0, stage_number,
+          stage_number[3:0]
+        });
+      end
+    end
+  end
+
+  // event numbers
+  // the entries of a source that are not yet written carry the numbers from
+  // its written count on, in queue order
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_source_count
+    logic [5:0] owed;
+
+    always_comb begin
+      owed = '0;
+      for (int slot = 0; slot < 4; slot++) begin
+        if (unwritten[EVT][slot] && row_source[slot] == 2'(source)) owed = owed + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) a_source_count : assert (6'(evt_written[source] + owed) == evt_taken[source]);
+    end
+  end
+
+  for (genvar slot = 0; slot < 4; slot++) begin : gen_source_order
+    logic [5:0] earlier;
+
+    always_comb begin
+      earlier = '0;
+      for (int other = 0; other < 4; other++) begin
+        if (unwritten[EVT][other] && row_source[other] == row_source[slot]
+            && position[EVT][other] < position[EVT][slot]) begin
+          earlier = earlier + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && unwritten[EVT][slot]) begin
+        a_source_order : assert (row_sequence[slot]
+            == 6'(evt_written[row_source[slot]] + earlier));
+      end
+    end
+  end
+
+  // write under way
+  // the unit offers or fetches a waiting entry, the first not yet written
+  // or one before it
+  logic pending;
+  logic pending_ring;
+  logic [3:0] pending_slot;
+  logic [3:0] pending_next;
+  logic [IDX_W-1:0] pending_index;
+
+  assign pending = u_dut.rng_wr_valid || u_dut.wr_fetch;
+  assign pending_ring = u_dut.rng_wr_ring;
+  assign pending_slot = u_dut.wr_slot;
+  assign pending_next = (pending_slot + 1'b1) & depth_mask[pending_ring];
+  assign pending_index = ring_index[pending_ring][pending_slot];
+
+  always_comb begin
+    if (rst_n) begin
+      a_pending_one : assert (!(u_dut.rng_wr_valid && u_dut.wr_fetch));
+      a_pending_read : assert (!u_dut.check_valid || pending);
+      if (u_dut.wr_fetch) a_pending_pair : assert (u_dut.wr_pair);
+    end
+
+    if (rst_n && pending) begin
+      a_pending_entry : assert ((pending_slot & depth_mask[pending_ring]) == pending_slot
+          && live[pending_ring][pending_slot]
+          && queue_state[pending_ring][pending_slot] == QUEUE_WAIT
+          && IDX_W'(position[pending_ring][pending_slot]) <= written[pending_ring]
+          && IDX_W'(pending_index - cons[pending_ring]) < size[pending_ring]);
+      a_pending_fields : assert (u_dut.wr_phase == !pending_index[log2_size[pending_ring]]
+          && u_dut.wr_entry_addr == base[pending_ring]
+              + {28'd0, pending_index & mask[pending_ring], 4'd0});
+      if (u_dut.wr_pair) begin
+        a_pending_second : assert (!offset[pending_ring] && !pending_index[0]
+            && (pending_index & mask[pending_ring]) != mask[pending_ring]
+            && 5'(position[pending_ring][pending_slot]) + 5'd1 < queue_count[pending_ring]
+            && queue_state[pending_ring][pending_next] == QUEUE_WAIT
+            && IDX_W'(pending_index + 1'b1 - cons[pending_ring]) < size[pending_ring]);
+      end
+      if (u_dut.wr_fetch || !u_dut.wr_pair) begin
+        a_pending_data : assert (u_dut.store_rdata == row_now[pending_ring][pending_slot]);
+      end else begin
+        a_pending_data_pair : assert (u_dut.store_rdata == row_now[pending_ring][pending_next]
+            && u_dut.first_data == row_now[pending_ring][pending_slot][ROW_DATA_W-1:0]
+            && !u_dut.first_flag);
+      end
+    end
+  end
+
+  // responses owed
+  // the writes in flight to each ring are, in order, the entries of its
+  // response queue in the unit
+  logic [3:0] flight_ring_count[RINGS];
+
+  always_comb begin
+    flight_ring_count[CPL] = '0;
+    flight_ring_count[EVT] = '0;
+    for (int entry = 0; entry < IN_FLIGHT; entry++) begin
+      if (entry < flight_count) begin
+        flight_ring_count[flight[entry][6]] = flight_ring_count[flight[entry][6]] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_flight_count : assert (flight_count <= 4'(2 * SLOTS)
+          && 5'(flight_ring_count[CPL]) == done_count[CPL]
+          && 5'(flight_ring_count[EVT]) == done_count[EVT]);
+    end
+  end
+
+  for (genvar entry = 0; entry < IN_FLIGHT; entry++) begin : gen_flight
+    logic ring;
+    logic [3:0] rank;
+    logic [4:0] done;
+    logic [IDX_W-1:0] index;
+    logic [1:0] place;
+    logic half;
+
+    assign ring = flight[entry][6];
+
+    always_comb begin
+      rank = '0;
+      for (int other = 0; other < entry; other++) begin
+        if (flight[other][6] == ring) rank = rank + 1'b1;
+      end
+      done = done_entry[ring][(done_read[ring] + rank) & depth_mask[ring]];
+      index = ring_index[ring][done[3:0]];
+      place = 2'(index & mask[ring]);
+      half = place[0] ^ offset[ring];
+    end
+
+    always_comb begin
+      if (rst_n && entry < flight_count) begin
+        if (done[4]) begin
+          a_flight_pair : assert (flight[entry][5:0] == {2'b11, place + 2'd1, place}
+              && !offset[ring] && !index[0] && IDX_W'(place) != mask[ring]
+              && 5'(position[ring][done[3:0]]) + 5'd1 < queue_count[ring]);
+        end else begin
+          a_flight_single : assert (flight[entry][5:4] == (half ? 2'b10 : 2'b01)
+              && flight[entry][2*half+:2] == place);
+        end
+      end
+    end
+  end
+
+  // what each task leaves out stays out
+`ifdef RNG_NO_EVENTS
+  always_comb begin
+    if (rst_n) begin
+      a_task_events : assert (evt_waiting == '0 && queue_count[EVT] == '0
+          && fresh[EVT] == prod[EVT]);
+    end
+  end
+`endif
+`ifdef RNG_NO_COMPLETIONS
+  always_comb begin
+    if (rst_n) begin
+      a_task_completions : assert (!cpl_waiting && !u_dut.stage_full && queue_count[CPL] == '0
+          && fresh[CPL] == prod[CPL]);
+    end
+  end
+`endif
+`ifdef RNG_NO_ERRORS
+  for (genvar ring = 0; ring < RINGS; ring++) begin : gen_task_errors
+    for (genvar slot = 0; slot < DEPTH_MAX; slot++) begin : gen_slot
+      always_comb begin
+        if (rst_n && live[ring][slot] && !unwritten[ring][slot]) begin
+          a_task_errors : assert (queue_state[ring][slot] != QUEUE_WAIT && !stopped);
+        end
+      end
+    end
+  end
+`endif
 
   // reachability
   logic resumed;
