@@ -964,10 +964,11 @@ property                     statement
 ``a_fresh_slot``,            a new entry with ring index ``n`` goes to slot
 ``a_fresh_phase``            ``n mod size`` with the phase of its pass
 ``a_cpl_order``              completions are written in the order they were
-                             taken, each once, and only taken ones
+                             taken, each once, and only the last 17 taken
+                             (the stage and the queue)
 ``a_evt_order``              the events of each source are written in the
                              order they were taken from it, each once, and
-                             only taken ones
+                             only the last 4 taken from it
 ``a_ring_room``              a new entry never goes into a slot that the
                              host has not consumed
 ``a_offer_held``             an offered write keeps its fields until it is
@@ -986,7 +987,49 @@ property                     statement
 
 The order across event sources is not specified, so only the order within
 each source is checked. Every ordering rule of the specification for events
-concerns the events of one source.
+concerns the events of one source. Completion numbers are 8 bits wide and
+event numbers 6 bits, so every number is compared modulo its width and the
+checks hold past a wrap.
+
+The harness also asserts invariants that tie the state of ``mdk_rng`` and
+its two ``mdk_rng_queue`` instances to the model. A queue entry at position
+``p`` from the head has ring index ``prod + p``, and the entries from
+position ``fresh - prod`` on have never been written. The invariants are
+checked in every task like the properties above.
+
+============================ ===============================================
+invariant                    statement
+============================ ===============================================
+``a_queue_*``                an entry is live exactly when its position is
+                             below the queue count, and every live entry not
+                             yet written is waiting
+``a_done_*``                 each response queue is as long as its pointers
+                             say, and every entry in flight is named by
+                             exactly one of its rows
+``a_host_*``                 the host record of a slot that holds a live
+                             written entry has its index, phase, entry and
+                             state, every other slot holds no write in
+                             flight or failed, and the written entries fit
+                             between the consumer index and the ring size
+``a_store_*``                the store row of every live entry holds that
+                             entry with its byte parity and check byte, and
+                             an event row holds a source below 3 that
+                             matches the entry's tag bit
+``a_stage_*``                the completion count equals the producer
+                             index plus the queue count and the stage, and
+                             the stage holds the last completion taken
+``a_source_*``               the unwritten events of a source carry
+                             consecutive numbers in queue order, from its
+                             written count up to its taken count
+``a_pending_*``              a fetched or offered write is a live waiting
+                             entry, at most the first unwritten one, with
+                             its phase, address, ring room, pair rule and
+                             read data
+``a_flight_*``               the writes in flight to each ring are, in
+                             order, the rows of that ring's response queue
+``a_task_*``                 what a task leaves out (events, completions or
+                             errors) never appears inside the unit
+============================ ===============================================
 
 The bounded tasks split the inputs, because all of them together double the
 solver time with every step past step 10.
@@ -1007,22 +1050,41 @@ shape        smtbmc yices unbounded  k-induction of ``a_write_*``,
 ============ ============ ========== =========================================
 
 The shape properties close by induction at depth 1. The other properties
-stay bounded. They compare the unit with the harness's counters and host
-memory, and k-induction starts from states in which the two disagree (a
-queue entry in the unit that the harness never offered, for example).
-``a_offer_held`` reads only the unit, but the offered beat is read from a
-queue entry that an unreachable start state lets the next push overwrite,
-and its induction did not close within 8 steps. Proving these unbounded
-needs invariants that tie each entry of ``mdk_rng_queue`` to its state and
-to the harness record, which are not written. The
-cover task shows what the depths reach on the ring unit with its registered
-event turn and completion stage: two completions in one beat and a retry at
-step 8, two events in one beat, an OKAY response after a resume and a write
-after a reset in mid-traffic at step 9, an event of every source written at
-step 11, an entry of the second pass at step 13 and a full 4-entry completion
-ring at step 16. In a ``.ci/run`` on the shared machine the ring unit's tasks
-took 8.2 minutes for the cover task and 7.6 for ``evt``, each as its own
-make job.
+and the invariants stay bounded. With the invariants, the one-step
+induction query of the ``cpl`` task did not finish in 45 minutes on the
+shared machine, and ``abc pdr``, stopped after 6 minutes, had decided only
+a few properties. An undecided proof fails the run, so the tasks keep
+``mode bmc``.
+
+The bounds are argued by the steps at which each task, with its own inputs,
+first reaches the sequences of the cover statements. A sequence that the
+task's inputs exclude is marked n/a, and one that is not reached within the
+task's depth (16 for ``cpl`` and ``evt``, 12 for ``mix``) is marked none.
+
+======================================== ===== ===== =====
+sequence                                 cpl   evt   mix
+======================================== ===== ===== =====
+two completions in one beat              10    n/a   8
+two events in one beat                   n/a   9     9
+a failed entry written again             9     8     n/a
+an OKAY response after a resume          10    9     n/a
+a write after a reset in mid-traffic     11    9     n/a
+an event of every source written         n/a   11    11
+an entry of the second pass              14    13    none
+a full 4-entry completion ring           none  n/a   none
+======================================== ===== ===== =====
+
+Every check is made at every step of every trace up to the depth, so each
+sequence in the table is checked from its first step to the end of the
+bound, and a fault that needs a longer sequence is outside the proof. None
+of the three tasks fills a 4-entry completion ring, and ``mix`` writes no
+entry of a second pass. The unit takes a completion at most every second
+cycle, because of the stage, so within the bounds the 16-entry completion
+queue is never more than half full. The wrap of a number or a ring index is
+far outside every bound. With every input free the cover task reaches the
+full ring at step 16 and an event of the second pass at step 13. In a
+``.ci/run`` on the shared machine the ring unit's tasks took 8.2 minutes for
+the cover task and 7.6 for ``evt``, each as its own make job.
 
 A failing task of the abc engine prints no trace with this version of
 SymbiYosys, because its witness conversion stops. The same task run with
