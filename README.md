@@ -261,7 +261,7 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have no layout on their current RTL, so their routing, DRC and timing with wires and a clock tree are not shown. Each layout of that size takes two to three hours on this shared machine (the mdk_prs detailed route alone took 2 hours 50 minutes and 6.1 GB), and these five have not been run yet. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -10.2 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
-| formal depth | The ring unit's write-shape properties are proved unbounded by k-induction, but its data, order and progress properties and every manager property are proved only to depths 12 to 18 at 4 tracker entries. Induction fails from states in which the unit and the harness's model disagree, because no invariants tie the queue entries to the model. A fault that needs a longer trace at these sizes is left to simulation. |
+| formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties, the invariants that tie its queues, response order and entry store to the harness's model, and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because with the invariants the one-step induction of the completion task did not finish in 45 minutes. The verification chapter argues each bound by the step at which each task first reaches each sequence. No task fills a 4-entry completion ring, and the mixed task writes no entry of a second ring pass, so a fault that shows only there is left to the simulation tests. |
 | unhit cover points | 1 of 80 cover points is never hit (`dv/cover/known_unhit.txt`), the ring unit's completion-ring write FIFO full. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so the point appears unreachable. No test shows that FIFO working when full. |
 | campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows. The read stage replaces those lanes with fresh values and never sends the stored ones, so no changed byte can reach host memory (verification chapter, Upset campaign). They stay in the count because the bench draws bits from the whole row, and they cost nothing. No run found a changed record in host memory without a flag. |
 | three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. `ring_store_pair` places two upsets in different bytes of one event's ring store row and checks that the event leaves with its entry parity flag. |
