@@ -479,9 +479,9 @@ module mdk_axw (
   assign axw_stopped   = trk_stopped;
   assign axw_ring_busy = ring_busy;
 
-  // Each source holds one report. A second report from a source that is
-  // still waiting is dropped and counted on axw_err_lost. At most one source
-  // is granted, so no more than 7 reports are lost in a cycle.
+  // each source holds one report. a second report from a source that is
+  // still waiting is dropped and counted on axw_err_lost. at most one source
+  // is granted, so no more than 7 reports are lost in a cycle
   always @(*) begin
     err_new = {
       trk_ring_q_err,

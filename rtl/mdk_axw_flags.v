@@ -59,8 +59,8 @@ module mdk_axw_flags (
   integer               check_bit;
   integer               slot;
 
-  // A group of flags (16 at full size) is collected in the stage and written
-  // whole as one row of the register file.
+  // a group of flags (16 at full size) is collected in the stage and written
+  // whole as one row of the register file
   always @(*) begin
     stage_d = stage_q;
     stage_d[flag_wr_ptr[SLOT_W-1:0]] = flag_wr_value;
@@ -80,8 +80,8 @@ module mdk_axw_flags (
   assign group_done = flag_wr && &flag_wr_ptr[SLOT_W-1:0];
   assign wr_group = flag_wr_ptr[MDK_TRK_W-1:SLOT_W];
 
-  // The row of the next read pointer is read every cycle, so the output
-  // always holds the reader's group.
+  // the row of the next read pointer is read every cycle, so the output
+  // always holds the reader's group
   assign rd_group = flag_rd_ptr[MDK_TRK_W-1:SLOT_W];
   assign rd_slot = flag_rd_ptr[SLOT_W-1:0];
   assign rd_next_group = (flag_rd_step && &rd_slot) ? rd_group + 1'b1 : rd_group;
@@ -110,14 +110,14 @@ module mdk_axw_flags (
       .ram_rdata({ram_rparity, ram_rdata})
   );
 
-  // A row read on the edge that writes it is not valid. The stage still holds
-  // that group in the next cycle, so it is read from there instead.
+  // a row read on the edge that writes it is not valid. the stage still holds
+  // that group in the next cycle, so it is read from there instead
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ram_fresh <= 1'b0;
     else ram_fresh <= group_done && rd_next_group == wr_group;
   end
 
-  // The lap bit keeps an entry one lap behind the writer out of the stage.
+  // the lap bit keeps an entry one lap behind the writer out of the stage
   assign rd_staged = ram_fresh || flag_rd_ptr[PTR_W-1:SLOT_W] == flag_wr_ptr[PTR_W-1:SLOT_W];
 
   always @(*) begin
@@ -132,7 +132,7 @@ module mdk_axw_flags (
     for (slot = 0; slot < SLOTS; slot = slot + 1) slot_bad[slot] = ram_byte_bad[slot>>BYTE_SHIFT];
   end
 
-  // A flag whose byte fails its check reads as set, so no error is lost.
+  // a flag whose byte fails its check reads as set, so no error is lost
   assign rd_bad = !rd_staged && slot_bad[rd_slot];
   assign flag_rd_value = rd_staged ? stage_q[rd_slot] : ram_rdata[rd_slot] || rd_bad;
 

@@ -251,18 +251,18 @@ module mdk_axw_iss (
   assign cmd_is_cpl = !cmd_empty && cmd_kind == MDK_CMD_CPL;
   assign cmd_is_undefined = !cmd_empty && !cmd_is_write && !cmd_is_release && !cmd_is_cpl;
 
-  // The second half of a split record is issued even after a write error, so
-  // delivery stops on a record boundary. An undefined kind is dropped.
+  // the second half of a split record is issued even after a write error, so
+  // delivery stops on a record boundary. an undefined kind is dropped
   assign cmd_req = (cmd_is_write && aw_free && trk_room_entry && trk_room_common && !wq_full
                     && (split_pending || !trk_stopped))
       || (cmd_is_release && !wq_full)
       || (cmd_is_cpl && trk_room_entry)
       || cmd_is_undefined;
 
-  // Take a ring write whenever no ring beat is held, and issue it in the same
-  // cycle or later. The ready then comes from flops only, because the port
-  // has no time for a path from AW or the tracker counts. The ring unit keeps
-  // the write's fields until ring_busy falls.
+  // take a ring write whenever no ring beat is held, and issue it in the same
+  // cycle or later. the ready then comes from flops only, because the port
+  // has no time for a path from AW or the tracker counts. the ring unit keeps
+  // the write's fields until ring_busy falls
   assign axw_rwr_ready = issue_up && !ring_busy;
   assign ring_take = rng_wr_valid && axw_rwr_ready;
   assign ring_offer = ring_take || ring_held;

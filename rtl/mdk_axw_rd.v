@@ -105,8 +105,8 @@ module mdk_axw_rd (
   assign r_done  = r_fire && m_axi_rlast;
   assign r_error = m_axi_rresp != MDK_AXI_RESP_OKAY;
 
-  // Read data is registered before it goes on, because no input may reach an
-  // output of the unit without a flop.
+  // read data is registered before it goes on, because no input may reach an
+  // output of the unit without a flop
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axw_rdat_valid <= 1'b0;
@@ -130,8 +130,8 @@ module mdk_axw_rd (
       .reg_q (axw_rdat_data)
   );
 
-  // Only the interrupt cause is raised here. The prefetcher logs the error
-  // because it knows the ring slot.
+  // only the interrupt cause is raised here. the prefetcher logs the error
+  // because it knows the ring slot
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) axw_read_error <= 1'b0;
     else axw_read_error <= r_fire && r_error;

@@ -302,9 +302,9 @@ module mdk_axw_trk (
   wire                               write_error_load;
   wire    [          MDK_ADDR_W-1:0] write_error_addr_d;
 
-  // Ring writes take no entry, only a burst slot that their own response
-  // frees. Retirement can then wait for the ring unit without holding back
-  // the ring writes that free it.
+  // ring writes take no entry, only a burst slot that their own response
+  // frees. retirement can then wait for the ring unit without holding back
+  // the ring writes that free it
   assign used = alloc_count - retire_count;
   assign in_flight = burst_count - response_count;
   assign trk_room_entry = used < ALL_LIMIT;
@@ -364,8 +364,8 @@ module mdk_axw_trk (
       .ram_rdata(trk_rdata)
   );
 
-  // Read ahead of the head. The entry read ahead waits in the RAM output
-  // register, so after a scrub read it is read again and held for a cycle.
+  // read ahead of the head. the entry read ahead waits in the RAM output
+  // register, so after a scrub read it is read again and held for a cycle
   assign read_ahead = read_count != alloc_count && (!s2_valid || s2_move);
   assign trk_ren = read_ahead && !scrub_read;
   assign s2_move = s2_valid && !scrub_restore && (!head_valid || head_retire);
@@ -392,10 +392,10 @@ module mdk_axw_trk (
     read_perr[ENTRY_BYTES] = ~^trk_rdata[F_CHECK+:BYTE_W+1];
   end
 
-  // The check byte is the XOR of the kind, context and address bytes. Byte
+  // the check byte is the XOR of the kind, context and address bytes. byte
   // parity tells which of them failed, and the XOR of the others restores it,
   // so a write error event names the burst's own chunk even when one of these
-  // bytes took an upset. The entry is still reported as failed.
+  // bytes took an upset. the entry is still reported as failed
   mdk_byte_restore #(
       .BYTES(CHECK_BYTES)
   ) u_restore (
@@ -408,9 +408,9 @@ module mdk_axw_trk (
 
   assign read_data = {read_raw[ENTRY_DATA_W-1:CHECK_BYTES*BYTE_W], read_restored};
 
-  // A failed kind byte falls back on the second copy, and with both failed on
+  // a failed kind byte falls back on the second copy, and with both failed on
   // the first copy as the check byte restored it, so no two upsets confuse
-  // bursts with completions.
+  // bursts with completions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
@@ -464,9 +464,9 @@ module mdk_axw_trk (
     end
   end
 
-  // Both flag stores are written in record burst order and read in that
-  // order at retirement. A burst is answered only after its last W beat, so
-  // its parity flag is always written before it is read.
+  // both flag stores are written in record burst order and read in that
+  // order at retirement. a burst is answered only after its last W beat, so
+  // its parity flag is always written before it is read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) record_w_count <= {COUNT_W{1'b0}};
     else if (wr_burst_done) record_w_count <= record_w_count + 1'b1;
@@ -507,7 +507,7 @@ module mdk_axw_trk (
     trk_flag_index[FLAG_STORE_BIT+1] = parity_flag_perr;
   end
 
-  // Stop at the response, not at retirement, so that no later burst starts.
+  // stop at the response, not at retirement, so that no later burst starts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_stopped     <= 1'b0;
@@ -519,11 +519,11 @@ module mdk_axw_trk (
     end
   end
 
-  // Ring writes are answered at their response. Only the beat address sits
+  // ring writes are answered at their response. only the beat address sits
   // in the register file, so a failed row can change nothing but
-  // axw_werr_addr. The burst number is kept modulo the tracker size, which is
+  // axw_werr_addr. the burst number is kept modulo the tracker size, which is
   // enough because a ring write is issued only while fewer bursts than that
-  // are outstanding.
+  // are outstanding
   assign ring_q_wdata = {
     ~^trk_ring_addr[RING_SPAN_W-1:BEAT_SHIFT+BYTE_W],
     trk_ring_addr[RING_SPAN_W-1:BEAT_SHIFT+BYTE_W],
@@ -541,8 +541,8 @@ module mdk_axw_trk (
   assign trk_ring_q_err = ring_q_pop && |ring_q_rperr;
   assign trk_ring_q_index = ring_q_rd;
 
-  // Ring select and burst number stay in flops beside the register file,
-  // because they decide which response answers the ring write.
+  // ring select and burst number stay in flops beside the register file,
+  // because they decide which response answers the ring write
   mdk_reg_array #(
       .WIDTH(RING_SEQ_W + 1),
       .ROWS (RING_Q_ROWS),
@@ -560,8 +560,8 @@ module mdk_axw_trk (
   assign ring_q_match = !ring_q_empty && ring_q_seq == response_count[RING_SEQ_W-1:0];
   assign trk_ring_room = !ring_q_full;
 
-  // The queue sits in a register file of 16 rows, with the same read-ahead
-  // and copy of the last push as the write queue of the data path.
+  // the queue sits in a register file of 16 rows, with the same read-ahead
+  // and copy of the last push as the write queue of the data path
   assign ring_q_count = ring_q_wr - ring_q_rd;
   assign ring_q_empty = ring_q_wr == ring_q_rd;
   assign ring_q_full = ring_q_count == RING_Q_DEPTH[RING_Q_PTR_W-1:0];
@@ -700,8 +700,8 @@ module mdk_axw_trk (
     end
   endgenerate
 
-  // With every slot taken, later completions are flagged until the head
-  // passes the last failed burst's limit, so no failure goes unreported.
+  // with every slot taken, later completions are flagged until the head
+  // passes the last failed burst's limit, so no failure goes unreported
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_valid <= 1'b0;
@@ -732,8 +732,8 @@ module mdk_axw_trk (
     end
   end
 
-  // A failed burst stays at the head until its event is taken, so the event
-  // is read from the head fields and precedes every later completion.
+  // a failed burst stays at the head until its event is taken, so the event
+  // is read from the head fields and precedes every later completion
   assign axw_evt_valid = head_valid && !head_cpl && head_answered && head_needs_event;
   assign evt_parity = head_data_err || head_perr;
   assign evt_addr = head_addr;
@@ -758,15 +758,15 @@ module mdk_axw_trk (
   assign trk_err_index = retire_count[MDK_TRK_W-1:0];
   assign trk_err_seq = {head_bytes[MDK_SEQ_W-MDK_RECS_W-1:0], head_records};
 
-  // A ring spans less than 2^19 bytes from its base, so a ring write keeps only
+  // a ring spans less than 2^19 bytes from its base, so a ring write keeps only
   // its low beat address bits and the high bits follow from the base, one more
-  // where the low bits wrapped.
+  // where the low bits wrapped
   assign ring_base = (ring_q_ring == MDK_RING_CPL[0]) ? csr_cpl_base : csr_evt_base;
   assign ring_high = ring_base[MDK_ADDR_W-1:RING_SPAN_W] +
       {{(MDK_ADDR_W - RING_SPAN_W - 1) {1'b0}}, ring_q_addr < ring_base[RING_SPAN_W-1:BEAT_SHIFT]};
 
-  // A record burst is known as failed when it retires, a ring write at its
-  // response.
+  // a record burst is known as failed when it retires, a ring write at its
+  // response
   assign write_error_load = trk_ring_err || trk_resp_err;
   assign write_error_addr_d = trk_ring_err ? {ring_high, ring_q_addr, {BEAT_SHIFT{1'b0}}} : head_addr;
 
@@ -780,10 +780,10 @@ module mdk_axw_trk (
       .reg_q (axw_werr_addr)
   );
 
-  // Patrol scrub. A step checks one outstanding entry in a cycle in which the
+  // patrol scrub. a step checks one outstanding entry in a cycle in which the
   // read ahead does not need the port, and takes the port from it once the
-  // step has waited three cycles. An entry found bad is logged once until
-  // another entry is found or the entry is written again.
+  // step has waited three cycles. an entry found bad is logged once until
+  // another entry is found or the entry is written again
   assign scrub_offset = scrub_idx - retire_count[MDK_TRK_W-1:0];
   assign scrub_held = {1'b0, scrub_offset} < used;
   assign scrub_slot = scrub_step && !scrub_chk && !scrub_restore &&

@@ -45,8 +45,8 @@ module mdk_axw_wr (
   localparam integer WQ_PTR_W = 3;
   localparam integer PTR_W = MDK_WB_ROW_W + 1;
 
-  // Kind and beat count stay in flops beside the register file, because they
-  // set the number of W beats for an address that has already gone out.
+  // kind and beat count stay in flops beside the register file, because they
+  // set the number of W beats for an address that has already gone out
   localparam integer SHAPE_W = 2 + MDK_BEATS_W;
   localparam integer FIELDS_W = MDK_WB_ROW_W + 1 + CTX16_W + OUTB_W;
   localparam integer WQ_BYTES = (FIELDS_W + BYTE_W - 1) / BYTE_W;
@@ -76,8 +76,8 @@ module mdk_axw_wr (
   input wire [CTX16_W-1:0] wq_ctx;
   input wire [OUTB_W-1:0] wq_outcome;
   output wire wq_full;
-  // The ring unit holds the taken beat's data and strobes until ring_busy
-  // falls, so they are not copied here.
+  // the ring unit holds the taken beat's data and strobes until ring_busy
+  // falls, so they are not copied here
   input wire ring_take;
   input wire [MDK_DATA_W-1:0] ring_data;
   input wire [MDK_KEEP_W-1:0] ring_strb;
@@ -179,9 +179,9 @@ module mdk_axw_wr (
     end
   end
 
-  // The queue sits in a register file. Its row at the next read pointer is
+  // the queue sits in a register file. its row at the next read pointer is
   // read every cycle, and an entry pushed on the edge that reads its row comes
-  // from a copy of the last push.
+  // from a copy of the last push
   assign wq_empty = wq_wr_ptr == wq_rd_ptr;
   assign wq_full = wq_wr_ptr == {~wq_rd_ptr[WQ_PTR_W], wq_rd_ptr[WQ_PTR_W-1:0]};
   assign wq_rd_next = wq_rd_ptr + {{WQ_PTR_W{1'b0}}, wq_pop};
@@ -299,8 +299,8 @@ module mdk_axw_wr (
       .reg_q ({cur_ctx, cur_outcome})
   );
 
-  // A row is free once its read is issued, because the RAM output register
-  // holds the data until the beat moves on.
+  // a row is free once its read is issued, because the RAM output register
+  // holds the data until the beat moves on
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) axw_wb_rptr <= {PTR_W{1'b0}};
     else if (fetch_read) axw_wb_rptr <= axw_wb_rptr + 1'b1;
@@ -361,9 +361,9 @@ module mdk_axw_wr (
     else if (s2_move && s2_ring) ring_busy <= 1'b0;
   end
 
-  // Header bytes 12 to 14 take the final context and outcome with fresh
-  // parity, so their check passes by construction. A ring beat shares the
-  // lane parity trees and takes the tree output as its user bits.
+  // header bytes 12 to 14 take the final context and outcome with fresh
+  // parity, so their check passes by construction. a ring beat shares the
+  // lane parity trees and takes the tree output as its user bits
   always @(*) begin
     merged = wb_rdata;
     if (s2_header) begin
@@ -383,8 +383,8 @@ module mdk_axw_wr (
     end
   end
 
-  // A record burst whose queue entry failed may read the wrong rows, so it
-  // goes out with every strobe low and its lane checks are not reported.
+  // a record burst whose queue entry failed may read the wrong rows, so it
+  // goes out with every strobe low and its lane checks are not reported
   always @(*) begin
     if (s2_ring) w_strb = ring_strb;
     else if (s2_bad) w_strb = {MDK_KEEP_W{1'b0}};
