@@ -142,8 +142,8 @@ module mdk_axw_order_sva #(
 
   assign aw_new = m_axi_awvalid && !aw_waiting;
 
-  // A byte whose stored parity disagrees with it was upset in the buffer and
-  // is flagged by the unit, so it is left out of the data compare.
+  // a byte whose stored parity disagrees with it was upset in the buffer and
+  // is flagged by the unit, so it is left out of the data compare
   function automatic bit record_beat_ok(input beat_t expected);
     for (int lane = 0; lane < 32; lane++) begin
       if (expected.header && lane >= 12 && lane <= 14) continue;
@@ -305,10 +305,10 @@ module mdk_axw_order_sva #(
       if (axw_rwr_done) ring_done_count <= ring_done_count + 1;
 
       // waits
-      // A stopped unit holds its ring writes and completions until the resume
+      // a stopped unit holds its ring writes and completions until the resume
       // command, and a completion behind a write-error event waits for the
       // event ring, so the waits count only while the unit runs and both
-      // rings take entries.
+      // rings take entries
       cpl_wait <= cpl_due && rng_cpl_ready && rng_axw_evt_ready && !axw_cpl_valid && !axw_stopped ?
           cpl_wait + 1 : 0;
       if (rng_wr_valid && !rng_wr_ring && !axw_rwr_ready && cpl_ring_pending < RESERVE

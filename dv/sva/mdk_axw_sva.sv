@@ -117,8 +117,8 @@ module mdk_axw_sva (
       {m_axi_wdata, m_axi_wstrb, m_axi_wuser, m_axi_wlast}
   ));
 
-  // Burst lengths are kept as each address is first offered, so that wlast
-  // can be checked on data that overtakes its address handshake.
+  // burst lengths are kept as each address is first offered, so that wlast
+  // can be checked on data that overtakes its address handshake
   logic [7:0] aw_len[512];
   logic [8:0] aw_offered;
   logic [8:0] w_bursts;
@@ -201,8 +201,8 @@ module mdk_axw_sva (
   a_evt_stable :
   assert property (axw_evt_valid && !rng_axw_evt_ready |=> axw_evt_valid && $stable(axw_evt_entry));
 
-  // Completions wait for every write response of earlier bursts, and a
-  // write-error event goes out ahead of any later completion.
+  // completions wait for every write response of earlier bursts, and a
+  // write-error event goes out ahead of any later completion
   int record_bursts;
   int record_responses;
   int cpl_due[$];
@@ -321,8 +321,8 @@ module mdk_axw_sva (
       ^{u_trk.u_parity_flags.stage_parity[0], u_trk.u_parity_flags.stage_d[7:0]}
       && ^{u_trk.u_parity_flags.stage_parity[1], u_trk.u_parity_flags.stage_d[15:8]});
 
-  // A record burst from a failed queue entry writes no byte and carries the
-  // data parity flag, and every other bad lane on W reaches the flag too.
+  // a record burst from a failed queue entry writes no byte and carries the
+  // data parity flag, and every other bad lane on W reaches the flag too
   a_wq_bad_no_strobe :
   assert property (m_axi_wvalid && u_wr.w_bad |-> m_axi_wstrb == '0 && &w_lane_ok);
   a_wq_bad_flagged :
@@ -364,8 +364,8 @@ module mdk_axw_sva (
   c_ring_held :
   cover property (u_iss.ring_held && u_iss.grant_ring);
 
-  // A held ring write whose burst slot is free waits at most for the write
-  // queue to drain (8 bursts of up to 32 beats) while AW and W are ready.
+  // a held ring write whose burst slot is free waits at most for the write
+  // queue to drain (8 bursts of up to 32 beats) while AW and W are ready
   localparam int HELD_BOUND = 8 * 32 + 8;
   int ring_held_wait;
 
