@@ -42,7 +42,7 @@ module mdk_act_cover (
   input wire decision_queue_full;
   input wire adapter_queue_full;
 
-  // Records in flight stay far below 64, so the low sequence bits name a record.
+  // records in flight stay far below 64, so the low sequence bits name a record
   reg [MDK_PROFILE_W-1:0] profile_of[2**SLOTS_W];
 
   always @(posedge clk) begin

@@ -59,8 +59,8 @@ module mdk_top_cover (
     else if (since_reset != 3'd7) since_reset <= since_reset + 3'd1;
   end
 
-  // These flags are kept through reset on purpose, to see a reset arrive
-  // under traffic and the first access after that reset.
+  // these flags are kept through reset on purpose, to see a reset arrive
+  // under traffic and the first access after that reset
   reg traffic_before_reset = 1'b0;
   reg traffic_reset_seen = 1'b0;
 
