@@ -21,8 +21,8 @@ module tb_axw;
   // clock, reset and test knobs
 
   logic clk = 1'b0;
-  // Reset starts high and falls at once, so the asynchronous reset sees an
-  // edge before the first clock.
+  // reset starts high and falls at once, so the asynchronous reset sees an
+  // edge before the first clock
   logic rst_n = 1'b1;
   initial #1 rst_n <= 1'b0;
   always #5 clk = ~clk;
@@ -369,9 +369,9 @@ module tb_axw;
     return base + longint'(ENTRY_BYTES) * longint'(index & ((1 << log2) - 1));
   endfunction
 
-  // Drivers change inputs one time unit after the edge and look at ready in
-  // the middle of the cycle. A valid is never dropped and raised again in one
-  // time step, because Verilator 5.052 can lose the second of two such updates.
+  // drivers change inputs one time unit after the edge and look at ready in
+  // the middle of the cycle. a valid is never dropped and raised again in one
+  // time step, because Verilator 5.052 can lose the second of two such updates
   task automatic tick();
     @(posedge clk);
     #1;
@@ -382,7 +382,7 @@ module tb_axw;
     $fatal(1, "%s", message);
   endtask
 
-  // reference state of the block, written from the specification
+  // reference state of the block
 
   typedef struct {
     longint addr;
@@ -658,8 +658,8 @@ module tb_axw;
         cfg_p_ring_berr = 4;
         cfg_max_beats = 4;
       end
-      // Both event sources offer an event in every cycle beside completions
-      // and write errors, with short responses so that the queue drains.
+      // both event sources offer an event in every cycle beside completions
+      // and write errors, with short responses so that the queue drains
       "events": begin
         cfg_records = 400;
         cfg_events = 600;
@@ -672,8 +672,8 @@ module tb_axw;
         cfg_p_berr = 1;
         cfg_p_ring_berr = 2;
       end
-      // The host takes each entry of a 2-entry completion ring as it lands,
-      // and the third completion-ring write lands but gets SLVERR.
+      // the host takes each entry of a 2-entry completion ring as it lands,
+      // and the third completion-ring write lands but gets SLVERR
       "ring_taken": begin
         cfg_records = 200;
         cfg_lat_min = 300;
@@ -686,7 +686,7 @@ module tb_axw;
         cfg_cpl_err_count = 1;
         cfg_land_failed = 1;
       end
-      // The third completion-ring write and its rewrite get SLVERR.
+      // the third completion-ring write and its rewrite get SLVERR
       "ring_retry": begin
         cfg_records = 200;
         cfg_lat_min = 50;
@@ -703,8 +703,8 @@ module tb_axw;
         cfg_p_berr = 20;
         cfg_lenient_flags = 1;
       end
-      // Every row carries a bad lane and W runs back to back, so a write buffer
-      // report meets its waiting one whenever a response error is logged.
+      // every row carries a bad lane and W runs back to back, so a write buffer
+      // report meets its waiting one whenever a response error is logged
       "storm": begin
         cfg_records = 400;
         cfg_contexts = 4;
@@ -717,8 +717,8 @@ module tb_axw;
         cfg_lat_max = 200;
         cfg_cmd_gap = 0;
       end
-      // A burst with a bad write buffer lane also takes an upset in a chunk
-      // bit of its tracker address, and its event must still name its chunk.
+      // a burst with a bad write buffer lane also takes an upset in a chunk
+      // bit of its tracker address, and its event must still name its chunk
       "tracker_parity": begin
         cfg_records = 400;
         cfg_lat_min = 500;
@@ -735,7 +735,7 @@ module tb_axw;
         rec_flips_left = 6;
         cfg_trk_kind_double = 1;
       end
-      // Many bursts get both an error response and a bad write buffer lane.
+      // many bursts get both an error response and a bad write buffer lane
       "error_parity": begin
         cfg_records = 400;
         cfg_contexts = 4;
@@ -750,9 +750,9 @@ module tb_axw;
         cfg_p_berr = 2;
         cfg_wq_flips = 12;
       end
-      // Record entries take two or three upsets, two of them in the same bit
+      // record entries take two or three upsets, two of them in the same bit
       // of different bytes, and W must still carry the length that AW
-      // announced.
+      // announced
       "wq_double": begin
         cfg_records = 200;
         cfg_p_w = 30;
@@ -765,8 +765,8 @@ module tb_axw;
         cfg_wq_flips = 3;
         cfg_wq_row_hits = 3;
       end
-      // The host leaves a small completion ring full for long stretches, so
-      // retirement lags the responses by more than a flag row.
+      // the host leaves a small completion ring full for long stretches, so
+      // retirement lags the responses by more than a flag row
       "flag_upset": begin
         cfg_records = 900;
         cfg_lat_min = 300;
@@ -784,9 +784,9 @@ module tb_axw;
         cfg_p_close = 20;
         cfg_ring_q_flips = 10;
       end
-      // Rows take two or three upsets, two of them in the same bit of
+      // rows take two or three upsets, two of them in the same bit of
       // different groups, and every ring write must still be answered by its
-      // own response.
+      // own response
       "ring_q_double": begin
         cfg_records = 500;
         cfg_events = 300;
@@ -863,9 +863,9 @@ module tb_axw;
   int r_beat;
   int ring_fail_count;
 
-  // Ring writes unanswered per beat, and failed ring writes waiting for their
-  // rewrite. A beat holds one write of its ring at a time, so a failed entry
-  // is rewritten before anything else reaches its slot.
+  // ring writes unanswered per beat, and failed ring writes waiting for their
+  // rewrite. a beat holds one write of its ring at a time, so a failed entry
+  // is rewritten before anything else reaches its slot
   typedef struct {
     bit [255:0] data;
     bit [31:0] strb;
@@ -1017,8 +1017,8 @@ module tb_axw;
     last_progress = cycle;
   endtask
 
-  // Events and logged failures are kept in burst order, because a flag store
-  // upset can add one for a burst that has already been answered.
+  // events and logged failures are kept in burst order, because a flag store
+  // upset can add one for a burst that has already been answered
   task automatic push_axw_event(int id);
     int at = exp_axw_evt.size();
     while (at > 0 && exp_axw_evt[at-1] > id) at--;
@@ -1042,14 +1042,14 @@ module tb_axw;
     push_axw_event(id);
   endtask
 
-  // A single upset in the address bytes of a tracker entry is restored, so an
-  // event always names the burst's own address.
+  // a single upset in the address bytes of a tracker entry is restored, so an
+  // event always names the burst's own address
   function automatic longint event_addr(int id);
     return bursts[id].addr;
   endfunction
 
-  // Bit 16 of word 2 marks a data parity error, with or without a failed
-  // response. A failed tracker entry counts as one.
+  // bit 16 of word 2 marks a data parity error, with or without a failed
+  // response. a failed tracker entry counts as one
   function automatic bit [127:0] write_error_event(int id);
     bit [127:0] entry = '0;
     longint addr = event_addr(id);
@@ -1519,8 +1519,8 @@ module tb_axw;
     end
   end
 
-  // Register file upsets. Each is placed at a falling edge in a row that will
-  // be read from the register file, never from a bypass copy.
+  // register file upsets. each is placed at a falling edge in a row that will
+  // be read from the register file, never from a bypass copy
   localparam int WQ_ROW_BITS = 36;
   localparam int RING_Q_ROW_BITS = 17;
   localparam int FLAG_ROW_BITS = 18;
@@ -1642,7 +1642,7 @@ module tb_axw;
     end
   end
 
-  // A write error replaces the parity event of the same burst.
+  // a write error replaces the parity event of the same burst
   task automatic drop_parity_event(int id);
     foreach (exp_axw_evt[i]) begin
       if (exp_axw_evt[i] == id) begin
@@ -1935,7 +1935,7 @@ module tb_axw;
     end
   end
 
-  // The producer index never runs ahead of the entries in memory.
+  // the producer index never runs ahead of the entries in memory
   int cpl_prod_seen;
   int evt_prod_seen;
   always @(posedge clk) begin
@@ -2215,7 +2215,7 @@ module tb_axw;
   endtask
 
   // patrol scrub of the tracker, with the write responses held so that every
-  // entry stays outstanding; a step checks entry (step mod 256)
+  // entry stays outstanding. a step checks entry (step mod 256)
   int m_trk_last = -1;
   int trk_report_index[$];
 
@@ -2284,11 +2284,11 @@ module tb_axw;
     hold_b = 0;
   endtask
 
-  // Resume and a write error response at offsets around their meeting, with
-  // the responses held so that each one is released at a chosen edge. Every
-  // trial starts with delivery stopped. An error taken before the resume
+  // resume and a write error response at offsets around their meeting, with
+  // the responses held so that each one is released at a chosen edge. every
+  // trial starts with delivery stopped. an error taken before the resume
   // takes effect is covered by it, one taken in the same cycle leaves the
-  // port stopped, and a later one stops it again.
+  // port stopped, and a later one stops it again
   localparam int RESUME_WINDOW = 64;
   localparam int RESUME_AT = 8;
   logic resume_trace[RESUME_WINDOW];

@@ -452,8 +452,8 @@ module tb_rng;
     return -1;
   endfunction
 
-  // Clears and cause pulses are driven for one cycle at chosen samples of the
-  // window, and the status is sampled in every cycle.
+  // clears and cause pulses are driven for one cycle at chosen samples of the
+  // window, and the status is sampled in every cycle
   task automatic irq_window(logic [MDK_IRQ_W-1:0] clear, int clear_at, logic [MDK_IRQ_W-1:0] cause,
                             int cause_at);
     for (int t = 0; t < IRQ_WINDOW; t++) begin
@@ -473,10 +473,10 @@ module tb_rng;
       fail($sformatf("interrupt status %b after a clear of every cause", rng_irq_status));
   endtask
 
-  // A cause pulse and a clear of it at offsets around their meeting. A second
+  // a cause pulse and a clear of it at offsets around their meeting. a second
   // cause, set beforehand and cleared by the same write, shows the edge at
-  // which the clear takes effect. A cause set before that edge is cleared, one
-  // set at it or later stays set, and no cause is lost.
+  // which the clear takes effect. a cause set before that edge is cleared, one
+  // set at it or later stays set, and no cause is lost
   task automatic irq_pulse_meet(int cause, int marker);
     int met;
     met = 0;
@@ -512,8 +512,8 @@ module tb_rng;
     irq_meetings += met;
   endtask
 
-  // The error log cause follows the log's pending level. A clear while the
-  // log holds an entry, at any offset from the level's rise, leaves it set.
+  // the error log cause follows the log's pending level. a clear while the
+  // log holds an entry, at any offset from the level's rise, leaves it set
   task automatic irq_errlog_meet();
     int met;
     met = 0;
