@@ -582,8 +582,8 @@ module tb_pair;
           $display("TEST PASSED");
           $finish;
         end
-        // A window write and a scrub step of its bucket in one cycle. The
-        // step reports the bucket only if it read it before the write.
+        // a window write and a scrub step of its bucket in one cycle. the
+        // step reports the bucket only if it read it before the write
         "X": begin
           int reports_before;
           wait_drained();
