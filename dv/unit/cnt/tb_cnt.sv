@@ -1542,9 +1542,9 @@ module tb_cnt;
       fail($sformatf("%s: drain-done is not the last event", when));
   endtask
 
-  // A drain command while a drain runs is ignored, and the running drain
-  // posts each row once and one drain-done. A command in the first cycle
-  // after the busy output falls starts a new drain.
+  // a drain command while a drain runs is ignored, and the running drain
+  // posts each row once and one drain-done. a command in the first cycle
+  // after the busy output falls starts a new drain
   task automatic phase_drain_meet();
     int rises_before;
     int last_before;
