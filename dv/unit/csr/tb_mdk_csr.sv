@@ -667,7 +667,7 @@ module tb_mdk_csr;
   bit ready_random = 1'b1;
 
   // AW and W each presented after its own delay, and each valid dropped on
-  // its handshake. Returns once both are taken.
+  // its handshake. returns once both are taken
   task automatic write_request(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
                                int address_delay = 0, int data_delay = 0);
     fork
@@ -1385,10 +1385,10 @@ module tb_mdk_csr;
     if (s_axil_rvalid && s_axil_rready) meet_r_edge <= meet_edge;
   end
 
-  // The read starts offset cycles after the write (before it when negative).
-  // Its data must be the value before or after the write, and it must be the
+  // the read starts offset cycles after the write (before it when negative).
+  // its data must be the value before or after the write, and it must be the
   // old one if it was returned before the write was taken, and the new one if
-  // the read was taken after the write response.
+  // the read was taken after the write response
   task automatic meet_access(bit [15:0] read_addr, bit [15:0] write_addr, bit [31:0] write_data,
                              int offset);
     bit [31:0] old_value;
@@ -1581,8 +1581,8 @@ module tb_mdk_csr;
     check_outputs();
   endtask
 
-  // TBL_STATUS.BUSY is set when the write response is given. The read below
-  // is presented in the cycle of that response and must see it.
+  // TBL_STATUS.BUSY is set when the write response is given. the read below
+  // is presented in the cycle of that response and must see it
   task automatic busy_at_response(bit hold);
     bit tbl_start;
     bit [1:0] resp;
