@@ -1625,8 +1625,8 @@ module tb_ctx;
     csr_cmd_flush <= 1'b0;
   endtask
 
-  // No second flush starts, so the completions are those of one flush and
-  // the busy output rises once.
+  // no second flush starts, so the completions are those of one flush and
+  // the busy output rises once
   task automatic flush_meet();
     int rises_before;
     int last_before;
@@ -1804,7 +1804,7 @@ module tb_ctx;
     end
     flush_finish();
 
-    // the specification leaves open whether the scrub checks the entry again
+    // the scrub may check the entry again or move past it, so both indices pass
     after = int'(u_ctx.ctx_sweep_idx);
     if (after != target && after != (target + 1) % MDK_SAMPLES)
       $fatal(1, "scrub index %0d after a flush took the finding of context %0d", after, target);
