@@ -1,6 +1,5 @@
-// backdoor reads of state that has no register window
-// Counter rows are read from the RAM model and the two register rows, so the
-// caller must only use this while the block is idle.
+// counter rows are read from the RAM model and the two register rows, so the
+// caller must only use this while the block is idle
 task automatic read_counter_row(input int ctx, output logic [MDK_CR_DATA_W-1:0] row);
   logic [MDK_CR_W-1:0] raw;
 
@@ -31,7 +30,7 @@ task automatic flip_counter_bit(input int ctx, input int bit_index);
   join
 endtask
 
-// Prefetch position p sits in bank (p + free ring base bits 4:3) mod 4, row p / 4.
+// prefetch position p sits in bank (p + free ring base bits 4:3) mod 4, row p / 4
 task automatic flip_prefetch_bit(input int position, input longint free_base, input int bit_index);
   int bank;
   int row;

@@ -1,9 +1,7 @@
-// scrub pauses and the upset campaign, included in tb_top
-
 // scrub pause
-// The upset goes in while the stream is paused, and the stream stays paused
+// the upset goes in while the stream is paused, and the stream stays paused
 // until the scrub has passed the entry, so the model knows what the scrub
-// found before the next record.
+// found before the next record
 task automatic scrub_pause();
   int wait_cycles;
   wait_cycles = int'(run_value("scrub_wait", 0));
@@ -25,9 +23,9 @@ task automatic scrub_pause();
 endtask
 
 // scrub finding under traffic
-// The stream resumes at once, and the scrub must report the entry within the
-// deadline. The report is taken from the unit ports inside the block, so that
-// it is timed to the cycle.
+// the stream resumes at once, and the scrub must report the entry within the
+// deadline. the report is taken from the unit ports inside the block, so that
+// it is timed to the cycle
 task automatic scrub_deadline_check();
   longint limit;
   int source;
@@ -60,8 +58,8 @@ task automatic check_bucket_word(input bit upset, input logic [31:0] word);
   if (upset) u_regs.read_check(MDK_REG_TBL_DATA0 + 16'(4 * slot), word);
 endtask
 
-// One bad bucket is logged once over several passes. A window write while
-// idle repairs it, and a second upset is logged again.
+// one bad bucket is logged once over several passes. a window write while
+// idle repairs it, and a second upset is logged again
 task automatic rewrite_bucket(input int wait_cycles);
   int table_sel;
   int index;
@@ -221,11 +219,11 @@ int prefetch_next = 0;
 int tracker_queue[$];
 bit tracker_queued[MDK_TRK_ENTRIES];
 
-// Register files added later are followed by their ports alone. A row lives
-// from a write to the next read of it. A row written and read on one edge is
-// taken from the writer's bypass copy, so it does not live at all. A
+// register files added later are followed by their ports alone. a row lives
+// from a write to the next read of it. a row written and read on one edge is
+// taken from the writer's bypass copy, so it does not live at all. a
 // space-saving row lives while its flops hold a valid entry instead, because
-// every later update of that entry and every window read checks the row.
+// every later update of that entry and every window read checks the row
 logic port_wen[CAMPAIGN_RAMS];
 int port_waddr[CAMPAIGN_RAMS];
 logic port_ren[CAMPAIGN_RAMS];
@@ -388,14 +386,14 @@ task automatic flip_port_bit(input int ram, input int row, input int bit_index);
   endcase
 endtask
 
-// The mark of position p is column (p + free base bits 4:3) mod 8 of row
-// (p + free base bits 4:3) / 8, with its odd parity bit 8 columns higher.
+// the mark of position p is column (p + free base bits 4:3) mod 8 of row
+// (p + free base bits 4:3) / 8, with its odd parity bit 8 columns higher
 function automatic int mark_place(input int position);
   return (position + int'((u_host.free_base >> 3) & 3)) % PREFETCH_ROWS;
 endfunction
 
-// Position p of the prefetch sits in bank (p + free base bits 4:3) mod 4,
-// row p / 4, so a bank and row give back p.
+// position p of the prefetch sits in bank (p + free base bits 4:3) mod 4,
+// row p / 4, so a bank and row give back p
 function automatic int prefetch_position(input int bank, input int row);
   return 4 * row + ((bank - int'(u_host.free_base >> 3)) & 3);
 endfunction
@@ -407,15 +405,15 @@ function automatic void prefetch_consumed(input int position);
   repeat (count) void'(prefetch_queue.pop_front());
 endfunction
 
-// Liveness follows the RAM ports. A read ends the life of a record store or
-// write buffer row. The prefetch FIFO and the tracker are also read by the
+// liveness follows the RAM ports. a read ends the life of a record store or
+// write buffer row. the prefetch FIFO and the tracker are also read by the
 // scrub, so only a read of the oldest entry ends a life there, and a chunk
-// that shows up on AW ends the life of its row and every older one. An upset
+// that shows up on AW ends the life of its row and every older one. an upset
 // whose row is written again while it still lives was never read, so it is
 // marked lost and left out of the count.
-// A burst whose write queue entry failed goes out with every strobe low, and
+// a burst whose write queue entry failed goes out with every strobe low, and
 // the manager order checker fails each such beat, so the count is printed for
-// the make target to compare.
+// the make target to compare
 int empty_strobe_beats = 0;
 
 always @(posedge clk) begin
@@ -520,8 +518,8 @@ always @(posedge clk) begin
   end
 end
 
-// Reports are also taken where the units hand them to the error log, so that
-// a miss shows whether its unit raised it and the log lost it to overflow.
+// reports are also taken where the units hand them to the error log, so that
+// a miss shows whether its unit raised it and the log lost it to overflow
 report_t raised[$];
 
 task automatic note_raised(input logic valid, input int source, input int index);
@@ -691,8 +689,8 @@ task automatic pop_report();
   if (report.source == 8 && report.index < MDK_SAMPLES) counter_hit[report.index] = 1'b0;
 endtask
 
-// The error log interrupt cause stays set while the log holds an entry, and
-// every cause is enabled, so irq must be high whenever the reader finds one.
+// the error log interrupt cause stays set while the log holds an entry, and
+// every cause is enabled, so irq must be high whenever the reader finds one
 int irq_checks = 0;
 
 task automatic pop_reports();
@@ -712,8 +710,8 @@ task automatic pop_reports();
   end
 endtask
 
-// A tight poll would keep the register port from the log reader, so the
-// status is read only every POLL_GAP cycles.
+// a tight poll would keep the register port from the log reader, so the
+// status is read only every POLL_GAP cycles
 task automatic slow_poll(input logic [31:0] mask, input logic [31:0] value);
   logic [31:0] status;
   forever begin
@@ -899,9 +897,9 @@ task automatic inject(input int number, output bit done);
   done = 1'b1;
 endtask
 
-// Upsets go in at a falling edge, so the next rising edge already reads them.
-// Each waits on its own for a live row, so that an upset whose target has
-// none does not hold back the upsets planned after it.
+// upsets go in at a falling edge, so the next rising edge already reads them.
+// each waits on its own for a live row, so that an upset whose target has
+// none does not hold back the upsets planned after it
 task automatic inject_all();
   int next;
   int waiting[$];
@@ -943,9 +941,9 @@ function automatic string upset_location(input upset_t upset);
 endfunction
 
 // findings
-// The chunk flush reads every context and prefetch row, so only reports read
+// the chunk flush reads every context and prefetch row, so only reports read
 // before it count, and the scrub has to find what no record met.
-// A flag store report sets bit 4, bit 5 or both for the stores that failed.
+// a flag store report sets bit 4, bit 5 or both for the stores that failed
 function automatic bit report_matches(input upset_t upset, input report_t report);
   if (report.cycle < upset.cycle || report.cycle >= flush_cycle) return 1'b0;
   if (upset.ram == RAM_RESP_FLAGS || upset.ram == RAM_PARITY_FLAGS) begin
@@ -994,14 +992,14 @@ function automatic bit in_free_ring(input logic [47:0] address);
       address < u_host.free_base + (48'd8 << u_host.free_log2);
 endfunction
 
-// Each record either lands as the model wrote it or carries a flag: the
+// each record either lands as the model wrote it or carries a flag: the
 // quarantine outcome on its header, the corrupt, write error or data parity
 // flag on the completion of its chunk (or of its context, when the corrupt
-// entry named another address), or a write error event for its chunk. A
+// entry named another address), or a write error event for its chunk. a
 // response flag upset makes a burst act as a write error, so a write error
-// flag or event excuses a record even without the data parity bit. A ring
+// flag or event excuses a record even without the data parity bit. a ring
 // entry with its entry parity flag set cannot be trusted, so it excuses no
-// record.
+// record
 task automatic campaign_results(input int overflow);
   logic [47:0] address;
   logic [47:0] found[$];
@@ -1064,9 +1062,9 @@ task automatic campaign_results(input int overflow);
   end
 
   // records by read identifier
-  // A quarantined header whose read identifier took an upset can carry the
-  // identifier of another record. Such a copy is set aside as a flagged
-  // stray, and the record it came from then counts as missing.
+  // a quarantined header whose read identifier took an upset can carry the
+  // identifier of another record. such a copy is set aside as a flagged
+  // stray, and the record it came from then counts as missing
   if (u_host.memory.first(address) != 0) begin
     do begin
       logic [255:0] word;
@@ -1168,8 +1166,8 @@ task automatic campaign_results(input int overflow);
     end
   end
 
-  // A record whose header was hit after the check can only be missing inside
-  // a flagged chunk.
+  // a record whose header was hit after the check can only be missing inside
+  // a flagged chunk
   garbage_flagged = 1'b0;
   if (u_host.memory.first(address) != 0) begin
     do begin
@@ -1182,8 +1180,8 @@ task automatic campaign_results(input int overflow);
     end while (u_host.memory.next(address) != 0);
   end
 
-  // A missing record whose header landed with one read identifier bit changed
-  // must carry a flag like any other changed record.
+  // a missing record whose header landed with one read identifier bit changed
+  // must carry a flag like any other changed record
   foreach (found[record]) begin
     if (found[record] !== '1) continue;
     if (u_host.memory.first(address) != 0) begin
@@ -1256,11 +1254,11 @@ task automatic campaign_results(input int overflow);
     end
   end
 
-  // A ring store row takes at most one upset between its write and its read,
-  // so each read finds one failed byte, which the row check restores. Such an
+  // a ring store row takes at most one upset between its write and its read,
+  // so each read finds one failed byte, which the row check restores. such an
   // entry leaves without its entry parity flag and must match the accepted
-  // entry in the ring checker, and only the log names the upset. An entry with
-  // the flag needs two failed bytes in one row, which no campaign places.
+  // entry in the ring checker, and only the log names the upset. an entry with
+  // the flag needs two failed bytes in one row, which no campaign places
   foreach (upsets[number]) begin
     if (upsets[number].ram == RAM_RING_STORE && upsets[number].lost_cycle == 0) begin
       int ring;
@@ -1279,8 +1277,8 @@ task automatic campaign_results(input int overflow);
                            ring_placed[ring]));
   end
 
-  // A prefetch row or mark upset that reaches the head is posted as a corrupt
-  // free chunk, so there can be no more such events than those upsets.
+  // a prefetch row or mark upset that reaches the head is posted as a corrupt
+  // free chunk, so there can be no more such events than those upsets
   begin
     int corrupt_events;
     int prefetch_placed;
@@ -1300,8 +1298,8 @@ task automatic campaign_results(input int overflow);
                            corrupt_events, prefetch_placed));
   end
 
-  // A key queue report quarantines its record. Sequence 0 also stands for no
-  // record, so such a report names none.
+  // a key queue report quarantines its record. sequence 0 also stands for no
+  // record, so such a report names none
   foreach (reports[index]) begin
     int record;
     if (reports[index].source != SOURCE_KEY_QUEUE || reports[index].cycle >= flush_cycle ||
@@ -1346,8 +1344,8 @@ task automatic campaign_results(input int overflow);
   if (upsets.size() == lost) difference("no upset was injected");
 endtask
 
-// The space-saving table has no scrub, so every entry is read once through
-// the window, which logs a parity error like an update does.
+// the space-saving table has no scrub, so every entry is read once through
+// the window, which logs a parity error like an update does
 task automatic space_sweep();
   logic [31:0] status;
   int bad;
@@ -1427,10 +1425,10 @@ task automatic run_campaign(input string dir);
   repeat (int'(run_value("campaign_tail", 0))) @(posedge clk);
   show_overflow("after the scrub passes");
 
-  // A flush is refused unless the block is idle, and a context scrub finding in
-  // commit makes it busy for a few cycles, so the scrub stops first. It also
+  // a flush is refused unless the block is idle, and a context scrub finding in
+  // commit makes it busy for a few cycles, so the scrub stops first. it also
   // stops before the window sweep, because its repeated bucket reports would
-  // fill the log while the sweep's reports come in.
+  // fill the log while the sweep's reports come in
   u_regs.write(MDK_REG_SCRUB_CTRL, 32'd0);
   repeat (64) @(posedge clk);
   slow_poll(32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE);

@@ -1,10 +1,8 @@
-// commands that meet a running command, included in tb_top
-
-// The first flush is taken while the block is idle. Further flush commands
+// the first flush is taken while the block is idle. further flush commands
 // go in while STATUS shows the flush busy, and each gets OKAY, or SLVERR in a
-// cycle in which the flush's own completions leave the block not idle. No
+// cycle in which the flush's own completions leave the block not idle. no
 // second flush starts, so the rings hold the completions of one flush, as the
-// comparison with the model at the end of the run checks.
+// comparison with the model at the end of the run checks
 task automatic flush_meet(input logic [31:0] chunk_size);
   logic   [31:0] status;
   logic   [ 1:0] resp;
@@ -57,10 +55,10 @@ task automatic flush_meet(input logic [31:0] chunk_size);
   join
 endtask
 
-// Further drain commands go in early in each drain of the drain test, well
+// further drain commands go in early in each drain of the drain test, well
 // before a pass over every counter row can end, with STATUS showing the drain
-// busy before and after each. They get OKAY and are ignored, so the drain
-// check still finds one drain-done event per drain issued.
+// busy before and after each. they get OKAY and are ignored, so the drain
+// check still finds one drain-done event per drain issued
 int drain_meetings = 0;
 
 task automatic drain_meet_watch();

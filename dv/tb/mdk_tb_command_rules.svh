@@ -13,10 +13,10 @@ task automatic expect_status(input string what, input int status_bit, input bit 
   join
 endtask
 
-// The flush of the folder is given in steps that meet other requests. The
+// the flush of the folder is given in steps that meet other requests. the
 // outcome the model predicts still holds, because every refused write changes
 // nothing, the accepted flush keeps the chunk size and the drains are counted
-// apart at the end.
+// apart at the end
 task automatic command_rules();
   logic [31:0] status;
   logic [31:0] records_in;
@@ -61,8 +61,8 @@ task automatic command_rules();
       if (!status[MDK_ST_FLUSH_BUSY] || !status[MDK_ST_DRAIN_BUSY])
         difference($sformatf("drain in a flush: STATUS %02h, expected both busy", status));
 
-      // RUN set while the flush runs. Records enter but none commits until the
-      // flush ends.
+      // RUN set while the flush runs. records enter but none commits until the
+      // flush ends
       committed_records(committed);
       u_regs.read(MDK_REG_RECORDS_IN, records_start);
       u_regs.write(MDK_REG_CTRL, 32'd1);
@@ -88,8 +88,8 @@ task automatic command_rules();
   join
 endtask
 
-// Each context's posts and residual row add up to the model's, whatever the
-// drains took. The seen events then stand as expected.
+// each context's posts and residual row add up to the model's, whatever the
+// drains took. the seen events then stand as expected
 task automatic check_command_rules();
   int totals[int][6];
   int markers;

@@ -11,8 +11,8 @@ function automatic string entry_text(input logic [127:0] entry);
                    entry[127:96]);
 endfunction
 
-// With partial set, only the words written so far are checked, because a
-// reset cut the phase short.
+// with partial set, only the words written so far are checked, because a
+// reset cut the phase short
 task automatic compare_memory(input bit partial);
   logic [47:0] addr;
   if (partial) begin
@@ -37,7 +37,7 @@ task automatic compare_memory(input bit partial);
   end
 endtask
 
-// With prefix set, the ring may hold fewer entries than the model predicts.
+// with prefix set, the ring may hold fewer entries than the model predicts
 task automatic compare_ring(input string name, ref logic [127:0] seen[$],
                             ref logic [127:0] expected[$], input bit prefix);
   int count;
@@ -116,8 +116,8 @@ task automatic compare_registers();
 endtask
 
 // interrupt causes that follow from the predicted counts
-// The check is skipped for a timeout of QUIET_CYCLES or more, because the bench
-// waits only that long after the last write.
+// the check is skipped for a timeout of QUIET_CYCLES or more, because the bench
+// waits only that long after the last write
 function automatic bit cause_expected(input int entries, input logic [15:0] count,
                                       input logic [15:0] timeout);
   int threshold;
@@ -182,10 +182,10 @@ task automatic compare_counters();
   join
 endtask
 
-// The log keeps what it can hold and counts the rest as overflow, so the
+// the log keeps what it can hold and counts the rest as overflow, so the
 // entries seen must be the expected reports in order with some left out.
-// Consecutive reports of one group may arrive in any order among themselves.
-// An index or sequence of ffff stands for a value that the model cannot know.
+// consecutive reports of one group may arrive in any order among themselves.
+// an index or sequence of ffff stands for a value that the model cannot know
 function automatic bit errlog_matches(input int expected, input logic [31:0] entry,
                                       input logic [31:0] sequence_number);
   return entry[4:0] == expect_errlog[expected][36:32] &&

@@ -16,8 +16,8 @@ task automatic trickle_free(input int count, input int gap, input int entries);
   u_regs.write(REG_FREE_PROD, 32'(entries));
 endtask
 
-// A read error stops prefetch until the resume command. The log's entry names
-// a ring slot of the failed read.
+// a read error stops prefetch until the resume command. the log's entry names
+// a ring slot of the failed read
 task automatic resume_after_read_error();
   logic [31:0] entry;
   int first_slot;
@@ -51,9 +51,9 @@ task automatic resume_after_read_error();
   wait_status(MDK_ST_PREFETCH_STOPPED, 1'b0, 0, seen);
 endtask
 
-// The folder holds a second outcome for a record that meets a context scrub
-// finding. The log entry's sequence shows which one happened, and the
-// expectations of the other are dropped.
+// the folder holds a second outcome for a record that meets a context scrub
+// finding. the log entry's sequence shows which one happened, and the
+// expectations of the other are dropped
 task automatic meet_select(input string dir);
   logic [31:0] sequence_number;
   string chosen;
@@ -63,9 +63,9 @@ task automatic meet_select(input string dir);
   chosen = sequence_number[15:0] == 16'd0 ? {dir, "/", meet_variant} : dir;
   $display("context meet: log sequence %0d, compared with %s", sequence_number[15:0], chosen);
 
-  // Only requests in one frame may be served in either order. A record that
+  // only requests in one frame may be served in either order. a record that
   // reads the entry a frame or more before the scrub step is quarantined, and
-  // one that reads it a frame or more after sees the reinitialized entry.
+  // one that reads it a frame or more after sees the reinitialized entry
   if (meet_offset == NOT_MEASURED)
     difference("context meet: the target record's commit was not seen");
   else if (meet_offset <= -FRAME_CYCLES && sequence_number[15:0] == 16'd0)
@@ -97,9 +97,9 @@ always @(posedge clk) begin
 end
 
 // tracker scrub under commit traffic
-// The entry written last is upset, and the bit is flipped back once the scrub
-// has reported it, so the burst retires clean. Its response is due well after
-// the deadline, so the entry is still outstanding when the bit is restored.
+// the entry written last is upset, and the bit is flipped back once the scrub
+// has reported it, so the burst retires clean. its response is due well after
+// the deadline, so the entry is still outstanding when the bit is restored
 task automatic tracker_scrub_upsets();
   int count;
   longint limit;
@@ -136,12 +136,12 @@ task automatic tracker_scrub_upsets();
   $display("tracker scrub: longest wait %0d cycles, bound %0d", slowest, limit);
 endtask
 
-// A record and a context scrub finding in one commit slot
-// One record of another sample first gives the cycles from the stream's
-// release to that record's context read. With the stream paused, every context
+// a record and a context scrub finding in one commit slot
+// one record of another sample first gives the cycles from the stream's
+// release to that record's context read. with the stream paused, every context
 // read is a scrub step, which gives the cycle at which the scrub reads the
-// target. The entry is then upset and the stream released so that the target's
-// record reads its entry at that cycle, moved by the folder's lead less 8.
+// target. the entry is then upset and the stream released so that the target's
+// record reads its entry at that cycle, moved by the folder's lead less 8
 task automatic context_meet();
   int target;
   int other;
@@ -195,8 +195,8 @@ task automatic context_meet();
   u_stream.stop_after = -1;
 
   // the finding or the quarantine, near the aimed cycle
-  // The target's record is the first after the release, and its context read
-  // follows its commit handshake as the timing record's did.
+  // the target's record is the first after the release, and its context read
+  // follows its commit handshake as the timing record's did
   reported = -1;
   commit = -1;
   while ((reported < 0 || commit < 0) && cycle < due + 2000) begin
@@ -223,13 +223,13 @@ task automatic context_meet();
 endtask
 
 // parity upsets on the ingress beats
-// One bit of the named beat of the named record (counted from 0 over every
+// one bit of the named beat of the named record (counted from 0 over every
 // record sent) is forced to its inverse for that beat's cycle, after ingress
 // has made its parity, so the parser and the adapter finder see a bad byte.
-// The ingress checker skips its parity check for that beat alone.
-// The stream stops after the upset beat until the force is released, because
+// the ingress checker skips its parity check for that beat alone.
+// the stream stops after the upset beat until the force is released, because
 // the released beat bus keeps the forced value until ingress loads the next
-// beat, and the next cycle must therefore carry no beat.
+// beat, and the next cycle must therefore carry no beat
 logic [MDK_BEAT_W-1:0] beat_forced;
 
 function automatic int stream_beat_of(input int record, input int beat);
@@ -315,7 +315,7 @@ function automatic void check_acceptance_floor();
 endfunction
 
 // completion-ring writes against the bursts outstanding
-// Responses come in order, so a queue of the bursts' kinds follows the port.
+// responses come in order, so a queue of the bursts' kinds follows the port
 bit burst_to_cpl_ring[$];
 int cpl_ring_in_flight = 0;
 
@@ -338,9 +338,9 @@ always @(negedge clk) begin
 end
 
 // scrub steps after each SCRUB_CTRL write
-// The register script runs before the stream plays, so every context read in
-// that time is a scrub step. A write takes effect once both its address and
-// its data are taken, and its window ends where the next write takes effect.
+// the register script runs before the stream plays, so every context read in
+// that time is a scrub step. a write takes effect once both its address and
+// its data are taken, and its window ends where the next write takes effect
 logic [15:0] scrub_write_addr;
 logic [31:0] scrub_write_data;
 longint scrub_addr_cycle = 0;
@@ -362,7 +362,7 @@ task automatic close_scrub_window(input longint ended);
                            read_cycle - last, read_cycle, scrub_step));
     last = read_cycle;
   end
-  // A step may come at once, since the count starts at the write.
+  // a step may come at once, since the count starts at the write
   if (first - scrub_written > 2 * FRAME_CYCLES && first - scrub_written < scrub_step - FRAME_CYCLES)
     difference($sformatf("scrub: first step %0d cycles after a SCRUB_CTRL write, expected %0d",
                          first - scrub_written, scrub_step));

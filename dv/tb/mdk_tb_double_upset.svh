@@ -1,5 +1,3 @@
-// two upsets that one read meets, and the completion queue fill check
-
 localparam int RING_PAIR_CPL_ROWS = 16;
 
 bit pair_window_busy = 1'b0;
@@ -37,8 +35,8 @@ always @(posedge clk) begin
   end
 end
 
-// The quarantine row is a register, so the assertions rest for the cycle of
-// the backdoor write, which falls between clock edges.
+// the quarantine row is a register, so the assertions rest for the cycle of
+// the backdoor write, which falls between clock edges
 task automatic flip_quarantine_row_bit(input int bit_index);
   @(negedge clk);
   $assertoff;
@@ -102,10 +100,10 @@ always @(posedge clk) begin
   end
 end
 
-// The first read goes out at the first record's last beat and measures both
-// delays. Each later read is aimed at the cycle after the record's own row
+// the first read goes out at the first record's last beat and measures both
+// delays. each later read is aimed at the cycle after the record's own row
 // report, moved by 0, -1, 1, -2, 2 and so on, because the window may wait for
-// a spare slot of the commit frame.
+// a spare slot of the commit frame
 task automatic counter_pair_sweep();
   longint lead;
   longint aim;
@@ -148,9 +146,9 @@ task automatic counter_pair_sweep();
   join
 endtask
 
-// Sample records meet upsets in their own counter rows and in the quarantine
+// sample records meet upsets in their own counter rows and in the quarantine
 // row, and the stored copy of a space-saving entry takes an upset that every
-// window read of it reports.
+// window read of it reports
 task automatic counter_pair_upset();
   fork
     begin
@@ -172,10 +170,10 @@ task automatic counter_pair_upset();
   join
 endtask
 
-// Event rows follow the completion rows in the ring entry store. The row of
+// event rows follow the completion rows in the ring entry store. the row of
 // the chosen event is written on one edge, and its two bits are inverted
 // before the next, unless the same edge already read it through the bypass,
-// in which case the next event row is taken.
+// in which case the next event row is taken
 always @(posedge clk) begin
   if (rst_n && ring_pair_target >= 0 && !ring_pair_placed) begin
     if (u_dut.u_rng.u_store.ram_wen && int'(u_dut.u_rng.u_store.ram_waddr) >= RING_PAIR_CPL_ROWS)
@@ -223,8 +221,8 @@ endtask
 
 `endif
 
-// The host holds every write response for a while once the given number of
-// records has been taken, so the chunks that close meanwhile finish together.
+// the host holds every write response for a while once the given number of
+// records has been taken, so the chunks that close meanwhile finish together
 task automatic hold_responses();
   fork
     begin
@@ -256,10 +254,10 @@ task automatic check_double_upsets();
   end
 endtask
 
-// The ring unit's completion queue must reach the given number of entries.
-// The count of its FIFO of ring writes in flight, whose full state is a
+// the ring unit's completion queue must reach the given number of entries.
+// the count of its FIFO of ring writes in flight, whose full state is a
 // cover point, is printed beside the most completion-ring writes that the
-// host held without a response.
+// host held without a response
 task automatic check_cpl_queue_fill();
   if (run_text.exists("cpl_queue_fill")) begin
     $display("completion queue: %0d entries at most, its FIFO of writes in flight full in %0d cycles",

@@ -14,8 +14,8 @@ always @(posedge clk) begin
   if (stall_run > stall_longest) stall_longest = stall_run;
 end
 
-// No record needs an event-ring entry in these tests, so a stall as long as
-// the host's consumer delay means records waited for the drain.
+// no record needs an event-ring entry in these tests, so a stall as long as
+// the host's consumer delay means records waited for the drain
 task automatic drain_in_traffic(input int after_records);
   int beats_before;
   longint started;
@@ -45,10 +45,10 @@ task automatic drain_in_traffic(input int after_records);
   join
 endtask
 
-// Polls leave gaps, so that the host's consumer index writes get the bus.
-// The commit count is read before each STATUS read, so a count that has grown
+// polls leave gaps, so that the host's consumer index writes get the bus.
+// the commit count is read before each STATUS read, so a count that has grown
 // since the command, followed by a busy drain, shows records committed while
-// the drain ran.
+// the drain ran
 task automatic drain_wait(output int commits);
   logic [31:0] status;
   int first;
@@ -104,10 +104,10 @@ function automatic int event_field(input logic [127:0] entry, input int field);
   endcase
 endfunction
 
-// Every counters event is a non-zero row that a drain posted, no context is
+// every counters event is a non-zero row that a drain posted, no context is
 // posted twice by one drain, and the posts plus the rows left in the RAM add up
-// to the model's totals. The exact event list is then taken as seen, and the
-// expected residual rows become the totals less the posts.
+// to the model's totals. the exact event list is then taken as seen, and the
+// expected residual rows become the totals less the posts
 task automatic check_drains();
   int posted[MDK_CTX_COUNT][6];
   bit in_drain[int];

@@ -50,9 +50,9 @@ function automatic bit run_key_decimal(input string key);
   return 1'b0;
 endfunction
 
-// Values are converted once here, so run_value stays a small lookup where it
-// is inlined. A plusarg of the same name overrides a decimal knob, for stress
-// runs.
+// values are converted once here, so run_value stays a small lookup where it
+// is inlined. a plusarg of the same name overrides a decimal knob, for stress
+// runs
 longint run_number[string];
 
 task automatic read_run(input string path);

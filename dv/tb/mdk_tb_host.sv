@@ -63,8 +63,8 @@ module mdk_tb_host (
   int bresp_err_at = -1;
   // read burst rresp_err_at (numbered from 0) is answered with SLVERR on every beat
   int rresp_err_at = -1;
-  // Completion-ring burst cpl_err_first (numbered from 0) gets SLVERR, and so
-  // do its rewrites to the same address until it has failed cpl_err_count times.
+  // completion-ring burst cpl_err_first (numbered from 0) gets SLVERR, and so
+  // do its rewrites to the same address until it has failed cpl_err_count times
   int cpl_err_first = -1;
   int cpl_err_count = 0;
   int cpl_failures = 0;
@@ -251,8 +251,8 @@ module mdk_tb_host (
     reads_accepted = 0;
   endtask
 
-  // A completion may only be written once every burst of its chunk has its
-  // response.
+  // a completion may only be written once every burst of its chunk has its
+  // response
   task automatic check_completion(input logic [127:0] entry);
     logic [47:0] chunk;
     logic [47:0] chunk_end;
@@ -280,8 +280,8 @@ module mdk_tb_host (
           entry_addr < ring_base[RING_CPL] + (48'd16 << ring_log2[RING_CPL]))
         check_completion(data[128*half+:128]);
     end
-    // A ring beat strobes only its ring's own slots, and only one of them
-    // when the ring base is not 32-byte aligned.
+    // a ring beat strobes only its ring's own slots, and only one of them
+    // when the ring base is not 32-byte aligned
     if (in_ring(word)) begin
       for (int ring = 0; ring < 2; ring++) begin
         if (ring_base[ring][4] && |strb[15:0] && |strb[31:16] &&
@@ -482,9 +482,9 @@ module mdk_tb_host (
   end
 
   // host driver for the completion and event rings
-  // An entry is new when its phase bit matches the pass through the ring.
-  // The host waits cons_delay cycles after the first new entry, takes every
-  // new entry then present and hands the consumer index to the register driver.
+  // an entry is new when its phase bit matches the pass through the ring.
+  // the host waits cons_delay cycles after the first new entry, takes every
+  // new entry then present and hands the consumer index to the register driver
   function automatic logic [47:0] slot_address(input int ring, input logic [15:0] index);
     int slot;
     slot = int'(index) & ((1 << ring_log2[ring]) - 1);

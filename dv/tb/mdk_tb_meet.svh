@@ -36,9 +36,9 @@ always @(posedge clk) begin
   end
 end
 
-// The write is issued once the named beat of the record is taken. Its
+// the write is issued once the named beat of the record is taken. its
 // response must come back before the record's tlast is taken, so the record
-// was open for the whole write.
+// was open for the whole write
 task automatic run_stops();
   int count;
   count = int'(run_value("run_stops", 0));
@@ -86,9 +86,9 @@ task automatic run_stops();
   end
 endtask
 
-// A record waits for a chunk while RUN is cleared, and the block is not idle.
-// The scripts check the refusals and bracket them with STATUS reads. The
-// window busy attempts run idle and then with records streaming.
+// a record waits for a chunk while RUN is cleared, and the block is not idle.
+// the scripts check the refusals and bracket them with STATUS reads. the
+// window busy attempts run idle and then with records streaming
 task automatic idle_meet(input string dir);
   fork
     begin
@@ -108,9 +108,9 @@ task automatic idle_meet(input string dir);
 endtask
 
 // window registers and commands while the window is busy
-// Each write follows a read command as closely as the port allows, and a
-// TBL_STATUS read is presented only once the write is taken. A busy status
-// then shows that the write met the running read.
+// each write follows a read command as closely as the port allows, and a
+// TBL_STATUS read is presented only once the write is taken. a busy status
+// then shows that the write met the running read
 int window_busy_met = 0;
 
 task automatic window_busy_meet(input int attempts);
@@ -153,7 +153,7 @@ task automatic window_busy_meet(input int attempts);
           difference($sformatf("window busy: read command got response %0d", command_resp));
         u_regs.poll(MDK_REG_TBL_STATUS, 32'd1, 32'd0, 0);
 
-        // A second read command that was taken keeps the window busy itself.
+        // a second read command that was taken keeps the window busy itself
         if (status[0] && !(addr == MDK_REG_TBL_CMD && resp == 2'b00)) begin
           window_busy_met++;
           if (resp != 2'b10)
@@ -236,8 +236,8 @@ always @(negedge clk) begin
 end
 
 // event-ring writes while the completion ring is full
-// The host sees every completion slot new and has not taken them. Once the
-// longest write response has passed, the block sees the ring full too.
+// the host sees every completion slot new and has not taken them. once the
+// longest write response has passed, the block sees the ring full too
 longint cpl_full_since = -1;
 int full_ring_events = 0;
 

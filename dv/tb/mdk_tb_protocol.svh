@@ -1,4 +1,4 @@
-// A limit of 0 waits until the watchdog ends the test.
+// a limit of 0 waits until the watchdog ends the test
 task automatic wait_status(input int status_bit, input bit value, input longint limit,
                            output bit seen);
   logic [31:0] status;
@@ -17,8 +17,8 @@ task automatic wait_status(input int status_bit, input bit value, input longint 
   join
 endtask
 
-// Each failed completion-ring write stops delivery until the resume command,
-// after which the block writes the entry again to the same slot.
+// each failed completion-ring write stops delivery until the resume command,
+// after which the block writes the entry again to the same slot
 task automatic resume_ring_errors();
   logic [31:0] producer;
   bit seen;
@@ -59,7 +59,7 @@ task automatic resume_ring_errors();
   join
 endtask
 
-// The run must have filled the shared slots of the tracker.
+// the run must have filled the shared slots of the tracker
 task automatic check_tracker_fill();
   fork
     begin

@@ -1,6 +1,6 @@
-// Every process that draws stimulus owns a stream, seeded from the run's seed
-// and the stream's name. A change of process order, as under coverage, then
-// leaves the stimulus of each process unchanged.
+// every process that draws stimulus owns a stream, seeded from the run's seed
+// and the stream's name. a change of process order, as under coverage, then
+// leaves the stimulus of each process unchanged
 class mdk_tb_random;
   longint unsigned state;
 

@@ -43,8 +43,8 @@ module mdk_tb_regs (
   end
 
   // one access at a time
-  // Callers resume right after a rising edge, so the flag cannot be taken by
-  // two processes in the same cycle.
+  // callers resume right after a rising edge, so the flag cannot be taken by
+  // two processes in the same cycle
   task automatic acquire();
     while (busy) @(posedge clk);
     busy = 1'b1;
@@ -102,8 +102,8 @@ module mdk_tb_regs (
   endtask
 
   // checked accesses
-  // Each body runs as a joined fork, so that every inlined copy compiles as a
-  // separate C++ function.
+  // each body runs as a joined fork, so that every inlined copy compiles as a
+  // separate C++ function
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
     logic [1:0] resp;
 
@@ -139,9 +139,9 @@ module mdk_tb_regs (
     join
   endtask
 
-  // A write, a second write presented as soon as the first is taken, and a
-  // read presented once the second is taken. The read therefore samples the
-  // block after the second write took effect.
+  // a write, a second write presented as soon as the first is taken, and a
+  // read presented once the second is taken. the read therefore samples the
+  // block after the second write took effect
   task automatic write_pair(input logic [15:0] first_addr, input logic [31:0] first_data,
                             input logic [15:0] second_addr, input logic [31:0] second_data,
                             input logic [15:0] read_addr, output logic [1:0] first_resp,
@@ -286,8 +286,8 @@ module mdk_tb_regs (
     join
   endtask
 
-  // Called in the time step that releases reset, so the request is valid in
-  // the first cycle after reset.
+  // called in the time step that releases reset, so the request is valid in
+  // the first cycle after reset
   task automatic read_at_release(input logic [15:0] addr, input logic [31:0] expected);
     logic [31:0] data;
     logic [1:0] resp;

@@ -88,8 +88,8 @@ task automatic compare_space_table(input int epoch, input string when);
   join
 endtask
 
-// A read under traffic must show a state that the entry passes through, and
-// never one older than the previous read of the same entry.
+// a read under traffic must show a state that the entry passes through, and
+// never one older than the previous read of the same entry
 mdk_tb_random space_random = new("space watch");
 
 task automatic watch_space_table();
@@ -138,8 +138,8 @@ task automatic stop_space_watch();
   join
 endtask
 
-// With every record of the first part committed: the table as predicted, the
-// clear command, an empty table, and window commands that table 5 refuses.
+// with every record of the first part committed: the table as predicted, the
+// clear command, an empty table, and window commands that table 5 refuses
 task automatic clear_space_table();
   logic [95:0] words;
 

@@ -66,8 +66,8 @@ module mdk_tb_stream (
   endfunction
 
   // beat player
-  // The beat on the bus is held until it is taken. A new beat goes up only
-  // after a draw against gap_pct, which makes the idle cycles.
+  // the beat on the bus is held until it is taken. a new beat goes up only
+  // after a draw against gap_pct, which makes the idle cycles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axis_tvalid <= 1'b0;

@@ -192,9 +192,9 @@ module tb_top;
 
   `include "mdk_tb_random.svh"
 
-  // The sequence and check tasks run their bodies as a forked process that the
-  // caller joins. Tasks are inlined at every call, and each fork compiles as a
-  // C++ function of its own, so the main process is no longer one huge function.
+  // the sequence and check tasks run their bodies as a forked process that the
+  // caller joins. tasks are inlined at every call, and each fork compiles as a
+  // C++ function of its own, so the main process is no longer one huge function
 `ifdef MDK_GLS
   `include "mdk_gls_backdoor.svh"
 `else
@@ -387,10 +387,10 @@ module tb_top;
   end
 
   // reset and the first access after it
-  // The first reset falls before the first clock edge. Assertions stay off
+  // the first reset falls before the first clock edge. assertions stay off
   // over that edge, because a flop that powers up with its reset already
   // asserted sees no reset edge in simulation and clears only on the clock.
-  // A later reset falls inside the low half of the clock, away from both edges.
+  // a later reset falls inside the low half of the clock, away from both edges
   task automatic apply_reset(input bit power_up);
     if (power_up) $assertoff;
     else @(negedge clk);
@@ -411,8 +411,8 @@ module tb_top;
     repeat (RESET_CYCLES) @(posedge clk);
   endtask
 
-  // The identification value comes from the model, so a wrong constant in the
-  // register include cannot pass.
+  // the identification value comes from the model, so a wrong constant in the
+  // register include cannot pass
   logic [31:0] id_expected = '0;
 
   task automatic release_reset();
@@ -429,8 +429,8 @@ module tb_top;
   localparam int UPSET_COUNTER_PAIR = 6;
   localparam longint SETTLE_CYCLES = 500;
 
-  // Every record sent so far has committed and its writes have their
-  // responses, so the next record to read the upset state is known.
+  // every record sent so far has committed and its writes have their
+  // responses, so the next record to read the upset state is known
   task automatic settle(input int records);
     logic [31:0] count[5];
     longint fill;
@@ -453,8 +453,8 @@ module tb_top;
     join
   endtask
 
-  // The window returns the bucket as stored and reports its parity error, also
-  // after lookups have read it.
+  // the window returns the bucket as stored and reports its parity error, also
+  // after lookups have read it
   task automatic check_upset_bucket();
     int slot;
 
@@ -504,8 +504,8 @@ module tb_top;
     join
   endtask
 
-  // The prefetch is full once the consumer index reaches the model's count and
-  // then stays put. A different count is a difference, and the test goes on.
+  // the prefetch is full once the consumer index reaches the model's count and
+  // then stays put. a different count is a difference, and the test goes on
   task automatic wait_free_cons(input int expected);
     logic [31:0] value;
     logic [31:0] previous;
@@ -529,9 +529,9 @@ module tb_top;
     join
   endtask
 
-  // Chunk size is refused while chunks are open. The flush returns every open
+  // chunk size is refused while chunks are open. the flush returns every open
   // and prefetched chunk, after which the block is quiescent and takes the
-  // new size. The prefetch is full first, with more entries left on the ring.
+  // new size. the prefetch is full first, with more entries left on the ring
   task automatic flush_and_resize(input logic [31:0] chunk_size);
     logic [31:0] old_size;
 
@@ -555,7 +555,7 @@ module tb_top;
     join
   endtask
 
-  // A failed write burst stops delivery until the resume command.
+  // a failed write burst stops delivery until the resume command
   task automatic resume_after_write_error();
     logic [47:0] address;
 
