@@ -1,7 +1,6 @@
-// backdoor reads of the synthesized netlist
-// Sample rows come from the counter macros, three 32-bit columns of one macro
-// row. The undetermined and quarantine rows are flops, which keep their
-// register names in the netlist and are read at their inverted outputs.
+// sample rows come from the counter macros, three 32-bit columns of one macro
+// row. the undetermined and quarantine rows are flops, which keep their
+// register names in the netlist and are read at their inverted outputs
 task automatic read_counter_row(input int ctx, output logic [MDK_CR_DATA_W-1:0] row);
   logic [95:0] raw;
   if (ctx < MDK_SAMPLES) begin
@@ -154,7 +153,7 @@ task automatic read_counter_row(input int ctx, output logic [MDK_CR_DATA_W-1:0] 
   row = raw[MDK_CR_DATA_W-1:0];
 endtask
 
-// Upsets need the RTL's RAM models, so the upset kinds run on the RTL only.
+// upsets need the RTL's RAM models, so the upset kinds run on the RTL only
 task automatic flip_context_bit(input int ctx, input int bit_index);
   $fatal(1, "no context upsets on the netlist");
 endtask

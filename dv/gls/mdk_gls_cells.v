@@ -1,8 +1,6 @@
-// These models replace the platform's flops so that every flop of the netlist
-// loads through a nonblocking assignment. The platform models keep the state in
-// UDPs, which Verilator updates at once, and a flop that feeds a clock gate
-// enable is evaluated with the clock logic ahead of all other flops, which then
-// sample its new value.
+// these flops load through nonblocking assignments. the platform models keep
+// their state in UDPs, which Verilator updates at once, so a flop that feeds a
+// clock gate enable would change ahead of every other flop and be sampled new
 
 module DFFHQx4_ASAP7_75t_R (
     output reg  Q,

@@ -144,8 +144,8 @@ module tb_gls_reset;
   integer cycle;
   integer faults = 0;
 
-  // Every bit is checked on its own, because a reduction hides an X behind a
-  // controlling value of another bit.
+  // every bit is checked on its own, because a reduction hides an X behind a
+  // controlling value of another bit
   task check_known;
     integer position;
     begin
@@ -178,7 +178,7 @@ module tb_gls_reset;
     endcase
   endfunction
 
-  // Flops, latches and macro outputs start unknown, as Icarus leaves them.
+  // flops, latches and macro outputs start unknown, as Icarus leaves them
   initial begin
     cycle = 0;
     repeat (RESET_CYCLES) @(posedge clk);
