@@ -1316,19 +1316,18 @@ points that no run reached.
 Results
 ~~~~~~~
 
-The figures were taken by ``make coverage`` within ``.ci/run`` on the tree
-before the version change, whose RTL differs from this one only in the
-identification register's value. They come from the data of every unit run
-and every top-level run of the test target (159 runs, the eight campaign runs
-and the manager bench's ``storm`` run included).
+The figures were taken by ``make coverage`` within ``.ci/run`` on this tree's
+RTL. They come from the data of every unit run and every top-level run of the
+test target (167 runs, the eight campaign runs and the manager bench's
+``storm`` run included).
 
 =================== ======== ================================== =================
 figure              target   measured                           make target
 =================== ======== ================================== =================
-line coverage       90 %     745 of 745 points (100.0 %)        ``make coverage``
-branch coverage     90 %     1,041 of 1,045 points (99.6 %)     ``make coverage``
-cover points hit    all      77 of 80, the rest listed below    ``make coverage``
-runs merged         all      159                                ``make coverage``
+line coverage       90 %     736 of 736 points (100.0 %)        ``make coverage``
+branch coverage     90 %     1,043 of 1,047 points (99.6 %)     ``make coverage``
+cover points hit    all      79 of 80, the rest listed below    ``make coverage``
+runs merged         all      167                                ``make coverage``
 =================== ======== ================================== =================
 
 The report prints the branch points that no run reaches, file by file.

@@ -121,19 +121,16 @@ listed in `KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in
 test reaches yet in `dv/cover/known_unhit.txt`. Both are reported without
 failing the run, and each is a known issue below.
 
-A `.ci/run` on a clean clone of the tree before the version change
-(21 December 2026), with an empty HOME, on this 8-core machine
-(`bash .ci/run`, so `make -j8`), passed in 32 minutes (1,915 seconds) and
-used 9,124 CPU seconds, while two unit layouts ran beside it on four of the
-cores. It merged coverage from 159 runs. A second clean clone of the same
-tree, limited to two cores (`taskset -c 0,1 bash .ci/run`, so `make -j2`),
-passed in 71 minutes (4,241 seconds) with 8,418 CPU seconds, while layouts
-ran on other cores. Its RTL and flow settings differ from this tree's only in
-the identification register's value and the mdk_csr floorplan setting. A run of
-the same day's earlier tree with every make recipe timed through a wrapper
-shell gave the split by phase (9,068 CPU seconds in all). The mutants took
-3,178 CPU seconds, the unit bench builds 2,126, formal 1,404, the top-level
-runs 1,227 and the top-level build 591.
+A `.ci/run` on a clean clone of this tree's RTL and tests (21 December 2026),
+with an empty HOME, on this 8-core machine (`bash .ci/run`, so `make -j8`),
+passed in 28 minutes (1,686 seconds) and used 10,444 CPU seconds, with no
+layout running beside it. It merged coverage from 167 runs. The commits after
+it change comments, the ring unit's proof harness and documents only. An
+earlier tree limited to two cores (`taskset -c 0,1 bash .ci/run`, so
+`make -j2`) passed in 71 minutes (4,241 seconds) with 8,418 CPU seconds.
+Timed by phase on an earlier tree, the mutants took 3,178 CPU seconds, the
+unit bench builds 2,126, formal 1,404, the top-level runs 1,227 and the
+top-level build 591.
 
 ### Single tests
 
@@ -184,9 +181,9 @@ flow target needs `FLOW_HOME` and writes its runs under `build/`.
 
 ## Measured results
 
-The figures of the first table were measured on the tree before the version
-change, whose RTL differs from this one only in the identification
-register's value.
+The test and coverage figures were measured by the `.ci/run` above on this
+tree's RTL. The `make synth`, `make gls` and `make gls-reset` figures are
+given with the tree they ran on.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -199,9 +196,9 @@ register's value.
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros | `make synth` |
 | standard cells outside macros, full build | 120,000 | 102,642 | `make synth` |
 | worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +406.1 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
-| line coverage of `rtl/`, unit and top-level tests | 90% | 745 of 745 points (100.0%) | `make coverage` |
-| branch coverage of `rtl/` | 90% | 1,041 of 1,045 points (99.6%) | `make coverage` |
-| test plan cover points hit | all | 77 of 80, the rest listed below | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests | 90% | 736 of 736 points (100.0%) | `make coverage` |
+| branch coverage of `rtl/` | 90% | 1,043 of 1,047 points (99.6%) | `make coverage` |
+| test plan cover points hit | all | 79 of 80 (68 hit by unit runs), the rest listed below | `make coverage` |
 | one top-level test (`match`, seed 1) on the reduced build's synthesized netlist | pass | pass, with 500 records, 2,500 memory words, 12 completions, 3 events and 258 counter rows as the model expects | `make gls` |
 | control outputs of the synthesized netlist after reset from unknown state, in Icarus | known | 12 of 12 known in each of the 200 cycles after reset | `make gls-reset` |
 | formal proofs of the manager and ring unit | pass | pass, the ring unit's write-shape properties unbounded (k-induction) and the rest bounded at depths 12 to 18 | `make formal` |
@@ -267,7 +264,6 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 | three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. `ring_store_pair` places two upsets in different bytes of one event's ring store row and checks that the event leaves with its entry parity flag. |
 | rewrite unit port margin | `make synth-unit-mdk_act` leaves +48.6 ps of setup slack after synthesis, on the path from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), where the select passes a chain of six buffers. mdk_act has no layout yet, so wires may still take this margin and need an RTL change on that path. |
 | testbench drive rule | Every bench drives block inputs with nonblocking assignments, because a gated register misses a blocking write at the clock edge, but no check enforces the rule (design review). A bench change that breaks it can make a gated register miss its stimulus, so that a test no longer drives what it claims to. |
-| CI time on 8 cores | `.ci/run` took 32 minutes on 8 cores while two layouts ran on four of them, which is over the half-hour aim, and no 8-core run without that load has been made. The longest chains are the mutants (3,178 CPU seconds) and the unit bench builds (2,126), and no test was taken out of the run to save time. |
 | scrub logging load | A bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, because each scrub remembers only its last finding. Under many upsets the scrub then fills the 16-entry error log, and later reports are counted only as overflow, so the host loses their source and index. |
 | counter finding and a full event ring | A counter scrub finding holds the commit of later records while the event ring is full, as the specification states, because the suspect post must stay ahead of any later post. Records wait, and the stream port backs up, until the host frees an event entry. Nothing is lost, and the wait ends as soon as the host takes an event. |
 | mixed-size throughput | The mixed-size throughput run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of its 99.72% figure, so the figure shows the rate within each block. |
