@@ -193,9 +193,9 @@ given with the tree they ran on.
 | ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.72% (W busy 96.99%) | `make test-throughput` |
 | ingress acceptance, 128-byte records all to the undetermined context, 4 KiB chunks | 95% | 97.94% (W busy 98.11%) | `space_collide-1` in `make test-top` |
 | single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,226 of 2,229 (99.87%) | `make test-campaign` |
-| SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros | `make synth` |
-| standard cells outside macros, full build | 120,000 | 102,642 | `make synth` |
-| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +406.1 ps, register to register (adapter configuration to the adapter index stage) | `make synth` |
+| SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros (this tree) | `make synth` |
+| standard cells outside macros, full build | 120,000 | 101,817 (this tree) | `make synth` |
+| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +438.6 ps (this tree), register to register (adapter configuration to the adapter index stage) | `make synth` |
 | line coverage of `rtl/`, unit and top-level tests | 90% | 736 of 736 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,043 of 1,047 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 79 of 80 (68 hit by unit runs), the rest listed below | `make coverage` |
@@ -254,7 +254,7 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 
 | issue | what it is, why it stays and what it costs |
 |---|---|
-| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,336, mdk_axw by 359, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,642 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
+| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,336, mdk_axw by 359, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 101,817 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
 | layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_act, mdk_ctx, mdk_cnt and mdk_axw have no layout on their current RTL, so their routing, DRC and timing with wires and a clock tree are not shown. Each layout of that size takes two to three hours on this shared machine (the mdk_prs detailed route alone took 2 hours 50 minutes and 6.1 GB), and these five have not been run yet. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -10.2 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
