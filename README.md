@@ -229,10 +229,14 @@ flat count. `make synth-units` fails while a unit is over its budget.
 | sum | 113,212 | 19,567 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
-2.60 ns). Only these units have been through the flow so far. mdk_rng ran on
-its RTL as it stands in this tree, and the others on their RTL before a pass
-that changed only comments and labels and left their logic as it was.
-mdk_rbuf, mdk_bcm and mdk_prs ran with the hold repair margin of 20 ps.
+2.60 ns). Only these units have been through the flow so far, and their RTL
+has changed since in ways that leave the logic as it was. Comments and labels
+were rewritten in every unit. The signal names of mdk_prs, mdk_pair, mdk_adp,
+mdk_bcm and mdk_rbuf were spelled out, and a token comparison under the
+one-to-one rename map finds every other token unchanged. The failed-byte
+restore of mdk_rng moved into the shared module `mdk_byte_restore`, and a
+Yosys equivalence check of the unit against its laid-out RTL passes. mdk_rbuf,
+mdk_bcm and mdk_prs ran with the hold repair margin of 20 ps.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
