@@ -199,8 +199,8 @@ given with the tree they ran on.
 | line coverage of `rtl/`, unit and top-level tests | 90% | 736 of 736 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,043 of 1,047 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 79 of 80 (68 hit by unit runs), the rest listed below | `make coverage` |
-| one top-level test (`match`, seed 1) on the reduced build's synthesized netlist | pass | pass, with 500 records, 2,500 memory words, 12 completions, 3 events and 258 counter rows as the model expects | `make gls` |
-| control outputs of the synthesized netlist after reset from unknown state, in Icarus | known | 12 of 12 known in each of the 200 cycles after reset | `make gls-reset` |
+| one top-level test (`match`, seed 1) on the reduced build's synthesized netlist | pass | pass on this tree, with 500 records, 2,500 memory words, 12 completions, 3 events and 258 counter rows as the model expects | `make gls` |
+| control outputs of the synthesized netlist after reset from unknown state, in Icarus | known | 12 of 12 known in each of the 200 cycles after reset, on this tree | `make gls-reset` |
 | formal proofs of the manager and ring unit | pass | pass, the ring unit's write-shape properties unbounded (k-induction) and the rest bounded at depths 12 to 18 | `make formal` |
 
 Cells per unit, each unit of the full build synthesized on its own as the top
