@@ -204,7 +204,7 @@ given with the tree they ran on.
 | formal proofs of the manager and ring unit | pass | pass, the ring unit's write-shape properties unbounded (k-induction) and the rest bounded at depths 12 to 18 | `make formal` |
 
 Cells per unit, each unit of the full build synthesized on its own as the top
-of its own run (`make synth-units`, one `make synth-unit-<unit>` per row),
+of its own run (`make synth-units` on this tree, one `make synth-unit-<unit>` per row),
 against the budgets of the design chapter. Cells are counted outside macros.
 The slack is the worst setup slack after synthesis at 2.60 ns in the slow
 corner, with an ideal clock and the port delays of the constraints. In every
@@ -225,8 +225,8 @@ flat count. `make synth-units` fails while a unit is over its budget.
 | mdk_cnt | 26,566 | 6,011 | +402.2 ps | 18,000 |
 | mdk_axw | 7,859 | 1,899 | +189.2 ps | 7,500 |
 | mdk_rng | 5,836 | 533 | +56.7 ps | 4,500 |
-| mdk_csr | 10,991 | 2,661 | +57.3 ps | 12,000 |
-| sum | 113,212 | 19,567 | | 103,000 |
+| mdk_csr | 11,111 | 2,661 | +82.5 ps | 12,000 |
+| sum | 113,332 | 19,567 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns). Only these units have been through the flow so far, and their RTL
