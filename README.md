@@ -261,7 +261,7 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 |---|---|
 | unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,336, mdk_axw by 359, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 101,817 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
-| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_axw, mdk_act, mdk_ctx and mdk_cnt have no passing layout, so their routing, DRC and timing with wires and a clock tree are not shown. The mdk_csr layout at 30 percent utilization still had 424 routing violations after the third detailed-route iteration, with its pins in 84 percent of the pin slots. The layout at 10 percent (`make pnr-mdk_csr`, pins in 49 percent of the slots) was in its second iteration with about 2,800 violations when this tree was set down. The first mdk_axw layout, on logic that an equivalence check ties to this tree's, routes every net with no DRC violation but misses by -9.1 ps of setup at the slow corner and -1.7 ps of hold at the fast corner, so it fails. mdk_act, mdk_ctx and mdk_cnt have not been run. On this shared machine a detailed route of these units takes one and a half to three hours. |
+| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_axw, mdk_act, mdk_ctx and mdk_cnt have no passing layout, so their routing, DRC and timing with wires and a clock tree are not shown. The mdk_csr layout at 30 percent utilization still had 424 routing violations after the third detailed-route iteration, with its pins in 84 percent of the pin slots. The layout at 10 percent (`make pnr-mdk_csr`, pins in 49 percent of the slots) was in its second iteration with about 2,800 violations when this tree was set down. The first mdk_axw layout, on logic that an equivalence check ties to this tree's, routes every net with no DRC violation but misses by -9.1 ps of setup at the slow corner and -1.7 ps of hold at the fast corner, so it fails. The setup path runs from the read output of the response flag store to the `axw_evt_valid` output, which needs a register stage, and the hold path ends at an input pin of the tracker store macro. mdk_act, mdk_ctx and mdk_cnt have not been run. On this shared machine a detailed route of these units takes one and a half to three hours. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -9.4 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties, the invariants that tie its queues, response order and entry store to the harness's model, and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because with the invariants the one-step induction of the completion task did not finish in 45 minutes. The verification chapter argues each bound by the step at which each task first reaches each sequence. No task fills a 4-entry completion ring, and the mixed task writes no entry of a second ring pass, so a fault that shows only there is left to the simulation tests. |
 | unhit cover points | 1 of 80 cover points is never hit (`dv/cover/known_unhit.txt`), the ring unit's completion-ring write FIFO full. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so the point appears unreachable. No test shows that FIFO working when full. |
