@@ -64,6 +64,23 @@ proc constrain_outputs {ports share reference io_min clk_period} {
   set_output_delay -min [expr {-$io_min}] {*}$reference $ports
 }
 
+# port drive and load
+# Every unit input is driven as by the platform's BUFx2 and every output carries
+# the platform's 3.898 fF, the figures that synthesis also assumes, so the wire
+# and pins between two units are charged to both of them.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 3.898
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+# clock uncertainty
+# Each unit is laid out with a clock tree of its own. The uncertainty is the
+# skew that the assembled block may have between the register clock pins of two
+# units, charged to setup and hold of every path.
+set clock_skew 25
+set_clock_uncertainty -setup $clock_skew [get_clocks clk]
+set_clock_uncertainty -hold $clock_skew [get_clocks clk]
+
 constrain_inputs $data_inputs $share_driver $reference $io_min $clk_period
 constrain_inputs $config_inputs $share_config $reference $io_min $clk_period
 constrain_outputs $data_outputs $share_driver $reference $io_min $clk_period
