@@ -54,16 +54,6 @@ proc constrain_inputs {ports share reference io_min clk_period} {
   set_input_delay -min $io_min {*}$reference $ports
 }
 
-# The negative minimum asks every output to hold at least io_min past the edge,
-# which is what the minimum input delay of the next unit assumes.
-proc constrain_outputs {ports share reference io_min clk_period} {
-  if {[llength $ports] == 0} {
-    return
-  }
-  set_output_delay -max [expr {$clk_period * (1.0 - $share)}] {*}$reference $ports
-  set_output_delay -min [expr {-$io_min}] {*}$reference $ports
-}
-
 # port drive and load
 # Every unit input is driven as by the platform's BUFx2 and every output carries
 # the platform's 3.898 fF, the figures that synthesis also assumes, so the wire
@@ -76,15 +66,27 @@ set_load $port_load [all_outputs]
 # clock uncertainty
 # Each unit is laid out with a clock tree of its own. The uncertainty is the
 # skew that the assembled block may have between the register clock pins of two
-# units, charged to setup and hold of every path.
+# units, and it is charged to setup and hold of every path.
 set clock_skew 25
 set_clock_uncertainty -setup $clock_skew [get_clocks clk]
 set_clock_uncertainty -hold $clock_skew [get_clocks clk]
 
+# A path between two units is checked at both ends, so the skew is taken back
+# out of the output delays and charged once, at the receiver. The negative
+# minimum asks every output to hold at least io_min past the edge, which is
+# what the minimum input delay of the next unit assumes.
+proc constrain_outputs {ports share reference io_min clk_period clock_skew} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_output_delay -max [expr {$clk_period * (1.0 - $share) - $clock_skew}] {*}$reference $ports
+  set_output_delay -min [expr {$clock_skew - $io_min}] {*}$reference $ports
+}
+
 constrain_inputs $data_inputs $share_driver $reference $io_min $clk_period
 constrain_inputs $config_inputs $share_config $reference $io_min $clk_period
-constrain_outputs $data_outputs $share_driver $reference $io_min $clk_period
-constrain_outputs $config_outputs $share_config $reference $io_min $clk_period
+constrain_outputs $data_outputs $share_driver $reference $io_min $clk_period $clock_skew
+constrain_outputs $config_outputs $share_config $reference $io_min $clk_period $clock_skew
 
 # reset synchronizer
 # rst_n is asynchronous only where it clears the synchronizer flops. Into a unit
