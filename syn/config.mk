@@ -64,4 +64,8 @@ export PLACE_DENSITY = 0.60
 # the extracted routes have taken up to 11 ps of hold away from paths that it
 # left at zero (register to output on a gated clock branch). The margin keeps
 # those paths positive after the detailed route.
-export HOLD_SLACK_MARGIN = 20
+# mdk_ing drives 322 outputs straight from flops, and a hold buffer on each
+# would pass the repair's limit of 20 percent added buffers, so it repairs to
+# zero.
+MDK_HOLD_MARGIN_mdk_ing = 0
+export HOLD_SLACK_MARGIN = $(or $(MDK_HOLD_MARGIN_$(DESIGN_NAME)),20)
