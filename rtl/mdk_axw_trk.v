@@ -276,19 +276,16 @@ module mdk_axw_trk (
   wire                               retire_cpl;
   wire                               head_retire;
 
-  // contexts with a failed burst, kept until the head passes their limit
+  // contexts with a failed burst, kept until a completion of the context
   reg     [           CAM_DEPTH-1:0] cam_valid;
   wire    [             CTX16_W-1:0] cam_ctx               [0:CAM_DEPTH-1];
   wire    [                     1:0] cam_flags             [0:CAM_DEPTH-1];
-  wire    [             COUNT_W-1:0] cam_limit             [0:CAM_DEPTH-1];
-  reg     [           CAM_DEPTH-1:0] cam_live;
   reg     [           CAM_DEPTH-1:0] cam_match;
   reg     [           CAM_DEPTH-1:0] cam_first_free;
   reg     [                     1:0] cam_hit_flags;
   reg                                overflow_valid;
   reg     [                     1:0] overflow_flags;
-  reg     [             COUNT_W-1:0] overflow_limit;
-  wire                               overflow_live;
+  wire                               overflow_clear;
   wire                               cam_insert;
   wire    [                     1:0] insert_flags;
   reg                                cam_found_free;
@@ -643,19 +640,17 @@ module mdk_axw_trk (
   end
 
   // failed contexts
-  assign cam_insert = retire_burst && (head_resp_err || head_data_err);
+  assign cam_insert   = retire_burst && (head_resp_err || head_data_err);
   assign insert_flags = {head_data_err, head_resp_err};
-  assign overflow_live = overflow_valid && overflow_limit != retire_count;
 
   always @(*) begin
     cam_hit_flags  = 2'b00;
     cam_first_free = {CAM_DEPTH{1'b0}};
     cam_found_free = 1'b0;
     for (scan_slot = 0; scan_slot < CAM_DEPTH; scan_slot = scan_slot + 1) begin
-      cam_live[scan_slot]  = cam_valid[scan_slot] && cam_limit[scan_slot] != retire_count;
-      cam_match[scan_slot] = cam_live[scan_slot] && cam_ctx[scan_slot] == head_ctx;
+      cam_match[scan_slot] = cam_valid[scan_slot] && cam_ctx[scan_slot] == head_ctx;
       if (cam_match[scan_slot]) cam_hit_flags = cam_hit_flags | cam_flags[scan_slot];
-      if (!cam_live[scan_slot] && !cam_found_free) begin
+      if (!cam_valid[scan_slot] && !cam_found_free) begin
         cam_first_free[scan_slot] = 1'b1;
         cam_found_free            = 1'b1;
       end
@@ -671,8 +666,6 @@ module mdk_axw_trk (
           cam_valid[valid_slot] <= 1'b1;
         end else if (retire_cpl && cam_match[valid_slot]) begin
           cam_valid[valid_slot] <= 1'b0;
-        end else begin
-          cam_valid[valid_slot] <= cam_live[valid_slot];
         end
       end
     end
@@ -684,35 +677,34 @@ module mdk_axw_trk (
       wire slot_hit = cam_insert && (|cam_match ? cam_match[cam_slot] : cam_first_free[cam_slot]);
 
       mdk_greg #(
-          .WIDTH(CTX16_W + 2 + COUNT_W),
+          .WIDTH(CTX16_W + 2),
           .RESET(0)
       ) u_slot (
           .clk(clk),
           .rst_n(rst_n),
           .reg_en(slot_hit),
-          .reg_d({
-            head_ctx,
-            (cam_match[cam_slot] ? cam_flags[cam_slot] : 2'b00) | insert_flags,
-            alloc_count
-          }),
-          .reg_q({cam_ctx[cam_slot], cam_flags[cam_slot], cam_limit[cam_slot]})
+          .reg_d({head_ctx, (cam_match[cam_slot] ? cam_flags[cam_slot] : 2'b00) | insert_flags}),
+          .reg_q({cam_ctx[cam_slot], cam_flags[cam_slot]})
       );
     end
   endgenerate
 
-  // with every slot taken, later completions are flagged until the head
-  // passes the last failed burst's limit, so no failure goes unreported
+  // with every slot taken, the failure's context is not kept, so every
+  // completion is flagged until a chunk returned by a flush leaves. a flush
+  // closes every open chunk ahead of its returned ones, so by then every
+  // failed chunk has had its completion. an entry that failed its parity
+  // check does not end the overflow, because its flags may be wrong
+  assign overflow_clear = retire_cpl && head_flags[MDK_CPLF_RETURNED] && !head_perr;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_valid <= 1'b0;
       overflow_flags <= 2'b00;
-      overflow_limit <= {COUNT_W{1'b0}};
     end else if (cam_insert && !(|cam_match) && !cam_found_free) begin
       overflow_valid <= 1'b1;
-      overflow_flags <= (overflow_live ? overflow_flags : 2'b00) | insert_flags;
-      overflow_limit <= alloc_count;
-    end else begin
-      overflow_valid <= overflow_live;
+      overflow_flags <= (overflow_valid ? overflow_flags : 2'b00) | insert_flags;
+    end else if (overflow_clear) begin
+      overflow_valid <= 1'b0;
     end
   end
 
@@ -724,10 +716,10 @@ module mdk_axw_trk (
 
   always @(*) begin
     axw_cpl_flags = head_flags;
-    if (cam_hit_flags[0] || (overflow_live && overflow_flags[0])) begin
+    if (cam_hit_flags[0] || (overflow_valid && overflow_flags[0])) begin
       axw_cpl_flags[MDK_CPLF_WRITE_ERROR] = 1'b1;
     end
-    if (cam_hit_flags[1] || (overflow_live && overflow_flags[1]) || head_perr) begin
+    if (cam_hit_flags[1] || (overflow_valid && overflow_flags[1]) || head_perr) begin
       axw_cpl_flags[MDK_CPLF_DATA_PARITY] = 1'b1;
     end
   end

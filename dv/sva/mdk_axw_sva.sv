@@ -341,6 +341,99 @@ module mdk_axw_sva (
   assert property (u_trk.retire_burst && (u_trk.u_resp_flags.rd_bad && !u_trk.u_resp_flags.rd_logged
       || u_trk.u_parity_flags.rd_bad && !u_trk.u_parity_flags.rd_logged) |-> u_trk.trk_flag_err);
 
+  // failed contexts. a slot stays until a completion of its context leaves,
+  // the overflow until a returned chunk leaves, and both only gain flags
+  localparam int FAILED_SLOTS = 8;
+  logic [FAILED_SLOTS-1:0][15:0] slot_ctx;
+  logic [FAILED_SLOTS-1:0][1:0] slot_flags;
+  logic [FAILED_SLOTS-1:0][15:0] slot_ctx_q;
+  logic [FAILED_SLOTS-1:0][1:0] slot_flags_q;
+  logic [FAILED_SLOTS-1:0] slot_keep_q;
+  logic [FAILED_SLOTS-1:0] slot_clear_q;
+  logic [FAILED_SLOTS-1:0] failed_held;
+  logic [FAILED_SLOTS-1:0] failed_kept;
+  logic [FAILED_SLOTS-1:0] failed_same;
+  logic [FAILED_SLOTS-1:0] failed_cpl_flags;
+  logic recorded_check;
+  logic [15:0] recorded_ctx;
+  logic [1:0] recorded_flags;
+  logic overflow_keep_q;
+  logic [1:0] overflow_flags_q;
+
+  always_comb begin
+    for (int slot = 0; slot < FAILED_SLOTS; slot++) begin
+      slot_ctx[slot]   = u_trk.cam_ctx[slot];
+      slot_flags[slot] = u_trk.cam_flags[slot];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recorded_check   <= 1'b0;
+      recorded_ctx     <= 16'd0;
+      recorded_flags   <= 2'b00;
+      slot_ctx_q       <= '0;
+      slot_flags_q     <= '0;
+      slot_keep_q      <= '0;
+      slot_clear_q     <= '0;
+      overflow_keep_q  <= 1'b0;
+      overflow_flags_q <= 2'b00;
+    end else begin
+      recorded_check   <= u_trk.cam_insert;
+      recorded_ctx     <= u_trk.head_ctx;
+      recorded_flags   <= u_trk.insert_flags;
+      slot_ctx_q       <= slot_ctx;
+      slot_flags_q     <= slot_flags;
+      slot_keep_q      <= u_trk.cam_valid & ~({FAILED_SLOTS{u_trk.retire_cpl}} & u_trk.cam_match);
+      slot_clear_q     <= {FAILED_SLOTS{u_trk.retire_cpl}} & u_trk.cam_match;
+      overflow_keep_q  <= u_trk.overflow_valid && !u_trk.overflow_clear;
+      overflow_flags_q <= u_trk.overflow_flags;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < FAILED_SLOTS; slot++) begin
+      failed_held[slot] = u_trk.cam_valid[slot] && slot_ctx[slot] == recorded_ctx
+          && (recorded_flags & ~slot_flags[slot]) == 2'b00;
+      failed_kept[slot] = !slot_keep_q[slot] || u_trk.cam_valid[slot]
+          && slot_ctx[slot] == slot_ctx_q[slot] && (slot_flags_q[slot] & ~slot_flags[slot]) == 2'b00;
+      failed_cpl_flags[slot] = !u_trk.cam_match[slot]
+          || (slot_flags[slot] & ~{axw_cpl_flags[3], axw_cpl_flags[1]}) == 2'b00;
+      failed_same[slot] = 1'b0;
+      for (int other = 0; other < slot; other++) begin
+        if (u_trk.cam_valid[slot] && u_trk.cam_valid[other] && slot_ctx[slot] == slot_ctx[other])
+          failed_same[slot] = 1'b1;
+      end
+    end
+  end
+
+  a_one_retire :
+  assert property (!(u_trk.retire_burst && u_trk.retire_cpl));
+  a_failed_unique :
+  assert property (failed_same == '0);
+  a_failure_recorded :
+  assert property (recorded_check |-> |failed_held
+      || u_trk.overflow_valid && (recorded_flags & ~u_trk.overflow_flags) == 2'b00);
+  a_failed_kept :
+  assert property (&failed_kept);
+  a_failed_cleared :
+  assert property ((slot_clear_q & u_trk.cam_valid) == '0);
+  a_failed_flags :
+  assert property (axw_cpl_valid |-> &failed_cpl_flags);
+  a_overflow_kept :
+  assert property (overflow_keep_q |-> u_trk.overflow_valid
+      && (overflow_flags_q & ~u_trk.overflow_flags) == 2'b00);
+  a_overflow_flags :
+  assert property (axw_cpl_valid && u_trk.overflow_valid |->
+      (u_trk.overflow_flags & ~{axw_cpl_flags[3], axw_cpl_flags[1]}) == 2'b00);
+
+  c_failed_twice :
+  cover property (u_trk.cam_insert && |u_trk.cam_match);
+  c_failed_other_cpl :
+  cover property (u_trk.retire_cpl && |u_trk.cam_valid && !(|u_trk.cam_match));
+  c_overflow_cleared :
+  cover property (u_trk.overflow_valid && u_trk.overflow_clear);
+
   // failed ring write queue rows
   a_ring_q_reported :
   assert property (u_trk.ring_q_pop && |u_trk.ring_q_rperr |-> u_trk.trk_ring_q_err);
