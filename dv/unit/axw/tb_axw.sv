@@ -70,6 +70,7 @@ module tb_axw;
   bit                           cfg_land_failed;
   bit                           cfg_measure;
   bit                           cfg_lenient_flags;
+  bit                           cfg_flush;
   bit                           cfg_scrub;
   bit                           hold_b;
 
@@ -396,6 +397,7 @@ module tb_axw;
     bit trk_flip;
     bit wq_flip;
     bit resp_flag_flip;
+    bit force_error;
     longint b_time;
   } burst_t;
 
@@ -417,8 +419,6 @@ module tb_axw;
     int size;
     int fill;
     int records;
-    longint max_fail_b;
-    longint max_parity_b;
     bit failed;
     bit parity;
   } chunk_t;
@@ -431,9 +431,9 @@ module tb_axw;
     int flags;
     int chunk;
     int bursts_before;
-    longint alloc_time;
     longint accept_time;
     bit tracker_flip;
+    int exact_flags;
   } cpl_t;
 
   typedef struct {
@@ -602,6 +602,7 @@ module tb_axw;
     rec_flips_left = 0;
     cfg_measure = 0;
     cfg_lenient_flags = 0;
+    cfg_flush = 0;
     cfg_scrub = 0;
     hold_b = 0;
     case (test_name)
@@ -697,12 +698,16 @@ module tb_axw;
         cfg_cpl_err_first = 2;
         cfg_cpl_err_count = 2;
       end
+      // more failed contexts than table slots, with flushes that end the
+      // overflow
       "overflow": begin
         cfg_records = 700;
         cfg_contexts = 40;
         cfg_p_berr = 20;
         cfg_lenient_flags = 1;
+        cfg_flush = 1;
       end
+
       // every row carries a bad lane and W runs back to back, so a write buffer
       // report meets its waiting one whenever a response error is logged
       "storm": begin
@@ -933,6 +938,7 @@ module tb_axw;
       b_t  b;
       bit  error = aw.ring < 0 ? chance(responder_random, cfg_p_berr) :
                                  chance(responder_random, cfg_p_ring_berr);
+      if (aw.ring < 0 && bursts[aw.burst].force_error) error = 1;
       if (aw.ring == MDK_RING_CPL) begin
         if (cpl_ring_writes == cfg_cpl_err_first || (cpl_failures > 0
             && cpl_failures < cfg_cpl_err_count && aw.addr == cpl_err_addr)) begin
@@ -1029,8 +1035,6 @@ module tb_axw;
     int rec = bursts[id].record;
     int at = exp_rec_fail.size();
     chunks[bursts[id].chunk].failed = 1;
-    if (bursts[id].b_time > chunks[bursts[id].chunk].max_fail_b)
-      chunks[bursts[id].chunk].max_fail_b = bursts[id].b_time;
     exp_resp_reports++;
     while (at > 0 && exp_rec_fail[at-1].seq > rec + 1) at--;
     exp_rec_fail.insert(at, '{rec + 1, event_addr(id)});
@@ -1038,7 +1042,6 @@ module tb_axw;
   endtask
 
   task automatic expect_parity_event(int id);
-    if (bursts[id].parity) chunks[bursts[id].chunk].max_parity_b = bursts[id].b_time;
     push_axw_event(id);
   endtask
 
@@ -1250,8 +1253,6 @@ module tb_axw;
     chunk.records = 0;
     chunk.failed = 0;
     chunk.parity = 0;
-    chunk.max_fail_b = 0;
-    chunk.max_parity_b = 0;
     chunks.push_back(chunk);
     open_chunk[ctx] = chunks.size() - 1;
   endtask
@@ -1265,12 +1266,12 @@ module tb_axw;
     cpl.records = chunks[id].records;
     cpl.bytes = chunks[id].fill;
     cpl.flags = (chance(writer_random, 20) ? (1 << MDK_CPLF_CORRUPT) : 0) |
-        (chance(writer_random, 20) ? (1 << MDK_CPLF_RETURNED) : 0);
+        (chance(writer_random, 20) && !cfg_flush ? (1 << MDK_CPLF_RETURNED) : 0);
     cpl.chunk = id;
     cpl.bursts_before = bursts.size();
-    cpl.alloc_time = 0;
     cpl.accept_time = 0;
     cpl.tracker_flip = 0;
+    cpl.exact_flags = -1;
     cpls.push_back(cpl);
     cmd.kind = MDK_CMD_CPL;
     cmd.addr = cpl.addr;
@@ -1306,6 +1307,10 @@ module tb_axw;
         int lane = writer_random.next() % MDK_LANES;
         row[lane*9+8] = ~row[lane*9+8];
         wb_flipped[r][lane] = 1'b1;
+      end
+      if (force_parity_next && b == 0 && !wb_flipped[r][0]) begin
+        row[8] = ~row[8];
+        wb_flipped[r][0] = 1'b1;
       end
       wb_rows[r] = row;
       act_wb_we   <= 1'b1;
@@ -1380,6 +1385,7 @@ module tb_axw;
         burst.trk_flip = 0;
         burst.wq_flip = 0;
         burst.resp_flag_flip = 0;
+        burst.force_error = force_error_next;
         burst.b_time = 0;
         for (int b = first_row; b < first_row + count; b++) begin
           int r = (row0 + b) & (MDK_WB_ROWS - 1);
@@ -1407,6 +1413,7 @@ module tb_axw;
 
   task automatic run_writer();
     records_queued = 0;
+    if (test_name == "errors" || test_name == "overflow") failed_directed();
     for (int i = 0; i < cfg_records; i++) begin
       int ctx = writer_random.next() % cfg_contexts;
       int beats;
@@ -1415,10 +1422,145 @@ module tb_axw;
       else beats = range(writer_random, cfg_min_beats, cfg_max_beats);
       queue_record(ctx, beats, chance(writer_random, cfg_p_release));
       records_queued++;
+      if (cfg_flush && chance(writer_random, 3)) flush_chunks(range(writer_random, 1, 2));
     end
     act_wb_we <= 1'b0;
     foreach (open_chunk[ctx]) close_chunk(ctx);
     writer_done = 1;
+  endtask
+
+  // a chunk flush closes every open chunk in context order and then returns
+  // prefetched chunks in completions of zero records with the returned flag
+  task automatic flush_chunks(int returned);
+    int open[$];
+    foreach (open_chunk[ctx]) open.push_back(ctx);
+    foreach (open[i]) close_chunk(open[i]);
+    repeat (returned) begin
+      new_chunk(0);
+      close_chunk(0);
+      cpls[cpls.size()-1].flags = 1 << MDK_CPLF_RETURNED;
+      cmd_q[cmd_q.size()-1].flags = 1 << MDK_CPLF_RETURNED;
+    end
+  endtask
+
+  // failed bursts that retire while their chunk is open
+
+  bit force_error_next;
+  bit force_parity_next;
+
+  // one record of two beats, failed as asked
+  task automatic directed_record(int ctx, bit error, bit parity);
+    force_error_next  = error;
+    force_parity_next = parity;
+    queue_record(ctx, 2, 0);
+    force_error_next  = 0;
+    force_parity_next = 0;
+    records_queued++;
+  endtask
+
+  // every command sent, every burst answered and retired, every write error
+  // event taken. the write port is released first, because the row that it
+  // holds is read while the test waits
+  task automatic settle();
+    act_wb_we <= 1'b0;
+    while (cmd_q.size() != 0 || rec_b_ptr != bursts.size() || exp_axw_evt.size() != 0) tick();
+    repeat (30) tick();
+  endtask
+
+  // close a chunk and state the write error and data parity flags that its
+  // completion must carry
+  task automatic close_expecting(int ctx, bit write_error, bit data_parity);
+    close_chunk(ctx);
+    cpls[cpls.size()-1].exact_flags = (write_error << MDK_CPLF_WRITE_ERROR)
+        | (data_parity << MDK_CPLF_DATA_PARITY);
+  endtask
+
+  // short responses and no random failure or close, so that each failed
+  // burst retires while its chunk is still open. the random traffic of the
+  // test follows
+  task automatic failed_directed();
+    int saved[7] = '{cfg_p_berr, cfg_p_ring_berr, cfg_p_parity, cfg_p_close, cfg_lat_min,
+                     cfg_lat_max, cfg_flush};
+    cfg_p_berr = 0;
+    cfg_p_ring_berr = 0;
+    cfg_p_parity = 0;
+    cfg_p_close = 0;
+    cfg_lat_min = 2;
+    cfg_lat_max = 4;
+    cfg_flush = 1;
+    if (test_name == "errors") failed_open();
+    else failed_overflow();
+    cfg_p_berr = saved[0];
+    cfg_p_ring_berr = saved[1];
+    cfg_p_parity = saved[2];
+    cfg_p_close = saved[3];
+    cfg_lat_min = saved[4];
+    cfg_lat_max = saved[5];
+    cfg_flush = saved[6] != 0;
+  endtask
+
+  task automatic failed_open();
+    // a write error response and a data parity error, each in a chunk that
+    // stays open until after the failed burst retired, with a completion of
+    // another context in between
+    directed_record(1, 1, 0);
+    directed_record(3, 0, 1);
+    settle();
+    directed_record(2, 0, 0);
+    close_expecting(2, 0, 0);
+    settle();
+    directed_record(1, 0, 0);
+    close_expecting(1, 1, 0);
+    directed_record(3, 0, 0);
+    close_expecting(3, 0, 1);
+    settle();
+
+    // two failures of one context, one retired before the other was sent
+    directed_record(4, 1, 0);
+    settle();
+    directed_record(4, 0, 1);
+    directed_record(4, 0, 0);
+    settle();
+    close_expecting(4, 1, 1);
+
+    // a completion queued behind its failed burst, and the next chunk of
+    // the same context clean again
+    directed_record(5, 1, 0);
+    close_expecting(5, 1, 0);
+    settle();
+    directed_record(5, 0, 0);
+    close_expecting(5, 0, 0);
+    settle();
+  endtask
+
+  task automatic failed_overflow();
+    // ten failed contexts for eight slots, every chunk still open
+    for (int ctx = 0; ctx < 10; ctx++) directed_record(ctx + 1, 1, ctx == 9);
+    settle();
+
+    // while overflowed every completion is flagged, whatever its context
+    directed_record(20, 0, 0);
+    close_expecting(20, 1, 1);
+    settle();
+    for (int ctx = 0; ctx < 10; ctx++) begin
+      directed_record(ctx + 1, 0, 0);
+      close_expecting(ctx + 1, 1, 1);
+    end
+    settle();
+    directed_record(21, 0, 0);
+    close_expecting(21, 1, 1);
+    settle();
+
+    // a flush ends the overflow with its first returned chunk
+    directed_record(22, 0, 0);
+    flush_chunks(2);
+    cpls[cpls.size()-3].exact_flags = (1 << MDK_CPLF_WRITE_ERROR) | (1 << MDK_CPLF_DATA_PARITY);
+    cpls[cpls.size()-2].exact_flags = (1 << MDK_CPLF_WRITE_ERROR) | (1 << MDK_CPLF_DATA_PARITY);
+    cpls[cpls.size()-1].exact_flags = 0;
+    settle();
+    directed_record(23, 0, 0);
+    close_expecting(23, 0, 0);
+    settle();
   endtask
 
   // command sender
@@ -1473,7 +1615,6 @@ module tb_axw;
     end
     if (rst_n && u_axw.u_trk.trk_alloc && u_axw.u_trk.trk_alloc_kind == TRK_CPL_KIND) begin
       automatic int index = int'(u_axw.u_trk.alloc_count[MDK_TRK_W-1:0]);
-      cpls[cpl_allocs].alloc_time = cycle;
       if (cfg_trk_flips > 0 && chance(alloc_random, 30) &&
           u_axw.u_trk.alloc_count - u_axw.u_trk.retire_count > 3) begin
         // flip a bit of the byte count once the entry is written
@@ -1853,19 +1994,24 @@ module tb_axw;
     end
     if ((flags & ~32'h0a) != cpl.flags)
       fail($sformatf("completion %0d flags %h", cpl_consumed, flags));
-    if (flags[MDK_CPLF_WRITE_ERROR] && !chunk.failed && !cfg_lenient_flags) begin
+    if (flags[MDK_CPLF_WRITE_ERROR] && !chunk.failed && !cfg_lenient_flags && cpl.exact_flags < 0)
+    begin
       fail($sformatf("completion %0d flags a write error on a good chunk", cpl_consumed));
     end
-    if (!flags[MDK_CPLF_WRITE_ERROR] && chunk.failed && cpl.alloc_time < chunk.max_fail_b) begin
-      fail($sformatf("completion %0d queued behind a failed burst lacks the flag", cpl_consumed));
+    if (!flags[MDK_CPLF_WRITE_ERROR] && chunk.failed) begin
+      fail($sformatf("completion %0d of a chunk with a failed burst lacks the write error flag",
+                     cpl_consumed));
     end
     if (flags[MDK_CPLF_DATA_PARITY] && !chunk.parity && !cpl.tracker_flip &&
-        !(cfg_lenient_flags && cfg_p_parity != 0)) begin
+        !(cfg_lenient_flags && cfg_p_parity != 0) && cpl.exact_flags < 0) begin
       fail($sformatf("completion %0d flags parity on a clean chunk", cpl_consumed));
     end
-    if (!flags[MDK_CPLF_DATA_PARITY] && (cpl.tracker_flip
-        || (chunk.parity && cpl.alloc_time < chunk.max_parity_b))) begin
+    if (!flags[MDK_CPLF_DATA_PARITY] && (cpl.tracker_flip || chunk.parity)) begin
       fail($sformatf("completion %0d lacks the parity flag", cpl_consumed));
+    end
+    if (cpl.exact_flags >= 0 && (flags & 32'h0a) != cpl.exact_flags) begin
+      fail($sformatf("completion %0d of context %0d flags %h, expected %h", cpl_consumed, cpl.ctx,
+                     flags & 32'h0a, cpl.exact_flags));
     end
     if (flags[MDK_CPLF_WRITE_ERROR]) flagged_write++;
     if (flags[MDK_CPLF_DATA_PARITY]) flagged_parity++;
