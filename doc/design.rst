@@ -66,10 +66,11 @@ Records in flight
 -----------------
 
 At most ``MDK_INFLIGHT`` (16) good records are stored in ``mdk_rbuf`` and not
-yet started on the read pass. ``mdk_rbuf`` stops accepting the first beat of
-a record while that many are stored. Every per-record result FIFO in front of
-``mdk_act`` therefore holds 16 entries and cannot overflow, which its checker
-asserts.
+yet started on the read pass. ``mdk_rbuf`` lowers ``rbuf_in_ready`` at any
+beat of a record while it holds 16 records, the one being received included,
+or while fewer than four of its rows are free. Every per-record result FIFO
+in front of ``mdk_act`` therefore holds 16 entries and cannot overflow, which
+its checker asserts.
 
 Read pass
 ---------
@@ -98,7 +99,7 @@ in cycles ``s+1`` to ``s+B`` and ``rbuf_rd_*`` is valid in cycles ``s+2`` to
 The parser keeps the read structure as the start of every segment and of the
 padding, split into a beat and a lane, and the tag of every segment, which a
 walker rebuilds one segment per cycle. A new read structure settles within the
-31 cycles that the stream port waits after the run bit is set. One cycle ahead
+32 cycles that the stream port waits after ``csr_run`` rises. One cycle ahead
 of each read-pass beat, every segment start is compared with the beat number,
 which tells whether the segment started in an earlier beat or starts in this
 one. A lane is in the last segment that starts at or before it.
@@ -146,9 +147,10 @@ after ``rbuf_rd_*``, and ``prs_st_*`` two cycles after ``prs_rp_eop``.
 ``mdk_bcm`` presents ``bcm_res_*`` six cycles after ``prs_idx_valid`` and
 ``mdk_pair`` presents ``pair_res_*`` seven cycles after ``bcm_res_valid``.
 
-``s_axis_tready`` is registered. It rises 31 cycles after the run bit is set,
-so that the parser's decode of the read structure has settled, and it stays
-high to the end of a record once the record has started.
+``s_axis_tready`` is registered. It rises 32 cycles after ``csr_run`` rises,
+so that the parser's decode of the read structure has settled. After
+``csr_run`` falls it stays high only to the end of a record already started,
+and it falls inside a record whenever ``rbuf_in_ready`` is low.
 
 Index halves and decisions
 --------------------------
@@ -1144,7 +1146,7 @@ which their own response frees, so a completion waits only for the record
 bursts before it. Of the 256 outstanding-burst slots, 4 are reserved for
 completion-ring writes: record bursts and event-ring writes are issued only
 while fewer than 252 bursts are outstanding. A full completion ring therefore
-cannot block event writes, and event writes cannot take the slots that an
+cannot block the event writes already offered, and event writes cannot take the slots that an
 acknowledged completion needs. The queue that matches ring writes to their
 responses has 12 entries, and a taken ring write is not issued while it is
 full, so at most 12 ring writes are outstanding.

@@ -81,6 +81,15 @@ is 1. No burst crosses a 4 KiB boundary. The block keeps up to 256 write
 bursts outstanding and accepts every write response at once (``bready`` is
 high after reset).
 
+The stream port starts a record only while ``RUN`` is set and the sweeps are
+done. ``s_axis_tready`` rises 32 cycles after the cycle in which the write response
+of the ``CTRL`` write that sets ``RUN`` is first presented. It can fall at any
+beat of a record while the record store is full, which is when fewer than
+four of its 32-byte rows are free or it holds 16 records, the one being
+received included. Rows are freed as records commit, so whatever holds
+commit (a chunk flush, an empty free-chunk prefetch, a completion ring kept
+full) can hold ``s_axis_tready`` low inside a record. No beat is lost.
+
 Record format
 -------------
 
@@ -1017,11 +1026,20 @@ table window command and the       refused with SLVERR until the sweeps end
 sweeps
 full completion ring and event     independent, because completion-ring
 writes                             writes have outstanding-burst slots
-                                   reserved for them
+                                   reserved for them. A drain and a counter
+                                   scrub step run on the commit schedule,
+                                   which stops while commit is held (a
+                                   completion ring kept full until the burst
+                                   tracker fills, an empty free-chunk
+                                   prefetch). Their events are then posted
+                                   once commit moves again.
 ``CHUNK_SIZE`` or ring geometry    refused unless quiescent
 write and open chunks
-``RUN`` cleared in mid-record      the record completes, and the port stops
-                                   after its tlast
+``RUN`` cleared in mid-record      a record whose first beat is taken by the
+                                   cycle in which the write response of the
+                                   ``CTRL`` write is first presented is taken
+                                   whole, up to its tlast, and no record
+                                   starts later
 resume and an error response       an error response that arrives in the
                                    cycle in which the resume takes effect
                                    leaves its port stopped, and a later one
