@@ -325,8 +325,8 @@ outcome      when                      written to       counted as
 ============ ========================= ================ ================
 delivered    profile passed            routed context   passing
 flagged      failed, action flag       routed context   failing
-flagged      failed, action            undetermined     failing
-             undetermined              (route 4 for a
+flagged      failed, action            undetermined     failing, in
+             undetermined              (route 4 for a   undetermined
                                        sample record)
 dropped      failed, action drop       not written      failing, in the
                                                         routed context
@@ -344,7 +344,9 @@ Each context has six counters: reads passing, reads failing, one-mismatch
 reads and trimmed reads (10 bits each), and Q30 bases and yield bases
 (14 bits each). Yield counts the delivered template bases of a record that is
 written (bases in front of the delivered length), and Q30 those of them with
-quality 30 or more. A dropped record adds nothing to either.
+quality 30 or more. A dropped record adds nothing to either. One-mismatch
+reads count the records whose outcome bit 5 is set and trimmed reads those
+whose bit 6 is set, dropped records and records with route 4 included.
 
 When a counter reaches half its range (512 or 8,192) after an update, the
 context's six counters are posted to the event ring and cleared together.
