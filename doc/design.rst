@@ -1370,7 +1370,8 @@ and the address. When exactly one of these bytes fails its parity check as the
 entry is read, the XOR of the check byte and the other eight restores it, in
 the same ``mdk_byte_restore`` as the ring unit's row check. The
 entry is still reported (source 10) and still raises its event, but the event
-and ``axw_werr_addr`` name the burst's own chunk. This matters when a burst's
+names the burst's own context and address, and ``axw_werr_addr`` its own
+address. This matters when a burst's
 data has also failed, because an upset in a chunk bit of the address would
 otherwise send its data parity event to another chunk and leave the record's
 own chunk without any flag. The other bytes (counts, flags, the second kind

@@ -544,10 +544,10 @@ type name                words 1 to 3
                          9:0 and Q30 in 23:10, and word 3 yield in 13:0
 2    counters suspect    the counter row as read, low bits first
 3    drain done          none
-4    write error         word 1 holds address bits 31:0 and word 2
-                         address bits 47:32 in 15:0, with bit 16 set for
-                         a data parity error, whether or not the write
-                         response also failed
+4    write error         the address of the failed burst, bits 31:0 in
+                         word 1 and bits 47:32 in word 2 bits 15:0, with
+                         word 2 bit 16 set for a data parity error,
+                         whether or not the write response also failed
 5    free chunk corrupt  words 1 and 2 hold the prefetch row as read
 6    free entry bad      words 1 and 2 hold the free-ring entry
 ==== =================== ==============================================
@@ -772,10 +772,11 @@ above 48 bits                     bad
 parity error in the rewrite key   record quarantined without a space-saving
 queue                             update, logged
 parity error after commit (write  logged, and a write error event with bit 16
-buffer, tracker)                  set is posted for the chunk. A single
-                                  failed byte of a tracker entry's context
-                                  or address is restored, so the event names
-                                  the burst's own chunk.
+buffer, tracker)                  set names the context and the burst's
+                                  address. A single failed byte of a tracker
+                                  entry's context or address is restored, so
+                                  the event names the burst's own context
+                                  and address.
 parity error in a manager write   logged. A record burst is sent with its
 queue entry                       length and every strobe low, and acts as a
                                   write buffer parity error. A ring write or
@@ -797,16 +798,27 @@ bytes of a waiting ring entry     its fields not to be trusted, and logged
                                   at every write of the entry
 write response error              logged, with the write-error interrupt.
                                   Delivery stops at a record boundary until
-                                  resume, and a write error event names the
-                                  context and address. The chunk's
-                                  completion carries the write error flag if
-                                  it is queued behind the burst.
+                                  resume. A failed record burst posts a
+                                  write error event that names the context
+                                  and the burst's address. A failed ring
+                                  write posts no event and is written again
+                                  after resume. The chunk's completion
+                                  carries the write error flag if it is
+                                  queued behind the burst.
 read response error on the free   logged, read-error interrupt, prefetch stops
-ring                              until resume
+ring                              until resume. An error response of a read
+                                  that an earlier error dropped is not
+                                  logged.
 ================================= ============================================
 
+Delivery stops from the cycle after a write error response. A record burst
+whose address is valid in the cycle of the response is still written, and so
+is the second burst of a record split at 4 KiB. No other record burst is
+issued until resume.
+
 The error log holds 16 entries of source, index and record sequence, in arrival
-order. Reports in one cycle enter in the order of the sources' units (record
+order. Good records are numbered from 0 after reset, and the number wraps at
+65,536. Reports in one cycle enter in the order of the sources' units (record
 store, parser, adapter finder, barcode match, pair table, rewrite, contexts,
 counters, manager, ring unit) within 10 cycles. A report that cannot enter,
 because the log is full or its unit still has a report waiting, increments the
@@ -837,7 +849,9 @@ source location                   index
 10     burst tracker              entry
 11     prefetch FIFO              row
 12     free-ring entry            ring slot
-13     write response             tracker entry
+13     write response             tracker entry, or for a ring
+                                  write the count of earlier
+                                  write responses modulo 256
 14     read response              ring slot
 15     space-saving table         entry
 16     ring entry store           row
