@@ -581,7 +581,7 @@ Registers
 
 Registers are 32-bit words at the byte offsets below. Bits that a register
 does not list read 0. A read of an unmapped offset returns 0 with SLVERR,
-and a write to one gets SLVERR. Reset values are 0 unless the table says
+and a write to one is refused. Reset values are 0 unless the table says
 otherwise.
 
 =========== =================== ====== ========================================
@@ -659,7 +659,10 @@ offset      name                access description
 0x204       TBL_INDEX           RW     9:0 bucket
 0x208       TBL_CMD             WO (S) 1 read, 2 write
 0x20C       TBL_STATUS          RO     0 busy, 1 parity error on the last read
-0x220 + 4w  TBL_DATA0..7        RW     slot w, data bits only
+0x220 + 4w  TBL_DATA0..7        RW     slot w, all 32 bits kept as written. A
+                                       table write stores the slot's data
+                                       bits, and a table read returns them
+                                       with the bits above them 0
 =========== =================== ====== ========================================
 
 The write error address is set when a ring write's error response arrives
@@ -669,8 +672,10 @@ empty, and a write to ``ERRLOG_POP`` then changes nothing.
 
 Access classes: (S) is refused until the sweeps are done, (I) is accepted only
 while the block is idle, and (Q) only while it is quiescent. A refused write
-gets SLVERR and changes nothing. Writes to read-only registers get SLVERR. A
-write with all strobes low gets OKAY and changes nothing. Write-only registers
+gets SLVERR and changes nothing. Writes to read-only registers are refused.
+A write with some strobes low writes the whole word. A write with all strobes
+low is never refused. It gets OKAY and changes nothing, also at a read-only or
+unmapped offset and with a field value out of range. Write-only registers
 read 0. The low address bits that a ring base's alignment requires are read
 back as zero. ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA`` writes are refused
 while the window is busy, and a ``TBL_CMD`` write is refused for a command
@@ -684,7 +689,9 @@ command is refused while the window is busy.
 The block is idle when the sweeps are done, ``RUN`` is clear and no record is
 between the stream port and commit. It is quiescent when it is idle, no burst,
 completion or event is outstanding, no chunk is open and the prefetch FIFO is
-empty.
+empty. While a write error stops delivery, a record that has committed but is
+not yet written keeps the block from being idle, so a flush is refused until
+resume.
 
 Table window. Software writes ``TBL_SEL``, ``TBL_INDEX`` and, for a write,
 the slot words in ``TBL_DATA0`` onward (slot ``s`` in word ``s``, data bits
@@ -732,9 +739,10 @@ also enabled in ``IRQ_ENABLE``.
 ==== ============ ===========================================================
 bit  cause        set when
 ==== ============ ===========================================================
-0    completion   ``IRQ_COUNT`` completions were written since the last one
-                  (0 counts as 1), or ``IRQ_TIMEOUT`` cycles passed since the
-                  first completion not yet signalled
+0    completion   ``IRQ_COUNT`` completions were written since the cause
+                  was last set (0 counts as 1), or ``IRQ_TIMEOUT`` cycles
+                  passed since the first completion not yet counted was
+                  written
 1    event        as completion, for event entries
 2    error log    the error log is not empty (cleared only once it is empty)
 3    write error  a write response was an error
@@ -743,6 +751,13 @@ bit  cause        set when
 ==== ============ ===========================================================
 
 Writing 1 to a status bit clears it.
+
+An entry counts as written when the producer index passes it, which is 3
+cycles after its write response at the earliest. The completion or event
+cause is set in the cycle in which the producer index passes the entry that
+reaches the count, or ``IRQ_TIMEOUT`` cycles after the producer index passed
+the first entry not yet counted. ``irq`` follows ``IRQ_STATUS`` and
+``IRQ_ENABLE`` by one cycle.
 
 Errors
 ------
