@@ -554,9 +554,10 @@ type name                words 1 to 3
 
 A prefetch row holds the chunk address bits 47:12 in its bits 47:12 and the
 odd parity of those bits' bytes in bits 11:7 (bit ``7 + k`` covers address
-bits ``8k + 19`` to ``8k + 12``, the last group shorter). Returned-chunk
-completions and free-ring events carry context 0, and errors that belong to
-no record are logged with sequence 0.
+bits ``8k + 19`` to ``8k + 12``, the last group shorter). Fields and words
+that an event type does not list are 0. Returned-chunk completions, free-ring
+events and drain-done events carry context 0, and errors that belong to no
+record are logged with sequence 0.
 
 While an entry waits in the ring unit, each of its stored bytes carries odd
 parity, and a check byte (the XOR of the data bytes) is stored with its own
@@ -568,7 +569,9 @@ other fields cannot be trusted. In both cases the row is logged (source 16).
 Free-chunk ring entries are 8 bytes holding a chunk address. While ``RUN`` is
 set, or a record waits for a chunk, the block reads the free ring whenever
 the host's producer index is ahead and its prefetch has room, and it advances
-the free ring's consumer index as entries arrive. The prefetch holds up to
+the free ring's consumer index as entries arrive. Reads are 32-byte aligned
+beats, so with a base or end that is not 32-byte aligned up to 24 bytes
+outside the ring are read. The prefetch holds up to
 258 chunks (256 in its FIFO and 2 staged for commit). An entry with bits
 63:48 set or not aligned to the chunk size is skipped, logged and posted as a
 free-entry-bad event. The FIFO keeps each entry in the bank of its 8-byte
