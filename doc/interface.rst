@@ -829,10 +829,10 @@ ring                              until resume. An error response of a read
                                   logged.
 ================================= ============================================
 
-Delivery stops from the cycle after a write error response. A record burst
-whose address is valid in the cycle of the response is still written, and so
-is the second burst of a record split at 4 KiB. No other record burst is
-issued until resume.
+Delivery stops one cycle after a write error response. A record burst whose
+address goes valid in the cycle after the response or earlier is still
+written, and so is the second burst of a record split at 4 KiB. No other
+record burst is issued until resume.
 
 The error log holds 16 entries of source, index and record sequence, in arrival
 order. Good records are numbered from 0 after reset, and the number wraps at
