@@ -1397,7 +1397,7 @@ generated from the stage as the row is written. A read from the register file
 checks the byte that holds the flag, and a flag whose byte fails reads as
 set. The burst then retires as failed in that store. A failed response flag
 gives a write error event, a write response report (source 13) and the write
-error flag on a completion queued behind the burst, as a real error response
+error flag on the next completion of its context, as a real error response
 does, except that delivery does not stop. A failed parity flag gives
 the data parity event and flag. The first failed read of a row in each pass
 is reported (source 19) as its burst retires, with the row in index bits 3:0,
@@ -1438,12 +1438,14 @@ the ring unit could wait for a done that never came.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
-precedes every later completion, and the first completion of the same context
-queued behind the failed burst carries the write error or data parity flag (an
-8-entry table of failed contexts, flagging conservatively when it overflows).
-While the table has overflowed, every completion leaving the tracker takes the
-write error flag, and the data parity flag only if a failed burst had a parity
-error.
+precedes every later completion. Its context and flags then go into an 8-entry
+table of failed contexts, and stay there until a completion of that context
+leaves the tracker. That completion takes the write error or data parity flag
+and clears the entry, whether it was allocated before or after the failed
+burst retired. A failure of a context that is not in the table, when the
+table is full, goes into one overflow record without its context. While the overflow record is held, every
+completion leaving the tracker takes its flags, and it is cleared only once it
+has flagged a completion.
 
 The manager has eight report sources (write buffer, tracker entry, record
 burst response, ring write response, tracker scrub, write queue, flag stores

@@ -794,7 +794,8 @@ buffer, tracker)                  set names the context and the burst's
                                   address. A single failed byte of a tracker
                                   entry's context or address is restored, so
                                   the event names the burst's own context
-                                  and address.
+                                  and address. The completion of the burst's
+                                  chunk carries the data parity flag.
 parity error in a manager write   logged. A record burst is sent with its
 queue entry                       length and every strobe low, and acts as a
                                   write buffer parity error. A ring write or
@@ -820,9 +821,9 @@ write response error              logged, with the write-error interrupt.
                                   write error event that names the context
                                   and the burst's address. A failed ring
                                   write posts no event and is written again
-                                  after resume. The chunk's completion
-                                  carries the write error flag if it is
-                                  queued behind the burst.
+                                  after resume. The completion of the
+                                  burst's chunk carries the write error
+                                  flag.
 read response error on the free   logged, read-error interrupt, prefetch stops
 ring                              until resume. An error response of a read
                                   that an earlier error dropped is not
@@ -833,6 +834,13 @@ Delivery stops one cycle after a write error response. A record burst whose
 address goes valid in the cycle after the response or earlier is still
 written, and so is the second burst of a record split at 4 KiB. No other
 record burst is issued until resume.
+
+A failed record burst stays recorded until a completion of its context, the
+one of the burst's chunk, leaves the burst tracker with the flags, and the
+record is then cleared. Failures of up to 8 contexts are recorded apart.
+Failures beyond those are recorded together, without their contexts, and
+every completion that leaves the tracker while they are recorded carries
+their flags. They are cleared only once they have flagged a completion.
 
 The error log holds 16 entries of source, index and record sequence, in arrival
 order. Good records are numbered from 0 after reset, and the number wraps at
