@@ -504,12 +504,19 @@ free chunk  8 B     host       host          block
 =========== ======= ========== ============= =============
 
 The block writes completion and event entries with a phase bit, bit 31 of
-word 0, which is 1 on the first pass through the ring, 0 on the second and so
-on. Host software clears a ring to zero before it is used and sees an entry
+word 0, which is 1 on the first pass through the ring after reset or a set-up,
+0 on the second and so on. Host software clears a ring to zero before it is used and sees an entry
 as new when its phase bit has the expected value. The block advances its
 producer index past an entry only after that entry's own write response. A
 full completion or event ring stalls its producer. Two entries that are ready
 together may be written in one beat.
+
+A taken write to a ring's base or size register sets the ring up. A set-up of
+the completion or event ring sets its producer and consumer indices to 0, so
+the next entry goes to slot 0 with phase 1. A set-up of the free ring leaves
+``FREE_PROD`` and ``FREE_CONS`` as they are. The block reads its next entry at
+slot ``FREE_CONS`` mod the new size, and the host fills the new ring from slot
+``FREE_PROD`` mod the new size.
 
 The completion and event ring bases need only 16-byte alignment. A write is
 always one 32-byte beat at a 32-byte aligned address, and its strobes mark
@@ -631,14 +638,14 @@ offset      name                access description
                                        aligned
 0x144       CPL_BASE_HI         RW (Q) 15:0 completion ring base bits 47:32
 0x148       CPL_SIZE            RW (Q) 3:0 log2 entries
-0x14C       CPL_PROD            RO     15:0 producer index
-0x150       CPL_CONS            RW     15:0 consumer index
+0x14C       CPL_PROD            RO     15:0 producer index, 0 after a set-up
+0x150       CPL_CONS            RW     15:0 consumer index, 0 after a set-up
 0x160       EVT_BASE_LO         RW (Q) event ring base bits 31:0, 16-byte
                                        aligned
 0x164       EVT_BASE_HI         RW (Q) 15:0 event ring base bits 47:32
 0x168       EVT_SIZE            RW (Q) 3:0 log2 entries
-0x16C       EVT_PROD            RO     15:0 producer index
-0x170       EVT_CONS            RW     15:0 consumer index
+0x16C       EVT_PROD            RO     15:0 producer index, 0 after a set-up
+0x170       EVT_CONS            RW     15:0 consumer index, 0 after a set-up
 0x180       FREE_BASE_LO        RW (Q) free ring base bits 31:0, 8-byte aligned
 0x184       FREE_BASE_HI        RW (Q) 15:0 free ring base bits 47:32
 0x188       FREE_SIZE           RW (Q) 3:0 log2 entries
