@@ -470,7 +470,8 @@ chunks in ingress order, and a record never spans two chunks.
 
 * A record that fits is written at the chunk's fill offset.
 * A record that does not fit closes the chunk and opens the next free chunk.
-* A chunk that becomes exactly full closes at once.
+* A chunk that becomes exactly full, or that holds 1,023 records, closes at
+  once.
 * A record written across a 4 KiB boundary is written as two bursts.
 
 When the free-chunk prefetch is empty, commit stalls and the stall backs up to
@@ -536,7 +537,7 @@ word bits   field
 0    31     phase
 1    31:0   chunk address, bits 31:0
 2    15:0   chunk address, bits 47:32
-2    31:16  records in the chunk
+2    31:16  records in the chunk, at most 1,023
 3    16:0   bytes used in the chunk
 ==== ====== ===============================================
 
