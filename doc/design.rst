@@ -858,8 +858,10 @@ one slot ahead. The record is decided in phase 3, where ``ctx_cnt_quar`` tells
 whether commit moved it to quarantine. Rows of the undetermined and quarantine
 contexts are registers. Posts wait in three event slots: slot a for a record's
 own bad row, slot b for its final row at half range or a bad quarantine row,
-and slot d for the drain and the scrub. Slots a and b leave first, and a
-record is not decided while either is full.
+and slot d for the drain and the scrub. A record is not decided while slot a
+or b is full. The entry on offer to the ring unit stays unchanged until it is
+taken, and the next one is chosen, a and b ahead of d, only when nothing is on
+offer or the offer is taken in that cycle.
 
 Fields that are held across cycles sit in gated register groups: the two read
 stages, the pending write-back with its context, the three event slots, the
