@@ -1752,11 +1752,16 @@ configuration (``syn/config.mk``) and one constraint file
 (``rtl/reduced.f``: 256 samples, 128 barcodes per index read, 2 KiB record
 store) are both far past 40,000 cells, because the reduced build shrinks only
 the RAMs. Layout therefore runs on the reduced build one unit at a time, with
-the unit as the top of its own run. The glue that ``mdk_top`` adds between
-the units (the reset synchronizer and the wiring of the unit ports) is
-covered by synthesis only. ``make synth`` synthesizes the full build flat and
-reports its setup slack after synthesis, which also times every path between
-units.
+the unit as the top of its own run. ``mdk_top`` itself is never laid out. The
+glue that it adds between the units (the reset synchronizer and the wiring of
+the unit ports) is covered by synthesis only. ``make synth`` synthesizes the
+full build flat and reports the setup and hold paths of the ``clk`` path group
+after synthesis, without wires, which include the register-to-register paths
+between units.
+
+.. RESET PATH TIMING: placeholder for the sentence on the recovery and removal
+   timing of the synchronized reset into the units, with its measured figure.
+   Replace before this chapter is merged.
 
 ============================ ===================================================
 target                       action
@@ -1779,7 +1784,9 @@ Flow settings
 
 Every run uses the same settings, except the core utilization of
 ``mdk_csr``. Both corners are analyzed (``CORNERS = WC BC``), each with the
-platform's NLDM libraries and the Liberty views of the memory macros. The LEF
+platform's NLDM libraries and the Liberty views of the memory macros. The
+memory macros have one Liberty view each, characterized at a typical point,
+and the same view serves both corners. The LEF
 and Liberty views of all nine macros are listed for every unit, and a unit
 places the ones it holds with a halo of 2 µm. The placement density is 0.60.
 The core utilization is 30 percent. Utilization counts the macro area, and at
@@ -1801,9 +1808,15 @@ Port budget
 ~~~~~~~~~~~
 
 The constraint file names no design and serves ``mdk_top`` and every unit.
-The clock is 2.60 ns. A path that crosses a unit port is shared between the
-two units, and the budget is split so that the two halves always fit one
-period in the assembled block.
+The clock is 2.60 ns. Every input is driven by ``BUFx2_ASAP7_75t_R`` and every
+output is loaded with 3.898 fF, the figures that synthesis assumes, so the
+pins and wire between two units are charged to both. The clock has 25 ps of
+uncertainty for setup and for hold, which is the skew budget between the
+register clock pins of two units, because each unit is laid out with a clock
+tree of its own. A path that crosses a unit port is shared between the two
+units, and the budget below splits the period between them. Because
+``mdk_top`` is never laid out, the clock tree of the assembled block and the
+wires between units are not shown to fit these figures.
 
 ================== ============== ============== ===================================
 port               input delay    output delay   time left inside the unit
@@ -1827,11 +1840,12 @@ next unit assumes.
 
 Port delays are taken from the clock at a register of the design
 (``-reference_pin``), not at the ``clk`` port. The register on the far side
-of a port hangs on the same clock tree in the assembled block, so the
-insertion delay of the unit's own tree must not count against its hold
-margin. Without it, the inputs of ``mdk_rbuf`` failed hold by up to 210 ps
-after clock tree synthesis, and the hold repair ran out of buffers. ``rst_n`` is
-false only into the reset synchronizer, where it clears flops
+of a port sits behind a clock tree of its own unit, so the insertion delay of
+the unit's own tree must not count against its hold margin, and the
+difference between the two trees is charged as the clock uncertainty. Without
+the reference pin, the inputs of ``mdk_rbuf`` failed hold by up to 210 ps
+after clock tree synthesis, and the hold repair ran out of buffers. ``rst_n``
+is false only into the reset synchronizer, where it clears flops
 asynchronously. Into a unit it is the synchronized reset and is timed like
 data.
 
