@@ -1148,10 +1148,10 @@ which their own response frees, so a completion waits only for the record
 bursts before it. Of the 256 outstanding-burst slots, 4 are reserved for
 completion-ring writes: record bursts and event-ring writes are issued only
 while fewer than 252 bursts are outstanding. A full completion ring therefore
-cannot block the event writes already offered, and event writes cannot take the slots that an
-acknowledged completion needs. The queue that matches ring writes to their
-responses has 12 entries, and a taken ring write is not issued while it is
-full, so at most 12 ring writes are outstanding.
+cannot block the event writes already offered, and event writes cannot take
+the slots that an acknowledged completion needs. The queue that matches ring
+writes to their responses has 12 entries, and a taken ring write is not issued
+while it is full, so at most 12 ring writes are outstanding.
 
 Ring unit
 ~~~~~~~~~
@@ -1444,10 +1444,10 @@ precedes every later completion. Its context and flags then go into an 8-entry
 table of failed contexts, and stay there until a completion of that context
 leaves the tracker. That completion takes the write error or data parity flag
 and clears the entry, whether it was allocated before or after the failed
-burst retired. A failure of a context that is not in the table, when the
-table is full, goes into one overflow record without its context. While the overflow record is held, every
-completion leaving the tracker takes its flags, and it is cleared only once it
-has flagged a completion.
+burst retired. A failure of a context that is not in the table, when the table
+is full, goes into one overflow record without its context. While the overflow
+record is held, every completion leaving the tracker takes its flags, and it
+is cleared only once it has flagged a completion.
 
 The manager has eight report sources (write buffer, tracker entry, record
 burst response, ring write response, tracker scrub, write queue, flag stores

@@ -82,11 +82,11 @@ bursts outstanding and accepts every write response at once (``bready`` is
 high after reset).
 
 The stream port starts a record only while ``RUN`` is set and the sweeps are
-done. ``s_axis_tready`` rises 32 cycles after the cycle in which the write response
-of the ``CTRL`` write that sets ``RUN`` is first presented. It can fall at any
-beat of a record while the record store is full, which is when fewer than
-four of its 32-byte rows are free or it holds 16 records, the one being
-received included. Rows are freed as records commit, so whatever holds
+done. ``s_axis_tready`` rises 32 cycles after the cycle in which the write
+response of the ``CTRL`` write that sets ``RUN`` is first presented. It can
+fall at any beat of a record while the record store is full, which is when
+fewer than four of its 32-byte rows are free or it holds 16 records, the one
+being received included. Rows are freed as records commit, so whatever holds
 commit (a chunk flush, an empty free-chunk prefetch, a completion ring kept
 full) can hold ``s_axis_tready`` low inside a record. No beat is lost.
 
@@ -506,11 +506,11 @@ free chunk  8 B     host       host          block
 
 The block writes completion and event entries with a phase bit, bit 31 of
 word 0, which is 1 on the first pass through the ring after reset or a set-up,
-0 on the second and so on. Host software clears a ring to zero before it is used and sees an entry
-as new when its phase bit has the expected value. The block advances its
-producer index past an entry only after that entry's own write response. A
-full completion or event ring stalls its producer. Two entries that are ready
-together may be written in one beat.
+0 on the second and so on. Host software clears a ring to zero before it is
+used and sees an entry as new when its phase bit has the expected value. The
+block advances its producer index past an entry only after that entry's own
+write response. A full completion or event ring stalls its producer. Two
+entries that are ready together may be written in one beat.
 
 A taken write to a ring's base or size register sets the ring up. A set-up of
 the completion or event ring sets its producer and consumer indices to 0, so
@@ -575,17 +575,17 @@ event clear. When two or more bytes fail, that flag is set, and the entry's
 other fields cannot be trusted. In both cases the row is logged (source 16).
 
 Free-chunk ring entries are 8 bytes holding a chunk address. While ``RUN`` is
-set, or a record waits for a chunk, the block reads the free ring whenever
-the host's producer index is ahead and its prefetch has room, and it advances
-the free ring's consumer index as entries arrive. Reads are 32-byte aligned
-beats, so with a base or end that is not 32-byte aligned up to 24 bytes
-outside the ring are read. The prefetch holds up to
-258 chunks (256 in its FIFO and 2 staged for commit). An entry with bits
-63:48 set or not aligned to the chunk size is skipped, logged and posted as a
-free-entry-bad event. The FIFO keeps each entry in the bank of its 8-byte
-lane in the read beat, and the entries of a free ring of 2 occupy only two of
-the four lanes. With a free ring of 2 entries the prefetch therefore holds up
-to 130 chunks (128 in its FIFO and 2 staged).
+set, or a record waits for a chunk, the block reads the free ring whenever the
+host's producer index is ahead and its prefetch has room, and it advances the
+free ring's consumer index as entries arrive. Reads are 32-byte aligned beats,
+so with a base or end that is not 32-byte aligned up to 24 bytes outside the
+ring are read. The prefetch holds up to 258 chunks (256 in its FIFO and 2
+staged for commit). An entry with bits 63:48 set or not aligned to the chunk
+size is skipped, logged and posted as a free-entry-bad event. The FIFO keeps
+each entry in the bank of its 8-byte lane in the read beat, and the entries of
+a free ring of 2 occupy only two of the four lanes. With a free ring of 2
+entries the prefetch therefore holds up to 130 chunks (128 in its FIFO and 2
+staged).
 
 Registers
 ---------
@@ -802,8 +802,9 @@ buffer, tracker)                  set names the context and the burst's
                                   address. A single failed byte of a tracker
                                   entry's context or address is restored, so
                                   the event names the burst's own context
-                                  and address. The completion of the burst's
-                                  chunk carries the data parity flag.
+                                  and address. After a write buffer parity
+                                  error, the completion of the burst's chunk
+                                  carries the data parity flag.
 parity error in a manager write   logged. A record burst is sent with its
 queue entry                       length and every strobe low, and acts as a
                                   write buffer parity error. A ring write or
@@ -843,9 +844,10 @@ address goes valid in the cycle after the response or earlier is still
 written, and so is the second burst of a record split at 4 KiB. No other
 record burst is issued until resume.
 
-A failed record burst stays recorded until a completion of its context, the
-one of the burst's chunk, leaves the burst tracker with the flags, and the
-record is then cleared. Failures of up to 8 contexts are recorded apart.
+A record burst with a write response error or a write buffer parity error
+stays recorded until a completion of its context, the one of the burst's
+chunk, leaves the burst tracker with the flags, and the record is then
+cleared. Failures of up to 8 contexts are recorded apart.
 Failures beyond those are recorded together, without their contexts, and
 every completion that leaves the tracker while they are recorded carries
 their flags. They are cleared only once they have flagged a completion.
