@@ -47,12 +47,13 @@ A record is a run of beats from one with ``ing_beat_sop`` to one with
 that has a valid signal, so consumers must not rely on a held value.
 ``ing_beat_num`` counts beats from 0. A beat with ``ing_beat_eop`` ends a good
 record, and ``ing_rec_seq`` then holds the record's sequence number (good
-records counted from reset, wrapping). ``ing_rec_abort`` is a single-cycle
-pulse with ``ing_beat_valid`` low. It discards every beat of the current record
-that was presented so far and may come after any beat of the record, or with no
-beat of it presented. No beat of an aborted record follows its abort.
-``ing_rec_in`` pulses once per record that ends at ingress, good or malformed,
-and ``ing_rec_malformed`` pulses with it for a malformed one.
+records counted from 0 after reset, wrapping at 65,536). ``ing_rec_abort`` is
+a single-cycle pulse with ``ing_beat_valid`` low. It discards every beat of
+the current record that was presented so far and may come after any beat of
+the record, or with no beat of it presented. No beat of an aborted record
+follows its abort. ``ing_rec_in`` pulses once per record that ends at ingress,
+good or malformed, and ``ing_rec_malformed`` pulses with it for a malformed
+one.
 
 The good-record sequence counter of ``mdk_ing`` and the sequence number of
 the record being read in ``mdk_rbuf`` are clock-gated groups with reset.
