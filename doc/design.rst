@@ -1815,9 +1815,9 @@ pins and wire between two units are charged to both. The clock has 25 ps of
 uncertainty for setup and for hold, which is the skew budget between the
 register clock pins of two units, because each unit is laid out with a clock
 tree of its own. A path that crosses a unit port is shared between the two
-units, and the budget below splits the period between them. Because
-``mdk_top`` is never laid out, the clock tree of the assembled block and the
-wires between units are not shown to fit these figures.
+units, and the budget below splits the period between them. The clock tree
+of the assembled block and the wires between units are not shown to fit these
+figures.
 
 ================== ============== ============== ===================================
 port               input delay    output delay   time left inside the unit
