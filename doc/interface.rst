@@ -86,9 +86,10 @@ done. ``s_axis_tready`` rises 32 cycles after the cycle in which the write
 response of the ``CTRL`` write that sets ``RUN`` is first presented. It can
 fall at any beat of a record while the record store is full, which is when
 fewer than four of its 32-byte rows are free or it holds 16 records, the one
-being received included. Rows are freed as records commit, so whatever holds
-commit (a chunk flush, an empty free-chunk prefetch, a completion ring kept
-full) can hold ``s_axis_tready`` low inside a record. No beat is lost.
+being received included. Rows are freed as records move on toward commit, so
+whatever holds commit (a chunk flush, an empty free-chunk prefetch, a
+completion ring kept full) can hold ``s_axis_tready`` low inside a record. No
+beat is lost.
 
 Record format
 -------------
