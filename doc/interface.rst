@@ -81,6 +81,16 @@ is 1. No burst crosses a 4 KiB boundary. The block keeps up to 256 write
 bursts outstanding and accepts every write response at once (``bready`` is
 high after reset).
 
+The stream port starts a record only while ``RUN`` is set and the sweeps are
+done. ``s_axis_tready`` rises 32 cycles after the cycle in which the write
+response of the ``CTRL`` write that sets ``RUN`` is first presented. It can
+fall at any beat of a record while the record store is full, which is when
+fewer than four of its 32-byte rows are free or it holds 16 records, the one
+being received included. Rows are freed as records move on toward commit, so
+whatever holds commit (a chunk flush, an empty free-chunk prefetch, a
+completion ring kept full) can hold ``s_axis_tready`` low inside a record. No
+beat is lost.
+
 Record format
 -------------
 
@@ -316,8 +326,8 @@ outcome      when                      written to       counted as
 ============ ========================= ================ ================
 delivered    profile passed            routed context   passing
 flagged      failed, action flag       routed context   failing
-flagged      failed, action            undetermined     failing
-             undetermined              (route 4 for a
+flagged      failed, action            undetermined     failing, in
+             undetermined              (route 4 for a   undetermined
                                        sample record)
 dropped      failed, action drop       not written      failing, in the
                                                         routed context
@@ -335,7 +345,9 @@ Each context has six counters: reads passing, reads failing, one-mismatch
 reads and trimmed reads (10 bits each), and Q30 bases and yield bases
 (14 bits each). Yield counts the delivered template bases of a record that is
 written (bases in front of the delivered length), and Q30 those of them with
-quality 30 or more. A dropped record adds nothing to either.
+quality 30 or more. A dropped record adds nothing to either. One-mismatch
+reads count the records whose outcome bit 5 is set and trimmed reads those
+whose bit 6 is set, dropped records and records with route 4 included.
 
 When a counter reaches half its range (512 or 8,192) after an update, the
 context's six counters are posted to the event ring and cleared together.
@@ -459,7 +471,8 @@ chunks in ingress order, and a record never spans two chunks.
 
 * A record that fits is written at the chunk's fill offset.
 * A record that does not fit closes the chunk and opens the next free chunk.
-* A chunk that becomes exactly full closes at once.
+* A chunk that becomes exactly full, or that holds 1,023 records, closes at
+  once.
 * A record written across a 4 KiB boundary is written as two bursts.
 
 When the free-chunk prefetch is empty, commit stalls and the stall backs up to
@@ -493,12 +506,19 @@ free chunk  8 B     host       host          block
 =========== ======= ========== ============= =============
 
 The block writes completion and event entries with a phase bit, bit 31 of
-word 0, which is 1 on the first pass through the ring, 0 on the second and so
-on. Host software clears a ring to zero before it is used and sees an entry
-as new when its phase bit has the expected value. The block advances its
-producer index past an entry only after that entry's own write response. A
-full completion or event ring stalls its producer. Two entries that are ready
-together may be written in one beat.
+word 0, which is 1 on the first pass through the ring after reset or a set-up,
+0 on the second and so on. Host software clears a ring to zero before it is
+used and sees an entry as new when its phase bit has the expected value. The
+block advances its producer index past an entry only after that entry's own
+write response. A full completion or event ring stalls its producer. Two
+entries that are ready together may be written in one beat.
+
+A taken write to a ring's base or size register sets the ring up. A set-up of
+the completion or event ring sets its producer and consumer indices to 0, so
+the next entry goes to slot 0 with phase 1. A set-up of the free ring leaves
+``FREE_PROD`` and ``FREE_CONS`` as they are. The block reads its next entry at
+slot ``FREE_CONS`` mod the new size, and the host fills the new ring from slot
+``FREE_PROD`` mod the new size.
 
 The completion and event ring bases need only 16-byte alignment. A write is
 always one 32-byte beat at a 32-byte aligned address, and its strobes mark
@@ -518,7 +538,7 @@ word bits   field
 0    31     phase
 1    31:0   chunk address, bits 31:0
 2    15:0   chunk address, bits 47:32
-2    31:16  records in the chunk
+2    31:16  records in the chunk, at most 1,023
 3    16:0   bytes used in the chunk
 ==== ====== ===============================================
 
@@ -533,19 +553,20 @@ type name                words 1 to 3
                          9:0 and Q30 in 23:10, and word 3 yield in 13:0
 2    counters suspect    the counter row as read, low bits first
 3    drain done          none
-4    write error         word 1 holds address bits 31:0 and word 2
-                         address bits 47:32 in 15:0, with bit 16 set for
-                         a data parity error, whether or not the write
-                         response also failed
+4    write error         the address of the failed burst, bits 31:0 in
+                         word 1 and bits 47:32 in word 2 bits 15:0, with
+                         word 2 bit 16 set for a data parity error,
+                         whether or not the write response also failed
 5    free chunk corrupt  words 1 and 2 hold the prefetch row as read
 6    free entry bad      words 1 and 2 hold the free-ring entry
 ==== =================== ==============================================
 
 A prefetch row holds the chunk address bits 47:12 in its bits 47:12 and the
 odd parity of those bits' bytes in bits 11:7 (bit ``7 + k`` covers address
-bits ``8k + 19`` to ``8k + 12``, the last group shorter). Returned-chunk
-completions and free-ring events carry context 0, and errors that belong to
-no record are logged with sequence 0.
+bits ``8k + 19`` to ``8k + 12``, the last group shorter). Fields and words
+that an event type does not list are 0. Returned-chunk completions, free-ring
+events and drain-done events carry context 0, and errors that belong to no
+record are logged with sequence 0.
 
 While an entry waits in the ring unit, each of its stored bytes carries odd
 parity, and a check byte (the XOR of the data bytes) is stored with its own
@@ -555,22 +576,24 @@ event clear. When two or more bytes fail, that flag is set, and the entry's
 other fields cannot be trusted. In both cases the row is logged (source 16).
 
 Free-chunk ring entries are 8 bytes holding a chunk address. While ``RUN`` is
-set, or a record waits for a chunk, the block reads the free ring whenever
-the host's producer index is ahead and its prefetch has room, and it advances
-the free ring's consumer index as entries arrive. The prefetch holds up to
-258 chunks (256 in its FIFO and 2 staged for commit). An entry with bits
-63:48 set or not aligned to the chunk size is skipped, logged and posted as a
-free-entry-bad event. The FIFO keeps each entry in the bank of its 8-byte
-lane in the read beat, and the entries of a free ring of 2 occupy only two of
-the four lanes. With a free ring of 2 entries the prefetch therefore holds up
-to 130 chunks (128 in its FIFO and 2 staged).
+set, or a record waits for a chunk, the block reads the free ring whenever the
+host's producer index is ahead and its prefetch has room, and it advances the
+free ring's consumer index as entries arrive. Reads are 32-byte aligned beats,
+so with a base or end that is not 32-byte aligned up to 24 bytes outside the
+ring are read. The prefetch holds up to 258 chunks (256 in its FIFO and 2
+staged for commit). An entry with bits 63:48 set or not aligned to the chunk
+size is skipped, logged and posted as a free-entry-bad event. The FIFO keeps
+each entry in the bank of its 8-byte lane in the read beat, and the entries of
+a free ring of 2 occupy only two of the four lanes. With a free ring of 2
+entries the prefetch therefore holds up to 130 chunks (128 in its FIFO and 2
+staged).
 
 Registers
 ---------
 
 Registers are 32-bit words at the byte offsets below. Bits that a register
 does not list read 0. A read of an unmapped offset returns 0 with SLVERR,
-and a write to one gets SLVERR. Reset values are 0 unless the table says
+and a write to one is refused. Reset values are 0 unless the table says
 otherwise.
 
 =========== =================== ====== ========================================
@@ -617,14 +640,14 @@ offset      name                access description
                                        aligned
 0x144       CPL_BASE_HI         RW (Q) 15:0 completion ring base bits 47:32
 0x148       CPL_SIZE            RW (Q) 3:0 log2 entries
-0x14C       CPL_PROD            RO     15:0 producer index
-0x150       CPL_CONS            RW     15:0 consumer index
+0x14C       CPL_PROD            RO     15:0 producer index, 0 after a set-up
+0x150       CPL_CONS            RW     15:0 consumer index, 0 after a set-up
 0x160       EVT_BASE_LO         RW (Q) event ring base bits 31:0, 16-byte
                                        aligned
 0x164       EVT_BASE_HI         RW (Q) 15:0 event ring base bits 47:32
 0x168       EVT_SIZE            RW (Q) 3:0 log2 entries
-0x16C       EVT_PROD            RO     15:0 producer index
-0x170       EVT_CONS            RW     15:0 consumer index
+0x16C       EVT_PROD            RO     15:0 producer index, 0 after a set-up
+0x170       EVT_CONS            RW     15:0 consumer index, 0 after a set-up
 0x180       FREE_BASE_LO        RW (Q) free ring base bits 31:0, 8-byte aligned
 0x184       FREE_BASE_HI        RW (Q) 15:0 free ring base bits 47:32
 0x188       FREE_SIZE           RW (Q) 3:0 log2 entries
@@ -648,7 +671,10 @@ offset      name                access description
 0x204       TBL_INDEX           RW     9:0 bucket
 0x208       TBL_CMD             WO (S) 1 read, 2 write
 0x20C       TBL_STATUS          RO     0 busy, 1 parity error on the last read
-0x220 + 4w  TBL_DATA0..7        RW     slot w, data bits only
+0x220 + 4w  TBL_DATA0..7        RW     slot w, all 32 bits kept as written. A
+                                       table write stores the slot's data
+                                       bits, and a table read returns them
+                                       with the bits above them 0
 =========== =================== ====== ========================================
 
 The write error address is set when a ring write's error response arrives
@@ -658,8 +684,10 @@ empty, and a write to ``ERRLOG_POP`` then changes nothing.
 
 Access classes: (S) is refused until the sweeps are done, (I) is accepted only
 while the block is idle, and (Q) only while it is quiescent. A refused write
-gets SLVERR and changes nothing. Writes to read-only registers get SLVERR. A
-write with all strobes low gets OKAY and changes nothing. Write-only registers
+gets SLVERR and changes nothing. Writes to read-only registers are refused.
+A write with some strobes low writes the whole word. A write with all strobes
+low is never refused. It gets OKAY and changes nothing, also at a read-only or
+unmapped offset and with a field value out of range. Write-only registers
 read 0. The low address bits that a ring base's alignment requires are read
 back as zero. ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA`` writes are refused
 while the window is busy, and a ``TBL_CMD`` write is refused for a command
@@ -673,7 +701,9 @@ command is refused while the window is busy.
 The block is idle when the sweeps are done, ``RUN`` is clear and no record is
 between the stream port and commit. It is quiescent when it is idle, no burst,
 completion or event is outstanding, no chunk is open and the prefetch FIFO is
-empty.
+empty. While a write error stops delivery, a record that has committed but is
+not yet written keeps the block from being idle, so a flush is refused until
+resume.
 
 Table window. Software writes ``TBL_SEL``, ``TBL_INDEX`` and, for a write,
 the slot words in ``TBL_DATA0`` onward (slot ``s`` in word ``s``, data bits
@@ -721,9 +751,10 @@ also enabled in ``IRQ_ENABLE``.
 ==== ============ ===========================================================
 bit  cause        set when
 ==== ============ ===========================================================
-0    completion   ``IRQ_COUNT`` completions were written since the last one
-                  (0 counts as 1), or ``IRQ_TIMEOUT`` cycles passed since the
-                  first completion not yet signalled
+0    completion   ``IRQ_COUNT`` completions were written since the cause
+                  was last set (0 counts as 1), or ``IRQ_TIMEOUT`` cycles
+                  passed since the first completion not yet counted was
+                  written
 1    event        as completion, for event entries
 2    error log    the error log is not empty (cleared only once it is empty)
 3    write error  a write response was an error
@@ -732,6 +763,13 @@ bit  cause        set when
 ==== ============ ===========================================================
 
 Writing 1 to a status bit clears it.
+
+An entry counts as written when the producer index passes it, which is 3
+cycles after its write response at the earliest. The completion or event
+cause is set in the cycle in which the producer index passes the entry that
+reaches the count, or ``IRQ_TIMEOUT`` cycles after the producer index passed
+the first entry not yet counted. ``irq`` follows ``IRQ_STATUS`` and
+``IRQ_ENABLE`` by one cycle.
 
 Errors
 ------
@@ -761,10 +799,13 @@ above 48 bits                     bad
 parity error in the rewrite key   record quarantined without a space-saving
 queue                             update, logged
 parity error after commit (write  logged, and a write error event with bit 16
-buffer, tracker)                  set is posted for the chunk. A single
-                                  failed byte of a tracker entry's context
-                                  or address is restored, so the event names
-                                  the burst's own chunk.
+buffer, tracker)                  set names the context and the burst's
+                                  address. A single failed byte of a tracker
+                                  entry's context or address is restored, so
+                                  the event names the burst's own context
+                                  and address. After a write buffer parity
+                                  error, the completion of the burst's chunk
+                                  carries the data parity flag.
 parity error in a manager write   logged. A record burst is sent with its
 queue entry                       length and every strobe low, and acts as a
                                   write buffer parity error. A ring write or
@@ -786,16 +827,35 @@ bytes of a waiting ring entry     its fields not to be trusted, and logged
                                   at every write of the entry
 write response error              logged, with the write-error interrupt.
                                   Delivery stops at a record boundary until
-                                  resume, and a write error event names the
-                                  context and address. The chunk's
-                                  completion carries the write error flag if
-                                  it is queued behind the burst.
+                                  resume. A failed record burst posts a
+                                  write error event that names the context
+                                  and the burst's address. A failed ring
+                                  write posts no event and is written again
+                                  after resume. The completion of the
+                                  burst's chunk carries the write error
+                                  flag.
 read response error on the free   logged, read-error interrupt, prefetch stops
-ring                              until resume
+ring                              until resume. An error response of a read
+                                  that an earlier error dropped is not
+                                  logged.
 ================================= ============================================
 
+Delivery stops one cycle after a write error response. A record burst whose
+address goes valid in the cycle after the response or earlier is still
+written, and so is the second burst of a record split at 4 KiB. No other
+record burst is issued until resume.
+
+A record burst with a write response error or a write buffer parity error
+stays recorded until a completion of its context, the one of the burst's
+chunk, leaves the burst tracker with the flags, and the record is then
+cleared. Failures of up to 8 contexts are recorded apart.
+Failures beyond those are recorded together, without their contexts, and
+every completion that leaves the tracker while they are recorded carries
+their flags. They are cleared only once they have flagged a completion.
+
 The error log holds 16 entries of source, index and record sequence, in arrival
-order. Reports in one cycle enter in the order of the sources' units (record
+order. Good records are numbered from 0 after reset, and the number wraps at
+65,536. Reports in one cycle enter in the order of the sources' units (record
 store, parser, adapter finder, barcode match, pair table, rewrite, contexts,
 counters, manager, ring unit) within 10 cycles. A report that cannot enter,
 because the log is full or its unit still has a report waiting, increments the
@@ -826,7 +886,9 @@ source location                   index
 10     burst tracker              entry
 11     prefetch FIFO              row
 12     free-ring entry            ring slot
-13     write response             tracker entry
+13     write response             tracker entry, or for a ring
+                                  write the count of earlier
+                                  write responses modulo 256
 14     read response              ring slot
 15     space-saving table         entry
 16     ring entry store           row
@@ -1017,11 +1079,20 @@ table window command and the       refused with SLVERR until the sweeps end
 sweeps
 full completion ring and event     independent, because completion-ring
 writes                             writes have outstanding-burst slots
-                                   reserved for them
+                                   reserved for them. A drain and a counter
+                                   scrub step run on the commit schedule,
+                                   which stops while commit is held (a
+                                   completion ring kept full until the burst
+                                   tracker fills, an empty free-chunk
+                                   prefetch). Their events are then posted
+                                   once commit moves again.
 ``CHUNK_SIZE`` or ring geometry    refused unless quiescent
 write and open chunks
-``RUN`` cleared in mid-record      the record completes, and the port stops
-                                   after its tlast
+``RUN`` cleared in mid-record      a record whose first beat is taken by the
+                                   cycle in which the write response of the
+                                   ``CTRL`` write is first presented is taken
+                                   whole, up to its tlast, and no record
+                                   starts later
 resume and an error response       an error response that arrives in the
                                    cycle in which the resume takes effect
                                    leaves its port stopped, and a later one
