@@ -1447,8 +1447,12 @@ leaves the tracker. That completion takes the write error or data parity flag
 and clears the entry, whether it was allocated before or after the failed
 burst retired. A failure of a context that is not in the table, when the table
 is full, goes into one overflow record without its context. While the overflow
-record is held, every completion leaving the tracker takes its flags, and it
-is cleared only once it has flagged a completion.
+record is held, every completion leaving the tracker takes its flags. It is
+cleared as a completion with the returned flag and a good entry leaves,
+because a chunk flush places the completion of every open chunk ahead of its
+returned chunks. One entry retires in a cycle, so a failure and a completion
+never reach the table together, and the table is searched by comparing the
+context of each valid entry, all in flops, with the head's.
 
 The manager has eight report sources (write buffer, tracker entry, record
 burst response, ring write response, tracker scrub, write queue, flag stores

@@ -851,7 +851,10 @@ chunk, leaves the burst tracker with the flags, and the record is then
 cleared. Failures of up to 8 contexts are recorded apart.
 Failures beyond those are recorded together, without their contexts, and
 every completion that leaves the tracker while they are recorded carries
-their flags. They are cleared only once they have flagged a completion.
+their flags. They are cleared when the first completion of a chunk returned by
+a chunk flush leaves with a good tracker entry, because a flush completes every
+open chunk before it returns any. A flush that returns no chunk leaves them
+recorded, and a reset clears every record.
 
 The error log holds 16 entries of source, index and record sequence, in arrival
 order. Good records are numbered from 0 after reset, and the number wraps at

@@ -140,9 +140,11 @@ follows them with two exceptions. Rules 1 to 3 are replaced by the
 outstanding-burst slots and the ring writes in flight that the interface
 specification gives in its section on the protocol models. The failed-chunk
 list of rules 7 and 9 is replaced by a table of 8 failed contexts in the
-burst tracker, which flags the first completion of the context queued behind
-the failed burst and posts the write-error event ahead of it, as the burst
-tracker section of the design chapter describes.
+burst tracker, which keeps each failure until a completion of its context
+leaves the tracker, flags that completion and posts the write-error event
+ahead of it, as the burst tracker section of the design chapter describes. No
+failed open chunk is treated as full, and the overflow bit of rule 9 clears
+when the first chunk returned by the flush leaves the tracker.
 
 1. A chunk's completion is placed in the tracker only with a completion
    credit. The credits equal the depth of the completion queue in
@@ -174,7 +176,8 @@ tracker section of the design chapter describes.
    in the list, and the entry is then freed. A failed chunk that is still
    open is treated as full, so the next record to its context closes it.
 8. Each failing record burst posts one write-error event
-   (``MDK_EVT_WRITE_ERROR``) naming the context and the chunk, after resume.
+   (``MDK_EVT_WRITE_ERROR``) naming the context and the address of the failed
+   burst, after resume.
    The event is not ordered against the chunk's completion, whose flag is
    authoritative.
 9. The failed-chunk list holds 8 entries. A failing burst whose chunk does
