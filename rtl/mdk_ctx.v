@@ -284,6 +284,7 @@ module mdk_ctx (
   wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   wire [      MDK_FILL_W-1:0] ctx_close_fill_s4;
   wire [      MDK_RECS_W-1:0] ctx_close_records_s4;
+  wire [         UNITS_W-1:0] ctx_full_fill_s4;
   // the push strobe is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        ctx_cmd_push;
@@ -504,6 +505,7 @@ module mdk_ctx (
       .ctx_close_base_s4      (ctx_close_base_s4),
       .ctx_close_fill_s4      (ctx_close_fill_s4),
       .ctx_close_records_s4   (ctx_close_records_s4),
+      .ctx_full_fill_s4       (ctx_full_fill_s4),
       .ctx_offset_s4          (ctx_offset_s4),
       .ctx_final_context_s4   (ctx_final_context_s4),
       .ctx_outcome_s4         (ctx_outcome_s4),
@@ -588,8 +590,8 @@ module mdk_ctx (
       .ctx_full_s4(ctx_full_s4),
       .ctx_base_s4(ctx_base_s4),
       .ctx_records_s4(ctx_records_s4),
+      .ctx_full_fill_s4(ctx_full_fill_s4),
       .ctx_write_addr_s5(ctx_write_addr_s5),
-      .ctx_units(ctx_units),
       .ctx_flush_push_close(ctx_flush_push_close),
       .ctx_flush_return(ctx_flush_return),
       .ctx_entry_bad_s2(ctx_entry_bad_s2),

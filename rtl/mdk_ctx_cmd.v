@@ -24,8 +24,8 @@ module mdk_ctx_cmd (
     ctx_full_s4,
     ctx_base_s4,
     ctx_records_s4,
+    ctx_full_fill_s4,
     ctx_write_addr_s5,
-    ctx_units,
     ctx_flush_push_close,
     ctx_flush_return,
     ctx_entry_bad_s2,
@@ -99,8 +99,8 @@ module mdk_ctx_cmd (
   input wire ctx_full_s4;
   input wire [MDK_CHUNK_BASE_W-1:0] ctx_base_s4;
   input wire [MDK_RECS_W-1:0] ctx_records_s4;
+  input wire [UNITS_W-1:0] ctx_full_fill_s4;
   input wire [MDK_ADDR_W-1:0] ctx_write_addr_s5;
-  input wire [UNITS_W-1:0] ctx_units;
 
   // chunk flush
   input wire ctx_flush_push_close;
@@ -172,7 +172,7 @@ module mdk_ctx_cmd (
   assign ctx_completion_units = ({UNITS_W{ctx_select_entry}} &
       {1'b0, ctx_entry_s2[MDK_CE_FILL+:MDK_FILL_W]}) |
       ({UNITS_W{ctx_select_close}} & {1'b0, ctx_close_fill_s4}) |
-      ({UNITS_W{ctx_select_full}} & ctx_units);
+      ({UNITS_W{ctx_select_full}} & ctx_full_fill_s4);
   assign ctx_completion_flags = ({MDK_CPL_FLAG_W{(ctx_select_entry && ctx_entry_bad_s2) ||
       (ctx_select_close && ctx_close_bad_s4)}} & FLAG_CORRUPT) |
       ({MDK_CPL_FLAG_W{ctx_flush_return}} & FLAG_RETURNED);

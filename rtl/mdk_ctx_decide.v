@@ -39,6 +39,7 @@ module mdk_ctx_decide (
     ctx_close_base_s4,
     ctx_close_fill_s4,
     ctx_close_records_s4,
+    ctx_full_fill_s4,
     ctx_offset_s4,
     ctx_final_context_s4,
     ctx_outcome_s4,
@@ -108,6 +109,7 @@ module mdk_ctx_decide (
   output wire [MDK_CHUNK_BASE_W-1:0] ctx_close_base_s4;
   output wire [MDK_FILL_W-1:0] ctx_close_fill_s4;
   output wire [MDK_RECS_W-1:0] ctx_close_records_s4;
+  output wire [UNITS_W-1:0] ctx_full_fill_s4;
   output wire [MDK_FILL_W-1:0] ctx_offset_s4;
   output wire [MDK_CTX_W-1:0] ctx_final_context_s4;
   output wire [OUTB_W-1:0] ctx_outcome_s4;
@@ -126,7 +128,8 @@ module mdk_ctx_decide (
   wire                        ctx_final_open_s2;
   wire                        ctx_final_fits_s2;
   wire                        ctx_final_full_s2;
-  wire [      MDK_FILL_W-1:0] ctx_final_sum_s2;
+  wire                        ctx_final_last_s2;
+  wire [         UNITS_W-1:0] ctx_final_total_s2;
   wire [    MDK_CE_PAR_W-1:0] ctx_final_parity_s2;
   wire                        ctx_release_s2;
   wire                        ctx_write_s2;
@@ -134,7 +137,7 @@ module mdk_ctx_decide (
   // stage 3
   reg                         ctx_final_bad;
   reg                         ctx_quarantine_error_s3;
-  wire [      MDK_FILL_W-1:0] ctx_final_sum;
+  wire [         UNITS_W-1:0] ctx_final_total;
   wire [    MDK_CE_PAR_W-1:0] ctx_final_parity;
   wire [         ENTRY_W-1:0] ctx_final_entry;
   wire [MDK_CHUNK_BASE_W-1:0] ctx_final_base;
@@ -164,9 +167,10 @@ module mdk_ctx_decide (
       .fit_beats(ctx_beats_s2),
       .fit_units(ctx_units),
       .fit_bad(ctx_final_bad_s2),
-      .fit_sum(ctx_final_sum_s2),
+      .fit_total(ctx_final_total_s2),
       .fit_fits(ctx_final_fits_s2),
       .fit_full(ctx_final_full_s2),
+      .fit_last(ctx_final_last_s2),
       .fit_parity(ctx_final_parity_s2),
       .fit_open(ctx_final_open_s2)
   );
@@ -202,20 +206,21 @@ module mdk_ctx_decide (
       ctx_write <= ctx_write_s2;
       ctx_close <= ctx_write_s2 && ctx_final_open_s2 && (ctx_final_bad_s2 || !ctx_final_fits_s2);
       ctx_open <= ctx_write_s2 && !ctx_final_fits_s2;
-      ctx_full <= ctx_write_s2 && (ctx_final_fits_s2 ? ctx_final_full_s2 :
+      // a chunk whose record count reaches the limit closes as a full one
+      ctx_full <= ctx_write_s2 && (ctx_final_fits_s2 ? ctx_final_full_s2 || ctx_final_last_s2 :
           ({{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2} == ctx_units));
     end
   end
 
   mdk_greg #(
-      .WIDTH(MDK_FILL_W + MDK_CE_PAR_W),
+      .WIDTH(UNITS_W + MDK_CE_PAR_W),
       .RESET(0)
   ) u_stage3 (
       .clk(clk),
       .rst_n(rst_n),
       .reg_en(ctx_advance && ctx_valid_s2),
-      .reg_d({ctx_final_sum_s2, ctx_final_parity_s2}),
-      .reg_q({ctx_final_sum, ctx_final_parity})
+      .reg_d({ctx_final_total_s2, ctx_final_parity_s2}),
+      .reg_q({ctx_final_total, ctx_final_parity})
   );
 
   // stage 3 context and entries
@@ -229,7 +234,7 @@ module mdk_ctx_decide (
     ctx_final_entry[MDK_CE_ERROR],
     1'b1,
     ctx_final_records + 1'b1,
-    ctx_final_sum,
+    ctx_final_total[MDK_FILL_W-1:0],
     ctx_final_base
   };
 
@@ -278,7 +283,8 @@ module mdk_ctx_decide (
   end
 
   mdk_greg #(
-      .WIDTH(1 + 2 * MDK_CHUNK_BASE_W + 2 * MDK_FILL_W + 2 * MDK_RECS_W + MDK_CTX_W + OUTB_W),
+      .WIDTH(1 + 2 * MDK_CHUNK_BASE_W + 2 * MDK_FILL_W + 2 * MDK_RECS_W + UNITS_W + MDK_CTX_W +
+             OUTB_W),
       .RESET(0)
   ) u_stage4 (
       .clk(clk),
@@ -289,6 +295,7 @@ module mdk_ctx_decide (
         ctx_final_base,
         ctx_final_fill,
         ctx_final_records,
+        ctx_final_fits ? ctx_final_total : {{(UNITS_W - MDK_BEATS_W) {1'b0}}, ctx_beats_s2},
         ctx_final_fits ? ctx_final_fill : {MDK_FILL_W{1'b0}},
         ctx_final_context,
         ctx_outcome_final,
@@ -300,6 +307,7 @@ module mdk_ctx_decide (
         ctx_close_base_s4,
         ctx_close_fill_s4,
         ctx_close_records_s4,
+        ctx_full_fill_s4,
         ctx_offset_s4,
         ctx_final_context_s4,
         ctx_outcome_s4,

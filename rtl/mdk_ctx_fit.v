@@ -3,9 +3,10 @@ module mdk_ctx_fit (
     fit_beats,
     fit_units,
     fit_bad,
-    fit_sum,
+    fit_total,
     fit_fits,
     fit_full,
+    fit_last,
     fit_parity,
     fit_open
 );
@@ -16,14 +17,16 @@ module mdk_ctx_fit (
 
   localparam integer UNITS_W = MDK_FILL_W + 1;
   localparam integer ENTRY_W = MDK_CE_W + 1;
+  localparam [MDK_RECS_W-1:0] RECORDS_BEFORE_LAST = MDK_RECS_MAX[MDK_RECS_W-1:0] - 1'b1;
 
   input wire [ENTRY_W-1:0] fit_entry;
   input wire [MDK_BEATS_W-1:0] fit_beats;
   input wire [UNITS_W-1:0] fit_units;
   output wire fit_bad;
-  output wire [MDK_FILL_W-1:0] fit_sum;
+  output wire [UNITS_W-1:0] fit_total;
   output wire fit_fits;
   output wire fit_full;
+  output wire fit_last;
   output wire [MDK_CE_PAR_W-1:0] fit_parity;
   output wire fit_open;
 
@@ -67,7 +70,6 @@ module mdk_ctx_fit (
   wire [MDK_FILL_W-1:0] fit_beats_extended;
   wire [MDK_FILL_W-1:0] fit_fill_toggles;
   wire [MDK_CE_DATA_W-1:0] fit_toggles;
-  wire [UNITS_W-1:0] fit_total;
 
   assign fit_data = fit_entry[MDK_CE_DATA_W-1:0];
   assign fit_stored_parity = fit_entry[MDK_CE_DATA_W+:MDK_CE_PAR_W];
@@ -83,9 +85,9 @@ module mdk_ctx_fit (
   );
 
   assign fit_total = {1'b0, fit_fill} + {1'b0, fit_beats_extended};
-  assign fit_sum = fit_total[MDK_FILL_W-1:0];
   assign fit_fits = fit_data[MDK_CE_OPEN] && !fit_bad && (fit_total <= fit_units);
   assign fit_full = fit_total == fit_units;
+  assign fit_last = fit_records >= RECORDS_BEFORE_LAST;
 
   // the parity of the appended entry comes from the stored parity and the
   // adder carries, never from the new fields, so an adder fault is caught at

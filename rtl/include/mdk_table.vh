@@ -59,6 +59,8 @@ localparam integer MDK_TBL_WORDS = 8;
 localparam integer MDK_CHUNK_BASE_W = 36;
 localparam integer MDK_FILL_W = 11;
 localparam integer MDK_RECS_W = 10;
+// a chunk closes once its record count reaches this, so the count never wraps
+localparam integer MDK_RECS_MAX = (1 << MDK_RECS_W) - 1;
 localparam integer MDK_CE_BASE = 0;
 localparam integer MDK_CE_FILL = MDK_CE_BASE + MDK_CHUNK_BASE_W;
 localparam integer MDK_CE_RECS = MDK_CE_FILL + MDK_FILL_W;
