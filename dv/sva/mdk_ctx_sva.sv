@@ -47,6 +47,8 @@ module mdk_ctx_sva (
     ctx_cmd_full,
     ctx_final_fits,
     ctx_fit_entry,
+    ctx_final_quarantine,
+    ctx_final_entry_new,
     ctx_entry_new,
     ctx_accept,
     ctx_ram_write,
@@ -119,6 +121,8 @@ module mdk_ctx_sva (
   input wire ctx_cmd_full;
   input wire ctx_final_fits;
   input wire [ENTRY_W-1:0] ctx_fit_entry;
+  input wire ctx_final_quarantine;
+  input wire [ENTRY_W-1:0] ctx_final_entry_new;
   input wire [ENTRY_W-1:0] ctx_entry_new;
   input wire ctx_accept;
   input wire ctx_ram_write;
@@ -278,12 +282,24 @@ module mdk_ctx_sva (
   a_new_open_copy :
   assert property (ctx_decide |-> ctx_entry_new[ENTRY_COPY] == ctx_entry_new[MDK_CE_OPEN]);
 
+  // an entry left open holds fewer records than the limit, so the count of the
+  // next record can neither reach past it nor wrap
+  a_open_records :
+  assert property (ctx_decide && ctx_entry_new[MDK_CE_OPEN] |->
+      int'(ctx_entry_new[MDK_CE_RECS+:MDK_RECS_W]) < MDK_RECS_MAX);
+  a_quarantine_open_records :
+  assert property (ctx_decide && ctx_final_quarantine && ctx_final_entry_new[MDK_CE_OPEN] |->
+      int'(ctx_final_entry_new[MDK_CE_RECS+:MDK_RECS_W]) < MDK_RECS_MAX);
+
   c_hold_for_chunk :
   cover property (ctx_valid_s3 && ctx_open && !ctx_head_valid);
   c_back_to_back :
   cover property (ctx_decide ##4 ctx_decide);
   c_err :
   cover property (ctx_err_valid);
+  c_records_limit :
+  cover property (ctx_decide && ctx_write && ctx_final_fits &&
+                  int'(ctx_fit_entry[MDK_CE_RECS+:MDK_RECS_W]) == MDK_RECS_MAX);
 
 endmodule
 
