@@ -14,6 +14,9 @@ module tb_ctx;
   localparam int MAX_CYCLES = 4_000_000;
   localparam int STALL_LIMIT = 30_000;
 
+  // a chunk closes once it holds this many records, full or not
+  localparam int CHUNK_RECORDS_MAX = 1023;
+
   // free ring reads in flight, one descriptor each
   localparam int PREFETCH_DESCRIPTORS = 16;
 
@@ -399,6 +402,7 @@ module tb_ctx;
   int n_cmds;
   int n_cpl;
   int n_full_cpl;
+  int n_limit_cpl;
   int n_corrupt_cpl;
   int n_release;
   int n_cnt_evts;
@@ -638,10 +642,11 @@ module tb_ctx;
       cmd.flags = '0;
       exp_cmd.push_back(cmd);
       exp_seq.push_back(r.seq);
-      if (m_fill[f] == units_now) begin
-        push_cpl(f, m_base[f], units_now, m_recs[f], 8'd0);
+      if (m_fill[f] == units_now || m_recs[f] == CHUNK_RECORDS_MAX) begin
+        push_cpl(f, m_base[f], m_fill[f], m_recs[f], 8'd0);
         m_open[f] = 1'b0;
         n_full_cpl++;
+        if (m_recs[f] == CHUNK_RECORDS_MAX) n_limit_cpl++;
       end
       exp_pulse.push_back((f == QUAR) ? 2 : 0);
     end
@@ -1936,6 +1941,58 @@ module tb_ctx;
              n_chunks_taken - taken_before, n_returned - returned_before);
   endtask
 
+  // records written to one context, none dropped
+  task automatic queue_written(int ctx, int count, int beats);
+    for (int index = 0; index < count; index++) begin
+      rec_t r;
+      r = make_record(ctx, beats);
+      if (ctx != QUAR) r.outcome[1:0] = MDK_OUT_DELIVERED;
+      act_q.push_back(r);
+    end
+  endtask
+
+  // brings the open chunk of a context to the record limit with the given
+  // units left free, no earlier record filling it, then opens the next chunk
+  // with one more record
+  task automatic close_at_limit(int ctx, int units_free);
+    int count;
+    int units;
+    int limit_before;
+    limit_before = n_limit_cpl;
+    count = CHUNK_RECORDS_MAX - m_recs[ctx];
+    units = chunk_units() - units_free - m_fill[ctx];
+    if (!m_open[ctx] || units < count || units > 32 * count)
+      $fatal(1, "context %0d cannot reach the record limit with %0d units", ctx, units);
+    for (int index = 0; index < count; index++) begin
+      queue_written(ctx, 1, units / count + int'(index < units % count));
+    end
+    queue_written(ctx, 1, 1);
+    drain();
+    if (n_limit_cpl != limit_before + 1 || !m_open[ctx] || m_recs[ctx] != 1) begin
+      $fatal(1, "context %0d: %0d record limit closes and %0d records open, want 1 and 1",
+             ctx, n_limit_cpl - limit_before, m_recs[ctx]);
+    end
+  endtask
+
+  // 64 KiB chunks take up to 2,048 header-only records, so the record limit
+  // closes them first. a closed context takes 1,030 such records, then its
+  // chunk reaches the limit as it becomes exactly full, and then one unit short
+  task automatic records_limit(int ctx);
+    int limit_before;
+    limit_before = n_limit_cpl;
+    if (m_open[ctx]) $fatal(1, "context %0d open before the record limit case", ctx);
+    queue_written(ctx, CHUNK_RECORDS_MAX + 7, 1);
+    drain();
+    if (n_limit_cpl != limit_before + 1 || m_recs[ctx] != 7) begin
+      $fatal(1, "context %0d: %0d record limit closes and %0d records open, want 1 and 7",
+             ctx, n_limit_cpl - limit_before, m_recs[ctx]);
+    end
+    close_at_limit(ctx, 0);
+    close_at_limit(ctx, 1);
+    check_state();
+    $display("tb_ctx: record limit of context %0d done", ctx);
+  endtask
+
   task automatic knobs_default();
     cmd_ready_pct = 85;
     rd_ready_pct = 70;
@@ -2272,6 +2329,9 @@ module tb_ctx;
     act_q.delete();
     apply_reset(MDK_CHUNK_64K, 9, 48'h0001_0000_0000, 1'b1);
     check_first_cycle();
+    records_limit(6);
+    records_limit(UNDET);
+    records_limit(QUAR);
     read_lat_max  = 768;
     bad_entry_pct = 1;
     for (int index = 0; index < 200; index++) act_q.push_back(make_record(3, 32));
@@ -2398,9 +2458,9 @@ module tb_ctx;
     prefetch_descriptors_full();
 
     $display(
-        "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d corrupt), %0d releases",
-        n_records, n_cmds, n_cpl + n_full_cpl + n_corrupt_cpl, n_full_cpl, n_corrupt_cpl,
-        n_release);
+        "tb_ctx: %0d records, %0d commands, %0d completions (%0d full, %0d of them at the record limit, %0d corrupt), %0d releases",
+        n_records, n_cmds, n_cpl + n_full_cpl + n_corrupt_cpl, n_full_cpl, n_limit_cpl,
+        n_corrupt_cpl, n_release);
     $display(
         "tb_ctx: %0d counter events, %0d free ring events, %0d read errors, %0d forwarded reads",
         n_cnt_evts, n_ctx_evts, n_read_errs, n_hazard);
