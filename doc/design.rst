@@ -421,6 +421,14 @@ only once the schedule is empty, so it reads each entry into stage 1 and
 checks it into the stage 2 registers like a record, and its completion is
 built from stage 2 exactly as the corrupt completion of a record is.
 
+The record count is 10 bits (``MDK_RECS_W``), because a wider entry would not
+fit the two 34-bit columns of the context RAM. ``mdk_ctx_fit`` flags the
+record that brings the count to ``MDK_RECS_MAX`` (1,023), and the decision
+closes that chunk as a full one. Such a chunk need not be full, so stage 4
+carries the fill that the record leaves (``ctx_full_fill_s4``, 12 bits, so
+that a full 64 KiB chunk reads 2,048 units), and the completion reports it in
+place of the chunk size.
+
 The 68 bits fill two columns of ``fakeram7_256x34`` exactly, so the context
 RAM is built from that macro in both builds, 16 rows by 2 columns in the full
 build. The wrapper's one-hot row select is the cost of the narrow macro. The
@@ -459,7 +467,8 @@ phase  valid            work
                         completion
 0      ``ctx_valid_s4`` completion of a closed chunk
 1      ``ctx_valid_s5`` write or release
-2      ``ctx_valid_s6`` completion of a full chunk, write-back to the context RAM
+2      ``ctx_valid_s6`` completion of a full chunk or one at the record limit,
+                        write-back to the context RAM
 ====== ================ ========================================================
 
 The counter port is timed as follows, so no input of ``mdk_ctx`` reaches an
