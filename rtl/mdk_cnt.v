@@ -338,6 +338,8 @@ module mdk_cnt (
   wire                      cnt_scrub_find;
   wire                      cnt_drain_post;
   reg                       cnt_evt_d_scrub;
+  reg                       cnt_evt_d_held;
+  wire                      cnt_offer_d;
 
   // space-saving table
   wire                      cnt_ss_valid_s1;
@@ -685,20 +687,30 @@ module mdk_cnt (
       .reg_q({cnt_evt_d_type, cnt_evt_d_row, cnt_evt_d_ctx})
   );
 
-  assign cnt_pop_a = rng_cnt_evt_ready && cnt_evt_a_valid;
-  assign cnt_pop_b = rng_cnt_evt_ready && !cnt_evt_a_valid && cnt_evt_b_valid;
-  assign cnt_pop_d = rng_cnt_evt_ready && !cnt_evt_a_valid && !cnt_evt_b_valid && cnt_evt_d_valid;
+  // an entry on offer stays until it is taken. slots a and b load only when
+  // both are empty, so only slot d can be passed by a later load, and a d
+  // entry that was offered keeps its place ahead of them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cnt_evt_d_held <= 1'b0;
+    else cnt_evt_d_held <= cnt_offer_d && !rng_cnt_evt_ready;
+  end
+
+  assign cnt_offer_d = cnt_evt_d_valid &&
+      (cnt_evt_d_held || (!cnt_evt_a_valid && !cnt_evt_b_valid));
+
+  assign cnt_pop_a = rng_cnt_evt_ready && cnt_evt_a_valid && !cnt_evt_d_held;
+  assign cnt_pop_b = rng_cnt_evt_ready && !cnt_evt_a_valid && cnt_evt_b_valid && !cnt_evt_d_held;
+  assign cnt_pop_d = rng_cnt_evt_ready && cnt_offer_d;
 
   assign cnt_evt_valid = cnt_evt_a_valid || cnt_evt_b_valid || cnt_evt_d_valid;
-  assign cnt_evt_entry = cnt_evt_a_valid ? event_entry(
-      cnt_evt_a_type, cnt_evt_a_ctx, cnt_evt_a_row
-  ) : cnt_evt_b_valid ? event_entry(
-      cnt_evt_b_type, cnt_evt_b_ctx, cnt_evt_b_row
-  ) : event_entry(
+  assign cnt_evt_entry = cnt_offer_d ? event_entry(
       cnt_evt_d_type, cnt_evt_d_ctx, cnt_evt_d_row
+  ) : cnt_evt_a_valid ? event_entry(
+      cnt_evt_a_type, cnt_evt_a_ctx, cnt_evt_a_row
+  ) : event_entry(
+      cnt_evt_b_type, cnt_evt_b_ctx, cnt_evt_b_row
   );
-  // a scrub finding must be posted before the posts of any later record,
-  // which would leave by slot a or b ahead of it, so decisions wait for it
+  // later decisions also wait while a scrub finding waits
   assign cnt_ctx_stall = !cnt_sweep_done || cnt_evt_a_valid || cnt_evt_b_valid ||
       (cnt_evt_d_valid && cnt_evt_d_scrub);
 

@@ -34,7 +34,8 @@ module mdk_cnt_sva (
     cnt_scrub_s2,
     cnt_scrub_skip_s2,
     cnt_scrub_find,
-    cnt_evt_d_scrub
+    cnt_evt_d_scrub,
+    cnt_evt_d_held
 );
 
   `include "mdk_build.vh"
@@ -78,6 +79,7 @@ module mdk_cnt_sva (
   input wire cnt_scrub_skip_s2;
   input wire cnt_scrub_find;
   input wire cnt_evt_d_scrub;
+  input wire cnt_evt_d_held;
 
   function automatic logic [MDK_CR_PAR_W-1:0] row_parity(input logic [MDK_CR_DATA_W-1:0] data);
     logic [MDK_CR_PAR_W-1:0] parity;
@@ -133,6 +135,8 @@ module mdk_cnt_sva (
   assert property (cnt_evt_d_valid && cnt_evt_d_scrub |-> cnt_ctx_stall);
   a_evt_stable :
   assert property (cnt_evt_valid && !rng_cnt_evt_ready |=> cnt_evt_valid && $stable(cnt_evt_entry));
+  a_evt_held_valid :
+  assert property (cnt_evt_d_held |-> cnt_evt_d_valid);
 
   // stored rows stay below half range and carry consistent parity
   a_sum_parity :
@@ -153,6 +157,8 @@ module mdk_cnt_sva (
   cover property (cnt_evt_valid && !rng_cnt_evt_ready);
   c_two_events :
   cover property (cnt_evt_a_valid && cnt_evt_b_valid);
+  c_held_drain_post_passed :
+  cover property (cnt_evt_d_held && (cnt_evt_a_valid || cnt_evt_b_valid));
   c_err :
   cover property (cnt_err_valid);
   c_scrub_find :

@@ -630,12 +630,18 @@ module tb_cnt;
   int quar_by_perr[$];
   int n_stall_cycles = 0;
   int n_spacing_checked = 0;
+
+  // an entry offered and not taken must be offered unchanged in the next cycle
+  bit offer_waits = 1'b0;
+  logic [MDK_RING_ENTRY_W-1:0] offer_entry;
+  int n_offer_waits = 0;
   int n_found_by_record = 0;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       ctx_cnt_valid <= 1'b0;
       ctx_cnt_hold  <= 1'b0;
+      offer_waits = 1'b0;
     end else begin
       cycle++;
 
@@ -736,12 +742,26 @@ module tb_cnt;
           exp_err.delete(found);
         end
       end
+      if (offer_waits) begin
+        n_offer_waits++;
+        if (!cnt_evt_valid || cnt_evt_entry !== offer_entry)
+          fail($sformatf(
+               "event on offer changed before it was taken: type %0d context %0d, then valid %0d type %0d context %0d",
+               offer_entry[7:0],
+               offer_entry[23:8],
+               cnt_evt_valid,
+               cnt_evt_entry[7:0],
+               cnt_evt_entry[23:8]
+               ));
+      end
       ready_n = below(100) < ready_rate;
       rng_cnt_evt_ready <= ready_n;
       if (cnt_evt_valid && ready_n) begin
         got_evt.push_back('{int'(cnt_evt_entry[7:0]), int'(cnt_evt_entry[23:8]),
                           cnt_evt_entry[32+:MDK_CR_W], cnt_evt_entry[32+:96]});
       end
+      offer_waits = cnt_evt_valid && !ready_n;
+      offer_entry = cnt_evt_entry;
 
       // schedule: stage 3 decides unless the unit holds
       hold_n = (stage_v[3] && cnt_ctx_stall) || (below(100) < hold_rate);
@@ -1589,6 +1609,101 @@ module tb_cnt;
              drain_cmd_busy, drain_cmd_last);
   endtask
 
+  // a record with the given yield, and half of it as Q30 bases
+  task automatic push_yield(int ctx, int yield_bases);
+    push_record(ctx, 1'b0, 48'd0, 1'b0);
+    rec_q[rec_q.size()-1].yield_bases = yield_bases;
+    rec_q[rec_q.size()-1].q30 = yield_bases >> 1;
+  endtask
+
+  // a drain post waits on offer while the ring is not ready, and a record
+  // decided meanwhile brings another row to half range. the drain post stays
+  // on offer until it is taken, and every post arrives once with its sums
+  task automatic phase_drain_post_hold();
+    int row;
+    int first_row;
+    bit [95:0] first_words;
+    logic [MDK_RING_ENTRY_W-1:0] offered;
+    evt_t half_post;
+    bit matched;
+    hold_rate  = 0;
+    ready_rate = 100;
+    track_rows = 1'b1;
+    for (int c = 0; c < 8; c++) push_record(2 * c + 1, 1'b0, 48'd0, 1'b0);
+
+    // the row's yield stays 92 below half range
+    row = 40;
+    for (int n = 0; n < 8; n++) push_yield(row, 1000);
+    push_yield(row, 100);
+    wait_records();
+    check_row(row, "before the drain");
+    if (m_rows[row][F_YIELD] != 8100) fail("row not brought near half range");
+    repeat (20) @(negedge clk);
+    got_evt.delete();
+    exp_post.delete();
+    first_row   = 1;
+    first_words = counter_words(m_rows[first_row]);
+
+    // the drain's first post is offered and not taken
+    ready_rate  = 0;
+    csr_cmd_drain <= 1'b1;
+    @(negedge clk);
+    csr_cmd_drain <= 1'b0;
+    for (int n = 0; n < 40 && !cnt_evt_valid; n++) @(negedge clk);
+    offered = cnt_evt_entry;
+    if (!cnt_evt_valid || offered[7:0] != MDK_EVT_COUNTERS || offered[23:8] != first_row ||
+        offered[32+:96] != first_words)
+      fail("drain post hold: the first drain post is not on offer");
+
+    // the record that reaches half range is decided behind it
+    push_yield(row, 200);
+    repeat (40) @(negedge clk);
+    if (rec_q.size() != 0 || stage_v[1] || stage_v[2] || stage_v[3])
+      fail("drain post hold: the record was not decided while the drain post waited");
+    if (exp_post.size() != 1 || exp_post[0].ctx != row)
+      fail($sformatf("drain post hold: the model made %0d half-range posts", exp_post.size()));
+    if (!cnt_evt_valid || cnt_evt_entry !== offered)
+      fail("drain post hold: the drain post left the offer before it was taken");
+    if (got_evt.size() != 0) fail("drain post hold: event taken while the ring was not ready");
+
+    ready_rate = 60;
+    while (cnt_drain_busy) @(negedge clk);
+    repeat (100) @(negedge clk);
+
+    // the held post leaves first, the half-range post once with the model's
+    // sums, and then the drain's posts as the model's rows give them
+    if (got_evt.size() == 0 || got_evt[0].kind != MDK_EVT_COUNTERS ||
+        got_evt[0].ctx != first_row || got_evt[0].words != first_words)
+      fail("drain post hold: the first event taken is not the post that was on offer");
+    if (exp_post.size() == 1) begin
+      half_post = exp_post.pop_front();
+      matched   = 1'b0;
+      for (int i = got_evt.size() - 1; i >= 0; i--) begin
+        if (got_evt[i].kind == MDK_EVT_COUNTERS && got_evt[i].ctx == row) begin
+          if (matched || got_evt[i].words != half_post.words)
+            fail($sformatf(
+                 "drain post hold: row %0d posted %h, model %h",
+                 row,
+                 got_evt[i].words,
+                 half_post.words
+                 ));
+          matched = 1'b1;
+          got_evt.delete(i);
+        end
+      end
+      if (!matched) fail("drain post hold: the half-range post never arrived");
+    end
+    check_drain_posts("drain post hold");
+    if (got_evt.size() != 9)
+      fail($sformatf(
+           "drain post hold: %0d events, expected 9 after the half-range post", got_evt.size()));
+    for (int c = 0; c < 16; c++) check_row(c, "after the drain post hold");
+    check_row(row, "after the drain post hold");
+    track_rows = 1'b0;
+    $display("tb_cnt: drain post held on offer while the record of row %0d reached half range",
+             row);
+  endtask
+
   // every report of the unit, in the order it leaves
   typedef struct {
     int cycle;
@@ -2002,11 +2117,12 @@ module tb_cnt;
       $finish;
     end
     if (test_name inside {"scrub_write_meet", "scrub_find_meet", "drain_scrub_meet",
-                          "clear_search_meet"}) begin
+                          "clear_search_meet", "drain_post_hold"}) begin
       case (test_name)
         "scrub_write_meet": phase_scrub_write_meet();
         "scrub_find_meet": phase_scrub_find_meet();
         "drain_scrub_meet": phase_drain_scrub_meet();
+        "drain_post_hold": phase_drain_post_hold();
         default: phase_clear_search_meet();
       endcase
       repeat (50) @(negedge clk);
@@ -2022,6 +2138,7 @@ module tb_cnt;
       $finish;
     end
 
+    phase_drain_post_hold();
     phase_fill();
     phase_collide();
     phase_random(3000);
@@ -2049,6 +2166,8 @@ module tb_cnt;
              n_victim_checks, n_spacing_checked);
     $display("tb_cnt: findings at the compare %0d, at the read %0d, at the reload %0d",
              n_flop_findings, n_read_findings, n_reload_findings);
+    $display("tb_cnt: %0d cycles with an event offered again after it was not taken",
+             n_offer_waits);
     if (n_quar_skips == 0 || n_clear_applied < 4 || n_win < 100 || n_victim_checks == 0 ||
         n_flop_findings == 0 || n_read_findings == 0 || n_reload_findings == 0)
       fail("coverage of the table cases");
