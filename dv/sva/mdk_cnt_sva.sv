@@ -133,6 +133,8 @@ module mdk_cnt_sva (
   assert property (cnt_scrub_issue |-> !cnt_evt_d_valid);
   a_scrub_post_first :
   assert property (cnt_evt_d_valid && cnt_evt_d_scrub |-> cnt_ctx_stall);
+  a_scrub_post_before_decision :
+  assert property (cnt_decide |-> !(cnt_evt_d_valid && cnt_evt_d_scrub));
   a_evt_stable :
   assert property (cnt_evt_valid && !rng_cnt_evt_ready |=> cnt_evt_valid && $stable(cnt_evt_entry));
   a_evt_held_valid :
