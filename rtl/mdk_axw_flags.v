@@ -45,15 +45,23 @@ module mdk_axw_flags (
   wire                  group_done;
   wire    [GROUP_W-1:0] wr_group;
   wire    [GROUP_W-1:0] rd_group;
-  wire    [GROUP_W-1:0] rd_next_group;
   wire    [ SLOT_W-1:0] rd_slot;
-  wire                  rd_staged;
+  wire    [  PTR_W-1:0] ahead_ptr;
+  wire    [GROUP_W-1:0] ahead_group;
+  wire    [GROUP_W-1:0] ahead_next_group;
+  wire    [ SLOT_W-1:0] ahead_slot;
+  wire                  ahead_staged;
+  wire                  ahead_bad;
+  wire                  ahead_value;
+  wire                  write_ahead;
+  wire                  write_head;
   reg     [  PAR_W-1:0] stage_parity;
   wire    [  SLOTS-1:0] ram_rdata;
   wire    [  PAR_W-1:0] ram_rparity;
   reg     [  PAR_W-1:0] ram_byte_bad;
   reg     [  SLOTS-1:0] slot_bad;
-  wire                  rd_bad;
+  reg                   rd_value;
+  reg                   rd_bad;
   reg                   rd_logged;
   integer               parity_bit;
   integer               check_bit;
@@ -80,11 +88,14 @@ module mdk_axw_flags (
   assign group_done = flag_wr && &flag_wr_ptr[SLOT_W-1:0];
   assign wr_group = flag_wr_ptr[MDK_TRK_W-1:SLOT_W];
 
-  // the row of the next read pointer is read every cycle, so the output
-  // always holds the reader's group
+  // the row of the entry after the reader is read every cycle, so that its
+  // flag is checked and held in a flop by the time the reader steps onto it
   assign rd_group = flag_rd_ptr[MDK_TRK_W-1:SLOT_W];
   assign rd_slot = flag_rd_ptr[SLOT_W-1:0];
-  assign rd_next_group = (flag_rd_step && &rd_slot) ? rd_group + 1'b1 : rd_group;
+  assign ahead_ptr = flag_rd_ptr + 1'b1;
+  assign ahead_group = ahead_ptr[MDK_TRK_W-1:SLOT_W];
+  assign ahead_slot = ahead_ptr[SLOT_W-1:0];
+  assign ahead_next_group = (flag_rd_step && &ahead_slot) ? ahead_group + 1'b1 : ahead_group;
 
   // row parity, one bit per 8 flags
   always @(*) begin
@@ -106,7 +117,7 @@ module mdk_axw_flags (
       .ram_waddr(wr_group),
       .ram_wdata({stage_parity, stage_d}),
       .ram_ren  (1'b1),
-      .ram_raddr(rd_next_group),
+      .ram_raddr(ahead_next_group),
       .ram_rdata({ram_rparity, ram_rdata})
   );
 
@@ -114,11 +125,11 @@ module mdk_axw_flags (
   // that group in the next cycle, so it is read from there instead
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ram_fresh <= 1'b0;
-    else ram_fresh <= group_done && rd_next_group == wr_group;
+    else ram_fresh <= group_done && ahead_next_group == wr_group;
   end
 
   // the lap bit keeps an entry one lap behind the writer out of the stage
-  assign rd_staged = ram_fresh || flag_rd_ptr[PTR_W-1:SLOT_W] == flag_wr_ptr[PTR_W-1:SLOT_W];
+  assign ahead_staged = ram_fresh || ahead_ptr[PTR_W-1:SLOT_W] == flag_wr_ptr[PTR_W-1:SLOT_W];
 
   always @(*) begin
     ram_byte_bad = ~ram_rparity;
@@ -133,8 +144,26 @@ module mdk_axw_flags (
   end
 
   // a flag whose byte fails its check reads as set, so no error is lost
-  assign rd_bad = !rd_staged && slot_bad[rd_slot];
-  assign flag_rd_value = rd_staged ? stage_q[rd_slot] : ram_rdata[rd_slot] || rd_bad;
+  assign ahead_bad   = !ahead_staged && slot_bad[ahead_slot];
+  assign ahead_value = ahead_staged ? stage_q[ahead_slot] : ram_rdata[ahead_slot] || ahead_bad;
+
+  // read register. an entry that is not yet written when the reader reaches
+  // it is loaded as its flag is written
+  assign write_ahead = flag_wr && flag_wr_ptr == ahead_ptr;
+  assign write_head  = flag_wr && flag_wr_ptr == flag_rd_ptr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_value <= 1'b0;
+      rd_bad   <= 1'b0;
+    end else if (flag_rd_step) begin
+      rd_value <= write_ahead ? flag_wr_value : ahead_value;
+      rd_bad   <= !write_ahead && ahead_bad;
+    end else if (write_head) begin
+      rd_value <= flag_wr_value;
+      rd_bad   <= 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_logged <= 1'b0;
@@ -142,7 +171,8 @@ module mdk_axw_flags (
     else if (flag_rd_step && rd_bad) rd_logged <= 1'b1;
   end
 
-  assign flag_rd_perr = rd_bad && !rd_logged;
-  assign flag_rd_row  = rd_group;
+  assign flag_rd_value = rd_value;
+  assign flag_rd_perr  = rd_bad && !rd_logged;
+  assign flag_rd_row   = rd_group;
 
 endmodule

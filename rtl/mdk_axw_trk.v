@@ -184,7 +184,9 @@ module mdk_axw_trk (
   wire    [             COUNT_W-1:0] in_flight;
   reg     [             COUNT_W-1:0] record_alloc_count;
   reg     [             COUNT_W-1:0] record_response_count;
+  wire    [             COUNT_W-1:0] record_response_next;
   reg     [             COUNT_W-1:0] record_retire_count;
+  wire    [             COUNT_W-1:0] record_retire_next;
   wire                               alloc_record;
 
   // error flags of record bursts, in record burst order
@@ -268,7 +270,7 @@ module mdk_axw_trk (
   wire    [     MDK_CPL_BYTES_W-1:0] head_bytes;
   wire    [      MDK_CPL_FLAG_W-1:0] head_flags;
   reg                                head_perr;
-  wire                               head_answered;
+  reg                                head_answered;
   wire                               head_resp_err;
   wire                               head_data_err;
   wire                               head_needs_event;
@@ -457,9 +459,11 @@ module mdk_axw_trk (
       record_response_count <= {COUNT_W{1'b0}};
     end else begin
       if (b_fire) response_count <= response_count + 1'b1;
-      if (b_record) record_response_count <= record_response_count + 1'b1;
+      record_response_count <= record_response_next;
     end
   end
+
+  assign record_response_next = record_response_count + {{(COUNT_W - 1) {1'b0}}, b_record};
 
   // both flag stores are written in record burst order and read in that
   // order at retirement. a burst is answered only after its last W beat, so
@@ -620,8 +624,9 @@ module mdk_axw_trk (
   assign trk_ring_err = b_error && ring_q_match;
   assign trk_ring_index = response_count[MDK_TRK_W-1:0];
 
-  // retirement
-  assign head_answered = record_response_count != record_retire_count;
+  // retirement. the head's flags and whether it is answered come from flops,
+  // because axw_evt_valid has only the register-to-output share of the port
+  // budget
   assign head_needs_event = head_resp_err || head_data_err || head_perr;
   assign retire_burst = head_valid && !head_cpl && head_answered
       && (!head_needs_event || rng_axw_evt_ready);
@@ -629,13 +634,17 @@ module mdk_axw_trk (
   assign retire_cpl = axw_cpl_valid && rng_cpl_ready;
   assign head_retire = retire_burst || retire_cpl;
 
+  assign record_retire_next = record_retire_count + {{(COUNT_W - 1) {1'b0}}, retire_burst};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_count        <= {COUNT_W{1'b0}};
       record_retire_count <= {COUNT_W{1'b0}};
+      head_answered       <= 1'b0;
     end else begin
       if (head_retire) retire_count <= retire_count + 1'b1;
-      if (retire_burst) record_retire_count <= record_retire_count + 1'b1;
+      record_retire_count <= record_retire_next;
+      head_answered       <= record_response_next != record_retire_next;
     end
   end
 

@@ -341,6 +341,27 @@ module mdk_axw_sva (
   assert property (u_trk.retire_burst && (u_trk.u_resp_flags.rd_bad && !u_trk.u_resp_flags.rd_logged
       || u_trk.u_parity_flags.rd_bad && !u_trk.u_parity_flags.rd_logged) |-> u_trk.trk_flag_err);
 
+  // the flags held for the head are the ones written for its burst, unless
+  // the byte that held them failed its check
+  localparam int FLAG_LAP = 2 * ENTRIES;
+  bit resp_flag_model  [FLAG_LAP];
+  bit parity_flag_model[FLAG_LAP];
+
+  always @(posedge clk) begin
+    if (u_trk.b_record) resp_flag_model[int'(u_trk.record_response_count)] <= u_trk.b_error;
+    if (u_trk.wr_burst_done) parity_flag_model[int'(u_trk.record_w_count)] <= u_trk.wr_burst_perr;
+  end
+
+  a_head_answered :
+  assert property (u_trk.head_answered == (u_trk.record_response_count
+      != u_trk.record_retire_count));
+  a_resp_flag_read :
+  assert property (u_trk.head_answered && !u_trk.u_resp_flags.rd_bad
+      |-> u_trk.head_resp_err == resp_flag_model[int'(u_trk.record_retire_count)]);
+  a_parity_flag_read :
+  assert property (u_trk.head_answered && !u_trk.u_parity_flags.rd_bad
+      |-> u_trk.head_data_err == parity_flag_model[int'(u_trk.record_retire_count)]);
+
   // failed contexts. a slot stays until a completion of its context leaves,
   // the overflow until a returned chunk leaves, and both only gain flags
   localparam int FAILED_SLOTS = 8;

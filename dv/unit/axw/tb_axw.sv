@@ -1743,7 +1743,9 @@ module tb_axw;
       automatic int writer = parity_store ? int'(u_axw.u_trk.record_w_count)
           : int'(u_axw.u_trk.record_response_count);
       automatic int reader = int'(u_axw.u_trk.record_retire_count);
-      automatic int first = ((reader >> 3) + 1) << 3;
+      // the store reads the entry after the reader a cycle ahead, so the byte
+      // starts at least two entries past the reader
+      automatic int first = (((reader + 1) >> 3) + 1) << 3;
       automatic int row_end = ((first >> 4) + 1) * FLAG_SLOTS;
       // distances from the reader, one lap of the pointers
       if ((row_end - reader) % FLAG_LAP <= (writer - reader + FLAG_LAP) % FLAG_LAP) begin
