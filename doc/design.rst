@@ -1398,7 +1398,10 @@ two flag stores of 256 entries, indexed by record burst number. Responses and
 last W beats both come in burst order, so each store is written in order and
 read in order at retirement. A store collects 16 flags in a stage register
 and writes them as one row of its own register file (16 rows of 16 bits).
-The row of the next read pointer is read in every cycle. A read whose group
+In every cycle a store reads the row of the entry after the head burst, so
+that this entry's flag is checked and loaded into a flop when the head
+retires. A flag that is written while its burst is already the head is loaded
+into that flop as it is written. A read whose group
 (lap bit included) is the one being collected comes from the stage, and so
 does a read in the cycle after its group was written, when the register file
 output is not yet valid. A burst is answered only after its last W beat, so
@@ -1450,7 +1453,9 @@ the ring unit could wait for a done that never came.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
-precedes every later completion. Its context and flags then go into an 8-entry
+precedes every later completion. Whether the head burst is answered is held in
+a flop beside its flags, so ``axw_evt_valid`` follows flops through two gates,
+within the register-to-output share of the port budget. Its context and flags then go into an 8-entry
 table of failed contexts, and stay there until a completion of that context
 leaves the tracker. That completion takes the write error or data parity flag
 and clears the entry, whether it was allocated before or after the failed
