@@ -1455,7 +1455,7 @@ A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
 precedes every later completion. Whether the head burst is answered is held in
 a flop beside its flags, so ``axw_evt_valid`` follows flops through two gates,
-within the register-to-output share of the port budget. Its context and flags then go into an 8-entry
+within the register-to-output share of the port budget. The failed burst's context and flags then go into an 8-entry
 table of failed contexts, and stay there until a completion of that context
 leaves the tracker. That completion takes the write error or data parity flag
 and clears the entry, whether it was allocated before or after the failed
