@@ -13,6 +13,7 @@ synth: mdk-platform-check
 	$(MDK_FLOW_FULL) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 		RUN_LOG_NAME_STEM=synth_timing
 	@awk -f syn/macro_bits.awk $(MDK_FLOW_DIR)/reports/asap7/mdk_full/base/synth_stat.txt
+	@grep '^reset ' $(MDK_FLOW_DIR)/logs/asap7/mdk_full/base/synth_timing.log
 
 # Each unit is synthesized on its own, as the top of its own run, so no constant
 # crosses its ports and the sum runs a little above the flat count of synth.
@@ -43,6 +44,7 @@ $(addprefix synth-unit-,$(MDK_UNITS)): synth-unit-%: mdk-platform-check
 		$(call MDK_UNIT_STAT,$*)
 	@awk '/slack \(/ { print "$*: worst setup slack " $$1 " ps"; found = 1; exit } \
 		END { exit !found }' $(MDK_UNITS_DIR)-$*-timing.log
+	@sed -n 's/^reset /$*: reset /p' $(MDK_UNITS_DIR)-$*-timing.log | grep .
 
 # layout of the reduced build, unit by unit
 # Every run is timed by /usr/bin/time, whose maximum resident size is that of
