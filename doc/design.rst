@@ -1771,16 +1771,19 @@ configuration (``syn/config.mk``) and one constraint file
 (``rtl/reduced.f``: 256 samples, 128 barcodes per index read, 2 KiB record
 store) are both far past 40,000 cells, because the reduced build shrinks only
 the RAMs. Layout therefore runs on the reduced build one unit at a time, with
-the unit as the top of its own run. ``mdk_top`` itself is never laid out. The
-glue that it adds between the units (the reset synchronizer and the wiring of
-the unit ports) is covered by synthesis only. ``make synth`` synthesizes the
-full build flat and reports the setup and hold paths of the ``clk`` path group
-after synthesis, without wires, which include the register-to-register paths
-between units.
+the unit as the top of its own run. ``mdk_top`` itself is never laid out.
 
-.. RESET PATH TIMING: placeholder for the sentence on the recovery and removal
-   timing of the synchronized reset into the units, with its measured figure.
-   Replace before this chapter is merged.
+The glue that ``mdk_top`` adds between the units (the reset synchronizer and
+the wiring of the unit ports) is timed by ``make synth`` only. It synthesizes
+the full build flat, buffers the netlist by load as the layout does around
+placement but without wires, and reports setup and hold over every path of the
+block with an ideal clock, the paths between units included. It also reports
+recovery and removal from the reset synchronizer to every asynchronous reset
+pin, and the release of the synchronized reset at the unit ports
+(``rst_sync_n``) against the 50 ps to 0.30 T that every unit run assumes for
+its ``rst_n``, and fails when the release falls outside it. No run shows the
+wires between units, the clock tree that drives the synchronizer and all
+units, or the skew between the clock trees of the units.
 
 ============================ ===================================================
 target                       action
@@ -1804,8 +1807,11 @@ Flow settings
 Every run uses the same settings, except the core utilization of
 ``mdk_csr``. Both corners are analyzed (``CORNERS = WC BC``), each with the
 platform's NLDM libraries and the Liberty views of the memory macros. The
-memory macros have one Liberty view each, characterized at a typical point,
-and the same view serves both corners. The LEF
+standard cells are characterized at 0.63 V and 100 °C for WC and at 0.77 V
+and 0 °C for BC. Each memory macro has one Liberty view, characterized at one
+typical point (0.7 V, 25 °C) and used at both corners, with a clock-to-output
+delay of 218 ps at every input slew and load and setup and hold times of
+50 ps on every input, so a macro's timing is the same at both corners. The LEF
 and Liberty views of all nine macros are listed for every unit, and a unit
 places the ones it holds with a halo of 2 µm. The placement density is 0.60.
 The core utilization is 30 percent. Utilization counts the macro area, and at
@@ -1821,7 +1827,9 @@ the slots.
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``). The repair
 after clock tree synthesis and global route works on estimated wires, and
 with no margin ``mdk_bcm`` left a register-to-output path on a gated clock
-branch at -10.8 ps in the BC corner after the detailed route.
+branch at -10.8 ps in the BC corner after the detailed route. ``mdk_ing`` repairs
+to no margin, because it drives 322 outputs straight from flops and a buffer
+on each would pass the repair's limit of 20 percent added buffers.
 
 Port budget
 ~~~~~~~~~~~
@@ -1832,20 +1840,21 @@ output is loaded with 3.898 fF, the figures that synthesis assumes, so the
 pins and wire between two units are charged to both. The clock has 25 ps of
 uncertainty for setup and for hold, which is the skew budget between the
 register clock pins of two units, because each unit is laid out with a clock
-tree of its own. A path that crosses a unit port is shared between the two
-units, and the budget below splits the period between them. The clock tree
-of the assembled block and the wires between units are not shown to fit these
-figures.
+tree of its own. A path that crosses a unit port is checked in both units, so
+the uncertainty is taken back out of the output delays and charged once, at
+the receiving input. The budget below splits the period between the two
+units. The clock tree of the assembled block and the wires between units are
+not shown to fit these figures, because ``mdk_top`` is never laid out.
 
 ================== ============== ============== ===================================
 port               input delay    output delay   time left inside the unit
 ================== ============== ============== ===================================
-data port          0.30 T (max)   0.70 T (max)   0.70 T input to register, 0.30 T
+data port          0.30 T (max)   0.70 T - 25 ps 0.70 T input to register, 0.30 T
                                                  register to output, none input to
                                                  output
-``csr_*`` port     0.10 T (max)   0.90 T (max)   0.90 T input to register, 0.20 T
+``csr_*`` port     0.10 T (max)   0.90 T - 25 ps 0.90 T input to register, 0.20 T
                                                  input to output into a data port
-every port         50 ps (min)    -50 ps (min)
+every port         50 ps (min)    -25 ps (min)
 ================== ============== ============== ===================================
 
 The ``csr_*`` ports carry registers of ``mdk_csr``, whose own run holds each
@@ -1853,9 +1862,9 @@ of them to 10 percent of the period from register to output. A unit can then
 pass a register value on to an output (a table window select, a ring size)
 within 0.20 T. Any other path from an input to an output has no time and
 fails its unit run, because the unit on either side may already use its own
-share. The minimum output delay of -50 ps asks every output to change no
-earlier than 50 ps after the clock, which is the minimum input delay that the
-next unit assumes.
+share. With the hold uncertainty, the minimum output delay of -25 ps asks
+every output to change no earlier than 50 ps after the clock, which is the
+minimum input delay that the next unit assumes.
 
 Port delays are taken from the clock at a register of the design
 (``-reference_pin``), not at the ``clk`` port. The register on the far side
@@ -1865,8 +1874,10 @@ difference between the two trees is charged as the clock uncertainty. Without
 the reference pin, the inputs of ``mdk_rbuf`` failed hold by up to 210 ps
 after clock tree synthesis, and the hold repair ran out of buffers. ``rst_n``
 is false only into the reset synchronizer, where it clears flops
-asynchronously. Into a unit it is the synchronized reset and is timed like
-data.
+asynchronously. Into a unit it is the synchronized reset, released on a
+clock edge, with the input delays of a data port, so every unit run checks
+recovery and removal from its ``rst_n`` through the reset tree of its own
+layout.
 
 The split was chosen from the depths that ``make io-paths`` reports for each
 unit after synthesis, with port delays of zero, at the slow corner and

@@ -54,4 +54,7 @@ if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
   }
   puts [format "reset release at the unit ports %.1f ps to %.1f ps, budget %.1f ps to %.1f ps, %s" \
     $earliest $latest $earliest_budget $latest_budget $verdict]
+  if {$verdict != "met"} {
+    error "reset release outside the unit port budget"
+  }
 }

@@ -82,8 +82,8 @@ scrub and the space-saving table are also given in their own sections.
 reduced build shrinks only the RAMs, so its logic is still far past 40,000
 cells, and `make pnr` runs it through the OpenROAD flow unit by unit
 (`make pnr-<unit>` for one), from one `syn/config.mk` and one
-`syn/constraints.sdc`. The glue that `mdk_top` adds between units is checked
-by the flat synthesis only.
+`syn/constraints.sdc`. The glue that `mdk_top` adds between units is timed by the flat synthesis
+only, and the assembled block is never laid out.
 
 ## Running the checks
 
