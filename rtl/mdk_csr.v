@@ -40,9 +40,11 @@ module mdk_csr (
     csr_cpl_base,
     csr_cpl_log2,
     csr_cpl_cons,
+    csr_cpl_restart,
     csr_evt_base,
     csr_evt_log2,
     csr_evt_cons,
+    csr_evt_restart,
     csr_free_base,
     csr_free_log2,
     csr_free_prod,
@@ -84,6 +86,7 @@ module mdk_csr (
     ctx_idle,
     cnt_idle,
     ctx_quiet,
+    ctx_evt_valid,
     axw_idle,
     rng_idle,
     ctx_flush_busy,
@@ -220,9 +223,11 @@ module mdk_csr (
   output wire [MDK_ADDR_W-1:0] csr_cpl_base;
   output wire [MDK_RING_LOG2_W-1:0] csr_cpl_log2;
   output wire [MDK_RING_IDX_W-1:0] csr_cpl_cons;
+  output wire csr_cpl_restart;
   output wire [MDK_ADDR_W-1:0] csr_evt_base;
   output wire [MDK_RING_LOG2_W-1:0] csr_evt_log2;
   output wire [MDK_RING_IDX_W-1:0] csr_evt_cons;
+  output wire csr_evt_restart;
   output wire [MDK_ADDR_W-1:0] csr_free_base;
   output wire [MDK_RING_LOG2_W-1:0] csr_free_log2;
   output wire [MDK_RING_IDX_W-1:0] csr_free_prod;
@@ -270,6 +275,7 @@ module mdk_csr (
   input wire ctx_idle;
   input wire cnt_idle;
   input wire ctx_quiet;
+  input wire ctx_evt_valid;
   input wire axw_idle;
   input wire rng_idle;
   input wire ctx_flush_busy;
@@ -481,7 +487,10 @@ module mdk_csr (
   );
 
   // unit status is registered once. a configuration write reads RUN from its
-  // own register, so a write right after clearing RUN sees the new value
+  // own register, so a write right after clearing RUN sees the new value. a
+  // free-ring event still on offer counts against quiescence, because the
+  // context unit reports its prefetch empty while the event waits, and a ring
+  // set-up must not be taken with an event on its way into the ring unit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_sweeps_done <= 1'b0;
@@ -492,7 +501,7 @@ module mdk_csr (
       csr_sweeps_done <= bcm_sweep_done && pair_sweep_done && ctx_sweep_done && cnt_sweep_done;
       csr_idle_units <= ing_idle && rbuf_idle && prs_idle && adp_idle && bcm_idle &&
           pair_idle && act_idle && ctx_idle && cnt_idle;
-      csr_quiet_units <= axw_idle && rng_idle && ctx_quiet;
+      csr_quiet_units <= axw_idle && rng_idle && ctx_quiet && !ctx_evt_valid;
       csr_status_in[MDK_ST_DELIVERY_STOPPED] <= axw_stopped;
       csr_status_in[MDK_ST_PREFETCH_STOPPED] <= ctx_pf_stopped;
       csr_status_in[MDK_ST_DRAIN_BUSY] <= cnt_drain_busy;
@@ -644,20 +653,22 @@ module mdk_csr (
 
   // rings
   mdk_csr_ring u_ring (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .csr_wr_strobe(csr_wr_strobe),
-      .csr_wr_offset(csr_wa_offset),
-      .csr_w_data   (csr_w_data),
-      .csr_cpl_base (csr_cpl_base),
-      .csr_cpl_log2 (csr_cpl_log2),
-      .csr_cpl_cons (csr_cpl_cons),
-      .csr_evt_base (csr_evt_base),
-      .csr_evt_log2 (csr_evt_log2),
-      .csr_evt_cons (csr_evt_cons),
-      .csr_free_base(csr_free_base),
-      .csr_free_log2(csr_free_log2),
-      .csr_free_prod(csr_free_prod)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_wr_strobe  (csr_wr_strobe),
+      .csr_wr_offset  (csr_wa_offset),
+      .csr_w_data     (csr_w_data),
+      .csr_cpl_base   (csr_cpl_base),
+      .csr_cpl_log2   (csr_cpl_log2),
+      .csr_cpl_cons   (csr_cpl_cons),
+      .csr_cpl_restart(csr_cpl_restart),
+      .csr_evt_base   (csr_evt_base),
+      .csr_evt_log2   (csr_evt_log2),
+      .csr_evt_cons   (csr_evt_cons),
+      .csr_evt_restart(csr_evt_restart),
+      .csr_free_base  (csr_free_base),
+      .csr_free_log2  (csr_free_log2),
+      .csr_free_prod  (csr_free_prod)
   );
 
   // control, commands, interrupt and counters

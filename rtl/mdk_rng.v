@@ -4,9 +4,11 @@ module mdk_rng (
     csr_cpl_base,
     csr_cpl_log2,
     csr_cpl_cons,
+    csr_cpl_restart,
     csr_evt_base,
     csr_evt_log2,
     csr_evt_cons,
+    csr_evt_restart,
     csr_irq_enable,
     csr_irq_clear,
     csr_irq_count,
@@ -97,9 +99,11 @@ module mdk_rng (
   input wire [MDK_ADDR_W-1:0] csr_cpl_base;
   input wire [MDK_RING_LOG2_W-1:0] csr_cpl_log2;
   input wire [IDX_W-1:0] csr_cpl_cons;
+  input wire csr_cpl_restart;
   input wire [MDK_ADDR_W-1:0] csr_evt_base;
   input wire [MDK_RING_LOG2_W-1:0] csr_evt_log2;
   input wire [IDX_W-1:0] csr_evt_cons;
+  input wire csr_evt_restart;
 
   // interrupt control and causes
   input wire [MDK_IRQ_W-1:0] csr_irq_enable;
@@ -212,6 +216,8 @@ module mdk_rng (
   wire                           store_ren;
   wire    [    STORE_ADDR_W-1:0] store_raddr;
   wire    [    STORE_ADDR_W-1:0] pick_row;
+  wire    [          SLOT_W-1:0] fetch_slot;
+  wire    [    STORE_ADDR_W-1:0] fetch_row;
   wire    [         STORE_W-1:0] store_rdata;
   wire    [          BYTE_W-1:0] store_wcheck;
   wire    [      ROW_DATA_W-1:0] row_raw;
@@ -305,6 +311,7 @@ module mdk_rng (
       .q_full       (cpl_full),
       .csr_log2     (csr_cpl_log2),
       .csr_cons     (csr_cpl_cons),
+      .csr_restart  (csr_cpl_restart),
       .base_aligned (!csr_cpl_base[ENTRY_SHIFT]),
       .q_cand       (cpl_candidate),
       .q_cand_slot  (cpl_candidate_slot),
@@ -387,6 +394,7 @@ module mdk_rng (
       .q_full       (evt_full),
       .csr_log2     (csr_evt_log2),
       .csr_cons     (csr_evt_cons),
+      .csr_restart  (csr_evt_restart),
       .base_aligned (!csr_evt_base[ENTRY_SHIFT]),
       .q_cand       (evt_candidate),
       .q_cand_slot  (evt_candidate_slot),
@@ -458,7 +466,13 @@ module mdk_rng (
   // store read
   assign pick_row = pick_cpl ? {1'b0, cpl_candidate_slot} : {3'b100, evt_candidate_slot};
   assign store_ren = wr_fetch || (wr_load && (pick_cpl || pick_evt));
-  assign store_raddr = wr_fetch ? {rng_wr_ring, wr_slot[SLOT_W-1:1], 1'b1} : pick_row;
+  // the second entry of a pair is in the next slot of its queue. a set-up
+  // restarts the ring index but not the queue, so a pair can start in an odd
+  // slot
+  assign fetch_slot = wr_slot + 1'b1;
+  assign fetch_row = (rng_wr_ring == MDK_RING_CPL[0]) ? {1'b0, fetch_slot}
+      : {3'b100, fetch_slot[EVT_SLOT_W-1:0]};
+  assign store_raddr = wr_fetch ? fetch_row : pick_row;
 
   mdk_ram_1r1w #(
       .WIDTH (STORE_W),
@@ -539,7 +553,12 @@ module mdk_rng (
   assign pick_cpl = cpl_candidate && !evt_tag_waiting && (!prefer_evt || !evt_candidate);
   assign pick_evt = evt_candidate && !pick_cpl;
   assign pick_pair = pick_cpl ? cpl_candidate_pair : evt_candidate_pair;
-  assign wr_load = !rng_wr_valid && !axw_ring_busy && !wr_fetch;
+  // a ring set-up clears its producer index at the end of the restart cycle,
+  // while the new base and size are already in place, so nothing is picked in
+  // that cycle. the block is quiescent then, so no entry of the ring has been
+  // picked before it either
+  assign wr_load = !rng_wr_valid && !axw_ring_busy && !wr_fetch && !csr_cpl_restart &&
+      !csr_evt_restart;
   assign wr_fire = rng_wr_valid && axw_rwr_ready;
 
   assign pick_base = pick_cpl ? csr_cpl_base : csr_evt_base;

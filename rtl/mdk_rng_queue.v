@@ -10,6 +10,7 @@ module mdk_rng_queue #(
     q_full,
     csr_log2,
     csr_cons,
+    csr_restart,
     base_aligned,
     q_cand,
     q_cand_slot,
@@ -55,6 +56,7 @@ module mdk_rng_queue #(
   // ring geometry
   input wire [MDK_RING_LOG2_W-1:0] csr_log2;
   input wire [IDX_W-1:0] csr_cons;
+  input wire csr_restart;
   input wire base_aligned;
 
   // next write
@@ -132,8 +134,7 @@ module mdk_rng_queue #(
     if (q_push) q_tag[tail_slot] <= q_push_tag;
   end
 
-  // entry data is kept outside, in the slot given by the low bits of its ring
-  // index, so a pair always starts in an even slot
+  // entry data is kept outside, in the entry's slot
   assign q_push_slot = tail_slot;
 
   // ring fill
@@ -233,7 +234,8 @@ module mdk_rng_queue #(
     end else begin
       if (q_push) q_tail <= q_tail + 1'b1;
       q_head <= q_head + {{(PTR_W - 2) {1'b0}}, q_written};
-      q_prod <= q_prod + {{(IDX_W - 2) {1'b0}}, q_written};
+      if (csr_restart) q_prod <= {IDX_W{1'b0}};
+      else q_prod <= q_prod + {{(IDX_W - 2) {1'b0}}, q_written};
     end
   end
 

@@ -114,9 +114,11 @@ module mdk_top (
   wire [                 MDK_ADDR_W-1:0] csr_cpl_base;
   wire [            MDK_RING_LOG2_W-1:0] csr_cpl_log2;
   wire [             MDK_RING_IDX_W-1:0] csr_cpl_cons;
+  wire                                   csr_cpl_restart;
   wire [                 MDK_ADDR_W-1:0] csr_evt_base;
   wire [            MDK_RING_LOG2_W-1:0] csr_evt_log2;
   wire [             MDK_RING_IDX_W-1:0] csr_evt_cons;
+  wire                                   csr_evt_restart;
   wire [                 MDK_ADDR_W-1:0] csr_free_base;
   wire [            MDK_RING_LOG2_W-1:0] csr_free_log2;
   wire [             MDK_RING_IDX_W-1:0] csr_free_prod;
@@ -885,9 +887,11 @@ module mdk_top (
       .csr_cpl_base      (csr_cpl_base),
       .csr_cpl_log2      (csr_cpl_log2),
       .csr_cpl_cons      (csr_cpl_cons),
+      .csr_cpl_restart   (csr_cpl_restart),
       .csr_evt_base      (csr_evt_base),
       .csr_evt_log2      (csr_evt_log2),
       .csr_evt_cons      (csr_evt_cons),
+      .csr_evt_restart   (csr_evt_restart),
       .csr_irq_enable    (csr_irq_enable),
       .csr_irq_clear     (csr_irq_clear),
       .csr_irq_count     (csr_irq_count),
@@ -974,9 +978,11 @@ module mdk_top (
       .csr_cpl_base       (csr_cpl_base),
       .csr_cpl_log2       (csr_cpl_log2),
       .csr_cpl_cons       (csr_cpl_cons),
+      .csr_cpl_restart    (csr_cpl_restart),
       .csr_evt_base       (csr_evt_base),
       .csr_evt_log2       (csr_evt_log2),
       .csr_evt_cons       (csr_evt_cons),
+      .csr_evt_restart    (csr_evt_restart),
       .csr_free_base      (csr_free_base),
       .csr_free_log2      (csr_free_log2),
       .csr_free_prod      (csr_free_prod),
@@ -1018,6 +1024,7 @@ module mdk_top (
       .ctx_idle           (ctx_idle),
       .cnt_idle           (cnt_idle),
       .ctx_quiet          (ctx_quiet),
+      .ctx_evt_valid      (ctx_evt_valid),
       .axw_idle           (axw_idle),
       .rng_idle           (rng_idle),
       .ctx_flush_busy     (ctx_flush_busy),
