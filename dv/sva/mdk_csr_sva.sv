@@ -26,6 +26,13 @@ module mdk_csr_sva (
     csr_prof_k,
     csr_chunk_size,
     csr_cpl_base,
+    csr_cpl_log2,
+    csr_cpl_cons,
+    csr_cpl_restart,
+    csr_evt_base,
+    csr_evt_log2,
+    csr_evt_cons,
+    csr_evt_restart,
     csr_cmd_flush,
     csr_log_count,
     csr_log_pop
@@ -69,6 +76,13 @@ module mdk_csr_sva (
   input wire [MDK_PROFILES*MDK_K_W-1:0] csr_prof_k;
   input wire [MDK_CHUNK_SIZE_W-1:0] csr_chunk_size;
   input wire [MDK_ADDR_W-1:0] csr_cpl_base;
+  input wire [MDK_RING_LOG2_W-1:0] csr_cpl_log2;
+  input wire [MDK_RING_IDX_W-1:0] csr_cpl_cons;
+  input wire csr_cpl_restart;
+  input wire [MDK_ADDR_W-1:0] csr_evt_base;
+  input wire [MDK_RING_LOG2_W-1:0] csr_evt_log2;
+  input wire [MDK_RING_IDX_W-1:0] csr_evt_cons;
+  input wire csr_evt_restart;
   input wire csr_cmd_flush;
   input wire [LOG_CNT_W-1:0] csr_log_count;
   input wire csr_log_pop;
@@ -114,6 +128,24 @@ module mdk_csr_sva (
   ) |-> $past(
       csr_quiet
   ));
+  // a completion or event ring set-up comes with a restart of its indices,
+  // taken only while quiescent, and the consumer index is 0 in that cycle
+  a_cpl_setup_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {csr_cpl_base, csr_cpl_log2}
+  ) |-> csr_cpl_restart);
+  a_evt_setup_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {csr_evt_base, csr_evt_log2}
+  ) |-> csr_evt_restart);
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cpl_restart || csr_evt_restart |-> $past(
+      csr_quiet
+  ));
+  a_cpl_restart_cons :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cpl_restart |-> csr_cpl_cons == '0);
+  a_evt_restart_cons :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_evt_restart |-> csr_evt_cons == '0);
   a_flush_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cmd_flush |-> !csr_run);
 

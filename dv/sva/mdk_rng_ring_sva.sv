@@ -4,9 +4,11 @@ module mdk_rng_ring_sva (
     input wire [ 47:0] csr_cpl_base,
     input wire [  3:0] csr_cpl_log2,
     input wire [ 15:0] csr_cpl_cons,
+    input wire         csr_cpl_restart,
     input wire [ 47:0] csr_evt_base,
     input wire [  3:0] csr_evt_log2,
     input wire [ 15:0] csr_evt_cons,
+    input wire         csr_evt_restart,
     input wire         axw_cpl_valid,
     input wire         rng_cpl_ready,
     input wire [ 15:0] axw_cpl_ctx,
@@ -68,6 +70,11 @@ module mdk_rng_ring_sva (
   endclocking
 
   default disable iff (!rst_n);
+
+  logic restart[2];
+
+  assign restart[CPL] = csr_cpl_restart;
+  assign restart[EVT] = csr_evt_restart;
 
   // entries owed to each ring, kept with the phase bit clear
   logic [127:0] cpl_owed[$];
@@ -261,6 +268,14 @@ module mdk_rng_ring_sva (
         fresh[rng_wr_ring] <= fresh[rng_wr_ring] + 16'(is_fresh[0]) + 16'(is_fresh[1]);
       end
       unanswered <= unanswered + change;
+
+      // a set-up starts the ring again at index 0, with every slot unwritten
+      for (int ring = 0; ring < 2; ring++) begin
+        if (restart[ring]) begin
+          slots[ring].delete();
+          fresh[ring] <= '0;
+        end
+      end
     end
   end
 
@@ -285,8 +300,8 @@ module mdk_rng_ring_sva (
       prod_seen[CPL] <= '0;
       prod_seen[EVT] <= '0;
     end else begin
-      prod_seen[CPL] <= rng_cpl_prod;
-      prod_seen[EVT] <= rng_evt_prod;
+      prod_seen[CPL] <= csr_cpl_restart ? '0 : rng_cpl_prod;
+      prod_seen[EVT] <= csr_evt_restart ? '0 : rng_evt_prod;
     end
   end
 

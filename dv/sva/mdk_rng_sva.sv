@@ -3,8 +3,10 @@ module mdk_rng_sva (
     input wire         rst_n,
     input wire [  3:0] csr_cpl_log2,
     input wire [ 15:0] csr_cpl_cons,
+    input wire         csr_cpl_restart,
     input wire [  3:0] csr_evt_log2,
     input wire [ 15:0] csr_evt_cons,
+    input wire         csr_evt_restart,
     input wire [  5:0] csr_irq_enable,
     input wire         axw_cpl_valid,
     input wire         rng_cpl_ready,
@@ -15,6 +17,7 @@ module mdk_rng_sva (
     input wire         axw_evt_valid,
     input wire         rng_axw_evt_ready,
     input wire         rng_wr_valid,
+    input wire         wr_fetch,
     input wire         axw_rwr_ready,
     input wire         rng_wr_ring,
     input wire [ 47:0] rng_wr_addr,
@@ -114,23 +117,58 @@ module mdk_rng_sva (
   a_event_before_completion :
   assert property (!(pick_cpl && evt_tag_waiting));
 
-  // producer indices move by at most a pair and never pass the host
+  // producer indices move by at most a pair and never pass the host. in the
+  // cycle of a ring set-up the size and the consumer index are already the new
+  // ones, and the producer index in effect is 0, which it reads from the next
+  // cycle on
+  logic [15:0] cpl_prod_live;
+  logic [15:0] evt_prod_live;
+
+  assign cpl_prod_live = csr_cpl_restart ? 16'd0 : rng_cpl_prod;
+  assign evt_prod_live = csr_evt_restart ? 16'd0 : rng_evt_prod;
+
   a_cpl_prod_step :
-  assert property (16'(rng_cpl_prod - $past(rng_cpl_prod)) <= 16'd2);
+  assert property (16'(rng_cpl_prod - $past(cpl_prod_live)) <= 16'd2);
   a_evt_prod_step :
-  assert property (16'(rng_evt_prod - $past(rng_evt_prod)) <= 16'd2);
+  assert property (16'(rng_evt_prod - $past(evt_prod_live)) <= 16'd2);
   a_cpl_ring_not_overfilled :
   assert property ($signed(
-      17'($signed(16'(rng_cpl_prod - csr_cpl_cons)))
+      17'($signed(16'(cpl_prod_live - csr_cpl_cons)))
   ) <= $signed(
       17'(1) << csr_cpl_log2
   ));
   a_evt_ring_not_overfilled :
   assert property ($signed(
-      17'($signed(16'(rng_evt_prod - csr_evt_cons)))
+      17'($signed(16'(evt_prod_live - csr_evt_cons)))
   ) <= $signed(
       17'(1) << csr_evt_log2
   ));
+
+  // a set-up meets no entry of its ring that has been picked for a write, so
+  // no response can move the cleared index. entries still waiting go to the
+  // new ring from slot 0
+  logic cpl_picked;
+  logic evt_picked;
+
+  always_comb begin
+    cpl_picked = !u_cpl_queue.done_empty || ((rng_wr_valid || wr_fetch) && !rng_wr_ring);
+    evt_picked = !u_evt_queue.done_empty || ((rng_wr_valid || wr_fetch) && rng_wr_ring);
+    for (int entry = 0; entry < 16; entry++) begin
+      if (u_cpl_queue.q_state[entry] > 2'd1) cpl_picked = 1'b1;
+    end
+    for (int entry = 0; entry < 4; entry++) begin
+      if (u_evt_queue.q_state[entry] > 2'd1) evt_picked = 1'b1;
+    end
+  end
+
+  a_cpl_restart_unpicked :
+  assert property (csr_cpl_restart |-> !cpl_picked);
+  a_evt_restart_unpicked :
+  assert property (csr_evt_restart |-> !evt_picked);
+  a_cpl_restart_clears :
+  assert property (csr_cpl_restart |=> rng_cpl_prod == '0);
+  a_evt_restart_clears :
+  assert property (csr_evt_restart |=> rng_evt_prod == '0);
 
   // queues
   a_cpl_queue_bounded :
@@ -225,6 +263,10 @@ module mdk_rng_sva (
   cover property (check_valid && row_perr);
   c_row_flagged :
   cover property (check_valid && row_flag);
+  c_cpl_restart_in_use :
+  cover property (csr_cpl_restart && rng_cpl_prod != '0);
+  c_evt_restart_waiting :
+  cover property (csr_evt_restart && !u_evt_queue.q_idle);
 
 endmodule
 
