@@ -7,7 +7,7 @@ module tb_rng;
   `include "mdk_iface.vh"
 
   localparam int RING_LOG2 = 4;
-  localparam int RING_SIZE = 1 << RING_LOG2;
+  localparam int RING_SLOTS = 256;
   localparam int STORE_W = 126;
   localparam int ROW_DATA_W = 104;
   localparam int ROW_BYTES = 13;
@@ -58,6 +58,12 @@ module tb_rng;
   logic                        axw_ring_busy;
   logic [  MDK_RING_IDX_W-1:0] csr_cpl_cons;
   logic [  MDK_RING_IDX_W-1:0] csr_evt_cons;
+
+  // ring geometry as the register block gives it. a set-up changes it, clears
+  // the consumer index and pulses the restart in one cycle
+  logic [      MDK_ADDR_W-1:0] ring_base      [2];
+  logic [ MDK_RING_LOG2_W-1:0] ring_log2      [2];
+  logic                        ring_restart   [2];
   wire  [  MDK_RING_IDX_W-1:0] rng_cpl_prod;
   wire  [  MDK_RING_IDX_W-1:0] rng_evt_prod;
   wire  [       MDK_IRQ_W-1:0] rng_irq_status;
@@ -74,12 +80,14 @@ module tb_rng;
   mdk_rng u_rng (
       .clk               (clk),
       .rst_n             (rst_n),
-      .csr_cpl_base      (CPL_BASE),
-      .csr_cpl_log2      (MDK_RING_LOG2_W'(RING_LOG2)),
+      .csr_cpl_base      (ring_base[MDK_RING_CPL]),
+      .csr_cpl_log2      (ring_log2[MDK_RING_CPL]),
       .csr_cpl_cons      (csr_cpl_cons),
-      .csr_evt_base      (EVT_BASE),
-      .csr_evt_log2      (MDK_RING_LOG2_W'(RING_LOG2)),
+      .csr_cpl_restart   (ring_restart[MDK_RING_CPL]),
+      .csr_evt_base      (ring_base[MDK_RING_EVT]),
+      .csr_evt_log2      (ring_log2[MDK_RING_EVT]),
       .csr_evt_cons      (csr_evt_cons),
+      .csr_evt_restart   (ring_restart[MDK_RING_EVT]),
       .csr_irq_enable    ({MDK_IRQ_W{1'b0}}),
       .csr_irq_clear     (irq_clear),
       .csr_irq_count     (16'd1),
@@ -333,7 +341,7 @@ module tb_rng;
 
   response_t responses[$];
   int busy_left = 0;
-  logic [127:0] ring_mem[2][RING_SIZE];
+  logic [127:0] ring_mem[2][RING_SLOTS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -352,11 +360,11 @@ module tb_rng;
       if (rng_wr_valid && axw_rwr_ready) begin
         longint base;
         longint place;
-        base = rng_wr_ring ? EVT_BASE : CPL_BASE;
+        base = longint'(ring_base[rng_wr_ring]);
         for (int half = 0; half < 2; half++) begin
           if (rng_wr_strb[16*half]) begin
             place = (longint'(rng_wr_addr) + 16 * half - base) / 16;
-            if (place < 0 || place >= RING_SIZE)
+            if (place < 0 || place >= (longint'(1) << ring_log2[rng_wr_ring]))
               fail($sformatf("ring write outside the ring at %h", rng_wr_addr));
             ring_mem[rng_wr_ring][place] = rng_wr_data[128*half+:128];
           end
@@ -394,8 +402,9 @@ module tb_rng;
       owed = evt_owed.pop_front();
       evt_done++;
     end
-    want = entry_of(ring, owed, !index[RING_LOG2]);
-    seen = ring_mem[ring][index[RING_LOG2-1:0]];
+    // the phase is 1 on the first pass after reset or set-up, 0 on the next
+    want = entry_of(ring, owed, !index[ring_log2[ring]]);
+    seen = ring_mem[ring][int'(index & ~(16'hffff << ring_log2[ring]))];
     if (seen !== want) begin
       fail($sformatf(
            "%s entry %0d (upset bits %0d %0d): %h, expected %h",
@@ -412,19 +421,73 @@ module tb_rng;
     last_progress = cycle;
   endtask
 
+  // the host compares entries from its own count, and writes the producer
+  // index back as consumer index up to an optional limit. a set-up asked for
+  // by the test takes effect at the next edge
+  logic [MDK_RING_IDX_W-1:0] host_seen[2];
+  int cons_limit[2] = '{-1, -1};
+  bit setup_asked[2] = '{1'b0, 1'b0};
+  logic [MDK_ADDR_W-1:0] setup_base[2];
+  logic [MDK_RING_LOG2_W-1:0] setup_log2[2];
+  bit restarted[2] = '{1'b0, 1'b0};
+  int setups = 0;
+
+  function automatic logic [MDK_RING_IDX_W-1:0] prod_of(input int ring);
+    return ring == MDK_RING_CPL ? rng_cpl_prod : rng_evt_prod;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       csr_cpl_cons <= '0;
       csr_evt_cons <= '0;
+      host_seen = '{'0, '0};
+      ring_base[MDK_RING_CPL] <= CPL_BASE;
+      ring_base[MDK_RING_EVT] <= EVT_BASE;
+      ring_log2[MDK_RING_CPL] <= MDK_RING_LOG2_W'(RING_LOG2);
+      ring_log2[MDK_RING_EVT] <= MDK_RING_LOG2_W'(RING_LOG2);
+      ring_restart[MDK_RING_CPL] <= 1'b0;
+      ring_restart[MDK_RING_EVT] <= 1'b0;
     end else begin
-      for (logic [MDK_RING_IDX_W-1:0] index = csr_cpl_cons; index != rng_cpl_prod; index++) begin
-        consume(MDK_RING_CPL[0], index);
+      for (int ring = 0; ring < 2; ring++) begin
+        logic [MDK_RING_IDX_W-1:0] prod;
+        logic [MDK_RING_IDX_W-1:0] cons;
+        prod = prod_of(ring);
+        cons = prod;
+        if (cons_limit[ring] >= 0 && int'(prod) > cons_limit[ring]) cons = 16'(cons_limit[ring]);
+
+        // in the restart cycle the unit still shows its old producer index
+        if (ring_restart[ring]) begin
+          ring_restart[ring] <= 1'b0;
+          restarted[ring] = 1'b1;
+        end else begin
+          if (restarted[ring] && prod != '0) begin
+            fail($sformatf("%s producer index %0d after the set-up, expected 0",
+                           ring == MDK_RING_CPL ? "completion" : "event", prod));
+          end
+          restarted[ring] = 1'b0;
+          for (logic [MDK_RING_IDX_W-1:0] index = host_seen[ring]; index != prod; index++) begin
+            consume(ring[0], index);
+          end
+          host_seen[ring] = prod;
+          if (ring == MDK_RING_CPL) csr_cpl_cons <= cons;
+          else csr_evt_cons <= cons;
+        end
+
+        // set-up: new geometry, consumer index 0 and the restart together,
+        // and the new ring cleared to zero by the host
+        if (setup_asked[ring]) begin
+          setup_asked[ring] = 1'b0;
+          ring_base[ring] <= setup_base[ring];
+          ring_log2[ring] <= setup_log2[ring];
+          ring_restart[ring] <= 1'b1;
+          host_seen[ring] = '0;
+          cons_limit[ring] = -1;
+          if (ring == MDK_RING_CPL) csr_cpl_cons <= '0;
+          else csr_evt_cons <= '0;
+          for (int slot = 0; slot < RING_SLOTS; slot++) ring_mem[ring][slot] = '0;
+          setups++;
+        end
       end
-      for (logic [MDK_RING_IDX_W-1:0] index = csr_evt_cons; index != rng_evt_prod; index++) begin
-        consume(MDK_RING_EVT[0], index);
-      end
-      csr_cpl_cons <= rng_cpl_prod;
-      csr_evt_cons <= rng_evt_prod;
     end
   end
 
@@ -577,6 +640,95 @@ module tb_rng;
              irq_meetings);
   endtask
 
+  // ring set-ups
+  // every entry offered so far is written and compared, and the unit is idle,
+  // as it is while the block is quiescent
+  task automatic settle();
+    longint start;
+    start = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("not settled: %0d of %0d completions, %0d of %0d events", cpl_done,
+                       cfg_completions, evt_done, cfg_events));
+      end
+    end while (cpl_done < cfg_completions || evt_done < cfg_events || !rng_idle || axw_cpl_valid
+               || cnt_evt_valid);
+  endtask
+
+  // a set-up write of one ring register. an event can be offered so that the
+  // unit takes it at the edge of the set-up (meet 0), one cycle later (1) or
+  // two cycles later (2), as a counter scrub post can arrive while the block
+  // is quiescent
+  task automatic setup(input int ring, input logic [MDK_ADDR_W-1:0] base, input int log2,
+                       input int meet = -1);
+    settle();
+    if (meet == 0) cfg_events++;
+    @(negedge clk);
+    setup_base[ring] = base;
+    setup_log2[ring] = MDK_RING_LOG2_W'(log2);
+    setup_asked[ring] = 1'b1;
+    $display("tb_rng: cycle %0d: set-up of ring %0d, base %h, log2 %0d, producer %0d", cycle, ring,
+             base, log2, prod_of(ring));
+    if (meet == 1) cfg_events++;
+    @(negedge clk);
+    if (!ring_restart[ring]) fail("set-up not applied");
+    if (meet == 0 && u_rng.u_evt_queue.q_idle) fail("event not taken at the set-up edge");
+    if (meet == 2) cfg_events++;
+    repeat (2) @(negedge clk);
+    if (meet < 0 && prod_of(ring) != '0) fail("producer index not 0 after the set-up");
+  endtask
+
+  task automatic more(input int completions, input int events);
+    cfg_completions += completions;
+    cfg_events += events;
+    settle();
+  endtask
+
+  localparam longint CPL_BASE_NEXT = 48'h0001_1234_5000;
+  localparam longint EVT_BASE_NEXT = 48'h0000_0abc_f000;
+
+  task automatic setup_sequence();
+    cfg_p_offer = 100;
+    settle();
+
+    // producer indices in an odd pass of the new size are left behind. the
+    // completion ring is the checker case: consumer index 254, producer 271,
+    // then a ring of 4
+    setup(MDK_RING_CPL, CPL_BASE, 8);
+    setup(MDK_RING_EVT, EVT_BASE, 7);
+    cons_limit[MDK_RING_CPL] = 254;
+    more(271, 182);
+    if (rng_cpl_prod != 16'd271 || csr_cpl_cons != 16'd254 || rng_evt_prod != 16'd182)
+      fail($sformatf("indices %0d %0d %0d before the set-up", rng_cpl_prod, csr_cpl_cons,
+                     rng_evt_prod));
+    setup(MDK_RING_CPL, CPL_BASE, 2);
+    more(6, 0);
+
+    // base only, with an event at the set-up edge
+    setup(MDK_RING_EVT, EVT_BASE_NEXT, 7, 0);
+    more(0, 2);
+
+    // base only, completion ring in its second pass
+    setup(MDK_RING_CPL, CPL_BASE_NEXT, 2);
+    more(3, 0);
+
+    // size, event ring in an odd pass of 2, events after the set-up edge
+    setup(MDK_RING_EVT, EVT_BASE_NEXT, 1, 1);
+    more(0, 3);
+    setup(MDK_RING_EVT, EVT_BASE, 1, 2);
+    more(0, 3);
+
+    // a base 16 bytes past a beat, so entries go alone in their halves
+    setup(MDK_RING_CPL, CPL_BASE + 16, 3);
+    more(11, 0);
+    setup(MDK_RING_CPL, CPL_BASE, 3);
+    more(5, 4);
+
+    if (setups != 9) fail($sformatf("%0d set-ups made", setups));
+    $display("tb_rng: %0d ring set-ups", setups);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "upsets";
     cfg_completions = 400;
@@ -609,6 +761,12 @@ module tb_rng;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     if (test_name == "irq_meet") irq_meet();
+
+    // the clean run ends with ring set-ups
+    if (test_name == "clean") begin
+      while (cpl_done < cfg_completions || evt_done < cfg_events) @(posedge clk);
+      setup_sequence();
+    end
 
     while (cpl_done < cfg_completions || evt_done < cfg_events) begin
       @(posedge clk);

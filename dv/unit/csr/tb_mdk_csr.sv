@@ -80,6 +80,8 @@ module tb_mdk_csr;
   wire [MDK_ADDR_W-1:0] csr_evt_base;
   wire [MDK_RING_LOG2_W-1:0] csr_evt_log2;
   wire [MDK_RING_IDX_W-1:0] csr_evt_cons;
+  wire csr_cpl_restart;
+  wire csr_evt_restart;
   wire [MDK_ADDR_W-1:0] csr_free_base;
   wire [MDK_RING_LOG2_W-1:0] csr_free_log2;
   wire [MDK_RING_IDX_W-1:0] csr_free_prod;
@@ -114,6 +116,7 @@ module tb_mdk_csr;
   reg [3:0] sweep_done;
   reg [8:0] unit_idle;
   reg ctx_quiet;
+  reg ctx_evt_valid;
   reg axw_idle;
   reg rng_idle;
   reg ctx_flush_busy;
@@ -177,9 +180,11 @@ module tb_mdk_csr;
       .csr_cpl_base       (csr_cpl_base),
       .csr_cpl_log2       (csr_cpl_log2),
       .csr_cpl_cons       (csr_cpl_cons),
+      .csr_cpl_restart    (csr_cpl_restart),
       .csr_evt_base       (csr_evt_base),
       .csr_evt_log2       (csr_evt_log2),
       .csr_evt_cons       (csr_evt_cons),
+      .csr_evt_restart    (csr_evt_restart),
       .csr_free_base      (csr_free_base),
       .csr_free_log2      (csr_free_log2),
       .csr_free_prod      (csr_free_prod),
@@ -221,6 +226,7 @@ module tb_mdk_csr;
       .ctx_idle           (unit_idle[7]),
       .cnt_idle           (unit_idle[8]),
       .ctx_quiet          (ctx_quiet),
+      .ctx_evt_valid      (ctx_evt_valid),
       .axw_idle           (axw_idle),
       .rng_idle           (rng_idle),
       .ctx_flush_busy     (ctx_flush_busy),
@@ -323,6 +329,8 @@ module tb_mdk_csr;
   bit m_tbl_busy;
   bit m_tbl_perr;
   bit [31:0] m_counter[5];
+  int m_restarts[2];
+  bit m_prod_restarted[2];
   int m_cmd_pulses[4];
   int m_irq_clears[MDK_IRQ_W];
   bit [TBL_DATA_W-1:0] tbl_mem[6][1024];
@@ -452,6 +460,14 @@ module tb_mdk_csr;
       if (data == 2 && (!m_idle() || mreg[16'h200] == 5)) refuse = 1'b1;
     end
     if (refuse) return SLVERR;
+
+    // a taken set-up write of the completion or event ring sets both of its
+    // indices to 0
+    if (addr >= 16'h140 && addr < 16'h180 && (((addr - 16'h140) >> 2) & 7) <= 2) begin
+      mreg[16'h150+(addr&16'h20)] = 32'h0;
+      m_restarts[(addr-16'h140)>>5]++;
+      m_prod_restarted[(addr-16'h140)>>5] = 1'b1;
+    end
     case (addr)
       16'h008: m_run = data[0];
       16'h010: for (int b = 0; b < 4; b++) if (data[b]) m_cmd_pulses[b]++;
@@ -500,6 +516,7 @@ module tb_mdk_csr;
     if (addr >= 16'h140 && addr < 16'h1a0) begin
       ring = (addr - 16'h140) >> 5;
       word = ((addr - 16'h140) >> 2) & 7;
+      if (word == 3 && ring != 2 && m_prod_restarted[ring]) return 32'h0;
       if (word == 3 && ring != 2) return {16'b0, (ring == 0) ? rng_cpl_prod : rng_evt_prod};
       if (word == 4 && ring == 2) return {16'b0, ctx_free_cons};
     end
@@ -557,6 +574,22 @@ module tb_mdk_csr;
   // counters and pulses seen at the outputs
   int seen_cmd[4];
   int seen_irq[MDK_IRQ_W];
+  int seen_restart[2];
+
+  // the ring unit clears its producer index at the end of a restart cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (csr_cpl_restart) begin
+        seen_restart[0]++;
+        rng_cpl_prod <= '0;
+      end
+      if (csr_evt_restart) begin
+        seen_restart[1]++;
+        rng_evt_prod <= '0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (csr_cmd_drain) seen_cmd[0]++;
@@ -789,6 +822,7 @@ module tb_mdk_csr;
     sweep_done <= sweeps ? 4'hf : 4'(main_random.range(0, 14));
     unit_idle  <= units_idle ? 9'h1ff : 9'(main_random.range(0, 510));
     ctx_quiet  <= quiet_units || main_random.range(0, 1);
+    ctx_evt_valid <= !quiet_units && main_random.range(0, 1);
     axw_idle   <= quiet_units || main_random.range(0, 1);
     rng_idle   <= quiet_units;
     m_sweeps = sweeps;
@@ -882,6 +916,10 @@ module tb_mdk_csr;
         $fatal(1, "command %0d: %0d pulses, expected %0d", b, seen_cmd[b], m_cmd_pulses[b]);
     for (int b = 0; b < MDK_IRQ_W; b++)
       if (seen_irq[b] != m_irq_clears[b]) $fatal(1, "irq clear %0d pulses", b);
+    for (int ring = 0; ring < 2; ring++)
+      if (seen_restart[ring] != m_restarts[ring])
+        $fatal(1, "ring %0d: %0d restarts, expected %0d", ring, seen_restart[ring],
+               m_restarts[ring]);
     if (csr_errlog_pending != (log_q.size() + stage_q.size() != 0))
       $fatal(1, "csr_errlog_pending %0d", csr_errlog_pending);
     checks++;
@@ -919,6 +957,9 @@ module tb_mdk_csr;
       m_irq_clears[b] = 0;
       seen_irq[b] = 0;
     end
+    m_restarts = '{0, 0};
+    seen_restart = '{0, 0};
+    m_prod_restarted = '{1'b0, 1'b0};
   endtask
 
   task automatic idle_port();
@@ -1053,6 +1094,7 @@ module tb_mdk_csr;
       ctx_free_cons <= main_random.next();
       rng_cpl_prod <= main_random.next();
       rng_evt_prod <= main_random.next();
+      m_prod_restarted = '{1'b0, 1'b0};
       rng_irq_status <= main_random.next();
       {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} <= 4'(main_random.next());
       repeat (main_random.range(5, 60)) begin
@@ -1698,6 +1740,90 @@ module tb_mdk_csr;
     end
   endtask
 
+  // ring set-ups
+  // each set-up register of the completion and event rings, written while
+  // quiescent with consumer index 254 and producer index 271, leaves both
+  // indices reading 0. free ring set-ups leave its indices alone, and a
+  // refused set-up changes nothing
+  task automatic ring_in_use(int ring);
+    wr(16'(16'h150 + 32 * ring), 32'd254);
+    @(negedge clk);
+    if (ring == 0) rng_cpl_prod <= 16'd271;
+    else rng_evt_prod <= 16'd271;
+    m_prod_restarted[ring] = 1'b0;
+    @(negedge clk);
+    expect_read(16'(16'h14c + 32 * ring), 32'd271, "producer index in use");
+    expect_read(16'(16'h150 + 32 * ring), 32'd254, "consumer index in use");
+  endtask
+
+  task automatic test_ring_setup();
+    bit [31:0] setup_value[3];
+    string ring_name[2];
+    ring_name = '{"completion", "event"};
+    set_status(1'b1, 1'b1, 1'b1);
+    wr(16'h008, 32'h0);
+    for (int ring = 0; ring < 2; ring++) begin
+      setup_value = '{32'h0004_0000 + 32'(32 * ring), 32'h0000_0001, 32'h2};
+      for (int word = 0; word < 3; word++) begin
+        ring_in_use(ring);
+        wr(16'(16'h140 + 32 * ring + 4 * word), setup_value[word]);
+        expect_read(16'(16'h14c + 32 * ring), 32'h0,
+                    $sformatf("%s producer index after set-up word %0d", ring_name[ring], word));
+        expect_read(16'(16'h150 + 32 * ring), 32'h0,
+                    $sformatf("%s consumer index after set-up word %0d", ring_name[ring], word));
+        check_outputs();
+      end
+
+      // refused set-ups: not quiescent, size 0, no strobes
+      ring_in_use(ring);
+      set_status(1'b1, 1'b1, 1'b0);
+      wr(16'(16'h148 + 32 * ring), 32'h3);
+      set_status(1'b1, 1'b1, 1'b1);
+      wr(16'(16'h148 + 32 * ring), 32'h0);
+      wr(16'(16'h140 + 32 * ring), 32'h0008_0000, 4'h0);
+      expect_read(16'(16'h14c + 32 * ring), 32'd271, "producer index after refused set-ups");
+      expect_read(16'(16'h150 + 32 * ring), 32'd254, "consumer index after refused set-ups");
+      check_outputs();
+    end
+
+    // a free-ring event on offer keeps the block from quiescent
+    @(negedge clk);
+    ctx_evt_valid <= 1'b1;
+    m_quiet_units = 1'b0;
+    repeat (2) @(negedge clk);
+    rd(16'h00c);
+    wr(16'h148, 32'h3);
+    wr(16'h168, 32'h3);
+    @(negedge clk);
+    ctx_evt_valid <= 1'b0;
+    m_quiet_units = 1'b1;
+    repeat (2) @(negedge clk);
+    rd(16'h00c);
+    check_outputs();
+
+    // the free ring keeps its indices
+    wr(16'h18c, 32'd300);
+    @(negedge clk);
+    ctx_free_cons <= 16'd290;
+    for (int word = 0; word < 3; word++) begin
+      wr(16'(16'h180 + 4 * word), 32'h3);
+      expect_read(16'h18c, 32'd300, "free ring producer index after its set-up");
+      expect_read(16'h190, 32'd290, "free ring consumer index after its set-up");
+    end
+    check_outputs();
+
+    // a consumer index read or a producer index read meeting a set-up
+    for (int offset = -4; offset <= 4; offset++) begin
+      ring_in_use(0);
+      meet_access(16'h150, 16'h148, 32'(offset + 5), offset);
+      ring_in_use(1);
+      meet_access(16'h16c, 16'h160, 32'(offset + 8) << 4, offset);
+    end
+    check_outputs();
+    $display("tb_mdk_csr: ring set-ups, %0d completion and %0d event restarts", seen_restart[0],
+             seen_restart[1]);
+  endtask
+
   task automatic test_error_log_full();
     int room;
     reset_block(1'b0);
@@ -1756,6 +1882,7 @@ module tb_mdk_csr;
     sweep_done <= '0;
     unit_idle <= '1;
     {ctx_quiet, axw_idle, rng_idle} <= 3'b111;
+    ctx_evt_valid <= 1'b0;
     {ctx_flush_busy, ctx_pf_stopped, cnt_drain_busy, axw_stopped} <= 4'b0;
     axw_werr_addr <= '0;
     ctx_free_cons <= '0;
@@ -1788,6 +1915,7 @@ module tb_mdk_csr;
     test_reset_midtraffic();
     test_scrub_tick();
     test_read_write_meet();
+    test_ring_setup();
     test_command_word();
     test_busy_at_response();
     test_error_log_full();
