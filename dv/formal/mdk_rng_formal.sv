@@ -15,6 +15,8 @@ module mdk_rng_formal (
     // host
     input logic cpl_consume,
     input logic evt_consume,
+    input logic cpl_setup,
+    input logic evt_setup,
 
     // reset in mid-operation
     input logic reset_request,
@@ -115,6 +117,10 @@ module mdk_rng_formal (
   logic [MDK_KEEP_W-1:0] rng_wr_strb;
   logic [IDX_W-1:0] prod[RINGS];
   logic [IDX_W-1:0] cons[RINGS];
+  logic [IDX_W-1:0] cons_kept[RINGS];
+  logic [RINGS-1:0] restart;
+  logic [7:0] cpl_origin;
+  logic [3:0] queue_offset[RINGS];
   logic [MDK_IRQ_W-1:0] rng_irq_status;
   logic rng_idle;
   logic irq;
@@ -135,11 +141,11 @@ module mdk_rng_formal (
       .csr_cpl_base      (base[CPL]),
       .csr_cpl_log2      (log2_size[CPL]),
       .csr_cpl_cons      (cons[CPL]),
-      .csr_cpl_restart   (1'b0),
+      .csr_cpl_restart   (restart[CPL]),
       .csr_evt_base      (base[EVT]),
       .csr_evt_log2      (log2_size[EVT]),
       .csr_evt_cons      (cons[EVT]),
-      .csr_evt_restart   (1'b0),
+      .csr_evt_restart   (restart[EVT]),
       .csr_irq_enable    ({MDK_IRQ_W{1'b0}}),
       .csr_irq_clear     ({MDK_IRQ_W{1'b0}}),
       .csr_irq_count     (16'd0),
@@ -366,14 +372,19 @@ module mdk_rng_formal (
   end
 
   // host
-  // the host takes an entry only once the producer index has passed it
+  // the host takes an entry only once the producer index has passed it. a
+  // set-up clears the consumer index in the cycle of the restart
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) cons[ring] = restart[ring] ? '0 : cons_kept[ring];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cons[CPL] <= '0;
-      cons[EVT] <= '0;
+      cons_kept[CPL] <= '0;
+      cons_kept[EVT] <= '0;
     end else begin
-      if (cpl_consume && cons[CPL] != prod[CPL]) cons[CPL] <= cons[CPL] + 1'b1;
-      if (evt_consume && cons[EVT] != prod[EVT]) cons[EVT] <= cons[EVT] + 1'b1;
+      cons_kept[CPL] <= cons[CPL] + IDX_W'(cpl_consume && cons[CPL] != prod[CPL] && !restart[CPL]);
+      cons_kept[EVT] <= cons[EVT] + IDX_W'(evt_consume && cons[EVT] != prod[EVT] && !restart[EVT]);
     end
   end
 
@@ -417,6 +428,19 @@ module mdk_rng_formal (
           end
         end
       end
+
+      // a set-up starts the ring again in host memory cleared to zero
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (restart[ring]) begin
+          fresh[ring] <= '0;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            slot_state[ring][slot] <= SLOT_EMPTY;
+            slot_index[ring][slot] <= '0;
+            slot_tag[ring][slot] <= '0;
+            slot_phase[ring][slot] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -434,8 +458,8 @@ module mdk_rng_formal (
       prod_seen[EVT] <= '0;
       offer_held <= 1'b0;
     end else begin
-      prod_seen[CPL] <= prod[CPL];
-      prod_seen[EVT] <= prod[EVT];
+      prod_seen[CPL] <= restart[CPL] ? '0 : prod[CPL];
+      prod_seen[EVT] <= restart[EVT] ? '0 : prod[EVT];
       offer_held <= rng_wr_valid && !write_ready;
     end
     offer_ring <= rng_wr_ring;
@@ -485,7 +509,7 @@ module mdk_rng_formal (
           // numbers are compared modulo their width, so the checks hold past
           // a wrap of the counters
           if (rng_wr_ring == 1'(CPL)) begin
-            a_cpl_order : assert (half_tag[half] == half_number[half][7:0]
+            a_cpl_order : assert (half_tag[half] == 8'(half_number[half][7:0] + cpl_origin)
                 && 8'(cpl_taken - half_tag[half] - 1'b1) < 8'(CPL_HELD));
           end else begin
             a_evt_order : assert (half_source[half] != 2'd3
@@ -543,7 +567,7 @@ module mdk_rng_formal (
   // idle means every accepted entry is in its ring with an OKAY response
   always_comb begin
     if (rst_n && rng_idle) begin
-      a_idle_cpl : assert (cpl_taken == fresh[CPL][7:0] && prod[CPL] == fresh[CPL]);
+      a_idle_cpl : assert (cpl_taken == 8'(fresh[CPL][7:0] + cpl_origin) && prod[CPL] == fresh[CPL]);
       a_idle_evt : assert (evt_written[0] == evt_taken[0] && evt_written[1] == evt_taken[1]
           && evt_written[2] == evt_taken[2] && prod[EVT] == fresh[EVT]);
       a_idle_flight : assert (flight_count == 4'd0);
@@ -668,7 +692,9 @@ module mdk_rng_formal (
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
       written[ring] = fresh[ring] - prod[ring];
-      host_held[ring] = prod[ring] - cons[ring];
+      // the producer index in effect is 0 in the cycle of a restart, in
+      // which the consumer index is already cleared
+      host_held[ring] = (restart[ring] ? '0 : prod[ring]) - cons[ring];
       for (int slot = 0; slot < DEPTH_MAX; slot++) begin
         position[ring][slot] = 4'(slot - queue_head[ring]) & depth_mask[ring];
         live[ring][slot] = slot < depth[ring] && 5'(position[ring][slot]) < queue_count[ring];
@@ -678,7 +704,8 @@ module mdk_rng_formal (
     end
 
     for (int slot = 0; slot < DEPTH_MAX; slot++) begin
-      row_expected[CPL][slot] = stored_row(kept_row(cpl_entry(ring_index[CPL][slot][7:0], 1'b0)));
+      row_expected[CPL][slot] = stored_row(kept_row(cpl_entry(
+          8'(ring_index[CPL][slot][7:0] + cpl_origin), 1'b0)));
       row_expected[EVT][slot] = stored_row(kept_row(event_entry(row_now[EVT][slot][7:0])));
       row_source[slot] = row_now[EVT][slot][7:6];
       row_sequence[slot] = row_now[EVT][slot][5:0];
@@ -690,7 +717,7 @@ module mdk_rng_formal (
     always_comb begin
       if (rst_n) begin
         a_queue_count : assert (queue_count[ring] <= depth[ring]);
-        a_queue_prod : assert ((prod[ring][3:0] & depth_mask[ring])
+        a_queue_prod : assert (((prod[ring][3:0] + queue_offset[ring]) & depth_mask[ring])
             == (queue_head[ring][3:0] & depth_mask[ring]));
         a_queue_written : assert (written[ring] <= IDX_W'(queue_count[ring]));
         a_host_room : assert (host_held[ring] <= size[ring]
@@ -769,7 +796,7 @@ module mdk_rng_formal (
   always_comb begin
     if (rst_n) begin
       a_stage_count : assert (cpl_taken
-          == 8'(prod[CPL] + IDX_W'(queue_count[CPL]) + IDX_W'(u_dut.stage_full)));
+          == 8'(cpl_origin + prod[CPL] + IDX_W'(queue_count[CPL]) + IDX_W'(u_dut.stage_full)));
       if (u_dut.stage_full) begin
         a_stage_room : assert (queue_count[CPL] < depth[CPL]);
         a_stage_fields : assert (u_dut.stage_fields == {
@@ -833,6 +860,32 @@ module mdk_rng_formal (
   assign pending_slot = u_dut.wr_slot;
   assign pending_next = (pending_slot + 1'b1) & depth_mask[pending_ring];
   assign pending_index = ring_index[pending_ring][pending_slot];
+
+  // ring set-up
+  // a set-up restarts a ring at any time at which none of its entries has
+  // been picked for a write, which the quiescent rule of its registers
+  // ensures. waiting entries keep their queue slots and go to the new ring
+  // from index 0, so the queue slot of index 0 and the number of the next
+  // completion are kept here
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      restart[ring] = rst_n && (ring == CPL ? cpl_setup : evt_setup) && written[ring] == '0
+          && !(pending && pending_ring == 1'(ring));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_origin <= '0;
+      queue_offset[CPL] <= '0;
+      queue_offset[EVT] <= '0;
+    end else begin
+      if (restart[CPL]) cpl_origin <= cpl_origin + prod[CPL][7:0];
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (restart[ring]) queue_offset[ring] <= queue_head[ring][3:0] & depth_mask[ring];
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -978,6 +1031,9 @@ module mdk_rng_formal (
       c_retry : cover (write_take && half_used[0] && !half_fresh[0]);
       c_resume : cover (axw_rwr_done && !done_error && resumed);
       c_reset_traffic : cover (write_take && reset_in_traffic);
+      c_restart_used : cover (restart[CPL] && prod[CPL] != '0);
+      c_restart_waiting : cover (restart[EVT] && queue_count[EVT] != '0);
+      c_pair_odd_slot : cover (write_take && half_used == 2'b11 && u_dut.wr_slot[0]);
     end
   end
 
