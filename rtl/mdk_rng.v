@@ -176,6 +176,7 @@ module mdk_rng (
   wire    [          SLOT_W-1:0] cpl_push_slot;
   wire                           cpl_candidate;
   wire    [          SLOT_W-1:0] cpl_candidate_slot;
+  wire    [          SLOT_W-1:0] cpl_candidate_next;
   wire    [           IDX_W-1:0] cpl_candidate_index;
   wire                           cpl_candidate_pair;
   wire    [                 1:0] cpl_written;
@@ -193,6 +194,7 @@ module mdk_rng (
   wire    [      EVT_SLOT_W-1:0] evt_push_slot;
   wire                           evt_candidate;
   wire    [      EVT_SLOT_W-1:0] evt_candidate_slot;
+  wire    [      EVT_SLOT_W-1:0] evt_candidate_next;
   wire    [           IDX_W-1:0] evt_candidate_index;
   wire                           evt_candidate_pair;
   wire    [                 1:0] evt_written;
@@ -216,7 +218,7 @@ module mdk_rng (
   wire                           store_ren;
   wire    [    STORE_ADDR_W-1:0] store_raddr;
   wire    [    STORE_ADDR_W-1:0] pick_row;
-  wire    [          SLOT_W-1:0] fetch_slot;
+  wire    [    STORE_ADDR_W-1:0] pick_next_row;
   wire    [    STORE_ADDR_W-1:0] fetch_row;
   wire    [         STORE_W-1:0] store_rdata;
   wire    [          BYTE_W-1:0] store_wcheck;
@@ -315,6 +317,7 @@ module mdk_rng (
       .base_aligned (!csr_cpl_base[ENTRY_SHIFT]),
       .q_cand       (cpl_candidate),
       .q_cand_slot  (cpl_candidate_slot),
+      .q_cand_next  (cpl_candidate_next),
       .q_cand_index (cpl_candidate_index),
       .q_cand_pair  (cpl_candidate_pair),
       .q_take       (wr_fire && rng_wr_ring == MDK_RING_CPL[0]),
@@ -398,6 +401,7 @@ module mdk_rng (
       .base_aligned (!csr_evt_base[ENTRY_SHIFT]),
       .q_cand       (evt_candidate),
       .q_cand_slot  (evt_candidate_slot),
+      .q_cand_next  (evt_candidate_next),
       .q_cand_index (evt_candidate_index),
       .q_cand_pair  (evt_candidate_pair),
       .q_take       (wr_fire && rng_wr_ring == MDK_RING_EVT[0]),
@@ -469,9 +473,7 @@ module mdk_rng (
   // the second entry of a pair is in the next slot of its queue. a set-up
   // restarts the ring index but not the queue, so a pair can start in an odd
   // slot
-  assign fetch_slot = wr_slot + 1'b1;
-  assign fetch_row = (rng_wr_ring == MDK_RING_CPL[0]) ? {1'b0, fetch_slot}
-      : {3'b100, fetch_slot[EVT_SLOT_W-1:0]};
+  assign pick_next_row = pick_cpl ? {1'b0, cpl_candidate_next} : {3'b100, evt_candidate_next};
   assign store_raddr = wr_fetch ? fetch_row : pick_row;
 
   mdk_ram_1r1w #(
@@ -601,14 +603,14 @@ module mdk_rng (
   assign pick_phase = ~pick_index[pick_log2];
 
   mdk_greg #(
-      .WIDTH(SLOT_W + 1 + MDK_ADDR_W),
+      .WIDTH(STORE_ADDR_W + SLOT_W + 1 + MDK_ADDR_W),
       .RESET(0)
   ) u_wr_fields (
       .clk   (clk),
       .rst_n (rst_n),
       .reg_en(wr_load && (pick_cpl || pick_evt)),
-      .reg_d ({pick_slot, pick_phase, pick_addr}),
-      .reg_q ({wr_slot, wr_phase, wr_entry_addr})
+      .reg_d ({pick_next_row, pick_slot, pick_phase, pick_addr}),
+      .reg_q ({fetch_row, wr_slot, wr_phase, wr_entry_addr})
   );
 
   function [IDX_W-1:0] ring_mask(input [MDK_RING_LOG2_W-1:0] log2);

@@ -14,6 +14,7 @@ module mdk_rng_queue #(
     base_aligned,
     q_cand,
     q_cand_slot,
+    q_cand_next,
     q_cand_index,
     q_cand_pair,
     q_take,
@@ -62,6 +63,7 @@ module mdk_rng_queue #(
   // next write
   output reg q_cand;
   output reg [SLOT_W-1:0] q_cand_slot;
+  output reg [SLOT_W-1:0] q_cand_next;
   output reg [IDX_W-1:0] q_cand_index;
   output reg q_cand_pair;
   input wire q_take;
@@ -186,6 +188,7 @@ module mdk_rng_queue #(
   // candidate and pair
   always @(*) begin
     q_cand_slot = head_slot + first_step;
+    q_cand_next = head_next + first_step;
     q_cand_index = first_index;
     q_cand = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}}
         && (first_beat_end & ~ring_mask) == {IDX_W{1'b0}}
