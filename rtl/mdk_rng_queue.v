@@ -10,9 +10,11 @@ module mdk_rng_queue #(
     q_full,
     csr_log2,
     csr_cons,
+    csr_restart,
     base_aligned,
     q_cand,
     q_cand_slot,
+    q_cand_next,
     q_cand_index,
     q_cand_pair,
     q_take,
@@ -55,11 +57,13 @@ module mdk_rng_queue #(
   // ring geometry
   input wire [MDK_RING_LOG2_W-1:0] csr_log2;
   input wire [IDX_W-1:0] csr_cons;
+  input wire csr_restart;
   input wire base_aligned;
 
   // next write
   output reg q_cand;
   output reg [SLOT_W-1:0] q_cand_slot;
+  output reg [SLOT_W-1:0] q_cand_next;
   output reg [IDX_W-1:0] q_cand_index;
   output reg q_cand_pair;
   input wire q_take;
@@ -132,8 +136,7 @@ module mdk_rng_queue #(
     if (q_push) q_tag[tail_slot] <= q_push_tag;
   end
 
-  // entry data is kept outside, in the slot given by the low bits of its ring
-  // index, so a pair always starts in an even slot
+  // entry data is kept outside, in the entry's slot
   assign q_push_slot = tail_slot;
 
   // ring fill
@@ -185,6 +188,7 @@ module mdk_rng_queue #(
   // candidate and pair
   always @(*) begin
     q_cand_slot = head_slot + first_step;
+    q_cand_next = head_next + first_step;
     q_cand_index = first_index;
     q_cand = first_found && (first_used0 & ~ring_mask) == {IDX_W{1'b0}}
         && (first_beat_end & ~ring_mask) == {IDX_W{1'b0}}
@@ -233,7 +237,8 @@ module mdk_rng_queue #(
     end else begin
       if (q_push) q_tail <= q_tail + 1'b1;
       q_head <= q_head + {{(PTR_W - 2) {1'b0}}, q_written};
-      q_prod <= q_prod + {{(IDX_W - 2) {1'b0}}, q_written};
+      if (csr_restart) q_prod <= {IDX_W{1'b0}};
+      else q_prod <= q_prod + {{(IDX_W - 2) {1'b0}}, q_written};
     end
   end
 
