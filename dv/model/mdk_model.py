@@ -18,13 +18,17 @@ EVT_WRITE_ERROR = 4
 EVT_FREE_CORRUPT = 5
 EVT_FREE_BAD = 6
 CPL_CORRUPT = 1 << 0
+CPL_WRITE_ERROR = 1 << 1
 CPL_RETURNED = 1 << 2
+CPL_DATA_PARITY = 1 << 3
+EVT_DATA_PARITY = 1 << 16
 QUARANTINE_BIT = 0x80
 
 # error log sources
 ERR_BARCODE_BUCKET = 4
 ERR_CONTEXT = 7
 ERR_COUNTER = 8
+ERR_WRITE_BUFFER = 9
 ERR_PREFETCH = 11
 ERR_WRITE_RESPONSE = 13
 ERR_SPACE_SAVING = 15
@@ -34,6 +38,8 @@ UNKNOWN_FIELD = 0xFFFF
 ENTRY_BASE_BITS = 36
 ENTRY_FILL_BITS = 11
 ENTRY_RECORDS_BITS = 10
+# a chunk closes once its record count reaches the largest the entry holds
+CHUNK_RECORDS_LIMIT = (1 << ENTRY_RECORDS_BITS) - 1
 COUNTER_FIELDS = ((0, 10), (10, 10), (20, 10), (30, 10), (40, 14), (54, 14))
 COUNTER_DATA_BITS = 68
 
@@ -444,6 +450,8 @@ class Delivery:
         self.prefetch_upsets = {}
         self.events = []
         self.errors = []
+        # failure flags of each context, waiting for its next completion
+        self.failed = {}
 
     def take_chunk(self, context):
         while self.next_free < len(self.free_entries):
@@ -474,7 +482,7 @@ class Delivery:
                      ((entry >> ENTRY_BASE_BITS) & ((1 << ENTRY_FILL_BITS) - 1)) * BEAT_BYTES,
                      (entry >> (ENTRY_BASE_BITS + ENTRY_FILL_BITS))
                      & ((1 << ENTRY_RECORDS_BITS) - 1))
-        self.completions.append(completion_entry(seen, CPL_CORRUPT))
+        self.completions.append(completion_entry(seen, CPL_CORRUPT | self.failed.pop(context, 0)))
 
     def flush(self, prefetched):
         # open chunks in context order, then prefetched chunks in free-ring order
@@ -490,9 +498,9 @@ class Delivery:
 
     def close(self, chunk):
         del self.open[chunk.context]
-        self.completions.append(completion_entry(chunk))
+        self.completions.append(completion_entry(chunk, self.failed.pop(chunk.context, 0)))
 
-    def commit(self, context, data):
+    def commit(self, context, data, failure=0):
         chunk = self.open.get(context)
         if chunk is not None and chunk.fill + len(data) > self.chunk_bytes:
             self.close(chunk)
@@ -505,7 +513,10 @@ class Delivery:
             self.memory[address + offset] = data[offset:offset + BEAT_BYTES]
         chunk.fill += len(data)
         chunk.records += 1
-        if chunk.fill == self.chunk_bytes:
+        # a failed burst is always ahead of its own chunk's completion
+        if failure:
+            self.failed[context] = self.failed.get(context, 0) | failure
+        if chunk.fill == self.chunk_bytes or chunk.records == CHUNK_RECORDS_LIMIT:
             self.close(chunk)
         return address
 
@@ -569,6 +580,7 @@ class Block:
         self.bad_buckets = set()
         self.suspect_counted = 0
         self.failed_write = False
+        self.failed_parity = False
         self.failed_words = []
         self.space = SpaceSaving()
         self.space_bad = set()
@@ -605,6 +617,8 @@ class Block:
                 self.delivery.prefetch_upsets[upset[1]] = upset[2]
             elif kind == "write_error":
                 self.failed_write = True
+            elif kind == "data_parity":
+                self.failed_parity = True
             elif kind == "flush":
                 self.delivery.flush(upset[1])
                 self.flush_free_cons = self.delivery.next_free
@@ -699,10 +713,14 @@ class Block:
                             for read, kept in zip(templates, lengths))
             result.data = rewrite_record(config, header, body, lengths, profile.mask, context,
                                          result.outcome, result.profile)
-            result.address = self.delivery.commit(context, result.data)
+            failure = ((CPL_WRITE_ERROR if self.failed_write else 0)
+                       | (CPL_DATA_PARITY if self.failed_parity else 0))
+            result.address = self.delivery.commit(context, result.data, failure)
             self.totals.delivered += 1
             if self.failed_write:
                 self.fail_write(context, result.address, len(result.data))
+            if self.failed_parity:
+                self.fail_parity(context, result.address, len(result.data))
         else:
             self.totals.dropped += 1
         self.counters.add(context, (int(outcome == OUT_DELIVERED), int(outcome != OUT_DELIVERED),
@@ -732,7 +750,15 @@ class Block:
         self.delivery.events.append((EVT_WRITE_ERROR | (context << 8), address & 0xFFFFFFFF,
                                      address >> 32, 0))
         self.delivery.errors.append((ERR_WRITE_RESPONSE, UNKNOWN_FIELD, UNKNOWN_FIELD))
-        self.failed_words = [address + offset for offset in range(0, size, BEAT_BYTES)]
+        self.failed_words += [address + offset for offset in range(0, size, BEAT_BYTES)]
+
+    def fail_parity(self, context, address, size):
+        # a write buffer row of the committed record fails its check on the way to W
+        self.failed_parity = False
+        self.delivery.events.append((EVT_WRITE_ERROR | (context << 8), address & 0xFFFFFFFF,
+                                     (address >> 32) | EVT_DATA_PARITY, 0))
+        self.delivery.errors.append((ERR_WRITE_BUFFER, UNKNOWN_FIELD, UNKNOWN_FIELD))
+        self.failed_words += [address + offset for offset in range(0, size, BEAT_BYTES)]
 
     # results
 

@@ -302,6 +302,42 @@ class ChunkTest(unittest.TestCase):
         self.assertEqual(delivery.open[6].fill, 992)
         self.assertEqual(delivery.next_free, 5)
 
+    def test_record_count_limit_closes_chunk(self):
+        delivery = Delivery(65536, [0x10000, 0x20000, 0x30000])
+        for _ in range(1023):
+            delivery.commit(7, bytes(32))
+        self.assertEqual(delivery.completions, [(7, 0x10000, 1023 << 16, 1023 * 32)])
+        self.assertNotIn(7, delivery.open)
+        delivery.commit(7, bytes(32))
+        self.assertEqual(delivery.open[7].address, 0x20000)
+        self.assertEqual(delivery.open[7].records, 1)
+
+    def test_failure_flags_its_own_chunk(self):
+        delivery = Delivery(4096, [0x10000, 0x20000, 0x30000, 0x40000, 0x50000])
+        delivery.commit(5, bytes(1024))
+        delivery.commit(5, bytes(1024), failure=1 << 1)
+        delivery.commit(6, bytes(2048))
+        delivery.commit(6, bytes(2048))
+        delivery.commit(5, bytes(1024))
+        delivery.commit(5, bytes(2048))
+        delivery.commit(5, bytes(1024), failure=1 << 3)
+        delivery.commit(5, bytes(2048))
+        self.assertEqual(delivery.completions,
+                         [(6, 0x20000, 2 << 16, 4096),
+                          (5 | (1 << 17), 0x10000, 3 << 16, 3072),
+                          (5 | (1 << 19), 0x30000, 2 << 16, 3072)])
+        self.assertEqual(delivery.failed, {})
+
+    def test_failure_on_exact_fill_and_flush(self):
+        delivery = Delivery(4096, [0x10000, 0x20000, 0x30000])
+        delivery.commit(5, bytes(2048))
+        delivery.commit(5, bytes(2048), failure=1 << 1)
+        delivery.commit(5, bytes(1024), failure=1 << 3)
+        delivery.flush(0)
+        self.assertEqual(delivery.completions,
+                         [(5 | (1 << 17), 0x10000, 2 << 16, 4096),
+                          (5 | (1 << 19), 0x20000, 1 << 16, 1024)])
+
 
 class PrefetchRowTest(unittest.TestCase):
     def test_hand_worked_parity(self):
@@ -375,6 +411,20 @@ class BlockTest(unittest.TestCase):
         self.assertEqual(block.counters.rows[FULL.quarantine], [1, 0, 0, 0, 100, 100])
         self.assertEqual(block.error_log(), [(7, 100, 2)])
         self.assertEqual(block.totals.quarantined, 1)
+
+    def test_write_failures_flag_the_context_completion(self):
+        records = [self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
+                   for _ in range(27)]
+        block = Block(self.config, self.barcodes, self.pairs, (0x40000, 0x50000, 0x60000))
+        block.upsets = {1: [("write_error",)], 2: [("data_parity",)]}
+        block.run([beat for record in records for beat in record])
+        # 25 records of 160 bytes fill 4,000 bytes, and the 26th closes the chunk
+        self.assertEqual(block.completions(),
+                         [(100 | (0xA << 16), 0x40000, 25 << 16, 25 * 160)])
+        self.assertEqual(block.events(),
+                         [(4 | (100 << 8), 0x400A0, 0, 0), (4 | (100 << 8), 0x40140, 1 << 16, 0)])
+        self.assertEqual(block.error_log(), [(13, 0xFFFF, 0xFFFF), (9, 0xFFFF, 0xFFFF)])
+        self.assertEqual(len(block.failed_words), 10)
 
     def test_counter_upset_posts_row_as_read(self):
         records = [self.record(good_calls(self.index1[0][1]), good_calls(self.index2[0][1]))[0]
