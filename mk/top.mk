@@ -28,6 +28,7 @@ TOP_RUNS += sweep_meet:1 idle_meet:1 idle_meet:2 run_stop:1 run_stop:2 window_me
 TOP_RUNS += flush_meet:1 drain_meet:1
 TOP_RUNS += command_rules:1
 TOP_RUNS += counter_pair:1 cpl_queue_fill:1 ring_store_pair:1
+TOP_RUNS += write_error_open:1 parity_open:1 write_error_contexts:1 records_limit:1
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend

@@ -23,7 +23,8 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
          "sweep_meet", "idle_meet", "run_stop", "window_meet",
          "flush_meet", "drain_meet", "command_rules", "counter_pair", "cpl_queue_fill",
-         "ring_store_pair")
+         "ring_store_pair", "write_error_open", "parity_open", "write_error_contexts",
+         "records_limit")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -822,7 +823,7 @@ def kind_throughput_mix(scenario, blocks, beats_per_block):
 # backdoor and streams the rest, so the model knows which record meets it.
 
 UPSET_CODES = {"context": 1, "counter": 2, "prefetch": 3, "bucket": 4, "space": 5,
-               "counter_pair": 6}
+               "counter_pair": 6, "data_parity": 7}
 FAULT_SHAPE = [(TEMPLATE, 100), (INDEX, 8), (INDEX, 8), (TEMPLATE, 100)]
 ERR_INDEX_BYTES = 2
 ERR_TEMPLATE_BYTES = 3
@@ -998,6 +999,126 @@ def kind_write_error(scenario):
         raise ValueError("the failed record's chunk must stay open")
     scenario.run["bresp_err_at"] = failed
     scenario.extra_run["write_error_addr"] = record.address
+
+
+# failed bursts that retire while their chunk is still open
+# Records of 12 beats go ten to a 4 KiB chunk. Responses come 2 to 4 cycles
+# after the last W beat, so the failed burst of the fourth record retires long
+# before record 11 closes its chunk.
+OPEN_SHAPE = [(TEMPLATE, 352)]
+OPEN_FAILED = 3
+OPEN_RECORDS = 12
+
+
+def open_chunk_run(scenario, shape):
+    config = scenario.configure(shape, cpl_log2=8, evt_log2=8)
+    config.profiles = [Profile(action=FLAG) for _ in range(16)]
+    scenario.run.update(wlat_min=2, wlat_max=4)
+    return config
+
+
+def check_flagged(block, records, flag):
+    for number in records:
+        record = block.records[number]
+        owner = [words for words in block.completions()
+                 if words[0] & 0xFFFF == record.context
+                 and words[1] | (words[2] & 0xFFFF) << 32 == record.address & ~0xFFF]
+        if len(owner) != 1 or not (owner[0][0] >> 16) & flag:
+            raise ValueError("record %d must close its chunk with flag %x" % (number, flag))
+
+
+def kind_write_error_open(scenario):
+    open_chunk_run(scenario, OPEN_SHAPE)
+    for number in range(OPEN_RECORDS):
+        if number == OPEN_FAILED:
+            scenario.upsets[number] = [("write_error",)]
+        scenario.add_record([], [ReadPlan()])
+    block = scenario.simulate()
+    # no ring write goes before the failed record, so its burst has that number
+    if len(block.completions()) != 1:
+        raise ValueError("one completion expected")
+    check_flagged(block, [OPEN_FAILED], 2)
+    scenario.run["bresp_err_at"] = OPEN_FAILED
+    scenario.extra_run["write_error_addr"] = block.records[OPEN_FAILED].address
+
+
+# The stream pauses before the fourth record, and the bench holds W ready low
+# while it sends that record alone. Once the record has committed, one of its
+# write buffer rows that W has not read yet takes a bit upset.
+def kind_parity_open(scenario):
+    open_chunk_run(scenario, OPEN_SHAPE)
+    for number in range(OPEN_RECORDS):
+        if number == OPEN_FAILED:
+            pause_here(scenario, "data_parity")
+            record_beats = len(scenario.add_record([], [ReadPlan()]))
+            scenario.extra_run["parity_stop_beats"] = len(scenario.beats)
+            scenario.extra_run["parity_beats"] = record_beats
+        else:
+            scenario.add_record([], [ReadPlan()])
+    block = scenario.simulate()
+    check_flagged(block, [OPEN_FAILED], 8)
+    scenario.extra_run["parity_addr"] = block.records[OPEN_FAILED].address
+
+
+# Twelve samples each get one failed burst in an open chunk, and another
+# sample's chunk closes after the failures and before any of their chunks.
+# The failed bursts are chosen by address, because completion-ring writes
+# change the burst numbers.
+CONTEXT_SHAPE = [(TEMPLATE, 336), (INDEX, 8), (INDEX, 8)]
+FAILED_CONTEXTS = 12
+
+
+def kind_write_error_contexts(scenario):
+    samples, by_sample = fault_samples(scenario, FAILED_CONTEXTS + 1, cpl_log2=8,
+                                       shape=CONTEXT_SHAPE)
+    scenario.config.evt_log2 = 8
+    scenario.config.profiles = [Profile(action=FLAG) for _ in range(16)]
+    scenario.run.update(wlat_min=2, wlat_max=4)
+    failing = samples[:FAILED_CONTEXTS]
+    other = samples[FAILED_CONTEXTS]
+    failed = []
+    for sample in failing + [other]:
+        sample_record(scenario, by_sample, sample)
+    for sample in failing:
+        failed.append(scenario.record_count)
+        scenario.upsets[scenario.record_count] = [("write_error",)]
+        sample_record(scenario, by_sample, sample)
+        sample_record(scenario, by_sample, other)
+    for _ in range(9):
+        for sample in failing:
+            sample_record(scenario, by_sample, sample)
+    block = scenario.simulate()
+    check_flagged(block, failed, 2)
+    contexts = [words[0] & 0xFFFF for words in block.completions()]
+    if contexts[0] != other or (block.completions()[0][0] >> 16) != 0:
+        raise ValueError("the other sample's completion must come first, unflagged")
+    if sorted(contexts[1:]) != sorted(failing):
+        raise ValueError("every failed sample must close one chunk")
+    scenario.scripts["write_errors.txt"] = ["%012x" % block.records[number].address
+                                            for number in failed]
+    scenario.extra_run["write_error_count"] = len(failed)
+
+
+# Every record's template starts with adapter 0, so it is cut to nothing and
+# leaves its 32-byte header alone. A 64 KiB chunk would take 2,048 of them,
+# but it closes at 1,023 records.
+LIMIT_RECORDS = 2058
+
+
+def kind_records_limit(scenario):
+    rng = scenario.rng
+    config = scenario.configure([(TEMPLATE, 65)], chunk_kib=64)
+    config.adapters[0] = Adapter(tuple(int(base) for base in rng.integers(0, 4, 24)), 0, 0)
+    config.adapter_sel = 0
+    config.undet_profile = 5
+    config.profiles[5] = Profile(action=FLAG)
+    for _ in range(LIMIT_RECORDS):
+        scenario.add_record([], [ReadPlan(adapter_start=0)])
+    block = scenario.simulate()
+    if any(record.lengths != (0,) for record in block.records):
+        raise ValueError("every template must be cut to nothing")
+    if [words[2] >> 16 for words in block.completions()] != [1023, 1023]:
+        raise ValueError("two chunks of 1,023 records expected")
 
 
 # completion-ring write errors and the tracker reserve
@@ -1928,6 +2049,14 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_cpl_queue_fill(scenario)
     elif kind == "ring_store_pair":
         kind_ring_store_pair(scenario)
+    elif kind == "write_error_open":
+        kind_write_error_open(scenario)
+    elif kind == "parity_open":
+        kind_parity_open(scenario)
+    elif kind == "write_error_contexts":
+        kind_write_error_contexts(scenario)
+    elif kind == "records_limit":
+        kind_records_limit(scenario)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:

@@ -73,6 +73,10 @@ module mdk_tb_host (
   int cpl_cons_delay = -1;
   // no write response leaves while set
   bit bresp_hold = 1'b0;
+  // W ready stays low while set
+  bit w_hold = 1'b0;
+  // record bursts that get SLVERR, by address
+  bit bresp_err_addrs[logic [47:0]];
 
   // memory, 32-byte words, byte 0 in bits 7:0
   logic [255:0] memory[logic [47:0]];
@@ -382,7 +386,7 @@ module mdk_tb_host (
         burst.addr = m_axi_awaddr;
         burst.beats = int'(m_axi_awlen) + 1;
         burst.number = bursts_accepted;
-        burst.fail = burst.number == bresp_err_at;
+        burst.fail = burst.number == bresp_err_at || bresp_err_addrs.exists(m_axi_awaddr);
         if (in_ring(burst.addr) && (burst.addr[4:0] != 0 || burst.beats != 1)) begin
           errors++;
           $display("ERROR: ring write burst %0d at %012h of %0d beats, not one aligned beat",
@@ -415,7 +419,7 @@ module mdk_tb_host (
       end
       drain_writes();
       m_axi_awready <= host_random.range(99) < ready_pct;
-      m_axi_wready <= host_random.range(99) < ready_pct;
+      m_axi_wready <= (host_random.range(99) < ready_pct) && !w_hold;
 
       // responses in order
       if (m_axi_bvalid && m_axi_bready) begin

@@ -210,6 +210,7 @@ module tb_top;
   `include "mdk_tb_meet.svh"
   `include "mdk_tb_command_rules.svh"
   `include "mdk_tb_double_upset.svh"
+  `include "mdk_tb_write_fail.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -427,6 +428,7 @@ module tb_top;
   localparam int UPSET_BUCKET = 4;
   localparam int UPSET_SPACE = 5;
   localparam int UPSET_COUNTER_PAIR = 6;
+  localparam int UPSET_DATA_PARITY = 7;
   localparam longint SETTLE_CYCLES = 500;
 
   // every record sent so far has committed and its writes have their
@@ -498,6 +500,7 @@ module tb_top;
           end
           UPSET_SPACE: space_upset();
           UPSET_COUNTER_PAIR: counter_pair_upset();
+          UPSET_DATA_PARITY: data_parity_upset();
           default: $fatal(1, "unknown upset kind %0d", kind);
         endcase
       end
@@ -597,6 +600,7 @@ module tb_top;
         u_host.ready_pct = int'(run_value("ready_pct", 100));
         u_host.bresp_err_at = int'(run_value("bresp_err_at", -1));
         u_host.rresp_err_at = int'(run_value("rresp_err_at", -1));
+        load_write_errors(dir);
         u_host.cons_delay = int'(run_value("cons_delay", 0));
         u_host.cpl_cons_delay = int'(run_value("cpl_cons_delay", -1));
         u_host.cpl_err_first = int'(run_value("cpl_err_first", -1));
@@ -712,6 +716,7 @@ module tb_top;
     fork
       begin
         if (run_text.exists("write_error_addr")) resume_after_write_error();
+        if (run_text.exists("write_error_count")) resume_write_errors();
         if (run_text.exists("read_error")) resume_after_read_error();
         if (run_text.exists("drain_meet")) drain_meet_start();
         if (run_text.exists("drain_first")) drains_in_traffic();
