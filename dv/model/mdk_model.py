@@ -749,7 +749,7 @@ class Block:
         self.failed_write = False
         self.delivery.events.append((EVT_WRITE_ERROR | (context << 8), address & 0xFFFFFFFF,
                                      address >> 32, 0))
-        self.delivery.errors.append((ERR_WRITE_RESPONSE, UNKNOWN_FIELD, UNKNOWN_FIELD))
+        self.delivery.errors.append((ERR_WRITE_RESPONSE, UNKNOWN_FIELD, len(self.records)))
         self.failed_words += [address + offset for offset in range(0, size, BEAT_BYTES)]
 
     def fail_parity(self, context, address, size):

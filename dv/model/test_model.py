@@ -423,7 +423,7 @@ class BlockTest(unittest.TestCase):
                          [(100 | (0xA << 16), 0x40000, 25 << 16, 25 * 160)])
         self.assertEqual(block.events(),
                          [(4 | (100 << 8), 0x400A0, 0, 0), (4 | (100 << 8), 0x40140, 1 << 16, 0)])
-        self.assertEqual(block.error_log(), [(13, 0xFFFF, 0xFFFF), (9, 0xFFFF, 0xFFFF)])
+        self.assertEqual(block.error_log(), [(13, 0xFFFF, 1), (9, 0xFFFF, 0xFFFF)])
         self.assertEqual(len(block.failed_words), 10)
 
     def test_counter_upset_posts_row_as_read(self):
