@@ -155,6 +155,10 @@ task automatic data_parity_upset();
             u_dut.u_axw.u_wr.u_wb_ram.flip_bit(row, PARITY_UPSET_BIT);
             parity_excuse = 1'b1;
             placed = 1'b1;
+            // the log names the write buffer row, which only the bench knows
+            foreach (expect_errlog[entry])
+              if (expect_errlog[entry][47:32] == 16'd9 && expect_errlog[entry][31:16] == '1)
+                expect_errlog[entry][31:16] = 16'(row);
           end
         end
         if (!placed) break;
