@@ -47,12 +47,13 @@ A record is a run of beats from one with ``ing_beat_sop`` to one with
 that has a valid signal, so consumers must not rely on a held value.
 ``ing_beat_num`` counts beats from 0. A beat with ``ing_beat_eop`` ends a good
 record, and ``ing_rec_seq`` then holds the record's sequence number (good
-records counted from reset, wrapping). ``ing_rec_abort`` is a single-cycle
-pulse with ``ing_beat_valid`` low. It discards every beat of the current record
-that was presented so far and may come after any beat of the record, or with no
-beat of it presented. No beat of an aborted record follows its abort.
-``ing_rec_in`` pulses once per record that ends at ingress, good or malformed,
-and ``ing_rec_malformed`` pulses with it for a malformed one.
+records counted from 0 after reset, wrapping at 65,536). ``ing_rec_abort`` is
+a single-cycle pulse with ``ing_beat_valid`` low. It discards every beat of
+the current record that was presented so far and may come after any beat of
+the record, or with no beat of it presented. No beat of an aborted record
+follows its abort. ``ing_rec_in`` pulses once per record that ends at ingress,
+good or malformed, and ``ing_rec_malformed`` pulses with it for a malformed
+one.
 
 The good-record sequence counter of ``mdk_ing`` and the sequence number of
 the record being read in ``mdk_rbuf`` are clock-gated groups with reset.
@@ -66,10 +67,11 @@ Records in flight
 -----------------
 
 At most ``MDK_INFLIGHT`` (16) good records are stored in ``mdk_rbuf`` and not
-yet started on the read pass. ``mdk_rbuf`` stops accepting the first beat of
-a record while that many are stored. Every per-record result FIFO in front of
-``mdk_act`` therefore holds 16 entries and cannot overflow, which its checker
-asserts.
+yet started on the read pass. ``mdk_rbuf`` lowers ``rbuf_in_ready`` at any
+beat of a record while it holds 16 records, the one being received included,
+or while fewer than four of its rows are free. Every per-record result FIFO
+in front of ``mdk_act`` therefore holds 16 entries and cannot overflow, which
+its checker asserts.
 
 Read pass
 ---------
@@ -98,7 +100,7 @@ in cycles ``s+1`` to ``s+B`` and ``rbuf_rd_*`` is valid in cycles ``s+2`` to
 The parser keeps the read structure as the start of every segment and of the
 padding, split into a beat and a lane, and the tag of every segment, which a
 walker rebuilds one segment per cycle. A new read structure settles within the
-31 cycles that the stream port waits after the run bit is set. One cycle ahead
+32 cycles that the stream port waits after ``csr_run`` rises. One cycle ahead
 of each read-pass beat, every segment start is compared with the beat number,
 which tells whether the segment started in an earlier beat or starts in this
 one. A lane is in the last segment that starts at or before it.
@@ -146,9 +148,10 @@ after ``rbuf_rd_*``, and ``prs_st_*`` two cycles after ``prs_rp_eop``.
 ``mdk_bcm`` presents ``bcm_res_*`` six cycles after ``prs_idx_valid`` and
 ``mdk_pair`` presents ``pair_res_*`` seven cycles after ``bcm_res_valid``.
 
-``s_axis_tready`` is registered. It rises 31 cycles after the run bit is set,
-so that the parser's decode of the read structure has settled, and it stays
-high to the end of a record once the record has started.
+``s_axis_tready`` is registered. It rises 32 cycles after ``csr_run`` rises,
+so that the parser's decode of the read structure has settled. After
+``csr_run`` falls it stays high only to the end of a record already started,
+and it falls inside a record whenever ``rbuf_in_ready`` is low.
 
 Index halves and decisions
 --------------------------
@@ -418,6 +421,14 @@ only once the schedule is empty, so it reads each entry into stage 1 and
 checks it into the stage 2 registers like a record, and its completion is
 built from stage 2 exactly as the corrupt completion of a record is.
 
+The record count is 10 bits (``MDK_RECS_W``), because a wider entry would not
+fit the two 34-bit columns of the context RAM. ``mdk_ctx_fit`` flags the
+record that brings the count to ``MDK_RECS_MAX`` (1,023), and the decision
+closes that chunk as a full one. Such a chunk need not be full, so stage 4
+carries the fill that the record leaves (``ctx_full_fill_s4``, 12 bits, so
+that a full 64 KiB chunk reads 2,048 units), and the completion reports it in
+place of the chunk size.
+
 The 68 bits fill two columns of ``fakeram7_256x34`` exactly, so the context
 RAM is built from that macro in both builds, 16 rows by 2 columns in the full
 build. The wrapper's one-hot row select is the cost of the narrow macro. The
@@ -456,7 +467,8 @@ phase  valid            work
                         completion
 0      ``ctx_valid_s4`` completion of a closed chunk
 1      ``ctx_valid_s5`` write or release
-2      ``ctx_valid_s6`` completion of a full chunk, write-back to the context RAM
+2      ``ctx_valid_s6`` completion of a full chunk or one at the record limit,
+                        write-back to the context RAM
 ====== ================ ========================================================
 
 The counter port is timed as follows, so no input of ``mdk_ctx`` reaches an
@@ -856,8 +868,10 @@ one slot ahead. The record is decided in phase 3, where ``ctx_cnt_quar`` tells
 whether commit moved it to quarantine. Rows of the undetermined and quarantine
 contexts are registers. Posts wait in three event slots: slot a for a record's
 own bad row, slot b for its final row at half range or a bad quarantine row,
-and slot d for the drain and the scrub. Slots a and b leave first, and a
-record is not decided while either is full.
+and slot d for the drain and the scrub. A record is not decided while slot a
+or b is full. The entry on offer to the ring unit stays unchanged until it is
+taken, and the next one is chosen, a and b ahead of d, only when nothing is on
+offer or the offer is taken in that cycle.
 
 Fields that are held across cycles sit in gated register groups: the two read
 stages, the pending write-back with its context, the three event slots, the
@@ -1144,10 +1158,10 @@ which their own response frees, so a completion waits only for the record
 bursts before it. Of the 256 outstanding-burst slots, 4 are reserved for
 completion-ring writes: record bursts and event-ring writes are issued only
 while fewer than 252 bursts are outstanding. A full completion ring therefore
-cannot block event writes, and event writes cannot take the slots that an
-acknowledged completion needs. The queue that matches ring writes to their
-responses has 12 entries, and a taken ring write is not issued while it is
-full, so at most 12 ring writes are outstanding.
+cannot block the event writes already offered, and event writes cannot take
+the slots that an acknowledged completion needs. The queue that matches ring
+writes to their responses has 12 entries, and a taken ring write is not issued
+while it is full, so at most 12 ring writes are outstanding.
 
 Ring unit
 ~~~~~~~~~
@@ -1368,7 +1382,8 @@ and the address. When exactly one of these bytes fails its parity check as the
 entry is read, the XOR of the check byte and the other eight restores it, in
 the same ``mdk_byte_restore`` as the ring unit's row check. The
 entry is still reported (source 10) and still raises its event, but the event
-and ``axw_werr_addr`` name the burst's own chunk. This matters when a burst's
+names the burst's own context and address, and ``axw_werr_addr`` its own
+address. This matters when a burst's
 data has also failed, because an upset in a chunk bit of the address would
 otherwise send its data parity event to another chunk and leave the record's
 own chunk without any flag. The other bytes (counts, flags, the second kind
@@ -1394,7 +1409,7 @@ generated from the stage as the row is written. A read from the register file
 checks the byte that holds the flag, and a flag whose byte fails reads as
 set. The burst then retires as failed in that store. A failed response flag
 gives a write error event, a write response report (source 13) and the write
-error flag on a completion queued behind the burst, as a real error response
+error flag on the next completion of its context, as a real error response
 does, except that delivery does not stop. A failed parity flag gives
 the data parity event and flag. The first failed read of a row in each pass
 is reported (source 19) as its burst retires, with the row in index bits 3:0,
@@ -1435,12 +1450,18 @@ the ring unit could wait for a done that never came.
 
 A write error or a data parity error is posted as an event from the tracker
 head. The failed burst retires when ``mdk_rng`` takes the event, so the event
-precedes every later completion, and the first completion of the same context
-queued behind the failed burst carries the write error or data parity flag (an
-8-entry table of failed contexts, flagging conservatively when it overflows).
-While the table has overflowed, every completion leaving the tracker takes the
-write error flag, and the data parity flag only if a failed burst had a parity
-error.
+precedes every later completion. Its context and flags then go into an 8-entry
+table of failed contexts, and stay there until a completion of that context
+leaves the tracker. That completion takes the write error or data parity flag
+and clears the entry, whether it was allocated before or after the failed
+burst retired. A failure of a context that is not in the table, when the table
+is full, goes into one overflow record without its context. While the overflow
+record is held, every completion leaving the tracker takes its flags. It is
+cleared as a completion with the returned flag and a good entry leaves,
+because a chunk flush places the completion of every open chunk ahead of its
+returned chunks. One entry retires in a cycle, so a failure and a completion
+never reach the table together, and the table is searched by comparing the
+context of each valid entry, all in flops, with the head's.
 
 The manager has eight report sources (write buffer, tracker entry, record
 burst response, ring write response, tracker scrub, write queue, flag stores
@@ -1745,11 +1766,16 @@ configuration (``syn/config.mk``) and one constraint file
 (``rtl/reduced.f``: 256 samples, 128 barcodes per index read, 2 KiB record
 store) are both far past 40,000 cells, because the reduced build shrinks only
 the RAMs. Layout therefore runs on the reduced build one unit at a time, with
-the unit as the top of its own run. The glue that ``mdk_top`` adds between
-the units (the reset synchronizer and the wiring of the unit ports) is
-covered by synthesis only. ``make synth`` synthesizes the full build flat and
-reports its setup slack after synthesis, which also times every path between
-units.
+the unit as the top of its own run. ``mdk_top`` itself is never laid out. The
+glue that it adds between the units (the reset synchronizer and the wiring of
+the unit ports) is covered by synthesis only. ``make synth`` synthesizes the
+full build flat and reports the setup and hold paths of the ``clk`` path group
+after synthesis, without wires, which include the register-to-register paths
+between units.
+
+.. RESET PATH TIMING: placeholder for the sentence on the recovery and removal
+   timing of the synchronized reset into the units, with its measured figure.
+   Replace before this chapter is merged.
 
 ============================ ===================================================
 target                       action
@@ -1772,7 +1798,9 @@ Flow settings
 
 Every run uses the same settings, except the core utilization of
 ``mdk_csr``. Both corners are analyzed (``CORNERS = WC BC``), each with the
-platform's NLDM libraries and the Liberty views of the memory macros. The LEF
+platform's NLDM libraries and the Liberty views of the memory macros. The
+memory macros have one Liberty view each, characterized at a typical point,
+and the same view serves both corners. The LEF
 and Liberty views of all nine macros are listed for every unit, and a unit
 places the ones it holds with a halo of 2 µm. The placement density is 0.60.
 The core utilization is 30 percent. Utilization counts the macro area, and at
@@ -1794,9 +1822,15 @@ Port budget
 ~~~~~~~~~~~
 
 The constraint file names no design and serves ``mdk_top`` and every unit.
-The clock is 2.60 ns. A path that crosses a unit port is shared between the
-two units, and the budget is split so that the two halves always fit one
-period in the assembled block.
+The clock is 2.60 ns. Every input is driven by ``BUFx2_ASAP7_75t_R`` and every
+output is loaded with 3.898 fF, the figures that synthesis assumes, so the
+pins and wire between two units are charged to both. The clock has 25 ps of
+uncertainty for setup and for hold, which is the skew budget between the
+register clock pins of two units, because each unit is laid out with a clock
+tree of its own. A path that crosses a unit port is shared between the two
+units, and the budget below splits the period between them. The clock tree
+of the assembled block and the wires between units are not shown to fit these
+figures.
 
 ================== ============== ============== ===================================
 port               input delay    output delay   time left inside the unit
@@ -1820,11 +1854,12 @@ next unit assumes.
 
 Port delays are taken from the clock at a register of the design
 (``-reference_pin``), not at the ``clk`` port. The register on the far side
-of a port hangs on the same clock tree in the assembled block, so the
-insertion delay of the unit's own tree must not count against its hold
-margin. Without it, the inputs of ``mdk_rbuf`` failed hold by up to 210 ps
-after clock tree synthesis, and the hold repair ran out of buffers. ``rst_n`` is
-false only into the reset synchronizer, where it clears flops
+of a port sits behind a clock tree of its own unit, so the insertion delay of
+the unit's own tree must not count against its hold margin, and the
+difference between the two trees is charged as the clock uncertainty. Without
+the reference pin, the inputs of ``mdk_rbuf`` failed hold by up to 210 ps
+after clock tree synthesis, and the hold repair ran out of buffers. ``rst_n``
+is false only into the reset synchronizer, where it clears flops
 asynchronously. Into a unit it is the synchronized reset and is timed like
 data.
 
