@@ -40,6 +40,7 @@ ENTRY_FILL_BITS = 11
 ENTRY_RECORDS_BITS = 10
 # a chunk closes once its record count reaches the largest the entry holds
 CHUNK_RECORDS_LIMIT = (1 << ENTRY_RECORDS_BITS) - 1
+FAILED_CONTEXT_SLOTS = 8
 COUNTER_FIELDS = ((0, 10), (10, 10), (20, 10), (30, 10), (40, 14), (54, 14))
 COUNTER_DATA_BITS = 68
 
@@ -430,6 +431,31 @@ def prefetch_row(address):
     return row
 
 
+# Failures and completions meet in the burst tracker in commit order, because a
+# failure is recorded as its burst retires and both retire in allocation order.
+class FailedContexts:
+    def __init__(self):
+        self.slots = {}
+        self.overflow = 0
+
+    def record(self, context, flags):
+        if context in self.slots or len(self.slots) < FAILED_CONTEXT_SLOTS:
+            self.slots[context] = self.slots.get(context, 0) | flags
+        else:
+            self.overflow |= flags
+
+    def leave(self, context, returned=False):
+        # A flush completes every open chunk before its first returned chunk,
+        # so that one ends the overflow and no slot can still be held.
+        if returned:
+            if self.slots:
+                raise ModelError("failed contexts held at a returned chunk")
+            carried = self.overflow
+            self.overflow = 0
+            return carried
+        return self.slots.pop(context, 0) | self.overflow
+
+
 @dataclass
 class Chunk:
     context: int
@@ -450,8 +476,7 @@ class Delivery:
         self.prefetch_upsets = {}
         self.events = []
         self.errors = []
-        # failure flags of each context, waiting for its next completion
-        self.failed = {}
+        self.failed = FailedContexts()
 
     def take_chunk(self, context):
         while self.next_free < len(self.free_entries):
@@ -482,7 +507,7 @@ class Delivery:
                      ((entry >> ENTRY_BASE_BITS) & ((1 << ENTRY_FILL_BITS) - 1)) * BEAT_BYTES,
                      (entry >> (ENTRY_BASE_BITS + ENTRY_FILL_BITS))
                      & ((1 << ENTRY_RECORDS_BITS) - 1))
-        self.completions.append(completion_entry(seen, CPL_CORRUPT | self.failed.pop(context, 0)))
+        self.completions.append(completion_entry(seen, CPL_CORRUPT | self.failed.leave(context)))
 
     def flush(self, prefetched):
         # open chunks in context order, then prefetched chunks in free-ring order
@@ -493,12 +518,13 @@ class Delivery:
             entry = self.free_entries[self.next_free]
             self.next_free += 1
             if not free_entry_bad(entry, self.chunk_bytes):
-                self.completions.append(completion_entry(Chunk(0, entry), CPL_RETURNED))
+                flags = CPL_RETURNED | self.failed.leave(0, returned=True)
+                self.completions.append(completion_entry(Chunk(0, entry), flags))
                 returned += 1
 
     def close(self, chunk):
         del self.open[chunk.context]
-        self.completions.append(completion_entry(chunk, self.failed.pop(chunk.context, 0)))
+        self.completions.append(completion_entry(chunk, self.failed.leave(chunk.context)))
 
     def commit(self, context, data, failure=0):
         chunk = self.open.get(context)
@@ -515,7 +541,7 @@ class Delivery:
         chunk.records += 1
         # a failed burst is always ahead of its own chunk's completion
         if failure:
-            self.failed[context] = self.failed.get(context, 0) | failure
+            self.failed.record(context, failure)
         if chunk.fill == self.chunk_bytes or chunk.records == CHUNK_RECORDS_LIMIT:
             self.close(chunk)
         return address

@@ -326,7 +326,8 @@ class ChunkTest(unittest.TestCase):
                          [(6, 0x20000, 2 << 16, 4096),
                           (5 | (1 << 17), 0x10000, 3 << 16, 3072),
                           (5 | (1 << 19), 0x30000, 2 << 16, 3072)])
-        self.assertEqual(delivery.failed, {})
+        self.assertEqual(delivery.failed.slots, {})
+        self.assertEqual(delivery.failed.overflow, 0)
 
     def test_failure_on_exact_fill_and_flush(self):
         delivery = Delivery(4096, [0x10000, 0x20000, 0x30000])
@@ -337,6 +338,71 @@ class ChunkTest(unittest.TestCase):
         self.assertEqual(delivery.completions,
                          [(5 | (1 << 17), 0x10000, 2 << 16, 4096),
                           (5 | (1 << 19), 0x20000, 1 << 16, 1024)])
+
+    # nine contexts fail in open chunks of 4 KiB, context 9 with a data parity error
+    def overflowed(self):
+        delivery = Delivery(4096, [0x10000 * (number + 1) for number in range(40)])
+        for context in range(1, 10):
+            delivery.commit(context, bytes(1024), failure=(1 << 3) if context == 9 else (1 << 1))
+        return delivery
+
+    def test_ninth_failed_context_overflows(self):
+        delivery = self.overflowed()
+        self.assertEqual(sorted(delivery.failed.slots), list(range(1, 9)))
+        self.assertEqual(delivery.failed.overflow, 1 << 3)
+        # a held context fails again without touching the overflow
+        delivery.commit(4, bytes(1024), failure=1 << 3)
+        self.assertEqual(delivery.failed.slots[4], (1 << 1) | (1 << 3))
+        self.assertEqual(delivery.failed.overflow, 1 << 3)
+
+        # every completion carries the overflow, a held one its own flags too
+        delivery.commit(20, bytes(4096))
+        delivery.commit(1, bytes(3072))
+        delivery.commit(9, bytes(3072))
+        self.assertEqual([words[0] for words in delivery.completions],
+                         [20 | (0x8 << 16), 1 | (0xA << 16), 9 | (0x8 << 16)])
+        self.assertNotIn(1, delivery.failed.slots)
+        self.assertEqual(delivery.failed.overflow, 1 << 3)
+
+    def test_freed_slot_takes_next_context(self):
+        delivery = self.overflowed()
+        delivery.commit(2, bytes(3072))
+        delivery.commit(30, bytes(1024), failure=1 << 1)
+        self.assertIn(30, delivery.failed.slots)
+        self.assertEqual(delivery.failed.overflow, 1 << 3)
+        delivery.commit(31, bytes(1024), failure=1 << 1)
+        self.assertNotIn(31, delivery.failed.slots)
+        self.assertEqual(delivery.failed.overflow, (1 << 1) | (1 << 3))
+
+    def test_flush_ends_overflow_at_first_returned_chunk(self):
+        delivery = self.overflowed()
+        delivery.commit(12, bytes(1024))
+        delivery.flush(3)
+        flags = [words[0] >> 16 for words in delivery.completions]
+        contexts = [words[0] & 0xFFFF for words in delivery.completions]
+        self.assertEqual(contexts, list(range(1, 10)) + [12, 0, 0, 0])
+        self.assertEqual(flags, [0xA] * 8 + [0x8, 0x8, 0xC, 0x4, 0x4])
+        self.assertEqual(delivery.failed.slots, {})
+        self.assertEqual(delivery.failed.overflow, 0)
+        delivery.commit(1, bytes(4096))
+        self.assertEqual(delivery.completions[-1][0], 1)
+
+    def test_flush_without_returned_chunk_keeps_overflow(self):
+        delivery = self.overflowed()
+        delivery.flush(0)
+        self.assertEqual(delivery.failed.overflow, 1 << 3)
+        delivery.commit(5, bytes(4096))
+        self.assertEqual(delivery.completions[-1][0], 5 | (1 << 19))
+        delivery.flush(1)
+        self.assertEqual(delivery.completions[-1][0] >> 16, 0xC)
+        delivery.commit(5, bytes(4096))
+        self.assertEqual(delivery.completions[-1][0], 5)
+
+    def test_corrupt_close_frees_slot_and_carries_overflow(self):
+        delivery = self.overflowed()
+        delivery.close_corrupt(3, 0)
+        self.assertEqual(delivery.completions[-1][0] >> 16, 0x1 | 0x2 | 0x8)
+        self.assertNotIn(3, delivery.failed.slots)
 
 
 class PrefetchRowTest(unittest.TestCase):
