@@ -1061,15 +1061,18 @@ def kind_parity_open(scenario):
 
 
 # Twelve samples each get one failed burst in an open chunk, and another
-# sample's chunk closes after the failures and before any of their chunks.
-# The failed bursts are chosen by address, because completion-ring writes
-# change the burst numbers.
+# sample's chunk closes after the failures and before any of theirs. The
+# failed bursts are chosen by address, because completion-ring writes change
+# the burst numbers. Four failures find the 8 slots taken, so every completion
+# is flagged until the first chunk returned by the flush at the end. The other
+# sample then closes a clean chunk.
 CONTEXT_SHAPE = [(TEMPLATE, 336), (INDEX, 8), (INDEX, 8)]
 FAILED_CONTEXTS = 12
+CONTEXT_CHUNK_RECORDS = 10
 
 
 def kind_write_error_contexts(scenario):
-    samples, by_sample = fault_samples(scenario, FAILED_CONTEXTS + 1, cpl_log2=8,
+    samples, by_sample = fault_samples(scenario, FAILED_CONTEXTS + 1, cpl_log2=9,
                                        shape=CONTEXT_SHAPE)
     scenario.config.evt_log2 = 8
     scenario.config.profiles = [Profile(action=FLAG) for _ in range(16)]
@@ -1084,16 +1087,38 @@ def kind_write_error_contexts(scenario):
         scenario.upsets[scenario.record_count] = [("write_error",)]
         sample_record(scenario, by_sample, sample)
         sample_record(scenario, by_sample, other)
-    for _ in range(9):
+    for _ in range(CONTEXT_CHUNK_RECORDS - 1):
         for sample in failing:
             sample_record(scenario, by_sample, sample)
+
+    # flush of the open and prefetched chunks, same chunk size
+    scenario.pool_extra = PREFETCH_ENTRIES + 40
+    scenario.free_spare = 40
+    scenario.upsets.setdefault(scenario.record_count, []).append(
+        ("flush", PREFETCH_ENTRIES, scenario.config.chunk_kib))
+    scenario.extra_run.update(pause_beats=len(scenario.beats), pause_records=scenario.record_count,
+                              flush_chunk_size=CHUNK_CODES[scenario.config.chunk_kib])
+    for _ in range(CONTEXT_CHUNK_RECORDS + 1):
+        sample_record(scenario, by_sample, other)
     block = scenario.simulate()
+    scenario.extra_run["flush_free_cons"] = block.flush_free_cons
+
     check_flagged(block, failed, 2)
-    contexts = [words[0] & 0xFFFF for words in block.completions()]
-    if contexts[0] != other or (block.completions()[0][0] >> 16) != 0:
-        raise ValueError("the other sample's completion must come first, unflagged")
-    if sorted(contexts[1:]) != sorted(failing):
-        raise ValueError("every failed sample must close one chunk")
+    completions = block.completions()
+    flags = [words[0] >> 16 for words in completions]
+    contexts = [words[0] & 0xFFFF for words in completions]
+    closed = FAILED_CONTEXTS + 1
+    if contexts[0] != other or sorted(contexts[1:closed]) != sorted(failing):
+        raise ValueError("the other sample and then every failed sample must close one chunk")
+    returned = [number for number, value in enumerate(flags) if value & 4]
+    if len(returned) != PREFETCH_ENTRIES or returned[0] != 2 * closed:
+        raise ValueError("the flush must close every open chunk and return the prefetch")
+    if flags[:returned[0] + 1] != [2] * returned[0] + [6]:
+        raise ValueError("every completion up to the first returned chunk must be flagged")
+    if flags[returned[0] + 1:] != [4] * (PREFETCH_ENTRIES - 1) + [0]:
+        raise ValueError("the flush must end the overflow and the other sample close a clean chunk")
+    if len(scenario.free_entries) <= block.flush_free_cons:
+        raise ValueError("the free ring must hold more than the prefetch at the flush")
     scenario.scripts["write_errors.txt"] = ["%012x" % block.records[number].address
                                             for number in failed]
     scenario.extra_run["write_error_count"] = len(failed)

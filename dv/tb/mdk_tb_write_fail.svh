@@ -38,7 +38,11 @@ end
 
 // Each failed burst stops delivery until resume. Failures close together can
 // fall into one stop, so the block is resumed whenever it reads as stopped
-// until every error response has been given and some time has passed.
+// until every error response has been given and some time has passed. It runs
+// from the start of traffic, because a pause for a command waits for every
+// record sent before it to commit.
+bit write_errors_resumed = 1'b0;
+
 task automatic resume_write_errors();
   logic [31:0] status;
   int expected;
@@ -46,6 +50,7 @@ task automatic resume_write_errors();
 
   fork
     begin
+      write_errors_resumed = 1'b0;
       expected = int'(run_value("write_error_count", 0));
       stops = 0;
       forever begin
@@ -71,6 +76,7 @@ task automatic resume_write_errors();
                              bresp_errors_seen));
       $display("delivery stopped %0d times for %0d failed bursts, resumed each time", stops,
                bresp_errors_seen);
+      write_errors_resumed = 1'b1;
     end
   join
 endtask

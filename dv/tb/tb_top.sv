@@ -676,6 +676,12 @@ module tb_top;
             window_meet();
           join_none
         end
+        if (run_text.exists("write_error_count")) begin
+          write_errors_resumed = 1'b0;
+          fork
+            resume_write_errors();
+          join_none
+        end
         restructure_pauses();
         if (pause_beats >= 0) begin
           while (u_stream.beats_sent < pause_beats) @(posedge clk);
@@ -716,7 +722,7 @@ module tb_top;
     fork
       begin
         if (run_text.exists("write_error_addr")) resume_after_write_error();
-        if (run_text.exists("write_error_count")) resume_write_errors();
+        if (run_text.exists("write_error_count")) wait (write_errors_resumed);
         if (run_text.exists("read_error")) resume_after_read_error();
         if (run_text.exists("drain_meet")) drain_meet_start();
         if (run_text.exists("drain_first")) drains_in_traffic();
