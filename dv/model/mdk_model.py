@@ -14,6 +14,7 @@ OUT_DELIVERED, OUT_FLAGGED, OUT_DROPPED, OUT_QUARANTINED = range(4)
 ROUTE_SAMPLE, ROUTE_NO_MATCH, ROUTE_AMBIGUOUS, ROUTE_UNKNOWN_PAIR, ROUTE_FAILED = range(5)
 EVT_COUNTERS = 1
 EVT_COUNTERS_SUSPECT = 2
+EVT_DRAIN_DONE = 3
 EVT_WRITE_ERROR = 4
 EVT_FREE_CORRUPT = 5
 EVT_FREE_BAD = 6
@@ -313,6 +314,14 @@ class Counters:
     def residual(self):
         return {context: row for context, row in sorted(self.rows.items()) if any(row)}
 
+    def drain(self):
+        # every non-zero row in context order, then the marker
+        for context, row in sorted(self.rows.items()):
+            if any(row):
+                self.events.append(counter_event(context, row))
+        self.rows = {}
+        self.events.append((EVT_DRAIN_DONE, 0, 0, 0))
+
     def post_suspect(self, context, bit):
         # the row goes out as read, upset bit included, and is then cleared
         row = self.rows.pop(context, [0] * 6)
@@ -517,13 +526,64 @@ def completion_entry(chunk, flags=0):
             chunk.fill)
 
 
-def with_phase(entries, log2_size):
-    # phase bit set on even passes
+INDEX_MASK = 0xFFFF
+SIZE_KEPT = 0
+
+
+@dataclass
+class RingIndices:
+    log2_size: int
+    phased: bool = True
+    producer: int = 0
+    consumer: int = 0
+
+    def set_up(self, log2_size=None):
+        # A taken base or size write restarts a completion or event ring at
+        # slot 0 with phase 1. The free ring keeps both indices.
+        if log2_size is not None:
+            self.log2_size = log2_size
+        if self.phased:
+            self.producer = 0
+            self.consumer = 0
+
+    def slot(self, index):
+        return (index & INDEX_MASK) & ((1 << self.log2_size) - 1)
+
+    def phase(self, index):
+        # phase bit set on even passes
+        return PHASE_BIT if (((index & INDEX_MASK) >> self.log2_size) & 1) == 0 else 0
+
+    def push(self, words):
+        framed = (words[0] | self.phase(self.producer),) + tuple(words[1:])
+        self.producer = (self.producer + 1) & INDEX_MASK
+        return framed
+
+
+def with_phase(entries, log2_size, setups=()):
+    # setups holds (entries written before it, new log2 size or None), in order
+    ring = RingIndices(log2_size)
+    marks = list(setups)
     framed = []
     for number, words in enumerate(entries):
-        phase = PHASE_BIT if ((number >> log2_size) & 1) == 0 else 0
-        framed.append((words[0] | phase,) + tuple(words[1:]))
+        while marks and marks[0][0] <= number:
+            ring.set_up(marks.pop(0)[1])
+        framed.append(ring.push(words))
+    for _, log2 in marks:
+        ring.set_up(log2)
     return framed
+
+
+def ring_after(entries, log2_size, setups=()):
+    # the ring's indices once every entry is written
+    ring = RingIndices(log2_size)
+    marks = list(setups)
+    for number in range(len(entries)):
+        while marks and marks[0][0] <= number:
+            ring.set_up(marks.pop(0)[1])
+        ring.push(entries[number])
+    for _, log2 in marks:
+        ring.set_up(log2)
+    return ring
 
 
 # the block
@@ -572,6 +632,7 @@ class Block:
         self.failed_words = []
         self.space = SpaceSaving()
         self.space_bad = set()
+        self.ring_setups = {"cpl": [], "evt": []}
 
     def run(self, beats):
         for beats_of_record in split_records(beats):
@@ -611,6 +672,10 @@ class Block:
                 self.delivery.chunk_bytes = upset[2] * 1024
             elif kind == "structure":
                 pass
+            elif kind == "ring_setup":
+                self.quiesce_and_set_up(*upset[1:])
+            elif kind == "drain":
+                self.counters.drain()
             elif kind == "space_clear":
                 self.space.clear()
             elif kind == "space_copy":
@@ -725,6 +790,21 @@ class Block:
         outcome = (outcome & ~3) | OUT_QUARANTINED | QUARANTINE_BIT
         return self.deliver_quarantined(header, body, read_id, templates, lengths, profile.mask,
                                         outcome, profile_value, one_mismatch_read)
+
+    def quiesce_and_set_up(self, free_read, cpl_log2, evt_log2):
+        # RUN clear, drain, then flush of every open and prefetched chunk once
+        # the block has read free_read entries, and new rings. A log2 of None
+        # leaves the ring as it is, and SIZE_KEPT is a base-only set-up.
+        self.setup_before = (len(self.delivery.completions),
+                             len(self.delivery.events) + len(self.counters.events))
+        self.counters.drain()
+        self.delivery.flush(free_read - self.delivery.next_free)
+        self.setup_after = (len(self.delivery.completions),
+                            len(self.delivery.events) + len(self.counters.events))
+        if cpl_log2 is not None:
+            self.ring_setups["cpl"].append((self.setup_after[0], cpl_log2 or None))
+        if evt_log2 is not None:
+            self.ring_setups["evt"].append((self.setup_after[1], evt_log2 or None))
 
     def fail_write(self, context, address, size):
         # the record's burst gets an error response, and its words are left undefined

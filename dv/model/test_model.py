@@ -8,8 +8,8 @@ import mdk_gen
 from mdk_model import (DROP, FLAG, INDEX, OUT_DELIVERED, OUT_DROPPED, OUT_FLAGGED, ROUTE_AMBIGUOUS,
                        ROUTE_FAILED, ROUTE_NO_MATCH, ROUTE_SAMPLE, ROUTE_UNKNOWN_PAIR, SKIP,
                        TEMPLATE, UMI, UNDETERMINED, Adapter, Block, Counters, Delivery, Profile,
-                       RunConfig, SpaceSaving, counter_event, delivered_length, pair_key,
-                       prefetch_row, profile_failures, with_phase)
+                       RingIndices, RunConfig, SpaceSaving, counter_event, delivered_length,
+                       pair_key, prefetch_row, profile_failures, ring_after, with_phase)
 from mdk_stim import (MALFORMED_KINDS, calls, corrupt, header_bytes, neighbour, random_barcodes,
                       record_beats)
 from mdk_tables import (BARCODE_MULTS, FULL, PAIR_MULTS, REDUCED, BarcodeTables, PairTable,
@@ -285,6 +285,54 @@ class CounterTest(unittest.TestCase):
     def test_phase(self):
         words = with_phase([(1, 0, 0, 0)] * 5, 1)
         self.assertEqual([entry[0] >> 31 for entry in words], [1, 1, 0, 0, 1])
+
+    def test_drain_posts_rows_then_marker(self):
+        counters = Counters()
+        counters.add(9, (1, 0, 0, 0, 0, 100))
+        counters.add(3, (0, 1, 0, 0, 5, 7))
+        counters.add(5, (0, 0, 0, 0, 0, 0))
+        counters.drain()
+        self.assertEqual(counters.events, [counter_event(3, [0, 1, 0, 0, 5, 7]),
+                                           counter_event(9, [1, 0, 0, 0, 0, 100]),
+                                           (3, 0, 0, 0)])
+        self.assertEqual(counters.residual(), {})
+
+
+class RingTest(unittest.TestCase):
+    def test_set_up_restarts_at_slot_zero_with_phase_one(self):
+        # 10 entries in a ring of 2, then 3 in a new ring of 2 and 3 in a ring of 4
+        words = with_phase([(1, 0, 0, 0)] * 16, 1, [(10, 1), (13, 2)])
+        self.assertEqual([entry[0] >> 31 for entry in words],
+                         [1, 1, 0, 0, 1, 1, 0, 0, 1, 1, 1, 1, 0, 1, 1, 1])
+        ring = ring_after(words, 1, [(10, 1), (13, 2)])
+        self.assertEqual((ring.producer, ring.log2_size), (3, 2))
+
+    def test_event_182_of_a_ring_of_128(self):
+        # the first entry after the set-up goes to slot 0 with phase 1
+        words = with_phase([(1, 0, 0, 0)] * 183, 8, [(182, 7)])
+        self.assertEqual(words[182][0] >> 31, 1)
+        self.assertEqual(RingIndices(7).phase(182), 0)
+
+    def test_base_only_set_up_keeps_the_size(self):
+        ring = RingIndices(4, producer=37, consumer=30)
+        ring.set_up()
+        self.assertEqual((ring.producer, ring.consumer, ring.log2_size), (0, 0, 4))
+        ring.producer = 271
+        ring.consumer = 254
+        ring.set_up(2)
+        self.assertEqual((ring.producer, ring.consumer, ring.log2_size), (0, 0, 2))
+
+    def test_free_ring_keeps_its_indices(self):
+        ring = RingIndices(9, phased=False, producer=458, consumer=458)
+        ring.set_up(4)
+        self.assertEqual((ring.producer, ring.consumer, ring.log2_size), (458, 458, 4))
+        self.assertEqual(ring.slot(ring.consumer), 10)
+
+    def test_indices_wrap_at_16_bits(self):
+        ring = RingIndices(15, producer=0xFFFF)
+        self.assertEqual(ring.slot(ring.producer), 0x7FFF)
+        ring.push((0, 0, 0, 0))
+        self.assertEqual((ring.producer, ring.phase(ring.producer)), (0, 1 << 31))
 
 
 class ChunkTest(unittest.TestCase):
