@@ -28,6 +28,8 @@ TOP_RUNS += sweep_meet:1 idle_meet:1 idle_meet:2 run_stop:1 run_stop:2 window_me
 TOP_RUNS += flush_meet:1 drain_meet:1
 TOP_RUNS += command_rules:1
 TOP_RUNS += counter_pair:1 cpl_queue_fill:1 ring_store_pair:1
+TOP_RUNS += ring_setup:1 ring_setup:2 ring_setup:3 ring_setup:4 ring_setup:5 drain_posts:1 \
+	drain_posts:2 drain_posts:3
 THROUGHPUT_RUNS := throughput12:1 throughput4:1 throughput32:1 throughput_mix:1
 
 # The same folders again under heavy backpressure. Their results do not depend

@@ -6,10 +6,11 @@ import sys
 
 import numpy as np
 
-from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, FLAG, INDEX, SKIP, SPACE_ENTRIES,
-                       TEMPLATE, UMI, UNDETERMINED, UNKNOWN_FIELD, Adapter, Block, Profile,
-                       RunConfig, SpaceSaving, index_reads, pair_key, record_body,
-                       split_records, with_phase)
+from mdk_model import (BEAT_BYTES, DROP, ERR_WRITE_RESPONSE, EVT_DRAIN_DONE, FLAG, INDEX, SKIP,
+                       SPACE_ENTRIES, TEMPLATE, UMI, UNDETERMINED, UNKNOWN_FIELD, Adapter, Block,
+                       SIZE_KEPT, Counters, Profile, RingIndices, RunConfig, SpaceSaving,
+                       counter_event, index_reads, pair_key, record_body,
+                       ring_after, split_records, with_phase)
 from mdk_stim import (MALFORMED_KINDS, ReadPlan, corrupt, halfway, header_bytes, index_calls,
                       neighbour, random_barcodes, record_beats, build_body)
 from mdk_tables import (BUILDS, PAIR_SLOTS, BarcodeTables, PairTable, buckets_read,
@@ -23,7 +24,7 @@ KINDS = ("smoke", "match", "actions", "chunks", "backpressure", "malformed", "fr
          "space_upset", "parity_malformed", "ring_load", "tracker_limit", "space_collide",
          "sweep_meet", "idle_meet", "run_stop", "window_meet",
          "flush_meet", "drain_meet", "command_rules", "counter_pair", "cpl_queue_fill",
-         "ring_store_pair")
+         "ring_store_pair", "ring_setup", "drain_posts")
 SCRUB_TIMING_KINDS = ("scrub_interval", "scrub_prefetch_traffic")
 
 # cycles allowed past a full scrub pass for the read, the check and the report
@@ -403,8 +404,11 @@ def write_test(scenario, out):
     memory = block.delivery.memory
     write_lines(os.path.join(out, "expect_mem.txt"),
                 ("%012x %s" % (address, memory[address][::-1].hex()) for address in sorted(memory)))
-    completions = with_phase(block.completions(), config.cpl_log2)
-    events = with_phase(block.events(), config.evt_log2)
+    setups = getattr(block, "ring_setups", {"cpl": [], "evt": []})
+    completions = with_phase(block.completions(), config.cpl_log2, setups["cpl"])
+    events = with_phase(block.events(), config.evt_log2, setups["evt"])
+    cpl_ring = ring_after(completions, config.cpl_log2, setups["cpl"])
+    evt_ring = ring_after(events, config.evt_log2, setups["evt"])
     write_lines(os.path.join(out, "expect_cpl.txt"), (hex_line(words) for words in completions))
     write_lines(os.path.join(out, "expect_evt.txt"), (hex_line(words) for words in events))
     counts = ["C %d %s" % (context, " ".join(str(value) for value in row))
@@ -416,8 +420,8 @@ def write_test(scenario, out):
     write_lines(os.path.join(out, "expect_cnt.txt"), counts)
     misc = ["# counts in hex",
             "free_cons %x" % len(scenario.free_entries),
-            "cpl_prod %x" % (len(completions) & 0xFFFF),
-            "evt_prod %x" % (len(events) & 0xFFFF) if "drain_first" not in scenario.extra_run
+            "cpl_prod %x" % cpl_ring.producer,
+            "evt_prod %x" % evt_ring.producer if "drain_first" not in scenario.extra_run
             else "# event producer index checked against the entries seen",
             "# chunks left open: context address bytes records"]
     misc += ["open %x %012x %x %x" % (chunk.context, chunk.address, chunk.fill, chunk.records)
@@ -1824,6 +1828,230 @@ def kind_ring_store_pair(scenario):
                               ring_pair_bit1=RING_PAIR_BITS[1])
 
 
+# completion and event rings set up again while quiescent
+# Records of 1,024 bytes all go to the undetermined context, four to a 4 KiB
+# chunk, with a yield post every 9 records. After the first part RUN is
+# cleared, the counters are drained, every chunk is flushed and every entry is
+# taken. New rings are cleared and set up, and the rest of the records follow.
+# The indices are checked after every set-up write. The host then takes the
+# producer index that it reads as its consumer index, as software would, and
+# takes entries by their phase bit.
+
+REG_RING_PROD = 0x00C
+REG_RING_CONS = 0x010
+RING_SETUP_SHAPE = [(TEMPLATE, 992)]
+RING_SETUP_MOVE = (1 << 32) + 0x300000
+# records before and after the set-up, free entries the block reads before it,
+# old and new log2 sizes, and the registers written for each ring
+RING_SETUP_PLANS = {
+    1: dict(first=8, second=60, free_read=10, cpl=(1, 1), evt=(1, 2),
+            writes={"cpl": ("lo", "hi", "size"), "evt": ("lo", "hi", "size")}),
+    2: dict(first=8, second=60, free_read=10, cpl=(1, 1), evt=(1, 1),
+            writes={"cpl": ("lo",), "evt": ("hi",)}),
+    3: dict(first=1629, second=40, free_read=458, cpl=(4, 6), evt=(8, 7), free_log2=4,
+            writes={"cpl": ("lo", "hi", "size"), "evt": ("size",),
+                    "free": ("lo", "hi", "size")}),
+    # the host takes the drain and flush entries but leaves its consumer
+    # indices behind, 17 completions past a new ring of 4
+    4: dict(first=8, second=60, free_read=19, cpl=(8, 2), evt=(1, 1), lag=True,
+            writes={"cpl": ("size",), "evt": ("lo", "hi", "size")}),
+    # only the free ring is set up, so the other two go on from their indices
+    5: dict(first=1629, second=40, free_read=458, cpl=(4, 4), evt=(8, 8), free_log2=4,
+            writes={"free": ("lo", "hi", "size")}),
+}
+
+
+def moved_base(base, writes):
+    if "lo" in writes:
+        base += RING_SETUP_MOVE & 0xFFFFFFFF
+    if "hi" in writes:
+        base += RING_SETUP_MOVE & ~0xFFFFFFFF
+    return base
+
+
+def kind_ring_setup(scenario):
+    plan = RING_SETUP_PLANS[scenario.seed]
+    config = scenario.configure(RING_SETUP_SHAPE, cpl_log2=plan["cpl"][0],
+                                evt_log2=plan["evt"][0])
+    for _ in range(plan["first"]):
+        scenario.add_record([], [ReadPlan()])
+    pause = scenario.record_count
+    pause_beats = len(scenario.beats)
+    for _ in range(plan["second"]):
+        scenario.add_record([], [ReadPlan()])
+    writes = plan["writes"]
+    new_log2 = {}
+    for name in ("cpl", "evt"):
+        names = writes.get(name, ())
+        new_log2[name] = None if not names else plan[name][1] if "size" in names else SIZE_KEPT
+    scenario.upsets[pause] = [("ring_setup", plan["free_read"], new_log2["cpl"],
+                               new_log2["evt"])]
+    scenario.pool_extra = plan["free_read"]
+    block = scenario.simulate()
+    if block.delivery.next_free > len(scenario.free_entries):
+        raise ValueError("the free ring holds too few entries")
+
+    # indices before the set-up, with every entry taken
+    rings = {"cpl": RingIndices(config.cpl_log2), "evt": RingIndices(config.evt_log2),
+             "free": RingIndices(config.free_log2, phased=False)}
+    rings["cpl"].producer = rings["cpl"].consumer = block.setup_after[0]
+    rings["evt"].producer = rings["evt"].consumer = block.setup_after[1]
+    if plan.get("lag"):
+        rings["cpl"].consumer, rings["evt"].consumer = block.setup_before
+        scenario.extra_run["setup_lag"] = 1
+    rings["free"].producer = rings["free"].consumer = plan["free_read"]
+    if (block.events()[block.setup_after[1] - 1][0] & 0xFF) != EVT_DRAIN_DONE:
+        raise ValueError("the drain marker must be the last event before the set-up")
+
+    registers = {"cpl": (REG_CPL_RING, config.cpl_base, plan["cpl"][1]),
+                 "evt": (REG_EVT_RING, config.evt_base, plan["evt"][1]),
+                 "free": (REG_FREE_RING, config.free_base, plan.get("free_log2"))}
+    lines = ["# indices before the set-up"]
+    for name in ("cpl", "evt", "free"):
+        offset = registers[name][0]
+        lines += ["R %03x %08x" % (offset + REG_RING_PROD, rings[name].producer),
+                  "R %03x %08x" % (offset + REG_RING_CONS, rings[name].consumer)]
+    new_rings = {}
+    for name in ("cpl", "evt", "free"):
+        offset, base, log2_size = registers[name]
+        names = writes.get(name, ())
+        base = moved_base(base, names)
+        new_rings[name] = (base, log2_size if "size" in names else rings[name].log2_size)
+        if names:
+            lines.append("# %s ring set-up" % name)
+        for register in names:
+            if register == "lo":
+                lines.append("W %03x %08x" % (offset, base & 0xFFFFFFFF))
+                rings[name].set_up()
+            elif register == "hi":
+                lines.append("W %03x %08x" % (offset + 4, base >> 32))
+                rings[name].set_up()
+            else:
+                lines.append("W %03x %08x" % (offset + REG_RING_SIZE, log2_size))
+                rings[name].set_up(log2_size)
+            lines += ["R %03x %08x" % (offset + REG_RING_PROD, rings[name].producer),
+                      "R %03x %08x" % (offset + REG_RING_CONS, rings[name].consumer)]
+    scenario.scripts["ring_setup.txt"] = lines
+
+    # the host fills the new free ring from its producer index on
+    later = scenario.free_entries[plan["free_read"]:]
+    free = rings["free"]
+    if len(later) > (1 << free.log2_size):
+        raise ValueError("the new free ring is too small")
+    if "free" in writes:
+        scenario.scripts["free_setup.txt"] = [
+            "%x %016x" % (free.slot(free.producer + number), entry)
+            for number, entry in enumerate(later)]
+    scenario.extra_run.update(
+        ring_setup=1, pause_beats=pause_beats, pause_records=pause,
+        free_first=plan["free_read"], setup_cpl=block.setup_after[0],
+        setup_evt=block.setup_after[1], setup_free_prod=free.producer + len(later))
+    for name in ("cpl", "evt", "free"):
+        if writes.get(name):
+            scenario.extra_run.update({"new_%s_base" % name: new_rings[name][0],
+                                       "new_%s_log2" % name: new_rings[name][1]})
+
+
+# drain posts against half-range posts
+# 300 samples count one record each, so a drain posts 300 rows. While it runs,
+# 200 records that match no barcode go to the undetermined context, whose
+# yield reaches half range every 9 records. The drain reads the undetermined
+# row at a time that the model cannot know, so the model gives the posts and
+# the row left for every number of those records that it can follow.
+
+DRAIN_POSTS_SHAPE = [(INDEX, 8), (TEMPLATE, 984)]
+DRAIN_POSTS_SAMPLES = 300
+DRAIN_POSTS_MISSES = 200
+DRAIN_POSTS_EVT_LOG2 = {1: 5, 2: 1, 3: 2}
+
+
+class TracedCounters(Counters):
+    def __init__(self):
+        super().__init__()
+        self.trace = []
+
+    def add(self, context, deltas):
+        self.trace.append((context, tuple(deltas)))
+        super().add(context, deltas)
+
+
+class DrainPostsBlock(Block):
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.counters = TracedCounters()
+
+
+def drain_cuts(deltas, context):
+    # the undetermined posts and the row left when the drain reads the row
+    # after the first cut records
+    cuts = []
+    for cut in range(len(deltas) + 1):
+        counters = Counters()
+        drained = None
+        for number, delta in enumerate(deltas):
+            if number == cut:
+                drained = counters.rows.pop(context, None)
+            counters.add(context, delta)
+        if cut == len(deltas):
+            drained = counters.rows.pop(context, None)
+        drained = counter_event(context, drained) if drained and any(drained) else None
+        cuts.append((counters.events, drained, counters.rows.get(context, [0] * 6)))
+    return cuts
+
+
+def kind_drain_posts(scenario):
+    rng = scenario.rng
+    config = scenario.configure(DRAIN_POSTS_SHAPE, evt_log2=DRAIN_POSTS_EVT_LOG2[scenario.seed])
+    scenario.block_class = DrainPostsBlock
+    barcodes = random_barcodes(rng, 8, DRAIN_POSTS_SAMPLES)
+    scenario.set_barcodes(0, barcodes)
+    samples = rng.choice(scenario.build.samples, DRAIN_POSTS_SAMPLES, replace=False)
+    scenario.assign_pairs(1.0, samples, [0])
+    if len({sample for _, _, sample, _ in scenario.pair_list}) != DRAIN_POSTS_SAMPLES:
+        raise ValueError("every sample needs a pair of its own")
+    for id1, id2, _, _ in scenario.pair_list:
+        scenario.mixed_record({"exact": 1.0}, pair=(id1, id2))
+    pause = scenario.record_count
+    pause_beats = len(scenario.beats)
+    for _ in range(DRAIN_POSTS_MISSES):
+        read = random_barcodes(rng, 8, 1, min_distance=2, avoid=barcodes)[0]
+        scenario.add_record([index_calls(rng, read, "exact")], [ReadPlan()])
+    scenario.upsets[pause] = [("drain",)]
+    scenario.free_spare = 8
+    scenario.run.update(wlat_min=2, wlat_max=20)
+    if scenario.seed > 1:
+        # The records are spread over the drain, so the drain reads the
+        # undetermined row between two of them. A slow host keeps the event
+        # ring full, so posts wait long for the ring unit.
+        scenario.run.update(gap_pct=70, cons_delay=300)
+    block = scenario.simulate()
+
+    undetermined = scenario.build.undetermined
+    if any(record.context != undetermined for record in block.records[pause:]):
+        raise ValueError("a record after the drain matched a barcode")
+    deltas = [delta for context, delta in block.counters.trace[pause:]]
+    posts = block.counters.events[:DRAIN_POSTS_SAMPLES + 1]
+    if (len({words[0] for words in posts[:-1]}) != DRAIN_POSTS_SAMPLES
+            or posts[-1][0] != EVT_DRAIN_DONE):
+        raise ValueError("the drain must post every sample row once, then its marker")
+    lines = ["# undetermined context, then the drain posts of the samples and the marker,",
+             "# phase bit clear, then per cut: c cut, h half-range post, d drain post,",
+             "# r row left, and p index phase for every index",
+             "u %x" % undetermined]
+    lines += ["s " + hex_line(words) for words in posts]
+    for cut, (events, drained, row) in enumerate(drain_cuts(deltas, undetermined)):
+        lines.append("c %x" % cut)
+        lines += ["h " + hex_line(words) for words in events]
+        if drained:
+            lines.append("d " + hex_line(drained))
+        lines.append("r " + " ".join("%x" % value for value in row))
+    most = len(posts) + len(deltas)
+    ring = RingIndices(config.evt_log2)
+    lines += ["p %x %x" % (index, ring.phase(index) >> 31) for index in range(most + 1)]
+    scenario.scripts["expect_drain_posts.txt"] = lines
+    scenario.extra_run.update(drain_posts=1, pause_beats=pause_beats, pause_records=pause)
+
+
 # driver
 
 def generate_kind(kind, seed, build, out, chunk_kib=None):
@@ -1928,6 +2156,10 @@ def generate_kind(kind, seed, build, out, chunk_kib=None):
         kind_cpl_queue_fill(scenario)
     elif kind == "ring_store_pair":
         kind_ring_store_pair(scenario)
+    elif kind == "ring_setup":
+        kind_ring_setup(scenario)
+    elif kind == "drain_posts":
+        kind_drain_posts(scenario)
     else:
         raise ValueError("unknown test kind %s" % kind)
     if scenario.block is None:

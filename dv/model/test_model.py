@@ -667,6 +667,35 @@ class GeneratorTest(unittest.TestCase):
             self.assertEqual(log[1][:2], ["f", run["upset_index"]])
             self.assertGreaterEqual(int(log[1][2], 16), int(run["pause_records"], 16))
 
+    def test_ring_setup_reads_indices_after_every_write(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("ring_setup", 1, FULL, folder)
+            with open(os.path.join(folder, "ring_setup.txt")) as handle:
+                lines = handle.read().splitlines()
+            writes = [number for number, line in enumerate(lines) if line.startswith("W ")]
+            self.assertEqual(len(writes), 6)
+            for number in writes:
+                self.assertTrue(lines[number + 1].endswith(" 00000000"))
+                self.assertTrue(lines[number + 2].endswith(" 00000000"))
+            with open(os.path.join(folder, "expect_evt.txt")) as handle:
+                events = handle.read().splitlines()
+            # the drain's post and marker in the old ring of 2, then a ring of 4
+            self.assertEqual([int(line.split()[0], 16) >> 31 for line in events],
+                             [1, 1, 1, 1, 1, 1, 0, 0])
+
+    def test_drain_posts_cuts(self):
+        with tempfile.TemporaryDirectory() as folder:
+            mdk_gen.generate_kind("drain_posts", 1, FULL, folder)
+            with open(os.path.join(folder, "expect_drain_posts.txt")) as handle:
+                lines = handle.read().splitlines()
+            self.assertEqual(sum(line.startswith("s ") for line in lines), 301)
+            self.assertEqual(sum(line.startswith("c ") for line in lines), 201)
+            # the drain reads the row empty after every ninth record
+            cuts = "\n".join(lines).split("\nc ")[1:]
+            self.assertNotIn("\nd ", cuts[0])
+            self.assertIn("\nd ", cuts[1])
+            self.assertNotIn("\nd ", cuts[9])
+
     def test_reduced_build(self):
         with tempfile.TemporaryDirectory() as folder:
             mdk_gen.generate_kind("match", 3, REDUCED, folder)

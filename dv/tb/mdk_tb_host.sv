@@ -91,6 +91,9 @@ module mdk_tb_host (
   bit ring_waiting[2];
   logic [127:0] seen_cpl[$];
   logic [127:0] seen_evt[$];
+  // ring slots written since they were cleared or last taken
+  bit entry_written[logic [47:0]];
+  bit entry_check = 1'b0;
   // register address in 47:32, value in 31:0
   logic [47:0] cons_writes[$];
 
@@ -162,6 +165,7 @@ module mdk_tb_host (
     memory.delete();
     write_count.delete();
     expected.delete();
+    entry_written.delete();
   endtask
 
   task automatic poke_bytes(input logic [47:0] addr, input logic [63:0] value,
@@ -306,6 +310,7 @@ module mdk_tb_host (
           $display("ERROR: write burst %0d beat %0d strobes %012h, outside the rings",
                    burst.number, beat, entry_addr);
         end
+        if (|strb[16*half+:16]) entry_written[entry_addr] = 1'b1;
       end
     end
     if (!in_ring(word)) begin
@@ -514,6 +519,13 @@ module mdk_tb_host (
     while (entry_new(ring, ring_cons[ring])) begin
       logic [47:0] addr;
       addr = slot_address(ring, ring_cons[ring]);
+      if (entry_check && !entry_written.exists(addr)) begin
+        errors++;
+        $display("ERROR: %s ring index %0d at %012h taken as new, but not written since %s",
+                 ring == RING_CPL ? "completion" : "event", ring_cons[ring], addr,
+                 "the slot was cleared or last taken");
+      end
+      entry_written.delete(addr);
       if (ring == RING_CPL) seen_cpl.push_back(peek_entry(addr));
       else seen_evt.push_back(peek_entry(addr));
       ring_cons[ring]++;

@@ -210,6 +210,8 @@ module tb_top;
   `include "mdk_tb_meet.svh"
   `include "mdk_tb_command_rules.svh"
   `include "mdk_tb_double_upset.svh"
+  `include "mdk_tb_ring_setup.svh"
+  `include "mdk_tb_drain_posts.svh"
 
   // cycle count and watchdog
   longint cycle = 0;
@@ -626,6 +628,8 @@ module tb_top;
         if (refill_after >= 0) initial_prod = free_entries - int'(run_value("refill_entries", 0));
         if (run_text.exists("free_trickle")) initial_prod = 0;
         if (run_text.exists("free_hold")) initial_prod = int'(run_value("free_hold", 0));
+        if (run_text.exists("free_first")) initial_prod = int'(run_value("free_first", 0));
+        u_host.entry_check = run_text.exists("ring_setup");
         free_total = free_entries;
         u_regs.write(REG_FREE_PROD, 32'(initial_prod));
         if (run_text.exists("free_trickle")) begin
@@ -691,6 +695,8 @@ module tb_top;
             scrub_pause();
     `endif
           end else if (run_text.exists("meet_context")) context_meet();
+          else if (run_text.exists("ring_setup")) ring_setup(dir);
+          else if (run_text.exists("drain_posts")) drain_posts_start();
           else apply_upset();
           u_stream.stop_after = -1;
         end
@@ -717,7 +723,8 @@ module tb_top;
         if (run_text.exists("drain_first")) drains_in_traffic();
         if (u_host.cpl_err_count != 0) resume_ring_errors();
         if (run_text.exists("free_hold")) idle_meet(dir);
-        while (!u_stream.done() || window_meet_running || run_stopped || pair_window_busy)
+        while (!u_stream.done() || window_meet_running || run_stopped || pair_window_busy ||
+               drain_posts_running)
           @(posedge clk);
         u_stream.playing = 1'b0;
         stop_space_watch();
@@ -738,6 +745,7 @@ module tb_top;
         report_throughput();
 
         if (run_text.exists("drain_first")) check_drains();
+        if (run_text.exists("drain_posts")) check_drain_posts(dir);
         if (run_text.exists("command_rules")) check_command_rules();
         if (run_text.exists("tracker_fill")) check_tracker_fill();
         // words of a burst that got an error response hold no defined data
