@@ -229,25 +229,19 @@ flat count. `make synth-units` fails while a unit is over its budget.
 | sum | 113,332 | 19,567 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
-2.60 ns). Only these units have been through the flow so far, and their RTL
-has changed since in ways that leave the logic as it was. Comments and labels
-were rewritten in every unit. The signal names of mdk_prs, mdk_pair, mdk_adp,
-mdk_bcm and mdk_rbuf were spelled out, and a token comparison under the
-one-to-one rename map finds every other token unchanged. The failed-byte
-restore of mdk_rng moved into the shared module `mdk_byte_restore`, and a
-Yosys equivalence check of the unit against its laid-out RTL passes. mdk_rbuf,
-mdk_bcm and mdk_prs ran with the hold repair margin of 20 ps.
+2.60 ns), with the constraints of this tree: a BUFx2 driver on every input,
+3.898 fF on every output and 25 ps of clock uncertainty for setup and hold.
+Only these units have been laid out under them. mdk_ing, mdk_pair, mdk_rbuf
+and mdk_bcm have the RTL of this tree, and mdk_ctx that of this tree's context
+unit.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
-| mdk_ing | 1,488 | 1,838 of 1,838 | 0 | +486.4 ps | +38.8 ps | +644.9 ps | +5.5 ps | pass |
-| mdk_pair | 2,879 | 3,543 of 3,543 | 0 | +181.7 ps | +64.1 ps | +383.9 ps | +4.4 ps | pass |
-| mdk_adp | 9,935 | 11,105 of 11,105 | 0 | +291.9 ps | +25.1 ps | +672.7 ps | +9.5 ps | pass |
-| mdk_bcm | 5,852 | 6,777 of 6,777 | 0 | +94.8 ps | +37.8 ps | +300.2 ps | +3.4 ps | pass |
-| mdk_rbuf | 2,768 | 3,779 of 3,779 | 0 | +259.1 ps | +26.3 ps | +447.1 ps | +14.4 ps | pass |
-| mdk_prs | 14,252 | 14,920 of 14,920 | 0 | +506.4 ps | +24.4 ps | +655.4 ps | +16.8 ps | pass |
-| mdk_rng | 6,387 | 7,428 of 7,428 | 0 | +33.0 ps | +35.8 ps | +307.0 ps | +16.5 ps | pass |
-| mdk_axw | 13,211 | 16,315 of 16,315 | 0 | -9.1 ps | +27.5 ps | +276.4 ps | -1.7 ps | fail, setup WC and hold BC |
+| mdk_ing | 1,477 | 1,823 of 1,823 | 0 | +481.1 ps | +20.2 ps | +643.1 ps | +7.4 ps | pass |
+| mdk_pair | 2,900 | 3,549 of 3,549 | 0 | +130.5 ps | +24.9 ps | +358.0 ps | +13.0 ps | pass |
+| mdk_rbuf | 2,917 | 3,934 of 3,934 | 0 | +198.9 ps | +23.0 ps | +447.2 ps | +12.6 ps | pass |
+| mdk_bcm | 6,135 | 7,061 of 7,061 | 0 | +37.5 ps | +39.6 ps | +278.5 ps | +4.5 ps | pass |
+| mdk_ctx | 9,783 | 11,353 of 11,353 | 0 | +161.0 ps | +22.9 ps | +467.1 ps | +7.8 ps | pass |
 
 `make gls` runs the top-level bench in Verilator on the flat netlist that the
 flow synthesizes from the reduced build, and `make gls-reset` runs the same
@@ -259,9 +253,10 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 
 | issue | what it is, why it stays and what it costs |
 |---|---|
+| runs of this tree not yet repeated | The top-level bench with the ring set-up, drain, write-error and record-limit tests merged together, and the whole `make ci`, were not run on this tree before it was set down. Each group of tests passed on its own branch, and `make synth`, `make synth-units`, `make gls` and `make gls-reset` figures above come from earlier trees. |
 | unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,336, mdk_axw by 359, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 101,817 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
-| layout | `make pnr` has passed for mdk_ing, mdk_rbuf, mdk_pair, mdk_adp, mdk_bcm, mdk_prs and mdk_rng, but mdk_csr, mdk_axw, mdk_act, mdk_ctx and mdk_cnt have no passing layout, so their routing, DRC and timing with wires and a clock tree are not shown. The mdk_csr layout at 30 percent utilization still had 424 routing violations after the third detailed-route iteration, with its pins in 84 percent of the pin slots. The layout at 10 percent (`make pnr-mdk_csr`, pins in 49 percent of the slots) was in its second iteration with about 2,800 violations when this tree was set down. The first mdk_axw layout, on logic that an equivalence check ties to this tree's, routes every net with no DRC violation but misses by -9.1 ps of setup at the slow corner and -1.7 ps of hold at the fast corner, so it fails. The setup path runs from the read output of the response flag store to the `axw_evt_valid` output, which needs a register stage, and the hold path ends at an input pin of the tracker store macro. mdk_act, mdk_ctx and mdk_cnt have not been run. On this shared machine a detailed route of these units takes one and a half to three hours. |
+| layout | Under the constraints of this tree, `make pnr` has passed for mdk_ing, mdk_pair, mdk_rbuf, mdk_bcm and mdk_ctx only. mdk_prs, mdk_adp, mdk_act, mdk_cnt, mdk_axw, mdk_rng and mdk_csr have no layout under them, and mdk_act, mdk_cnt and mdk_csr have never been laid out, so their routing, DRC and timing with wires and a clock tree are not shown. mdk_top is never laid out, so the wires between units and the skew between unit clock trees are budgeted (3.898 fF, 25 ps) but not shown. |
 | hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -9.4 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties, the invariants that tie its queues, response order and entry store to the harness's model, and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because with the invariants the one-step induction of the completion task did not finish in 45 minutes. The verification chapter argues each bound by the step at which each task first reaches each sequence. No task fills a 4-entry completion ring, and the mixed task writes no entry of a second ring pass, so a fault that shows only there is left to the simulation tests. |
 | unhit cover points | 1 of 80 cover points is never hit (`dv/cover/known_unhit.txt`), the ring unit's completion-ring write FIFO full. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so the point appears unreachable. No test shows that FIFO working when full. |
