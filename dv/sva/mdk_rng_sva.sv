@@ -57,6 +57,7 @@ module mdk_rng_sva (
 );
 
   `include "mdk_build.vh"
+  `include "mdk_ring.vh"
 
   localparam logic [31:0] STRB_LOW = 32'h0000_ffff;
   localparam logic [31:0] STRB_HIGH = 32'hffff_0000;
@@ -182,9 +183,11 @@ module mdk_rng_sva (
   a_irq_registered :
   assert property (irq == $past(|(rng_irq_status & csr_irq_enable)));
 
-  // bits left out of the store are clear
+  // bits left out of the store are clear. a tracker entry that failed its
+  // parity check may carry any bits there, and its completion is flagged
   a_cpl_unkept_clear :
-  assert property (axw_cpl_valid && rng_cpl_ready |-> axw_cpl_ctx[15:MDK_CTX_W] == '0
+  assert property (axw_cpl_valid && rng_cpl_ready && !axw_cpl_flags[MDK_CPLF_DATA_PARITY]
+      |-> axw_cpl_ctx[15:MDK_CTX_W] == '0
       && axw_cpl_addr[11:0] == '0 && axw_cpl_flags[7:4] == '0);
   a_evt_unkept_clear :
   assert property (evt_push |-> evt_push_entry[31:24] == '0 && evt_push_entry[127:112] == '0);
