@@ -871,7 +871,10 @@ own bad row, slot b for its final row at half range or a bad quarantine row,
 and slot d for the drain and the scrub. A record is not decided while slot a
 or b is full. The entry on offer to the ring unit stays unchanged until it is
 taken, and the next one is chosen, a and b ahead of d, only when nothing is on
-offer or the offer is taken in that cycle.
+offer or the offer is taken in that cycle. A drain or scrub post in slot d
+that is offered and not taken sets ``cnt_evt_d_held``, and while that flop is
+set slot d keeps the offer and a post that a later record loads into slot a
+or b waits behind it.
 
 Fields that are held across cycles sit in gated register groups: the two read
 stages, the pending write-back with its context, the three event slots, the
@@ -1168,12 +1171,12 @@ Ring unit
 
 The entries that wait for a write or its response are kept in a 32 by 126
 register file (``u_store``, two ``fakeregfile_64x64`` side by side).
-Completions take rows 0 to 15 and events rows 16 to 19, each in the row given
-by the low bits of its ring index. A row holds the formatted entry without
-the bits that no entry sets, the odd parity of each of its 13 data bytes, and
-a check byte with its own odd parity. The check byte is the XOR of the 13 data
-bytes, as in the burst tracker. Both kinds use one layout, so the entry is
-taken from the row without a multiplexer per bit.
+Completions take rows 0 to 15 and events rows 16 to 19, each in the row of its
+queue slot. A row holds the formatted entry without the bits that no entry
+sets, the odd parity of each of its 13 data bytes, and a check byte with its
+own odd parity. The check byte is the XOR of the 13 data bytes, as in the
+burst tracker. Both kinds use one layout, so the entry is taken from the row
+without a multiplexer per bit.
 
 ========= ==================================================================
 row bits  contents
@@ -1202,7 +1205,7 @@ completion keeps its entry until its own write has its response. A
 completion in the upper half of a beat is also written only after the lower
 half has its response, and with responses after up to 768 cycles it can
 therefore hold its entry for about 1,540 cycles. That is 12 closes, and the
-queue has 16 entries because an entry's slot is given by its ring index.
+queue has 16 entries because its depth is a power of two.
 With 8 entries the queue filled, the completion at the tracker head waited
 for it, the tracker filled to its 256 entries behind that completion and
 commit stalled.
@@ -1267,6 +1270,16 @@ increment, which serves both the timeout test and the timer itself, and its
 carry marks a saturated timer. Because a cycle that writes an entry always
 reaches a count of 1 or more, an ``IRQ_COUNT`` of 0 needs no special case in
 the count test.
+
+A set-up of the completion or event ring arrives as a one-cycle
+``csr_cpl_restart`` or ``csr_evt_restart``, in the cycle in which the new
+base, size and cleared consumer index appear. ``mdk_rng_queue`` clears its
+producer index at the end of that cycle, and no entry is picked in it, so the
+next entry goes to slot 0 with phase 1. The queue itself does not restart, so
+a pair can start in an odd queue slot. Each queue gives the slot after its
+candidate (``q_cand_next``), and the store row of a pair's second entry is
+loaded into ``fetch_row`` with the other write fields at the pick, so the
+second read of a pair comes from a flop.
 
 The figures below come from ``make synth-unit-mdk_rng`` (the unit alone,
 2.60 ns clock, slow corner, no wires). The first three versions keep the
@@ -1636,11 +1649,13 @@ Status and errors
 -----------------
 
 Each unit reports ``*_idle`` when it holds no record. ``mdk_csr`` combines
-them into the idle status, and adds ``axw_idle``, ``rng_idle`` and
-``ctx_quiet`` for the quiescent status. Units that own RAMs clear them after
-reset and report ``*_sweep_done``. Parity and protocol errors are reported
-on ``*_err_*`` as single-cycle pulses with a source, an index (bucket, row or
-context) and the record's sequence number, and ``mdk_csr`` logs them.
+them into the idle status, and adds ``axw_idle``, ``rng_idle``, ``ctx_quiet``
+and a low ``ctx_evt_valid`` for the quiescent status. The last term is needed
+because ``mdk_ctx`` reports its prefetch empty while a free-ring event still
+waits for the ring unit. Units that own RAMs clear them after reset and report
+``*_sweep_done``. Parity and protocol errors are reported on ``*_err_*`` as
+single-cycle pulses with a source, an index (bucket, row or context) and the
+record's sequence number, and ``mdk_csr`` logs them.
 
 Register block
 --------------
@@ -1684,6 +1699,15 @@ the log's FIFO entries are gated registers without reset, qualified by their
 held and valid bits and the FIFO count. The response data register is gated
 and reset. The global counters add their pulse in every cycle and need no
 gate.
+
+A write to the base or size register of the completion or event ring also
+loads 0 into that ring's consumer index in ``mdk_csr_ring`` and sets a restart
+flop. Its output (``csr_cpl_restart``, ``csr_evt_restart``) is high for the
+next cycle, together with the new geometry and the cleared index. A set-up of
+the free ring changes only the register written. The unit status behind the
+quiescent class is registered once, so a counter post that appears in slot d
+in the cycle in which a set-up write is taken does not refuse it, and the ring
+unit's restart puts that post at slot 0 of the new ring.
 
 Error log
 ~~~~~~~~~

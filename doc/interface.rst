@@ -538,7 +538,7 @@ word bits   field
 0    31     phase
 1    31:0   chunk address, bits 31:0
 2    15:0   chunk address, bits 47:32
-2    31:16  records in the chunk, at most 1,023
+2    31:16  records in the chunk
 3    16:0   bytes used in the chunk
 ==== ====== ===============================================
 
@@ -851,10 +851,11 @@ chunk, leaves the burst tracker with the flags, and the record is then
 cleared. Failures of up to 8 contexts are recorded apart.
 Failures beyond those are recorded together, without their contexts, and
 every completion that leaves the tracker while they are recorded carries
-their flags. They are cleared when the first completion of a chunk returned by
-a chunk flush leaves with a good tracker entry, because a flush completes every
-open chunk before it returns any. A flush that returns no chunk leaves them
-recorded, and a reset clears every record.
+their flags. They are cleared when a completion of a chunk returned by a chunk
+flush leaves with a good tracker entry, because a flush completes every open
+chunk before it returns any. That completion still carries their flags. A
+flush that returns no chunk leaves them recorded, and a reset clears every
+record.
 
 The error log holds 16 entries of source, index and record sequence, in arrival
 order. Good records are numbered from 0 after reset, and the number wraps at
@@ -1091,6 +1092,42 @@ writes                             writes have outstanding-burst slots
                                    once commit moves again.
 ``CHUNK_SIZE`` or ring geometry    refused unless quiescent
 write and open chunks
+completion or event ring set-up    refused while a post waits to be written,
+and a drain or counter scrub post  because the block is not quiescent. A post
+                                   made in the cycle before the set-up write
+                                   is taken does not count yet, and it goes,
+                                   like every later post, to the new ring
+                                   from slot 0 with phase 1. A set-up written
+                                   before the write response of a drain
+                                   command can still be taken, and that drain
+                                   then posts into the new ring. No post goes
+                                   to the old ring after a set-up.
+ring set-up and a ``CPL_CONS`` or  cannot meet, because the register port
+``EVT_CONS`` write                 applies a write only after the response of
+                                   the previous one has been taken. A
+                                   consumer index written after the set-up
+                                   replaces its 0.
+ring set-up and a read of that     the read returns the index before or after
+ring's ``PROD`` or ``CONS``        the set-up. A read whose address is
+register                           accepted in the cycle in which the
+                                   set-up's write response is first
+                                   presented, or later, returns the new
+                                   index, which is 0 until an entry is
+                                   written or the host writes ``CONS``.
+ring set-up and interrupt          the set-up changes neither ``IRQ_STATUS``
+coalescing                         nor the ring's coalescing. Entries written
+                                   to the old ring that have not yet set the
+                                   cause still count toward ``IRQ_COUNT``,
+                                   and the ``IRQ_TIMEOUT`` that the first of
+                                   them started runs on.
+completion or event ring set-up    independent. The free ring keeps its
+and the free ring                  indices, and the block reads no free-ring
+                                   entry while it is quiescent. A
+                                   free-chunk-corrupt or free-entry-bad event
+                                   that the prefetch has raised and the ring
+                                   unit has not yet written keeps the block
+                                   from being quiescent, so the set-up is
+                                   refused.
 ``RUN`` cleared in mid-record      a record whose first beat is taken by the
                                    cycle in which the write response of the
                                    ``CTRL`` write is first presented is taken

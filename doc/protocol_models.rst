@@ -144,7 +144,8 @@ burst tracker, which keeps each failure until a completion of its context
 leaves the tracker, flags that completion and posts the write-error event
 ahead of it, as the burst tracker section of the design chapter describes. No
 failed open chunk is treated as full, and the overflow bit of rule 9 clears
-when the first chunk returned by the flush leaves the tracker.
+when a completion of a chunk returned by the flush leaves the tracker with a
+good entry.
 
 1. A chunk's completion is placed in the tracker only with a completion
    credit. The credits equal the depth of the completion queue in
