@@ -181,11 +181,19 @@ A second round of the plan review gave rows 15 to 19.
        chunk closes, so its completion looks good.
      - high
      - A write error is posted as an event naming the context and address ahead
-       of the chunk's completion, and a completion queued behind the failed
-       burst carries the write error flag.
-     - ``test-axw`` (``errors`` runs, which check the write-error event and the
-       flag on a queued completion), top-level ``write_error``, and the upset
-       campaign for the data parity flag of write buffer upsets
+       of every later completion. The burst tracker keeps the failed context in
+       one of 8 slots until a completion of that context leaves, however late
+       the chunk closes, and that completion takes the write error or data
+       parity flag. A failure that finds every slot taken sets a shared overflow, which
+       flags every completion until a completion of a chunk returned by a flush
+       leaves with a good entry.
+     - ``test-axw`` (``errors`` runs with failed bursts that retire while their
+       chunks are open, a clean completion of another context between and two
+       failures of one context, and ``overflow`` runs with ten failed contexts
+       for 8 slots and a flush that ends the overflow), top-level
+       ``write_error``, ``write_error_open``, ``parity_open`` and
+       ``write_error_contexts``, and the upset campaign for the data parity flag
+       of write buffer upsets
    * - 18
      - A record moved to quarantine at commit keeps a header naming its
        original sample and outcome.
@@ -427,3 +435,70 @@ tests pass on this tree.
        number of W beats or the response that answers a ring write.
      - ``test-axw`` (``wq_double``, ``wq_triple``, ``ring_q_double``,
        ``ring_q_triple``)
+
+Repairs of the RTL
+------------------
+
+The faults below were found in the RTL after the reviews above, each with a
+failing case, and repaired. Row 17 above gives the repair of the write error
+flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 37
+     - Software clears a completion ring of 4 entries and sets it up while
+       ``CPL_PROD`` is 6. The producer index ran on from the old ring, so the
+       next entry went to slot 2 with phase 0, the phase of the second pass,
+       and the host took the cleared slots 2 and 3 as new entries. With
+       ``CPL_CONS`` 254 and ``CPL_PROD`` 271 set up to a ring of 4, the ring
+       unit's overfill check failed in the set-up cycle, because it compared
+       the old producer index with the new size and consumer index.
+     - high
+     - A set-up of the completion or event ring clears its consumer index and
+       pulses a restart that clears its producer index, so the first pass of
+       the new ring starts at slot 0 with phase 1. The queue does not restart,
+       so the second entry of a pair is read from the next queue slot. A
+       free-ring event still on offer counts against quiescence. The ring
+       unit's checkers take the producer index as 0 in the restart cycle.
+     - ``test-rng`` (the ``clean`` run ends with nine set-ups, among them the
+       overfill case, producer indices in an odd pass of the new size,
+       base-only set-ups, a base 16 bytes past a beat and counter events at and
+       after the set-up edge), ``test-csr`` (restart pulses, refused set-ups,
+       the free ring's indices, quiescence with a free-ring event on offer,
+       index reads that meet a set-up), the ring unit proof of ``make formal``
+       with set-ups, and top-level ``ring_setup`` (seeds 1 to 5)
+   * - 38
+     - A 64 KiB chunk takes up to 2,048 records whose templates are cut to
+       nothing, each a 32-byte header. The 10-bit record count of the context
+       entry wraps at the 1,024th record, and the completion reports 1,024
+       fewer records than the chunk holds.
+     - high
+     - A chunk closes as full when it holds 1,023 records (``MDK_RECS_MAX``),
+       and its completion reports the fill that its last record leaves, not
+       the chunk size.
+     - ``test-ctx`` (1,030 header-only records each to a sample, the
+       undetermined and the quarantine context, and the limit reached together
+       with an exactly full chunk and with one unit left) with the context
+       checker's rule that an open entry stays below the limit, and top-level
+       ``records_limit``
+   * - 39
+     - A drain post in slot d is on offer while the ring unit is not ready, and
+       a record brings another row to half range. Its post, loaded into slot a
+       or b, replaces the offer before the ring unit takes it, against the
+       valid/ready handshake.
+     - low
+     - One flop (``cnt_evt_d_held``) marks slot d as offered and not taken.
+       While it is set, slot d keeps the offer and slots a and b wait behind
+       it.
+     - ``test-cnt`` (every entry not taken is offered again unchanged, and the
+       ``drain_post_hold`` phase holds the drain's first post while a record
+       brings another row to half range), the counter checker's
+       ``a_evt_stable`` and ``a_evt_held_valid``, and top-level
+       ``drain_posts`` (seeds 1 to 3)

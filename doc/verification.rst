@@ -47,6 +47,13 @@ restructure.txt  beat counts at which the read structure changes, each with
                  its register script
 ================ ============================================================
 
+Three kinds add files of their own: ``write_errors.txt`` (the addresses of
+the record bursts that get SLVERR), ``ring_setup.txt`` (the register script
+of the ring set-ups), ``free_setup.txt`` (the entries of a new free ring by
+slot) and ``expect_drain_posts.txt`` (the sample posts of a drain, and the
+undetermined posts and row left for every point at which the drain can read
+that row).
+
 The model keeps the whole history of the space-saving table, because a window
 read may come between any two updates. A read under traffic passes when it
 shows one of its entry's states, no older than the state of the previous read
@@ -144,195 +151,266 @@ wait until every record has committed and the writes have settled, apply a
 backdoor upset or a command, and stream the rest, so that the model knows
 which record meets it.
 
-================ ============================================================
-kind             stimulus and checks
-================ ============================================================
-smoke            a few records with exact barcodes, register access checks
-match            distance-one reads, no-calls, ambiguity, unknown pairs,
-                 barcode sets closer than distance three
-actions          profiles and fail actions, cut and mask, adapters starting
-                 in the last bases of a beat and of the final beat
-chunks           16 and 64 KiB chunks, records across 4 KiB, back-to-back
-                 records to one sample while its chunk closes, exactly full
-                 chunks. The run fails unless some burst goes into a
-                 context's next chunk while a burst into its closed chunk
-                 still waits for its response
-backpressure     random ready, latencies up to 768 cycles, stream gaps
-malformed        bad magic, base count and keep, early and late tlast, mixed
-                 with good records
-freering         a short free ring refilled late, so commit stalls, and
-                 misaligned entries
-rings            small completion and event rings consumed slowly, counters
-                 crossing half range
-ring_offset      as ``rings``, with both ring bases 16 bytes past a 32-byte
-                 boundary, so the first and last slots of each ring share a
-                 32-byte word with memory that the ring does not own
-reset            reset in mid-traffic with bursts outstanding, a register
-                 access in the first cycle after it, and a second checked
-                 traffic phase
-space_saving     a skewed stream of undetermined records over more than 64
-                 keys (routes 1 to 3, some dropped by the undetermined
-                 profile) mixed with sample records, some of them sent to
-                 undetermined with route 4. Back-to-back 4-beat records that
-                 both miss a full table, and a miss followed by a hit on its
-                 new key. Window reads under traffic, the whole table compared
-                 before the clear command and at the end, an empty table
-                 after the clear, and a refused write and read of table 5
-drain            two drain commands while records flow, with a 2-entry event
-                 ring that the host empties only every 2,000 cycles, so the
-                 drains wait on a full ring. No context reaches half range,
-                 so every event comes from a drain. Each drain fails unless
-                 the commit count (``DELIVERED``, ``DROPPED`` and
-                 ``QUARANTINED``) has grown since the command at a read
-                 that a busy ``STATUS`` read follows
-flush            chunk size refused while chunks are open, a chunk flush with
-                 the free ring still ahead, its completions compared in the
-                 specified order, and a second phase at the new chunk size
-prefetch_upset   an upset in a prefetch row before a record needs it. The
-                 row is discarded and reported, and the next chunk is used
-context_upset    an upset in the context entry of a sample with an open
-                 chunk. The next record is quarantined and the chunk closed
-                 as corrupt
-counter_upset    an upset in a counter row. The record is quarantined and the
-                 row posted as suspect
-counter_pair     eight sample records each meet an upset in their own
-                 counter row and one in the quarantine row, which the bench
-                 inverts again after each record has cleared it. Both rows
-                 must be posted as suspect and logged with the record's
-                 sequence number, and the record counts in the cleared
-                 quarantine row. Once per record, a window read of a
-                 space-saving entry whose stored copy took an upset logs the
-                 entry with sequence 0. The first read measures how far its
-                 report trails the read and how far the record's own row
-                 report trails its last beat, and the later reads are aimed
-                 at the cycle after the own row report, moved by 0, -1, 1,
-                 -2 and so on. The run fails unless a window report came
-                 between the two counter reports of one record
-bucket_upset     an upset in one of two close barcodes. Every record that
-                 reads the bucket is quarantined and the bucket stays as
-                 stored
-ring_full        a 2-entry completion ring left full while counter posts
-                 keep the event ring busy. The run fails unless an event-ring
-                 write goes out after the host has seen every completion
-                 slot filled and not taken them for longer than the slowest
-                 write response plus 64 cycles
-tracker_full     write responses after 2,500 to 3,000 cycles with 4-beat
-                 records in 16 KiB chunks, so record bursts hold all 252
-                 shared slots. Eight samples in turn close their chunks
-                 together. The first four completions fill a 4-entry ring
-                 whose host waits 4,000 cycles, and the other four are
-                 written after that in the reserved slots
-tracker_limit    4-beat records offered in 25 percent of cycles and write
-                 responses after 8,000 to 8,800 cycles, so record bursts
-                 hold the 252 shared slots. Eight samples close their 16 KiB
-                 chunks together into an 8-entry completion ring at a
-                 32-byte aligned base, and the host takes the entries only
-                 60,000 cycles after the first. The next eight completions
-                 then wait, and the host's consumer index releases them as
-                 four writes while the shared slots are all taken. The bench
-                 prints each completion-ring write with the bursts
-                 outstanding
-write_error      a write error response on a record burst, the stop, the
-                 event and the resume
-ring_retry       the third completion-ring write and its rewrite get SLVERR
-                 while other chunks close, with a resume after each stop.
-                 The host takes entries only after their responses
-ring_taken       a completion-ring write gets SLVERR after the host has
-                 taken its entry, so the host's consumer index leads
-                 ``CPL_PROD`` of a 2-entry ring, then the resume
-ring_load        1,024-byte records close a 4 KiB chunk every 4 records and
-                 post yield events often, with responses after 1,800 to
-                 2,000 cycles, so more completions and events wait for ring
-                 write responses than the ring unit keeps
-cpl_queue_fill   sixteen samples take 1,024-byte records in turn, so their
-                 4 KiB chunks close within 16 records of each other. The
-                 host holds every write response for 20,000 cycles from the
-                 200th record on, so closed chunks wait in the ring unit's
-                 completion queue. Every completion is compared in ring
-                 order, and the run fails unless the queue held its 16
-                 entries
-ring_store_pair  a 2-entry event ring that the host empties 3,000 cycles
-                 after an entry lands, so events wait in the ring unit. Bits
-                 0 and 63 of the third event's row of the ring entry store,
-                 which lie in different bytes, are inverted in the cycle
-                 after the row is written. The event must carry the entry
-                 parity flag and its phase, its other fields are not
-                 compared, and one log entry (source 16, sequence 0) is
-                 expected. The run fails unless the row was read after the
-                 upsets and not written before
-read_error       the host raises ``FREE_PROD`` one entry every 16 cycles
-                 while reads take 1,000 to 1,400 cycles, and answers the
-                 sixth read with SLVERR. The bench checks the stop, the
-                 read-error cause and that the log entry (source 14) names a
-                 slot of the failed read, then resumes. Chunks are used in
-                 ring order as without the error
-space_upset      a parity bit of one space-saving entry is flipped at a
-                 pause. The window read then reports it (``TBL_STATUS`` and
-                 source 15 with sequence 0) and returns the entry's data, and
-                 the first record that hits the entry logs it again with its
-                 own sequence number
-space_collide    6,000 back-to-back 128-byte undetermined records whose keys
-                 all fold to one value of the 12-bit signature that the
-                 table used to search by. Index read 1 is constant and at
-                 distance three or more from its barcodes. Index read 2
-                 changes a base of half A together with the base of half B
-                 that moves the same folded bits, which gives 256 keys. The
-                 first 64 fill the table, and a skewed draw over all 256
-                 then gives both hits and replacements. Write responses
-                 come after 200 to 768 cycles. Odd seeds use 4 KiB chunks,
-                 which the undetermined context closes every 32 records,
-                 and even seeds 64 KiB chunks. The run fails when ingress
-                 acceptance falls below 95 percent, and the whole table is
-                 compared with the model at the end
-parity_malformed one bit of an index byte of one malformed record and of a
-                 template byte of another is inverted on the beat bus behind
-                 ingress. Each is logged once (source 2 or 3, the beat) with
-                 the sequence number of the next good record, and nothing of
-                 either record is written. The ingress checker skips its
-                 beat parity assertion for the upset beat alone, and the
-                 stream pauses for one cycle after that beat, because the
-                 released beat bus holds the forced value until ingress
-                 loads the next beat
-sweep_meet       the smoke folder, whose register script starts before the
-                 sweeps end. ``TBL_CMD``, ``CTRL``, ``CMD`` and writes of the
-                 idle and quiescent classes get SLVERR and change nothing,
-                 the window staging registers and all reads are accepted,
-                 and ``STATUS`` still reads 0 after them
-idle_meet        the host holds the free ring back, so the first record of
-                 a fifth sample waits for a chunk, and ``RUN`` is cleared.
-                 A window write, a flush and writes of ``UNDET_PROFILE``,
-                 ``CHUNK_SIZE`` and every ring's base and size are refused
-                 and change nothing, between two ``STATUS`` reads that show
-                 the block not idle. With the chunk given, the block is idle
-                 with chunks open, the quiescent class is still refused, the
-                 bucket reads as stored and a window write of its own words
-                 is accepted. Then 32 window register writes and commands,
-                 half of them idle and half with records streaming, each
-                 follow a read command as closely as the port allows, with
-                 a ``TBL_STATUS`` read presented once the write is taken.
-                 Every write that this read shows to have met the running
-                 read must get SLVERR and leave the read's result. The run
-                 fails unless one did
-run_stop         ``RUN`` is cleared three times while a 32-beat record is
-                 part way through the stream port, and the write's response
-                 must come before that record's tlast. The rest of the
-                 record must be taken, and then no beat while the stream
-                 offers one, until 500 cycles after the block is idle. Seed
-                 2 adds stream gaps and host backpressure
-window_meet      800 back-to-back 4-beat records of one barcode pair, so
-                 every lookup reads the same buckets, and a window read of
-                 one of them every few cycles. Each read must return the
-                 bucket as stored, at least half of the reads must span the
-                 tlast of a record, and ingress acceptance must stay at 99
-                 percent or more
-throughput12     20,000 records of 2x151 template and 2x10 index bases over
-                 4,096 samples, write responses after 200 to 768 cycles
-throughput4      20,000 records of 128 bytes
-throughput32     6,000 records of 1,024 bytes (32 beats), otherwise as
-                 throughput12
-throughput_mix   16 blocks of about 8,000 beats, each with its own record
-                 size drawn from 4 to 32 beats, both ends included
-================ ============================================================
+==================== =========================================================
+kind                 stimulus and checks
+==================== =========================================================
+smoke                a few records with exact barcodes, register access checks
+match                distance-one reads, no-calls, ambiguity, unknown pairs,
+                     barcode sets closer than distance three
+actions              profiles and fail actions, cut and mask, adapters
+                     starting in the last bases of a beat and of the final
+                     beat
+chunks               16 and 64 KiB chunks, records across 4 KiB, back-to-back
+                     records to one sample while its chunk closes, exactly
+                     full chunks. The run fails unless some burst goes into a
+                     context's next chunk while a burst into its closed chunk
+                     still waits for its response
+backpressure         random ready, latencies up to 768 cycles, stream gaps
+malformed            bad magic, base count and keep, early and late tlast,
+                     mixed with good records
+freering             a short free ring refilled late, so commit stalls, and
+                     misaligned entries
+rings                small completion and event rings consumed slowly,
+                     counters crossing half range
+ring_offset          as ``rings``, with both ring bases 16 bytes past a
+                     32-byte boundary, so the first and last slots of each
+                     ring share a 32-byte word with memory that the ring does
+                     not own
+reset                reset in mid-traffic with bursts outstanding, a register
+                     access in the first cycle after it, and a second checked
+                     traffic phase
+space_saving         a skewed stream of undetermined records over more than 64
+                     keys (routes 1 to 3, some dropped by the undetermined
+                     profile) mixed with sample records, some of them sent to
+                     undetermined with route 4. Back-to-back 4-beat records
+                     that both miss a full table, and a miss followed by a hit
+                     on its new key. Window reads under traffic, the whole
+                     table compared before the clear command and at the end,
+                     an empty table after the clear, and a refused write and
+                     read of table 5
+drain                two drain commands while records flow, with a 2-entry
+                     event ring that the host empties only every 2,000 cycles,
+                     so the drains wait on a full ring. No context reaches
+                     half range, so every event comes from a drain. Each drain
+                     fails unless the commit count (``DELIVERED``, ``DROPPED``
+                     and ``QUARANTINED``) has grown since the command at a
+                     read that a busy ``STATUS`` read follows
+flush                chunk size refused while chunks are open, a chunk flush
+                     with the free ring still ahead, its completions compared
+                     in the specified order, and a second phase at the new
+                     chunk size
+prefetch_upset       an upset in a prefetch row before a record needs it. The
+                     row is discarded and reported, and the next chunk is used
+context_upset        an upset in the context entry of a sample with an open
+                     chunk. The next record is quarantined and the chunk
+                     closed as corrupt
+counter_upset        an upset in a counter row. The record is quarantined and
+                     the row posted as suspect
+counter_pair         eight sample records each meet an upset in their own
+                     counter row and one in the quarantine row, which the
+                     bench inverts again after each record has cleared it.
+                     Both rows must be posted as suspect and logged with the
+                     record's sequence number, and the record counts in the
+                     cleared quarantine row. Once per record, a window read of
+                     a space-saving entry whose stored copy took an upset logs
+                     the entry with sequence 0. The first read measures how
+                     far its report trails the read and how far the record's
+                     own row report trails its last beat, and the later reads
+                     are aimed at the cycle after the own row report, moved by
+                     0, -1, 1, -2 and so on. The run fails unless a window
+                     report came between the two counter reports of one record
+bucket_upset         an upset in one of two close barcodes. Every record that
+                     reads the bucket is quarantined and the bucket stays as
+                     stored
+ring_full            a 2-entry completion ring left full while counter posts
+                     keep the event ring busy. The run fails unless an
+                     event-ring write goes out after the host has seen every
+                     completion slot filled and not taken them for longer than
+                     the slowest write response plus 64 cycles
+tracker_full         write responses after 2,500 to 3,000 cycles with 4-beat
+                     records in 16 KiB chunks, so record bursts hold all 252
+                     shared slots. Eight samples in turn close their chunks
+                     together. The first four completions fill a 4-entry ring
+                     whose host waits 4,000 cycles, and the other four are
+                     written after that in the reserved slots
+tracker_limit        4-beat records offered in 25 percent of cycles and write
+                     responses after 8,000 to 8,800 cycles, so record bursts
+                     hold the 252 shared slots. Eight samples close their 16
+                     KiB chunks together into an 8-entry completion ring at a
+                     32-byte aligned base, and the host takes the entries only
+                     60,000 cycles after the first. The next eight completions
+                     then wait, and the host's consumer index releases them as
+                     four writes while the shared slots are all taken. The
+                     bench prints each completion-ring write with the bursts
+                     outstanding
+write_error          a write error response on a record burst, the stop, the
+                     event and the resume
+ring_retry           the third completion-ring write and its rewrite get
+                     SLVERR while other chunks close, with a resume after each
+                     stop. The host takes entries only after their responses
+ring_taken           a completion-ring write gets SLVERR after the host has
+                     taken its entry, so the host's consumer index leads
+                     ``CPL_PROD`` of a 2-entry ring, then the resume
+ring_load            1,024-byte records close a 4 KiB chunk every 4 records
+                     and post yield events often, with responses after 1,800
+                     to 2,000 cycles, so more completions and events wait for
+                     ring write responses than the ring unit keeps
+cpl_queue_fill       sixteen samples take 1,024-byte records in turn, so their
+                     4 KiB chunks close within 16 records of each other. The
+                     host holds every write response for 20,000 cycles from
+                     the 200th record on, so closed chunks wait in the ring
+                     unit's completion queue. Every completion is compared in
+                     ring order, and the run fails unless the queue held its
+                     16 entries
+ring_store_pair      a 2-entry event ring that the host empties 3,000 cycles
+                     after an entry lands, so events wait in the ring unit.
+                     Bits 0 and 63 of the third event's row of the ring entry
+                     store, which lie in different bytes, are inverted in the
+                     cycle after the row is written. The event must carry the
+                     entry parity flag and its phase, its other fields are not
+                     compared, and one log entry (source 16, sequence 0) is
+                     expected. The run fails unless the row was read after the
+                     upsets and not written before
+write_error_open     twelve 12-beat records to the undetermined context, ten
+                     to a 4 KiB chunk, with write responses 2 to 4 cycles
+                     after the last W beat. The fourth record's burst gets
+                     SLVERR and retires long before the eleventh record closes
+                     the chunk, and the chunk's completion must carry the
+                     write error flag
+parity_open          the stream of ``write_error_open`` with a write buffer
+                     upset in place of the error response. The stream pauses
+                     before the fourth record and sends it alone with W ready
+                     held low, and once it has committed, a write buffer row
+                     of it that W has not read takes a bit upset. The
+                     completion must carry the data parity flag, and the log
+                     entry (source 9) must name the upset row. Every assertion
+                     rests while that one beat with bad parity is on W,
+                     because the manager checker rejects it and Verilator's
+                     ``$assertoff`` takes no scope
+write_error_contexts twelve samples each get one failed burst in an open
+                     chunk, chosen by address, and a thirteenth sample closes
+                     a chunk after the failures and before any of theirs. The
+                     last four failures find the 8 failed-context slots taken,
+                     so that completion and every later one carry the write
+                     error flag. A chunk flush with the prefetch full then
+                     closes the 13 open chunks, and its first returned chunk
+                     still carries the flag and ends the overflow. The
+                     thirteenth sample's next chunk closes clean. The bench
+                     resumes delivery whenever it reads as stopped, from the
+                     start of traffic, and fails unless every error response
+                     was given and delivery stopped at least once
+records_limit        2,058 records whose template adapter 0 cuts to nothing,
+                     so each leaves its 32-byte header alone, go to the
+                     undetermined context in 64 KiB chunks. Two chunks must
+                     close at 1,023 records each, and the other 12 records
+                     stay in an open chunk
+ring_setup           1,024-byte records to the undetermined context, four to a
+                     4 KiB chunk, with a yield post every 9 records. ``RUN``
+                     is then cleared, the counters are drained, every chunk is
+                     flushed and the host takes every entry. New rings,
+                     cleared to zero, are set up by seed: every register of
+                     both rings (1), one base register of each (2), every
+                     register of the completion and free rings and the event
+                     ring's size (3), the completion ring cut from 256 entries
+                     to 4 while the host's consumer indices lag, and every
+                     register of the event ring (4), and the free ring alone
+                     (5). The indices of every ring are read before the
+                     set-ups, and those of the ring set up after each of its
+                     writes, and compared with the model. The host takes the
+                     producer index it reads as its consumer index, takes
+                     entries by their phase bit and fails on a slot taken as
+                     new that the block has not written since it was cleared.
+                     The rest of the records follow, and the rings are
+                     compared with the model, whose phase starts at 1 again
+                     with each set-up
+drain_posts          300 samples count one record each, and a drain then runs
+                     while 200 records that match no barcode go to the
+                     undetermined context, whose yield reaches half range
+                     every 9 records. The event ring has 32, 2 or 4 entries
+                     (seeds 1 to 3), and seeds 2 and 3 spread the records over
+                     the drain with a slow host. Every sample row must be
+                     posted once, as the model gives it, before the one
+                     drain-done event. The model gives the undetermined posts
+                     and the row left for every point at which the drain can
+                     read that row, and the half-range posts, the drain post
+                     and the row left in the counter RAM must match one of
+                     them. Every event must carry the phase bit that the model
+                     gives its index, and ``EVT_PROD`` must count the events
+                     of the chosen point
+read_error           the host raises ``FREE_PROD`` one entry every 16 cycles
+                     while reads take 1,000 to 1,400 cycles, and answers the
+                     sixth read with SLVERR. The bench checks the stop, the
+                     read-error cause and that the log entry (source 14) names
+                     a slot of the failed read, then resumes. Chunks are used
+                     in ring order as without the error
+space_upset          a parity bit of one space-saving entry is flipped at a
+                     pause. The window read then reports it (``TBL_STATUS``
+                     and source 15 with sequence 0) and returns the entry's
+                     data, and the first record that hits the entry logs it
+                     again with its own sequence number
+space_collide        6,000 back-to-back 128-byte undetermined records whose
+                     keys all fold to one value of the 12-bit signature that
+                     the table used to search by. Index read 1 is constant and
+                     at distance three or more from its barcodes. Index read 2
+                     changes a base of half A together with the base of half B
+                     that moves the same folded bits, which gives 256 keys.
+                     The first 64 fill the table, and a skewed draw over all
+                     256 then gives both hits and replacements. Write
+                     responses come after 200 to 768 cycles. Odd seeds use 4
+                     KiB chunks, which the undetermined context closes every
+                     32 records, and even seeds 64 KiB chunks. The run fails
+                     when ingress acceptance falls below 95 percent, and the
+                     whole table is compared with the model at the end
+parity_malformed     one bit of an index byte of one malformed record and of a
+                     template byte of another is inverted on the beat bus
+                     behind ingress. Each is logged once (source 2 or 3, the
+                     beat) with the sequence number of the next good record,
+                     and nothing of either record is written. The ingress
+                     checker skips its beat parity assertion for the upset
+                     beat alone, and the stream pauses for one cycle after
+                     that beat, because the released beat bus holds the forced
+                     value until ingress loads the next beat
+sweep_meet           the smoke folder, whose register script starts before the
+                     sweeps end. ``TBL_CMD``, ``CTRL``, ``CMD`` and writes of
+                     the idle and quiescent classes get SLVERR and change
+                     nothing, the window staging registers and all reads are
+                     accepted, and ``STATUS`` still reads 0 after them
+idle_meet            the host holds the free ring back, so the first record of
+                     a fifth sample waits for a chunk, and ``RUN`` is cleared.
+                     A window write, a flush and writes of ``UNDET_PROFILE``,
+                     ``CHUNK_SIZE`` and every ring's base and size are refused
+                     and change nothing, between two ``STATUS`` reads that
+                     show the block not idle. With the chunk given, the block
+                     is idle with chunks open, the quiescent class is still
+                     refused, the bucket reads as stored and a window write of
+                     its own words is accepted. Then 32 window register writes
+                     and commands, half of them idle and half with records
+                     streaming, each follow a read command as closely as the
+                     port allows, with a ``TBL_STATUS`` read presented once
+                     the write is taken. Every write that this read shows to
+                     have met the running read must get SLVERR and leave the
+                     read's result. The run fails unless one did
+run_stop             ``RUN`` is cleared three times while a 32-beat record is
+                     part way through the stream port, and the write's
+                     response must come before that record's tlast. The rest
+                     of the record must be taken, and then no beat while the
+                     stream offers one, until 500 cycles after the block is
+                     idle. Seed 2 adds stream gaps and host backpressure
+window_meet          800 back-to-back 4-beat records of one barcode pair, so
+                     every lookup reads the same buckets, and a window read of
+                     one of them every few cycles. Each read must return the
+                     bucket as stored, at least half of the reads must span
+                     the tlast of a record, and ingress acceptance must stay
+                     at 99 percent or more
+throughput12         20,000 records of 2x151 template and 2x10 index bases
+                     over 4,096 samples, write responses after 200 to 768
+                     cycles
+throughput4          20,000 records of 128 bytes
+throughput32         6,000 records of 1,024 bytes (32 beats), otherwise as
+                     throughput12
+throughput_mix       16 blocks of about 8,000 beats, each with its own record
+                     size drawn from 4 to 32 beats, both ends included
+==================== =========================================================
 
 The read structure can only change while the block is idle, so
 ``throughput_mix`` changes it between blocks of records. The generator writes
@@ -423,6 +501,12 @@ bucket                                ``test-pair``
 context scrub step and a context row  ``test-ctx``            yes
 with a record write pending
 chunk flush and the context scrub     ``test-ctx``            yes
+completion or event ring set-up and   ``test-rng``            yes
+a counter event taken at its edge
+ring set-up and a read of the ring's  ``test-csr``            no
+indices
+ring set-up and a free-ring event on  ``test-csr``            no
+offer
 ===================================== ======================= ===============
 
 The context bench times its meetings from the schedule's phase. A scrub step
@@ -1050,16 +1134,18 @@ counts stop while the unit is stopped by a write error.
 ``mdk_rng`` has a harness of its own, ``dv/formal/mdk_rng_formal.sv``.
 Completions and the three event sources (``cnt``, ``ctx`` and ``axw``) offer
 entries at free times and hold each valid and its entry until the unit takes
-it. A completion carries its number in every field that the ring keeps, and
-an event carries its source and its number at that source in every byte,
-bit 31 included. Each ring has 2 or 4 entries, and its base is 32-byte
-aligned or 16 bytes past a boundary. The harness takes ring writes at free
-times and answers them in order, OKAY or SLVERR, at free times. After a take
-it keeps ``axw_ring_busy`` set for a free number of cycles and does not
-answer the busy beat. After an SLVERR it takes no write until a free resume,
-as the manager does. The host advances each consumer index up to the
-producer index. A free input resets the unit and the harness together in any
-cycle after the first.
+it. A completion carries its number in every field that the ring keeps, and an
+event carries its source and its number at that source in every byte, bit 31
+included. Each ring has 2 or 4 entries, and its base is 32-byte aligned or 16
+bytes past a boundary. The harness takes ring writes at free times and answers
+them in order, OKAY or SLVERR, at free times. After a take it keeps
+``axw_ring_busy`` set for a free number of cycles and does not answer the busy
+beat. After an SLVERR it takes no write until a free resume, as the manager
+does. The host advances each consumer index up to the producer index. A free
+input sets either ring up again in any cycle in which none of its entries has
+been picked for a write, as a set-up while quiescent does, which clears its
+consumer index and starts its host memory over. A free input resets the unit
+and the harness together in any cycle after the first.
 
 The harness keeps one record per ring slot in host memory: the index and the
 entry last written there, and whether that write is in flight, failed or
