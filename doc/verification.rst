@@ -653,7 +653,11 @@ d. A register file row lives from a write until the next read of it. A row
    writer takes that entry from its bypass copy and the register file does
    not return it. Rows that are read in every cycle (the head of the write
    queue, the ring write queue and the flag stores) therefore live only until
-   they reach the head.
+   they reach the head. A flag store uses only the slot that its reader steps
+   onto, and takes that slot from the stage while the writer fills the group.
+   A flag store upset therefore counts as read only when a step takes a slot
+   of its byte from the register file, out of data read after the upset went
+   in (parity bit n belongs to byte n).
 e. A space-saving row lives while the flops of its entry hold valid, because
    every update of that entry and every window read checks the row.
 

@@ -264,6 +264,42 @@ assign port_waddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_waddr);
 assign port_ren[RAM_SPACE] = u_dut.u_cnt.u_ss.u_copy.ram_ren;
 assign port_raddr[RAM_SPACE] = int'(u_dut.u_cnt.u_ss.u_copy.ram_raddr);
 
+// the two flag stores read a row every cycle, but a step takes only the slot
+// it lands on, and takes it from the stage while the writer fills that group.
+// an upset there counts as read only once a step takes a slot of its byte
+// (parity bit n belongs to byte n) from the RAM, out of data read after the
+// upset went in
+logic flag_capture[CAMPAIGN_RAMS];
+int flag_group[CAMPAIGN_RAMS];
+int flag_slot[CAMPAIGN_RAMS];
+int flag_loaded[CAMPAIGN_RAMS] = '{default: -1};
+
+assign flag_capture[RAM_RESP_FLAGS] = u_dut.u_axw.u_trk.u_resp_flags.flag_rd_step &&
+    !u_dut.u_axw.u_trk.u_resp_flags.ahead_staged && !u_dut.u_axw.u_trk.u_resp_flags.write_ahead;
+assign flag_group[RAM_RESP_FLAGS] = int'(u_dut.u_axw.u_trk.u_resp_flags.ahead_group);
+assign flag_slot[RAM_RESP_FLAGS] = int'(u_dut.u_axw.u_trk.u_resp_flags.ahead_slot);
+assign flag_capture[RAM_PARITY_FLAGS] = u_dut.u_axw.u_trk.u_parity_flags.flag_rd_step &&
+    !u_dut.u_axw.u_trk.u_parity_flags.ahead_staged &&
+    !u_dut.u_axw.u_trk.u_parity_flags.write_ahead;
+assign flag_group[RAM_PARITY_FLAGS] = int'(u_dut.u_axw.u_trk.u_parity_flags.ahead_group);
+assign flag_slot[RAM_PARITY_FLAGS] = int'(u_dut.u_axw.u_trk.u_parity_flags.ahead_slot);
+
+function automatic int flag_byte(input int bit_index);
+  int slots;
+  slots = u_dut.u_axw.u_trk.u_resp_flags.SLOTS;
+  return bit_index < slots ? bit_index / 8 : bit_index - slots;
+endfunction
+
+task automatic flag_read(input int ram);
+  int upset;
+  upset = port_upset[ram][flag_group[ram]];
+  if (flag_capture[ram] && upset >= 0 && upset == flag_loaded[ram] &&
+      flag_slot[ram] / 8 == flag_byte(upsets[upset].bit_index))
+    port_read[ram][flag_group[ram]] = 1'b1;
+  if (port_wen[ram] && port_waddr[ram] == port_raddr[ram]) flag_loaded[ram] = -1;
+  else flag_loaded[ram] = port_upset[ram][port_raddr[ram]];
+endtask
+
 // instances, rows and row width of each target as built
 task automatic target_geometry(input int ram, output int instances, output int rows,
                                output int width);
@@ -447,9 +483,11 @@ always @(posedge clk) begin
 
     for (int ram = FIRST_PORT_RAM; ram <= LAST_PORT_RAM; ram++) begin
       if (port_ren[ram]) begin
-        port_read[ram][port_raddr[ram]%PORT_ROWS] = 1'b1;
+        if (ram != RAM_RESP_FLAGS && ram != RAM_PARITY_FLAGS)
+          port_read[ram][port_raddr[ram]%PORT_ROWS] = 1'b1;
         if (ram != RAM_SPACE) port_live[ram][port_raddr[ram]%PORT_ROWS] = 1'b0;
       end
+      if (ram == RAM_RESP_FLAGS || ram == RAM_PARITY_FLAGS) flag_read(ram);
       if (port_wen[ram]) begin
         int row;
         row = port_waddr[ram] % PORT_ROWS;
