@@ -70,7 +70,8 @@ part                 function
                      latency drawn per burst from the run's range, injected
                      SLVERR, and a host driver that consumes ring entries by
                      their phase bits
-``mdk_tb_regs``      AXI4-Lite manager and the ``csr.txt`` player
+``mdk_tb_regs``      AXI4-Lite manager that serves its callers in the order
+                     they ask, and the ``csr.txt`` player
 ``tb_top``           clock, reset, watchdog, throughput counters and the
                      test sequence
 ``mdk_tb_files``     readers of the test folder's files

@@ -25,7 +25,8 @@ module mdk_tb_regs (
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int POLL_LIMIT = 20000;
 
-  bit busy = 1'b0;
+  int ticket_next = 0;
+  int ticket_served = 0;
   int errors = 0;
   logic [31:0] written[logic [15:0]];
   int accesses = 0;
@@ -42,16 +43,18 @@ module mdk_tb_regs (
     s_axil_rready <= 1'b0;
   end
 
-  // one access at a time
-  // callers resume right after a rising edge, so the flag cannot be taken by
-  // two processes in the same cycle
+  // one access at a time, in the order asked
+  // callers take turns by ticket. a poll that asks again in the cycle it
+  // releases the bus would otherwise starve a process already waiting, such
+  // as the host's consumer index write that the poll itself is waiting for
   task automatic acquire();
-    while (busy) @(posedge clk);
-    busy = 1'b1;
+    int ticket;
+    ticket = ticket_next++;
+    while (ticket != ticket_served) @(posedge clk);
   endtask
 
   task automatic release_bus();
-    busy = 1'b0;
+    ticket_served++;
   endtask
 
   // raw transfers, called with the bus held

@@ -725,6 +725,9 @@ module tb_top;
 
   // the rest of the traffic, then the comparison with the model
   task automatic finish_phase(input string dir);
+    int events_due;
+    logic [31:0] producer;
+
     fork
       begin
         if (run_text.exists("write_error_addr")) resume_after_write_error();
@@ -744,9 +747,17 @@ module tb_top;
         // stop and wait for the last writes, completions and events
         u_regs.write(MDK_REG_CTRL, 32'd0);
         u_regs.poll(MDK_REG_STATUS, 32'd1 << MDK_ST_IDLE, 32'd1 << MDK_ST_IDLE, 0);
+        events_due = expect_evt.size();
+
+        // the event count of a drain under traffic depends on when the drain
+        // reads the undetermined row. the idle block's producer index is
+        // waited for instead, and check_drain_posts judges the count
+        if (run_text.exists("drain_posts")) begin
+          u_regs.read(REG_EVT_PROD, producer);
+          events_due = int'(producer[15:0]);
+        end
         while (u_host.cycle - u_host.last_write_cycle < QUIET_CYCLES || u_host.outstanding() != 0 ||
-               u_host.seen_cpl.size() < expect_cpl.size() ||
-               u_host.seen_evt.size() < expect_evt.size())
+               u_host.seen_cpl.size() < expect_cpl.size() || u_host.seen_evt.size() < events_due)
           @(posedge clk);
         u_host.watch_on = 1'b0;
         cons_enable = 1'b0;
