@@ -194,8 +194,8 @@ given with the tree they ran on.
 | ingress acceptance, 128-byte records all to the undetermined context, 4 KiB chunks | 95% | 97.94% (W busy 98.11%) | `space_collide-1` in `make test-top` |
 | single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,226 of 2,229 (99.87%) | `make test-campaign` |
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros (this tree) | `make synth` |
-| standard cells outside macros, full build | 120,000 | 101,817 (this tree) | `make synth` |
-| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +438.6 ps (this tree), register to register (adapter configuration to the adapter index stage) | `make synth` |
+| standard cells outside macros, full build | 120,000 | 102,122 (this tree) | `make synth` |
+| worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +419.0 ps (this tree), register to register (adapter configuration to the adapter index stage) | `make synth` |
 | line coverage of `rtl/`, unit and top-level tests | 90% | 736 of 736 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,043 of 1,047 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 79 of 80 (68 hit by unit runs), the rest listed below | `make coverage` |
@@ -207,26 +207,27 @@ Cells per unit, each unit of the full build synthesized on its own as the top
 of its own run (`make synth-units` on this tree, one `make synth-unit-<unit>` per row),
 against the budgets of the design chapter. Cells are counted outside macros.
 The slack is the worst setup slack after synthesis at 2.60 ns in the slow
-corner, with an ideal clock and the port delays of the constraints. In every
+corner, with an ideal clock, the port delays, drive and load of the
+constraints, and every net buffered as before placement. In every
 unit the worst path starts or ends at a unit port. A unit alone keeps logic
 that constants at its ports remove in the flat run, so the sum is above the
 flat count. `make synth-units` fails while a unit is over its budget.
 
 | unit | cells | flops | setup slack | budget |
 |---|---|---|---|---|
-| mdk_ing | 820 | 345 | +571.2 ps | 2,000 |
-| mdk_rbuf | 2,784 | 486 | +99.0 ps | 4,000 |
-| mdk_prs | 11,838 | 1,741 | +401.2 ps | 12,000 |
-| mdk_adp | 9,784 | 619 | +469.0 ps | 10,000 |
-| mdk_bcm | 7,655 | 641 | +146.7 ps | 7,500 |
-| mdk_pair | 4,640 | 397 | +83.8 ps | 4,500 |
-| mdk_act | 15,629 | 2,793 | +48.6 ps | 16,000 |
-| mdk_ctx | 8,810 | 1,441 | +281.8 ps | 5,000 |
-| mdk_cnt | 26,566 | 6,011 | +402.2 ps | 18,000 |
-| mdk_axw | 7,859 | 1,899 | +189.2 ps | 7,500 |
-| mdk_rng | 5,836 | 533 | +56.7 ps | 4,500 |
-| mdk_csr | 11,111 | 2,661 | +82.5 ps | 12,000 |
-| sum | 113,332 | 19,567 | | 103,000 |
+| mdk_ing | 820 | 345 | +536.5 ps | 2,000 |
+| mdk_rbuf | 2,784 | 486 | +380.6 ps | 4,000 |
+| mdk_prs | 11,838 | 1,741 | +526.4 ps | 12,000 |
+| mdk_adp | 9,784 | 619 | +517.3 ps | 10,000 |
+| mdk_bcm | 7,655 | 641 | +133.4 ps | 7,500 |
+| mdk_pair | 4,640 | 397 | +43.6 ps | 4,500 |
+| mdk_act | 15,629 | 2,793 | +189.9 ps | 16,000 |
+| mdk_ctx | 8,816 | 1,454 | +245.7 ps | 5,000 |
+| mdk_cnt | 26,370 | 6,012 | +392.0 ps | 18,000 |
+| mdk_axw | 7,662 | 1,823 | +243.2 ps | 7,500 |
+| mdk_rng | 5,787 | 538 | +68.4 ps | 4,500 |
+| mdk_csr | 11,108 | 2,663 | +66.2 ps | 12,000 |
+| sum | 112,893 | 19,512 | | 103,000 |
 
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns), with the constraints of this tree: a BUFx2 driver on every input,
@@ -254,15 +255,14 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 | issue | what it is, why it stays and what it costs |
 |---|---|
 | runs of this tree not yet repeated | The top-level bench with the ring set-up, drain, write-error and record-limit tests merged together, and the whole `make ci`, were not run on this tree before it was set down. Each group of tests passed on its own branch, and `make synth`, `make synth-units`, `make gls` and `make gls-reset` figures above come from earlier trees. |
-| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,566 cells, mdk_ctx by 3,810, mdk_rng by 1,336, mdk_axw by 359, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 101,817 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
+| unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,370 cells, mdk_ctx by 3,816, mdk_rng by 1,287, mdk_axw by 162, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,122 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
 | layout | Under the constraints of this tree, `make pnr` has passed for mdk_ing, mdk_pair, mdk_rbuf, mdk_bcm and mdk_ctx only. mdk_prs, mdk_adp, mdk_act, mdk_cnt, mdk_axw, mdk_rng and mdk_csr have no layout under them, and mdk_act, mdk_cnt and mdk_csr have never been laid out, so their routing, DRC and timing with wires and a clock tree are not shown. mdk_top is never laid out, so the wires between units and the skew between unit clock trees are budgeted (3.898 fF, 25 ps) but not shown. |
-| hold before placement | `make synth` reports -11.5 ps of hold slack at the `irq` output, and each unit of `make synth-units` the same at its own outputs (from -9.4 ps in mdk_cnt to -16.1 ps in mdk_ctx). It comes from the outputs' minimum delay of -50 ps with an ideal clock and no hold repair, which only the layout does. The seven layouts check hold with the clock tree built and pass, so it costs nothing after layout. |
+| hold before placement | `make synth` reports -22.0 ps of hold slack at the write address of a register file macro in the rewrite unit's key queue, and `make synth-units` from -20.4 ps (mdk_act, the same macro) to +7.0 ps, the negative ones all at macro inputs. The macros' 50 ps hold time and the 25 ps clock uncertainty meet a flop output with an ideal clock and no hold repair, which only the layout does. Every layout of the table above checks hold with the clock tree built and passes, so it costs nothing after layout. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties, the invariants that tie its queues, response order and entry store to the harness's model, and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because with the invariants the one-step induction of the completion task did not finish in 45 minutes. The verification chapter argues each bound by the step at which each task first reaches each sequence. No task fills a 4-entry completion ring, and the mixed task writes no entry of a second ring pass, so a fault that shows only there is left to the simulation tests. |
 | unhit cover points | 1 of 80 cover points is never hit (`dv/cover/known_unhit.txt`), the ring unit's completion-ring write FIFO full. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so the point appears unreachable. No test shows that FIFO working when full. |
 | campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows. The read stage replaces those lanes with fresh values and never sends the stored ones, so no changed byte can reach host memory (verification chapter, Upset campaign). They stay in the count because the bench draws bits from the whole row, and they cost nothing. No run found a changed record in host memory without a flag. |
 | three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. `ring_store_pair` places two upsets in different bytes of one event's ring store row and checks that the event leaves with its entry parity flag. |
-| rewrite unit port margin | `make synth-unit-mdk_act` leaves +48.6 ps of setup slack after synthesis, on the path from `hdr_ptr` through `hdr_ready` and the write port's row select to `act_wb_data` (731 of 780 ps), where the select passes a chain of six buffers. mdk_act has no layout yet, so wires may still take this margin and need an RTL change on that path. |
 | testbench drive rule | Every bench drives block inputs with nonblocking assignments, because a gated register misses a blocking write at the clock edge, but no check enforces the rule (design review). A bench change that breaks it can make a gated register miss its stimulus, so that a test no longer drives what it claims to. |
 | scrub logging load | A bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, because each scrub remembers only its last finding. Under many upsets the scrub then fills the 16-entry error log, and later reports are counted only as overflow, so the host loses their source and index. |
 | counter finding and a full event ring | A counter scrub finding holds the commit of later records while the event ring is full, as the specification states, because the suspect post must stay ahead of any later post. Records wait, and the stream port backs up, until the host frees an event entry. Nothing is lost, and the wait ends as soon as the host takes an event. |
