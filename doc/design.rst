@@ -539,7 +539,9 @@ The last step changes the structure of one compare but not its function.
 It takes the ring index subtraction off ``ctx_quiet``, and the mapper's
 result moves by about 130 cells with it.
 
-The unit remains about 3,850 cells above its budget. Synthesized alone, the
+With the record limit of a chunk, the unit measures 8,816 cells, 1,454 flops
+and +245.7 ps, still at ``ctx_quiet`` (with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing). It remains 3,816 cells above its
+budget. Synthesized alone, the
 modules count as follows.
 
 ==================== ====== ===== ============================================
@@ -1109,6 +1111,10 @@ clock gates                               74         74         75         81
 worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps  +402.2 ps
 ========================================= ========== ========== ========== ==========
 
+With the held drain offer (``cnt_evt_d_held``), the unit measures 26,370
+cells, 6,012 flops and +392.0 ps, still on a port path to ``cnt_evt_entry``
+(with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing).
+
 ``u_row_s2`` adds 32 flops and a clock gate, yet the unit maps to 1,256
 fewer cells, nearly all of them two-input and AOI gates. Where the mapper
 saves them has not been traced. The gated groups without the sequence
@@ -1305,7 +1311,9 @@ The restore of a failed byte later moved into the shared module
 leave its logic as it was. The unit then measured 5,836 cells and +56.7 ps
 (``make synth-unit-mdk_rng``). A plain Yosys synthesis gives the same cell
 counts before and after the move, so the 110 cells are the mapper's spread.
-The current version is 1,336 cells over the unit's budget of 4,500. The 16-entry
+With the set-up restart and the pair's second row in ``fetch_row``, the unit
+measures 5,787 cells, 538 flops and +68.4 ps (with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing), 1,287 cells over its
+budget of 4,500. The 16-entry
 completion queue added 723 cells with its slot state and write order, and the
 check byte 556 with the syndrome, the restoring XOR of every data byte, the
 failure tree and the check byte on the write side. With the hierarchy kept
@@ -1603,10 +1611,10 @@ measured the same way. The row keeps its 64-bit macro. The 16 row registers
 and their read multiplexer cost more than the copy checks, the copy select
 and the narrower bypass save. With the failed-byte restore in
 ``mdk_byte_restore`` and both per-row banks in ``mdk_reg_array`` (each change
-shown equivalent by a Yosys equivalence check), the unit measures 7,859 cells
-and +189.2 ps (``make synth-unit-mdk_axw``), 359 cells over its budget of
-7,500. The worst path with ports runs from the retirement count through the
-failed-context compare to ``axw_cpl_flags``.
+shown equivalent by a Yosys equivalence check), the unit measured 7,859 cells
+and +189.2 ps (``make synth-unit-mdk_axw``). The worst path with ports then ran
+from the retirement count through the failed-context compare to
+``axw_cpl_flags``.
 
 ========================================= ============ ===========
 figure                                    before       after
@@ -1616,6 +1624,11 @@ flops                                     1,766        1,899
 clock gates                               39           55
 worst setup slack, ports included         +98.6 ps     +211.8 ps
 ========================================= ============ ===========
+
+The failed-context table without limits, and the head's flags and answered
+state in flops, give 7,662 cells, 1,823 flops and +243.2 ps
+(``make synth-unit-mdk_axw``, with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing), 162 cells over the budget of 7,500. The
+worst path with ports runs from the response count to ``axw_idle``.
 
 Patrol scrub
 ------------
@@ -1751,6 +1764,9 @@ worst register-to-register setup slack    +9.7 ps      +781.3 ps
 The worst path before the change ran from a slot's valid bit through the
 chained acceptance to the overflow count. After it, the worst path ends at
 the log's entry count, and no path in the unit has less than 260 ps of slack.
+With the ring set-up restart, the unit measures 11,108 cells, 2,663 flops and
++66.2 ps with ports, on a path from a segment register to ``csr_rs_len``
+(with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing).
 
 Cell budgets
 ------------

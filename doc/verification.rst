@@ -860,32 +860,34 @@ and is left out of the count, so the folders plan 2,240 upsets.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-These runs were made with ``make test-campaign`` and
-``make build/top/logs/campaign_replay-3.log`` on the tree before the version
-change, whose RTL differs from this one only in the identification
-register's value.
+These runs were made by ``make test-campaign`` and
+``make build/top/logs/campaign_replay-3.log`` within a ``.ci/run`` of this
+tree. Upsets lost to a rewrite before any read are left out of the counts.
 
 =================== ========================================================
 run                 result
 =================== ========================================================
-campaign-1          275 of 277 flagged, 3 upsets not placed
-campaign-2          280 of 280 flagged
-campaign-3          277 of 277 flagged, 3 upsets not placed
-campaign-4          279 of 279 flagged, 1 upset not placed
-campaign-5          276 of 277 flagged, 3 upsets not placed
-campaign-6          279 of 279 flagged, 1 upset not placed
-campaign-7          280 of 280 flagged
-campaign-8          280 of 280 flagged
-all eight           2,226 of 2,229 flagged (99.87 %), every run passes
+campaign-1          265 of 267 flagged, 3 not placed, 10 lost
+campaign-2          267 of 268 flagged, 12 lost
+campaign-3          271 of 271 flagged, 9 lost
+campaign-4          276 of 276 flagged, 4 lost
+campaign-5          273 of 274 flagged, 3 not placed, 3 lost
+campaign-6          268 of 269 flagged, 11 lost
+campaign-7          273 of 273 flagged, 7 lost
+campaign-8          276 of 276 flagged, 1 not placed, 3 lost
+all eight           2,169 of 2,174 flagged (99.77 %), every run passes
 campaign_replay-3   27 of 27 flagged, passes
 =================== ========================================================
 
-No upset was lost to a rewrite, and between 0 and 3 reports per run were
-lost to log overflow. Every run compared all 3,000 records, passed its ring,
-prefetch, key queue and interrupt checks, and found no changed record
-without a flag. All 66 ring store upsets were logged and
-restored, so no ring entry carried the entry parity flag and the ring
-checker matched every entry.
+Of the 59 lost upsets, 30 are response flag store upsets whose byte no step
+took from the register file before the row was written again, mostly
+because the reader took that group from the stage while the writer was
+still filling it. Between 0 and 3 reports per run
+were lost to log overflow. Every run compared all 3,000 records, passed its
+ring, prefetch, key queue and interrupt checks, and found no changed record
+without a flag. All 66 ring store upsets were logged and restored, so no
+ring entry carried the entry parity flag and the ring checker matched every
+entry.
 
 =============== ======= =========
 target          placed  flagged
@@ -895,29 +897,18 @@ pair            265     265
 context         270     270
 counter         314     314
 store           123     123
-wbuf            106     103
-prefetch        79      79
+wbuf            106     102
+prefetch        82      82
 tracker         93      93
 ringstore       66      66
 keyqueue        76      76
 writequeue      62      62
-respflags       80      80
+respflags       24      23
 parityflags     66      66
 ringqueue       63      63
-spacesaving     63      63
-prefetchmarks   70      70
+spacesaving     62      62
+prefetchmarks   69      69
 =============== ======= =========
-
-Earlier runs of the same folders on this tree differed in the bench only.
-Matching a flag store report exactly missed reports that name both stores
-(index bits 4 and 5 set). Space-saving reports of the window sweep were read
-from the log after the flush had begun, because the sweep held the register
-port. These two gave 15 misses. Upsets were placed in plan order, so one that
-waited for a live row held back the rest, which then went in within a few
-cycles (30 upsets in 30 cycles of campaign-5). Two write buffer misses of
-that run came from write queue upsets in the same burst. A write error
-flag or event without bit 16 did not excuse a record, which failed campaign-3
-and campaign-8 on records in chunks that a response flag upset had marked.
 
 An earlier draw of the same folders, made before the manager queue rows
 took their third copy and before the ring entry store rows took their check
@@ -935,18 +926,24 @@ parity flag.
 
 The write buffer rows hold 32 lanes of 9 bits, lane ``k`` in bits ``9k + 8``
 to ``9k`` with the data byte in the low 8 bits and its odd parity in the top
-bit. No unit raised a report for any of the three misses, and no burst whose
-write queue entry failed read their rows.
+bit. No unit raised a report for any of the five misses.
 
 ========== ========= ====================================================
 run        row, bit  diagnosis
 ========== ========= ====================================================
-campaign-1 80, 134   Parity bit of lane 14, which holds the outcome byte
-                     in a header row.
-campaign-1 112, 120  Bit 3 of lane 13, which holds context bits 15:8 in a
-                     header row.
-campaign-5 16, 119   Bit 2 of lane 13, which holds context bits 15:8 in a
-                     header row.
+campaign-1 80, 134   Parity bit of lane 14 of a write buffer row, which
+                     holds the outcome byte in a header row.
+campaign-1 112, 120  Bit 3 of lane 13 of a write buffer row, which holds
+                     context bits 15:8 in a header row.
+campaign-2 66, 114   Bit 6 of lane 12 of a write buffer row, which holds
+                     context bits 7:0 in a header row. The burst that read
+                     it went out with every strobe low, because its write
+                     queue entry failed.
+campaign-5 16, 119   Bit 2 of lane 13 of a write buffer row, which holds
+                     context bits 15:8 in a header row.
+campaign-6 13, 4     A response flag store row that the reader did not
+                     reach again before the run ended, so no step used the
+                     bit and the row was never written again.
 ========== ========= ====================================================
 
 In a record's first beat the read stage replaces lanes 12 to 14 with the
@@ -954,8 +951,8 @@ final context and outcome and fresh parity, and it does not check the stored
 lanes, because they are never sent. No W parity failure followed these
 reads and no unit reported them, which leaves the header row as the only
 reading. These bits never leave the block, so no changed byte can result.
-The three misses stay in the count, because the bench draws bits from the
-whole row.
+The five misses stay in the count, because the bench draws bits from the
+whole row and a run ends where it ends.
 
 Unit testbenches
 ----------------
@@ -1290,10 +1287,12 @@ of the three tasks fills a 4-entry completion ring, and ``mix`` writes no
 entry of a second pass. The unit takes a completion at most every second
 cycle, because of the stage, so within the bounds the 16-entry completion
 queue is never more than half full. The wrap of a number or a ring index is
-far outside every bound. With every input free the cover task reaches the
-full ring at step 16 and an event of the second pass at step 13. In a
-``.ci/run`` on the shared machine the ring unit's tasks took 8.2 minutes for
-the cover task and 7.6 for ``evt``, each as its own make job.
+far outside every bound. With every input free the cover task reaches an
+event ring set-up with entries waiting at step 3, a completion ring set-up
+after entries were written at step 9, a pair that starts in an odd queue
+slot at step 11, an entry of the second pass at step 12 and the full ring at
+step 16. In the ``.ci/run`` of this tree, with two layouts beside it, the
+cover task took 14.4 minutes and ``evt`` 6.8, each as its own make job.
 
 A failing task of the abc engine prints no trace with this version of
 SymbiYosys, because its witness conversion stops. The same task run with

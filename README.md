@@ -121,12 +121,10 @@ listed in `KNOWN_FAIL_RUNS` of `mk/top.mk` (campaign runs in
 test reaches yet in `dv/cover/known_unhit.txt`. Both are reported without
 failing the run, and each is a known issue below.
 
-A `.ci/run` on a clean clone of this tree's RTL and tests (21 December 2026),
-with an empty HOME, on this 8-core machine (`bash .ci/run`, so `make -j8`),
-passed in 28 minutes (1,686 seconds) and used 10,444 CPU seconds, with no
-layout running beside it. It merged coverage from 167 runs. The commits after
-it change comments, the ring unit's proof harness and documents only. An
-earlier tree limited to two cores (`taskset -c 0,1 bash .ci/run`, so
+A `.ci/run` on a clean clone of this tree (22 December 2026), with an empty
+HOME, on this 8-core machine (`bash .ci/run`, so `make -j8`), passed in 22
+minutes (1,341 seconds) while two unit layouts of 2 cores each ran beside it.
+It merged coverage from 179 runs. An earlier tree limited to two cores (`taskset -c 0,1 bash .ci/run`, so
 `make -j2`) passed in 71 minutes (4,241 seconds) with 8,418 CPU seconds.
 Timed by phase on an earlier tree, the mutants took 3,178 CPU seconds, the
 unit bench builds 2,126, formal 1,404, the top-level runs 1,227 and the
@@ -192,12 +190,12 @@ given with the tree they ran on.
 | ingress acceptance, 1,024-byte records | 97% | 100.00% (W busy 97.69%) | `make test-throughput` |
 | ingress acceptance, record sizes from 128 to 1,024 bytes in blocks | 95% | 99.72% (W busy 96.99%) | `make test-throughput` |
 | ingress acceptance, 128-byte records all to the undetermined context, 4 KiB chunks | 95% | 97.94% (W busy 98.11%) | `space_collide-1` in `make test-top` |
-| single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,226 of 2,229 (99.87%) | `make test-campaign` |
+| single-bit upsets flagged under traffic over 8 runs, 16 RAM and register-file targets | 99.5% | 2,169 of 2,174 (99.77%) | `make test-campaign` |
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros (this tree) | `make synth` |
 | standard cells outside macros, full build | 120,000 | 102,122 (this tree) | `make synth` |
 | worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +419.0 ps (this tree), register to register (adapter configuration to the adapter index stage) | `make synth` |
-| line coverage of `rtl/`, unit and top-level tests | 90% | 736 of 736 points (100.0%) | `make coverage` |
-| branch coverage of `rtl/` | 90% | 1,043 of 1,047 points (99.6%) | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests | 90% | 738 of 738 points (100.0%) | `make coverage` |
+| branch coverage of `rtl/` | 90% | 1,055 of 1,059 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 79 of 80 (68 hit by unit runs), the rest listed below | `make coverage` |
 | one top-level test (`match`, seed 1) on the reduced build's synthesized netlist | pass | pass on this tree, with 500 records, 2,500 memory words, 12 completions, 3 events and 258 counter rows as the model expects | `make gls` |
 | control outputs of the synthesized netlist after reset from unknown state, in Icarus | known | 12 of 12 known in each of the 200 cycles after reset, on this tree | `make gls-reset` |
@@ -254,16 +252,16 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 
 | issue | what it is, why it stays and what it costs |
 |---|---|
-| runs of this tree not yet repeated | The top-level bench with the ring set-up, drain, write-error and record-limit tests merged together, and the whole `make ci`, were not run on this tree before it was set down. Each group of tests passed on its own branch, and `make synth`, `make synth-units`, `make gls` and `make gls-reset` figures above come from earlier trees. |
 | unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,370 cells, mdk_ctx by 3,816, mdk_rng by 1,287, mdk_axw by 162, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,122 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
 | layout | Under the constraints of this tree, `make pnr` has passed for mdk_ing, mdk_pair, mdk_rbuf, mdk_bcm and mdk_ctx only. mdk_prs, mdk_adp, mdk_act, mdk_cnt, mdk_axw, mdk_rng and mdk_csr have no layout under them, and mdk_act, mdk_cnt and mdk_csr have never been laid out, so their routing, DRC and timing with wires and a clock tree are not shown. mdk_top is never laid out, so the wires between units and the skew between unit clock trees are budgeted (3.898 fF, 25 ps) but not shown. |
 | hold before placement | `make synth` reports -22.0 ps of hold slack at the write address of a register file macro in the rewrite unit's key queue, and `make synth-units` from -20.4 ps (mdk_act, the same macro) to +7.0 ps, the negative ones all at macro inputs. The macros' 50 ps hold time and the 25 ps clock uncertainty meet a flop output with an ideal clock and no hold repair, which only the layout does. Every layout of the table above checks hold with the clock tree built and passes, so it costs nothing after layout. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties, the invariants that tie its queues, response order and entry store to the harness's model, and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because with the invariants the one-step induction of the completion task did not finish in 45 minutes. The verification chapter argues each bound by the step at which each task first reaches each sequence. No task fills a 4-entry completion ring, and the mixed task writes no entry of a second ring pass, so a fault that shows only there is left to the simulation tests. |
 | unhit cover points | 1 of 80 cover points is never hit (`dv/cover/known_unhit.txt`), the ring unit's completion-ring write FIFO full. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so the point appears unreachable. No test shows that FIFO working when full. |
-| campaign misses | 3 of 2,229 upsets went unflagged, all in header lanes 12 to 14 of write buffer rows. The read stage replaces those lanes with fresh values and never sends the stored ones, so no changed byte can reach host memory (verification chapter, Upset campaign). They stay in the count because the bench draws bits from the whole row, and they cost nothing. No run found a changed record in host memory without a flag. |
+| campaign misses | 5 of 2,174 upsets went unflagged. Four are in header lanes 12 to 14 of write buffer rows, which the read stage replaces with fresh values, so the stored bytes never reach host memory (verification chapter, Upset campaign). One is in a response flag store row that the reader never came back to before the run ended, so the stored bit was never used. They stay in the count because the bench draws bits from the whole row and ends where it ends, and they cost nothing. No run found a changed record in host memory without a flag. |
 | three upsets on one record's flag | Three upsets can leave a changed record in host memory that no trusted flag names. It needs a write buffer upset in a record whose chunk completes after the failed burst, so that the burst's data parity event is the chunk's only flag, and then two upsets in different bytes of that event's ring entry store row before the row is read. The row's check byte restores one failed byte but not two, so the event reaches the host with its entry parity flag set. The host learns that an error occurred but not which chunk holds the changed record, and must treat the chunks written around that event as suspect. `ring_store_pair` places two upsets in different bytes of one event's ring store row and checks that the event leaves with its entry parity flag. |
 | testbench drive rule | Every bench drives block inputs with nonblocking assignments, because a gated register misses a blocking write at the clock edge, but no check enforces the rule (design review). A bench change that breaks it can make a gated register miss its stimulus, so that a test no longer drives what it claims to. |
+| drain cut | The `drain_posts` runs accept every point at which the drain may read the undetermined row while that context's records keep arriving, but in all three seeds the drain reads it after the last of them, so only that cut is checked. A fault that appears only when the drain reads the row between two of its records could pass these runs. |
 | scrub logging load | A bad bucket or prefetch row is logged again on every pass while another index of the same RAM is also bad, because each scrub remembers only its last finding. Under many upsets the scrub then fills the 16-entry error log, and later reports are counted only as overflow, so the host loses their source and index. |
 | counter finding and a full event ring | A counter scrub finding holds the commit of later records while the event ring is full, as the specification states, because the suspect post must stay ahead of any later post. Records wait, and the stream port backs up, until the host frees an event entry. Nothing is lost, and the wait ends as soon as the host takes an event. |
 | mixed-size throughput | The mixed-size throughput run changes the record size in blocks, with the run bit cleared and the read structure rewritten between blocks, because the read structure can change only while idle. The pauses are left out of its 99.72% figure, so the figure shows the rate within each block. |
