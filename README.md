@@ -173,7 +173,7 @@ flow target needs `FLOW_HOME` and writes its runs under `build/`.
 | `make synth-units`, `make synth-unit-<unit>` | each unit synthesized alone, cells and flops against its budget | `FLOW_HOME` |
 | `make pnr`, `make pnr-<unit>` | layout of the reduced build, one unit at a time, at both corners | `FLOW_HOME` and 2 cores per unit (`MDK_PNR_CORES`). `make pnr-mdk_bcm` took 2 hours 20 minutes and 6.5 GB at its peak. |
 | `make io-paths`, `make io-paths-<unit>` | port path depths of every unit after synthesis | `FLOW_HOME` |
-| `make gls` | the `match` test (seed 1) on the reduced build's synthesized netlist, in Verilator | `FLOW_HOME`, about 12 minutes with the synthesis |
+| `make gls` | the `match` test (seed 1) on the reduced build's synthesized netlist, in Verilator | `FLOW_HOME`, about 5 minutes with the synthesis |
 | `make gls-reset` | the reduced netlist leaves reset from unknown state with known control outputs, in Icarus | `FLOW_HOME` |
 | `make model` | the Murphi protocol models | Debian package `rumur` and a C compiler, about 8 minutes with 2 checker threads |
 
@@ -194,6 +194,7 @@ given with the tree they ran on.
 | SRAM, full build | 1.6 Mbit | 1,594,816 bits in 89 macros (this tree) | `make synth` |
 | standard cells outside macros, full build | 120,000 | 102,122 (this tree) | `make synth` |
 | worst setup slack at 2.60 ns, slow corner, after synthesis (no wires, ideal clock) | 0 or more | +419.0 ps (this tree), register to register (adapter configuration to the adapter index stage) | `make synth` |
+| release of the synchronized reset at the unit ports (`rst_sync_n`), full build after synthesis | 50 ps to 0.30 T (780 ps) | 53.0 to 124.9 ps (this tree), recovery slack +2,275.6 ps, removal slack +29.6 ps | `make synth` |
 | line coverage of `rtl/`, unit and top-level tests | 90% | 738 of 738 points (100.0%) | `make coverage` |
 | branch coverage of `rtl/` | 90% | 1,055 of 1,059 points (99.6%) | `make coverage` |
 | test plan cover points hit | all | 79 of 80 (68 hit by unit runs), the rest listed below | `make coverage` |
@@ -245,7 +246,7 @@ unit.
 `make gls` runs the top-level bench in Verilator on the flat netlist that the
 flow synthesizes from the reduced build, and `make gls-reset` runs the same
 netlist in Icarus from unknown state. On this shared machine the last
-`make gls` took 12 minutes in all. Nearly all of it went to the synthesis and
+`make gls` took 5 minutes in all, with two layouts running beside it. Nearly all of it went to the synthesis and
 the Verilator build of the netlist, and the test itself runs in seconds.
 
 ## Known issues
