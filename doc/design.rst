@@ -1870,6 +1870,9 @@ with no margin ``mdk_bcm`` left a register-to-output path on a gated clock
 branch at -10.8 ps in the BC corner after the detailed route. ``mdk_ing`` repairs
 to no margin, because it drives 322 outputs straight from flops and a buffer
 on each would pass the repair's limit of 20 percent added buffers.
+``mdk_axw`` repairs to 15 ps, because the data pins of its register files hold
+for 50 ps and with 20 ps its hold buffers reach the same limit. Its layout
+fails hold in the BC corner (README, known issues).
 
 Port budget
 ~~~~~~~~~~~

@@ -64,10 +64,10 @@ export PLACE_DENSITY = 0.60
 # the extracted routes have taken up to 11 ps of hold away from paths that it
 # left at zero (register to output on a gated clock branch). The margin keeps
 # those paths positive after the detailed route.
-# mdk_ing drives 322 outputs straight from flops, and mdk_axw writes its
-# register files from flops, whose data pins hold for 50 ps. With the margin,
-# their hold buffers pass the repair's limit of 20 percent added buffers, so
-# both repair to zero.
+# mdk_ing drives 322 outputs straight from flops, and a hold buffer on each
+# would pass the repair's limit of 20 percent added buffers, so it repairs to
+# zero. mdk_axw writes its register files from flops, whose data pins hold for
+# 50 ps, and reaches that limit with a margin of 20 ps, so it repairs to 15.
 MDK_HOLD_MARGIN_mdk_ing = 0
-MDK_HOLD_MARGIN_mdk_axw = 0
+MDK_HOLD_MARGIN_mdk_axw = 15
 export HOLD_SLACK_MARGIN = $(or $(MDK_HOLD_MARGIN_$(DESIGN_NAME)),20)

@@ -171,7 +171,7 @@ flow target needs `FLOW_HOME` and writes its runs under `build/`.
 |---|---|---|
 | `make synth` | the full build synthesized flat, its SRAM bits, cells outside macros and setup slack after synthesis | `FLOW_HOME` |
 | `make synth-units`, `make synth-unit-<unit>` | each unit synthesized alone, cells and flops against its budget | `FLOW_HOME` |
-| `make pnr`, `make pnr-<unit>` | layout of the reduced build, one unit at a time, at both corners | `FLOW_HOME` and 2 cores per unit (`MDK_PNR_CORES`). `make pnr-mdk_bcm` took 2 hours 20 minutes and 6.5 GB at its peak. |
+| `make pnr`, `make pnr-<unit>` | layout of the reduced build, one unit at a time, at both corners | `FLOW_HOME` and 2 cores per unit (`MDK_PNR_CORES`). `make pnr-mdk_cnt` took 2 hours 16 minutes and 10.2 GB at its peak. |
 | `make io-paths`, `make io-paths-<unit>` | port path depths of every unit after synthesis | `FLOW_HOME` |
 | `make gls` | the `match` test (seed 1) on the reduced build's synthesized netlist, in Verilator | `FLOW_HOME`, about 5 minutes with the synthesis |
 | `make gls-reset` | the reduced netlist leaves reset from unknown state with known control outputs, in Icarus | `FLOW_HOME` |
@@ -231,17 +231,22 @@ flat count. `make synth-units` fails while a unit is over its budget.
 Layout of the reduced build, unit by unit (`make pnr-<unit>`, both corners,
 2.60 ns), with the constraints of this tree: a BUFx2 driver on every input,
 3.898 fF on every output and 25 ps of clock uncertainty for setup and hold.
-Only these units have been laid out under them. mdk_ing, mdk_pair, mdk_rbuf
-and mdk_bcm have the RTL of this tree, and mdk_ctx that of this tree's context
-unit.
+Every row was laid out from the RTL of this tree.
 
 | unit | cells | nets routed | DRC | setup WC | hold WC | setup BC | hold BC | result |
 |---|---|---|---|---|---|---|---|---|
 | mdk_ing | 1,477 | 1,823 of 1,823 | 0 | +481.1 ps | +20.2 ps | +643.1 ps | +7.4 ps | pass |
-| mdk_pair | 2,900 | 3,549 of 3,549 | 0 | +130.5 ps | +24.9 ps | +358.0 ps | +13.0 ps | pass |
 | mdk_rbuf | 2,917 | 3,934 of 3,934 | 0 | +198.9 ps | +23.0 ps | +447.2 ps | +12.6 ps | pass |
+| mdk_prs | 14,680 | 15,353 of 15,353 | 0 | +478.1 ps | +13.3 ps | +637.9 ps | +14.7 ps | pass |
+| mdk_adp | 10,268 | 11,440 of 11,440 | 0 | +313.6 ps | +21.7 ps | +661.1 ps | +15.8 ps | pass |
 | mdk_bcm | 6,135 | 7,061 of 7,061 | 0 | +37.5 ps | +39.6 ps | +278.5 ps | +4.5 ps | pass |
+| mdk_pair | 2,900 | 3,549 of 3,549 | 0 | +130.5 ps | +24.9 ps | +358.0 ps | +13.0 ps | pass |
+| mdk_act | 17,611 | 19,055 of 19,055 | 0 | +23.6 ps | +17.7 ps | +413.9 ps | +12.8 ps | pass |
 | mdk_ctx | 9,783 | 11,353 of 11,353 | 0 | +161.0 ps | +22.9 ps | +467.1 ps | +7.8 ps | pass |
+| mdk_cnt | 28,691 | 29,313 of 29,313 | 0 | +196.2 ps | +42.7 ps | +488.6 ps | +12.0 ps | pass |
+| mdk_axw | 12,519 | 15,622 of 15,622 | 0 | +138.8 ps | +36.7 ps | +486.7 ps | -8.4 ps | fails hold at BC |
+| mdk_rng | 6,579 | 7,623 of 7,623 | 0 | +50.5 ps | +23.2 ps | +322.2 ps | +11.2 ps | pass |
+| mdk_csr | 16,408 | 19,234 of 19,234 | 0 | +19.7 ps | +31.3 ps | +144.0 ps | +4.4 ps | pass |
 
 `make gls` runs the top-level bench in Verilator on the flat netlist that the
 flow synthesizes from the reduced build, and `make gls-reset` runs the same
@@ -255,7 +260,7 @@ the Verilator build of the netlist, and the test itself runs in seconds.
 |---|---|
 | unit budgets | `make synth-units` puts six units over their own cell budgets (mdk_cnt by 8,370 cells, mdk_ctx by 3,816, mdk_rng by 1,287, mdk_axw by 162, mdk_bcm by 155 and mdk_pair by 140), while the flat build stays at 102,122 of its 120,000 cells, so the cost is area only. Most of it is the space-saving table, which keeps every key, count and valid bit with parity in flops (about 5,000 of the counter unit's 6,011 flops) and compares all 64 keys at once, so that every update decides in one cycle and every field it uses is checked. A variant that checked fewer fields saved about 5,700 cells but let an upset key change a decision before any check saw it. Most of the rest is the ring unit's completion queue and check bytes, the manager's queue fields in flops and the context unit's select among its 32 macros (design chapter, area sections). |
 | SRAM margin | The full build holds 1,594,816 bits of SRAM (`make synth`), 5,184 bits under the 1.6 Mbit limit, with the register files of the ring unit, the manager's queues and flag stores and the prefetch marks. They stay because they hold the parity-checked state of those units. Any later RAM of more than about 5 kbit breaks the limit. |
-| layout | Under the constraints of this tree, `make pnr` has passed for mdk_ing, mdk_pair, mdk_rbuf, mdk_bcm and mdk_ctx only. mdk_prs, mdk_adp, mdk_act, mdk_cnt, mdk_axw, mdk_rng and mdk_csr have no layout under them, and mdk_act, mdk_cnt and mdk_csr have never been laid out, so their routing, DRC and timing with wires and a clock tree are not shown. mdk_top is never laid out, so the wires between units and the skew between unit clock trees are budgeted (3.898 fF, 25 ps) but not shown. |
+| layout | mdk_axw fails hold at the fast corner by 8.4 ps (`make pnr-mdk_axw`, hold margin 15 ps), on the paths from the write error address register to `axw_werr_addr`, whose flops sit on a clock branch about 31 ps earlier than the register pin that the output delays refer to. Repair to a margin of 20 ps stops at the limit of 20 percent added buffers in clock tree synthesis, and repair to zero leaves -15.8 ps. A fix needs that register moved to the reference pin's branch or the outputs' hold delay changed, and a new layout. Every other unit passes. mdk_top is never laid out, so the wires between units and the skew between unit clock trees are budgeted (3.898 fF, 25 ps) but not shown. |
 | hold before placement | `make synth` reports -22.0 ps of hold slack at the write address of a register file macro in the rewrite unit's key queue, and `make synth-units` from -20.4 ps (mdk_act, the same macro) to +7.0 ps, the negative ones all at macro inputs. The macros' 50 ps hold time and the 25 ps clock uncertainty meet a flop output with an ideal clock and no hold repair, which only the layout does. Every layout of the table above checks hold with the clock tree built and passes, so it costs nothing after layout. |
 | formal depth | the ring unit's write-shape properties are proved unbounded by k-induction. Its data, order and progress properties, the invariants that tie its queues, response order and entry store to the harness's model, and every manager property stay bounded (depths 12 to 18 at 4 tracker entries), because with the invariants the one-step induction of the completion task did not finish in 45 minutes. The verification chapter argues each bound by the step at which each task first reaches each sequence. No task fills a 4-entry completion ring, and the mixed task writes no entry of a second ring pass, so a fault that shows only there is left to the simulation tests. |
 | unhit cover points | 1 of 80 cover points is never hit (`dv/cover/known_unhit.txt`), the ring unit's completion-ring write FIFO full. `cpl_queue_fill` fills the ring unit's 16-entry completion queue, but no more than 9 completion-ring writes were ever in flight, because 16 queued entries span at most 9 ring beats with one write per beat, so the point appears unreachable. No test shows that FIFO working when full. |
