@@ -540,8 +540,8 @@ It takes the ring index subtraction off ``ctx_quiet``, and the mapper's
 result moves by about 130 cells with it.
 
 With the record limit of a chunk, the unit measures 8,816 cells, 1,454 flops
-and +245.7 ps, still at ``ctx_quiet`` (with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing). It remains 3,816 cells above its
-budget. Synthesized alone, the
+and +245.7 ps, still at ``ctx_quiet``, under the current constraints. It
+remains 3,816 cells above its budget. Synthesized alone, the
 modules count as follows.
 
 ==================== ====== ===== ============================================
@@ -1112,8 +1112,8 @@ worst setup slack, port budget included   +395.7 ps  +397.2 ps  +396.9 ps  +402.
 ========================================= ========== ========== ========== ==========
 
 With the held drain offer (``cnt_evt_d_held``), the unit measures 26,370
-cells, 6,012 flops and +392.0 ps, still on a port path to ``cnt_evt_entry``
-(with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing).
+cells, 6,012 flops and +392.0 ps under the current constraints, still on a
+port path to ``cnt_evt_entry``.
 
 ``u_row_s2`` adds 32 flops and a clock gate, yet the unit maps to 1,256
 fewer cells, nearly all of them two-input and AOI gates. Where the mapper
@@ -1312,8 +1312,8 @@ leave its logic as it was. The unit then measured 5,836 cells and +56.7 ps
 (``make synth-unit-mdk_rng``). A plain Yosys synthesis gives the same cell
 counts before and after the move, so the 110 cells are the mapper's spread.
 With the set-up restart and the pair's second row in ``fetch_row``, the unit
-measures 5,787 cells, 538 flops and +68.4 ps (with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing), 1,287 cells over its
-budget of 4,500. The 16-entry
+measures 5,787 cells, 538 flops and +68.4 ps under the current constraints,
+1,287 cells over its budget of 4,500. The 16-entry
 completion queue added 723 cells with its slot state and write order, and the
 check byte 556 with the syndrome, the restoring XOR of every data byte, the
 failure tree and the check byte on the write side. With the hierarchy kept
@@ -1627,8 +1627,9 @@ worst setup slack, ports included         +98.6 ps     +211.8 ps
 
 The failed-context table without limits, and the head's flags and answered
 state in flops, give 7,662 cells, 1,823 flops and +243.2 ps
-(``make synth-unit-mdk_axw``, with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing), 162 cells over the budget of 7,500. The
-worst path with ports runs from the response count to ``axw_idle``.
+(``make synth-unit-mdk_axw``) under the current constraints, 162 cells over
+the budget of 7,500. The worst path with ports runs from the response count
+to ``axw_idle``.
 
 Patrol scrub
 ------------
@@ -1765,8 +1766,8 @@ The worst path before the change ran from a slot's valid bit through the
 chained acceptance to the overflow count. After it, the worst path ends at
 the log's entry count, and no path in the unit has less than 260 ps of slack.
 With the ring set-up restart, the unit measures 11,108 cells, 2,663 flops and
-+66.2 ps with ports, on a path from a segment register to ``csr_rs_len``
-(with the port drive, load and clock uncertainty of the current constraints and the nets buffered before timing).
++66.2 ps with ports under the current constraints, on a path from a segment
+register to ``csr_rs_len``.
 
 Cell budgets
 ------------
@@ -1775,7 +1776,10 @@ The full build must fit 120,000 standard cells outside macros, counted flat
 by ``make synth``. Each unit has a budget below, and ``make synth-units``
 synthesizes each unit of the full build on its own, with the same flow
 settings, and prints its cells outside macros and its flops against the
-budget. A unit synthesized alone keeps the logic that constants at its ports
+budget. Figures said to be under the current constraints include the port
+drive, load and clock uncertainty of ``syn/constraints.sdc``, with every net
+buffered before timing. A unit synthesized alone keeps the logic that
+constants at its ports
 would remove in the flat run, and its RAM wrappers' row selects count in the
 unit, so the flat count runs about a tenth below the sum of the units. The
 budgets sum to 103,000 and leave 5,000 for the top-level glue and the RAM
