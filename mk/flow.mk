@@ -57,9 +57,9 @@ MDK_PNR_REPORT = $(MDK_PNR_DIR)/$(1)/reports/asap7/mdk_reduced/base/pnr_summary.
 
 .PHONY: $(addprefix pnr-,$(MDK_UNITS))
 
-# The units that mdk_top places, without the reset synchronizer of its glue.
-# A unit that is placed there but missing from MDK_UNITS fails the target.
-MDK_TOP_UNITS = $(filter-out mdk_rst_sync,$(shell sed -n 's/^  \(mdk_[a-z_]*\) u_[a-z_]* .$$/\1/p' rtl/mdk_top.v))
+# The units that mdk_top places are its lines that open with an mdk_ name, less
+# the reset synchronizer of its glue. One missing from MDK_UNITS fails the target.
+MDK_TOP_UNITS = $(filter-out mdk_rst_sync,$(shell sed -n 's/^ *\(mdk_[a-z0-9_]*\)\( .*\)*$$/\1/p' rtl/mdk_top.v))
 
 pnr: mdk-platform-check
 	@test -n "$(MDK_TOP_UNITS)" || { echo "pnr: no unit found in rtl/mdk_top.v"; exit 1; }

@@ -50,9 +50,9 @@ foreach net [$block getNets] {
 puts $report "signal_nets $signal_nets"
 puts $report "unrouted_nets $unrouted_nets"
 
-# timing checks left out of the slack
-# Worst slack covers only constrained paths. A port without a delay, a register
-# without a clock, an unconstrained endpoint or a loop is counted here instead.
+# timing checks outside the slack
+# a port without a delay, an unclocked register, an unconstrained endpoint or a
+# loop has no slack, so it is counted here
 set untimed 0
 foreach error [sta::check_timing_cmd 1 1 1 1 1 1 1] {
   incr untimed [expr {max(1, [llength $error] - 1)}]

@@ -7,7 +7,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 FIELDS = ("design", "cells", "macros", "utilization", "signal_nets", "unrouted_nets", "untimed")
 
-# OpenSTA gives a slack of about 1e30 where no constrained path ends
+# OpenSTA gives a slack far above this where no constrained path ends
 NO_PATH = 1e29
 
 
